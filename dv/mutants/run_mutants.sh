@@ -1,0 +1,65 @@
+#!/usr/bin/env bash
+# Apply each mutant of the table to a copy of the tree and run its test there.
+# Only rows of the units listed in dv/mutants/units.txt run. A mutant is killed when
+# its test fails; a build error or a wall-clock time-out is reported and is no kill.
+set -u
+cd "$(dirname "$0")/../.."
+root=$(pwd)
+table=dv/mutants/mutants.tsv
+units=dv/mutants/units.txt
+waivers=dv/mutants/waivers.tsv
+jobs=${JOBS:-$(nproc)}
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy=$work/$id
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$copy/"
+  if ! python3 "$root/dv/mutants/patch_line.py" "$copy/$file" "$line" "$old" "$new"; then
+    echo "$id LINE-GONE $file:$line"
+    return
+  fi
+  BUILD_DIR=$copy/build timeout 600 bash "$copy/dv/scripts/run_unit.sh" "$test" >"$copy/out.txt" 2>&1
+  local rc=$?
+  if [ $rc -eq 124 ]; then
+    echo "$id TIMEOUT $test"
+  elif grep -q '(build' "$copy/out.txt"; then
+    echo "$id NO-BUILD $test"
+  elif grep -q '^FAIL' "$copy/out.txt"; then
+    echo "$id KILLED $test"
+  else
+    echo "$id SURVIVED $test"
+  fi
+  rm -rf "$copy"
+}
+export -f run_one
+export root work
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test; do
+  unit=$(echo "$file" | cut -d/ -f2)
+  if grep -qx "$unit" "$units" 2>/dev/null; then
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+  fi
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort >"$work/results"
+
+cat "$work/results"
+killed=$(grep -c ' KILLED ' "$work/results")
+total=$(wc -l <"$work/results")
+bad=0
+while read -r id status rest; do
+  case $status in
+    KILLED) ;;
+    SURVIVED)
+      if grep -q "^$id	" "$waivers" 2>/dev/null; then
+        echo "$id survived, waived: $(grep "^$id	" "$waivers" | cut -f2)"
+      else
+        bad=$((bad + 1))
+      fi
+      ;;
+    *) bad=$((bad + 1)) ;;
+  esac
+done <"$work/results"
+echo "mutants: $killed of $total killed, $bad unresolved"
+[ "$total" -gt 0 ] && [ "$bad" -eq 0 ]

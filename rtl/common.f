@@ -1,0 +1,7 @@
++incdir+rtl/include
++incdir+rtl/common
+rtl/common/sbr_rst_sync.v
+rtl/common/sbr_ram_sp.v
+rtl/common/sbr_ram_1r1w.v
+rtl/common/sbr_cmul.v
+rtl/common/sbr_sincos.v

@@ -1,0 +1,11 @@
+-f rtl/common.f
+rtl/fe/sbr_fe.v
+rtl/tr/sbr_tr.v
+rtl/eq/sbr_eq.v
+rtl/eqa/sbr_eqa.v
+rtl/foe/sbr_foe.v
+rtl/cpr/sbr_cpr.v
+rtl/fs/sbr_fs.v
+rtl/dmap/sbr_dmap.v
+rtl/ctl/sbr_ctl.v
+rtl/top/sbr_top.v

@@ -1,0 +1,2 @@
+rtl/cdc/sbr_cdc.v
+rtl/cdg/sbr_cdg.v

@@ -1,0 +1,3 @@
+-GP=64
+-GVARIANT=1
+-f rtl/core.f

@@ -1,0 +1,3 @@
+-GP=8
+-GVARIANT=1
+-f rtl/core.f

@@ -1,0 +1,4 @@
+-GP=8
+-GVARIANT=0
+-f rtl/core.f
+-f rtl/metro_cd.f
