@@ -1,4 +1,7 @@
 -f rtl/common.f
+rtl/fe/sbr_fe_sum.v
+rtl/fe/sbr_fe_lane.v
+rtl/fe/sbr_fe_gs.v
 rtl/fe/sbr_fe.v
 rtl/tr/sbr_tr.v
 rtl/eq/sbr_eq.v

@@ -1,0 +1,216 @@
+Dispersion coefficient generator (sbr_cdg)
+==========================================
+
+The generator computes the 256 frequency-domain coefficients of the bulk dispersion compensator
+for a setting ``D`` in ps/nm, writes them into the compensator's idle coefficient bank and asks for a
+bank swap. Setting changes are made in bounded steps with one bank fill and one swap per step. The
+blind dispersion scan uses the same fill and swap path to try a range of candidates and keeps the
+one with the strongest clock tone. The unit exists in the metro variant only.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``ctl_cd_target``
+     - in
+     - 16
+     - Dispersion setting to reach, signed ps/nm
+   * - ``ctl_cd_step_max``
+     - in
+     - 16
+     - Largest step, signed ps/nm. Zero or negative means a single step.
+   * - ``ctl_cd_step_gap``
+     - in
+     - 16
+     - Least number of cycles from a swap acknowledge to the next swap request
+   * - ``ctl_scan_start``, ``ctl_scan_stop``, ``ctl_scan_step``
+     - in
+     - 16 each
+     - Scan range and step, signed ps/nm
+   * - ``ctl_scan_dwell``
+     - in
+     - 16
+     - Metric window per scan candidate in cycles
+   * - ``seq_cd_load``
+     - in
+     - 1
+     - One-cycle pulse, move to ``ctl_cd_target``
+   * - ``seq_scan_go``
+     - in
+     - 1
+     - One-cycle pulse, run the scan
+   * - ``tr_tone_valid``, ``tr_tone_mag``
+     - in
+     - 1, 16
+     - Clock-tone magnitude from timing recovery (unsigned), valid for one cycle per update
+   * - ``cdc_active_bank``
+     - in
+     - 1
+     - Bank in use by the compensator (not used by the generator)
+   * - ``cdc_swap_ack``
+     - in
+     - 1
+     - One-cycle pulse, the requested swap has taken effect and the old bank is idle
+   * - ``cdg_wr_en``, ``cdg_wr_addr``
+     - out
+     - 1, 8
+     - Coefficient write to the idle bank, address is the FFT bin ``k``
+   * - ``cdg_wr_re``, ``cdg_wr_im``
+     - out
+     - 12 each
+     - Coefficient, two's complement, amplitude 2,047
+   * - ``cdg_swap_req``
+     - out
+     - 1
+     - One-cycle pulse, swap the banks at the next block boundary
+   * - ``cdg_sts_cd_current``
+     - out
+     - 16
+     - Setting of the bank in use, updated on each swap acknowledge, 0 after reset
+   * - ``cdg_sts_busy``
+     - out
+     - 1
+     - A load or scan is in progress
+   * - ``cdg_sts_scan_busy``
+     - out
+     - 1
+     - A scan is in progress
+   * - ``cdg_sts_scan_done``
+     - out
+     - 1
+     - The last scan has finished, held until the next scan starts or reset
+   * - ``cdg_sts_scan_best``
+     - out
+     - 16
+     - Best candidate so far during a scan, the result after it, 0 after reset
+
+Coefficients
+------------
+
+The coefficient of bin ``k`` is ``H_k = exp(+j*pi*lambda^2*D*f_k^2/c)`` with ``lambda`` = 1,550 nm,
+``c`` = 299,792,458 m/s, ``f_k = k'*fs/256``, ``fs`` = 61.44 GHz and ``k' = k`` for ``k < 128``,
+``k - 256`` otherwise. It is the inverse of the channel's fibre response. The phase in turns is
+``D*k'^2*A`` with ``A = lambda^2*fs^2/(2*c*65536)`` per ps/nm (with 1 ps/nm = 10^-3 s/m), so
+``A`` = 2.3079967e-7.
+
+The phase is kept in 32-bit accumulators with a weight of 2^-32 turn, and all phase arithmetic is
+modulo 2^32. For a setting ``D`` (16-bit signed) the generator forms
+
+.. code-block:: text
+
+   CQ = 64964331                          round(A * 2^48)
+   G  = (D * CQ + 2^15) >> 16             arithmetic shift, G*k'^2 is the phase of bin k'
+
+and then runs the recurrence over ``k'`` = -128 to 127, one bin per cycle:
+
+.. code-block:: text
+
+   phi   = G << 14                        phase of k' = -128
+   delta = G - (G << 8)                   phi(k'+1) - phi(k') at k' = -128, that is -255*G
+   repeat 256 times:
+     issue bin k = k' mod 256 with phase phi
+     phi   = phi + delta
+     delta = delta + 2*G
+
+which gives ``phi = G*k'^2 mod 2^32`` for every bin without a multiply per bin. The bins are
+written in the order 128, 129, ..., 255, 0, 1, ..., 127. The top 16 bits of ``phi`` address the
+common sine and cosine table, so the written coefficient is
+
+.. code-block:: text
+
+   cdg_wr_re = table cosine at (phi[31:22] + 0.5) * 2*pi/1024, amplitude 2047
+   cdg_wr_im = table sine at the same angle
+
+exactly as the table primitive defines it (quarter-wave entries ``round(2047*sin(2*pi*(i + 0.5)/
+1024))``). For ``D`` = 0 every bin is ``(2047, 6)``, the first table entry.
+
+Compared with the float formula, the phase of each written coefficient is within 1/2048 turn plus
+2^-18 turn (the rounding of ``CQ`` and ``G``), and ``|H_written - 2047*H_k|`` is at most 7.5 for
+every ``D`` with ``|D|`` up to 32,767.
+
+Steps
+-----
+
+A ``seq_cd_load`` pulse latches ``ctl_cd_target`` and starts a load, and ``cdg_sts_busy`` goes high.
+Each step computes the next setting from the current one, reading ``ctl_cd_step_max`` live:
+
+.. code-block:: text
+
+   diff = target - current                       17-bit signed
+   next = target                                 if step_max <= 0 or |diff| <= step_max
+          current + step_max                     if diff > step_max
+          current - step_max                     if diff < -step_max
+
+A load always makes at least one step, so a load of the current setting refills the idle bank and
+swaps to it. This is how the first load after reset makes the compensator's bank valid. A step then
+takes these cycles, counted from the cycle in which the step is planned:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Action
+   * - 0
+     - ``next`` is computed
+   * - 1
+     - ``next * CQ`` is registered
+   * - 2
+     - ``G`` is registered
+   * - 3
+     - ``phi``, ``delta`` and ``2G`` are loaded
+   * - 4 to 259
+     - one phase per cycle
+   * - 6 to 261
+     - ``cdg_wr_en`` high, one bin per cycle
+   * - 261 or later
+     - the first cycle ``t`` with ``t - a >= ctl_cd_step_gap``, where ``a`` is the cycle of the
+       previous ``cdc_swap_ack`` (the gap is read live, and after reset no ack counts as long
+       ago)
+   * - ``t + 1``
+     - ``cdg_swap_req`` high for one cycle
+
+The generator then waits for ``cdc_swap_ack``. In the cycle after the acknowledge
+``cdg_sts_cd_current`` shows ``next``. If ``next`` equals the target (a ``seq_cd_load`` in the
+acknowledge cycle counts with its new target) the load ends and ``cdg_sts_busy`` falls in that
+cycle. Otherwise the next step is planned in that cycle. The first
+step of a load is planned in the cycle after ``seq_cd_load``.
+
+No write is made between a swap request and its acknowledge, and a request follows exactly 256
+writes, one to each bin. A ``seq_cd_load`` during a load replaces the target, and the stepping
+continues toward it after the step in progress. A ``seq_cd_load`` during a scan is ignored, and so is
+a ``seq_scan_go`` while the unit is busy.
+
+Scan
+----
+
+A ``seq_scan_go`` pulse starts a scan. ``cdg_sts_scan_busy`` and ``cdg_sts_busy`` rise,
+``cdg_sts_scan_done`` falls, and the candidate is set to ``ctl_scan_start``. For each candidate
+the generator fills the idle bank with it in a single step (the step size is not applied), requests
+the swap under the same gap rule and waits for the acknowledge. The metric window then opens in the
+cycle after the acknowledge and lasts ``ctl_scan_dwell`` cycles. The candidate is judged in the
+cycle after the window and the next one is planned in the cycle after that. The metric is the sum of
+``tr_tone_mag`` over the cycles of the window in which ``tr_tone_valid`` is high (32 bits,
+saturating). A candidate becomes the best one when its metric is greater than that of every earlier
+candidate, so the first candidate always counts and ties keep the earlier one. The first candidate
+is always tried, even when it lies beyond ``ctl_scan_stop``.
+
+The next candidate is the current one plus ``ctl_scan_step`` (17-bit signed arithmetic). The scan
+ends when that value lies beyond ``ctl_scan_stop`` in the direction of the step (above it for a
+positive step, below it for a negative one) or when the step is zero. All scan registers are read
+once, at ``seq_scan_go``. At the end the best candidate is loaded in a single step,
+``cdg_sts_scan_best`` takes its value, ``cdg_sts_scan_done`` rises and both busy flags fall in the
+cycle after that last acknowledge.
+
+Reset
+-----
+
+Reset returns the unit to idle with ``cdg_sts_cd_current`` = 0, no scan result and no swap pending.
+A fill interrupted by reset leaves the idle bank partly written. The bank contents are undefined
+after reset until a load completes, so the sequencer must issue ``seq_cd_load`` before traffic is
+used. The gap counter starts saturated, so the first request after reset is not delayed.

@@ -1,0 +1,412 @@
+Lane front end (sbr_fe)
+=======================
+
+The front end conditions the four ADC lanes (XI, XQ, YI, YQ) before dispersion compensation. Each
+lane is delayed by an integer and a fractional number of samples, its running mean is removed, and
+each polarization is made orthogonal and balanced in I and Q by an adaptive Gram-Schmidt stage.
+The unit runs at a fixed rate. Every cycle takes one block of ``2P`` samples per lane and delivers
+one block of ``2P`` samples per lane, 11 cycles later. Samples at the ADC extremes are counted per
+lane.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``adc_xi``, ``adc_xq``, ``adc_yi``, ``adc_yq``
+     - in
+     - 16P
+     - ``2P`` 8-bit two's-complement codes per lane, sample 0 the earliest
+   * - ``adc_valid``
+     - in
+     - 1
+     - The lanes hold samples this cycle
+   * - ``ctl_fe_skew_int``
+     - in
+     - 24
+     - Integer delay per lane in samples, 0 to 63, 6 bits each, XI in bits 5:0, then XQ, YI, YQ
+   * - ``ctl_fe_skew_frac``
+     - in
+     - 20
+     - Fractional delay per lane in 1/32 sample, 5 bits each, same lane order
+   * - ``ctl_fe_dc_shift``
+     - in
+     - 4
+     - DC removal time constant ``s_dc``. Zero turns DC removal off.
+   * - ``ctl_fe_gs_en``
+     - in
+     - 1
+     - Gram-Schmidt adaptation enable
+   * - ``ctl_fe_gs_shift``
+     - in
+     - 4
+     - Gram-Schmidt step ``s_gs``
+   * - ``ctl_fe_ovr_clear``
+     - in
+     - 1
+     - One-cycle pulse that clears the overrange counters
+   * - ``fe_valid``
+     - out
+     - 1
+     - Output block valid. Low after reset until the first block has passed the pipeline, then
+       high on every cycle.
+   * - ``fe_xi``, ``fe_xq``, ``fe_yi``, ``fe_yq``
+     - out
+     - 20P
+     - ``2P`` 10-bit samples per lane, sample 0 the earliest, code ``c`` reads as ``4c``
+   * - ``fe_nodata``
+     - out
+     - 1
+     - The output block is the one whose input cycle had ``adc_valid`` low
+   * - ``fe_sts_ovr_count``
+     - out
+     - 64
+     - Overrange counters, 16 bits each, XI in bits 15:0, then XQ, YI, YQ
+
+Timing conventions
+------------------
+
+Cycle 0 is the first cycle whose closing clock edge sees reset released. The block at the ADC ports
+in cycle ``n`` is block ``n``, and its samples are ``a[2Pn + j]`` for ``j`` = 0 to ``2P - 1``. A
+register named below with stage ``k`` holds the data of block ``n`` during cycle ``n + k``. Stage 11
+drives the output ports, so the latency is 11 cycles at every ``P``.
+
+Every ``ctl_fe_*`` input except ``ctl_fe_ovr_clear`` is registered once. A configuration value
+present at the port in cycle ``k`` is in effect during cycle ``k + 1`` and later, and all uses below
+refer to that registered copy. In particular block ``n`` is delayed with the skew values present in
+cycle ``n``.
+
+A lane whose ``adc_valid`` was low has every sample of that block replaced by code 0 before any
+processing, so that block enters deskew, DC removal, adaptation and the overrange count as zeros.
+``fe_nodata`` is high during cycle ``n + 11`` exactly when ``adc_valid`` was low in cycle ``n``.
+
+Deskew
+------
+
+For output sample ``t = 2Pn + j`` of a lane with integer delay ``d`` and fractional code ``f``,
+the interpolator reads the four input codes ``u0 = a[t - d - 3]``, ``u1 = a[t - d - 2]``,
+``u2 = a[t - d - 1]`` and ``u3 = a[t - d]``. Samples before block 0 are zero. It computes
+
+.. code-block:: text
+
+   acc = h0(f)*u0 + h1(f)*u1 + h2(f)*u2 + h3(f)*u3
+   x   = (acc + 32) >> 6        (arithmetic shift, 13-bit result)
+
+``x`` has four fraction bits (code ``c`` reads as ``16c``) and never exceeds 2,560 in magnitude.
+The taps are cubic Lagrange weights that estimate the lane at time ``t - 1 - d - f/32``, so the
+lane delay is ``1 + d + f/32`` samples plus the pipeline. The fixed sample of delay is common to all
+lanes. The weights are scaled by 1,024, ``h0``, ``h1`` and ``h3`` are rounded half up, and ``h2``
+is chosen to make the four sum to 1,024. Code 0 is transparent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - f
+     - h0
+     - h1
+     - h2
+     - h3
+     - f
+     - h0
+     - h1
+     - h2
+     - h3
+   * - 0
+     - 0
+     - 0
+     - 1024
+     - 0
+     - 16
+     - -64
+     - 576
+     - 576
+     - -64
+   * - 1
+     - -5
+     - 32
+     - 1007
+     - -10
+     - 17
+     - -65
+     - 612
+     - 539
+     - -62
+   * - 2
+     - -11
+     - 66
+     - 988
+     - -19
+     - 18
+     - -66
+     - 647
+     - 503
+     - -60
+   * - 3
+     - -16
+     - 100
+     - 968
+     - -28
+     - 19
+     - -66
+     - 681
+     - 467
+     - -58
+   * - 4
+     - -21
+     - 135
+     - 945
+     - -35
+     - 20
+     - -65
+     - 715
+     - 429
+     - -55
+   * - 5
+     - -26
+     - 171
+     - 920
+     - -41
+     - 21
+     - -64
+     - 748
+     - 392
+     - -52
+   * - 6
+     - -31
+     - 207
+     - 895
+     - -47
+     - 22
+     - -62
+     - 780
+     - 354
+     - -48
+   * - 7
+     - -36
+     - 243
+     - 869
+     - -52
+     - 23
+     - -59
+     - 810
+     - 317
+     - -44
+   * - 8
+     - -40
+     - 280
+     - 840
+     - -56
+     - 24
+     - -56
+     - 840
+     - 280
+     - -40
+   * - 9
+     - -44
+     - 317
+     - 810
+     - -59
+     - 25
+     - -52
+     - 868
+     - 244
+     - -36
+   * - 10
+     - -48
+     - 354
+     - 780
+     - -62
+     - 26
+     - -47
+     - 895
+     - 207
+     - -31
+   * - 11
+     - -52
+     - 392
+     - 748
+     - -64
+     - 27
+     - -41
+     - 921
+     - 170
+     - -26
+   * - 12
+     - -55
+     - 429
+     - 715
+     - -65
+     - 28
+     - -35
+     - 945
+     - 135
+     - -21
+   * - 13
+     - -58
+     - 466
+     - 682
+     - -66
+     - 29
+     - -28
+     - 967
+     - 101
+     - -16
+   * - 14
+     - -60
+     - 503
+     - 647
+     - -66
+     - 30
+     - -19
+     - 988
+     - 66
+     - -11
+   * - 15
+     - -62
+     - 540
+     - 611
+     - -65
+     - 31
+     - -10
+     - 1007
+     - 32
+     - -5
+
+The interpolated samples ``x`` of block ``n`` are in stage 4.
+
+DC removal
+----------
+
+Each lane keeps a mean ``m`` (signed, 32 bits, weight 2^-20 code), an error register ``e``
+(signed, 32 bits) and a rounded mean ``mr`` (signed, 16 bits, weight 2^-4 code). ``S_n`` is the sum of the ``2P`` values ``x`` of block ``n`` and
+``B_n = S_n * 2^(16 - log2(2P))``, the block mean in the units of ``m``. With ``s`` the registered
+``ctl_fe_dc_shift`` during cycle ``k``, the registers move as follows at the end of cycle ``k``:
+
+.. code-block:: text
+
+   e(k+1)  = 0                        if s = 0 or k < 7
+             B(k-7) - m(k)            otherwise
+   m(k+1)  = 0                        if s = 0
+             m(k) + (e(k) >> s)       otherwise
+   mr(k+1) = (m(k) + 2^15) >> 16
+
+All shifts are arithmetic (floor). ``e``, ``m`` and ``mr`` are 0 at reset, and "k < 7" refers to
+cycles counted from cycle 0 after the latest reset, so sums of blocks from before the reset never
+enter. The DC-free sample of block ``n`` is formed in stage 5 with the value of ``mr`` during cycle
+``n + 4``:
+
+.. code-block:: text
+
+   y = sat13(x - mr(n+4))
+
+where ``sat13`` clamps to -4,096 and 4,095. Block ``n`` first affects ``mr`` during cycle
+``n + 10``, so it first corrects block ``n + 6``. The loop from ``m`` back to ``m`` takes two cycles,
+which leaves it stable for every ``s`` from 1 to 15. The time constant is about ``2^s`` cycles.
+Setting ``s`` to 0 clears ``m`` and ``e`` and passes ``x`` unchanged.
+
+Gram-Schmidt orthogonalization
+------------------------------
+
+Polarization X takes ``I = y`` of XI and ``Q = y`` of XQ, and Y likewise takes YI and YQ. Each
+polarization has a correlation coefficient ``c`` and a gain ``g``, held as 32-bit accumulators
+``C`` and ``G`` of weight 2^-30. Their top halves ``c16 = C >> 16`` (signed) and ``g16 = G >> 16``
+(0 to 32,767) are registered once before use and multiply each sample pair of a block:
+
+.. code-block:: text
+
+   stage 6:  pc = c16(n+5) * I                    (29-bit product)
+   stage 7:  qr = (pc + 2^13) >> 14
+   stage 8:  q1 = sat13(Q - qr)
+   stage 9:  pg = g16(n+8) * q1
+   stage 10: qo = sat13((pg + 2^13) >> 14)
+   stage 11: out_I = sat10((I + 2) >> 2),  out_Q = sat10((qo + 2) >> 2)
+
+``c16(n+5)`` is the registered value during cycle ``n + 5``, and ``sat10`` clamps to -512 and 511.
+``I`` is passed along unchanged from stage 5 to stage 11.
+
+The adaptation is sign-error LMS without normalization, so it needs no divider. The correlation
+drives the I component out of ``q1`` and the gain drives the mean magnitudes of ``I`` and ``qo``
+together. Each term is registered one stage after its operands, and each sum takes three further
+cycles:
+
+.. code-block:: text
+
+   stage 9:  tc_j = I_j if q1_j > 0,  -I_j if q1_j < 0,  0 if q1_j = 0   (I, q1 of stage 8)
+   stage 11: tg_j = |I_j| - |qo_j|                                       (I, qo of stage 10)
+   stage 12: Ec = sum of tc_j over the block
+   stage 13: Dc = floor(Ec * 2^(K - s))
+   stage 14: Eg = sum of tg_j over the block
+   stage 15: Dg = floor(Eg * 2^(K - s))
+
+Here ``K = 16 - log2(2P)`` (12, 11, 10 and 9 for ``P`` = 8, 16, 32 and 64) and ``s`` is the
+registered ``ctl_fe_gs_shift`` in the cycle before the ``D`` register is written (cycle ``n + 12``
+for ``Dc`` of block ``n``). ``Dc`` and ``Dg`` are zero for blocks from before the latest reset. With
+``gs_en`` the registered ``ctl_fe_gs_en``, the accumulators move at the end of cycle ``k``:
+
+.. code-block:: text
+
+   C(k+1)   = 0                                     if gs_en(k) = 0
+              clamp(C(k) + Dc(k), -2^31, 2^31 - 1)  otherwise
+   G(k+1)   = 2^30                                  if gs_en(k) = 0
+              clamp(G(k) + Dg(k), 0, 2^31 - 1)      otherwise
+   c16(k+1) = C(k) >> 16
+   g16(k+1) = G(k) >> 16
+
+So ``C`` includes block ``n`` from cycle ``n + 14`` and ``c16`` from cycle ``n + 15``, and ``G``
+includes it from cycle ``n + 16`` and ``g16`` from cycle ``n + 17``. At reset ``C = 0``,
+``G = 2^30``, ``c16 = 0`` and ``g16 = 16,384``, which is the transparent setting, and ``gs_en`` low
+holds them there.
+
+.. list-table:: Loop delays (block in stage 5 or 8 to the first block that uses its update)
+   :header-rows: 1
+
+   * - Loop
+     - Cycles
+     - Symbols at P = 8
+     - P = 16
+     - P = 32
+     - P = 64
+   * - Correlation ``c``
+     - 10
+     - 80
+     - 160
+     - 320
+     - 640
+   * - Gain ``g``
+     - 9
+     - 72
+     - 144
+     - 288
+     - 576
+   * - DC mean ``m`` (``m`` to ``m``)
+     - 2
+     - 16
+     - 32
+     - 64
+     - 128
+
+The loop gain per cycle is about ``E|I| * 2^(-14 - s)``, with ``E|I|`` in stage-5 units. At a
+typical input level of 32 codes rms (``E|I|`` near 400) ``s`` = 0 gives a gain of 0.025 and a time
+constant of 40 cycles. Inputs near full scale need ``s`` of 2 or more to keep the loop stable.
+
+Overrange counters
+------------------
+
+Each lane counts its valid samples at code -128 or 127 in a 16-bit counter that saturates at
+65,535. The count of block ``n`` is complete in cycle ``n + 4`` and is added at the end of that
+cycle. A ``ctl_fe_ovr_clear`` pulse in cycle ``k`` makes the counter 0 during cycle ``k + 1``, and
+the block that would have been added at the end of cycle ``k`` is dropped. The counters are 0 at
+reset and ignore blocks from before it.
+
+Reset
+-----
+
+All control state is reset: the configuration copies, the valid pipeline, the deskew history
+(zero samples), ``m``, ``e``, ``mr``, ``C``, ``G``, ``c16``, ``g16`` and the counters. ``fe_valid``
+is low from reset until cycle 11 and high from then on. Output samples while ``fe_valid`` is low
+carry no meaning. Block 0 is the first block the unit accepts after reset.
