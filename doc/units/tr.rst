@@ -1,0 +1,467 @@
+Timing recovery (sbr_tr)
+========================
+
+The timing recovery unit resamples the fixed-rate input stream at the
+transmitter's symbol clock. A numerically controlled oscillator (NCO) places
+two interpolants per symbol on the input time axis, a cubic Farrow
+interpolator computes them, and a clock-tone detector on the interpolator
+output steers the NCO through a second-order loop filter. Each input cycle
+yields P - 1, P or P + 1 whole symbols. An elastic buffer collects them and
+emits beats of exactly W = P + 1 symbols, each tagged with the stream index of
+its first symbol.
+
+All arithmetic below is on integers. ``>>>`` is an arithmetic right shift
+(rounding toward minus infinity), ``floor`` likewise, and ``sat(v, lo, hi)``
+clamps v to the range [lo, hi].
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``tr_in_valid``
+     - in
+     - 1
+     - input cycle holds samples; a cycle with it low is processed as zeros
+   * - ``tr_in_xi``, ``tr_in_xq``, ``tr_in_yi``, ``tr_in_yq``
+     - in
+     - 2P x 10
+     - input samples at about two per symbol, element 0 earliest
+   * - ``ctl_tr_kp``
+     - in
+     - 4
+     - proportional gain as a right shift (recommended reset value 3)
+   * - ``ctl_tr_ki``
+     - in
+     - 4
+     - integral gain as a right shift (recommended reset value 9)
+   * - ``seq_tr_en``
+     - in
+     - 1
+     - loop enable; low clears the loop filter and runs the NCO at its nominal rate
+   * - ``tr_valid``
+     - out
+     - 1
+     - one cycle per output beat
+   * - ``tr_index``
+     - out
+     - 32
+     - stream index of symbol 0 of the beat
+   * - ``tr_xi``, ``tr_xq``, ``tr_yi``, ``tr_yq``
+     - out
+     - 2W x 10
+     - sample 2m is the on-time sample of symbol m, 2m + 1 the half-symbol sample after it
+   * - ``tr_tone_valid``
+     - out
+     - 1
+     - one cycle per tone sub-block
+   * - ``tr_tone_mag``
+     - out
+     - 16
+     - clock-tone magnitude of the sub-block
+   * - ``tr_sts_lock``
+     - out
+     - 1
+     - loop lock indicator
+   * - ``tr_sts_freq``
+     - out
+     - 24
+     - loop filter integrator (frequency word)
+
+Cycles and blocks
+-----------------
+
+Clock cycles are numbered from 0, the first cycle in which ``rst_n`` is high.
+Input block c is the set of 2P samples presented in cycle c, with sample
+values forced to zero when ``tr_in_valid`` is low in that cycle. The input
+sample stream is ``x[2P*c + k] = block c, element k``, separately for each of
+the four lanes. Samples with a negative index (before reset ended) are zero.
+
+NCO block c is the set of interpolants computed from the samples of input
+block c and its neighbours. The NCO advances exactly once per clock cycle, so
+the block numbering of input, NCO and interpolator output is the same.
+
+A loop block is ``NB = max(1, 64 / P)`` consecutive NCO blocks, about 64
+symbols at every P. Loop block B holds NCO blocks ``B*NB`` to ``B*NB + NB - 1``.
+A tone sub-block is 8 consecutive loop blocks (sub-block S holds loop blocks
+``8S`` to ``8S + 7``), about 512 symbols. At 200 ppm the clock tone turns by
+0.1 of a cycle over a sub-block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - NB (cycles per loop block)
+     - cycles per tone sub-block
+   * - 8
+     - 8
+     - 64
+   * - 16
+     - 4
+     - 32
+   * - 32
+     - 2
+     - 16
+   * - 64
+     - 1
+     - 8
+
+NCO
+---
+
+Positions are measured in input sample periods with 24 fraction bits. NCO
+block c has a phase ``phase_c`` (unsigned, 26 bits, the position of the
+on-time sample of its first symbol relative to sample ``2P*c``) and a spacing
+word ``f_c`` (signed 16 bits). The interpolant spacing is ``1 + f_c * 2^-24``
+input samples, so the symbol spacing is twice that. ``phase_0 = 0``.
+
+Interpolant j of block c (j = 0 to 2P + 1) sits at position
+``2P*c + j + a_j * 2^-24`` with
+
+::
+
+   a_j    = phase_c + j * f_c                  (signed, exact)
+   off_j  = a_j >>> 24                         (always -1, 0, 1 or 2)
+   mu_j   = (a_j mod 2^24) >> 14               (10 bits, truncated)
+   base_j = j + off_j
+
+The number of symbols ``n_c`` of block c and the next phase follow from three
+candidates, all in units of 2^-24 samples:
+
+::
+
+   c0 = phase_c - 2^25 + 2*(P-1)*f_c
+   c1 = phase_c + 2*P*f_c
+   c2 = phase_c + 2^25 + 2*(P+1)*f_c
+
+   if c0 >= 0:      n_c = P - 1, phase_(c+1) = c0
+   else if c1 >= 0: n_c = P,     phase_(c+1) = c1
+   else:            n_c = P + 1, phase_(c+1) = c2
+
+Symbol m of the block is emitted when its on-time position is inside the
+block (before sample ``2P*(c+1)``), so interpolants j = 0 to ``2n_c - 1`` are
+valid and the others are forced to zero. The phase stays in [0, 2 + 2^-9)
+and ``|f_c| <= 2^14`` keeps every offset in {-1, 0, 1, 2}, so each output lane j
+chooses among four basepoints ``j - 1`` to ``j + 2`` (input samples ``j - 2``
+to ``j + 4``) instead of the whole window.
+
+The frequency word is ``f_c = u >>> 8``, where u is the loop filter output
+current for block c (see Loop timing). The phase loop is one narrow add per
+candidate and a sign select.
+
+Farrow interpolator
+-------------------
+
+The interpolator is a cubic convolution kernel (Catmull-Rom, a = -1/2) in
+Farrow form. For interpolant j with basepoint b, take the four samples
+``s_m = x[2P*c + b + m]`` for m = -1, 0, 1, 2 of the same lane, and form the
+doubled coefficients
+
+::
+
+   d1 = s1 - s_m1
+   d2 = 2*s_m1 - 5*s0 + 4*s1 - s2
+   d3 = 3*s0 - 3*s1 + s2 - s_m1
+
+The powers of the fractional interval and the interpolant are
+
+::
+
+   m1 = mu_j                                   (0 to 1023)
+   m2 = (m1 * m1) >> 10
+   m3 = (m2 * m1) >> 10
+   acc = s0 * 2^11 + d1 * m1 + d2 * m2 + d3 * m3
+   y   = sat((acc + 2^10) >>> 11, -512, 511)
+
+which is ``s0 + (d1*mu + d2*mu^2 + d3*mu^3) / 2`` with mu = m1 / 1024,
+rounded half up and saturated to 10 bits. Interpolants ``2m`` and ``2m + 1``
+are the on-time and half-symbol samples of symbol m of the block. The same
+positions and fractions serve all four lanes.
+
+Clock-tone detector
+-------------------
+
+The detector is the two-samples-per-symbol form of the Godard tone: its real
+part is the alternating sum of the sample power and its imaginary part the
+alternating sum of the lag-one correlation (the Gardner term). Both
+polarizations are added. The detector sees each interpolant reduced to 8 bits,
+``v = y >>> 2``. For NCO block c with interpolants ``v_j`` (zero for j >= 2n_c)
+and ``v_-1``, the last valid interpolant (lane ``2n - 1``) of the previous block
+(zero for block 0):
+
+::
+
+   r_j = vxi_j^2 + vxq_j^2 + vyi_j^2 + vyq_j^2
+   q_j = vxi_j*vxi_(j+1) + vxq_j*vxq_(j+1) + vyi_j*vyi_(j+1) + vyq_j*vyq_(j+1)
+   R_c = sum over j = 0 .. 2P+1 of (-1)^j * r_j
+   Q_c = sum over j = -1 .. 2P of (-1)^j * q_j
+
+The pair that straddles two blocks is included (as j = -1, with a minus
+sign), so that the sum runs over the unbroken interpolant stream. Dropping it
+would leave one unpaired positive term per block, which biases the tone and
+doubles its noise at P = 8. The loop tone of loop block B is ``(RB, QB)``, the
+sums of ``R_c`` and ``Q_c`` over its NB blocks (28-bit signed). With the tone
+written as ``RB + i*QB`` its angle is ``-2*pi*tau``, where tau is the delay of
+the on-time interpolants behind the symbol centres in symbols.
+
+Tone angle and magnitude
+------------------------
+
+The loop tone is normalized and its angle taken by a CORDIC. The shift s is
+the smallest value in 0 to 14 such that both ``RB >>> s`` and ``QB >>> s`` lie
+in [-8192, 8191]. Then ``x = RB >>> s`` and ``y = QB >>> s``.
+
+The CORDIC works on signed integers wide enough that nothing wraps, and keeps
+a 16-bit angle z in units of 2^-16 turn, modulo 2^16. With N iterations:
+
+::
+
+   if x < 0:  x = -x, y = -y, z = 32768
+   else:      z = 0
+   for i = 0 .. N-1:
+     if y >= 0:  x, y, z = x + (y >>> i), y - (x >>> i), z + A_i
+     else:       x, y, z = x - (y >>> i), y + (x >>> i), z - A_i
+
+with ``A = 8192, 4836, 2555, 1297, 651, 326, 163, 81`` (the right-hand sides
+use the values before the iteration). The loop angle uses N = 6 and the phase
+error e is z read as a signed 16-bit number. The last iteration step (326,
+0.03 rad) is well below the tone noise of a loop block (about 650, 0.06 rad).
+
+The tone magnitude uses the sub-block sums ``RS`` and ``QS`` (sums of RB and
+QB over the 8 loop blocks of the sub-block) with N = 8,
+``x = sat(RS >>> 4, -32767, 32767)`` and ``y = sat(QS >>> 4, -32767, 32767)``,
+and ``tr_tone_mag = min(x_final, 65535)``. The CORDIC gain (1.6467) is not
+removed. The blind dispersion scan adds these magnitudes over its dwell.
+
+Loop filter
+-----------
+
+The loop filter keeps an unwrapped phase error X (signed, 2^-16 turn, range
+[-65536, 65536]), an integrator I and an output u (both signed 24-bit in units
+of 2^-32 input sample per interpolant), the lock bit and two run counters. All
+are 0 after reset. It runs once per loop block, in two steps.
+
+The first step takes the phase error e of the loop block:
+
+::
+
+   if lock:  X = e
+   else:     X = sat(X + d, -65536, 65536),  d = (e - X) mod 2^16 read as signed 16-bit
+
+While the loop is not locked, X follows the tone through whole turns, so a
+frequency offset during pull-in drives the integrator steadily instead of
+through a sawtooth. Without it, a start half a symbol off at P = 64 can make
+the loop run away to a false frequency. Once locked, X is the wrapped error and
+a noise burst cannot move the timing by a whole symbol. The lock counters are
+updated in the same step (see Lock indicator).
+
+The second step, one cycle later, is the proportional-integral update:
+
+::
+
+   g   = X * 256
+   inc = g >>> ctl_tr_ki
+   prp = g >>> ctl_tr_kp
+   u   = sat(I + inc + prp, -2^22, 2^22 - 1)
+   I   = sat(I + inc,       -2^22, 2^22 - 1)
+
+Both right-hand sides use the integrator before the update. In any cycle in
+which ``seq_tr_en`` is low, X, I, u, the lock bit and the run counters are set
+to zero, and a step falling in that cycle is dropped (a dropped first step
+also drops its second step). The NCO then runs at the nominal spacing.
+``tr_sts_freq`` is I. At lock ``-I * 2^-32`` is the offset of the symbol clock
+from the nominal rate of two input samples per symbol (positive when the input
+carries more than P symbols per cycle), so +200 ppm reads about -859,000.
+
+The recommended gains are ``ctl_tr_kp = 3`` and ``ctl_tr_ki = 9``, a
+proportional gain of 2^5 and an integral gain of 2^-1 in units of 2^-32 per
+2^-16 turn per loop block. They were chosen with the C++ reference model on
+root-raised-cosine QPSK (roll-off 0.2, about 25 dB SNR), over start phases of
+0, 1/4, 1/2 and 3/4 symbol and offsets of +200, -200 and 0 ppm:
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - slowest lock (symbols)
+     - lock drops after lock
+   * - 8
+     - 12,528
+     - none
+   * - 16
+     - 12,384
+     - none
+   * - 64
+     - 10,688
+     - none
+
+kp = 2 (ki = 9) locks faster at P = 8 but drops lock at P = 64, where the
+16-cycle delay is 1,024 symbols. ki = 10 is stable everywhere but needs up to
+20,000 symbols.
+
+Lock indicator
+--------------
+
+Each first step classifies e as good (``|e| < 4096``, 1/16 turn) or bad
+(``|e| >= 8192``). The good run counts consecutive good errors (up to 16) and
+the bad run consecutive bad errors (up to 4); an error of the other kind
+clears a run. ``tr_sts_lock`` rises with the error that brings the good run to
+16 and falls with the error that brings the bad run to 4. The step uses the
+lock bit from before the error for the choice of X.
+
+Loop timing
+-----------
+
+For loop block B with last NCO block ``c_end = B*NB + NB - 1``, the first step
+runs in cycle ``c_end + 15`` and the second in cycle ``c_end + 16``, and
+``seq_tr_en`` is sampled in those cycles. The value of u after the loop filter
+activity of cycle t (update, clear or hold) is the one used by NCO block t,
+both for ``f_t`` and for the step to ``phase_(t+1)``.
+
+The loop delay is therefore 16 cycles from the last NCO block of a loop block
+to the first NCO block that uses its update. Counted from the detector input,
+the interpolants of block ``c_end`` enter the detector in cycle ``c_end + 7``,
+the NCO loads the new word in cycle ``c_end + 17`` and places block
+``c_end + 16`` with it in cycle ``c_end + 18``, whose interpolants reach the
+detector in cycle ``c_end + 23``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - loop delay (cycles)
+     - loop delay (symbols)
+     - loop block (symbols)
+   * - 8
+     - 16
+     - 128
+     - 64
+   * - 16
+     - 16
+     - 256
+     - 64
+   * - 32
+     - 16
+     - 512
+     - 64
+   * - 64
+     - 16
+     - 1,024
+     - 64
+
+A tone magnitude for sub-block S is output with ``tr_tone_valid`` high in
+cycle ``c_last + 18``, where ``c_last`` is the last NCO block of the sub-block.
+
+Elastic buffer
+--------------
+
+The elastic buffer is a register array of 2W - 1 symbol entries (17 at P = 8,
+129 at P = 64), each holding the two interpolants of all four lanes (80 bits).
+Its fill F is 0 after reset. NCO block c reaches the buffer in cycle c + 8:
+
+::
+
+   emit = (F >= W)
+   if emit:  output entries 0 .. W-1 as a beat, move entries W .. 2W-2 down by W, F = F - W
+   append the n_c symbols of block c at entries F .. F + n_c - 1, F = F + n_c
+
+A beat decided for block c appears on ``tr_*`` with ``tr_valid`` high in cycle
+c + 9. ``tr_index`` is 0 for the first beat after reset and grows by W per
+beat, modulo 2^32. Symbol i after reset (counting every emitted symbol of
+NCO blocks 0, 1, 2 and so on in order) is lane ``i - tr_index`` of the beat
+that carries it.
+
+Before an append F is at most 2W - 1 without an output (F was below W and
+n_c <= W) and at most F itself with one, so the fill never exceeds 2W - 1 and
+the appended symbols always fit. A beat is output only with W symbols
+present, so the buffer never underflows. The write position is the
+post-output fill, so each output lane reads a fixed entry and only the write
+side needs a shifter, one barrel shift of the block's W symbol slots by F.
+Because P - 1 to P + 1 symbols arrive per cycle and W leave per beat, the
+beat rate is between (P - 1)/W and 1 per cycle.
+
+Latency and pipeline
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Block c state
+   * - c
+     - input block c at the ports
+   * - c + 2
+     - NCO phase register holds phase_c
+   * - c + 7
+     - interpolants of block c registered (detector input)
+   * - c + 8
+     - elastic buffer write of block c
+   * - c + 9
+     - earliest beat holding symbols of block c
+   * - c_end + 15
+     - loop filter first step (phase error of the loop block ending with block c_end)
+   * - c_end + 16
+     - loop filter second step, u used by NCO block c_end + 16
+
+Reset
+-----
+
+``rst_n`` clears the NCO phase, the loop filter, the lock state, the tone
+accumulators, the elastic buffer fill, the pipeline valid flags and the index
+counter. Beats restart at index 0 with the samples of input block 0 (the first
+cycle after reset). The first beat is output in cycle 11, because the buffer
+holds W symbols only after blocks 0 and 1. The inputs are taken in every cycle
+from cycle 0 on, and the NCO advances in every cycle whether or not
+``tr_in_valid`` is high.
+
+Verification
+------------
+
+The unit tests drive root-raised-cosine QPSK (roll-off 0.2, both
+polarizations, about 24 dB SNR per sample) sampled at two samples per symbol
+with a sampling offset, and compare in every cycle ``tr_valid``, every beat
+(index and all samples), ``tr_tone_valid`` and ``tr_tone_mag``,
+``tr_sts_lock`` and ``tr_sts_freq`` against a C++ model written from this
+section. Each test runs five phases, each started by a reset in mid-traffic:
++200 ppm, the loop held by ``seq_tr_en`` for 100 cycles and released, -200 ppm,
+0 ppm with kp = 2 and ki = 8 followed by 2% of input cycles with
+``tr_in_valid`` low, and +150 ppm with a second reset during pull-in. Every
+phase must reach lock within 2^14 symbols and keep it, read the offset from
+``tr_sts_freq`` within 25 ppm, show P + 1 blocks at a positive offset and
+P - 1 blocks at a negative one, and show no block of the opposite kind while
+locked.
+
+The bound checker ``sbr_tr_chk`` asserts that every block holds P - 1 to
+P + 1 symbols, that every NCO symbol reaches the elastic buffer, that the fill
+equals the symbols written less those emitted, that the buffer neither
+overflows nor underflows, that a beat follows every output decision, and that
+``tr_index`` advances by exactly W per beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - P
+     - lock (symbols) at +200, +200 after hold, -200, 0, +150 ppm
+     - Result
+   * - ``tr_p8``
+     - 8
+     - 8,568 / 9,616 / 10,744 / 2,360 / 8,440
+     - passes
+   * - ``tr_p16``
+     - 16
+     - 8,560 / 7,904 / 11,376 / 2,480 / 6,768
+     - passes
+   * - same testbench, outside CI
+     - 64
+     - 7,040 / 8,192 / 9,088 / 15,936 / 8,960
+     - passes
+
+The P = 64 build takes about 4.5 minutes, so it is not part of the unit test
+list. Its 0 ppm phase uses kp = 2, which is close to the stability limit at
+P = 64.

@@ -1,0 +1,93 @@
+module sbr_tr_chk #(
+    parameter P = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic nco_valid,
+    input logic [1:0] nco_count,
+    input logic interp_valid,
+    input logic [1:0] interp_count,
+    input logic [7:0] eb_fill,
+    input logic [7:0] eb_write_count,
+    input logic eb_emit,
+    input logic tr_valid,
+    input logic [31:0] tr_index
+);
+
+  localparam int W = P + 1;
+  localparam int DEPTH = 2 * W - 1;
+  localparam int NCO_TO_EB = 4;
+
+  // running symbol counts
+  longint nco_symbols;
+  longint interp_symbols;
+  longint written;
+  longint emitted;
+  longint beats;
+  longint nco_history[NCO_TO_EB];
+
+  function automatic int symbols(input logic [1:0] code);
+    return P - 1 + int'(code);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_symbols <= 0;
+      interp_symbols <= 0;
+      written <= 0;
+      emitted <= 0;
+      beats <= 0;
+      for (int i = 0; i < NCO_TO_EB; i++) nco_history[i] <= 0;
+    end else begin
+      if (nco_valid) nco_symbols <= nco_symbols + symbols(nco_count);
+      if (interp_valid) interp_symbols <= interp_symbols + symbols(interp_count);
+      written <= written + eb_write_count;
+      if (eb_emit) emitted <= emitted + W;
+      if (tr_valid) beats <= beats + 1;
+      nco_history[0] <= nco_symbols;
+      for (int i = 1; i < NCO_TO_EB; i++) nco_history[i] <= nco_history[i-1];
+    end
+  end
+
+  // every block holds P - 1 to P + 1 symbols
+  a_nco_count :
+  assert property (@(posedge clk) disable iff (!rst_n) nco_valid |-> nco_count <= 2'd2);
+
+  // every nco symbol reaches the elastic buffer, none is added
+  a_nco_to_eb :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_symbols == nco_history[NCO_TO_EB-1]);
+
+  // the buffer holds exactly what was written and not emitted
+  a_conserve :
+  assert property (@(posedge clk) disable iff (!rst_n) longint'(eb_fill) == written - emitted);
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) eb_fill <= DEPTH);
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) eb_emit |-> eb_fill >= W);
+
+  // one beat per emit, indices without gap or repeat
+  a_beat_follows_emit :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_valid == $past(eb_emit));
+
+  a_index :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_valid |-> tr_index == 32'(beats * W));
+
+endmodule
+
+bind sbr_tr sbr_tr_chk #(
+    .P(P)
+) u_sbr_tr_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .nco_valid     (nco_valid),
+    .nco_count     (nco_count),
+    .interp_valid  (interp_valid),
+    .interp_count  (interp_count),
+    .eb_fill       (eb_fill),
+    .eb_write_count(eb_write_count),
+    .eb_emit       (eb_emit),
+    .tr_valid      (tr_valid),
+    .tr_index      (tr_index)
+);

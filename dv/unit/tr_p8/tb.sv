@@ -1,0 +1,249 @@
+`timescale 1ns / 1ps
+
+module tb;
+
+  parameter int P = 8;
+  localparam int W = P + 1;
+  localparam int SW = 10;
+  localparam int NS = 2 * P;
+  localparam int LOCK_CYCLES = 16384 / P;
+
+  import "DPI-C" function void tr_model_reset(input int p);
+  import "DPI-C" function void tr_model_set_input(input int lane, input int k, input int value);
+  import "DPI-C" function void tr_model_step(input int valid, input int seq_en, input int kp, input int ki);
+  import "DPI-C" function int tr_model_beat_valid();
+  import "DPI-C" function int tr_model_beat_index();
+  import "DPI-C" function int tr_model_beat_sample(input int lane, input int k);
+  import "DPI-C" function int tr_model_tone_valid();
+  import "DPI-C" function int tr_model_tone_mag();
+  import "DPI-C" function int tr_model_lock();
+  import "DPI-C" function int tr_model_freq();
+  import "DPI-C" function void tr_source_init(input real ppm, input real start, input int seed, input real amp,
+                                              input real noise);
+  import "DPI-C" function int tr_source_sample(input longint n, input int comp);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic tr_in_valid = 1'b0;
+  logic [NS*SW-1:0] tr_in_lane[4];
+  logic [3:0] ctl_tr_kp = 4'd3;
+  logic [3:0] ctl_tr_ki = 4'd9;
+  logic seq_tr_en = 1'b1;
+  logic seq_request = 1'b1;
+
+  wire tr_valid;
+  wire [31:0] tr_index;
+  wire [2*W*SW-1:0] tr_lane[4];
+  wire tr_tone_valid;
+  wire [15:0] tr_tone_mag;
+  wire tr_sts_lock;
+  wire [23:0] tr_sts_freq;
+
+  always #1 clk = ~clk;
+
+  sbr_tr #(
+      .P(P)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tr_in_valid  (tr_in_valid),
+      .tr_in_xi     (tr_in_lane[0]),
+      .tr_in_xq     (tr_in_lane[1]),
+      .tr_in_yi     (tr_in_lane[2]),
+      .tr_in_yq     (tr_in_lane[3]),
+      .ctl_tr_kp    (ctl_tr_kp),
+      .ctl_tr_ki    (ctl_tr_ki),
+      .seq_tr_en    (seq_tr_en),
+      .tr_valid     (tr_valid),
+      .tr_index     (tr_index),
+      .tr_xi        (tr_lane[0]),
+      .tr_xq        (tr_lane[1]),
+      .tr_yi        (tr_lane[2]),
+      .tr_yq        (tr_lane[3]),
+      .tr_tone_valid(tr_tone_valid),
+      .tr_tone_mag  (tr_tone_mag),
+      .tr_sts_lock  (tr_sts_lock),
+      .tr_sts_freq  (tr_sts_freq)
+  );
+
+  // test state
+  longint source_n = 0;
+  int cycle = 0;
+  int beats = 0;
+  int tones = 0;
+  int lock_cycle = -1;
+  int lock_drops = 0;
+  int block_hist[3];
+  int locked_hist[3];
+  int gap_percent = 0;
+
+  // symbols per block as seen inside the design
+  always @(posedge clk) begin
+    if (rst_n && dut.interp_valid) block_hist[dut.interp_count] <= block_hist[dut.interp_count] + 1;
+    if (rst_n && dut.interp_valid && tr_sts_lock) locked_hist[dut.interp_count] <= locked_hist[dut.interp_count] + 1;
+  end
+
+  task automatic fail(input string what, input longint expected, input longint seen);
+    $display("MISMATCH cycle %0d: %s expected %0d seen %0d", cycle, what, expected, seen);
+    $fatal(1, "tr test failed");
+  endtask
+
+  task automatic check_outputs();
+    int mv;
+    mv = tr_model_beat_valid();
+    if (int'(tr_valid) != mv) fail("tr_valid", mv, tr_valid);
+    if (mv != 0) begin
+      if (tr_index != 32'(tr_model_beat_index())) fail("tr_index", tr_model_beat_index(), tr_index);
+      for (int l = 0; l < 4; l++) begin
+        for (int k = 0; k < 2 * W; k++) begin
+          int seen;
+          seen = int'($signed(tr_lane[l][SW*k+:SW]));
+          if (seen != tr_model_beat_sample(l, k)) begin
+            $display("beat index %0d lane %0d sample %0d", tr_index, l, k);
+            fail("beat sample", tr_model_beat_sample(l, k), seen);
+          end
+        end
+      end
+      beats++;
+    end
+    if (int'(tr_tone_valid) != tr_model_tone_valid()) fail("tr_tone_valid", tr_model_tone_valid(), tr_tone_valid);
+    if (tr_tone_valid && int'(tr_tone_mag) != tr_model_tone_mag()) fail("tr_tone_mag", tr_model_tone_mag(), tr_tone_mag);
+    if (tr_tone_valid) tones++;
+    if (int'(tr_sts_lock) != tr_model_lock()) fail("tr_sts_lock", tr_model_lock(), tr_sts_lock);
+    if (int'($signed(tr_sts_freq)) != tr_model_freq()) fail("tr_sts_freq", tr_model_freq(), $signed(tr_sts_freq));
+    if (tr_sts_lock && lock_cycle < 0) lock_cycle = cycle;
+    if (!tr_sts_lock && lock_cycle >= 0) lock_drops++;
+  endtask
+
+  // one cycle: compare, drive the next block, step the model
+  task automatic tick();
+    int valid;
+    @(negedge clk);
+    check_outputs();
+    seq_tr_en = seq_request;
+    valid = ($urandom_range(99) < gap_percent) ? 0 : 1;
+    tr_in_valid = valid[0];
+    for (int k = 0; k < NS; k++) begin
+      for (int l = 0; l < 4; l++) begin
+        int v;
+        v = tr_source_sample(source_n + k, l);
+        tr_in_lane[l][SW*k+:SW] = v[SW-1:0];
+        tr_model_set_input(l, k, v);
+      end
+    end
+    source_n += NS;
+    tr_model_step(valid, int'(seq_tr_en), int'(ctl_tr_kp), int'(ctl_tr_ki));
+    cycle++;
+  endtask
+
+  // reset while the source keeps running
+  task automatic apply_reset(input int hold);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (hold) begin
+      @(negedge clk);
+      tr_in_valid = 1'b1;
+      for (int l = 0; l < 4; l++) tr_in_lane[l] = {NS * SW{1'b1}};
+      source_n += NS;
+    end
+    rst_n = 1'b1;
+    tr_model_reset(P);
+    cycle = 0;
+    lock_cycle = -1;
+    lock_drops = 0;
+    for (int i = 0; i < 3; i++) block_hist[i] = 0;
+    for (int i = 0; i < 3; i++) locked_hist[i] = 0;
+    // the first cycle after reset is driven at this same edge
+    check_outputs();
+    tr_in_valid = 1'b1;
+    for (int k = 0; k < NS; k++) begin
+      for (int l = 0; l < 4; l++) begin
+        int v;
+        v = tr_source_sample(source_n + k, l);
+        tr_in_lane[l][SW*k+:SW] = v[SW-1:0];
+        tr_model_set_input(l, k, v);
+      end
+    end
+    source_n += NS;
+    tr_model_step(1, int'(seq_tr_en), int'(ctl_tr_kp), int'(ctl_tr_ki));
+    cycle++;
+  endtask
+
+  task automatic expect_lock(input string name, input real ppm);
+    real freq_ppm;
+    freq_ppm = -real'($signed(tr_sts_freq)) * 1.0e6 / 4294967296.0;
+    $display("%s: lock at cycle %0d (%0d symbols), drops %0d, freq %.1f ppm, blocks %0d/%0d/%0d, beats %0d",
+             name, lock_cycle, lock_cycle * P, lock_drops, freq_ppm, block_hist[0], block_hist[1], block_hist[2],
+             beats);
+    if (lock_cycle < 0 || lock_cycle > LOCK_CYCLES) $fatal(1, "%s: no lock within 2^14 symbols", name);
+    if (lock_drops != 0 || !tr_sts_lock) $fatal(1, "%s: lock dropped", name);
+    if (freq_ppm < ppm - 25.0 || freq_ppm > ppm + 25.0) $fatal(1, "%s: frequency word off", name);
+    if (ppm > 100.0 && block_hist[2] == 0) $fatal(1, "%s: no P + 1 block", name);
+    if (ppm < -100.0 && block_hist[0] == 0) $fatal(1, "%s: no P - 1 block", name);
+    if (ppm > 100.0 && locked_hist[0] != 0) $fatal(1, "%s: P - 1 block in lock at a positive offset", name);
+    if (ppm < -100.0 && locked_hist[2] != 0) $fatal(1, "%s: P + 1 block in lock at a negative offset", name);
+  endtask
+
+  int run_cycles;
+
+  initial begin
+    for (int l = 0; l < 4; l++) tr_in_lane[l] = '0;
+    run_cycles = LOCK_CYCLES + 512;
+    tr_model_reset(P);
+
+    // +200 ppm, default gains
+    tr_source_init(200.0, 0.3, 11, 120.0, 8.0);
+    apply_reset(3);
+    repeat (run_cycles) tick();
+    expect_lock("+200 ppm", 200.0);
+
+    // loop held in mid-traffic, then released
+    seq_request = 1'b0;
+    repeat (100) tick();
+    if (tr_sts_lock || tr_sts_freq != 0) $fatal(1, "loop not held");
+    seq_request = 1'b1;
+    lock_cycle = -1;
+    lock_drops = 0;
+    begin
+      int start;
+      start = cycle;
+      repeat (run_cycles) tick();
+      lock_cycle = lock_cycle - start;
+      expect_lock("+200 ppm after hold", 200.0);
+    end
+
+    // reset in mid-traffic, -200 ppm
+    tr_source_init(-200.0, 0.55, 12, 110.0, 8.0);
+    repeat (37) tick();
+    apply_reset(4);
+    repeat (run_cycles) tick();
+    expect_lock("-200 ppm", -200.0);
+
+    // no offset, other gains, input gaps at the end
+    tr_source_init(0.0, 0.8, 13, 130.0, 8.0);
+    ctl_tr_kp = 4'd2;
+    ctl_tr_ki = 4'd8;
+    apply_reset(2);
+    repeat (run_cycles) tick();
+    expect_lock("0 ppm", 0.0);
+    gap_percent = 2;
+    repeat (200) tick();
+    gap_percent = 0;
+
+    // reset in the middle of pull-in, then traffic again
+    ctl_tr_kp = 4'd3;
+    ctl_tr_ki = 4'd9;
+    tr_source_init(150.0, 0.1, 14, 120.0, 8.0);
+    apply_reset(1);
+    repeat (300) tick();
+    apply_reset(5);
+    repeat (run_cycles) tick();
+    expect_lock("+150 ppm", 150.0);
+
+    if (tones == 0) $fatal(1, "no tone output");
+    $display("beats %0d tones %0d", beats, tones);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,112 @@
+`include "sbr_defs.vh"
+
+module sbr_tr_lf (
+    input clk,
+    input rst_n,
+
+    input enable,
+    input [`SBR_SHIFT_W-1:0] kp,
+    input [`SBR_SHIFT_W-1:0] ki,
+
+    // phase error, 2^-16 turn
+    input err_valid,
+    input signed [15:0] err,
+
+    output signed [15:0] freq,
+    output signed [`SBR_FREQ_W-1:0] integ,
+    output lock
+);
+
+  localparam FW = `SBR_FREQ_W;
+  localparam EW = 18;
+  localparam GW = EW + 8;
+  localparam SUMW = GW + 2;
+  localparam signed [EW:0] TURN_HI = 19'sd65536;
+  localparam signed [EW:0] TURN_LO = -19'sd65536;
+  localparam signed [SUMW-1:0] LIMIT_HI = (28'sd1 <<< 22) - 28'sd1;
+  localparam signed [SUMW-1:0] LIMIT_LO = -(28'sd1 <<< 22);
+  localparam signed [15:0] GOOD_LIMIT = 16'sd4096;
+  localparam signed [15:0] BAD_LIMIT = 16'sd8192;
+  localparam [4:0] GOOD_RUN = 5'd16;
+  localparam [2:0] BAD_RUN = 3'd4;
+
+  // unwrap while unlocked, so that pull-in sees no sawtooth
+  reg signed [EW-1:0] ext;
+  reg ext_valid;
+  reg [4:0] good_run;
+  reg [2:0] bad_run;
+  reg lock_r;
+
+  wire [15:0] wrap_diff = err - ext[15:0];
+  wire signed [EW:0] ext_sum = {ext[EW-1], ext} + {{(EW - 15) {wrap_diff[15]}}, wrap_diff};
+  wire signed [EW:0] ext_sat = (ext_sum > TURN_HI) ? TURN_HI : (ext_sum < TURN_LO) ? TURN_LO : ext_sum;
+  wire good = (err < GOOD_LIMIT) && (err > -GOOD_LIMIT);
+  wire bad = (err >= BAD_LIMIT) || (err <= -BAD_LIMIT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ext <= {EW{1'b0}};
+      ext_valid <= 1'b0;
+      good_run <= 5'd0;
+      bad_run <= 3'd0;
+      lock_r <= 1'b0;
+    end else if (!enable) begin
+      ext <= {EW{1'b0}};
+      ext_valid <= 1'b0;
+      good_run <= 5'd0;
+      bad_run <= 3'd0;
+      lock_r <= 1'b0;
+    end else begin
+      ext_valid <= err_valid;
+      if (err_valid) begin
+        ext <= lock_r ? {{(EW - 16) {err[15]}}, err} : ext_sat[EW-1:0];
+        good_run <= !good ? 5'd0 : (good_run == GOOD_RUN) ? good_run : good_run + 1'b1;
+        bad_run <= !bad ? 3'd0 : (bad_run == BAD_RUN) ? bad_run : bad_run + 1'b1;
+        if (!lock_r && good && good_run == GOOD_RUN - 1'b1) begin
+          lock_r <= 1'b1;
+        end else if (lock_r && bad && bad_run == BAD_RUN - 1'b1) begin
+          lock_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // proportional and integral paths
+  wire signed [GW-1:0] gained = {ext, 8'd0};
+  wire signed [GW-1:0] inc = gained >>> ki;
+  wire signed [GW-1:0] prop = gained >>> kp;
+
+  reg signed [FW-1:0] integ_r;
+  reg signed [FW-1:0] out_r;
+
+  wire signed [SUMW-1:0] integ_ext = {{(SUMW - FW) {integ_r[FW-1]}}, integ_r};
+  wire signed [SUMW-1:0] inc_ext = {{(SUMW - GW) {inc[GW-1]}}, inc};
+  wire signed [SUMW-1:0] prop_ext = {{(SUMW - GW) {prop[GW-1]}}, prop};
+  wire signed [SUMW-1:0] integ_sum = integ_ext + inc_ext;
+  wire signed [SUMW-1:0] out_sum = integ_ext + inc_ext + prop_ext;
+
+  wire signed [SUMW-1:0] integ_sat = (integ_sum > LIMIT_HI) ? LIMIT_HI :
+      (integ_sum < LIMIT_LO) ? LIMIT_LO : integ_sum;
+  wire signed [SUMW-1:0] out_sat = (out_sum > LIMIT_HI) ? LIMIT_HI :
+      (out_sum < LIMIT_LO) ? LIMIT_LO : out_sum;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integ_r <= {FW{1'b0}};
+      out_r   <= {FW{1'b0}};
+    end else if (!enable) begin
+      integ_r <= {FW{1'b0}};
+      out_r   <= {FW{1'b0}};
+    end else if (ext_valid) begin
+      integ_r <= integ_sat[FW-1:0];
+      out_r   <= out_sat[FW-1:0];
+    end
+  end
+
+  wire unused_sat = &{1'b0, integ_sat[SUMW-1:FW], out_sat[SUMW-1:FW], out_r[7:0], ext_sat[EW]};
+
+  assign freq  = out_r[FW-1:8];
+  assign integ = integ_r;
+  assign lock  = lock_r;
+
+endmodule

@@ -1,0 +1,276 @@
+`include "sbr_defs.vh"
+
+module sbr_tr_ted #(
+    parameter P = 8
+) (
+    input clk,
+    input rst_n,
+
+    // interpolants, lanes past the block's symbols are zero
+    input in_valid,
+    input [1:0] in_count,
+    input [`SBR_SW*(2*P+2)-1:0] in_xi,
+    input [`SBR_SW*(2*P+2)-1:0] in_xq,
+    input [`SBR_SW*(2*P+2)-1:0] in_yi,
+    input [`SBR_SW*(2*P+2)-1:0] in_yq,
+
+    // normalized loop tone, one per loop block
+    output loop_valid,
+    output signed [13:0] loop_re,
+    output signed [13:0] loop_im,
+
+    // scaled sub-block tone, one per 8 loop blocks
+    output sub_valid,
+    output signed [15:0] sub_re,
+    output signed [15:0] sub_im
+);
+
+  localparam SW = `SBR_SW;
+  localparam NI = 2 * P + 2;
+  localparam DW = 8;
+  localparam PW = 17;
+  localparam NR = 4 * NI;
+  localparam NQ = 4 * NI;
+  localparam L1W = PW + 3;
+  localparam L2W = PW + 6;
+  localparam NR1 = (NR + 7) / 8;
+  localparam NQ1 = (NQ + 7) / 8;
+  localparam NR2 = (NR1 + 7) / 8;
+  localparam NQ2 = (NQ1 + 7) / 8;
+  localparam AW = 28;
+  localparam SUBW = 32;
+  localparam NW = 14;
+  localparam MW = 16;
+  localparam BLOCK_CYCLES = (P >= 64) ? 1 : 64 / P;
+  localparam CNTW = 4;
+  localparam [CNTW-1:0] BLOCK_LAST = BLOCK_CYCLES[CNTW-1:0] - 1'b1;
+  localparam signed [SUBW-1:0] MAG_MAX = 32'sd32767;
+  localparam signed [SUBW-1:0] MAG_MIN = -32'sd32767;
+
+  // power and lag-one products, odd lanes negated
+  wire [4*SW*NI-1:0] comps = {in_yq, in_yi, in_xq, in_xi};
+  reg [PW*NR-1:0] rprod_s8;
+  reg [PW*NQ-1:0] qprod_s8;
+  reg [4*DW-1:0] last;
+
+  genvar c;
+  genvar j;
+  generate
+    for (c = 0; c < 4; c = c + 1) begin : g_comp
+      // last interpolant of the previous block pairs with lane 0
+      wire [DW-1:0] last_low = comps[SW*(NI*c+2*P-3)+SW-DW+:DW];
+      wire [DW-1:0] last_nom = comps[SW*(NI*c+2*P-1)+SW-DW+:DW];
+      wire [DW-1:0] last_high = comps[SW*(NI*c+2*P+1)+SW-DW+:DW];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          last[DW*c+:DW] <= {DW{1'b0}};
+        end else if (in_valid) begin
+          last[DW*c+:DW] <= (in_count == 2'd0) ? last_low : (in_count == 2'd1) ? last_nom : last_high;
+        end
+      end
+
+      wire signed [  DW:0] last_neg = -$signed({last[DW*c+DW-1], last[DW*c+:DW]});
+      wire signed [DW-1:0] first = comps[SW*(NI*c)+SW-DW+:DW];
+      wire signed [  DW:0] first_ext = {first[DW-1], first};
+      wire signed [PW-1:0] edge_prod = last_neg * first_ext;
+
+      always @(posedge clk) begin
+        qprod_s8[PW*((NI-1)*4+c)+:PW] <= edge_prod;
+      end
+
+      for (j = 0; j < NI; j = j + 1) begin : g_lane
+        wire signed [DW-1:0] v = comps[SW*(NI*c+j)+SW-DW+:DW];
+        wire unused_lsb = &{1'b0, comps[SW*(NI*c+j)+:SW-DW]};
+        wire signed [DW:0] v_ext = {v[DW-1], v};
+        wire signed [DW:0] v_signed = (j % 2 == 1) ? -v_ext : v_ext;
+        wire signed [PW-1:0] rp = v_signed * v_ext;
+
+        always @(posedge clk) begin
+          rprod_s8[PW*(NI*c+j)+:PW] <= rp;
+        end
+
+        if (j < NI - 1) begin : g_lag
+          wire signed [DW-1:0] w = comps[SW*(NI*c+j+1)+SW-DW+:DW];
+          wire signed [  DW:0] w_ext = {w[DW-1], w};
+          wire signed [PW-1:0] qp = v_signed * w_ext;
+
+          always @(posedge clk) begin
+            qprod_s8[PW*((NI-1)*c+j)+:PW] <= qp;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // adder tree
+  wire [L1W*NR1-1:0] rsum_s9;
+  wire [L1W*NQ1-1:0] qsum_s9;
+  wire [L2W*NR2-1:0] rsum_s10;
+  wire [L2W*NQ2-1:0] qsum_s10;
+
+  sbr_tr_sum #(
+      .N (NR),
+      .IW(PW),
+      .OW(L1W)
+  ) u_rsum1 (
+      .clk  (clk),
+      .terms(rprod_s8),
+      .sums (rsum_s9)
+  );
+
+  sbr_tr_sum #(
+      .N (NQ),
+      .IW(PW),
+      .OW(L1W)
+  ) u_qsum1 (
+      .clk  (clk),
+      .terms(qprod_s8),
+      .sums (qsum_s9)
+  );
+
+  sbr_tr_sum #(
+      .N (NR1),
+      .IW(L1W),
+      .OW(L2W)
+  ) u_rsum2 (
+      .clk  (clk),
+      .terms(rsum_s9),
+      .sums (rsum_s10)
+  );
+
+  sbr_tr_sum #(
+      .N (NQ1),
+      .IW(L1W),
+      .OW(L2W)
+  ) u_qsum2 (
+      .clk  (clk),
+      .terms(qsum_s9),
+      .sums (qsum_s10)
+  );
+
+  reg [2:0] valid_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_pipe <= 3'd0;
+    end else begin
+      valid_pipe <= {valid_pipe[1:0], in_valid};
+    end
+  end
+
+  wire valid_s10 = valid_pipe[2];
+
+  // final sum and loop block accumulation
+  reg signed [AW-1:0] rtot;
+  reg signed [AW-1:0] qtot;
+  integer k;
+
+  always @(*) begin
+    rtot = {AW{1'b0}};
+    qtot = {AW{1'b0}};
+    for (k = 0; k < NR2; k = k + 1) begin
+      rtot = rtot + {{(AW - L2W) {rsum_s10[L2W*k+L2W-1]}}, rsum_s10[L2W*k+:L2W]};
+    end
+    for (k = 0; k < NQ2; k = k + 1) begin
+      qtot = qtot + {{(AW - L2W) {qsum_s10[L2W*k+L2W-1]}}, qsum_s10[L2W*k+:L2W]};
+    end
+  end
+
+  reg [CNTW-1:0] block_count;
+  reg block_done_s11;
+  reg signed [AW-1:0] racc_s11;
+  reg signed [AW-1:0] qacc_s11;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_count <= {CNTW{1'b0}};
+      block_done_s11 <= 1'b0;
+      racc_s11 <= {AW{1'b0}};
+      qacc_s11 <= {AW{1'b0}};
+    end else begin
+      block_done_s11 <= valid_s10 && (block_count == BLOCK_LAST);
+      if (valid_s10) begin
+        block_count <= (block_count == BLOCK_LAST) ? {CNTW{1'b0}} : block_count + 1'b1;
+        if (block_count == {CNTW{1'b0}}) begin
+          racc_s11 <= rtot;
+          qacc_s11 <= qtot;
+        end else begin
+          racc_s11 <= racc_s11 + rtot;
+          qacc_s11 <= qacc_s11 + qtot;
+        end
+      end
+    end
+  end
+
+  // normalize into 14 bits for the angle
+  wire [NW:0] fits;
+  genvar s;
+  generate
+    for (s = 0; s <= NW; s = s + 1) begin : g_fit
+      assign fits[s] = (racc_s11[AW-1:NW-1+s] == {(AW - NW + 1 - s) {racc_s11[AW-1]}})
+          && (qacc_s11[AW-1:NW-1+s] == {(AW - NW + 1 - s) {qacc_s11[AW-1]}});
+    end
+  endgenerate
+
+  reg [3:0] norm_shift;
+
+  always @(*) begin
+    norm_shift = NW[3:0];
+    for (k = NW; k >= 0; k = k - 1) begin
+      if (fits[k]) begin
+        norm_shift = k[3:0];
+      end
+    end
+  end
+
+  wire signed [AW-1:0] rnorm = racc_s11 >>> norm_shift;
+  wire signed [AW-1:0] qnorm = qacc_s11 >>> norm_shift;
+
+  // tone sub-blocks
+  reg [2:0] sub_count;
+  reg sub_done_s12;
+  reg signed [SUBW-1:0] rsub_s12;
+  reg signed [SUBW-1:0] qsub_s12;
+
+  wire signed [SUBW-1:0] racc_ext = {{(SUBW - AW) {racc_s11[AW-1]}}, racc_s11};
+  wire signed [SUBW-1:0] qacc_ext = {{(SUBW - AW) {qacc_s11[AW-1]}}, qacc_s11};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sub_count <= 3'd0;
+      sub_done_s12 <= 1'b0;
+      rsub_s12 <= {SUBW{1'b0}};
+      qsub_s12 <= {SUBW{1'b0}};
+    end else begin
+      sub_done_s12 <= block_done_s11 && (sub_count == 3'd7);
+      if (block_done_s11) begin
+        sub_count <= sub_count + 1'b1;
+        if (sub_count == 3'd0) begin
+          rsub_s12 <= racc_ext;
+          qsub_s12 <= qacc_ext;
+        end else begin
+          rsub_s12 <= rsub_s12 + racc_ext;
+          qsub_s12 <= qsub_s12 + qacc_ext;
+        end
+      end
+    end
+  end
+
+  wire signed [SUBW-1:0] rsub_scaled = rsub_s12 >>> 4;
+  wire signed [SUBW-1:0] qsub_scaled = qsub_s12 >>> 4;
+  wire signed [SUBW-1:0] rsub_sat = (rsub_scaled > MAG_MAX) ? MAG_MAX :
+      (rsub_scaled < MAG_MIN) ? MAG_MIN : rsub_scaled;
+  wire signed [SUBW-1:0] qsub_sat = (qsub_scaled > MAG_MAX) ? MAG_MAX :
+      (qsub_scaled < MAG_MIN) ? MAG_MIN : qsub_scaled;
+
+  wire unused_high = &{1'b0, rnorm[AW-1:NW], qnorm[AW-1:NW], rsub_sat[SUBW-1:MW], qsub_sat[SUBW-1:MW]};
+
+  assign loop_valid = block_done_s11;
+  assign loop_re = rnorm[NW-1:0];
+  assign loop_im = qnorm[NW-1:0];
+  assign sub_valid = sub_done_s12;
+  assign sub_re = rsub_sat[MW-1:0];
+  assign sub_im = qsub_sat[MW-1:0];
+
+endmodule
