@@ -14,9 +14,26 @@ rtl/tr/sbr_tr_eb.v
 rtl/tr/sbr_tr.v
 rtl/eq/sbr_eq.v
 rtl/eqa/sbr_eqa.v
+rtl/foe/sbr_foe_sum.v
+rtl/foe/sbr_foe_cordic.v
+rtl/foe/sbr_foe_est.v
 rtl/foe/sbr_foe.v
+rtl/cpr/sbr_cpr_gather.v
+rtl/cpr/sbr_cpr_bps.v
+rtl/cpr/sbr_cpr_cmt.v
+rtl/cpr/sbr_cpr_pilot.v
+rtl/cpr/sbr_cpr_slip.v
+rtl/cpr/sbr_cpr_unwrap.v
+rtl/cpr/sbr_cpr_hold.v
 rtl/cpr/sbr_cpr.v
+rtl/fs/sbr_fs_lane.v
+rtl/fs/sbr_fs_corr.v
+rtl/fs/sbr_fs_track.v
+rtl/fs/sbr_fs_frnum.v
 rtl/fs/sbr_fs.v
+rtl/dmap/sbr_dmap_lane.v
+rtl/dmap/sbr_dmap_gain.v
+rtl/dmap/sbr_dmap_pack.v
 rtl/dmap/sbr_dmap.v
 rtl/ctl/sbr_ctl.v
 rtl/top/sbr_top.v

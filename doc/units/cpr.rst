@@ -1,0 +1,443 @@
+Carrier phase recovery (sbr_cpr)
+================================
+
+The unit estimates the carrier phase of each polarization by a two-stage blind phase search over
+32-symbol windows, unwraps the estimates across windows with a quadrant counter, and removes the
+phase from the symbols. Each window is derotated with the estimate of the window before it, so the
+latency does not depend on how the beats fall into windows. For the equalizer adaptation it returns,
+for every symbol, the nearest constellation point rotated back into the equalizer output frame.
+Once the frame grid is known, pilots reveal quadrant errors (cycle slips), which are corrected
+after several consecutive pilots agree.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Description
+   * - ``foe_valid``, ``foe_index``, ``foe_xi`` .. ``foe_yq``
+     - 1, 32, W x 12 each
+     - Input beats, frequency offset removed
+   * - ``foe_phase``
+     - W x 16
+     - Phase the frequency offset unit removed from each lane
+   * - ``grid_*``
+     - see the common definitions
+     - Frame grid and ambiguity state
+   * - ``cmt_valid``, ``cmt_now``, ``cmt_frame``, ``cmt_mod``
+     - 1, 1, 16, 1
+     - Commit bus (modulation only is used)
+   * - ``cpr_cmt_ack``
+     - 1
+     - Pulse when a scheduled modulation change takes effect
+   * - ``seq_cpr_en``
+     - 1
+     - Level, enables estimation, unwrap and slip correction
+   * - ``ctl_cpr_slip_n``
+     - 3
+     - Consecutive agreeing pilots that declare a slip (values below 3 act as 3)
+   * - ``cpr_valid``, ``cpr_index``, ``cpr_xi`` .. ``cpr_yq``
+     - 1, 32, W x 12 each
+     - Output beats, carrier phase removed
+   * - ``cpr_fb_valid``, ``cpr_fb_index``, ``cpr_fb_xi`` .. ``cpr_fb_yq``
+     - 1, 32, W x 12 each
+     - Decisions in the equalizer output frame
+   * - ``cpr_phase_valid``, ``cpr_phase_x``, ``cpr_phase_y``
+     - 1, 16, 16
+     - Window phase reports for fine frequency tracking
+   * - ``cpr_sts_lock``
+     - 1
+     - Phase lock
+   * - ``cpr_sts_slip_count``
+     - 16
+     - Declared slips on both polarizations, saturating
+   * - ``cpr_evt_slip``
+     - 1
+     - Pulse for every cycle with at least one declared slip
+
+Cycle numbers count from the cycle in which an input beat is presented (cycle 0). A register
+written at the end of cycle t shows its new value in cycle t + 1. Phases are 16-bit, 2^16 per turn.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - ``foe_*`` to ``cpr_fb_*``
+     - 19
+   * - ``eq_*`` (input of the frequency offset unit) to ``cpr_fb_*``
+     - 26
+   * - ``foe_*`` to ``cpr_*``
+     - 20 + H, with H = 256 / P + 4 (56, 40, 32 and 28 at P = 8, 16, 32 and 64)
+   * - Beat holding the last symbol of a window to its ``cpr_phase_valid``
+     - 13
+
+Both output streams carry the input valid pattern and index unchanged. The ``cpr_*`` stream waits
+H cycles longer in a hold buffer, so that a cycle slip found from later pilots can still be undone
+on it (see Pilots and cycle slips). The decisions for adaptation leave before that buffer.
+
+Windows
+-------
+
+Window w holds the symbols with index 32w to 32w + 31 (index bits [31:5] equal w). A beat of W
+symbols can finish up to E = P/32 + 1 windows (one at P = 8 and 16, two at P = 32, three at P = 64).
+Symbols of a window that spans several beats are collected in a buffer. A window is estimated only
+if all of its 32 symbols arrived after the last reset, so the first window after a reset in the
+middle of a window is skipped.
+
+Each symbol carries the modulation that is active for its lane (see Commit). For the search the
+components are reduced to u = y >>> 2 (10-bit, arithmetic shift).
+
+Phase search
+------------
+
+A test phase t (16-bit) rotates a symbol with 9-bit constants
+c = round(255 cos(2 pi t / 2^16)) and s = round(255 sin(2 pi t / 2^16))::
+
+    rI = (uI * c + uQ * s + 64) >>> 7
+    rQ = (uQ * c - uI * s + 64) >>> 7
+
+which is close to half the symbol rotated by -t. The error of a component r is
+e = min(| |r| - L |, 255) with L = 181 for QPSK and, for 16QAM, L = 243 if |r| >= 162 and
+L = 81 otherwise. The symbol distance is eI^2 + eQ^2, and the window metric is the sum over the 32
+symbols (22 bits, no overflow).
+
+The coarse stage tries t = 1024 (2c - 7) for c = 0 to 7 (odd multiples of pi/32 in the range
++-7 pi/32) and keeps the c with the smallest metric, the lowest c on a tie. The fine stage tries
+t = 128 (2n - 63) with n = 8c + j, j = 0 to 7, around the coarse winner and keeps the j with the
+smallest metric, the lowest j on a tie. The window estimate is the index n (0 to 63), which stands
+for the phase theta(n) = 128 (2n - 63), an odd multiple of 128 between -8,064 and 8,064.
+
+.. list-table:: Search constants (c, s) for t > 0, amplitude 255
+   :header-rows: 1
+
+   * - t / 128
+     - (c, s)
+     - t / 128
+     - (c, s)
+     - t / 128
+     - (c, s)
+     - t / 128
+     - (c, s)
+   * - 1
+     - (255, 3)
+     - 17
+     - (249, 53)
+     - 33
+     - (234, 100)
+     - 49
+     - (210, 144)
+   * - 3
+     - (255, 9)
+     - 19
+     - (248, 59)
+     - 35
+     - (232, 106)
+     - 51
+     - (207, 149)
+   * - 5
+     - (255, 16)
+     - 21
+     - (247, 65)
+     - 37
+     - (229, 112)
+     - 53
+     - (203, 154)
+   * - 7
+     - (254, 22)
+     - 23
+     - (245, 71)
+     - 39
+     - (226, 117)
+     - 55
+     - (199, 159)
+   * - 9
+     - (253, 28)
+     - 25
+     - (243, 77)
+     - 41
+     - (223, 123)
+     - 57
+     - (195, 164)
+   * - 11
+     - (253, 34)
+     - 27
+     - (241, 83)
+     - 43
+     - (220, 128)
+     - 59
+     - (191, 169)
+   * - 13
+     - (252, 41)
+     - 29
+     - (239, 89)
+     - 45
+     - (217, 134)
+     - 61
+     - (187, 174)
+   * - 15
+     - (251, 47)
+     - 31
+     - (237, 95)
+     - 47
+     - (214, 139)
+     - 63
+     - (183, 178)
+
+The coarse phases use the entries 8 (254, 25), 24 (244, 74), 40 (225, 120) and 56 (197, 162)
+of the same formula. A negative t uses (c, -s) of -t.
+
+Unwrap
+------
+
+Each polarization keeps a quadrant counter Qu (2 bits) and the previous estimate n_prev. Windows
+are unwrapped in index order. For a window with estimate n, and a previous estimate on record::
+
+    d = n - n_prev
+    Qu = Qu - 1   if d > 32        (the estimate moved by more than pi/4)
+    Qu = Qu + 1   if d < -32
+
+A window without a previous estimate (the first after reset or after ``seq_cpr_en`` rose) leaves Qu
+unchanged. The unit also keeps a correction counter Qc (2 bits) per polarization, which quadrant
+loads and slip corrections change. The total phase of window w is::
+
+    Phi(w) = theta(n) + 16384 (Qu(w) + Qc)    (mod 2^16)
+
+where Qu(w) is the counter after window w and Qc is the value at the time Phi is used (see below).
+
+The estimates are held in a history of 8 entries per polarization, addressed by w mod 8, each holding
+a valid flag, n and Qu(w). The history is written in cycle 12 after the beat that completes the
+window. It is reset to invalid, and while ``seq_cpr_en`` is low every completed window writes an
+invalid entry and Qu, Qc and n_prev are cleared.
+
+Derotation
+----------
+
+Symbol i of window w is derotated with the entry of window w - 1, read in cycle 13 after its own
+beat, with Qc taken in that same cycle. For a valid entry the phase is Phi = theta(n) + 16384
+(Qu + Qc), otherwise Phi = 0. The rotation factor (C, S) is exact in the quadrant: with
+(K_c, K_s) = (round(2047 cos), round(2047 sin)) of theta(n) and q = Qu + Qc::
+
+    q = 0: (C, S) = (K_c, K_s)       q = 1: (C, S) = (-K_s, K_c)
+    q = 2: (C, S) = (-K_c, -K_s)     q = 3: (C, S) = (K_s, -K_c)
+
+and (C, S) = (2047, 0) for an invalid entry. The derotated symbol is the shared complex multiply
+``v = cmul(y, C - j S)`` with shift 11, round half up and symmetric saturation to +-2047. It is
+ready in cycle 18 and becomes ``cpr`` after the hold buffer.
+
+.. list-table:: Derotation constants (K_c, K_s) for theta > 0, amplitude 2047
+   :header-rows: 1
+
+   * - theta / 128
+     - (K_c, K_s)
+     - theta / 128
+     - (K_c, K_s)
+     - theta / 128
+     - (K_c, K_s)
+     - theta / 128
+     - (K_c, K_s)
+   * - 1
+     - (2047, 25)
+     - 17
+     - (2003, 424)
+     - 33
+     - (1881, 807)
+     - 49
+     - (1688, 1158)
+   * - 3
+     - (2046, 75)
+     - 19
+     - (1992, 473)
+     - 35
+     - (1861, 852)
+     - 51
+     - (1659, 1199)
+   * - 5
+     - (2043, 126)
+     - 21
+     - (1979, 522)
+     - 37
+     - (1840, 898)
+     - 53
+     - (1629, 1239)
+   * - 7
+     - (2039, 176)
+     - 23
+     - (1966, 570)
+     - 39
+     - (1817, 943)
+     - 55
+     - (1598, 1279)
+   * - 9
+     - (2035, 226)
+     - 25
+     - (1951, 618)
+     - 41
+     - (1793, 987)
+     - 57
+     - (1566, 1318)
+   * - 11
+     - (2028, 275)
+     - 27
+     - (1936, 666)
+     - 43
+     - (1769, 1031)
+     - 59
+     - (1533, 1356)
+   * - 13
+     - (2021, 325)
+     - 29
+     - (1919, 713)
+     - 45
+     - (1743, 1074)
+     - 61
+     - (1500, 1393)
+   * - 15
+     - (2012, 375)
+     - 31
+     - (1901, 760)
+     - 47
+     - (1716, 1116)
+     - 63
+     - (1465, 1430)
+
+A negative theta uses (K_c, -K_s) of -theta.
+
+Decisions for adaptation
+------------------------
+
+The decision on each component v of the derotated symbol is sign(v) times the level, where the
+level is 362 for QPSK, and for 16QAM 486 if |v| >= 324 and 162 otherwise (sign(0) is +). The decision (dI, dQ) is rotated back by
+phi_b = Phi + foe_phase (16-bit, wrapping), where Phi is the phase used for the symbol above. With
+(cb, sb) from the shared table (``sbr_sincos`` of phi_b)::
+
+    fbI = (dI * cb - dQ * sb + 1024) >>> 11
+    fbQ = (dI * sb + dQ * cb + 1024) >>> 11
+
+These values never reach the saturation limit. The result is exactly what the shared complex
+multiply would give, but it is formed from precomputed level products to save latency.
+
+Window phase reports
+--------------------
+
+In cycle 13 after the beat that completes window w, the unit reports the unwrapped estimate
+theta(n) + 16384 Qu(w) (mod 2^16) of both polarizations with ``cpr_phase_valid``. The report leaves
+out Qc, because quadrant loads and slip corrections are not carrier motion, so a difference of two
+reports is the phase change between them. Only windows with w mod R = 0 are
+reported (R = 1 at P = 8 and 16, R = 2 at P = 32, R = 4 at P = 64), and only when both estimates
+are valid and ``seq_cpr_en`` is high, so that there is at most one report per cycle and reports
+are 32R symbols apart.
+
+Lock
+----
+
+A window with estimates and previous estimates on both polarizations is judged. It is good when
+the unwrapped step lies within +-8 (+-pi/16) on both polarizations, where the unwrapped step is
+d - 64 if the window decremented Qu, d + 64 if it incremented Qu, and d otherwise. The unit counts
+consecutive good windows and consecutive bad windows. ``cpr_sts_lock`` rises after 16 consecutive
+good windows and falls after 8 consecutive bad windows. It is cleared by reset and while
+``seq_cpr_en`` is low, and it changes in cycle 13 after the beat that completes the deciding window.
+
+Quadrant load
+-------------
+
+The frame synchronizer measures the quadrant of the ``cpr_*`` stream against the known training
+sequence and publishes it as ``grid_quad_x`` and ``grid_quad_y``: the ``cpr_*`` X symbols equal the
+expected symbols (mapped through swap and conjugation) times j^grid_quad_x. On ``grid_load`` in
+cycle c, the unit adds grid_quad_x and grid_quad_y to Qc of X and Y. The change shows from cycle
+c + 1, so every beat presented in cycle c - 12 or later is derotated with the new quadrant. The frame synchronizer should therefore treat the quadrant
+as resolved from the first frame that starts after grid_load. A quadrant of 0 leaves the stream
+unchanged, so a repeated grid is harmless.
+
+Pilots and cycle slips
+----------------------
+
+While ``grid_valid`` is high in cycle 0, the unit marks the pilots of the beat. For symbol i,
+offset = i - grid_start (mod 2^32), the position p = offset[11:0] and the frame number
+f = grid_frame + offset[27:12]. The symbol is pilot k = (p - 64) / 32 when p >= 64 and p mod 32 = 0.
+The expected symbol of the X output is the transmitted pilot k of polarization Y if grid_swap is
+set and of X otherwise. Its bits (b0, b1) come from the pilot sequence of the frame format, its Q
+sign is inverted if grid_conj is set, and for k < 24 both signs are inverted if codeword bit c[k] of
+frame number f is one. The Y output is treated the same way with the polarizations exchanged.
+
+The quadrant of a point is 0 for (I >= 0, Q >= 0), 1 for (I < 0, Q >= 0), 2 for (I < 0, Q < 0)
+and 3 for (I >= 0, Q < 0). For each pilot whose derotation used a valid entry the unit computes, in
+cycle 18::
+
+    o = (quadrant(v) - quadrant(expected) - (Qc_now - Qc_read)) mod 4
+
+where v is the derotated pilot, Qc_read is the Qc used to derotate it and Qc_now is the current Qc,
+including slips declared earlier in the same cycle. The difference discounts corrections made while
+the pilot was in flight. Pilots of a polarization are handled in index order with a run counter and
+a run offset:
+
+* o = 0 clears the run.
+* A non-zero o equal to the run offset with a run in progress increments the run.
+* Any other non-zero o starts a run of 1 with that offset.
+
+When a run starts, the unit notes the window of its first pilot, s = ((index of the pilot) >> 5)
+mod 256. When the run reaches N = max(``ctl_cpr_slip_n``, 3), a slip is declared: Qc = Qc + o, the
+run is cleared, ``cpr_sts_slip_count`` is incremented (saturating at 65,535) and ``cpr_evt_slip``
+pulses in cycle 19. The corrected Qc shows from cycle 19, so later beats include it.
+At most one slip per polarization can be declared in a cycle. Pilots are not compared while
+``seq_cpr_en`` is low, and a low ``seq_cpr_en`` clears the runs.
+
+A slip moves the phase of whole windows, because every window is derotated with the estimate of
+the window before it. The symbols from window s on that were derotated before the declaration are
+turned back in the hold buffer. Each polarization counts its declared slips in a 2-bit generation
+G and keeps the last two slips as records (G after the slip, s, o). A beat takes G of each
+polarization at its history read in cycle 13. In cycle 19 + H the beat leaves the buffer, and for
+each lane with window w = (index >> 5) mod 256 the unit sums the offsets o of the kept records
+whose generation is 1 or 2 ahead of the beat's (mod 4) and for which (w - s) mod 256 < 128. The
+symbol is multiplied by j^-sum (exact, by exchanging and negating components) and shows on
+``cpr_*`` in cycle 20 + H. Records declared in cycle 18 + H or earlier are seen.
+
+A beat presented up to H cycles before the beat that holds the deciding pilot is therefore still
+corrected. A run of N pilots covers at most 32N - 1 symbols from the start of window s, which is 223
+symbols for N = 7, about 28 cycles at P = 8 and 4 cycles at P = 64, inside H (36 and 8). A third
+slip of a polarization while a beat waits is not undone on that beat.
+
+The decisions for adaptation are not corrected and need not be, since they are rotated back by the
+same phase that was used to make them.
+
+Commit
+------
+
+The unit holds an active modulation (QPSK after reset) and one pending change. ``cmt_now`` sets the
+active modulation to ``cmt_mod`` and drops any pending change for beats presented from the next
+cycle. ``cmt_valid`` records (``cmt_frame``, ``cmt_mod``) as pending. With a pending change and a
+valid grid, the unit computes the switch index i_sw = grid_start + 4096 * sext(cmt_frame -
+grid_frame) (mod 2^32). This value is ready two cycles after the last change of ``cmt_*`` or the grid.
+Lane m of a beat uses the pending modulation if (index + m - i_sw), read as a signed 32-bit number,
+is zero or positive, and the active one otherwise. At the first beat that has such a lane, the
+pending value becomes active and ``cpr_cmt_ack`` pulses in the next cycle. ``cmt_now`` does not
+pulse the acknowledge.
+
+Reset and enable
+----------------
+
+Reset clears the history, the counters, the slip records, the window buffer, the commit state and
+all valid flags. The hold buffer contents are not reset, because its valid flags are.
+While ``seq_cpr_en`` is low the unit still derotates by the entries it has, which become invalid as
+new windows complete, so after about eight windows the output is the input scaled by 2047/2048.
+
+Verification
+------------
+
+The unit tests ``cpr_p8`` and ``cpr_p64`` run the same testbench at P = 8 and P = 64. A behavioural
+model written from this section predicts every ``cpr_*``, ``cpr_fb_*`` and window report bit-exactly,
+as well as lock, slip count, slip event and commit acknowledge in every cycle. The stimulus is a
+framed DP-QPSK and DP-16QAM stream with the pilots and frame-number coding of the frame format, Wiener
+phase noise, AWGN, random valid gaps and random ``foe_phase``. It covers blind operation before the
+grid, a quadrant load from the grid, a swapped and conjugated link, quarter-turn and half-turn
+slips on either polarization at a window boundary (with N = 3 and N = 5), a 4 MHz residual offset
+that steps the quadrant counter, a scheduled switch to 16QAM, ``seq_cpr_en`` low and a reset in
+mid-traffic. Both tests pass. At Es/N0 of about 20 dB (QPSK) and 29 dB (16QAM) the output had no
+symbol error after the quadrant load, including across every slip. The test ``cpr_loop_p8`` runs
+this unit in closed loop with the frequency offset unit (see its section).
