@@ -196,6 +196,7 @@ module sbr_top #(
   wire fs_sts_frnum_ok;
   wire [`SBR_CNTW-1:0] fs_sts_check_fail;
   wire fs_evt_lost;
+  wire [11:0] fs_sts_pol_skew;
 
   // demapper
   wire [15:0] dmap_sts_nvar_x;
@@ -635,7 +636,8 @@ module sbr_top #(
       .fs_sts_lock(fs_sts_lock),
       .fs_sts_frnum_ok(fs_sts_frnum_ok),
       .fs_sts_check_fail(fs_sts_check_fail),
-      .fs_evt_lost(fs_evt_lost)
+      .fs_evt_lost(fs_evt_lost),
+      .fs_sts_pol_skew(fs_sts_pol_skew)
   );
 
   sbr_dmap #(
