@@ -6,8 +6,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/cdg/sbr_cdg.v" -match "*'P'*"
 // only the top ten phase bits address the sine table
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sbr_sincos.v" -match "*phase*"
 
-// every unit includes the shared constants whole and uses a few of them
-lint_off -rule UNUSEDPARAM -file "*rtl/include/sbr_params.vh"
+// UNUSEDPARAM is also switched off inside rtl/include/sbr_params.vh by a pragma, because every
+// unit includes the shared constants whole and uses only some of them; a file rule here cannot
+// reach declarations made through an include
 
 // the frame grid arithmetic uses index bits 27:0 only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dmap/sbr_dmap.v" -match "*fs_index*31:28*"

@@ -1,3 +1,6 @@
+// every unit includes these constants whole and uses only some of them
+/* verilator lint_off UNUSEDPARAM */
+
 // modulation
 localparam MOD_QPSK = 1'b0;
 localparam MOD_16QAM = 1'b1;
@@ -43,3 +46,5 @@ localparam SLOT_Y_OFFSET = 24;
 // commit
 localparam COMMIT_LEAD_FRAMES = 2;
 localparam COMMIT_MAX_AHEAD = 16'h7fff;
+
+/* verilator lint_on UNUSEDPARAM */
