@@ -1,0 +1,18 @@
+-f rtl/common.f
++incdir+rtl/cdc
+-GP=8
+-CFLAGS -O0
+rtl/cdc/sbr_cdc_pass.v
+rtl/cdc/sbr_cdc_twmul.v
+rtl/cdc/sbr_cdc_rot.v
+rtl/cdc/sbr_cdc_sdf.v
+rtl/cdc/sbr_cdc_par.v
+rtl/cdc/sbr_cdc_xform.v
+rtl/cdc/sbr_cdc_feed.v
+rtl/cdc/sbr_cdc_bank.v
+rtl/cdc/sbr_cdc_binmul.v
+rtl/cdc/sbr_cdc_unload.v
+rtl/cdc/sbr_cdc.v
+dv/checkers/sbr_cdc_chk.sv
+dv/unit/cdc_p8/cdc_model.cpp
+dv/unit/cdc_p8/tb.sv
