@@ -12,7 +12,17 @@ rtl/tr/sbr_tr_cordic.v
 rtl/tr/sbr_tr_lf.v
 rtl/tr/sbr_tr_eb.v
 rtl/tr/sbr_tr.v
+rtl/eq/sbr_eq_tree.v
+rtl/eq/sbr_eq_commit.v
+rtl/eq/sbr_eq_fir.v
 rtl/eq/sbr_eq.v
+rtl/eqa/sbr_eqa_pick.v
+rtl/eqa/sbr_eqa_window.v
+rtl/eqa/sbr_eqa_cma.v
+rtl/eqa/sbr_eqa_grad.v
+rtl/eqa/sbr_eqa_taps.v
+rtl/eqa/sbr_eqa_stat.v
+rtl/eqa/sbr_eqa_sing.v
 rtl/eqa/sbr_eqa.v
 rtl/foe/sbr_foe_sum.v
 rtl/foe/sbr_foe_cordic.v

@@ -1,0 +1,341 @@
+Equalizer adaptation (sbr_eqa)
+==============================
+
+The adaptation unit computes the equalizer taps by stochastic gradient descent on one error
+per 8 symbols. It keeps the equalizer input of every symbol whose index is a multiple of 8
+(the error symbols) until that symbol's error is known, multiplies the conjugated error by
+the stored input samples, sums the products of all error symbols of one beat (a block) and
+moves the taps by the sum scaled by ``2^-mu``. Three error rules are available: the constant
+modulus algorithm (CMA) and the radius-directed equalizer (RDE), both computed from the
+equalizer output alone, and decision-directed LMS (DD), which uses the decisions that the
+carrier-phase unit rotates back into the equalizer output frame. Every block that is used
+produces a complete new tap set, which is sent to the equalizer with a one-cycle load pulse.
+
+The unit keeps a snapshot of the last good tap set and restores it when the error power
+shows divergence, and it re-initializes the Y filters orthogonal to the X filters when both
+outputs carry the same source (a polarization singularity).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``tr_valid``, ``tr_index``, ``tr_xi`` .. ``tr_yq``
+     - in
+     - 1, 32, 20W each
+     - Equalizer input beats, the same stream as the equalizer sees
+   * - ``eq_valid``, ``eq_index``, ``eq_xi`` .. ``eq_yq``
+     - in
+     - 1, 32, 12W each
+     - Equalizer output beats
+   * - ``cpr_fb_valid``, ``cpr_fb_index``, ``cpr_fb_xi`` .. ``cpr_fb_yq``
+     - in
+     - 1, 32, 12W each
+     - Decisions in the equalizer output frame, lane ``m`` for the symbol tagged
+       ``cpr_fb_index + m``
+   * - ``seq_eqa_mode``
+     - in
+     - 2
+     - HOLD (0), CMA (1), RDE (2), DD (3)
+   * - ``seq_eqa_init``
+     - in
+     - 1
+     - One-cycle pulse, centre-spike initialization
+   * - ``ctl_eqa_div_thresh``
+     - in
+     - 16
+     - Divergence threshold on ``eqa_sts_err_power``
+   * - ``cdc_swap_ack``
+     - in
+     - 1
+     - One-cycle pulse, a dispersion bank swap took effect
+   * - ``grid_*``, ``cmt_*``
+     - in
+     -
+     - Frame grid and commit bus (tap count, step size and modulation are read)
+   * - ``eqa_cmt_ack``
+     - out
+     - 1
+     - One-cycle pulse when pending settings become active
+   * - ``eqa_taps``
+     - out
+     - 80 NTAPS
+     - Current tap set, packed as the shared definitions state
+   * - ``eqa_taps_load``
+     - out
+     - 1
+     - One-cycle pulse, ``eqa_taps`` holds a new set
+   * - ``eqa_sts_err_power``
+     - out
+     - 16
+     - Mean error power of the last period
+   * - ``eqa_sts_converged``
+     - out
+     - 1
+     - Convergence flag
+   * - ``eqa_sts_rollback_count``
+     - out
+     - 16
+     - Rollbacks since reset, saturating
+   * - ``eqa_evt_diverge``
+     - out
+     - 1
+     - One-cycle pulse for every rollback
+   * - ``eqa_sts_sing_count``
+     - out
+     - 16
+     - Singularities since reset, saturating
+   * - ``eqa_evt_sing``
+     - out
+     - 1
+     - One-cycle pulse for every singularity
+
+Error symbols and slots
+-----------------------
+
+In a beat tagged ``I`` the error symbols are the lanes ``m`` with ``(I + m) mod 8 = 0``. They
+are numbered as slots: slot ``j`` is lane ``m_j = m0 + 8j`` with ``m0 = (-I) mod 8``, and it
+exists when ``m_j <= W - 1``. A beat has at most ``NE = P/8 + 1`` slots (2, 3, 5 and 9 for
+``P`` = 8, 16, 32 and 64). The tag ``I`` is the same for the equalizer input beat, the
+equalizer output beat and the decision beat of one block, so the three sides agree on the
+slots.
+
+Stored input
+------------
+
+The unit keeps its own copy of the equalizer sample window (the history of ``NTAPS - 2``
+samples per lane, cleared by reset, and the window of the sample-window section of the
+equalizer specification). For slot ``j`` of the input beat it stores, for each tap ``t`` and
+each input polarization, the sample ``x[t]`` at window element ``2 m_j + NTAPS - 1 - t``, which
+is the sample that tap ``t`` multiplies for that output symbol. A slot that does not exist
+stores zero.
+
+The stored input of a beat, its tag, and its step size and modulation (see Configuration) are
+written as one entry of a 64-entry circular store two cycles after the beat. The input store
+is a ``sbr_ram_1r1w`` of ``32 + NE * 40 NTAPS`` bits. The equalizer output of the error
+symbols is written into a second ``sbr_ram_1r1w`` of ``32 + 48 NE`` bits at the same entry when
+the output beat arrives. Each side keeps its own entry counter that advances by one per beat
+(input beats, equalizer output beats and decision beats), and reset clears all three. The
+counters stay aligned because the equalizer and the units after it pass every beat in order,
+so the carrier-phase unit must return exactly one decision beat for every equalizer output
+beat, whatever the adaptation mode. The tags stored with each entry detect a broken
+alignment: the affected blocks are skipped, and only a reset realigns the counters.
+
+Error rules
+-----------
+
+For every slot ``j`` and output polarization the unit forms a conjugated error ``c``, a complex
+pair of 16-bit integers. With ``y = yi + j yq`` the equalizer output of the symbol and ``d`` the
+decision, the normalized error is ``e_n = c / 2048`` and its conjugate is the error of the
+gradient.
+
+CMA and RDE:
+
+1. ``p = yi^2 + yq^2``
+2. ``R`` is chosen as in the table below.
+3. ``e = (p - R + 256) >> 9`` (arithmetic shift)
+4. ``c_re = sat((e * yi + 64) >> 7)`` and ``c_im = sat((e * (-yq) + 64) >> 7)``, with
+   symmetric saturation to -32767 .. +32767.
+
+.. list-table:: Radius ``R``
+   :header-rows: 1
+
+   * - Mode
+     - Modulation
+     - ``R``
+   * - CMA
+     - QPSK
+     - 262144
+   * - CMA
+     - 16QAM
+     - 346030
+   * - RDE
+     - QPSK
+     - 262144
+   * - RDE
+     - 16QAM
+     - 52429 if ``p < 157287``, 262144 if ``157287 <= p < 367002``, 471859 otherwise
+
+DD: ``c_re = 4 (yi - di)`` and ``c_im = 4 (dq - yq)``.
+
+A slot that does not exist has ``c = 0``.
+
+Gradient and tap update
+-----------------------
+
+Each tap ``t`` of each filter ``f`` has an accumulator ``A`` of 24 bits for the real part and
+another for the imaginary part. The tap sent to the equalizer is ``A >> 14`` (arithmetic
+shift). Filter xx pairs the X error with the X input, xy the X error with the Y input, yx the
+Y error with the X input and yy the Y error with the Y input. For a block with step shift
+``mu``:
+
+1. ``U = sum over slots j of c_j * x_j[t]``, an exact complex product and sum
+   (``U_re = sum(c_re x_re - c_im x_im)``, ``U_im = sum(c_re x_im + c_im x_re)``).
+2. ``D = (U + r) >> mu`` per component, with ``r = 2^(mu - 1)`` for ``mu > 0`` and ``r = 0``
+   for ``mu = 0``, then clamped to -2^24 .. 2^24 - 1.
+3. ``A_re = clamp(A_re - D_re)`` and ``A_im = clamp(A_im + D_im)``, clamped to
+   -8372224 .. 8388607, so that a tap stays within -511 .. 511.
+
+Taps outside the active tap count (the rule of the equalizer specification) hold
+``A = 8192`` (tap zero) at all times. Reset and ``seq_eqa_init`` set every accumulator to
+8192 except the real parts of the centre taps of xx and yy, which take
+``256 * 2^14 + 8192 = 4202496`` (tap 256, the equalizer's centre-spike start).
+
+With the equalizer scaling (tap 256 is a gain of 1 from input samples scaled to 128 per unit
+to output symbols of 512 per unit) the update is the normalized LMS step
+``h_n <- h_n - 2^-(mu + 4) e_n conj(x_n)`` per error symbol. As a rule of thumb the loop is
+stable for ``2^-(mu + 4) (W / 8) L <= 2^-6``, where ``W / 8`` is the mean number of errors per
+block and ``L`` the loop delay in blocks (about the delay in cycles of the table below). This
+gives ``mu`` of 7 or more at ``P`` = 8 and 10 or more at ``P`` = 64.
+
+Block selection and timing
+--------------------------
+
+An equalizer output beat in cycle ``E`` is a CMA or RDE block when ``seq_eqa_mode`` is CMA or RDE
+in cycle ``E``. A decision beat in cycle ``F`` is a DD block when ``seq_eqa_mode`` is DD in cycle
+``F``. The stored input of a CMA or RDE block is read in cycle ``E + 5`` and that of a DD block in
+cycle ``F + 1``. When both fall on one cycle the DD block is read and the CMA or RDE block is
+dropped. A block is used only when the tag stored with its input equals its beat tag and,
+for DD, the tag stored with the equalizer output also equals ``cpr_fb_index``. A block with a
+mismatch is skipped without an update. ``seq_eqa_init``, a rollback and a singularity drop
+every block in flight.
+
+A used block read in cycle ``r`` loads its new set in cycle ``r + 9 + LV``, with
+``LV = ceil(log2(NE))`` (1, 2, 3 and 4 for ``P`` = 8, 16, 32 and 64): ``eqa_taps`` changes and
+``eqa_taps_load`` is high in that cycle. ``seq_eqa_init`` in cycle ``t`` loads the spike set in
+cycle ``t + 1``, and a block due in that cycle is dropped.
+
+The equalizer uses a set loaded in cycle ``t`` for every beat presented on ``tr_*`` in cycle
+``t - 1`` or later. The loop delay below is counted from the cycle in which the error symbol is
+presented to the equalizer to the first cycle whose input beat is filtered with the taps that
+it updated. ``Leq`` is the equalizer latency (15 metro, 16 campus) and ``Lcpr`` the delay from
+``eq_valid`` to ``cpr_fb_valid`` of the same beat, 26 cycles through the frequency offset and
+carrier phase units.
+
+* CMA and RDE: ``Leq + 13 + LV`` cycles.
+* DD: ``Leq + Lcpr + 9 + LV`` cycles.
+
+.. list-table:: Loop delay in cycles (and symbols at ``P`` per cycle), metro
+   :header-rows: 1
+
+   * - ``P``
+     - CMA, RDE
+     - DD
+   * - 8
+     - 29 (232)
+     - 51 (408)
+   * - 16
+     - 30 (480)
+     - 52 (832)
+   * - 32
+     - 31 (992)
+     - 53 (1,696)
+   * - 64
+     - 32 (2,048)
+     - 54 (3,456)
+
+Campus adds one cycle (and ``P`` symbols) to every entry. The DD figures stay within 64 cycles
+for ``Lcpr`` up to 35. The 64-entry stores hold every block for ``Lcpr`` up to 44, and a longer
+delay shows up as tag mismatches.
+
+Configuration
+-------------
+
+The tap count, step size and modulation follow the commit rules on the ``tr_index`` stream,
+exactly as in the equalizer: ``cmt_now`` in cycle ``t`` applies to beats presented in cycle
+``t - 1`` or later, and a pending set applies from the first beat that starts in frame
+``cmt_frame``, when ``eqa_cmt_ack`` pulses for one cycle. The step size and modulation of the
+input beat are stored with it and used by its block, so a block always uses the values of its
+own beat. The tap count forces the outer accumulators to zero from the cycle after the switch.
+Reset values are QPSK, ``NTAPS`` and ``mu`` = 8.
+
+Error power and convergence
+---------------------------
+
+Every used block contributes ``v = q >> 6``, where ``q`` is the sum of the squares of
+``c >> 4`` (arithmetic shift) over the real and imaginary parts of slot 0's X and Y errors.
+After 1,024 used blocks the period sum ``S`` sets
+
+``eqa_sts_err_power = min(65535, S >> 5)``,
+
+which is ``16384`` times the mean of ``|e_n|^2`` over the two polarizations, and a new period
+starts.
+
+At the end of each period, with ``a`` the new value and ``b`` the previous one, the period is
+stable when ``|a - b| <= b >> 3``. ``eqa_sts_converged`` is set at the end of the third
+consecutive stable period in which ``a <= 16384``, and it is cleared at the end of a period
+with ``a > b + (b >> 1)``. Reset clears the flag, the power and the period. ``seq_eqa_init``
+clears the flag, the stable count and the period, and the first period after it is compared
+with nothing (it is never stable). HOLD leaves everything as it is.
+
+Snapshots and rollback
+----------------------
+
+The end of every period is judged in one cycle ``q`` with ``a`` the new error power:
+
+* A good period is one after which ``eqa_sts_converged`` is high and ``a`` is at most
+  ``ctl_eqa_div_thresh``. In cycle ``q + 1`` the accumulators (all 24 bits, as they are in that
+  cycle) are copied into the snapshot, which becomes valid.
+* A divergent period is one with ``a`` above ``ctl_eqa_div_thresh`` while a valid snapshot
+  exists. In cycle ``q + 1`` ``eqa_evt_diverge`` pulses, ``eqa_sts_rollback_count`` increments
+  at the end of the cycle, the accumulators take the snapshot, every block in flight is dropped,
+  and the error power period, the stable count and the convergence flag restart as after
+  ``seq_eqa_init``. The restored set is loaded in cycle ``q + 2``. The snapshot stays valid.
+
+Without a valid snapshot a high error power does nothing, so the acquisition from the spike
+start is never interrupted. ``cdc_swap_ack`` and ``seq_eqa_init`` make the snapshot invalid in
+the cycle after they are high, and a snapshot due in the cycle of either pulse or the cycle
+after it is not taken, because the old taps match a dispersion setting or a channel that no
+longer holds. Reset clears the count and the snapshot.
+
+Polarization singularity
+------------------------
+
+Every equalizer output beat presented while ``seq_eqa_mode`` is not HOLD contributes the X and
+Y outputs of its slot 0 (``y_x`` and ``y_y``). With ``a = y_x >> 4`` and ``b = y_y >> 4``
+(arithmetic shifts of each component), a window of 1,024 such beats forms the exact sums
+
+* ``C_re = sum(a_re b_re + a_im b_im)`` and ``C_im = sum(a_im b_re - a_re b_im)``,
+* ``Px = sum(a_re^2 + a_im^2)`` and ``Py = sum(b_re^2 + b_im^2)``.
+
+At the end of the window ``c = C >> 10`` (each part, arithmetic), ``px = Px >> 10`` and
+``py = Py >> 10``, and the outputs are singular when ``2 (c_re^2 + c_im^2) > px * py``, which is
+a correlation magnitude above 0.707. A new window then starts.
+
+For a singular window whose last beat was presented in cycle ``E``, ``eqa_evt_sing`` pulses in
+cycle ``E + 8``, ``eqa_sts_sing_count`` increments at the end of that cycle and the Y filters are
+replaced by the orthogonal set built from the X taps ``h = A >> 14`` of that cycle:
+
+* ``h_yx[t] = -conj(h_xy[NTAPS - 1 - t])``
+* ``h_yy[t] = conj(h_xx[NTAPS - 1 - t])``
+
+Each new accumulator is ``h * 2^14 + 8192``. The X filters keep their accumulators (a block
+whose update falls in that cycle is dropped), inactive taps stay zero, every block in flight
+is dropped, the error power period, the stable count and
+the convergence flag restart as after ``seq_eqa_init``, and the new set is loaded in cycle
+``E + 9``. ``seq_eqa_init`` or a rollback in the same cycle takes precedence and the
+singularity is dropped without a count. ``seq_eqa_init``, a rollback, a singularity and reset
+restart the window.
+
+Reset
+-----
+
+``rst_n`` sets the accumulators to the spike, clears the history, the entry counters, the
+period, the correlation window, the snapshot, both counts and every valid bit, and restores
+the reset settings. No load pulse is issued, because
+the equalizer resets to the same spike. The first input beat after reset can be accepted in
+the first cycle.
+
+Assertions
+----------
+
+The bound checker ``sbr_eqa_chk`` checks that ``eqa_taps_load`` follows a used block exactly
+``9 + LV`` cycles later, or an initialization, rollback or singularity one cycle later, and
+never comes otherwise, that every tap sent lies within -511 .. 511, that inactive taps are
+zero, that ``eqa_cmt_ack`` is a single-cycle pulse, and that ``eqa_evt_diverge`` and
+``eqa_evt_sing`` mark exactly the rollbacks and singularities.

@@ -1,0 +1,813 @@
+`timescale 1ns / 1ps
+
+module tb;
+
+  parameter P = 8;
+  parameter NTAPS = 15;
+  parameter SEED = 3;
+  parameter LOOP_CYCLES = 16000;
+  parameter LOOP_MU = 7;
+
+  localparam W = P + 1;
+  localparam NS = 2 * W;
+  localparam H = NTAPS - 2;
+  localparam C = (NTAPS - 1) / 2;
+  localparam D = (NTAPS - 3) / 4;
+  localparam NE = P / 8 + 1;
+  localparam LV = $clog2(NE);
+  localparam TAPSW = 4 * NTAPS * 20;
+  localparam NSYM = (LOOP_CYCLES + 18000) * W;
+  localparam real PI = 3.14159265358979;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  longint cyc = 0;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // closed loop
+  logic tr_valid = 1'b0;
+  logic [31:0] tr_index = 32'd0;
+  logic [NS*10-1:0] tr_xi = '0, tr_xq = '0, tr_yi = '0, tr_yq = '0;
+  logic [1:0] mode = 2'd0;
+  logic init = 1'b0;
+  logic cmt_now = 1'b0;
+  logic [5:0] cmt_ntaps = 6'(NTAPS);
+  logic [3:0] cmt_mu = 4'd8;
+  logic cmt_mod = 1'b0;
+  wire [TAPSW-1:0] taps;
+  wire taps_load;
+  wire eq_valid;
+  wire [31:0] eq_index;
+  wire [W*12-1:0] eq_xi, eq_xq, eq_yi, eq_yq;
+  wire [7:0] eq_tapset;
+  wire eq_cmt_ack, eqa_cmt_ack;
+  wire [15:0] err_power;
+  wire converged;
+  wire [15:0] rollback_count, sing_count;
+  wire evt_diverge, evt_sing;
+
+  sbr_eq #(
+      .P(P),
+      .NTAPS(NTAPS)
+  ) u_eq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tr_valid(tr_valid),
+      .tr_index(tr_index),
+      .tr_xi(tr_xi),
+      .tr_xq(tr_xq),
+      .tr_yi(tr_yi),
+      .tr_yq(tr_yq),
+      .eqa_taps(taps),
+      .eqa_taps_load(taps_load),
+      .grid_valid(1'b0),
+      .grid_start(32'd0),
+      .grid_frame(16'd0),
+      .cmt_valid(1'b0),
+      .cmt_now(cmt_now),
+      .cmt_frame(16'd0),
+      .cmt_ntaps(cmt_ntaps),
+      .eq_cmt_ack(eq_cmt_ack),
+      .eq_valid(eq_valid),
+      .eq_index(eq_index),
+      .eq_xi(eq_xi),
+      .eq_xq(eq_xq),
+      .eq_yi(eq_yi),
+      .eq_yq(eq_yq),
+      .eq_tapset(eq_tapset)
+  );
+
+  sbr_eqa #(
+      .P(P),
+      .NTAPS(NTAPS)
+  ) u_eqa (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tr_valid(tr_valid),
+      .tr_index(tr_index),
+      .tr_xi(tr_xi),
+      .tr_xq(tr_xq),
+      .tr_yi(tr_yi),
+      .tr_yq(tr_yq),
+      .eq_valid(eq_valid),
+      .eq_index(eq_index),
+      .eq_xi(eq_xi),
+      .eq_xq(eq_xq),
+      .eq_yi(eq_yi),
+      .eq_yq(eq_yq),
+      .cpr_fb_valid(1'b0),
+      .cpr_fb_index(32'd0),
+      .cpr_fb_xi('0),
+      .cpr_fb_xq('0),
+      .cpr_fb_yi('0),
+      .cpr_fb_yq('0),
+      .cdc_swap_ack(1'b0),
+      .seq_eqa_mode(mode),
+      .seq_eqa_init(init),
+      .ctl_eqa_div_thresh(16'h4000),
+      .grid_valid(1'b0),
+      .grid_start(32'd0),
+      .grid_frame(16'd0),
+      .cmt_valid(1'b0),
+      .cmt_now(cmt_now),
+      .cmt_frame(16'd0),
+      .cmt_ntaps(cmt_ntaps),
+      .cmt_mu(cmt_mu),
+      .cmt_mod(cmt_mod),
+      .eqa_cmt_ack(eqa_cmt_ack),
+      .eqa_taps(taps),
+      .eqa_taps_load(taps_load),
+      .eqa_sts_err_power(err_power),
+      .eqa_sts_converged(converged),
+      .eqa_sts_rollback_count(rollback_count),
+      .eqa_sts_sing_count(sing_count),
+      .eqa_evt_diverge(evt_diverge),
+      .eqa_evt_sing(evt_sing)
+  );
+
+  // channel: QPSK at T/2 with linear interpolation, mild ISI per polarization,
+  // a fixed polarization rotation, noise and 10-bit quantization
+  int sx_re[], sx_im[], sy_re[], sy_im[];
+  int rx[4][];
+
+  function automatic real gauss();
+    real u1, u2;
+    u1 = ($urandom_range(1000000, 1) + 0.0) / 1000001.0;
+    u2 = ($urandom_range(1000000, 0) + 0.0) / 1000001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  task automatic make_channel();
+    real ux_re[], ux_im[], uy_re[], uy_im[];
+    real hx[3], hy[3];
+    real th, ph, ps, ar, ai, br, bi, scale, sigma;
+    int ns;
+    ns = 2 * NSYM;
+    sx_re = new[NSYM + 1];
+    sx_im = new[NSYM + 1];
+    sy_re = new[NSYM + 1];
+    sy_im = new[NSYM + 1];
+    for (int n = 0; n <= NSYM; n++) begin
+      sx_re[n] = $urandom_range(1, 0) ? 1 : -1;
+      sx_im[n] = $urandom_range(1, 0) ? 1 : -1;
+      sy_re[n] = $urandom_range(1, 0) ? 1 : -1;
+      sy_im[n] = $urandom_range(1, 0) ? 1 : -1;
+    end
+    ux_re = new[ns];
+    ux_im = new[ns];
+    uy_re = new[ns];
+    uy_im = new[ns];
+    for (int n = 0; n < NSYM; n++) begin
+      ux_re[2*n] = sx_re[n];
+      ux_im[2*n] = sx_im[n];
+      uy_re[2*n] = sy_re[n];
+      uy_im[2*n] = sy_im[n];
+      ux_re[2*n+1] = 0.5 * (sx_re[n] + sx_re[n+1]);
+      ux_im[2*n+1] = 0.5 * (sx_im[n] + sx_im[n+1]);
+      uy_re[2*n+1] = 0.5 * (sy_re[n] + sy_re[n+1]);
+      uy_im[2*n+1] = 0.5 * (sy_im[n] + sy_im[n+1]);
+    end
+    hx = '{0.12, 1.0, 0.18};
+    hy = '{-0.08, 1.0, 0.1};
+    th = 0.55;
+    ph = 0.3;
+    ps = -0.7;
+    ar = $cos(th) * $cos(ph);
+    ai = $cos(th) * $sin(ph);
+    br = $sin(th) * $cos(ps);
+    bi = $sin(th) * $sin(ps);
+    // unit symbol energy is 2 before scaling, complex rms 170 after
+    scale = 170.0 / $sqrt(2.0);
+    sigma = 0.1;
+    for (int l = 0; l < 4; l++) rx[l] = new[ns];
+    for (int k = 0; k < ns; k++) begin
+      real fxr, fxi, fyr, fyi, vxr, vxi, vyr, vyi;
+      fxr = 0;
+      fxi = 0;
+      fyr = 0;
+      fyi = 0;
+      for (int i = 0; i < 3; i++) begin
+        int kk;
+        kk = k + 1 - i;
+        if (kk >= 0 && kk < ns) begin
+          fxr += hx[i] * ux_re[kk];
+          fxi += hx[i] * ux_im[kk];
+          fyr += hy[i] * uy_re[kk];
+          fyi += hy[i] * uy_im[kk];
+        end
+      end
+      // [a -b*; b a*] rotation
+      vxr = ar * fxr - ai * fxi - (br * fyr + bi * fyi);
+      vxi = ar * fxi + ai * fxr - (br * fyi - bi * fyr);
+      vyr = br * fxr - bi * fxi + (ar * fyr + ai * fyi);
+      vyi = br * fxi + bi * fxr + (ar * fyi - ai * fyr);
+      vxr += sigma * gauss();
+      vxi += sigma * gauss();
+      vyr += sigma * gauss();
+      vyi += sigma * gauss();
+      rx[0][k] = quant(vxr * scale);
+      rx[1][k] = quant(vxi * scale);
+      rx[2][k] = quant(vyr * scale);
+      rx[3][k] = quant(vyi * scale);
+    end
+  endtask
+
+  function automatic int quant(input real v);
+    int q;
+    q = $rtoi(v + (v >= 0 ? 0.5 : -0.5));
+    if (q > 511) q = 511;
+    if (q < -512) q = -512;
+    return q;
+  endfunction
+
+  function automatic int sx12(input logic [11:0] v);
+    return int'($signed(v));
+  endfunction
+
+  // outputs of the closed loop for the measurement window
+  int out_first;
+  int y_re[2][], y_im[2][];
+  int collect = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && eq_valid && collect) begin
+      for (int m = 0; m < W; m++) begin
+        int n;
+        n = int'(eq_index) + m - D - out_first;
+        if (n >= 0 && n < y_re[0].size()) begin
+          y_re[0][n] = sx12(eq_xi[12*m+:12]);
+          y_im[0][n] = sx12(eq_xq[12*m+:12]);
+          y_re[1][n] = sx12(eq_yi[12*m+:12]);
+          y_im[1][n] = sx12(eq_yq[12*m+:12]);
+        end
+      end
+    end
+  end
+
+  // |correlation| of output o with a source over lags -4..4, best lag
+  function automatic real corr(input int o, input int src, input int base);
+    real best;
+    best = 0.0;
+    for (int lag = -4; lag <= 4; lag++) begin
+      real cr, ci, py, ps;
+      cr = 0;
+      ci = 0;
+      py = 0;
+      ps = 0;
+      for (int n = 8; n < y_re[o].size() - 8; n++) begin
+        int sr, si, k;
+        k = base + n + lag;
+        sr = src ? sy_re[k] : sx_re[k];
+        si = src ? sy_im[k] : sx_im[k];
+        cr += y_re[o][n] * sr + y_im[o][n] * si;
+        ci += y_im[o][n] * sr - y_re[o][n] * si;
+        py += y_re[o][n] * y_re[o][n] + y_im[o][n] * y_im[o][n];
+        ps += sr * sr + si * si;
+      end
+      if ($sqrt(cr * cr + ci * ci) / $sqrt(py * ps) > best) best = $sqrt(cr * cr + ci * ci) / $sqrt(py * ps);
+    end
+    return best;
+  endfunction
+
+  int next_sym;
+  int nwin = 4000;
+  int degenerate = 0;
+
+  task automatic traffic(input int ncycles);
+    for (int c = 0; c < ncycles; c++) begin
+      tr_valid <= 1'b0;
+      if ($urandom_range(99, 0) < 90 && next_sym + W < NSYM) begin
+        tr_valid <= 1'b1;
+        tr_index <= 32'(next_sym);
+        for (int k = 0; k < NS; k++) begin
+          tr_xi[10*k+:10] <= 10'(rx[0][2*next_sym+k]);
+          tr_xq[10*k+:10] <= 10'(rx[1][2*next_sym+k]);
+          tr_yi[10*k+:10] <= 10'(rx[degenerate ? 0 : 2][2*next_sym+k]);
+          tr_yq[10*k+:10] <= 10'(rx[degenerate ? 1 : 3][2*next_sym+k]);
+        end
+        next_sym += W;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic set_mu(input int mu);
+    cmt_now <= 1'b1;
+    cmt_mu <= 4'(mu);
+    cmt_ntaps <= 6'(NTAPS);
+    cmt_mod <= 1'b0;
+    @(posedge clk);
+    cmt_now <= 1'b0;
+  endtask
+
+  // traffic, then the constellation and separation over the last symbols
+  task automatic measure(input int ncycles, input string what);
+    real rad_err, rad_mean, c00, c01, c10, c11;
+    traffic(ncycles - 700);
+    out_first = next_sym + 40 * W;
+    collect = 1;
+    traffic(700);
+    tr_valid <= 1'b0;
+    repeat (40) @(posedge clk);
+    collect = 0;
+    rad_err = 0;
+    rad_mean = 0;
+    for (int n = 0; n < nwin; n++) begin
+      for (int o = 0; o < 2; o++) begin
+        real r;
+        r = $sqrt(real'(y_re[o][n] * y_re[o][n] + y_im[o][n] * y_im[o][n]));
+        rad_mean += r;
+        rad_err += (r - 512.0) * (r - 512.0);
+      end
+    end
+    rad_mean = rad_mean / (2 * nwin);
+    rad_err = $sqrt(rad_err / (2 * nwin)) / 512.0;
+    c00 = corr(0, 0, out_first);
+    c01 = corr(0, 1, out_first);
+    c10 = corr(1, 0, out_first);
+    c11 = corr(1, 1, out_first);
+    $display("%s: mean radius %0.1f, rms radius error %0.4f, corr X/x %0.3f X/y %0.3f Y/x %0.3f Y/y %0.3f",
+             what, rad_mean, rad_err, c00, c01, c10, c11);
+    $display("%s: err_power %0d converged %0d tap set %0d rollbacks %0d", what, err_power, converged,
+             eq_tapset, rollback_count);
+    if (rad_err > 0.12 || rad_mean < 480.0 || rad_mean > 545.0)
+      $fatal(1, "TEST FAILED: radius not converged");
+    if (!((c00 > 0.95 && c01 < 0.2 && c11 > 0.95 && c10 < 0.2) ||
+          (c01 > 0.95 && c00 < 0.2 && c10 > 0.95 && c11 < 0.2)))
+      $fatal(1, "TEST FAILED: polarizations not separated");
+    if (!converged) $fatal(1, "TEST FAILED: convergence flag not set");
+    if (sing_count != 16'd0) $fatal(1, "TEST FAILED: singularity declared on a separable channel");
+  endtask
+
+  // snapshots seen at the output, for the rollback check
+  logic [TAPSW-1:0] snap_taps;
+  int n_snaps = 0;
+  int n_diverge = 0;
+  int rollback_checked = 0;
+  logic diverge_q = 1'b0;
+  int n_sing = 0;
+  int sing_checked = 0;
+  logic sing_seen_q = 1'b0;
+
+  function automatic int tap_of(input logic [TAPSW-1:0] set, input int f, input int t, input int k);
+    return int'($signed(set[10*(2*(f*NTAPS+t)+k)+:10]));
+  endfunction
+
+  // after a singularity the Y filters are the conjugated, time-reversed X filters
+  always @(posedge clk) begin
+    sing_seen_q <= rst_n && evt_sing;
+    if (rst_n && evt_sing) n_sing++;
+    if (rst_n && sing_seen_q) begin
+      if (!taps_load) $fatal(1, "TEST FAILED: no load after a singularity");
+      for (int t = 0; t < NTAPS; t++) begin
+        if (tap_of(taps, 2, t, 0) != -tap_of(taps, 1, NTAPS - 1 - t, 0) ||
+            tap_of(taps, 2, t, 1) != tap_of(taps, 1, NTAPS - 1 - t, 1) ||
+            tap_of(taps, 3, t, 0) != tap_of(taps, 0, NTAPS - 1 - t, 0) ||
+            tap_of(taps, 3, t, 1) != -tap_of(taps, 0, NTAPS - 1 - t, 1)) begin
+          $display("singularity: tap %0d of the Y filters is not orthogonal", t);
+          $fatal(1, "TEST FAILED");
+        end
+      end
+      sing_checked++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_eqa.snap_take_q) begin
+      snap_taps = taps;
+      n_snaps++;
+    end
+    diverge_q <= rst_n && evt_diverge;
+    // the sequencer's reaction: hold adaptation until the step is fixed
+    if (rst_n && evt_diverge) mode <= 2'd0;
+    if (rst_n && evt_diverge) n_diverge++;
+    if (rst_n && diverge_q) begin
+      if (!taps_load || taps != snap_taps) begin
+        $display("rollback: load %0d, taps differ from the last snapshot", taps_load);
+        $fatal(1, "TEST FAILED");
+      end
+      rollback_checked++;
+    end
+  end
+
+  task automatic run_loop();
+    make_channel();
+    next_sym = 0;
+    for (int o = 0; o < 2; o++) begin
+      y_re[o] = new[nwin];
+      y_im[o] = new[nwin];
+    end
+    @(posedge clk);
+    set_mu(LOOP_MU);
+    mode <= 2'd1;
+    measure(LOOP_CYCLES, "cma");
+    // a far too large step diverges, the last snapshot comes back
+    if (n_snaps == 0) $fatal(1, "TEST FAILED: no snapshot while converged");
+    set_mu(0);
+    for (int c = 0; c < 160 && n_diverge == 0; c++) traffic(50);
+    if (n_diverge != 1) $fatal(1, "TEST FAILED: no divergence detected");
+    // blocks of beats already stored carry the large step, so they stay held
+    set_mu(LOOP_MU);
+    traffic(60);
+    mode <= 2'd1;
+    measure(8000, "after rollback");
+    if (rollback_count != 16'd1 || rollback_checked != 1)
+      $fatal(1, "TEST FAILED: %0d rollbacks counted, %0d checked", rollback_count, rollback_checked);
+    // one source on both inputs: both outputs must end up on it
+    degenerate = 1;
+    for (int c = 0; c < 200 && n_sing < 2; c++) traffic(50);
+    tr_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+    $display("singular input: %0d singularities, count %0d", n_sing, sing_count);
+    if (n_sing < 2 || sing_count != 16'(n_sing) || sing_checked != n_sing)
+      $fatal(1, "TEST FAILED: singularity handling");
+  endtask
+
+  // exact update
+  logic ex_rst_n = 1'b0;
+  logic ex_tr_valid = 1'b0;
+  logic [31:0] ex_tr_index = 32'd0;
+  logic [NS*10-1:0] ex_tr_s[4];
+  logic ex_eq_valid = 1'b0;
+  logic [31:0] ex_eq_index = 32'd0;
+  logic [W*12-1:0] ex_eq_s[4];
+  logic ex_fb_valid = 1'b0;
+  logic [31:0] ex_fb_index = 32'd0;
+  logic [W*12-1:0] ex_fb_s[4];
+  logic [1:0] ex_mode = 2'd0;
+  logic ex_init = 1'b0;
+  logic ex_cmt_now = 1'b0;
+  logic [5:0] ex_cmt_ntaps = 6'(NTAPS);
+  logic [3:0] ex_cmt_mu = 4'd8;
+  logic ex_cmt_mod = 1'b0;
+  logic ex_cmt_valid = 1'b0;
+  logic [15:0] ex_cmt_frame = 16'd0;
+  logic ex_grid_valid = 1'b0;
+  logic [31:0] ex_grid_start = 32'd0;
+  logic [15:0] ex_grid_frame = 16'd0;
+  int ex_acks = 0;
+  wire [TAPSW-1:0] ex_taps;
+  wire ex_load;
+  wire ex_ack;
+  wire [15:0] ex_power;
+  wire ex_conv;
+  wire [15:0] ex_rb, ex_sc;
+  wire ex_dv, ex_sg;
+
+  sbr_eqa #(
+      .P(P),
+      .NTAPS(NTAPS)
+  ) u_exact (
+      .clk(clk),
+      .rst_n(ex_rst_n),
+      .tr_valid(ex_tr_valid),
+      .tr_index(ex_tr_index),
+      .tr_xi(ex_tr_s[0]),
+      .tr_xq(ex_tr_s[1]),
+      .tr_yi(ex_tr_s[2]),
+      .tr_yq(ex_tr_s[3]),
+      .eq_valid(ex_eq_valid),
+      .eq_index(ex_eq_index),
+      .eq_xi(ex_eq_s[0]),
+      .eq_xq(ex_eq_s[1]),
+      .eq_yi(ex_eq_s[2]),
+      .eq_yq(ex_eq_s[3]),
+      .cpr_fb_valid(ex_fb_valid),
+      .cpr_fb_index(ex_fb_index),
+      .cpr_fb_xi(ex_fb_s[0]),
+      .cpr_fb_xq(ex_fb_s[1]),
+      .cpr_fb_yi(ex_fb_s[2]),
+      .cpr_fb_yq(ex_fb_s[3]),
+      .cdc_swap_ack(1'b0),
+      .seq_eqa_mode(ex_mode),
+      .seq_eqa_init(ex_init),
+      .ctl_eqa_div_thresh(16'h4000),
+      .grid_valid(ex_grid_valid),
+      .grid_start(ex_grid_start),
+      .grid_frame(ex_grid_frame),
+      .cmt_valid(ex_cmt_valid),
+      .cmt_now(ex_cmt_now),
+      .cmt_frame(ex_cmt_frame),
+      .cmt_ntaps(ex_cmt_ntaps),
+      .cmt_mu(ex_cmt_mu),
+      .cmt_mod(ex_cmt_mod),
+      .eqa_cmt_ack(ex_ack),
+      .eqa_taps(ex_taps),
+      .eqa_taps_load(ex_load),
+      .eqa_sts_err_power(ex_power),
+      .eqa_sts_converged(ex_conv),
+      .eqa_sts_rollback_count(ex_rb),
+      .eqa_sts_sing_count(ex_sc),
+      .eqa_evt_diverge(ex_dv),
+      .eqa_evt_sing(ex_sg)
+  );
+
+  // model from the specification
+  int m_hist[4][H];
+  int m_acc[4][NTAPS][2];
+  int m_mask[NTAPS];
+  int m_x[NE][2][NTAPS][2];
+  int m_exists[NE];
+
+  longint ex_eq_cycle, ex_fb_cycle, ex_load_cycle;
+  int ex_loads = 0;
+  always @(posedge clk) begin
+    if (ex_rst_n && ex_eq_valid) ex_eq_cycle = cyc;
+    if (ex_rst_n && ex_fb_valid) ex_fb_cycle = cyc;
+    if (ex_rst_n && ex_ack) ex_acks++;
+    if (ex_rst_n && ex_load) begin
+      ex_load_cycle = cyc;
+      ex_loads++;
+    end
+  end
+
+  function automatic void model_reset();
+    for (int l = 0; l < 4; l++) for (int k = 0; k < H; k++) m_hist[l][k] = 0;
+    model_init();
+    for (int t = 0; t < NTAPS; t++) m_mask[t] = 1;
+  endfunction
+
+  function automatic void model_init();
+    for (int f = 0; f < 4; f++)
+    for (int t = 0; t < NTAPS; t++) begin
+      m_acc[f][t][0] = 8192;
+      m_acc[f][t][1] = 8192;
+    end
+    m_acc[0][C][0] = 256 * 16384 + 8192;
+    m_acc[3][C][0] = 256 * 16384 + 8192;
+  endfunction
+
+  function automatic void model_mask(input int n);
+    for (int t = 0; t < NTAPS; t++) m_mask[t] = ((t > C ? t - C : C - t) <= n / 2);
+  endfunction
+
+  function automatic void model_input(input int index, input int s[4][NS]);
+    int win[4][H+NS];
+    int m0;
+    for (int l = 0; l < 4; l++) begin
+      for (int k = 0; k < H; k++) win[l][k] = m_hist[l][k];
+      for (int k = 0; k < NS; k++) win[l][H+k] = s[l][k];
+      for (int k = 0; k < H; k++) m_hist[l][k] = win[l][NS+k];
+    end
+    m0 = (8 - (index & 7)) & 7;
+    for (int j = 0; j < NE; j++) begin
+      int m;
+      m = m0 + 8 * j;
+      m_exists[j] = m < W;
+      for (int i = 0; i < 2; i++)
+      for (int t = 0; t < NTAPS; t++) begin
+        m_x[j][i][t][0] = m_exists[j] ? win[2*i][2*m+NTAPS-1-t] : 0;
+        m_x[j][i][t][1] = m_exists[j] ? win[2*i+1][2*m+NTAPS-1-t] : 0;
+      end
+    end
+  endfunction
+
+  function automatic int sat16(input longint v);
+    if (v > 32767) return 32767;
+    if (v < -32767) return -32767;
+    return int'(v);
+  endfunction
+
+  function automatic void cma_error(input int yr, input int yi, input int rde, input int qam,
+                                    output int cr, output int ci);
+    longint p, r, e;
+    p = yr * yr + yi * yi;
+    if (!qam) r = 262144;
+    else if (!rde) r = 346030;
+    else if (p < 157287) r = 52429;
+    else if (p < 367002) r = 262144;
+    else r = 471859;
+    e = (p - r + 256) >>> 9;
+    cr = sat16((e * yr + 64) >>> 7);
+    ci = sat16((e * (-yi) + 64) >>> 7);
+  endfunction
+
+  function automatic void model_update(input int c[NE][2][2], input int mu);
+    for (int f = 0; f < 4; f++)
+    for (int t = 0; t < NTAPS; t++) begin
+      longint u[2], d[2], a;
+      int o, i;
+      o = f / 2;
+      i = f % 2;
+      u[0] = 0;
+      u[1] = 0;
+      for (int j = 0; j < NE; j++) begin
+        u[0] += longint'(c[j][o][0]) * m_x[j][i][t][0] - longint'(c[j][o][1]) * m_x[j][i][t][1];
+        u[1] += longint'(c[j][o][0]) * m_x[j][i][t][1] + longint'(c[j][o][1]) * m_x[j][i][t][0];
+      end
+      for (int k = 0; k < 2; k++) begin
+        d[k] = (u[k] + (mu > 0 ? (longint'(1) << (mu - 1)) : 0)) >>> mu;
+        if (d[k] > (1 << 24) - 1) d[k] = (1 << 24) - 1;
+        if (d[k] < -(1 << 24)) d[k] = -(1 << 24);
+        a = k == 0 ? m_acc[f][t][k] - d[k] : m_acc[f][t][k] + d[k];
+        if (a > 8388607) a = 8388607;
+        if (a < -8372224) a = -8372224;
+        m_acc[f][t][k] = m_mask[t] ? int'(a) : 8192;
+      end
+    end
+  endfunction
+
+  function automatic void model_apply_mask();
+    for (int f = 0; f < 4; f++)
+    for (int t = 0; t < NTAPS; t++) if (!m_mask[t]) begin
+      m_acc[f][t][0] = 8192;
+      m_acc[f][t][1] = 8192;
+    end
+  endfunction
+
+  task automatic check_taps(input string what);
+    for (int f = 0; f < 4; f++)
+    for (int t = 0; t < NTAPS; t++)
+    for (int k = 0; k < 2; k++) begin
+      int seen, expv;
+      seen = int'($signed(ex_taps[10*(2*(f*NTAPS+t)+k)+:10]));
+      expv = m_acc[f][t][k] >>> 14;
+      if (seen != expv) begin
+        $display("%s: tap f%0d t%0d part %0d expected %0d seen %0d", what, f, t, k, expv, seen);
+        $fatal(1, "TEST FAILED");
+      end
+    end
+  endtask
+
+  int ex_index;
+
+
+  function automatic int rnd_sym(input int radius);
+    return $signed($urandom_range(2 * radius, 0)) - radius;
+  endfunction
+
+  // one block: input beat, output beat and, for DD, decision beat
+  task automatic exact_block(input int blk_mode, input int mu, input int ntaps, input int qam,
+                             input int amp, input int yamp, input int bad_tag, input int now = 1);
+    int s[4][NS];
+    int y[4][W], d[4][W];
+    int c[NE][2][2];
+    int m0, loads_before;
+    longint expect_cycle;
+    if (now) begin
+      ex_cmt_now <= 1'b1;
+      ex_cmt_mu <= 4'(mu);
+      ex_cmt_ntaps <= 6'(ntaps);
+      ex_cmt_mod <= qam[0];
+    end
+    ex_mode <= 2'(blk_mode);
+    @(posedge clk);
+    ex_cmt_now <= 1'b0;
+    model_mask(ntaps);
+    @(posedge clk);
+    // input beat
+    for (int l = 0; l < 4; l++)
+    for (int k = 0; k < NS; k++) begin
+      s[l][k] = rnd_sym(amp);
+      if (s[l][k] > 511) s[l][k] = 511;
+      ex_tr_s[l][10*k+:10] <= 10'(s[l][k]);
+    end
+    ex_tr_valid <= 1'b1;
+    ex_tr_index <= 32'(ex_index);
+    @(posedge clk);
+    ex_tr_valid <= 1'b0;
+    model_apply_mask();
+    model_input(ex_index, s);
+    repeat (16) @(posedge clk);
+    // output beat
+    for (int l = 0; l < 4; l++)
+    for (int m = 0; m < W; m++) begin
+      y[l][m] = rnd_sym(yamp);
+      ex_eq_s[l][12*m+:12] <= 12'(y[l][m]);
+    end
+    ex_eq_valid <= 1'b1;
+    ex_eq_index <= 32'(ex_index);
+    @(posedge clk);
+    ex_eq_valid <= 1'b0;
+    m0 = (8 - (ex_index & 7)) & 7;
+    for (int j = 0; j < NE; j++) begin
+      for (int o = 0; o < 2; o++) begin
+        c[j][o][0] = 0;
+        c[j][o][1] = 0;
+      end
+    end
+    loads_before = ex_loads;
+    // every output beat has its decision beat, as in the receiver
+    repeat (20) @(posedge clk);
+    for (int l = 0; l < 4; l++)
+    for (int m = 0; m < W; m++) begin
+      d[l][m] = rnd_sym(yamp);
+      ex_fb_s[l][12*m+:12] <= 12'(d[l][m]);
+    end
+    ex_fb_valid <= 1'b1;
+    ex_fb_index <= 32'(ex_index + bad_tag);
+    @(posedge clk);
+    ex_fb_valid <= 1'b0;
+    if (blk_mode == 3) begin
+      for (int j = 0; j < NE; j++) if (m_exists[j]) begin
+        for (int o = 0; o < 2; o++) begin
+          c[j][o][0] = 4 * (y[2*o][m0+8*j] - d[2*o][m0+8*j]);
+          c[j][o][1] = 4 * (d[2*o+1][m0+8*j] - y[2*o+1][m0+8*j]);
+        end
+      end
+    end else begin
+      for (int j = 0; j < NE; j++) if (m_exists[j]) begin
+        for (int o = 0; o < 2; o++)
+          cma_error(y[2*o][m0+8*j], y[2*o+1][m0+8*j], blk_mode == 2, qam, c[j][o][0], c[j][o][1]);
+      end
+    end
+    repeat ((blk_mode == 3 ? 12 : 1) + LV) @(posedge clk);
+    ex_index += W;
+    if (blk_mode == 0 || bad_tag != 0) begin
+      if (ex_loads != loads_before) $fatal(1, "TEST FAILED: load without a used block");
+      return;
+    end
+    if (ex_loads != loads_before + 1) $fatal(1, "TEST FAILED: %0d loads after a block", ex_loads - loads_before);
+    expect_cycle = (blk_mode == 3) ? ex_fb_cycle + 10 + LV : ex_eq_cycle + 14 + LV;
+    if (ex_load_cycle != expect_cycle)
+      $fatal(1, "TEST FAILED: load in cycle %0d, expected %0d", ex_load_cycle, expect_cycle);
+    model_update(c, mu);
+    check_taps($sformatf("block mode %0d mu %0d ntaps %0d", blk_mode, mu, ntaps));
+  endtask
+
+  task automatic run_exact();
+    int nblk;
+    nblk = 0;
+    for (int l = 0; l < 4; l++) begin
+      ex_tr_s[l] = '0;
+      ex_eq_s[l] = '0;
+      ex_fb_s[l] = '0;
+    end
+    // traffic, then a reset in the middle of a block
+    ex_rst_n <= 1'b1;
+    ex_index = 1000;
+    model_reset();
+    exact_block(1, 3, NTAPS, 0, 300, 700, 0);
+    ex_tr_valid <= 1'b1;
+    ex_tr_index <= 32'(ex_index);
+    @(posedge clk);
+    ex_rst_n <= 1'b0;
+    ex_tr_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    ex_rst_n <= 1'b1;
+    model_reset();
+    ex_index = 32'hffff_ffd3;
+    // directed and random blocks in every mode
+    exact_block(1, 0, NTAPS, 0, 200, 600, 0);
+    exact_block(1, 12, NTAPS, 0, 300, 400, 0);
+    exact_block(2, 6, NTAPS, 1, 511, 700, 0);
+    exact_block(3, 4, NTAPS, 0, 300, 600, 0);
+    exact_block(3, 5, NTAPS, 0, 300, 600, 7);
+    exact_block(0, 5, NTAPS, 0, 300, 600, 0);
+    exact_block(1, 9, 5, 1, 250, 2047, 0);
+    for (int b = 0; b < 24; b++) begin
+      int md;
+      md = 1 + $urandom_range(2, 0);
+      exact_block(md, $urandom_range(15, 0), 1 + 2 * $urandom_range(C, 0), $urandom_range(1, 0),
+                  50 + $urandom_range(461, 0), 100 + $urandom_range(1900, 0), 0);
+      nblk++;
+    end
+    // step size, tap count and modulation scheduled for frame 100, which starts at the
+    // third beat from here
+    exact_block(1, 9, NTAPS, 0, 300, 900, 0);
+    ex_grid_valid <= 1'b1;
+    ex_grid_start <= 32'(ex_index + 2 * W);
+    ex_grid_frame <= 16'd100;
+    @(posedge clk);
+    ex_cmt_valid <= 1'b1;
+    ex_cmt_frame <= 16'd100;
+    ex_cmt_mu <= 4'd5;
+    ex_cmt_ntaps <= 6'd9;
+    ex_cmt_mod <= 1'b1;
+    @(posedge clk);
+    ex_cmt_valid <= 1'b0;
+    exact_block(1, 9, NTAPS, 0, 300, 900, 0, 0);
+    exact_block(1, 9, NTAPS, 0, 300, 900, 0, 0);
+    if (ex_acks != 0) $fatal(1, "TEST FAILED: commit acknowledged early");
+    exact_block(1, 5, 9, 1, 300, 900, 0, 0);
+    exact_block(1, 5, 9, 1, 300, 900, 0, 0);
+    if (ex_acks != 1) $fatal(1, "TEST FAILED: %0d commit acknowledgements", ex_acks);
+    ex_grid_valid <= 1'b0;
+    // initialization
+    ex_init <= 1'b1;
+    @(posedge clk);
+    ex_init <= 1'b0;
+    repeat (3) @(posedge clk);
+    model_init();
+    model_apply_mask();
+    check_taps("init");
+    exact_block(1, 2, NTAPS, 0, 511, 1500, 0);
+    $display("exact: %0d blocks checked", nblk + 14);
+  endtask
+
+  // sequence
+  int seed;
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = SEED;
+    void'($urandom(seed));
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    run_exact();
+    run_loop();
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,612 @@
+`include "sbr_defs.vh"
+
+module sbr_eqa #(
+    parameter P = 8,
+    parameter NTAPS = 15
+) (
+    input clk,
+    input rst_n,
+
+    // equalizer input beats
+    input tr_valid,
+    input [`SBR_IDXW-1:0] tr_index,
+    input [2*(P+1)*`SBR_SW-1:0] tr_xi,
+    input [2*(P+1)*`SBR_SW-1:0] tr_xq,
+    input [2*(P+1)*`SBR_SW-1:0] tr_yi,
+    input [2*(P+1)*`SBR_SW-1:0] tr_yq,
+
+    // equalizer output beats
+    input eq_valid,
+    input [`SBR_IDXW-1:0] eq_index,
+    input [(P+1)*`SBR_YW-1:0] eq_xi,
+    input [(P+1)*`SBR_YW-1:0] eq_xq,
+    input [(P+1)*`SBR_YW-1:0] eq_yi,
+    input [(P+1)*`SBR_YW-1:0] eq_yq,
+
+    // decision references from carrier phase, in the equalizer output frame
+    input cpr_fb_valid,
+    input [`SBR_IDXW-1:0] cpr_fb_index,
+    input [(P+1)*`SBR_YW-1:0] cpr_fb_xi,
+    input [(P+1)*`SBR_YW-1:0] cpr_fb_xq,
+    input [(P+1)*`SBR_YW-1:0] cpr_fb_yi,
+    input [(P+1)*`SBR_YW-1:0] cpr_fb_yq,
+
+    // bank swap invalidates snapshots
+    input cdc_swap_ack,
+
+    // sequencer and configuration
+    input [`SBR_MODE_W-1:0] seq_eqa_mode,
+    input seq_eqa_init,
+    input [15:0] ctl_eqa_div_thresh,
+
+    // frame grid
+    input grid_valid,
+    input [`SBR_IDXW-1:0] grid_start,
+    input [`SBR_FRW-1:0] grid_frame,
+
+    // commit
+    input cmt_valid,
+    input cmt_now,
+    input [`SBR_FRW-1:0] cmt_frame,
+    input [`SBR_NTAP_W-1:0] cmt_ntaps,
+    input [`SBR_SHIFT_W-1:0] cmt_mu,
+    input cmt_mod,
+    output eqa_cmt_ack,
+
+    // tap sets
+    output [4*NTAPS*2*`SBR_TAPW-1:0] eqa_taps,
+    output eqa_taps_load,
+
+    // status and events
+    output [15:0] eqa_sts_err_power,
+    output eqa_sts_converged,
+    output [`SBR_CNTW-1:0] eqa_sts_rollback_count,
+    output [`SBR_CNTW-1:0] eqa_sts_sing_count,
+    output eqa_evt_diverge,
+    output eqa_evt_sing
+);
+
+  `include "sbr_params.vh"
+
+  localparam W = P + 1;
+  localparam NE = P / 8 + 1;
+  localparam LV = $clog2(NE);
+  localparam SW = `SBR_SW;
+  localparam YW = `SBR_YW;
+  localparam IDXW = `SBR_IDXW;
+  localparam NTAPW = `SBR_NTAP_W;
+  localparam MUW = `SBR_SHIFT_W;
+  localparam CENTER = (NTAPS - 1) / 2;
+  localparam XW = 4 * NTAPS * SW;
+  localparam SYMW = 4 * YW;
+  localparam ERRW = 64;
+  localparam XSTW = IDXW + NE * XW;
+  localparam YSTW = IDXW + NE * SYMW;
+  localparam ADDRW = 6;
+  localparam DEPTH = 1 << ADDRW;
+  localparam CFGW = MUW + 1;
+  localparam UW = 26 + LV;
+  localparam CMA_LAT = 5;
+  localparam GRAD_LAT = 5 + LV;
+  localparam [`SBR_SHIFT_W-1:0] MU_RESET = 4'd8;
+
+  function [NTAPS-1:0] tap_mask;
+    input [NTAPW-2:0] half_count;
+    integer t;
+    integer distance;
+    integer half;
+    begin
+      tap_mask = {NTAPS{1'b0}};
+      half = $signed({{(33 - NTAPW) {1'b0}}, half_count});
+      for (t = 0; t < NTAPS; t = t + 1) begin
+        distance = (t > CENTER) ? t - CENTER : CENTER - t;
+        tap_mask[t] = (distance <= half);
+      end
+    end
+  endfunction
+
+  // blocks in flight are dropped by an initialization, a rollback or a singularity
+  reg rollback_q;
+  reg sing_q;
+  wire flush = seq_eqa_init | rollback_q | sing_q;
+
+  // input side: stored samples of the error slots
+  wire valid_t2;
+  wire [IDXW-1:0] index_t2;
+  wire [NE*XW-1:0] slots_t2;
+
+  sbr_eqa_window #(
+      .P(P),
+      .NTAPS(NTAPS)
+  ) u_window (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tr_valid(tr_valid),
+      .tr_index(tr_index),
+      .tr_xi(tr_xi),
+      .tr_xq(tr_xq),
+      .tr_yi(tr_yi),
+      .tr_yq(tr_yq),
+      .valid_s2(valid_t2),
+      .index_s2(index_t2),
+      .slots_s2(slots_t2)
+  );
+
+  // committed settings on the input stream
+  wire cmt_apply_s2;
+
+  sbr_eq_commit u_commit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .beat_valid(tr_valid),
+      .beat_index(tr_index),
+      .grid_valid(grid_valid),
+      .grid_start(grid_start),
+      .grid_frame(grid_frame),
+      .cmt_valid(cmt_valid),
+      .cmt_now(cmt_now),
+      .cmt_frame(cmt_frame),
+      .apply_s2(cmt_apply_s2)
+  );
+
+  // an even count keeps the next odd number of taps
+  wire unused_ntaps_lsb = cmt_ntaps[0];
+
+  reg [NTAPS-1:0] mask_active_q;
+  reg [NTAPS-1:0] mask_pending_q;
+  reg [MUW-1:0] mu_active_q;
+  reg [MUW-1:0] mu_pending_q;
+  reg mod_active_q;
+  reg mod_pending_q;
+  reg ack_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_active_q <= {NTAPS{1'b1}};
+      mask_pending_q <= {NTAPS{1'b1}};
+      mu_active_q <= MU_RESET;
+      mu_pending_q <= MU_RESET;
+      mod_active_q <= MOD_QPSK;
+      mod_pending_q <= MOD_QPSK;
+      ack_q <= 1'b0;
+    end else begin
+      ack_q <= cmt_apply_s2;
+      if (cmt_valid) begin
+        mask_pending_q <= tap_mask(cmt_ntaps[NTAPW-1:1]);
+        mu_pending_q   <= cmt_mu;
+        mod_pending_q  <= cmt_mod;
+      end
+      if (cmt_now) begin
+        mask_active_q <= tap_mask(cmt_ntaps[NTAPW-1:1]);
+        mu_active_q   <= cmt_mu;
+        mod_active_q  <= cmt_mod;
+      end else if (cmt_apply_s2) begin
+        mask_active_q <= mask_pending_q;
+        mu_active_q   <= mu_pending_q;
+        mod_active_q  <= mod_pending_q;
+      end
+    end
+  end
+
+  assign eqa_cmt_ack = ack_q;
+
+  wire [CFGW-1:0] cfg_beat = cmt_apply_s2 ? {mod_pending_q, mu_pending_q} : {mod_active_q, mu_active_q};
+
+  // stores
+  reg [ADDRW-1:0] in_ptr;
+  reg [ADDRW-1:0] out_ptr;
+  reg [ADDRW-1:0] fb_ptr;
+  reg [CFGW-1:0] cfg_store[0:DEPTH-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_ptr  <= {ADDRW{1'b0}};
+      out_ptr <= {ADDRW{1'b0}};
+      fb_ptr  <= {ADDRW{1'b0}};
+    end else begin
+      if (valid_t2) begin
+        in_ptr <= in_ptr + 1'b1;
+      end
+      if (eq_valid) begin
+        out_ptr <= out_ptr + 1'b1;
+      end
+      if (cpr_fb_valid) begin
+        fb_ptr <= fb_ptr + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_t2) begin
+      cfg_store[in_ptr] <= cfg_beat;
+    end
+  end
+
+  wire x_rd_en;
+  wire [ADDRW-1:0] x_rd_addr;
+  wire [XSTW-1:0] x_rd_data;
+
+  sbr_ram_1r1w #(
+      .DW(XSTW),
+      .AW(ADDRW)
+  ) u_in_store (
+      .clk(clk),
+      .wr_en(valid_t2),
+      .wr_addr(in_ptr),
+      .wr_data({slots_t2, index_t2}),
+      .rd_en(x_rd_en),
+      .rd_addr(x_rd_addr),
+      .rd_data(x_rd_data)
+  );
+
+  // output side: slots of the equalizer output
+  wire [NE*SYMW-1:0] out_sym_e1;
+  wire [NE-1:0] out_exists_e1;
+
+  sbr_eqa_pick #(
+      .P(P)
+  ) u_pick_out (
+      .clk(clk),
+      .index_low(eq_index[2:0]),
+      .lane_xi(eq_xi),
+      .lane_xq(eq_xq),
+      .lane_yi(eq_yi),
+      .lane_yq(eq_yq),
+      .slot_sym(out_sym_e1),
+      .slot_exists(out_exists_e1)
+  );
+
+  reg valid_e1;
+  reg adapt_e1;
+  reg cma_e1;
+  reg rde_e1;
+  reg [IDXW-1:0] index_e1;
+  reg [ADDRW-1:0] addr_e1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_e1 <= 1'b0;
+      adapt_e1 <= 1'b0;
+      cma_e1   <= 1'b0;
+    end else begin
+      valid_e1 <= eq_valid;
+      adapt_e1 <= eq_valid & ~flush & (seq_eqa_mode != EQA_MODE_HOLD);
+      cma_e1 <= eq_valid & ~flush & (seq_eqa_mode == EQA_MODE_CMA || seq_eqa_mode == EQA_MODE_RDE);
+    end
+  end
+
+  always @(posedge clk) begin
+    rde_e1   <= seq_eqa_mode == EQA_MODE_RDE;
+    index_e1 <= eq_index;
+    addr_e1  <= out_ptr;
+  end
+
+  wire [YSTW-1:0] y_rd_data;
+
+  sbr_ram_1r1w #(
+      .DW(YSTW),
+      .AW(ADDRW)
+  ) u_out_store (
+      .clk(clk),
+      .wr_en(valid_e1),
+      .wr_addr(addr_e1),
+      .wr_data({out_sym_e1, index_e1}),
+      .rd_en(cpr_fb_valid),
+      .rd_addr(fb_ptr),
+      .rd_data(y_rd_data)
+  );
+
+  // constant-modulus errors
+  wire qam_e1 = cfg_store[addr_e1][MUW];
+  wire [NE*ERRW-1:0] cma_err_e6;
+
+  genvar j;
+  genvar o;
+  generate
+    for (j = 0; j < NE; j = j + 1) begin : g_cma_slot
+      for (o = 0; o < 2; o = o + 1) begin : g_pol
+        sbr_eqa_cma u_cma (
+            .clk (clk),
+            .y_re(out_sym_e1[SYMW*j+2*YW*o+:YW]),
+            .y_im(out_sym_e1[SYMW*j+2*YW*o+YW+:YW]),
+            .rde (rde_e1),
+            .qam (qam_e1),
+            .c_re(cma_err_e6[ERRW*j+32*o+:16]),
+            .c_im(cma_err_e6[ERRW*j+32*o+16+:16])
+        );
+      end
+    end
+  endgenerate
+
+  reg [CMA_LAT-1:0] cma_pipe;
+  reg [IDXW-1:0] index_pipe[0:CMA_LAT-1];
+  reg [ADDRW-1:0] addr_pipe[0:CMA_LAT-1];
+  reg [NE-1:0] exists_pipe[0:CMA_LAT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cma_pipe <= {CMA_LAT{1'b0}};
+    end else if (flush) begin
+      cma_pipe <= {CMA_LAT{1'b0}};
+    end else begin
+      cma_pipe <= {cma_pipe[CMA_LAT-2:0], cma_e1};
+    end
+  end
+
+  integer s;
+  always @(posedge clk) begin
+    index_pipe[0]  <= index_e1;
+    addr_pipe[0]   <= addr_e1;
+    exists_pipe[0] <= out_exists_e1;
+    for (s = 1; s < CMA_LAT; s = s + 1) begin
+      index_pipe[s]  <= index_pipe[s-1];
+      addr_pipe[s]   <= addr_pipe[s-1];
+      exists_pipe[s] <= exists_pipe[s-1];
+    end
+  end
+
+  // stage e5 requests the stored input, e6 meets it
+  wire cma_e5 = cma_pipe[CMA_LAT-2];
+  wire [ADDRW-1:0] addr_e5 = addr_pipe[CMA_LAT-2];
+  wire [IDXW-1:0] index_e6 = index_pipe[CMA_LAT-1];
+  wire [NE-1:0] exists_e6 = exists_pipe[CMA_LAT-1];
+
+  // decision side
+  wire [NE*SYMW-1:0] fb_sym_f1;
+  wire [NE-1:0] fb_exists_f1;
+
+  sbr_eqa_pick #(
+      .P(P)
+  ) u_pick_fb (
+      .clk(clk),
+      .index_low(cpr_fb_index[2:0]),
+      .lane_xi(cpr_fb_xi),
+      .lane_xq(cpr_fb_xq),
+      .lane_yi(cpr_fb_yi),
+      .lane_yq(cpr_fb_yq),
+      .slot_sym(fb_sym_f1),
+      .slot_exists(fb_exists_f1)
+  );
+
+  reg dd_f1;
+  reg [IDXW-1:0] index_f1;
+  reg [ADDRW-1:0] addr_f1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dd_f1 <= 1'b0;
+    end else begin
+      dd_f1 <= cpr_fb_valid & ~flush & (seq_eqa_mode == EQA_MODE_DD);
+    end
+  end
+
+  always @(posedge clk) begin
+    index_f1 <= cpr_fb_index;
+    addr_f1  <= fb_ptr;
+  end
+
+  wire [IDXW-1:0] y_tag_f1 = y_rd_data[IDXW-1:0];
+  wire [NE*SYMW-1:0] y_sym_f1 = y_rd_data[IDXW+:NE*SYMW];
+  reg dd_f2;
+  reg y_tag_ok_f2;
+  reg [IDXW-1:0] index_f2;
+  reg [NE*ERRW-1:0] dd_err_f2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dd_f2 <= 1'b0;
+    end else begin
+      dd_f2 <= dd_f1 & ~flush;
+    end
+  end
+
+  always @(posedge clk) begin
+    y_tag_ok_f2 <= y_tag_f1 == index_f1;
+    index_f2 <= index_f1;
+  end
+
+  generate
+    for (j = 0; j < NE; j = j + 1) begin : g_dd_slot
+      for (o = 0; o < 2; o = o + 1) begin : g_pol
+        wire signed [YW-1:0] y_re = y_sym_f1[SYMW*j+2*YW*o+:YW];
+        wire signed [YW-1:0] y_im = y_sym_f1[SYMW*j+2*YW*o+YW+:YW];
+        wire signed [YW-1:0] d_re = fb_sym_f1[SYMW*j+2*YW*o+:YW];
+        wire signed [YW-1:0] d_im = fb_sym_f1[SYMW*j+2*YW*o+YW+:YW];
+        wire signed [  YW:0] diff_re = y_re - d_re;
+        wire signed [  YW:0] diff_im = d_im - y_im;
+
+        always @(posedge clk) begin
+          if (fb_exists_f1[j]) begin
+            dd_err_f2[ERRW*j+32*o+:16] <= {{(15 - YW - 2) {diff_re[YW]}}, diff_re, 2'b00};
+            dd_err_f2[ERRW*j+32*o+16+:16] <= {{(15 - YW - 2) {diff_im[YW]}}, diff_im, 2'b00};
+          end else begin
+            dd_err_f2[ERRW*j+32*o+:32] <= 32'd0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // stored input read, decision blocks first
+  reg sel_dd_q;
+  reg sel_cma_q;
+  reg [MUW-1:0] mu_q;
+
+  assign x_rd_en   = dd_f1 | cma_e5;
+  assign x_rd_addr = dd_f1 ? addr_f1 : addr_e5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_dd_q  <= 1'b0;
+      sel_cma_q <= 1'b0;
+    end else if (flush) begin
+      sel_dd_q  <= 1'b0;
+      sel_cma_q <= 1'b0;
+    end else begin
+      sel_dd_q  <= dd_f1;
+      sel_cma_q <= cma_e5 & ~dd_f1;
+    end
+  end
+
+  always @(posedge clk) begin
+    mu_q <= cfg_store[x_rd_addr][MUW-1:0];
+  end
+
+  // block selection
+  wire [IDXW-1:0] x_tag = x_rd_data[IDXW-1:0];
+  wire [NE*XW-1:0] x_slots = x_rd_data[IDXW+:NE*XW];
+  reg [NE*ERRW-1:0] cma_err_masked;
+  integer slot;
+
+  always @(*) begin
+    for (slot = 0; slot < NE; slot = slot + 1) begin
+      cma_err_masked[ERRW*slot+:ERRW] = exists_e6[slot] ? cma_err_e6[ERRW*slot+:ERRW] : {ERRW{1'b0}};
+    end
+  end
+
+  wire [NE*ERRW-1:0] block_err = sel_dd_q ? dd_err_f2 : cma_err_masked;
+  wire tag_ok = sel_dd_q ? (x_tag == index_f2) & dd_f2 & y_tag_ok_f2 : (x_tag == index_e6);
+  wire block_valid = (sel_dd_q | sel_cma_q) & tag_ok & ~flush;
+
+  // gradient
+  wire [4*NTAPS*2*UW-1:0] grad_sums;
+
+  sbr_eqa_grad #(
+      .P(P),
+      .NTAPS(NTAPS)
+  ) u_grad (
+      .clk(clk),
+      .errors(block_err),
+      .samples(x_slots),
+      .sums(grad_sums)
+  );
+
+  reg [GRAD_LAT-1:0] grad_valid_pipe;
+  reg [MUW-1:0] grad_mu_pipe[0:GRAD_LAT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grad_valid_pipe <= {GRAD_LAT{1'b0}};
+    end else if (flush) begin
+      grad_valid_pipe <= {GRAD_LAT{1'b0}};
+    end else begin
+      grad_valid_pipe <= {grad_valid_pipe[GRAD_LAT-2:0], block_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    grad_mu_pipe[0] <= mu_q;
+    for (s = 1; s < GRAD_LAT; s = s + 1) begin
+      grad_mu_pipe[s] <= grad_mu_pipe[s-1];
+    end
+  end
+
+  // taps
+  localparam NACC = 4 * NTAPS * 2;
+  localparam ACCW = 24;
+
+  wire [NACC*ACCW-1:0] acc_state;
+  reg  [NACC*ACCW-1:0] snapshot;
+
+  sbr_eqa_taps #(
+      .NTAPS(NTAPS),
+      .UW(UW)
+  ) u_taps (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init(seq_eqa_init),
+      .restore(rollback_q),
+      .restore_acc(snapshot),
+      .orthogonal(sing_q),
+      .sum_valid(grad_valid_pipe[GRAD_LAT-1]),
+      .sum_mu(grad_mu_pipe[GRAD_LAT-1]),
+      .sums(grad_sums),
+      .active(mask_active_q),
+      .taps(eqa_taps),
+      .acc_state(acc_state),
+      .taps_load(eqa_taps_load)
+  );
+
+  // status
+  wire period_end;
+  wire period_good;
+  wire period_bad;
+
+  sbr_eqa_stat u_stat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init(flush),
+      .div_thresh(ctl_eqa_div_thresh),
+      .block_valid(block_valid),
+      .errors(block_err[ERRW-1:0]),
+      .err_power(eqa_sts_err_power),
+      .converged(eqa_sts_converged),
+      .period_end(period_end),
+      .period_good(period_good),
+      .period_bad(period_bad)
+  );
+
+  // snapshots and rollback
+  reg snap_take_q;
+  reg snap_valid_q;
+  reg [`SBR_CNTW-1:0] rollback_count_q;
+  wire rollback = period_end & period_bad & snap_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rollback_q <= 1'b0;
+      snap_take_q <= 1'b0;
+      snap_valid_q <= 1'b0;
+      rollback_count_q <= {`SBR_CNTW{1'b0}};
+    end else begin
+      rollback_q  <= rollback & ~seq_eqa_init;
+      snap_take_q <= period_end & period_good & ~seq_eqa_init & ~cdc_swap_ack;
+      if (seq_eqa_init || cdc_swap_ack) begin
+        snap_valid_q <= 1'b0;
+      end else if (snap_take_q) begin
+        snap_valid_q <= 1'b1;
+      end
+      if (rollback_q && rollback_count_q != {`SBR_CNTW{1'b1}}) begin
+        rollback_count_q <= rollback_count_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snap_take_q) begin
+      snapshot <= acc_state;
+    end
+  end
+
+  assign eqa_sts_rollback_count = rollback_count_q;
+  assign eqa_evt_diverge = rollback_q;
+
+  // polarization singularity
+  wire singular;
+  reg [`SBR_CNTW-1:0] sing_count_q;
+
+  sbr_eqa_sing u_sing (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .beat_valid(adapt_e1),
+      .sym(out_sym_e1[SYMW-1:0]),
+      .singular(singular)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sing_q <= 1'b0;
+      sing_count_q <= {`SBR_CNTW{1'b0}};
+    end else begin
+      sing_q <= singular & ~seq_eqa_init & ~rollback;
+      if (sing_q && sing_count_q != {`SBR_CNTW{1'b1}}) begin
+        sing_count_q <= sing_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign eqa_sts_sing_count = sing_count_q;
+  assign eqa_evt_sing = sing_q;
+
+endmodule

@@ -1,0 +1,185 @@
+`include "sbr_defs.vh"
+
+// error power over periods of used blocks and the convergence flag
+module sbr_eqa_stat (
+    input clk,
+    input rst_n,
+
+    input init,
+    input [15:0] div_thresh,
+    input block_valid,
+    // slot 0: X error re, im, Y error re, im
+    input [63:0] errors,
+
+    output reg [15:0] err_power,
+    output reg converged,
+
+    // period verdict, valid in the cycle of period_end
+    output period_end,
+    output period_good,
+    output period_bad
+);
+
+  localparam CW = 16;
+  localparam QW = 12;
+  localparam SQW = 2 * QW;
+  localparam SUMW = 29;
+  localparam PERIOD_LOG2 = 10;
+  localparam POWER_SHIFT = 5;
+  localparam [16:0] CONV_LIMIT = 17'd16384;
+  localparam STABLE_NEEDED = 3;
+
+  // squares of the errors scaled by 1/16
+  reg valid_q1;
+  reg [SQW-1:0] sq_q1[0:3];
+
+  integer i;
+  always @(posedge clk) begin
+    for (i = 0; i < 4; i = i + 1) begin
+      sq_q1[i] <= $signed(errors[CW*i+4+:QW]) * $signed(errors[CW*i+4+:QW]);
+    end
+  end
+
+  // sum of four
+  reg valid_q2;
+  reg [SQW+1:0] power_q2;
+
+  always @(posedge clk) begin
+    power_q2 <= ({2'b00, sq_q1[0]} + {2'b00, sq_q1[1]}) + ({2'b00, sq_q1[2]} + {2'b00, sq_q1[3]});
+  end
+
+  // period accumulation
+  reg [SUMW-1:0] acc;
+  reg [PERIOD_LOG2-1:0] count;
+  reg done_q3;
+  reg [SUMW-1:0] total_q3;
+  wire [SUMW-1:0] contribution = {{(SUMW - SQW + 4) {1'b0}}, power_q2[SQW+1:6]};
+  wire [SUMW-1:0] acc_next = acc + contribution;
+  wire [5:0] unused_power = power_q2[5:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q1 <= 1'b0;
+      valid_q2 <= 1'b0;
+      acc <= {SUMW{1'b0}};
+      count <= {PERIOD_LOG2{1'b0}};
+      done_q3 <= 1'b0;
+      total_q3 <= {SUMW{1'b0}};
+    end else if (init) begin
+      valid_q1 <= 1'b0;
+      valid_q2 <= 1'b0;
+      acc <= {SUMW{1'b0}};
+      count <= {PERIOD_LOG2{1'b0}};
+      done_q3 <= 1'b0;
+    end else begin
+      valid_q1 <= block_valid;
+      valid_q2 <= valid_q1;
+      done_q3  <= valid_q2 && (count == {PERIOD_LOG2{1'b1}});
+      if (valid_q2) begin
+        count <= count + 1'b1;
+        if (count == {PERIOD_LOG2{1'b1}}) begin
+          total_q3 <= acc_next;
+          acc <= {SUMW{1'b0}};
+        end else begin
+          acc <= acc_next;
+        end
+      end
+    end
+  end
+
+  // period result
+  wire [SUMW-1:0] mean = total_q3 >> POWER_SHIFT;
+  wire mean_over = |mean[SUMW-1:16];
+  reg done_q4;
+  reg have_prev;
+  reg have_prev_q4;
+  reg [16:0] now_q4;
+  reg [16:0] prev_q4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_power <= 16'd0;
+      done_q4 <= 1'b0;
+      have_prev <= 1'b0;
+      have_prev_q4 <= 1'b0;
+      now_q4 <= 17'd0;
+      prev_q4 <= 17'd0;
+    end else if (init) begin
+      done_q4   <= 1'b0;
+      have_prev <= 1'b0;
+    end else begin
+      done_q4 <= done_q3;
+      if (done_q3) begin
+        err_power <= mean_over ? 16'hffff : mean[15:0];
+        now_q4 <= {1'b0, mean_over ? 16'hffff : mean[15:0]};
+        prev_q4 <= {1'b0, err_power};
+        have_prev_q4 <= have_prev;
+        have_prev <= 1'b1;
+      end
+    end
+  end
+
+  // distance from the previous period
+  reg done_q5;
+  reg have_prev_q5;
+  reg [16:0] now_q5;
+  reg [16:0] deviation_q5;
+  reg [16:0] tolerance_q5;
+  reg [17:0] rise_limit_q5;
+  reg over_q5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q5 <= 1'b0;
+    end else if (init) begin
+      done_q5 <= 1'b0;
+    end else begin
+      done_q5 <= done_q4;
+    end
+  end
+
+  always @(posedge clk) begin
+    have_prev_q5 <= have_prev_q4;
+    now_q5 <= now_q4;
+    deviation_q5 <= (now_q4 > prev_q4) ? now_q4 - prev_q4 : prev_q4 - now_q4;
+    tolerance_q5 <= {3'd0, prev_q4[16:3]};
+    rise_limit_q5 <= {1'b0, prev_q4} + {2'd0, prev_q4[16:1]};
+    over_q5 <= now_q4 > {1'b0, div_thresh};
+  end
+
+  // convergence flag
+  wire stable = have_prev_q5 && (deviation_q5 <= tolerance_q5) && (now_q5 <= CONV_LIMIT);
+  wire rise = have_prev_q5 && ({1'b0, now_q5} > rise_limit_q5);
+  reg [1:0] stable_count;
+  wire set_flag = stable && (stable_count == STABLE_NEEDED - 1);
+  wire converged_next = ~rise & (set_flag | converged);
+
+  assign period_end  = done_q5;
+  assign period_good = converged_next & ~over_q5;
+  assign period_bad  = over_q5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stable_count <= 2'd0;
+      converged <= 1'b0;
+    end else if (init) begin
+      stable_count <= 2'd0;
+      converged <= 1'b0;
+    end else if (done_q5) begin
+      if (stable) begin
+        if (stable_count == STABLE_NEEDED - 1) begin
+          converged <= 1'b1;
+        end
+        if (stable_count != STABLE_NEEDED) begin
+          stable_count <= stable_count + 1'b1;
+        end
+      end else begin
+        stable_count <= 2'd0;
+      end
+      if (rise) begin
+        converged <= 1'b0;
+      end
+    end
+  end
+
+endmodule

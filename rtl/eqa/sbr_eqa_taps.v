@@ -1,0 +1,137 @@
+`include "sbr_defs.vh"
+
+// step scaling and tap accumulators
+module sbr_eqa_taps #(
+    parameter NTAPS = 15,
+    parameter UW = 27
+) (
+    input clk,
+    input rst_n,
+
+    input init,
+    input restore,
+    input [4*NTAPS*2*24-1:0] restore_acc,
+    input orthogonal,
+    input sum_valid,
+    input [`SBR_SHIFT_W-1:0] sum_mu,
+    input [4*NTAPS*2*UW-1:0] sums,
+    input [NTAPS-1:0] active,
+
+    output [4*NTAPS*2*`SBR_TAPW-1:0] taps,
+    output [4*NTAPS*2*24-1:0] acc_state,
+    output reg taps_load
+);
+
+  localparam TAPW = `SBR_TAPW;
+  localparam MUW = `SBR_SHIFT_W;
+  localparam NACC = 4 * NTAPS * 2;
+  localparam AW = 24;
+  localparam FRAC = 14;
+  localparam DW = 25;
+  localparam RW = UW + 1;
+  localparam CENTER = (NTAPS - 1) / 2;
+  localparam signed [AW-1:0] ACC_ZERO = 24'sd8192;
+  localparam signed [AW-1:0] ACC_UNIT = 24'sd4202496;
+  localparam signed [AW+1:0] ACC_MAX = 26'sd8388607;
+  localparam signed [AW+1:0] ACC_MIN = -26'sd8372224;
+  localparam signed [RW-1:0] STEP_MAX = (1 << (DW - 1)) - 1;
+  localparam signed [RW-1:0] STEP_MIN = -(1 << (DW - 1));
+  localparam FILT_XX = 0;
+  localparam FILT_XY = 1;
+  localparam FILT_YX = 2;
+  localparam FILT_YY = 3;
+
+  // stage 1: rounding offset
+  reg valid_r1;
+  reg [MUW-1:0] mu_r1;
+  reg [NACC*RW-1:0] sums_r1;
+  wire [RW-1:0] half = (sum_mu == {MUW{1'b0}}) ? {RW{1'b0}} : ({{(RW - 1) {1'b0}}, 1'b1} << (sum_mu - 1'b1));
+
+  // stage 2: shift and clamp
+  reg valid_r2;
+  reg [NACC*DW-1:0] steps_r2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_r1  <= 1'b0;
+      valid_r2  <= 1'b0;
+      taps_load <= 1'b0;
+    end else begin
+      valid_r1  <= sum_valid & ~init & ~restore & ~orthogonal;
+      valid_r2  <= valid_r1 & ~init & ~restore & ~orthogonal;
+      taps_load <= init | restore | orthogonal | valid_r2;
+    end
+  end
+
+  always @(posedge clk) begin
+    mu_r1 <= sum_mu;
+  end
+
+  genvar k;
+  generate
+    for (k = 0; k < NACC; k = k + 1) begin : g_acc
+      localparam TAP = (k / 2) % NTAPS;
+      localparam FILT = k / (2 * NTAPS);
+      localparam IS_IM = k % 2;
+      localparam IS_SPIKE = (IS_IM == 0) && (TAP == CENTER) && (FILT == FILT_XX || FILT == FILT_YY);
+      localparam signed [AW-1:0] ACC_INIT = IS_SPIKE ? ACC_UNIT : ACC_ZERO;
+
+      // yx from xy and yy from xx, time reversed and conjugated, yx negated
+      localparam IS_Y = (FILT == FILT_YX) || (FILT == FILT_YY);
+      localparam SRC_FILT = (FILT == FILT_YX) ? FILT_XY : FILT_XX;
+      localparam SRC_K = 2 * (SRC_FILT * NTAPS + NTAPS - 1 - TAP) + IS_IM;
+      localparam NEGATE = (FILT == FILT_YX) ? (IS_IM == 0) : (IS_IM == 1);
+      wire signed [TAPW-1:0] src_tap = acc_state[AW*SRC_K+FRAC+:TAPW];
+      wire signed [TAPW-1:0] ortho_tap = (NEGATE == 1) ? -src_tap : src_tap;
+      wire signed [  AW-1:0] ortho_acc = {ortho_tap, ACC_ZERO[FRAC-1:0]};
+
+      wire signed [  UW-1:0] sum_k = sums[UW*k+:UW];
+      wire signed [  RW-1:0] rounded_r1 = sums_r1[RW*k+:RW];
+      wire signed [  RW-1:0] shifted = rounded_r1 >>> mu_r1;
+      wire signed [  DW-1:0] step_r2 = steps_r2[DW*k+:DW];
+      reg signed  [  AW-1:0] acc;
+      wire signed [  AW+1:0] acc_wide = {{2{acc[AW-1]}}, acc};
+      wire signed [  AW+1:0] step_wide = {step_r2[DW-1], step_r2};
+      wire signed [  AW+1:0] acc_next = (IS_IM == 1) ? acc_wide + step_wide : acc_wide - step_wide;
+
+      always @(posedge clk) begin
+        sums_r1[RW*k+:RW] <= sum_k + $signed(half);
+        if (shifted > STEP_MAX) begin
+          steps_r2[DW*k+:DW] <= STEP_MAX[DW-1:0];
+        end else if (shifted < STEP_MIN) begin
+          steps_r2[DW*k+:DW] <= STEP_MIN[DW-1:0];
+        end else begin
+          steps_r2[DW*k+:DW] <= shifted[DW-1:0];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          acc <= ACC_INIT;
+        end else if (init) begin
+          acc <= ACC_INIT;
+        end else if (restore) begin
+          acc <= restore_acc[AW*k+:AW];
+        end else if (orthogonal) begin
+          if (IS_Y == 1) begin
+            acc <= ortho_acc;
+          end
+        end else if (!active[TAP]) begin
+          acc <= ACC_ZERO;
+        end else if (valid_r2) begin
+          if (acc_next > ACC_MAX) begin
+            acc <= ACC_MAX[AW-1:0];
+          end else if (acc_next < ACC_MIN) begin
+            acc <= ACC_MIN[AW-1:0];
+          end else begin
+            acc <= acc_next[AW-1:0];
+          end
+        end
+      end
+
+      assign taps[TAPW*k+:TAPW]  = acc[FRAC+:TAPW];
+      assign acc_state[AW*k+:AW] = acc;
+    end
+  endgenerate
+
+endmodule
