@@ -45,5 +45,12 @@ rtl/dmap/sbr_dmap_lane.v
 rtl/dmap/sbr_dmap_gain.v
 rtl/dmap/sbr_dmap_pack.v
 rtl/dmap/sbr_dmap.v
+rtl/ctl/sbr_ctl_axil.v
+rtl/ctl/sbr_ctl_regs.v
+rtl/ctl/sbr_ctl_frame.v
+rtl/ctl/sbr_ctl_commit.v
+rtl/ctl/sbr_ctl_seq.v
+rtl/ctl/sbr_ctl_snr.v
+rtl/ctl/sbr_ctl_mon.v
 rtl/ctl/sbr_ctl.v
 rtl/top/sbr_top.v

@@ -13,3 +13,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/sbr_sincos.v" -match "*phase*"
 // the frame grid arithmetic uses index bits 27:0 only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dmap/sbr_dmap.v" -match "*fs_index*31:28*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dmap/sbr_dmap.v" -match "*held_start*31:28*"
+
+// bank and tap-set tags leave their units only for the bound checkers
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sbr_top.v" -match "*'cdc_bank'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sbr_top.v" -match "*'eq_tapset'*"
+
+// the control unit drives the datapath reset from a flop and also reads that flop to
+// issue cmt_now in the first cycle after the reset ends
+lint_off -rule SYNCASYNCNET -file "*rtl/ctl/sbr_ctl_regs.v" -match "*dp_rst_n_q*"
+
+// the synchronizer chain is one vector whose first stage feeds the second as data and whose
+// last stage is the reset of the core
+lint_off -rule SYNCASYNCNET -file "*rtl/common/sbr_rst_sync.v" -match "*sync_q*"

@@ -68,7 +68,6 @@ module sbr_eqa #(
 
   `include "sbr_params.vh"
 
-  localparam W = P + 1;
   localparam NE = P / 8 + 1;
   localparam LV = $clog2(NE);
   localparam SW = `SBR_SW;

@@ -1,0 +1,421 @@
+Control unit (sbr_ctl)
+======================
+
+The control unit holds the register file behind the AXI4-Lite port, the
+shadow and active copies of the traffic-affecting settings with the commit
+scheduler, the acquisition sequencer, the datapath soft reset, the status
+counters and monitors, and the interrupt logic. It runs on the core clock
+and is reset by the synchronized ``rst_n`` only. Every other unit is reset by
+``dp_rst_n``, which the control unit drives. The register map is given in
+the Register map section of the interface specification.
+
+The unit contains these modules:
+
+===================== ==================================================
+Module                Work
+===================== ==================================================
+``sbr_ctl``           top level, soft reset, wiring
+``sbr_ctl_axil``      AXI4-Lite slave, one transfer per direction
+``sbr_ctl_regs``      register storage, read decode, interrupts
+``sbr_ctl_frame``     current frame number, outage frame count
+``sbr_ctl_commit``    pending and active settings, commit bus
+``sbr_ctl_seq``       acquisition sequencer
+``sbr_ctl_mon``       no-data and loss-of-signal counters, SNR monitor
+``sbr_ctl_snr``       noise variance to SNR conversion
+===================== ==================================================
+
+Ports
+-----
+
+The unit has the ports of the top level that are not datapath streams. The
+configuration outputs (``ctl_*``) are register fields and listed in the
+register map. The others are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 50
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``s_axil_*``
+     - in/out
+     - AXI4-Lite slave, 12-bit address, 32-bit data
+   * - ``irq``
+     - out
+     - interrupt, registered
+   * - ``dp_rst_n``
+     - out
+     - reset of every other unit, a register output
+   * - ``seq_cd_load``, ``seq_scan_go``, ``seq_eqa_init``, ``seq_foe_go``
+     - out
+     - one-cycle sequencer pulses
+   * - ``seq_tr_en``, ``seq_eqa_mode``, ``seq_foe_fine_en``, ``seq_cpr_en``, ``seq_fs_en``
+     - out
+     - sequencer levels
+   * - ``cmt_valid``, ``cmt_now``, ``cmt_frame``, ``cmt_mod``, ``cmt_ntaps``, ``cmt_mu``
+     - out
+     - commit bus
+   * - ``eq_cmt_ack``, ``eqa_cmt_ack``, ``cpr_cmt_ack``, ``dmap_cmt_ack``
+     - in
+     - one-cycle pulses, the unit switched to the committed settings
+   * - ``tr_valid``, ``tr_index``, ``grid_valid``, ``grid_start``, ``grid_frame``
+     - in
+     - beat tag at the equalizer input and the frame grid
+   * - ``*_sts_*``, ``fe_nodata``, ``cdc_swap_ack``
+     - in
+     - unit status, read into registers and by the sequencer
+   * - ``*_evt_*``
+     - in
+     - one-cycle unit events
+
+AXI4-Lite slave
+---------------
+
+The slave has a 12-bit address and 32-bit data. Read and write channels are
+independent. It holds one write address, one write data word and one read
+address, and each channel accepts its transfer independently of the others,
+so AW and W may arrive in either order or together.
+
+In the timing below, edge *n* is the rising clock edge at which a handshake
+completes (valid and ready both high before it).
+
+* AWREADY is high whenever no write address is held. WREADY is high whenever
+  no write data word is held.
+* A write executes in the cycle in which both the address and the data are
+  held and BVALID is low. The register changes at the end of that cycle and
+  BVALID rises with it. With AW and W at edge *n* and BVALID low, the
+  register takes the new value at edge *n* + 1 and BVALID is high after
+  edge *n* + 1. The held address and data are released at the same edge, so
+  AWREADY and WREADY are high again after edge *n* + 1.
+* ARREADY is high whenever no read address is held. A read executes in the
+  cycle in which a read address is held and RVALID is low. RDATA is sampled
+  from the registers in that cycle and RVALID rises at its end. With AR at
+  edge *n* and RVALID low, RVALID is high after edge *n* + 1.
+* BVALID and RVALID, with BRESP, RDATA and RRESP, are held until BREADY or
+  RREADY. A new address can be accepted while a response waits, but its
+  access executes only after the response is taken. Nothing waits on the
+  other direction, so no order of requests deadlocks.
+
+A read and a write that execute in the same cycle on the same register are
+ordered write after read: the read returns the value before the write. A read
+executing in a later cycle returns the new value. Only writes have side
+effects.
+
+While ``rst_n`` is low, AWREADY, WREADY and ARREADY are low and BVALID and
+RVALID are low. Here ``rst_n`` is the synchronized reset at the unit's port,
+and the first rising edge at which it is sampled high is edge 0. The readies rise after edge 0, so edge 1 is the first edge at which
+AW, W or AR can complete. An assertion of ``rst_n`` in the middle of a
+transfer drops every held address, data word and response. The master must
+treat transfers outstanding at reset as lost.
+
+Responses are OKAY or SLVERR. SLVERR is returned for an unmapped address, a
+write to a read-only register, and a refused commit (see below). A write
+with SLVERR changes nothing.
+
+Register file
+-------------
+
+Every register is a flop reset by ``rst_n``. Configuration fields drive the
+unit inputs straight from the flops, so a write reaches a unit at the end of
+the write cycle. W1P bits produce a one-cycle pulse in the cycle after the
+write executes. A datapath soft reset does not change the register file and
+the port remains open through it.
+
+Datapath soft reset
+-------------------
+
+Writing 1 to CTRL.SOFT_RST drives ``dp_rst_n`` low for exactly 16 cycles
+(``DP_RST_CYCLES``), starting at the end of the write cycle. A further write
+of SOFT_RST while ``dp_rst_n`` is low restarts the 16 cycles. ``rst_n`` low
+forces ``dp_rst_n`` low asynchronously, and ``dp_rst_n`` rises after edge 0
+together with the AXI readies. STATUS.DP_RST is high while a soft reset is in
+progress.
+
+In the first cycle in which ``dp_rst_n`` is high, after ``rst_n`` or a soft
+reset, ``cmt_now`` is high with the active settings on ``cmt_mod``,
+``cmt_ntaps`` and ``cmt_mu``, so that units returning to their defaults
+take the active settings back. The end of a soft reset (not of ``rst_n``)
+sets IRQ_STATUS.DP_RST_DONE. A soft reset while the sequencer is running
+restarts acquisition (cause 3). The sequencer stays in its restart gap until
+``dp_rst_n`` is high.
+
+Current frame
+-------------
+
+The unit tracks the transmitter frame number of the symbols entering the
+equalizer. With ``grid_valid`` high, on every ``tr_valid`` beat it computes
+
+* offset = ``tr_index`` - ``grid_start`` (mod 2^28, only bits [27:0] are used),
+* frame = ``grid_frame`` + offset[27:12] (mod 2^16),
+* position = offset[11:0].
+
+The result is registered two cycles after the beat. The current frame is
+*known* once such a result arrived while ``grid_valid`` stayed high, and it
+stops being known when ``grid_valid`` falls.
+
+Without a grid, and once any grid has been seen since ``rst_n``, the unit
+counts frames from the core clock starting from the last computed frame and
+position. Every cycle the position grows by P. When it passes 4095 it wraps
+(modulo 4096) and the frame number increments one cycle later. This is the
+nominal rate of 4096/P cycles per frame. It continues through a soft reset.
+FRAME.ESTIMATED is high while this count is running. FRAME reads the current
+frame, computed or counted.
+
+Commit
+------
+
+Software writes SHADOW and then COMMIT with a frame number F. The write
+captures F and the SHADOW fields as the pending commit. The pending copy is
+independent of SHADOW, so SHADOW may be rewritten while a commit is pending.
+Every other register takes a write at once, whether or not a commit is
+pending, because only the SHADOW fields are frame-aligned.
+
+A commit write is decided in the cycle in which it executes:
+
+* IMM = 0 while no commit is pending: accepted (OKAY).
+* IMM = 0 while a commit is pending: SLVERR, nothing changes. The pending
+  flag clears in the cycle after the last acknowledgement, so a commit write
+  executing in that cycle of the last acknowledgement is still refused.
+* IMM = 1 with ``grid_valid`` low: accepted. See immediate commits.
+* IMM = 1 with ``grid_valid`` high: SLVERR, nothing changes. An immediate
+  change under a running grid would corrupt frames.
+
+The pending commit carries an effective frame E, initially F. It is sent on
+the commit bus when it is pending and not yet sent, the current frame is
+known, ``grid_valid`` is high, ``dp_rst_n`` is high and ``cmt_now`` is not
+being issued. With C the current frame in the sending cycle and
+d = E - C (mod 2^16), the commit is late if OVERDUE is set, or d[15] is 1
+(E has started or lies behind), or d < ``COMMIT_LEAD_FRAMES`` (2). A late
+commit gets E = C + ``COMMIT_LEAD_FRAMES``. F may therefore be at most
+2^15 - 1 frames ahead of the current frame. The unit then drives
+``cmt_valid`` high for one cycle with ``cmt_frame`` = E and the pending
+settings, sets SENT and clears the acknowledgement flags. A late send sets
+CMT_STATUS.LATE and IRQ_STATUS.CMT_LATE. LATE stays set until the next
+commit is accepted.
+
+Each of eq, eqa, cpr and dmap pulses its ``*_cmt_ack`` when it switches. The
+unit collects the pulses that arrive while SENT is set. In the cycle in
+which the fourth arrives, the commit completes: PENDING and SENT clear at
+the end of that cycle, CMT_APPLIED takes E with VALID set and IMM clear,
+the active settings (ACTIVE) take the pending ones, and
+IRQ_STATUS.CMT_DONE is set.
+
+When ``grid_valid`` falls or a datapath reset begins, SENT and the
+acknowledgement flags clear. The commit stays pending and is sent again,
+with the rule above, as soon as the conditions to send hold again. A unit
+that had already switched receives the same settings again, which does not
+change its output. Note that a resend is evaluated against E, so a commit
+whose frame passed during the outage is sent as late.
+
+Overdue commits. While the frame is counted from the clock (no grid), a
+pending commit is compared every cycle with the counted frame. When
+E - C (mod 2^16) is 0 or has bit 15 set, OVERDUE is set in CMT_STATUS and
+IRQ_STATUS.CMT_OVERDUE is set. OVERDUE is sticky until the commit
+completes or is replaced, and an overdue commit is always sent late at
+the first known frame after relock. This keeps a commit from waiting
+2^16 frames when the outage is longer than 2^15 frames. The clock count
+drifts from the transmitter by the sampling offset (200 ppm is one frame in
+5,000), which can make a commit whose frame falls at the end of a long
+outage take effect at most that many frames early.
+
+A commit accepted while no grid has been seen since ``rst_n`` is held
+pending without overdue tracking until a grid appears.
+
+Immediate commits. An accepted immediate commit drops any pending commit
+(PENDING, SENT, LATE and OVERDUE clear), loads SHADOW into the active
+settings, sets CMT_APPLIED to frame 0 with VALID and IMM set, sets
+IRQ_STATUS.CMT_DONE and restarts acquisition from SETTLE (cause 2).
+``cmt_now`` is high with the new settings in the second cycle after the
+write cycle. If ``dp_rst_n`` is low then, the single ``cmt_now`` at the end
+of the datapath reset carries them instead. This is how settings needed to gain lock
+(16QAM, for example) are loaded while no grid exists.
+
+Commit during soft reset. A commit write during a soft reset is decided by
+the same rules. ``grid_valid`` is low then, so an immediate commit is
+accepted. A normal commit stays pending until the grid returns.
+
+``cmt_mod``, ``cmt_ntaps`` and ``cmt_mu`` are registers. They hold the values
+of the last ``cmt_valid`` or ``cmt_now`` and are meaningful only in the
+cycle of a pulse. ``cmt_valid`` and ``cmt_now`` are never high together, and
+``cmt_valid`` is never high while ``grid_valid`` is low.
+
+Acquisition sequencer
+---------------------
+
+The sequencer has the states below. STATUS[3:0] reads the state.
+
+===== ======== =================================== ================================
+Value State    Action on entry                     Leaves when
+===== ======== =================================== ================================
+0     IDLE     all outputs off                     ACQ_START, immediate commit
+1     SETTLE   none                                SETTLE time of data, see below
+2     CD       ``seq_cd_load``, or ``seq_scan_go`` load: ``cdg_sts_busy`` low,
+               with SCAN_EN                        scan: ``cdg_sts_scan_done``
+3     TR       ``seq_tr_en`` rises                 ``tr_sts_lock``
+4     CMA      ``seq_eqa_init``, mode CMA          ``eqa_sts_converged``
+5     FOE      ``seq_foe_go``                      ``foe_sts_coarse_done``
+6     CPR      ``seq_cpr_en``, ``seq_foe_fine_en`` ``cpr_sts_lock``
+7     FS       ``seq_fs_en``                       ``fs_sts_lock`` and
+                                                   ``fs_sts_frnum_ok``
+8     RDE      mode RDE (16QAM only)               RDE_DWELL
+9     TRACK    mode DD, IRQ ACQ_LOCKED             faults only
+===== ======== =================================== ================================
+
+The campus variant goes from SETTLE to TR. From FS the sequencer goes to
+RDE if the active modulation is 16QAM and to TRACK otherwise.
+``seq_cd_load``, ``seq_scan_go``, ``seq_eqa_init`` and ``seq_foe_go`` are
+one-cycle pulses in the first cycle of their state. The levels are
+functions of the state rank R, which is the state value, or the state value
+minus one during a restart gap:
+
+=================== ===============================================
+Output              Value
+=================== ===============================================
+``seq_tr_en``       R >= 3
+``seq_eqa_mode``    HOLD for R < 4, CMA for 4 to 7, RDE for 8, DD for 9
+``seq_foe_fine_en`` R >= 6
+``seq_cpr_en``      R >= 6
+``seq_fs_en``       R >= 7
+=================== ===============================================
+
+Step timing. A step timer counts the cycles in the state, 0 in its first
+cycle. A step completes at the end of the first cycle in which the timer is
+at least 16 (``SEQ_MIN_DWELL``, to ignore status left over from before the
+entry pulse) and its condition holds, so a step whose condition holds on
+entry lasts exactly 17 cycles. In SETTLE the timer restarts from 0 after
+every cycle in which ``fe_nodata`` is high, and the condition is
+``fe_nodata`` low and timer >= SETTLE x 256. In RDE the condition is timer >= RDE_DWELL x 256. In CD with
+SCAN_EN, the condition is that ``cdg_sts_scan_done`` has been seen high at
+a timer value of 2 or more. A step whose time-out field T is not zero times
+out at the end of the cycle in which the timer equals T x 256 and the step
+does not complete. The CD step uses SCAN_TO with SCAN_EN and CD_TO
+otherwise.
+
+Restarts. A restart to state S enters S through a gap of 4 cycles
+(``SEQ_RESTART_GAP``) in which the outputs follow rank S - 1, so every unit
+of step S and later sees its enable fall. The gap lasts at least until
+``dp_rst_n`` is high. The state reads S during the gap and the step timer
+starts at the end of the gap, together with the entry pulse of S. Every
+restart increments SEQ_INFO.RESTARTS, records the cause, the state at the
+time and S, and sets IRQ_STATUS.ACQ_RESTART. A time-out also sets
+IRQ_STATUS.ACQ_TIMEOUT. ACQ_STOP returns to IDLE at once without a gap and
+records nothing.
+
+================================ ================= ============
+Fault                            Acts in states    Restart from
+================================ ================= ============
+ACQ_START (cause 1)              all               SETTLE
+immediate commit (cause 2)       all               SETTLE
+soft reset (cause 3)             all but IDLE      SETTLE
+loss of signal (cause 7)         CD to TRACK       SETTLE
+time-out in CD or TR (cause 4)   CD, TR            SETTLE
+time-out in CMA                  CMA               TR
+time-out in FOE                  FOE               CMA
+time-out in CPR                  CPR               FOE
+time-out in FS                   FS                CMA
+loss of frame lock (cause 5)     RDE, TRACK        FOE
+divergence not cured (cause 6)   FOE to TRACK      CMA
+================================ ================= ============
+
+When several faults meet in one cycle, the first row of the table wins
+and ACQ_STOP wins over all of them. A fault during a gap acts as in the
+state shown.
+
+Loss of signal is declared at the end of the cycle in which a run of
+consecutive ``fe_nodata`` cycles reaches LOS_CFG (not zero). In the next
+cycle the sequencer takes the fault and IRQ_STATUS.LOS is set. STATUS.LOS
+is high from that next cycle until the cycle after ``fe_nodata`` falls. A
+run longer than LOS_CFG declares loss of signal once. Loss of frame
+lock is an ``fs_evt_lost`` pulse. A divergence is not cured when an
+``eqa_evt_diverge`` pulse follows the previous one by fewer than
+EQA_CFG.DIV_WINDOW x 256 cycles (pulses in cycles c and c + d with
+d < DIV_WINDOW x 256). The record of the previous divergence is cleared by
+every restart.
+
+Counters and monitors
+---------------------
+
+CNT_NODATA counts cycles with ``fe_nodata`` high and saturates at
+2^32 - 1. CNT_SWAP counts ``cdc_swap_ack`` pulses and saturates at 65535.
+Both, and SEQ_INFO.RESTARTS, are cleared by CTRL.CNT_CLEAR, which also
+pulses ``ctl_fe_ovr_clear`` for one cycle. The unit counters
+(rollbacks, singularities, slips, check failures, overrange) are read
+straight from the units.
+
+MON_SNR converts each noise variance N (16 bits, unsigned, in units of
+1/32768 of the unit symbol energy) into an SNR in units of 1/16 dB with a
+signal reference of 2^15:
+
+* N = 0 gives 0x7FFF.
+* e is the position of the most significant 1 of N (0 to 15) and m is the
+  four bits of N below it, zero-filled below bit 0, that is
+  m = ((16 N) >> e) - 16.
+* L = 16 e + m approximates 16 log2 N.
+* x = 16 x 15 - L and SNR = (771 x + 128) >> 8 with an arithmetic shift,
+  as a 16-bit two's complement value. 771/256 approximates 10 log10 2.
+
+The result is within 0.5 dB of 10 log10(2^15 / N).
+
+Interrupts
+----------
+
+Each IRQ_STATUS bit is set by its event and cleared by writing 1 to it. An
+event in the same cycle as the clearing write wins. ``irq`` is registered and
+is high in the cycle after any bit of IRQ_STATUS AND IRQ_ENABLE is set while
+CTRL.IRQ_EN is set. Unit events (``eqa_evt_diverge``, ``eqa_evt_sing``,
+``cpr_evt_slip``, ``fs_evt_lost``) are single-cycle pulses and set their bit
+whatever the sequencer state.
+
+Parameters
+----------
+
+=================== ===== =========================================
+Name                Value Meaning
+=================== ===== =========================================
+DP_RST_CYCLES       16    length of a datapath soft reset
+COMMIT_LEAD_FRAMES  2     minimum lead of a commit (sbr_params.vh)
+SEQ_MIN_DWELL       16    cycles before a step condition counts
+SEQ_RESTART_GAP     4     cycles of the restart gap
+TIME_UNIT           256   cycles per time-out unit
+=================== ===== =========================================
+
+Verification
+------------
+
+The unit tests drive the AXI4-Lite port from a behavioural master with
+random valid and ready timing, and model the beat tags, the frame grid, the
+four acknowledging units and the unit status seen by the sequencer. The
+register table in the testbench is written from the register map.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 60
+
+   * - Test
+     - Build and content
+   * - ``ctl_p8``
+     - metro, P = 8. Reset values and access types of every field, byte
+       strobes, read-only and unmapped addresses, field-to-port mapping,
+       read and write meeting on one register, requests queued behind a
+       waiting response, interrupts and W1C, counters and SNR, soft reset
+       length and retrigger with traffic and an access in the first cycle
+       after it, commits on time and late, second commit refused,
+       immediate commits with and without a grid, outage and overdue,
+       resend after a soft reset, commits during a soft reset, 25 random
+       commits with random outages and soft resets, the sequencer order,
+       levels, pulses, minimum dwell, every time-out, loss of frame lock,
+       divergence window bounds, loss of signal, stop, 16QAM with RDE and
+       the blind scan, and ``rst_n`` in mid-transfer on each channel.
+   * - ``ctl_p64``
+     - metro, P = 64, the same content plus a 40,000-frame outage that
+       wraps the serial frame comparison.
+   * - ``ctl_campus_p8``
+     - campus, P = 8, the same content without the dispersion step.
+
+The bound checker ``sbr_ctl_chk`` asserts the AXI4-Lite handshake rules on
+both sides (valid held until ready with a stable payload, legal response
+codes, nothing accepted or answered in reset), one commit outstanding,
+immediate commits only without a grid, ``cmt_valid`` only with a grid and
+``dp_rst_n`` high, and ``cmt_valid`` and ``cmt_now`` as exclusive one-cycle
+pulses.

@@ -1,0 +1,123 @@
+module sbr_ctl_chk (
+    input clk,
+    input rst_n,
+    input [11:0] s_axil_awaddr,
+    input s_axil_awvalid,
+    input s_axil_awready,
+    input [31:0] s_axil_wdata,
+    input [3:0] s_axil_wstrb,
+    input s_axil_wvalid,
+    input s_axil_wready,
+    input [1:0] s_axil_bresp,
+    input s_axil_bvalid,
+    input s_axil_bready,
+    input [11:0] s_axil_araddr,
+    input s_axil_arvalid,
+    input s_axil_arready,
+    input [31:0] s_axil_rdata,
+    input [1:0] s_axil_rresp,
+    input s_axil_rvalid,
+    input s_axil_rready,
+    input dp_rst_n,
+    input grid_valid,
+    input cmt_valid,
+    input cmt_now,
+    input cs_pending,
+    input req_valid,
+    input req_imm
+);
+
+  // master side: valid held until ready with a stable payload
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_wvalid && !s_axil_wready |=>
+      s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  ));
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ));
+
+  // slave side
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=>
+      s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+  a_resp_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axil_bvalid |-> s_axil_bresp != 2'b01 && s_axil_bresp != 2'b11) and
+      (s_axil_rvalid |-> s_axil_rresp != 2'b01 && s_axil_rresp != 2'b11));
+
+  // nothing accepted or answered in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_reset_quiet :
+      assert (!s_axil_awready && !s_axil_wready && !s_axil_arready &&
+              !s_axil_bvalid && !s_axil_rvalid && !dp_rst_n);
+    end
+  end
+
+  // commit bus
+  a_cmt_grid :
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_valid |-> grid_valid && dp_rst_n);
+  a_cmt_excl :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cmt_valid && cmt_now));
+  a_cmt_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_valid |=> !cmt_valid);
+  a_now_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_now |=> !cmt_now);
+  a_cmt_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_valid |-> cs_pending);
+  a_one_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_imm |-> !cs_pending);
+  a_imm_no_grid :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_imm |-> !grid_valid);
+
+endmodule
+
+bind sbr_ctl sbr_ctl_chk u_sbr_ctl_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axil_awaddr(s_axil_awaddr),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wdata(s_axil_wdata),
+    .s_axil_wstrb(s_axil_wstrb),
+    .s_axil_wvalid(s_axil_wvalid),
+    .s_axil_wready(s_axil_wready),
+    .s_axil_bresp(s_axil_bresp),
+    .s_axil_bvalid(s_axil_bvalid),
+    .s_axil_bready(s_axil_bready),
+    .s_axil_araddr(s_axil_araddr),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rdata(s_axil_rdata),
+    .s_axil_rresp(s_axil_rresp),
+    .s_axil_rvalid(s_axil_rvalid),
+    .s_axil_rready(s_axil_rready),
+    .dp_rst_n(dp_rst_n),
+    .grid_valid(grid_valid),
+    .cmt_valid(cmt_valid),
+    .cmt_now(cmt_now),
+    .cs_pending(cs_pending),
+    .req_valid(req_valid),
+    .req_imm(req_imm)
+);

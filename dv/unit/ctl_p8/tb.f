@@ -1,0 +1,11 @@
+-f rtl/common.f
+rtl/ctl/sbr_ctl_axil.v
+rtl/ctl/sbr_ctl_regs.v
+rtl/ctl/sbr_ctl_frame.v
+rtl/ctl/sbr_ctl_commit.v
+rtl/ctl/sbr_ctl_seq.v
+rtl/ctl/sbr_ctl_snr.v
+rtl/ctl/sbr_ctl_mon.v
+rtl/ctl/sbr_ctl.v
+dv/checkers/sbr_ctl_chk.sv
+dv/unit/ctl_p8/tb.sv
