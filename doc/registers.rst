@@ -158,6 +158,10 @@ Summary
      - SEQ_INFO
      - RO
      - last restart and restart count
+   * - 0x10C
+     - FS_STATUS
+     - RO
+     - polarization skew seen by frame sync
    * - 0x120
      - CNT_OVR_X
      - RO
@@ -828,6 +832,12 @@ Status and counters
      - RO
      - 0
      - restarts since reset or CNT_CLEAR, saturating
+   * - FS_STATUS
+     - POL_SKEW
+     - [11:0]
+     - RO
+     - 0
+     - ``fs_sts_pol_skew``, two's complement
    * - CNT_OVR_X
      - XI
      - [15:0]
@@ -888,6 +898,11 @@ Status and counters
      - RO
      - 0
      - ``cdc_swap_ack`` pulses, saturating
+
+POL_SKEW is the frame position of input Y minus that of input X, in symbols. It is non-zero
+only while both polarizations are locked at different positions, and frame lock is not reached
+then. A positive value means that the Y training arrives later. Bit 11 is the sign, so software
+sign-extends it.
 
 Sequencer states: 0 IDLE, 1 SETTLE, 2 CD, 3 TR, 4 CMA, 5 FOE, 6 CPR, 7 FS, 8 RDE, 9 TRACK.
 Restart causes: 0 none, 1 ACQ_START, 2 immediate commit, 3 soft reset, 4 time-out, 5 loss of
@@ -1019,4 +1034,7 @@ one cycle. An event in the same cycle as a write that clears its bit leaves the 
    * - 12
      - DP_RST_DONE
      - a datapath soft reset ended
+   * - 13
+     - POL_SKEW
+     - ``fs_sts_pol_skew`` changed from zero to a non-zero value
 

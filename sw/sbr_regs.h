@@ -31,6 +31,7 @@
 #define SBR_STATUS                       0x100u
 #define SBR_FRAME                        0x104u
 #define SBR_SEQ_INFO                     0x108u
+#define SBR_FS_STATUS                    0x10Cu
 #define SBR_CNT_OVR_X                    0x120u
 #define SBR_CNT_OVR_Y                    0x124u
 #define SBR_CNT_NODATA                   0x128u
@@ -243,6 +244,10 @@
 #define SBR_SEQ_INFO_RESTARTS_SHIFT          16u
 #define SBR_SEQ_INFO_RESTARTS_MASK           0xFFFF0000u
 
+/* two's complement, bit 11 is the sign */
+#define SBR_FS_STATUS_POL_SKEW_SHIFT         0u
+#define SBR_FS_STATUS_POL_SKEW_MASK          0x00000FFFu
+
 #define SBR_CNT_OVR_X_XI_SHIFT               0u
 #define SBR_CNT_OVR_X_XI_MASK                0x0000FFFFu
 #define SBR_CNT_OVR_X_XQ_SHIFT               16u
@@ -294,10 +299,10 @@
 #define SBR_MON_EQA_ERR_POWER_MASK           0x0000FFFFu
 
 #define SBR_IRQ_STATUS_STATUS_SHIFT          0u
-#define SBR_IRQ_STATUS_STATUS_MASK           0x00001FFFu
+#define SBR_IRQ_STATUS_STATUS_MASK           0x00003FFFu
 
 #define SBR_IRQ_ENABLE_ENABLE_SHIFT          0u
-#define SBR_IRQ_ENABLE_ENABLE_MASK           0x00001FFFu
+#define SBR_IRQ_ENABLE_ENABLE_MASK           0x00003FFFu
 
 /* interrupt bits, shared by IRQ_STATUS and IRQ_ENABLE */
 #define SBR_IRQ_CMT_DONE                     (1u << 0)
@@ -313,6 +318,7 @@
 #define SBR_IRQ_SLIP                         (1u << 10)
 #define SBR_IRQ_SCAN_DONE                    (1u << 11)
 #define SBR_IRQ_DP_RST_DONE                  (1u << 12)
+#define SBR_IRQ_POL_SKEW                     (1u << 13)
 
 #define SBR_ID_VALUE                         0x53420100u
 #define SBR_MOD_QPSK                         0u

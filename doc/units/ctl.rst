@@ -367,6 +367,17 @@ CTRL.IRQ_EN is set. Unit events (``eqa_evt_diverge``, ``eqa_evt_sing``,
 ``cpr_evt_slip``, ``fs_evt_lost``) are single-cycle pulses and set their bit
 whatever the sequencer state.
 
+Polarization skew. FS_STATUS.POL_SKEW reads ``fs_sts_pol_skew`` without
+delay. IRQ_STATUS.POL_SKEW is set when ``fs_sts_pol_skew`` changes from zero
+to a non-zero value. The change is detected against a registered copy and the
+event is registered too, so with the first non-zero value in cycle c the bit
+reads as set from cycle c + 2 and, if enabled, ``irq`` is high from cycle
+c + 3. A skew that stays non-zero, or moves straight to another non-zero
+value, sets the bit once. It is set again only after the value has been zero
+for at least one cycle. The sequencer does not read the skew. A skew keeps
+frame lock from being reached, so it shows there as an FS step that times
+out.
+
 Parameters
 ----------
 
@@ -398,7 +409,8 @@ register table in the testbench is written from the register map.
      - metro, P = 8. Reset values and access types of every field, byte
        strobes, read-only and unmapped addresses, field-to-port mapping,
        read and write meeting on one register, requests queued behind a
-       waiting response, interrupts and W1C, counters and SNR, soft reset
+       waiting response, interrupts and W1C, polarization skew readback
+       and its interrupt timing and re-arming, counters and SNR, soft reset
        length and retrigger with traffic and an access in the first cycle
        after it, commits on time and late, second commit refused,
        immediate commits with and without a grid, outage and overdue,

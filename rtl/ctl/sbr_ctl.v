@@ -103,6 +103,7 @@ module sbr_ctl #(
     input fs_sts_frnum_ok,
     input [`SBR_CNTW-1:0] fs_sts_check_fail,
     input fs_evt_lost,
+    input [11:0] fs_sts_pol_skew,
     input grid_valid,
     input [`SBR_IDXW-1:0] grid_start,
     input [`SBR_FRW-1:0] grid_frame,
@@ -124,7 +125,7 @@ module sbr_ctl #(
     input dmap_cmt_ack
 );
 
-  localparam IRQ_N = 13;
+  localparam IRQ_N = 14;
   localparam WORDW = `SBR_AXIL_AW - 2;
 
   // frame numbers use offset bits [27:12] only
@@ -197,6 +198,7 @@ module sbr_ctl #(
   wire mon_los;
   wire mon_los_event;
   wire mon_scan_done_event;
+  wire mon_pol_skew_event;
   wire [31:0] mon_nvar;
   wire [31:0] mon_snr;
   wire [31:0] mon_cd;
@@ -204,7 +206,9 @@ module sbr_ctl #(
   wire [31:0] mon_tr;
   wire [15:0] mon_err_power;
 
+  // bit 12 is the end of a soft reset, set inside the register file
   wire [IRQ_N-1:0] irq_events = {
+    mon_pol_skew_event,
     1'b0,
     mon_scan_done_event,
     cpr_evt_slip,
@@ -345,6 +349,7 @@ module sbr_ctl #(
       .eqa_sts_sing_count(eqa_sts_sing_count),
       .cpr_sts_slip_count(cpr_sts_slip_count),
       .fs_sts_check_fail(fs_sts_check_fail),
+      .fs_sts_pol_skew(fs_sts_pol_skew),
       .mon_nvar(mon_nvar),
       .mon_snr(mon_snr),
       .mon_cd(mon_cd),
@@ -472,6 +477,7 @@ module sbr_ctl #(
       .fe_nodata(fe_nodata),
       .cdc_swap_ack(cdc_swap_ack),
       .cdg_sts_scan_done(cdg_sts_scan_done),
+      .fs_sts_pol_skew(fs_sts_pol_skew),
       .cdg_sts_cd_current(cdg_sts_cd_current),
       .cdg_sts_scan_best(cdg_sts_scan_best),
       .tr_sts_freq(tr_sts_freq),
@@ -484,6 +490,7 @@ module sbr_ctl #(
       .mon_los(mon_los),
       .mon_los_event(mon_los_event),
       .mon_scan_done_event(mon_scan_done_event),
+      .mon_pol_skew_event(mon_pol_skew_event),
       .mon_nvar(mon_nvar),
       .mon_snr(mon_snr),
       .mon_cd(mon_cd),

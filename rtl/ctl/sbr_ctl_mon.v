@@ -9,6 +9,7 @@ module sbr_ctl_mon (
     input fe_nodata,
     input cdc_swap_ack,
     input cdg_sts_scan_done,
+    input [11:0] fs_sts_pol_skew,
     input [`SBR_CD_W-1:0] cdg_sts_cd_current,
     input [`SBR_CD_W-1:0] cdg_sts_scan_best,
     input [`SBR_FREQ_W-1:0] tr_sts_freq,
@@ -22,6 +23,7 @@ module sbr_ctl_mon (
     output mon_los,
     output mon_los_event,
     output mon_scan_done_event,
+    output mon_pol_skew_event,
     output [31:0] mon_nvar,
     output [31:0] mon_snr,
     output [31:0] mon_cd,
@@ -39,6 +41,8 @@ module sbr_ctl_mon (
   reg los_event_q;
   reg scan_done_q;
   reg scan_event_q;
+  reg skew_q;
+  reg skew_event_q;
   reg [31:0] nvar_q;
   reg [31:0] cd_q;
   reg [31:0] foe_q;
@@ -83,6 +87,8 @@ module sbr_ctl_mon (
     if (!rst_n) begin
       scan_done_q <= 1'b0;
       scan_event_q <= 1'b0;
+      skew_q <= 1'b0;
+      skew_event_q <= 1'b0;
       nvar_q <= 32'd0;
       cd_q <= 32'd0;
       foe_q <= 32'd0;
@@ -91,6 +97,8 @@ module sbr_ctl_mon (
     end else begin
       scan_done_q <= cdg_sts_scan_done;
       scan_event_q <= cdg_sts_scan_done & ~scan_done_q;
+      skew_q <= |fs_sts_pol_skew;
+      skew_event_q <= (|fs_sts_pol_skew) & ~skew_q;
       nvar_q <= {dmap_sts_nvar_y, dmap_sts_nvar_x};
       cd_q <= {cdg_sts_scan_best, cdg_sts_cd_current};
       foe_q <= {{(32 - FW) {foe_sts_freq[FW-1]}}, foe_sts_freq};
@@ -118,6 +126,7 @@ module sbr_ctl_mon (
   assign mon_los = los_q;
   assign mon_los_event = los_event_q;
   assign mon_scan_done_event = scan_event_q;
+  assign mon_pol_skew_event = skew_event_q;
   assign mon_nvar = nvar_q;
   assign mon_cd = cd_q;
   assign mon_foe = foe_q;

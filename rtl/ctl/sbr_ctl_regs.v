@@ -4,7 +4,7 @@ module sbr_ctl_regs #(
     parameter P = 8,
     parameter VARIANT = 0,
     parameter NTAPS = 15,
-    parameter IRQ_N = 13
+    parameter IRQ_N = 14
 ) (
     input clk,
     input rst_n,
@@ -105,6 +105,7 @@ module sbr_ctl_regs #(
     input [`SBR_CNTW-1:0] eqa_sts_sing_count,
     input [`SBR_CNTW-1:0] cpr_sts_slip_count,
     input [`SBR_CNTW-1:0] fs_sts_check_fail,
+    input [11:0] fs_sts_pol_skew,
     input [31:0] mon_nvar,
     input [31:0] mon_snr,
     input [31:0] mon_cd,
@@ -119,6 +120,7 @@ module sbr_ctl_regs #(
 
   localparam DW = `SBR_AXIL_DW;
   localparam [4:0] DP_RST_CYCLES = 5'd16;
+  localparam IRQ_DP_RST_DONE = 12;
 
   // scan dwell of 2^14 symbols
   localparam integer SCAN_DWELL = 16384 / P;
@@ -152,6 +154,7 @@ module sbr_ctl_regs #(
   localparam [9:0] A_STATUS = 10'h040;
   localparam [9:0] A_FRAME = 10'h041;
   localparam [9:0] A_SEQ_INFO = 10'h042;
+  localparam [9:0] A_FS_STATUS = 10'h043;
   localparam [9:0] A_CNT_OVR_X = 10'h048;
   localparam [9:0] A_CNT_OVR_Y = 10'h049;
   localparam [9:0] A_CNT_NODATA = 10'h04a;
@@ -254,8 +257,8 @@ module sbr_ctl_regs #(
     wr_mapped = 1'b1;
     case (wr_word)
       A_ID, A_BUILD, A_CMT_STATUS, A_CMT_APPLIED, A_ACTIVE, A_STATUS, A_FRAME, A_SEQ_INFO,
-      A_CNT_OVR_X, A_CNT_OVR_Y, A_CNT_NODATA, A_CNT_EQA, A_CNT_CPR_FS, A_CNT_SWAP, A_MON_NVAR,
-      A_MON_SNR, A_MON_CD, A_MON_FOE, A_MON_TR, A_MON_EQA:
+      A_FS_STATUS, A_CNT_OVR_X, A_CNT_OVR_Y, A_CNT_NODATA, A_CNT_EQA, A_CNT_CPR_FS, A_CNT_SWAP,
+      A_MON_NVAR, A_MON_SNR, A_MON_CD, A_MON_FOE, A_MON_TR, A_MON_EQA:
       wr_ro = 1'b1;
       A_CTRL, A_FE_SKEW_INT, A_FE_SKEW_FRAC, A_FE_CFG, A_LOS_CFG, A_CD_TARGET, A_CD_STEP,
       A_SCAN_RANGE, A_SCAN_STEP, A_TR_CFG, A_EQA_CFG, A_FOE_CFG, A_CPR_FS_CFG, A_SEQ_TO0,
@@ -374,7 +377,10 @@ module sbr_ctl_regs #(
 
   // interrupts
   wire [DW-1:0] irq_events_w = {{(DW - IRQ_N) {1'b0}}, irq_events};
-  wire [DW-1:0] irq_set = irq_events_w | {{(DW - IRQ_N) {1'b0}}, dp_done_q, {(IRQ_N - 1) {1'b0}}};
+  wire [DW-1:0] irq_dp_done = {
+    {(DW - IRQ_DP_RST_DONE - 1) {1'b0}}, dp_done_q, {IRQ_DP_RST_DONE{1'b0}}
+  };
+  wire [DW-1:0] irq_set = irq_events_w | irq_dp_done;
   wire [DW-1:0] irq_clear = (wr_ok & (wr_word == A_IRQ_STATUS)) ? (set_bits & M_IRQ) : {DW{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -439,6 +445,7 @@ module sbr_ctl_regs #(
       };
       A_FRAME: reg_rd_data = {14'd0, frm_counting, frm_seen, frm_current};
       A_SEQ_INFO: reg_rd_data = {seq_restarts, 4'd0, seq_to, seq_from, seq_cause};
+      A_FS_STATUS: reg_rd_data = {20'd0, fs_sts_pol_skew};
       A_CNT_OVR_X: reg_rd_data = fe_sts_ovr_count[31:0];
       A_CNT_OVR_Y: reg_rd_data = fe_sts_ovr_count[63:32];
       A_CNT_NODATA: reg_rd_data = mon_nodata_count;

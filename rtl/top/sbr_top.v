@@ -305,6 +305,7 @@ module sbr_top #(
       .fs_sts_frnum_ok(fs_sts_frnum_ok),
       .fs_sts_check_fail(fs_sts_check_fail),
       .fs_evt_lost(fs_evt_lost),
+      .fs_sts_pol_skew(fs_sts_pol_skew),
       .grid_valid(grid_valid),
       .grid_start(grid_start),
       .grid_frame(grid_frame),

@@ -44,6 +44,7 @@ module tb;
   localparam A_STATUS = 12'h100;
   localparam A_FRAME = 12'h104;
   localparam A_SEQ_INFO = 12'h108;
+  localparam A_FS_STATUS = 12'h10c;
   localparam A_CNT_OVR_X = 12'h120;
   localparam A_CNT_OVR_Y = 12'h124;
   localparam A_CNT_NODATA = 12'h128;
@@ -72,6 +73,8 @@ module tb;
   localparam I_SLIP = 10;
   localparam I_SCAN_DONE = 11;
   localparam I_DP_RST_DONE = 12;
+  localparam I_POL_SKEW = 13;
+  localparam IRQ_MASK = 32'h0000_3fff;
 
   localparam S_IDLE = 0;
   localparam S_SETTLE = 1;
@@ -177,6 +180,7 @@ module tb;
   logic fs_sts_frnum_ok = 0;
   logic [15:0] fs_sts_check_fail = 0;
   logic fs_evt_lost = 0;
+  logic [11:0] fs_sts_pol_skew = 0;
   logic grid_valid = 0;
   logic [31:0] grid_start = 0;
   logic [15:0] grid_frame = 0;
@@ -275,6 +279,7 @@ module tb;
       .fs_sts_frnum_ok(fs_sts_frnum_ok),
       .fs_sts_check_fail(fs_sts_check_fail),
       .fs_evt_lost(fs_evt_lost),
+      .fs_sts_pol_skew(fs_sts_pol_skew),
       .grid_valid(grid_valid),
       .grid_start(grid_start),
       .grid_frame(grid_frame),
@@ -689,6 +694,7 @@ module tb;
     add_reg(A_STATUS, T_RO, 0, 0);
     add_reg(A_FRAME, T_RO, 0, 0);
     add_reg(A_SEQ_INFO, T_RO, 0, 0);
+    add_reg(A_FS_STATUS, T_RO, 0, 0);
     add_reg(A_CNT_OVR_X, T_RO, 0, 0);
     add_reg(A_CNT_OVR_Y, T_RO, 0, 0);
     add_reg(A_CNT_NODATA, T_RO, 0, 0);
@@ -701,8 +707,8 @@ module tb;
     add_reg(A_MON_FOE, T_RO, 0, 0);
     add_reg(A_MON_TR, T_RO, 0, 0);
     add_reg(A_MON_EQA, T_RO, 0, 0);
-    add_reg(A_IRQ_STATUS, T_W1C, 0, 32'h0000_1fff);
-    add_reg(A_IRQ_ENABLE, T_RW, 0, 32'h0000_1fff);
+    add_reg(A_IRQ_STATUS, T_W1C, 0, IRQ_MASK);
+    add_reg(A_IRQ_ENABLE, T_RW, 0, IRQ_MASK);
   endtask
 
   function automatic logic is_mapped(input [11:0] addr);
@@ -986,6 +992,110 @@ module tb;
     axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
     axi_write(A_IRQ_ENABLE, 0, RESP_OKAY);
     axi_write(A_CTRL, 0, RESP_OKAY);
+  endtask
+
+  // polarization skew from frame sync
+  task automatic skew_to(input logic [11:0] value);
+    @(negedge clk);
+    fs_sts_pol_skew = value;
+  endtask
+
+  task automatic test_pol_skew();
+    logic [11:0] values[$] = '{12'h001, 12'hfff, 12'h7ff, 12'h800, 12'h123, 12'hedc};
+    logic [11:0] value;
+    int bit_cycle;
+    $display("interrupts: polarization skew");
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    axi_write(A_IRQ_ENABLE, 32'(1 << I_POL_SKEW), RESP_OKAY);
+    axi_write(A_CTRL, 32'h0000_0100, RESP_OKAY);
+    expect_reg(A_FS_STATUS, 32'hffff_ffff, 0);
+
+    // status bit two cycles after the first non-zero cycle, irq one cycle later
+    skew_to(12'h005);
+    bit_cycle = 0;
+    while (!dut.u_regs.irq_status_q[I_POL_SKEW]) begin
+      if (irq) fail("irq ahead of the POL_SKEW status bit");
+      @(negedge clk);
+      bit_cycle++;
+      if (bit_cycle > 10) fail("POL_SKEW not set");
+    end
+    expect_eq("cycles from skew to POL_SKEW", bit_cycle, 2);
+    if (irq) fail("irq in the cycle the POL_SKEW bit is set");
+    @(negedge clk);
+    if (!irq) fail("irq low with POL_SKEW set and enabled");
+    expect_reg(A_FS_STATUS, 32'hffff_ffff, 32'h0000_0005);
+    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 32'(1 << I_POL_SKEW));
+
+    // a held or changed non-zero skew does not set it again
+    axi_write(A_IRQ_STATUS, 32'(1 << I_POL_SKEW), RESP_OKAY);
+    idle(2);
+    if (irq) fail("irq high after clearing POL_SKEW");
+    skew_to(12'hffb);
+    idle(5);
+    expect_reg(A_FS_STATUS, 32'hffff_ffff, 32'h0000_0ffb);
+    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 0);
+
+    // zero for one cycle, then non-zero again
+    skew_to(12'h000);
+    skew_to(12'h0c0);
+    idle(3);
+    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 32'(1 << I_POL_SKEW));
+    axi_write(A_IRQ_STATUS, 32'(1 << I_POL_SKEW), RESP_OKAY);
+
+    // readback of the sign and range, and no event while it goes to zero
+    foreach (values[k]) begin
+      value = values[k];
+      skew_to(12'h000);
+      idle(3);
+      expect_reg(A_FS_STATUS, 32'hffff_ffff, 0);
+      expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 0);
+      skew_to(value);
+      idle(3);
+      expect_reg(A_FS_STATUS, 32'hffff_ffff, {20'd0, value});
+      if ($signed(value) != $signed(fs_sts_pol_skew)) fail("skew model");
+      expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 32'(1 << I_POL_SKEW));
+      if (!irq) fail("irq low after a skew");
+      axi_write(A_IRQ_STATUS, 32'(1 << I_POL_SKEW), RESP_OKAY);
+    end
+    repeat (40) begin
+      value = 12'($urandom);
+      skew_to(value);
+      idle($urandom_range(0, 3));
+      expect_reg(A_FS_STATUS, 32'hffff_ffff, {20'd0, value});
+    end
+
+    // disabled: status still set, irq stays low
+    skew_to(12'h000);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    axi_write(A_IRQ_ENABLE, 32'(IRQ_MASK & ~(1 << I_POL_SKEW)), RESP_OKAY);
+    skew_to(12'h010);
+    idle(4);
+    if (irq) fail("irq high with POL_SKEW disabled");
+    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 32'(1 << I_POL_SKEW));
+
+    // an event in the clearing cycle wins
+    skew_to(12'h000);
+    idle(2);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    skew_to(12'h020);
+    awaddr  = A_IRQ_STATUS;
+    awvalid = 1;
+    wdata   = 32'(1 << I_POL_SKEW);
+    wstrb   = 4'hf;
+    wvalid  = 1;
+    if (!awready || !wready) fail("write channel not ready");
+    @(negedge clk);
+    awvalid = 0;
+    wvalid  = 0;
+    take_b(value[1:0]);
+    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 32'(1 << I_POL_SKEW));
+
+    skew_to(12'h000);
+    idle(2);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    axi_write(A_IRQ_ENABLE, 0, RESP_OKAY);
+    axi_write(A_CTRL, 0, RESP_OKAY);
+    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 0);
   endtask
 
   // ---------------------------------------------------------------------
@@ -1928,6 +2038,7 @@ module tb;
     test_meet();
     test_pipelined();
     test_irq();
+    test_pol_skew();
     test_counters();
     test_soft_reset_timing();
 
