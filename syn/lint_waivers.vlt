@@ -25,3 +25,12 @@ lint_off -rule SYNCASYNCNET -file "*rtl/ctl/sbr_ctl_regs.v" -match "*dp_rst_n_q*
 // the synchronizer chain is one vector whose first stage feeds the second as data and whose
 // last stage is the reset of the core
 lint_off -rule SYNCASYNCNET -file "*rtl/common/sbr_rst_sync.v" -match "*sync_q*"
+
+// the clock-tone magnitude feeds only the metro dispersion scan, so campus leaves it open
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sbr_top.v" -match "*'tr_tone_*"
+
+// campus has no dispersion compensator, so the dispersion and scan settings have no consumer
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sbr_top.v" -match "*'ctl_cd_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sbr_top.v" -match "*'ctl_scan_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sbr_top.v" -match "*'seq_cd_load'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sbr_top.v" -match "*'seq_scan_go'*"

@@ -79,14 +79,7 @@ module sbr_top #(
   wire [15:0] ctl_scan_dwell;
   wire seq_cd_load;
   wire seq_scan_go;
-  wire cdg_wr_en;
-  wire [7:0] cdg_wr_addr;
-  wire [`SBR_CW-1:0] cdg_wr_re;
-  wire [`SBR_CW-1:0] cdg_wr_im;
-  wire cdg_swap_req;
-  wire cdc_active_bank;
   wire cdc_swap_ack;
-  wire cdc_bank;
   wire [`SBR_CD_W-1:0] cdg_sts_cd_current;
   wire cdg_sts_busy;
   wire cdg_sts_scan_busy;
@@ -350,6 +343,14 @@ module sbr_top #(
 
   generate
     if (VARIANT == 0) begin : g_metro
+      wire cdg_wr_en;
+      wire [7:0] cdg_wr_addr;
+      wire [`SBR_CW-1:0] cdg_wr_re;
+      wire [`SBR_CW-1:0] cdg_wr_im;
+      wire cdg_swap_req;
+      wire cdc_active_bank;
+      wire cdc_bank;
+
       sbr_cdc #(
           .P(P)
       ) u_cdc (
@@ -410,14 +411,7 @@ module sbr_top #(
       assign pre_xq = fe_xq;
       assign pre_yi = fe_yi;
       assign pre_yq = fe_yq;
-      assign cdg_wr_en = 1'b0;
-      assign cdg_wr_addr = 8'd0;
-      assign cdg_wr_re = {`SBR_CW{1'b0}};
-      assign cdg_wr_im = {`SBR_CW{1'b0}};
-      assign cdg_swap_req = 1'b0;
-      assign cdc_active_bank = 1'b0;
       assign cdc_swap_ack = 1'b0;
-      assign cdc_bank = 1'b0;
       assign cdg_sts_cd_current = {`SBR_CD_W{1'b0}};
       assign cdg_sts_busy = 1'b0;
       assign cdg_sts_scan_busy = 1'b0;
