@@ -1,0 +1,113 @@
+#pragma once
+#include <array>
+#include <cstddef>
+#include <cstdint>
+#include <vector>
+
+namespace sbr_model {
+
+using i64 = int64_t;
+using std::size_t;
+
+inline i64 asr(i64 v, int s) { return s >= 0 ? (v >> s) : (v * (i64(1) << -s)); }
+inline i64 clamp(i64 v, i64 lo, i64 hi) { return v < lo ? lo : (v > hi ? hi : v); }
+inline i64 sat_sym(i64 v, int w) {
+  i64 m = (i64(1) << (w - 1)) - 1;
+  return clamp(v, -m, m);
+}
+inline i64 rnd(i64 v, int sh) { return sh > 0 ? ((v + (i64(1) << (sh - 1))) >> sh) : v; }
+inline i64 sext(i64 v, int bits) {
+  i64 m = i64(1) << bits;
+  v &= m - 1;
+  return (v & (m >> 1)) ? v - m : v;
+}
+
+struct Cplx {
+  i64 re = 0;
+  i64 im = 0;
+};
+
+// shared complex multiply: round half up, symmetric saturation
+Cplx cmul(Cplx a, Cplx b, int shift, int out_width);
+
+// shared sine table: 12-bit cos and sin of (phase[15:6] + 0.5) * 2pi / 1024
+struct SinCos {
+  int c;
+  int s;
+};
+SinCos sincos16(uint32_t phase);
+int quarter_sine(int i);
+
+// frame format
+constexpr int kFrameLen = 4096;
+constexpr int kTrainLen = 64;
+constexpr int kPilotCount = 126;
+constexpr int kDataLen = 3906;
+uint8_t crc8(uint16_t f);
+uint32_t frame_codeword(uint16_t f);  // bit k is c[k]
+// bit pairs (b0, b1) of the known sequences
+const std::vector<std::array<int, 2>> &training_bits(int pol);
+const std::vector<std::array<int, 2>> &pilot_bits(int pol);
+std::vector<int> lfsr_outputs(uint16_t seed, int count);
+
+// lane-wise streams
+struct SampleWord {
+  bool valid = false;
+  std::array<std::vector<int>, 4> lane;  // xi, xq, yi, yq
+};
+
+struct SymBeat {
+  bool valid = false;
+  uint32_t index = 0;
+  std::vector<int> xi, xq, yi, yq;
+  void resize(int w) {
+    xi.assign(w, 0);
+    xq.assign(w, 0);
+    yi.assign(w, 0);
+    yq.assign(w, 0);
+  }
+};
+
+struct TrBeat {
+  bool valid = false;
+  uint32_t index = 0;
+  std::array<std::vector<int>, 4> lane;  // 2W samples per lane
+};
+
+// tap set: taps[t][f] for filters xx, xy, yx, yy
+using TapSet = std::vector<std::array<Cplx, 4>>;
+
+struct LlrBeat {
+  bool valid = false;
+  bool last = false;
+  int tuser = 0;
+  std::vector<uint64_t> slot;  // 48 bits each
+};
+
+struct Grid {
+  bool valid = false;
+  bool load = false;
+  uint32_t start = 0;
+  uint16_t frame = 0;
+  bool swap = false;
+  bool conj = false;
+  int quad_x = 0;
+  int quad_y = 0;
+};
+
+struct CommitBus {
+  bool valid = false;
+  bool now = false;
+  uint16_t frame = 0;
+  int mod = 0;
+  int ntaps = 0;
+  int mu = 8;
+};
+
+inline int ceil_log2(int v) {
+  int l = 0;
+  while ((1 << l) < v) l++;
+  return l;
+}
+
+}  // namespace sbr_model

@@ -1,0 +1,156 @@
+#include "eq.h"
+
+namespace sbr_model {
+
+TapSet spike_taps(int ntaps) {
+  TapSet t(ntaps);
+  for (auto &a : t)
+    for (auto &c : a) c = Cplx{0, 0};
+  int c = (ntaps - 1) / 2;
+  t[c][0].re = 256;
+  t[c][3].re = 256;
+  return t;
+}
+
+bool tap_active(int t, int ntaps, int n) {
+  if (n >= ntaps) return true;
+  int c = (ntaps - 1) / 2;
+  int d = t - c;
+  if (d < 0) d = -d;
+  return d <= n / 2;
+}
+
+std::vector<uint32_t> pack_taps(const TapSet &taps) {
+  int ntaps = static_cast<int>(taps.size());
+  int bits = 4 * ntaps * 2 * 10;
+  std::vector<uint32_t> v((bits + 31) / 32, 0);
+  auto put = [&](int pos, i64 val) {
+    for (int b = 0; b < 10; b++)
+      if ((val >> b) & 1) v[(pos + b) / 32] |= 1u << ((pos + b) % 32);
+  };
+  for (int f = 0; f < 4; f++)
+    for (int t = 0; t < ntaps; t++) {
+      put(10 * (2 * (f * ntaps + t)), taps[t][f].re);
+      put(10 * (2 * (f * ntaps + t) + 1), taps[t][f].im);
+    }
+  return v;
+}
+
+int eq_latency(int ntaps) { return 10 + ceil_log2(2 * ntaps); }
+
+std::array<std::vector<int>, 4> SampleWindow::take(const TrBeat &beat) {
+  std::array<std::vector<int>, 4> win;
+  int h = ntaps_ - 2;
+  for (int l = 0; l < 4; l++) {
+    win[l] = hist_[l];
+    win[l].insert(win[l].end(), beat.lane[l].begin(), beat.lane[l].end());
+    hist_[l].assign(win[l].begin() + 2 * w_, win[l].begin() + 2 * w_ + h);
+  }
+  return win;
+}
+
+Eq::Eq(int p, int ntaps) : p_(p), w_(p + 1), ntaps_(ntaps) {
+  lat_ = eq_latency(ntaps);
+  reset();
+}
+
+void Eq::reset() {
+  cyc_ = 0;
+  win_.init(ntaps_, w_);
+  taps_ = spike_taps(ntaps_);
+  new_set_ = false;
+  counter_ = 0;
+  active_ = ntaps_;
+  pend_ = false;
+  held_ = false;
+  outq_.clear();
+  ackq_.clear();
+  out.valid = false;
+  out.index = 0;
+  out.resize(w_);
+  tapset = 0;
+  cmt_ack = false;
+}
+
+void Eq::present() {
+  auto it = outq_.find(cyc_);
+  if (it != outq_.end()) {
+    out = it->second.beat;
+    tapset = it->second.tapset;
+    outq_.erase(it);
+  } else {
+    out.valid = false;
+    out.index = 0;
+    out.resize(w_);
+  }
+  cmt_ack = ackq_.count(cyc_) > 0;
+  ackq_.erase(cyc_);
+}
+
+void Eq::clock(const EqIn &in) {
+  const i64 t = cyc_;
+  if (in.taps_load) {
+    taps_ = *in.taps;
+    new_set_ = true;
+  }
+  if (in.cmt->now) {
+    active_ = in.cmt->ntaps;
+    pend_ = false;
+  }
+  if (in.cmt->valid) {
+    pend_ = true;
+    pend_frame_ = in.cmt->frame;
+    pend_ntaps_ = in.cmt->ntaps;
+  }
+
+  if (held_) {
+    const TrBeat &b = held_beat_;
+    if (held_grid_.valid && pend_) {
+      uint32_t off = b.index - held_grid_.start;
+      uint16_t fr = static_cast<uint16_t>(held_grid_.frame + ((off >> 12) & 0xffff));
+      if (static_cast<uint16_t>(fr - pend_frame_) < 0x8000) {
+        active_ = pend_ntaps_;
+        pend_ = false;
+        ackq_[t - 1 + 3] = true;
+      }
+    }
+    if (new_set_) {
+      counter_ = (counter_ + 1) & 255;
+      new_set_ = false;
+    }
+    std::array<std::vector<int>, 4> win = win_.take(b);
+    Out o;
+    o.tapset = counter_;
+    o.beat.valid = true;
+    o.beat.index = b.index;
+    o.beat.resize(w_);
+    for (int m = 0; m < w_; m++) {
+      i64 sxr = 0, sxi = 0, syr = 0, syi = 0;
+      for (int tp = 0; tp < ntaps_; tp++) {
+        if (!tap_active(tp, ntaps_, active_)) continue;
+        int k = 2 * m + ntaps_ - 1 - tp;
+        i64 xr = win[0][k], xi = win[1][k], yr = win[2][k], yi = win[3][k];
+        const auto &h = taps_[tp];
+        sxr += h[0].re * xr - h[0].im * xi + h[1].re * yr - h[1].im * yi;
+        sxi += h[0].re * xi + h[0].im * xr + h[1].re * yi + h[1].im * yr;
+        syr += h[2].re * xr - h[2].im * xi + h[3].re * yr - h[3].im * yi;
+        syi += h[2].re * xi + h[2].im * xr + h[3].re * yi + h[3].im * yr;
+      }
+      o.beat.xi[m] = static_cast<int>(sat_sym((sxr + 32) >> 6, 12));
+      o.beat.xq[m] = static_cast<int>(sat_sym((sxi + 32) >> 6, 12));
+      o.beat.yi[m] = static_cast<int>(sat_sym((syr + 32) >> 6, 12));
+      o.beat.yq[m] = static_cast<int>(sat_sym((syi + 32) >> 6, 12));
+    }
+    outq_[t - 1 + lat_] = o;
+    held_ = false;
+  }
+
+  if (in.tr->valid) {
+    held_ = true;
+    held_beat_ = *in.tr;
+    held_grid_ = *in.grid;
+  }
+  cyc_++;
+}
+
+}  // namespace sbr_model

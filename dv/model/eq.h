@@ -1,0 +1,75 @@
+#pragma once
+#include <map>
+
+#include "common.h"
+#include "tr.h"
+
+namespace sbr_model {
+
+TapSet spike_taps(int ntaps);
+bool tap_active(int t, int ntaps, int active_count);
+std::vector<uint32_t> pack_taps(const TapSet &taps);  // eqa_taps bit vector, 32-bit words
+int eq_latency(int ntaps);
+
+// sample window shared by the equalizer and the adaptation copy
+class SampleWindow {
+ public:
+  void init(int ntaps, int w) {
+    ntaps_ = ntaps;
+    w_ = w;
+    for (auto &h : hist_) h.assign(ntaps - 2, 0);
+  }
+  void clear() {
+    for (auto &h : hist_) h.assign(ntaps_ - 2, 0);
+  }
+  // window of history plus the beat; returns element arrays per lane
+  std::array<std::vector<int>, 4> take(const TrBeat &beat);
+
+ private:
+  int ntaps_ = 15, w_ = 9;
+  std::array<std::vector<int>, 4> hist_;
+};
+
+struct EqIn {
+  const TrBeat *tr = nullptr;
+  const TapSet *taps = nullptr;
+  bool taps_load = false;
+  const Grid *grid = nullptr;
+  const CommitBus *cmt = nullptr;
+};
+
+class Eq {
+ public:
+  Eq(int p, int ntaps);
+  void reset();
+  void present();
+  void clock(const EqIn &in);
+
+  SymBeat out;
+  int tapset = 0;
+  bool cmt_ack = false;
+  int active_count() const { return active_; }
+
+ private:
+  struct Out {
+    SymBeat beat;
+    int tapset;
+  };
+  int p_, w_, ntaps_, lat_;
+  i64 cyc_ = 0;
+  SampleWindow win_;
+  TapSet taps_;
+  bool new_set_ = false;
+  int counter_ = 0;
+  int active_ = 0;
+  bool pend_ = false;
+  uint16_t pend_frame_ = 0;
+  int pend_ntaps_ = 0;
+  bool held_ = false;
+  TrBeat held_beat_;
+  Grid held_grid_;
+  std::map<i64, Out> outq_;
+  std::map<i64, bool> ackq_;
+};
+
+}  // namespace sbr_model

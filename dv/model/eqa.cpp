@@ -1,0 +1,399 @@
+#include "eqa.h"
+
+namespace sbr_model {
+
+namespace {
+constexpr i64 kAccMin = -8372224;
+constexpr i64 kAccMax = 8388607;
+constexpr i64 kZero = 8192;
+constexpr i64 kCentre = 256 * 16384 + 8192;
+}  // namespace
+
+Eqa::Eqa(int p, int ntaps) : p_(p), w_(p + 1), ntaps_(ntaps) {
+  ne_ = p / 8 + 1;
+  lv_ = ceil_log2(ne_);
+  reset();
+}
+
+void Eqa::reset() {
+  cyc_ = 0;
+  win_.init(ntaps_, w_);
+  in_ctr_ = out_ctr_ = fb_ctr_ = 0;
+  for (auto &e : in_store_) e = InEntry();
+  for (auto &e : out_store_) e = OutEntry();
+  acc_.assign(ntaps_, {});
+  int c = (ntaps_ - 1) / 2;
+  for (int t = 0; t < ntaps_; t++)
+    for (int f = 0; f < 4; f++) acc_[t][f] = Cplx{kZero, kZero};
+  acc_[c][0].re = kCentre;
+  acc_[c][3].re = kCentre;
+  active_n_ = ntaps_;
+  active_mu_ = 8;
+  active_mod_ = 0;
+  pend_ = false;
+  held_ = false;
+  reads_.clear();
+  updates_.clear();
+  ackq_.clear();
+  period_sum_ = 0;
+  period_count_ = 0;
+  have_prev_ = false;
+  stable_run_ = 0;
+  snap_.clear();
+  snap_valid_ = false;
+  snap_at_ = rollback_at_ = no_snap_until_ = -1;
+  sts_rollback_count = 0;
+  evt_diverge = false;
+  sts_sing_count = 0;
+  evt_sing = false;
+  sing_at_ = -1;
+  restart_window();
+  taps = spike_taps(ntaps_);
+  taps_load = false;
+  cmt_ack = false;
+  sts_err_power = 0;
+  sts_converged = false;
+  power_ = 0;
+  conv_ = false;
+}
+
+Cplx Eqa::blind_error(int mode, int mod, int yi, int yq) {
+  i64 p = i64(yi) * yi + i64(yq) * yq;
+  i64 r;
+  if (mod == 0) {
+    r = 262144;
+  } else if (mode == 1) {
+    r = 346030;
+  } else {
+    r = p < 157287 ? 52429 : (p < 367002 ? 262144 : 471859);
+  }
+  i64 e = (p - r + 256) >> 9;
+  Cplx c;
+  c.re = sat_sym((e * yi + 64) >> 7, 16);
+  c.im = sat_sym((e * -i64(yq) + 64) >> 7, 16);
+  return c;
+}
+
+Cplx Eqa::dd_error(int yi, int yq, int di, int dq) { return Cplx{4 * i64(yi - di), 4 * i64(dq - yq)}; }
+
+void Eqa::apply(const Update &u) {
+  int c = (ntaps_ - 1) / 2;
+  if (u.spike) {
+    for (int t = 0; t < ntaps_; t++)
+      for (int f = 0; f < 4; f++) acc_[t][f] = Cplx{kZero, kZero};
+    acc_[c][0].re = kCentre;
+    acc_[c][3].re = kCentre;
+  } else if (!u.restore) {
+    for (int t = 0; t < ntaps_; t++)
+      for (int f = 0; f < 4; f++) {
+        acc_[t][f].re = clamp(acc_[t][f].re - u.delta[t][f].re, kAccMin, kAccMax);
+        acc_[t][f].im = clamp(acc_[t][f].im + u.delta[t][f].im, kAccMin, kAccMax);
+      }
+  }
+  for (int t = 0; t < ntaps_; t++)
+    if (!tap_active(t, ntaps_, active_n_))
+      for (int f = 0; f < 4; f++) acc_[t][f] = Cplx{kZero, kZero};
+  for (int t = 0; t < ntaps_; t++)
+    for (int f = 0; f < 4; f++) taps[t][f] = Cplx{acc_[t][f].re >> 14, acc_[t][f].im >> 14};
+}
+
+void Eqa::end_period() {
+  i64 a = period_sum_ >> 5;
+  if (a > 65535) a = 65535;
+  i64 b = power_;
+  if (have_prev_) {
+    i64 d = a - b;
+    if (d < 0) d = -d;
+    bool stable = d <= (b >> 3);
+    if (stable && a <= 16384) {
+      stable_run_++;
+    } else {
+      stable_run_ = 0;
+    }
+    if (stable_run_ >= 3) conv_ = true;
+    if (a > b + (b >> 1)) conv_ = false;
+  }
+  power_ = static_cast<int>(a);
+  have_prev_ = true;
+  period_sum_ = 0;
+  period_count_ = 0;
+  if (conv_ && a <= div_thresh_) snap_at_ = cyc_ + 1;
+  if (a > div_thresh_ && snap_valid_) rollback_at_ = cyc_ + 1;
+}
+
+void Eqa::present() {
+  sts_err_power = power_;
+  sts_converged = conv_;
+  taps_load = false;
+  evt_diverge = rollback_at_ == cyc_;
+  if (sing_at_ == cyc_ && evt_diverge) sing_at_ = -1;
+  evt_sing = sing_at_ == cyc_;
+  if (evt_sing) updates_.erase(cyc_);
+  auto it = updates_.find(cyc_);
+  if (it != updates_.end()) {
+    apply(it->second);
+    taps_load = true;
+    if (!it->second.spike && !it->second.restore) {
+      period_sum_ += it->second.power;
+      if (++period_count_ == 1024) end_period();
+    }
+    updates_.erase(it);
+  }
+  cmt_ack = ackq_.count(cyc_) > 0;
+  ackq_.erase(cyc_);
+}
+
+void Eqa::clock(const EqaIn &in) {
+  const i64 t = cyc_;
+  div_thresh_ = in.div_thresh & 0xffff;
+
+  // configuration on the tr stream, as in the equalizer
+  if (in.cmt->now) {
+    active_n_ = in.cmt->ntaps;
+    active_mu_ = in.cmt->mu;
+    active_mod_ = in.cmt->mod;
+    pend_ = false;
+  }
+  if (in.cmt->valid) {
+    pend_ = true;
+    pend_frame_ = in.cmt->frame;
+    pend_n_ = in.cmt->ntaps;
+    pend_mu_ = in.cmt->mu;
+    pend_mod_ = in.cmt->mod;
+  }
+  if (held_) {
+    const TrBeat &b = held_beat_;
+    if (held_grid_.valid && pend_) {
+      uint32_t off = b.index - held_grid_.start;
+      uint16_t fr = static_cast<uint16_t>(held_grid_.frame + ((off >> 12) & 0xffff));
+      if (static_cast<uint16_t>(fr - pend_frame_) < 0x8000) {
+        active_n_ = pend_n_;
+        active_mu_ = pend_mu_;
+        active_mod_ = pend_mod_;
+        pend_ = false;
+        ackq_[t - 1 + 3] = true;
+      }
+    }
+    std::array<std::vector<int>, 4> win = win_.take(b);
+    InEntry &e = in_store_[in_ctr_];
+    in_ctr_ = (in_ctr_ + 1) & 63;
+    e.tag = b.index;
+    e.mu = active_mu_;
+    e.mod = active_mod_;
+    e.x.assign(ne_, std::vector<std::array<Cplx, 2>>(ntaps_));
+    int m0 = static_cast<int>((0u - b.index) & 7u);
+    for (int j = 0; j < ne_; j++) {
+      int m = m0 + 8 * j;
+      for (int tp = 0; tp < ntaps_; tp++) {
+        if (m > w_ - 1) {
+          e.x[j][tp] = {Cplx{0, 0}, Cplx{0, 0}};
+          continue;
+        }
+        int k = 2 * m + ntaps_ - 1 - tp;
+        e.x[j][tp][0] = Cplx{win[0][k], win[1][k]};
+        e.x[j][tp][1] = Cplx{win[2][k], win[3][k]};
+      }
+    }
+    held_ = false;
+  }
+  if (in.tr->valid) {
+    held_ = true;
+    held_beat_ = *in.tr;
+    held_grid_ = *in.grid;
+  }
+  for (int tp = 0; tp < ntaps_; tp++)
+    if (!tap_active(tp, ntaps_, active_n_))
+      for (int f = 0; f < 4; f++) acc_[tp][f] = Cplx{kZero, kZero};
+
+  // output and decision beats
+  if (in.eq->valid) {
+    int entry = out_ctr_;
+    out_ctr_ = (out_ctr_ + 1) & 63;
+    OutEntry &o = out_store_[entry];
+    o.tag = in.eq->index;
+    o.y.assign(ne_, {Cplx{0, 0}, Cplx{0, 0}});
+    int m0 = static_cast<int>((0u - in.eq->index) & 7u);
+    for (int j = 0; j < ne_; j++) {
+      int m = m0 + 8 * j;
+      if (m > w_ - 1) continue;
+      o.y[j][0] = Cplx{in.eq->xi[m], in.eq->xq[m]};
+      o.y[j][1] = Cplx{in.eq->yi[m], in.eq->yq[m]};
+    }
+    if (in.mode != 0) {
+      i64 ar = in.eq->xi[m0] >> 4, ai = in.eq->xq[m0] >> 4;
+      i64 br = in.eq->yi[m0] >> 4, bi = in.eq->yq[m0] >> 4;
+      sing_cre_ += ar * br + ai * bi;
+      sing_cim_ += ai * br - ar * bi;
+      sing_px_ += ar * ar + ai * ai;
+      sing_py_ += br * br + bi * bi;
+      if (++sing_beats_ == 1024) {
+        i64 cre = sing_cre_ >> 10, cim = sing_cim_ >> 10, px = sing_px_ >> 10, py = sing_py_ >> 10;
+        if (2 * (cre * cre + cim * cim) > px * py) sing_at_ = t + 8;
+        restart_window();
+      }
+    }
+    if (in.mode == 1 || in.mode == 2) {
+      Read r;
+      r.kind = in.mode;
+      r.entry = entry;
+      r.tag = in.eq->index;
+      if (!reads_.count(t + 5)) reads_[t + 5] = r;
+    }
+  }
+  if (in.fb->valid) {
+    int entry = fb_ctr_;
+    fb_ctr_ = (fb_ctr_ + 1) & 63;
+    if (in.mode == 3) {
+      Read r;
+      r.kind = 3;
+      r.entry = entry;
+      r.tag = in.fb->index;
+      r.d.assign(ne_, {Cplx{0, 0}, Cplx{0, 0}});
+      int m0 = static_cast<int>((0u - in.fb->index) & 7u);
+      for (int j = 0; j < ne_; j++) {
+        int m = m0 + 8 * j;
+        if (m > w_ - 1) continue;
+        r.d[j][0] = Cplx{in.fb->xi[m], in.fb->xq[m]};
+        r.d[j][1] = Cplx{in.fb->yi[m], in.fb->yq[m]};
+      }
+      reads_[t + 1] = r;  // a decision block wins over a blind block read in the same cycle
+    }
+  }
+
+  // read of a block
+  auto rd = reads_.find(t);
+  if (rd != reads_.end()) {
+    const Read &r = rd->second;
+    const InEntry &ie = in_store_[r.entry];
+    const OutEntry &oe = out_store_[r.entry];
+    bool ok = ie.tag == r.tag && !ie.x.empty() && !oe.y.empty();
+    if (r.kind == 3) ok = ok && oe.tag == r.tag;
+    if (!ok) {
+      skipped_blocks++;
+    } else {
+      used_blocks++;
+      std::vector<std::array<Cplx, 2>> c(ne_);
+      int m0 = static_cast<int>((0u - r.tag) & 7u);
+      for (int j = 0; j < ne_; j++)
+        for (int o = 0; o < 2; o++) {
+          if (m0 + 8 * j > w_ - 1) {
+            c[j][o] = Cplx{0, 0};
+            continue;
+          }
+          const Cplx &y = oe.y[j][o];
+          if (r.kind == 3) {
+            c[j][o] = dd_error(static_cast<int>(y.re), static_cast<int>(y.im), static_cast<int>(r.d[j][o].re),
+                               static_cast<int>(r.d[j][o].im));
+          } else {
+            c[j][o] = blind_error(r.kind, ie.mod, static_cast<int>(y.re), static_cast<int>(y.im));
+          }
+        }
+      Update u;
+      u.delta.assign(ntaps_, {});
+      int mu = ie.mu;
+      i64 rr = mu > 0 ? (i64(1) << (mu - 1)) : 0;
+      for (int tp = 0; tp < ntaps_; tp++)
+        for (int f = 0; f < 4; f++) {
+          int o = f >> 1, ip = f & 1;
+          i64 ure = 0, uim = 0;
+          for (int j = 0; j < ne_; j++) {
+            const Cplx &cc = c[j][o];
+            const Cplx &x = ie.x[j][tp][ip];
+            ure += cc.re * x.re - cc.im * x.im;
+            uim += cc.re * x.im + cc.im * x.re;
+          }
+          const i64 lo = -(i64(1) << 24), hi = (i64(1) << 24) - 1;
+          u.delta[tp][f] = Cplx{clamp((ure + rr) >> mu, lo, hi), clamp((uim + rr) >> mu, lo, hi)};
+        }
+      i64 q = 0;
+      for (int o = 0; o < 2; o++) {
+        i64 a = c[0][o].re >> 4, b = c[0][o].im >> 4;
+        q += a * a + b * b;
+      }
+      u.power = q >> 6;
+      i64 due = t + 9 + lv_;
+      if (!updates_.count(due)) updates_[due] = u;
+    }
+    reads_.erase(rd);
+  }
+
+  // singularity: the y filters become orthogonal to the x filters
+  if (sing_at_ == t) {
+    sing_at_ = -1;
+    if (!in.init) {
+      if (sts_sing_count < 65535) sts_sing_count++;
+      for (int tp = 0; tp < ntaps_; tp++) {
+        const Cplx &hxy = acc_[ntaps_ - 1 - tp][1];
+        const Cplx &hxx = acc_[ntaps_ - 1 - tp][0];
+        i64 xyr = hxy.re >> 14, xyi = hxy.im >> 14, xxr = hxx.re >> 14, xxi = hxx.im >> 14;
+        acc_[tp][2] = Cplx{-xyr * 16384 + kZero, xyi * 16384 + kZero};
+        acc_[tp][3] = Cplx{xxr * 16384 + kZero, -xxi * 16384 + kZero};
+      }
+      for (int tp = 0; tp < ntaps_; tp++)
+        if (!tap_active(tp, ntaps_, active_n_))
+          for (int f = 0; f < 4; f++) acc_[tp][f] = Cplx{kZero, kZero};
+      reads_.clear();
+      updates_.clear();
+      Update u;
+      u.restore = true;
+      updates_[t + 1] = u;
+      conv_ = false;
+      stable_run_ = 0;
+      period_sum_ = 0;
+      period_count_ = 0;
+      have_prev_ = false;
+      restart_window();
+    }
+  }
+
+  // rollback to the snapshot
+  if (rollback_at_ == t) {
+    restart_window();
+    rollback_at_ = -1;
+    if (sts_rollback_count < 65535) sts_rollback_count++;
+    acc_ = snap_;
+    reads_.clear();
+    updates_.clear();
+    Update u;
+    u.restore = true;
+    updates_[t + 1] = u;
+    conv_ = false;
+    stable_run_ = 0;
+    period_sum_ = 0;
+    period_count_ = 0;
+    have_prev_ = false;
+  }
+
+  // snapshot, not taken in the cycle of a dispersion swap or an initialization or the cycle after
+  bool stale = in.swap_ack || in.init;
+  if (snap_at_ == t) {
+    if (!stale && t > no_snap_until_) {
+      snap_ = acc_;
+      snap_valid_ = true;
+    }
+    snap_at_ = -1;
+  }
+  if (stale) {
+    snap_valid_ = false;
+    no_snap_until_ = t + 1;
+  }
+
+  // initialization drops every block in flight
+  if (in.init) {
+    restart_window();
+    sing_at_ = -1;
+    reads_.clear();
+    updates_.clear();
+    Update u;
+    u.spike = true;
+    updates_[t + 1] = u;
+    conv_ = false;
+    stable_run_ = 0;
+    period_sum_ = 0;
+    period_count_ = 0;
+    have_prev_ = false;
+  }
+  cyc_++;
+}
+
+}  // namespace sbr_model

@@ -1,0 +1,107 @@
+#pragma once
+#include <map>
+
+#include "eq.h"
+
+namespace sbr_model {
+
+struct EqaIn {
+  const TrBeat *tr = nullptr;
+  const SymBeat *eq = nullptr;
+  const SymBeat *fb = nullptr;
+  int mode = 0;
+  bool init = false;
+  const Grid *grid = nullptr;
+  const CommitBus *cmt = nullptr;
+  bool swap_ack = false;
+  int div_thresh = 0x4000;
+};
+
+class Eqa {
+ public:
+  Eqa(int p, int ntaps);
+  void reset();
+  void present();
+  void clock(const EqaIn &in);
+
+  // conjugated error of one symbol (CMA, RDE) and of a decision (DD)
+  static Cplx blind_error(int mode, int mod, int yi, int yq);
+  static Cplx dd_error(int yi, int yq, int di, int dq);
+
+  TapSet taps;
+  bool taps_load = false;
+  bool cmt_ack = false;
+  int sts_err_power = 0;
+  bool sts_converged = false;
+  int sts_rollback_count = 0;
+  bool evt_diverge = false;
+  int sts_sing_count = 0;
+  bool evt_sing = false;
+  i64 used_blocks = 0;
+  i64 skipped_blocks = 0;
+
+ private:
+  struct InEntry {
+    uint32_t tag = 0;
+    int mu = 8;
+    int mod = 0;
+    std::vector<std::vector<std::array<Cplx, 2>>> x;  // [slot][tap][input pol]
+  };
+  struct OutEntry {
+    uint32_t tag = 0;
+    std::vector<std::array<Cplx, 2>> y;  // [slot][pol]
+  };
+  struct Read {
+    int kind = 0;  // 1 CMA, 2 RDE, 3 DD
+    int entry = 0;
+    uint32_t tag = 0;
+    std::vector<std::array<Cplx, 2>> d;  // decisions per slot for DD
+  };
+  struct Update {
+    bool spike = false;
+    bool restore = false;
+    std::vector<std::array<Cplx, 4>> delta;  // [tap][filter]
+    i64 power = 0;
+  };
+  void apply(const Update &u);
+  void end_period();
+
+  int p_, w_, ntaps_, ne_, lv_;
+  i64 cyc_ = 0;
+  SampleWindow win_;
+  int in_ctr_ = 0, out_ctr_ = 0, fb_ctr_ = 0;
+  std::array<InEntry, 64> in_store_;
+  std::array<OutEntry, 64> out_store_;
+  std::vector<std::array<Cplx, 4>> acc_;  // [tap][filter]
+  int active_n_ = 0, active_mu_ = 8, active_mod_ = 0;
+  bool pend_ = false;
+  uint16_t pend_frame_ = 0;
+  int pend_n_ = 0, pend_mu_ = 8, pend_mod_ = 0;
+  bool held_ = false;
+  TrBeat held_beat_;
+  Grid held_grid_;
+  std::map<i64, Read> reads_;
+  std::map<i64, Update> updates_;
+  std::map<i64, bool> ackq_;
+  i64 period_sum_ = 0;
+  int period_count_ = 0;
+  bool have_prev_ = false;
+  int stable_run_ = 0;
+  int power_ = 0;
+  bool conv_ = false;
+  int div_thresh_ = 0x4000;
+  std::vector<std::array<Cplx, 4>> snap_;
+  bool snap_valid_ = false;
+  i64 snap_at_ = -1;
+  i64 rollback_at_ = -1;
+  i64 no_snap_until_ = -1;
+  int sing_beats_ = 0;
+  i64 sing_cre_ = 0, sing_cim_ = 0, sing_px_ = 0, sing_py_ = 0;
+  i64 sing_at_ = -1;
+  void restart_window() {
+    sing_beats_ = 0;
+    sing_cre_ = sing_cim_ = sing_px_ = sing_py_ = 0;
+  }
+};
+
+}  // namespace sbr_model

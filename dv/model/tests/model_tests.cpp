@@ -1,0 +1,1484 @@
+#include <cmath>
+#include <complex>
+#include <cstdlib>
+#include <cstring>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <random>
+#include <string>
+
+#include "../cdc.h"
+#include "../cdg.h"
+#include "../cpr.h"
+#include "../dmap.h"
+#include "../eq.h"
+#include "../eqa.h"
+#include "../fe.h"
+#include "../foe.h"
+#include "../fs.h"
+#include "../sbr_model.h"
+#include "../tr.h"
+
+using namespace sbr_model;
+
+namespace {
+
+int failures = 0;
+int passes = 0;
+std::string detail;
+
+#define EXPECT(cond)                                                      \
+  do {                                                                    \
+    if (!(cond)) {                                                        \
+      char buf[256];                                                      \
+      std::snprintf(buf, sizeof buf, "%s:%d: %s", __FILE__, __LINE__, #cond); \
+      detail = buf;                                                       \
+      return false;                                                       \
+    }                                                                     \
+  } while (0)
+
+void run(const char *name, const std::function<bool()> &f) {
+  if (getenv("MODEL_ONLY") && !std::strstr(name, getenv("MODEL_ONLY"))) return;
+  detail.clear();
+  bool ok = f();
+  std::printf("%s %s%s%s\n", ok ? "PASS" : "FAIL", name, ok ? "" : "  ", ok ? "" : detail.c_str());
+  (ok ? passes : failures)++;
+}
+
+// frame crc examples and known sequences
+bool test_frame_crc() {
+  EXPECT(crc8(0x0001) == 0x07);
+  EXPECT(crc8(0x1234) == 0xF1);
+  EXPECT(crc8(0x0000) == 0x00);
+  uint32_t c = frame_codeword(0x8001);
+  EXPECT((c & 1) == 1);               // c[0] = F[15]
+  EXPECT(((c >> 15) & 1) == 1);       // c[15] = F[0]
+  EXPECT(((c >> 23) & 1) == (crc8(0x8001) & 1));
+  EXPECT(((c >> 16) & 1) == ((crc8(0x8001) >> 7) & 1));
+  return true;
+}
+
+bool test_sequences() {
+  // the register never locks up and has the full period 2^15 - 1
+  std::vector<int> o = lfsr_outputs(0x6B35, 32767 * 2);
+  for (int i = 0; i < 32767; i++) EXPECT(o[i] == o[i + 32767]);
+  EXPECT(training_bits(0).size() == 64 && training_bits(1).size() == 64);
+  EXPECT(pilot_bits(0).size() == 126 && pilot_bits(1).size() == 126);
+  // the first step of seed 0x6B35: s[14] ^ s[13] = 0 ^ 1
+  EXPECT(lfsr_outputs(0x6B35, 1)[0] == 0);
+  EXPECT(lfsr_outputs(0x1234, 2)[1] == 1);
+  std::vector<int> t = lfsr_outputs(0x6B35, 128);
+  for (int n = 0; n < 64; n++) EXPECT(training_bits(0)[n][0] == t[2 * n] && training_bits(0)[n][1] == t[2 * n + 1]);
+  // training sequences correlate weakly with each other
+  long cross = 0, self = 0;
+  for (int n = 0; n < 64; n++) {
+    int ax = 1 - 2 * training_bits(0)[n][0], ay = 1 - 2 * training_bits(1)[n][0];
+    cross += ax * ay;
+    self += ax * ax;
+  }
+  EXPECT(self == 64 && std::labs(cross) < 32);
+  return true;
+}
+
+bool test_sine_table() {
+  SinCos a = sincos16(0);
+  EXPECT(a.c == 2047 && a.s == 6);
+  for (uint32_t ph = 0; ph < 65536; ph += 64) {
+    SinCos s = sincos16(ph);
+    double ang = ((ph >> 6) + 0.5) * 2.0 * M_PI / 1024.0;
+    EXPECT(s.c == std::lround(2047 * std::cos(ang)));
+    EXPECT(s.s == std::lround(2047 * std::sin(ang)));
+    SinCos m = sincos16((65536 - ph - 64) & 0xffff);
+    EXPECT(m.c == s.c && m.s == -s.s);
+  }
+  return true;
+}
+
+bool test_search_tables() {
+  // spot entries of the documented tables
+  EXPECT(Cpr::search_cos(128) == 255 && Cpr::search_sin(128) == 3);
+  EXPECT(Cpr::search_cos(128 * 33) == 234 && Cpr::search_sin(128 * 33) == 100);
+  EXPECT(Cpr::search_cos(128 * 63) == 183 && Cpr::search_sin(128 * 63) == 178);
+  EXPECT(Cpr::search_cos(1024) == 254 && Cpr::search_sin(1024) == 25);
+  EXPECT(Cpr::search_cos(7168) == 197 && Cpr::search_sin(7168) == 162);
+  EXPECT(Cpr::rot_cos(32) == 2047 && Cpr::rot_sin(32) == 25);
+  EXPECT(Cpr::rot_cos(63) == 1465 && Cpr::rot_sin(63) == 1430);
+  EXPECT(Cpr::rot_cos(54) == 1743 && Cpr::rot_sin(54) == 1074);
+  EXPECT(Cpr::rot_cos(0) == 1465 && Cpr::rot_sin(0) == -1430);
+  return true;
+}
+
+bool test_fe_taps() {
+  for (int f = 0; f < 32; f++) {
+    double x = 2.0 - f / 32.0;
+    double l0 = -(x - 1) * (x - 2) * (x - 3) / 6, l1 = x * (x - 2) * (x - 3) / 2, l3 = x * (x - 1) * (x - 2) / 6;
+    EXPECT(Fe::kTaps[f][0] == std::floor(l0 * 1024 + 0.5));
+    EXPECT(Fe::kTaps[f][1] == std::floor(l1 * 1024 + 0.5));
+    EXPECT(Fe::kTaps[f][3] == std::floor(l3 * 1024 + 0.5));
+    EXPECT(Fe::kTaps[f][0] + Fe::kTaps[f][1] + Fe::kTaps[f][2] + Fe::kTaps[f][3] == 1024);
+  }
+  return true;
+}
+
+// fe with deskew 0, no dc removal and no adaptation: output = 4 * code one sample later
+bool test_fe_transparent() {
+  for (int p : {8, 64}) {
+    Fe fe(p);
+    std::mt19937 rng(1);
+    std::vector<int> stream;
+    FeIn in;
+    in.dc_shift = 0;
+    in.gs_en = false;
+    in.gs_shift = 0;
+    for (int c = 0; c < 40; c++) {
+      std::array<std::vector<int>, 4> adc;
+      for (auto &l : adc) l.resize(2 * p);
+      for (int j = 0; j < 2 * p; j++) {
+        int v = static_cast<int>(rng() % 256) - 128;
+        stream.push_back(v);
+        for (auto &l : adc) l[j] = v;
+      }
+      in.adc = &adc;
+      in.adc_valid = true;
+      fe.present();
+      EXPECT(fe.out.valid == (c >= 11));
+      if (fe.out.valid) {
+        for (int j = 0; j < 2 * p; j++) {
+          long t = 2L * p * (c - 11) + j;
+          int expect = t >= 1 ? stream[t - 1] * 4 : 0;
+          if (expect > 511) expect = 511;
+          EXPECT(fe.out.lane[0][j] == expect);
+          EXPECT(fe.out.lane[1][j] == expect);
+        }
+      }
+      fe.clock(in);
+    }
+    EXPECT(fe.ovr_count[0] > 0);
+  }
+  return true;
+}
+
+// dc removal and gram-schmidt converge on an offset, skewed and unbalanced lane pair
+bool test_fe_adaptation() {
+  int p = 8;
+  Fe fe(p);
+  std::mt19937 rng(12);
+  std::normal_distribution<double> nd(0, 25);
+  FeIn in;
+  in.dc_shift = 6;
+  in.gs_en = true;
+  in.gs_shift = 2;
+  double sii = 0, sqq = 0, siq = 0, si = 0, sq = 0;
+  long n = 0;
+  for (long c = 0; c < 6000; c++) {
+    fe.present();
+    if (c > 4000 && fe.out.valid)
+      for (int j = 0; j < 2 * p; j++) {
+        double i = fe.out.lane[0][j], q = fe.out.lane[1][j];
+        sii += i * i;
+        sqq += q * q;
+        siq += i * q;
+        si += i;
+        sq += q;
+        n++;
+      }
+    std::array<std::vector<int>, 4> adc;
+    for (auto &l : adc) l.resize(2 * p);
+    for (int j = 0; j < 2 * p; j++) {
+      double a = nd(rng), b = nd(rng);
+      adc[0][j] = static_cast<int>(clamp(std::lround(a + 6), -128, 127));
+      adc[1][j] = static_cast<int>(clamp(std::lround(0.7 * b + 0.3 * a - 4), -128, 127));
+      adc[2][j] = static_cast<int>(clamp(std::lround(a), -128, 127));
+      adc[3][j] = static_cast<int>(clamp(std::lround(b), -128, 127));
+    }
+    in.adc = &adc;
+    in.adc_valid = true;
+    fe.clock(in);
+  }
+  double mi = si / n, mq = sq / n;
+  double vi = sii / n - mi * mi, vq = sqq / n - mq * mq, cov = siq / n - mi * mq;
+  if (getenv("MODEL_DEBUG")) std::printf("fe means %.2f %.2f powers %.0f %.0f correlation %.3f\n", mi, mq, vi, vq, cov / std::sqrt(vi * vq));
+  EXPECT(std::fabs(mi) < 1.5 && std::fabs(mq) < 1.5);
+  EXPECT(std::fabs(cov / std::sqrt(vi * vq)) < 0.05);
+  EXPECT(std::fabs(vq / vi - 1) < 0.15);
+  return true;
+}
+
+// D = 0 writes (2047, 6) to every bin and a step follows the documented cycle table
+bool test_cdg_zero_and_timing() {
+  Cdg g;
+  CdgIn in;
+  in.cd_target = 0;
+  in.cd_step_max = 100;
+  in.cd_step_gap = 0;
+  int writes = 0;
+  long first_wr = -1, req = -1;
+  std::vector<bool> seen(256, false);
+  for (long c = 0; c < 400; c++) {
+    g.present();
+    if (g.wr_en) {
+      if (first_wr < 0) first_wr = c;
+      EXPECT(g.wr_re == 2047 && g.wr_im == 6);
+      EXPECT(!seen[g.wr_addr]);
+      seen[g.wr_addr] = true;
+      if (writes == 0) EXPECT(g.wr_addr == 128);
+      writes++;
+    }
+    if (g.swap_req) req = c;
+    in.cd_load = c == 10;
+    in.swap_ack = c == 300;
+    g.clock(in);
+    if (c == 299) EXPECT(g.sts_busy);
+    if (c == 301) EXPECT(!g.sts_busy);
+  }
+  g.present();
+  EXPECT(writes == 256);
+  EXPECT(first_wr == 11 + 6);
+  EXPECT(req == 11 + 262);
+  EXPECT(!g.sts_busy);
+  // a second load in two steps of at most 700
+  in.cd_target = 1234;
+  in.cd_step_max = 700;
+  std::vector<int> steps;
+  writes = 0;
+  long ack = -1;
+  for (long c = 0; c < 1200; c++) {
+    g.present();
+    if (g.wr_en) {
+      int d = steps.empty() ? 700 : 1234;
+      SinCos sc = sincos16(Cdg::phase_of(d, g.wr_addr) >> 16);
+      EXPECT(g.wr_re == sc.c && g.wr_im == sc.s);
+      writes++;
+    }
+    if (g.swap_req) ack = c + 5;
+    in.cd_load = c == 0;
+    in.swap_ack = c == ack;
+    g.clock(in);
+    if (c == ack) steps.push_back(g.sts_cd_current);
+  }
+  EXPECT(writes == 512);
+  EXPECT(steps.size() == 2 && steps[0] == 700 && steps[1] == 1234);
+  // phase recurrence against the closed form
+  for (int d : {1, -1, 100, 5000, -5000, 32767, -32768}) {
+    int64_t gg = Cdg::g_of(d);
+    uint32_t phi = static_cast<uint32_t>(gg << 14);
+    uint32_t delta = static_cast<uint32_t>(gg - (gg << 8));
+    for (int kp = -128; kp < 128; kp++) {
+      EXPECT(phi == Cdg::phase_of(d, kp & 255));
+      phi += delta;
+      delta += static_cast<uint32_t>(2 * gg);
+    }
+  }
+  // written coefficients stay close to the float formula
+  for (int d : {1000, -5000, 32767}) {
+    for (int k = 0; k < 256; k++) {
+      double kp = k < 128 ? k : k - 256;
+      double ph = 2 * M_PI * d * kp * kp * 2.3079967e-7;
+      SinCos sc = sincos16(Cdg::phase_of(d, k) >> 16);
+      double er = std::hypot(sc.c - 2047 * std::cos(ph), sc.s - 2047 * std::sin(ph));
+      EXPECT(er <= 7.5);
+    }
+  }
+  return true;
+}
+
+// blind scan: every candidate is filled, swapped and measured, the best one is loaded at the end
+bool test_cdg_scan() {
+  Cdg g;
+  CdgIn in;
+  in.cd_step_gap = 20;
+  in.scan_start = -500;
+  in.scan_stop = 500;
+  in.scan_step = 170;
+  in.scan_dwell = 64;
+  std::vector<int> applied;
+  long ack_at = -1, last_ack = -1000;
+  int writes = 0;
+  for (long c = 0; c < 10000; c++) {
+    g.present();
+    if (g.wr_en) writes++;
+    if (g.swap_req) {
+      EXPECT(c - last_ack >= 21);
+      ack_at = c + 12;
+    }
+    in.scan_go = c == 5;
+    in.swap_ack = c == ack_at;
+    if (in.swap_ack) last_ack = c;
+    in.tone_valid = (c % 8) == 0;
+    in.tone_mag = 5000 - std::abs(g.sts_cd_current - 340);
+    if (c == 6) EXPECT(g.sts_busy && g.sts_scan_busy && !g.sts_scan_done);
+    bool before = g.sts_scan_done;
+    g.clock(in);
+    if (in.swap_ack) applied.push_back(g.sts_cd_current);
+    if (!before && g.sts_scan_done) EXPECT(c == last_ack);
+  }
+  g.present();
+  std::vector<int> expect = {-500, -330, -160, 10, 180, 350, 350};
+  EXPECT(applied == expect);
+  EXPECT(writes == 256 * 7);
+  EXPECT(g.sts_scan_done && !g.sts_busy && !g.sts_scan_busy && g.sts_scan_best == 350);
+  return true;
+}
+
+// unit impulse through the overlap-save filter with all bins (2047, 6)
+bool test_cdc_impulse() {
+  std::array<Cplx, 256> coef, x, y;
+  for (auto &c : coef) c = Cplx{2047, 6};
+  for (int pos : {64, 100, 191}) {
+    for (auto &v : x) v = Cplx{0, 0};
+    x[pos] = Cplx{400, -200};
+    Cdc::filter_block(x, coef, y);
+    for (int q = 64; q < 192; q++) {
+      if (q == pos) {
+        EXPECT(std::labs(y[q].re - 400) <= 1 && std::labs(y[q].im + 200) <= 2);
+      } else {
+        EXPECT(std::labs(y[q].re) <= 1 && std::labs(y[q].im) <= 1);
+      }
+    }
+  }
+  // full-scale random data keeps the noise figure of the specification
+  std::mt19937 rng(7);
+  double noise = 0;
+  int count = 0;
+  for (auto &c : coef) c = Cplx{2047, 0};
+  for (int b = 0; b < 50; b++) {
+    for (auto &v : x) v = Cplx{static_cast<int64_t>(rng() % 1023) - 511, static_cast<int64_t>(rng() % 1023) - 511};
+    Cdc::filter_block(x, coef, y);
+    for (int q = 64; q < 192; q++) {
+      double er = y[q].re - x[q].re * 2047.0 / 2048, ei = y[q].im - x[q].im * 2047.0 / 2048;
+      noise += er * er + ei * ei;
+      count += 2;
+    }
+  }
+  EXPECT(noise / count < 0.2);
+  return true;
+}
+
+// the compensator unit at D = 0: output word equals the input one latency later
+bool test_cdc_unit_latency() {
+  for (int p : {8, 16, 32, 64}) {
+    Cdc cdc(p);
+    Cdg cdg;
+    CdgIn gi;
+    gi.cd_step_gap = 0;
+    std::vector<std::array<std::vector<int>, 4>> words;
+    std::mt19937 rng(3);
+    int lat = Cdc::latency(p);
+    long first_valid = -1;
+    bool swapped = false;
+    for (long c = 0; c < 1200; c++) {
+      cdc.present();
+      cdg.present();
+      if (cdc.out.valid && first_valid < 0) first_valid = c;
+      if (cdc.out.valid && cdc.bank && c - lat >= 0) {
+        for (int l = 0; l < 4; l++)
+          for (int j = 0; j < 2 * p; j++) {
+            int ref = words[c - lat][l][j];
+            if (std::abs(cdc.out.lane[l][j] - ref) > 2) {
+              std::printf("p %d c %ld l %d j %d got %d ref %d\n", p, c, l, j, cdc.out.lane[l][j], ref);
+              return false;
+            }
+          }
+      }
+      SampleWord w;
+      w.valid = true;
+      for (auto &l : w.lane) {
+        l.resize(2 * p);
+        for (auto &v : l) v = static_cast<int>(rng() % 400) - 200;
+      }
+      words.push_back(w.lane);
+      CdcIn ci;
+      ci.fe = &w;
+      ci.wr_en = cdg.wr_en;
+      ci.wr_addr = cdg.wr_addr;
+      ci.wr_re = cdg.wr_re;
+      ci.wr_im = cdg.wr_im;
+      ci.swap_req = cdg.swap_req;
+      gi.cd_load = c == 0;
+      gi.swap_ack = cdc.swap_ack;
+      if (cdc.swap_ack) swapped = true;
+      cdc.clock(ci);
+      cdg.clock(gi);
+    }
+    EXPECT(first_valid == 64 / p + lat);
+    EXPECT(swapped);
+  }
+  return true;
+}
+
+// raised-cosine shaped random symbols at two samples per symbol, time t in samples
+struct ShapedSource {
+  std::vector<int> a[4];
+  explicit ShapedSource(size_t n) {
+    std::mt19937 rng(17);
+    for (auto &v : a) {
+      v.resize(n);
+      for (auto &x : v) x = (rng() & 1) ? 1 : -1;
+    }
+  }
+  static double rc(double x) {
+    const double beta = 0.5;
+    double s = std::fabs(x) < 1e-9 ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
+    double d = 1 - 4 * beta * beta * x * x;
+    double c = std::fabs(d) < 1e-9 ? M_PI / 4 : std::cos(M_PI * beta * x) / d;
+    return s * c;
+  }
+  double value(int lane, double t) const {
+    double ts = t / 2;
+    long k0 = static_cast<long>(std::floor(ts));
+    double v = 0;
+    for (long k = k0 - 8; k <= k0 + 8; k++)
+      if (k >= 0 && k < static_cast<long>(a[lane].size())) v += a[lane][k] * rc(ts - k);
+    return v;
+  }
+};
+
+// symbols are conserved through the interpolator and elastic buffer at a sampling offset, and the
+// loop locks with the documented sign of the frequency word
+bool test_tr_conservation() {
+  for (int p : {8, 64}) {
+    for (double ppm : {0.0, 200.0, -200.0}) {
+      Tr tr(p);
+      int w = p + 1;
+      long cycles = p == 8 ? 6000 : 1500;
+      ShapedSource src(static_cast<size_t>(cycles * p * 1.001 + 64));
+      long symbols_in = 0, symbols_out = 0;
+      uint32_t next_index = 0;
+      long first_beat = -1;
+      for (long c = 0; c < cycles; c++) {
+        tr.present();
+        if (tr.out.valid) {
+          if (first_beat < 0) first_beat = c;
+          EXPECT(tr.out.index == next_index);
+          next_index += w;
+          symbols_out += w;
+        }
+        SampleWord s;
+        s.valid = true;
+        for (auto &l : s.lane) l.resize(2 * p);
+        for (int j = 0; j < 2 * p; j++) {
+          double t = (2.0 * p * c + j) * (1.0 + ppm * 1e-6) + 0.5;
+          for (int l = 0; l < 4; l++) s.lane[l][j] = static_cast<int>(std::lround(180 * src.value(l, t)));
+        }
+        TrIn in;
+        in.in = &s;
+        in.kp = 3;
+        in.ki = 9;
+        in.enable = c > 20;
+        tr.clock(in);
+        int n = tr.last_symbols;
+        EXPECT(n >= p - 1 && n <= p + 1);
+        symbols_in += n;
+      }
+      if (getenv("MODEL_DEBUG")) std::printf("p %d ppm %.0f lock %d freq %d\n", p, ppm, tr.sts_lock, tr.sts_freq);
+      long fill = symbols_in - symbols_out;
+      // blocks of the last 9 cycles are still in the pipeline
+      EXPECT(fill >= 0 && fill <= 2 * w - 1 + 9 * (p + 1));
+      EXPECT(first_beat == 11);
+      EXPECT(tr.sts_lock);
+      double expect = -ppm / 200.0 * 859000;
+      EXPECT(std::fabs(tr.sts_freq - expect) < 120000);
+    }
+  }
+  return true;
+}
+
+// nominal rate with the loop off: interpolants are the input samples
+bool test_tr_nominal() {
+  int p = 8;
+  Tr tr(p);
+  std::vector<int> stream;
+  std::mt19937 rng(9);
+  uint32_t checked = 0;
+  for (long c = 0; c < 100; c++) {
+    tr.present();
+    if (tr.out.valid) {
+      for (int k = 0; k < 2 * (p + 1); k++) {
+        long idx = 2L * tr.out.index + k;
+        EXPECT(tr.out.lane[0][k] == stream[idx]);
+      }
+      checked++;
+    }
+    SampleWord s;
+    s.valid = true;
+    for (auto &l : s.lane) l.resize(2 * p);
+    for (int j = 0; j < 2 * p; j++) {
+      int v = static_cast<int>(rng() % 1024) - 512;
+      stream.push_back(v);
+      for (auto &l : s.lane) l[j] = v;
+    }
+    TrIn in;
+    in.in = &s;
+    tr.clock(in);
+    EXPECT(tr.last_symbols == p);
+  }
+  EXPECT(checked > 70);
+  return true;
+}
+
+// the centre spike passes the on-time samples with a gain of 4 and a delay of D symbols
+bool test_eq_spike() {
+  for (int ntaps : {15, 31}) {
+    int p = 8, w = 9;
+    Eq eq(p, ntaps);
+    int d = (ntaps - 3) / 4;
+    int lat = eq_latency(ntaps);
+    std::map<uint32_t, int> sym;
+    std::map<long, uint32_t> sent;
+    Grid g;
+    CommitBus cmt;
+    TapSet none;
+    std::mt19937 rng(11);
+    uint32_t index = 0;
+    int seen = 0;
+    for (long c = 0; c < 60; c++) {
+      eq.present();
+      if (eq.out.valid) {
+        EXPECT(sent.count(c - lat) && sent[c - lat] == eq.out.index);
+        for (int m = 0; m < w; m++) {
+          long s = static_cast<long>(eq.out.index) + m - d;
+          int ref = s >= 0 ? 4 * sym[static_cast<uint32_t>(s)] : 0;
+          EXPECT(eq.out.xi[m] == ref);
+          EXPECT(eq.out.yq[m] == ref);
+          EXPECT(eq.out.xq[m] == (s >= 0 ? 4 * sym[static_cast<uint32_t>(s)] : 0));
+        }
+        seen++;
+      }
+      TrBeat b;
+      b.valid = (c % 5) != 3;
+      b.index = index;
+      for (auto &l : b.lane) l.assign(2 * w, 0);
+      if (b.valid) {
+        for (int m = 0; m < w; m++) {
+          int v = static_cast<int>(rng() % 1000) - 500;
+          sym[index + m] = v;
+          for (auto &l : b.lane) {
+            l[2 * m] = v;
+            l[2 * m + 1] = static_cast<int>(rng() % 1000) - 500;
+          }
+        }
+        sent[c] = index;
+        index += w;
+      }
+      EqIn in;
+      in.tr = &b;
+      in.taps = &none;
+      in.grid = &g;
+      in.cmt = &cmt;
+      eq.clock(in);
+    }
+    EXPECT(seen > 30);
+    EXPECT(eq.tapset == 0);
+  }
+  return true;
+}
+
+bool test_eqa_errors() {
+  // a unit-energy QPSK point has no CMA error
+  Cplx c = Eqa::blind_error(1, 0, 362, 362);
+  EXPECT(std::labs(c.re) <= 3 && std::labs(c.im) <= 3);
+  // a point at twice the radius pushes outward with the documented scale
+  c = Eqa::blind_error(1, 0, 724, 0);
+  int64_t e = (724LL * 724 - 262144 + 256) >> 9;
+  EXPECT(c.re == ((e * 724 + 64) >> 7) && c.im == 0);
+  // saturation is symmetric
+  c = Eqa::blind_error(1, 1, 2047, -2047);
+  EXPECT(c.re == 32767 && c.im == 32767);
+  c = Eqa::dd_error(370, -350, 362, -362);
+  EXPECT(c.re == 32 && c.im == -48);
+  return true;
+}
+
+// a singular window (both outputs on one source) pulses the event 8 cycles after its last beat
+bool test_eqa_singularity() {
+  for (int same = 0; same < 2; same++) {
+    int p = 8, w = 9;
+    Eqa eqa(p, 15);
+    Grid g;
+    CommitBus cmt;
+    std::mt19937 rng(4);
+    TrBeat tr;
+    tr.valid = false;
+    for (auto &l : tr.lane) l.assign(2 * w, 0);
+    SymBeat none;
+    none.resize(w);
+    long last_beat = -1, evt = -1, load = -1;
+    int beats = 0;
+    for (long c = 0; c < 1100; c++) {
+      eqa.present();
+      if (eqa.evt_sing) evt = c;
+      if (eqa.taps_load && evt >= 0 && load < 0) load = c;
+      SymBeat eq;
+      eq.resize(w);
+      eq.valid = c >= 2 && beats < 1024;
+      eq.index = static_cast<uint32_t>(beats * w);
+      for (int m = 0; m < w; m++) {
+        eq.xi[m] = static_cast<int>(rng() % 2) ? 362 : -362;
+        eq.xq[m] = static_cast<int>(rng() % 2) ? 362 : -362;
+        eq.yi[m] = same ? eq.xi[m] : (static_cast<int>(rng() % 2) ? 362 : -362);
+        eq.yq[m] = same ? eq.xq[m] : (static_cast<int>(rng() % 2) ? 362 : -362);
+      }
+      if (eq.valid) {
+        beats++;
+        last_beat = c;
+      }
+      EqaIn in;
+      in.tr = &tr;
+      in.eq = &eq;
+      in.fb = &none;
+      in.mode = 1;
+      in.grid = &g;
+      in.cmt = &cmt;
+      eqa.clock(in);
+    }
+    if (same) {
+      EXPECT(evt == last_beat + 8 && load == last_beat + 9 && eqa.sts_sing_count == 1);
+    } else {
+      EXPECT(evt < 0 && eqa.sts_sing_count == 0);
+    }
+  }
+  return true;
+}
+
+// converged periods take a snapshot, a period above the threshold rolls back to it
+bool test_eqa_rollback() {
+  int p = 8, w = 9;
+  Eqa eqa(p, 15);
+  Grid g;
+  CommitBus cmt;
+  std::mt19937 rng(8);
+  SymBeat none;
+  none.resize(w);
+  std::map<long, TrBeat> sent;
+  long evt = -1, restore = -1;
+  TapSet before_bad;
+  bool converged_seen = false;
+  const long bad_from = 6 * 1024 + 40;
+  for (long c = 0; c < 8 * 1024; c++) {
+    eqa.present();
+    if (eqa.sts_converged) converged_seen = true;
+    if (eqa.evt_diverge) evt = c;
+    if (eqa.taps_load && evt >= 0 && c == evt + 1) {
+      restore = c;
+      for (int t = 0; t < 15; t++)
+        for (int f = 0; f < 4; f++)
+          if (eqa.taps[t][f].re != before_bad[t][f].re || eqa.taps[t][f].im != before_bad[t][f].im) restore = -2;
+    }
+    if (c == bad_from) before_bad = eqa.taps;
+    TrBeat tr;
+    tr.valid = true;
+    tr.index = static_cast<uint32_t>(c * w);
+    for (auto &l : tr.lane) {
+      l.resize(2 * w);
+      for (auto &v : l) v = static_cast<int>(rng() % 200) - 100;
+    }
+    sent[c] = tr;
+    SymBeat eq;
+    eq.resize(w);
+    eq.valid = c >= 15;
+    if (eq.valid) {
+      eq.index = sent[c - 15].index;
+      sent.erase(c - 15);
+      int amp = c >= bad_from ? 700 : 362;
+      for (int m = 0; m < w; m++) {
+        eq.xi[m] = (rng() & 1) ? amp : -amp;
+        eq.xq[m] = (rng() & 1) ? amp : -amp;
+        eq.yi[m] = (rng() & 1) ? amp : -amp;
+        eq.yq[m] = (rng() & 1) ? amp : -amp;
+      }
+    }
+    EqaIn in;
+    in.tr = &tr;
+    in.eq = &eq;
+    in.fb = &none;
+    in.mode = 1;
+    in.grid = &g;
+    in.cmt = &cmt;
+    in.div_thresh = 0x4000;
+    eqa.clock(in);
+  }
+  EXPECT(converged_seen);
+  EXPECT(eqa.sts_rollback_count == 1);
+  EXPECT(evt > bad_from && restore == evt + 1);
+  EXPECT(!eqa.sts_converged);
+  return true;
+}
+
+bool test_llr_values() {
+  Gains g = Dmap::gains_of(3277);
+  EXPECT(g.gq == 7239 && g.gm == 3239 && g.om == 524718);
+  Gains d;
+  EXPECT(d.gq == 7239 && d.gm == 3239 && d.om == 524718);
+  int l0, l2;
+  Dmap::component_llrs(100, 0, g, &l0, &l2);
+  EXPECT(l0 == 11 && l2 == 0);  // 100 * 7239 / 65536 = 11.05
+  Dmap::component_llrs(-100, 0, g, &l0, &l2);
+  EXPECT(l0 == -11);
+  Dmap::component_llrs(362, 0, g, &l0, &l2);
+  EXPECT(l0 == 31);
+  Dmap::component_llrs(0, 0, g, &l0, &l2);
+  EXPECT(l0 == 1);
+  Dmap::component_llrs(-4, 0, g, &l0, &l2);
+  EXPECT(l0 == -1);
+  // 16qam: inner point at 162, outer at 486
+  Dmap::component_llrs(162, 1, g, &l0, &l2);
+  EXPECT(l0 == (162 * 3239 + 32768) >> 16);
+  EXPECT(l2 == ((2 * 524718 - 162 * 3239 + 32768) >> 16));
+  Dmap::component_llrs(486, 1, g, &l0, &l2);
+  EXPECT(l0 == std::min<int64_t>(31, (2 * 486 * 3239 - 2 * 524718 + 32768) >> 16));
+  EXPECT(l2 < 0);
+  // noise variance of an ideal frame is zero, unit error power reads 32768
+  EXPECT(Dmap::nvar_of(0) == 0);
+  EXPECT(std::abs(Dmap::nvar_of(3906ULL * 262144) - 32768) <= 32);
+  // sign always matches the hard decision
+  for (int mod = 0; mod < 2; mod++)
+    for (int v = -2047; v <= 2047; v++) {
+      Dmap::component_llrs(v, mod, g, &l0, &l2);
+      EXPECT(l0 != 0 && ((l0 < 0) == (v < 0)));
+      if (mod) EXPECT(l2 != 0 && ((l2 < 0) == (v > 324 || v < -324)));
+    }
+  return true;
+}
+
+bool test_foe_cordic() {
+  for (int a = -180; a < 180; a += 7) {
+    double ang = a * M_PI / 180;
+    int64_t z = Foe::cordic24(std::lround(3e6 * std::cos(ang)), std::lround(3e6 * std::sin(ang)));
+    double expect = a / 360.0 * 16777216.0;
+    double diff = std::fabs(static_cast<double>(z) - expect);
+    if (diff > 8388608) diff = 16777216 - diff;
+    EXPECT(diff < 300);
+  }
+  return true;
+}
+
+bool test_fs_correlator() {
+  std::vector<std::array<int, 2>> q(64);
+  for (int k = 0; k < 4; k++)
+    for (int s = 0; s < 2; s++)
+      for (int cj = 0; cj < 2; cj++) {
+        for (int n = 0; n < 64; n++) {
+          int a = 1 - 2 * training_bits(s)[n][0], b = 1 - 2 * training_bits(s)[n][1];
+          if (cj) b = -b;
+          int re = a, im = b;
+          for (int r = 0; r < k; r++) {
+            int t = re;
+            re = -im;
+            im = t;
+          }
+          q[n] = {Fs::quantize(362 * re), Fs::quantize(362 * im)};
+        }
+        Fs::Corr c = Fs::correlate(q.data());
+        EXPECT(c.hit && c.s == s && c.c == cj && c.k == k && c.metric == 768);
+      }
+  return true;
+}
+
+bool test_packing() {
+  TapSet taps(15);
+  for (int t = 0; t < 15; t++)
+    for (int f = 0; f < 4; f++) taps[t][f] = Cplx{t * 7 - 50 + f, -t * 3 + 2 * f};
+  std::vector<uint32_t> w = Receiver::pack_taps(taps);
+  EXPECT(w.size() == (4 * 15 * 20 + 31) / 32u);
+  std::vector<int> v = Receiver::unpack(w.data(), 10, 4 * 15 * 2);
+  for (int f = 0; f < 4; f++)
+    for (int t = 0; t < 15; t++) {
+      EXPECT(v[2 * (f * 15 + t)] == taps[t][f].re);
+      EXPECT(v[2 * (f * 15 + t) + 1] == taps[t][f].im);
+    }
+  LlrBeat b;
+  b.slot = {0x123456789abcULL, 0xfedcba987654ULL};
+  std::vector<uint32_t> d = Receiver::pack_tdata(b, 2);
+  EXPECT(d.size() == 3 && d[0] == 0x56789abcu && d[1] == 0x76541234u && d[2] == 0xfedcba98u);
+  return true;
+}
+
+// ideal transmitter at two samples per symbol
+struct Tx {
+  int p;
+  int amp = 23;        // qpsk component in adc codes
+  int amp1 = 10;       // 16qam inner level
+  int amp3 = 30;       // 16qam outer level
+  uint16_t frame0;
+  int qam_from = -1;   // first frame index sent as 16qam
+  bool swap = false;   // received x carries transmitted y
+  bool conj = false;
+  int quad[2] = {0, 0};  // quarter turns on received x and y
+  double turns_per_symbol = 0;  // carrier frequency offset
+  long jump_at = -1;            // quarter-turn phase jump of x from this symbol on
+  int kill_training_from = -1;  // frames from this index on carry data in place of training
+  std::mt19937 rng{21};
+  std::vector<std::array<int, 4>> sym;                   // xi, xq, yi, yq per symbol
+  std::vector<std::vector<std::array<int, 8>>> databits;  // per frame, per data symbol: x b0..b3, y b0..b3
+  void make_frames(int n) {
+    for (int f = 0; f < n; f++) {
+      bool qam = qam_from >= 0 && f >= qam_from;
+      uint16_t fr = static_cast<uint16_t>(frame0 + f);
+      uint32_t cw = frame_codeword(fr);
+      std::vector<std::array<int, 8>> bits;
+      for (int pos = 0; pos < kFrameLen; pos++) {
+        std::array<int, 4> s;
+        int known = qam ? amp3 : amp;
+        if (pos < 64 && kill_training_from >= 0 && f >= kill_training_from) {
+          for (int q = 0; q < 4; q++) s[q] = known * ((rng() & 1) ? 1 : -1);
+        } else if (pos < 64) {
+          for (int q = 0; q < 2; q++) {
+            s[2 * q] = known * (1 - 2 * training_bits(q)[pos][0]);
+            s[2 * q + 1] = known * (1 - 2 * training_bits(q)[pos][1]);
+          }
+        } else if ((pos & 31) == 0) {
+          int k = (pos - 64) / 32;
+          int sg = (k < 24 && ((cw >> k) & 1)) ? -1 : 1;
+          for (int q = 0; q < 2; q++) {
+            s[2 * q] = known * sg * (1 - 2 * pilot_bits(q)[k][0]);
+            s[2 * q + 1] = known * sg * (1 - 2 * pilot_bits(q)[k][1]);
+          }
+        } else {
+          std::array<int, 8> b{};
+          for (int i = 0; i < 8; i++) b[i] = static_cast<int>(rng() & 1);
+          if (!qam) b[2] = b[3] = b[6] = b[7] = 0;
+          bits.push_back(b);
+          for (int q = 0; q < 2; q++) {
+            const int *bb = &b[4 * q];
+            if (qam) {
+              s[2 * q] = (1 - 2 * bb[0]) * (bb[2] ? amp1 : amp3);
+              s[2 * q + 1] = (1 - 2 * bb[1]) * (bb[3] ? amp1 : amp3);
+            } else {
+              s[2 * q] = amp * (1 - 2 * bb[0]);
+              s[2 * q + 1] = amp * (1 - 2 * bb[1]);
+            }
+          }
+        }
+        // channel ambiguities: swap, conjugation, quarter turns
+        std::array<int, 4> r = s;
+        if (swap) r = {s[2], s[3], s[0], s[1]};
+        for (int q = 0; q < 2; q++) {
+          if (conj) r[2 * q + 1] = -r[2 * q + 1];
+          for (int k = 0; k < quad[q]; k++) {
+            int re = r[2 * q];
+            r[2 * q] = -r[2 * q + 1];
+            r[2 * q + 1] = re;
+          }
+        }
+        if (jump_at >= 0 && static_cast<long>(sym.size()) >= jump_at) {
+          int re = r[0];
+          r[0] = -r[1];
+          r[1] = re;
+        }
+        if (turns_per_symbol != 0) {
+          double ang = 2 * M_PI * turns_per_symbol * static_cast<double>(sym.size());
+          double c = std::cos(ang), sn = std::sin(ang);
+          for (int q = 0; q < 2; q++) {
+            double re = r[2 * q], im = r[2 * q + 1];
+            r[2 * q] = static_cast<int>(std::lround(re * c - im * sn));
+            r[2 * q + 1] = static_cast<int>(std::lround(re * sn + im * c));
+          }
+        }
+        sym.push_back(r);
+      }
+      databits.push_back(bits);
+    }
+  }
+  double ppm = 0;
+  bool shaped = false;
+  double cd = 0;  // dispersion in ps/nm
+  double echo = 0;  // echo one symbol later, rotated by a quarter turn
+  std::vector<std::array<int, 4>> rendered;
+  // shaped samples with dispersion, computed once
+  void render(long n) {
+    std::vector<std::array<double, 4>> v(n);
+    for (long j = 0; j < n; j++) {
+      double ts = (j + 0.3) * (1.0 + ppm * 1e-6) / 2;
+      long k0 = static_cast<long>(std::floor(ts));
+      std::array<double, 4> a{};
+      for (long k = k0 - 8; k <= k0 + 8; k++)
+        if (k >= 0 && k < static_cast<long>(sym.size()))
+          for (int l = 0; l < 4; l++) a[l] += sym[k][l] * ShapedSource::rc(ts - k);
+      v[j] = a;
+    }
+    if (echo != 0) {
+      for (long j = n - 1; j >= 2; j--) {
+        v[j][0] -= echo * v[j - 2][1];
+        v[j][1] += echo * v[j - 2][0];
+        v[j][2] += echo * v[j - 2][2];
+        v[j][3] += echo * v[j - 2][3];
+      }
+    }
+    if (cd != 0) {
+      // fibre response exp(-j 2 pi D k'^2 A) on a 256-point grid, applied as a circular-free fir
+      const double a = 2.3079967e-7;
+      std::vector<std::complex<double>> h(256);
+      for (int n2 = 0; n2 < 256; n2++) {
+        std::complex<double> acc = 0;
+        for (int k = 0; k < 256; k++) {
+          double kp = k < 128 ? k : k - 256;
+          acc += std::polar(1.0, -2 * M_PI * cd * kp * kp * a + 2 * M_PI * k * n2 / 256.0);
+        }
+        h[n2] = acc / 256.0;
+      }
+      std::vector<std::array<double, 4>> o(n);
+      for (long j = 0; j < n; j++) {
+        std::complex<double> sx = 0, sy = 0;
+        for (int m = -100; m <= 100; m++) {
+          long i = j - m;
+          if (i < 0 || i >= n) continue;
+          std::complex<double> hm = h[(m + 256) % 256];
+          sx += hm * std::complex<double>(v[i][0], v[i][1]);
+          sy += hm * std::complex<double>(v[i][2], v[i][3]);
+        }
+        o[j] = {sx.real(), sx.imag(), sy.real(), sy.imag()};
+      }
+      v = o;
+    }
+    rendered.resize(n);
+    for (long j = 0; j < n; j++)
+      for (int l = 0; l < 4; l++) rendered[j][l] = static_cast<int>(clamp(std::lround(v[j][l]), -128, 127));
+  }
+  // adc sample j: odd samples are on time one symbol ahead, so that the front end's fixed delay of
+  // one sample puts symbol k on sample 2k
+  int sample(long j, int lane) const {
+    if (!rendered.empty()) return j < static_cast<long>(rendered.size()) ? rendered[j][lane] : 0;
+    if (shaped) {
+      double ts = (j + 0.3) * (1.0 + ppm * 1e-6) / 2;
+      long k0 = static_cast<long>(std::floor(ts));
+      double v = 0;
+      for (long k = k0 - 8; k <= k0 + 8; k++)
+        if (k >= 0 && k < static_cast<long>(sym.size())) v += sym[k][lane] * ShapedSource::rc(ts - k);
+      return static_cast<int>(clamp(std::lround(v), -128, 127));
+    }
+    long k = (j + 1) / 2;
+    if (k >= static_cast<long>(sym.size()) - 1) return 0;
+    if (j & 1) return sym[k][lane];
+    long a = j / 2;
+    return (sym[a][lane] + sym[a + 1][lane]) / 2;
+  }
+};
+
+struct LinkOptions {
+  int p = 8;
+  int variant = 0;
+  int mode = 0;
+  bool commit = false;       // tap count and step size commit under traffic
+  bool qam_commit = false;   // scheduled switch to 16qam
+  bool swap = false, conj = false;
+  int quad_x = 0, quad_y = 0;
+  long dp_reset_at = -1;     // datapath soft reset in mid-traffic
+  int frames = 9;
+  bool shaped = false;       // raised-cosine pulses sampled with an offset, timing loop on
+  double ppm = 0;
+  double offset_hz = 0;      // carrier offset, coarse and fine frequency estimation on
+  int cd = 0;                // dispersion in the channel and in the compensator setting
+  double echo = 0;           // inter-symbol interference for the adaptation
+  long dd_after = -1;        // cycle from which the adaptation runs decision directed
+  long rde_after = -1;       // cycle from which the adaptation runs radius directed
+  long jump_at = -1;         // symbol of a quarter-turn phase jump on x
+  int max_bit_errors = 0;
+  int kill_training_from = -1;
+  int skip_frames = 0;       // emitted frames allowed to carry errors while the taps converge
+};
+
+struct LinkResult {
+  double eq_error = 0;  // rms distance of the equalizer output components from the qpsk level
+  long eqa_used = 0, eqa_skipped = 0;
+  int slips = 0;
+  int emitted = 0;
+  int level_flips = 0;  // 16qam b2, b3 LLRs whose sign follows the frame format mapping
+  int bit_errors = 0;
+  int lost_events = 0;
+  bool grid_at_end = false;
+};
+
+bool run_link(const LinkOptions &opt, LinkResult *res = nullptr) {
+  const int p = opt.p;
+  Receiver rx(p, opt.variant);
+  Tx tx;
+  tx.p = p;
+  tx.frame0 = 0xfffd;
+  tx.swap = opt.swap;
+  tx.conj = opt.conj;
+  tx.quad[0] = opt.quad_x;
+  tx.quad[1] = opt.quad_y;
+  tx.shaped = opt.shaped;
+  tx.turns_per_symbol = opt.offset_hz / 30.72e9;
+  tx.jump_at = opt.jump_at;
+  tx.kill_training_from = opt.kill_training_from;
+  tx.ppm = opt.ppm;
+  const int nframes = opt.frames;
+  int qam_frame = -1;
+  Controls &c = rx.ctl;
+  c.ctl_fe_dc_shift = 0;
+  c.ctl_fe_gs_en = false;
+  c.ctl_cd_target = opt.cd;
+  c.ctl_cd_step_max = 0;
+  c.ctl_cd_step_gap = 0;
+  c.seq_tr_en = opt.shaped;
+  c.ctl_tr_kp = 3;
+  c.ctl_tr_ki = 9;
+  c.seq_cpr_en = true;
+  c.seq_fs_en = true;
+  c.seq_eqa_mode = opt.mode;
+  c.ctl_fs_lock_n = 2;
+  std::vector<std::vector<int>> llr_frames;
+  std::vector<int> frame_mod;
+  std::vector<int> cur;
+  bool in_frame = false;
+  long grid_cycle = -1;
+  int acks = 0;
+  bool cmt_sent = false;
+  long restart = 2;
+  double evm = 0, cdc_pow = 0, qam_err = 0;
+  long qam_n = 0;
+  long evm_n = 0, cdc_n = 0;
+  tx.make_frames(nframes);
+  tx.cd = opt.cd;
+  tx.echo = opt.echo;
+  long cycles = static_cast<long>(tx.sym.size() / (1 + opt.ppm * 1e-6)) / p - 4;
+  Tx ref = tx;
+  if (opt.cd != 0 || opt.echo != 0) {
+    tx.render(2 * p * cycles);
+    ref.cd = 0;
+    if (getenv("MODEL_DEBUG")) ref.render(2 * p * cycles);
+  }
+  double cderr = 0;
+  long cderr_n = 0;
+  for (long cyc = 0; cyc < cycles; cyc++) {
+    std::array<std::vector<int>, 4> adc;
+    for (int l = 0; l < 4; l++) {
+      adc[l].resize(2 * p);
+      for (int j = 0; j < 2 * p; j++) adc[l][j] = tx.sample(2L * p * cyc + j, l);
+    }
+    c.clear_pulses();
+    bool in_reset = cyc < 2 || (opt.dp_reset_at >= 0 && cyc >= opt.dp_reset_at && cyc < opt.dp_reset_at + 16);
+    c.dp_rst_n = !in_reset;
+    if (opt.dp_reset_at >= 0 && cyc == opt.dp_reset_at + 16) {
+      restart = cyc;
+      in_frame = false;
+      grid_cycle = -1;
+    }
+    if (cyc == restart) {
+      c.cmt_now = true;
+      c.cmt_ntaps = rx.ntaps();
+      c.cmt_mu = p == 8 ? 8 : 11;
+      c.cmt_mod = 0;
+    }
+    if (cyc == restart + 1) c.seq_cd_load = true;
+    if (cyc == restart + 2) c.seq_eqa_init = true;
+    if (opt.dd_after >= 0) c.seq_eqa_mode = cyc >= opt.dd_after ? 3 : opt.mode;
+    if (opt.rde_after >= 0 && cyc >= opt.rde_after && (opt.dd_after < 0 || cyc < opt.dd_after)) c.seq_eqa_mode = 2;
+    if (opt.offset_hz != 0) {
+      c.ctl_foe_log2n = 12;
+      // the fine loop delay spans 6 reports at P = 8 and 12 above, so the gain must fall with P
+      c.ctl_foe_fine_shift = p == 8 ? 3 : 6;
+      // the estimate must start once the compensator bank holds the loaded setting
+      if (cyc == restart + 600) c.seq_foe_go = true;
+      c.seq_foe_fine_en = rx.out().foe_sts_coarse_done;
+    }
+    const Outputs &o = rx.out();
+    if ((opt.commit || opt.qam_commit) && grid_cycle >= 0 && !cmt_sent && cyc > grid_cycle + 50 && o.tr.valid) {
+      uint16_t cur_frame = static_cast<uint16_t>(o.grid.frame + ((o.tr.index - o.grid.start) >> 12));
+      c.cmt_valid = true;
+      c.cmt_frame = static_cast<uint16_t>(cur_frame + 2);
+      c.cmt_mod = opt.qam_commit ? 1 : 0;
+      c.cmt_ntaps = opt.commit ? 9 : rx.ntaps();
+      c.cmt_mu = 9;
+      cmt_sent = true;
+      if (opt.qam_commit) {
+        // rebuild the transmission with 16qam from that frame on; earlier frames do not change
+        int fidx = static_cast<uint16_t>(c.cmt_frame - tx.frame0);
+        qam_frame = fidx;
+        Tx t2 = tx;
+        t2.sym.clear();
+        t2.databits.clear();
+        t2.rng = std::mt19937(21);
+        t2.qam_from = fidx;
+        t2.make_frames(nframes);
+        if (!tx.rendered.empty()) t2.render(static_cast<long>(tx.rendered.size()));
+        tx = t2;
+      }
+    }
+    rx.step(adc, true);
+    const Outputs &r = rx.out();
+    if (getenv("MODEL_DEBUG") && r.cpr.valid && opt.qam_commit && cyc > cycles - 1500) {
+      auto lv = [](int v) { return v > 324 ? 486 : (v >= 0 ? 162 : (v >= -324 ? -162 : -486)); };
+      for (int m = 0; m < p + 1; m++) {
+        double e1 = r.cpr.xi[m] - lv(r.cpr.xi[m]), e2 = r.cpr.xq[m] - lv(r.cpr.xq[m]);
+        qam_err += e1 * e1 + e2 * e2;
+        qam_n += 2;
+      }
+    }
+    if (r.eq.valid && cyc > cycles - 2000) {
+      for (int m = 0; m < p + 1; m++) {
+        double e1 = std::abs(std::abs(r.eq.xi[m]) - 368), e2 = std::abs(std::abs(r.eq.xq[m]) - 368);
+        evm += e1 * e1 + e2 * e2;
+        evm_n += 2;
+      }
+    }
+    if (getenv("MODEL_DEBUG") && r.cdc.valid && opt.cd != 0 && r.cdc_bank && cyc > 400) {
+      for (int j = 0; j < 2 * p; j++) {
+        long i = 2L * p * (static_cast<long>(rx.cycle()) - 1 - 11 - Cdc::latency(p)) + j - 1;
+        if (i < 0) continue;
+        double e = r.cdc.lane[0][j] - 4 * ref.rendered[i][0];
+        cderr += e * e;
+        cderr_n++;
+      }
+    }
+    if (getenv("MODEL_DEBUG") && r.cdc.valid && cyc > cycles - 2000) {
+      for (int j = 0; j < 2 * p; j++) cdc_pow += double(r.cdc.lane[0][j]) * r.cdc.lane[0][j];
+      cdc_n += 2 * p;
+    }
+    if (r.grid.load) grid_cycle = static_cast<long>(rx.cycle());
+    acks += r.eq_cmt_ack + r.eqa_cmt_ack + r.cpr_cmt_ack + r.dmap_cmt_ack;
+    if (getenv("MODEL_SLIPS") && (r.eq_cmt_ack || r.eqa_cmt_ack || r.cpr_cmt_ack || r.dmap_cmt_ack))
+      std::printf("ack at cycle %ld: eq %d eqa %d cpr %d dmap %d\n", cyc, r.eq_cmt_ack, r.eqa_cmt_ack, r.cpr_cmt_ack,
+                  r.dmap_cmt_ack);
+    if (getenv("MODEL_SLIPS") && c.cmt_valid)
+      std::printf("commit at cycle %ld for frame %d (grid frame %d start %u, tr index %u valid %d)\n", cyc, c.cmt_frame,
+                  o.grid.frame, o.grid.start, o.tr.index, o.tr.valid);
+    if (getenv("MODEL_SLIPS") && r.cpr_evt_slip)
+      std::printf("slip at cycle %ld (grid %ld, commit sent %d, tr index %u)\n", cyc, grid_cycle, cmt_sent, r.tr.index);
+    if (res) {
+      res->slips = r.cpr_sts_slip_count;
+      res->lost_events += r.fs_evt_lost;
+      res->grid_at_end = r.grid.valid;
+    }
+    if (r.m_axis.valid) {
+      int filled = (r.m_axis.tuser >> 2) & 255;
+      if (r.m_axis.tuser & 1) {
+        cur.clear();
+        in_frame = true;
+      }
+      for (int s = 0; s < filled; s++)
+        for (int k = 0; k < 8; k++) {
+          int v = static_cast<int>((r.m_axis.slot[s] >> (6 * k)) & 63);
+          cur.push_back(v >= 32 ? v - 64 : v);
+        }
+      if (r.m_axis.last && in_frame) {
+        llr_frames.push_back(cur);
+        frame_mod.push_back((r.m_axis.tuser >> 1) & 1);
+        in_frame = false;
+      }
+    }
+  }
+  if (getenv("MODEL_DEBUG"))
+    std::printf("cd %d bank %d grid %ld frames %zu slips %d tr lock %d freq %d foe %d\n", rx.out().cdg_sts_cd_current, rx.out().cdc_bank, grid_cycle, llr_frames.size(),
+                rx.out().cpr_sts_slip_count, rx.out().tr_sts_lock, rx.out().tr_sts_freq, rx.out().foe_sts_freq);
+  if (getenv("MODEL_DEBUG") && qam_n) std::printf("16qam rms error at the carrier phase output %.1f\n", std::sqrt(qam_err / qam_n));
+  if (getenv("MODEL_DEBUG")) std::printf("eqa used %ld skipped %ld\n", rx.eqa_used_blocks(), rx.eqa_skipped_blocks());
+  if (getenv("MODEL_DEBUG") && evm_n)
+    std::printf("eq rms error %.1f cdc rms %.1f cdc error %.2f\n", std::sqrt(evm / evm_n), std::sqrt(cdc_pow / cdc_n),
+                cderr_n ? std::sqrt(cderr / cderr_n) : 0.0);
+  if (getenv("MODEL_DEBUG"))
+    std::printf("grid quad %d %d swap %d conj %d\n", rx.out().grid.quad_x, rx.out().grid.quad_y, rx.out().grid.swap,
+                rx.out().grid.conj);
+  EXPECT(llr_frames.size() >= 2);
+  // find the transmitted frame of the first emitted frame, then every later one follows it
+  int first = -1;
+  if (opt.skip_frames) {
+    llr_frames.erase(llr_frames.begin(), llr_frames.begin() + opt.skip_frames);
+    frame_mod.erase(frame_mod.begin(), frame_mod.begin() + opt.skip_frames);
+  }
+  EXPECT(!llr_frames.empty());
+  for (int f = 0; f < nframes && first < 0; f++) {
+    bool match = true;
+    for (int d = 0; d < kDataLen && match; d++)
+      for (int b : {0, 1, 4, 5}) {
+        int l = llr_frames[0][8 * d + b];
+        if ((l < 0) != (tx.databits[f][d][b] == 1)) match = false;
+      }
+    if (match) first = f;
+  }
+  EXPECT(first >= 0);
+  int bit_errors = 0;
+  for (size_t k = 0; k < llr_frames.size(); k++) {
+    int f = first + static_cast<int>(k);
+    if (opt.dp_reset_at >= 0 && k > 0) {
+      // frames after the reset restart the count
+      bool match = false;
+      for (int g = f; g < nframes && !match; g++) {
+        bool ok = true;
+        for (int d = 0; d < 64 && ok; d++)
+          if ((llr_frames[k][8 * d] < 0) != (tx.databits[g][d][0] == 1)) ok = false;
+        if (ok) {
+          match = true;
+          first += g - f;
+          f = g;
+        }
+      }
+      EXPECT(match);
+    }
+    bool qam = qam_frame >= 0 && f >= qam_frame;
+    EXPECT(frame_mod[k] == (qam ? 1 : 0));
+    EXPECT(llr_frames[k].size() == 8u * kDataLen);
+    for (int d = 0; d < kDataLen; d++)
+      for (int b = 0; b < 8; b++) {
+        int l = llr_frames[k][8 * d + b];
+        int bit = tx.databits[f][d][b];
+        if (!qam && (b & 2)) {
+          EXPECT(l == 0);
+          continue;
+        }
+        if (b & 2) {
+          // level bits: the demapper reads 1 for the outer level, the frame format sends 0 there
+          EXPECT(l != 0);
+          if ((l < 0) == (bit == 1) && res) res->level_flips++;
+          if ((l < 0) != (bit == 0)) bit_errors++;
+          continue;
+        }
+        EXPECT(l != 0);
+        if ((l < 0) != (bit == 1)) bit_errors++;
+      }
+  }
+  if (res) res->bit_errors = bit_errors;
+  if (getenv("MODEL_DEBUG")) std::printf("bit errors %d level flips %d\n", bit_errors, res ? res->level_flips : -1);
+  EXPECT(bit_errors <= opt.max_bit_errors);
+  if (opt.commit || opt.qam_commit) EXPECT(acks == 4);
+  if (res) {
+    res->emitted = static_cast<int>(llr_frames.size());
+    res->eq_error = evm_n ? std::sqrt(evm / evm_n) : 0;
+    res->eqa_used = rx.eqa_used_blocks();
+    res->eqa_skipped = rx.eqa_skipped_blocks();
+  }
+  return true;
+}
+
+// the compensator removes the channel dispersion of a shaped stream
+bool test_cdc_dispersion(int d) {
+  int p = 8;
+  Tx a, b;
+  a.p = b.p = p;
+  a.frame0 = b.frame0 = 0;
+  a.shaped = b.shaped = true;
+  a.make_frames(2);
+  b.make_frames(2);
+  b.cd = d;
+  long n = 2L * p * 600;
+  a.render(n);
+  b.render(n);
+  Cdc cdc(p);
+  for (int k = 0; k < 256; k++) {
+    SinCos sc = sincos16(Cdg::phase_of(d, k) >> 16);
+    cdc.banks[0][k] = Cplx{sc.c, sc.s};
+  }
+  int lat = Cdc::latency(p);
+  double err = 0;
+  long cnt = 0;
+  for (long c = 0; c < 600; c++) {
+    cdc.present();
+    if (cdc.out.valid && c > 150)
+      for (int j = 0; j < 2 * p; j++) {
+        long i = 2L * p * (c - lat) + j;
+        double e = cdc.out.lane[0][j] - 4 * a.rendered[i][0];
+        err += e * e;
+        cnt++;
+      }
+    SampleWord w;
+    w.valid = true;
+    for (int l = 0; l < 4; l++) {
+      w.lane[l].resize(2 * p);
+      for (int j = 0; j < 2 * p; j++) w.lane[l][j] = 4 * b.rendered[2L * p * c + j][l];
+    }
+    CdcIn ci;
+    ci.fe = &w;
+    cdc.clock(ci);
+  }
+  EXPECT(std::sqrt(err / cnt) < 2.5);
+  return true;
+}
+
+bool link(int p, int variant, int mode) {
+  LinkOptions o;
+  o.p = p;
+  o.variant = variant;
+  o.mode = mode;
+  o.frames = p > 8 ? 16 : 9;
+  return run_link(o);
+}
+
+}  // namespace
+
+int main() {
+  run("frame_crc", test_frame_crc);
+  run("frame_sequences", test_sequences);
+  run("sine_table", test_sine_table);
+  run("cpr_constant_tables", test_search_tables);
+  run("fe_deskew_taps", test_fe_taps);
+  run("fe_transparent", test_fe_transparent);
+  run("fe_dc_and_orthogonalization", test_fe_adaptation);
+  run("cdg_zero_and_step_timing", test_cdg_zero_and_timing);
+  run("cdg_scan", test_cdg_scan);
+  run("cdc_impulse_d0", test_cdc_impulse);
+  run("cdc_unit_latency", test_cdc_unit_latency);
+  run("tr_nominal", test_tr_nominal);
+  run("tr_elastic_conservation", test_tr_conservation);
+  run("eq_spike", test_eq_spike);
+  run("eqa_errors", test_eqa_errors);
+  run("eqa_singularity", test_eqa_singularity);
+  run("eqa_rollback", test_eqa_rollback);
+  run("dmap_llr_values", test_llr_values);
+  run("foe_cordic", test_foe_cordic);
+  run("bus_packing", test_packing);
+  run("fs_correlator", test_fs_correlator);
+  run("cdc_dispersion_stream_2000", [] { return test_cdc_dispersion(2000); });
+  run("cdc_dispersion_stream_-4000", [] { return test_cdc_dispersion(-4000); });
+  run("link_metro_p8_hold", [] { return link(8, 0, 0); });
+  run("link_campus_p8_cma", [] { return link(8, 1, 1); });
+  run("link_metro_p64_hold", [] { return link(64, 0, 0); });
+  run("link_campus_p16_cma", [] { return link(16, 1, 1); });
+  run("link_metro_p8_tap_commit", [] {
+    LinkOptions o;
+    o.commit = true;
+    o.frames = 16;
+    return run_link(o);
+  });
+  run("link_metro_p8_qam_commit", [] {
+    LinkOptions o;
+    o.qam_commit = true;
+    o.frames = 16;
+    return run_link(o);
+  });
+  run("link_metro_p8_qam_rde_dd", [] {
+    LinkOptions o;
+    o.qam_commit = true;
+    o.shaped = true;
+    o.echo = 0.15;
+    o.mode = 1;
+    o.rde_after = 4000;
+    o.dd_after = 6000;
+    o.frames = 18;
+    o.skip_frames = 4;
+    LinkResult r;
+    if (!run_link(o, &r)) return false;
+    std::printf("     16qam from a scheduled frame under cma, rde and dd: %d frames checked, %d slips\n", r.emitted,
+                r.slips);
+    EXPECT(r.slips == 0);
+    return true;
+  });
+  run("link_metro_p8_dp_reset", [] {
+    LinkOptions o;
+    o.frames = 20;
+    o.dp_reset_at = 4000;
+    return run_link(o);
+  });
+  for (double ppm : {200.0, -200.0}) {
+    std::string name = std::string("link_metro_p8_timing_") + (ppm > 0 ? "plus" : "minus") + "200ppm";
+    run(name.c_str(), [ppm] {
+      LinkOptions o;
+      o.shaped = true;
+      o.ppm = ppm;
+      o.frames = 16;
+      return run_link(o);
+    });
+  }
+  run("link_campus_p64_timing_200ppm", [] {
+    LinkOptions o;
+    o.p = 64;
+    o.variant = 1;
+    o.shaped = true;
+    o.ppm = 200;
+    o.frames = 24;
+    return run_link(o);
+  });
+  run("link_metro_p8_loss_of_frame_lock", [] {
+    LinkOptions o;
+    o.frames = 16;
+    o.kill_training_from = 8;
+    LinkResult r;
+    EXPECT(run_link(o, &r));
+    std::printf("     training removed from frame 8: %d frames emitted, %d loss events\n", r.emitted, r.lost_events);
+    EXPECT(r.lost_events == 1 && !r.grid_at_end);
+    EXPECT(r.emitted <= 9);
+    return true;
+  });
+  run("link_metro_p8_phase_jump", [] {
+    LinkOptions o;
+    o.frames = 16;
+    o.jump_at = 9 * 4096 + 1234;
+    o.max_bit_errors = 64;
+    LinkResult r;
+    EXPECT(run_link(o, &r));
+    std::printf("     quarter-turn jump on x: %d slips, %d bit errors\n", r.slips, r.bit_errors);
+    EXPECT(r.slips == 1);
+    return true;
+  });
+  for (double hz : {1.0e9, -2.4e9}) {
+    std::string name = std::string("link_metro_p8_offset_") + (hz > 0 ? "plus1ghz" : "minus2g4");
+    run(name.c_str(), [hz] {
+      LinkOptions o;
+      o.offset_hz = hz;
+      o.frames = 16;
+      LinkResult r;
+      bool ok = run_link(o, &r);
+      return ok;
+    });
+  }
+  for (int mode : {1, 3}) {
+    std::string name = std::string("link_metro_p8_echo_") + (mode == 1 ? "cma" : "cma_then_dd");
+    run(name.c_str(), [mode] {
+      LinkOptions o;
+      o.shaped = true;
+      o.echo = 0.3;
+      o.mode = 0;
+      o.frames = 20;
+      LinkResult hold, adapt;
+      EXPECT(run_link(o, &hold));
+      o.mode = 1;
+      o.dd_after = mode == 3 ? 6000 : -1;
+      o.skip_frames = 1;
+      EXPECT(run_link(o, &adapt));
+      std::printf("     echo 0.3: output error %.1f without adaptation, %.1f with it, %ld blocks used\n",
+                  hold.eq_error, adapt.eq_error, adapt.eqa_used);
+      EXPECT(adapt.eq_error < 0.6 * hold.eq_error);
+      EXPECT(adapt.eqa_used > 5000 && adapt.eqa_skipped == 0);
+      return true;
+    });
+  }
+  for (int cd : {2000, -4000}) {
+    std::string name = std::string("link_metro_p8_dispersion_") + std::to_string(cd);
+    run(name.c_str(), [cd] {
+      LinkOptions o;
+      o.shaped = true;
+      o.cd = cd;
+      o.frames = 16;
+      return run_link(o);
+    });
+  }
+  run("link_metro_p32_dispersion_timing", [] {
+    LinkOptions o;
+    o.p = 32;
+    o.shaped = true;
+    o.ppm = -200;
+    o.cd = 1000;
+    o.frames = 20;
+    return run_link(o);
+  });
+  run("link_metro_p16_offset_2ghz", [] {
+    LinkOptions o;
+    o.p = 16;
+    o.offset_hz = 2.0e9;
+    o.frames = 16;
+    return run_link(o);
+  });
+  run("link_campus_p64_offset_minus2g5", [] {
+    LinkOptions o;
+    o.p = 64;
+    o.variant = 1;
+    o.offset_hz = -2.5e9;
+    o.frames = 24;
+    return run_link(o);
+  });
+  run("link_ambiguity_swap_conj_quadrant", [] {
+    LinkOptions o;
+    o.swap = true;
+    o.conj = true;
+    o.quad_x = 1;
+    o.quad_y = 2;
+    o.frames = 16;
+    LinkResult r;
+    EXPECT(run_link(o, &r));
+    EXPECT(r.slips == 0);
+    return true;
+  });
+  std::printf("%d passed, %d failed\n", passes, failures);
+  return failures ? 1 : 0;
+}

@@ -1,0 +1,260 @@
+#include "tr.h"
+
+namespace sbr_model {
+
+Tr::Tr(int p) : p_(p), w_(p + 1) {
+  nb_ = p >= 64 ? 1 : 64 / p;
+  reset();
+}
+
+void Tr::reset() {
+  cyc_ = 0;
+  for (auto &l : x_) l.clear();
+  x_base_ = 0;
+  phase_ = 0;
+  blocks_.clear();
+  for (int &v : prev_last_) v = 0;
+  X_ = I_ = u_ = 0;
+  lock_ = false;
+  good_ = bad_ = 0;
+  step1_.clear();
+  step2_.clear();
+  rb_ = qb_ = rs_ = qs_ = 0;
+  tone_out_.clear();
+  buf_.clear();
+  index_ = 0;
+  beats_.clear();
+  out.valid = false;
+  out.index = 0;
+  for (auto &l : out.lane) l.assign(2 * w_, 0);
+  tone_valid = false;
+  tone_mag = 0;
+  sts_lock = false;
+  sts_freq = 0;
+  last_symbols = 0;
+}
+
+void Tr::cordic(i64 x, i64 y, int steps, int *angle, i64 *mag) {
+  static const int kA[8] = {8192, 4836, 2555, 1297, 651, 326, 163, 81};
+  i64 z = 0;
+  if (x < 0) {
+    x = -x;
+    y = -y;
+    z = 32768;
+  }
+  for (int i = 0; i < steps; i++) {
+    i64 xs = x >> i, ys = y >> i;
+    if (y >= 0) {
+      x = x + ys;
+      y = y - xs;
+      z += kA[i];
+    } else {
+      x = x - ys;
+      y = y + xs;
+      z -= kA[i];
+    }
+  }
+  if (angle) *angle = static_cast<int>(sext(z, 16));
+  if (mag) *mag = x;
+}
+
+int Tr::farrow(int sm1, int s0, int s1, int s2, int mu) {
+  i64 d1 = s1 - sm1;
+  i64 d2 = 2 * sm1 - 5 * s0 + 4 * s1 - s2;
+  i64 d3 = 3 * s0 - 3 * s1 + s2 - sm1;
+  i64 m1 = mu;
+  i64 m2 = (m1 * m1) >> 10;
+  i64 m3 = (m2 * m1) >> 10;
+  i64 acc = i64(s0) * 2048 + d1 * m1 + d2 * m2 + d3 * m3;
+  return static_cast<int>(clamp((acc + 1024) >> 11, -512, 511));
+}
+
+i64 Tr::sample(int lane, i64 idx) const {
+  i64 k = idx - x_base_;
+  if (idx < 0 || k < 0 || k >= static_cast<i64>(x_[lane].size())) return 0;
+  return x_[lane][static_cast<size_t>(k)];
+}
+
+void Tr::present() {
+  auto it = beats_.find(cyc_);
+  if (it != beats_.end()) {
+    out = it->second;
+    beats_.erase(it);
+  } else {
+    out.valid = false;
+    out.index = 0;
+    for (auto &l : out.lane) l.assign(2 * w_, 0);
+  }
+  auto tt = tone_out_.find(cyc_);
+  tone_valid = tt != tone_out_.end();
+  tone_mag = tone_valid ? tt->second : 0;
+  if (tone_valid) tone_out_.erase(tt);
+  sts_lock = lock_;
+  sts_freq = static_cast<int32_t>(I_);
+}
+
+void Tr::clock(const TrIn &in) {
+  const i64 t = cyc_;
+  const int n2 = 2 * p_;
+
+  // input block t
+  for (int l = 0; l < 4; l++)
+    for (int j = 0; j < n2; j++) x_[l].push_back(in.in->valid ? in.in->lane[l][j] : 0);
+
+  // loop filter activity of cycle t
+  if (!in.enable) {
+    X_ = I_ = u_ = 0;
+    lock_ = false;
+    good_ = bad_ = 0;
+    step1_.erase(t);
+    step2_.erase(t);
+  } else {
+    if (step2_.count(t)) {
+      step2_.erase(t);
+      i64 g = X_ * 256;
+      i64 inc = g >> (in.ki & 15);
+      i64 prp = g >> (in.kp & 15);
+      const i64 lo = -(i64(1) << 22), hi = (i64(1) << 22) - 1;
+      u_ = clamp(I_ + inc + prp, lo, hi);
+      I_ = clamp(I_ + inc, lo, hi);
+    }
+    auto s1 = step1_.find(t);
+    if (s1 != step1_.end()) {
+      int e = s1->second;
+      step1_.erase(s1);
+      if (lock_) {
+        X_ = e;
+      } else {
+        i64 d = sext(e - X_, 16);
+        X_ = clamp(X_ + d, -65536, 65536);
+      }
+      int ae = e < 0 ? -e : e;
+      if (ae < 4096) {
+        good_ = good_ < 16 ? good_ + 1 : 16;
+        bad_ = 0;
+        if (good_ == 16) lock_ = true;
+      } else if (ae >= 8192) {
+        bad_ = bad_ < 4 ? bad_ + 1 : 4;
+        good_ = 0;
+        if (bad_ == 4) lock_ = false;
+      }
+      step2_.insert(t + 1);
+    }
+  }
+
+  // nco block t
+  {
+    NcoBlock b;
+    b.phase = phase_;
+    b.f = u_ >> 8;
+    const i64 c0 = phase_ - (i64(1) << 25) + 2 * (p_ - 1) * b.f;
+    const i64 c1 = phase_ + 2 * p_ * b.f;
+    const i64 c2 = phase_ + (i64(1) << 25) + 2 * (p_ + 1) * b.f;
+    if (c0 >= 0) {
+      b.n = p_ - 1;
+      phase_ = c0;
+    } else if (c1 >= 0) {
+      b.n = p_;
+      phase_ = c1;
+    } else {
+      b.n = p_ + 1;
+      phase_ = c2;
+    }
+    last_symbols = b.n;
+    blocks_[t] = b;
+  }
+
+  // interpolants and detector of block t - 1
+  if (t >= 1) {
+    const i64 c = t - 1;
+    NcoBlock &b = blocks_[c];
+    int ni = 2 * p_ + 2;
+    std::vector<std::array<int, 4>> v(ni);
+    std::vector<std::array<int, 4>> y(ni);
+    for (int j = 0; j < ni; j++) {
+      i64 a = b.phase + j * b.f;
+      i64 off = a >> 24;
+      int mu = static_cast<int>((a & ((i64(1) << 24) - 1)) >> 14);
+      i64 base = n2 * c + j + off;
+      for (int l = 0; l < 4; l++) {
+        int yv = farrow(static_cast<int>(sample(l, base - 1)), static_cast<int>(sample(l, base)),
+                        static_cast<int>(sample(l, base + 1)), static_cast<int>(sample(l, base + 2)), mu);
+        bool ok = j < 2 * b.n;
+        y[j][l] = ok ? yv : 0;
+        v[j][l] = ok ? (yv >> 2) : 0;
+      }
+    }
+    b.sym.resize(b.n);
+    for (int m = 0; m < b.n; m++)
+      for (int l = 0; l < 4; l++) {
+        b.sym[m].v[2 * l] = y[2 * m][l];
+        b.sym[m].v[2 * l + 1] = y[2 * m + 1][l];
+      }
+    i64 r = 0, q = 0;
+    for (int j = 0; j < ni; j++) {
+      i64 rj = 0;
+      for (int l = 0; l < 4; l++) rj += i64(v[j][l]) * v[j][l];
+      r += (j & 1) ? -rj : rj;
+    }
+    for (int j = -1; j <= 2 * p_; j++) {
+      i64 qj = 0;
+      for (int l = 0; l < 4; l++) {
+        i64 a = j < 0 ? prev_last_[l] : v[j][l];
+        qj += a * v[j + 1][l];
+      }
+      q += (j & 1) ? -qj : qj;
+    }
+    if (b.n > 0)
+      for (int l = 0; l < 4; l++) prev_last_[l] = v[2 * b.n - 1][l];
+    rb_ += r;
+    qb_ += q;
+    if (c % nb_ == nb_ - 1) {
+      i64 blk = c / nb_;
+      int s = 0;
+      while (s < 14 && ((rb_ >> s) < -8192 || (rb_ >> s) > 8191 || (qb_ >> s) < -8192 || (qb_ >> s) > 8191)) s++;
+      int e = 0;
+      cordic(rb_ >> s, qb_ >> s, 6, &e, nullptr);
+      step1_[c + 15] = e;
+      rs_ += rb_;
+      qs_ += qb_;
+      rb_ = qb_ = 0;
+      if (blk % 8 == 7) {
+        i64 mag = 0;
+        cordic(clamp(rs_ >> 4, -32767, 32767), clamp(qs_ >> 4, -32767, 32767), 8, nullptr, &mag);
+        tone_out_[c + 18] = static_cast<int>(mag > 65535 ? 65535 : mag);
+        rs_ = qs_ = 0;
+      }
+    }
+  }
+
+  // elastic buffer write of block t - 8
+  if (t >= 8) {
+    auto it = blocks_.find(t - 8);
+    if (buf_.size() >= static_cast<size_t>(w_)) {
+      TrBeat beat;
+      beat.valid = true;
+      beat.index = index_;
+      index_ += w_;
+      for (auto &l : beat.lane) l.assign(2 * w_, 0);
+      for (int m = 0; m < w_; m++)
+        for (int l = 0; l < 4; l++) {
+          beat.lane[l][2 * m] = buf_[m].v[2 * l];
+          beat.lane[l][2 * m + 1] = buf_[m].v[2 * l + 1];
+        }
+      buf_.erase(buf_.begin(), buf_.begin() + w_);
+      beats_[t + 1] = beat;
+    }
+    for (const Symbol &s : it->second.sym) buf_.push_back(s);
+    blocks_.erase(it);
+  }
+
+  // keep a short sample history
+  if (x_[0].size() > static_cast<size_t>(8 * n2)) {
+    size_t drop = x_[0].size() - 4 * n2;
+    for (auto &l : x_) l.erase(l.begin(), l.begin() + drop);
+    x_base_ += drop;
+  }
+  cyc_++;
+}
+
+}  // namespace sbr_model

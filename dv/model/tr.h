@@ -1,0 +1,71 @@
+#pragma once
+#include <map>
+#include <set>
+
+#include "common.h"
+
+namespace sbr_model {
+
+struct TrIn {
+  const SampleWord *in = nullptr;
+  int kp = 3;
+  int ki = 9;
+  bool enable = false;
+};
+
+class Tr {
+ public:
+  explicit Tr(int p);
+  void reset();
+  void present();
+  void clock(const TrIn &in);
+
+  // 6- or 8-step vectoring cordic of the timing loop: angle in 2^-16 turn, final x
+  static void cordic(i64 x, i64 y, int steps, int *angle, i64 *mag);
+  static int farrow(int sm1, int s0, int s1, int s2, int mu);
+
+  TrBeat out;
+  bool tone_valid = false;
+  int tone_mag = 0;
+  bool sts_lock = false;
+  int32_t sts_freq = 0;
+  int last_symbols = 0;  // symbols of the latest nco block
+
+ private:
+  struct Symbol {
+    int v[8];  // on-time and half sample of xi, xq, yi, yq
+  };
+  struct NcoBlock {
+    i64 phase = 0;
+    i64 f = 0;
+    int n = 0;
+    std::vector<Symbol> sym;
+  };
+  i64 sample(int lane, i64 idx) const;
+
+  int p_, w_, nb_;
+  i64 cyc_ = 0;
+  std::array<std::vector<int>, 4> x_;
+  i64 x_base_ = 0;
+  i64 phase_ = 0;
+  std::map<i64, NcoBlock> blocks_;
+  int prev_last_[4] = {0, 0, 0, 0};
+
+  // loop filter
+  i64 X_ = 0, I_ = 0, u_ = 0;
+  bool lock_ = false;
+  int good_ = 0, bad_ = 0;
+  std::map<i64, int> step1_;
+  std::set<i64> step2_;
+
+  // detector
+  i64 rb_ = 0, qb_ = 0, rs_ = 0, qs_ = 0;
+  std::map<i64, int> tone_out_;
+
+  // elastic buffer
+  std::vector<Symbol> buf_;
+  uint32_t index_ = 0;
+  std::map<i64, TrBeat> beats_;
+};
+
+}  // namespace sbr_model
