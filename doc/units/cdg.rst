@@ -137,8 +137,11 @@ every ``D`` with ``|D|`` up to 32,767.
 Steps
 -----
 
-A ``seq_cd_load`` pulse latches ``ctl_cd_target`` and starts a load, and ``cdg_sts_busy`` goes high.
-Each step computes the next setting from the current one, reading ``ctl_cd_step_max`` live:
+A ``seq_cd_load`` pulse in an idle cycle latches ``ctl_cd_target`` and starts a load, and
+``cdg_sts_busy`` is high from the next cycle, which is cycle 0 of the first step. When
+``seq_cd_load`` and ``seq_scan_go`` arrive in the same idle cycle the load starts and the scan
+request is ignored. Each step computes the next setting from the current one, reading
+``ctl_cd_step_max`` live:
 
 .. code-block:: text
 
@@ -182,29 +185,33 @@ cycle. Otherwise the next step is planned in that cycle. The first
 step of a load is planned in the cycle after ``seq_cd_load``.
 
 No write is made between a swap request and its acknowledge, and a request follows exactly 256
-writes, one to each bin. A ``seq_cd_load`` during a load replaces the target, and the stepping
-continues toward it after the step in progress. A ``seq_cd_load`` during a scan is ignored, and so is
-a ``seq_scan_go`` while the unit is busy.
+writes, one to each bin. A ``seq_cd_load`` during a load replaces the target from the next cycle,
+and the stepping continues toward it after the step in progress. A ``seq_cd_load`` in cycle 0 of a
+step therefore does not change that step's ``next``, which is computed from the old target. A
+``seq_cd_load`` during a scan is ignored, and so is a ``seq_scan_go`` while the unit is busy.
 
 Scan
 ----
 
-A ``seq_scan_go`` pulse starts a scan. ``cdg_sts_scan_busy`` and ``cdg_sts_busy`` rise,
-``cdg_sts_scan_done`` falls, and the candidate is set to ``ctl_scan_start``. For each candidate
-the generator fills the idle bank with it in a single step (the step size is not applied), requests
-the swap under the same gap rule and waits for the acknowledge. The metric window then opens in the
+A ``seq_scan_go`` pulse in an idle cycle starts a scan. From the next cycle, which is cycle 0 of
+the first candidate's step, ``cdg_sts_scan_busy`` and ``cdg_sts_busy`` are high,
+``cdg_sts_scan_done`` falls, and the candidate is set to ``ctl_scan_start``. For each candidate the
+generator fills the idle bank with it in a single step (the step size is not applied), requests the
+swap under the same gap rule and waits for the acknowledge. The metric window then opens in the
 cycle after the acknowledge and lasts ``ctl_scan_dwell`` cycles. The candidate is judged in the
-cycle after the window and the next one is planned in the cycle after that. The metric is the sum of
-``tr_tone_mag`` over the cycles of the window in which ``tr_tone_valid`` is high (32 bits,
+cycle after the window and the next one is planned in the cycle after that. The metric is the sum
+of ``tr_tone_mag`` over the cycles of the window in which ``tr_tone_valid`` is high (32 bits,
 saturating). A candidate becomes the best one when its metric is greater than that of every earlier
-candidate, so the first candidate always counts and ties keep the earlier one. The first candidate
-is always tried, even when it lies beyond ``ctl_scan_stop``.
+candidate, so the first candidate always counts and ties keep the earlier one. A new best candidate
+is shown on ``cdg_sts_scan_best`` from the cycle after its judgement, so until the first candidate
+is judged the output still holds the result of the previous scan (0 after reset). The first
+candidate is always tried, even when it lies beyond ``ctl_scan_stop``.
 
 The next candidate is the current one plus ``ctl_scan_step`` (17-bit signed arithmetic). The scan
 ends when that value lies beyond ``ctl_scan_stop`` in the direction of the step (above it for a
 positive step, below it for a negative one) or when the step is zero. All scan registers are read
-once, at ``seq_scan_go``. At the end the best candidate is loaded in a single step,
-``cdg_sts_scan_best`` takes its value, ``cdg_sts_scan_done`` rises and both busy flags fall in the
+once, at ``seq_scan_go``. At the end the best candidate, which ``cdg_sts_scan_best`` already
+shows, is loaded in a single step, and ``cdg_sts_scan_done`` rises and both busy flags fall in the
 cycle after that last acknowledge.
 
 Reset
@@ -214,3 +221,7 @@ Reset returns the unit to idle with ``cdg_sts_cd_current`` = 0, no scan result a
 A fill interrupted by reset leaves the idle bank partly written. The bank contents are undefined
 after reset until a load completes, so the sequencer must issue ``seq_cd_load`` before traffic is
 used. The gap counter starts saturated, so the first request after reset is not delayed.
+
+The unit holds no register array, and every register except the table pipeline is reset.
+``cdg_wr_re`` and ``cdg_wr_im`` are defined only while ``cdg_wr_en`` is high, and every other
+output is defined from the first cycle after reset.

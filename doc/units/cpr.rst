@@ -104,8 +104,8 @@ c = round(255 cos(2 pi t / 2^16)) and s = round(255 sin(2 pi t / 2^16))::
     rQ = (uQ * c - uI * s + 64) >>> 7
 
 which is close to half the symbol rotated by -t. The error of a component r is
-e = min(| |r| - L |, 255) with L = 181 for QPSK and, for 16QAM, L = 243 if |r| >= 162 and
-L = 81 otherwise. The symbol distance is eI^2 + eQ^2, and the window metric is the sum over the 32
+``e = min(abs(abs(r) - L), 255)`` with L = 181 for QPSK and, for 16QAM, L = 243 if
+``abs(r) >= 162`` and L = 81 otherwise. The symbol distance is eI^2 + eQ^2, and the window metric is the sum over the 32
 symbols (22 bits, no overflow).
 
 The coarse stage tries t = 1024 (2c - 7) for c = 0 to 7 (odd multiples of pi/32 in the range
@@ -213,8 +213,12 @@ where Qu(w) is the counter after window w and Qc is the value at the time Phi is
 
 The estimates are held in a history of 8 entries per polarization, addressed by w mod 8, each holding
 a valid flag, n and Qu(w). The history is written in cycle 12 after the beat that completes the
-window. It is reset to invalid, and while ``seq_cpr_en`` is low every completed window writes an
-invalid entry and Qu, Qc and n_prev are cleared.
+window, and ``seq_cpr_en`` is sampled for that window in the same cycle. It is reset to invalid.
+A completed window without an estimate (a partial first window) writes an invalid entry and
+leaves Qu and n_prev as they are, and it is neither judged for lock nor reported. A window
+completed while ``seq_cpr_en`` is low also writes an invalid entry. In every cycle in which
+``seq_cpr_en`` is low, Qu and Qc are set to 0 and the previous estimates are forgotten, and a
+quadrant load or a slip correction falling in such a cycle is lost.
 
 Derotation
 ----------
@@ -313,7 +317,8 @@ Decisions for adaptation
 ------------------------
 
 The decision on each component v of the derotated symbol is sign(v) times the level, where the
-level is 362 for QPSK, and for 16QAM 486 if |v| >= 324 and 162 otherwise (sign(0) is +). The decision (dI, dQ) is rotated back by
+level is 362 for QPSK, and for 16QAM 486 if ``abs(v) >= 324`` and 162 otherwise (sign(0) is +).
+The decision (dI, dQ) is rotated back by
 phi_b = Phi + foe_phase (16-bit, wrapping), where Phi is the phase used for the symbol above. With
 (cb, sb) from the shared table (``sbr_sincos`` of phi_b)::
 
@@ -385,8 +390,8 @@ When a run starts, the unit notes the window of its first pilot, s = ((index of 
 mod 256. When the run reaches N = max(``ctl_cpr_slip_n``, 3), a slip is declared: Qc = Qc + o, the
 run is cleared, ``cpr_sts_slip_count`` is incremented (saturating at 65,535) and ``cpr_evt_slip``
 pulses in cycle 19. The corrected Qc shows from cycle 19, so later beats include it.
-At most one slip per polarization can be declared in a cycle. Pilots are not compared while
-``seq_cpr_en`` is low, and a low ``seq_cpr_en`` clears the runs.
+At most one slip per polarization can be declared in a cycle. A pilot is compared only when
+``seq_cpr_en`` is high in its cycle 18, and every cycle with ``seq_cpr_en`` low clears the runs.
 
 A slip moves the phase of whole windows, because every window is derotated with the estimate of
 the window before it. The symbols from window s on that were derotated before the declaration are
@@ -413,17 +418,27 @@ The unit holds an active modulation (QPSK after reset) and one pending change. `
 active modulation to ``cmt_mod`` and drops any pending change for beats presented from the next
 cycle. ``cmt_valid`` records (``cmt_frame``, ``cmt_mod``) as pending. With a pending change and a
 valid grid, the unit computes the switch index i_sw = grid_start + 4096 * sext(cmt_frame -
-grid_frame) (mod 2^32). This value is ready two cycles after the last change of ``cmt_*`` or the grid.
-Lane m of a beat uses the pending modulation if (index + m - i_sw), read as a signed 32-bit number,
-is zero or positive, and the active one otherwise. At the first beat that has such a lane, the
-pending value becomes active and ``cpr_cmt_ack`` pulses in the next cycle. ``cmt_now`` does not
-pulse the acknowledge.
+grid_frame) (mod 2^32). A beat presented in cycle b can switch only when, in cycle b - 1, a change
+was pending, ``grid_valid`` was high and none of ``cmt_valid``, ``cmt_now`` and ``grid_load`` was
+high. i_sw is then formed from ``grid_start`` and ``grid_frame`` of cycle b - 1 and the pending
+frame of that cycle, so a ``cmt_valid`` in cycle t can switch beats presented in cycle t + 2 or
+later. Lane m of such a beat uses the pending modulation if (index + m - i_sw), read as a signed
+32-bit number, is zero or positive, and the active one otherwise. At the first beat that has such
+a lane, the pending value becomes active and ``cpr_cmt_ack`` pulses in the next cycle. A
+``cmt_valid`` in the switching cycle records the new change as pending. A ``cmt_now`` in the
+switching cycle leaves the beat's lanes as computed, sets the active modulation to ``cmt_mod``
+and suppresses the acknowledge. ``cmt_now`` never pulses the acknowledge.
 
 Reset and enable
 ----------------
 
-Reset clears the history, the counters, the slip records, the window buffer, the commit state and
-all valid flags. The hold buffer contents are not reset, because its valid flags are.
+Reset clears the history, the counters, the slip records, the window fill flag, the commit state
+and all valid flags. The window buffer, the hold buffer and the delay line data have no reset and
+hold unknown values after it. A window that uses window buffer contents from before the reset is
+a partial window, which gets no estimate, and hold buffer and delay line data leave the unit only
+with their reset valid flags. The index and symbol outputs of the ``cpr_*`` and ``cpr_fb_*``
+streams are therefore unknown until their first valid beat after reset, and every other output is
+defined from the first cycle after reset.
 While ``seq_cpr_en`` is low the unit still derotates by the entries it has, which become invalid as
 new windows complete, so after about eight windows the output is the input scaled by 2047/2048.
 

@@ -91,10 +91,10 @@ Both pulses act on the beats presented on the input port in the cycle of the pul
 
 At the first symbol of every frame (emitted or not, while the copy is held) the frame number
 ``F`` is compared with the pending frame ``C``. When a value is pending and ``F - C`` (mod 2^16)
-is less than 2^15, the pending modulation becomes active, the pending value is cleared and
-``dmap_cmt_ack`` is high in the next cycle. A commit whose frame has already passed thus takes
-effect at the next frame start. The frame takes the active modulation after this step and keeps
-it to its end.
+is less than 2^15, the pending modulation becomes active and the pending value is cleared. A
+commit whose frame has already passed thus takes effect at the next frame start. The frame takes
+the active modulation after this step and keeps it to its end. When the beat holding the frame's
+first symbol is on the input port in cycle ``N``, ``dmap_cmt_ack`` is high in cycle ``N + 2`` only.
 
 Noise variance
 --------------
@@ -151,14 +151,16 @@ LLR                   value ``u`` before rounding
 QPSK b0, b1           ``z``
 16QAM b0, b1          ``z`` if ``|v| <= 324``, ``2z - 2Om`` if ``v > 324``, ``2z + 2Om``
                       if ``v < -324``
-16QAM b2, b3          ``2Om - |z|``
+16QAM b2, b3          ``|z| - 2Om``
 ===================== ================================================================
 
 With unit energy at magnitude 512 these are the max-log LLRs times 2, so one LSB is half a
 natural unit. The output is ``L = clamp(floor((u + 2^15) / 2^16), -31, +31)``. When ``L`` is 0 it
 becomes +1 if the hard decision is 0 and -1 if it is 1, where the hard decision of b0 and b1 is
-``v < 0`` and that of b2 and b3 is ``|v| > 324``. ``L`` is positive when the bit is more likely 0
-and its sign always matches the hard decision.
+``v < 0`` and that of b2 and b3 is ``|v| <= 324``. ``L`` is positive when the bit is more likely 0
+and its sign always matches the hard decision. Following the 16QAM map of the frame format, bit
+b2 (b3) is 0 on the outer level 3 and 1 on the inner level 1, so a positive b2 or b3 LLR points
+to the outer level.
 
 Packing
 -------
@@ -190,13 +192,13 @@ because a beat holds at most 63 data symbols and a frame of 63 beats leaves in 6
 Timing
 ------
 
-==================================================== ========= ===============================
-Path                                                 Cycles    Symbols at P = 8, 16, 32, 64
-==================================================== ========= ===============================
-input beat to the output of a beat it completes      9         81, 153, 297, 585
-beat with a frame's last data to its estimate        15        135, 255, 495, 975
-commit switch (frame start on the port) to ack       2         18, 34, 66, 130
-==================================================== ========= ===============================
+====================================================== ========= ===============================
+Path                                                   Cycles    Symbols at P = 8, 16, 32, 64
+====================================================== ========= ===============================
+input beat to the output of a beat it completes        9         81, 153, 297, 585
+beat with a frame's last data to its estimate          15        135, 255, 495, 975
+beat with a frame's first symbol to ``dmap_cmt_ack``   2         18, 34, 66, 130
+====================================================== ========= ===============================
 
 An output beat leaves 9 cycles after the input beat that completes it, or later while earlier
 complete beats wait. The unit has no feedback loop.

@@ -181,8 +181,8 @@ Y error with the X input and yy the Y error with the Y input. For a block with s
 3. ``A_re = clamp(A_re - D_re)`` and ``A_im = clamp(A_im + D_im)``, clamped to
    -8372224 .. 8388607, so that a tap stays within -511 .. 511.
 
-Taps outside the active tap count (the rule of the equalizer specification) hold
-``A = 8192`` (tap zero) at all times. Reset and ``seq_eqa_init`` set every accumulator to
+Taps outside the active tap count (the rule of the equalizer specification) are held at
+``A = 8192`` (tap zero) as the Configuration section describes. Reset and ``seq_eqa_init`` set every accumulator to
 8192 except the real parts of the centre taps of xx and yy, which take
 ``256 * 2^14 + 8192 = 4202496`` (tap 256, the equalizer's centre-spike start).
 
@@ -202,13 +202,18 @@ in cycle ``E``. A decision beat in cycle ``F`` is a DD block when ``seq_eqa_mode
 cycle ``F + 1``. When both fall on one cycle the DD block is read and the CMA or RDE block is
 dropped. A block is used only when the tag stored with its input equals its beat tag and,
 for DD, the tag stored with the equalizer output also equals ``cpr_fb_index``. A block with a
-mismatch is skipped without an update. ``seq_eqa_init``, a rollback and a singularity drop
-every block in flight.
+mismatch is skipped without an update.
+
+A flush is a cycle in which ``seq_eqa_init``, ``eqa_evt_diverge`` or ``eqa_evt_sing`` is high. A
+flush drops every block whose beat cycle (``E`` or ``F``) is at or before the flush cycle and whose
+load cycle is after it, so a beat presented in the flush cycle is never selected and a block
+selected, read or updated in that cycle is dropped as well. A dropped block changes neither the
+taps nor the error power, with one exception given under Error power and convergence.
 
 A used block read in cycle ``r`` loads its new set in cycle ``r + 9 + LV``, with
 ``LV = ceil(log2(NE))`` (1, 2, 3 and 4 for ``P`` = 8, 16, 32 and 64): ``eqa_taps`` changes and
 ``eqa_taps_load`` is high in that cycle. ``seq_eqa_init`` in cycle ``t`` loads the spike set in
-cycle ``t + 1``, and a block due in that cycle is dropped.
+cycle ``t + 1``, and the block that would have loaded in that cycle is dropped.
 
 The equalizer uses a set loaded in cycle ``t`` for every beat presented on ``tr_*`` in cycle
 ``t - 1`` or later. The loop delay below is counted from the cycle in which the error symbol is
@@ -249,29 +254,47 @@ Configuration
 The tap count, step size and modulation follow the commit rules on the ``tr_index`` stream,
 exactly as in the equalizer: ``cmt_now`` in cycle ``t`` applies to beats presented in cycle
 ``t - 1`` or later, and a pending set applies from the first beat that starts in frame
-``cmt_frame``, when ``eqa_cmt_ack`` pulses for one cycle. The step size and modulation of the
-input beat are stored with it and used by its block, so a block always uses the values of its
-own beat. The tap count forces the outer accumulators to zero from the cycle after the switch.
+``cmt_frame``. For a switching beat presented in cycle ``B`` the new values become active in cycle
+``B + 3``, when ``eqa_cmt_ack`` is high for that one cycle (after ``cmt_now`` in cycle ``t`` they are
+active from cycle ``t + 1``, without an acknowledge). The step size and modulation of the input
+beat are stored with it and used by its block, so a block always uses the values of its own beat.
+
+The tap count is not stored with the beat. In every cycle in which the active count excludes a
+tap and no initialization, rollback or singularity writes the accumulators, both accumulators of
+that tap in all four filters are set to 8192, overriding a block update. The outer taps of
+``eqa_taps`` therefore read zero from the cycle after the new count becomes active, with no load
+pulse, and the equalizer sees them at the next load (it masks them by its own count in any case).
+A rollback writes the snapshot into every accumulator, so a tap that is inactive now but was
+active when the snapshot was taken shows its snapshot value in the restored set and is zeroed one
+cycle later.
 Reset values are QPSK, ``NTAPS`` and ``mu`` = 8.
 
 Error power and convergence
 ---------------------------
 
-Every used block contributes ``v = q >> 6``, where ``q`` is the sum of the squares of
+Every used block contributes ``v = z >> 6``, where ``z`` is the sum of the squares of
 ``c >> 4`` (arithmetic shift) over the real and imaginary parts of slot 0's X and Y errors.
-After 1,024 used blocks the period sum ``S`` sets
+The 1,024th used block of a period closes it, and the period sum ``S`` sets
 
 ``eqa_sts_err_power = min(65535, S >> 5)``,
 
-which is ``16384`` times the mean of ``|e_n|^2`` over the two polarizations, and a new period
-starts.
+which is ``16384`` times the mean of ``|e_n|^2`` over the two polarizations. The next used block
+starts a new period. With ``r`` the cycle in which the closing block's stored input is read,
+``eqa_sts_err_power`` shows the new value from cycle ``r + 5`` and the period ends in cycle
+``q = r + 6``, the cycle in which it is judged. The convergence flag decided in cycle ``q`` shows
+from cycle ``q + 1``. A flush in cycles ``r`` to ``r + 4`` drops the closing block before it
+reaches the error power. A flush in cycle ``r + 5`` drops it from the taps only: the new
+``eqa_sts_err_power`` stays, but the period is not judged.
 
-At the end of each period, with ``a`` the new value and ``b`` the previous one, the period is
-stable when ``|a - b| <= b >> 3``. ``eqa_sts_converged`` is set at the end of the third
-consecutive stable period in which ``a <= 16384``, and it is cleared at the end of a period
-with ``a > b + (b >> 1)``. Reset clears the flag, the power and the period. ``seq_eqa_init``
-clears the flag, the stable count and the period, and the first period after it is compared
-with nothing (it is never stable). HOLD leaves everything as it is.
+At the end of each period, with ``a`` the new value and ``b`` the value it replaced, the period is
+stable when ``|a - b| <= b >> 3`` and ``a <= 16384``, and it is a rise when
+``a > b + (b >> 1)``. A stable count (saturating at 3) counts consecutive stable periods, and
+every period that is not stable clears it. ``eqa_sts_converged`` is set at the end of the third
+of three consecutive stable periods and cleared at the end of a rise. Periods that are neither
+leave the flag as it is. The first period after reset, ``seq_eqa_init``, a rollback or a
+singularity has no ``b``: it is never stable and never a rise. Reset clears the flag, the power,
+the stable count and the period. A flush clears the flag, the stable count and the period sum
+and count, and ``eqa_sts_err_power`` keeps its value. HOLD leaves everything as it is.
 
 Snapshots and rollback
 ----------------------
@@ -282,16 +305,18 @@ The end of every period is judged in one cycle ``q`` with ``a`` the new error po
   ``ctl_eqa_div_thresh``. In cycle ``q + 1`` the accumulators (all 24 bits, as they are in that
   cycle) are copied into the snapshot, which becomes valid.
 * A divergent period is one with ``a`` above ``ctl_eqa_div_thresh`` while a valid snapshot
-  exists. In cycle ``q + 1`` ``eqa_evt_diverge`` pulses, ``eqa_sts_rollback_count`` increments
-  at the end of the cycle, the accumulators take the snapshot, every block in flight is dropped,
-  and the error power period, the stable count and the convergence flag restart as after
-  ``seq_eqa_init``. The restored set is loaded in cycle ``q + 2``. The snapshot stays valid.
+  exists. ``ctl_eqa_div_thresh`` is sampled in cycle ``q - 1``, and a divergent period ending
+  in the cycle of ``seq_eqa_init`` does not roll back. In cycle ``q + 1`` ``eqa_evt_diverge``
+  pulses, ``eqa_sts_rollback_count`` increments at the end of the cycle, the accumulators take
+  the snapshot, every block in flight is dropped, and the error power period, the stable count
+  and the convergence flag restart as after ``seq_eqa_init``. The restored set is loaded in
+  cycle ``q + 2``. The snapshot stays valid.
 
 Without a valid snapshot a high error power does nothing, so the acquisition from the spike
 start is never interrupted. ``cdc_swap_ack`` and ``seq_eqa_init`` make the snapshot invalid in
 the cycle after they are high, and a snapshot due in the cycle of either pulse or the cycle
 after it is not taken, because the old taps match a dispersion setting or a channel that no
-longer holds. Reset clears the count and the snapshot.
+longer holds. Reset clears the count and makes the snapshot invalid.
 
 Polarization singularity
 ------------------------
@@ -307,29 +332,39 @@ At the end of the window ``c = C >> 10`` (each part, arithmetic), ``px = Px >> 1
 ``py = Py >> 10``, and the outputs are singular when ``2 (c_re^2 + c_im^2) > px * py``, which is
 a correlation magnitude above 0.707. A new window then starts.
 
-For a singular window whose last beat was presented in cycle ``E``, ``eqa_evt_sing`` pulses in
-cycle ``E + 8``, ``eqa_sts_sing_count`` increments at the end of that cycle and the Y filters are
-replaced by the orthogonal set built from the X taps ``h = A >> 14`` of that cycle:
+The verdict for a window whose last beat was presented in cycle ``E`` is formed in cycle
+``E + 7``. A flush in any cycle from ``E`` to ``E + 6`` discards it. A singular verdict is also
+dropped, without an event or a count, when ``seq_eqa_init`` is high in cycle ``E + 7`` or a
+period ending in that cycle rolls back. Otherwise ``eqa_evt_sing`` pulses in cycle ``E + 8``,
+``eqa_sts_sing_count`` increments at the end of that cycle and the Y filters are replaced by the
+orthogonal set built from the X taps ``h = A >> 14`` of that cycle:
 
 * ``h_yx[t] = -conj(h_xy[NTAPS - 1 - t])``
 * ``h_yy[t] = conj(h_xx[NTAPS - 1 - t])``
 
-Each new accumulator is ``h * 2^14 + 8192``. The X filters keep their accumulators (a block
-whose update falls in that cycle is dropped), inactive taps stay zero, every block in flight
-is dropped, the error power period, the stable count and
+Each new accumulator is ``h * 2^14 + 8192``. The X filters keep their accumulators, and the
+block that would have loaded in cycle ``E + 9`` is dropped from all four filters. Inactive taps
+stay zero, the flush drops every block in flight, the error power period, the stable count and
 the convergence flag restart as after ``seq_eqa_init``, and the new set is loaded in cycle
-``E + 9``. ``seq_eqa_init`` or a rollback in the same cycle takes precedence and the
-singularity is dropped without a count. ``seq_eqa_init``, a rollback, a singularity and reset
-restart the window.
+``E + 9``. When ``eqa_evt_diverge`` is high in cycle ``E + 7``, the set is built from the restored
+X taps. When ``seq_eqa_init`` is high in cycle ``E + 8``, the event and the count still happen
+but the accumulators take the spike set. A flush in cycle ``f`` restarts the window, which then
+begins with the first beat presented after cycle ``f``.
 
 Reset
 -----
 
 ``rst_n`` sets the accumulators to the spike, clears the history, the entry counters, the
-period, the correlation window, the snapshot, both counts and every valid bit, and restores
-the reset settings. No load pulse is issued, because
-the equalizer resets to the same spike. The first input beat after reset can be accepted in
+period, the correlation window, the snapshot valid bit, both counts and every valid bit, and
+restores the reset settings. No load pulse is issued, because the equalizer resets to the same
+spike. The first input beat after reset can be accepted in
 the first cycle.
+
+The two stores, the per-entry step size and modulation, the snapshot and the pipeline data
+registers have no reset and hold unknown values after it. An entry is read only by the block
+of the beat that wrote it after reset, the snapshot is used only while it is valid and every
+pipeline value is qualified by a reset valid bit, so none of them reaches an output. Every
+output is defined from the first cycle after reset.
 
 Assertions
 ----------

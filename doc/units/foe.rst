@@ -90,7 +90,7 @@ the unit forms with the shared complex multiply, written cmul(a, b, shift, width
     z4 = cmul(z2, z2, 12, 17)
 
 The conjugate is formed in 13 bits, so an input of -2048 does not wrap. A unit-energy QPSK symbol
-gives |z1| = |z2| = |z4| = 4096. At a fixed offset z1 takes nearly the same value for every symbol,
+gives ``abs(z1) = abs(z2) = abs(z4) = 4096``. At a fixed offset z1 takes nearly the same value for every symbol,
 so its rounding error does not average out, and the chain keeps enough fraction bits to hold that
 bias below 0.5 MHz. The sums A = sum of Re z4 and B = sum of Im z4 over the 2N terms are exact in
 36-bit two's complement. Then::
@@ -158,6 +158,11 @@ cycle 34 + clog2(2W) counted from the beat that holds the last symbol of the est
 A ``seq_foe_go`` during an estimate restarts it. The word and the NCO keep running during the
 estimate, because the estimate is taken on the input of the derotator.
 
+An estimate over input that is zero throughout has A = B = 0. The CORDIC then adds every A_i, so
+z = 4,654,801 and the new word is F = 1,163,700 (about +2.13 GHz), a large false offset. The
+estimate counts every valid beat after ``seq_foe_go`` whatever it carries, so the sequencer must
+issue ``seq_foe_go`` only once the equalizer output carries the received signal.
+
 Fine tracking
 -------------
 
@@ -176,10 +181,35 @@ up to pi/4 per 32-symbol window, which bounds the residual offset that fine trac
 120 MHz for every P. The first report after fine
 tracking is enabled, and the first after a coarse estimate, only sets (px, py). A report in cycle c
 changes ``foe_sts_freq`` in cycle c + 2, and beats presented from cycle c + 4 on use the new word.
-A value of 0 in ``ctl_foe_fine_shift`` applies the whole measured offset at once. Because the loop
-delay spans about one report, a shift of 2 or more keeps the loop well damped. Each report carries
-the estimation noise of two windows, so the word jitters by about 2 MHz rms at a shift of 3 with a
-200 kHz linewidth, and a shift of 6 to 8 is the better choice once the coarse error is pulled in.
+Each report moves F by 2^-shift of the offset measured between the last two reports. Because an
+update reaches the carrier phase unit only 6 reports later at P = 8 and 12 reports later at
+P = 16 and above (see the table below), the loop is a first-order loop with a long delay, and the
+gain must stay well below the inverse of that delay:
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - Delay (reports)
+     - Unstable
+     - Stable, underdamped
+     - Well damped
+   * - 8
+     - 6
+     - shift 0 to 2
+     - 3
+     - 4 and more
+   * - 16, 32, 64
+     - 12
+     - shift 0 to 3
+     - 4
+     - 5 and more
+
+At P = 64 the delay is slightly shorter in reports, and a shift of 3 sits at the stability limit
+there, so it is listed as unstable. The reset value of ``ctl_foe_fine_shift`` in the control unit,
+6, is well damped at every P. Each report carries the estimation noise of two windows, so the
+word jitters by about 2 MHz rms at a shift of 3 (P = 8) with a 200 kHz linewidth, and a shift of
+6 to 8 is the better choice once the coarse error is pulled in.
 
 Fine frequency loop delay
 -------------------------
@@ -219,6 +249,10 @@ Status and reset
 ``foe_sts_freq`` shows F. ``foe_sts_coarse_done`` is low after reset, falls in the cycle after
 ``seq_foe_go`` and rises with the new word. The reset clears F, the base phase, the estimator and
 all valid flags, so the first beat after reset is derotated with frequency zero from phase zero.
+The delay lines of the symbols, the index and the lane phases, the arithmetic pipelines and the
+output data registers have no reset. Their contents leave the unit only with a reset valid flag,
+so ``foe_index``, ``foe_phase`` and ``foe_xi`` .. ``foe_yq`` are unknown until the first
+``foe_valid`` after reset, and every other output is defined from the first cycle after reset.
 The latency from ``eq_*`` to ``foe_*`` is 7 cycles and is part of the adaptation loop.
 
 Verification

@@ -165,7 +165,8 @@ lowest lane that is a hit. A check *passes* when the check lane is a hit with th
   The tracker goes to LOCKED if the count has reached ``ctl_fs_lock_n`` and to VERIFY
   otherwise. The rest of that beat is not checked.
 * VERIFY: a passing check increments the good count, going to LOCKED when it reaches
-  ``ctl_fs_lock_n``. A failing check returns to HUNT.
+  ``ctl_fs_lock_n``. A failing check returns to HUNT, and the hits of that beat are not
+  searched again, so the hunt starts with the next beat.
 * LOCKED: a passing check clears the failure count and takes ``k`` from the check lane. A failing
   check increments the failure count, and when it reaches ``ctl_fs_unlock_n`` the tracker
   returns to HUNT. The quadrant is not compared here, because the carrier-phase unit rotates the
@@ -173,7 +174,8 @@ lowest lane that is a hit. A check *passes* when the check lane is a hit with th
 
 Lock thus takes ``ctl_fs_lock_n`` consecutive frames with the training at one position and one
 state, and loss takes ``ctl_fs_unlock_n`` consecutive failed checks. While ``seq_fs_en`` is low
-both trackers stay in HUNT. When the grid is published both trackers set ``k`` to 0.
+both trackers stay in HUNT with both counts cleared, and ``pos`` and the state keep their
+values.
 
 Frame lock (``fs_sts_lock``) holds while both trackers are LOCKED at the same ``pos`` with
 different ``s`` and equal ``c``. When both are LOCKED at different positions,
@@ -208,11 +210,15 @@ and ``seq_fs_en`` is high publishes the grid. With ``L`` the frame just read:
 * ``grid_swap`` = ``s`` of the X tracker, ``grid_conj`` = ``c`` of the X tracker,
 * ``grid_quad_x`` = ``k`` of the X tracker, ``grid_quad_y`` = ``k`` of the Y tracker.
 
-``grid_load`` is high for one cycle and ``grid_valid`` rises in the same cycle, the 7th cycle
-after the cycle in which the beat holding position 800 of frame ``L`` is on the input port
-(``t + 7``). ``fs_sts_frnum_ok`` is set then. The grid is published in the middle of frame ``L``
-so that the carrier-phase unit brings the quadrant in before frame ``L + 1``. This holds when the
-carrier-phase unit applies the loaded quadrant to its output within 3,200 symbols of
+``grid_load`` is high for one cycle and ``grid_valid`` rises in the same cycle, the 7th cycle after
+the cycle in which the beat holding position 800 of frame ``L`` is on the input port (``t + 7``).
+The decision is made in cycle ``t + 6`` from the frame lock, the tracker states and ``seq_fs_en``
+of that cycle. ``fs_sts_frnum_ok`` is set in cycle ``t + 7``, and ``fs_sts_check_fail`` is not
+changed, because the publishing read is not a check. At the end of cycle ``t + 7`` every tracker
+that is LOCKED (with ``seq_fs_en`` high) sets ``k`` to 0, so input beats presented from cycle
+``t + 7`` on are read with ``k = 0``. No other tracker field changes. The grid is published in the middle
+of frame ``L`` so that the carrier-phase unit brings the quadrant in before frame ``L + 1``. This
+holds when the carrier-phase unit applies the loaded quadrant to its output within 3,200 symbols of
 ``grid_load`` (49 cycles at ``P`` = 64). The grid fields stay constant while ``grid_valid`` is
 high.
 
@@ -261,5 +267,9 @@ Reset
 -----
 
 Reset clears the trackers to HUNT, the grid and its fields, the applied swap and conjugation,
-the counters and the history fill count. The symbol history itself is datapath and is masked by
-``NFILL``. The unit accepts a beat in the first cycle after reset.
+the counters and the history fill count. The symbol history, the correlator and reader data
+pipelines and the output data registers have no reset. The history is masked by ``NFILL`` and
+every pipeline value is qualified by a reset valid bit, so stale contents never make a hit or a
+read. ``fs_index`` and ``fs_xi`` .. ``fs_yq`` are unknown until the first ``fs_valid`` after
+reset, and every other output is defined from the first cycle after reset. The unit accepts a
+beat in the first cycle after reset.

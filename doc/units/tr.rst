@@ -307,10 +307,12 @@ kp = 2 (ki = 9) locks faster at P = 8 but drops lock at P = 64, where the
 Lock indicator
 --------------
 
-Each first step classifies e as good (``|e| < 4096``, 1/16 turn) or bad
-(``|e| >= 8192``). The good run counts consecutive good errors (up to 16) and
-the bad run consecutive bad errors (up to 4); an error of the other kind
-clears a run. ``tr_sts_lock`` rises with the error that brings the good run to
+Each first step classifies e as good (``|e| < 4096``, 1/16 turn), bad
+(``|e| >= 8192``) or neither. The good run counts consecutive good errors (up
+to 16) and the bad run consecutive bad errors (up to 4). Every error that is
+not good clears the good run and every error that is not bad clears the bad
+run, so an error with ``4096 <= |e| < 8192`` clears both and leaves the lock
+bit as it is. ``tr_sts_lock`` rises with the error that brings the good run to
 16 and falls with the error that brings the bad run to 4. The step uses the
 lock bit from before the error for the choice of X.
 
@@ -318,8 +320,9 @@ Loop timing
 -----------
 
 For loop block B with last NCO block ``c_end = B*NB + NB - 1``, the first step
-runs in cycle ``c_end + 15`` and the second in cycle ``c_end + 16``, and
-``seq_tr_en`` is sampled in those cycles. The value of u after the loop filter
+runs in cycle ``c_end + 15`` and the second in cycle ``c_end + 16``.
+``seq_tr_en`` is sampled in both cycles, and ``ctl_tr_kp`` and ``ctl_tr_ki``
+in the second. The value of u after the loop filter
 activity of cycle t (update, clear or hold) is the one used by NCO block t,
 both for ``f_t`` and for the step to ``phase_(t+1)``.
 
@@ -418,6 +421,14 @@ cycle after reset). The first beat is output in cycle 11, because the buffer
 holds W symbols only after blocks 0 and 1. The inputs are taken in every cycle
 from cycle 0 on, and the NCO advances in every cycle whether or not
 ``tr_in_valid`` is high.
+
+The input sample registers behind the first stage, the elastic buffer
+entries and the beat data register have no reset. The first input stage is
+reset to zero and the later ones are filled from it before block 0 needs
+them, so block -1 reads as zeros as stated above. A buffer entry is read only
+after a symbol has been written to it. ``tr_xi`` to ``tr_yq`` are unknown until
+the first beat (cycle 11) and then hold the last beat between beats. Every
+other output is defined from cycle 0.
 
 Verification
 ------------
