@@ -92,7 +92,7 @@ module sbr_dmap_chk #(
               lane_error = 1;
               lane_bad   = m;
             end
-            if (qam_d5 && !llr_ok(w[24*p+12+6*c+:6], outer(comp[2*p+c]))) begin
+            if (qam_d5 && !llr_ok(w[24*p+12+6*c+:6], !outer(comp[2*p+c]))) begin
               lane_error = 1;
               lane_bad   = m;
             end

@@ -186,8 +186,8 @@ module sbr_dmap #(
   reg last_d2;
   reg [19:0] gain_x_d2;
   reg [19:0] gain_y_d2;
-  reg [25:0] off_x_d2;
-  reg [25:0] off_y_d2;
+  reg [26:0] minus_off_x_d2;
+  reg [26:0] minus_off_y_d2;
   reg [W*YW-1:0] xi_d2;
   reg [W*YW-1:0] xq_d2;
   reg [W*YW-1:0] yi_d2;
@@ -211,8 +211,8 @@ module sbr_dmap #(
     last_d2 <= last_d1;
     gain_x_d2 <= frame_qam ? cur_gm_x : cur_gq_x;
     gain_y_d2 <= frame_qam ? cur_gm_y : cur_gq_y;
-    off_x_d2 <= cur_off_x;
-    off_y_d2 <= cur_off_y;
+    minus_off_x_d2 <= -{1'b0, cur_off_x};
+    minus_off_y_d2 <= -{1'b0, cur_off_y};
     xi_d2 <= xi_d1;
     xq_d2 <= xq_d1;
     yi_d2 <= yi_d1;
@@ -237,8 +237,8 @@ module sbr_dmap #(
           .qam(qam_d2),
           .gain_x(gain_x_d2),
           .gain_y(gain_y_d2),
-          .offset_x(off_x_d2),
-          .offset_y(off_y_d2),
+          .minus_offset_x(minus_off_x_d2),
+          .minus_offset_y(minus_off_y_d2),
           .slot(lane_slot[48*g+:48]),
           .dist_x(lane_dist_x[19*g+:19]),
           .dist_y(lane_dist_y[19*g+:19])

@@ -12,8 +12,8 @@ module sbr_dmap_lane (
     input qam,
     input [19:0] gain_x,
     input [19:0] gain_y,
-    input [25:0] offset_x,
-    input [25:0] offset_y,
+    input [26:0] minus_offset_x,
+    input [26:0] minus_offset_y,
 
     // three cycles later
     output reg [47:0] slot,
@@ -78,8 +78,8 @@ module sbr_dmap_lane (
   reg [EW-2:0] err_s1[0:3];
   reg used_s1;
   reg qam_s1;
-  reg [25:0] offset_x_s1;
-  reg [25:0] offset_y_s1;
+  reg [26:0] minus_offset_x_s1;
+  reg [26:0] minus_offset_y_s1;
   wire [YW-1:0] comp[0:3];
 
   assign comp[0] = xi;
@@ -104,8 +104,8 @@ module sbr_dmap_lane (
   always @(posedge clk) begin
     used_s1 <= used;
     qam_s1 <= qam;
-    offset_x_s1 <= offset_x;
-    offset_y_s1 <= offset_y;
+    minus_offset_x_s1 <= minus_offset_x;
+    minus_offset_y_s1 <= minus_offset_y;
   end
 
   // piecewise llr values and squared errors
@@ -120,14 +120,19 @@ module sbr_dmap_lane (
   generate
     for (c = 0; c < 4; c = c + 1) begin : g_comp_s2
       wire signed [VW-1:0] z = {{(VW - ZW) {z_s1[c][ZW-1]}}, z_s1[c]};
-      wire signed [VW-1:0] offset = {{(VW - 27) {1'b0}}, (c < 2) ? offset_x_s1 : offset_y_s1, 1'b0};
+      wire [26:0] minus_om = (c < 2) ? minus_offset_x_s1 : minus_offset_y_s1;
+      wire signed [VW-1:0] minus_offset = {{(VW - 28) {minus_om[26]}}, minus_om, 1'b0};
       wire signed [VW-1:0] z2 = {z[VW-2:0], 1'b0};
+      wire signed [VW-1:0] z_folded = z[VW-1] ? ~z : z;
+      wire signed [VW-1:0] level_addend = {minus_offset[VW-1:1], z[VW-1]};
 
       always @(posedge clk) begin
         if (!qam_s1 || !outer_s1[c]) sign_v_s2[c] <= z;
-        else if (neg_s1[c]) sign_v_s2[c] <= z2 + offset;
-        else sign_v_s2[c] <= z2 - offset;
-        level_v_s2[c] <= z[VW-1] ? offset + z : offset - z;
+        else if (neg_s1[c]) sign_v_s2[c] <= z2 - minus_offset;
+        else sign_v_s2[c] <= z2 + minus_offset;
+        // |z| - 2 Om in one adder: ~z is -z - 1, and the missing 1 fills the free lsb of the
+        // even offset
+        level_v_s2[c] <= z_folded + level_addend;
         sq_s2[c] <= err_s1[c] * err_s1[c];
       end
     end
@@ -143,12 +148,12 @@ module sbr_dmap_lane (
   // round, saturate and pack
   wire [5:0] llr_b0_x = llr_round(sign_v_s2[0], neg_s2[0]);
   wire [5:0] llr_b1_x = llr_round(sign_v_s2[1], neg_s2[1]);
-  wire [5:0] llr_b2_x = llr_round(level_v_s2[0], outer_s2[0]);
-  wire [5:0] llr_b3_x = llr_round(level_v_s2[1], outer_s2[1]);
+  wire [5:0] llr_b2_x = llr_round(level_v_s2[0], !outer_s2[0]);
+  wire [5:0] llr_b3_x = llr_round(level_v_s2[1], !outer_s2[1]);
   wire [5:0] llr_b0_y = llr_round(sign_v_s2[2], neg_s2[2]);
   wire [5:0] llr_b1_y = llr_round(sign_v_s2[3], neg_s2[3]);
-  wire [5:0] llr_b2_y = llr_round(level_v_s2[2], outer_s2[2]);
-  wire [5:0] llr_b3_y = llr_round(level_v_s2[3], outer_s2[3]);
+  wire [5:0] llr_b2_y = llr_round(level_v_s2[2], !outer_s2[2]);
+  wire [5:0] llr_b3_y = llr_round(level_v_s2[3], !outer_s2[3]);
 
   always @(posedge clk) begin
     if (!used_s2) slot <= 48'd0;

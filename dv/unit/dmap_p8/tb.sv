@@ -133,11 +133,36 @@ module tb;
       else u = 2 * z + 2 * g.om;
       r[6*c+:6] = finish_llr(u, v < 0);
       if (qam) begin
-        u = 2 * g.om - ((z < 0) ? -z : z);
-        r[12+6*c+:6] = finish_llr(u, (v > 324 || v < -324));
+        u = ((z < 0) ? -z : z) - 2 * g.om;
+        r[12+6*c+:6] = finish_llr(u, (v <= 324 && v >= -324));
       end
     end
     return r;
+  endfunction
+
+  // the model's llr signs against the transmitter's symbol maps
+  function automatic void check_maps();
+    gains_t g;
+    bit [3:0] b;
+    bit [23:0] r;
+    int vi;
+    int vq;
+    g = gains_of(NVAR_DEFAULT);
+    for (int k = 0; k < 16; k++) begin
+      b  = 4'(k);
+      vi = (1 - 2 * b[0]) * (3 - 2 * b[2]) * 162;
+      vq = (1 - 2 * b[1]) * (3 - 2 * b[3]) * 162;
+      r  = llr_pol(vi, vq, 1'b1, g);
+      if ({r[23], r[17], r[11], r[5]} !== b)
+        $fatal(1, "16qam map: bits %b point (%0d, %0d) llrs %h", b, vi, vq, r);
+      if (k < 4) begin
+        vi = (1 - 2 * b[0]) * 362;
+        vq = (1 - 2 * b[1]) * 362;
+        r  = llr_pol(vi, vq, 1'b0, g);
+        if ({r[11], r[5]} !== b[1:0] || r[23:12] !== 12'd0)
+          $fatal(1, "qpsk map: bits %b point (%0d, %0d) llrs %h", b[1:0], vi, vq, r);
+      end
+    end
   endfunction
 
   // model state
@@ -456,6 +481,7 @@ module tb;
 
   initial begin
     void'($urandom(7));
+    check_maps();
     cycle = 0;
     credit = 0;
     gap_left = 0;
