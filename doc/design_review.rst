@@ -1,0 +1,165 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it and read only the
+requirements and the plan. A second review of the plan followed. Each row gives a failing case that
+was shown against the plan, its severity, the change made or the reason for none, and the test or run
+that covers it in this repository. "Not yet covered" means that no test exists yet, and such rows
+also appear in the known-issues list of the README.
+
+Architecture review
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - The carrier-phase unit checked pilots against the plain pilot sequence while only frame sync
+       knew swap, conjugation and quadrant. A quadrant error of pi/2 was corrected twice, and on a
+       swapped or conjugated link the pilot check was random.
+     - serious
+     - Frame sync publishes swap, conjugation and quadrant with the grid. The carrier-phase unit
+       owns the quadrant and compares pilots mapped through swap and conjugation. Frame sync applies
+       swap and conjugation only.
+     - ``fs_p8``, ``fs_p16`` (every swap, conjugation and quadrant case, with the carrier-phase rule applied), ``cpr_p8`` (quadrant load, swapped and conjugated link). A top-level run on an ambiguous link is not yet covered.
+   * - A2
+     - A modulation switch could not be tied to a frame because frames carried no number and the
+       receiver's count restarted at relock.
+     - serious
+     - Pilots carry the 16-bit transmitter frame number with a CRC-8. Commits name transmitter frame
+       numbers and survive relock.
+     - ``ctl_p8`` (commits held across grid loss and re-sent), ``fs_p8`` (frame-number read and check)
+   * - A3
+     - Frame numbers taken from the 32-bit symbol index wrap after 2^20 frames while the status count
+       does not, so a commit could hang or apply early.
+     - serious
+     - Frame numbers are 16-bit serial numbers compared modulo 2^16. A commit may name a frame at most
+       2^15 - 1 frames ahead.
+     - ``ctl_p8`` (commits 2^15 or more ahead), ``ctl_p64`` (40,000-frame outage across the 16-bit wrap)
+   * - A4
+     - A soft-reset bit that closed the register port could never be cleared, and the pending commit
+       was lost.
+     - serious
+     - The soft reset clears itself and spares the register file. Pending commits are held in the
+       control unit and sent again.
+     - ``ctl_p8`` (soft reset in traffic, access in the first cycle after it)
+   * - A5
+     - A slip declared on one pilot gives about 2.5 false slips per frame per polarization at the QPSK
+       operating point (Es/N0 7.3 dB).
+     - serious
+     - A slip needs at least three consecutive agreeing pilots. The correction is applied
+       retroactively after the point where decisions leave for adaptation.
+     - ``cpr_p8``, ``cpr_p64`` (slips confirmed after 3 and 5 pilots and corrected retroactively). The false-slip rate at the QPSK operating point is not yet measured.
+   * - A6
+     - A dispersion change made in one bank swap leaves strong ISI, can exceed the equalizer span and
+       can slip the timing loop. Rollback then restores taps matched to the old bank.
+     - serious
+     - Setting changes are stepped with a bounded step and a minimum spacing, one swap per step. A
+       swap invalidates older snapshots.
+     - ``cdg_p8`` (bounded steps and spacing). Snapshot invalidation by a swap is specified in the adaptation unit but not yet covered by a test.
+   * - A7
+     - Two commits sharing one pending set switch the demapper early and corrupt about 20,000 symbols
+       per polarization.
+     - serious
+     - One commit may be outstanding. A second gets SLVERR and changes nothing.
+     - ``ctl_p8`` (second commit gets SLVERR and changes nothing)
+   * - A8
+     - Loops tested only at P = 8 span eight times fewer symbols per cycle of delay than at P = 64,
+       where the timing loop needs far longer to pull in.
+     - serious
+     - Loop delays are given in cycles and symbols for each P. Targets 2 and 4 and loop stability
+       also run on a P = 64 build.
+     - Loop delays are stated per P in the unit documents. ``cpr_p64`` and ``ctl_p64`` run in CI. Targets 2 and 4 at P = 64 are not yet run.
+   * - A9
+     - A layout piece of one lane does not fit under 40,000 cells, and an FFT has no lane slice.
+     - serious
+     - Layout pieces are one butterfly filter of one lane, one FFT stage or one group of bin
+       multipliers, and the remainder, from one config and SDC.
+     - Not yet run (no layout in this release)
+   * - A10
+     - Bottom-up synthesis with black-box children leaves paths through unregistered child ports
+       untimed, and a multiply followed by a wide add fits no 2.083 ns stage.
+     - serious
+     - A multiply stage holds no wide add. Each parent is timed against timing models of its
+       children.
+     - Multiply stages hold no wide add by design rule. Timing against child models is not yet run (``doc/implementation.rst``).
+   * - A11
+     - A fourth-power estimate over 2^13 16QAM symbols has about 64 MHz rms error, and 6% of
+       acquisitions start outside the carrier-phase capture range.
+     - moderate
+     - The coarse step gets 2^16 symbols, within both acquisition limits.
+     - ``foe_p8`` (16QAM coarse estimate over 2^16 symbols, error under 50 MHz)
+   * - A12
+     - The 4,096-bit RAM rule would have put the elastic buffer and the dispersion banks, which are
+       accessed many words a cycle, behind one-word RAMs.
+     - moderate
+     - The wrapper rule covers arrays accessed one word per port per cycle. The others are register
+       arrays.
+     - ``tr_p8`` (elastic buffer), ``cdc_p8`` (coefficient banks), both register arrays
+   * - A13
+     - The output rate ignored the partly filled last beat of each frame.
+     - moderate
+     - The port rate is 0.969 beats per cycle at P = 64.
+     - ``dmap_p8`` (last beat of each frame partly filled, slot count and TLAST)
+   * - A14
+     - An LLR sign invariant over every port field fires on the zero fields of QPSK slots and on
+       empty slots.
+     - moderate
+     - The invariant covers used LLRs in filled slots. Unused fields and empty slots are zero.
+     - ``dmap_p8`` with the bound checker ``sbr_dmap_chk`` (used LLRs only)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - A setting needed to regain lock (a longer equalizer after a dispersion increase, a better step
+       size, or anything after power-on) could only be committed for a frame, and frames only exist
+       after lock, so acquisition looped for ever.
+     - serious
+     - While there is no frame grid, an immediate commit replaces any pending one, loads every unit
+       at once and restarts acquisition.
+     - ``ctl_p8`` (immediate commit without a grid accepted, loaded through ``cmt_now``, acquisition restarted, refused with a grid)
+   * - B2
+     - In 16QAM the QPSK-amplitude training and pilots fit the (3, 1) points after a rotation of
+       +-26.6 degrees, so neighbouring phase-search windows pick different branches and unwrap into
+       a slip in about half the frames.
+     - serious
+     - In 16QAM frames training and pilots are sent on the outer corners of the grid, where the
+       16QAM search has its minimum at the true phase.
+     - Frame format change. ``cpr_p8`` runs 16QAM frames with corner pilots. The zero-slip target at the top level is not yet covered.
+   * - B3
+     - With differential group delay the two equalizer outputs can converge to different symbol
+       delays, and one frame start cannot describe both polarizations.
+     - serious
+     - Frame sync finds the training on each polarization separately. Aligning the two outputs
+       before the grid is published is not built yet.
+     - ``fs_p8`` (a 3-symbol skew is detected, reported and keeps the grid down). The alignment is still open.
+   * - B4
+     - Campus feeds uncompensated dispersion to the clock-tone detector. With a roll-off of 0.2 the
+       tone vanishes near 992 ps/nm, inside the required range.
+     - serious
+     - Campus forms the tone from sample pairs separated by a lag matched to the configured
+       dispersion. Not built yet, because campus timing recovery is later work.
+     - Not built yet (campus timing recovery uses the plain detector)
+   * - B5
+     - A commit whose frame passes during a long outage looks up to 2^15 frames ahead after relock,
+       so it waits milliseconds more and no late interrupt is raised.
+     - serious
+     - While the grid is lost the control unit counts elapsed frames from the core clock, marks an
+       overdue commit and applies it late on relock.
+     - ``ctl_p8``, ``ctl_p64`` (overdue commit after an outage applied late on relock)

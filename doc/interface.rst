@@ -1,0 +1,140 @@
+Interface
+=========
+
+Sambar-DSP has one clock, one asynchronous active-low reset, four ADC lanes in, an AXI4-Lite
+register port and an AXI4-Stream LLR port out. Everything in this document is observable at those
+ports. The unit documents under ``doc/units/`` specify the algorithms behind them bit-exactly.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Meaning
+   * - ``P``
+     - 8, 16, 32, 64
+     - Symbols per polarization per cycle on the ADC side. The shipped builds use 8 and 64.
+   * - ``VARIANT``
+     - 0 (metro), 1 (campus)
+     - Metro contains bulk dispersion compensation and a 15-tap equalizer. Campus omits the
+       compensator and has a 31-tap equalizer.
+
+After the interpolator every stream carries ``W = P + 1`` symbols per beat. The shipped builds have
+one file list each: ``rtl/sbr_metro_p8.f``, ``rtl/sbr_metro_p64.f``, ``rtl/sbr_campus_p8.f`` and
+``rtl/sbr_campus_p64.f``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 480 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low, released synchronously inside the block
+   * - ``adc_xi``, ``adc_xq``, ``adc_yi``, ``adc_yq``
+     - in
+     - 16P
+     - 2P two's-complement 8-bit samples per lane per cycle, sample k at bits [8k+7:8k], sample 0
+       the earliest
+   * - ``adc_valid``
+     - in
+     - 1
+     - The four lanes hold samples this cycle. A cycle with ``adc_valid`` low is processed as zero
+       samples and counted.
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - 
+     - 
+     - AXI4-Lite slave, 12-bit address, 32-bit data, ``AWPROT`` and ``ARPROT`` ignored
+   * - ``m_axis_tdata``
+     - out
+     - 48P
+     - LLR slots, see below
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - Beat valid. There is no ``TREADY``, so the sink must take every beat.
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last beat of a frame
+   * - ``m_axis_tuser``
+     - out
+     - 10
+     - Bit 0 first beat of a frame, bit 1 modulation of the frame (0 QPSK, 1 16QAM), bits 9:2
+       number of filled slots
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, the OR of the enabled interrupt status bits
+
+ADC samples are at two samples per symbol, 61.44 GS/s at the nominal rate, so one cycle carries P
+symbols per polarization. The transmitter's clock may be up to 200 ppm off the block's clock.
+
+LLR port
+--------
+
+A beat carries P symbol slots. Slot s occupies bits [48s+47:48s] and holds four 6-bit two's-complement
+LLRs per polarization.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits within slot
+     - Content
+   * - [6k+5:6k], k = 0..3
+     - X polarization LLR of bit b_k
+   * - [24+6k+5:24+6k], k = 0..3
+     - Y polarization LLR of bit b_k
+
+A positive LLR means that bit 0 is more likely. Bits b0 to b3 are those of the symbol maps in the
+frame format. QPSK fills b0 and b1 and leaves b2 and b3 zero. Empty slots are zero. A used LLR is never
+zero and its sign always matches the hard decision on the same symbol.
+
+Only data symbols leave the port, in transmission order. Training and pilots are removed. The 3,906
+data symbols of a frame start a new beat, so a frame takes ceil(3906 / P) beats and its last beat holds
+3906 mod P symbols when that is not zero (489 beats with 2 symbols in the last at P = 8, 62 beats with
+2 in the last at P = 64). The first beat of a frame has ``m_axis_tuser[0]`` set and its last beat has
+``m_axis_tlast`` set. Output flows only while the receiver holds frame lock, and it starts and stops at
+frame boundaries, so the port never carries a partial frame. At the fastest symbol rate the port
+carries up to 0.969 beats per cycle at P = 64.
+
+Frame format
+------------
+
+The frame format, symbol maps, known sequences and frame-number code are in :doc:`frame`.
+
+Registers
+---------
+
+.. include:: registers.rst
+   :start-line: 3
+
+Resets
+------
+
+``rst_n`` resets the whole block. It is asserted asynchronously and released through a two-stage
+synchronizer, so the block leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises.
+While it is asserted, and until that edge, the AXI4-Lite port holds every ready low and accepts
+nothing, ADC samples are discarded and ``m_axis_tvalid`` is low.
+
+The datapath soft reset is a self-clearing bit of the control register. It holds every unit except
+the register file in reset for a fixed number of cycles, given with the register. The AXI4-Lite port
+stays open during it, and status fields of units in reset read their reset values. Configuration,
+shadow registers and a pending commit are kept. When the soft reset ends, the control unit loads the
+active traffic settings into the units again and acquisition restarts.
+
+The first cycle in which each port accepts a transfer after each reset is given in the control unit
+document (:doc:`units/ctl`).
