@@ -243,8 +243,9 @@ Loop filter
 
 The loop filter keeps an unwrapped phase error X (signed, 2^-16 turn, range
 [-65536, 65536]), an integrator I and an output u (both signed 24-bit in units
-of 2^-32 input sample per interpolant), the lock bit and two run counters. All
-are 0 after reset. It runs once per loop block, in two steps.
+of 2^-32 input sample per interpolant), the lock bit and the error sum A of the
+lock indicator. All except A are 0 after reset. It runs once per loop block, in
+two steps.
 
 The first step takes the phase error e of the loop block:
 
@@ -257,7 +258,7 @@ While the loop is not locked, X follows the tone through whole turns, so a
 frequency offset during pull-in drives the integrator steadily instead of
 through a sawtooth. Without it, a start half a symbol off at P = 64 can make
 the loop run away to a false frequency. Once locked, X is the wrapped error and
-a noise burst cannot move the timing by a whole symbol. The lock counters are
+a noise burst cannot move the timing by a whole symbol. The lock indicator is
 updated in the same step (see Lock indicator).
 
 The second step, one cycle later, is the proportional-integral update:
@@ -271,8 +272,8 @@ The second step, one cycle later, is the proportional-integral update:
    I   = sat(I + inc,       -2^22, 2^22 - 1)
 
 Both right-hand sides use the integrator before the update. In any cycle in
-which ``seq_tr_en`` is low, X, I, u, the lock bit and the run counters are set
-to zero, and a step falling in that cycle is dropped (a dropped first step
+which ``seq_tr_en`` is low, X, I, u and the lock bit are set to zero and A to
+262,144, and a step falling in that cycle is dropped (a dropped first step
 also drops its second step). The NCO then runs at the nominal spacing.
 ``tr_sts_freq`` is I. At lock ``-I * 2^-32`` is the offset of the symbol clock
 from the nominal rate of two input samples per symbol (positive when the input
@@ -280,41 +281,132 @@ carries more than P symbols per cycle), so +200 ppm reads about -859,000.
 
 The recommended gains are ``ctl_tr_kp = 3`` and ``ctl_tr_ki = 9``, a
 proportional gain of 2^5 and an integral gain of 2^-1 in units of 2^-32 per
-2^-16 turn per loop block. They were chosen with the C++ reference model on
-root-raised-cosine QPSK (roll-off 0.2, about 25 dB SNR), over start phases of
-0, 1/4, 1/2 and 3/4 symbol and offsets of +200, -200 and 0 ppm:
+2^-16 turn per loop block (damping about 0.7). They were chosen with the C++
+reference model on root-raised-cosine DP-QPSK (roll-off 0.2) with an 8-bit
+ADC at a lane rms of 32 codes, over start phases of 0, 1/4, 1/2 and 3/4 symbol
+and offsets of +200, -200 and 0 ppm. The table gives the symbols from reset to
+the rise of ``tr_sts_lock``, with one noise seed per case at 25 dB and six at
+7.3 dB (72 runs per P). Es/N0 is per polarization.
 
 .. list-table::
    :header-rows: 1
 
    * - P
-     - slowest lock (symbols)
-     - lock drops after lock
+     - Es/N0 (dB)
+     - median
+     - 90th percentile
+     - slowest
+     - runs over 2^14 symbols
    * - 8
-     - 12,528
-     - none
+     - 25
+     - 8,048
+     - 10,544
+     - 11,504
+     - 0
    * - 16
-     - 12,384
-     - none
+     - 25
+     - 8,032
+     - 10,528
+     - 11,360
+     - 0
    * - 64
-     - 10,688
-     - none
+     - 25
+     - 8,512
+     - 9,856
+     - 10,304
+     - 0
+   * - 8
+     - 7.3
+     - 8,368
+     - 11,504
+     - 16,624
+     - 1
+   * - 16
+     - 7.3
+     - 8,224
+     - 11,232
+     - 16,672
+     - 1
+   * - 64
+     - 7.3
+     - 8,640
+     - 10,624
+     - 21,440
+     - 2
 
-kp = 2 (ki = 9) locks faster at P = 8 but drops lock at P = 64, where the
-16-cycle delay is 1,024 symbols. ki = 10 is stable everywhere but needs up to
-20,000 symbols.
+No run lost lock once it had locked. The runs over 2^14 symbols all start
+half a symbol (or 3/4 symbol at 0 ppm) off, where the tone sits at the unstable
+point of the detector and noise decides the direction of the first slip. At
+5 dB (36 runs per P) the median lock is still about 10,500 symbols, but 6 to
+11 runs need more than 2^14 symbols, and at P = 64 six runs lost lock once
+through a cycle slip, so 5 dB is outside the operating range of these gains.
+
+kp = 2 (ki = 9) pulls in faster at P = 8 but drops lock at P = 64, where the
+16-cycle delay is 1,024 symbols, and raises the jitter at 7.3 dB. ki = 10 and
+ki = 8 (kp = 3) are slower in the worst case at 7.3 dB.
 
 Lock indicator
 --------------
 
-Each first step classifies e as good (``|e| < 4096``, 1/16 turn), bad
-(``|e| >= 8192``) or neither. The good run counts consecutive good errors (up
-to 16) and the bad run consecutive bad errors (up to 4). Every error that is
-not good clears the good run and every error that is not bad clears the bad
-run, so an error with ``4096 <= |e| < 8192`` clears both and leaves the lock
-bit as it is. ``tr_sts_lock`` rises with the error that brings the good run to
-16 and falls with the error that brings the bad run to 4. The step uses the
-lock bit from before the error for the choice of X.
+The lock indicator compares a running mean of the error magnitude with two
+fixed thresholds. Each first step forms the magnitude
+
+::
+
+   m = e           if e >= 0
+   m = -1 - e      if e < 0           (0 to 32767)
+   A = A - floor(A / 16) + m          (unsigned, 19 bits)
+
+so that A is about 16 times the mean of ``|e|`` over the last 16 loop blocks
+(1,024 symbols). A never exceeds 2^19 - 1 and is 262,144 after reset and while
+``seq_tr_en`` is low, which is 16 times the mean magnitude of an error spread
+evenly over the turn. ``tr_sts_lock`` rises with the error whose new A is below
+98,304 (a mean of 6,144, 0.094 turn) and falls with the error whose new A is
+196,608 or more (a mean of 12,288, 0.1875 turn). Otherwise it keeps its value.
+The step uses the lock bit from before the error for the choice of X.
+
+The thresholds follow from the tone phase error of a loop block, measured with
+the reference model on DP-QPSK with the loop locked (and with noise alone for
+the unlocked case):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - rms of e
+     - mean of ``|e|``
+     - A / 16, mean
+     - A / 16, standard deviation
+     - A / 16, extremes seen
+   * - 7.3
+     - 5,720
+     - 3,740
+     - 3,616
+     - 703
+     - highest 6,728
+   * - 5
+     - 8,330
+     - 5,540
+     - 5,357
+     - 1,038
+     - highest 9,225
+   * - noise alone
+     - 19,300
+     - 16,380
+     - 16,385
+     - 1,907
+     - lowest 9,333
+
+The error statistics at P = 8 and P = 64 agree within 2%, and the A columns
+are for P = 8. A rule that counts consecutive small errors would rarely fire at
+7.3 dB, where only 69% of the errors are inside 1/16 turn.
+
+While the loop pulls in, the lock bit can rise before the integrator has
+settled, because a slowly turning tone also gives small errors for a while. At
++-200 ppm the integrator was within 21 ppm (P = 8 and 16) and 40 ppm (P = 64)
+of the offset when the lock bit rose. After a start half a symbol off at 0 ppm
+it can still be up to about 80 ppm away, and the loop then settles without a
+cycle slip.
 
 Loop timing
 -----------
@@ -414,9 +506,9 @@ Latency and pipeline
 Reset
 -----
 
-``rst_n`` clears the NCO phase, the loop filter, the lock state, the tone
+``rst_n`` clears the NCO phase, the loop filter, the lock bit, the tone
 accumulators, the elastic buffer fill, the pipeline valid flags and the index
-counter. Beats restart at index 0 with the samples of input block 0 (the first
+counter, and sets A to 262,144. Beats restart at index 0 with the samples of input block 0 (the first
 cycle after reset). The first beat is output in cycle 11, because the buffer
 holds W symbols only after blocks 0 and 1. The inputs are taken in every cycle
 from cycle 0 on, and the NCO advances in every cycle whether or not
@@ -438,20 +530,26 @@ polarizations, about 24 dB SNR per sample) sampled at two samples per symbol
 with a sampling offset, and compare in every cycle ``tr_valid``, every beat
 (index and all samples), ``tr_tone_valid`` and ``tr_tone_mag``,
 ``tr_sts_lock`` and ``tr_sts_freq`` against a C++ model written from this
-section. Each test runs five phases, each started by a reset in mid-traffic:
-+200 ppm, the loop held by ``seq_tr_en`` for 100 cycles and released, -200 ppm,
-0 ppm with kp = 2 and ki = 8 followed by 2% of input cycles with
-``tr_in_valid`` low, and +150 ppm with a second reset during pull-in. Every
-phase must reach lock within 2^14 symbols and keep it, read the offset from
-``tr_sts_freq`` within 25 ppm, show P + 1 blocks at a positive offset and
-P - 1 blocks at a negative one, and show no block of the opposite kind while
-locked.
+section. Each test runs nine phases, and every phase except the second starts
+with a reset in mid-traffic. The first five are +200 ppm, the loop held by
+``seq_tr_en`` for 100 cycles and released, -200 ppm, 0 ppm with kp = 2 and
+ki = 8 followed by 2% of input cycles with ``tr_in_valid`` low, and +150 ppm
+with a second reset during pull-in. Three more phases run at the DP-QPSK
+operating point (Es/N0 of 7.3 dB per polarization, 8-bit ADC codes at a lane
+rms of 32 codes) at 0, +200 and -200 ppm. Each of these eight phases must reach
+lock within 2^14 symbols and keep it, read the offset from ``tr_sts_freq`` within 25 ppm, show P + 1 blocks at a positive
+offset and P - 1 blocks at a negative one, and show no block of the opposite
+kind while locked. At +-200 ppm and 7.3 dB the offset read at the rise of the
+lock bit must be within 40 ppm. A last phase feeds noise alone (Es/N0 of
+-60 dB) for 2^15 symbols, and the lock bit must stay low.
 
 The bound checker ``sbr_tr_chk`` asserts that every block holds P - 1 to
 P + 1 symbols, that every NCO symbol reaches the elastic buffer, that the fill
 equals the symbols written less those emitted, that the buffer neither
-overflows nor underflows, that a beat follows every output decision, and that
-``tr_index`` advances by exactly W per beat.
+overflows nor underflows, that a beat follows every output decision, that
+``tr_index`` advances by exactly W per beat, that the lock bit rises only with A
+below 98,304 and falls only with A of 196,608 or more, and that A is 262,144
+with the lock bit low after a cycle with ``seq_tr_en`` low.
 
 .. list-table::
    :header-rows: 1
@@ -459,18 +557,22 @@ overflows nor underflows, that a beat follows every output decision, and that
    * - Test
      - P
      - lock (symbols) at +200, +200 after hold, -200, 0, +150 ppm
+     - lock (symbols) at 7.3 dB, 0, +200, -200 ppm
      - Result
    * - ``tr_p8``
      - 8
-     - 8,568 / 9,616 / 10,744 / 2,360 / 8,440
+     - 7,800 / 8,720 / 10,040 / 1,976 / 7,608
+     - 3,128 / 8,248 / 11,704
      - passes
    * - ``tr_p16``
      - 16
-     - 8,560 / 7,904 / 11,376 / 2,480 / 6,768
+     - 7,728 / 7,392 / 10,544 / 2,160 / 6,192
+     - 13,808 / 8,560 / 7,792
      - passes
    * - same testbench, outside CI
      - 64
-     - 7,040 / 8,192 / 9,088 / 15,936 / 8,960
+     - 6,912 / 7,424 / 8,768 / 7,936 / 8,704
+     - 9,280 / 9,408 / 11,648
      - passes
 
 The P = 64 build takes about 4.5 minutes, so it is not part of the unit test

@@ -11,12 +11,18 @@ module sbr_tr_chk #(
     input logic [7:0] eb_write_count,
     input logic eb_emit,
     input logic tr_valid,
-    input logic [31:0] tr_index
+    input logic [31:0] tr_index,
+    input logic seq_tr_en,
+    input logic tr_sts_lock,
+    input logic [18:0] lock_sum
 );
 
   localparam int W = P + 1;
   localparam int DEPTH = 2 * W - 1;
   localparam int NCO_TO_EB = 4;
+  localparam int LOCK_ON = 98304;
+  localparam int LOCK_OFF = 196608;
+  localparam int SUM_START = 262144;
 
   // running symbol counts
   longint nco_symbols;
@@ -74,6 +80,16 @@ module sbr_tr_chk #(
   a_index :
   assert property (@(posedge clk) disable iff (!rst_n) tr_valid |-> tr_index == 32'(beats * W));
 
+  // lock follows the error sum thresholds
+  a_lock_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(tr_sts_lock) |-> int'(lock_sum) < LOCK_ON);
+
+  a_lock_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(tr_sts_lock) |-> int'(lock_sum) >= LOCK_OFF);
+
+  a_sum_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_tr_en |=> int'(lock_sum) == SUM_START && !tr_sts_lock);
+
 endmodule
 
 bind sbr_tr sbr_tr_chk #(
@@ -89,5 +105,8 @@ bind sbr_tr sbr_tr_chk #(
     .eb_write_count(eb_write_count),
     .eb_emit       (eb_emit),
     .tr_valid      (tr_valid),
-    .tr_index      (tr_index)
+    .tr_index      (tr_index),
+    .seq_tr_en     (seq_tr_en),
+    .tr_sts_lock   (tr_sts_lock),
+    .lock_sum      (u_lf.err_sum)
 );

@@ -25,46 +25,47 @@ module sbr_tr_lf (
   localparam signed [EW:0] TURN_LO = -19'sd65536;
   localparam signed [SUMW-1:0] LIMIT_HI = (28'sd1 <<< 22) - 28'sd1;
   localparam signed [SUMW-1:0] LIMIT_LO = -(28'sd1 <<< 22);
-  localparam signed [15:0] GOOD_LIMIT = 16'sd4096;
-  localparam signed [15:0] BAD_LIMIT = 16'sd8192;
-  localparam [4:0] GOOD_RUN = 5'd16;
-  localparam [2:0] BAD_RUN = 3'd4;
+  localparam ESUMW = 19;
+  localparam SUM_SHIFT = 4;
+  localparam [ESUMW-1:0] SUM_START = 19'd262144;
+  localparam [ESUMW-1:0] LOCK_ON = 19'd98304;
+  localparam [ESUMW-1:0] LOCK_OFF = 19'd196608;
 
   // unwrap while unlocked, so that pull-in sees no sawtooth
   reg signed [EW-1:0] ext;
   reg ext_valid;
-  reg [4:0] good_run;
-  reg [2:0] bad_run;
+  reg [ESUMW-1:0] err_sum;
   reg lock_r;
 
   wire [15:0] wrap_diff = err - ext[15:0];
   wire signed [EW:0] ext_sum = {ext[EW-1], ext} + {{(EW - 15) {wrap_diff[15]}}, wrap_diff};
   wire signed [EW:0] ext_sat = (ext_sum > TURN_HI) ? TURN_HI : (ext_sum < TURN_LO) ? TURN_LO : ext_sum;
-  wire good = (err < GOOD_LIMIT) && (err > -GOOD_LIMIT);
-  wire bad = (err >= BAD_LIMIT) || (err <= -BAD_LIMIT);
+
+  // leaky sum of the error magnitude, sixteen times its mean. the magnitude is
+  // taken as a ones' complement, so that -32768 still fits 15 bits.
+  wire [14:0] err_mag = err[15] ? ~err[14:0] : err[14:0];
+  wire [ESUMW-1:0] err_mag_ext = {{(ESUMW - 15) {1'b0}}, err_mag};
+  wire [ESUMW-1:0] err_sum_next = err_sum - (err_sum >> SUM_SHIFT) + err_mag_ext;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ext <= {EW{1'b0}};
       ext_valid <= 1'b0;
-      good_run <= 5'd0;
-      bad_run <= 3'd0;
+      err_sum <= SUM_START;
       lock_r <= 1'b0;
     end else if (!enable) begin
       ext <= {EW{1'b0}};
       ext_valid <= 1'b0;
-      good_run <= 5'd0;
-      bad_run <= 3'd0;
+      err_sum <= SUM_START;
       lock_r <= 1'b0;
     end else begin
       ext_valid <= err_valid;
       if (err_valid) begin
         ext <= lock_r ? {{(EW - 16) {err[15]}}, err} : ext_sat[EW-1:0];
-        good_run <= !good ? 5'd0 : (good_run == GOOD_RUN) ? good_run : good_run + 1'b1;
-        bad_run <= !bad ? 3'd0 : (bad_run == BAD_RUN) ? bad_run : bad_run + 1'b1;
-        if (!lock_r && good && good_run == GOOD_RUN - 1'b1) begin
+        err_sum <= err_sum_next;
+        if (!lock_r && err_sum_next < LOCK_ON) begin
           lock_r <= 1'b1;
-        end else if (lock_r && bad && bad_run == BAD_RUN - 1'b1) begin
+        end else if (lock_r && err_sum_next >= LOCK_OFF) begin
           lock_r <= 1'b0;
         end
       end

@@ -20,6 +20,7 @@ module tb;
   import "DPI-C" function int tr_model_freq();
   import "DPI-C" function void tr_source_init(input real ppm, input real start, input int seed, input real amp,
                                               input real noise);
+  import "DPI-C" function void tr_source_init_snr(input real ppm, input real start, input int seed, input real esn0_db);
   import "DPI-C" function int tr_source_sample(input longint n, input int comp);
 
   logic clk = 1'b0;
@@ -73,6 +74,7 @@ module tb;
   int tones = 0;
   int lock_cycle = -1;
   int lock_drops = 0;
+  int lock_freq = 0;
   int block_hist[3];
   int locked_hist[3];
   int gap_percent = 0;
@@ -111,7 +113,10 @@ module tb;
     if (tr_tone_valid) tones++;
     if (int'(tr_sts_lock) != tr_model_lock()) fail("tr_sts_lock", tr_model_lock(), tr_sts_lock);
     if (int'($signed(tr_sts_freq)) != tr_model_freq()) fail("tr_sts_freq", tr_model_freq(), $signed(tr_sts_freq));
-    if (tr_sts_lock && lock_cycle < 0) lock_cycle = cycle;
+    if (tr_sts_lock && lock_cycle < 0) begin
+      lock_cycle = cycle;
+      lock_freq  = int'($signed(tr_sts_freq));
+    end
     if (!tr_sts_lock && lock_cycle >= 0) lock_drops++;
   endtask
 
@@ -184,6 +189,15 @@ module tb;
     if (ppm < -100.0 && locked_hist[2] != 0) $fatal(1, "%s: P + 1 block in lock at a negative offset", name);
   endtask
 
+  // low snr: the offset read at the first lock must already be close
+  task automatic expect_low_snr_lock(input string name, input real ppm);
+    real at_lock;
+    at_lock = -real'(lock_freq) * 1.0e6 / 4294967296.0;
+    $display("%s: offset at lock %.1f ppm", name, at_lock);
+    if (ppm != 0.0 && (at_lock < ppm - 40.0 || at_lock > ppm + 40.0)) $fatal(1, "%s: lock during pull-in", name);
+    expect_lock(name, ppm);
+  endtask
+
   int run_cycles;
 
   initial begin
@@ -239,6 +253,31 @@ module tb;
     apply_reset(5);
     repeat (run_cycles) tick();
     expect_lock("+150 ppm", 150.0);
+
+    // dp-qpsk operating point, 7.3 db es/n0 per polarization, 8-bit adc
+    tr_source_init_snr(0.0, 0.3, 21, 7.3);
+    apply_reset(2);
+    repeat (run_cycles) tick();
+    expect_low_snr_lock("7.3 dB 0 ppm", 0.0);
+
+    tr_source_init_snr(200.0, 0.6, 22, 7.3);
+    apply_reset(3);
+    repeat (run_cycles) tick();
+    expect_low_snr_lock("7.3 dB +200 ppm", 200.0);
+
+    tr_source_init_snr(-200.0, 0.2, 23, 7.3);
+    apply_reset(2);
+    repeat (run_cycles) tick();
+    expect_low_snr_lock("7.3 dB -200 ppm", -200.0);
+
+    // noise alone must never show lock
+    tr_source_init_snr(0.0, 0.0, 24, -60.0);
+    apply_reset(2);
+    repeat (2 * LOCK_CYCLES) begin
+      tick();
+      if (tr_sts_lock) $fatal(1, "lock on noise alone at cycle %0d", cycle);
+    end
+    $display("noise alone: no lock in %0d symbols", 2 * LOCK_CYCLES * P);
 
     if (tones == 0) $fatal(1, "no tone output");
     $display("beats %0d tones %0d", beats, tones);

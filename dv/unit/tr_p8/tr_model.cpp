@@ -10,7 +10,9 @@
 namespace {
 
 typedef int64_t i64;
-const int lock_run = 16;
+const i64 sum_start = 262144;
+const i64 lock_on = 98304;
+const i64 lock_off = 196608;
 
 i64 asr(i64 v, int s) { return v >> s; }  // arithmetic on the targets used
 i64 sat(i64 v, i64 lo, i64 hi) { return v < lo ? lo : (v > hi ? hi : v); }
@@ -63,7 +65,8 @@ struct Model {
   std::vector<i64> u_of_cycle;  // u after loop filter activity of each cycle
   // loop filter
   i64 integ, u, ext;
-  int good_run, bad_run, lock;
+  int lock;
+  i64 err_sum;                    // leaky sum of the error magnitude
   std::map<i64, int> pending;     // cycle -> phase error
   std::map<i64, int> pending_pi;  // cycle -> pi step
   // detector
@@ -92,7 +95,8 @@ struct Model {
     phase = 0;
     u_of_cycle.clear();
     integ = u = ext = 0;
-    good_run = bad_run = lock = 0;
+    lock = 0;
+    err_sum = sum_start;
     pending.clear();
     pending_pi.clear();
     rblk = qblk = rsub = qsub = 0;
@@ -119,7 +123,8 @@ struct Model {
     std::map<i64, int>::iterator ib = pending_pi.find(t);
     if (!seq_en) {
       integ = u = ext = 0;
-      good_run = bad_run = lock = 0;
+      lock = 0;
+      err_sum = sum_start;
     } else {
       if (ib != pending_pi.end()) {
         i64 g = ext * 256;
@@ -137,12 +142,10 @@ struct Model {
           i64 d = (i64)(int16_t)(uint16_t)((e - ext) & 0xffff);
           ext = sat(ext + d, -65536, 65536);
         }
-        bool good = e < 4096 && e > -4096;
-        bool bad = e >= 8192 || e <= -8192;
-        if (!lock && good && good_run == lock_run - 1) lock = 1;
-        else if (lock && bad && bad_run == 3) lock = 0;
-        good_run = !good ? 0 : (good_run == lock_run ? lock_run : good_run + 1);
-        bad_run = !bad ? 0 : (bad_run == 4 ? 4 : bad_run + 1);
+        i64 mag = e >= 0 ? e : -1 - e;
+        err_sum = err_sum - err_sum / 16 + mag;
+        if (!lock && err_sum < lock_on) lock = 1;
+        else if (lock && err_sum >= lock_off) lock = 0;
         pending_pi[t + 1] = 1;
       }
     }
@@ -274,6 +277,7 @@ std::vector<int> in_block[4];
 // signal source
 struct Source {
   double eps, t0, amp, noise;
+  bool adc8;
   uint64_t seed;
   std::vector<double> pulse;  // rrc on a fine grid
   int os, span;
@@ -302,6 +306,7 @@ struct Source {
     seed = (uint64_t)sd;
     amp = a;
     noise = nz;
+    adc8 = false;
     os = 256;
     span = 12;
     pulse.resize((size_t)(2 * span * os + 2));
@@ -333,6 +338,12 @@ struct Source {
       acc += symbol(k, comp) * g;
     }
     double v = acc * amp + noise * gauss();
+    if (adc8) {
+      // 8-bit codes, read as four times the code
+      long code = std::lround(v / 4);
+      code = code > 127 ? 127 : (code < -128 ? -128 : code);
+      return (int)(4 * code);
+    }
     long r = std::lround(v);
     if (r > 511) r = 511;
     if (r < -512) r = -512;
@@ -373,6 +384,14 @@ int tr_model_last_count() { return model.last_count; }
 
 void tr_source_init(double ppm, double start, int seed, double amp, double noise) {
   source.init(ppm, start, seed, amp, noise);
+}
+
+// es/n0 per polarization, lane rms of 32 adc codes, 8-bit quantization
+void tr_source_init_snr(double ppm, double start, int seed, double esn0_db) {
+  double r = std::pow(10.0, esn0_db / 10.0);
+  double amp = 128.0 / std::sqrt(1.0 + 2.0 / r);
+  source.init(ppm, start, seed, amp, amp * std::sqrt(2.0 / r));
+  source.adc8 = true;
 }
 
 int tr_source_sample(long long n, int comp) { return source.value(n, comp); }
