@@ -230,7 +230,8 @@ Coefficient banks
 -----------------
 
 The two banks each hold 256 coefficients of 2 x 12 bits in registers. They have no reset. After
-reset their contents are unknown and the active bank is bank 0.
+reset their contents are unknown, the active bank is bank 0 and no block is valid until the first
+swap (see Valid).
 
 A write in cycle ``c`` stores ``(cdg_wr_re, cdg_wr_im)`` at bin ``cdg_wr_addr`` of the bank that is
 not active in cycle ``c`` (``!cdc_active_bank``). Writes are taken in every cycle, including
@@ -281,19 +282,58 @@ both cases as protocol errors.
 Valid
 -----
 
-A block is valid when every input word that it reads, from input cycle ``Tb - ceil(T/2)`` to
-``Tb + floor(191/(2P))``, arrived after reset with ``fe_valid`` high. ``cdc_valid`` is high for the
-``T`` output words of every valid block and low otherwise. Samples of words with ``fe_valid`` low
-are processed as they are. With ``fe_valid`` high from cycle 0 on, block 0 is invalid and every
-later block is valid, so ``cdc_valid`` rises in cycle ``T + LAT`` and stays high.
+A block is valid when both of the following hold:
+
+* every input word that it reads, from input cycle ``Tb - ceil(T/2)`` to ``Tb + floor(191/(2P))``,
+  arrived after reset with ``fe_valid`` high
+* a swap has taken effect since reset before the block is fed, so the block reads a bank that the
+  generator has filled
+
+``cdc_valid`` is high for the ``T`` output words of every valid block and low otherwise. Samples
+of words with ``fe_valid`` low, and blocks that read a bank before the first swap, are processed
+as they are and only marked invalid.
+
+The second condition is held in the register ``bank_loaded``. It is cleared by reset and set by
+the first swap, at the block boundary where the active bank toggles. The block whose feed ends at
+that boundary still carries the old bank and is invalid. If the first swap since reset takes
+effect at the boundary that closes cycle ``c_s``, the first block that can be valid is block
+``(c_s + 1 - K)/T`` and no output word is valid before cycle ``c_s + 1 - K + LAT``. With
+``fe_valid`` high from cycle 0 on, ``cdc_valid`` rises in cycle
+``max(c_s + 1 - K + LAT, T + LAT)`` and stays high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - Swap cycle ``c_s`` to first valid word (cycles)
+     - Swap acknowledge to first valid word (cycles)
+   * - 8
+     - 104
+     - 56
+   * - 16
+     - 95
+     - 51
+   * - 32
+     - 90
+     - 48
+   * - 64
+     - 88
+     - 47
+
+The first column counts from cycle ``c_s`` (the cycle that closes with the toggle), so ``cdc_valid``
+rises ``LAT - K`` cycles after ``cdc_active_bank`` first shows the new bank. After reset the unit
+therefore gives no valid output until the generator requests its first swap.
 
 Reset
 -----
 
-Reset clears the phase counter, the active bank (to 0), the pending request, the acknowledge delay,
-the input valid count and the tag and valid pipelines. A swap or acknowledge in flight is dropped.
-The sample history, the transform pipelines and the banks are not reset. ``cdc_valid`` is low
-during reset and for ``T + LAT`` cycles after it.
+Reset clears the phase counter, the active bank (to 0), the pending request, ``bank_loaded``, the
+acknowledge delay, the input valid count and the tag and valid pipelines. A swap or acknowledge in
+flight is dropped. The sample history, the transform pipelines and the banks are not reset. A word
+with ``cdc_valid`` high depends only on input words and coefficient writes received since power-up,
+never on the initial contents of these registers. After a reset in mid-traffic ``cdc_valid`` is low
+during reset and stays low until the first swap after it, as after power-up, even though both banks
+still hold coefficients.
 
 Hardware organization
 ---------------------
@@ -356,7 +396,8 @@ Bound checker
 ``sbr_cdc_chk`` checks that the bank select does not change within a block at the coefficient
 read, that no write reaches a bank that a block in flight (from feed to its last coefficient read)
 still reads or that the next block will read, that every swap request toggles the active bank
-within ``T`` cycles, that each toggle is followed by exactly one acknowledge, and the protocol
+within ``T`` cycles, that each toggle is followed by exactly one acknowledge, that ``cdc_valid``
+stays low after reset before cycle ``c_s + 1 - K + LAT`` of the first swap, and the protocol
 rules of the generator given above.
 
 Unit tests
@@ -368,7 +409,11 @@ the fixed-point transform above and compare every output sample, ``cdc_valid``, 
 full and quarter scale, random coefficient sets in both banks, swap requests at every block phase
 (including the last cycle before a boundary), a write and a request in the first cycle after reset
 and in the acknowledge cycle, a gap in ``fe_valid``, and reset in mid-traffic with a swap in
-flight. Blocks that read a bank never written since power-up are checked for valid and tag only.
+flight. After every reset they check that ``cdc_valid`` stays low until the first swap and that it
+rises in the cycle given under Valid. The cases include a reset with both banks full followed by a
+long run without a swap, and a request in the first cycle after reset, where the input and not the
+swap sets the rise. Blocks that read a bank never written since power-up are checked for
+valid and tag only.
 
 The dispersion cases feed a periodic band-limited signal (bins up to 0.3 ``fs``, rms 100 LSB per
 component) through a fibre response ``exp(-j*pi*lambda^2*D*f^2/c)`` (1,550 nm, 61.44 GS/s), load

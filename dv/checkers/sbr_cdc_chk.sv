@@ -1,7 +1,8 @@
 module sbr_cdc_chk #(
     parameter P = 8,
     parameter READ_DELAY = 47,
-    parameter ACK_DELAY = 48
+    parameter ACK_DELAY = 48,
+    parameter OUT_DELAY = 102
 ) (
     input clk,
     input rst_n,
@@ -12,7 +13,8 @@ module sbr_cdc_chk #(
     input read_bank,
     input cdg_wr_en,
     input cdg_swap_req,
-    input cdc_swap_ack
+    input cdc_swap_ack,
+    input cdc_valid
 );
 
   localparam T = 64 / P;
@@ -34,6 +36,9 @@ module sbr_cdc_chk #(
   integer request_age;
   reg [ACK_DELAY-1:0] ack_line;
 
+  // cycles since the first swap after reset, -1 before it
+  integer loaded_age;
+
   wire exit_valid = entry_line[EXIT_DELAY-1];
   wire exit_tag = entry_tag_line[EXIT_DELAY-1];
 
@@ -48,6 +53,7 @@ module sbr_cdc_chk #(
       outstanding <= 1'b0;
       request_age <= -1;
       ack_line <= '0;
+      loaded_age <= -1;
     end else begin
       tag_line <= {tag_line[READ_DELAY-2:0], active_bank};
       live_line <= {live_line[READ_DELAY-2:0], 1'b1};
@@ -68,6 +74,11 @@ module sbr_cdc_chk #(
         request_age <= request_age + 1;
       end
       ack_line <= {ack_line[ACK_DELAY-2:0], swap_now};
+      if (swap_now && loaded_age < 0) begin
+        loaded_age <= 0;
+      end else if (loaded_age >= 0 && loaded_age <= OUT_DELAY) begin
+        loaded_age <= loaded_age + 1;
+      end
     end
   end
 
@@ -115,6 +126,15 @@ module sbr_cdc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) cdc_swap_ack == ack_line[ACK_DELAY-1])
   else $error("cdc: swap acknowledge not %0d cycles after the swap", ACK_DELAY);
 
+  // no output from a bank that may hold power-up contents
+  a_valid_after_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) cdc_valid |-> loaded_age >= 0)
+  else $error("cdc: cdc_valid before the first swap since reset");
+
+  a_valid_first_block :
+  assert property (@(posedge clk) disable iff (!rst_n) cdc_valid |-> loaded_age > OUT_DELAY)
+  else $error("cdc: cdc_valid from a block fed before the first swap since reset");
+
   // generator protocol
   a_no_write_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding && !cdc_swap_ack |-> !cdg_wr_en)
@@ -132,7 +152,8 @@ endmodule
 bind sbr_cdc sbr_cdc_chk #(
     .P(P),
     .READ_DELAY(READ_DELAY),
-    .ACK_DELAY(ACK_DELAY)
+    .ACK_DELAY(ACK_DELAY),
+    .OUT_DELAY(OUT_DELAY)
 ) u_sbr_cdc_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -143,5 +164,6 @@ bind sbr_cdc sbr_cdc_chk #(
     .read_bank(read_bank),
     .cdg_wr_en(cdg_wr_en),
     .cdg_swap_req(cdg_swap_req),
-    .cdc_swap_ack(cdc_swap_ack)
+    .cdc_swap_ack(cdc_swap_ack),
+    .cdc_valid(cdc_valid)
 );

@@ -95,19 +95,23 @@ module sbr_cdc #(
 
   // bank swap at the block boundary
   reg active_bank;
+  reg bank_loaded;
   reg swap_pending;
   reg [ACK_DELAY-1:0] ack_line;
 
   wire swap_now = block_last && (swap_pending || cdg_swap_req);
 
+  // the banks have no reset, so blocks fed before the first swap are marked invalid
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_bank <= 1'b0;
+      bank_loaded <= 1'b0;
       swap_pending <= 1'b0;
       ack_line <= {ACK_DELAY{1'b0}};
     end else begin
       if (swap_now) begin
         active_bank  <= ~active_bank;
+        bank_loaded  <= 1'b1;
         swap_pending <= 1'b0;
       end else if (cdg_swap_req) begin
         swap_pending <= 1'b1;
@@ -134,7 +138,7 @@ module sbr_cdc #(
         run <= run + 1'b1;
       end
       if (block_last) begin
-        block_valid <= (run == RUN_NEED[RUNW-1:0]);
+        block_valid <= bank_loaded && (run == RUN_NEED[RUNW-1:0]);
       end
     end
   end

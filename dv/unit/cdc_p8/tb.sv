@@ -13,6 +13,8 @@ module tb;
   localparam int LAT = (P == 8) ? 108 : (P == 16) ? 97 : (P == 32) ? 91 : 89;
   localparam int LEAD = (P == 8) ? 5 : (P == 16) ? 3 : 2;
   localparam int ACK_AFTER = T + 40;
+  localparam int SWAP_TO_VALID = (P == 8) ? 104 : (P == 16) ? 95 : (P == 32) ? 90 : 88;
+  localparam int ACK_TO_VALID = (P == 8) ? 56 : (P == 16) ? 51 : (P == 32) ? 48 : 47;
 
   localparam int MAXC = 24000;
   localparam int MAXB = MAXC / T + 4;
@@ -71,11 +73,17 @@ module tb;
   bit vin[MAXC];
   bit ack_due[MAXC + 64];
   int tag[MAXB];
+  bit loaded[MAXB];
   int snap_re[MAXB][256], snap_im[MAXB][256];
   bit done[MAXB];
   int o_re[2][MAXC*WORD], o_im[2][MAXC*WORD];
 
+  // first swap, acknowledge and valid word since reset
+  int first_swap, first_ack, first_valid;
+  bit epoch_gap;
+
   // statistics
+  int rises_after_swap, rises_after_input, unloaded_words;
   int swaps_at_phase [T];
   int checked_words;
   int checked_blocks;
@@ -126,13 +134,42 @@ module tb;
     return int'($floor(v + 0.5));
   endfunction
 
-  function automatic bit block_valid(int b);
+  function automatic bit block_input_valid(int b);
     int first = T * b - (T + 1) / 2;
     int last = T * b + 191 / WORD;
     if (first < 0) return 0;
     for (int c = first; c <= last; c++) if (!vin[c]) return 0;
     return 1;
   endfunction
+
+  // the rise of cdc_valid after reset, from the Valid tables
+  task automatic check_rise();
+    int expect_rise;
+    first_valid = cyc;
+    if (first_swap < 0) fail("cdc_valid before the first swap since reset");
+    if (epoch_gap) return;
+    expect_rise = first_swap + SWAP_TO_VALID;
+    if (expect_rise >= T + LAT) begin
+      if (first_ack < 0 || cyc - first_ack != ACK_TO_VALID)
+        fail($sformatf(
+             "cdc_valid rose %0d cycles after the first acknowledge (cycle %0d), expected %0d",
+             cyc - first_ack,
+             first_ack,
+             ACK_TO_VALID
+             ));
+      rises_after_swap++;
+    end else begin
+      expect_rise = T + LAT;
+      rises_after_input++;
+    end
+    if (cyc != expect_rise)
+      fail($sformatf(
+           "cdc_valid rose in cycle %0d, first swap in cycle %0d, expected cycle %0d",
+           cyc,
+           first_swap,
+           expect_rise
+           ));
+  endtask
 
   task automatic compute_block(int b);
     int xr[256], xi[256], yr[256], yi[256];
@@ -176,16 +213,22 @@ module tb;
       fail($sformatf("cdc_active_bank %0b, expected %0d", cdc_active_bank, act));
     if (cdc_swap_ack !== ack_due[cyc])
       fail($sformatf("cdc_swap_ack %0b, expected %0b", cdc_swap_ack, ack_due[cyc]));
+    if (ack_due[cyc] && first_ack < 0) first_ack = cyc;
     exp_valid = 0;
     if (cyc >= LAT) begin
       ci = cyc - LAT;
       b = ci / T;
       u = ci % T;
-      exp_valid = block_valid(b);
+      exp_valid = block_input_valid(b);
+      if (exp_valid && !loaded[b]) begin
+        unloaded_words++;
+        exp_valid = 0;
+      end
     end
     if (cdc_valid !== exp_valid[0])
       fail($sformatf("cdc_valid %0b, expected %0d", cdc_valid, exp_valid));
     if (!exp_valid) return;
+    if (first_valid < 0) check_rise();
     if (!done[b]) compute_block(b);
     if (cdc_bank !== tag[b][0])
       fail($sformatf("block %0d cdc_bank %0b, expected %0d", b, cdc_bank, tag[b]));
@@ -244,6 +287,7 @@ module tb;
       if (cyc >= MAXC - 1) $fatal(1, "test too long for the model arrays");
       fe_valid = !(cyc >= drop_from && cyc < drop_to);
       vin[cyc] = fe_valid;
+      if (!fe_valid) epoch_gap = 1;
       for (int j = 0; j < WORD; j++) begin
         int i = WORD * cyc + j;
         for (int pol = 0; pol < 2; pol++) begin
@@ -259,8 +303,9 @@ module tb;
         int ph = ((cyc - LEAD) % T + T) % T;
         if (ph == 0) begin
           int b = (cyc - LEAD) / T;
-          tag[b]   = act;
-          done[b]  = 0;
+          tag[b] = act;
+          loaded[b] = (first_swap >= 0);
+          done[b] = 0;
           known[b] = 1;
           for (int k = 0; k < 256; k++) begin
             snap_re[b][k] = bank_re[act][k];
@@ -274,8 +319,9 @@ module tb;
           bank_set[1-act][cdg_wr_addr] = 1;
         end
         if (ph == T - 1 && (pend || cdg_swap_req)) begin
-          act = 1 - act;
+          act  = 1 - act;
           pend = 0;
+          if (first_swap < 0) first_swap = cyc;
           ack_due[cyc+ACK_AFTER] = 1;
         end else if (cdg_swap_req) begin
           pend = 1;
@@ -308,8 +354,13 @@ module tb;
     pend = 0;
     for (int i = 0; i < MAXC + 64; i++) ack_due[i] = 0;
     for (int i = 0; i < MAXC; i++) vin[i] = 0;
+    for (int b = 0; b < MAXB; b++) loaded[b] = 0;
+    first_swap = -1;
+    first_ack = -1;
+    first_valid = -1;
+    epoch_gap = 0;
     drop_from = -1;
-    drop_to   = -1;
+    drop_to = -1;
   endtask
 
   task automatic do_reset(int len);
@@ -426,6 +477,9 @@ module tb;
     measure = 0;
     ideal_on = 0;
     checked_words = 0;
+    rises_after_swap = 0;
+    rises_after_input = 0;
+    unloaded_words = 0;
     checked_blocks = 0;
     for (int i = 0; i < T; i++) swaps_at_phase[i] = 0;
     for (int k = 0; k < 256; k++) begin
@@ -509,10 +563,22 @@ module tb;
     dispersion_case(-3500.0);
     dispersion_case(5000.0);
 
+    // request in the first cycle after reset, with the banks still full
+    do_reset(3);
+    cdg_swap_req = 1;
+    step();
+    cdg_swap_req = 0;
+    run(LAT + 4 * T);
+
     for (int i = 0; i < T; i++) begin
       $display("swap requests at block phase %0d: %0d", i, swaps_at_phase[i]);
       if (swaps_at_phase[i] == 0) fail("block phase without a swap request");
     end
+    $display("valid rises after reset: %0d set by the first swap, %0d by the input",
+             rises_after_swap, rises_after_input);
+    $display("output words held invalid before the first swap: %0d", unloaded_words);
+    if (rises_after_swap < 3 || rises_after_input < 1 || unloaded_words == 0)
+      fail("valid after reset not covered");
     $display("checked %0d output words from %0d blocks", checked_words, checked_blocks);
     $display("TEST PASSED");
     $finish;
