@@ -1,0 +1,376 @@
+Verification
+============
+
+The block is verified at the top level by a C++ Verilator testbench that drives the ADC ports from
+a channel model, programs the receiver through the AXI4-Lite port and checks the LLR port. Three
+references stand behind it: a bit-accurate C++ model of every unit, written from the unit documents,
+which is run on the design's own unit-boundary buses so that a mismatch names the unit; a float64
+NumPy receiver of the same chain, which sets the accuracy that the fixed-point design is measured
+against; and the theoretical BER of Gray-mapped QPSK and 16QAM. Unit testbenches are described with
+their units and are not repeated here.
+
+Environment
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - Location
+     - Function
+   * - Channel model
+     - ``dv/top/channel/``
+     - Transmitter of the frame format, root-raised-cosine pulse, impairments, 8-bit ADC
+   * - Channel self-checks
+     - ``dv/top/channel/check/``
+     - One program per function, each printing one PASS or FAIL line
+   * - Channel generator
+     - ``dv/top/channel/chgen.cpp``
+     - Writes a channel record to files for the float receiver
+   * - Bench
+     - ``dv/top/bench.cpp``
+     - Clock, reset, ADC feed, AXI4-Lite master with random handshake timing, port checks
+   * - LLR sink
+     - ``dv/top/llr_sink.cpp``
+     - Stream rules of the LLR port, frame collection
+   * - BER meter
+     - ``dv/top/ber.cpp``
+     - Alignment of received to transmitted frames, bit errors, theory curves
+   * - Unit models
+     - ``dv/top/model/``
+     - Bit-accurate models, one class per unit, one call per clock cycle
+   * - Model check
+     - ``dv/top/model_check.cpp``
+     - Feeds each unit model from the design's input bus of that unit and compares its output bus
+   * - Float receiver
+     - ``dv/float/rx_float.py``
+     - Float64 receiver of the architecture's chain
+   * - Theory and penalty
+     - ``dv/float/theory.py``, ``dv/float/penalty.py``
+     - Theoretical BER, SNR penalty of measured curves at BER 1e-2
+
+``dv/top/run_top.sh`` builds the channel programs and the Verilator model once (``sbr_top`` with
+``P`` = 8 and ``VARIANT`` = 0 from ``rtl/sbr_metro_p8.f``, with ``--assert``, the bound checkers of
+``dv/checkers/``, random initial state and ``--public-depth 1`` for the unit-boundary buses) and
+prints one ``PASS name`` or ``FAIL name (reason)`` line per test. ``P`` and ``VARIANT`` can be set
+in the environment (``P=64 VARIANT=campus``). Logs go to ``build/dv/``.
+
+Channel model
+-------------
+
+The transmitter follows the frame format: training, pilots with the frame-number code on pilots 0
+to 23, QPSK or 16QAM Gray-mapped data from a seeded generator, known symbols on the outer corners
+in 16QAM frames, the frame number advancing by one per frame from a programmable start, a
+programmable start position inside the first frame and an optional modulation switch at a given
+frame number. Pulses are root-raised-cosine with a roll-off of 0.2 over +-64 symbols at two
+samples per symbol, with unit-energy taps, so that Es/N0 equals the inverse of the complex noise
+variance per sample. Impairments are applied in the order below, each one switchable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Impairment
+     - Parameter
+     - Model
+     - Self-check
+   * - Chromatic dispersion
+     - ps/nm
+     - ``exp(-j pi lambda^2 D f^2 / c)`` over the whole record, lambda 1,550 nm
+     - ``channel_cd``: +D then -D restores the signal, group delay over 20 GHz, energy
+   * - Differential group delay
+     - ps
+     - Delay of +-DGD/2 on the axes of a fixed random unitary
+     - ``channel_dgd``: delay from the cross-spectrum slope, power
+   * - Sampling offset
+     - ppm
+     - Kaiser-windowed sinc interpolation (64 taps), ADC sample n at transmitter sample
+       n (1 + ppm)
+     - ``channel_sampling``: error against sums of tones below -60 dB, position of a symbol
+   * - SOP rotation
+     - rad/s
+     - Fixed random unitary, then a rotation at the given rate
+     - ``channel_sop``: unitarity, angle after 2^20 samples, power
+   * - Frequency offset
+     - Hz
+     - Common carrier rotation of both polarizations
+     - ``channel_freq``: measured frequency and phase
+   * - Laser phase noise
+     - Hz
+     - Wiener process, variance 2 pi linewidth / fs per sample, common to both polarizations
+     - ``channel_phase_noise``: increment variance within 1 %
+   * - AWGN
+     - Es/N0 (dB)
+     - Complex Gaussian noise per polarization
+     - ``channel_awgn``: Es/N0 after a matched filter within 0.1 dB
+   * - Quantization
+     - rms codes
+     - One gain for all lanes, round to nearest, clip to -128 .. 127
+     - ``channel_quant``: lane rms, clip count, code scale
+
+``channel_frame`` checks the CRC examples of the frame format, the position counts, the
+maximal-length sequence, the symbol maps and energies, the pilot signs, the frame numbering and
+the modulation switch, and ``channel_rrc`` the residual ISI after a matched filter and the
+out-of-band power.
+
+Bench
+-----
+
+Each cycle the bench applies the next ``2P`` samples per lane with ``adc_valid`` (optionally
+dropped at random), evaluates the model before the clock edge to sample handshakes and the LLR
+port, and advances the AXI4-Lite master. The master raises AWVALID, WVALID and ARVALID after
+independent random delays of 0 to 3 cycles and drives BREADY and RREADY high on 70 % of cycles.
+Its port checks are:
+
+* no ready or response valid, and no LLR beat, while ``rst_n`` is low,
+* BVALID and RVALID stay high with stable BRESP, RDATA and RRESP until taken,
+* no response without a request, and responses are OKAY or SLVERR,
+* a watchdog on the cycle count of every test.
+
+From a random initial state a reset net that starts low has no falling edge, so the design
+reaches its reset state only at the first clock edge. The bench therefore gives ``rst_n`` a
+falling edge before the first clock edge and switches the assertions and the reset-state port
+checks on from the third cycle of reset.
+
+The LLR sink checks the stream rules of the interface specification on every beat:
+
+* the filled-slot count is 1 to ``P``, ``P`` on every beat of a frame but the last, and the last
+  holds the remaining ``3906 mod P`` symbols,
+* a frame starts with ``tuser[0]``, never starts inside a frame, and ends with ``m_axis_tlast``
+  after exactly 3,906 symbols,
+* the modulation bit is constant within a frame,
+* unused LLR fields and empty slots are zero, and no used LLR is zero,
+* cycles without TVALID carry zeros on TDATA, TUSER and TLAST,
+* a frame in progress never pauses for longer than two frames of input.
+
+A reset drops the frame in progress. The sign of an LLR against the transmitted bit is not a
+rule of the port. It is counted as a bit error.
+
+BER measurement
+---------------
+
+Every complete frame is compared with the transmitted frames. The first frame is matched by
+searching all transmitted frames (and both polarization orders) for the fewest errors, and each
+later frame must match the next frame number. A frame that matches none (more than 20 % errors)
+or a frame number that does not follow is a failure, which reports the error rate of each bit
+position so that a symbol-map error can be told from noise. The first aligned frame is not
+counted. The BER is converted to the Es/N0 at which theory gives the same BER, and the penalty is
+the channel Es/N0 minus that value.
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass criteria
+   * - ``top_smoke``
+     - Reset, ID and BUILD read, ACQ_START, 20,000 cycles of DP-QPSK at Es/N0 12 dB with a
+       STATUS read every 500 cycles
+     - ID and BUILD as the register map states, no assertion, port and stream rules hold, and two
+       runs from different random initial states give identical outputs (the X check), compared
+       separately for the control outputs and for LLR and read data in 1,000-cycle windows; on a
+       difference the first unit-boundary bus, in stream order, whose valid contents differ is
+       named
+   * - ``top_registers``
+     - No traffic
+     - Reset value of every RW register and of CTRL, CMT_STATUS, CMT_APPLIED, ACTIVE, IRQ_STATUS,
+       SEQ_INFO and MON_SNR; random write and read back with reserved bits reading zero; writes
+       with random WSTRB; SLVERR with zero data on ten unmapped addresses; SLVERR and no change on
+       writes to read-only registers; address bits 1:0 ignored; a second commit while one is pending
+       refused with COMMIT unchanged; reset values again after a second ``rst_n``
+     - Every read and response as the register map states
+   * - ``top_model_<unit>``
+     - 20,000 cycles of DP-QPSK at 12 dB after ACQ_START
+     - Every output beat and status field of the unit equals its model, run on the design's own
+       input bus of the unit (one line per modelled unit)
+   * - ``top_awgn_qpsk``
+     - DP-QPSK at the Es/N0 of theoretical BER 1e-2 (7.33 dB), ACQ_START
+     - First frame within 2^18 symbols, frames in sequence with the right modulation, penalty at
+       most 0.2 dB over 16 frames
+   * - ``top_awgn_16qam``
+     - DP-16QAM at 13.90 dB, SHADOW.MOD = 1 and an immediate commit
+     - As above
+
+Each AWGN test measures 16 frames (2^16 symbols per polarization, about 2.6 x 10^5 bits for QPSK),
+which puts the statistical error of the penalty near 0.02 dB. The requirement measures 2^20 symbols,
+which is the same test with ``+frames=256``.
+
+Unit models
+-----------
+
+Each model is a class with one ``step`` call per clock cycle, starting at the first cycle after
+the datapath reset, and follows the cycle timing of its document. The model check reads the
+unit's inputs from the public wires of ``sbr_top`` in every cycle and compares the outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Model
+     - Compared
+   * - ``sbr_fe``
+     - ``model/fe.cpp``
+     - ``fe_valid``, ``fe_nodata``, every sample
+   * - ``sbr_cdc``
+     - ``model/cdc.cpp``
+     - ``cdc_active_bank``, valid (which needs a swap since reset), ``cdc_bank``, every sample of
+       blocks whose bank was written completely since reset (the banks have no reset)
+   * - ``sbr_cdg``
+     - ``model/cdg.cpp``
+     - every coefficient write, ``cdg_swap_req``, ``cdg_sts_cd_current``, ``cdg_sts_busy``; the
+       blind scan is not modelled and ends the comparison
+   * - ``sbr_tr``
+     - ``model/tr.cpp``
+     - ``tr_valid``, ``tr_index``, every sample, ``tr_tone_valid``, ``tr_tone_mag``,
+       ``tr_sts_freq`` (taken as the integrator register, one cycle after the update step)
+   * - ``sbr_eq``
+     - ``model/eq.cpp``
+     - ``eq_valid``, ``eq_index``, ``eq_tapset``, every symbol
+   * - ``sbr_foe``
+     - ``model/foe.cpp``
+     - ``foe_valid``, ``foe_index``, every symbol and lane phase, ``foe_sts_freq``,
+       ``foe_sts_coarse_done``
+   * - ``sbr_cpr``
+     - ``model/cpr.cpp``
+     - ``cpr_*`` and ``cpr_fb_*`` beats, phase reports, ``cpr_sts_lock``, slip count and event
+   * - ``sbr_dmap``
+     - ``model/dmap.cpp``
+     - every LLR beat with TUSER and TLAST, both noise variances
+   * - ``sbr_eqa``
+     - ``model/eqa.cpp``
+     - every tap load (cycle and all fields); error power and convergence are modelled but not
+       compared, because their update cycle is not specified
+   * - ``sbr_fs``
+     - ``model/fs.cpp``
+     - ``fs_*`` beats, the grid fields, ``fs_sts_lock``, ``fs_sts_frnum_ok``,
+       ``fs_sts_check_fail``, ``fs_evt_lost``
+   * - ``sbr_ctl``
+     - not written yet
+     -
+
+A tone-magnitude mismatch of timing recovery is reported and the beats are still compared. Any
+other mismatch ends the comparison of that unit and is reported with the cycle, the field, the
+expected and the seen value.
+
+The equalizer document gives a latency of 16 cycles and says that a tap load in cycle ``t`` is
+used from the beat presented in cycle ``t - 2``, while the adaptation document uses 15 cycles and
+``t - 1``. The model follows the adaptation document. Three timing settings can be changed on
+the command line of ``test=model`` to tell a timing offset from an arithmetic mismatch:
+``+eq_latency``, ``+cpr_latency`` (``foe_*`` to ``cpr_*``, 19 by the document) and
+``+eqa_mode_delay`` (cycles by which the adaptation samples ``seq_eqa_mode`` late, 0 by the
+document). ``+mod=1`` runs the comparison on DP-16QAM, which reaches the LLR port.
+
+Float receiver
+--------------
+
+``rx_float.py`` reads a channel record and runs the chain in float64: DC removal and Gram-Schmidt
+over the record, frequency-domain dispersion compensation, feedforward timing from the same
+two-sample clock tone (per 512 symbols, smoothed over nine blocks and unwrapped) with a windowed
+sinc interpolator, a 15-tap T/2 butterfly adapted by block CMA (2^16 symbols), then RDE for 16QAM
+(2^15 symbols) and decision-directed LMS, the differential fourth-power frequency estimate over
+2^16 symbols with fine tracking from the phase steps, the two-stage blind phase search (8 coarse
+and 8 fine test phases over 32-symbol windows) with quadrant unwrap, training correlation for
+swap, conjugation and quadrant, the frame-number read, pilot-aided slip correction from the first
+pilot of a run of three, and a scale correction ahead of the decisions. Each window is derotated
+with its own estimate, and slips are corrected retroactively. BER is counted from 2^16 symbols
+after the start of decision-directed adaptation.
+
+Measured penalties at BER 1e-2 (2^19 symbols per point, two points per curve, seed 1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Receiver
+     - QPSK
+     - 16QAM
+   * - Matched filter, known phase (channel check)
+     - 0.00 dB
+     -
+   * - Matched filter and the blind phase search
+     - 0.11 dB
+     - not measured
+   * - Float receiver
+     - 0.13 dB
+     - 0.17 dB (0.21 dB at the 13.6 dB point)
+
+The blind phase search over 32-symbol windows alone costs about 0.1 dB, so the requirement of
+0.2 dB against theory leaves the fixed-point design about 0.06 dB.
+
+``penalty.py float --mod 0 --esn0 7.0,7.6`` measures a float curve, and ``penalty.py compare``
+compares an RTL curve with a float curve. A curve file holds one ``esn0,ber`` line per point.
+
+Requirement targets
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Measurement
+     - State
+   * - 1: AWGN within 0.2 dB of theory and 0.1 dB of the float model at BER 1e-2
+     - ``top_awgn_qpsk``, ``top_awgn_16qam`` (theory); RTL and float curves through
+       ``penalty.py compare`` (float model)
+     - Theory part in the test suite; the float comparison is run by hand
+   * - 2: combined impairments within 0.5 dB of the float AWGN result
+     - Channel with dispersion at the range edge, 200 kHz, 2 GHz, 200 ppm, 50 krad/s
+     - Not yet a test
+   * - 3: no lost, duplicated or slipped symbols under reconfiguration
+     - BER meter frame sequence and per-frame error counts under scheduled commits
+     - Not yet a test
+   * - 4: acquisition within 2^18 symbols (2^21 with the scan)
+     - Symbol count from ACQ_START to the first LLR frame, ``top_awgn_*`` at 2^18
+     - Known dispersion only
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Where
+     - State
+   * - Every sequencer state from IDLE to TRACK reached, for each modulation
+     - STATUS polling in ``top_awgn_*``
+     - Logged
+   * - Elastic buffer beats of P - 1, P and P + 1 symbols per cycle
+     - ``top_model_tr`` at +-200 ppm
+     - Not yet
+   * - A 65-symbol cycle at a bank swap
+     - Dispersion change under traffic at ``P`` = 64
+     - Not yet
+   * - Frame start in every lane of a beat
+     - BER meter
+     - Not yet
+   * - Commit early, on time, late, and a second commit refused
+     - Reconfiguration test
+     - Not yet
+   * - Cycle slip on a pilot, polarization singularity, offset at +-2.5 GHz
+     - Impairment tests
+     - Not yet
+   * - AXI4-Lite: AW before W, W before AW, both together, response back-pressure
+     - Random handshake timing in every test
+     - Exercised, not counted
+
+Run time
+--------
+
+The generated C++ of the design at ``P`` = 8 is about 30 MB, so the build is compiled without
+optimization (``OPT_FAST=-O0``), which takes about 2.5 minutes with two jobs on a quiet machine,
+against about 7 minutes at ``-O1``. The AWGN tests then run at a few hundred cycles per second and
+take 3 to 4 minutes each, in parallel with the other tests. ``OPT_FAST`` can be set in the
+environment for long runs.
+
+Not yet done
+------------
+
+The following are missing: the model of the control unit and the blind scan of the
+coefficient generator; the impairment
+test of target 2; the reconfiguration tests of target 3 (bank swap, modulation switch, tap count
+and step size under traffic); the blind-scan acquisition; ``adc_valid`` drops, soft reset and
+``rst_n`` in mid-traffic with an access in the first cycle after each reset; W1C and interrupt
+tests; and the ``P`` = 64 runs of targets 2 and 4. The top-level run takes longer than its budget
+of four minutes at ``P`` = 8 (see Run time).

@@ -1,0 +1,341 @@
+#include "channel.h"
+
+#include <algorithm>
+#include <cmath>
+#include <stdexcept>
+
+namespace sbr {
+
+bool serial_ge(uint16_t a, uint16_t b) { return static_cast<uint16_t>(a - b) < 0x8000; }
+
+Modulation frame_modulation(const ChannelConfig &cfg, uint16_t number) {
+  if (cfg.switch_enable && serial_ge(number, cfg.switch_frame)) return cfg.switch_mod;
+  return cfg.mod;
+}
+
+std::vector<double> rrc_taps(double rolloff, int span_symbols) {
+  const int sps = 2;
+  const int half = span_symbols * sps;
+  std::vector<double> h(2 * half + 1);
+  const double b = rolloff;
+  for (int n = -half; n <= half; ++n) {
+    const double t = static_cast<double>(n) / sps;
+    double v;
+    if (n == 0) {
+      v = 1.0 - b + 4.0 * b / M_PI;
+    } else if (std::fabs(std::fabs(4.0 * b * t) - 1.0) < 1e-12) {
+      v = b / std::sqrt(2.0) *
+          ((1.0 + 2.0 / M_PI) * std::sin(M_PI / (4.0 * b)) + (1.0 - 2.0 / M_PI) * std::cos(M_PI / (4.0 * b)));
+    } else {
+      v = (std::sin(M_PI * t * (1.0 - b)) + 4.0 * b * t * std::cos(M_PI * t * (1.0 + b))) /
+          (M_PI * t * (1.0 - 16.0 * b * b * t * t));
+    }
+    h[n + half] = v;
+  }
+  double energy = 0.0;
+  for (double v : h) energy += v * v;
+  const double norm = 1.0 / std::sqrt(energy);
+  for (double &v : h) v *= norm;
+  return h;
+}
+
+static std::vector<cplx> filter_same(const std::vector<cplx> &in, const std::vector<double> &taps) {
+  const int half = static_cast<int>(taps.size() / 2);
+  const int n = static_cast<int>(in.size());
+  std::vector<cplx> out(n);
+  for (int i = 0; i < n; ++i) {
+    cplx acc = 0.0;
+    const int lo = std::max(0, i - half);
+    const int hi = std::min(n - 1, i + half);
+    for (int k = lo; k <= hi; ++k) acc += in[k] * taps[i - k + half];
+    out[i] = acc;
+  }
+  return out;
+}
+
+static std::vector<cplx> upsample_shape(const std::vector<cplx> &sym, const std::vector<double> &taps) {
+  const int half = static_cast<int>(taps.size() / 2);
+  const int n = static_cast<int>(sym.size()) * 2;
+  std::vector<cplx> out(n);
+  for (int i = 0; i < n; ++i) {
+    cplx acc = 0.0;
+    // sample i collects symbol k at offset i - 2k
+    const int k_lo = i - half > 0 ? (i - half + 1) / 2 : 0;
+    const int k_hi = std::min(static_cast<int>(sym.size()) - 1, (i + half) / 2);
+    for (int k = k_lo; k <= k_hi; ++k) {
+      const int d = i - 2 * k;
+      if (d < -half || d > half) continue;
+      acc += sym[k] * taps[d + half];
+    }
+    out[i] = acc;
+  }
+  return out;
+}
+
+TwoPol shape_pulses(const TwoPol &symbols, const std::vector<double> &taps) {
+  return {upsample_shape(symbols.x, taps), upsample_shape(symbols.y, taps)};
+}
+
+TwoPol matched_filter(const TwoPol &samples, const std::vector<double> &taps) {
+  return {filter_same(samples.x, taps), filter_same(samples.y, taps)};
+}
+
+Jones identity_jones() { return {cplx(1.0), cplx(0.0), cplx(0.0), cplx(1.0)}; }
+
+Jones random_unitary(Prng &rng) {
+  double v[4];
+  double norm = 0.0;
+  for (double &x : v) {
+    x = rng.normal();
+    norm += x * x;
+  }
+  norm = std::sqrt(norm);
+  const cplx a(v[0] / norm, v[1] / norm);
+  const cplx b(v[2] / norm, v[3] / norm);
+  const cplx phase = std::polar(1.0, 2.0 * M_PI * rng.uniform());
+  return {a * phase, -std::conj(b) * phase, b * phase, std::conj(a) * phase};
+}
+
+static Jones adjoint(const Jones &m) { return {std::conj(m[0]), std::conj(m[2]), std::conj(m[1]), std::conj(m[3])}; }
+
+static Jones multiply(const Jones &a, const Jones &b) {
+  return {a[0] * b[0] + a[1] * b[2], a[0] * b[1] + a[1] * b[3], a[2] * b[0] + a[3] * b[2],
+          a[2] * b[1] + a[3] * b[3]};
+}
+
+void apply_dispersion_dgd(TwoPol &s, double cd_ps_nm, double dgd_ps, const Jones &dgd_axes) {
+  const size_t n = s.x.size();
+  // zero padding keeps the circular wrap off the record
+  const size_t pad = 4096;
+  const size_t len = next_pow2(n + pad);
+  std::vector<cplx> fx(len, 0.0), fy(len, 0.0);
+  std::copy(s.x.begin(), s.x.end(), fx.begin());
+  std::copy(s.y.begin(), s.y.end(), fy.begin());
+  fft(fx, false);
+  fft(fy, false);
+
+  const double d_si = cd_ps_nm * 1e-3;  // ps/nm to s/m^2
+  const double tau = dgd_ps * 1e-12;
+  const Jones axes_inv = adjoint(dgd_axes);
+  for (size_t k = 0; k < len; ++k) {
+    const double f = (k < len / 2 ? static_cast<double>(k) : static_cast<double>(k) - static_cast<double>(len)) *
+                     kSampleRate / static_cast<double>(len);
+    const cplx cd = std::polar(1.0, -M_PI * kWavelength * kWavelength * d_si * f * f / kLightSpeed);
+    const Jones delay = {std::polar(1.0, -M_PI * f * tau), cplx(0.0), cplx(0.0), std::polar(1.0, M_PI * f * tau)};
+    const Jones h = multiply(axes_inv, multiply(delay, dgd_axes));
+    const cplx x = fx[k];
+    const cplx y = fy[k];
+    fx[k] = cd * (h[0] * x + h[1] * y);
+    fy[k] = cd * (h[2] * x + h[3] * y);
+  }
+  fft(fx, true);
+  fft(fy, true);
+  std::copy(fx.begin(), fx.begin() + static_cast<long>(n), s.x.begin());
+  std::copy(fy.begin(), fy.begin() + static_cast<long>(n), s.y.begin());
+}
+
+namespace {
+
+constexpr int kResampleHalf = 32;
+constexpr double kKaiserBeta = 9.0;
+constexpr int kWindowSteps = 4096;
+
+double bessel_i0(double x) {
+  double sum = 1.0, term = 1.0;
+  for (int k = 1; k < 60; ++k) {
+    term *= (x / (2.0 * k)) * (x / (2.0 * k));
+    sum += term;
+    if (term < 1e-18 * sum) break;
+  }
+  return sum;
+}
+
+const std::vector<double> &kaiser_table() {
+  static const std::vector<double> table = [] {
+    std::vector<double> t(kWindowSteps + 2);
+    const double denom = bessel_i0(kKaiserBeta);
+    for (int i = 0; i <= kWindowSteps + 1; ++i) {
+      const double r = std::min(1.0, static_cast<double>(i) / kWindowSteps);
+      t[i] = bessel_i0(kKaiserBeta * std::sqrt(std::max(0.0, 1.0 - r * r))) / denom;
+    }
+    return t;
+  }();
+  return table;
+}
+
+double kaiser(double x) {
+  const double r = std::fabs(x) / kResampleHalf * kWindowSteps;
+  if (r >= kWindowSteps) return 0.0;
+  const int i = static_cast<int>(r);
+  const double frac = r - i;
+  const auto &t = kaiser_table();
+  return t[i] + (t[i + 1] - t[i]) * frac;
+}
+
+}  // namespace
+
+std::vector<cplx> resample(const std::vector<cplx> &in, double step, double first, size_t count) {
+  std::vector<cplx> out(count, 0.0);
+  const long n_in = static_cast<long>(in.size());
+  for (size_t n = 0; n < count; ++n) {
+    const double u = first + step * static_cast<double>(n);
+    const long base = static_cast<long>(std::floor(u));
+    const double frac = u - static_cast<double>(base);
+    const double s = std::sin(M_PI * frac);
+    cplx acc = 0.0;
+    for (long k = base - kResampleHalf + 1; k <= base + kResampleHalf; ++k) {
+      if (k < 0 || k >= n_in) continue;
+      const double d = u - static_cast<double>(k);
+      double sinc;
+      if (std::fabs(d) < 1e-12) {
+        sinc = 1.0;
+      } else {
+        // sin(pi*(frac - m)) = (-1)^m sin(pi*frac) with m = k - base
+        const long m = k - base;
+        sinc = ((m & 1) ? -s : s) / (M_PI * d);
+      }
+      acc += in[k] * (sinc * kaiser(d));
+    }
+    out[n] = acc;
+  }
+  return out;
+}
+
+void apply_sop(TwoPol &s, double rad_s, const Jones &start) {
+  const double step = rad_s / kSampleRate;
+  for (size_t n = 0; n < s.x.size(); ++n) {
+    const double theta = step * static_cast<double>(n);
+    const double c = std::cos(theta), sn = std::sin(theta);
+    const cplx x = start[0] * s.x[n] + start[1] * s.y[n];
+    const cplx y = start[2] * s.x[n] + start[3] * s.y[n];
+    s.x[n] = c * x - sn * y;
+    s.y[n] = sn * x + c * y;
+  }
+}
+
+void apply_carrier(TwoPol &s, double freq_hz, double linewidth_hz, Prng &rng) {
+  const double sigma = std::sqrt(2.0 * M_PI * linewidth_hz / kSampleRate);
+  const double step = 2.0 * M_PI * freq_hz / kSampleRate;
+  double phase_noise = 0.0;
+  for (size_t n = 0; n < s.x.size(); ++n) {
+    const double phase = std::fmod(step * static_cast<double>(n), 2.0 * M_PI) + phase_noise;
+    const cplx rot = std::polar(1.0, phase);
+    s.x[n] *= rot;
+    s.y[n] *= rot;
+    if (linewidth_hz > 0.0) phase_noise += sigma * rng.normal();
+  }
+}
+
+void add_awgn(TwoPol &s, double esn0_db, Prng &rng) {
+  // unit-energy pulse taps and unit-energy symbols: es/n0 = 1 / complex noise variance per sample
+  const double sigma = std::sqrt(0.5 * std::pow(10.0, -esn0_db / 10.0));
+  for (size_t n = 0; n < s.x.size(); ++n) {
+    s.x[n] += cplx(sigma * rng.normal(), sigma * rng.normal());
+    s.y[n] += cplx(sigma * rng.normal(), sigma * rng.normal());
+  }
+}
+
+double lane_rms(const TwoPol &s) {
+  double sum = 0.0;
+  for (size_t n = 0; n < s.x.size(); ++n) sum += std::norm(s.x[n]) + std::norm(s.y[n]);
+  return std::sqrt(sum / (4.0 * static_cast<double>(s.x.size())));
+}
+
+uint64_t quantize(const TwoPol &s, double gain, std::array<std::vector<int8_t>, 4> &lanes) {
+  uint64_t clipped = 0;
+  const size_t n = s.x.size();
+  for (auto &lane : lanes) lane.resize(n);
+  auto code = [&](double v) -> int8_t {
+    double r = std::nearbyint(v * gain);
+    if (r > 127.0) {
+      r = 127.0;
+      ++clipped;
+    } else if (r < -128.0) {
+      r = -128.0;
+      ++clipped;
+    }
+    return static_cast<int8_t>(r);
+  };
+  for (size_t i = 0; i < n; ++i) {
+    lanes[0][i] = code(s.x[i].real());
+    lanes[1][i] = code(s.x[i].imag());
+    lanes[2][i] = code(s.y[i].real());
+    lanes[3][i] = code(s.y[i].imag());
+  }
+  return clipped;
+}
+
+ChannelOutput Channel::run(size_t num_symbols) {
+  ChannelOutput out;
+  Prng data_rng(cfg_.seed * 0x100000001b3ull + 11);
+  Prng noise_rng(cfg_.seed * 0x100000001b3ull + 23);
+  Prng phase_rng(cfg_.seed * 0x100000001b3ull + 37);
+  Prng axes_rng(cfg_.seed * 0x100000001b3ull + 41);
+
+  // transmitted symbols, with margin for the sampling offset
+  const double drift = cfg_.sampling_on ? cfg_.ppm * 1e-6 : 0.0;
+  const size_t margin = static_cast<size_t>(std::ceil(std::fabs(drift) * num_symbols)) + 2 * cfg_.rrc_span + 64;
+  const size_t tx_len = num_symbols + margin;
+  out.start_position = cfg_.start_position;
+  out.tx_symbols.x.resize(tx_len);
+  out.tx_symbols.y.resize(tx_len);
+  uint16_t number = cfg_.first_frame;
+  int pos = cfg_.start_position;
+  Frame current = build_frame(number, frame_modulation(cfg_, number), data_rng);
+  out.frames.push_back(current);
+  for (size_t i = 0; i < tx_len; ++i) {
+    if (pos == kFrameLen) {
+      pos = 0;
+      ++number;
+      current = build_frame(number, frame_modulation(cfg_, number), data_rng);
+      out.frames.push_back(current);
+    }
+    out.tx_symbols.x[i] = current.symbols[0][pos];
+    out.tx_symbols.y[i] = current.symbols[1][pos];
+    ++pos;
+  }
+
+  const auto taps = rrc_taps(cfg_.rolloff, cfg_.rrc_span);
+  TwoPol sig = shape_pulses(out.tx_symbols, taps);
+
+  Jones dgd_axes = random_unitary(axes_rng);
+  Jones start = cfg_.unitary_on ? random_unitary(axes_rng) : identity_jones();
+  out.unitary = start;
+  if (cfg_.cd_on || cfg_.dgd_on)
+    apply_dispersion_dgd(sig, cfg_.cd_on ? cfg_.cd_ps_nm : 0.0, cfg_.dgd_on ? cfg_.dgd_ps : 0.0, dgd_axes);
+
+  // adc sample n sits at transmitter sample n * (1 + ppm)
+  const size_t n_out = 2 * num_symbols;
+  if (cfg_.sampling_on) {
+    const double step = 1.0 + drift;
+    sig.x = resample(sig.x, step, 0.0, n_out);
+    sig.y = resample(sig.y, step, 0.0, n_out);
+  } else {
+    sig.x.resize(n_out);
+    sig.y.resize(n_out);
+  }
+
+  if (cfg_.sop_on || cfg_.unitary_on) apply_sop(sig, cfg_.sop_on ? cfg_.sop_rad_s : 0.0, start);
+  if (cfg_.freq_on || cfg_.phase_noise_on)
+    apply_carrier(sig, cfg_.freq_on ? cfg_.freq_hz : 0.0, cfg_.phase_noise_on ? cfg_.linewidth_hz : 0.0, phase_rng);
+
+  // gain from the clean signal power plus the known noise power
+  double power = 0.0;
+  for (size_t n = 0; n < n_out; ++n) power += std::norm(sig.x[n]) + std::norm(sig.y[n]);
+  power /= 4.0 * static_cast<double>(n_out);
+  if (cfg_.awgn_on) {
+    power += 0.5 * std::pow(10.0, -cfg_.esn0_db / 10.0);
+    add_awgn(sig, cfg_.esn0_db, noise_rng);
+  }
+  out.gain = cfg_.rms_codes / std::sqrt(power);
+  out.clipped = quantize(sig, out.gain, out.lanes);
+  return out;
+}
+
+const Frame *Channel::find_frame(const ChannelOutput &out, uint16_t number) const {
+  for (const auto &f : out.frames)
+    if (f.number == number) return &f;
+  return nullptr;
+}
+
+}  // namespace sbr

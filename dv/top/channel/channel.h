@@ -1,0 +1,98 @@
+#pragma once
+#include <array>
+#include <complex>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "fft.h"
+#include "frame.h"
+#include "prng.h"
+
+namespace sbr {
+
+constexpr double kSymbolRate = 30.72e9;
+constexpr double kSampleRate = 2.0 * kSymbolRate;
+constexpr double kWavelength = 1550e-9;
+constexpr double kLightSpeed = 299792458.0;
+
+using Jones = std::array<cplx, 4>;  // row major 2x2
+
+struct ChannelConfig {
+  uint64_t seed = 1;
+
+  // transmitter
+  Modulation mod = kQpsk;
+  uint16_t first_frame = 0;
+  int start_position = 0;  // frame position of the first transmitted symbol
+  bool switch_enable = false;
+  uint16_t switch_frame = 0;  // first frame sent with switch_mod
+  Modulation switch_mod = kQam16;
+  double rolloff = 0.2;
+  int rrc_span = 64;  // symbols on each side of the peak
+
+  // impairments
+  bool cd_on = false;
+  double cd_ps_nm = 0.0;
+  bool dgd_on = false;
+  double dgd_ps = 0.0;
+  bool sop_on = false;
+  double sop_rad_s = 0.0;
+  bool unitary_on = false;  // fixed random Jones matrix ahead of the rotation
+  bool phase_noise_on = false;
+  double linewidth_hz = 0.0;
+  bool freq_on = false;
+  double freq_hz = 0.0;
+  bool sampling_on = false;
+  double ppm = 0.0;  // positive: transmitter clock fast
+  bool awgn_on = false;
+  double esn0_db = 100.0;
+
+  // adc
+  double rms_codes = 32.0;  // rms of each lane before rounding
+};
+
+struct TwoPol {
+  std::vector<cplx> x;
+  std::vector<cplx> y;
+};
+
+// building blocks, each usable alone
+std::vector<double> rrc_taps(double rolloff, int span_symbols);  // 2 sps, unit energy, odd length
+TwoPol shape_pulses(const TwoPol &symbols, const std::vector<double> &taps);
+TwoPol matched_filter(const TwoPol &samples, const std::vector<double> &taps);
+Jones random_unitary(Prng &rng);
+Jones identity_jones();
+void apply_dispersion_dgd(TwoPol &s, double cd_ps_nm, double dgd_ps, const Jones &dgd_axes);
+std::vector<cplx> resample(const std::vector<cplx> &in, double step, double first, size_t count);
+void apply_sop(TwoPol &s, double rad_s, const Jones &start);
+void apply_carrier(TwoPol &s, double freq_hz, double linewidth_hz, Prng &rng);
+void add_awgn(TwoPol &s, double esn0_db, Prng &rng);
+// returns clipped sample count; lanes XI, XQ, YI, YQ
+uint64_t quantize(const TwoPol &s, double gain, std::array<std::vector<int8_t>, 4> &lanes);
+double lane_rms(const TwoPol &s);
+
+struct ChannelOutput {
+  std::array<std::vector<int8_t>, 4> lanes;
+  std::vector<Frame> frames;  // every frame touched by the transmitted stream
+  TwoPol tx_symbols;          // transmitted symbol stream
+  int start_position = 0;
+  uint64_t clipped = 0;
+  double gain = 0.0;
+  Jones unitary{};
+};
+
+class Channel {
+ public:
+  explicit Channel(const ChannelConfig &cfg) : cfg_(cfg) {}
+  ChannelOutput run(size_t num_symbols);
+  const Frame *find_frame(const ChannelOutput &out, uint16_t number) const;
+
+ private:
+  ChannelConfig cfg_;
+};
+
+Modulation frame_modulation(const ChannelConfig &cfg, uint16_t number);
+bool serial_ge(uint16_t a, uint16_t b);
+
+}  // namespace sbr

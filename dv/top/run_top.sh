@@ -1,0 +1,113 @@
+#!/usr/bin/env bash
+# Build the top-level harness once, then run the channel self-checks and the top-level tests.
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root" || exit 2
+P=${P:-8}
+variant=${VARIANT:-metro}
+flist=rtl/sbr_${variant}_p${P}.f
+build=${BUILD_DIR:-$root/build}/dv/top_${variant}_p${P}
+mkdir -p "$build/channel"
+cxx="g++ -std=c++17 -O2 -Wall -Wextra -Idv/top"
+
+# channel self-checks
+channel_src="dv/top/channel/channel.cpp dv/top/channel/frame.cpp dv/top/channel/fft.cpp"
+checks=$(ls dv/top/channel/check/check_*.cpp | xargs -n1 basename | sed 's/\.cpp$//')
+(
+  for f in $channel_src; do
+    $cxx -c -o "$build/channel/$(basename "$f" .cpp).o" "$f" || exit 1
+  done
+  for c in $checks; do
+    $cxx -o "$build/channel/$c" "dv/top/channel/check/$c.cpp" "$build"/channel/{channel,frame,fft}.o
+  done
+  $cxx -o "$build/channel/chgen" dv/top/channel/chgen.cpp "$build"/channel/{channel,frame,fft}.o
+) >"$build/channel/build.log" 2>&1 &
+
+# harness
+variant_num=0
+[ "$variant" = campus ] && variant_num=1
+checkers=$(ls dv/checkers/*.sv 2>/dev/null)
+# unit directories as libraries, so that submodules missing from a file list are still found
+libs=$(for d in rtl/*/; do printf -- '-y %s ' "${d%/}"; done)
+verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style -O2 --public-depth 1 \
+  -f "$flist" $libs $checkers --top-module sbr_top -Mdir "$build/obj" -o sbr_tb \
+  -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O0} OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  -CFLAGS "-std=c++17 -DSBR_P=$P -DSBR_VARIANT=$variant_num -I$root/dv/top" \
+  dv/top/tb_top.cpp dv/top/bench.cpp dv/top/llr_sink.cpp dv/top/ber.cpp dv/top/model_check.cpp \
+  dv/top/model/*.cpp $channel_src \
+  >"$build/build.log" 2>&1
+harness_ok=$?
+wait
+
+for c in $checks; do
+  name=${c#check_}
+  if [ ! -x "$build/channel/$c" ]; then
+    echo "FAIL channel_$name (build, see $build/channel/build.log)"
+  else
+    "$build/channel/$c" 2>"$build/channel/$c.log" | grep -E '^(PASS|FAIL) ' ||
+      echo "FAIL channel_$name (no result line)"
+  fi
+done
+
+tests="smoke registers model_fe model_cdc model_cdg model_tr model_eq model_foe model_cpr model_fs model_eqa model_dmap awgn_qpsk awgn_16qam"
+if [ $harness_ok -ne 0 ]; then
+  for t in $tests; do echo "FAIL top_$t (harness build, see $build/build.log)"; done
+  exit 1
+fi
+
+run() {
+  local name=$1
+  shift
+  timeout 600 "$build/obj/sbr_tb" +verilator+rand+reset+2 "$@" +name="$name" >"$build/$name.log" 2>&1
+}
+
+# one process per test; each is single-threaded
+run top_smoke_a +test=smoke +seed=1 +verilator+seed+11 &
+run top_smoke_b +test=smoke +seed=1 +verilator+seed+23 &
+run top_registers +test=registers +seed=5 +verilator+seed+13 &
+run top_model +test=model +seed=2 +cycles=20000 +verilator+seed+9 &
+run top_awgn_qpsk +test=awgn_qpsk +seed=3 +verilator+seed+5 &
+run top_awgn_16qam +test=awgn_16qam +seed=4 +verilator+seed+6 &
+wait
+
+result() {
+  grep -E "^(PASS|FAIL) $1( |$)" "$build/$1.log" | tail -1
+}
+
+smoke_a=$(result top_smoke_a)
+smoke_b=$(result top_smoke_b)
+# the first 1000-cycle window in which the two runs differ, for control outputs and for all outputs
+first_diff() {
+  paste -d' ' <(grep '^INFO cycle .* control' "$build/top_smoke_a.log") \
+    <(grep '^INFO cycle .* control' "$build/top_smoke_b.log") |
+    awk -v f="$1" '$f != $(f + 7) { print $3; exit }'
+}
+control_diff=$(first_diff 5)
+data_diff=$(first_diff 7)
+if [ -z "$smoke_a" ]; then
+  echo "FAIL top_smoke (no result, see $build/top_smoke_a.log)"
+elif [ "${smoke_a%% *}" != PASS ]; then
+  echo "${smoke_a/top_smoke_a/top_smoke}"
+elif [ -z "$smoke_b" ] || [ "${smoke_b%% *}" != PASS ]; then
+  echo "FAIL top_smoke (second initial state: ${smoke_b:-no result})"
+elif [ -n "$control_diff" ]; then
+  echo "FAIL top_smoke (control outputs depend on the random initial state, by cycle $control_diff)"
+elif [ -n "$data_diff" ]; then
+  # the first unit-boundary bus, in stream order, whose contents differ between the two runs
+  bus=$(paste -d' ' <(grep '^INFO bus' "$build/top_smoke_a.log") <(grep '^INFO bus' "$build/top_smoke_b.log") |
+    awk '$4 != $13 { print $3 " (valid from cycle " $9 ")"; exit }')
+  echo "FAIL top_smoke (LLR or read data depend on the random initial state by cycle $data_diff, first bus ${bus:-none})"
+else
+  echo "PASS top_smoke"
+fi
+units="fe tr eq eqa foe cpr fs dmap"
+[ "$variant" = metro ] && units="fe cdc cdg tr eq eqa foe cpr fs dmap"
+for unit in $units; do
+  line=$(grep -E "^(PASS|FAIL) top_model_$unit( |$)" "$build/top_model.log" | tail -1)
+  echo "${line:-FAIL top_model_$unit (no result, see $build/top_model.log)}"
+done
+for t in top_registers top_awgn_qpsk top_awgn_16qam; do
+  line=$(result $t)
+  echo "${line:-FAIL $t (no result, see $build/$t.log)}"
+done

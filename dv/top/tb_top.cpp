@@ -1,0 +1,509 @@
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <map>
+#include <memory>
+#include <string>
+
+#include "ber.h"
+#include "bench.h"
+#include "channel/channel.h"
+#include "model_check.h"
+#include "probe.h"
+#include "regs.h"
+#include "verilated.h"
+
+#ifndef SBR_P
+#define SBR_P 8
+#endif
+#ifndef SBR_VARIANT
+#define SBR_VARIANT 0
+#endif
+
+using namespace sbr;
+
+namespace {
+
+constexpr int kP = SBR_P;
+constexpr int kNtaps = SBR_VARIANT ? 31 : 15;
+
+int g_argc = 0;
+char **g_argv = nullptr;
+
+std::unique_ptr<VerilatedContext> make_context() {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(g_argc, g_argv);
+  context->fatalOnError(false);
+  return context;
+}
+
+struct Args {
+  std::map<std::string, std::string> values;
+  std::string get(const std::string &key, const std::string &fallback) const {
+    auto it = values.find(key);
+    return it == values.end() ? fallback : it->second;
+  }
+  double num(const std::string &key, double fallback) const {
+    auto it = values.find(key);
+    return it == values.end() ? fallback : std::atof(it->second.c_str());
+  }
+};
+
+Args parse(int argc, char **argv) {
+  Args a;
+  for (int i = 1; i < argc; ++i) {
+    std::string s = argv[i];
+    if (s.rfind("+verilator", 0) == 0 || s[0] != '+') continue;
+    const auto eq = s.find('=');
+    if (eq == std::string::npos)
+      a.values[s.substr(1)] = "1";
+    else
+      a.values[s.substr(1, eq - 1)] = s.substr(eq + 1);
+  }
+  return a;
+}
+
+struct Result {
+  bool pass = false;
+  std::string reason;
+};
+
+Result fail_with(const std::string &reason) { return {false, reason}; }
+
+// reads the id and build registers and checks them against the register map
+std::string check_identity(Bench &b) {
+  int resp = -1;
+  const uint32_t id = b.read(reg::kId, &resp);
+  char buf[128];
+  if (b.failed()) return b.failure();
+  if (resp != reg::kRespOkay || id != reg::kIdValue) {
+    std::snprintf(buf, sizeof buf, "ID read 0x%08x resp %d, expected 0x%08x OKAY", id, resp, reg::kIdValue);
+    return buf;
+  }
+  const uint32_t build = b.read(reg::kBuild, &resp);
+  const uint32_t expect = static_cast<uint32_t>(kP) | (SBR_VARIANT << 8) | (static_cast<uint32_t>(kNtaps) << 16);
+  if (resp != reg::kRespOkay || build != expect) {
+    std::snprintf(buf, sizeof buf, "BUILD read 0x%08x resp %d, expected 0x%08x OKAY", build, resp, expect);
+    return buf;
+  }
+  return "";
+}
+
+ChannelConfig awgn_config(uint64_t seed, Modulation mod, double esn0_db) {
+  ChannelConfig cfg;
+  cfg.seed = seed;
+  cfg.mod = mod;
+  cfg.first_frame = static_cast<uint16_t>(0x1000 + seed * 77);
+  cfg.start_position = static_cast<int>((seed * 1237) % kFrameLen);
+  cfg.awgn_on = true;
+  cfg.esn0_db = esn0_db;
+  cfg.rms_codes = 32.0;
+  return cfg;
+}
+
+// starts acquisition with the given modulation
+std::string start_acquisition(Bench &b, Modulation mod) {
+  if (mod == kQpsk) {
+    const int resp = b.write(reg::kCtrl, reg::kCtrlAcqStart);
+    if (resp != reg::kRespOkay) return "CTRL write refused";
+    return "";
+  }
+  if (b.write(reg::kShadow, reg::shadow(1, kNtaps, 8)) != reg::kRespOkay) return "SHADOW write refused";
+  if (b.write(reg::kCommit, reg::kCommitImm) != reg::kRespOkay) return "immediate commit refused";
+  return "";
+}
+
+Result smoke(const Args &args) {
+  const uint64_t seed = static_cast<uint64_t>(args.num("seed", 1));
+  const uint64_t cycles = static_cast<uint64_t>(args.num("cycles", 20000));
+  auto context = make_context();
+  Bench b(context.get(), kP, seed);
+
+  Channel ch(awgn_config(seed, kQpsk, 12.0));
+  const auto stream = ch.run((cycles + 200) * kP);
+  b.feed(&stream);
+
+  // one signature per unit-boundary bus, taken while its valid is high, to locate a dependence
+  // on the initial state
+  struct Bus {
+    const char *name;
+    const char *valid;
+    std::vector<const char *> data;
+    uint64_t sig = 0xcbf29ce484222325ull;
+    uint64_t first = 0;
+  };
+  std::vector<Bus> buses = {
+      {"fe", "fe_valid", {"fe_xi", "fe_xq", "fe_yi", "fe_yq"}},
+      {"cdc", "pre_valid", {"pre_xi", "pre_xq", "pre_yi", "pre_yq"}},
+      {"tr", "tr_valid", {"tr_index", "tr_xi", "tr_xq", "tr_yi", "tr_yq"}},
+      {"eqa", "eqa_taps_load", {"eqa_taps"}},
+      {"eq", "eq_valid", {"eq_index", "eq_xi", "eq_xq", "eq_yi", "eq_yq"}},
+      {"foe", "foe_valid", {"foe_index", "foe_xi", "foe_xq", "foe_yi", "foe_yq"}},
+      {"cpr", "cpr_valid", {"cpr_index", "cpr_xi", "cpr_xq", "cpr_yi", "cpr_yq"}},
+      {"fs", "fs_valid", {"fs_index", "fs_xi", "fs_xq", "fs_yi", "fs_yq"}},
+      {"dmap", "m_axis_tvalid", {"m_axis_tdata", "m_axis_tuser"}},
+  };
+  std::map<std::string, Probe> probes;
+  auto probe = [&](const char *n) -> Probe & {
+    auto it = probes.find(n);
+    if (it == probes.end()) it = probes.emplace(n, Probe(context.get(), n)).first;
+    return it->second;
+  };
+  b.on_sample = [&] {
+    if (b.in_reset()) return;
+    for (auto &bus : buses) {
+      if (!probe(bus.valid).ok() || !probe(bus.valid).value()) continue;
+      if (!bus.first) bus.first = b.cycle();
+      for (const char *d : bus.data) {
+        const Probe &pr = probe(d);
+        for (int k = 0; k * 16 < pr.bits(); ++k)
+          bus.sig = (bus.sig ^ static_cast<uint64_t>(pr.field(k, std::min(16, pr.bits() - 16 * k), false))) *
+                    0x100000001b3ull;
+      }
+    }
+  };
+  b.reset(5 + static_cast<int>(seed % 16));
+  std::string err = check_identity(b);
+  if (!err.empty()) return fail_with(err);
+  err = start_acquisition(b, kQpsk);
+  if (!err.empty()) return fail_with(err);
+
+  uint32_t last_state = 99;
+  uint64_t next_print = 1000;
+  while (b.cycle() < cycles && !b.failed()) {
+    b.run(500);
+    if (b.cycle() >= next_print) {
+      std::printf("INFO cycle %llu control %016llx all %016llx\n", static_cast<unsigned long long>(b.cycle()),
+                  static_cast<unsigned long long>(b.control_signature()),
+                  static_cast<unsigned long long>(b.signature()));
+      next_print += 1000;
+    }
+    int resp = 0;
+    const uint32_t status = b.read(reg::kStatus, &resp);
+    if (resp != reg::kRespOkay) b.fail("STATUS read refused");
+    if ((status & reg::kStatusStateMask) != last_state) {
+      last_state = status & reg::kStatusStateMask;
+      std::printf("INFO cycle %llu state %s\n", static_cast<unsigned long long>(b.cycle()), reg::state_name(last_state));
+    }
+  }
+  std::printf("INFO control %016llx signature %016llx beats %llu frames %llu\n",
+              static_cast<unsigned long long>(b.control_signature()), static_cast<unsigned long long>(b.signature()),
+              static_cast<unsigned long long>(b.sink().beats()), static_cast<unsigned long long>(b.sink().frames()));
+  for (const auto &bus : buses)
+    std::printf("INFO bus %s %016llx first valid at cycle %llu\n", bus.name, static_cast<unsigned long long>(bus.sig),
+                static_cast<unsigned long long>(bus.first));
+  if (b.failed()) return fail_with(b.failure());
+  return {true, ""};
+}
+
+Result awgn(const Args &args, Modulation mod) {
+  const uint64_t seed = static_cast<uint64_t>(args.num("seed", 1));
+  const double target_ber = 1e-2;
+  const double esn0 = args.num("esn0", theory_esn0_db(mod, target_ber));
+  const int frames = static_cast<int>(args.num("frames", 16));
+  const double max_penalty = args.num("max_penalty", 0.2);
+  const uint64_t acq_symbols = static_cast<uint64_t>(args.num("acq_symbols", 1 << 18));
+  const uint64_t acq_cycles = acq_symbols / kP + 2000;
+  const uint64_t total = acq_cycles + static_cast<uint64_t>(frames + 3) * kFrameLen / kP + 2000;
+
+  auto context = make_context();
+  Bench b(context.get(), kP, seed);
+  b.watchdog = total + 5000;
+  b.trace_axil = static_cast<int>(args.num("trace_axil", 0));
+
+  Channel ch(awgn_config(seed, mod, esn0));
+  const auto stream = ch.run((total + 200) * kP);
+  BerMeter meter(stream.frames, 1);
+  FILE *dump = nullptr;
+  const std::string dump_path = args.get("dump", "");
+  if (!dump_path.empty()) dump = std::fopen(dump_path.c_str(), "wb");
+  b.sink().on_frame = [&](const RxFrame &f) {
+    meter.frame(f);
+    if (dump) {
+      std::fputc(f.mod, dump);
+      for (int pol = 0; pol < 2; ++pol) std::fwrite(f.llr[pol].data(), 1, f.llr[pol].size(), dump);
+    }
+  };
+  b.feed(&stream);
+  b.reset(8);
+  std::string err = check_identity(b);
+  if (!err.empty()) return fail_with(err);
+  err = start_acquisition(b, mod);
+  if (!err.empty()) return fail_with(err);
+  const uint64_t start = b.cycle();
+  std::printf("INFO es/n0 %.2f dB, theory BER %.3e\n", esn0, theory_ber(mod, esn0));
+
+  uint32_t state = 99;
+  uint64_t locked_cycle = 0;
+  while (!b.failed() && static_cast<int>(meter.frames_measured()) < frames) {
+    b.run(256);
+    const uint32_t status = b.read(reg::kStatus);
+    if ((status & reg::kStatusStateMask) != state) {
+      state = status & reg::kStatusStateMask;
+      std::printf("INFO cycle %llu state %s\n", static_cast<unsigned long long>(b.cycle() - start),
+                  reg::state_name(state));
+      if (state == reg::kStateTrack && !locked_cycle) locked_cycle = b.cycle() - start;
+    }
+    if (b.sink().frames() == 0 && b.cycle() - start > acq_cycles) {
+      char buf[128];
+      std::snprintf(buf, sizeof buf, "no LLR frame within %llu symbols (state %s)",
+                    static_cast<unsigned long long>(acq_symbols), reg::state_name(state));
+      return fail_with(buf);
+    }
+    if (b.cycle() - start > total) break;
+  }
+  if (dump) std::fclose(dump);
+  if (b.failed()) return fail_with(b.failure());
+  if (meter.unmatched() || meter.sequence_breaks()) return fail_with(meter.note());
+  if (meter.modulation_errors()) return fail_with("TUSER modulation differs from the transmitted frame");
+  if (static_cast<int>(meter.frames_measured()) < frames)
+    return fail_with("only " + std::to_string(meter.frames_measured()) + " frames measured");
+
+  const double ber = meter.ber();
+  const double eff = ber > 0 ? theory_esn0_db(mod, ber) : 99.0;
+  const double penalty = esn0 - eff;
+  const double first_sof_symbols = static_cast<double>(b.sink().first_sof_cycle() - start) * kP;
+  std::printf("INFO first frame at %.0f symbols, tx frame %d, BER %.4e over %llu bits, penalty %.3f dB\n",
+              first_sof_symbols, meter.first_frame_number(), ber, static_cast<unsigned long long>(meter.bits()),
+              penalty);
+  if (penalty > max_penalty) {
+    char buf[128];
+    std::snprintf(buf, sizeof buf, "BER %.3e, penalty %.2f dB over theory, limit %.2f dB", ber, penalty, max_penalty);
+    return fail_with(buf);
+  }
+  return {true, ""};
+}
+
+struct RegField {
+  uint32_t addr;
+  uint32_t mask;   // writable bits
+  uint32_t reset;  // value after rst_n
+};
+
+std::vector<RegField> rw_registers() {
+  const uint32_t ntaps = static_cast<uint32_t>(kNtaps);
+  return {
+      {reg::kFeSkewInt, 0x3f3f3f3f, 0},
+      {reg::kFeSkewFrac, 0x1f1f1f1f, 0},
+      {reg::kFeCfg, 0xf1f, 10 | (1 << 4) | (2 << 8)},
+      {reg::kLosCfg, 0xffff, 256},
+      {reg::kCdTarget, 0xffff, 0},
+      {reg::kCdStep, 0xffffffff, 100 | (256u << 16)},
+      {reg::kScanRange, 0xffffffff, 0xec78 | (0x1388u << 16)},
+      {reg::kScanStep, 0xffffffff, 170 | (static_cast<uint32_t>(16384 / kP) << 16)},
+      {reg::kTrCfg, 0xf0f, 3 | (9 << 8)},
+      {reg::kEqaCfg, 0xffffffff, 0x8000 | (16u << 16)},
+      {reg::kFoeCfg, 0xf1f, 16 | (6 << 8)},
+      {reg::kCprFsCfg, 0xff07, 3 | (3 << 8) | (4 << 12)},
+      {reg::kSeqTo0, 0xffffffff, 4 | (256u << 16)},
+      {0x044, 0xffffffff, 2048 | (32u << 16)},
+      {0x048, 0xffffffff, 128 | (128u << 16)},
+      {0x04c, 0xffffffff, 64 | (64u << 16)},
+      {reg::kSeqTo4, 0xffff, 16},
+      {reg::kShadow, 0xf3f01, (ntaps << 8) | (8u << 16)},
+      {reg::kIrqEnable, 0x3fff, 0},
+  };
+}
+
+// register map: reset values, read back, byte lanes, reserved bits, SLVERR cases, a second reset
+Result registers(const Args &args) {
+  const uint64_t seed = static_cast<uint64_t>(args.num("seed", 1));
+  auto context = make_context();
+  Bench b(context.get(), kP, seed);
+  Prng rng(seed * 31 + 7);
+  b.reset(6);
+  char buf[200];
+  auto check_resets = [&](const char *when) -> std::string {
+    for (const auto &r : rw_registers()) {
+      int resp = -1;
+      const uint32_t v = b.read(r.addr, &resp);
+      if (resp != reg::kRespOkay || v != r.reset) {
+        std::snprintf(buf, sizeof buf, "%s: register 0x%03x reads 0x%08x resp %d, expected 0x%08x", when, r.addr, v,
+                      resp, r.reset);
+        return buf;
+      }
+    }
+    const struct {
+      uint32_t addr, value;
+    } fixed[] = {{reg::kCtrl, 0},
+                 {reg::kCmtStatus, 0},
+                 {reg::kCmtApplied, 0},
+                 {reg::kActive, (static_cast<uint32_t>(kNtaps) << 8) | (8u << 16)},
+                 {reg::kIrqStatus, 0},
+                 {reg::kSeqInfo, 0},
+                 {reg::kMonSnr, 0x7fff7fff}};
+    for (const auto &f : fixed) {
+      int resp = -1;
+      const uint32_t v = b.read(f.addr, &resp);
+      if (resp != reg::kRespOkay || v != f.value) {
+        std::snprintf(buf, sizeof buf, "%s: register 0x%03x reads 0x%08x resp %d, expected 0x%08x", when, f.addr, v,
+                      resp, f.value);
+        return buf;
+      }
+    }
+    return "";
+  };
+  std::string err = check_identity(b);
+  if (err.empty()) err = check_resets("after reset");
+  if (!err.empty()) return fail_with(err);
+
+  // read back with random data, reserved bits read zero
+  for (int round = 0; round < 3 && err.empty(); ++round) {
+    for (const auto &r : rw_registers()) {
+      const uint32_t data = static_cast<uint32_t>(rng.next());
+      if (b.write(r.addr, data) != reg::kRespOkay) {
+        std::snprintf(buf, sizeof buf, "write to 0x%03x refused", r.addr);
+        return fail_with(buf);
+      }
+      const uint32_t v = b.read(r.addr);
+      if (v != (data & r.mask)) {
+        std::snprintf(buf, sizeof buf, "0x%03x wrote 0x%08x, read 0x%08x, expected 0x%08x", r.addr, data, v,
+                      data & r.mask);
+        return fail_with(buf);
+      }
+    }
+  }
+
+  // byte lanes: only enabled bytes change
+  for (const auto &r : rw_registers()) {
+    const uint32_t before = b.read(r.addr);
+    const uint32_t data = static_cast<uint32_t>(rng.next());
+    const uint32_t strb = static_cast<uint32_t>(rng.below(16));
+    if (b.write(r.addr, data, strb) != reg::kRespOkay) return fail_with("strobed write refused");
+    uint32_t lanes = 0;
+    for (int k = 0; k < 4; ++k)
+      if (strb >> k & 1) lanes |= 0xffu << (8 * k);
+    const uint32_t expect = ((before & ~lanes) | (data & lanes)) & r.mask;
+    const uint32_t v = b.read(r.addr);
+    if (v != expect) {
+      std::snprintf(buf, sizeof buf, "0x%03x strobe 0x%x wrote 0x%08x over 0x%08x, read 0x%08x, expected 0x%08x",
+                    r.addr, strb, data, before, v, expect);
+      return fail_with(buf);
+    }
+  }
+
+  // unmapped and read-only addresses
+  const uint32_t unmapped[] = {0x00c, 0x054, 0x07c, 0x094, 0x110, 0x138, 0x158, 0x188, 0x200, 0xffc};
+  for (uint32_t a : unmapped) {
+    int resp = -1;
+    const uint32_t v = b.read(a, &resp);
+    if (resp != reg::kRespSlverr || v != 0) {
+      std::snprintf(buf, sizeof buf, "read of unmapped 0x%03x gave 0x%08x resp %d, expected 0 SLVERR", a, v, resp);
+      return fail_with(buf);
+    }
+    if (b.write(a, 0xffffffff) != reg::kRespSlverr) {
+      std::snprintf(buf, sizeof buf, "write to unmapped 0x%03x not SLVERR", a);
+      return fail_with(buf);
+    }
+  }
+  const uint32_t read_only[] = {reg::kId, reg::kBuild, reg::kCmtStatus, reg::kCmtApplied, reg::kActive,
+                                reg::kStatus, reg::kFrame, reg::kMonSnr};
+  for (uint32_t a : read_only) {
+    const uint32_t before = b.read(a);
+    if (b.write(a, ~before) != reg::kRespSlverr) {
+      std::snprintf(buf, sizeof buf, "write to read-only 0x%03x not SLVERR", a);
+      return fail_with(buf);
+    }
+    if (a != reg::kStatus && a != reg::kFrame && b.read(a) != before) {
+      std::snprintf(buf, sizeof buf, "write to read-only 0x%03x changed it", a);
+      return fail_with(buf);
+    }
+  }
+  // address bits 1:0 are ignored
+  if (b.read(reg::kId + 3) != reg::kIdValue) return fail_with("ID read at offset 3 differs");
+
+  // one commit outstanding: the second is refused
+  if (b.write(reg::kCommit, 0x0100) != reg::kRespOkay) return fail_with("first commit refused");
+  if (b.write(reg::kCommit, 0x0200) != reg::kRespSlverr) return fail_with("second commit while pending not SLVERR");
+  const uint32_t cmt = b.read(reg::kCmtStatus);
+  if ((cmt & 0xffff) != 0x0100 || !(cmt >> 16 & 1)) {
+    std::snprintf(buf, sizeof buf, "CMT_STATUS 0x%08x after a commit for frame 0x100", cmt);
+    return fail_with(buf);
+  }
+  if ((b.read(reg::kCommit) & 0xffff) != 0x0100) return fail_with("COMMIT changed by a refused request");
+
+  // a second reset, then accesses right after it
+  b.run(static_cast<uint64_t>(rng.below(7)));
+  b.reset(3 + static_cast<int>(rng.below(5)));
+  err = check_resets("after a second reset");
+  if (!err.empty()) return fail_with(err);
+  if (b.failed()) return fail_with(b.failure());
+  return {true, ""};
+}
+
+// every unit model against the design's own unit-boundary buses; one result line per unit
+int model_units(const Args &args, const std::string &name) {
+  const uint64_t seed = static_cast<uint64_t>(args.num("seed", 1));
+  const uint64_t cycles = static_cast<uint64_t>(args.num("cycles", 20000));
+  auto context = make_context();
+  Bench b(context.get(), kP, seed);
+  const Modulation mod = args.num("mod", 0) != 0 ? kQam16 : kQpsk;
+  Channel ch(awgn_config(seed, mod, args.num("esn0", mod == kQpsk ? 12.0 : 18.0)));
+  const auto stream = ch.run((cycles + 200) * kP);
+  ModelCheck check(b, kP, kNtaps, SBR_VARIANT == 0);
+  // the adaptation document gives 15 (16 campus) cycles and a lead of one cycle, the equalizer
+  // document 16 (17) and two; the model follows the adaptation document, see the test plan
+  check.eq_latency = static_cast<int>(args.num("eq_latency", kNtaps == 15 ? 15 : 16));
+  check.eq_load_lead = static_cast<int>(args.num("eq_load_lead", 1));
+  check.cpr_latency = static_cast<int>(args.num("cpr_latency", 19));
+  check.eqa_mode_delay = static_cast<int>(args.num("eqa_mode_delay", 0));
+  b.on_sample = [&] { check.sample(); };
+  b.feed(&stream);
+  b.reset(6);
+  std::string err = start_acquisition(b, mod);
+  while (err.empty() && b.cycle() < cycles && !b.failed()) b.run(1000);
+  if (err.empty() && b.failed()) err = b.failure();
+  int failures = 0;
+  for (const auto &u : check.units()) {
+    const std::string line = name + "_" + u.name;
+    if (!err.empty()) {
+      std::printf("FAIL %s (%s)\n", line.c_str(), err.c_str());
+      ++failures;
+    } else if (!u.failure.empty()) {
+      std::printf("FAIL %s (%s)\n", line.c_str(), u.failure.c_str());
+      ++failures;
+    } else if (u.beats == 0) {
+      std::printf("FAIL %s (no output beat to compare)\n", line.c_str());
+      ++failures;
+    } else {
+      std::printf("PASS %s\n", line.c_str());
+    }
+    std::printf("INFO %s compared %llu beats\n", line.c_str(), static_cast<unsigned long long>(u.beats));
+    for (const auto &n : u.notes) std::printf("INFO %s also: %s\n", line.c_str(), n.c_str());
+  }
+  return failures ? 1 : 0;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  g_argc = argc;
+  g_argv = argv;
+  const Args args = parse(argc, argv);
+  const std::string test = args.get("test", "smoke");
+  const std::string name = args.get("name", test);
+  if (test == "model") return model_units(args, name);
+  if (test == "wires") {
+    auto context = make_context();
+    Bench b(context.get(), kP, 1);
+    context->scopesDump();
+    return 0;
+  }
+  Result r;
+  if (test == "smoke")
+    r = smoke(args);
+  else if (test == "registers")
+    r = registers(args);
+  else if (test == "awgn_qpsk")
+    r = awgn(args, kQpsk);
+  else if (test == "awgn_16qam")
+    r = awgn(args, kQam16);
+  else
+    r = fail_with("unknown test");
+  if (r.pass)
+    std::printf("PASS %s\n", name.c_str());
+  else
+    std::printf("FAIL %s (%s)\n", name.c_str(), r.reason.c_str());
+  return r.pass ? 0 : 1;
+}
