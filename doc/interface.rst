@@ -108,8 +108,11 @@ data symbols of a frame start a new beat, so a frame takes ceil(3906 / P) beats 
 3906 mod P symbols when that is not zero (489 beats with 2 symbols in the last at P = 8, 62 beats with
 2 in the last at P = 64). The first beat of a frame has ``m_axis_tuser[0]`` set and its last beat has
 ``m_axis_tlast`` set. Output flows only while the receiver holds frame lock, and it starts and stops at
-frame boundaries, so the port never carries a partial frame. At the fastest symbol rate the port
-carries up to 0.969 beats per cycle at P = 64.
+frame boundaries. The one exception is a reset (``rst_n`` or the datapath soft reset) in the middle
+of a frame, which ends that frame early without a beat with ``m_axis_tlast``. The next beat on the
+port then has ``m_axis_tuser[0]`` set, and the sink must discard the truncated frame when it sees a
+frame-start beat while a frame is still open. At the fastest symbol rate the port carries up to
+0.969 beats per cycle at P = 64.
 
 Frame format
 ------------
@@ -135,6 +138,10 @@ the register file in reset for a fixed number of cycles, given with the register
 stays open during it, and status fields of units in reset read their reset values. Configuration,
 shadow registers and a pending commit are kept. When the soft reset ends, the control unit loads the
 active traffic settings into the units again and acquisition restarts.
+
+A reset of either kind in the middle of a frame ends that frame early on the LLR port. The beats
+already sent stay sent, the rest of the frame never appears and no beat with ``m_axis_tlast``
+closes it (see LLR port).
 
 The first cycle in which each port accepts a transfer after each reset is given in the control unit
 document (:doc:`units/ctl`).

@@ -74,7 +74,8 @@ Latency
    * - ``eq_*`` (input of the frequency offset unit) to ``cpr_fb_*``
      - 26
    * - ``foe_*`` to ``cpr_*``
-     - 20 + H, with H = 256 / P + 4 (56, 40, 32 and 28 at P = 8, 16, 32 and 64)
+     - 20 + H, with H = 256 / P + 4 (H is 36, 20, 12 and 8 and the latency 56, 40, 32 and 28
+       at P = 8, 16, 32 and 64)
    * - Beat holding the last symbol of a window to its ``cpr_phase_valid``
      - 13
 
@@ -342,8 +343,10 @@ are 32R symbols apart.
 Lock
 ----
 
-A window with estimates and previous estimates on both polarizations is judged. It is good when
-the unwrapped step lies within +-8 (+-pi/16) on both polarizations, where the unwrapped step is
+A window with estimates and previous estimates on both polarizations is judged. Any other window,
+such as the first estimated window after reset or after ``seq_cpr_en`` rose, is neither good nor
+bad and leaves both counts as they are. A judged window is good
+when the unwrapped step lies within +-8 (+-pi/16) on both polarizations, where the unwrapped step is
 d - 64 if the window decremented Qu, d + 64 if it incremented Qu, and d otherwise. The unit counts
 consecutive good windows and consecutive bad windows. ``cpr_sts_lock`` rises after 16 consecutive
 good windows and falls after 8 consecutive bad windows. It is cleared by reset and while
@@ -405,8 +408,10 @@ symbol is multiplied by j^-sum (exact, by exchanging and negating components) an
 
 A beat presented up to H cycles before the beat that holds the deciding pilot is therefore still
 corrected. A run of N pilots covers at most 32N - 1 symbols from the start of window s, which is 223
-symbols for N = 7, about 28 cycles at P = 8 and 4 cycles at P = 64, inside H (36 and 8). A third
-slip of a polarization while a beat waits is not undone on that beat.
+symbols for N = 7, about 28 cycles at P = 8 and 4 cycles at P = 64, inside H (36 and 8). Only the
+last two slips of a polarization are kept, so when three slips of a polarization are declared while
+a beat waits, the first record is gone and the third is three generations ahead, and only the
+second is undone on that beat.
 
 The decisions for adaptation are not corrected and need not be, since they are rotated back by the
 same phase that was used to make them.
@@ -414,20 +419,21 @@ same phase that was used to make them.
 Commit
 ------
 
-The unit holds an active modulation (QPSK after reset) and one pending change. ``cmt_now`` sets the
-active modulation to ``cmt_mod`` and drops any pending change for beats presented from the next
-cycle. ``cmt_valid`` records (``cmt_frame``, ``cmt_mod``) as pending. With a pending change and a
-valid grid, the unit computes the switch index i_sw = grid_start + 4096 * sext(cmt_frame -
-grid_frame) (mod 2^32). A beat presented in cycle b can switch only when, in cycle b - 1, a change
-was pending, ``grid_valid`` was high and none of ``cmt_valid``, ``cmt_now`` and ``grid_load`` was
-high. i_sw is then formed from ``grid_start`` and ``grid_frame`` of cycle b - 1 and the pending
-frame of that cycle, so a ``cmt_valid`` in cycle t can switch beats presented in cycle t + 2 or
-later. Lane m of such a beat uses the pending modulation if (index + m - i_sw), read as a signed
-32-bit number, is zero or positive, and the active one otherwise. At the first beat that has such
-a lane, the pending value becomes active and ``cpr_cmt_ack`` pulses in the next cycle. A
-``cmt_valid`` in the switching cycle records the new change as pending. A ``cmt_now`` in the
-switching cycle leaves the beat's lanes as computed, sets the active modulation to ``cmt_mod``
-and suppresses the acknowledge. ``cmt_now`` never pulses the acknowledge.
+The unit holds an active modulation (QPSK after reset) and one pending change. ``cmt_now`` in cycle
+t makes ``cmt_mod`` the active modulation for every beat presented in cycle t + 1 or later and drops
+any pending change. ``cmt_valid`` records (``cmt_frame``, ``cmt_mod``) as pending. With a pending
+change and a valid grid, the unit computes the switch index i_sw = grid_start + 4096 *
+sext(cmt_frame - grid_frame) (mod 2^32). A beat presented in cycle b can switch only when, in cycle
+b - 1, a change was pending, ``grid_valid`` was high and none of ``cmt_valid``, ``cmt_now`` and
+``grid_load`` was high. i_sw is then formed from ``grid_start`` and ``grid_frame`` of cycle b - 1
+and the pending frame of that cycle, so a ``cmt_valid`` in cycle t can switch beats presented in
+cycle t + 2 or later. Lane m of such a beat uses the pending modulation if (index + m - i_sw), read
+as a signed 32-bit number, is zero or positive, and the active one otherwise. At the first beat that
+has such a lane, presented in cycle b, the pending value becomes active for beats from cycle b + 1
+on and ``cpr_cmt_ack`` is high in cycle b + 1 only. A ``cmt_valid`` in the switching cycle records
+the new change as pending. A ``cmt_now`` in the switching cycle leaves the beat's lanes as computed,
+sets the active modulation to ``cmt_mod`` and suppresses the acknowledge. ``cmt_now`` never pulses
+the acknowledge.
 
 Reset and enable
 ----------------

@@ -5,7 +5,7 @@ The demapper turns the data symbols of every frame into 6-bit max-log LLRs scale
 reciprocal noise variance of each polarization, drops training and pilots, and packs the LLRs of
 each frame into ``P``-slot beats on an AXI4-Stream port without TREADY. The frame position of
 every lane comes from the frame grid and the lane's index tag. A frame is emitted whole or not
-at all.
+at all, except that a reset ends the frame in progress early (see Reset).
 
 Ports
 -----
@@ -84,10 +84,12 @@ training run is longer than a beat (``W`` is at most 65).
 Modulation and commit
 ---------------------
 
-The active modulation is QPSK after reset. ``cmt_now`` loads ``cmt_mod`` into the active
-modulation and the modulation of the frame in progress at once and drops a pending commit.
-``cmt_valid`` stores ``cmt_frame`` and ``cmt_mod`` as pending, replacing an older pending value.
-Both pulses act on the beats presented on the input port in the cycle of the pulse and later.
+The active modulation is QPSK after reset. ``cmt_now`` in cycle ``t`` loads ``cmt_mod`` into the
+active modulation and the modulation of the frame in progress and drops a pending commit, so every
+beat presented on the input port in cycle ``t`` or later uses ``cmt_mod`` until the next change.
+``cmt_valid`` in cycle ``t`` stores ``cmt_frame`` and ``cmt_mod`` as pending, replacing an older
+pending value, and it is compared at the first symbol of every frame in a beat presented in cycle
+``t`` or later.
 
 At the first symbol of every frame (emitted or not, while the copy is held) the frame number
 ``F`` is compared with the pending frame ``C``. When a value is pending and ``F - C`` (mod 2^16)
@@ -95,6 +97,8 @@ is less than 2^15, the pending modulation becomes active and the pending value i
 commit whose frame has already passed thus takes effect at the next frame start. The frame takes
 the active modulation after this step and keeps it to its end. When the beat holding the frame's
 first symbol is on the input port in cycle ``N``, ``dmap_cmt_ack`` is high in cycle ``N + 2`` only.
+A ``cmt_now`` in cycle ``N + 1`` leaves that switch and its acknowledge in place, and the frame then
+takes ``cmt_mod``.
 
 Noise variance
 --------------
@@ -206,7 +210,11 @@ complete beats wait. The unit has no feedback loop.
 Reset
 -----
 
-Reset empties the buffer and the pipeline, releases the held grid, makes QPSK active, drops a
-pending commit and loads the default gains. A frame in progress at reset is lost, and the sink
-sees its first beats without ``m_axis_tlast``. The unit accepts a beat in the first cycle after
-reset and emits nothing until it has seen the start of a frame with a grid.
+Reset (``rst_n`` of the unit, which the datapath soft reset also drives) empties the buffer and the
+pipeline, releases the held grid, makes QPSK active, drops a pending commit and loads the default
+gains. ``m_axis_tvalid`` is low while reset is asserted. A frame whose first beat left the port
+before the reset ends there without a beat with ``m_axis_tlast``, and its beats still in the buffer
+or the pipeline are lost. The next beat on the port is the first beat of a frame, with
+``m_axis_tuser[0]`` set, and the sink must discard the truncated frame when it sees it. The unit
+accepts a beat in the first cycle after reset and emits nothing until it has seen the start of a
+frame with a grid.

@@ -138,14 +138,15 @@ register itself is not changed, so a wider count brings back the loaded outer ta
 The count follows the commit rules of the shared definitions on the ``tr_index`` stream:
 
 * ``cmt_now`` in cycle ``t`` makes ``cmt_ntaps`` active for every beat presented in cycle
-  ``t - 1`` or later and drops any pending count.
+  ``t - 1`` or later and drops any pending count. A pending count that switches the beat
+  presented in cycle ``t - 2`` still does so and is acknowledged.
 * ``cmt_valid`` stores ``cmt_frame`` and ``cmt_ntaps`` as pending. A later ``cmt_valid`` replaces
   them.
 * For every beat, while ``grid_valid`` is high, the unit computes
   ``offset = tr_index - grid_start`` and ``frame = grid_frame + offset[27:12]`` (mod 2^16). The
   first beat with ``(frame - cmt_frame) mod 2^16 < 2^15`` makes the pending count active and
-  is itself filtered with it, and ``eq_cmt_ack`` pulses for one cycle, three cycles after that
-  beat was presented. A ``cmt_valid`` in cycle ``t`` can switch beats presented in cycle
+  is itself filtered with it. When that beat is presented in cycle ``b``, ``eq_cmt_ack`` is high
+  in cycle ``b + 3`` only. A ``cmt_valid`` in cycle ``t`` can switch beats presented in cycle
   ``t - 1`` or later. Beats seen while ``grid_valid`` is low never switch.
 
 ``grid_*`` are sampled in the cycle of the beat. The active count after reset is ``NTAPS``.

@@ -344,8 +344,9 @@ cycles:
    stage 15: Dg = floor(Eg * 2^(K - s))
 
 Here ``K = 16 - log2(2P)`` (12, 11, 10 and 9 for ``P`` = 8, 16, 32 and 64) and ``s`` is the
-registered ``ctl_fe_gs_shift`` in the cycle before the ``D`` register is written (cycle ``n + 12``
-for ``Dc`` of block ``n``). ``Dc`` and ``Dg`` are zero for blocks from before the latest reset. With
+registered ``ctl_fe_gs_shift`` during the cycle at whose end the ``D`` register is written, cycle
+``n + 12`` for ``Dc`` and cycle ``n + 14`` for ``Dg`` of block ``n`` (the port values of cycles
+``n + 11`` and ``n + 13``). ``Dc`` and ``Dg`` are zero for blocks from before the latest reset. With
 ``gs_en`` the registered ``ctl_fe_gs_en``, the accumulators move at the end of cycle ``k``:
 
 .. code-block:: text

@@ -167,9 +167,11 @@ Fine tracking
 -------------
 
 While ``seq_foe_fine_en`` is high and no coarse estimate is running, every ``cpr_phase_valid``
-updates F from the change of the reported carrier phase. The carrier phase unit reports one window
-in every R, with R = 1 for P = 8 and 16, R = 2 for P = 32 and R = 4 for P = 64, so that reports are
-32R symbols apart. With the previous report (px, py) and the new one (cx, cy)::
+updates F from the change of the reported carrier phase. A coarse estimate runs from the cycle of
+``seq_foe_go`` to the cycle before its new word shows (cycle 33 + clog2(2W) counted from the beat
+that holds its last symbol), so it covers the whole wait for the word. The carrier phase unit
+reports one window in every R, with R = 1 for P = 8 and 16, R = 2 for P = 32 and R = 4 for P = 64,
+so that reports are 32R symbols apart. With the previous report (px, py) and the new one (cx, cy)::
 
     dx = sext16(cx - px),  dy = sext16(cy - py)       (differences mod 2^16)
     e  = dx + dy                                      (17 bits)
@@ -178,13 +180,16 @@ in every R, with R = 1 for P = 8 and 16, R = 2 for P = 32 and R = 4 for P = 64, 
 The reports hold the unwrapped estimate without quadrant loads and slip corrections, so the
 difference of two reports is the phase motion between them. The carrier phase unit unwraps steps of
 up to pi/4 per 32-symbol window, which bounds the residual offset that fine tracking can pull in at
-120 MHz for every P. The first report after fine
-tracking is enabled, and the first after a coarse estimate, only sets (px, py). A report in cycle c
-changes ``foe_sts_freq`` in cycle c + 2, and beats presented from cycle c + 4 on use the new word.
-Each report moves F by 2^-shift of the offset measured between the last two reports. Because an
-update reaches the carrier phase unit only 6 reports later at P = 8 and 12 reports later at
-P = 16 and above (see the table below), the loop is a first-order loop with a long delay, and the
-gain must stay well below the inverse of that delay:
+120 MHz for every P. In every cycle in which ``seq_foe_fine_en`` is low or a coarse estimate runs,
+the unit ignores ``cpr_phase_valid`` and forgets the previous report. Apart from reset, nothing
+else clears it.
+The first report after fine tracking is enabled, and the first from the cycle in which the new word
+of a coarse estimate shows, therefore only sets (px, py). A report in cycle c changes
+``foe_sts_freq`` in cycle c + 2, and beats presented from cycle c + 4 on use the new word. A
+``seq_foe_go`` in cycle c + 1 drops that change. Each report moves F by 2^-shift of the offset
+measured between the last two reports. Because an update reaches the carrier phase unit only 6
+reports later at P = 8 and 12 reports later at P = 16 and above (see the table below), the loop is a
+first-order loop with a long delay, and the gain must stay well below the inverse of that delay:
 
 .. list-table::
    :header-rows: 1

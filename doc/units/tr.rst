@@ -452,6 +452,10 @@ detector in cycle ``c_end + 23``.
 A tone magnitude for sub-block S is output with ``tr_tone_valid`` high in
 cycle ``c_last + 18``, where ``c_last`` is the last NCO block of the sub-block.
 
+``tr_sts_lock`` shows the lock bit of the first step from cycle ``c_end + 16``,
+and ``tr_sts_freq`` shows the integrator of the second step from cycle
+``c_end + 17``. A clear in cycle t shows on both from cycle t + 1.
+
 Elastic buffer
 --------------
 

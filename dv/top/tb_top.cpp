@@ -442,11 +442,10 @@ int model_units(const Args &args, const std::string &name) {
   Channel ch(awgn_config(seed, mod, args.num("esn0", mod == kQpsk ? 12.0 : 18.0)));
   const auto stream = ch.run((cycles + 200) * kP);
   ModelCheck check(b, kP, kNtaps, SBR_VARIANT == 0);
-  // the adaptation document gives 15 (16 campus) cycles and a lead of one cycle, the equalizer
-  // document 16 (17) and two; the model follows the adaptation document, see the test plan
+  // latencies as the equalizer and carrier-phase documents give them
   check.eq_latency = static_cast<int>(args.num("eq_latency", kNtaps == 15 ? 15 : 16));
   check.eq_load_lead = static_cast<int>(args.num("eq_load_lead", 1));
-  check.cpr_latency = static_cast<int>(args.num("cpr_latency", 19));
+  check.cpr_latency = static_cast<int>(args.num("cpr_latency", 20 + 256 / kP + 4));
   check.eqa_mode_delay = static_cast<int>(args.num("eqa_mode_delay", 0));
   b.on_sample = [&] { check.sample(); };
   b.feed(&stream);
