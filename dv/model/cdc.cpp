@@ -116,6 +116,7 @@ void Cdc::reset() {
   outq_.clear();
   pending_ = false;
   ack_at_ = -1;
+  bank_loaded_ = false;
   active_bank = false;
   swap_ack = false;
   bank = false;
@@ -146,7 +147,7 @@ void Cdc::clock(const CdcIn &in) {
 
   // bank tag of the block fed in this cycle
   i64 feed = c - k_;
-  if (feed >= 0 && feed % t_ == 0) tag_[feed / t_] = active_bank;
+  if (feed >= 0 && feed % t_ == 0) tag_[feed / t_] = {active_bank, bank_loaded_};
 
   // input word
   word_ok_.push_back(in.fe->valid);
@@ -166,12 +167,13 @@ void Cdc::clock(const CdcIn &in) {
       xin[0][n] = Cplx{s[0], s[1]};
       xin[1][n] = Cplx{s[2], s[3]};
     }
-    bool tg = tag_.count(b) ? tag_[b] : active_bank;
+    std::pair<bool, bool> tag = tag_.count(b) ? tag_[b] : std::make_pair(active_bank, bank_loaded_);
+    bool tg = tag.first;
     for (int q = 0; q < 2; q++) filter_block(xin[q], banks[tg ? 1 : 0], yout[q]);
     tag_.erase(b);
     i64 first = t_ * b - (t_ + 1) / 2;
     i64 lastw = t_ * b + 191 / n2;
-    bool ok = first >= 0;
+    bool ok = first >= 0 && tag.second;
     for (i64 w = first; ok && w <= lastw; w++) ok = word_ok_[static_cast<size_t>(w)];
     for (int wi = 0; wi < t_; wi++) {
       OutWord ow;
@@ -199,6 +201,7 @@ void Cdc::clock(const CdcIn &in) {
   bool boundary = ((c - k_) % t_ + t_) % t_ == t_ - 1;
   if (boundary && (pending_ || in.swap_req)) {
     active_bank = !active_bank;
+    bank_loaded_ = true;
     pending_ = false;
     ack_at_ = c + t_ + 40;
   } else if (in.swap_req) {

@@ -44,10 +44,11 @@ class Cdc {
   std::vector<std::array<int, 4>> hist_;  // samples by stream index offset
   i64 hist_base_ = 0;                     // stream index of hist_[0]
   std::vector<bool> word_ok_;             // per input cycle: arrived after reset with fe_valid
-  std::map<i64, bool> tag_;               // block -> bank tag
+  std::map<i64, std::pair<bool, bool>> tag_;  // block -> bank and bank loaded at its feed
   std::map<i64, OutWord> outq_;           // output cycle -> word
   i64 next_block_ = 0;
   bool pending_ = false;
+  bool bank_loaded_ = false;
   i64 ack_at_ = -1;
 };
 

@@ -76,7 +76,11 @@ void Cdg::clock(const CdgIn &in) {
 
   switch (st_) {
     case kIdle:
-      if (in.scan_go) {
+      if (in.cd_load) {
+        target_ = static_cast<int16_t>(in.cd_target);
+        sts_busy = true;
+        st_ = kPlan;
+      } else if (in.scan_go) {
         scan_ = true;
         final_load_ = false;
         have_best_ = false;
@@ -87,10 +91,6 @@ void Cdg::clock(const CdgIn &in) {
         sts_scan_busy = true;
         sts_busy = true;
         sts_scan_done = false;
-        st_ = kPlan;
-      } else if (in.cd_load) {
-        target_ = static_cast<int16_t>(in.cd_target);
-        sts_busy = true;
         st_ = kPlan;
       }
       break;

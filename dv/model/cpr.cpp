@@ -105,7 +105,8 @@ void Cpr::reset() {
   }
   active_mod_ = 0;
   pend_ = false;
-  isw1_ok_ = isw2_ok_ = false;
+  sw_ok_ = false;
+  isw_ = 0;
   ack_at_ = -1;
   out.valid = false;
   out.index = 0;
@@ -330,10 +331,15 @@ void Cpr::clock(const CprIn &in) {
   if (!in.enable) {
     lock_ = false;
     good_ = bad_ = 0;
+    for (int q = 0; q < 2; q++) {
+      qu_[q] = qc_[q] = 0;
+      have_prev_[q] = false;
+      n_prev_[q] = 0;
+    }
   }
 
-  // quadrant load
-  if (in.grid->load) {
+  // quadrant load, lost while the unit is disabled
+  if (in.grid->load && in.enable) {
     qc_[0] = (qc_[0] + in.grid->quad_x) & 3;
     qc_[1] = (qc_[1] + in.grid->quad_y) & 3;
   }
@@ -348,7 +354,7 @@ void Cpr::clock(const CprIn &in) {
     for (int m = 0; m < w_; m++) {
       Lane &ln = b.lane[m];
       uint32_t i = b.index + m;
-      bool use_pend = pend_ && isw2_ok_ && static_cast<int32_t>(i - isw2_) >= 0;
+      bool use_pend = pend_ && sw_ok_ && static_cast<int32_t>(i - isw_) >= 0;
       ln.mod = use_pend ? pend_mod_ : active_mod_;
       if (use_pend) switched = true;
       ln.y[0] = Cplx{in.foe->xi[m], in.foe->xq[m]};
@@ -397,19 +403,19 @@ void Cpr::clock(const CprIn &in) {
   }
 
   // commit bus
+  // switch index for the beat of the next cycle, from the pending frame and grid of this one
+  sw_ok_ = in.grid->valid && !in.cmt->valid && !in.cmt->now && !in.grid->load;
+  isw_ = in.grid->start + 4096u * static_cast<uint32_t>(static_cast<int32_t>(static_cast<int16_t>(pend_frame_ - in.grid->frame)));
   if (in.cmt->now) {
     active_mod_ = in.cmt->mod;
     pend_ = false;
+    if (ack_at_ == t + 1) ack_at_ = -1;
   }
   if (in.cmt->valid) {
     pend_ = true;
     pend_frame_ = in.cmt->frame;
     pend_mod_ = in.cmt->mod;
   }
-  isw2_ok_ = isw1_ok_;
-  isw2_ = isw1_;
-  isw1_ok_ = pend_ && in.grid->valid;
-  isw1_ = in.grid->start + 4096u * static_cast<uint32_t>(static_cast<int32_t>(static_cast<int16_t>(pend_frame_ - in.grid->frame)));
   cyc_++;
 }
 

@@ -100,8 +100,8 @@ class Cpr {
   bool pend_ = false;
   uint16_t pend_frame_ = 0;
   int pend_mod_ = 0;
-  bool isw1_ok_ = false, isw2_ok_ = false;
-  uint32_t isw1_ = 0, isw2_ = 0;
+  bool sw_ok_ = false;
+  uint32_t isw_ = 0;
   i64 ack_at_ = -1;
 };
 

@@ -50,7 +50,7 @@ void Dmap::component_llrs(int v, int mod, const Gains &g, int *l_sign, int *l_le
   }
   *l_sign = llr(u, v < 0);
   i64 az = z < 0 ? -z : z;
-  *l_level = llr(2 * g.om - az, v > 324 || v < -324);
+  *l_level = llr(az - 2 * g.om, v <= 324 && v >= -324);
 }
 
 Dmap::Dmap(int p) : p_(p), w_(p + 1) {

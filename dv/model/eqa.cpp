@@ -28,6 +28,8 @@ void Eqa::reset() {
   acc_[c][0].re = kCentre;
   acc_[c][3].re = kCentre;
   active_n_ = ntaps_;
+  zero_n_ = ntaps_;
+  zero_n_at_.clear();
   active_mu_ = 8;
   active_mod_ = 0;
   pend_ = false;
@@ -35,6 +37,9 @@ void Eqa::reset() {
   reads_.clear();
   updates_.clear();
   ackq_.clear();
+  powers_.clear();
+  judgements_.clear();
+  div_thresh_prev_ = div_thresh_ = 0x4000;
   period_sum_ = 0;
   period_count_ = 0;
   have_prev_ = false;
@@ -90,35 +95,62 @@ void Eqa::apply(const Update &u) {
         acc_[t][f].im = clamp(acc_[t][f].im + u.delta[t][f].im, kAccMin, kAccMax);
       }
   }
-  for (int t = 0; t < ntaps_; t++)
-    if (!tap_active(t, ntaps_, active_n_))
-      for (int f = 0; f < 4; f++) acc_[t][f] = Cplx{kZero, kZero};
+  // the zeroing of inactive taps in the write cycle overrides a block update
+  if (!u.spike && !u.restore)
+    for (int t = 0; t < ntaps_; t++)
+      if (!tap_active(t, ntaps_, zero_n_))
+        for (int f = 0; f < 4; f++) acc_[t][f] = Cplx{kZero, kZero};
   for (int t = 0; t < ntaps_; t++)
     for (int f = 0; f < 4; f++) taps[t][f] = Cplx{acc_[t][f].re >> 14, acc_[t][f].im >> 14};
 }
 
-void Eqa::end_period() {
+// a used block reaches the error power in cycle r + 4 and the 1,024th closes the period
+void Eqa::add_power(i64 v) {
+  period_sum_ += v;
+  if (++period_count_ < 1024) return;
   i64 a = period_sum_ >> 5;
   if (a > 65535) a = 65535;
-  i64 b = power_;
-  if (have_prev_) {
-    i64 d = a - b;
-    if (d < 0) d = -d;
-    bool stable = d <= (b >> 3);
-    if (stable && a <= 16384) {
-      stable_run_++;
-    } else {
-      stable_run_ = 0;
-    }
-    if (stable_run_ >= 3) conv_ = true;
-    if (a > b + (b >> 1)) conv_ = false;
-  }
+  Judgement j;
+  j.a = a;
+  j.b = power_;
+  j.have_prev = have_prev_;
+  judgements_[cyc_ + 2] = j;
   power_ = static_cast<int>(a);
   have_prev_ = true;
   period_sum_ = 0;
   period_count_ = 0;
-  if (conv_ && a <= div_thresh_) snap_at_ = cyc_ + 1;
-  if (a > div_thresh_ && snap_valid_) rollback_at_ = cyc_ + 1;
+}
+
+void Eqa::judge(const Judgement &j, bool init) {
+  if (j.have_prev) {
+    i64 d = j.a - j.b;
+    if (d < 0) d = -d;
+    if (d <= (j.b >> 3) && j.a <= 16384) {
+      stable_run_ = stable_run_ < 3 ? stable_run_ + 1 : 3;
+    } else {
+      stable_run_ = 0;
+    }
+    if (stable_run_ == 3) conv_ = true;
+    if (j.a > j.b + (j.b >> 1)) conv_ = false;
+  } else {
+    stable_run_ = 0;
+  }
+  if (conv_ && j.a <= div_thresh_prev_) snap_at_ = cyc_ + 1;
+  if (j.a > div_thresh_prev_ && snap_valid_ && !init) rollback_at_ = cyc_ + 1;
+}
+
+// seq_eqa_init, a rollback or a singularity: blocks in flight and the period restart
+void Eqa::flush() {
+  reads_.clear();
+  updates_.clear();
+  powers_.erase(powers_.lower_bound(cyc_), powers_.end());
+  judgements_.erase(judgements_.upper_bound(cyc_), judgements_.end());
+  conv_ = false;
+  stable_run_ = 0;
+  period_sum_ = 0;
+  period_count_ = 0;
+  have_prev_ = false;
+  restart_window();
 }
 
 void Eqa::present() {
@@ -128,15 +160,10 @@ void Eqa::present() {
   evt_diverge = rollback_at_ == cyc_;
   if (sing_at_ == cyc_ && evt_diverge) sing_at_ = -1;
   evt_sing = sing_at_ == cyc_;
-  if (evt_sing) updates_.erase(cyc_);
   auto it = updates_.find(cyc_);
   if (it != updates_.end()) {
     apply(it->second);
     taps_load = true;
-    if (!it->second.spike && !it->second.restore) {
-      period_sum_ += it->second.power;
-      if (++period_count_ == 1024) end_period();
-    }
     updates_.erase(it);
   }
   cmt_ack = ackq_.count(cyc_) > 0;
@@ -145,7 +172,13 @@ void Eqa::present() {
 
 void Eqa::clock(const EqaIn &in) {
   const i64 t = cyc_;
+  div_thresh_prev_ = div_thresh_;
   div_thresh_ = in.div_thresh & 0xffff;
+  auto zn = zero_n_at_.find(t);
+  if (zn != zero_n_at_.end()) {
+    zero_n_ = zn->second;
+    zero_n_at_.erase(zn);
+  }
 
   // configuration on the tr stream, as in the equalizer
   if (in.cmt->now) {
@@ -153,6 +186,8 @@ void Eqa::clock(const EqaIn &in) {
     active_mu_ = in.cmt->mu;
     active_mod_ = in.cmt->mod;
     pend_ = false;
+    zero_n_at_.erase(zero_n_at_.upper_bound(t), zero_n_at_.end());
+    zero_n_at_[t + 1] = in.cmt->ntaps;
   }
   if (in.cmt->valid) {
     pend_ = true;
@@ -172,6 +207,7 @@ void Eqa::clock(const EqaIn &in) {
         active_mod_ = pend_mod_;
         pend_ = false;
         ackq_[t - 1 + 3] = true;
+        zero_n_at_[t - 1 + 3] = pend_n_;
       }
     }
     std::array<std::vector<int>, 4> win = win_.take(b);
@@ -201,10 +237,6 @@ void Eqa::clock(const EqaIn &in) {
     held_beat_ = *in.tr;
     held_grid_ = *in.grid;
   }
-  for (int tp = 0; tp < ntaps_; tp++)
-    if (!tap_active(tp, ntaps_, active_n_))
-      for (int f = 0; f < 4; f++) acc_[tp][f] = Cplx{kZero, kZero};
-
   // output and decision beats
   if (in.eq->valid) {
     int entry = out_ctr_;
@@ -310,58 +342,52 @@ void Eqa::clock(const EqaIn &in) {
         i64 a = c[0][o].re >> 4, b = c[0][o].im >> 4;
         q += a * a + b * b;
       }
-      u.power = q >> 6;
+      powers_[t + 4] = q >> 6;
       i64 due = t + 9 + lv_;
       if (!updates_.count(due)) updates_[due] = u;
     }
     reads_.erase(rd);
   }
 
-  // singularity: the y filters become orthogonal to the x filters
-  if (sing_at_ == t) {
-    sing_at_ = -1;
-    if (!in.init) {
-      if (sts_sing_count < 65535) sts_sing_count++;
-      for (int tp = 0; tp < ntaps_; tp++) {
-        const Cplx &hxy = acc_[ntaps_ - 1 - tp][1];
-        const Cplx &hxx = acc_[ntaps_ - 1 - tp][0];
-        i64 xyr = hxy.re >> 14, xyi = hxy.im >> 14, xxr = hxx.re >> 14, xxi = hxx.im >> 14;
-        acc_[tp][2] = Cplx{-xyr * 16384 + kZero, xyi * 16384 + kZero};
-        acc_[tp][3] = Cplx{xxr * 16384 + kZero, -xxi * 16384 + kZero};
-      }
-      for (int tp = 0; tp < ntaps_; tp++)
-        if (!tap_active(tp, ntaps_, active_n_))
-          for (int f = 0; f < 4; f++) acc_[tp][f] = Cplx{kZero, kZero};
-      reads_.clear();
-      updates_.clear();
-      Update u;
-      u.restore = true;
-      updates_[t + 1] = u;
-      conv_ = false;
-      stable_run_ = 0;
-      period_sum_ = 0;
-      period_count_ = 0;
-      have_prev_ = false;
-      restart_window();
-    }
+  // period end, judged before a flush of the same cycle clears the flag
+  auto jd = judgements_.find(t);
+  if (jd != judgements_.end()) {
+    judge(jd->second, in.init);
+    judgements_.erase(jd);
   }
 
-  // rollback to the snapshot
-  if (rollback_at_ == t) {
-    restart_window();
-    rollback_at_ = -1;
-    if (sts_rollback_count < 65535) sts_rollback_count++;
-    acc_ = snap_;
-    reads_.clear();
-    updates_.clear();
+  // singularity: the y filters become orthogonal to the x filters
+  bool sing = sing_at_ == t;
+  if (sing) {
+    sing_at_ = -1;
+    if (sts_sing_count < 65535) sts_sing_count++;
+    for (int tp = 0; tp < ntaps_; tp++) {
+      const Cplx &hxy = acc_[ntaps_ - 1 - tp][1];
+      const Cplx &hxx = acc_[ntaps_ - 1 - tp][0];
+      i64 xyr = hxy.re >> 14, xyi = hxy.im >> 14, xxr = hxx.re >> 14, xxi = hxx.im >> 14;
+      acc_[tp][2] = Cplx{-xyr * 16384 + kZero, xyi * 16384 + kZero};
+      acc_[tp][3] = Cplx{xxr * 16384 + kZero, -xxi * 16384 + kZero};
+    }
+    for (int tp = 0; tp < ntaps_; tp++)
+      if (!tap_active(tp, ntaps_, zero_n_))
+        for (int f = 0; f < 4; f++) acc_[tp][f] = Cplx{kZero, kZero};
+    flush();
     Update u;
     u.restore = true;
     updates_[t + 1] = u;
-    conv_ = false;
-    stable_run_ = 0;
-    period_sum_ = 0;
-    period_count_ = 0;
-    have_prev_ = false;
+  }
+
+  // rollback to the snapshot
+  bool rollback = rollback_at_ == t;
+  if (rollback) {
+    rollback_at_ = -1;
+    if (sts_rollback_count < 65535) sts_rollback_count++;
+    acc_ = snap_;
+    flush();
+    if (sing_at_ >= t + 2) sing_at_ = -1;
+    Update u;
+    u.restore = true;
+    updates_[t + 1] = u;
   }
 
   // snapshot, not taken in the cycle of a dispersion swap or an initialization or the cycle after
@@ -380,18 +406,27 @@ void Eqa::clock(const EqaIn &in) {
 
   // initialization drops every block in flight
   if (in.init) {
-    restart_window();
     sing_at_ = -1;
-    reads_.clear();
-    updates_.clear();
+    flush();
     Update u;
     u.spike = true;
     updates_[t + 1] = u;
-    conv_ = false;
-    stable_run_ = 0;
-    period_sum_ = 0;
-    period_count_ = 0;
-    have_prev_ = false;
+  }
+
+  // inactive taps read zero, unless the accumulators are written as a whole in this cycle
+  if (!sing && !rollback && !in.init)
+    for (int tp = 0; tp < ntaps_; tp++)
+      if (!tap_active(tp, ntaps_, zero_n_))
+        for (int f = 0; f < 4; f++) {
+          acc_[tp][f] = Cplx{kZero, kZero};
+          taps[tp][f] = Cplx{0, 0};
+        }
+
+  // error power of the block read four cycles ago
+  auto pw = powers_.find(t);
+  if (pw != powers_.end()) {
+    add_power(pw->second);
+    powers_.erase(pw);
   }
   cyc_++;
 }

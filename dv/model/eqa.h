@@ -61,10 +61,16 @@ class Eqa {
     bool spike = false;
     bool restore = false;
     std::vector<std::array<Cplx, 4>> delta;  // [tap][filter]
-    i64 power = 0;
+  };
+  struct Judgement {
+    i64 a = 0;
+    i64 b = 0;
+    bool have_prev = false;
   };
   void apply(const Update &u);
-  void end_period();
+  void add_power(i64 v);
+  void judge(const Judgement &j, bool init);
+  void flush();
 
   int p_, w_, ntaps_, ne_, lv_;
   i64 cyc_ = 0;
@@ -74,6 +80,8 @@ class Eqa {
   std::array<OutEntry, 64> out_store_;
   std::vector<std::array<Cplx, 4>> acc_;  // [tap][filter]
   int active_n_ = 0, active_mu_ = 8, active_mod_ = 0;
+  int zero_n_ = 0;                 // tap count active in the cycle being clocked
+  std::map<i64, int> zero_n_at_;  // cycle -> tap count active from that cycle
   bool pend_ = false;
   uint16_t pend_frame_ = 0;
   int pend_n_ = 0, pend_mu_ = 8, pend_mod_ = 0;
@@ -83,6 +91,9 @@ class Eqa {
   std::map<i64, Read> reads_;
   std::map<i64, Update> updates_;
   std::map<i64, bool> ackq_;
+  std::map<i64, i64> powers_;          // cycle r + 4 -> contribution of the block read in r
+  std::map<i64, Judgement> judgements_;  // cycle q -> period end
+  int div_thresh_prev_ = 0x4000;
   i64 period_sum_ = 0;
   int period_count_ = 0;
   bool have_prev_ = false;

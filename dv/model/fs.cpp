@@ -61,6 +61,7 @@ void Fs::reset() {
   drop_at_.clear();
   applied_swap_ = applied_conj_ = false;
   apply_at_ = -1;
+  kzero_at_ = -1;
   check_fail_ = 0;
   frnum_ok_ = false;
   grid = Grid();
@@ -118,7 +119,8 @@ void Fs::present() {
 
 void Fs::tracker_step(Tracker &tr, const CorrBeat &cb, int pol, bool enable, int lock_n, int unlock_n) {
   if (!enable) {
-    tr = Tracker();
+    tr.state = kHunt;
+    tr.good = tr.fail = 0;
     return;
   }
   int ln = lock_n == 0 ? 1 : lock_n;
@@ -166,28 +168,23 @@ void Fs::tracker_step(Tracker &tr, const CorrBeat &cb, int pol, bool enable, int
 void Fs::clock(const FsIn &in) {
   const i64 t = cyc_;
 
-  // tracker steps of the correlator beat of cycle t - 7
-  {
-    auto it = corr_.find(t - 7);
-    if (it != corr_.end()) {
-      for (int q = 0; q < 2; q++) tracker_step(trk_[q], it->second, q, in.enable, in.lock_n, in.unlock_n);
-      corr_.erase(it);
-    }
-    if (!in.enable) trk_[0] = trk_[1] = Tracker();
-  }
-
-  // scheduled publication and check results (visible in the next cycle)
+  // scheduled publication and check results (visible in the next cycle); a publication is
+  // decided from the frame lock, the tracker states and the enable of this cycle
   {
     auto it = pub_.find(t);
     if (it != pub_.end()) {
-      const Publish &pb = it->second;
-      if (pb.publish && !published_) {
+      Publish pb = it->second;
+      if (pb.publish && !published_ && frame_lock() && in.enable) {
+        pb.g.swap = trk_[0].s != 0;
+        pb.g.conj = trk_[0].c != 0;
+        pb.g.quad_x = trk_[0].k & 3;
+        pb.g.quad_y = trk_[1].k & 3;
         published_ = true;
         grid_ = pb.g;
         grid_.valid = true;
         load_next_ = true;
         frnum_ok_ = true;
-        trk_[0].k = trk_[1].k = 0;
+        kzero_at_ = t + 1;
         next_swap_ = pb.g.swap;
         next_conj_ = pb.g.conj;
         apply_at_ = t + 1;
@@ -202,6 +199,29 @@ void Fs::clock(const FsIn &in) {
       pub_.erase(it);
     }
   }
+
+  // tracker steps of the correlator beat of cycle t - 7
+  {
+    auto it = corr_.find(t - 7);
+    if (it != corr_.end()) {
+      for (int q = 0; q < 2; q++) tracker_step(trk_[q], it->second, q, in.enable, in.lock_n, in.unlock_n);
+      corr_.erase(it);
+    }
+    if (!in.enable)
+      for (Tracker &tr : trk_) {
+        tr.state = kHunt;
+        tr.good = tr.fail = 0;
+      }
+  }
+
+  // the quadrant of a published grid is brought in by the carrier phase unit
+  if (kzero_at_ == t) {
+    kzero_at_ = -1;
+    if (in.enable)
+      for (Tracker &tr : trk_)
+        if (tr.state == kLocked) tr.k = 0;
+  }
+
   if (apply_at_ == t) {
     applied_swap_ = next_swap_;
     applied_conj_ = next_conj_;
@@ -291,14 +311,10 @@ void Fs::clock(const FsIn &in) {
         uint32_t start = b.index - p0;
         Publish pb;
         if (!published_) {
-          if (good && frame_lock() && in.enable) {
+          if (good) {
             pb.publish = true;
             pb.g.start = start + 4096;
             pb.g.frame = static_cast<uint16_t>(f + 1);
-            pb.g.swap = trk_[0].s != 0;
-            pb.g.conj = trk_[0].c != 0;
-            pb.g.quad_x = trk_[0].k & 3;
-            pb.g.quad_y = trk_[1].k & 3;
             pub_[t + 6] = pb;
           }
         } else {

@@ -81,6 +81,7 @@ class Fs {
   std::map<i64, bool> drop_at_;  // cycle -> raise event
   bool applied_swap_ = false, applied_conj_ = false;
   i64 apply_at_ = -1;
+  i64 kzero_at_ = -1;
   bool next_swap_ = false, next_conj_ = false;
   Grid grid_;
   bool load_next_ = false;

@@ -16,7 +16,7 @@ void Tr::reset() {
   for (int &v : prev_last_) v = 0;
   X_ = I_ = u_ = 0;
   lock_ = false;
-  good_ = bad_ = 0;
+  err_sum_ = kErrSumIdle;
   step1_.clear();
   step2_.clear();
   rb_ = qb_ = rs_ = qs_ = 0;
@@ -31,6 +31,7 @@ void Tr::reset() {
   tone_mag = 0;
   sts_lock = false;
   sts_freq = 0;
+  err_sum = static_cast<int>(kErrSumIdle);
   last_symbols = 0;
 }
 
@@ -91,6 +92,7 @@ void Tr::present() {
   if (tone_valid) tone_out_.erase(tt);
   sts_lock = lock_;
   sts_freq = static_cast<int32_t>(I_);
+  err_sum = static_cast<int>(err_sum_);
 }
 
 void Tr::clock(const TrIn &in) {
@@ -105,7 +107,7 @@ void Tr::clock(const TrIn &in) {
   if (!in.enable) {
     X_ = I_ = u_ = 0;
     lock_ = false;
-    good_ = bad_ = 0;
+    err_sum_ = kErrSumIdle;
     step1_.erase(t);
     step2_.erase(t);
   } else {
@@ -128,15 +130,13 @@ void Tr::clock(const TrIn &in) {
         i64 d = sext(e - X_, 16);
         X_ = clamp(X_ + d, -65536, 65536);
       }
-      int ae = e < 0 ? -e : e;
-      if (ae < 4096) {
-        good_ = good_ < 16 ? good_ + 1 : 16;
-        bad_ = 0;
-        if (good_ == 16) lock_ = true;
-      } else if (ae >= 8192) {
-        bad_ = bad_ < 4 ? bad_ + 1 : 4;
-        good_ = 0;
-        if (bad_ == 4) lock_ = false;
+      // lock indicator: running mean of the error magnitude
+      i64 mag = e >= 0 ? e : -1 - e;
+      err_sum_ = err_sum_ - (err_sum_ >> 4) + mag;
+      if (err_sum_ < kLockRise) {
+        lock_ = true;
+      } else if (err_sum_ >= kLockFall) {
+        lock_ = false;
       }
       step2_.insert(t + 1);
     }

@@ -29,6 +29,7 @@ class Tr {
   int tone_mag = 0;
   bool sts_lock = false;
   int32_t sts_freq = 0;
+  int err_sum = 0;  // lock indicator sum A after the last cycle
   int last_symbols = 0;  // symbols of the latest nco block
 
  private:
@@ -53,8 +54,11 @@ class Tr {
 
   // loop filter
   i64 X_ = 0, I_ = 0, u_ = 0;
+  static constexpr i64 kErrSumIdle = 262144;
+  static constexpr i64 kLockRise = 98304;
+  static constexpr i64 kLockFall = 196608;
   bool lock_ = false;
-  int good_ = 0, bad_ = 0;
+  i64 err_sum_ = kErrSumIdle;
   std::map<i64, int> step1_;
   std::set<i64> step2_;
 

@@ -259,6 +259,29 @@ bool test_cdg_zero_and_timing() {
   }
   EXPECT(writes == 512);
   EXPECT(steps.size() == 2 && steps[0] == 700 && steps[1] == 1234);
+  // a load and a scan request in one idle cycle: the load starts, the scan is ignored
+  {
+    Cdg h;
+    CdgIn hi;
+    hi.cd_target = 300;
+    hi.scan_start = -100;
+    hi.scan_stop = 100;
+    hi.scan_step = 100;
+    hi.scan_dwell = 16;
+    long hack = -1;
+    bool scan_seen = false, busy_next = false;
+    for (long c = 0; c < 600; c++) {
+      h.present();
+      if (h.sts_scan_busy) scan_seen = true;
+      if (c == 6) busy_next = h.sts_busy;
+      if (h.swap_req && hack < 0) hack = c + 3;
+      hi.cd_load = hi.scan_go = c == 5;
+      hi.swap_ack = c == hack;
+      h.clock(hi);
+    }
+    h.present();
+    EXPECT(busy_next && !scan_seen && h.sts_cd_current == 300 && !h.sts_busy);
+  }
   // phase recurrence against the closed form
   for (int d : {1, -1, 100, 5000, -5000, 32767, -32768}) {
     int64_t gg = Cdg::g_of(d);
@@ -355,7 +378,8 @@ bool test_cdc_impulse() {
   return true;
 }
 
-// the compensator unit at D = 0: output word equals the input one latency later
+// the compensator unit at D = 0: output word equals the input one latency later, and the output
+// turns valid only after the first swap since reset
 bool test_cdc_unit_latency() {
   for (int p : {8, 16, 32, 64}) {
     Cdc cdc(p);
@@ -365,44 +389,64 @@ bool test_cdc_unit_latency() {
     std::vector<std::array<std::vector<int>, 4>> words;
     std::mt19937 rng(3);
     int lat = Cdc::latency(p);
-    long first_valid = -1;
-    bool swapped = false;
-    for (long c = 0; c < 1200; c++) {
-      cdc.present();
-      cdg.present();
-      if (cdc.out.valid && first_valid < 0) first_valid = c;
-      if (cdc.out.valid && cdc.bank && c - lat >= 0) {
-        for (int l = 0; l < 4; l++)
-          for (int j = 0; j < 2 * p; j++) {
-            int ref = words[c - lat][l][j];
-            if (std::abs(cdc.out.lane[l][j] - ref) > 2) {
-              std::printf("p %d c %ld l %d j %d got %d ref %d\n", p, c, l, j, cdc.out.lane[l][j], ref);
-              return false;
+    int t = 64 / p;
+    int k = p == 8 ? 5 : (p == 16 ? 3 : 2);
+    int rise = p == 8 ? 104 : (p == 16 ? 95 : (p == 32 ? 90 : 88));
+    EXPECT(rise == lat + 1 - k);
+    // phase 0 from power-up with a load, phase 1 after a reset with full banks and a late request,
+    // phase 2 after a reset with a request in the first cycle
+    for (int phase = 0; phase < 3; phase++) {
+      long first_valid = -1, swap_cycle = -1, ack_cycle = -1;
+      long base = static_cast<long>(words.size());
+      if (phase > 0) cdc.reset();
+      for (long c = 0; c < 1200; c++) {
+        cdc.present();
+        cdg.present();
+        if (cdc.out.valid && first_valid < 0) first_valid = c;
+        if (cdc.out.valid && cdc.bank && c - lat >= 0) {
+          for (int l = 0; l < 4; l++)
+            for (int j = 0; j < 2 * p; j++) {
+              int ref = words[base + c - lat][l][j];
+              if (std::abs(cdc.out.lane[l][j] - ref) > 2) {
+                std::printf("p %d c %ld l %d j %d got %d ref %d\n", p, c, l, j, cdc.out.lane[l][j], ref);
+                return false;
+              }
             }
-          }
+        }
+        if (cdc.swap_ack && ack_cycle < 0) ack_cycle = c;
+        SampleWord w;
+        w.valid = true;
+        for (auto &l : w.lane) {
+          l.resize(2 * p);
+          for (auto &v : l) v = static_cast<int>(rng() % 400) - 200;
+        }
+        words.push_back(w.lane);
+        CdcIn ci;
+        ci.fe = &w;
+        if (phase == 0) {
+          ci.wr_en = cdg.wr_en;
+          ci.wr_addr = cdg.wr_addr;
+          ci.wr_re = cdg.wr_re;
+          ci.wr_im = cdg.wr_im;
+          ci.swap_req = cdg.swap_req;
+        } else {
+          ci.swap_req = c == (phase == 1 ? 600 : 0);
+        }
+        gi.cd_load = phase == 0 && c == 0;
+        gi.swap_ack = cdc.swap_ack;
+        bool bank_before = cdc.active_bank;
+        cdc.clock(ci);
+        if (phase == 0) cdg.clock(gi);
+        if (cdc.active_bank != bank_before && swap_cycle < 0) swap_cycle = c;
       }
-      SampleWord w;
-      w.valid = true;
-      for (auto &l : w.lane) {
-        l.resize(2 * p);
-        for (auto &v : l) v = static_cast<int>(rng() % 400) - 200;
-      }
-      words.push_back(w.lane);
-      CdcIn ci;
-      ci.fe = &w;
-      ci.wr_en = cdg.wr_en;
-      ci.wr_addr = cdg.wr_addr;
-      ci.wr_re = cdg.wr_re;
-      ci.wr_im = cdg.wr_im;
-      ci.swap_req = cdg.swap_req;
-      gi.cd_load = c == 0;
-      gi.swap_ack = cdc.swap_ack;
-      if (cdc.swap_ack) swapped = true;
-      cdc.clock(ci);
-      cdg.clock(gi);
+      EXPECT(swap_cycle >= 0 && ack_cycle == swap_cycle + t + 40);
+      long expect = std::max<long>(swap_cycle + rise, t + lat);
+      if (first_valid != expect)
+        std::printf("     p %d phase %d: swap in cycle %ld, first valid %ld, expected %ld\n", p, phase, swap_cycle,
+                    first_valid, expect);
+      EXPECT(first_valid == expect);
+      if (phase == 2) EXPECT(first_valid == t + lat);
     }
-    EXPECT(first_valid == 64 / p + lat);
-    EXPECT(swapped);
   }
   return true;
 }
@@ -480,6 +524,44 @@ bool test_tr_conservation() {
       double expect = -ppm / 200.0 * 859000;
       EXPECT(std::fabs(tr.sts_freq - expect) < 120000);
     }
+  }
+  return true;
+}
+
+// noise alone keeps the lock indicator near its idle value and the lock bit low, and a low enable
+// holds the error sum at its idle value
+bool test_tr_lock_noise() {
+  for (int p : {8, 64}) {
+    Tr tr(p);
+    std::mt19937 rng(29);
+    std::normal_distribution<double> noise(0.0, 32.0);
+    long cycles = 32768 / p + 64;
+    double sum = 0;
+    long n = 0;
+    for (long c = 0; c < cycles; c++) {
+      tr.present();
+      EXPECT(!tr.sts_lock);
+      if (c <= 20) EXPECT(tr.err_sum == 262144);
+      if (c > 2000 / p) {
+        sum += tr.err_sum;
+        n++;
+      }
+      SampleWord s;
+      s.valid = true;
+      for (auto &l : s.lane) {
+        l.resize(2 * p);
+        for (auto &v : l) v = 4 * static_cast<int>(clamp(std::lround(noise(rng)), -128, 127));
+      }
+      TrIn in;
+      in.in = &s;
+      in.kp = 3;
+      in.ki = 9;
+      in.enable = c > 20;
+      tr.clock(in);
+    }
+    double mean = sum / n;
+    if (getenv("MODEL_DEBUG")) std::printf("p %d noise error sum mean %.0f\n", p, mean);
+    EXPECT(mean > 196608 && mean < 330000);
   }
   return true;
 }
@@ -655,9 +737,12 @@ bool test_eqa_rollback() {
   TapSet before_bad;
   bool converged_seen = false;
   const long bad_from = 6 * 1024 + 40;
+  long first_conv = -1, first_power = -1;
   for (long c = 0; c < 8 * 1024; c++) {
     eqa.present();
     if (eqa.sts_converged) converged_seen = true;
+    if (eqa.sts_converged && first_conv < 0) first_conv = c;
+    if (eqa.sts_err_power != 0 && first_power < 0) first_power = c;
     if (eqa.evt_diverge) evt = c;
     if (eqa.taps_load && evt >= 0 && c == evt + 1) {
       restore = c;
@@ -701,7 +786,61 @@ bool test_eqa_rollback() {
   EXPECT(converged_seen);
   EXPECT(eqa.sts_rollback_count == 1);
   EXPECT(evt > bad_from && restore == evt + 1);
+  // one used block per beat from cycle 15: the beat in cycle E closing period k is read in
+  // E + 5, shows its power from E + 10, is judged in E + 11 and rolls back in E + 12
+  auto closing = [](int k) { return 15L + 1024L * k - 1; };
+  EXPECT(first_conv == closing(4) + 12);
+  EXPECT(first_power == closing(7) + 10);
+  EXPECT(evt == closing(7) + 12);
   EXPECT(!eqa.sts_converged);
+  return true;
+}
+
+// a commit recorded in cycle t switches the beat of cycle t + 2 at the earliest, and cmt_now in
+// the switching cycle suppresses the acknowledge
+bool test_cpr_commit_timing() {
+  int p = 8, w = 9;
+  for (int variant = 0; variant < 3; variant++) {
+    Cpr cpr(p);
+    Grid g;
+    g.valid = true;
+    g.start = 0;
+    g.frame = 10;
+    std::vector<int> phase(w, 0);
+    long ack = -1;
+    const long t_cmt = 40;
+    for (long c = 0; c < 80; c++) {
+      cpr.present();
+      if (cpr.cmt_ack && ack < 0) ack = c;
+      SymBeat b;
+      b.resize(w);
+      b.valid = true;
+      b.index = static_cast<uint32_t>(c * w);
+      for (int m = 0; m < w; m++) b.xi[m] = b.xq[m] = b.yi[m] = b.yq[m] = 362;
+      CommitBus cmt;
+      cmt.valid = c == t_cmt;
+      cmt.frame = 10;  // already under way, so the next beat that may switch does
+      cmt.mod = 1;
+      // variant 1: a second record in the cycle after blocks the switch for one more cycle
+      if (variant == 1 && c == t_cmt + 1) cmt.valid = true;
+      // variant 2: cmt_now in the switching cycle
+      if (variant == 2 && c == t_cmt + 2) {
+        cmt.now = true;
+        cmt.mod = 0;
+      }
+      Grid gi = g;
+      CprIn in;
+      in.foe = &b;
+      in.foe_phase = &phase;
+      in.grid = &gi;
+      in.cmt = &cmt;
+      in.enable = true;
+      cpr.clock(in);
+    }
+    if (variant == 0) EXPECT(ack == t_cmt + 3);
+    if (variant == 1) EXPECT(ack == t_cmt + 4);
+    if (variant == 2) EXPECT(ack < 0);
+  }
   return true;
 }
 
@@ -724,24 +863,31 @@ bool test_llr_values() {
   // 16qam: inner point at 162, outer at 486
   Dmap::component_llrs(162, 1, g, &l0, &l2);
   EXPECT(l0 == (162 * 3239 + 32768) >> 16);
-  EXPECT(l2 == ((2 * 524718 - 162 * 3239 + 32768) >> 16));
+  EXPECT(l2 == ((162 * 3239 - 2 * 524718 + 32768) >> 16));
+  EXPECT(l2 < 0);
   Dmap::component_llrs(486, 1, g, &l0, &l2);
   EXPECT(l0 == std::min<int64_t>(31, (2 * 486 * 3239 - 2 * 524718 + 32768) >> 16));
-  EXPECT(l2 < 0);
+  EXPECT(l2 == ((486 * 3239 - 2 * 524718 + 32768) >> 16) && l2 > 0);
   // noise variance of an ideal frame is zero, unit error power reads 32768
   EXPECT(Dmap::nvar_of(0) == 0);
   EXPECT(std::abs(Dmap::nvar_of(3906ULL * 262144) - 32768) <= 32);
-  // sign always matches the hard decision
-  for (int mod = 0; mod < 2; mod++)
-    for (int v = -2047; v <= 2047; v++) {
-      Dmap::component_llrs(v, mod, g, &l0, &l2);
-      EXPECT(l0 != 0 && ((l0 < 0) == (v < 0)));
-      if (mod) EXPECT(l2 != 0 && ((l2 < 0) == (v > 324 || v < -324)));
-    }
+  // sign always matches the hard decision, up to the largest gains
+  for (int nvar : {0, 32, 3277, 65535}) {
+    Gains gn = Dmap::gains_of(nvar);
+    for (int mod = 0; mod < 2; mod++)
+      for (int v = -2047; v <= 2047; v++) {
+        Dmap::component_llrs(v, mod, gn, &l0, &l2);
+        EXPECT(l0 != 0 && ((l0 < 0) == (v < 0)));
+        if (mod) EXPECT(l2 != 0 && ((l2 < 0) == (v <= 324 && v >= -324)));
+      }
+  }
   return true;
 }
 
 bool test_foe_cordic() {
+  // input that is zero throughout turns every step the same way
+  EXPECT(Foe::cordic24(0, 0) == 4654801);
+  EXPECT((Foe::cordic24(0, 0) >> 2) == 1163700);
   for (int a = -180; a < 180; a += 7) {
     double ang = a * M_PI / 180;
     int64_t z = Foe::cordic24(std::lround(3e6 * std::cos(ang)), std::lround(3e6 * std::sin(ang)));
@@ -983,7 +1129,6 @@ struct LinkResult {
   long eqa_used = 0, eqa_skipped = 0;
   int slips = 0;
   int emitted = 0;
-  int level_flips = 0;  // 16qam b2, b3 LLRs whose sign follows the frame format mapping
   int bit_errors = 0;
   int lost_events = 0;
   bool grid_at_end = false;
@@ -1218,19 +1363,12 @@ bool run_link(const LinkOptions &opt, LinkResult *res = nullptr) {
           EXPECT(l == 0);
           continue;
         }
-        if (b & 2) {
-          // level bits: the demapper reads 1 for the outer level, the frame format sends 0 there
-          EXPECT(l != 0);
-          if ((l < 0) == (bit == 1) && res) res->level_flips++;
-          if ((l < 0) != (bit == 0)) bit_errors++;
-          continue;
-        }
         EXPECT(l != 0);
         if ((l < 0) != (bit == 1)) bit_errors++;
       }
   }
   if (res) res->bit_errors = bit_errors;
-  if (getenv("MODEL_DEBUG")) std::printf("bit errors %d level flips %d\n", bit_errors, res ? res->level_flips : -1);
+  if (getenv("MODEL_DEBUG")) std::printf("bit errors %d\n", bit_errors);
   EXPECT(bit_errors <= opt.max_bit_errors);
   if (opt.commit || opt.qam_commit) EXPECT(acks == 4);
   if (res) {
@@ -1258,7 +1396,7 @@ bool test_cdc_dispersion(int d) {
   Cdc cdc(p);
   for (int k = 0; k < 256; k++) {
     SinCos sc = sincos16(Cdg::phase_of(d, k) >> 16);
-    cdc.banks[0][k] = Cplx{sc.c, sc.s};
+    cdc.banks[1][k] = Cplx{sc.c, sc.s};
   }
   int lat = Cdc::latency(p);
   double err = 0;
@@ -1280,9 +1418,10 @@ bool test_cdc_dispersion(int d) {
     }
     CdcIn ci;
     ci.fe = &w;
+    ci.swap_req = c == 0;
     cdc.clock(ci);
   }
-  EXPECT(std::sqrt(err / cnt) < 2.5);
+  EXPECT(cnt > 0 && std::sqrt(err / cnt) < 2.5);
   return true;
 }
 
@@ -1311,10 +1450,12 @@ int main() {
   run("cdc_unit_latency", test_cdc_unit_latency);
   run("tr_nominal", test_tr_nominal);
   run("tr_elastic_conservation", test_tr_conservation);
+  run("tr_lock_noise", test_tr_lock_noise);
   run("eq_spike", test_eq_spike);
   run("eqa_errors", test_eqa_errors);
   run("eqa_singularity", test_eqa_singularity);
   run("eqa_rollback", test_eqa_rollback);
+  run("cpr_commit_timing", test_cpr_commit_timing);
   run("dmap_llr_values", test_llr_values);
   run("foe_cordic", test_foe_cordic);
   run("bus_packing", test_packing);
