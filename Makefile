@@ -2,7 +2,7 @@ BUILDS := metro_p8 metro_p64 campus_p8 campus_p64
 BUILD_DIR ?= build
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab mutants clean
+.PHONY: all lint test elab mutants synth pnr clean
 
 all: lint test elab
 
@@ -17,6 +17,13 @@ elab:
 
 mutants:
 	bash dv/mutants/run_mutants.sh
+
+synth:
+	SBR_SYN_DIR=$(BUILD_DIR)/syn bash syn/synth.sh metro_p64 campus_p64
+
+pnr:
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	  WORK_HOME=$(abspath $(BUILD_DIR))/syn/pnr NUM_CORES=$$(nproc) finish
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,216 @@
+Implementation
+==============
+
+Every unit is synthesized for ASAP7 and timed at the slow corner against the 480 MHz core clock
+(period 2,083 ps). ``make synth`` runs the shipped P = 64 builds, and ``make pnr`` takes one small
+unit at P = 8 through the stock OpenROAD flow. Both use one constraint file, ``syn/sbr.sdc``.
+
+Synthesis and timing flow
+-------------------------
+
+``syn/synth.sh`` takes build names (``metro_p64``, ``campus_p64``, ``metro_p8``, ...) and works unit
+by unit, bottom-up, in ``build/syn/<unit>_p<P>`` (with ``_n<NTAPS>`` and ``_v<VARIANT>`` where
+the unit top has those parameters). A unit whose top has neither ``NTAPS`` nor
+``VARIANT`` is the same in both variants and runs once. ``SBR_UNITS`` limits the run to the named
+units. For each unit the script does the following:
+
+#. Yosys elaborates ``sbr_<unit>`` with ``read_slang`` from the build's file list, with ``P`` from
+   that list and ``NTAPS`` of the variant, and keeps the hierarchy. Every submodule is elaborated
+   with the parameters its parent gives it.
+#. Instances with the same module, parameters and children are merged into one class, so each
+   distinct module is synthesized and timed exactly once. A module with several parameter sets gets
+   one class per set (``sbr_tr_sum``, ``sbr_tr_sum_v1``, ...).
+#. Yosys synthesizes every class with its children as instances (``synth -booth -noabc``), maps
+   flip-flops with ``dfflibmap`` and logic with ``abc -D 2083`` against the regular-threshold slow
+   libraries, with a ``BUFx2`` driver and a 3.9 fF load on the boundary of each class. With these
+   constraints abc buffers and sizes the high fan-out nets of the logic inside each class. The
+   cells that the layout flow leaves out (``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*``) are left out here
+   too. The RAM wrappers stay black boxes.
+#. Leaf classes first, OpenSTA reads each class netlist with the timing model of each child and
+   times the class without wire load. It then writes the class's own timing model
+   (``write_timing_model``), which the parent reads. Paths through unregistered child ports are
+   therefore timed in the parent.
+
+A RAM wrapper is modelled as a register bank on ``clk`` with a 50 ps setup and hold time on every
+input and a 300 ps clock-to-output delay. The platform's fakeram macros are faster (about 220 ps
+and 50 ps).
+
+Results are written per class to ``<class>.setup.rpt`` (five worst paths), ``<class>.paths``
+(worst path to each of twenty endpoints), ``<class>.hold.rpt``, ``<class>.drv.rpt`` (slew and
+capacitance violators) and ``<class>.result``. The script prints two tables over all units that
+ran. ``build/syn/timing.txt`` has one line per class: the number of its instances in the unit, its
+own cells, its cells with all children, its worst setup slack with the port budgets, its worst
+register-to-register setup slack and its worst hold slack, all in ps. ``build/syn/units.txt`` has
+one line per unit. The worst setup slack of a unit is the lower of its top's (port budgets
+included) and every class's register-to-register slack, because a path that leaves a class through
+a port is timed again in the parent with the real arrival times. The script fails if a unit has a
+negative setup or hold slack.
+
+A unit that finished is skipped by later runs (``build/syn/<key>/done``), and a netlist that was
+written is reused (``netlist.done``). Remove the unit's folder to run it again.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Clock ``clk``
+     - 2,083 ps, ideal before clock tree synthesis
+   * - Input delay, every input except ``clk``
+     - 625 ps max, 104 ps min (30% and 5% of the period)
+   * - Output delay, every output
+     - 625 ps max, 104 ps min
+   * - Input driver
+     - ``BUFx2_ASAP7_75t_R``
+   * - Output load
+     - 2 fF
+   * - Corner
+     - SS, RVT, NLDM (``make synth``); SS for setup and FF for hold (``make pnr``)
+
+Recovery and removal checks on the asynchronous resets are switched off in ``make synth`` because
+the reset nets are not buffered until placement. The layout flow checks them.
+
+The port budgets apply at every level of the hierarchy, so a class is also timed on its own with
+30% of the period taken on each side. A path from an input port to an output port of a class thus
+has 40% of the period. The parent then times the same path with the child's real arcs.
+
+Layout flow
+-----------
+
+``syn/pnr/config.mk`` is a design configuration for the stock OpenROAD flow. It builds one unit
+(``sbr_ctl`` by default, ``SBR_UNIT=<unit>`` selects another) at P = 8 with the ``slang`` front end,
+``SYNTH_ARGS = -noabc``, no adder map, the slow (``WC``) and fast (``BC``) corners and
+``syn/sbr.sdc``. The results go to ``build/syn/pnr``.
+
+Results
+-------
+
+The runs below were made with the RTL of one working copy, unit by unit as the units were
+finished. Slack is in ps at the slow corner, and cells count every instance of every class in the
+unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - P
+     - Cells
+     - Worst setup slack
+     - Worst hold slack
+   * - ``sbr_fe``
+     - 8
+     - 232,890
+     - 561.3
+     - 67.2
+   * - ``sbr_fe``
+     - 64
+     - 1,631,906
+     - 465.1
+     - 67.2
+   * - ``sbr_cdc``
+     - 8
+     - 4,022,599
+     - 267.6
+     - 67.2
+   * - ``sbr_cdg``
+     - 8
+     - 4,435
+     - 218.4
+     - 67.2
+   * - ``sbr_cdg``
+     - 64
+     - 4,371
+     - 207.2
+     - 67.2
+   * - ``sbr_tr``
+     - 8
+     - 300,623
+     - -132.1
+     - 67.2
+   * - ``sbr_tr``
+     - 64
+     - 2,139,788
+     - -132.1
+     - 67.2
+   * - ``sbr_eq`` (metro)
+     - 8
+     - 1,185,786
+     - 618.0
+     - 67.2
+   * - ``sbr_eq`` (campus)
+     - 8
+     - 2,427,010
+     - 629.6
+     - 67.2
+   * - ``sbr_eqa`` (metro)
+     - 8
+     - 553,357
+     - 351.9
+     - 36.4
+   * - ``sbr_foe``
+     - 8
+     - 297,121
+     - 376.1
+     - 67.2
+   * - ``sbr_fs``
+     - 8
+     - 231,177
+     - 369.4
+     - 67.2
+   * - ``sbr_dmap``
+     - 8
+     - 124,900
+     - 248.1
+     - 67.2
+   * - ``sbr_ctl`` (metro)
+     - 8
+     - 6,794
+     - 399.7
+     - 67.2
+   * - ``sbr_ctl`` (campus)
+     - 8
+     - 6,805
+     - 426.0
+     - 67.2
+
+Two paths fail:
+
+- ``sbr_tr`` at P = 8 and 64, -132.1 ps, from the unit input ``ctl_tr_ki`` to the loop filter's
+  ``out_r`` and ``integ_r`` registers in ``sbr_tr_lf``. The gain is an unregistered input that
+  sets the arithmetic right shift of the phase error, and the shifted term goes through the
+  3-operand 28-bit add and the saturation in the same cycle. ``ctl_tr_kp`` reaches -3.6 ps on the
+  same path. The logic from the ``ext`` register alone meets timing with 435 ps to spare.
+- ``sbr_tr_ted`` at P = 64, -24.5 ps, from the second-level partial sums (``sums`` of ``u_rsum2``,
+  registered in ``sbr_tr_sum``) to ``racc_s11``. At P = 64 the final sum adds the 9 partial sums
+  and the accumulator, 10 operands of 28 bits, in one cycle. At P = 8 it has 3 operands and meets
+  timing with 176 ps to spare.
+
+Two classes fail on their own only through a port budget and pass in the parent, where the port
+is driven by a register: ``sbr_tr_nco`` at P = 64 (-24.2 ps from ``freq``, 501 ps in ``sbr_tr``)
+and ``sbr_dmap_lane`` at P = 8 (-269.1 ps from ``gain_y``, 248 ps in ``sbr_dmap``).
+
+Apart from the unbuffered reset, no class has a slew or capacitance violation. The worst setup
+slack of ``sbr_fe`` inside a class is in ``sbr_fe_gs`` (465.1 ps at P = 64), and with the port
+budgets ``sbr_fe_gs`` and ``sbr_fe_lane`` keep 17.1 ps and 48.5 ps at P = 64 on their own.
+
+``make pnr`` was run for ``sbr_ctl`` at P = 8 (metro) with one core. Synthesis gave 6,607 cells.
+After clock tree synthesis the worst setup slack was 787.7 ps and the worst hold slack 0.2 ps, and
+global routing ended with no overflow. Detailed routing was stopped at 70% of its first pass (695
+open violations) because of the time available, so routing, final timing and the netlist test
+were not reached.
+
+Not run
+~~~~~~~
+
+- P = 64 for ``sbr_cdc``, ``sbr_eq``, ``sbr_eqa``, ``sbr_foe``, ``sbr_cpr``, ``sbr_fs``,
+  ``sbr_dmap`` and ``sbr_ctl``. Synthesis of ``sbr_tr`` at P = 64 took 24 minutes and of ``sbr_fe``
+  15 minutes with one core, and ``sbr_cdc`` already has 4 million cells at P = 8.
+- ``sbr_cpr`` at any size. Its synthesis at P = 8 had not finished after 20 minutes.
+- The campus variant of ``sbr_eqa`` (31 taps). Its timing at P = 8 was stopped before the
+  gradient class finished. The other units are the same in both variants except ``sbr_eq`` and
+  ``sbr_ctl``, which ran.
+- Timing with wire load or parasitics in ``make synth``. The layout flow is the only check with
+  placement, clock tree and routing.

@@ -1,0 +1,29 @@
+# Stock OpenROAD flow, one unit at reduced size (sbr_ctl, P = 8, metro).
+# Run from the repository root:
+#   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk WORK_HOME=build/syn/pnr NUM_CORES=2
+SBR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+SBR_UNIT ?= ctl
+
+export PLATFORM = asap7
+export DESIGN_NAME = sbr_$(SBR_UNIT)
+export DESIGN_NICKNAME = sbr_$(SBR_UNIT)_p8
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+export VERILOG_FILES = $(sort $(wildcard $(SBR_ROOT)/rtl/common/*.v)) \
+  $(sort $(wildcard $(SBR_ROOT)/rtl/$(SBR_UNIT)/*.v))
+export VERILOG_INCLUDE_DIRS = $(SBR_ROOT)/rtl/include $(SBR_ROOT)/rtl/common
+export VERILOG_TOP_PARAMS = P 8 VARIANT 0 NTAPS 15
+export SDC_FILE = $(SBR_ROOT)/syn/sbr.sdc
+
+# slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*

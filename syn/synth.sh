@@ -1,0 +1,358 @@
+#!/usr/bin/env bash
+# usage: syn/synth.sh BUILD... (metro_p64, campus_p8, ...), SBR_UNITS="tr fe" limits the units
+set -u
+cd "$(dirname "$0")/.." || exit 2
+export TMPDIR=/tmp
+out=${SBR_SYN_DIR:-build/syn}
+period=2083
+mkdir -p "$out/lib"
+
+# slow corner, regular threshold
+platform=$FLOW_HOME/platforms/asap7/lib/NLDM
+for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+  SIMPLE_RVT_SS_nldm_211120; do
+  [ -f "$out/lib/$name.lib" ] || gzip -dc "$platform/asap7sc7p5t_$name.lib.gz" >"$out/lib/$name.lib"
+done
+cp -f "$platform/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$out/lib/SEQ_RVT_SS_nldm_220123.lib"
+seq_lib=$out/lib/SEQ_RVT_SS_nldm_220123.lib
+abc_libs=""
+for lib in "$out"/lib/*.lib; do
+  abc_libs="$abc_libs -liberty $lib"
+done
+
+# abc sizes and buffers against this driver and load
+printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.9\n' >"$out/lib/abc.constr"
+
+# same cells as the layout flow leaves out
+dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
+
+units_metro="fe cdc cdg tr eq eqa foe cpr fs dmap ctl"
+units_campus="fe tr eq eqa foe cpr fs dmap ctl"
+
+# one class per distinct module body: instances of the same module with the same
+# parameters and children share one netlist and one timing model
+dedup() {
+  python3 - "$1" "$2" "$3" <<'PY'
+import hashlib
+import re
+import sys
+
+source, target, listing = sys.argv[1:4]
+modules = {}
+names = []
+header = []
+current = None
+attributes = []
+for line in open(source):
+    if current is None:
+        if line.startswith("module "):
+            current = line.split()[1]
+            names.append(current)
+            modules[current] = {"attr": attributes, "body": []}
+            attributes = []
+        elif line.startswith("attribute "):
+            attributes.append(line)
+        elif not modules:
+            header.append(line)
+    elif line == "end\n":
+        current = None
+    else:
+        modules[current]["body"].append(line)
+
+for name in names:
+    body = modules[name]["body"]
+    modules[name]["children"] = [
+        line.split()[1] for line in body if line.startswith("  cell ") and line.split()[1] in modules
+    ]
+
+auto_name = re.compile(r"\$[^\s]+")
+canonical = {}
+classes = {}
+order = []
+
+
+def visit(name):
+    if name in canonical:
+        return
+    for child in modules[name]["children"]:
+        visit(child)
+    text = []
+    for line in modules[name]["body"]:
+        fields = line.split()
+        if line.startswith("  cell ") and fields[1] in canonical:
+            line = "  cell %s %s\n" % (canonical[fields[1]], fields[2])
+        text.append(line)
+    seen = {}
+    key = auto_name.sub(lambda m: "$%d" % seen.setdefault(m.group(0), len(seen)), "".join(text))
+    digest = hashlib.sha1(key.encode()).hexdigest()
+    base = name.lstrip("\\").split("$")[0]
+    group = classes.setdefault(base, {})
+    if digest not in group:
+        suffix = "_v%d" % len(group) if group else ""
+        group[digest] = {
+            "name": "\\" + base + suffix,
+            "text": text,
+            "source": name,
+            "count": 0,
+            "children": [canonical[c] for c in modules[name]["children"]],
+        }
+        order.append(group[digest])
+    group[digest]["count"] += 1
+    canonical[name] = group[digest]["name"]
+
+
+top = [n for n in names if any("\\top" in a for a in modules[n]["attr"])][0]
+visit(top)
+with open(target, "w") as rtlil, open(listing, "w") as table:
+    rtlil.writelines(header)
+    for entry in order:
+        rtlil.writelines(modules[entry["source"]]["attr"])
+        rtlil.write("module %s\n" % entry["name"])
+        rtlil.writelines(entry["text"])
+        rtlil.write("end\n")
+        counts = {}
+        for child in entry["children"]:
+            counts[child.lstrip("\\")] = counts.get(child.lstrip("\\"), 0) + 1
+        table.write(
+            "%s %d %s\n"
+            % (entry["name"].lstrip("\\"), entry["count"], " ".join("%s:%d" % kv for kv in counts.items()))
+        )
+PY
+}
+
+# timing model of a RAM wrapper: a register bank behind clk with 300 ps access and
+# 50 ps setup and hold, a little slower than the platform's fakeram macros
+ram_model() {
+  local name=$1 verilog=$2 lib=$3
+  {
+    echo "library ($name) {"
+    echo "  delay_model : table_lookup;"
+    echo "  time_unit : \"1ps\";"
+    echo "  capacitive_load_unit (1, ff);"
+    echo "  voltage_unit : \"1V\";"
+    echo "  current_unit : \"1mA\";"
+    echo "  pulling_resistance_unit : \"1kohm\";"
+    echo "  nom_voltage : 0.63;"
+    echo "  nom_temperature : 100;"
+    echo "  nom_process : 1;"
+    awk '/^ *(input|output)/ {
+        width = 1
+        if (match($0, /\[[0-9]+:0\]/)) {
+          width = substr($0, RSTART + 1, RLENGTH - 4) + 1
+          if (!(width in seen)) {
+            seen[width] = 1
+            printf "  type (bus%d) {\n    base_type : array;\n    data_type : bit;\n    bit_width : %d;\n    bit_from : %d;\n    bit_to : 0;\n  }\n", width, width, width - 1
+          }
+        }
+      }' "$verilog"
+    echo "  cell ($name) {"
+    awk '/^ *(input|output)/ {
+        dir = $1
+        gsub(/;/, "")
+        port = $NF
+        width = 1
+        if (match($0, /\[[0-9]+:0\]/)) {
+          width = substr($0, RSTART + 1, RLENGTH - 4) + 1
+        }
+        if (width > 1) {
+          printf "    bus (%s) {\n      bus_type : bus%d;\n", port, width
+        } else {
+          printf "    pin (%s) {\n", port
+        }
+        printf "      direction : %s;\n", dir
+        if (port == "clk") {
+          printf "      clock : true;\n      capacitance : 1.0;\n"
+        } else if (dir == "input") {
+          printf "      capacitance : 1.0;\n"
+          printf "      timing () {\n        related_pin : \"clk\";\n        timing_type : setup_rising;\n"
+          printf "        rise_constraint (scalar) { values (\"50\"); }\n        fall_constraint (scalar) { values (\"50\"); }\n      }\n"
+          printf "      timing () {\n        related_pin : \"clk\";\n        timing_type : hold_rising;\n"
+          printf "        rise_constraint (scalar) { values (\"50\"); }\n        fall_constraint (scalar) { values (\"50\"); }\n      }\n"
+        } else {
+          printf "      timing () {\n        related_pin : \"clk\";\n        timing_type : rising_edge;\n"
+          printf "        cell_rise (scalar) { values (\"300\"); }\n        cell_fall (scalar) { values (\"300\"); }\n"
+          printf "        rise_transition (scalar) { values (\"20\"); }\n        fall_transition (scalar) { values (\"20\"); }\n      }\n"
+        }
+        printf "    }\n"
+      }' "$verilog"
+    echo "  }"
+    echo "}"
+  } >"$lib"
+}
+
+run_unit() {
+  local build=$1 unit=$2
+  local flist=rtl/sbr_$build.f
+  local p variant ntaps key work top=sbr_$unit
+  p=$(sed -n 's/^-GP=//p' "$flist")
+  variant=$(sed -n 's/^-GVARIANT=//p' "$flist")
+  ntaps=$([ "$variant" = 1 ] && echo 31 || echo 15)
+
+  # a unit without NTAPS or VARIANT is the same in both variants and runs once
+  key=${unit}_p$p
+  grep -q 'parameter NTAPS' "rtl/$unit/$top.v" && key=${key}_n$ntaps
+  grep -q 'parameter VARIANT' "rtl/$unit/$top.v" && key=${key}_v$variant
+  work=$out/$key
+  if [ -f "$work/done" ]; then
+    summarize
+    return 0
+  fi
+  local start=$SECONDS
+  if [ ! -f "$work/netlist.done" ]; then
+    rm -rf "$work"
+    mkdir -p "$work"
+    synth_unit || return 1
+  fi
+  time_unit || return 1
+  summarize
+  echo "$key: done in $((SECONDS - start)) s"
+  touch "$work/done"
+}
+
+synth_unit() {
+  # elaborate with the instance parameters kept on every level
+  if ! yosys -q -l "$work/elab.log" -p "
+    read_slang -f $flist -y rtl/$unit --top $top -G NTAPS=$ntaps --keep-hierarchy
+    hierarchy -top $top
+    write_rtlil $work/elab.il
+  " >/dev/null 2>&1; then
+    echo "$key: elaboration FAILED (see $work/elab.log)"
+    return 1
+  fi
+  dedup "$work/elab.il" "$work/classes.il" "$work/classes.txt"
+
+  # each class once, its children and the RAM wrappers kept as black boxes
+  if ! yosys -q -l "$work/synth.log" -p "
+    read_rtlil $work/classes.il
+    hierarchy -top $top
+    blackbox sbr_ram_*
+    synth -top $top -booth -noabc
+    rename -wire -suffix _reg t:\$_*DFF*
+    dfflibmap -liberty $seq_lib $dont_use
+    abc -D $period -constr $out/lib/abc.constr $abc_libs $dont_use
+    opt_clean -purge
+    setundef -zero
+    hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+    insbuf -buf BUFx2_ASAP7_75t_R A Y
+    opt_clean -purge
+    tee -q -o $work/stat.txt stat $abc_libs
+    write_verilog -noattr -noexpr -nohex -nodec $work/netlist.v
+    write_verilog -noattr -blackboxes $work/blackboxes.v
+  " >/dev/null 2>&1; then
+    echo "$key: synthesis FAILED (see $work/synth.log)"
+    return 1
+  fi
+
+  # one file per class
+  awk -v dir="$work" '
+    /^module / {
+      name = $2
+      sub(/\(.*/, "", name)
+      file = dir "/" name ".v"
+    }
+    file {
+      print > file
+    }
+    /^endmodule/ {
+      close(file)
+      file = ""
+    }' "$work/netlist.v" "$work/blackboxes.v"
+  touch "$work/netlist.done"
+}
+
+time_unit() {
+  # time bottom-up, each class against the models of its children
+  local class count rest child children
+  while read -r class count rest; do
+    # a class timed by an earlier, interrupted run is kept
+    if [ -f "$work/$class.result" ]; then
+      continue
+    fi
+    children=""
+    for child in $rest; do
+      children="$children ${child%%:*}"
+    done
+    case $class in
+      sbr_ram_*)
+        ram_model "$class" "$work/$class.v" "$work/$class.lib"
+        echo "$class 0 0 - - -" >"$work/$class.result"
+        continue
+        ;;
+    esac
+    if ! SBR_MODULE=$class SBR_WORK=$work SBR_LIBDIR=$out/lib SBR_CHILDREN="$children" SBR_SDC=syn/sbr.sdc \
+      sta -no_init -no_splash -exit syn/sbr_sta.tcl >"$work/$class.sta.log" 2>&1 ||
+      [ ! -f "$work/$class.result" ]; then
+      echo "$key: timing of $class FAILED (see $work/$class.sta.log)"
+      return 1
+    fi
+  done <"$work/classes.txt"
+}
+
+summarize() {
+  # cells per class including its children, then one line per class
+  awk -v work="$work" -v unit="$unit" -v p="$p" '
+    {
+      class = $1
+      count[class] = $2
+      getline result < (work "/" class ".result")
+      split(result, field, " ")
+      total[class] = field[2]
+      for (i = 3; i <= NF; i++) {
+        split($i, child, ":")
+        total[class] += child[2] * total[child[1]]
+      }
+      printf "%-8s %3d %-24s %6d %8d %9d %8s %8s %8s\n", unit, p, class, count[class], field[2], total[class],
+        field[4], field[6], field[5]
+    }' "$work/classes.txt" >"$work/summary.txt"
+}
+
+status=0
+for build in "$@"; do
+  case $build in
+    metro_*) units=$units_metro ;;
+    campus_*) units=$units_campus ;;
+    *) echo "unknown build $build"; exit 2 ;;
+  esac
+  for unit in ${SBR_UNITS:-$units}; do
+    case " $units " in
+      *" $unit "*) run_unit "$build" "$unit" || status=1 ;;
+    esac
+  done
+done
+
+# one line per class, then one line per unit: its worst setup slack is the lower of
+# the top's (port budgets included) and every class's register-to-register slack
+{
+  printf "%-8s %3s %-24s %6s %8s %9s %8s %8s %8s\n" unit P module copies cells total setup internal hold
+  cat "$out"/*/summary.txt 2>/dev/null
+} >"$out/timing.txt"
+for work in "$out"/*/; do
+  [ -f "$work/done" ] || continue
+  awk -v key="$(basename "$work")" '
+    BEGIN {
+      setup = 1e9
+      hold = 1e9
+    }
+    $8 != "-" && $8 + 0 < setup {
+      setup = $8 + 0
+    }
+    $9 != "-" && $9 + 0 < hold {
+      hold = $9 + 0
+    }
+    {
+      top_setup = $7 + 0
+      cells = $6
+    }
+    END {
+      if (top_setup < setup) {
+        setup = top_setup
+      }
+      printf "%-16s %9d %8.1f %8.1f\n", key, cells, setup, hold
+    }' "$work/summary.txt"
+done >"$out/units.txt"
+cat "$out/timing.txt"
+echo
+printf "%-16s %9s %8s %8s\n" unit cells setup hold
+cat "$out/units.txt"
+awk '$3 < 0 || $4 < 0 {bad = 1} END {exit bad}' "$out/units.txt" || status=1
+exit $status

@@ -61,6 +61,8 @@ SciPy is installed by `.ci/run` if it is missing.
 | `make test` | Every unit test and top-level test, printing one PASS or FAIL line each and a tally |
 | `make elab` | Yosys reads each shipped build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | Runs the mutants of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units.txt` |
+| `make synth` | Bottom-up synthesis and OpenSTA timing of the P = 64 builds (hours; outside CI) |
+| `make pnr` | The stock OpenROAD flow on one unit at P = 8, `sbr_ctl` by default (outside CI) |
 
 `.ci/run` runs `make lint`, `make test`, `make elab` and `make mutants`.
 
@@ -83,6 +85,7 @@ been laid out, so no area, clock or power figure is claimed.
 | Mutants | see `dv/mutants/mutants.tsv` and the last `make mutants` output | `make mutants` |
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, four shipped builds | no latch, loop, undriven or multiply driven net | `make elab` |
+| Synthesis and timing at 480 MHz, slow corner, 11 units at P = 8 and fe, cdg, tr at P = 64 | every unit meets setup except tr (-132 ps from the unregistered `ctl_tr_ki` port budget, and -24.5 ps in the clock-tone adder at P = 64); cpr not finished | `make synth` (partial run, see `doc/implementation.rst`) |
 
 ## Known issues
 
@@ -118,5 +121,12 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - Divergence is detected from the error power only, not from the tap energy.
 - The coarse frequency estimator returns about +2.13 GHz on all-zero input. The sequencer starts it
   only after data flows.
-- `make synth`, `make pnr`, coverage and formal proofs are not built yet. No timing closure is claimed.
+- Timing recovery misses setup by 132 ps on the path from the `ctl_tr_ki` and `ctl_tr_kp` ports
+  through the gain shift into the loop-filter add (timed with a 30% port budget), and by 24.5 ps at
+  P = 64 in the ten-operand accumulate of the clock-tone detector.
+- `make synth` has run for 11 units at P = 8 and three at P = 64 only. cdc, eq, eqa, foe, cpr, fs,
+  dmap and ctl at P = 64 and cpr at any size have not finished. `make pnr` on sbr_ctl at P = 8 was
+  stopped during detailed routing, so no routed result, netlist test or hold figure after routing
+  exists.
+- Coverage and formal proofs are not built yet.
 - Several unit tests build for 2 to 5 minutes, and CI takes longer than the ten minutes it aims at.
