@@ -1,8 +1,9 @@
 BUILDS := metro_p8 metro_p64 campus_p8 campus_p64
+ELAB_BUILDS := metro_p8 campus_p8
 BUILD_DIR ?= build
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab mutants synth pnr clean
+.PHONY: all lint test elab elab-full mutants synth pnr clean
 
 all: lint test elab
 
@@ -13,6 +14,9 @@ test:
 	bash dv/scripts/run_tests.sh
 
 elab:
+	bash syn/elab.sh $(ELAB_BUILDS)
+
+elab-full:
 	bash syn/elab.sh $(BUILDS)
 
 mutants:

@@ -59,7 +59,8 @@ SciPy is installed by `.ci/run` if it is missing.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the four shipped builds; waivers with reasons in `syn/lint_waivers.vlt` |
 | `make test` | Every unit test and top-level test, printing one PASS or FAIL line each and a tally |
-| `make elab` | Yosys reads each shipped build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make elab` | Yosys reads the P = 8 builds flat and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make elab-full` | The same check on all four shipped builds, the P = 64 ones module by module (outside CI) |
 | `make mutants` | Runs the mutants of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units.txt` |
 | `make synth` | Bottom-up synthesis and OpenSTA timing of the P = 64 builds (hours; outside CI) |
 | `make pnr` | The stock OpenROAD flow on one unit at P = 8, `sbr_ctl` by default (outside CI) |
@@ -84,7 +85,8 @@ been laid out, so no area, clock or power figure is claimed.
 | Float receiver penalty at BER 1e-2 | 0.13 dB (QPSK), 0.17 dB (16QAM) | `dv/float/penalty.py` |
 | Mutants | see `dv/mutants/mutants.tsv` and the last `make mutants` output | `make mutants` |
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
-| Elaboration, four shipped builds | no latch, loop, undriven or multiply driven net | `make elab` |
+| Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
+| Elaboration, campus at P = 64 | clean (17 minutes, 13.5 GB) | `make elab-full` |
 | Synthesis and timing at 480 MHz, slow corner, 11 units at P = 8 and fe, cdg, tr at P = 64 | every unit meets setup except tr (-132 ps from the unregistered `ctl_tr_ki` port budget, and -24.5 ps in the clock-tone adder at P = 64); cpr not finished | `make synth` (partial run, see `doc/implementation.rst`) |
 
 ## Known issues
@@ -129,4 +131,6 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   stopped during detailed routing, so no routed result, netlist test or hold figure after routing
   exists.
 - Coverage and formal proofs are not built yet.
+- `make elab` in CI checks the P = 8 builds only, because Yosys needs over 13 GB for a P = 64 build.
+  The metro P = 64 build has not completed `make elab-full`.
 - Several unit tests build for 2 to 5 minutes, and CI takes longer than the ten minutes it aims at.
