@@ -351,6 +351,23 @@ Cover points
    * - Cycle slip on a pilot, polarization singularity, offset at +-2.5 GHz
      - Impairment tests
      - Not yet
+   * - Differential group delay that puts the equalizer outputs a symbol or more apart (40 ps):
+       skew reported, taps shifted, frame lock reached
+     - Impairment test with DGD
+     - Not yet (the tap shift is not built)
+   * - Campus at 1,000 ps/nm with roll-off 0.2: timing locks through the lag-matched detector
+     - Campus top-level test
+     - Not yet (the detector is not built)
+   * - 16QAM frames over many frames: zero cycle slips with training and pilots on the corners
+     - ``top_awgn_16qam`` slip counter
+     - Not yet counted
+   * - A commit held over an outage longer than half the frame-number range is applied late on
+       relock, with the late interrupt
+     - Reconfiguration test
+     - Not yet at the top level (covered in ``ctl_p64``)
+   * - An immediate commit without a grid changes the settings and restarts acquisition
+     - Reconfiguration test
+     - Not yet at the top level (covered in ``ctl_p8``)
    * - AXI4-Lite: AW before W, W before AW, both together, response back-pressure
      - Random handshake timing in every test
      - Exercised, not counted

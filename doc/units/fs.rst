@@ -273,3 +273,15 @@ every pipeline value is qualified by a reset valid bit, so stale contents never 
 read. ``fs_index`` and ``fs_xi`` .. ``fs_yq`` are unknown until the first ``fs_valid`` after
 reset, and every other output is defined from the first cycle after reset. The unit accepts a
 beat in the first cycle after reset.
+
+Alignment of the polarizations
+------------------------------
+
+The two equalizer outputs can converge to symbol delays that differ by a whole number of symbols
+(for example with 40 ps of differential group delay, 1.23 symbols), and one frame start cannot
+describe both. Frame sync therefore searches each input polarization on its own and, when both
+lock at positions that differ, reports the difference d on ``fs_sts_pol_skew`` and publishes no
+grid. The skew must then be removed before the grid is published: for |d| up to (NTAPS - 1) / 4 the
+adaptation unit shifts the taps of the polarization that lags by 2d half-symbol positions, filling
+with zeros, and frame sync searches again. Larger skews are only reported. The tap shift is not
+built yet, so a link with such a skew does not reach frame lock.

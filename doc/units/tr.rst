@@ -582,3 +582,14 @@ with the lock bit low after a cycle with ``seq_tr_en`` low.
 The P = 64 build takes about 4.5 minutes, so it is not part of the unit test
 list. Its 0 ppm phase uses kp = 2, which is close to the stability limit at
 P = 64.
+
+Campus clock tone
+-----------------
+
+Campus has no bulk dispersion compensator in front of the detector. Dispersion turns the phase of
+the band-edge products across the excess band, and with a roll-off of 0.2 the tone vanishes near
+992 ps/nm, inside the campus range of +-1,000 ps/nm. The campus detector must therefore form the
+tone from sample pairs separated by a lag matched to the configured dispersion, L = round(0.01512 *
+D) half-symbol samples for D in ps/nm (15 samples at 1,000 ps/nm), which is the group-delay
+difference between the two band edges one symbol rate apart. This detector is not built yet, and
+the campus build uses the detector above.
