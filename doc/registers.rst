@@ -550,8 +550,9 @@ settle time and the RDE dwell are waits, not time-outs.
      - RDE_DWELL
      - [15:0]
      - RW
-     - 16
-     - time in RDE before DD (a wait)
+     - 0
+     - time in RDE before DD (a wait). The reset value 0 skips RDE, which then
+       lasts only the minimum dwell of 17 cycles.
 
 Commit registers
 ~~~~~~~~~~~~~~~~

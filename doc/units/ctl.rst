@@ -285,9 +285,11 @@ at least 16 (``SEQ_MIN_DWELL``, to ignore status left over from before the
 entry pulse) and its condition holds, so a step whose condition holds on
 entry lasts exactly 17 cycles. In SETTLE the timer restarts from 0 after
 every cycle in which ``fe_nodata`` is high, and the condition is
-``fe_nodata`` low and timer >= SETTLE x 256. In RDE the condition is timer >= RDE_DWELL x 256. In CD with
-SCAN_EN, the condition is that ``cdg_sts_scan_done`` has been seen high at
-a timer value of 2 or more. A step whose time-out field T is not zero times
+``fe_nodata`` low and timer >= SETTLE x 256. In RDE the condition is
+timer >= RDE_DWELL x 256, so RDE lasts max(17, RDE_DWELL x 256 + 1)
+cycles. RDE_DWELL = 0 (the reset value) passes through RDE in the minimum
+dwell of 17 cycles. In CD with SCAN_EN, the condition is that
+``cdg_sts_scan_done`` has been seen high at a timer value of 2 or more. A step whose time-out field T is not zero times
 out at the end of the cycle in which the timer equals T x 256 and the step
 does not complete. The CD step uses SCAN_TO with SCAN_EN and CD_TO
 otherwise.
@@ -417,8 +419,9 @@ register table in the testbench is written from the register map.
        resend after a soft reset, commits during a soft reset, 25 random
        commits with random outages and soft resets, the sequencer order,
        levels, pulses, minimum dwell, every time-out, loss of frame lock,
-       divergence window bounds, loss of signal, stop, 16QAM with RDE and
-       the blind scan, and ``rst_n`` in mid-transfer on each channel.
+       divergence window bounds, loss of signal, stop, 16QAM with an RDE
+       dwell of 2 (513 cycles) and the blind scan, 16QAM with RDE_DWELL = 0
+       (RDE lasts 17 cycles), and ``rst_n`` in mid-transfer on each channel.
    * - ``ctl_p64``
      - metro, P = 64, the same content plus a 40,000-frame outage that
        wraps the serial frame comparison.

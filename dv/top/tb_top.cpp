@@ -300,7 +300,7 @@ std::vector<RegField> rw_registers() {
       {0x044, 0xffffffff, 2048 | (32u << 16)},
       {0x048, 0xffffffff, 128 | (128u << 16)},
       {0x04c, 0xffffffff, 64 | (64u << 16)},
-      {reg::kSeqTo4, 0xffff, 16},
+      {reg::kSeqTo4, 0xffff, 0},
       {reg::kShadow, 0xf3f01, (ntaps << 8) | (8u << 16)},
       {reg::kIrqEnable, 0x3fff, 0},
   };

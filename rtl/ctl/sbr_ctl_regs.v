@@ -196,7 +196,7 @@ module sbr_ctl_regs #(
   localparam [DW-1:0] R_SEQ_TO1 = {16'd32, 16'd2048};
   localparam [DW-1:0] R_SEQ_TO2 = {16'd128, 16'd128};
   localparam [DW-1:0] R_SEQ_TO3 = {16'd64, 16'd64};
-  localparam [DW-1:0] R_SEQ_TO4 = 32'd16;
+  localparam [DW-1:0] R_SEQ_TO4 = 32'd0;
   localparam [DW-1:0] R_SHADOW = {12'd0, 4'd8, 2'd0, NTAPS[5:0], 8'd0};
 
   localparam [DW-1:0] ID_VALUE = 32'h5342_0100;

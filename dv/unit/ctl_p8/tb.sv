@@ -433,6 +433,7 @@ module tb;
   int   cma_delay = 60;
   int   foe_delay = 30;
   int   cpr_delay = 25;
+  int   rde_dwell = 0;
   int   fs_delay = 50;
   int   cd_busy_len = 20;
   int   scan_len = 100;
@@ -685,7 +686,7 @@ module tb;
     add_reg(A_SEQ_TO1, T_RW, {16'd32, 16'd2048}, 32'hffff_ffff);
     add_reg(A_SEQ_TO2, T_RW, {16'd128, 16'd128}, 32'hffff_ffff);
     add_reg(A_SEQ_TO3, T_RW, {16'd64, 16'd64}, 32'hffff_ffff);
-    add_reg(A_SEQ_TO4, T_RW, 16, 32'h0000_ffff);
+    add_reg(A_SEQ_TO4, T_RW, 0, 32'h0000_ffff);
     add_reg(A_SHADOW, T_RW, {12'd0, 4'd8, 2'd0, 6'(NTAPS), 8'd0}, 32'h000f_3f01);
     add_reg(A_COMMIT, T_CMT, 0, 32'h0001_ffff);
     add_reg(A_CMT_STATUS, T_RO, 0, 0);
@@ -1601,6 +1602,7 @@ module tb;
     axi_write(A_SEQ_TO2, {16'(foe), 16'(cma)}, RESP_OKAY);
     axi_write(A_SEQ_TO3, {16'(fs), 16'(cpr)}, RESP_OKAY);
     axi_write(A_SEQ_TO4, {16'd0, 16'(rde)}, RESP_OKAY);
+    rde_dwell = rde;
   endtask
 
   function automatic int rank_mode(input int rank);
@@ -1713,6 +1715,9 @@ module tb;
       // with the condition true on entry a step lasts exactly 17 cycles
       if (k > 0 && expected[k-1] == S_CPR && cpr_delay == 0) begin
         expect_eq("CPR step with lock on entry", edge_n - entered, 17);
+      end
+      if (k > 0 && expected[k-1] == S_RDE) begin
+        expect_eq("RDE dwell", edge_n - entered, rde_dwell == 0 ? 17 : rde_dwell * 256 + 1);
       end
     end
     idle(2);
@@ -1892,6 +1897,12 @@ module tb;
     axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
     run_acquisition(1, 1);
     if (VARIANT == 0) expect_reg(A_IRQ_STATUS, 32'h0000_0800, 32'h0000_0800);
+
+    $display("sequencer: 16QAM passing through RDE at dwell 0");
+    axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
+    axi_write(A_SEQ_TO4, 32'd0, RESP_OKAY);
+    rde_dwell = 0;
+    run_acquisition(1, 0);
 
     $display("sequencer: soft reset while running");
     axi_write(A_CTRL, 32'h0000_0001, RESP_OKAY);
