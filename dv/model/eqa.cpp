@@ -1,5 +1,7 @@
 #include "eqa.h"
 
+#include <algorithm>
+
 namespace sbr_model {
 
 namespace {
@@ -322,8 +324,9 @@ void Eqa::clock(const EqaIn &in) {
         }
       Update u;
       u.delta.assign(ntaps_, {});
-      int mu = ie.mu;
-      i64 rr = mu > 0 ? (i64(1) << (mu - 1)) : 0;
+      // blind blocks take a step four times larger than the committed one
+      int shift = r.kind == 3 ? ie.mu : std::max(ie.mu - 2, 0);
+      i64 rr = shift > 0 ? (i64(1) << (shift - 1)) : 0;
       for (int tp = 0; tp < ntaps_; tp++)
         for (int f = 0; f < 4; f++) {
           int o = f >> 1, ip = f & 1;
@@ -335,7 +338,7 @@ void Eqa::clock(const EqaIn &in) {
             uim += cc.re * x.im + cc.im * x.re;
           }
           const i64 lo = -(i64(1) << 24), hi = (i64(1) << 24) - 1;
-          u.delta[tp][f] = Cplx{clamp((ure + rr) >> mu, lo, hi), clamp((uim + rr) >> mu, lo, hi)};
+          u.delta[tp][f] = Cplx{clamp((ure + rr) >> shift, lo, hi), clamp((uim + rr) >> shift, lo, hi)};
         }
       i64 q = 0;
       for (int o = 0; o < 2; o++) {

@@ -1,5 +1,6 @@
 #include "eqa.h"
 
+#include <algorithm>
 #include <cstdlib>
 
 namespace sbr::model {
@@ -67,6 +68,8 @@ void Adaptation::update(const Block &b, int64_t t) {
     }
   }
 
+  // blind blocks take a step four times larger than the committed one
+  const int shift = b.dd ? s.mu : std::max(s.mu - 2, 0);
   const int centre = (ntaps_ - 1) / 2;
   const int half = active_ntaps_ / 2;
   for (int f = 0; f < 4; ++f) {
@@ -85,9 +88,9 @@ void Adaptation::update(const Block &b, int64_t t) {
         ure += cr * xr - ci * xi;
         uim += cr * xi + ci * xr;
       }
-      const int64_t rnd = s.mu > 0 ? int64_t{1} << (s.mu - 1) : 0;
-      const int64_t dre = clamp((ure + rnd) >> s.mu, -(int64_t{1} << 24), (int64_t{1} << 24) - 1);
-      const int64_t dim = clamp((uim + rnd) >> s.mu, -(int64_t{1} << 24), (int64_t{1} << 24) - 1);
+      const int64_t rnd = shift > 0 ? int64_t{1} << (shift - 1) : 0;
+      const int64_t dre = clamp((ure + rnd) >> shift, -(int64_t{1} << 24), (int64_t{1} << 24) - 1);
+      const int64_t dim = clamp((uim + rnd) >> shift, -(int64_t{1} << 24), (int64_t{1} << 24) - 1);
       are = clamp(are - dre, -8372224, 8388607);
       aim = clamp(aim + dim, -8372224, 8388607);
     }
