@@ -5,7 +5,7 @@ The adaptation unit computes the equalizer taps by stochastic gradient descent o
 per 8 symbols. It keeps the equalizer input of every symbol whose index is a multiple of 8
 (the error symbols) until that symbol's error is known, multiplies the conjugated error by
 the stored input samples, sums the products of all error symbols of one beat (a block) and
-moves the taps by the sum scaled by ``2^-mu``. Three error rules are available: the constant
+moves the taps by the sum scaled by a power of two set by the step size. Three error rules are available: the constant
 modulus algorithm (CMA) and the radius-directed equalizer (RDE), both computed from the
 equalizer output alone, and decision-directed LMS (DD), which uses the decisions that the
 carrier-phase unit rotates back into the equalizer output frame. Every block that is used
@@ -171,13 +171,17 @@ Gradient and tap update
 Each tap ``t`` of each filter ``f`` has an accumulator ``A`` of 24 bits for the real part and
 another for the imaginary part. The tap sent to the equalizer is ``A >> 14`` (arithmetic
 shift). Filter xx pairs the X error with the X input, xy the X error with the Y input, yx the
-Y error with the X input and yy the Y error with the Y input. For a block with step shift
-``mu``:
+Y error with the X input and yy the Y error with the Y input.
+
+A block uses the step shift ``s = mu`` when it is a DD block and ``s = max(mu - 2, 0)`` when it
+is a CMA or RDE block, where ``mu`` is the committed step size (``cmt_mu``) stored with its
+input beat. The larger CMA and RDE step speeds up the acquisition, and the DD blocks that
+follow it keep the committed step for a low misadjustment. For a block with step shift ``s``:
 
 1. ``U = sum over slots j of c_j * x_j[t]``, an exact complex product and sum
    (``U_re = sum(c_re x_re - c_im x_im)``, ``U_im = sum(c_re x_im + c_im x_re)``).
-2. ``D = (U + r) >> mu`` per component, with ``r = 2^(mu - 1)`` for ``mu > 0`` and ``r = 0``
-   for ``mu = 0``, then clamped to -2^24 .. 2^24 - 1.
+2. ``D = (U + r) >> s`` per component, with ``r = 2^(s - 1)`` for ``s > 0`` and ``r = 0``
+   for ``s = 0``, then clamped to -2^24 .. 2^24 - 1.
 3. ``A_re = clamp(A_re - D_re)`` and ``A_im = clamp(A_im + D_im)``, clamped to
    -8372224 .. 8388607, so that a tap stays within -511 .. 511.
 
@@ -188,10 +192,11 @@ Taps outside the active tap count (the rule of the equalizer specification) are 
 
 With the equalizer scaling (tap 256 is a gain of 1 from input samples scaled to 128 per unit
 to output symbols of 512 per unit) the update is the normalized LMS step
-``h_n <- h_n - 2^-(mu + 4) e_n conj(x_n)`` per error symbol. As a rule of thumb the loop is
-stable for ``2^-(mu + 4) (W / 8) L <= 2^-6``, where ``W / 8`` is the mean number of errors per
-block and ``L`` the loop delay in blocks (about the delay in cycles of the table below). This
-gives ``mu`` of 7 or more at ``P`` = 8 and 10 or more at ``P`` = 64.
+``h_n <- h_n - 2^-(s + 4) e_n conj(x_n)`` per error symbol. As a rule of thumb the loop is
+stable for ``2^-(s + 4) (W / 8) L <= 2^-6``, where ``W / 8`` is the mean number of errors per
+block and ``L`` the loop delay in blocks of the block's mode (about the delay in cycles of the
+table below). The CMA and RDE blocks set the bound, which asks for ``mu`` of 9 or more at
+``P`` = 8 and 12 or more at ``P`` = 64. DD blocks alone would need 8 and 11.
 
 Block selection and timing
 --------------------------
@@ -257,7 +262,8 @@ exactly as in the equalizer: ``cmt_now`` in cycle ``t`` applies to beats present
 ``cmt_frame``. For a switching beat presented in cycle ``B`` the new values become active in cycle
 ``B + 3``, when ``eqa_cmt_ack`` is high for that one cycle (after ``cmt_now`` in cycle ``t`` they are
 active from cycle ``t + 1``, without an acknowledge). The step size and modulation of the input
-beat are stored with it and used by its block, so a block always uses the values of its own beat.
+beat are stored with it and used by its block, so a block always uses the values of its own beat
+(the step shift follows from that step size and the block's mode).
 
 The tap count is not stored with the beat. In every cycle in which the active count excludes a
 tap and no initialization, rollback or singularity writes the accumulators, both accumulators of

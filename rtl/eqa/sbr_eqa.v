@@ -88,6 +88,7 @@ module sbr_eqa #(
   localparam CMA_LAT = 5;
   localparam GRAD_LAT = 5 + LV;
   localparam [`SBR_SHIFT_W-1:0] MU_RESET = 4'd8;
+  localparam [`SBR_SHIFT_W-1:0] MU_GEAR = 4'd2;
 
   function [NTAPS-1:0] tap_mask;
     input [NTAPW-2:0] half_count;
@@ -447,8 +448,12 @@ module sbr_eqa #(
     end
   end
 
+  // step by block mode, two steps larger for cma and rde
+  wire [MUW-1:0] mu_entry = cfg_store[x_rd_addr][MUW-1:0];
+  wire [MUW-1:0] mu_acq = (mu_entry > MU_GEAR) ? mu_entry - MU_GEAR : {MUW{1'b0}};
+
   always @(posedge clk) begin
-    mu_q <= cfg_store[x_rd_addr][MUW-1:0];
+    mu_q <= dd_f1 ? mu_entry : mu_acq;
   end
 
   // block selection

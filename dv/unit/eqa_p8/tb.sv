@@ -644,7 +644,7 @@ module tb;
     int s[4][NS];
     int y[4][W], d[4][W];
     int c[NE][2][2];
-    int m0, loads_before;
+    int m0, loads_before, shift;
     longint expect_cycle;
     if (now) begin
       ex_cmt_now <= 1'b1;
@@ -723,8 +723,10 @@ module tb;
     expect_cycle = (blk_mode == 3) ? ex_fb_cycle + 10 + LV : ex_eq_cycle + 14 + LV;
     if (ex_load_cycle != expect_cycle)
       $fatal(1, "TEST FAILED: load in cycle %0d, expected %0d", ex_load_cycle, expect_cycle);
-    model_update(c, mu);
-    check_taps($sformatf("block mode %0d mu %0d ntaps %0d", blk_mode, mu, ntaps));
+    // acquisition blocks step two shifts larger, never below zero
+    shift = (blk_mode == 3) ? mu : (mu > 2 ? mu - 2 : 0);
+    model_update(c, shift);
+    check_taps($sformatf("block mode %0d mu %0d shift %0d ntaps %0d", blk_mode, mu, shift, ntaps));
   endtask
 
   task automatic run_exact();
@@ -751,6 +753,9 @@ module tb;
     ex_index = 32'hffff_ffd3;
     // directed and random blocks in every mode
     exact_block(1, 0, NTAPS, 0, 200, 600, 0);
+    exact_block(1, 1, NTAPS, 0, 200, 600, 0);
+    exact_block(2, 2, NTAPS, 1, 300, 700, 0);
+    exact_block(1, 3, NTAPS, 0, 200, 600, 0);
     exact_block(1, 12, NTAPS, 0, 300, 400, 0);
     exact_block(2, 6, NTAPS, 1, 511, 700, 0);
     exact_block(3, 4, NTAPS, 0, 300, 600, 0);
@@ -783,6 +788,7 @@ module tb;
     if (ex_acks != 0) $fatal(1, "TEST FAILED: commit acknowledged early");
     exact_block(1, 5, 9, 1, 300, 900, 0, 0);
     exact_block(1, 5, 9, 1, 300, 900, 0, 0);
+    exact_block(3, 5, 9, 1, 300, 900, 0, 0);
     if (ex_acks != 1) $fatal(1, "TEST FAILED: %0d commit acknowledgements", ex_acks);
     ex_grid_valid <= 1'b0;
     // initialization
@@ -794,7 +800,7 @@ module tb;
     model_apply_mask();
     check_taps("init");
     exact_block(1, 2, NTAPS, 0, 511, 1500, 0);
-    $display("exact: %0d blocks checked", nblk + 14);
+    $display("exact: %0d blocks checked", nblk + 18);
   endtask
 
   // sequence
