@@ -3,7 +3,7 @@ ELAB_BUILDS := metro_p8 campus_p8
 BUILD_DIR ?= build
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab elab-full mutants synth pnr clean
+.PHONY: all lint test elab elab-full mutants mutant-proofs synth pnr clean
 
 all: lint test elab
 
@@ -21,6 +21,13 @@ elab-full:
 
 mutants:
 	bash dv/mutants/run_mutants.sh
+
+mutant-proofs:
+	bash dv/mutants/eqy/run_eqy.sh m04
+	bash dv/mutants/eqy/run_eqy.sh m26
+	bash dv/mutants/eqy/run_seq.sh m02
+	bash dv/mutants/eqy/run_seq.sh m08
+	bash dv/mutants/eqy/run_seq.sh m21
 
 synth:
 	SBR_SYN_DIR=$(BUILD_DIR)/syn bash syn/synth.sh metro_p64 campus_p64

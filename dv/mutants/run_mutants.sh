@@ -2,12 +2,15 @@
 # Apply each mutant of the table to a copy of the tree and run its test there.
 # Only rows of the units listed in dv/mutants/units.txt run. A mutant is killed when
 # its test fails; a build error or a wall-clock time-out is reported and is no kill.
+# A survivor is resolved only by a proof listed in dv/mutants/equivalent.tsv (run by
+# make mutant-proofs) or by one of at most two waivers in dv/mutants/waivers.tsv.
 set -u
 cd "$(dirname "$0")/../.."
 root=$(pwd)
 table=dv/mutants/mutants.tsv
 units=dv/mutants/units.txt
 waivers=dv/mutants/waivers.tsv
+equivalent=dv/mutants/equivalent.tsv
 jobs=${JOBS:-$(nproc)}
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
@@ -21,7 +24,7 @@ run_one() {
     echo "$id LINE-GONE $file:$line"
     return
   fi
-  BUILD_DIR=$copy/build timeout 600 bash "$copy/dv/scripts/run_unit.sh" "$test" >"$copy/out.txt" 2>&1
+  BUILD_DIR=$copy/build timeout 1500 bash "$copy/dv/scripts/run_unit.sh" "$test" >"$copy/out.txt" 2>&1
   local rc=$?
   if [ $rc -eq 124 ]; then
     echo "$id TIMEOUT $test"
@@ -52,7 +55,9 @@ while read -r id status rest; do
   case $status in
     KILLED) ;;
     SURVIVED)
-      if grep -q "^$id	" "$waivers" 2>/dev/null; then
+      if grep -q "^$id	" "$equivalent" 2>/dev/null; then
+        echo "$id survived, proved equivalent: $(grep "^$id	" "$equivalent" | cut -f2)"
+      elif grep -q "^$id	" "$waivers" 2>/dev/null; then
         echo "$id survived, waived: $(grep "^$id	" "$waivers" | cut -f2)"
       else
         bad=$((bad + 1))

@@ -369,6 +369,8 @@ module tb;
 
   task automatic run_scan(int start, int stop, int step, int dwell, int nearest);
     int count;
+    int waited;
+    int phase_limit;
     ctl_cd_step_gap = 16'd100;
     ctl_scan_start = start[15:0];
     ctl_scan_stop = stop[15:0];
@@ -391,9 +393,17 @@ module tb;
     // metric of each candidate over its window
     best_metric = -1;
     cand = start;
+    // a fill takes 262 cycles, then the gap and the acknowledge delay
+    phase_limit = 1024 + int'(ctl_cd_step_gap);
     for (int c = 0; c < count; c++) begin
       @(posedge clk);
-      while (!cdc_swap_ack) @(posedge clk);
+      waited = 0;
+      while (!cdc_swap_ack) begin
+        @(posedge clk);
+        waited++;
+        if (waited > phase_limit)
+          $fatal(1, "scan candidate %0d (%0d): no swap within %0d cycles", c, cand, phase_limit);
+      end
       scan_metric = 0;
       for (int w = 0; w < dwell; w++) begin
         @(posedge clk);
@@ -405,7 +415,14 @@ module tb;
       end
       cand += step;
     end
-    wait (!cdg_sts_scan_busy);
+    waited = 0;
+    while (cdg_sts_scan_busy) begin
+      @(posedge clk);
+      waited++;
+      if (waited > phase_limit)
+        $fatal(1, "scan of %0d candidates still busy %0d cycles after the last window", count,
+               phase_limit);
+    end
     @(posedge clk);
     $display("scan %0d to %0d by %0d: %0d candidates, best %0d, expected %0d, current %0d", start,
              stop, step, count, $signed(cdg_sts_scan_best), scan_best_exp,
