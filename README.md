@@ -79,11 +79,11 @@ been laid out, so no area, clock or power figure is claimed.
 | Top-level unit-boundary comparison against the reference model | fe, cdc, cdg, tr, eq, eqa, foe, cpr and dmap match bit-exactly on a DP-16QAM run to tracking; fs differs in the cycle of its lock flag | `make test` (`top_model_*`) |
 | Reference model self-checks (48, closed loop at P = 8 to 64, metro and campus) | all pass | `make test` (`dv/model/run_model_tests.sh`) |
 | Register map through the AXI4-Lite port | pass | `make test` (`top_registers`) |
-| Acquisition with known dispersion, AWGN | first LLR frame after 157,656 symbols (QPSK) and 160,488 symbols (16QAM), limit 2^18 | `make test` (`top_awgn_qpsk`, `top_awgn_16qam`) |
-| Target 1, DP-QPSK in AWGN at the Es/N0 of theoretical BER 1e-2 (7.33 dB), 16 frames | BER 1.44e-2, 0.54 dB from theory (target 0.2 dB) | `make test` (`top_awgn_qpsk`) |
-| Target 1, DP-16QAM in AWGN at 13.90 dB, 16 frames | BER 7.7e-2, 4.87 dB from theory (target 0.2 dB) | `make test` (`top_awgn_16qam`) |
+| Acquisition with known dispersion, AWGN | first LLR frame after 190,424 symbols (QPSK) and 144,104 symbols (16QAM), limit 2^18 | `make test` (`top_awgn_qpsk`, `top_awgn_16qam`) |
+| Target 1, DP-QPSK in AWGN at the Es/N0 of theoretical BER 1e-2 (7.33 dB), 16 frames | BER 1.147e-2, 0.196 dB from theory (target 0.2 dB) | `make test` (`top_awgn_qpsk`) |
+| Target 1, DP-16QAM in AWGN at 13.90 dB, 16 frames | BER 1.86e-2, 1.05 dB from theory (target 0.2 dB) | `make test` (`top_awgn_16qam`) |
 | Float receiver penalty at BER 1e-2 | 0.13 dB (QPSK), 0.17 dB (16QAM) | `dv/float/penalty.py` |
-| Mutants | see `dv/mutants/mutants.tsv` and the last `make mutants` output | `make mutants` |
+| Mutants, 30 one-line faults over all eleven units | 24 killed by their unit tests, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`) | `make mutants`, `make mutant-proofs` |
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
 | Elaboration, campus at P = 64 | clean (17 minutes, 13.5 GB) | `make elab-full` |
@@ -94,10 +94,10 @@ been laid out, so no area, clock or power figure is claimed.
 Each line is a missed target, a failing test that stays in the suite, or a feature not built yet.
 Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test` as known failures.
 
-- `top_awgn_qpsk` fails: DP-QPSK BER 1.44e-2 where theory gives 1e-2, a 0.54 dB penalty against
-  the 0.2 dB target.
-- `top_awgn_16qam` fails: DP-16QAM BER 7.7e-2 where theory gives 1e-2, a 4.87 dB penalty. The cause
-  is not yet found.
+- `top_awgn_16qam` fails: DP-16QAM BER 1.86e-2 where theory gives 1e-2, a 1.05 dB penalty against
+  the 0.2 dB target. The equalizer settles 0.3 to 0.6 dB below the input SNR, no gain correction is
+  applied before decisions, and the carrier-phase stage costs 0.1 to 0.2 dB.
+- `top_awgn_qpsk` passes with 0.196 dB against the 0.2 dB target, so it has almost no margin.
 - `top_model_fs` fails: the frame-sync lock flag rises about 6 cycles later than the model says.
 - Target 1 is measured over 16 frames (65,536 symbols per polarization), not the 2^20 symbols that
   the requirement names, and not yet against the float model on the same channel record.
@@ -121,6 +121,12 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   tap count has made inactive in one tap load. The equalizer masks them, so the output is not
   affected, but the documented invariant is broken for that load.
 - Divergence is detected from the error power only, not from the tap energy.
+- Blind adaptation (CMA and RDE) uses a step four times larger than the committed one. With the
+  reset step size (mu = 8) that is past the conservative stability bound of the adaptation
+  document at P = 8 (mu of 9 or more), although no divergence was seen at P = 8. At P = 64 the
+  document asks software to commit mu of 12 or more, and the reset value is not changed by P.
+- RDE is passed through in its minimum dwell by default, because entering it at the SNR that CMA
+  reaches pulled the equalizer gain down to about 0.82 and broke carrier-phase lock on 16QAM.
 - The coarse frequency estimator returns about +2.13 GHz on all-zero input. The sequencer starts it
   only after data flows.
 - Timing recovery misses setup by 132 ps on the path from the `ctl_tr_ki` and `ctl_tr_kp` ports
