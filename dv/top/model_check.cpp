@@ -56,6 +56,19 @@ std::array<std::vector<int>, 4> ModelCheck::lanes(const char *prefix, const char
   return out;
 }
 
+bool ModelCheck::compare_lanes(Unit &u, const char *probe_prefix, const char *name_prefix, const char *item,
+                               int count, int width, const std::array<std::vector<int>, 4> &expected) {
+  const auto seen = lanes(probe_prefix, kAdc, count, width);
+  for (int lane = 0; lane < 4; ++lane)
+    for (int k = 0; k < count; ++k)
+      if (seen[lane][k] != expected[lane][k]) {
+        mismatch(u, std::string(name_prefix) + kAdc[lane] + " " + item + " " + std::to_string(k), expected[lane][k],
+                 seen[lane][k]);
+        return false;
+      }
+  return true;
+}
+
 void ModelCheck::sample() {
   if (!need(units_[0], {"dp_rst_n"})) {
     for (auto &u : units_)
@@ -116,12 +129,7 @@ void ModelCheck::check_fe(Unit &u) {
   if (!valid) return;
   ++u.beats;
   if ((probe("fe_nodata").value() != 0) != out.nodata) return mismatch(u, "fe_nodata", out.nodata, !out.nodata);
-  const auto seen = lanes("fe_", kAdc, 2 * p_, 10);
-  for (int lane = 0; lane < 4; ++lane)
-    for (int k = 0; k < 2 * p_; ++k)
-      if (seen[lane][k] != out.lanes[lane][k])
-        return mismatch(u, std::string("fe_") + kAdc[lane] + " sample " + std::to_string(k), out.lanes[lane][k],
-                        seen[lane][k]);
+  compare_lanes(u, "fe_", "fe_", "sample", 2 * p_, 10, out.lanes);
 }
 
 void ModelCheck::check_tr(Unit &u) {
@@ -147,12 +155,7 @@ void ModelCheck::check_tr(Unit &u) {
   ++u.beats;
   if (static_cast<uint32_t>(probe("tr_index").value()) != beat.index)
     return mismatch(u, "tr_index", beat.index, static_cast<int64_t>(probe("tr_index").value()));
-  const auto seen = lanes("tr_", kAdc, 2 * w_, 10);
-  for (int lane = 0; lane < 4; ++lane)
-    for (int k = 0; k < 2 * w_; ++k)
-      if (seen[lane][k] != beat.lanes[lane][k])
-        return mismatch(u, std::string("tr_") + kAdc[lane] + " sample " + std::to_string(k), beat.lanes[lane][k],
-                        seen[lane][k]);
+  compare_lanes(u, "tr_", "tr_", "sample", 2 * w_, 10, beat.lanes);
 }
 
 void ModelCheck::check_eq(Unit &u) {
@@ -186,12 +189,7 @@ void ModelCheck::check_eq(Unit &u) {
     return mismatch(u, "eq_index", beat.index, static_cast<int64_t>(probe("eq_index").value()));
   if (static_cast<int>(probe("eq_tapset").value()) != beat.tapset)
     return mismatch(u, "eq_tapset", beat.tapset, static_cast<int64_t>(probe("eq_tapset").value()));
-  const auto seen = lanes("eq_", kAdc, w_, 12);
-  for (int lane = 0; lane < 4; ++lane)
-    for (int k = 0; k < w_; ++k)
-      if (seen[lane][k] != beat.out[lane][k])
-        return mismatch(u, std::string("eq_") + kAdc[lane] + " symbol " + std::to_string(k), beat.out[lane][k],
-                        seen[lane][k]);
+  compare_lanes(u, "eq_", "eq_", "symbol", w_, 12, beat.out);
 }
 
 }  // namespace sbr
@@ -235,12 +233,7 @@ void ModelCheck::check_foe(Unit &u) {
   for (int m = 0; m < w_; ++m)
     if (probe("foe_phase").field(m, 16, false) != out.phase[m])
       return mismatch(u, "foe_phase lane " + std::to_string(m), out.phase[m], probe("foe_phase").field(m, 16, false));
-  const auto seen = lanes("foe_", kAdc, w_, 12);
-  for (int lane = 0; lane < 4; ++lane)
-    for (int k = 0; k < w_; ++k)
-      if (seen[lane][k] != out.beat.lanes[lane][k])
-        return mismatch(u, std::string("foe_") + kAdc[lane] + " symbol " + std::to_string(k), out.beat.lanes[lane][k],
-                        seen[lane][k]);
+  compare_lanes(u, "foe_", "foe_", "symbol", w_, 12, out.beat.lanes);
 }
 
 void ModelCheck::check_dmap(Unit &u) {
@@ -301,12 +294,7 @@ void ModelCheck::check_cdc(Unit &u) {
     return mismatch(u, "cdc_bank", out.bank, static_cast<int64_t>(probe("cdc_bank").value()));
   if (!out.known) return;
   ++u.beats;
-  const auto seen = lanes("pre_", kAdc, 2 * p_, 10);
-  for (int lane = 0; lane < 4; ++lane)
-    for (int k = 0; k < 2 * p_; ++k)
-      if (seen[lane][k] != out.lanes[lane][k])
-        return mismatch(u, std::string("cdc_") + kAdc[lane] + " sample " + std::to_string(k), out.lanes[lane][k],
-                        seen[lane][k]);
+  compare_lanes(u, "pre_", "cdc_", "sample", 2 * p_, 10, out.lanes);
 }
 
 }  // namespace sbr
@@ -397,22 +385,12 @@ void ModelCheck::check_cpr(Unit &u) {
     ++u.beats;
     if (static_cast<uint32_t>(probe("cpr_index").value()) != out.beat.index)
       return mismatch(u, "cpr_index", out.beat.index, static_cast<int64_t>(probe("cpr_index").value()));
-    const auto seen = lanes("cpr_", kAdc, w_, 12);
-    for (int lane = 0; lane < 4; ++lane)
-      for (int k = 0; k < w_; ++k)
-        if (seen[lane][k] != out.beat.lanes[lane][k])
-          return mismatch(u, std::string("cpr_") + kAdc[lane] + " symbol " + std::to_string(k),
-                          out.beat.lanes[lane][k], seen[lane][k]);
+    if (!compare_lanes(u, "cpr_", "cpr_", "symbol", w_, 12, out.beat.lanes)) return;
   }
   if (!fb_valid) return;
   if (static_cast<uint32_t>(probe("cpr_fb_index").value()) != out.fb.index)
     return mismatch(u, "cpr_fb_index", out.fb.index, static_cast<int64_t>(probe("cpr_fb_index").value()));
-  const auto fb = lanes("cpr_fb_", kAdc, w_, 12);
-  for (int lane = 0; lane < 4; ++lane)
-    for (int k = 0; k < w_; ++k)
-      if (fb[lane][k] != out.fb.lanes[lane][k])
-        return mismatch(u, std::string("cpr_fb_") + kAdc[lane] + " symbol " + std::to_string(k), out.fb.lanes[lane][k],
-                        fb[lane][k]);
+  compare_lanes(u, "cpr_fb_", "cpr_fb_", "symbol", w_, 12, out.fb.lanes);
 }
 
 }  // namespace sbr
@@ -458,12 +436,7 @@ void ModelCheck::check_fs(Unit &u) {
   ++u.beats;
   if (static_cast<uint32_t>(probe("fs_index").value()) != out.beat.index)
     return mismatch(u, "fs_index", out.beat.index, static_cast<int64_t>(probe("fs_index").value()));
-  const auto seen = lanes("fs_", kAdc, w_, 12);
-  for (int lane = 0; lane < 4; ++lane)
-    for (int k = 0; k < w_; ++k)
-      if (seen[lane][k] != out.beat.lanes[lane][k])
-        return mismatch(u, std::string("fs_") + kAdc[lane] + " symbol " + std::to_string(k), out.beat.lanes[lane][k],
-                        seen[lane][k]);
+  compare_lanes(u, "fs_", "fs_", "symbol", w_, 12, out.beat.lanes);
 }
 
 }  // namespace sbr

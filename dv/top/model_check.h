@@ -43,6 +43,8 @@ class ModelCheck {
   bool need(Unit &u, std::initializer_list<const char *> names);
   void mismatch(Unit &u, const std::string &what, int64_t expected, int64_t seen, bool stop = true);
   std::array<std::vector<int>, 4> lanes(const char *prefix, const char *const *suffix, int count, int width);
+  bool compare_lanes(Unit &u, const char *probe_prefix, const char *name_prefix, const char *item, int count, int width,
+                     const std::array<std::vector<int>, 4> &expected);
   void check_fe(Unit &u);
   void check_tr(Unit &u);
   void check_eq(Unit &u);
