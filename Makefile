@@ -23,11 +23,8 @@ mutants:
 	bash dv/mutants/run_mutants.sh
 
 mutant-proofs:
-	bash dv/mutants/eqy/run_eqy.sh m04
-	bash dv/mutants/eqy/run_eqy.sh m26
-	bash dv/mutants/eqy/run_seq.sh m02
-	bash dv/mutants/eqy/run_seq.sh m08
-	bash dv/mutants/eqy/run_seq.sh m21
+	tail -n +2 dv/mutants/equivalent.tsv | cut -f2 | sed 's/ (.*//' | \
+	  while read -r proof; do bash $$proof || exit 1; done
 
 synth:
 	SBR_SYN_DIR=$(BUILD_DIR)/syn bash syn/synth.sh metro_p64 campus_p64

@@ -66,5 +66,10 @@ while read -r id status rest; do
     *) bad=$((bad + 1)) ;;
   esac
 done <"$work/results"
+waived=$(tail -n +2 "$waivers" 2>/dev/null | grep -c .)
+if [ "$waived" -gt 2 ]; then
+  echo "mutants: $waived waivers, at most 2 are allowed"
+  bad=$((bad + 1))
+fi
 echo "mutants: $killed of $total killed, $bad unresolved"
 [ "$total" -gt 0 ] && [ "$bad" -eq 0 ]
