@@ -8,8 +8,11 @@ build=${BUILD_DIR:-$root/build}/unit/$name
 mkdir -p "$build"
 cd "$root" || exit 2
 log=$build/run.log
+# unit simulations take seconds, so the C++ is compiled without optimization to keep builds short
+cxx_opt=${UNIT_CXX_OPT:--O0}
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -O2 -CFLAGS -O1 \
+  --x-assign unique --x-initial unique -O2 \
+  -MAKEFLAGS "OPT_FAST=$cxx_opt OPT_SLOW=$cxx_opt OPT_GLOBAL=$cxx_opt" \
   -f dv/unit/"$name"/tb.f --top-module tb -Mdir "$build" -j 4 >"$build/build.log" 2>&1; then
   echo "FAIL $name (build, see $build/build.log)"
   exit 1
