@@ -29,13 +29,15 @@ variant_num=0
 checkers=$(ls dv/checkers/*.sv 2>/dev/null)
 # unit directories as libraries, so that submodules missing from a file list are still found
 libs=$(for d in rtl/*/; do printf -- '-y %s ' "${d%/}"; done)
+# objects whose dependency files still name the former dv/top/model sources are rebuilt
+grep -l 'dv/top/model/' "$build"/obj/*.d 2>/dev/null | sed 's/\.d$//' | while read -r stale; do rm -f "$stale.d" "$stale.o"; done
 verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -O2 --public-depth 1 \
   -f "$flist" $libs $checkers --top-module sbr_top -Mdir "$build/obj" -o sbr_tb \
   -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O0} OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-  -CFLAGS "-std=c++17 -DSBR_P=$P -DSBR_VARIANT=$variant_num -I$root/dv/top" \
+  -CFLAGS "-std=c++17 -DSBR_P=$P -DSBR_VARIANT=$variant_num -I$root/dv/top -I$root/dv/model" \
   dv/top/tb_top.cpp dv/top/bench.cpp dv/top/llr_sink.cpp dv/top/ber.cpp dv/top/model_check.cpp \
-  dv/top/model/*.cpp $channel_src \
+  dv/model/*.cpp $channel_src \
   >"$build/build.log" 2>&1
 harness_ok=$?
 wait
@@ -50,7 +52,7 @@ for c in $checks; do
   fi
 done
 
-tests="smoke registers model_fe model_cdc model_cdg model_tr model_eq model_foe model_cpr model_fs model_eqa model_dmap awgn_qpsk awgn_16qam"
+tests="smoke registers model_fe model_cdc model_cdg model_tr model_eq model_foe model_cpr model_fs model_eqa model_dmap model_chain awgn_qpsk awgn_16qam"
 if [ $harness_ok -ne 0 ]; then
   for t in $tests; do echo "FAIL top_$t (harness build, see $build/build.log)"; done
   exit 1
@@ -69,6 +71,8 @@ run top_registers +test=registers +seed=5 +verilator+seed+13 &
 run top_model +test=model +seed=2 +cycles=20000 +verilator+seed+9 &
 run top_awgn_qpsk +test=awgn_qpsk +seed=3 +verilator+seed+5 &
 run top_awgn_16qam +test=awgn_16qam +seed=4 +verilator+seed+6 &
+run top_model_chain_qpsk +test=model_chain +mod=0 +seed=7 +verilator+seed+17 &
+run top_model_chain_16qam +test=model_chain +mod=1 +seed=8 +verilator+seed+19 &
 wait
 
 result() {
@@ -107,6 +111,16 @@ for unit in $units; do
   line=$(grep -E "^(PASS|FAIL) top_model_$unit( |$)" "$build/top_model.log" | tail -1)
   echo "${line:-FAIL top_model_$unit (no result, see $build/top_model.log)}"
 done
+chain=""
+for m in qpsk 16qam; do
+  line=$(result top_model_chain_$m)
+  case $line in
+    PASS*) ;;
+    FAIL*) chain="$chain${chain:+; }$m: ${line#FAIL top_model_chain_$m }" ;;
+    *) chain="$chain${chain:+; }$m: no result, see $build/top_model_chain_$m.log" ;;
+  esac
+done
+if [ -z "$chain" ]; then echo "PASS top_model_chain"; else echo "FAIL top_model_chain ($chain)"; fi
 for t in top_registers top_awgn_qpsk top_awgn_16qam; do
   line=$(result $t)
   echo "${line:-FAIL $t (no result, see $build/$t.log)}"

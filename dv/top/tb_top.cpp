@@ -442,10 +442,6 @@ int model_units(const Args &args, const std::string &name) {
   Channel ch(awgn_config(seed, mod, args.num("esn0", mod == kQpsk ? 12.0 : 18.0)));
   const auto stream = ch.run((cycles + 200) * kP);
   ModelCheck check(b, kP, kNtaps, SBR_VARIANT == 0);
-  // latencies as the equalizer and carrier-phase documents give them
-  check.eq_latency = static_cast<int>(args.num("eq_latency", kNtaps == 15 ? 15 : 16));
-  check.eq_load_lead = static_cast<int>(args.num("eq_load_lead", 1));
-  check.cpr_latency = static_cast<int>(args.num("cpr_latency", 20 + 256 / kP + 4));
   check.eqa_mode_delay = static_cast<int>(args.num("eqa_mode_delay", 0));
   b.on_sample = [&] { check.sample(); };
   b.feed(&stream);
@@ -474,6 +470,37 @@ int model_units(const Args &args, const std::string &name) {
   return failures ? 1 : 0;
 }
 
+// the closed-loop model on the design's ADC samples and control outputs, every LLR beat compared
+Result model_chain(const Args &args) {
+  const uint64_t seed = static_cast<uint64_t>(args.num("seed", 7));
+  const uint64_t frames = static_cast<uint64_t>(args.num("frames", 4));
+  const uint64_t cycles = static_cast<uint64_t>(args.num("cycles", 80000));
+  auto context = make_context();
+  Bench b(context.get(), kP, seed);
+  const Modulation mod = args.num("mod", 0) != 0 ? kQam16 : kQpsk;
+  Channel ch(awgn_config(seed, mod, args.num("esn0", mod == kQpsk ? 12.0 : 18.0)));
+  const auto stream = ch.run((cycles + 200) * kP);
+  ChainCheck chain(b, kP, SBR_VARIANT);
+  b.on_sample = [&] { chain.sample(); };
+  b.feed(&stream);
+  b.reset(6);
+  const std::string err = start_acquisition(b, mod);
+  if (!err.empty()) return fail_with(err);
+  while (b.cycle() < cycles && !b.failed() && !chain.failed() && chain.frames() < frames) b.run(500);
+  std::printf("INFO model chain: %llu beats and %llu frames equal, cycle %llu\n",
+              static_cast<unsigned long long>(chain.beats()), static_cast<unsigned long long>(chain.frames()),
+              static_cast<unsigned long long>(b.cycle()));
+  if (b.failed()) return fail_with(b.failure());
+  if (chain.failed()) return fail_with(chain.failure());
+  if (chain.frames() < frames) {
+    char buf[160];
+    std::snprintf(buf, sizeof buf, "%llu of %llu frames by cycle %llu", static_cast<unsigned long long>(chain.frames()),
+                  static_cast<unsigned long long>(frames), static_cast<unsigned long long>(b.cycle()));
+    return fail_with(buf);
+  }
+  return {true, ""};
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -498,6 +525,8 @@ int main(int argc, char **argv) {
     r = awgn(args, kQpsk);
   else if (test == "awgn_16qam")
     r = awgn(args, kQam16);
+  else if (test == "model_chain")
+    r = model_chain(args);
   else
     r = fail_with("unknown test");
   if (r.pass)
