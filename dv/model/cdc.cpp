@@ -115,7 +115,7 @@ void Cdc::reset() {
   tag_.clear();
   outq_.clear();
   pending_ = false;
-  ack_at_ = -1;
+  acks_.clear();
   bank_loaded_ = false;
   active_bank = false;
   swap_ack = false;
@@ -125,7 +125,7 @@ void Cdc::reset() {
 }
 
 void Cdc::present() {
-  swap_ack = (ack_at_ == cyc_);
+  swap_ack = acks_.erase(cyc_) > 0;
   auto it = outq_.find(cyc_);
   if (it != outq_.end()) {
     out.valid = it->second.valid;
@@ -197,13 +197,12 @@ void Cdc::clock(const CdcIn &in) {
   }
 
   // swap at the block boundary
-  if (in.swap_req && ack_at_ > c) ack_at_ = -1;
   bool boundary = ((c - k_) % t_ + t_) % t_ == t_ - 1;
   if (boundary && (pending_ || in.swap_req)) {
     active_bank = !active_bank;
     bank_loaded_ = true;
     pending_ = false;
-    ack_at_ = c + t_ + 40;
+    acks_.insert(c + t_ + 40);
   } else if (in.swap_req) {
     pending_ = true;
   }

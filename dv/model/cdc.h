@@ -1,5 +1,6 @@
 #pragma once
 #include <map>
+#include <set>
 
 #include "common.h"
 
@@ -49,7 +50,7 @@ class Cdc {
   i64 next_block_ = 0;
   bool pending_ = false;
   bool bank_loaded_ = false;
-  i64 ack_at_ = -1;
+  std::set<i64> acks_;  // cycles of pending acknowledges, one per toggle
 };
 
 }  // namespace sbr_model

@@ -86,4 +86,49 @@ const std::vector<std::array<int, 2>> &pilot_bits(int pol) {
   return pol ? y : x;
 }
 
+TapSet spike_taps(int ntaps) {
+  TapSet t(ntaps);
+  for (auto &a : t)
+    for (auto &c : a) c = Cplx{0, 0};
+  int c = (ntaps - 1) / 2;
+  t[c][0].re = 256;
+  t[c][3].re = 256;
+  return t;
+}
+
+bool tap_active(int t, int ntaps, int n) {
+  if (n >= ntaps) return true;
+  int c = (ntaps - 1) / 2;
+  int d = t - c;
+  if (d < 0) d = -d;
+  return d <= n / 2;
+}
+
+std::vector<uint32_t> pack_taps(const TapSet &taps) {
+  int ntaps = static_cast<int>(taps.size());
+  int bits = 4 * ntaps * 2 * 10;
+  std::vector<uint32_t> v((bits + 31) / 32, 0);
+  auto put = [&](int pos, i64 val) {
+    for (int b = 0; b < 10; b++)
+      if ((val >> b) & 1) v[(pos + b) / 32] |= 1u << ((pos + b) % 32);
+  };
+  for (int f = 0; f < 4; f++)
+    for (int t = 0; t < ntaps; t++) {
+      put(10 * (2 * (f * ntaps + t)), taps[t][f].re);
+      put(10 * (2 * (f * ntaps + t) + 1), taps[t][f].im);
+    }
+  return v;
+}
+
+std::array<std::vector<int>, 4> SampleWindow::take(const TrBeat &beat) {
+  std::array<std::vector<int>, 4> win;
+  int h = ntaps_ - 2;
+  for (int l = 0; l < 4; l++) {
+    win[l] = hist_[l];
+    win[l].insert(win[l].end(), beat.lane[l].begin(), beat.lane[l].end());
+    hist_[l].assign(win[l].begin() + 2 * w_, win[l].begin() + 2 * w_ + h);
+  }
+  return win;
+}
+
 }  // namespace sbr_model

@@ -77,6 +77,29 @@ struct TrBeat {
 // tap set: taps[t][f] for filters xx, xy, yx, yy
 using TapSet = std::vector<std::array<Cplx, 4>>;
 
+// tap sets and the sample window, shared by the equalizer and the adaptation
+TapSet spike_taps(int ntaps);
+bool tap_active(int t, int ntaps, int active_count);
+std::vector<uint32_t> pack_taps(const TapSet &taps);  // eqa_taps bit vector, 32-bit words
+
+class SampleWindow {
+ public:
+  void init(int ntaps, int w) {
+    ntaps_ = ntaps;
+    w_ = w;
+    for (auto &h : hist_) h.assign(ntaps - 2, 0);
+  }
+  void clear() {
+    for (auto &h : hist_) h.assign(ntaps_ - 2, 0);
+  }
+  // window of history plus the beat; returns element arrays per lane
+  std::array<std::vector<int>, 4> take(const TrBeat &beat);
+
+ private:
+  int ntaps_ = 15, w_ = 9;
+  std::array<std::vector<int>, 4> hist_;
+};
+
 struct LlrBeat {
   bool valid = false;
   bool last = false;

@@ -1,7 +1,7 @@
 #pragma once
 #include <map>
 
-#include "eq.h"
+#include "common.h"
 
 namespace sbr_model {
 

@@ -145,7 +145,8 @@ void Foe::clock(const FoeIn &in) {
   // fine tracking
   i64 f_next = f_now;
   if (fine_at_ == t) {
-    f_next = sext(f_next + fine_delta_, 24);
+    // a go in the cycle after the report drops its change
+    if (!in.go) f_next = sext(f_next + fine_delta_, 24);
     fine_at_ = -1;
   }
   if (!in.fine_en) first_ = true;
