@@ -3,11 +3,12 @@ Verification
 
 The block is verified at the top level by a C++ Verilator testbench that drives the ADC ports from
 a channel model, programs the receiver through the AXI4-Lite port and checks the LLR port. Three
-references stand behind it: a bit-accurate C++ model of every unit, written from the unit documents,
-which is run on the design's own unit-boundary buses so that a mismatch names the unit; a float64
-NumPy receiver of the same chain, which sets the accuracy that the fixed-point design is measured
-against; and the theoretical BER of Gray-mapped QPSK and 16QAM. Unit testbenches are described with
-their units and are not repeated here.
+references stand behind it. A bit-accurate C++ model of every unit, written from the unit
+documents, is run on the design's own unit-boundary buses, so that a mismatch names the unit, and
+as a whole receiver on the design's ADC samples. A float64 NumPy receiver of the same chain sets
+the accuracy that the fixed-point design is measured against. The theoretical BER of Gray-mapped
+QPSK and 16QAM is the third. Unit testbenches are described with their units and are not repeated
+here.
 
 Environment
 -----------
@@ -36,12 +37,17 @@ Environment
    * - BER meter
      - ``dv/top/ber.cpp``
      - Alignment of received to transmitted frames, bit errors, theory curves
-   * - Unit models
-     - ``dv/top/model/``
-     - Bit-accurate models, one class per unit, one call per clock cycle
+   * - Reference model
+     - ``dv/model/``
+     - Bit-accurate model of every unit, one class per unit, and the closed-loop receiver that
+       chains them
+   * - Model self-checks
+     - ``dv/model/tests/``
+     - Unit rules and closed-loop links of the reference model, run by ``dv/model/run_model_tests.sh``
    * - Model check
      - ``dv/top/model_check.cpp``
-     - Feeds each unit model from the design's input bus of that unit and compares its output bus
+     - Feeds each unit model from the design's input bus of that unit and compares its output bus,
+       and runs the closed-loop model against the LLR port
    * - Float receiver
      - ``dv/float/rx_float.py``
      - Float64 receiver of the architecture's chain
@@ -185,6 +191,10 @@ Top-level tests
      - 20,000 cycles of DP-QPSK at 12 dB after ACQ_START
      - Every output beat and status field of the unit equals its model, run on the design's own
        input bus of the unit (one line per modelled unit)
+   * - ``top_model_chain``
+     - DP-QPSK at 12 dB after ACQ_START, and DP-16QAM at 18 dB after SHADOW.MOD = 1 and an
+       immediate commit, each until 4 frames have left the LLR port
+     - Every LLR beat (TDATA, TUSER, TLAST, TVALID) equals the closed-loop model in the same cycle
    * - ``top_awgn_qpsk``
      - DP-QPSK at the Es/N0 of theoretical BER 1e-2 (7.33 dB), ACQ_START
      - First frame within 2^18 symbols, frames in sequence with the right modulation, penalty at
@@ -197,70 +207,93 @@ Each AWGN test measures 16 frames (2^16 symbols per polarization, about 2.6 x 10
 which puts the statistical error of the penalty near 0.02 dB. The requirement measures 2^20 symbols,
 which is the same test with ``+frames=256``.
 
-Unit models
+Reference model
+---------------
+
+The reference model in ``dv/model/`` is written from the unit documents and is the one model
+behind every comparison. Each unit is a class of its own (``Fe``, ``Cdc``, ``Cdg``, ``Tr``, ``Eq``,
+``Eqa``, ``Foe``, ``Cpr``, ``Fs``, ``Dmap``), so a change of a unit document is followed in that
+class alone. A unit class has two calls per clock cycle. ``present()`` sets the outputs that the
+unit drives during the cycle from its state, and ``clock(in)`` takes the input bus of the same
+cycle and advances the state to the next edge. Cycle 0 is the first cycle after the datapath
+reset. The classes share the primitives of ``common.h`` (rounding, saturation, the complex
+multiply, the sine table and the frame format). Both uses below build the same sources.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Use
+     - Inputs of a unit
+     - Outputs compared
+   * - Closed-loop receiver (``Receiver`` in ``receiver.cpp``)
+     - Outputs of the other unit classes in the same cycle, configuration from a ``Controls``
+       record named like the wires of ``sbr_top``
+     - By the self-checks and by ``top_model_chain``
+   * - Model check (``top_model_<unit>``)
+     - The design's own input bus of the unit, read from the public wires every cycle
+     - Against the design's output bus of the unit
+
+``dv/model/run_model_tests.sh`` builds the model with its 48 self-checks and runs them. They check
+single rules of the documents (tables, the deskew taps, the search tables, the correlator, bus
+packing, commit timing) and closed-loop links at ``P`` = 8 to 64 in both variants, in which the
+frames leaving the demapper must carry the transmitted bits. ``MODEL_ONLY=name`` runs the checks
+whose name contains ``name``. The program is built in ``model/`` under ``BUILD_DIR``, or in
+``MODEL_BUILD_DIR`` when that is set.
+
+Model check
 -----------
 
-Each model is a class with one ``step`` call per clock cycle, starting at the first cycle after
-the datapath reset, and follows the cycle timing of its document. The model check reads the
-unit's inputs from the public wires of ``sbr_top`` in every cycle and compares the outputs.
+The model check starts every unit class in the first cycle after a datapath reset that the bench
+saw. In each cycle it calls ``present()``, compares the outputs with the design's wires and then
+calls ``clock()`` with the design's input bus of the unit.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Model
      - Compared
    * - ``sbr_fe``
-     - ``model/fe.cpp``
      - ``fe_valid``, ``fe_nodata``, every sample
    * - ``sbr_cdc``
-     - ``model/cdc.cpp``
      - ``cdc_active_bank``, valid (which needs a swap since reset), ``cdc_bank``, every sample of
-       blocks whose bank was written completely since reset (the banks have no reset)
+       blocks whose bank was written completely at least one latency earlier (the banks have no
+       reset)
    * - ``sbr_cdg``
-     - ``model/cdg.cpp``
-     - every coefficient write, ``cdg_swap_req``, ``cdg_sts_cd_current``, ``cdg_sts_busy``; the
-       blind scan is not modelled and ends the comparison
+     - every coefficient write, ``cdg_swap_req``, ``cdg_sts_cd_current``, ``cdg_sts_busy``
    * - ``sbr_tr``
-     - ``model/tr.cpp``
      - ``tr_valid``, ``tr_index``, every sample, ``tr_tone_valid``, ``tr_tone_mag``,
-       ``tr_sts_freq`` (taken as the integrator register, one cycle after the update step)
+       ``tr_sts_freq``
    * - ``sbr_eq``
-     - ``model/eq.cpp``
      - ``eq_valid``, ``eq_index``, ``eq_tapset``, every symbol
+   * - ``sbr_eqa``
+     - every tap load (cycle and all fields)
    * - ``sbr_foe``
-     - ``model/foe.cpp``
      - ``foe_valid``, ``foe_index``, every symbol and lane phase, ``foe_sts_freq``,
        ``foe_sts_coarse_done``
    * - ``sbr_cpr``
-     - ``model/cpr.cpp``
      - ``cpr_*`` and ``cpr_fb_*`` beats, phase reports, ``cpr_sts_lock``, slip count and event
-   * - ``sbr_dmap``
-     - ``model/dmap.cpp``
-     - every LLR beat with TUSER and TLAST, both noise variances
-   * - ``sbr_eqa``
-     - ``model/eqa.cpp``
-     - every tap load (cycle and all fields); error power and convergence are modelled but not
-       compared, because their update cycle is not specified
    * - ``sbr_fs``
-     - ``model/fs.cpp``
      - ``fs_*`` beats, the grid fields, ``fs_sts_lock``, ``fs_sts_frnum_ok``,
        ``fs_sts_check_fail``, ``fs_evt_lost``
+   * - ``sbr_dmap``
+     - every LLR beat with TUSER and TLAST, both noise variances
    * - ``sbr_ctl``
-     - not written yet
-     -
+     - not modelled
 
 A tone-magnitude mismatch of timing recovery is reported and the beats are still compared. Any
 other mismatch ends the comparison of that unit and is reported with the cycle, the field, the
-expected and the seen value.
+expected and the seen value. ``+mod=1`` runs the comparison on DP-16QAM, and
+``+eqa_mode_delay=n`` delays ``seq_eqa_mode`` into the adaptation model by ``n`` cycles to tell a
+timing offset from an arithmetic mismatch.
 
-The equalizer document gives a latency of 16 cycles and says that a tap load in cycle ``t`` is
-used from the beat presented in cycle ``t - 2``, while the adaptation document uses 15 cycles and
-``t - 1``. The model follows the adaptation document. Three timing settings can be changed on
-the command line of ``test=model`` to tell a timing offset from an arithmetic mismatch:
-``+eq_latency``, ``+cpr_latency`` (``foe_*`` to ``cpr_*``, 19 by the document) and
-``+eqa_mode_delay`` (cycles by which the adaptation samples ``seq_eqa_mode`` late, 0 by the
-document). ``+mod=1`` runs the comparison on DP-16QAM, which reaches the LLR port.
+``top_model_chain`` runs the closed-loop receiver on the ADC samples of the design. The control
+unit is not modelled, so its configuration and sequencer outputs (``dp_rst_n``, ``ctl_*``,
+``seq_*`` and the commit bus) are read from the design in every cycle into ``Controls``. Every
+cycle with a beat on either side is compared. The unit-boundary buses of the model are compared
+with the design's in every cycle as well, but only to name the unit, so a difference that never
+reaches the LLR port does not fail the test. On the first LLR mismatch the test reports the
+datapath cycle, the beat count, the slot and the boundary (in stream order, with the grid and the
+tap loads) that differed first. ``+frames``, ``+cycles``, ``+mod`` and ``+seed`` set the run.
 
 Float receiver
 --------------
@@ -384,8 +417,8 @@ environment for long runs.
 Not yet done
 ------------
 
-The following are missing: the model of the control unit and the blind scan of the
-coefficient generator; the impairment
+The following are missing: the model of the control unit and a comparison of the blind scan
+of the coefficient generator with the design; the impairment
 test of target 2; the reconfiguration tests of target 3 (bank swap, modulation switch, tap count
 and step size under traffic); the blind-scan acquisition; ``adc_valid`` drops, soft reset and
 ``rst_n`` in mid-traffic with an access in the first cycle after each reset; W1C and interrupt
