@@ -663,7 +663,6 @@ void ChainCheck::compare_boundaries(const sbr_model::Outputs &o) {
   const auto fe = bus_.samples("fe_");
   note_boundary(0, fe.valid != o.fe.valid || (fe.valid && fe.lane != o.fe.lane));
   if (variant_ == 0) {
-    // the compensator output carries random bank contents until the first swap
     const auto pre = bus_.samples("pre_");
     note_boundary(1, pre.valid != o.cdc.valid || (pre.valid && pre.lane != o.cdc.lane));
     const bool wr = bus_.flag("cdg_wr_en");
@@ -703,18 +702,18 @@ void ChainCheck::check_port(const sbr_model::Outputs &o) {
   std::string what;
   int slot = -1;
   if (seen.valid != expected.valid) {
-    what = std::string("m_axis_tvalid ") + (seen.valid ? "1" : "0") + ", expected " + (expected.valid ? "1" : "0");
+    what = std::string("m_axis_tvalid seen ") + (seen.valid ? "1" : "0") + ", expected " + (expected.valid ? "1" : "0");
   } else if (seen.valid) {
     if (seen.tuser != expected.tuser) {
-      what = "m_axis_tuser " + std::to_string(seen.tuser) + ", expected " + std::to_string(expected.tuser);
+      what = "m_axis_tuser seen " + std::to_string(seen.tuser) + ", expected " + std::to_string(expected.tuser);
     } else if (seen.last != expected.last) {
-      what = std::string("m_axis_tlast ") + (seen.last ? "1" : "0") + ", expected " + (expected.last ? "1" : "0");
+      what = std::string("m_axis_tlast seen ") + (seen.last ? "1" : "0") + ", expected " + (expected.last ? "1" : "0");
     } else {
       for (int k = 0; k < 8 * p_ && slot < 0; ++k) {
         const int s = BusReader::llr_field(seen, k), e = BusReader::llr_field(expected, k);
         if (s == e) continue;
         slot = k / 8;
-        what = "LLR field " + std::to_string(k % 8) + " " + std::to_string(s) + ", expected " + std::to_string(e);
+        what = "LLR field " + std::to_string(k % 8) + " seen " + std::to_string(s) + ", expected " + std::to_string(e);
       }
     }
   }
