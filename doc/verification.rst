@@ -411,7 +411,9 @@ Run time
 The generated C++ of the design at ``P`` = 8 is about 30 MB, so the build is compiled without
 optimization (``OPT_FAST=-O0``), which takes about 2.5 minutes with two jobs on a quiet machine,
 against about 7 minutes at ``-O1``. The AWGN tests then run at a few hundred cycles per second and
-take 3 to 4 minutes each, in parallel with the other tests. ``OPT_FAST`` can be set in the
+take 3 to 4 minutes each, in parallel with the other tests. ``top_model_chain`` runs as two
+processes, one per modulation, which reach their fourth frame near cycle 24,500 (DP-QPSK) and
+20,000 (DP-16QAM), so each takes about as long as ``top_model``. ``OPT_FAST`` can be set in the
 environment for long runs.
 
 Not yet done
