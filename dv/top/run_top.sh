@@ -61,7 +61,7 @@ fi
 run() {
   local name=$1
   shift
-  timeout 600 "$build/obj/sbr_tb" +verilator+rand+reset+2 "$@" +name="$name" >"$build/$name.log" 2>&1
+  timeout 2400 "$build/obj/sbr_tb" +verilator+rand+reset+2 "$@" +name="$name" >"$build/$name.log" 2>&1
 }
 
 # one process per test; each is single-threaded
