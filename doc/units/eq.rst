@@ -156,7 +156,9 @@ Latency and pipeline
 
 The latency from ``tr_valid`` to ``eq_valid`` is ``10 + ceil(log2(2 NTAPS))`` cycles: 15 in metro
 and 16 in campus. ``eq_valid``, ``eq_index`` and ``eq_tapset`` follow ``tr_valid`` and ``tr_index``
-exactly, and the output data is meaningful only while ``eq_valid`` is high.
+exactly, and the output data is meaningful only while ``eq_valid`` is high. The adaptation unit
+builds its loop delay on this latency (the adaptation unit specification, "Block selection and
+timing").
 
 .. list-table::
    :header-rows: 1
@@ -167,17 +169,26 @@ exactly, and the output data is meaningful only while ``eq_valid`` is high.
      - Beat samples held while the frame of the beat is computed (subtract, then add), compare
        with the pending frame in stage 2
    * - 3
-     - Window formed and history updated, tap register masked and copied to one replica per
-       group of 8 lanes
-   * - 4 to 8
-     - Complex products (``sbr_cmul``, 10 by 10 bits, exact)
-   * - 9 to 8 + L
-     - Registered adder tree over the ``2 NTAPS`` products, ``L = ceil(log2(2 NTAPS))`` levels,
-       one add per level
-   * - 9 + L
-     - Round
-   * - 10 + L
-     - Saturate, output register
+     - Window formed and history updated, tap register masked and copied to the tap replicas
+   * - 4
+     - Complex products, exact
+   * - 5
+     - Sums of up to 8 products, the rounding constant 32 added in the first sum
+   * - 6
+     - Total of the sums, shift and saturation
+   * - 7 to 10 + L
+     - Output delay of ``L + 4`` cycles, with ``L = ceil(log2(2 NTAPS))``
+
+There is one tap replica for every full group of 8 lanes (one at ``P`` = 8, two at ``P`` = 16),
+and the lanes are spread evenly over the replicas. The top ``H`` samples of the stage 3 window
+register are the history.
+
+No product or partial sum is rounded or saturated, and none can overflow. With samples and tap
+components from -512 to 511, the real part of a product is at most 512 x 512 + 512 x 511 =
+523,776 in magnitude and is held in 20 bits. The imaginary part reaches 2^19 when all four operands are
+-512, so it is held in 21 bits. A sum of 8 products then fits 23 bits (real) and 24 bits
+(imaginary), and the total of ``2 NTAPS`` products fits 25 bits in metro and 26 bits in campus. The saturation of the
+output is the only one in the filter.
 
 Reset
 -----

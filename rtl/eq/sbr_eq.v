@@ -56,9 +56,12 @@ module sbr_eq #(
   localparam FILTW = 2 * NTAPS * TAPW;
   localparam TAPSW = 4 * FILTW;
   localparam GROUP = 8;
-  localparam NCOPY = (W + GROUP - 1) / GROUP;
+  localparam NCOPY = (W > GROUP) ? W / GROUP : 1;
   localparam LEVELS = $clog2(2 * NTAPS);
   localparam FIR_LAT = 7 + LEVELS;
+  localparam FIR_STAGES = 3;
+  localparam ALIGN = FIR_LAT - FIR_STAGES;
+  localparam OUTW = 4 * W * YW;
   localparam [TAPW-1:0] TAP_UNIT = 10'd256;
   localparam FILT_XX = 0;
   localparam FILT_XY = 1;
@@ -220,10 +223,10 @@ module sbr_eq #(
   reg [HIST*SW-1:0] hist_xq;
   reg [HIST*SW-1:0] hist_yi;
   reg [HIST*SW-1:0] hist_yq;
-  reg [WINL*SW-1:0] win_xi_s3;
-  reg [WINL*SW-1:0] win_xq_s3;
-  reg [WINL*SW-1:0] win_yi_s3;
-  reg [WINL*SW-1:0] win_yq_s3;
+  reg [NSAMP*SW-1:0] win_low_xi_s3;
+  reg [NSAMP*SW-1:0] win_low_xq_s3;
+  reg [NSAMP*SW-1:0] win_low_yi_s3;
+  reg [NSAMP*SW-1:0] win_low_yq_s3;
   reg [TAPSW-1:0] taps_s3[0:NCOPY-1];
 
   wire [WINL*SW-1:0] win_xi = {xi_s2, hist_xi};
@@ -231,6 +234,12 @@ module sbr_eq #(
   wire [WINL*SW-1:0] win_yi = {yi_s2, hist_yi};
   wire [WINL*SW-1:0] win_yq = {yq_s2, hist_yq};
   wire [TAPSW-1:0] taps_masked = taps_q & mask_fields(mask_beat);
+
+  // the history is the top of the stage-3 window, so the window holds no second copy of it
+  wire [WINL*SW-1:0] win_xi_s3 = {hist_xi, win_low_xi_s3};
+  wire [WINL*SW-1:0] win_xq_s3 = {hist_xq, win_low_xq_s3};
+  wire [WINL*SW-1:0] win_yi_s3 = {hist_yi, win_low_yi_s3};
+  wire [WINL*SW-1:0] win_yq_s3 = {hist_yq, win_low_yq_s3};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,12 +261,12 @@ module sbr_eq #(
 
   always @(posedge clk) begin
     if (valid_s2) begin
-      index_s3  <= index_s2;
+      index_s3 <= index_s2;
       tapset_s3 <= tapset_beat;
-      win_xi_s3 <= win_xi;
-      win_xq_s3 <= win_xq;
-      win_yi_s3 <= win_yi;
-      win_yq_s3 <= win_yq;
+      win_low_xi_s3 <= win_xi[0+:NSAMP*SW];
+      win_low_xq_s3 <= win_xq[0+:NSAMP*SW];
+      win_low_yi_s3 <= win_yi[0+:NSAMP*SW];
+      win_low_yq_s3 <= win_yq[0+:NSAMP*SW];
     end
   end
 
@@ -273,6 +282,11 @@ module sbr_eq #(
   endgenerate
 
   // lanes
+  wire [W*YW-1:0] fir_xi;
+  wire [W*YW-1:0] fir_xq;
+  wire [W*YW-1:0] fir_yi;
+  wire [W*YW-1:0] fir_yq;
+
   genvar m;
   genvar t;
   generate
@@ -281,7 +295,7 @@ module sbr_eq #(
       wire [NTAPS*SW-1:0] lane_xq;
       wire [NTAPS*SW-1:0] lane_yi;
       wire [NTAPS*SW-1:0] lane_yq;
-      wire [TAPSW-1:0] lane_taps = taps_s3[m/GROUP];
+      wire [TAPSW-1:0] lane_taps = taps_s3[m*NCOPY/W];
 
       for (t = 0; t < NTAPS; t = t + 1) begin : g_tap
         assign lane_xi[SW*t+:SW] = win_xi_s3[SW*(2*m+NTAPS-1-t)+:SW];
@@ -300,8 +314,8 @@ module sbr_eq #(
           .b_im(lane_yq),
           .taps_a(lane_taps[FILTW*FILT_XX+:FILTW]),
           .taps_b(lane_taps[FILTW*FILT_XY+:FILTW]),
-          .out_re(eq_xi[YW*m+:YW]),
-          .out_im(eq_xq[YW*m+:YW])
+          .out_re(fir_xi[YW*m+:YW]),
+          .out_im(fir_xq[YW*m+:YW])
       );
 
       sbr_eq_fir #(
@@ -314,8 +328,8 @@ module sbr_eq #(
           .b_im(lane_yq),
           .taps_a(lane_taps[FILTW*FILT_YX+:FILTW]),
           .taps_b(lane_taps[FILTW*FILT_YY+:FILTW]),
-          .out_re(eq_yi[YW*m+:YW]),
-          .out_im(eq_yq[YW*m+:YW])
+          .out_re(fir_yi[YW*m+:YW]),
+          .out_im(fir_yq[YW*m+:YW])
       );
     end
   endgenerate
@@ -342,6 +356,15 @@ module sbr_eq #(
       tapset_pipe[s] <= tapset_pipe[s-1];
     end
   end
+
+  // filtered data delayed to the unit latency, which the adaptation loop delay counts on
+  reg [ALIGN*OUTW-1:0] out_pipe;
+
+  always @(posedge clk) begin
+    out_pipe <= {out_pipe[(ALIGN-1)*OUTW-1:0], fir_yq, fir_yi, fir_xq, fir_xi};
+  end
+
+  assign {eq_yq, eq_yi, eq_xq, eq_xi} = out_pipe[(ALIGN-1)*OUTW+:OUTW];
 
   assign eq_valid  = valid_pipe[FIR_LAT-1];
   assign eq_index  = index_pipe[FIR_LAT-1];

@@ -377,6 +377,40 @@ module tb;
       end
       @(posedge clk);
     end
+
+    // full-scale operands: the imaginary part of a centre product reaches 2^19 and the outer
+    // and cross taps cancel it down to 32, so any clipping of a product shows in the output
+    tr_valid <= 1'b0;
+    cmt_valid <= 1'b0;
+    cmt_now <= 1'b1;
+    cmt_ntaps <= 6'(NTAPS);
+    eqa_taps_load <= 1'b1;
+    for (int f = 0; f < 4; f++) begin
+      for (int t = 0; t < NTAPS; t++) begin
+        int v;
+        v = 0;
+        if (f % 2 == 0 && t == C) v = -512;
+        if (f % 2 == 0 && t == 0) v = 511;
+        if (f % 2 == 1 && t == C) v = -496;
+        eqa_taps[10*(2*(f*NTAPS+t))+:10] <= 10'(v);
+        eqa_taps[10*(2*(f*NTAPS+t)+1)+:10] <= 10'(v);
+      end
+    end
+    @(posedge clk);
+    cmt_now <= 1'b0;
+    eqa_taps_load <= 1'b0;
+    for (int b = 0; b < 4; b++) begin
+      tr_valid <= 1'b1;
+      tr_index <= next_index;
+      next_index += W;
+      for (int k = 0; k < NS; k++) begin
+        tr_xi[10*k+:10] <= -10'sd512;
+        tr_xq[10*k+:10] <= -10'sd512;
+        tr_yi[10*k+:10] <= 10'sd1;
+        tr_yq[10*k+:10] <= 10'sd1;
+      end
+      @(posedge clk);
+    end
     tr_valid <= 1'b0;
     eqa_taps_load <= 1'b0;
     cmt_now <= 1'b0;
