@@ -366,8 +366,8 @@ module sbr_eq #(
 
   assign {eq_yq, eq_yi, eq_xq, eq_xi} = out_pipe[(ALIGN-1)*OUTW+:OUTW];
 
-  assign eq_valid  = valid_pipe[FIR_LAT-1];
-  assign eq_index  = index_pipe[FIR_LAT-1];
+  assign eq_valid = valid_pipe[FIR_LAT-1];
+  assign eq_index = index_pipe[FIR_LAT-1];
   assign eq_tapset = tapset_pipe[FIR_LAT-1];
 
 endmodule

@@ -50,8 +50,8 @@ module sbr_eq_fir #(
   genvar j;
   generate
     for (j = 0; j < NTERMS; j = j + 1) begin : g_term
-      wire signed [SW-1:0] s_re = x_re[SW*j+:SW];
-      wire signed [SW-1:0] s_im = x_im[SW*j+:SW];
+      wire signed [  SW-1:0] s_re = x_re[SW*j+:SW];
+      wire signed [  SW-1:0] s_im = x_im[SW*j+:SW];
       wire signed [TAPW-1:0] h_re = taps[TAPW*(2*j)+:TAPW];
       wire signed [TAPW-1:0] h_im = taps[TAPW*(2*j+1)+:TAPW];
       wire signed [RE_W-1:0] prod_re = h_re * s_re - h_im * s_im;
