@@ -185,10 +185,10 @@ register are the history.
 
 No product or partial sum is rounded or saturated, and none can overflow. With samples and tap
 components from -512 to 511, the real part of a product is at most 512 x 512 + 512 x 511 =
-523,776 in magnitude and is held in 20 bits. The imaginary part reaches 2^19 when all four operands are
--512, so it is held in 21 bits. A sum of 8 products then fits 23 bits (real) and 24 bits
-(imaginary), and the total of ``2 NTAPS`` products fits 25 bits in metro and 26 bits in campus. The saturation of the
-output is the only one in the filter.
+523,776 in magnitude and is held in 20 bits. The imaginary part reaches 2^19 when all four
+operands are -512, so it is held in 21 bits. A sum of 8 products then fits 23 bits (real) and 24
+bits (imaginary), and the total of ``2 NTAPS`` products fits 25 bits in metro and 26 bits in
+campus. The output saturation is the only one in the filter.
 
 Reset
 -----
