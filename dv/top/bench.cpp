@@ -150,6 +150,9 @@ void Bench::after_edge() {
   }
   if (hs_aw_) aw_done_ = true;
   if (hs_w_) w_done_ = true;
+  if (hs_aw_) aw_edge = cycle_;
+  if (hs_w_) w_edge = cycle_;
+  if (hs_ar_) ar_edge = cycle_;
   if (hs_aw_ && hs_w_) ++writes_out_;
   else if (hs_aw_ && w_done_) ++writes_out_;
   else if (hs_w_ && aw_done_) ++writes_out_;
@@ -233,6 +236,22 @@ int Bench::write(uint32_t addr, uint32_t data, uint32_t strb) {
   }
   wr_active_ = false;
   return wr_resp_;
+}
+
+void Bench::post_write(uint32_t addr, uint32_t data, uint32_t strb) {
+  wr_active_ = true;
+  aw_done_ = w_done_ = b_done_ = false;
+  aw_delay_ = w_delay_ = 0;
+  wr_addr_ = addr;
+  wr_data_ = data;
+  wr_strb_ = strb;
+}
+
+void Bench::post_read(uint32_t addr) {
+  rd_active_ = true;
+  ar_done_ = r_done_ = false;
+  ar_delay_ = 0;
+  rd_addr_ = addr;
 }
 
 uint32_t Bench::read(uint32_t addr, int *resp) {

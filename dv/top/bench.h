@@ -29,6 +29,19 @@ class Bench {
   uint32_t read(uint32_t addr, int *resp = nullptr);
   int write(uint32_t addr, uint32_t data, uint32_t strb = 0xf);
 
+  // accesses without a valid delay that the caller completes by ticking
+  void post_write(uint32_t addr, uint32_t data, uint32_t strb = 0xf);
+  void post_read(uint32_t addr);
+  bool write_pending() const { return wr_active_ && !b_done_; }
+  bool read_pending() const { return rd_active_ && !r_done_; }
+  int write_response() const { return wr_resp_; }
+  uint32_t read_data(int *resp = nullptr) const {
+    if (resp) *resp = rd_resp_;
+    return rd_data_;
+  }
+  // cycle of the edge at which the last handshake of each channel completed
+  uint64_t aw_edge = 0, w_edge = 0, ar_edge = 0;
+
   void feed(const ChannelOutput *stream, size_t first_sample = 0);
   void set_adc_drop(int percent) { adc_drop_percent_ = percent; }
 

@@ -35,10 +35,12 @@ verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique 
   -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O0} OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -CFLAGS "-std=c++17 -DSBR_P=$P -DSBR_VARIANT=$variant_num -I$root/dv/top" \
   dv/top/tb_top.cpp dv/top/bench.cpp dv/top/llr_sink.cpp dv/top/ber.cpp dv/top/model_check.cpp \
+  dv/top/tests_control.cpp dv/top/accounting.cpp \
   dv/top/model/*.cpp $channel_src \
   >"$build/build.log" 2>&1
 harness_ok=$?
 wait
+[ -n "${BUILD_ONLY:-}" ] && exit $harness_ok
 
 for c in $checks; do
   name=${c#check_}

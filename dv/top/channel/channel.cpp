@@ -9,8 +9,11 @@ namespace sbr {
 bool serial_ge(uint16_t a, uint16_t b) { return static_cast<uint16_t>(a - b) < 0x8000; }
 
 Modulation frame_modulation(const ChannelConfig &cfg, uint16_t number) {
-  if (cfg.switch_enable && serial_ge(number, cfg.switch_frame)) return cfg.switch_mod;
-  return cfg.mod;
+  Modulation mod = cfg.mod;
+  if (cfg.switch_enable && serial_ge(number, cfg.switch_frame)) mod = cfg.switch_mod;
+  for (uint16_t toggle : cfg.toggle_frames)
+    if (serial_ge(number, toggle)) mod = mod == kQpsk ? kQam16 : kQpsk;
+  return mod;
 }
 
 std::vector<double> rrc_taps(double rolloff, int span_symbols) {

@@ -28,6 +28,7 @@ struct ChannelConfig {
   bool switch_enable = false;
   uint16_t switch_frame = 0;  // first frame sent with switch_mod
   Modulation switch_mod = kQam16;
+  std::vector<uint16_t> toggle_frames;  // each listed frame and the ones after it change modulation
   double rolloff = 0.2;
   int rrc_span = 64;  // symbols on each side of the peak
 

@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# Build the top-level harness and run one group of control tests, two at a time.
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root" || exit 2
+group=${1:-target3}
+P=${P:-8}
+variant=${VARIANT:-metro}
+build=${BUILD_DIR:-$root/build}/dv/top_${variant}_p${P}
+
+case $group in
+  resets)
+    runs="top_reset_traffic:+test=reset_traffic:+seed=1
+top_soft_reset:+test=soft_reset:+seed=2
+top_commit_corners:+test=commit_corners:+seed=3
+top_relock:+test=relock:+seed=4" ;;
+  target3)
+    runs="top_mod_switch:+test=mod_switch:+seed=5
+top_taps_step:+test=taps_step:+seed=6
+top_cd_change:+test=cd_change:+seed=7" ;;
+  target4)
+    runs=""
+    seed=10
+    for mod in 0 1; do
+      for cd in 0 2500 -2500 5000 -5000; do
+        name=top_acq_m${mod}_cd${cd}
+        runs="$runs$name:+test=acquisition:+mod=$mod:+cd=$cd:+seed=$seed
+"
+        seed=$((seed + 1))
+      done
+    done
+    for cd in -3700 1200 4900; do
+      runs="${runs}top_acq_scan_cd$cd:+test=acquisition:+scan=1:+cd=$cd:+seed=$seed
+"
+      seed=$((seed + 1))
+    done ;;
+  *)
+    echo "unknown group $group (resets, target3, target4)"
+    exit 2 ;;
+esac
+
+BUILD_ONLY=1 bash dv/top/run_top.sh || {
+  echo "FAIL $group (harness build, see $build/build.log)"
+  exit 1
+}
+
+run() {
+  local name=$1
+  shift
+  local begin=$SECONDS
+  timeout "${TEST_TIMEOUT:-7200}" "$build/obj/sbr_tb" +verilator+rand+reset+2 "$@" +name="$name" \
+    >"$build/$name.log" 2>&1
+  line=$(grep -E "^(PASS|FAIL) $name( |$)" "$build/$name.log" | tail -1)
+  echo "${line:-FAIL $name (no result, see $build/$name.log)} [$((SECONDS - begin)) s]"
+}
+
+begin=$SECONDS
+while read -r spec; do
+  [ -z "$spec" ] && continue
+  while [ "$(jobs -rp | wc -l)" -ge 2 ]; do wait -n; done
+  run $(echo "$spec" | tr ':' ' ') &
+done <<<"$runs"
+wait
+echo "INFO $group wall time $((SECONDS - begin)) s"

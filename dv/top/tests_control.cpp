@@ -1,0 +1,981 @@
+#include "tests_control.h"
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <map>
+#include <memory>
+#include <stdexcept>
+#include <vector>
+
+#include "accounting.h"
+#include "ber.h"
+#include "bench.h"
+#include "channel/channel.h"
+#include "regs.h"
+#include "verilated.h"
+
+#ifndef SBR_P
+#define SBR_P 8
+#endif
+#ifndef SBR_VARIANT
+#define SBR_VARIANT 0
+#endif
+
+namespace sbr {
+namespace {
+
+constexpr int kP = SBR_P;
+constexpr int kNtaps = SBR_VARIANT ? 31 : 15;
+constexpr uint64_t kFrameCycles = kFrameLen / kP;
+constexpr int kDpResetCycles = 16;
+constexpr int kCommitLead = 2;
+
+// fields used here and not in the shared register header
+constexpr uint32_t kStatusTrLock = 1u << 8;
+constexpr uint32_t kStatusDpRst = 1u << 20;
+constexpr uint32_t kStatusLos = 1u << 19;
+constexpr uint32_t kStatusUnitMask = 0x3ff00;  // TR_LOCK to SCAN_DONE
+constexpr uint32_t kFsStatus = 0x10c;
+constexpr uint32_t kFrameKnown = 1u << 16;
+constexpr uint32_t kFrameEstimated = 1u << 17;
+constexpr uint32_t kCmtPending = 1u << 16;
+constexpr uint32_t kCmtSent = 1u << 17;
+constexpr uint32_t kCmtLate = 1u << 18;
+constexpr uint32_t kCmtOverdue = 1u << 19;
+constexpr uint32_t kAppliedValid = 1u << 16;
+constexpr uint32_t kAppliedImm = 1u << 17;
+constexpr uint32_t kIrqCmtDone = 1u << 0;
+constexpr uint32_t kIrqCmtLate = 1u << 1;
+constexpr uint32_t kIrqCmtOverdue = 1u << 2;
+constexpr uint32_t kIrqAcqLocked = 1u << 3;
+constexpr uint32_t kIrqAcqRestart = 1u << 4;
+constexpr uint32_t kIrqLos = 1u << 7;
+constexpr uint32_t kIrqDpRstDone = 1u << 12;
+constexpr uint32_t kIrqAll = 0x3fff;
+constexpr uint32_t kCauseSoftReset = 3;
+constexpr uint32_t kCauseLos = 7;
+constexpr uint32_t kStateSettle = 1;
+
+int g_argc = 0;
+char **g_argv = nullptr;
+
+struct Failure : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+std::string format(const char *fmt, ...) {
+  char buf[512];
+  va_list ap;
+  va_start(ap, fmt);
+  std::vsnprintf(buf, sizeof buf, fmt, ap);
+  va_end(ap);
+  return buf;
+}
+
+#define REQUIRE(cond, ...) \
+  do {                     \
+    if (!(cond)) throw Failure(format(__VA_ARGS__)); \
+  } while (0)
+
+struct Options {
+  std::map<std::string, std::string> values;
+  double num(const std::string &key, double fallback) const {
+    auto it = values.find(key);
+    return it == values.end() ? fallback : std::atof(it->second.c_str());
+  }
+};
+
+Options parse_options(int argc, char **argv) {
+  Options o;
+  for (int i = 1; i < argc; ++i) {
+    std::string s = argv[i];
+    if (s.empty() || s[0] != '+' || s.rfind("+verilator", 0) == 0) continue;
+    const auto eq = s.find('=');
+    if (eq == std::string::npos)
+      o.values[s.substr(1)] = "1";
+    else
+      o.values[s.substr(1, eq - 1)] = s.substr(eq + 1);
+  }
+  return o;
+}
+
+void info(const char *fmt, ...) {
+  char buf[512];
+  va_list ap;
+  va_start(ap, fmt);
+  std::vsnprintf(buf, sizeof buf, fmt, ap);
+  va_end(ap);
+  std::printf("INFO %s\n", buf);
+  std::fflush(stdout);
+}
+
+ChannelConfig traffic_config(uint64_t seed, Modulation mod, double esn0_db) {
+  ChannelConfig cfg;
+  cfg.seed = seed;
+  cfg.mod = mod;
+  cfg.first_frame = static_cast<uint16_t>(0x2000 + seed * 131);
+  cfg.start_position = static_cast<int>((seed * 2741) % kFrameLen);
+  cfg.awgn_on = true;
+  cfg.esn0_db = esn0_db;
+  cfg.rms_codes = 32.0;
+  return cfg;
+}
+
+// one design under traffic with its channel record and symbol accounting
+class Traffic {
+ public:
+  Traffic(uint64_t seed, const ChannelConfig &cfg, uint64_t cycles) : rng(seed * 977 + 3) {
+    context.reset(new VerilatedContext);
+    context->commandArgs(g_argc, g_argv);
+    context->fatalOnError(false);
+    bench.reset(new Bench(context.get(), kP, seed));
+    bench->watchdog = cycles + 20000;
+    stream = Channel(cfg).run((cycles + 400) * kP);
+    account.reset(new SymbolAccount(stream.frames));
+    bench->sink().on_frame = [this](const RxFrame &f) { account->frame(f); };
+    bench->feed(&stream);
+  }
+
+  void check() {
+    if (bench->failed()) throw Failure(bench->failure());
+    if (account->failed()) throw Failure(account->error());
+  }
+
+  void run(uint64_t cycles) {
+    bench->run(cycles);
+    check();
+  }
+
+  uint32_t read(uint32_t addr) {
+    int resp = -1;
+    const uint32_t v = bench->read(addr, &resp);
+    check();
+    REQUIRE(resp == reg::kRespOkay, "read of 0x%03x returned SLVERR", addr);
+    return v;
+  }
+
+  int write(uint32_t addr, uint32_t data) {
+    const int resp = bench->write(addr, data);
+    check();
+    return resp;
+  }
+
+  void write_ok(uint32_t addr, uint32_t data) {
+    REQUIRE(write(addr, data) == reg::kRespOkay, "write of 0x%08x to 0x%03x returned SLVERR", data, addr);
+  }
+
+  uint32_t state() { return read(reg::kStatus) & reg::kStatusStateMask; }
+
+  // polls STATUS until the sequencer reaches the state, returns the cycle at which it was seen
+  uint64_t wait_state(uint32_t want, uint64_t limit, const char *what) {
+    const uint64_t start = bench->cycle();
+    uint32_t s = state();
+    uint32_t shown = 99;
+    while (s != want) {
+      REQUIRE(bench->cycle() - start < limit, "%s: state %s after %llu cycles, expected %s", what,
+              reg::state_name(s), static_cast<unsigned long long>(bench->cycle() - start), reg::state_name(want));
+      if (s != shown) info("cycle %llu state %s", static_cast<unsigned long long>(bench->cycle()), reg::state_name(s));
+      shown = s;
+      run(128);
+      s = state();
+    }
+    info("cycle %llu state %s (%s)", static_cast<unsigned long long>(bench->cycle()), reg::state_name(s), what);
+    return bench->cycle();
+  }
+
+  void wait_frames(uint64_t count, const char *what) {
+    const uint64_t target = account->frames() + count;
+    const uint64_t start = bench->cycle();
+    const uint64_t limit = (count + 4) * kFrameCycles + 2000;
+    while (account->frames() < target) {
+      REQUIRE(bench->cycle() - start < limit, "%s: %llu of %llu frames within %llu cycles", what,
+              static_cast<unsigned long long>(account->frames() + count - target),
+              static_cast<unsigned long long>(count), static_cast<unsigned long long>(limit));
+      run(64);
+    }
+  }
+
+  uint16_t frame_number() {
+    const uint32_t v = read(reg::kFrame);
+    REQUIRE(v & kFrameKnown, "FRAME 0x%08x without KNOWN while frames flow", v);
+    return static_cast<uint16_t>(v);
+  }
+
+  // waits until the frame at the equalizer input reaches the given number
+  void wait_frame(uint16_t number, const char *what) {
+    const uint64_t start = bench->cycle();
+    while (!serial_ge(frame_number(), number)) {
+      REQUIRE(bench->cycle() - start < 0x10000 * kFrameCycles, "%s: frame %u not reached", what, number);
+      run(16);
+    }
+  }
+
+  void acquire(Modulation mod) {
+    if (mod == kQpsk) {
+      write_ok(reg::kCtrl, reg::kCtrlAcqStart);
+    } else {
+      write_ok(reg::kShadow, reg::shadow(1, kNtaps, 8));
+      write_ok(reg::kCommit, reg::kCommitImm);
+    }
+  }
+
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Bench> bench;
+  ChannelOutput stream;
+  std::unique_ptr<SymbolAccount> account;
+  Prng rng;
+};
+
+// commit of a shadow setting for one frame, waited for until the last unit acknowledges
+struct CommitResult {
+  uint32_t applied = 0;
+  uint32_t status_at_send = 0;
+  bool late = false;
+};
+
+CommitResult commit_and_wait(Traffic &t, uint32_t shadow, uint16_t frame, const char *what) {
+  t.write_ok(reg::kShadow, shadow);
+  REQUIRE(t.write(reg::kCommit, frame) == reg::kRespOkay, "%s: commit for frame %u refused", what, frame);
+  CommitResult r;
+  r.status_at_send = t.read(reg::kCmtStatus);
+  const uint64_t start = t.bench->cycle();
+  uint32_t status = r.status_at_send;
+  while (status & kCmtPending) {
+    r.late = r.late || (status & kCmtLate);
+    REQUIRE(t.bench->cycle() - start < 40 * kFrameCycles, "%s: commit for frame %u pending for 40 frames (0x%08x)",
+            what, frame, status);
+    t.run(32);
+    status = t.read(reg::kCmtStatus);
+  }
+  r.late = r.late || (status & kCmtLate);
+  r.applied = t.read(reg::kCmtApplied);
+  const uint32_t active = t.read(reg::kActive);
+  REQUIRE(active == (shadow & 0xf3f01), "%s: ACTIVE 0x%08x after the commit, SHADOW was 0x%08x", what, active, shadow);
+  REQUIRE((r.applied & kAppliedValid) && !(r.applied & kAppliedImm), "%s: CMT_APPLIED 0x%08x", what, r.applied);
+  return r;
+}
+
+void expect_on_time(const CommitResult &r, uint16_t frame, const char *what) {
+  REQUIRE(!r.late, "%s: commit for frame %u reported late", what, frame);
+  REQUIRE((r.applied & 0xffff) == frame, "%s: commit for frame %u applied at frame %u", what, frame,
+          r.applied & 0xffff);
+}
+
+// ---------------------------------------------------------------------------------------------
+
+// rst_n in mid-traffic, ports idle in reset, an access at the first edge the port accepts
+void reset_traffic(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const uint64_t budget = static_cast<uint64_t>(opt.num("cycles", 3 * (1 << 18) / kP + 20000));
+  Traffic t(seed, traffic_config(seed, kQpsk, opt.num("esn0", 16.0)), budget);
+  Bench &b = *t.bench;
+
+  // nothing is accepted or sent while rst_n is low
+  bool strict = false;
+  b.on_sample = [&] {
+    if (!strict || !b.in_reset()) return;
+    Vsbr_top *top = b.top();
+    if (top->s_axil_awready || top->s_axil_wready || top->s_axil_arready || top->s_axil_bvalid ||
+        top->s_axil_rvalid || top->m_axis_tvalid || top->irq)
+      b.fail("a port is active while rst_n is low");
+  };
+
+  b.reset(8);
+  t.acquire(kQpsk);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "first acquisition");
+  t.wait_frames(3, "frames before the reset");
+
+  // settings that the reset must undo
+  t.write_ok(reg::kIrqEnable, kIrqAll);
+  t.write_ok(reg::kCtrl, reg::kCtrlIrqEn);
+  t.write_ok(reg::kLosCfg, 300);
+  t.write_ok(reg::kShadow, reg::shadow(0, 13, 9));
+  t.write_ok(reg::kSeqTo4, 5);
+  const uint16_t pending_frame = static_cast<uint16_t>(t.frame_number() + 50);
+  REQUIRE(t.write(reg::kCommit, pending_frame) == reg::kRespOkay, "commit before the reset refused");
+
+  // reset at a random cycle, with a write and a read in flight
+  b.run(t.rng.below(kFrameCycles));
+  b.post_write(reg::kLosCfg, 0x1234);
+  b.post_read(reg::kStatus);
+  b.run(t.rng.below(3));
+  t.check();
+  const uint64_t frames_before = t.account->frames();
+  const int last_before = t.account->last_number();
+  t.account->allow_gap();
+  strict = true;
+  b.timing.ready_percent = 100;
+  b.reset(4 + static_cast<int>(t.rng.below(12)));
+  strict = false;
+  t.check();
+
+  // valid from the first cycle after rst_n rises: the handshakes must complete at edge 1 of the
+  // control unit, which is the third edge after the rise
+  b.aw_edge = b.w_edge = b.ar_edge = 0;
+  const uint64_t first = b.cycle();
+  b.post_write(reg::kIrqEnable, 0x5);
+  b.post_read(reg::kLosCfg);
+  for (int i = 0; i < 20 && (b.write_pending() || b.read_pending()); ++i) {
+    if (i < 2) {
+      Vsbr_top *top = b.top();
+      REQUIRE(!top->s_axil_awready && !top->s_axil_wready && !top->s_axil_arready,
+              "AXI4-Lite ready high %d cycles after rst_n rose", i + 1);
+    }
+    b.tick();
+  }
+  t.check();
+  REQUIRE(!b.write_pending() && !b.read_pending(), "first access after reset not answered");
+  const uint64_t expect = first + 2;
+  REQUIRE(b.aw_edge == expect && b.w_edge == expect && b.ar_edge == expect,
+          "first access after reset accepted at edges AW %+lld W %+lld AR %+lld from the rise of rst_n, expected +3",
+          static_cast<long long>(b.aw_edge - first + 1), static_cast<long long>(b.w_edge - first + 1),
+          static_cast<long long>(b.ar_edge - first + 1));
+  int resp = -1;
+  const uint32_t los = b.read_data(&resp);
+  REQUIRE(resp == reg::kRespOkay && los == 256, "first read after reset: LOS_CFG 0x%08x resp %d, expected 256", los,
+          resp);
+  REQUIRE(b.write_response() == reg::kRespOkay, "first write after reset refused");
+  info("first access after reset accepted at the third edge after the rise of rst_n");
+
+  // reset values
+  b.timing.ready_percent = 70;
+  const struct {
+    uint32_t addr, mask, value;
+    const char *name;
+  } resets[] = {
+      {reg::kIrqEnable, 0xffffffffu, 0x5, "IRQ_ENABLE (written at edge 1)"},
+      {reg::kCtrl, 0xffffffffu, 0, "CTRL"},
+      {reg::kLosCfg, 0xffffffffu, 256, "LOS_CFG"},
+      {reg::kShadow, 0xffffffffu, reg::shadow(0, kNtaps, 8), "SHADOW"},
+      {reg::kSeqTo4, 0xffffffffu, 0, "SEQ_TO4"},
+      {reg::kCommit, 0xffffffffu, 0, "COMMIT"},
+      {reg::kCmtStatus, 0xffffffffu, 0, "CMT_STATUS"},
+      {reg::kCmtApplied, 0xffffffffu, 0, "CMT_APPLIED"},
+      {reg::kActive, 0xffffffffu, reg::shadow(0, kNtaps, 8), "ACTIVE"},
+      {reg::kStatus, 0x7e0fu, 0, "STATUS"},
+      {reg::kFrame, 0xffffffffu, 0, "FRAME"},
+      {reg::kSeqInfo, 0xffffffffu, 0, "SEQ_INFO"},
+      {reg::kIrqStatus, 0xffffffffu, 0, "IRQ_STATUS"},
+      {reg::kCntEqa, 0xffffffffu, 0, "CNT_EQA"},
+      {reg::kCntCprFs, 0xffffffffu, 0, "CNT_CPR_FS"},
+      {reg::kCntSwap, 0xffffffffu, 0, "CNT_SWAP"},
+      {reg::kMonSnr, 0xffffffffu, 0x7fff7fff, "MON_SNR"},
+      {reg::kMonCd, 0xffffffffu, 0, "MON_CD"},
+  };
+  for (const auto &r : resets) {
+    const uint32_t v = t.read(r.addr) & r.mask;
+    REQUIRE(v == r.value, "after rst_n in traffic %s reads 0x%08x, expected 0x%08x", r.name, v, r.value);
+  }
+  REQUIRE(!b.top()->irq, "irq high after reset");
+
+  // re-acquisition and frames in sequence
+  t.write_ok(reg::kIrqEnable, 0);
+  const uint64_t start = b.cycle();
+  t.acquire(kQpsk);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition after the reset");
+  t.wait_frames(3, "frames after the reset");
+  REQUIRE(serial_ge(static_cast<uint16_t>(t.account->numbers[frames_before]), static_cast<uint16_t>(last_before + 1)),
+          "first frame after the reset is %u, the last before it was %d", t.account->numbers[frames_before],
+          last_before);
+  info("reset after frame %d, frames resume at %u, relock in %llu symbols", last_before,
+       t.account->numbers[frames_before], static_cast<unsigned long long>((b.cycle() - start) * kP));
+}
+
+// ---------------------------------------------------------------------------------------------
+
+struct Expectation {
+  uint32_t addr;
+  uint32_t mask;
+  uint32_t value;
+  int lag;  // cycles after the start of the soft reset before the value holds
+  const char *name;
+};
+
+// reads back to back through a soft reset and checks what each read sees against its cycle
+void soft_reset_reads(Traffic &t, const std::vector<Expectation> &list, int phase, int retrigger_at,
+                      uint32_t ctrl_keep, uint32_t irq_enable, const char *what) {
+  Bench &b = *t.bench;
+  b.timing.ready_percent = 100;
+  for (int i = 0; i < phase; ++i) b.tick();
+
+  // the write executes in the cycle after its handshake edge n, and dp_rst_n is low in cycles n+1 to n+16
+  b.post_write(reg::kCtrl, ctrl_keep | reg::kCtrlSoftRst);
+  while (b.write_pending()) b.tick();
+  t.check();
+  const uint64_t n = b.aw_edge;
+  REQUIRE(b.w_edge == n, "%s: AW and W of the soft-reset write apart", what);
+  uint64_t last = n + kDpResetCycles;
+  b.sink().reset();
+  t.account->allow_gap();
+
+  enum { kNone, kRetrigger, kFirstAfter } write_kind = kNone;
+  bool retriggered = retrigger_at == 0;
+  bool first_read_done = false, first_write_done = false;
+  size_t next = 0;
+  int reads = 0;
+  uint64_t tvalid_cycles = 0;
+  while (b.cycle() <= last + 8 || b.read_pending() || b.write_pending()) {
+    REQUIRE(b.cycle() < n + 200, "%s: accesses during the soft reset not answered", what);
+    if (!retriggered && b.cycle() == n + static_cast<uint64_t>(retrigger_at) && !b.write_pending()) {
+      b.post_write(reg::kCtrl, ctrl_keep | reg::kCtrlSoftRst);
+      write_kind = kRetrigger;
+      retriggered = true;
+    }
+    // a write and a read that execute in the first cycle after the soft reset
+    if (b.cycle() == last + 1 && !b.write_pending()) {
+      b.post_write(reg::kIrqEnable, irq_enable);
+      write_kind = kFirstAfter;
+    }
+    const bool waiting_for_first = b.cycle() < last + 1 && b.cycle() + 3 > last + 1;
+    const bool reading = b.read_pending() || (!waiting_for_first && b.cycle() <= last + 8);
+    if (!b.read_pending() && reading) b.post_read(list[next].addr);
+    const bool writing = b.write_pending();
+    const uint64_t tick_index = b.cycle();
+    b.tick();
+    t.check();
+
+    // m_axis_tvalid sampled in tick k belongs to cycle k - 1
+    if (tick_index >= n + 2 && tick_index <= last + 1 && b.top()->m_axis_tvalid) ++tvalid_cycles;
+
+    if (writing && !b.write_pending()) {
+      REQUIRE(b.write_response() == reg::kRespOkay, "%s: write during the soft reset refused", what);
+      if (write_kind == kRetrigger) {
+        REQUIRE(b.aw_edge >= n + 1 && b.aw_edge <= last, "%s: retrigger landed outside the soft reset", what);
+        last = b.aw_edge + kDpResetCycles;
+      } else if (write_kind == kFirstAfter) {
+        REQUIRE(b.aw_edge == last + 1 && b.w_edge == last + 1,
+                "%s: write posted for the first cycle after the soft reset accepted %+lld cycles late", what,
+                static_cast<long long>(b.aw_edge - last - 1));
+        first_write_done = true;
+      }
+      write_kind = kNone;
+    }
+    if (reading && !b.read_pending()) {
+      const uint64_t m = b.ar_edge;
+      int resp = -1;
+      const uint32_t v = b.read_data(&resp);
+      const Expectation &e = list[next];
+      REQUIRE(resp == reg::kRespOkay, "%s: read of %s in the soft reset returned SLVERR", what, e.name);
+      const bool in_reset = m >= n + 1 && m <= last;
+      if (e.addr == reg::kStatus)
+        REQUIRE(((v & kStatusDpRst) != 0) == in_reset,
+                "%s: STATUS.DP_RST reads %d in cycle %+lld after the soft-reset write, dp_rst_n low in cycles +1 "
+                "to %+lld",
+                what, (v & kStatusDpRst) != 0, static_cast<long long>(m - n), static_cast<long long>(last - n));
+      if (m >= n + 1 + static_cast<uint64_t>(e.lag) && m <= last)
+        REQUIRE((v & e.mask) == e.value, "%s: %s reads 0x%08x in cycle %+lld of the soft reset, expected 0x%08x", what,
+                e.name, v & e.mask, static_cast<long long>(m - n), e.value);
+      if (m == last + 1) first_read_done = true;
+      ++reads;
+      next = (next + 1) % list.size();
+    }
+  }
+  REQUIRE(first_read_done && first_write_done, "%s: no access executed in the first cycle after the soft reset",
+          what);
+  REQUIRE(tvalid_cycles == 0, "%s: %llu LLR beats while dp_rst_n is low", what,
+          static_cast<unsigned long long>(tvalid_cycles));
+  b.timing.ready_percent = 70;
+  info("%s: dp_rst_n low for %llu cycles, %d reads through it, a read and a write in the first cycle after it", what,
+       static_cast<unsigned long long>(last - n), reads);
+}
+
+void soft_reset(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const uint64_t budget = static_cast<uint64_t>(opt.num("cycles", 3 * (1 << 18) / kP + 30000));
+  Traffic t(seed, traffic_config(seed, kQpsk, opt.num("esn0", 16.0)), budget);
+  Bench &b = *t.bench;
+  b.reset(8);
+  t.acquire(kQpsk);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "first acquisition");
+  t.wait_frames(3, "frames before the soft reset");
+  const uint32_t ctrl_keep = reg::kCtrlIrqEn;
+  t.write_ok(reg::kCtrl, ctrl_keep);
+  t.write_ok(reg::kIrqEnable, kIrqDpRstDone);
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+
+  // a commit pending through the soft reset
+  const uint32_t setting = reg::shadow(0, 13, 9);
+  const uint16_t pending_frame = static_cast<uint16_t>(t.frame_number() + opt.num("commit_ahead", 60));
+  t.write_ok(reg::kShadow, setting);
+  REQUIRE(t.write(reg::kCommit, pending_frame) == reg::kRespOkay, "commit before the soft reset refused");
+  t.write_ok(reg::kShadow, reg::shadow(1, 3, 12));
+
+  // first soft reset: STATUS with every read, and the unit status of the register map
+  const std::vector<Expectation> status_only = {
+      {reg::kStatus, kStatusUnitMask | reg::kStatusGridValid, 0, 0, "STATUS unit fields"},
+  };
+  const std::vector<Expectation> units = {
+      {reg::kStatus, kStatusUnitMask, 0, 0, "STATUS unit fields"},
+      {reg::kCntEqa, 0xffffffff, 0, 0, "CNT_EQA"},
+      {reg::kCntCprFs, 0xffffffff, 0, 0, "CNT_CPR_FS"},
+      {reg::kStatus, kStatusUnitMask, 0, 0, "STATUS unit fields"},
+      {reg::kMonNvar, 0xffffffff, 0, 1, "MON_NVAR"},
+      {reg::kMonFoe, 0xffffffff, 0, 1, "MON_FOE"},
+      {reg::kStatus, kStatusUnitMask, 0, 0, "STATUS unit fields"},
+      {reg::kMonTr, 0xffffffff, 0, 1, "MON_TR"},
+      {reg::kMonEqa, 0xffff, 0, 1, "MON_EQA"},
+      {kFsStatus, 0xfff, 0, 0, "FS_STATUS"},
+      {reg::kMonSnr, 0xffffffff, 0x7fff7fff, 4, "MON_SNR"},
+      {reg::kMonCd, 0xffffffff, 0, 1, "MON_CD"},
+  };
+  const int phase = static_cast<int>(t.rng.below(3));
+  b.run(t.rng.below(kFrameCycles));
+  t.check();
+  soft_reset_reads(t, status_only, phase, 0, ctrl_keep, kIrqDpRstDone, "soft reset 1");
+  REQUIRE(b.read(reg::kIrqStatus) & kIrqDpRstDone, "IRQ_STATUS.DP_RST_DONE not set after a soft reset");
+  REQUIRE(b.top()->irq, "irq low with DP_RST_DONE set and enabled");
+  t.write_ok(reg::kIrqStatus, kIrqDpRstDone);
+  b.run(2);
+  REQUIRE(!(t.read(reg::kIrqStatus) & kIrqDpRstDone) && !b.top()->irq, "DP_RST_DONE not cleared by a write of one");
+  const uint32_t cause = t.read(reg::kSeqInfo);
+  REQUIRE((cause & 0xf) == kCauseSoftReset && (cause >> 4 & 0xf) == reg::kStateTrack && (cause >> 8 & 0xf) == kStateSettle,
+          "SEQ_INFO 0x%08x after a soft reset in TRACK, expected cause 3 from TRACK to SETTLE", cause);
+
+  // second soft reset with a retrigger, reading the unit status registers
+  b.run(20 + t.rng.below(200));
+  soft_reset_reads(t, units, (phase + 1) % 3, 5 + static_cast<int>(t.rng.below(10)), ctrl_keep, kIrqDpRstDone, "soft reset 2");
+  soft_reset_reads(t, units, (phase + 2) % 3, 0, ctrl_keep, kIrqDpRstDone, "soft reset 3");
+
+  // the commit survives and everything else is as before
+  uint32_t cmt = t.read(reg::kCmtStatus);
+  REQUIRE((cmt & kCmtPending) && (cmt & 0xffff) == pending_frame, "CMT_STATUS 0x%08x after the soft resets", cmt);
+  REQUIRE(t.read(reg::kShadow) == reg::shadow(1, 3, 12), "SHADOW changed by a soft reset");
+  REQUIRE(t.read(reg::kIrqEnable) == kIrqDpRstDone, "IRQ_ENABLE changed by a soft reset");
+  const uint64_t start = b.cycle();
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition after the soft reset");
+  const uint64_t relock = b.cycle() - start;
+  const size_t first_after = t.account->frames();
+  t.wait_frames(3, "frames after the soft reset");
+  while (t.read(reg::kCmtStatus) & kCmtPending) t.run(256);
+  cmt = t.read(reg::kCmtStatus);
+  const uint32_t applied = t.read(reg::kCmtApplied);
+  const bool late = cmt & kCmtLate;
+  REQUIRE((applied & kAppliedValid) && (late ? serial_ge(applied, pending_frame + 1) : (applied & 0xffff) == pending_frame),
+          "commit for frame %u pending through the soft reset: CMT_APPLIED 0x%08x CMT_STATUS 0x%08x", pending_frame,
+          applied, cmt);
+  REQUIRE(t.read(reg::kActive) == (setting & 0xf3f01), "ACTIVE 0x%08x after the surviving commit", t.read(reg::kActive));
+  t.wait_frames(2, "frames after the commit");
+  info("relock in %llu symbols, frames resume at %u, commit for frame %u applied at %u%s",
+       static_cast<unsigned long long>(relock * kP), t.account->numbers[first_after], pending_frame, applied & 0xffff,
+       late ? " (late)" : "");
+}
+
+// ---------------------------------------------------------------------------------------------
+
+struct ChangeRun {
+  uint64_t seed;
+  std::unique_ptr<Traffic> traffic;
+  uint32_t slips_start = 0;
+  uint64_t start_cycle = 0;
+};
+
+// acquisition, then traffic in TRACK with the slip counter noted
+void start_traffic(ChangeRun &run, const ChannelConfig &cfg, uint64_t budget, Modulation mod) {
+  run.traffic.reset(new Traffic(run.seed, cfg, budget));
+  Traffic &t = *run.traffic;
+  t.bench->reset(8);
+  t.acquire(mod);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition");
+  t.wait_frames(2, "frames after acquisition");
+  run.slips_start = read_slips(*t.bench);
+  run.start_cycle = t.bench->cycle();
+}
+
+void finish_traffic(ChangeRun &run, const char *what) {
+  Traffic &t = *run.traffic;
+  t.wait_frames(3, "frames after the last change");
+  const uint32_t slips = read_slips(*t.bench);
+  REQUIRE(slips == run.slips_start, "%s: %u cycle slips under reconfiguration", what, slips - run.slips_start);
+  REQUIRE(t.account->gaps() == 0, "%s: frames missing from the sequence", what);
+  REQUIRE(t.state() == reg::kStateTrack, "%s: sequencer left TRACK", what);
+  info("%s: %llu frames in sequence (%llu QPSK, %llu 16QAM), %llu bit errors in %llu bits, 0 slips, %llu cycles", what,
+       static_cast<unsigned long long>(t.account->frames()),
+       static_cast<unsigned long long>(t.account->frames_of_mod(0)),
+       static_cast<unsigned long long>(t.account->frames_of_mod(1)),
+       static_cast<unsigned long long>(t.account->bit_errors()), static_cast<unsigned long long>(t.account->bits()),
+       static_cast<unsigned long long>(t.bench->cycle() - run.start_cycle));
+}
+
+// QPSK and 16QAM alternate at scheduled frames, the receiver committed for each
+void modulation_switch(const Options &opt) {
+  ChangeRun run;
+  run.seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const int changes = static_cast<int>(opt.num("changes", 20));
+  const int period = static_cast<int>(opt.num("period", 4));
+  const int lock_frames = static_cast<int>(opt.num("lock_frames", 72));
+  ChannelConfig cfg = traffic_config(run.seed, kQpsk, opt.num("esn0", 24.0));
+  cfg.sampling_on = true;
+  cfg.ppm = opt.num("ppm", 150.0);
+  const uint16_t first_switch = static_cast<uint16_t>(cfg.first_frame + lock_frames);
+  for (int i = 0; i < changes; ++i) cfg.toggle_frames.push_back(static_cast<uint16_t>(first_switch + i * period));
+  const uint64_t budget = static_cast<uint64_t>(lock_frames + (changes + 6) * period) * kFrameCycles;
+  start_traffic(run, cfg, budget, kQpsk);
+  Traffic &t = *run.traffic;
+  t.account->max_frame_errors = static_cast<int>(opt.num("max_frame_errors", 0));
+  REQUIRE(!serial_ge(static_cast<uint16_t>(t.frame_number() + 3), first_switch),
+          "acquisition ended after frame %u, too late for the first switch at %u", t.frame_number(), first_switch);
+
+  int mod = 0;
+  for (int i = 0; i < changes; ++i) {
+    const uint16_t frame = static_cast<uint16_t>(first_switch + i * period);
+    mod ^= 1;
+    // written at a random point of the frame three or four ahead
+    t.wait_frame(static_cast<uint16_t>(frame - 4), "switch");
+    t.run(t.rng.below(kFrameCycles));
+    const CommitResult r = commit_and_wait(t, reg::shadow(mod, kNtaps, 8), frame, "modulation switch");
+    expect_on_time(r, frame, "modulation switch");
+  }
+  finish_traffic(run, "modulation switch");
+  REQUIRE(t.account->frames_of_mod(1) >= static_cast<uint64_t>(changes / 2), "too few 16QAM frames received");
+}
+
+// every tap count down and up, and step sizes, each committed for a frame
+void taps_and_step(const Options &opt) {
+  ChangeRun run;
+  run.seed = static_cast<uint64_t>(opt.num("seed", 1));
+  ChannelConfig cfg = traffic_config(run.seed, kQpsk, opt.num("esn0", 18.0));
+  cfg.sampling_on = true;
+  cfg.ppm = opt.num("ppm", -150.0);
+
+  // tap count from the full set down to the centre tap and back, then step sizes
+  std::vector<std::pair<int, int>> plan;
+  for (int n = kNtaps - 1; n >= 0; --n) plan.emplace_back(n, 8);
+  for (int n = 1; n <= kNtaps; ++n) plan.emplace_back(n, 8);
+  for (int mu : {9, 10, 11, 12, 8, 10, 9, 8}) plan.emplace_back(kNtaps, mu);
+  const uint64_t budget = (1 << 19) / kP + static_cast<uint64_t>(plan.size() * 4 + 10) * kFrameCycles;
+  start_traffic(run, cfg, budget, kQpsk);
+  Traffic &t = *run.traffic;
+  t.account->max_frame_errors = static_cast<int>(opt.num("max_frame_errors", 0));
+
+  for (const auto &step : plan) {
+    const uint16_t now = t.frame_number();
+    t.run(t.rng.below(kFrameCycles / 2));
+    const uint16_t frame = static_cast<uint16_t>(now + kCommitLead + 1);
+    const CommitResult r = commit_and_wait(t, reg::shadow(0, step.first, step.second), frame, "tap count or step");
+    expect_on_time(r, frame, "tap count or step");
+  }
+  finish_traffic(run, "tap count and step size");
+}
+
+// dispersion setting moved under traffic, stepped by the coefficient generator
+void dispersion_change(const Options &opt) {
+  ChangeRun run;
+  run.seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const int changes = static_cast<int>(opt.num("changes", 20));
+  const int swing = static_cast<int>(opt.num("swing", 200));
+  ChannelConfig cfg = traffic_config(run.seed, kQpsk, opt.num("esn0", 16.0));
+  cfg.sampling_on = true;
+  cfg.ppm = opt.num("ppm", 100.0);
+  const uint64_t budget = (1 << 19) / kP + static_cast<uint64_t>(changes) * 6 * kFrameCycles;
+  start_traffic(run, cfg, budget, kQpsk);
+  Traffic &t = *run.traffic;
+  t.account->max_frame_errors = static_cast<int>(opt.num("max_frame_errors", 0));
+  const uint32_t step_reg = t.read(reg::kCdStep);
+  const int step_max = static_cast<int16_t>(step_reg & 0xffff);
+  const int step_gap = static_cast<int>(step_reg >> 16);
+  const uint32_t swaps_start = t.read(reg::kCntSwap);
+
+  int current = 0;
+  uint32_t swaps_expected = 0;
+  for (int i = 0; i < changes; ++i) {
+    const int target = (i % 2 == 0) ? swing : -swing;
+    t.run(t.rng.below(kFrameCycles));
+    t.write_ok(reg::kCdTarget, static_cast<uint16_t>(target));
+    const int steps = (std::abs(target - current) + step_max - 1) / step_max;
+    swaps_expected += static_cast<uint32_t>(steps);
+    const uint64_t limit = static_cast<uint64_t>(steps) * (262 + step_gap + 64) + 2000;
+    const uint64_t begin = t.bench->cycle();
+    int seen = static_cast<int16_t>(t.read(reg::kMonCd) & 0xffff);
+    while (seen != target) {
+      REQUIRE(t.bench->cycle() - begin < limit,
+              "CD_TARGET %d written in TRACK, MON_CD.CURRENT still %d after %llu cycles (%d steps of %d ps/nm expected)",
+              target, seen, static_cast<unsigned long long>(t.bench->cycle() - begin), steps, step_max);
+      t.run(64);
+      seen = static_cast<int16_t>(t.read(reg::kMonCd) & 0xffff);
+    }
+    current = target;
+  }
+  const uint32_t swaps = t.read(reg::kCntSwap) - swaps_start;
+  REQUIRE(swaps == swaps_expected, "%u bank swaps counted, %u steps expected", swaps, swaps_expected);
+  finish_traffic(run, "dispersion change");
+}
+
+// ---------------------------------------------------------------------------------------------
+
+// commits at spread positions of the frame, late and refused commits, and one over an outage
+void commit_corners(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const int positions = static_cast<int>(opt.num("positions", 8));
+  const uint64_t outage = static_cast<uint64_t>(opt.num("outage_frames", 12)) * kFrameCycles;
+  const uint64_t budget = 2 * (1 << 19) / kP + (positions * 6 + 40) * kFrameCycles + outage;
+  Traffic t(seed, traffic_config(seed, kQpsk, opt.num("esn0", 16.0)), budget);
+  Bench &b = *t.bench;
+  b.reset(8);
+  t.acquire(kQpsk);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition");
+  t.wait_frames(2, "frames after acquisition");
+  const uint32_t slips_start = read_slips(b);
+  t.write_ok(reg::kCtrl, reg::kCtrlIrqEn);
+  t.write_ok(reg::kIrqEnable, kIrqCmtLate | kIrqCmtOverdue);
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  int mu = 8;
+
+  // a commit at a spread position of the frame, for the frame the lead still reaches or one too close
+  for (int i = 0; i < 2 * positions; ++i) {
+    const bool too_close = i % 2;
+    uint16_t c = t.frame_number();
+    while (t.frame_number() == c) t.run(4);
+    c = t.frame_number();
+    const uint64_t offset = static_cast<uint64_t>(i / 2) * kFrameCycles / positions + t.rng.below(kFrameCycles / positions);
+    t.run(offset > 8 ? offset - 8 : 0);
+    const uint16_t before = t.frame_number();
+    const uint16_t frame = static_cast<uint16_t>(before + (too_close ? kCommitLead - 1 : kCommitLead));
+    mu = mu == 8 ? 9 : 8;
+    t.write_ok(reg::kShadow, reg::shadow(0, kNtaps, mu));
+    REQUIRE(t.write(reg::kCommit, frame) == reg::kRespOkay, "commit for frame %u refused", frame);
+    const uint16_t after = t.frame_number();
+    uint32_t status = t.read(reg::kCmtStatus);
+    while (status & kCmtPending) {
+      t.run(32);
+      status = t.read(reg::kCmtStatus);
+    }
+    const uint32_t applied = t.read(reg::kCmtApplied);
+    const uint16_t effective = static_cast<uint16_t>(applied);
+    const bool late = status & kCmtLate;
+    const bool irq_late = t.read(reg::kIrqStatus) & kIrqCmtLate;
+    // the frame at the send is known exactly when the frame did not advance across the write
+    if (before == after) {
+      const bool expect_late = too_close;
+      const uint16_t expect_frame = expect_late ? static_cast<uint16_t>(before + kCommitLead) : frame;
+      REQUIRE(late == expect_late && effective == expect_frame,
+              "commit for frame %u written in frame %u at cycle %llu of the frame: applied at %u, LATE %d, expected %u, "
+              "LATE %d",
+              frame, before, static_cast<unsigned long long>(offset), effective, late, expect_frame, expect_late);
+    } else {
+      REQUIRE(late == (effective != frame) && (late ? effective == static_cast<uint16_t>(after + kCommitLead) ||
+                                                          effective == static_cast<uint16_t>(before + kCommitLead)
+                                                    : true),
+              "commit for frame %u written across frames %u and %u: applied at %u, LATE %d", frame, before, after,
+              effective, late);
+    }
+    REQUIRE(irq_late == late, "IRQ_STATUS.CMT_LATE %d for a commit with LATE %d", irq_late, late);
+    if (late) {
+      b.run(2);
+      REQUIRE(b.top()->irq, "irq low with CMT_LATE set and enabled");
+      t.write_ok(reg::kIrqStatus, kIrqCmtLate);
+      b.run(2);
+      REQUIRE(!(t.read(reg::kIrqStatus) & kIrqCmtLate), "CMT_LATE not cleared by a write of one");
+      REQUIRE(!b.top()->irq, "irq still high after CMT_LATE was cleared");
+    }
+    REQUIRE((t.read(reg::kActive) >> 16 & 0xf) == static_cast<uint32_t>(mu), "ACTIVE.MU not updated");
+  }
+  info("%d commits at spread positions of the frame", 2 * positions);
+
+  // a second commit while one is outstanding changes nothing
+  {
+    const uint16_t frame = static_cast<uint16_t>(t.frame_number() + 6);
+    mu = mu == 8 ? 9 : 8;
+    t.write_ok(reg::kShadow, reg::shadow(0, 13, mu));
+    REQUIRE(t.write(reg::kCommit, frame) == reg::kRespOkay, "first commit refused");
+    const uint32_t status = t.read(reg::kCmtStatus);
+    t.write_ok(reg::kShadow, reg::shadow(0, 11, 12));
+    REQUIRE(t.write(reg::kCommit, static_cast<uint16_t>(frame + 3)) == reg::kRespSlverr,
+            "second commit while one is outstanding not refused");
+    REQUIRE(t.write(reg::kCommit, reg::kCommitImm) == reg::kRespSlverr, "immediate commit under a grid not refused");
+    REQUIRE(t.read(reg::kCommit) == frame, "COMMIT reads 0x%08x after refused requests", t.read(reg::kCommit));
+    const uint32_t again = t.read(reg::kCmtStatus);
+    REQUIRE((again & 0xffff) == frame && (again & kCmtPending) && (again & ~0xf00000u) == (status & ~0xf00000u),
+            "CMT_STATUS 0x%08x after a refused commit, 0x%08x before", again, status);
+    while (t.read(reg::kCmtStatus) & kCmtPending) t.run(64);
+    const uint32_t applied = t.read(reg::kCmtApplied);
+    REQUIRE((applied & 0xffff) == frame, "first commit applied at %u, expected %u", applied & 0xffff, frame);
+    REQUIRE(t.read(reg::kActive) == reg::shadow(0, 13, mu), "ACTIVE 0x%08x, expected the first commit's setting",
+            t.read(reg::kActive));
+    t.write_ok(reg::kShadow, reg::shadow(0, kNtaps, 8));
+    const uint16_t back = static_cast<uint16_t>(t.frame_number() + 3);
+    expect_on_time(commit_and_wait(t, reg::shadow(0, kNtaps, 8), back, "restore"), back, "restore");
+    mu = 8;
+  }
+  const uint32_t slips = read_slips(b);
+  REQUIRE(slips == slips_start, "%u cycle slips under commits", slips - slips_start);
+  info("second commit refused, first one applied, %llu frames in sequence, %llu bit errors",
+       static_cast<unsigned long long>(t.account->frames()), static_cast<unsigned long long>(t.account->bit_errors()));
+
+  // a commit whose frame passes during a loss of signal is applied late after relock
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  const uint16_t expiring = static_cast<uint16_t>(t.frame_number() + 4);
+  t.write_ok(reg::kShadow, reg::shadow(0, kNtaps, 10));
+  REQUIRE(t.write(reg::kCommit, expiring) == reg::kRespOkay, "commit before the outage refused");
+  t.account->allow_gap();
+  b.sink().reset();
+  b.set_adc_drop(100);
+  b.run(outage);
+  t.check();
+  const uint32_t during = t.read(reg::kCmtStatus);
+  const uint32_t frame_reg = t.read(reg::kFrame);
+  const uint32_t irq_during = t.read(reg::kIrqStatus);
+  REQUIRE((during & kCmtPending) && (during & kCmtOverdue), "CMT_STATUS 0x%08x after frame %u passed in an outage", during,
+          expiring);
+  REQUIRE(frame_reg & kFrameEstimated, "FRAME 0x%08x without ESTIMATED in an outage", frame_reg);
+  REQUIRE((irq_during & kIrqCmtOverdue) && (irq_during & kIrqLos), "IRQ_STATUS 0x%08x in the outage", irq_during);
+  REQUIRE(b.top()->irq, "irq low with CMT_OVERDUE set and enabled");
+  b.set_adc_drop(0);
+  const uint64_t relock_start = b.cycle();
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "relock after the outage");
+  while (t.read(reg::kCmtStatus) & kCmtPending) t.run(64);
+  const uint32_t status = t.read(reg::kCmtStatus);
+  const uint32_t applied = t.read(reg::kCmtApplied);
+  REQUIRE((status & kCmtLate) && serial_ge(static_cast<uint16_t>(applied), static_cast<uint16_t>(expiring + 1)),
+          "commit for frame %u over the outage: CMT_STATUS 0x%08x CMT_APPLIED 0x%08x, expected late", expiring, status,
+          applied);
+  REQUIRE(t.read(reg::kIrqStatus) & kIrqCmtLate, "CMT_LATE not raised by the overdue commit");
+  t.wait_frames(3, "frames after relock");
+  info("commit for frame %u over a %llu-cycle outage applied late at frame %u, relock in %llu symbols", expiring,
+       static_cast<unsigned long long>(outage), applied & 0xffff,
+       static_cast<unsigned long long>((b.cycle() - relock_start) * kP));
+}
+
+// ---------------------------------------------------------------------------------------------
+
+// acquisition from reset as software runs it, counted to the first LLR frame
+void acquisition(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const Modulation mod = opt.num("mod", 0) != 0 ? kQam16 : kQpsk;
+  const int cd = static_cast<int>(opt.num("cd", 0));
+  const bool scan = opt.num("scan", 0) != 0;
+  const uint64_t limit_symbols = scan ? (1u << 21) : (1u << 18);
+  const uint64_t budget = limit_symbols / kP + 8 * kFrameCycles;
+  ChannelConfig cfg = traffic_config(seed, mod, opt.num("esn0", mod == kQpsk ? 12.0 : 18.0));
+  cfg.cd_on = cd != 0;
+  cfg.cd_ps_nm = cd;
+  Traffic t(seed, cfg, budget);
+  t.account->max_frame_errors = 1 << 20;
+  Bench &b = *t.bench;
+  b.reset(8);
+
+  uint64_t start = 0;
+  if (scan) {
+    t.write_ok(reg::kCtrl, reg::kCtrlScanEn);
+  } else {
+    t.write_ok(reg::kCdTarget, static_cast<uint16_t>(cd));
+  }
+  if (mod == kQpsk) {
+    t.write_ok(reg::kCtrl, reg::kCtrlAcqStart | (scan ? reg::kCtrlScanEn : 0));
+  } else {
+    t.write_ok(reg::kShadow, reg::shadow(1, kNtaps, 8));
+    t.write_ok(reg::kCommit, reg::kCommitImm);
+  }
+  start = std::max(b.aw_edge, b.w_edge);
+  uint32_t state = 99;
+  std::string path;
+  while (b.sink().frames() == 0 && !b.sink().in_frame()) {
+    const uint64_t symbols = (b.cycle() - start) * kP;
+    REQUIRE(symbols <= limit_symbols, "no LLR frame within %llu symbols (state %s, visited %s)",
+            static_cast<unsigned long long>(limit_symbols), reg::state_name(state), path.c_str());
+    t.run(128);
+    const uint32_t s = t.state();
+    if (s != state) {
+      state = s;
+      path += std::string(path.empty() ? "" : " ") + reg::state_name(s);
+    }
+  }
+  const uint64_t symbols = (b.sink().first_sof_cycle() - start) * kP;
+  REQUIRE(symbols <= limit_symbols, "first LLR frame after %llu symbols, limit %llu",
+          static_cast<unsigned long long>(symbols), static_cast<unsigned long long>(limit_symbols));
+  t.wait_frames(2, "frames after acquisition");
+  const int16_t current = static_cast<int16_t>(t.read(reg::kMonCd) & 0xffff);
+  const int16_t best = static_cast<int16_t>(t.read(reg::kMonCd) >> 16);
+  if (scan) {
+    const int step = static_cast<int16_t>(t.read(reg::kScanStep) & 0xffff);
+    REQUIRE(std::abs(best - cd) <= step, "scan estimate %d ps/nm for a true %d ps/nm, step %d", best, cd, step);
+    REQUIRE(current == best, "MON_CD.CURRENT %d after the scan chose %d", current, best);
+  } else {
+    REQUIRE(current == cd, "MON_CD.CURRENT %d after loading %d", current, cd);
+  }
+  info("acquisition %s %s at %d ps/nm: first frame after %llu symbols (limit %llu), estimate %d, states %s",
+       mod == kQpsk ? "QPSK" : "16QAM", scan ? "with the scan" : "known", cd, static_cast<unsigned long long>(symbols),
+       static_cast<unsigned long long>(limit_symbols), scan ? best : current, path.c_str());
+  std::printf("RESULT acquisition_symbols %llu\n", static_cast<unsigned long long>(symbols));
+}
+
+// loss of signal in TRACK restarts from SETTLE, and frames resume in sequence
+void relock(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const uint64_t budget = 3 * (1 << 18) / kP + 20000;
+  Traffic t(seed, traffic_config(seed, kQpsk, opt.num("esn0", 16.0)), budget);
+  Bench &b = *t.bench;
+  b.reset(8);
+  t.acquire(kQpsk);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition");
+  t.wait_frames(2, "frames after acquisition");
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  const uint32_t los_len = t.read(reg::kLosCfg) & 0xffff;
+  const int last_before = t.account->last_number();
+  const size_t count_before = t.account->frames();
+  t.account->allow_gap();
+  b.sink().reset();
+  b.set_adc_drop(100);
+  b.run(los_len + 200 + t.rng.below(kFrameCycles));
+  t.check();
+  const uint32_t status = t.read(reg::kStatus);
+  REQUIRE(status & kStatusLos, "STATUS 0x%08x without LOS after %u cycles without data", status, los_len + 200);
+  b.set_adc_drop(0);
+  const uint32_t info_reg = t.read(reg::kSeqInfo);
+  REQUIRE((info_reg & 0xf) == kCauseLos && (info_reg >> 4 & 0xf) == reg::kStateTrack &&
+              (info_reg >> 8 & 0xf) == kStateSettle,
+          "SEQ_INFO 0x%08x after a loss of signal in TRACK, expected cause 7 from TRACK to SETTLE", info_reg);
+  const uint32_t irq = t.read(reg::kIrqStatus);
+  REQUIRE((irq & kIrqLos) && (irq & kIrqAcqRestart), "IRQ_STATUS 0x%08x after a loss of signal", irq);
+
+  // the states after the restart climb from SETTLE to TRACK
+  const uint64_t start = b.cycle();
+  uint32_t state = t.state();
+  std::string path = reg::state_name(state);
+  while (state != reg::kStateTrack) {
+    REQUIRE((b.cycle() - start) * kP < (1u << 18), "relock not reached within 2^18 symbols (path %s)", path.c_str());
+    t.run(64);
+    const uint32_t s = t.state();
+    if (s != state) {
+      REQUIRE(s > state, "state went back from %s to %s after a loss of signal", reg::state_name(state),
+              reg::state_name(s));
+      state = s;
+      path += std::string(" ") + reg::state_name(s);
+    }
+  }
+  REQUIRE(path.rfind("SETTLE", 0) == 0 || path.rfind("CD", 0) == 0, "restart after loss of signal went %s", path.c_str());
+  t.wait_frames(3, "frames after relock");
+  info("loss of signal after frame %d, relock in %llu symbols through %s, frames resume at %u", last_before,
+       static_cast<unsigned long long>((b.cycle() - start) * kP), path.c_str(), t.account->numbers[count_before]);
+}
+
+const std::map<std::string, std::function<void(const Options &)>> &tests() {
+  static const std::map<std::string, std::function<void(const Options &)>> table = {
+      {"reset_traffic", reset_traffic}, {"soft_reset", soft_reset},       {"mod_switch", modulation_switch},
+      {"taps_step", taps_and_step},     {"cd_change", dispersion_change}, {"commit_corners", commit_corners},
+      {"acquisition", acquisition},     {"relock", relock},
+  };
+  return table;
+}
+
+}  // namespace
+
+bool is_control_test(const std::string &test) { return tests().count(test) != 0; }
+
+int run_control_test(const std::string &test, const std::string &name, int argc, char **argv) {
+  g_argc = argc;
+  g_argv = argv;
+  const Options opt = parse_options(argc, argv);
+  try {
+    tests().at(test)(opt);
+  } catch (const Failure &f) {
+    std::printf("FAIL %s (%s)\n", name.c_str(), f.what());
+    return 1;
+  }
+  std::printf("PASS %s\n", name.c_str());
+  return 0;
+}
+
+}  // namespace sbr
