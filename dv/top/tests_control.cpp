@@ -1,6 +1,7 @@
 #include "tests_control.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
@@ -627,6 +628,8 @@ void modulation_switch(const Options &opt) {
     t.run(t.rng.below(kFrameCycles));
     const CommitResult r = commit_and_wait(t, reg::shadow(mod, kNtaps, 8), frame, "modulation switch");
     expect_on_time(r, frame, "modulation switch");
+    info("cycle %llu switch to %s at frame %u", static_cast<unsigned long long>(t.bench->cycle()),
+         mod ? "16QAM" : "QPSK", frame);
   }
   finish_traffic(run, "modulation switch");
   REQUIRE(t.account->frames_of_mod(1) >= static_cast<uint64_t>(changes / 2), "too few 16QAM frames received");
@@ -656,6 +659,8 @@ void taps_and_step(const Options &opt) {
     const uint16_t frame = static_cast<uint16_t>(now + kCommitLead + 1);
     const CommitResult r = commit_and_wait(t, reg::shadow(0, step.first, step.second), frame, "tap count or step");
     expect_on_time(r, frame, "tap count or step");
+    info("cycle %llu tap count %d, step %d from frame %u", static_cast<unsigned long long>(t.bench->cycle()),
+         step.first, step.second, frame);
   }
   finish_traffic(run, "tap count and step size");
 }
@@ -697,6 +702,7 @@ void dispersion_change(const Options &opt) {
       seen = static_cast<int16_t>(t.read(reg::kMonCd) & 0xffff);
     }
     current = target;
+    info("cycle %llu dispersion setting %d ps/nm", static_cast<unsigned long long>(t.bench->cycle()), target);
   }
   const uint32_t swaps = t.read(reg::kCntSwap) - swaps_start;
   REQUIRE(swaps == swaps_expected, "%u bank swaps counted, %u steps expected", swaps, swaps_expected);
@@ -951,11 +957,79 @@ void relock(const Options &opt) {
        static_cast<unsigned long long>((b.cycle() - start) * kP), path.c_str(), t.account->numbers[count_before]);
 }
 
+// monitors against the channel's true values, and the interrupts of acquisition and commits
+void monitors(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const double esn0 = opt.num("esn0", 16.0);
+  const double freq = opt.num("freq", 1.0e9);
+  const double ppm = opt.num("ppm", 100.0);
+  const int cd = static_cast<int>(opt.num("cd", 1000));
+  ChannelConfig cfg = traffic_config(seed, kQpsk, esn0);
+  cfg.freq_on = true;
+  cfg.freq_hz = freq;
+  cfg.sampling_on = true;
+  cfg.ppm = ppm;
+  cfg.cd_on = true;
+  cfg.cd_ps_nm = cd;
+  Traffic t(seed, cfg, (1 << 19) / kP + 20 * kFrameCycles);
+  Bench &b = *t.bench;
+  b.reset(8);
+  t.write_ok(reg::kIrqEnable, kIrqAll);
+  t.write_ok(reg::kCdTarget, static_cast<uint16_t>(cd));
+  t.write_ok(reg::kCtrl, reg::kCtrlIrqEn | reg::kCtrlAcqStart);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition");
+  t.wait_frames(3, "frames after acquisition");
+
+  const uint32_t irq = t.read(reg::kIrqStatus);
+  REQUIRE(irq & kIrqAcqLocked, "IRQ_STATUS 0x%08x without ACQ_LOCKED in TRACK", irq);
+  REQUIRE(b.top()->irq, "irq low with ACQ_LOCKED set and enabled");
+  t.write_ok(reg::kIrqStatus, irq);
+  b.run(2);
+  const uint32_t left = t.read(reg::kIrqStatus);
+  REQUIRE(!(left & irq & (kIrqAcqLocked | kIrqAcqRestart)), "IRQ_STATUS 0x%08x after clearing 0x%08x", left, irq);
+
+  // noise variance and its conversion to dB
+  const uint32_t nvar = t.read(reg::kMonNvar);
+  const uint32_t snr = t.read(reg::kMonSnr);
+  for (int pol = 0; pol < 2; ++pol) {
+    const double n = static_cast<double>((nvar >> (16 * pol)) & 0xffff);
+    const double reported = static_cast<int16_t>((snr >> (16 * pol)) & 0xffff) / 16.0;
+    REQUIRE(n > 0, "MON_NVAR 0x%08x in TRACK", nvar);
+    const double from_nvar = 10.0 * std::log10(32768.0 / n);
+    REQUIRE(std::fabs(reported - from_nvar) <= 0.5, "MON_SNR %.2f dB for MON_NVAR %.0f (%.2f dB)", reported, n,
+            from_nvar);
+    REQUIRE(std::fabs(from_nvar - esn0) <= 1.0, "SNR monitor %.2f dB on a %.2f dB channel", from_nvar, esn0);
+    info("pol %c: MON_NVAR %.0f, MON_SNR %.2f dB, channel %.2f dB", pol ? 'Y' : 'X', n, reported, esn0);
+  }
+
+  // dispersion, carrier offset and timing offset
+  const int16_t cd_now = static_cast<int16_t>(t.read(reg::kMonCd) & 0xffff);
+  REQUIRE(cd_now == cd, "MON_CD.CURRENT %d with %d loaded", cd_now, cd);
+  const int32_t foe = static_cast<int32_t>(t.read(reg::kMonFoe));
+  const double foe_hz = foe * kSymbolRate / 16777216.0;
+  const int32_t tr = static_cast<int32_t>(t.read(reg::kMonTr));
+  const double tr_ppm = -tr * 1e6 / 4294967296.0;
+  info("MON_FOE %d (%.1f MHz, channel %.1f MHz), MON_TR %d (%.1f ppm, channel %.1f ppm)", foe, foe_hz * 1e-6,
+       freq * 1e-6, tr, tr_ppm, ppm);
+  REQUIRE(std::fabs(tr_ppm - ppm) <= 25.0, "MON_TR reads %.1f ppm for a %.1f ppm offset", tr_ppm, ppm);
+  REQUIRE(std::fabs(std::fabs(foe_hz) - freq) <= 0.01 * freq + 1e6, "MON_FOE reads %.1f MHz for a %.1f MHz offset",
+          foe_hz * 1e-6, freq * 1e-6);
+
+  // a commit completes with CMT_DONE
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  const uint16_t frame = static_cast<uint16_t>(t.frame_number() + 3);
+  expect_on_time(commit_and_wait(t, reg::shadow(0, kNtaps, 9), frame, "monitor commit"), frame, "monitor commit");
+  REQUIRE(t.read(reg::kIrqStatus) & kIrqCmtDone, "CMT_DONE not set by a completed commit");
+  t.write_ok(reg::kIrqStatus, kIrqCmtDone);
+  b.run(2);
+  REQUIRE(!(t.read(reg::kIrqStatus) & kIrqCmtDone), "CMT_DONE not cleared by a write of one");
+}
+
 const std::map<std::string, std::function<void(const Options &)>> &tests() {
   static const std::map<std::string, std::function<void(const Options &)>> table = {
       {"reset_traffic", reset_traffic}, {"soft_reset", soft_reset},       {"mod_switch", modulation_switch},
       {"taps_step", taps_and_step},     {"cd_change", dispersion_change}, {"commit_corners", commit_corners},
-      {"acquisition", acquisition},     {"relock", relock},
+      {"acquisition", acquisition},     {"relock", relock},               {"monitors", monitors},
   };
   return table;
 }
