@@ -862,6 +862,10 @@ void acquisition(const Options &opt) {
   Bench &b = *t.bench;
   b.reset(8);
 
+  // software loads the setting in one step when no traffic has to follow it
+  const int step_max = static_cast<int>(opt.num("step_max", 0));
+  t.write_ok(reg::kCdStep, (256u << 16) | static_cast<uint16_t>(step_max));
+
   uint64_t start = 0;
   if (scan) {
     t.write_ok(reg::kCtrl, reg::kCtrlScanEn);
