@@ -27,7 +27,7 @@ mutant-proofs:
 	  while read -r proof; do bash $$proof || exit 1; done
 
 control:
-	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh resets
+	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh control
 
 target3:
 	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh target3

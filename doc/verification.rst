@@ -197,6 +197,80 @@ Each AWGN test measures 16 frames (2^16 symbols per polarization, about 2.6 x 10
 which puts the statistical error of the penalty near 0.02 dB. The requirement measures 2^20 symbols,
 which is the same test with ``+frames=256``.
 
+Control and reconfiguration tests
+---------------------------------
+
+These tests run from ``dv/top/run_control.sh`` in three groups, each with its own make target
+(``make control`` for the resets, commits, relock and monitors, ``make target3`` and ``make target4``). They
+share the symbol accounting of ``dv/top/accounting.cpp``. It matches each received frame to the
+transmitted frame that follows the previous one, so a lost or repeated frame fails at once. Within
+a frame it compares the hard decision (LLR sign) of every data symbol with the transmitted bits and
+checks the modulation bit of TUSER. At the Es/N0 used here (16 dB or more for QPSK, 24 dB for
+16QAM) no bit error is allowed, so a lost, repeated or shifted symbol fails the frame, and the
+failure names the first wrong symbol and the shift that explains the rest. The first frame after
+a reset or an outage may be any later frame. The reconfiguration tests also read the slip
+counter (CNT_CPR_FS.SLIP) in TRACK before the first change and after the last one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass criteria
+   * - ``top_reset_traffic``
+     - DP-QPSK at 16 dB in TRACK, settings changed and a commit pending, then ``rst_n`` low at a
+       random cycle with a write and a read in flight. A write and a read are presented from the
+       first cycle after ``rst_n`` rises
+     - No ready, response or LLR beat and ``irq`` low while ``rst_n`` is low. Both accesses
+       complete at the third edge after ``rst_n`` rises (edge 1 of the control unit) and not
+       earlier. Reset values of the control, commit, status, counter and monitor registers.
+       Re-acquisition and frames in sequence after the reset
+   * - ``top_soft_reset``
+     - Three soft resets in TRACK, the second one retriggered, with a commit pending and back to
+       back reads through each
+     - STATUS.DP_RST high in exactly the 16 cycles after the write cycle (extended by the
+       retrigger), unit status fields, unit counters and monitors at their reset values, no LLR
+       beat, a read and a write executing in the first cycle after each soft reset, DP_RST_DONE
+       and its W1C, SEQ_INFO cause 3, configuration and SHADOW kept, the pending commit applied
+       after relock, frames in sequence
+   * - ``top_commit_corners``
+     - Commits written at positions spread over the frame for the frame two ahead (on time) and
+       one ahead (late), a second commit while one is pending, an immediate commit under a grid,
+       and a commit whose frame passes during a 12-frame ADC outage
+     - On time or late as the frame at the send decides, LATE and CMT_LATE with ``irq`` and W1C,
+       SLVERR with COMMIT and CMT_STATUS unchanged, OVERDUE, FRAME.ESTIMATED and CMT_OVERDUE in
+       the outage, the overdue commit applied late after relock, no slip
+   * - ``top_relock``
+     - ADC valid low for LOS_CFG + 200 cycles or more in TRACK
+     - STATUS.LOS, SEQ_INFO cause 7 from TRACK to SETTLE, LOS and ACQ_RESTART interrupts, the
+       states climbing from SETTLE to TRACK within 2^18 symbols, frames in sequence
+   * - ``top_mod_switch``
+     - DP-QPSK at 24 dB with a 150 ppm sampling offset, the transmitter alternating QPSK and
+       16QAM every 4 frames, 20 switches each committed for its frame at a random point three
+       or four frames ahead
+     - Every commit on time at its frame, every frame with the transmitted modulation, no bit
+       error, no slip, no frame missing
+   * - ``top_taps_step``
+     - DP-QPSK at 18 dB with -150 ppm, tap counts 14 down to 0 and 1 up to 15, then eight step
+       sizes from 8 to 12, each committed for a frame
+     - As above
+   * - ``top_cd_change``
+     - DP-QPSK at 16 dB, CD_TARGET alternated between +200 and -200 ps/nm in TRACK 20 times with
+       the channel at 0 ps/nm
+     - MON_CD.CURRENT reaches each setting within its steps, CNT_SWAP counts one swap per step,
+       and the accounting rules above
+   * - ``top_acq_m<mod>_cd<D>``
+     - Acquisition from ``rst_n`` with CD_TARGET = D (0, +-2,500, +-5,000 ps/nm) loaded in one
+       step, DP-QPSK at 12 dB (ACQ_START) or DP-16QAM at 18 dB (immediate commit)
+     - First frame start within 2^18 symbols of the starting write, MON_CD.CURRENT = D
+   * - ``top_acq_scan_cd<D>``
+     - Blind scan (CTRL.SCAN_EN) over the reset range at D = -3,700, 1,200 and 4,900 ps/nm
+     - First frame start within 2^21 symbols, MON_CD.SCAN_BEST within one SCAN_STEP of D
+   * - ``top_monitors``
+     - DP-QPSK at 16 dB with 1 GHz offset, 100 ppm and 1,000 ps/nm
+     - ACQ_LOCKED and CMT_DONE with W1C, MON_SNR within 0.5 dB of the value computed from
+       MON_NVAR and within 1 dB of the channel, MON_TR within 25 ppm, MON_FOE within 1 %
+
 Unit models
 -----------
 

@@ -86,6 +86,10 @@ std::string SymbolAccount::describe(const RxFrame &rx, const Frame &tx) const {
 
 void SymbolAccount::frame(const RxFrame &rx) {
   if (failed()) return;
+  if (paused_) {
+    ++dropped_;
+    return;
+  }
   char buf[400];
   int index = -1;
   bool after_gap = false;

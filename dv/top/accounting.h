@@ -19,6 +19,14 @@ class SymbolAccount {
   // the next frame may follow any earlier one (after a reset or a loss of lock)
   void allow_gap() { gap_allowed_ = true; }
 
+  // frames that overlap an outage carry no transmitted data and are dropped unchecked
+  void pause() { paused_ = true; }
+  void resume() {
+    paused_ = false;
+    gap_allowed_ = true;
+  }
+  uint64_t dropped() const { return dropped_; }
+
   // bit errors tolerated in one frame before it counts as a failure
   int max_frame_errors = 0;
 
@@ -41,6 +49,8 @@ class SymbolAccount {
   const std::vector<Frame> &tx_;
   int last_index_ = -1;
   bool gap_allowed_ = true;
+  bool paused_ = false;
+  uint64_t dropped_ = 0;
   uint64_t frames_ = 0;
   uint64_t bits_ = 0;
   uint64_t bit_errors_ = 0;

@@ -9,11 +9,12 @@ variant=${VARIANT:-metro}
 build=${BUILD_DIR:-$root/build}/dv/top_${variant}_p${P}
 
 case $group in
-  resets)
+  control)
     runs="top_reset_traffic:+test=reset_traffic:+seed=1
 top_soft_reset:+test=soft_reset:+seed=2
 top_commit_corners:+test=commit_corners:+seed=3
-top_relock:+test=relock:+seed=4" ;;
+top_relock:+test=relock:+seed=4
+top_monitors:+test=monitors:+seed=8" ;;
   target3)
     runs="top_mod_switch:+test=mod_switch:+seed=5
 top_taps_step:+test=taps_step:+seed=6
@@ -35,7 +36,7 @@ top_cd_change:+test=cd_change:+seed=7" ;;
       seed=$((seed + 1))
     done ;;
   *)
-    echo "unknown group $group (resets, target3, target4)"
+    echo "unknown group $group (control, target3, target4)"
     exit 2 ;;
 esac
 
@@ -51,8 +52,11 @@ run() {
   timeout "${TEST_TIMEOUT:-7200}" "$build/obj/sbr_tb" +verilator+rand+reset+2 "$@" +name="$name" \
     >"$build/$name.log" 2>&1
   line=$(grep -E "^(PASS|FAIL) $name( |$)" "$build/$name.log" | tail -1)
-  echo "${line:-FAIL $name (no result, see $build/$name.log)} [$((SECONDS - begin)) s]"
+  echo "${line:-FAIL $name (no result, see $build/$name.log)} [$((SECONDS - begin)) s]" | tee -a "$results"
 }
+
+results=$build/$group.results
+: >"$results"
 
 begin=$SECONDS
 while read -r spec; do
@@ -62,3 +66,11 @@ while read -r spec; do
 done <<<"$runs"
 wait
 echo "INFO $group wall time $((SECONDS - begin)) s"
+if [ "$group" = target4 ]; then
+  worst() {
+    cat "$build"/"$1"*.log | awk '/^RESULT acquisition_symbols/ { if ($3 > w) w = $3 } END { print w + 0 }'
+  }
+  echo "INFO worst acquisition with known dispersion $(worst top_acq_m) symbols (limit 262144)"
+  echo "INFO worst acquisition with the blind scan $(worst top_acq_scan) symbols (limit 2097152)"
+fi
+! grep -q '^FAIL' "$results"

@@ -815,8 +815,7 @@ void commit_corners(const Options &opt) {
   const uint16_t expiring = static_cast<uint16_t>(t.frame_number() + 4);
   t.write_ok(reg::kShadow, reg::shadow(0, kNtaps, 10));
   REQUIRE(t.write(reg::kCommit, expiring) == reg::kRespOkay, "commit before the outage refused");
-  t.account->allow_gap();
-  b.sink().reset();
+  t.account->pause();
   b.set_adc_drop(100);
   b.run(outage);
   t.check();
@@ -831,6 +830,7 @@ void commit_corners(const Options &opt) {
   b.set_adc_drop(0);
   const uint64_t relock_start = b.cycle();
   t.wait_state(reg::kStateTrack, (1 << 19) / kP, "relock after the outage");
+  t.account->resume();
   while (t.read(reg::kCmtStatus) & kCmtPending) t.run(64);
   const uint32_t status = t.read(reg::kCmtStatus);
   const uint32_t applied = t.read(reg::kCmtApplied);
@@ -925,8 +925,7 @@ void relock(const Options &opt) {
   const uint32_t los_len = t.read(reg::kLosCfg) & 0xffff;
   const int last_before = t.account->last_number();
   const size_t count_before = t.account->frames();
-  t.account->allow_gap();
-  b.sink().reset();
+  t.account->pause();
   b.set_adc_drop(100);
   b.run(los_len + 200 + t.rng.below(kFrameCycles));
   t.check();
@@ -956,6 +955,7 @@ void relock(const Options &opt) {
     }
   }
   REQUIRE(path.rfind("SETTLE", 0) == 0 || path.rfind("CD", 0) == 0, "restart after loss of signal went %s", path.c_str());
+  t.account->resume();
   t.wait_frames(3, "frames after relock");
   info("loss of signal after frame %d, relock in %llu symbols through %s, frames resume at %u", last_before,
        static_cast<unsigned long long>((b.cycle() - start) * kP), path.c_str(), t.account->numbers[count_before]);
