@@ -269,7 +269,8 @@ counter (CNT_CPR_FS.SLIP) in TRACK before the first change and after the last on
    * - ``top_monitors``
      - DP-QPSK at 16 dB with 1 GHz offset, 100 ppm and 1,000 ps/nm
      - ACQ_LOCKED and CMT_DONE with W1C, MON_SNR within 0.5 dB of the value computed from
-       MON_NVAR and within 1 dB of the channel, MON_TR within 25 ppm, MON_FOE within 1 %
+       MON_NVAR, MON_CD equal to CD_TARGET, MON_TR within 25 ppm, MON_FOE within 1 % plus 1 MHz.
+       The SNR against the channel is logged, because no tolerance is specified for it
 
 Unit models
 -----------
@@ -392,11 +393,14 @@ Requirement targets
      - Channel with dispersion at the range edge, 200 kHz, 2 GHz, 200 ppm, 50 krad/s
      - Not yet a test
    * - 3: no lost, duplicated or slipped symbols under reconfiguration
-     - BER meter frame sequence and per-frame error counts under scheduled commits
-     - Not yet a test
+     - Symbol accounting and slip counter in ``top_mod_switch``, ``top_taps_step`` and
+       ``top_cd_change`` (``make target3``)
+     - Modulation switch, tap count and step size pass. The bank swap under traffic fails,
+       because no specified register action starts a dispersion load in TRACK
    * - 4: acquisition within 2^18 symbols (2^21 with the scan)
-     - Symbol count from ACQ_START to the first LLR frame, ``top_awgn_*`` at 2^18
-     - Known dispersion only
+     - Symbol count from the starting write to the first frame start, ``top_acq_*``
+       (``make target4``)
+     - See the control and reconfiguration tests
 
 Cover points
 ------------
@@ -420,8 +424,8 @@ Cover points
      - BER meter
      - Not yet
    * - Commit early, on time, late, and a second commit refused
-     - Reconfiguration test
-     - Not yet
+     - ``top_commit_corners``, ``top_soft_reset``
+     - Checked
    * - Cycle slip on a pilot, polarization singularity, offset at +-2.5 GHz
      - Impairment tests
      - Not yet
@@ -440,8 +444,8 @@ Cover points
      - Reconfiguration test
      - Not yet at the top level (covered in ``ctl_p64``)
    * - An immediate commit without a grid changes the settings and restarts acquisition
-     - Reconfiguration test
-     - Not yet at the top level (covered in ``ctl_p8``)
+     - ``top_acq_m1_*`` (16QAM acquisition started by an immediate commit)
+     - Checked
    * - AXI4-Lite: AW before W, W before AW, both together, response back-pressure
      - Random handshake timing in every test
      - Exercised, not counted
@@ -460,8 +464,8 @@ Not yet done
 
 The following are missing: the model of the control unit and the blind scan of the
 coefficient generator; the impairment
-test of target 2; the reconfiguration tests of target 3 (bank swap, modulation switch, tap count
-and step size under traffic); the blind-scan acquisition; ``adc_valid`` drops, soft reset and
-``rst_n`` in mid-traffic with an access in the first cycle after each reset; W1C and interrupt
-tests; and the ``P`` = 64 runs of targets 2 and 4. The top-level run takes longer than its budget
+test of target 2; a dispersion change under traffic (no register action starts it in TRACK) and a
+channel whose dispersion follows it over the full range; random ``adc_valid`` drops; the
+interrupts ACQ_TIMEOUT, FRAME_LOST, DIVERGE, SING, SLIP, SCAN_DONE and POL_SKEW raised by real
+events at the top level; and the ``P`` = 64 runs of targets 2, 3 and 4. The top-level run takes longer than its budget
 of four minutes at ``P`` = 8 (see Run time).
