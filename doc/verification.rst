@@ -265,12 +265,18 @@ counter (CNT_CPR_FS.SLIP) in TRACK before the first change and after the last on
      - First frame start within 2^18 symbols of the starting write, MON_CD.CURRENT = D
    * - ``top_acq_scan_cd<D>``
      - Blind scan (CTRL.SCAN_EN) over the reset range at D = -3,700, 1,200 and 4,900 ps/nm
-     - First frame start within 2^21 symbols, MON_CD.SCAN_BEST within one SCAN_STEP of D
+     - First frame start within 2^21 symbols, MON_CD.SCAN_BEST within one SCAN_STEP of D,
+       IRQ_STATUS.SCAN_DONE set
    * - ``top_monitors``
      - DP-QPSK at 16 dB with 1 GHz offset, 100 ppm and 1,000 ps/nm
      - ACQ_LOCKED and CMT_DONE with W1C, MON_SNR within 0.5 dB of the value computed from
        MON_NVAR, MON_CD equal to CD_TARGET, MON_TR within 25 ppm, MON_FOE within 1 % plus 1 MHz.
        The SNR against the channel is logged, because no tolerance is specified for it
+   * - ``top_interrupts``
+     - CMA_TO = 1 during acquisition, then an ADC outage in TRACK with LOS_CFG = 0
+     - ACQ_TIMEOUT with SEQ_INFO cause 4 from CMA to TR, FRAME_LOST without LOS and a restart
+       toward FOE (cause 5, or cause 6 toward CMA when a divergence is not cured first), ``irq``
+       and W1C for each, relock and frames in sequence
 
 Unit models
 -----------
@@ -466,6 +472,6 @@ The following are missing: the model of the control unit and the blind scan of t
 coefficient generator; the impairment
 test of target 2; a dispersion change under traffic (no register action starts it in TRACK) and a
 channel whose dispersion follows it over the full range; random ``adc_valid`` drops; the
-interrupts ACQ_TIMEOUT, FRAME_LOST, DIVERGE, SING, SLIP, SCAN_DONE and POL_SKEW raised by real
-events at the top level; and the ``P`` = 64 runs of targets 2, 3 and 4. The top-level run takes longer than its budget
-of four minutes at ``P`` = 8 (see Run time).
+interrupts DIVERGE, SING, SLIP and POL_SKEW raised by real events at the top level; and the
+``P`` = 64 runs of targets 2, 3 and 4. The top-level run takes longer than its budget of four
+minutes at ``P`` = 8 (see Run time).

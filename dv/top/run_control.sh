@@ -14,7 +14,8 @@ case $group in
 top_soft_reset:+test=soft_reset:+seed=2
 top_commit_corners:+test=commit_corners:+seed=3
 top_relock:+test=relock:+seed=4
-top_monitors:+test=monitors:+seed=8" ;;
+top_monitors:+test=monitors:+seed=8
+top_interrupts:+test=interrupts:+seed=9" ;;
   target3)
     runs="top_mod_switch:+test=mod_switch:+seed=5
 top_taps_step:+test=taps_step:+seed=6

@@ -57,6 +57,16 @@ constexpr uint32_t kIrqLos = 1u << 7;
 constexpr uint32_t kIrqDpRstDone = 1u << 12;
 constexpr uint32_t kIrqAll = 0x3fff;
 constexpr uint32_t kCauseSoftReset = 3;
+constexpr uint32_t kCauseTimeout = 4;
+constexpr uint32_t kCauseFrameLost = 5;
+constexpr uint32_t kCauseDiverge = 6;
+constexpr uint32_t kStateTr = 3;
+constexpr uint32_t kStateCma = 4;
+constexpr uint32_t kStateFoe = 5;
+constexpr uint32_t kSeqTo2 = 0x048;
+constexpr uint32_t kIrqAcqTimeout = 1u << 5;
+constexpr uint32_t kIrqFrameLost = 1u << 6;
+constexpr uint32_t kIrqScanDone = 1u << 11;
 constexpr uint32_t kCauseLos = 7;
 constexpr uint32_t kStateSettle = 1;
 
@@ -902,6 +912,7 @@ void acquisition(const Options &opt) {
     const int step = static_cast<int16_t>(t.read(reg::kScanStep) & 0xffff);
     REQUIRE(std::abs(best - cd) <= step, "scan estimate %d ps/nm for a true %d ps/nm, step %d", best, cd, step);
     REQUIRE(current == best, "MON_CD.CURRENT %d after the scan chose %d", current, best);
+    REQUIRE(t.read(reg::kIrqStatus) & kIrqScanDone, "IRQ_STATUS.SCAN_DONE not set after the scan");
   } else {
     REQUIRE(current == cd, "MON_CD.CURRENT %d after loading %d", current, cd);
   }
@@ -1029,11 +1040,75 @@ void monitors(const Options &opt) {
   REQUIRE(!(t.read(reg::kIrqStatus) & kIrqCmtDone), "CMT_DONE not cleared by a write of one");
 }
 
+// interrupts of a step time-out and of a loss of frame lock, each raised by a real event
+void interrupts(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  Traffic t(seed, traffic_config(seed, kQpsk, opt.num("esn0", 16.0)), 3 * (1 << 18) / kP + 40 * kFrameCycles);
+  Bench &b = *t.bench;
+  b.reset(8);
+  t.write_ok(reg::kIrqEnable, kIrqAll);
+
+  // CMA cannot converge in one time unit, so the step times out and restarts from TR
+  const uint32_t to2 = t.read(kSeqTo2);
+  t.write_ok(kSeqTo2, (to2 & 0xffff0000u) | 1);
+  t.write_ok(reg::kCtrl, reg::kCtrlIrqEn | reg::kCtrlAcqStart);
+  const uint64_t start = b.cycle();
+  while (!(t.read(reg::kIrqStatus) & kIrqAcqTimeout)) {
+    REQUIRE(b.cycle() - start < (1 << 18) / kP, "no ACQ_TIMEOUT with CMA_TO = 1");
+    t.run(64);
+  }
+  const uint32_t timeout_info = t.read(reg::kSeqInfo);
+  REQUIRE((timeout_info & 0xf) == kCauseTimeout && (timeout_info >> 4 & 0xf) == kStateCma &&
+              (timeout_info >> 8 & 0xf) == kStateTr,
+          "SEQ_INFO 0x%08x after a CMA time-out, expected cause 4 from CMA to TR", timeout_info);
+  b.run(2);
+  REQUIRE(b.top()->irq, "irq low with ACQ_TIMEOUT set and enabled");
+  t.write_ok(kSeqTo2, to2);
+  t.write_ok(reg::kIrqStatus, kIrqAcqTimeout | kIrqAcqRestart);
+  b.run(2);
+  REQUIRE(!(t.read(reg::kIrqStatus) & (kIrqAcqTimeout | kIrqAcqRestart)), "ACQ_TIMEOUT not cleared by a write of one");
+  info("CMA time-out raised ACQ_TIMEOUT and restarted from TR");
+
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition");
+  t.wait_frames(2, "frames after acquisition");
+
+  // without loss-of-signal detection an outage ends in a loss of frame lock
+  t.write_ok(reg::kLosCfg, 0);
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  b.run(4);
+  REQUIRE(!b.top()->irq, "irq high with IRQ_STATUS cleared");
+  t.account->pause();
+  b.set_adc_drop(100);
+  const uint64_t outage = b.cycle();
+  while (!(t.read(reg::kIrqStatus) & kIrqFrameLost)) {
+    REQUIRE(b.cycle() - outage < 16 * kFrameCycles, "no FRAME_LOST within 16 frames of an outage");
+    t.run(64);
+  }
+  b.set_adc_drop(0);
+  const uint32_t lost_info = t.read(reg::kSeqInfo);
+  const uint32_t irq = t.read(reg::kIrqStatus);
+  REQUIRE(!(irq & kIrqLos), "LOS raised with LOS_CFG = 0");
+  REQUIRE(b.top()->irq, "irq low with FRAME_LOST set and enabled");
+  info("FRAME_LOST %llu cycles into the outage, SEQ_INFO 0x%08x, IRQ_STATUS 0x%08x",
+       static_cast<unsigned long long>(b.cycle() - outage), lost_info, irq);
+  REQUIRE(((lost_info & 0xf) == kCauseFrameLost && (lost_info >> 8 & 0xf) == kStateFoe) ||
+              ((lost_info & 0xf) == kCauseDiverge && (lost_info >> 8 & 0xf) == kStateCma),
+          "SEQ_INFO 0x%08x after a loss of frame lock, expected cause 5 to FOE (or 6 to CMA)", lost_info);
+  t.write_ok(reg::kIrqStatus, irq);
+  b.run(2);
+  REQUIRE(!(t.read(reg::kIrqStatus) & kIrqFrameLost), "FRAME_LOST not cleared by a write of one");
+  t.write_ok(reg::kLosCfg, 256);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "relock after the loss of frame lock");
+  t.account->resume();
+  t.wait_frames(2, "frames after relock");
+}
+
 const std::map<std::string, std::function<void(const Options &)>> &tests() {
   static const std::map<std::string, std::function<void(const Options &)>> table = {
       {"reset_traffic", reset_traffic}, {"soft_reset", soft_reset},       {"mod_switch", modulation_switch},
       {"taps_step", taps_and_step},     {"cd_change", dispersion_change}, {"commit_corners", commit_corners},
       {"acquisition", acquisition},     {"relock", relock},               {"monitors", monitors},
+      {"interrupts", interrupts},
   };
   return table;
 }
