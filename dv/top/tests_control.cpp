@@ -86,8 +86,8 @@ std::string format(const char *fmt, ...) {
   return buf;
 }
 
-#define REQUIRE(cond, ...) \
-  do {                     \
+#define REQUIRE(cond, ...)                         \
+  do {                                             \
     if (!(cond)) throw Failure(format(__VA_ARGS__)); \
   } while (0)
 
@@ -275,8 +275,6 @@ void expect_on_time(const CommitResult &r, uint16_t frame, const char *what) {
           r.applied & 0xffff);
 }
 
-// ---------------------------------------------------------------------------------------------
-
 // rst_n in mid-traffic, ports idle in reset, an access at the first edge the port accepts
 void reset_traffic(const Options &opt) {
   const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
@@ -394,8 +392,6 @@ void reset_traffic(const Options &opt) {
   info("reset after frame %d, frames resume at %u, relock in %llu symbols", last_before,
        t.account->numbers[frames_before], static_cast<unsigned long long>((b.cycle() - start) * kP));
 }
-
-// ---------------------------------------------------------------------------------------------
 
 struct Expectation {
   uint32_t addr;
@@ -574,8 +570,6 @@ void soft_reset(const Options &opt) {
        late ? " (late)" : "");
 }
 
-// ---------------------------------------------------------------------------------------------
-
 struct ChangeRun {
   uint64_t seed;
   std::unique_ptr<Traffic> traffic;
@@ -719,8 +713,6 @@ void dispersion_change(const Options &opt) {
   finish_traffic(run, "dispersion change");
 }
 
-// ---------------------------------------------------------------------------------------------
-
 // commits at spread positions of the frame, late and refused commits, and one over an outage
 void commit_corners(const Options &opt) {
   const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
@@ -853,8 +845,6 @@ void commit_corners(const Options &opt) {
        static_cast<unsigned long long>(outage), applied & 0xffff,
        static_cast<unsigned long long>((b.cycle() - relock_start) * kP));
 }
-
-// ---------------------------------------------------------------------------------------------
 
 // acquisition from reset as software runs it, counted to the first LLR frame
 void acquisition(const Options &opt) {
