@@ -201,7 +201,8 @@ Control and reconfiguration tests
 ---------------------------------
 
 These tests run from ``dv/top/run_control.sh`` in three groups, each with its own make target
-(``make control`` for the resets, commits, relock and monitors, ``make target3`` and ``make target4``). They
+(``make control`` for the resets, commits, monitors and interrupts, ``make target3``, and
+``make target4`` for acquisition and relock). They
 share the symbol accounting of ``dv/top/accounting.cpp``. It matches each received frame to the
 transmitted frame that follows the previous one, so a lost or repeated frame fails at once. Within
 a frame it compares the hard decision (LLR sign) of every data symbol with the transmitted bits and

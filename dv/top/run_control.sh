@@ -13,7 +13,6 @@ case $group in
     runs="top_reset_traffic:+test=reset_traffic:+seed=1
 top_soft_reset:+test=soft_reset:+seed=2
 top_commit_corners:+test=commit_corners:+seed=3
-top_relock:+test=relock:+seed=4
 top_monitors:+test=monitors:+seed=8
 top_interrupts:+test=interrupts:+seed=9" ;;
   target3)
@@ -35,7 +34,8 @@ top_cd_change:+test=cd_change:+seed=7" ;;
       runs="${runs}top_acq_scan_cd$cd:+test=acquisition:+scan=1:+cd=$cd:+seed=$seed
 "
       seed=$((seed + 1))
-    done ;;
+    done
+    runs="${runs}top_relock:+test=relock:+seed=4" ;;
   *)
     echo "unknown group $group (control, target3, target4)"
     exit 2 ;;
