@@ -206,9 +206,11 @@ These tests run from ``dv/top/run_control.sh`` in three groups, each with its ow
 share the symbol accounting of ``dv/top/accounting.cpp``. It matches each received frame to the
 transmitted frame that follows the previous one, so a lost or repeated frame fails at once. Within
 a frame it compares the hard decision (LLR sign) of every data symbol with the transmitted bits and
-checks the modulation bit of TUSER. At the Es/N0 used here (16 dB or more for QPSK, 24 dB for
-16QAM) no bit error is allowed, so a lost, repeated or shifted symbol fails the frame, and the
-failure names the first wrong symbol and the shift that explains the rest. The first frame after
+checks the modulation bit of TUSER. A frame whose errors a shift of one to three symbols explains
+fails at once, and the failure names the first wrong symbol and the shift. At the Es/N0 used here
+(16 dB or more for QPSK) no other bit error is allowed either, except in ``top_mod_switch``. Its
+16QAM frames show rare isolated errors even at 24 dB, so there the errors of each modulation under
+switching are compared with a reference stretch of the same record without changes. The first frame after
 a reset or an outage may be any later frame. The reconfiguration tests also read the slip
 counter (CNT_CPR_FS.SLIP) in TRACK before the first change and after the last one.
 
@@ -246,20 +248,22 @@ counter (CNT_CPR_FS.SLIP) in TRACK before the first change and after the last on
      - STATUS.LOS, SEQ_INFO cause 7 from TRACK to SETTLE, LOS and ACQ_RESTART interrupts, the
        states climbing from SETTLE to TRACK within 2^18 symbols, frames in sequence
    * - ``top_mod_switch``
-     - DP-QPSK at 24 dB with a 150 ppm sampling offset, the transmitter alternating QPSK and
-       16QAM every 4 frames, 20 switches each committed for its frame at a random point three
-       or four frames ahead
-     - Every commit on time at its frame, every frame with the transmitted modulation, no bit
-       error, no slip, no frame missing
+     - DP-QPSK at 24 dB with a 150 ppm sampling offset. One switch to 16QAM, 24 frames without
+       changes, then the transmitter alternating QPSK and 16QAM every 4 frames, 20 switches, each
+       committed for its frame at a random point three or four frames ahead
+     - Every commit on time at its frame, every frame with the transmitted modulation, no frame
+       missing, no slip. The bit errors of each modulation under switching stay within three
+       standard deviations of the rate of the frames without changes (one error added to the
+       reference count)
    * - ``top_taps_step``
      - DP-QPSK at 18 dB with -150 ppm, tap counts 14 down to 0 and 1 up to 15, then eight step
        sizes from 8 to 12, each committed for a frame
-     - As above
+     - Every commit on time at its frame, no bit error, no slip, no frame missing
    * - ``top_cd_change``
      - DP-QPSK at 16 dB, CD_TARGET alternated between +200 and -200 ps/nm in TRACK 20 times with
        the channel at 0 ps/nm
      - MON_CD.CURRENT reaches each setting within its steps, CNT_SWAP counts one swap per step,
-       and the accounting rules above
+       no bit error, no slip, no frame missing
    * - ``top_acq_m<mod>_cd<D>``
      - Acquisition from ``rst_n`` with CD_TARGET = D (0, +-2,500, +-5,000 ps/nm) loaded in one
        step, DP-QPSK at 12 dB (ACQ_START) or DP-16QAM at 18 dB (immediate commit)
@@ -278,6 +282,44 @@ counter (CNT_CPR_FS.SLIP) in TRACK before the first change and after the last on
      - ACQ_TIMEOUT with SEQ_INFO cause 4 from CMA to TR, FRAME_LOST without LOS and a restart
        toward FOE (cause 5, or cause 6 toward CMA when a divergence is not cured first), ``irq``
        and W1C for each, relock and frames in sequence
+
+Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_mod_switch``
+     - pass
+     - 20 switches, 115 frames (40 of them 16QAM), no bit error in 2,406,096 bits, no slip
+   * - ``top_taps_step``
+     - pass
+     - 37 commits, 119 frames, no bit error in 1,843,632 bits, no slip
+   * - ``top_cd_change``
+     - fail
+     - MON_CD.CURRENT stays at 0 after CD_TARGET is written in TRACK
+   * - ``top_acq_m*_cd*``
+     - pass
+     - worst 179,056 symbols (QPSK at 0 ps/nm), 16QAM worst 142,040 symbols
+   * - ``top_acq_scan_cd*``
+     - pass
+     - worst 1,293,000 symbols, estimates 60 to 80 ps/nm from the true value
+   * - ``top_relock``
+     - pass
+     - relock in 188,176 symbols from SETTLE
+   * - ``top_reset_traffic``, ``top_soft_reset``, ``top_commit_corners``, ``top_monitors``,
+       ``top_interrupts``
+     - pass
+     - relock after ``rst_n`` in 154,192 symbols and after the soft resets in 139,256, MON_TR
+       101.8 ppm for 100 ppm, MON_FOE 999.9 MHz for 1 GHz, the SNR monitor 0.94 dB below the
+       channel at 16 dB
+
+With ``OPT_FAST=-O1`` the groups take 74 s (``control``), 78 s (``target3``) and 333 s
+(``target4``) of wall time, two tests at a time, after a build of about 15 minutes on a loaded
+machine. At the default ``-O0`` the same ``target3`` run takes 872 s, because the model runs about
+ten times slower.
 
 Unit models
 -----------

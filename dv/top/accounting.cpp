@@ -57,8 +57,9 @@ int SymbolAccount::search(const RxFrame &rx) const {
 }
 
 // where the hard decisions first part from the transmitter, and whether a shift explains the rest
-std::string SymbolAccount::describe(const RxFrame &rx, const Frame &tx) const {
+std::string SymbolAccount::describe(const RxFrame &rx, const Frame &tx, int *shift_found) const {
   char buf[256];
+  if (shift_found) *shift_found = 0;
   for (int pol = 0; pol < 2; ++pol) {
     const auto wrong = symbol_errors(rx, tx, pol, 0);
     if (wrong.empty()) continue;
@@ -79,6 +80,7 @@ std::string SymbolAccount::describe(const RxFrame &rx, const Frame &tx) const {
                   first);
     std::string text = buf;
     if (best_shift) text += ", the rest matches with a shift of " + std::to_string(best_shift) + " symbols";
+    if (shift_found) *shift_found = best_shift;
     return text;
   }
   return "no symbol errors";
@@ -132,10 +134,19 @@ void SymbolAccount::frame(const RxFrame &rx) {
     return;
   }
   const uint64_t errors = count_bit_errors(rx, tx);
-  if (!after_gap && errors > static_cast<uint64_t>(max_frame_errors)) {
-    std::snprintf(buf, sizeof buf, "frame %u (%s): %llu bit errors, %s", tx.number, tx.mod ? "16QAM" : "QPSK",
-                  static_cast<unsigned long long>(errors), describe(rx, tx).c_str());
-    fail(buf);
+  if (!after_gap && errors) {
+    int shift = 0;
+    const std::string where = describe(rx, tx, &shift);
+    if (shift || errors > static_cast<uint64_t>(max_frame_errors)) {
+      std::snprintf(buf, sizeof buf, "frame %u (%s): %llu bit errors, %s", tx.number, tx.mod ? "16QAM" : "QPSK",
+                    static_cast<unsigned long long>(errors), where.c_str());
+      fail(buf);
+    }
+  }
+  const int window = window_of && !after_gap ? window_of(tx.number) : -1;
+  if (window >= 0) {
+    window_bits[window][tx.mod] += rx.llr[0].size() + rx.llr[1].size();
+    window_errors[window][tx.mod] += errors;
   }
   last_index_ = index;
   numbers.push_back(tx.number);

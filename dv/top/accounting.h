@@ -1,5 +1,6 @@
 #pragma once
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -27,8 +28,14 @@ class SymbolAccount {
   }
   uint64_t dropped() const { return dropped_; }
 
-  // bit errors tolerated in one frame before it counts as a failure
+  // bit errors tolerated in one frame before it counts as a failure; a frame whose errors a
+  // symbol shift explains fails whatever this limit
   int max_frame_errors = 0;
+
+  // sorts frames by number into a reference window (0) and a window with changes (1), or neither (-1)
+  std::function<int(uint16_t)> window_of;
+  uint64_t window_bits[2][2] = {{0, 0}, {0, 0}};    // [window][modulation]
+  uint64_t window_errors[2][2] = {{0, 0}, {0, 0}};  // [window][modulation]
 
   bool failed() const { return !error_.empty(); }
   const std::string &error() const { return error_; }
@@ -44,7 +51,7 @@ class SymbolAccount {
  private:
   void fail(const std::string &what);
   int search(const RxFrame &rx) const;
-  std::string describe(const RxFrame &rx, const Frame &tx) const;
+  std::string describe(const RxFrame &rx, const Frame &tx, int *shift = nullptr) const;
 
   const std::vector<Frame> &tx_;
   int last_index_ = -1;

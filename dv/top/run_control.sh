@@ -50,8 +50,11 @@ run() {
   local name=$1
   shift
   local begin=$SECONDS
-  timeout "${TEST_TIMEOUT:-7200}" "$build/obj/sbr_tb" +verilator+rand+reset+2 "$@" +name="$name" \
-    >"$build/$name.log" 2>&1
+  # the random initial state follows the test seed, so that a failure can be repeated
+  local seed
+  seed=$(printf '%s\n' "$@" | sed -n 's/^+seed=//p')
+  timeout "${TEST_TIMEOUT:-7200}" "$build/obj/sbr_tb" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" "$@" \
+    +name="$name" >"$build/$name.log" 2>&1
   line=$(grep -E "^(PASS|FAIL) $name( |$)" "$build/$name.log" | tail -1)
   echo "${line:-FAIL $name (no result, see $build/$name.log)} [$((SECONDS - begin)) s]" | tee -a "$results"
 }

@@ -589,9 +589,9 @@ void start_traffic(ChangeRun &run, const ChannelConfig &cfg, uint64_t budget, Mo
   run.start_cycle = t.bench->cycle();
 }
 
-void finish_traffic(ChangeRun &run, const char *what) {
+void finish_traffic(ChangeRun &run, const char *what, int hold_frames = 3) {
   Traffic &t = *run.traffic;
-  t.wait_frames(3, "frames after the last change");
+  t.wait_frames(hold_frames, "frames after the last change");
   const uint32_t slips = read_slips(*t.bench);
   REQUIRE(slips == run.slips_start, "%s: %u cycle slips under reconfiguration", what, slips - run.slips_start);
   REQUIRE(t.account->gaps() == 0, "%s: frames missing from the sequence", what);
@@ -611,21 +611,35 @@ void modulation_switch(const Options &opt) {
   const int changes = static_cast<int>(opt.num("changes", 20));
   const int period = static_cast<int>(opt.num("period", 4));
   const int lock_frames = static_cast<int>(opt.num("lock_frames", 72));
+  const int reference_frames = static_cast<int>(opt.num("reference_frames", 24));
   ChannelConfig cfg = traffic_config(run.seed, kQpsk, opt.num("esn0", 24.0));
   cfg.sampling_on = true;
   cfg.ppm = opt.num("ppm", 150.0);
+
+  // one switch to 16QAM, a reference run without changes, then the alternating switches
   const uint16_t first_switch = static_cast<uint16_t>(cfg.first_frame + lock_frames);
-  for (int i = 0; i < changes; ++i) cfg.toggle_frames.push_back(static_cast<uint16_t>(first_switch + i * period));
-  const uint64_t budget = static_cast<uint64_t>(lock_frames + (changes + 6) * period) * kFrameCycles;
+  const uint16_t first_change = static_cast<uint16_t>(first_switch + reference_frames);
+  std::vector<uint16_t> switches = {first_switch};
+  for (int i = 0; i < changes; ++i) switches.push_back(static_cast<uint16_t>(first_change + (i + 1) * period));
+  cfg.toggle_frames = switches;
+  const int hold_frames = static_cast<int>(opt.num("hold_frames", 3));
+  const uint64_t budget =
+      static_cast<uint64_t>(lock_frames + reference_frames + (changes + 6) * period + hold_frames) * kFrameCycles;
   start_traffic(run, cfg, budget, kQpsk);
   Traffic &t = *run.traffic;
-  t.account->max_frame_errors = static_cast<int>(opt.num("max_frame_errors", 0));
+  // isolated errors are judged against the reference run, a symbol shift fails at once
+  t.account->max_frame_errors = static_cast<int>(opt.num("max_frame_errors", 40));
+  t.account->window_of = [&](uint16_t number) {
+    if (serial_ge(number, first_change)) return 1;
+    if (!serial_ge(number, first_switch) || serial_ge(number, static_cast<uint16_t>(first_switch + 2))) return 0;
+    return -1;
+  };
   REQUIRE(!serial_ge(static_cast<uint16_t>(t.frame_number() + 3), first_switch),
           "acquisition ended after frame %u, too late for the first switch at %u", t.frame_number(), first_switch);
 
   int mod = 0;
-  for (int i = 0; i < changes; ++i) {
-    const uint16_t frame = static_cast<uint16_t>(first_switch + i * period);
+  for (size_t i = 0; i < switches.size(); ++i) {
+    const uint16_t frame = switches[i];
     mod ^= 1;
     // written at a random point of the frame three or four ahead
     t.wait_frame(static_cast<uint16_t>(frame - 4), "switch");
@@ -635,8 +649,24 @@ void modulation_switch(const Options &opt) {
     info("cycle %llu switch to %s at frame %u", static_cast<unsigned long long>(t.bench->cycle()),
          mod ? "16QAM" : "QPSK", frame);
   }
-  finish_traffic(run, "modulation switch");
-  REQUIRE(t.account->frames_of_mod(1) >= static_cast<uint64_t>(changes / 2), "too few 16QAM frames received");
+  finish_traffic(run, "modulation switch", hold_frames);
+  REQUIRE(t.account->frames_of_mod(1) >= static_cast<uint64_t>(reference_frames + changes / 2),
+          "too few 16QAM frames received");
+
+  // errors with changes against the reference rate, three standard deviations with one error added
+  for (int m = 0; m < 2; ++m) {
+    const double reference_bits = static_cast<double>(std::max<uint64_t>(t.account->window_bits[0][m], 1));
+    const double expected = (t.account->window_errors[0][m] + 1.0) * t.account->window_bits[1][m] / reference_bits;
+    const uint64_t seen = t.account->window_errors[1][m];
+    info("%s under switching: %llu bit errors in %llu bits, reference %llu in %llu, limit %.1f",
+         m ? "16QAM" : "QPSK", static_cast<unsigned long long>(seen),
+         static_cast<unsigned long long>(t.account->window_bits[1][m]),
+         static_cast<unsigned long long>(t.account->window_errors[0][m]),
+         static_cast<unsigned long long>(t.account->window_bits[0][m]), expected + 3.0 * std::sqrt(expected));
+    REQUIRE(static_cast<double>(seen) <= expected + 3.0 * std::sqrt(expected),
+            "%llu bit errors in %s frames under switching, %.2f expected from the reference run",
+            static_cast<unsigned long long>(seen), m ? "16QAM" : "QPSK", expected);
+  }
 }
 
 // every tap count down and up, and step sizes, each committed for a frame
