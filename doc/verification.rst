@@ -266,7 +266,8 @@ counter (CNT_CPR_FS.SLIP) in TRACK before the first change and after the last on
        no bit error, no slip, no frame missing
    * - ``top_acq_m<mod>_cd<D>``
      - Acquisition from ``rst_n`` with CD_TARGET = D (0, +-2,500, +-5,000 ps/nm) loaded in one
-       step, DP-QPSK at 12 dB (ACQ_START) or DP-16QAM at 18 dB (immediate commit)
+       step (CD_STEP.STEP_MAX = 0), DP-QPSK at 12 dB (ACQ_START) or DP-16QAM at 18 dB
+       (immediate commit)
      - First frame start within 2^18 symbols of the starting write, MON_CD.CURRENT = D
    * - ``top_acq_scan_cd<D>``
      - Blind scan (CTRL.SCAN_EN) over the reset range at D = -3,700, 1,200 and 4,900 ps/nm
@@ -293,7 +294,9 @@ Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
      - Figures
    * - ``top_mod_switch``
      - pass
-     - 20 switches, 115 frames (40 of them 16QAM), no bit error in 2,406,096 bits, no slip
+     - 21 switches, 143 frames (67 of them 16QAM), no slip. Under switching no QPSK error in
+       624,960 bits and one 16QAM error in 1,343,664 bits, against one in 687,456 bits of the
+       16QAM reference
    * - ``top_taps_step``
      - pass
      - 37 commits, 119 frames, no bit error in 1,843,632 bits, no slip
@@ -316,10 +319,15 @@ Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
        101.8 ppm for 100 ppm, MON_FOE 999.9 MHz for 1 GHz, the SNR monitor 0.94 dB below the
        channel at 16 dB
 
-With ``OPT_FAST=-O1`` the groups take 74 s (``control``), 78 s (``target3``) and 333 s
+With the reset value of STEP_MAX (100 ps/nm) the load at +-5,000 ps/nm alone takes 50 steps,
+and neither DP-QPSK at +5,000 nor DP-16QAM at -5,000 ps/nm delivers a frame within 2^18 symbols
+(``+step_max=100``, run by hand). Software should therefore load the acquisition setting in one
+step.
+
+With ``OPT_FAST=-O1`` the groups take 126 s (``control``), 105 s (``target3``) and 312 s
 (``target4``) of wall time, two tests at a time, after a build of about 15 minutes on a loaded
-machine. At the default ``-O0`` the same ``target3`` run takes 872 s, because the model runs about
-ten times slower.
+machine. At the default ``-O0`` the model runs about ten times slower, and ``target3`` takes
+about 15 minutes.
 
 Unit models
 -----------
