@@ -202,17 +202,17 @@ Control and reconfiguration tests
 
 These tests run from ``dv/top/run_control.sh`` in three groups, each with its own make target
 (``make control`` for the resets, commits, monitors and interrupts, ``make target3``, and
-``make target4`` for acquisition and relock). They
-share the symbol accounting of ``dv/top/accounting.cpp``. It matches each received frame to the
-transmitted frame that follows the previous one, so a lost or repeated frame fails at once. Within
-a frame it compares the hard decision (LLR sign) of every data symbol with the transmitted bits and
-checks the modulation bit of TUSER. A frame whose errors a shift of one to three symbols explains
-fails at once, and the failure names the first wrong symbol and the shift. At the Es/N0 used here
-(16 dB or more for QPSK) no other bit error is allowed either, except in ``top_mod_switch``. Its
-16QAM frames show rare isolated errors even at 24 dB, so there the errors of each modulation under
-switching are compared with a reference stretch of the same record without changes. The first frame after
-a reset or an outage may be any later frame. The reconfiguration tests also read the slip
-counter (CNT_CPR_FS.SLIP) in TRACK before the first change and after the last one.
+``make target4`` for acquisition and relock). They share the symbol accounting of
+``dv/top/accounting.cpp``. It matches each received frame to the transmitted frame that follows the
+previous one, so a lost or repeated frame fails at once. Within a frame it compares the hard
+decision (LLR sign) of every data symbol with the transmitted bits and checks the modulation bit of
+TUSER. A frame whose errors a shift of one to three symbols explains fails at once, and the failure
+names the first wrong symbol and the shift. At the Es/N0 used here (16 dB or more for QPSK) no other
+bit error is allowed either, except in ``top_mod_switch``. Its 16QAM frames show rare isolated
+errors even at 24 dB, so there the errors of each modulation under switching are compared with a
+reference stretch of the same record without changes. The first frame after a reset or an outage may
+be any later frame. The reconfiguration tests also read the slip counter (CNT_CPR_FS.SLIP) in TRACK
+before the first change and after the last one.
 
 .. list-table::
    :header-rows: 1
