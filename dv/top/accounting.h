@@ -17,7 +17,7 @@ class SymbolAccount {
 
   void frame(const RxFrame &rx);
 
-  // the next frame may follow any earlier one (after a reset or a loss of lock)
+  // the next frame may be any later one (after a reset or a loss of lock)
   void allow_gap() { gap_allowed_ = true; }
 
   // frames that overlap an outage carry no transmitted data and are dropped unchecked
