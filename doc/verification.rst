@@ -180,8 +180,7 @@ Top-level tests
        difference the first unit-boundary bus, in stream order, whose valid contents differ is
        named
    * - ``top_registers``
-     - No traffic
-     - Reset value of every RW register and of CTRL, CMT_STATUS, CMT_APPLIED, ACTIVE, IRQ_STATUS,
+     - No traffic. Reset value of every RW register and of CTRL, CMT_STATUS, CMT_APPLIED, ACTIVE, IRQ_STATUS,
        SEQ_INFO and MON_SNR; random write and read back with reserved bits reading zero; writes
        with random WSTRB; SLVERR with zero data on ten unmapped addresses; SLVERR and no change on
        writes to read-only registers; address bits 1:0 ignored; a second commit while one is pending
@@ -206,6 +205,138 @@ Top-level tests
 Each AWGN test measures 16 frames (2^16 symbols per polarization, about 2.6 x 10^5 bits for QPSK),
 which puts the statistical error of the penalty near 0.02 dB. The requirement measures 2^20 symbols,
 which is the same test with ``+frames=256``.
+
+Control and reconfiguration tests
+---------------------------------
+
+These tests run from ``dv/top/run_control.sh`` in three groups, each with its own make target
+(``make control`` for the resets, commits, monitors and interrupts, ``make target3``, and
+``make target4`` for acquisition and relock). They share the symbol accounting of
+``dv/top/accounting.cpp``. It matches each received frame to the transmitted frame that follows the
+previous one, so a lost or repeated frame fails at once. Within a frame it compares the hard
+decision (LLR sign) of every data symbol with the transmitted bits and checks the modulation bit of
+TUSER. A frame whose errors a shift of one to three symbols explains fails at once, and the failure
+names the first wrong symbol and the shift. At the Es/N0 used here (16 dB or more for QPSK) no other
+bit error is allowed either, except in ``top_mod_switch``. Its 16QAM frames show rare isolated
+errors even at 24 dB, so there the errors of each modulation under switching are compared with a
+reference stretch of the same record without changes. The first frame after a reset or an outage may
+be any later frame. The reconfiguration tests also read the slip counter (CNT_CPR_FS.SLIP) in TRACK
+before the first change and after the last one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass criteria
+   * - ``top_reset_traffic``
+     - DP-QPSK at 16 dB in TRACK, settings changed and a commit pending, then ``rst_n`` low at a
+       random cycle with a write and a read in flight. A write and a read are presented from the
+       first cycle after ``rst_n`` rises
+     - No ready, response or LLR beat and ``irq`` low while ``rst_n`` is low. Both accesses
+       complete at the third edge after ``rst_n`` rises (edge 1 of the control unit) and not
+       earlier. Reset values of the control, commit, status, counter and monitor registers.
+       Re-acquisition and frames in sequence after the reset
+   * - ``top_soft_reset``
+     - Three soft resets in TRACK, the second one retriggered, with a commit pending and back to
+       back reads through each
+     - STATUS.DP_RST high in exactly the 16 cycles after the write cycle (extended by the
+       retrigger), unit status fields, unit counters and monitors at their reset values, no LLR
+       beat, a read and a write executing in the first cycle after each soft reset, DP_RST_DONE
+       and its W1C, SEQ_INFO cause 3, configuration and SHADOW kept, the pending commit applied
+       after relock, frames in sequence
+   * - ``top_commit_corners``
+     - Commits written at positions spread over the frame for the frame two ahead (on time) and
+       one ahead (late), a second commit while one is pending, an immediate commit under a grid,
+       and a commit whose frame passes during a 12-frame ADC outage
+     - On time or late as the frame at the send decides, LATE and CMT_LATE with ``irq`` and W1C,
+       SLVERR with COMMIT and CMT_STATUS unchanged, OVERDUE, FRAME.ESTIMATED and CMT_OVERDUE in
+       the outage, the overdue commit applied late after relock, no slip
+   * - ``top_relock``
+     - ADC valid low for LOS_CFG + 200 cycles or more in TRACK
+     - STATUS.LOS, SEQ_INFO cause 7 from TRACK to SETTLE, LOS and ACQ_RESTART interrupts, the
+       states climbing from SETTLE to TRACK within 2^18 symbols, frames in sequence
+   * - ``top_mod_switch``
+     - DP-QPSK at 24 dB with a 150 ppm sampling offset. One switch to 16QAM, 24 frames without
+       changes, then the transmitter alternating QPSK and 16QAM every 4 frames, 20 switches, each
+       committed for its frame at a random point three or four frames ahead
+     - Every commit on time at its frame, every frame with the transmitted modulation, no frame
+       missing, no slip. The bit errors of each modulation under switching stay within three
+       standard deviations of the rate of the frames without changes (one error added to the
+       reference count)
+   * - ``top_taps_step``
+     - DP-QPSK at 18 dB with -150 ppm, tap counts 14 down to 0 and 1 up to 15, then eight step
+       sizes from 8 to 12, each committed for a frame
+     - Every commit on time at its frame, no bit error, no slip, no frame missing
+   * - ``top_cd_change``
+     - DP-QPSK at 16 dB, CD_TARGET alternated between +200 and -200 ps/nm in TRACK 20 times with
+       the channel at 0 ps/nm
+     - MON_CD.CURRENT reaches each setting within its steps, CNT_SWAP counts one swap per step,
+       no bit error, no slip, no frame missing
+   * - ``top_acq_m<mod>_cd<D>``
+     - Acquisition from ``rst_n`` with CD_TARGET = D (0, +-2,500, +-5,000 ps/nm) loaded in one
+       step (CD_STEP.STEP_MAX = 0), DP-QPSK at 12 dB (ACQ_START) or DP-16QAM at 18 dB
+       (immediate commit)
+     - First frame start within 2^18 symbols of the starting write, MON_CD.CURRENT = D
+   * - ``top_acq_scan_cd<D>``
+     - Blind scan (CTRL.SCAN_EN) over the reset range at D = -3,700, 1,200 and 4,900 ps/nm
+     - First frame start within 2^21 symbols, MON_CD.SCAN_BEST within one SCAN_STEP of D,
+       IRQ_STATUS.SCAN_DONE set
+   * - ``top_monitors``
+     - DP-QPSK at 16 dB with 1 GHz offset, 100 ppm and 1,000 ps/nm
+     - ACQ_LOCKED and CMT_DONE with W1C, MON_SNR within 0.5 dB of the value computed from
+       MON_NVAR, MON_CD equal to CD_TARGET, MON_TR within 25 ppm, MON_FOE within 1 % plus 1 MHz.
+       The SNR against the channel is logged, because no tolerance is specified for it
+   * - ``top_interrupts``
+     - CMA_TO = 1 during acquisition, then an ADC outage in TRACK with LOS_CFG = 0
+     - ACQ_TIMEOUT with SEQ_INFO cause 4 from CMA to TR, FRAME_LOST without LOS and a restart
+       toward FOE (cause 5, or cause 6 toward CMA when a divergence is not cured first), ``irq``
+       and W1C for each, relock and frames in sequence
+
+Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_mod_switch``
+     - pass
+     - 21 switches, 143 frames (67 of them 16QAM), no slip. Under switching no QPSK error in
+       624,960 bits and one 16QAM error in 1,343,664 bits, against one in 687,456 bits of the
+       16QAM reference
+   * - ``top_taps_step``
+     - pass
+     - 37 commits, 119 frames, no bit error in 1,843,632 bits, no slip
+   * - ``top_cd_change``
+     - fail
+     - MON_CD.CURRENT stays at 0 after CD_TARGET is written in TRACK
+   * - ``top_acq_m*_cd*``
+     - pass
+     - worst 179,056 symbols (QPSK at 0 ps/nm), 16QAM worst 142,040 symbols
+   * - ``top_acq_scan_cd*``
+     - pass
+     - worst 1,293,000 symbols, estimates 60 to 80 ps/nm from the true value
+   * - ``top_relock``
+     - pass
+     - relock in 188,176 symbols from SETTLE
+   * - ``top_reset_traffic``, ``top_soft_reset``, ``top_commit_corners``, ``top_monitors``,
+       ``top_interrupts``
+     - pass
+     - relock after ``rst_n`` in 154,192 symbols and after the soft resets in 139,256, MON_TR
+       101.8 ppm for 100 ppm, MON_FOE 999.9 MHz for 1 GHz, the SNR monitor 0.94 dB below the
+       channel at 16 dB
+
+With the reset value of STEP_MAX (100 ps/nm) the load at +-5,000 ps/nm alone takes 50 steps,
+and neither DP-QPSK at +5,000 nor DP-16QAM at -5,000 ps/nm delivers a frame within 2^18 symbols
+(``+step_max=100``, run by hand). Software should therefore load the acquisition setting in one
+step.
+
+With ``OPT_FAST=-O1`` the groups take 126 s (``control``), 105 s (``target3``) and 312 s
+(``target4``) of wall time, two tests at a time, after a build of about 15 minutes on a loaded
+machine. At the default ``-O0`` the model runs about ten times slower, and ``target3`` takes
+about 15 minutes.
 
 Reference model
 ---------------
@@ -421,8 +552,8 @@ Not yet done
 
 The following are missing: the model of the control unit and a comparison of the blind scan
 of the coefficient generator with the design; the impairment
-test of target 2; the reconfiguration tests of target 3 (bank swap, modulation switch, tap count
-and step size under traffic); the blind-scan acquisition; ``adc_valid`` drops, soft reset and
-``rst_n`` in mid-traffic with an access in the first cycle after each reset; W1C and interrupt
-tests; and the ``P`` = 64 runs of targets 2 and 4. The top-level run takes longer than its budget
-of four minutes at ``P`` = 8 (see Run time).
+test of target 2; a dispersion change under traffic (no register action starts it in TRACK) and a
+channel whose dispersion follows it over the full range; random ``adc_valid`` drops; the
+interrupts DIVERGE, SING, SLIP and POL_SKEW raised by real events at the top level; and the
+``P`` = 64 runs of targets 2, 3 and 4. The top-level run takes longer than its budget of four
+minutes at ``P`` = 8 (see Run time).
