@@ -3,7 +3,7 @@ ELAB_BUILDS := metro_p8 campus_p8
 BUILD_DIR ?= build
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab elab-full mutants mutant-proofs synth pnr clean
+.PHONY: all lint test elab elab-full mutants mutant-proofs synth pnr clean target1 target2
 
 all: lint test elab
 
@@ -25,6 +25,12 @@ mutants:
 mutant-proofs:
 	tail -n +2 dv/mutants/equivalent.tsv | cut -f2 | sed 's/ (.*//' | \
 	  while read -r proof; do bash $$proof || exit 1; done
+
+target1:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) python3 dv/float/targets.py target1
+
+target2:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) python3 dv/float/targets.py target2
 
 synth:
 	SBR_SYN_DIR=$(BUILD_DIR)/syn bash syn/synth.sh metro_p64 campus_p64

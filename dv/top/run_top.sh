@@ -35,10 +35,12 @@ verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique 
   -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O0} OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -CFLAGS "-std=c++17 -DSBR_P=$P -DSBR_VARIANT=$variant_num -I$root/dv/top" \
   dv/top/tb_top.cpp dv/top/bench.cpp dv/top/llr_sink.cpp dv/top/ber.cpp dv/top/model_check.cpp \
-  dv/top/model/*.cpp $channel_src \
+  dv/top/tests_accuracy.cpp dv/top/model/*.cpp $channel_src \
   >"$build/build.log" 2>&1
 harness_ok=$?
 wait
+# long runs (make target1, target2) build here and run their own tests
+[ "${1:-}" = --build-only ] && exit $harness_ok
 
 for c in $checks; do
   name=${c#check_}
@@ -53,6 +55,9 @@ done
 tests="smoke registers model_fe model_cdc model_cdg model_tr model_eq model_foe model_cpr model_fs model_eqa model_dmap awgn_qpsk awgn_16qam"
 if [ $harness_ok -ne 0 ]; then
   for t in $tests; do echo "FAIL top_$t (harness build, see $build/build.log)"; done
+  grep -v '^#' dv/top/tests_accuracy.txt | while read -r t _; do
+    [ -n "$t" ] && echo "FAIL $t (harness build, see $build/build.log)"
+  done
   exit 1
 fi
 
@@ -109,5 +114,20 @@ for unit in $units; do
 done
 for t in top_registers top_awgn_qpsk top_awgn_16qam; do
   line=$(result $t)
+  echo "${line:-FAIL $t (no result, see $build/$t.log)}"
+done
+
+# impairment and corner tests from their list, at most TOP_JOBS at once
+accuracy_tests=""
+while read -r name options; do
+  case $name in '' | '#'*) continue ;; esac
+  accuracy_tests="$accuracy_tests $name"
+  while [ "$(jobs -rp | wc -l)" -ge "${TOP_JOBS:-4}" ]; do wait -n; done
+  # shellcheck disable=SC2086
+  run "$name" +esn0=12 $options &
+done <dv/top/tests_accuracy.txt
+wait
+for t in $accuracy_tests; do
+  line=$(result "$t")
   echo "${line:-FAIL $t (no result, see $build/$t.log)}"
 done

@@ -12,6 +12,7 @@
 #include "model_check.h"
 #include "probe.h"
 #include "regs.h"
+#include "tests_accuracy.h"
 #include "verilated.h"
 
 #ifndef SBR_P
@@ -483,6 +484,7 @@ int main(int argc, char **argv) {
   const std::string test = args.get("test", "smoke");
   const std::string name = args.get("name", test);
   if (test == "model") return model_units(args, name);
+  if (is_accuracy_test(test)) return run_accuracy_test(test, name, argc, argv);
   if (test == "wires") {
     auto context = make_context();
     Bench b(context.get(), kP, 1);

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <cstdio>
 #include <stdexcept>
 
 namespace sbr {
@@ -235,6 +236,14 @@ void add_awgn(TwoPol &s, double esn0_db, Prng &rng) {
   }
 }
 
+void apply_link(TwoPol &s, bool swap, bool conj, int quadrant) {
+  static const cplx turns[4] = {cplx(1.0, 0.0), cplx(0.0, 1.0), cplx(-1.0, 0.0), cplx(0.0, -1.0)};
+  const cplx rot = turns[quadrant & 3];
+  if (swap) std::swap(s.x, s.y);
+  for (auto *pol : {&s.x, &s.y})
+    for (auto &v : *pol) v = (conj ? std::conj(v) : v) * rot;
+}
+
 double lane_rms(const TwoPol &s) {
   double sum = 0.0;
   for (size_t n = 0; n < s.x.size(); ++n) sum += std::norm(s.x[n]) + std::norm(s.y[n]);
@@ -297,6 +306,8 @@ ChannelOutput Channel::run(size_t num_symbols) {
 
   const auto taps = rrc_taps(cfg_.rolloff, cfg_.rrc_span);
   TwoPol sig = shape_pulses(out.tx_symbols, taps);
+  if (cfg_.link_swap || cfg_.link_conj || (cfg_.link_quadrant & 3))
+    apply_link(sig, cfg_.link_swap, cfg_.link_conj, cfg_.link_quadrant);
 
   Jones dgd_axes = random_unitary(axes_rng);
   Jones start = cfg_.unitary_on ? random_unitary(axes_rng) : identity_jones();
@@ -330,6 +341,37 @@ ChannelOutput Channel::run(size_t num_symbols) {
   out.gain = cfg_.rms_codes / std::sqrt(power);
   out.clipped = quantize(sig, out.gain, out.lanes);
   return out;
+}
+
+bool write_record(const std::string &prefix, const ChannelConfig &cfg, const ChannelOutput &out) {
+  FILE *f = std::fopen((prefix + ".adc").c_str(), "wb");
+  if (!f) return false;
+  for (size_t i = 0; i < out.lanes[0].size(); ++i)
+    for (int lane = 0; lane < 4; ++lane) std::fputc(static_cast<uint8_t>(out.lanes[lane][i]), f);
+  std::fclose(f);
+
+  f = std::fopen((prefix + ".frames").c_str(), "wb");
+  if (!f) return false;
+  for (const auto &fr : out.frames) {
+    const uint8_t head[4] = {static_cast<uint8_t>(fr.number & 0xff), static_cast<uint8_t>(fr.number >> 8),
+                             static_cast<uint8_t>(fr.mod), 0};
+    std::fwrite(head, 1, 4, f);
+    for (int pol = 0; pol < 2; ++pol) {
+      std::string bits(static_cast<size_t>(kDataLen) * 4, '\0');
+      for (size_t i = 0; i < fr.data_bits[pol].size(); ++i) bits[i] = static_cast<char>(fr.data_bits[pol][i]);
+      std::fwrite(bits.data(), 1, bits.size(), f);
+    }
+  }
+  std::fclose(f);
+
+  f = std::fopen((prefix + ".txt").c_str(), "w");
+  if (!f) return false;
+  std::fprintf(f, "samples=%zu\nframes=%zu\nstart_position=%d\nfirst_frame=%u\nmod=%d\nesn0=%g\ncd=%g\n",
+               out.lanes[0].size(), out.frames.size(), out.start_position, cfg.first_frame, cfg.mod,
+               cfg.awgn_on ? cfg.esn0_db : 100.0, cfg.cd_on ? cfg.cd_ps_nm : 0.0);
+  std::fprintf(f, "gain=%.9g\nclipped=%llu\n", out.gain, static_cast<unsigned long long>(out.clipped));
+  std::fclose(f);
+  return true;
 }
 
 const Frame *Channel::find_frame(const ChannelOutput &out, uint16_t number) const {

@@ -48,6 +48,11 @@ struct ChannelConfig {
   bool awgn_on = false;
   double esn0_db = 100.0;
 
+  // link ambiguity at the transmitter output: polarization swap, then conjugation, then j^quadrant
+  bool link_swap = false;
+  bool link_conj = false;
+  int link_quadrant = 0;
+
   // adc
   double rms_codes = 32.0;  // rms of each lane before rounding
 };
@@ -68,6 +73,7 @@ std::vector<cplx> resample(const std::vector<cplx> &in, double step, double firs
 void apply_sop(TwoPol &s, double rad_s, const Jones &start);
 void apply_carrier(TwoPol &s, double freq_hz, double linewidth_hz, Prng &rng);
 void add_awgn(TwoPol &s, double esn0_db, Prng &rng);
+void apply_link(TwoPol &s, bool swap, bool conj, int quadrant);
 // returns clipped sample count; lanes XI, XQ, YI, YQ
 uint64_t quantize(const TwoPol &s, double gain, std::array<std::vector<int8_t>, 4> &lanes);
 double lane_rms(const TwoPol &s);
@@ -93,6 +99,8 @@ class Channel {
 };
 
 Modulation frame_modulation(const ChannelConfig &cfg, uint16_t number);
+// PREFIX.adc (int8 XI XQ YI YQ per sample), PREFIX.frames (fixed records) and PREFIX.txt
+bool write_record(const std::string &prefix, const ChannelConfig &cfg, const ChannelOutput &out);
 bool serial_ge(uint16_t a, uint16_t b);
 
 }  // namespace sbr
