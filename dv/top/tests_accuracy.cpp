@@ -37,7 +37,7 @@ constexpr uint32_t kStateFs = 7;
 constexpr uint32_t kStateCma = 4;
 constexpr int kCauseTimeout = 4;
 
-// frequency word of the offset unit in Hz, sampling offset from the timing integrator in ppm
+// monitor scaling
 double foe_hz(uint32_t mon) { return static_cast<double>(static_cast<int32_t>(mon)) * kSymbolRate / 16777216.0; }
 double tr_ppm(uint32_t mon) { return -static_cast<double>(static_cast<int32_t>(mon)) * 1e6 / 4294967296.0; }
 
@@ -107,7 +107,7 @@ ChannelConfig base_config(uint64_t seed, Modulation mod, double esn0_db) {
   return cfg;
 }
 
-// impairments from the command line; a missing option leaves that impairment off
+// impairments from the command line, each off unless given
 void apply_options(const Options &o, ChannelConfig &cfg, Link &link) {
   if (o.has("cd")) {
     cfg.cd_on = true;
@@ -196,7 +196,7 @@ Observed run_link(const Link &link, const Options &o, int argc, char **argv) {
     }
   }
   if (link.load_cd) {
-    // single step: no traffic is carried while the dispersion is loaded
+    // one step, because no traffic is carried yet
     const uint32_t target = static_cast<uint16_t>(static_cast<int16_t>(std::lround(link.channel.cd_ps_nm)));
     if (b.write(reg::kCdTarget, target) != reg::kRespOkay || b.write(reg::kCdStep, 256u << 16) != reg::kRespOkay) {
       seen.failure = "dispersion registers refused";
@@ -295,7 +295,7 @@ std::string check_monitors(const Link &link, const Observed &seen, const Options
   }
   if (cfg.freq_on) {
     const double coarse_limit = o.num("coarse_limit_mhz", 10.0) * 1e6;
-    const double track_limit = o.num("track_limit_mhz", 5.0) * 1e6;
+    const double track_limit = o.num("track_limit_mhz", 1.0) * 1e6;
     if (!seen.coarse_seen) return "FOE_DONE never seen";
     const double coarse = foe_hz(seen.coarse_foe);
     if (std::fabs(coarse - cfg.freq_hz) > coarse_limit) {
@@ -318,7 +318,7 @@ std::string check_monitors(const Link &link, const Observed &seen, const Options
   return "";
 }
 
-// link with impairments from the command line, BER and penalty against theory
+// one link with its impairments, BER and penalty against theory
 std::string link_test(const Options &o, int argc, char **argv) {
   const uint64_t seed = static_cast<uint64_t>(o.num("seed", 1));
   const Modulation mod = o.num("mod", 0) != 0 ? kQam16 : kQpsk;
@@ -342,7 +342,7 @@ std::string link_test(const Options &o, int argc, char **argv) {
     return buf;
   }
 
-  // ambiguity: frame sync must publish the transform that the link applied
+  // published ambiguity against the link transform
   if (o.has("swap") || o.has("conj") || o.has("quadrant")) {
     const int q = link.channel.link_quadrant & 3;
     if (!seen.grid_seen) return "no grid published";
@@ -359,7 +359,7 @@ std::string link_test(const Options &o, int argc, char **argv) {
   return "";
 }
 
-// an offset past the estimator's unambiguous range aliases by one symbol rate / 4 and never locks
+// offset past the unambiguous range of the coarse estimate
 std::string alias_test(const Options &o, int argc, char **argv) {
   const uint64_t seed = static_cast<uint64_t>(o.num("seed", 1));
   const double fs_to = o.num("fs_to", 16);
