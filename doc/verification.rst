@@ -390,6 +390,108 @@ Requirement targets
      - Symbol count from ACQ_START to the first LLR frame, ``top_awgn_*`` at 2^18
      - Known dispersion only
 
+Target results
+--------------
+
+``make target1`` runs the five points of each modulation (the Es/N0 of theoretical BER 1e-2 and
++-0.25 and +-0.5 dB around it) over 256 frames each, 2^20 symbols per polarization, with
+``+test=link`` writing its channel record, on which ``rx_float.py`` then runs. The float receiver
+counts the frames from 2^16 symbols after the start of its decision-directed stage to the end of
+the same record (about 280 frames). The Es/N0 at BER 1e-2 is interpolated in log BER between the
+two points around it, and where a curve does not cross 1e-2 inside the points the mean point
+penalty is used instead. ``JOBS`` (2) points run at once. ``make target2`` runs DP-16QAM at the
+same five points with all target 2 impairments on the RTL and compares with the float receiver
+on the AWGN-only records of the same seeds.
+
+Target 1 (``make target1``, seeds 3 and 4):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - RTL BER
+     - Float BER
+     - RTL against theory
+     - RTL against float
+   * - 6.833 dB (QPSK)
+     - 1.616e-2
+     - 1.549e-2
+     - 0.223 dB
+     - 0.068 dB
+   * - 7.083 dB
+     - 1.372e-2
+     - 1.310e-2
+     - 0.214 dB
+     - 0.071 dB
+   * - 7.333 dB
+     - 1.155e-2
+     - 1.104e-2
+     - 0.206 dB
+     - 0.065 dB
+   * - 7.583 dB
+     - 9.625e-3
+     - 9.243e-3
+     - 0.196 dB
+     - 0.056 dB
+   * - 7.833 dB
+     - 7.957e-3
+     - 7.624e-3
+     - 0.189 dB
+     - 0.056 dB
+   * - 13.403 dB (16QAM)
+     - 1.873e-2
+     - 1.554e-2
+     - 0.566 dB
+     - 0.341 dB
+   * - 13.653 dB
+     - 1.611e-2
+     - 1.330e-2
+     - 0.538 dB
+     - 0.332 dB
+   * - 13.903 dB
+     - 1.377e-2
+     - 1.128e-2
+     - 0.515 dB
+     - 0.327 dB
+   * - 14.153 dB
+     - 1.180e-2
+     - 9.516e-3
+     - 0.509 dB
+     - 0.334 dB
+   * - 14.403 dB
+     - 1.004e-2
+     - 7.968e-3
+     - 0.506 dB
+     - 0.341 dB
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - RTL at BER 1e-2
+     - Float at BER 1e-2
+     - Against theory (0.2 dB)
+     - Against float (0.1 dB)
+     - Result
+   * - DP-QPSK
+     - 7.531 dB
+     - 7.472 dB
+     - 0.197 dB
+     - 0.058 dB
+     - Pass
+   * - DP-16QAM
+     - 14.429 dB (mean point penalty)
+     - 14.080 dB
+     - 0.527 dB
+     - 0.349 dB
+     - Fail
+
+The ten points took 21.5 minutes with two at once on the shared machine (load average about 30 on
+eight cores). One 2^20-symbol RTL run took 122 to 145 s at ``OPT_FAST=-O1`` and one float run
+about 2 minutes. Every QPSK run counted two cycle slips (CNT_CPR_FS.SLIP), the 16QAM run at
+13.403 dB three and the other 16QAM runs none, and the BER includes them. The first frame arrived
+after 144,152 to 190,504 symbols.
+
 Impairment results
 ------------------
 

@@ -27,6 +27,7 @@ OFFSETS = (-0.5, -0.25, 0.0, 0.25, 0.5)
 SEEDS = {0: 3, 1: 4}
 COMBINED = ("+cd=5000", "+linewidth=200e3", "+freq=2e9", "+ppm=200", "+sop=50e3")
 NAMES = {0: "DP-QPSK", 1: "DP-16QAM"}
+TAGS = {0: "qpsk", 1: "16qam"}
 
 
 def build_dir():
@@ -146,14 +147,14 @@ def target1(args, top):
         xr, how_r = crossing(mod, [r[1] for r in rows], [r[2].get("ber") for r in rows])
         xf, how_f = crossing(mod, [r[1] for r in rows], [r[3].get("ber") for r in rows])
         if xr is None or xf is None:
-            print(f"  FAIL target1 {NAMES[mod]} (no RTL or float point measured)")
+            print(f"FAIL target1_{TAGS[mod]} (no RTL or float point measured)")
             ok = False
             continue
         pt, pf = xr - ref, xr - xf
         print(f"  at BER 1e-2: RTL {xr:.3f} dB ({how_r}), float {xf:.3f} dB ({how_f})")
         verdict = "PASS" if pt <= 0.2 and pf <= 0.1 else "FAIL"
         ok = ok and verdict == "PASS"
-        print(f"{verdict} target1_{NAMES[mod]} (penalty {pt:+.3f} dB against theory, limit 0.2 dB; "
+        print(f"{verdict} target1_{TAGS[mod]} (penalty {pt:+.3f} dB against theory, limit 0.2 dB; "
               f"{pf:+.3f} dB against the float receiver, limit 0.1 dB)")
     return 0 if ok else 1
 
