@@ -209,7 +209,7 @@ Top-level tests
    * - ``top_imp_freq_p2g``, ``top_imp_freq_m2g``
      - As above, +-2 GHz offset
      - As above, and MON_FOE within 10 MHz of the offset at the first STATUS.FOE_DONE (coarse) and
-       within 1 MHz after the last frame (tracked)
+       within 2 MHz after the last frame (tracked)
    * - ``top_imp_ppm_p200``, ``top_imp_ppm_m200``
      - As above, +-200 ppm sampling offset
      - As above, and MON_TR within 25 ppm of the offset
@@ -247,7 +247,9 @@ impairments together, and one impairment alone must stay inside that sum of 0.7 
 (5.0 x 10^5 bits) theory gives about 17 errors and the limit about 60, so the statistical error of a
 run (about 0.1 dB) does not decide the result. The dispersion is loaded in a single step because no
 traffic is carried while the sequencer is in CD. The coarse offset limit of 10 MHz is that of the
-offset unit test, and the 25 ppm timing limit is that of the timing unit test.
+offset unit test (50 MHz for 16QAM), the tracked limit of 2 MHz is the jitter that the offset unit
+document gives for a 200 kHz linewidth at the fastest stable tracking gain, and the 25 ppm timing
+limit is that of the timing unit test.
 
 An offset beyond one eighth of the symbol rate (3.84 GHz) aliases in the fourth-power estimate to
 the offset minus a quarter of the symbol rate. The residual of a quarter turn per symbol does not
@@ -393,9 +395,9 @@ Requirement targets
 Target results
 --------------
 
-``make target1`` runs the five points of each modulation (the Es/N0 of theoretical BER 1e-2 and
-+-0.25 and +-0.5 dB around it) over 256 frames each, 2^20 symbols per polarization, with
-``+test=link`` writing its channel record, on which ``rx_float.py`` then runs. The float receiver
+``make target1`` runs five points of each modulation, at the Es/N0 of theoretical BER 1e-2 and at
++-0.25 and +-0.5 dB around it, over 256 frames (2^20 symbols per polarization) each. Each point is
+one run of ``+test=link`` that writes its channel record, on which ``rx_float.py`` then runs. The float receiver
 counts the frames from 2^16 symbols after the start of its decision-directed stage to the end of
 the same record (about 280 frames). The Es/N0 at BER 1e-2 is interpolated in log BER between the
 two points around it, and where a curve does not cross 1e-2 inside the points the mean point
@@ -662,7 +664,10 @@ The generated C++ of the design at ``P`` = 8 is about 30 MB, so the build is com
 optimization (``OPT_FAST=-O0``), which takes about 2.5 minutes with two jobs on a quiet machine,
 against about 7 minutes at ``-O1``. The AWGN tests then run at a few hundred cycles per second and
 take 3 to 4 minutes each, in parallel with the other tests. ``OPT_FAST`` can be set in the
-environment for long runs.
+environment for long runs. At ``OPT_FAST=-O1`` the harness runs at about 2,000 cycles per second,
+which makes a 2^20-symbol run about two minutes, and the 33 tests of ``tests_accuracy.txt`` take
+13 to 68 s each on a loaded machine. ``make target1`` and ``make target2`` are not part of the
+test suite, and each takes about 20 minutes at two jobs.
 
 Not yet done
 ------------

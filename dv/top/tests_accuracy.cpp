@@ -294,8 +294,8 @@ std::string check_monitors(const Link &link, const Observed &seen, const Options
     }
   }
   if (cfg.freq_on) {
-    const double coarse_limit = o.num("coarse_limit_mhz", 10.0) * 1e6;
-    const double track_limit = o.num("track_limit_mhz", 1.0) * 1e6;
+    const double coarse_limit = o.num("coarse_limit_mhz", cfg.mod == kQpsk ? 10.0 : 50.0) * 1e6;
+    const double track_limit = o.num("track_limit_mhz", 2.0) * 1e6;
     if (!seen.coarse_seen) return "FOE_DONE never seen";
     const double coarse = foe_hz(seen.coarse_foe);
     if (std::fabs(coarse - cfg.freq_hz) > coarse_limit) {
