@@ -494,6 +494,49 @@ about 2 minutes. Every QPSK run counted two cycle slips (CNT_CPR_FS.SLIP), the 1
 13.403 dB three and the other 16QAM runs none, and the BER includes them. The first frame arrived
 after 144,152 to 190,504 symbols.
 
+Target 2 (``make target2``, seed 4, DP-16QAM with 5,000 ps/nm loaded, 200 kHz, 2 GHz, 200 ppm
+and 50 krad/s on the RTL, AWGN only on the float receiver):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - RTL BER
+     - Float BER, AWGN only
+     - RTL against theory
+     - RTL against float
+   * - 13.403 dB
+     - 2.150e-2
+     - 1.554e-2
+     - 0.835 dB
+     - 0.610 dB
+   * - 13.653 dB
+     - 1.941e-2
+     - 1.330e-2
+     - 0.884 dB
+     - 0.678 dB
+   * - 13.903 dB
+     - 1.680e-2
+     - 1.128e-2
+     - 0.864 dB
+     - 0.677 dB
+   * - 14.153 dB
+     - 1.458e-2
+     - 9.516e-3
+     - 0.863 dB
+     - 0.688 dB
+   * - 14.403 dB
+     - 1.188e-2
+     - 7.968e-3
+     - 0.771 dB
+     - 0.606 dB
+
+The RTL curve does not cross BER 1e-2 inside the points, so its mean point penalty puts it at
+14.746 dB, 0.666 dB above the float AWGN-only result of 14.080 dB against a limit of 0.5 dB, and
+target 2 is not met. Against the RTL's own AWGN curve of target 1 the impairments cost about
+0.3 dB. The five points took 11 minutes at two jobs, and the runs counted 4, 3, 3, 1 and 0 cycle
+slips from the lowest Es/N0 up.
+
 Impairment results
 ------------------
 
