@@ -708,8 +708,9 @@ optimization (``OPT_FAST=-O0``), which takes about 2.5 minutes with two jobs on 
 against about 7 minutes at ``-O1``. The AWGN tests then run at a few hundred cycles per second and
 take 3 to 4 minutes each, in parallel with the other tests. ``OPT_FAST`` can be set in the
 environment for long runs. At ``OPT_FAST=-O1`` the harness runs at about 2,000 cycles per second,
-which makes a 2^20-symbol run about two minutes, and the 33 tests of ``tests_accuracy.txt`` take
-13 to 68 s each on a loaded machine. ``make target1`` and ``make target2`` are not part of the
+which makes a 2^20-symbol run about two minutes. The 33 tests of ``tests_accuracy.txt`` use about
+11 s of processor time each (5.8 minutes in total) and took 5.3 minutes at ``TOP_JOBS=2`` on a
+loaded machine. ``make target1`` and ``make target2`` are not part of the
 test suite, and each takes about 20 minutes at two jobs.
 
 Not yet done
