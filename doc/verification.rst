@@ -258,6 +258,12 @@ the FS step times out and the sequencer restarts from CMA as the control unit sp
 from 2.5 GHz to 3.84 GHz are inside the estimator's unambiguous range and must lock
 (``top_foe_beyond_*``).
 
+Every run of ``+test=link`` also logs the decision-directed SNR and the gain of the carrier-phase
+output (``cpr_*``) over the first 2^17 symbols in TRACK, to tell a loss ahead of the demapper from
+one in it. In DP-16QAM at 13.90 dB (seed 4, 32 frames) that output was at 13.7 dB with a gain of
+492 where the demapper's fixed 16QAM threshold of 324 assumes 512, while the BER penalty over the
+same frames was 0.89 dB.
+
 The register map has no field for the ambiguity state, so ``top_ambiguity_*`` reads the grid fields
 from the frame-sync outputs. The link transform is applied ahead of every other impairment, and
 with the centre-spike start of the equalizer and no carrier offset the receiver adds no swap or

@@ -1,6 +1,7 @@
 #include "tests_accuracy.h"
 
 #include <cmath>
+#include <complex>
 #include <cstdio>
 #include <cstdlib>
 #include <map>
@@ -93,7 +94,35 @@ struct Observed {
   int grid_swap = -1, grid_conj = -1, grid_quad_x = -1, grid_quad_y = -1;
   uint32_t status = 0, fs_status = 0, seq_info = 0, irq_status = 0;
   uint32_t mon_foe = 0, mon_tr = 0, mon_cd = 0, cnt_cpr_fs = 0;
+  double cpr_snr_db[2] = {0.0, 0.0};
+  double cpr_gain[2] = {0.0, 0.0};
 };
+
+// decision-directed SNR of carrier-phase output symbols, invariant to the quadrant
+double dd_snr_db(const std::vector<std::complex<double>> &r, Modulation mod, double *gain_out) {
+  if (r.empty()) return 0.0;
+  double power = 0.0;
+  for (const auto &v : r) power += std::norm(v);
+  const double scale = std::sqrt(power / static_cast<double>(r.size()));
+  auto level = [&](double x) {
+    if (mod == kQpsk) return x >= 0 ? 1.0 / std::sqrt(2.0) : -1.0 / std::sqrt(2.0);
+    const double a = 1.0 / std::sqrt(10.0);
+    return x >= 0 ? (x >= 2 * a ? 3 * a : a) : (x <= -2 * a ? -3 * a : -a);
+  };
+  double cross = 0.0, energy = 0.0;
+  std::vector<std::complex<double>> d(r.size());
+  for (size_t i = 0; i < r.size(); ++i) {
+    const std::complex<double> u = r[i] / scale;
+    d[i] = {level(u.real()), level(u.imag())};
+    cross += (r[i] * std::conj(d[i])).real();
+    energy += std::norm(d[i]);
+  }
+  const double gain = cross / energy;
+  *gain_out = gain;
+  double error = 0.0;
+  for (size_t i = 0; i < r.size(); ++i) error += std::norm(r[i] - gain * d[i]);
+  return 10.0 * std::log10(gain * gain * energy / error);
+}
 
 ChannelConfig base_config(uint64_t seed, Modulation mod, double esn0_db) {
   ChannelConfig cfg;
@@ -176,8 +205,24 @@ Observed run_link(const Link &link, const Options &o, int argc, char **argv) {
   Probe swap(context.get(), "grid_swap"), conj(context.get(), "grid_conj");
   Probe quad_x(context.get(), "grid_quad_x"), quad_y(context.get(), "grid_quad_y");
   const bool probes_ok = grid_load.ok() && swap.ok() && conj.ok() && quad_x.ok() && quad_y.ok();
+
+  // carrier-phase output in TRACK, for the SNR at that boundary
+  Probe cpr_valid(context.get(), "cpr_valid");
+  const Probe cpr_lanes[4] = {Probe(context.get(), "cpr_xi"), Probe(context.get(), "cpr_xq"),
+                              Probe(context.get(), "cpr_yi"), Probe(context.get(), "cpr_yq")};
+  std::vector<std::complex<double>> cpr_symbols[2];
+  bool tracking = false;
+  const size_t max_symbols = 1 << 17;
+
   b.on_sample = [&] {
-    if (!probes_ok || b.in_reset() || seen.grid_seen || !grid_load.value()) return;
+    if (b.in_reset()) return;
+    if (tracking && cpr_valid.ok() && cpr_valid.value() && cpr_symbols[0].size() < max_symbols) {
+      for (int lane = 0; lane < kP + 1; ++lane)
+        for (int pol = 0; pol < 2; ++pol)
+          cpr_symbols[pol].emplace_back(static_cast<double>(cpr_lanes[2 * pol].field(lane, 12)),
+                                        static_cast<double>(cpr_lanes[2 * pol + 1].field(lane, 12)));
+    }
+    if (!probes_ok || seen.grid_seen || !grid_load.value()) return;
     seen.grid_seen = true;
     seen.grid_swap = static_cast<int>(swap.value());
     seen.grid_conj = static_cast<int>(conj.value());
@@ -217,6 +262,7 @@ Observed run_link(const Link &link, const Options &o, int argc, char **argv) {
       state = status & reg::kStatusStateMask;
       std::printf("INFO cycle %llu state %s\n", static_cast<unsigned long long>(b.cycle() - start),
                   reg::state_name(state));
+      tracking = state == reg::kStateTrack;
     }
     if (!seen.coarse_seen && (status & kStatusFoeDone) && state > kStateFoe) {
       seen.coarse_seen = true;
@@ -246,6 +292,11 @@ Observed run_link(const Link &link, const Options &o, int argc, char **argv) {
               seen.status, seen.fs_status, seen.seq_info, seen.irq_status, seen.cnt_cpr_fs);
   std::printf("INFO MON_FOE %.3f MHz, MON_TR %.1f ppm, MON_CD %d ps/nm\n", foe_hz(seen.mon_foe) * 1e-6,
               tr_ppm(seen.mon_tr), static_cast<int16_t>(seen.mon_cd & 0xffff));
+  for (int pol = 0; pol < 2; ++pol) seen.cpr_snr_db[pol] = dd_snr_db(cpr_symbols[pol], mod, &seen.cpr_gain[pol]);
+  if (!cpr_symbols[0].empty())
+    std::printf("INFO carrier-phase output SNR %.2f dB (X), %.2f dB (Y), gain %.1f and %.1f (unit 512), "
+                "over %zu symbols in TRACK\n",
+                seen.cpr_snr_db[0], seen.cpr_snr_db[1], seen.cpr_gain[0], seen.cpr_gain[1], cpr_symbols[0].size());
   if (seen.grid_seen)
     std::printf("INFO grid swap %d conj %d quad_x %d quad_y %d\n", seen.grid_swap, seen.grid_conj, seen.grid_quad_x,
                 seen.grid_quad_y);
