@@ -259,10 +259,11 @@ from 2.5 GHz to 3.84 GHz are inside the estimator's unambiguous range and must l
 (``top_foe_beyond_*``).
 
 Every run of ``+test=link`` also logs the decision-directed SNR and the gain of the carrier-phase
-output (``cpr_*``) over the first 2^17 symbols in TRACK, to tell a loss ahead of the demapper from
-one in it. In DP-16QAM at 13.90 dB (seed 4, 32 frames) that output was at 13.7 dB with a gain of
-492 where the demapper's fixed 16QAM threshold of 324 assumes 512, while the BER penalty over the
-same frames was 0.89 dB.
+output (``cpr_*``) over the first 2^15 symbols in TRACK, to tell a loss ahead of the demapper from
+one in it. In DP-16QAM at 13.90 dB (seed 4, 32 frames) that output was at 13.3 to 13.4 dB with a
+gain of 492 where the demapper's fixed 16QAM threshold of 324 assumes 512, while the BER penalty
+over the same frames was 0.89 dB. With the target 2 impairments added it was at 13.2 to 13.4 dB
+with a gain of 487 to 490 and a penalty of 1.13 dB.
 
 The register map has no field for the ambiguity state, so ``top_ambiguity_*`` reads the grid fields
 from the frame-sync outputs. The link transform is applied ahead of every other impairment, and

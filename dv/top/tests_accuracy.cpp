@@ -212,7 +212,7 @@ Observed run_link(const Link &link, const Options &o, int argc, char **argv) {
                               Probe(context.get(), "cpr_yi"), Probe(context.get(), "cpr_yq")};
   std::vector<std::complex<double>> cpr_symbols[2];
   bool tracking = false;
-  const size_t max_symbols = 1 << 17;
+  const size_t max_symbols = 1 << 15;
 
   b.on_sample = [&] {
     if (b.in_reset()) return;
