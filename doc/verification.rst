@@ -716,7 +716,7 @@ against about 7 minutes at ``-O1``. The AWGN tests then run at a few hundred cyc
 take 3 to 4 minutes each, in parallel with the other tests. ``OPT_FAST`` can be set in the
 environment for long runs. At ``OPT_FAST=-O1`` the harness runs at about 2,000 cycles per second,
 which makes a 2^20-symbol run about two minutes. The 33 tests of ``tests_accuracy.txt`` use about
-11 s of processor time each (5.8 minutes in total) and took 5.3 minutes at ``TOP_JOBS=2`` on a
+12 s of processor time each (6.8 minutes in total) and took 5.4 minutes at ``TOP_JOBS=2`` on a
 loaded machine. ``make target1`` and ``make target2`` are not part of the
 test suite, and each takes about 20 minutes at two jobs.
 
