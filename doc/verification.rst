@@ -179,9 +179,8 @@ Top-level tests
        difference the first unit-boundary bus, in stream order, whose valid contents differ is
        named
    * - ``top_registers``
-     - No traffic
-     - Reset value of every RW register and of CTRL, CMT_STATUS, CMT_APPLIED, ACTIVE, IRQ_STATUS,
-       SEQ_INFO and MON_SNR; random write and read back with reserved bits reading zero; writes
+     - No traffic. Reset value of every RW register and of CTRL, CMT_STATUS, CMT_APPLIED, ACTIVE,
+       IRQ_STATUS, SEQ_INFO and MON_SNR; random write and read back with reserved bits reading zero; writes
        with random WSTRB; SLVERR with zero data on ten unmapped addresses; SLVERR and no change on
        writes to read-only registers; address bits 1:0 ignored; a second commit while one is pending
        refused with COMMIT unchanged; reset values again after a second ``rst_n``
