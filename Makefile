@@ -3,7 +3,7 @@ ELAB_BUILDS := metro_p8 campus_p8
 BUILD_DIR ?= build
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab elab-full mutants mutant-proofs synth pnr clean control target3 target4
+.PHONY: all lint test elab elab-full mutants mutant-proofs synth pnr clean control target1 target2 target3 target4
 
 all: lint test elab
 
@@ -25,6 +25,12 @@ mutants:
 mutant-proofs:
 	tail -n +2 dv/mutants/equivalent.tsv | cut -f2 | sed 's/ (.*//' | \
 	  while read -r proof; do bash $$proof || exit 1; done
+
+target1:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) python3 dv/float/targets.py target1
+
+target2:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) python3 dv/float/targets.py target2
 
 control:
 	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh control

@@ -41,7 +41,7 @@ top_cd_change:+test=cd_change:+seed=7" ;;
     exit 2 ;;
 esac
 
-BUILD_ONLY=1 bash dv/top/run_top.sh || {
+bash dv/top/run_top.sh --build-only || {
   echo "FAIL $group (harness build, see $build/build.log)"
   exit 1
 }

@@ -37,12 +37,13 @@ verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique 
   -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -CFLAGS "-std=c++17 -DSBR_P=$P -DSBR_VARIANT=$variant_num -I$root/dv/top -I$root/dv/model" \
   dv/top/tb_top.cpp dv/top/bench.cpp dv/top/llr_sink.cpp dv/top/ber.cpp dv/top/model_check.cpp \
-  dv/top/tests_control.cpp dv/top/accounting.cpp \
+  dv/top/tests_control.cpp dv/top/accounting.cpp dv/top/tests_accuracy.cpp \
   dv/model/*.cpp $channel_src \
   >"$build/build.log" 2>&1
 harness_ok=$?
 wait
-[ -n "${BUILD_ONLY:-}" ] && exit $harness_ok
+# long runs (make target1 to target4) build here and run their own tests
+[ "${1:-}" = --build-only ] && exit $harness_ok
 
 for c in $checks; do
   name=${c#check_}
@@ -57,6 +58,9 @@ done
 tests="smoke registers model_fe model_cdc model_cdg model_tr model_eq model_foe model_cpr model_fs model_eqa model_dmap model_chain awgn_qpsk awgn_16qam"
 if [ $harness_ok -ne 0 ]; then
   for t in $tests; do echo "FAIL top_$t (harness build, see $build/build.log)"; done
+  grep -v '^#' dv/top/tests_accuracy.txt | while read -r t _; do
+    [ -n "$t" ] && echo "FAIL $t (harness build, see $build/build.log)"
+  done
   exit 1
 fi
 
@@ -125,5 +129,20 @@ done
 if [ -z "$chain" ]; then echo "PASS top_model_chain"; else echo "FAIL top_model_chain ($chain)"; fi
 for t in top_registers top_awgn_qpsk top_awgn_16qam; do
   line=$(result $t)
+  echo "${line:-FAIL $t (no result, see $build/$t.log)}"
+done
+
+# impairment and corner tests from their list, at most TOP_JOBS at once
+accuracy_tests=""
+while read -r name options; do
+  case $name in '' | '#'*) continue ;; esac
+  accuracy_tests="$accuracy_tests $name"
+  while [ "$(jobs -rp | wc -l)" -ge "${TOP_JOBS:-4}" ]; do wait -n; done
+  # shellcheck disable=SC2086
+  run "$name" +esn0=12 $options &
+done <dv/top/tests_accuracy.txt
+wait
+for t in $accuracy_tests; do
+  line=$(result "$t")
   echo "${line:-FAIL $t (no result, see $build/$t.log)}"
 done

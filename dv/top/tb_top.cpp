@@ -13,6 +13,7 @@
 #include "probe.h"
 #include "regs.h"
 #include "tests_control.h"
+#include "tests_accuracy.h"
 #include "verilated.h"
 
 #ifndef SBR_P
@@ -512,6 +513,7 @@ int main(int argc, char **argv) {
   const std::string name = args.get("name", test);
   if (test == "model") return model_units(args, name);
   if (is_control_test(test)) return run_control_test(test, name, argc, argv);
+  if (is_accuracy_test(test)) return run_accuracy_test(test, name, argc, argv);
   if (test == "wires") {
     auto context = make_context();
     Bench b(context.get(), kP, 1);
