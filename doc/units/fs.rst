@@ -173,14 +173,26 @@ lowest lane that is a hit. A check *passes* when the check lane is a hit with th
   stream once the grid is published.
 
 Lock thus takes ``ctl_fs_lock_n`` consecutive frames with the training at one position and one
-state, and loss takes ``ctl_fs_unlock_n`` consecutive failed checks. While ``seq_fs_en`` is low
-both trackers stay in HUNT with both counts cleared, and ``pos`` and the state keep their
-values.
+state, and loss takes ``ctl_fs_unlock_n`` consecutive failed checks.
 
-Frame lock (``fs_sts_lock``) holds while both trackers are LOCKED at the same ``pos`` with
-different ``s`` and equal ``c``. When both are LOCKED at different positions,
-``fs_sts_pol_skew = pos_Y - pos_X`` (mod 4096) and no grid is published. It is 0 otherwise.
-A positive value means the Y training arrives later than the X training.
+The tracker decision for an input beat on the input port in cycle ``u`` is made in cycle ``u + 7``
+and shows in the tracker states from cycle ``u + 8``. The trackers are *held* in every cycle in
+which ``seq_fs_en`` is low. In a held cycle both trackers go to HUNT with both counts cleared,
+whatever beat is being decided, and ``pos`` and the state keep their values. A beat whose
+decision cycle ``u + 7`` is held is therefore ignored.
+
+*Frame lock* is the condition that both trackers are LOCKED at the same ``pos`` with different
+``s`` and equal ``c``. ``fs_sts_lock`` is a register: in cycle ``c + 1`` it shows the frame lock of
+the tracker states of cycle ``c``. Lock is completed by the check of the ``ctl_fs_lock_n``-th
+frame, whose check lane holds the last training symbol (frame position 63). With that beat on the
+input port in cycle ``u``, ``fs_sts_lock`` rises in cycle ``u + 9``. When the check of the same
+frame also reads a good frame number, the grid follows in cycle ``t + 7`` of the Grid section, with
+``t`` the cycle of the beat holding position 800 of that frame.
+
+``fs_sts_pol_skew`` is registered in the same way. In cycle ``c + 1`` it is ``pos_Y - pos_X``
+(mod 4096) when both trackers are LOCKED at different positions in cycle ``c``, and 0 otherwise.
+No grid is published then. A positive value means the Y training arrives later than the X
+training.
 
 Frame-number read
 -----------------
@@ -256,6 +268,7 @@ Path                               Cycles    Symbols at P = 8, 16, 32, 64
 ================================== ========= ============================================
 ``cpr_*`` to ``fs_*``              2         18, 34, 66, 130
 input beat to tracker state        8         72, 136, 264, 520
+input beat to ``fs_sts_lock``      9         81, 153, 297, 585
 beat holding position 800 to grid  7         63, 119, 231, 455
 first frame symbol to grid drop    2         18, 34, 66, 130
 ================================== ========= ============================================
