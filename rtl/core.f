@@ -23,6 +23,7 @@ rtl/eqa/sbr_eqa_grad.v
 rtl/eqa/sbr_eqa_taps.v
 rtl/eqa/sbr_eqa_stat.v
 rtl/eqa/sbr_eqa_sing.v
+rtl/eqa/sbr_eqa_shift.v
 rtl/eqa/sbr_eqa.v
 rtl/foe/sbr_foe_sum.v
 rtl/foe/sbr_foe_cordic.v

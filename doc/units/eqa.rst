@@ -94,6 +94,18 @@ Ports
      - out
      - 1
      - One-cycle pulse for every singularity
+   * - ``fs_align_req``, ``fs_align_skew``
+     - in
+     - 1, 4
+     - Tap shift request from frame sync and the skew ``d``, two's complement
+   * - ``eqa_align_ack``
+     - out
+     - 1
+     - One-cycle pulse in the cycle of a tap shift
+   * - ``eqa_align_index``
+     - out
+     - 32
+     - Tag of the first beat filtered with the shifted taps, valid with ``eqa_align_ack``
 
 Error symbols and slots
 -----------------------
@@ -356,6 +368,47 @@ the convergence flag restart as after ``seq_eqa_init``, and the new set is loade
 X taps. When ``seq_eqa_init`` is high in cycle ``E + 8``, the event and the count still happen
 but the accumulators take the spike set. A flush in cycle ``f`` restarts the window, which then
 begins with the first beat presented after cycle ``f``.
+
+Alignment
+---------
+
+When the two equalizer outputs settle on symbol delays that differ by ``d`` symbols, frame sync
+requests a tap shift that advances the lagging output by ``|d|`` symbols. ``d`` is the frame
+position of output Y minus that of output X, so a positive ``d`` moves the Y output (filters yx
+and yy) and a negative one the X output (filters xx and xy). Both filters of that output move by
+``n = 2|d|`` half-symbol positions towards tap 0, and ``n`` taps at the far end are filled with
+zero. For each real and imaginary accumulator of the two filters
+
+``A'[t] = A[t + n]`` for ``t + n <= NTAPS - 1``, and ``A'[t] = 8192`` otherwise.
+
+The filters of the other output keep their accumulators. Because tap 0 takes the newest sample,
+the moved output carries every symbol ``|d|`` symbols earlier. The fixed centre-tap delay of the
+equalizer is thus given up for that output alone, which is the purpose of the shift. A request
+with ``d = 0`` or ``|d|`` above ``(NTAPS - 1) / 4`` moves nothing but is otherwise handled like a
+shift. Frame sync requests only skews from 1 to ``(NTAPS - 1) / 4`` in magnitude (3 in metro, 7
+in campus).
+
+The shift is made in cycle ``a`` (the shift cycle) when ``fs_align_req`` is high and
+``eqa_align_ack`` and ``seq_eqa_init`` are low in cycle ``a - 1``, and neither
+``eqa_evt_diverge`` nor ``eqa_evt_sing`` is high in cycle ``a``. Otherwise the request waits, and
+frame sync holds it until the acknowledge. ``fs_align_skew`` is sampled in cycle ``a - 1``. In the
+shift cycle:
+
+* ``eqa_align_ack`` is high, and the accumulators take the shifted set through the same path as a
+  rollback. ``seq_eqa_init`` in the shift cycle takes precedence and loads the spike set, and the
+  acknowledge is still given.
+* The cycle is a flush (see Block selection and timing). The error power period, the stable count
+  and the convergence flag restart as after a rollback, and the singularity window restarts.
+* A divergent period ending in the shift cycle does not roll back.
+* The snapshot becomes invalid from cycle ``a + 1``, and a snapshot due in cycle ``a`` or ``a + 1``
+  is not taken, because it would hold the old delay.
+
+The shifted set is loaded in cycle ``a + 1``, so the equalizer filters every beat presented on
+``tr_*`` in cycle ``a`` or later with it. ``eqa_align_index`` is ``tr_index + W`` of the last beat
+presented on ``tr_*`` before cycle ``a`` (0 when no beat came since reset), which is the tag of
+the first beat filtered with the shifted set. As with a rollback, an inactive tap can show a moved
+value in the loaded set and is zeroed one cycle later. A singularity in cycle ``a + 1`` builds the Y
+filters from the shifted X taps.
 
 Reset
 -----

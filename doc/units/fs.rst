@@ -9,7 +9,9 @@ carrier-phase stream with swap and conjugation applied. It never rotates by a qu
 carrier-phase unit owns the quadrant and loads the published one into its unwrap counter.
 
 Each input polarization is searched and tracked on its own, so a skew between the polarizations
-is seen as two different frame positions and reported instead of published.
+is seen as two different frame positions. A small skew is removed by the adaptation unit, which
+shifts the taps of one equalizer output on request, and a larger one is reported instead of
+published (see Alignment of the polarizations).
 
 Ports
 -----
@@ -77,9 +79,22 @@ Ports
      - out
      - 1
      - One-cycle pulse when the grid is withdrawn after loss of lock
+   * - ``fs_align_req``, ``fs_align_skew``
+     - out
+     - 1, 4
+     - Tap shift request to the adaptation unit and the skew ``d`` to remove, two's complement
+   * - ``eqa_align_ack``
+     - in
+     - 1
+     - One-cycle pulse, the adaptation unit has shifted the taps
+   * - ``eqa_align_index``
+     - in
+     - 32
+     - Tag of the first beat filtered with the shifted taps, valid with ``eqa_align_ack``
 
-All outputs are registers. ``fs_sts_pol_skew`` is an addition to the port list of the
-architecture.
+All outputs are registers. ``fs_sts_pol_skew`` and the alignment ports are additions to the port
+list of the architecture. The parameter ``NTAPS`` is the equalizer tap count of the variant (15
+in metro, 31 in campus) and sets the largest skew that is removed.
 
 Ambiguity state
 ---------------
@@ -177,9 +192,10 @@ state, and loss takes ``ctl_fs_unlock_n`` consecutive failed checks.
 
 The tracker decision for an input beat on the input port in cycle ``u`` is made in cycle ``u + 7``
 and shows in the tracker states from cycle ``u + 8``. The trackers are *held* in every cycle in
-which ``seq_fs_en`` is low. In a held cycle both trackers go to HUNT with both counts cleared,
-whatever beat is being decided, and ``pos`` and the state keep their values. A beat whose
-decision cycle ``u + 7`` is held is therefore ignored.
+which ``seq_fs_en`` is low or a tap shift is pending (see Alignment of the polarizations). In a
+held cycle both trackers go to HUNT with both counts cleared, whatever beat is being decided,
+and ``pos`` and the state keep their values. A beat whose decision cycle ``u + 7`` is held
+is therefore ignored.
 
 *Frame lock* is the condition that both trackers are LOCKED at the same ``pos`` with different
 ``s`` and equal ``c``. ``fs_sts_lock`` is a register: in cycle ``c + 1`` it shows the frame lock of
@@ -280,7 +296,7 @@ Reset
 -----
 
 Reset clears the trackers to HUNT, the grid and its fields, the applied swap and conjugation,
-the counters and the history fill count. The symbol history, the correlator and reader data
+the counters, the history fill count, the alignment request and the tracker hold. The symbol history, the correlator and reader data
 pipelines and the output data registers have no reset. The history is masked by ``NFILL`` and
 every pipeline value is qualified by a reset valid bit, so stale contents never make a hit or a
 read. ``fs_index`` and ``fs_xi`` .. ``fs_yq`` are unknown until the first ``fs_valid`` after
@@ -292,9 +308,35 @@ Alignment of the polarizations
 
 The two equalizer outputs can converge to symbol delays that differ by a whole number of symbols
 (for example with 40 ps of differential group delay, 1.23 symbols), and one frame start cannot
-describe both. Frame sync therefore searches each input polarization on its own and, when both
-lock at positions that differ, reports the difference d on ``fs_sts_pol_skew`` and publishes no
-grid. The skew must then be removed before the grid is published: for |d| up to (NTAPS - 1) / 4 the
-adaptation unit shifts the taps of the polarization that lags by 2d half-symbol positions, filling
-with zeros, and frame sync searches again. Larger skews are only reported. The tap shift is not
-built yet, so a link with such a skew does not reach frame lock.
+describe both. Frame sync then sees both trackers LOCKED at positions that differ by the skew
+``d = pos_Y - pos_X``, taken as a 12-bit two's complement number. A positive ``d`` means that
+equalizer output Y lags output X by ``d`` symbols. For ``1 <= |d| <= (NTAPS - 1) / 4`` (3 in
+metro, 7 in campus) frame sync asks the adaptation unit to advance the lagging output by ``|d|``
+symbols, which moves the taps of both filters of that output by ``2|d|`` half-symbol positions
+(see the Alignment section of the adaptation unit). Frame sync then searches both polarizations
+again and publishes the grid as usual. A larger skew is only reported on ``fs_sts_pol_skew``.
+
+The request follows a simple handshake:
+
+1. ``fs_align_req`` rises in cycle ``c + 1`` when in cycle ``c`` ``grid_valid`` is low,
+   ``seq_fs_en`` is high, both trackers are LOCKED with ``d`` in the range above, no shift is
+   pending and ``eqa_align_ack`` and ``fs_align_req`` are low. ``fs_align_skew`` takes bits 3 to
+   0 of ``d`` in the same cycle. Both hold until the acknowledge.
+2. The adaptation unit shifts the taps and pulses ``eqa_align_ack`` for one cycle, called cycle
+   ``a``, with ``eqa_align_index`` valid in that cycle.
+3. ``fs_align_req`` falls in cycle ``a + 1``.
+
+An acknowledge makes a shift pending, whether or not a request is high. Frame sync stores
+``eqa_align_index`` as the fence ``F``. Beats tagged below ``F`` were filtered with the old taps,
+and the first beat filtered with the shifted taps is tagged ``F``. The shift is pending from cycle
+``a`` until the first input beat after cycle ``a`` whose tag is at or above the fence
+(``cpr_index - F`` mod 2^32 below 2^31). With that beat on the input port in cycle ``u``, the
+trackers are held in cycles ``a`` to ``u + 6``, and the search resumes with that beat, whose
+decision is made in cycle ``u + 7``. The trackers thus ignore the input beats of cycles ``a - 7``
+to ``u - 1``, which still carry the old delay. ``fs_sts_pol_skew`` returns to 0 in cycle
+``a + 2``. A further acknowledge while a shift is pending replaces the fence and restarts the
+wait.
+
+The frame-number reader and the grid logic are not changed by a shift. No grid is published while
+the positions differ, and the first grid after a shift is published by the normal lock and read
+on the aligned stream.

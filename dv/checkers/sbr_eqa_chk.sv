@@ -7,6 +7,7 @@ module sbr_eqa_chk #(
     input seq_eqa_init,
     input rollback_q,
     input sing_q,
+    input align_q,
     input block_valid,
     input [NTAPS-1:0] mask_active_q,
     input [4*NTAPS*2*10-1:0] eqa_taps,
@@ -31,10 +32,10 @@ module sbr_eqa_chk #(
       init_q <= 1'b0;
       restore_q <= 1'b0;
     end else begin
-      block_hist <= (seq_eqa_init || rollback_q || sing_q) ? '0 :
+      block_hist <= (seq_eqa_init || rollback_q || sing_q || align_q) ? '0 :
           {block_hist[LOAD_LAT-1:0], block_valid};
       init_q <= seq_eqa_init;
-      restore_q <= rollback_q || sing_q;
+      restore_q <= rollback_q || sing_q || align_q;
     end
   end
 
@@ -79,6 +80,7 @@ bind sbr_eqa sbr_eqa_chk #(
     .seq_eqa_init(seq_eqa_init),
     .rollback_q(rollback_q),
     .sing_q(sing_q),
+    .align_q(align_q),
     .block_valid(block_valid),
     .mask_active_q(mask_active_q),
     .eqa_taps(eqa_taps),

@@ -1,5 +1,6 @@
 module sbr_fs_chk #(
-    parameter P = 8
+    parameter P = 8,
+    parameter NTAPS = 15
 ) (
     input clk,
     input rst_n,
@@ -18,8 +19,13 @@ module sbr_fs_chk #(
     input fs_evt_lost,
     input [1:0] grid_state,
     input [1:0] track_x_state,
-    input [1:0] track_y_state
+    input [1:0] track_y_state,
+    input fs_align_req,
+    input [3:0] fs_align_skew,
+    input eqa_align_ack
 );
+
+  localparam int MAX_SKEW = (NTAPS - 1) / 4;
 
   // cycles since reset, so that $past never reaches into reset
   int unsigned age;
@@ -82,15 +88,29 @@ module sbr_fs_chk #(
   a_track_y_state :
   assert property (@(posedge clk) disable iff (!rst_n) track_y_state != 2'd3);
 
+  // alignment handshake
+  a_req_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fs_align_req && !eqa_align_ack |=> fs_align_req && $stable(fs_align_skew));
+
+  a_req_released :
+  assert property (@(posedge clk) disable iff (!rst_n) eqa_align_ack |=> !fs_align_req);
+
+  a_skew_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fs_align_req |-> $signed(fs_align_skew) != 0 && $signed(fs_align_skew) <= MAX_SKEW &&
+      $signed(fs_align_skew) >= -MAX_SKEW);
+
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {fs_valid, grid_valid, grid_load}
+      {fs_valid, grid_valid, grid_load, fs_align_req}
   ));
 
 endmodule
 
 bind sbr_fs sbr_fs_chk #(
-    .P(P)
+    .P(P),
+    .NTAPS(NTAPS)
 ) u_sbr_fs_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -109,5 +129,8 @@ bind sbr_fs sbr_fs_chk #(
     .fs_evt_lost(fs_evt_lost),
     .grid_state(grid_state),
     .track_x_state(u_track_x.state),
-    .track_y_state(u_track_y.state)
+    .track_y_state(u_track_y.state),
+    .fs_align_req(fs_align_req),
+    .fs_align_skew(fs_align_skew),
+    .eqa_align_ack(eqa_align_ack)
 );

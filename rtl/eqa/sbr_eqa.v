@@ -63,7 +63,13 @@ module sbr_eqa #(
     output [`SBR_CNTW-1:0] eqa_sts_rollback_count,
     output [`SBR_CNTW-1:0] eqa_sts_sing_count,
     output eqa_evt_diverge,
-    output eqa_evt_sing
+    output eqa_evt_sing,
+
+    // polarization alignment
+    input fs_align_req,
+    input [3:0] fs_align_skew,
+    output eqa_align_ack,
+    output [`SBR_IDXW-1:0] eqa_align_index
 );
 
   `include "sbr_params.vh"
@@ -105,10 +111,11 @@ module sbr_eqa #(
     end
   endfunction
 
-  // blocks in flight are dropped by an initialization, a rollback or a singularity
+  // blocks in flight are dropped by an initialization, a rollback, a singularity or a tap shift
   reg rollback_q;
   reg sing_q;
-  wire flush = seq_eqa_init | rollback_q | sing_q;
+  wire align_q;
+  wire flush = seq_eqa_init | rollback_q | sing_q | align_q;
 
   // input side: stored samples of the error slots
   wire valid_t2;
@@ -511,6 +518,7 @@ module sbr_eqa #(
 
   wire [NACC*ACCW-1:0] acc_state;
   reg  [NACC*ACCW-1:0] snapshot;
+  wire [NACC*ACCW-1:0] align_acc;
 
   sbr_eqa_taps #(
       .NTAPS(NTAPS),
@@ -519,8 +527,8 @@ module sbr_eqa #(
       .clk(clk),
       .rst_n(rst_n),
       .init(seq_eqa_init),
-      .restore(rollback_q),
-      .restore_acc(snapshot),
+      .restore(rollback_q | align_q),
+      .restore_acc(rollback_q ? snapshot : align_acc),
       .orthogonal(sing_q),
       .sum_valid(grad_valid_pipe[GRAD_LAT-1]),
       .sum_mu(grad_mu_pipe[GRAD_LAT-1]),
@@ -554,7 +562,7 @@ module sbr_eqa #(
   reg snap_take_q;
   reg snap_valid_q;
   reg [`SBR_CNTW-1:0] rollback_count_q;
-  wire rollback = period_end & period_bad & snap_valid_q;
+  wire rollback = period_end & period_bad & snap_valid_q & ~align_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -564,8 +572,8 @@ module sbr_eqa #(
       rollback_count_q <= {`SBR_CNTW{1'b0}};
     end else begin
       rollback_q  <= rollback & ~seq_eqa_init;
-      snap_take_q <= period_end & period_good & ~seq_eqa_init & ~cdc_swap_ack;
-      if (seq_eqa_init || cdc_swap_ack) begin
+      snap_take_q <= period_end & period_good & ~seq_eqa_init & ~cdc_swap_ack & ~align_q;
+      if (seq_eqa_init || cdc_swap_ack || align_q) begin
         snap_valid_q <= 1'b0;
       end else if (snap_take_q) begin
         snap_valid_q <= 1'b1;
@@ -612,5 +620,25 @@ module sbr_eqa #(
 
   assign eqa_sts_sing_count = sing_count_q;
   assign eqa_evt_sing = sing_q;
+
+  // polarization alignment through the restore path
+  sbr_eqa_shift #(
+      .P(P),
+      .NTAPS(NTAPS)
+  ) u_shift (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tr_valid(tr_valid),
+      .tr_index(tr_index),
+      .align_req(fs_align_req),
+      .align_skew(fs_align_skew),
+      .blocked(seq_eqa_init | rollback | singular),
+      .acc_state(acc_state),
+      .shift_acc(align_acc),
+      .shift(align_q),
+      .next_index(eqa_align_index)
+  );
+
+  assign eqa_align_ack = align_q;
 
 endmodule

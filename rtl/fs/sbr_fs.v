@@ -1,7 +1,8 @@
 `include "sbr_defs.vh"
 
 module sbr_fs #(
-    parameter P = 8
+    parameter P = 8,
+    parameter NTAPS = 15
 ) (
     input clk,
     input rst_n,
@@ -42,7 +43,13 @@ module sbr_fs #(
     output reg fs_sts_frnum_ok,
     output reg [`SBR_CNTW-1:0] fs_sts_check_fail,
     output reg [11:0] fs_sts_pol_skew,
-    output reg fs_evt_lost
+    output reg fs_evt_lost,
+
+    // polarization alignment
+    output reg fs_align_req,
+    output reg [3:0] fs_align_skew,
+    input eqa_align_ack,
+    input [`SBR_IDXW-1:0] eqa_align_index
 );
 
   `include "sbr_params.vh"
@@ -54,6 +61,8 @@ module sbr_fs #(
   localparam [1:0] GRID_ACQ = 2'd0;
   localparam [1:0] GRID_PUB = 2'd1;
   localparam [1:0] GRID_DROP = 2'd2;
+  localparam TRACK_LAT = 7;
+  localparam [11:0] MAX_SKEW = (NTAPS - 1) / 4;
 
   function [YW-1:0] negate;
     input [YW-1:0] v;
@@ -156,6 +165,34 @@ module sbr_fs #(
       .out_quad(corr_y_quad)
   );
 
+  // tracker hold after a tap shift, released by the first beat at or above the fence
+  reg align_wait;
+  reg align_hold;
+  reg [`SBR_IDXW-1:0] align_fence;
+  reg [TRACK_LAT-1:0] release_pipe;
+  wire [`SBR_IDXW-1:0] fence_distance = cpr_index - align_fence;
+  wire release_in = align_wait && cpr_valid && !fence_distance[`SBR_IDXW-1];
+  wire release_now = release_pipe[TRACK_LAT-1];
+  wire track_enable = seq_fs_en && !eqa_align_ack && !(align_hold && !release_now);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_wait <= 1'b0;
+      align_hold <= 1'b0;
+      align_fence <= {`SBR_IDXW{1'b0}};
+      release_pipe <= {TRACK_LAT{1'b0}};
+    end else if (eqa_align_ack) begin
+      align_wait <= 1'b1;
+      align_hold <= 1'b1;
+      align_fence <= eqa_align_index;
+      release_pipe <= {TRACK_LAT{1'b0}};
+    end else begin
+      if (release_in) align_wait <= 1'b0;
+      if (release_now) align_hold <= 1'b0;
+      release_pipe <= {release_pipe[TRACK_LAT-2:0], release_in};
+    end
+  end
+
   // trackers
   wire lock_x;
   wire [11:0] pos_x;
@@ -179,7 +216,7 @@ module sbr_fs #(
       .corr_seq(corr_x_seq),
       .corr_conj(corr_x_conj),
       .corr_quad(corr_x_quad),
-      .enable(seq_fs_en),
+      .enable(track_enable),
       .clear_quad(grid_load),
       .lock_n(ctl_fs_lock_n),
       .unlock_n(ctl_fs_unlock_n),
@@ -201,7 +238,7 @@ module sbr_fs #(
       .corr_seq(corr_y_seq),
       .corr_conj(corr_y_conj),
       .corr_quad(corr_y_quad),
-      .enable(seq_fs_en),
+      .enable(track_enable),
       .clear_quad(grid_load),
       .lock_n(ctl_fs_lock_n),
       .unlock_n(ctl_fs_unlock_n),
@@ -255,6 +292,24 @@ module sbr_fs #(
   wire boundary = valid_s1 && {20'd0, boundary_lane} < W;
   reg [1:0] grid_state;
   reg drop_lost;
+
+  // alignment request
+  wire [11:0] skew = pos_y - pos_x;
+  wire skew_small = skew[11] ? (skew >= 12'd0 - MAX_SKEW) : (skew <= MAX_SKEW);
+  wire align_start = grid_state == GRID_ACQ && seq_fs_en && both_locked && pos_x != pos_y &&
+      skew_small && !align_hold && !eqa_align_ack && !fs_align_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fs_align_req  <= 1'b0;
+      fs_align_skew <= 4'd0;
+    end else if (eqa_align_ack) begin
+      fs_align_req <= 1'b0;
+    end else if (align_start) begin
+      fs_align_req  <= 1'b1;
+      fs_align_skew <= skew[3:0];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -191,6 +191,12 @@ module sbr_top #(
   wire fs_evt_lost;
   wire [11:0] fs_sts_pol_skew;
 
+  // polarization alignment
+  wire fs_align_req;
+  wire [3:0] fs_align_skew;
+  wire eqa_align_ack;
+  wire [`SBR_IDXW-1:0] eqa_align_index;
+
   // demapper
   wire [15:0] dmap_sts_nvar_x;
   wire [15:0] dmap_sts_nvar_y;
@@ -521,7 +527,11 @@ module sbr_top #(
       .eqa_sts_rollback_count(eqa_sts_rollback_count),
       .eqa_sts_sing_count(eqa_sts_sing_count),
       .eqa_evt_diverge(eqa_evt_diverge),
-      .eqa_evt_sing(eqa_evt_sing)
+      .eqa_evt_sing(eqa_evt_sing),
+      .fs_align_req(fs_align_req),
+      .fs_align_skew(fs_align_skew),
+      .eqa_align_ack(eqa_align_ack),
+      .eqa_align_index(eqa_align_index)
   );
 
   sbr_foe #(
@@ -601,7 +611,8 @@ module sbr_top #(
   );
 
   sbr_fs #(
-      .P(P)
+      .P(P),
+      .NTAPS(NTAPS)
   ) u_fs (
       .clk(clk),
       .rst_n(dp_rst_n),
@@ -632,7 +643,11 @@ module sbr_top #(
       .fs_sts_frnum_ok(fs_sts_frnum_ok),
       .fs_sts_check_fail(fs_sts_check_fail),
       .fs_evt_lost(fs_evt_lost),
-      .fs_sts_pol_skew(fs_sts_pol_skew)
+      .fs_sts_pol_skew(fs_sts_pol_skew),
+      .fs_align_req(fs_align_req),
+      .fs_align_skew(fs_align_skew),
+      .eqa_align_ack(eqa_align_ack),
+      .eqa_align_index(eqa_align_index)
   );
 
   sbr_dmap #(

@@ -10,6 +10,7 @@ rtl/eqa/sbr_eqa_grad.v
 rtl/eqa/sbr_eqa_taps.v
 rtl/eqa/sbr_eqa_stat.v
 rtl/eqa/sbr_eqa_sing.v
+rtl/eqa/sbr_eqa_shift.v
 rtl/eqa/sbr_eqa.v
 dv/checkers/sbr_eq_chk.sv
 dv/checkers/sbr_eqa_chk.sv

@@ -40,6 +40,10 @@ module tb;
   wire [15:0] fs_sts_check_fail;
   wire [11:0] fs_sts_pol_skew;
   wire fs_evt_lost;
+  wire fs_align_req;
+  wire [3:0] fs_align_skew;
+  reg eqa_align_ack = 1'b0;
+  reg [31:0] eqa_align_index = 32'd0;
 
   sbr_fs #(
       .P(P)
@@ -73,7 +77,11 @@ module tb;
       .fs_sts_frnum_ok(fs_sts_frnum_ok),
       .fs_sts_check_fail(fs_sts_check_fail),
       .fs_sts_pol_skew(fs_sts_pol_skew),
-      .fs_evt_lost(fs_evt_lost)
+      .fs_evt_lost(fs_evt_lost),
+      .fs_align_req(fs_align_req),
+      .fs_align_skew(fs_align_skew),
+      .eqa_align_ack(eqa_align_ack),
+      .eqa_align_index(eqa_align_index)
   );
 
   // known sequences and check code, written from the frame format
@@ -121,6 +129,10 @@ module tb;
   bit ch_conj;
   int ch_rot[2];
   int ydelay;
+  int xdelay;
+  int ydelay_new;
+  int xdelay_new;
+  longint fence;
   longint garble_first;
   longint garble_last;
   longint flip_frame;
@@ -174,7 +186,10 @@ module tb;
     int si;
     int sq;
     int t;
-    tx_symbol(ch_swap ? 1 - pol : pol, (pol == 1) ? i - ydelay : i, si, sq);
+    int delay;
+    if (i >= fence) delay = (pol == 1) ? ydelay_new : xdelay_new;
+    else delay = (pol == 1) ? ydelay : xdelay;
+    tx_symbol(ch_swap ? 1 - pol : pol, i - delay, si, sq);
     if (ch_conj) sq = -sq;
     for (int r = 0; r < ch_rot[pol]; r++) begin
       t  = si;
@@ -220,6 +235,7 @@ module tb;
     @(negedge clk);
     cycle++;
     check_outputs();
+    watch_alignment();
     v = rst_n && ($urandom_range(99) < density);
     cpr_valid <= v;
     hist_valid[cycle] = v;
@@ -241,6 +257,47 @@ module tb;
       hist_index[cycle] = 32'(next_index);
       hist_data[cycle] = data;
       next_index += W;
+    end
+  endtask
+
+  // adaptation-unit stand-in: acknowledges a request after ack_delay cycles and moves the
+  // lagging polarization for beats from ack_lag beats after the current one
+  bit eqa_on;
+  int ack_delay;
+  int ack_lag;
+  int ack_wait;
+  int acks;
+  longint req_cycle;
+  longint ack_cycle;
+  longint skew_cycle;
+  longint skew_clear_cycle;
+  int req_skew;
+  bit last_req;
+  bit [11:0] last_skew;
+
+  task automatic watch_alignment();
+    if (fs_align_req && !last_req) begin
+      req_cycle = cycle;
+      req_skew  = int'($signed(fs_align_skew));
+    end
+    if (fs_sts_pol_skew != 0 && last_skew == 0) skew_cycle = cycle;
+    if (fs_sts_pol_skew == 0 && last_skew != 0) skew_clear_cycle = cycle;
+    last_req = fs_align_req;
+    last_skew = fs_sts_pol_skew;
+    eqa_align_ack <= 1'b0;
+    if (eqa_on && fs_align_req && !eqa_align_ack) begin
+      if (ack_wait < ack_delay) begin
+        ack_wait++;
+      end else begin
+        ack_wait = 0;
+        acks++;
+        ack_cycle = cycle;
+        fence = next_index + longint'(W * ack_lag);
+        eqa_align_index <= 32'(fence);
+        if (req_skew > 0) ydelay_new = ydelay - req_skew;
+        else xdelay_new = xdelay + req_skew;
+        eqa_align_ack <= 1'b1;
+      end
     end
   endtask
 
@@ -337,6 +394,17 @@ module tb;
     ch_rot[1] = ky;
     mod16 = m16;
     ydelay = ndelay;
+    xdelay = 0;
+    ydelay_new = ndelay;
+    xdelay_new = 0;
+    fence = 64'h7fff_ffff_ffff_ffff;
+    eqa_on = 0;
+    acks = 0;
+    ack_wait = 0;
+    req_cycle = -1;
+    ack_cycle = -1;
+    skew_cycle = -1;
+    skew_clear_cycle = -1;
     garble_first = -10;
     garble_last = -10;
     flip_frame = -10;
@@ -472,12 +540,27 @@ module tb;
     steady(1);
     $display("loss of lock and relock passed");
 
-    // polarization skew: no grid, skew reported
+    // polarization skew without an answer: no grid, skew reported, request held
     restart(5, 0, 1, 3, 1, 0, 3);
     for (int f = 0; f < 5; f++) steady_wait();
     if (grid_valid || seen_load) fail("grid published with skew");
     if (fs_sts_pol_skew !== 12'd3) fail($sformatf("skew %0d", fs_sts_pol_skew));
+    if (!fs_align_req || fs_align_skew !== 4'd3) fail("no request for a skew of 3");
     $display("skew reported");
+
+    // a skew beyond (NTAPS - 1) / 4 is reported only
+    restart(2, 1, 0, 0, 3, 0, -4);
+    eqa_on = 1;
+    for (int f = 0; f < 5; f++) steady_wait();
+    if (grid_valid || seen_load) fail("grid published with skew");
+    if (fs_sts_pol_skew !== 12'hffc) fail($sformatf("skew %0d", fs_sts_pol_skew));
+    if (req_cycle >= 0) fail("request for a skew of -4");
+    $display("large skew reported only");
+
+    // aligned by the stand-in: y lags by 2, new taps shortly after the acknowledge
+    align_case(4, 0, 0, 1, 2, 2, 1, 6);
+    // x lags by 1, and the next old-delay training passes while the trackers are held
+    align_case(7, 1, 1, 2, 0, -1, 3, 480);
 
     // disable withdraws the grid without a lost event
     restart(1, 0, 0, 2, 0, 1, 0);
@@ -494,6 +577,58 @@ module tb;
     $display("TEST PASSED");
     $finish;
   end
+
+  // the first frame of polarization p whose training starts at or after the given index
+  function automatic longint first_frame_from(input longint index, input int delay);
+    return (index - fs0 - delay + 4095) / 4096;
+  endfunction
+
+  task automatic align_case(input int lane, input bit swap, input bit conj, input int kx,
+                            input int ky, input int skew, input int delay, input int lag);
+    longint start;
+    longint nx;
+    longint ny;
+    longint lock_index;
+    longint lock_frame;
+    longint t800;
+    int aligned;
+    lock_n = 2;
+    restart(lane, swap, conj, kx, ky, 0, skew);
+    eqa_on = 1;
+    ack_delay = delay;
+    ack_lag = lag;
+    start = next_index + NFILL * W - 63;
+
+    // request once both trackers lock: y is the second to reach its lock frame unless x is
+    nx = first_frame_from(start, 0) + lock_n - 1;
+    ny = first_frame_from(start, skew) + lock_n - 1;
+    lock_index = fs0 + 4096 * nx + 63;
+    if (fs0 + skew + 4096 * ny + 63 > lock_index) lock_index = fs0 + skew + 4096 * ny + 63;
+    while (acks == 0) step();
+    if (req_cycle != beat_cycle[lock_index] + 9)
+      fail($sformatf("request at %0d, expected %0d", req_cycle, beat_cycle[lock_index] + 9));
+    if (skew_cycle != req_cycle) fail("pol_skew and request differ in timing");
+    if (req_skew != skew) fail($sformatf("request skew %0d, expected %0d", req_skew, skew));
+    if (ack_cycle != req_cycle + delay) fail("stand-in timing");
+    step();
+    step();
+    if (fs_align_req) fail("request held after the acknowledge");
+    step();
+    if (skew_clear_cycle != ack_cycle + 2) fail("pol_skew not cleared two cycles after the acknowledge");
+
+    // both polarizations are found again from the first training after the fence
+    aligned = (skew > 0) ? 0 : skew;
+    lock_frame = first_frame_from(fence, aligned) + lock_n - 1;
+    while (next_index <= fs0 + aligned + 4096 * (lock_frame + 1) + 64) step();
+    if (!seen_load) fail($sformatf("no grid after frame %0d", lock_frame));
+    t800 = beat_cycle[fs0+aligned+4096*lock_frame+800];
+    if (load_cycle != t800 + 7) fail($sformatf("grid_load at %0d, expected %0d", load_cycle, t800 + 7));
+    if (grid_start !== 32'(fs0 + aligned + 4096 * (lock_frame + 1))) fail("grid_start after alignment");
+    if (grid_frame !== 16'(f0 + 16'(lock_frame + 1))) fail("grid_frame after alignment");
+    if (grid_swap !== ch_swap || grid_conj !== ch_conj) fail("grid swap or conj after alignment");
+    if (!fs_sts_lock || fs_sts_pol_skew !== 12'd0 || acks != 1) fail("status after alignment");
+    $display("skew %0d aligned, grid after frame %0d", skew, lock_frame);
+  endtask
 
   task automatic steady_wait();
     repeat (4096 / P) step();

@@ -1,0 +1,21 @@
+-f rtl/common.f
+rtl/eq/sbr_eq_tree.v
+rtl/eq/sbr_eq_commit.v
+rtl/eq/sbr_eq_fir.v
+rtl/eq/sbr_eq.v
+rtl/eqa/sbr_eqa_pick.v
+rtl/eqa/sbr_eqa_window.v
+rtl/eqa/sbr_eqa_cma.v
+rtl/eqa/sbr_eqa_grad.v
+rtl/eqa/sbr_eqa_taps.v
+rtl/eqa/sbr_eqa_stat.v
+rtl/eqa/sbr_eqa_sing.v
+rtl/eqa/sbr_eqa_shift.v
+rtl/eqa/sbr_eqa.v
+dv/checkers/sbr_eq_chk.sv
+dv/checkers/sbr_eqa_chk.sv
+dv/unit/eqa_shift_p8/tb.sv
+-GP=8
+-GNTAPS=15
+-fno-inline
+-CFLAGS -O0

@@ -1,0 +1,302 @@
+`timescale 1ns / 1ps
+
+module tb;
+
+  parameter P = 8;
+  parameter NTAPS = 15;
+
+  localparam W = P + 1;
+  localparam NS = 2 * W;
+  localparam D = (NTAPS - 3) / 4;
+  localparam NE = P / 8 + 1;
+  localparam LV = $clog2(NE);
+  localparam TAPSW = 4 * NTAPS * 20;
+  localparam AMP = 90;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic tr_valid = 1'b0;
+  logic [31:0] tr_index = 32'd0;
+  logic [NS*10-1:0] tr_xi = '0, tr_xq = '0, tr_yi = '0, tr_yq = '0;
+  logic [1:0] mode = 2'd0;
+  logic init = 1'b0;
+  logic align_req = 1'b0;
+  logic [3:0] align_skew = 4'd0;
+  wire align_ack;
+  wire [31:0] align_index;
+  wire [TAPSW-1:0] taps;
+  wire taps_load;
+  wire eq_valid;
+  wire [31:0] eq_index;
+  wire [W*12-1:0] eq_xi, eq_xq, eq_yi, eq_yq;
+  wire [7:0] eq_tapset;
+  wire eq_cmt_ack, eqa_cmt_ack;
+  wire [15:0] err_power;
+  wire converged;
+  wire [15:0] rollback_count, sing_count;
+  wire evt_diverge, evt_sing;
+
+  sbr_eq #(
+      .P(P),
+      .NTAPS(NTAPS)
+  ) u_eq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tr_valid(tr_valid),
+      .tr_index(tr_index),
+      .tr_xi(tr_xi),
+      .tr_xq(tr_xq),
+      .tr_yi(tr_yi),
+      .tr_yq(tr_yq),
+      .eqa_taps(taps),
+      .eqa_taps_load(taps_load),
+      .grid_valid(1'b0),
+      .grid_start(32'd0),
+      .grid_frame(16'd0),
+      .cmt_valid(1'b0),
+      .cmt_now(1'b0),
+      .cmt_frame(16'd0),
+      .cmt_ntaps(6'(NTAPS)),
+      .eq_cmt_ack(eq_cmt_ack),
+      .eq_valid(eq_valid),
+      .eq_index(eq_index),
+      .eq_xi(eq_xi),
+      .eq_xq(eq_xq),
+      .eq_yi(eq_yi),
+      .eq_yq(eq_yq),
+      .eq_tapset(eq_tapset)
+  );
+
+  sbr_eqa #(
+      .P(P),
+      .NTAPS(NTAPS)
+  ) u_eqa (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tr_valid(tr_valid),
+      .tr_index(tr_index),
+      .tr_xi(tr_xi),
+      .tr_xq(tr_xq),
+      .tr_yi(tr_yi),
+      .tr_yq(tr_yq),
+      .eq_valid(eq_valid),
+      .eq_index(eq_index),
+      .eq_xi(eq_xi),
+      .eq_xq(eq_xq),
+      .eq_yi(eq_yi),
+      .eq_yq(eq_yq),
+      .cpr_fb_valid(1'b0),
+      .cpr_fb_index(32'd0),
+      .cpr_fb_xi('0),
+      .cpr_fb_xq('0),
+      .cpr_fb_yi('0),
+      .cpr_fb_yq('0),
+      .cdc_swap_ack(1'b0),
+      .seq_eqa_mode(mode),
+      .seq_eqa_init(init),
+      .ctl_eqa_div_thresh(16'h4000),
+      .grid_valid(1'b0),
+      .grid_start(32'd0),
+      .grid_frame(16'd0),
+      .cmt_valid(1'b0),
+      .cmt_now(1'b0),
+      .cmt_frame(16'd0),
+      .cmt_ntaps(6'(NTAPS)),
+      .cmt_mu(4'd9),
+      .cmt_mod(1'b0),
+      .eqa_cmt_ack(eqa_cmt_ack),
+      .eqa_taps(taps),
+      .eqa_taps_load(taps_load),
+      .eqa_sts_err_power(err_power),
+      .eqa_sts_converged(converged),
+      .eqa_sts_rollback_count(rollback_count),
+      .eqa_sts_sing_count(sing_count),
+      .eqa_evt_diverge(evt_diverge),
+      .eqa_evt_sing(evt_sing),
+      .fs_align_req(align_req),
+      .fs_align_skew(align_skew),
+      .eqa_align_ack(align_ack),
+      .eqa_align_index(align_index)
+  );
+
+  // qpsk symbol of polarization p, component c, from a hash of its index
+  function automatic int symbol(input int p, input longint n, input int c);
+    longint unsigned h;
+    h = 64'(n) * 64'h9e37_79b9_7f4a_7c15 + 64'(2 * p + c) * 64'hc2b2_ae3d_27d4_eb4f;
+    h = h ^ (h >> 29);
+    h = h * 64'hbf58_476d_1ce4_e5b9;
+    return h[40] ? AMP : -AMP;
+  endfunction
+
+  // t/2 samples of an ideal channel: on-time symbol, then the mean of two neighbours
+  function automatic logic [9:0] sample(input int p, input longint k, input int c);
+    longint n;
+    n = k >>> 1;
+    if (k[0] == 1'b0) return 10'(symbol(p, n, c));
+    return 10'((symbol(p, n, c) + symbol(p, n + 1, c)) / 2);
+  endfunction
+
+  longint cycle = 0;
+  longint next_index = 0;
+  longint last_index = -1;
+
+  task automatic step();
+    bit v;
+    @(negedge clk);
+    cycle++;
+    v = rst_n && ($urandom_range(99) < 90);
+    tr_valid <= v;
+    if (v) begin
+      tr_index <= 32'(next_index);
+      for (int s = 0; s < NS; s++) begin
+        tr_xi[10*s+:10] <= sample(0, 2 * next_index + s, 0);
+        tr_xq[10*s+:10] <= sample(0, 2 * next_index + s, 1);
+        tr_yi[10*s+:10] <= sample(1, 2 * next_index + s, 0);
+        tr_yq[10*s+:10] <= sample(1, 2 * next_index + s, 1);
+      end
+      last_index = next_index;
+      next_index += W;
+    end
+  endtask
+
+  task automatic fail(input string msg);
+    $display("FAIL cycle %0d: %s", cycle, msg);
+    $fatal(1, "mismatch");
+  endtask
+
+  // reference shift of a tap set, taps as the output carries them
+  function automatic logic [TAPSW-1:0] shifted(input logic [TAPSW-1:0] t, input int skew);
+    logic [TAPSW-1:0] r;
+    int n;
+    int first;
+    r = t;
+    n = 2 * (skew < 0 ? -skew : skew);
+    if (skew == 0 || n > (NTAPS - 1) / 2) return r;
+    first = (skew > 0) ? 2 : 0;
+    for (int f = first; f < first + 2; f++) begin
+      for (int tap = 0; tap < NTAPS; tap++) begin
+        for (int part = 0; part < 2; part++) begin
+          int k;
+          k = 2 * (f * NTAPS + tap) + part;
+          r[10*k+:10] = (tap + n < NTAPS) ? t[10*(k+2*n)+:10] : 10'd0;
+        end
+      end
+    end
+    return r;
+  endfunction
+
+  // output delays by symbol tag, checked on decisions
+  int x_advance;
+  int y_advance;
+  longint check_from;
+  int checked;
+  int wrong;
+
+  function automatic int sx12(input logic [11:0] v);
+    return int'($signed(v));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && eq_valid && check_from >= 0 && longint'(eq_index) >= check_from) begin
+      for (int m = 0; m < W; m++) begin
+        longint tag;
+        tag = longint'(eq_index) + m;
+        checked++;
+        if ((sx12(eq_xi[12*m+:12]) > 0) != (symbol(0, tag - D + x_advance, 0) > 0)) wrong++;
+        if ((sx12(eq_xq[12*m+:12]) > 0) != (symbol(0, tag - D + x_advance, 1) > 0)) wrong++;
+        if ((sx12(eq_yi[12*m+:12]) > 0) != (symbol(1, tag - D + y_advance, 0) > 0)) wrong++;
+        if ((sx12(eq_yq[12*m+:12]) > 0) != (symbol(1, tag - D + y_advance, 1) > 0)) wrong++;
+      end
+    end
+  end
+
+  task automatic check_outputs(input string what);
+    checked = 0;
+    wrong = 0;
+    while (checked < 200 * W) step();
+    check_from = -1;
+    if (wrong * 100 > checked) fail($sformatf("%s: %0d of %0d decisions wrong", what, wrong, 4 * checked));
+    $display("%s: %0d decisions, %0d wrong", what, 4 * checked, wrong);
+  endtask
+
+  // one request and its checks; with_init raises the request together with seq_eqa_init
+  task automatic request(input int skew, input bit with_init);
+    longint r;
+    longint a;
+    longint fence;
+    logic [TAPSW-1:0] previous;
+    bit snap_before;
+    r = cycle;
+    align_req <= 1'b1;
+    align_skew <= 4'(skew);
+    init <= with_init;
+    do begin
+      fence = last_index + W;
+      step();
+      init <= 1'b0;
+      if (cycle > r + 10) fail("no acknowledge");
+    end while (!align_ack);
+    a = cycle;
+    if (a != r + (with_init ? 2 : 1)) fail($sformatf("acknowledge at %0d, request at %0d", a, r));
+    if (align_index !== 32'(fence)) fail($sformatf("align index %0d, expected %0d", align_index, fence));
+    previous = taps;
+    snap_before = u_eqa.snap_valid_q;
+
+    // the request stays high in the acknowledge cycle, as frame sync keeps it
+    step();
+    align_req <= 1'b0;
+    if (!taps_load) fail("no load after the shift");
+    if (taps !== shifted(previous, skew)) fail($sformatf("shifted set for skew %0d", skew));
+    if (u_eqa.snap_valid_q) fail("snapshot still valid after the shift");
+    if (!snap_before && !with_init && skew == 2) fail("no snapshot before the first shift");
+    for (int c = 0; c < 14; c++) begin
+      step();
+      if (taps_load) fail("block from before the shift loaded");
+    end
+    if (skew > 0 && skew <= (NTAPS - 1) / 4) y_advance += skew;
+    if (skew < 0 && -skew <= (NTAPS - 1) / 4) x_advance -= skew;
+    check_from = fence;
+  endtask
+
+  initial begin
+    void'($urandom(7));
+    x_advance = 0;
+    y_advance = 0;
+    check_from = -1;
+    repeat (3) step();
+    rst_n = 1'b1;
+    mode = 2'd1;
+
+    // converge, so that a snapshot exists and the taps are not a bare spike
+    repeat (9000) step();
+    if (!converged) fail("no convergence before the first shift");
+    check_from = 0;
+    check_outputs("before any shift");
+
+    request(2, 0);
+    check_outputs("y advanced by 2");
+    repeat (200) step();
+
+    request(-1, 0);
+    check_outputs("x advanced by 1");
+
+    // initialization in the request cycle delays the shift by one cycle and wins over it
+    repeat (50) step();
+    x_advance = 0;
+    y_advance = 0;
+    request(1, 1);
+    check_outputs("spike start, y advanced by 1");
+
+    // out of range: acknowledged, taps unchanged
+    repeat (50) step();
+    request(-8, 0);
+    check_outputs("skew -8 leaves the taps");
+    request(0, 0);
+
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
