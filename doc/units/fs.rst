@@ -316,7 +316,7 @@ symbols, which moves the taps of both filters of that output by ``2|d|`` half-sy
 (see the Alignment section of the adaptation unit). Frame sync then searches both polarizations
 again and publishes the grid as usual. A larger skew is only reported on ``fs_sts_pol_skew``.
 
-The request follows a simple handshake:
+The request and its acknowledge follow these rules:
 
 1. ``fs_align_req`` rises in cycle ``c + 1`` when in cycle ``c`` ``grid_valid`` is low,
    ``seq_fs_en`` is high, both trackers are LOCKED with ``d`` in the range above, no shift is

@@ -34,7 +34,7 @@ verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique 
   -f "$flist" $libs $checkers --top-module sbr_top -Mdir "$build/obj" -o sbr_tb \
   -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O0} OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -CFLAGS "-std=c++17 -DSBR_P=$P -DSBR_VARIANT=$variant_num -I$root/dv/top" \
-  dv/top/tb_top.cpp dv/top/bench.cpp dv/top/llr_sink.cpp dv/top/ber.cpp dv/top/model_check.cpp \
+  dv/top/tb_top.cpp dv/top/test_*.cpp dv/top/bench.cpp dv/top/llr_sink.cpp dv/top/ber.cpp dv/top/model_check.cpp \
   dv/top/model/*.cpp $channel_src \
   >"$build/build.log" 2>&1
 harness_ok=$?
@@ -50,7 +50,7 @@ for c in $checks; do
   fi
 done
 
-tests="smoke registers model_fe model_cdc model_cdg model_tr model_eq model_foe model_cpr model_fs model_eqa model_dmap awgn_qpsk awgn_16qam"
+tests="smoke registers model_fe model_cdc model_cdg model_tr model_eq model_foe model_cpr model_fs model_eqa model_dmap awgn_qpsk awgn_16qam dgd dgd_2p5"
 if [ $harness_ok -ne 0 ]; then
   for t in $tests; do echo "FAIL top_$t (harness build, see $build/build.log)"; done
   exit 1
@@ -69,6 +69,10 @@ run top_registers +test=registers +seed=5 +verilator+seed+13 &
 run top_model +test=model +seed=2 +cycles=20000 +verilator+seed+9 &
 run top_awgn_qpsk +test=awgn_qpsk +seed=3 +verilator+seed+5 &
 run top_awgn_16qam +test=awgn_16qam +seed=4 +verilator+seed+6 &
+wait
+# differential group delay of 1.23 and 2.5 symbols at 30.72 GBd
+run top_dgd +test=dgd +seed=7 +dgd_ps=40 +verilator+seed+17 &
+run top_dgd_2p5 +test=dgd +seed=8 +dgd_ps=81.4 +verilator+seed+19 &
 wait
 
 result() {
@@ -107,7 +111,7 @@ for unit in $units; do
   line=$(grep -E "^(PASS|FAIL) top_model_$unit( |$)" "$build/top_model.log" | tail -1)
   echo "${line:-FAIL top_model_$unit (no result, see $build/top_model.log)}"
 done
-for t in top_registers top_awgn_qpsk top_awgn_16qam; do
+for t in top_registers top_awgn_qpsk top_awgn_16qam top_dgd top_dgd_2p5; do
   line=$(result $t)
   echo "${line:-FAIL $t (no result, see $build/$t.log)}"
 done

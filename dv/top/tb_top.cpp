@@ -21,6 +21,10 @@
 #define SBR_VARIANT 0
 #endif
 
+namespace sbr {
+int dgd_test(int argc, char **argv, const std::string &name);
+}
+
 using namespace sbr;
 
 namespace {
@@ -483,6 +487,7 @@ int main(int argc, char **argv) {
   const std::string test = args.get("test", "smoke");
   const std::string name = args.get("name", test);
   if (test == "model") return model_units(args, name);
+  if (test == "dgd") return dgd_test(argc, argv, name);
   if (test == "wires") {
     auto context = make_context();
     Bench b(context.get(), kP, 1);
