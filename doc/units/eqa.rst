@@ -429,7 +429,7 @@ Assertions
 ----------
 
 The bound checker ``sbr_eqa_chk`` checks that ``eqa_taps_load`` follows a used block exactly
-``9 + LV`` cycles later, or an initialization, rollback or singularity one cycle later, and
-never comes otherwise, that every tap sent lies within -511 .. 511, that inactive taps are
-zero, that ``eqa_cmt_ack`` is a single-cycle pulse, and that ``eqa_evt_diverge`` and
+``9 + LV`` cycles later, or an initialization, rollback, singularity or tap shift one cycle
+later, and never comes otherwise, that every tap sent lies within -511 .. 511, that inactive
+taps are zero, that ``eqa_cmt_ack`` is a single-cycle pulse, and that ``eqa_evt_diverge`` and
 ``eqa_evt_sing`` mark exactly the rollbacks and singularities.

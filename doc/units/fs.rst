@@ -340,3 +340,13 @@ wait.
 The frame-number reader and the grid logic are not changed by a shift. No grid is published while
 the positions differ, and the first grid after a shift is published by the normal lock and read
 on the aligned stream.
+
+Assertions
+----------
+
+The bound checker ``sbr_fs_chk`` checks the output latency and index of ``fs_*``, that the grid
+rises only with ``grid_load`` and stays constant while published, that ``fs_evt_lost`` comes with
+the grid falling, and that the grid and tracker states stay legal. For the alignment it checks
+that ``fs_align_req`` stays high with a constant ``fs_align_skew`` until ``eqa_align_ack``, falls
+in the cycle after the acknowledge, and requests only skews from 1 to ``(NTAPS - 1) / 4`` in
+magnitude.

@@ -96,10 +96,11 @@ module sbr_fs_chk #(
   a_req_released :
   assert property (@(posedge clk) disable iff (!rst_n) eqa_align_ack |=> !fs_align_req);
 
+  wire signed [3:0] skew_value = fs_align_skew;
+  wire skew_legal = skew_value != 0 && skew_value <= MAX_SKEW && skew_value >= -MAX_SKEW;
+
   a_skew_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fs_align_req |-> $signed(fs_align_skew) != 0 && $signed(fs_align_skew) <= MAX_SKEW &&
-      $signed(fs_align_skew) >= -MAX_SKEW);
+  assert property (@(posedge clk) disable iff (!rst_n) fs_align_req |-> skew_legal);
 
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -17,7 +17,7 @@ module sbr_eqa_shift #(
     input blocked,
 
     // accumulators
-    input [4*NTAPS*2*24-1:0] acc_state,
+    input  [4*NTAPS*2*24-1:0] acc_state,
     output [4*NTAPS*2*24-1:0] shift_acc,
 
     output reg shift,
@@ -73,7 +73,7 @@ module sbr_eqa_shift #(
       always @* begin
         pick = own;
         for (n = 1; n <= MAX_SKEW; n = n + 1) begin
-          if (magnitude == n) pick = moved[n];
+          if (magnitude == n[3:0]) pick = moved[n];
         end
       end
 

@@ -170,21 +170,21 @@ module sbr_fs #(
   reg align_hold;
   reg [`SBR_IDXW-1:0] align_fence;
   reg [TRACK_LAT-1:0] release_pipe;
-  wire [`SBR_IDXW-1:0] fence_distance = cpr_index - align_fence;
-  wire release_in = align_wait && cpr_valid && !fence_distance[`SBR_IDXW-1];
+  wire fence_reached = $signed(cpr_index - align_fence) >= 0;
+  wire release_in = align_wait && cpr_valid && fence_reached;
   wire release_now = release_pipe[TRACK_LAT-1];
   wire track_enable = seq_fs_en && !eqa_align_ack && !(align_hold && !release_now);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      align_wait <= 1'b0;
-      align_hold <= 1'b0;
-      align_fence <= {`SBR_IDXW{1'b0}};
+      align_wait   <= 1'b0;
+      align_hold   <= 1'b0;
+      align_fence  <= {`SBR_IDXW{1'b0}};
       release_pipe <= {TRACK_LAT{1'b0}};
     end else if (eqa_align_ack) begin
-      align_wait <= 1'b1;
-      align_hold <= 1'b1;
-      align_fence <= eqa_align_index;
+      align_wait   <= 1'b1;
+      align_hold   <= 1'b1;
+      align_fence  <= eqa_align_index;
       release_pipe <= {TRACK_LAT{1'b0}};
     end else begin
       if (release_in) align_wait <= 1'b0;

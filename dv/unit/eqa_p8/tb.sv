@@ -124,7 +124,11 @@ module tb;
       .eqa_sts_rollback_count(rollback_count),
       .eqa_sts_sing_count(sing_count),
       .eqa_evt_diverge(evt_diverge),
-      .eqa_evt_sing(evt_sing)
+      .eqa_evt_sing(evt_sing),
+      .fs_align_req(1'b0),
+      .fs_align_skew(4'd0),
+      .eqa_align_ack(),
+      .eqa_align_index()
   );
 
   // channel: QPSK at T/2 with linear interpolation, mild ISI per polarization,
@@ -501,7 +505,11 @@ module tb;
       .eqa_sts_rollback_count(ex_rb),
       .eqa_sts_sing_count(ex_sc),
       .eqa_evt_diverge(ex_dv),
-      .eqa_evt_sing(ex_sg)
+      .eqa_evt_sing(ex_sg),
+      .fs_align_req(1'b0),
+      .fs_align_skew(4'd0),
+      .eqa_align_ack(),
+      .eqa_align_index()
   );
 
   // model from the specification
