@@ -198,15 +198,15 @@ and ``pos`` and the state keep their values. A beat whose decision cycle ``u + 7
 is therefore ignored.
 
 *Frame lock* is the condition that both trackers are LOCKED at the same ``pos`` with different
-``s`` and equal ``c``. ``fs_sts_lock`` is a register: in cycle ``c + 1`` it shows the frame lock of
-the tracker states of cycle ``c``. Lock is completed by the check of the ``ctl_fs_lock_n``-th
+``s`` and equal ``c``. ``fs_sts_lock`` is a register: in cycle ``q + 1`` it shows the frame lock of
+the tracker states of cycle ``q``. Lock is completed by the check of the ``ctl_fs_lock_n``-th
 frame, whose check lane holds the last training symbol (frame position 63). With that beat on the
-input port in cycle ``u``, ``fs_sts_lock`` rises in cycle ``u + 9``. When the check of the same
-frame also reads a good frame number, the grid follows in cycle ``t + 7`` of the Grid section, with
-``t`` the cycle of the beat holding position 800 of that frame.
+input port in cycle ``u``, ``fs_sts_lock`` rises in cycle ``u + 9``. When the frame-number read of
+that frame is good, the grid follows in cycle ``t + 7`` (see Grid), with ``t`` the cycle of the
+beat holding position 800 of that frame.
 
-``fs_sts_pol_skew`` is registered in the same way. In cycle ``c + 1`` it is ``pos_Y - pos_X``
-(mod 4096) when both trackers are LOCKED at different positions in cycle ``c``, and 0 otherwise.
+``fs_sts_pol_skew`` is registered in the same way. In cycle ``q + 1`` it is ``pos_Y - pos_X``
+(mod 4096) when both trackers are LOCKED at different positions in cycle ``q``, and 0 otherwise.
 No grid is published then. A positive value means the Y training arrives later than the X
 training.
 
@@ -318,7 +318,7 @@ again and publishes the grid as usual. A larger skew is only reported on ``fs_st
 
 The request and its acknowledge follow these rules:
 
-1. ``fs_align_req`` rises in cycle ``c + 1`` when in cycle ``c`` ``grid_valid`` is low,
+1. ``fs_align_req`` rises in cycle ``q + 1`` when in cycle ``q`` ``grid_valid`` is low,
    ``seq_fs_en`` is high, both trackers are LOCKED with ``d`` in the range above, no shift is
    pending and ``eqa_align_ack`` and ``fs_align_req`` are low. ``fs_align_skew`` takes bits 3 to
    0 of ``d`` in the same cycle. Both hold until the acknowledge.
