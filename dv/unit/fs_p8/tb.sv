@@ -274,6 +274,8 @@ module tb;
   int req_skew;
   bit last_req;
   bit [11:0] last_skew;
+  bit last_lock;
+  longint lock_cycle;
 
   task automatic watch_alignment();
     if (fs_align_req && !last_req) begin
@@ -282,6 +284,8 @@ module tb;
     end
     if (fs_sts_pol_skew != 0 && last_skew == 0) skew_cycle = cycle;
     if (fs_sts_pol_skew == 0 && last_skew != 0) skew_clear_cycle = cycle;
+    if (fs_sts_lock && !last_lock) lock_cycle = cycle;
+    last_lock = fs_sts_lock;
     last_req = fs_align_req;
     last_skew = fs_sts_pol_skew;
     eqa_align_ack <= 1'b0;
@@ -439,6 +443,8 @@ module tb;
     if (!seen_load) fail($sformatf("no grid after frame %0d", l));
     t800 = beat_cycle[fs0+4096*l+800];
     if (load_cycle != t800 + 7) fail($sformatf("grid_load at %0d, expected %0d", load_cycle, t800 + 7));
+    if (lock_cycle != beat_cycle[fs0+4096*l+63] + 9)
+      fail($sformatf("fs_sts_lock rose at %0d, expected %0d", lock_cycle, beat_cycle[fs0+4096*l+63] + 9));
     if (grid_start !== 32'(fs0 + 4096 * (l + 1))) fail("grid_start");
     if (grid_frame !== 16'(f0 + 16'(l + 1))) fail("grid_frame");
     if (grid_swap !== ch_swap || grid_conj !== ch_conj) fail("grid swap or conj");
