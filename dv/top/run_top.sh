@@ -37,7 +37,7 @@ verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique 
   -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -CFLAGS "-std=c++17 -DSBR_P=$P -DSBR_VARIANT=$variant_num -I$root/dv/top -I$root/dv/model" \
   dv/top/tb_top.cpp dv/top/bench.cpp dv/top/llr_sink.cpp dv/top/ber.cpp dv/top/model_check.cpp \
-  dv/top/tests_control.cpp dv/top/accounting.cpp dv/top/tests_accuracy.cpp \
+  dv/top/test_dgd.cpp dv/top/tests_control.cpp dv/top/accounting.cpp dv/top/tests_accuracy.cpp \
   dv/model/*.cpp $channel_src \
   >"$build/build.log" 2>&1
 harness_ok=$?
@@ -55,7 +55,7 @@ for c in $checks; do
   fi
 done
 
-tests="smoke registers model_fe model_cdc model_cdg model_tr model_eq model_foe model_cpr model_fs model_eqa model_dmap model_chain awgn_qpsk awgn_16qam"
+tests="smoke registers model_fe model_cdc model_cdg model_tr model_eq model_foe model_cpr model_fs model_eqa model_dmap model_chain awgn_qpsk awgn_16qam dgd dgd_2p5"
 if [ $harness_ok -ne 0 ]; then
   for t in $tests; do echo "FAIL top_$t (harness build, see $build/build.log)"; done
   grep -v '^#' dv/top/tests_accuracy.txt | while read -r t _; do
@@ -79,6 +79,10 @@ run top_awgn_qpsk +test=awgn_qpsk +seed=3 +verilator+seed+5 &
 run top_awgn_16qam +test=awgn_16qam +seed=4 +verilator+seed+6 &
 run top_model_chain_qpsk +test=model_chain +mod=0 +seed=7 +verilator+seed+17 &
 run top_model_chain_16qam +test=model_chain +mod=1 +seed=8 +verilator+seed+19 &
+wait
+# differential group delay of 1.23 and 2.5 symbols at 30.72 GBd
+run top_dgd +test=dgd +seed=7 +dgd_ps=40 +verilator+seed+17 &
+run top_dgd_2p5 +test=dgd +seed=8 +dgd_ps=81.4 +verilator+seed+19 &
 wait
 
 result() {
@@ -127,7 +131,7 @@ for m in qpsk 16qam; do
   esac
 done
 if [ -z "$chain" ]; then echo "PASS top_model_chain"; else echo "FAIL top_model_chain ($chain)"; fi
-for t in top_registers top_awgn_qpsk top_awgn_16qam; do
+for t in top_registers top_awgn_qpsk top_awgn_16qam top_dgd top_dgd_2p5; do
   line=$(result $t)
   echo "${line:-FAIL $t (no result, see $build/$t.log)}"
 done

@@ -23,6 +23,10 @@
 #define SBR_VARIANT 0
 #endif
 
+namespace sbr {
+int dgd_test(int argc, char **argv, const std::string &name);
+}
+
 using namespace sbr;
 
 namespace {
@@ -514,6 +518,7 @@ int main(int argc, char **argv) {
   if (test == "model") return model_units(args, name);
   if (is_control_test(test)) return run_control_test(test, name, argc, argv);
   if (is_accuracy_test(test)) return run_accuracy_test(test, name, argc, argv);
+  if (test == "dgd") return dgd_test(argc, argv, name);
   if (test == "wires") {
     auto context = make_context();
     Bench b(context.get(), kP, 1);
