@@ -342,8 +342,16 @@ point of the detector and noise decides the direction of the first slip. At
 through a cycle slip, so 5 dB is outside the operating range of these gains.
 
 kp = 2 (ki = 9) pulls in faster at P = 8 but drops lock at P = 64, where the
-16-cycle delay is 1,024 symbols, and raises the jitter at 7.3 dB. ki = 10 and
+loop delay is 17 loop blocks, and raises the jitter at 7.3 dB. ki = 10 and
 ki = 8 (kp = 3) are slower in the worst case at 7.3 dB.
+
+Per loop block the proportional path moves the sampling phase by
+``2^-(kp+2)`` of the error and the integral path adds ``2^-(ki+2)`` of it to
+the phase step. With the recommended gains the open loop crosses unity gain
+at 0.035 rad per loop block. The loop delay of D loop blocks costs D times
+that in phase. The phase margin is 63 degrees at P = 8 (D = 2) and 33 degrees
+at P = 64 (D = 17, 35 degrees with the former D = 16), with gain margins of
+30 dB and 8.4 dB. kp = 2 leaves 23 degrees and 3.1 dB at P = 64.
 
 Lock indicator
 --------------
@@ -411,50 +419,66 @@ cycle slip.
 Loop timing
 -----------
 
-For loop block B with last NCO block ``c_end = B*NB + NB - 1``, the first step
-runs in cycle ``c_end + 15`` and the second in cycle ``c_end + 16``.
-``seq_tr_en`` is sampled in both cycles, and ``ctl_tr_kp`` and ``ctl_tr_ki``
-in the second. The value of u after the loop filter
-activity of cycle t (update, clear or hold) is the one used by NCO block t,
-both for ``f_t`` and for the step to ``phase_(t+1)``.
+The detector adds its products in a tree of registered levels. Level 1 adds
+groups of 8 products and level 2 groups of 8 level-1 sums. At P = 64 (in
+general for P above 32) a third level adds groups of 3 level-2 sums, so that
+the final stage, which adds the remaining sums to the loop block accumulator,
+holds at most 6 operands at every P. The third level adds one cycle to the
+loop. The first-step offset T is 15 cycles for P up to 32 and 16 cycles at
+P = 64.
 
-The loop delay is therefore 16 cycles from the last NCO block of a loop block
-to the first NCO block that uses its update. Counted from the detector input,
-the interpolants of block ``c_end`` enter the detector in cycle ``c_end + 7``,
-the NCO loads the new word in cycle ``c_end + 17`` and places block
-``c_end + 16`` with it in cycle ``c_end + 18``, whose interpolants reach the
-detector in cycle ``c_end + 23``.
+For loop block B with last NCO block ``c_end = B*NB + NB - 1``, the first step
+runs in cycle ``c_end + T`` and the second in cycle ``c_end + T + 1``.
+``seq_tr_en`` is sampled in both cycles. ``ctl_tr_kp`` and ``ctl_tr_ki`` are
+registered inside the unit, so the second step uses the values present in the
+cycle of the first step. The value of u after the loop filter activity of
+cycle t (update, clear or hold) is the one used by NCO block t, both for
+``f_t`` and for the step to ``phase_(t+1)``.
+
+The loop delay is therefore T + 1 cycles from the last NCO block of a loop
+block to the first NCO block that uses its update. Counted from the detector
+input, the interpolants of block ``c_end`` enter the detector in cycle
+``c_end + 7``, the NCO loads the new word in cycle ``c_end + T + 2`` and places
+block ``c_end + T + 1`` with it in cycle ``c_end + T + 3``, whose interpolants
+reach the detector in cycle ``c_end + T + 8``.
 
 .. list-table::
    :header-rows: 1
 
    * - P
+     - T (cycles)
      - loop delay (cycles)
      - loop delay (symbols)
-     - loop block (symbols)
+     - loop delay (loop blocks)
    * - 8
+     - 15
      - 16
      - 128
-     - 64
+     - 2
    * - 16
+     - 15
      - 16
      - 256
-     - 64
+     - 4
    * - 32
+     - 15
      - 16
      - 512
-     - 64
+     - 8
    * - 64
      - 16
-     - 1,024
-     - 64
+     - 17
+     - 1,088
+     - 17
 
 A tone magnitude for sub-block S is output with ``tr_tone_valid`` high in
-cycle ``c_last + 18``, where ``c_last`` is the last NCO block of the sub-block.
+cycle ``c_last + T + 3``, where ``c_last`` is the last NCO block of the
+sub-block.
 
-``tr_sts_lock`` shows the lock bit of the first step from cycle ``c_end + 16``,
-and ``tr_sts_freq`` shows the integrator of the second step from cycle
-``c_end + 17``. A clear in cycle t shows on both from cycle t + 1.
+``tr_sts_lock`` shows the lock bit of the first step from cycle
+``c_end + T + 1``, and ``tr_sts_freq`` shows the integrator of the second step
+from cycle ``c_end + T + 2``. A clear in cycle t shows on both from cycle
+t + 1.
 
 Elastic buffer
 --------------
@@ -502,10 +526,10 @@ Latency and pipeline
      - elastic buffer write of block c
    * - c + 9
      - earliest beat holding symbols of block c
-   * - c_end + 15
+   * - c_end + T
      - loop filter first step (phase error of the loop block ending with block c_end)
-   * - c_end + 16
-     - loop filter second step, u used by NCO block c_end + 16
+   * - c_end + T + 1
+     - loop filter second step, u used by NCO block c_end + T + 1
 
 Reset
 -----
@@ -573,15 +597,15 @@ with the lock bit low after a cycle with ``seq_tr_en`` low.
      - 7,728 / 7,392 / 10,544 / 2,160 / 6,192
      - 13,808 / 8,560 / 7,792
      - passes
-   * - same testbench, outside CI
+   * - ``tr_p64``
      - 64
-     - 6,912 / 7,424 / 8,768 / 7,936 / 8,704
-     - 9,280 / 9,408 / 11,648
+     - 6,848 / 7,296 / 8,704 / 8,512 / 8,704
+     - 9,408 / 9,472 / 11,904
      - passes
 
-The P = 64 build takes about 4.5 minutes, so it is not part of the unit test
-list. Its 0 ppm phase uses kp = 2, which is close to the stability limit at
-P = 64.
+``tr_p64`` builds the same testbench without C++ optimization, which keeps
+its build to about three minutes. Its 0 ppm phase uses kp = 2, which is close
+to the stability limit at P = 64.
 
 Campus clock tone
 -----------------

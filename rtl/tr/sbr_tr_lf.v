@@ -72,10 +72,24 @@ module sbr_tr_lf (
     end
   end
 
+  // gains are registered here because the ports arrive late in the cycle
+  reg [`SBR_SHIFT_W-1:0] kp_r;
+  reg [`SBR_SHIFT_W-1:0] ki_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kp_r <= {`SBR_SHIFT_W{1'b0}};
+      ki_r <= {`SBR_SHIFT_W{1'b0}};
+    end else begin
+      kp_r <= kp;
+      ki_r <= ki;
+    end
+  end
+
   // proportional and integral paths
   wire signed [GW-1:0] gained = {ext, 8'd0};
-  wire signed [GW-1:0] inc = gained >>> ki;
-  wire signed [GW-1:0] prop = gained >>> kp;
+  wire signed [GW-1:0] inc = gained >>> ki_r;
+  wire signed [GW-1:0] prop = gained >>> kp_r;
 
   reg signed [FW-1:0] integ_r;
   reg signed [FW-1:0] out_r;

@@ -37,6 +37,14 @@ module sbr_tr_ted #(
   localparam NQ1 = (NQ + 7) / 8;
   localparam NR2 = (NR1 + 7) / 8;
   localparam NQ2 = (NQ1 + 7) / 8;
+  localparam DEEP = (P > 32) ? 1 : 0;
+  localparam G3 = 3;
+  localparam L3W = L2W + 2;
+  localparam NR3 = (NR2 + G3 - 1) / G3;
+  localparam NQ3 = (NQ2 + G3 - 1) / G3;
+  localparam LW = DEEP ? L3W : L2W;
+  localparam NRL = DEEP ? NR3 : NR2;
+  localparam NQL = DEEP ? NQ3 : NQ2;
   localparam AW = 28;
   localparam SUBW = 32;
   localparam NW = 14;
@@ -149,17 +157,49 @@ module sbr_tr_ted #(
       .sums (qsum_s10)
   );
 
-  reg [2:0] valid_pipe;
+  // a third level at large P keeps the final add within the clock period
+  wire [LW*NRL-1:0] rsum_last;
+  wire [LW*NQL-1:0] qsum_last;
+  reg [2+DEEP:0] valid_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_pipe <= 3'd0;
+      valid_pipe <= {(3 + DEEP) {1'b0}};
     end else begin
-      valid_pipe <= {valid_pipe[1:0], in_valid};
+      valid_pipe <= {valid_pipe[1+DEEP:0], in_valid};
     end
   end
 
-  wire valid_s10 = valid_pipe[2];
+  wire valid_last = valid_pipe[2+DEEP];
+
+  generate
+    if (DEEP != 0) begin : g_level3
+      sbr_tr_sum #(
+          .N (NR2),
+          .IW(L2W),
+          .OW(L3W),
+          .G (G3)
+      ) u_rsum3 (
+          .clk  (clk),
+          .terms(rsum_s10),
+          .sums (rsum_last)
+      );
+
+      sbr_tr_sum #(
+          .N (NQ2),
+          .IW(L2W),
+          .OW(L3W),
+          .G (G3)
+      ) u_qsum3 (
+          .clk  (clk),
+          .terms(qsum_s10),
+          .sums (qsum_last)
+      );
+    end else begin : g_level2
+      assign rsum_last = rsum_s10;
+      assign qsum_last = qsum_s10;
+    end
+  endgenerate
 
   // final sum and loop block accumulation
   reg signed [AW-1:0] rtot;
@@ -169,35 +209,35 @@ module sbr_tr_ted #(
   always @(*) begin
     rtot = {AW{1'b0}};
     qtot = {AW{1'b0}};
-    for (k = 0; k < NR2; k = k + 1) begin
-      rtot = rtot + {{(AW - L2W) {rsum_s10[L2W*k+L2W-1]}}, rsum_s10[L2W*k+:L2W]};
+    for (k = 0; k < NRL; k = k + 1) begin
+      rtot = rtot + {{(AW - LW) {rsum_last[LW*k+LW-1]}}, rsum_last[LW*k+:LW]};
     end
-    for (k = 0; k < NQ2; k = k + 1) begin
-      qtot = qtot + {{(AW - L2W) {qsum_s10[L2W*k+L2W-1]}}, qsum_s10[L2W*k+:L2W]};
+    for (k = 0; k < NQL; k = k + 1) begin
+      qtot = qtot + {{(AW - LW) {qsum_last[LW*k+LW-1]}}, qsum_last[LW*k+:LW]};
     end
   end
 
   reg [CNTW-1:0] block_count;
-  reg block_done_s11;
-  reg signed [AW-1:0] racc_s11;
-  reg signed [AW-1:0] qacc_s11;
+  reg block_done;
+  reg signed [AW-1:0] racc;
+  reg signed [AW-1:0] qacc;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       block_count <= {CNTW{1'b0}};
-      block_done_s11 <= 1'b0;
-      racc_s11 <= {AW{1'b0}};
-      qacc_s11 <= {AW{1'b0}};
+      block_done <= 1'b0;
+      racc <= {AW{1'b0}};
+      qacc <= {AW{1'b0}};
     end else begin
-      block_done_s11 <= valid_s10 && (block_count == BLOCK_LAST);
-      if (valid_s10) begin
+      block_done <= valid_last && (block_count == BLOCK_LAST);
+      if (valid_last) begin
         block_count <= (block_count == BLOCK_LAST) ? {CNTW{1'b0}} : block_count + 1'b1;
         if (block_count == {CNTW{1'b0}}) begin
-          racc_s11 <= rtot;
-          qacc_s11 <= qtot;
+          racc <= rtot;
+          qacc <= qtot;
         end else begin
-          racc_s11 <= racc_s11 + rtot;
-          qacc_s11 <= qacc_s11 + qtot;
+          racc <= racc + rtot;
+          qacc <= qacc + qtot;
         end
       end
     end
@@ -208,8 +248,8 @@ module sbr_tr_ted #(
   genvar s;
   generate
     for (s = 0; s <= NW; s = s + 1) begin : g_fit
-      assign fits[s] = (racc_s11[AW-1:NW-1+s] == {(AW - NW + 1 - s) {racc_s11[AW-1]}})
-          && (qacc_s11[AW-1:NW-1+s] == {(AW - NW + 1 - s) {qacc_s11[AW-1]}});
+      assign fits[s] = (racc[AW-1:NW-1+s] == {(AW - NW + 1 - s) {racc[AW-1]}})
+          && (qacc[AW-1:NW-1+s] == {(AW - NW + 1 - s) {qacc[AW-1]}});
     end
   endgenerate
 
@@ -224,41 +264,41 @@ module sbr_tr_ted #(
     end
   end
 
-  wire signed [AW-1:0] rnorm = racc_s11 >>> norm_shift;
-  wire signed [AW-1:0] qnorm = qacc_s11 >>> norm_shift;
+  wire signed [AW-1:0] rnorm = racc >>> norm_shift;
+  wire signed [AW-1:0] qnorm = qacc >>> norm_shift;
 
   // tone sub-blocks
   reg [2:0] sub_count;
-  reg sub_done_s12;
-  reg signed [SUBW-1:0] rsub_s12;
-  reg signed [SUBW-1:0] qsub_s12;
+  reg sub_done;
+  reg signed [SUBW-1:0] rsub;
+  reg signed [SUBW-1:0] qsub;
 
-  wire signed [SUBW-1:0] racc_ext = {{(SUBW - AW) {racc_s11[AW-1]}}, racc_s11};
-  wire signed [SUBW-1:0] qacc_ext = {{(SUBW - AW) {qacc_s11[AW-1]}}, qacc_s11};
+  wire signed [SUBW-1:0] racc_ext = {{(SUBW - AW) {racc[AW-1]}}, racc};
+  wire signed [SUBW-1:0] qacc_ext = {{(SUBW - AW) {qacc[AW-1]}}, qacc};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sub_count <= 3'd0;
-      sub_done_s12 <= 1'b0;
-      rsub_s12 <= {SUBW{1'b0}};
-      qsub_s12 <= {SUBW{1'b0}};
+      sub_done <= 1'b0;
+      rsub <= {SUBW{1'b0}};
+      qsub <= {SUBW{1'b0}};
     end else begin
-      sub_done_s12 <= block_done_s11 && (sub_count == 3'd7);
-      if (block_done_s11) begin
+      sub_done <= block_done && (sub_count == 3'd7);
+      if (block_done) begin
         sub_count <= sub_count + 1'b1;
         if (sub_count == 3'd0) begin
-          rsub_s12 <= racc_ext;
-          qsub_s12 <= qacc_ext;
+          rsub <= racc_ext;
+          qsub <= qacc_ext;
         end else begin
-          rsub_s12 <= rsub_s12 + racc_ext;
-          qsub_s12 <= qsub_s12 + qacc_ext;
+          rsub <= rsub + racc_ext;
+          qsub <= qsub + qacc_ext;
         end
       end
     end
   end
 
-  wire signed [SUBW-1:0] rsub_scaled = rsub_s12 >>> 4;
-  wire signed [SUBW-1:0] qsub_scaled = qsub_s12 >>> 4;
+  wire signed [SUBW-1:0] rsub_scaled = rsub >>> 4;
+  wire signed [SUBW-1:0] qsub_scaled = qsub >>> 4;
   wire signed [SUBW-1:0] rsub_sat = (rsub_scaled > MAG_MAX) ? MAG_MAX :
       (rsub_scaled < MAG_MIN) ? MAG_MIN : rsub_scaled;
   wire signed [SUBW-1:0] qsub_sat = (qsub_scaled > MAG_MAX) ? MAG_MAX :
@@ -266,10 +306,10 @@ module sbr_tr_ted #(
 
   wire unused_high = &{1'b0, rnorm[AW-1:NW], qnorm[AW-1:NW], rsub_sat[SUBW-1:MW], qsub_sat[SUBW-1:MW]};
 
-  assign loop_valid = block_done_s11;
+  assign loop_valid = block_done;
   assign loop_re = rnorm[NW-1:0];
   assign loop_im = qnorm[NW-1:0];
-  assign sub_valid = sub_done_s12;
+  assign sub_valid = sub_done;
   assign sub_re = rsub_sat[MW-1:0];
   assign sub_im = qsub_sat[MW-1:0];
 

@@ -58,6 +58,7 @@ Cordic cordic(i64 x, i64 y, int iterations) {
 
 struct Model {
   int P, W, NI, NB;
+  int ted_delay;               // cycles from the last nco block to the first step
   i64 t;                       // current cycle
   std::vector<int> x[4];       // sample history
   // nco
@@ -66,6 +67,7 @@ struct Model {
   // loop filter
   i64 integ, u, ext;
   int lock;
+  int kp_used, ki_used;           // gains registered in the previous cycle
   i64 err_sum;                    // leaky sum of the error magnitude
   std::map<i64, int> pending;     // cycle -> phase error
   std::map<i64, int> pending_pi;  // cycle -> pi step
@@ -90,12 +92,14 @@ struct Model {
     W = P + 1;
     NI = 2 * P + 2;
     NB = P >= 64 ? 1 : 64 / P;
+    ted_delay = P > 32 ? 16 : 15;
     t = 0;
     for (int l = 0; l < 4; l++) x[l].clear();
     phase = 0;
     u_of_cycle.clear();
     integ = u = ext = 0;
     lock = 0;
+    kp_used = ki_used = 0;
     err_sum = sum_start;
     pending.clear();
     pending_pi.clear();
@@ -117,7 +121,7 @@ struct Model {
     return x[lane][(size_t)k];
   }
 
-  // two steps per loop block: unwrap and lock in cycle c_end + 15, PI in c_end + 16
+  // two steps per loop block: unwrap and lock in cycle c_end + ted_delay, PI one cycle later
   void loop_filter(int seq_en, int kp, int ki) {
     std::map<i64, int>::iterator ia = pending.find(t);
     std::map<i64, int>::iterator ib = pending_pi.find(t);
@@ -128,8 +132,8 @@ struct Model {
     } else {
       if (ib != pending_pi.end()) {
         i64 g = ext * 256;
-        i64 inc = asr(g, ki);
-        i64 prp = asr(g, kp);
+        i64 inc = asr(g, ki_used);
+        i64 prp = asr(g, kp_used);
         const i64 hi = (1 << 22) - 1, lo = -(1 << 22);
         u = sat(integ + inc + prp, lo, hi);
         integ = sat(integ + inc, lo, hi);
@@ -152,6 +156,8 @@ struct Model {
     if (ia != pending.end()) pending.erase(ia);
     if (ib != pending_pi.end()) pending_pi.erase(ib);
     u_of_cycle.push_back(u);
+    kp_used = kp;
+    ki_used = ki;
   }
 
   void nco_block(i64 c) {
@@ -222,14 +228,14 @@ struct Model {
                          asr(qblk, s) <= 8191))
         s++;
       Cordic r = cordic(asr(rblk, s), asr(qblk, s), 6);
-      pending[c + 15] = r.z;
+      pending[c + ted_delay] = r.z;
       rsub = (sub_count == 0) ? rblk : rsub + rblk;
       qsub = (sub_count == 0) ? qblk : qsub + qblk;
       sub_count++;
       if (sub_count == 8) {
         sub_count = 0;
         Cordic m = cordic(sat(asr(rsub, 4), -32767, 32767), sat(asr(qsub, 4), -32767, 32767), 8);
-        tones[c + 18] = (int)(m.x > 65535 ? 65535 : m.x);
+        tones[c + ted_delay + 3] = (int)(m.x > 65535 ? 65535 : m.x);
       }
     }
 
