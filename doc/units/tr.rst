@@ -261,17 +261,37 @@ the loop run away to a false frequency. Once locked, X is the wrapped error and
 a noise burst cannot move the timing by a whole symbol. The lock indicator is
 updated in the same step (see Lock indicator).
 
-The second step, one cycle later, is the proportional-integral update:
+The second step, one cycle later, is the proportional-integral update with
+the gain shifts kp_s and ki_s chosen in the cycle of the first step:
 
 ::
 
    g   = X * 256
-   inc = g >>> ctl_tr_ki
-   prp = g >>> ctl_tr_kp
+   inc = g >>> ki_s
+   prp = g >>> kp_s
    u   = sat(I + inc + prp, -2^22, 2^22 - 1)
    I   = sat(I + inc,       -2^22, 2^22 - 1)
 
-Both right-hand sides use the integrator before the update. In any cycle in
+Both right-hand sides use the integrator before the update.
+
+The loop pulls in with wider acquisition gains and tracks with the programmed
+ones. The choice is made from the lock bit as it was before the first step of
+the same loop block and from ``ctl_tr_kp`` and ``ctl_tr_ki`` in the cycle of
+the first step:
+
+::
+
+   if P <= 32 and not lock:  kp_s = max(ctl_tr_kp - 1, 0),  ki_s = max(ctl_tr_ki - 2, 0)
+   else:                     kp_s = ctl_tr_kp,              ki_s = ctl_tr_ki
+
+The acquisition gains double the loop bandwidth and keep the damping. Reset
+and ``seq_tr_en`` low clear the lock bit, so every pull-in starts with the
+acquisition gains. The loop block whose error sets the lock bit is still
+updated with them, and the tracking gains apply from the next loop block on.
+If the lock bit falls, the acquisition gains return from the next loop block,
+so a relock also runs wide. At P = 64 the gains never change, because the loop
+delay of 17 loop blocks leaves no phase margin for the wider loop (see the
+stability figures below). In any cycle in
 which ``seq_tr_en`` is low, X, I, u and the lock bit are set to zero and A to
 262,144, and a step falling in that cycle is dropped (a dropped first step
 also drops its second step). The NCO then runs at the nominal spacing.
@@ -281,65 +301,92 @@ carries more than P symbols per cycle), so +200 ppm reads about -859,000.
 
 The recommended gains are ``ctl_tr_kp = 3`` and ``ctl_tr_ki = 9``, a
 proportional gain of 2^5 and an integral gain of 2^-1 in units of 2^-32 per
-2^-16 turn per loop block (damping about 0.7). They were chosen with the C++
-reference model on root-raised-cosine DP-QPSK (roll-off 0.2) with an 8-bit
-ADC at a lane rms of 32 codes, over start phases of 0, 1/4, 1/2 and 3/4 symbol
-and offsets of +200, -200 and 0 ppm. The table gives the symbols from reset to
-the rise of ``tr_sts_lock``, with one noise seed per case at 25 dB and six at
-7.3 dB (72 runs per P). Es/N0 is per polarization.
+2^-16 turn per loop block (damping about 0.7). During acquisition at P up to
+32 they become kp = 2 and ki = 7. The figures below come from the unit model
+built with ``TR_MODEL_MAIN``, on root-raised-cosine DP-QPSK (roll-off 0.2)
+with an 8-bit ADC at a lane rms of 32 codes, over start phases of 0, 1/4, 1/2
+and 3/4 symbol and offsets of +200, -200 and 0 ppm, with eight noise seeds per
+case at 7.3 dB (96 runs per P) and two at 25 dB (24 runs). Es/N0 is per
+polarization. Lock is counted in symbols from reset to the rise of
+``tr_sts_lock``. Jitter is the rms of the on-time sampling instant about its
+mean over the second half of a run of 2^17 symbols, averaged over the runs.
 
 .. list-table::
    :header-rows: 1
 
    * - P
      - Es/N0 (dB)
-     - median
+     - median lock
      - 90th percentile
      - slowest
      - runs over 2^14 symbols
+     - jitter (symbol rms)
    * - 8
      - 25
-     - 8,048
-     - 10,544
-     - 11,504
+     - 4,016
+     - 5,680
+     - 5,808
      - 0
+     - 0.0028
    * - 16
      - 25
-     - 8,032
-     - 10,528
-     - 11,360
+     - 3,648
+     - 5,280
+     - 5,664
      - 0
+     - 0.0030
    * - 64
      - 25
      - 8,512
-     - 9,856
-     - 10,304
+     - 10,176
+     - 10,240
      - 0
+     - 0.0031
    * - 8
      - 7.3
-     - 8,368
-     - 11,504
-     - 16,624
-     - 1
+     - 3,952
+     - 5,616
+     - 11,312
+     - 0
+     - 0.0119
    * - 16
      - 7.3
-     - 8,224
-     - 11,232
-     - 16,672
+     - 4,256
+     - 6,048
+     - 16,928
      - 1
+     - 0.0119
+   * - 32
+     - 7.3
+     - 4,960
+     - 6,016
+     - 16,832
+     - 1
+     - 0.0133
    * - 64
      - 7.3
-     - 8,640
-     - 10,624
-     - 21,440
+     - 8,960
+     - 10,368
+     - 19,200
      - 2
+     - 0.0160
 
-No run lost lock once it had locked. The runs over 2^14 symbols all start
-half a symbol (or 3/4 symbol at 0 ppm) off, where the tone sits at the unstable
-point of the detector and noise decides the direction of the first slip. At
-5 dB (36 runs per P) the median lock is still about 10,500 symbols, but 6 to
-11 runs need more than 2^14 symbols, and at P = 64 six runs lost lock once
-through a cycle slip, so 5 dB is outside the operating range of these gains.
+With the tracking gains alone (no acquisition gains) the same runs at 7.3 dB
+lock with a median of 8,240 symbols at P = 8 (slowest 14,384), 8,448 at
+P = 16 (slowest 21,024, 4 runs over 2^14) and 8,256 at P = 32 (slowest
+20,352, 2 runs over). The jitter is unchanged by the acquisition gains
+(0.0119, 0.0120 and 0.0133 symbol rms), because the locked loop runs on the
+tracking gains. The slow runs start half a symbol (or 3/4 symbol at 0 ppm)
+off, where the tone sits at the unstable point of the detector and noise
+decides the direction of the first slip. At P = 64 the pull-in exceeds the
+2^14 symbols of the acquisition budget in about 2% of runs at 7.3 dB, and
+2 of the 96 runs lost lock once after locking. Faster pull-in at P = 64 needs
+a shorter loop delay or a loop that compensates for it.
+
+At 5 dB (36 runs per P) the median lock is 5,168 symbols at P = 8, 5,984 at
+P = 16 and 9,728 at P = 64, with 1, 3 and 8 runs over 2^14 symbols, and at
+P = 64 six runs lost lock once through a cycle slip, so 5 dB is outside the
+operating range of these gains.
 
 kp = 2 (ki = 9) pulls in faster at P = 8 but drops lock at P = 64, where the
 loop delay is 17 loop blocks, and raises the jitter at 7.3 dB. ki = 10 and
@@ -410,9 +457,9 @@ are for P = 8. A rule that counts consecutive small errors would rarely fire at
 7.3 dB, where only 69% of the errors are inside 1/16 turn.
 
 While the loop pulls in, the lock bit can rise before the integrator has
-settled, because a slowly turning tone also gives small errors for a while. At
-+-200 ppm the integrator was within 21 ppm (P = 8 and 16) and 40 ppm (P = 64)
-of the offset when the lock bit rose. After a start half a symbol off at 0 ppm
+settled, because a slowly turning tone also gives small errors for a while.
+With the tracking gains alone, at +-200 ppm the integrator was within 21 ppm
+(P = 8 and 16) and 40 ppm (P = 64) of the offset when the lock bit rose. After a start half a symbol off at 0 ppm
 it can still be up to about 80 ppm away, and the loop then settles without a
 cycle slip.
 
@@ -558,7 +605,7 @@ polarizations, about 24 dB SNR per sample) sampled at two samples per symbol
 with a sampling offset, and compare in every cycle ``tr_valid``, every beat
 (index and all samples), ``tr_tone_valid`` and ``tr_tone_mag``,
 ``tr_sts_lock`` and ``tr_sts_freq`` against a C++ model written from this
-section. Each test runs nine phases, and every phase except the second starts
+section. Each test runs ten phases, and every phase except the second starts
 with a reset in mid-traffic. The first five are +200 ppm, the loop held by
 ``seq_tr_en`` for 100 cycles and released, -200 ppm, 0 ppm with kp = 2 and
 ki = 8 followed by 2% of input cycles with ``tr_in_valid`` low, and +150 ppm
@@ -568,16 +615,21 @@ rms of 32 codes) at 0, +200 and -200 ppm. Each of these eight phases must reach
 lock within 2^14 symbols and keep it, read the offset from ``tr_sts_freq`` within 25 ppm, show P + 1 blocks at a positive
 offset and P - 1 blocks at a negative one, and show no block of the opposite
 kind while locked. At +-200 ppm and 7.3 dB the offset read at the rise of the
-lock bit must be within 40 ppm. A last phase feeds noise alone (Es/N0 of
--60 dB) for 2^15 symbols, and the lock bit must stay low.
+lock bit must be within 40 ppm. The ninth phase feeds noise alone (Es/N0 of
+-60 dB) for 2^15 symbols, and the lock bit must stay low. A last phase resets
+the unit 24 times at 7.3 dB, for start phases of 0, 1/4, 1/2 and 3/4 symbol,
+offsets of +200, -200 and 0 ppm and two noise seeds. Every run must lock
+within 2^14 symbols and keep lock for the following 2^12 symbols, and the
+slowest lock is reported.
 
 The bound checker ``sbr_tr_chk`` asserts that every block holds P - 1 to
 P + 1 symbols, that every NCO symbol reaches the elastic buffer, that the fill
 equals the symbols written less those emitted, that the buffer neither
 overflows nor underflows, that a beat follows every output decision, that
 ``tr_index`` advances by exactly W per beat, that the lock bit rises only with A
-below 98,304 and falls only with A of 196,608 or more, and that A is 262,144
-with the lock bit low after a cycle with ``seq_tr_en`` low.
+below 98,304 and falls only with A of 196,608 or more, that A is 262,144
+with the lock bit low after a cycle with ``seq_tr_en`` low, and that the loop
+filter uses ``ctl_tr_kp`` and ``ctl_tr_ki`` unchanged while the lock bit is set.
 
 .. list-table::
    :header-rows: 1
@@ -586,22 +638,26 @@ with the lock bit low after a cycle with ``seq_tr_en`` low.
      - P
      - lock (symbols) at +200, +200 after hold, -200, 0, +150 ppm
      - lock (symbols) at 7.3 dB, 0, +200, -200 ppm
+     - slowest of the 24 pull-ins (symbols)
      - Result
    * - ``tr_p8``
      - 8
-     - 7,800 / 8,720 / 10,040 / 1,976 / 7,608
-     - 3,128 / 8,248 / 11,704
+     - 3,064 / 3,472 / 4,664 / 1,848 / 2,808
+     - 3,704 / 3,256 / 5,880
+     - 6,136
      - passes
    * - ``tr_p16``
      - 16
-     - 7,728 / 7,392 / 10,544 / 2,160 / 6,192
-     - 13,808 / 8,560 / 7,792
+     - 3,184 / 2,912 / 5,232 / 2,288 / 3,568
+     - 8,816 / 3,440 / 3,440
+     - 11,312
      - passes
    * - ``tr_p64``
      - 64
      - 6,848 / 7,296 / 8,704 / 8,512 / 8,704
      - 9,408 / 9,472 / 11,904
-     - passes
+     - 19,968 (1 run over 2^14)
+     - fails (pull-in)
 
 ``tr_p64`` builds the same testbench without C++ optimization, which keeps
 its build to about three minutes. Its 0 ppm phase uses kp = 2, which is close

@@ -14,7 +14,11 @@ module sbr_tr_chk #(
     input logic [31:0] tr_index,
     input logic seq_tr_en,
     input logic tr_sts_lock,
-    input logic [18:0] lock_sum
+    input logic [18:0] lock_sum,
+    input logic [3:0] ctl_tr_kp,
+    input logic [3:0] ctl_tr_ki,
+    input logic [3:0] kp_used,
+    input logic [3:0] ki_used
 );
 
   localparam int W = P + 1;
@@ -90,6 +94,11 @@ module sbr_tr_chk #(
   a_sum_held :
   assert property (@(posedge clk) disable iff (!rst_n) !seq_tr_en |=> int'(lock_sum) == SUM_START && !tr_sts_lock);
 
+  // locked, the loop runs on the programmed gains
+  a_tracking_gains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(tr_sts_lock) |-> kp_used == $past(ctl_tr_kp) && ki_used == $past(ctl_tr_ki));
+
 endmodule
 
 bind sbr_tr sbr_tr_chk #(
@@ -108,5 +117,9 @@ bind sbr_tr sbr_tr_chk #(
     .tr_index      (tr_index),
     .seq_tr_en     (seq_tr_en),
     .tr_sts_lock   (tr_sts_lock),
-    .lock_sum      (u_lf.err_sum)
+    .lock_sum      (u_lf.err_sum),
+    .ctl_tr_kp     (ctl_tr_kp),
+    .ctl_tr_ki     (ctl_tr_ki),
+    .kp_used       (u_lf.kp_r),
+    .ki_used       (u_lf.ki_r)
 );

@@ -219,7 +219,9 @@ module sbr_tr #(
   end
 
   // loop filter
-  sbr_tr_lf u_lf (
+  sbr_tr_lf #(
+      .P(P)
+  ) u_lf (
       .clk      (clk),
       .rst_n    (rst_n),
       .enable   (seq_tr_en),

@@ -1,6 +1,8 @@
 `include "sbr_defs.vh"
 
-module sbr_tr_lf (
+module sbr_tr_lf #(
+    parameter P = 8
+) (
     input clk,
     input rst_n,
 
@@ -30,6 +32,9 @@ module sbr_tr_lf (
   localparam [ESUMW-1:0] SUM_START = 19'd262144;
   localparam [ESUMW-1:0] LOCK_ON = 19'd98304;
   localparam [ESUMW-1:0] LOCK_OFF = 19'd196608;
+  localparam GEAR = (P <= 32) ? 1 : 0;
+  localparam [`SBR_SHIFT_W-1:0] ACQ_KP_STEP = 4'd1;
+  localparam [`SBR_SHIFT_W-1:0] ACQ_KI_STEP = 4'd2;
 
   // unwrap while unlocked, so that pull-in sees no sawtooth
   reg signed [EW-1:0] ext;
@@ -72,7 +77,11 @@ module sbr_tr_lf (
     end
   end
 
-  // gains are registered here because the ports arrive late in the cycle
+  // gains are registered here because the ports arrive late in the cycle.
+  // until lock the loop runs wider, except where the loop delay is too long.
+  wire acquire = (GEAR != 0) && !lock_r;
+  wire [`SBR_SHIFT_W-1:0] kp_acq = (kp > ACQ_KP_STEP) ? kp - ACQ_KP_STEP : {`SBR_SHIFT_W{1'b0}};
+  wire [`SBR_SHIFT_W-1:0] ki_acq = (ki > ACQ_KI_STEP) ? ki - ACQ_KI_STEP : {`SBR_SHIFT_W{1'b0}};
   reg [`SBR_SHIFT_W-1:0] kp_r;
   reg [`SBR_SHIFT_W-1:0] ki_r;
 
@@ -81,8 +90,8 @@ module sbr_tr_lf (
       kp_r <= {`SBR_SHIFT_W{1'b0}};
       ki_r <= {`SBR_SHIFT_W{1'b0}};
     end else begin
-      kp_r <= kp;
-      ki_r <= ki;
+      kp_r <= acquire ? kp_acq : kp;
+      ki_r <= acquire ? ki_acq : ki;
     end
   end
 

@@ -279,6 +279,37 @@ module tb;
     end
     $display("noise alone: no lock in %0d symbols", 2 * LOCK_CYCLES * P);
 
+    // pull-in from every quarter-symbol start at the operating point
+    begin
+      int slowest;
+      int late;
+      int dropped;
+      real offsets[3] = '{200.0, -200.0, 0.0};
+      slowest = 0;
+      late = 0;
+      dropped = 0;
+      for (int seed = 0; seed < 2; seed++) begin
+        for (int o = 0; o < 3; o++) begin
+          for (int quarter = 0; quarter < 4; quarter++) begin
+            tr_source_init_snr(offsets[o], 0.25 * quarter, 40 + 12 * seed + 4 * o + quarter, 7.3);
+            apply_reset(2);
+            while (lock_cycle < 0 && cycle <= 2 * LOCK_CYCLES) tick();
+            repeat (LOCK_CYCLES / 4) tick();
+            $display("pull-in %.0f ppm start %.2f seed %0d: lock at %0d symbols, drops %0d", offsets[o],
+                     0.25 * quarter, seed, lock_cycle * P, lock_drops);
+            if (lock_cycle < 0 || lock_cycle > LOCK_CYCLES) late++;
+            if (lock_drops != 0 || !tr_sts_lock) dropped++;
+            if (lock_cycle < 0) slowest = -1;
+            else if (slowest >= 0 && lock_cycle > slowest) slowest = lock_cycle;
+          end
+        end
+      end
+      $display("pull-in: slowest lock %0d symbols, %0d of 24 over 2^14 symbols, %0d lost lock", slowest * P, late,
+               dropped);
+      if (late != 0) $fatal(1, "pull-in: no lock within 2^14 symbols");
+      if (dropped != 0) $fatal(1, "pull-in: lock dropped");
+    end
+
     if (tones == 0) $fatal(1, "no tone output");
     $display("beats %0d tones %0d", beats, tones);
     $display("TEST PASSED");

@@ -13,6 +13,8 @@ typedef int64_t i64;
 const i64 sum_start = 262144;
 const i64 lock_on = 98304;
 const i64 lock_off = 196608;
+const int acq_kp_step = 1;  // acquisition gains, shifts below the tracking ones
+const int acq_ki_step = 2;
 
 i64 asr(i64 v, int s) { return v >> s; }  // arithmetic on the targets used
 i64 sat(i64 v, i64 lo, i64 hi) { return v < lo ? lo : (v > hi ? hi : v); }
@@ -67,7 +69,7 @@ struct Model {
   // loop filter
   i64 integ, u, ext;
   int lock;
-  int kp_used, ki_used;           // gains registered in the previous cycle
+  int kp_used, ki_used;           // gains chosen in the previous cycle
   i64 err_sum;                    // leaky sum of the error magnitude
   std::map<i64, int> pending;     // cycle -> phase error
   std::map<i64, int> pending_pi;  // cycle -> pi step
@@ -123,6 +125,7 @@ struct Model {
 
   // two steps per loop block: unwrap and lock in cycle c_end + ted_delay, PI one cycle later
   void loop_filter(int seq_en, int kp, int ki) {
+    int acquire = P <= 32 && !lock;
     std::map<i64, int>::iterator ia = pending.find(t);
     std::map<i64, int>::iterator ib = pending_pi.find(t);
     if (!seq_en) {
@@ -156,8 +159,8 @@ struct Model {
     if (ia != pending.end()) pending.erase(ia);
     if (ib != pending_pi.end()) pending_pi.erase(ib);
     u_of_cycle.push_back(u);
-    kp_used = kp;
-    ki_used = ki;
+    kp_used = acquire ? (kp > acq_kp_step ? kp - acq_kp_step : 0) : kp;
+    ki_used = acquire ? (ki > acq_ki_step ? ki - acq_ki_step : 0) : ki;
   }
 
   void nco_block(i64 c) {
@@ -405,20 +408,26 @@ int tr_source_sample(long long n, int comp) { return source.value(n, comp); }
 }  // extern "C"
 
 #ifdef TR_MODEL_MAIN
-// pull-in study: P ppm cycles [kp ki start seed noise]
+// pull-in and jitter study: P ppm start seed esn0 cycles [kp ki]
+// the jitter is the rms of the on-time position about its mean over the second half of the run
 int main(int argc, char** argv) {
-  int p = argc > 1 ? atoi(argv[1]) : 64;
-  double ppm = argc > 2 ? atof(argv[2]) : 200;
-  int cycles = argc > 3 ? atoi(argv[3]) : 2000;
-  int kp = argc > 4 ? atoi(argv[4]) : 3;
-  int ki = argc > 5 ? atoi(argv[5]) : 9;
+  if (argc < 7) {
+    fprintf(stderr, "usage: %s P ppm start seed esn0_db cycles [kp ki]\n", argv[0]);
+    return 2;
+  }
+  int p = atoi(argv[1]);
+  double ppm = atof(argv[2]);
+  double start = atof(argv[3]);
+  int seed = atoi(argv[4]);
+  double esn0 = atof(argv[5]);
+  int cycles = atoi(argv[6]);
+  int kp = argc > 7 ? atoi(argv[7]) : 3;
+  int ki = argc > 8 ? atoi(argv[8]) : 9;
   tr_model_reset(p);
-  double start = argc > 6 ? atof(argv[6]) : 0.3;
-  int seed = argc > 7 ? atoi(argv[7]) : 5;
-  double noise = argc > 8 ? atof(argv[8]) : 8.0;
-  tr_source_init(ppm, start, seed, 120.0, noise);
+  tr_source_init_snr(ppm, start, seed, esn0);
   long long n = 0;
   int first_lock = -1, drops = 0, prev = 0;
+  std::vector<double> offset;
   for (int c = 0; c < cycles; c++) {
     for (int k = 0; k < 2 * p; k++, n++)
       for (int l = 0; l < 4; l++) tr_model_set_input(l, k, tr_source_sample(n, l));
@@ -427,10 +436,27 @@ int main(int argc, char** argv) {
     if (lk && first_lock < 0) first_lock = c;
     if (prev && !lk) drops++;
     prev = lk;
+    // on-time position of the next block in symbols of the source, modulo one symbol
+    double pos = 2.0 * p * (double)model.t + (double)model.phase / 16777216.0;
+    double tt = start + pos * 0.5 * (1 + ppm * 1e-6);
+    offset.push_back(tt - std::floor(tt));
   }
-  printf("P=%d ppm=%g kp=%d ki=%d lock at cycle %d (%d symbols) drops %d freq %d hist %d %d %d\n", p, ppm,
-         kp, ki, first_lock, first_lock * p, drops, tr_model_freq(), tr_model_count_hist(0),
-         tr_model_count_hist(1), tr_model_count_hist(2));
+  size_t half = offset.size() / 2;
+  double cs = 0, sn = 0;
+  for (size_t i = half; i < offset.size(); i++) {
+    cs += std::cos(2 * M_PI * offset[i]);
+    sn += std::sin(2 * M_PI * offset[i]);
+  }
+  double mean = std::atan2(sn, cs) / (2 * M_PI);
+  double power = 0;
+  for (size_t i = half; i < offset.size(); i++) {
+    double d = offset[i] - mean;
+    d -= std::floor(d + 0.5);
+    power += d * d;
+  }
+  printf("P=%d ppm=%g start=%g seed=%d esn0=%g kp=%d ki=%d lock %d symbols drops %d freq %.1f ppm jitter %.5f symbol\n",
+         p, ppm, start, seed, esn0, kp, ki, first_lock < 0 ? -1 : first_lock * p, drops,
+         -tr_model_freq() * 1e6 / 4294967296.0, std::sqrt(power / (double)(offset.size() - half)));
   return 0;
 }
 #endif
