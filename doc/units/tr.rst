@@ -398,7 +398,9 @@ the phase step. With the recommended gains the open loop crosses unity gain
 at 0.035 rad per loop block. The loop delay of D loop blocks costs D times
 that in phase. The phase margin is 63 degrees at P = 8 (D = 2) and 33 degrees
 at P = 64 (D = 17, 35 degrees with the former D = 16), with gain margins of
-30 dB and 8.4 dB. kp = 2 leaves 23 degrees and 3.1 dB at P = 64.
+30 dB and 8.4 dB. kp = 2 leaves 23 degrees and 3.1 dB at P = 64. The cycle
+added by the third sum level raises the tracking jitter at P = 64 and 7.3 dB
+from 0.0156 to 0.0160 symbol rms (mean of 72 model runs).
 
 Lock indicator
 --------------
@@ -605,7 +607,7 @@ polarizations, about 24 dB SNR per sample) sampled at two samples per symbol
 with a sampling offset, and compare in every cycle ``tr_valid``, every beat
 (index and all samples), ``tr_tone_valid`` and ``tr_tone_mag``,
 ``tr_sts_lock`` and ``tr_sts_freq`` against a C++ model written from this
-section. Each test runs ten phases, and every phase except the second starts
+section. Each test runs eleven phases, and every phase except the second starts
 with a reset in mid-traffic. The first five are +200 ppm, the loop held by
 ``seq_tr_en`` for 100 cycles and released, -200 ppm, 0 ppm with kp = 2 and
 ki = 8 followed by 2% of input cycles with ``tr_in_valid`` low, and +150 ppm
@@ -616,7 +618,11 @@ lock within 2^14 symbols and keep it, read the offset from ``tr_sts_freq`` withi
 offset and P - 1 blocks at a negative one, and show no block of the opposite
 kind while locked. At +-200 ppm and 7.3 dB the offset read at the rise of the
 lock bit must be within 40 ppm. The ninth phase feeds noise alone (Es/N0 of
--60 dB) for 2^15 symbols, and the lock bit must stay low. A last phase resets
+-60 dB) for 2^15 symbols, and the lock bit must stay low. The tenth phase runs
+2^16 symbols at 7.3 dB at +200, -200 and 0 ppm. It must hold lock and reports
+the rms jitter of the on-time instant about its mean over the second half of
+each run, computed from the NCO phase of the model, which matches the design in
+every cycle. A last phase resets
 the unit 24 times at 7.3 dB, for start phases of 0, 1/4, 1/2 and 3/4 symbol,
 offsets of +200, -200 and 0 ppm and two noise seeds. Every run must lock
 within 2^14 symbols and keep lock for the following 2^12 symbols, and the
@@ -638,25 +644,29 @@ filter uses ``ctl_tr_kp`` and ``ctl_tr_ki`` unchanged while the lock bit is set.
      - P
      - lock (symbols) at +200, +200 after hold, -200, 0, +150 ppm
      - lock (symbols) at 7.3 dB, 0, +200, -200 ppm
+     - jitter (symbol rms) at 7.3 dB, +200, -200, 0 ppm
      - slowest of the 24 pull-ins (symbols)
      - Result
    * - ``tr_p8``
      - 8
      - 3,064 / 3,472 / 4,664 / 1,848 / 2,808
      - 3,704 / 3,256 / 5,880
-     - 6,136
+     - 0.0097 / 0.0120 / 0.0076
+     - 6,392
      - passes
    * - ``tr_p16``
      - 16
      - 3,184 / 2,912 / 5,232 / 2,288 / 3,568
      - 8,816 / 3,440 / 3,440
-     - 11,312
+     - 0.0104 / 0.0104 / 0.0079
+     - 8,368
      - passes
    * - ``tr_p64``
      - 64
      - 6,848 / 7,296 / 8,704 / 8,512 / 8,704
      - 9,408 / 9,472 / 11,904
-     - 19,968 (1 run over 2^14)
+     - 0.0176 / 0.0158 / 0.0119
+     - 16,512 (1 run over 2^14, 1 run lost lock)
      - fails (pull-in)
 
 ``tr_p64`` builds the same testbench without C++ optimization, which keeps

@@ -18,6 +18,7 @@ module tb;
   import "DPI-C" function int tr_model_tone_mag();
   import "DPI-C" function int tr_model_lock();
   import "DPI-C" function int tr_model_freq();
+  import "DPI-C" function int tr_model_phase();
   import "DPI-C" function void tr_source_init(input real ppm, input real start, input int seed, input real amp,
                                               input real noise);
   import "DPI-C" function void tr_source_init_snr(input real ppm, input real start, input int seed, input real esn0_db);
@@ -200,6 +201,49 @@ module tb;
 
   int run_cycles;
 
+  // rms of the on-time instant about its mean over the second half of a long locked run
+  task automatic measure_jitter(input real ppm, input int seed);
+    localparam real START = 0.3;
+    int total;
+    longint first_sample;
+    real cos_sum;
+    real sin_sum;
+    real offsets[$];
+    real mean;
+    real power;
+    total = 65536 / P;
+    tr_source_init_snr(ppm, START, seed, 7.3);
+    source_n = 0;
+    apply_reset(2);
+    first_sample = source_n - NS;
+    cos_sum = 0.0;
+    sin_sum = 0.0;
+    repeat (total) begin
+      tick();
+      if (cycle > total / 2) begin
+        real position;
+        real instant;
+        position = real'(NS) * real'(cycle) + real'(tr_model_phase()) / 16777216.0;
+        instant = START + (real'(first_sample) + position) * 0.5 * (1.0 + ppm * 1.0e-6);
+        instant = instant - $floor(instant);
+        offsets.push_back(instant);
+        cos_sum += $cos(2.0 * 3.141592653589793 * instant);
+        sin_sum += $sin(2.0 * 3.141592653589793 * instant);
+      end
+    end
+    mean = $atan2(sin_sum, cos_sum) / (2.0 * 3.141592653589793);
+    power = 0.0;
+    foreach (offsets[i]) begin
+      real d;
+      d = offsets[i] - mean;
+      d = d - $floor(d + 0.5);
+      power += d * d;
+    end
+    $display("jitter at 7.3 dB, %.0f ppm: %.4f symbol rms over %0d symbols, lock drops %0d", ppm,
+             $sqrt(power / real'(offsets.size())), offsets.size() * P, lock_drops);
+    if (lock_cycle < 0 || lock_drops != 0) $fatal(1, "jitter run: lock missing or dropped");
+  endtask
+
   initial begin
     for (int l = 0; l < 4; l++) tr_in_lane[l] = '0;
     run_cycles = LOCK_CYCLES + 512;
@@ -279,6 +323,11 @@ module tb;
     end
     $display("noise alone: no lock in %0d symbols", 2 * LOCK_CYCLES * P);
 
+    // steady-state jitter at the operating point
+    measure_jitter(200.0, 61);
+    measure_jitter(-200.0, 62);
+    measure_jitter(0.0, 63);
+
     // pull-in from every quarter-symbol start at the operating point
     begin
       int slowest;
@@ -291,7 +340,9 @@ module tb;
       for (int seed = 0; seed < 2; seed++) begin
         for (int o = 0; o < 3; o++) begin
           for (int quarter = 0; quarter < 4; quarter++) begin
+            // restart the sample count, so that the start phase is the one named
             tr_source_init_snr(offsets[o], 0.25 * quarter, 40 + 12 * seed + 4 * o + quarter, 7.3);
+            source_n = 0;
             apply_reset(2);
             while (lock_cycle < 0 && cycle <= 2 * LOCK_CYCLES) tick();
             repeat (LOCK_CYCLES / 4) tick();

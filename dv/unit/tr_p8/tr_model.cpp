@@ -388,6 +388,7 @@ int tr_model_tone_valid() { return model.tones.count(model.t) ? 1 : 0; }
 int tr_model_tone_mag() { return model.tones.count(model.t) ? model.tones[model.t] : 0; }
 int tr_model_lock() { return model.sts_lock; }
 int tr_model_freq() { return (int)model.sts_freq; }
+int tr_model_phase() { return (int)model.phase; }
 int tr_model_count_hist(int i) { return (int)model.count_hist[i]; }
 int tr_model_last_count() { return model.last_count; }
 
