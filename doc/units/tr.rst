@@ -272,7 +272,13 @@ the gain shifts kp_s and ki_s chosen in the cycle of the first step:
    u   = sat(I + inc + prp, -2^22, 2^22 - 1)
    I   = sat(I + inc,       -2^22, 2^22 - 1)
 
-Both right-hand sides use the integrator before the update.
+Both right-hand sides use the integrator before the update. In any cycle in
+which ``seq_tr_en`` is low, X, I, u and the lock bit are set to zero and A to
+262,144, and a step falling in that cycle is dropped (a dropped first step
+also drops its second step). The NCO then runs at the nominal spacing.
+``tr_sts_freq`` is I. At lock ``-I * 2^-32`` is the offset of the symbol clock
+from the nominal rate of two input samples per symbol (positive when the input
+carries more than P symbols per cycle), so +200 ppm reads about -859,000.
 
 The loop pulls in with wider acquisition gains and tracks with the programmed
 ones. The choice is made from the lock bit as it was before the first step of
@@ -291,13 +297,7 @@ updated with them, and the tracking gains apply from the next loop block on.
 If the lock bit falls, the acquisition gains return from the next loop block,
 so a relock also runs wide. At P = 64 the gains never change, because the loop
 delay of 17 loop blocks leaves no phase margin for the wider loop (see the
-stability figures below). In any cycle in
-which ``seq_tr_en`` is low, X, I, u and the lock bit are set to zero and A to
-262,144, and a step falling in that cycle is dropped (a dropped first step
-also drops its second step). The NCO then runs at the nominal spacing.
-``tr_sts_freq`` is I. At lock ``-I * 2^-32`` is the offset of the symbol clock
-from the nominal rate of two input samples per symbol (positive when the input
-carries more than P symbols per cycle), so +200 ppm reads about -859,000.
+stability figures below).
 
 The recommended gains are ``ctl_tr_kp = 3`` and ``ctl_tr_ki = 9``, a
 proportional gain of 2^5 and an integral gain of 2^-1 in units of 2^-32 per
@@ -374,9 +374,9 @@ mean over the second half of a run of 2^17 symbols, averaged over the runs.
 With the tracking gains alone (no acquisition gains) the same runs at 7.3 dB
 lock with a median of 8,240 symbols at P = 8 (slowest 14,384), 8,448 at
 P = 16 (slowest 21,024, 4 runs over 2^14) and 8,256 at P = 32 (slowest
-20,352, 2 runs over). The jitter is unchanged by the acquisition gains
-(0.0119, 0.0120 and 0.0133 symbol rms), because the locked loop runs on the
-tracking gains. The slow runs start half a symbol (or 3/4 symbol at 0 ppm)
+20,352, 2 runs over), and the jitter is 0.0119, 0.0120 and 0.0133 symbol
+rms. The acquisition gains leave the jitter unchanged, because the locked loop
+runs on the tracking gains. The slow runs start half a symbol (or 3/4 symbol at 0 ppm)
 off, where the tone sits at the unstable point of the detector and noise
 decides the direction of the first slip. At P = 64 the pull-in exceeds the
 2^14 symbols of the acquisition budget in about 2% of runs at 7.3 dB, and
@@ -397,10 +397,10 @@ Per loop block the proportional path moves the sampling phase by
 the phase step. With the recommended gains the open loop crosses unity gain
 at 0.035 rad per loop block. The loop delay of D loop blocks costs D times
 that in phase. The phase margin is 63 degrees at P = 8 (D = 2) and 33 degrees
-at P = 64 (D = 17, 35 degrees with the former D = 16), with gain margins of
-30 dB and 8.4 dB. kp = 2 leaves 23 degrees and 3.1 dB at P = 64. The cycle
-added by the third sum level raises the tracking jitter at P = 64 and 7.3 dB
-from 0.0156 to 0.0160 symbol rms (mean of 72 model runs).
+at P = 64 (D = 17), with gain margins of 30 dB and 8.4 dB. kp = 2 leaves
+23 degrees and 3.1 dB at P = 64. Without the third sum level (D = 16) the
+margin at P = 64 would be 35 degrees and the tracking jitter at 7.3 dB 0.0156
+instead of 0.0160 symbol rms (mean of 72 model runs).
 
 Lock indicator
 --------------
