@@ -607,7 +607,7 @@ polarizations, about 24 dB SNR per sample) sampled at two samples per symbol
 with a sampling offset, and compare in every cycle ``tr_valid``, every beat
 (index and all samples), ``tr_tone_valid`` and ``tr_tone_mag``,
 ``tr_sts_lock`` and ``tr_sts_freq`` against a C++ model written from this
-section. Each test runs eleven phases, and every phase except the second starts
+section. Each test runs twelve phases, and every phase except the second starts
 with a reset in mid-traffic. The first five are +200 ppm, the loop held by
 ``seq_tr_en`` for 100 cycles and released, -200 ppm, 0 ppm with kp = 2 and
 ki = 8 followed by 2% of input cycles with ``tr_in_valid`` low, and +150 ppm
@@ -622,7 +622,11 @@ lock bit must be within 40 ppm. The ninth phase feeds noise alone (Es/N0 of
 2^16 symbols at 7.3 dB at +200, -200 and 0 ppm. It must hold lock and reports
 the rms jitter of the on-time instant about its mean over the second half of
 each run, computed from the NCO phase of the model, which matches the design in
-every cycle. A last phase resets
+every cycle. The eleventh phase locks at +100 ppm and about 24 dB SNR per
+sample, replaces the signal by noise alone until the lock bit falls, restores
+the signal without a reset and must lock again within 2^14 symbols and keep
+lock for 2^12 symbols, so that the return to the acquisition gains is
+compared with the model. A last phase resets
 the unit 24 times at 7.3 dB, for start phases of 0, 1/4, 1/2 and 3/4 symbol,
 offsets of +200, -200 and 0 ppm and two noise seeds. Every run must lock
 within 2^14 symbols and keep lock for the following 2^12 symbols, and the

@@ -328,6 +328,32 @@ module tb;
     measure_jitter(-200.0, 62);
     measure_jitter(0.0, 63);
 
+    // loss of signal while locked, then relock without a reset
+    begin
+      int lost_cycle;
+      int start;
+      tr_source_init(100.0, 0.4, 15, 120.0, 8.0);
+      apply_reset(2);
+      while (!tr_sts_lock && cycle <= LOCK_CYCLES) tick();
+      if (!tr_sts_lock) $fatal(1, "relock: no first lock");
+      tr_source_init_snr(0.0, 0.0, 25, -60.0);
+      lost_cycle = -1;
+      repeat (LOCK_CYCLES / 2) begin
+        tick();
+        if (!tr_sts_lock && lost_cycle < 0) lost_cycle = cycle;
+      end
+      if (lost_cycle < 0) $fatal(1, "relock: lock kept on noise alone");
+      tr_source_init(100.0, 0.4, 16, 120.0, 8.0);
+      start = cycle;
+      while (!tr_sts_lock && cycle - start <= LOCK_CYCLES) tick();
+      $display("relock: lock lost %0d symbols into the noise, regained after %0d symbols", (lost_cycle - start +
+               LOCK_CYCLES / 2) * P, (cycle - start) * P);
+      if (!tr_sts_lock) $fatal(1, "relock: no lock within 2^14 symbols");
+      lock_drops = 0;
+      repeat (LOCK_CYCLES / 4) tick();
+      if (lock_drops != 0) $fatal(1, "relock: lock dropped");
+    end
+
     // pull-in from every quarter-symbol start at the operating point
     begin
       int slowest;
