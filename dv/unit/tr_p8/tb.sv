@@ -18,6 +18,7 @@ module tb;
   import "DPI-C" function int tr_model_tone_mag();
   import "DPI-C" function int tr_model_lock();
   import "DPI-C" function int tr_model_freq();
+  import "DPI-C" function int tr_model_phase();
   import "DPI-C" function void tr_source_init(input real ppm, input real start, input int seed, input real amp,
                                               input real noise);
   import "DPI-C" function void tr_source_init_snr(input real ppm, input real start, input int seed, input real esn0_db);
@@ -200,6 +201,49 @@ module tb;
 
   int run_cycles;
 
+  // rms of the on-time instant about its mean over the second half of a long locked run
+  task automatic measure_jitter(input real ppm, input int seed);
+    localparam real START = 0.3;
+    int total;
+    longint first_sample;
+    real cos_sum;
+    real sin_sum;
+    real offsets[$];
+    real mean;
+    real power;
+    total = 65536 / P;
+    tr_source_init_snr(ppm, START, seed, 7.3);
+    source_n = 0;
+    apply_reset(2);
+    first_sample = source_n - NS;
+    cos_sum = 0.0;
+    sin_sum = 0.0;
+    repeat (total) begin
+      tick();
+      if (cycle > total / 2) begin
+        real position;
+        real instant;
+        position = real'(NS) * real'(cycle) + real'(tr_model_phase()) / 16777216.0;
+        instant = START + (real'(first_sample) + position) * 0.5 * (1.0 + ppm * 1.0e-6);
+        instant = instant - $floor(instant);
+        offsets.push_back(instant);
+        cos_sum += $cos(2.0 * 3.141592653589793 * instant);
+        sin_sum += $sin(2.0 * 3.141592653589793 * instant);
+      end
+    end
+    mean = $atan2(sin_sum, cos_sum) / (2.0 * 3.141592653589793);
+    power = 0.0;
+    foreach (offsets[i]) begin
+      real d;
+      d = offsets[i] - mean;
+      d = d - $floor(d + 0.5);
+      power += d * d;
+    end
+    $display("jitter at 7.3 dB, %.0f ppm: %.4f symbol rms over %0d symbols, lock drops %0d", ppm,
+             $sqrt(power / real'(offsets.size())), offsets.size() * P, lock_drops);
+    if (lock_cycle < 0 || lock_drops != 0) $fatal(1, "jitter run: lock missing or dropped");
+  endtask
+
   initial begin
     for (int l = 0; l < 4; l++) tr_in_lane[l] = '0;
     run_cycles = LOCK_CYCLES + 512;
@@ -278,6 +322,70 @@ module tb;
       if (tr_sts_lock) $fatal(1, "lock on noise alone at cycle %0d", cycle);
     end
     $display("noise alone: no lock in %0d symbols", 2 * LOCK_CYCLES * P);
+
+    // steady-state jitter at the operating point
+    measure_jitter(200.0, 61);
+    measure_jitter(-200.0, 62);
+    measure_jitter(0.0, 63);
+
+    // loss of signal while locked, then relock without a reset
+    begin
+      int lost_cycle;
+      int start;
+      tr_source_init(100.0, 0.4, 15, 120.0, 8.0);
+      apply_reset(2);
+      while (!tr_sts_lock && cycle <= LOCK_CYCLES) tick();
+      if (!tr_sts_lock) $fatal(1, "relock: no first lock");
+      tr_source_init_snr(0.0, 0.0, 25, -60.0);
+      lost_cycle = -1;
+      repeat (LOCK_CYCLES / 2) begin
+        tick();
+        if (!tr_sts_lock && lost_cycle < 0) lost_cycle = cycle;
+      end
+      if (lost_cycle < 0) $fatal(1, "relock: lock kept on noise alone");
+      tr_source_init(100.0, 0.4, 16, 120.0, 8.0);
+      start = cycle;
+      while (!tr_sts_lock && cycle - start <= LOCK_CYCLES) tick();
+      $display("relock: lock lost %0d symbols into the noise, regained after %0d symbols", (lost_cycle - start +
+               LOCK_CYCLES / 2) * P, (cycle - start) * P);
+      if (!tr_sts_lock) $fatal(1, "relock: no lock within 2^14 symbols");
+      lock_drops = 0;
+      repeat (LOCK_CYCLES / 4) tick();
+      if (lock_drops != 0) $fatal(1, "relock: lock dropped");
+    end
+
+    // pull-in from every quarter-symbol start at the operating point
+    begin
+      int slowest;
+      int late;
+      int dropped;
+      real offsets[3] = '{200.0, -200.0, 0.0};
+      slowest = 0;
+      late = 0;
+      dropped = 0;
+      for (int seed = 0; seed < 2; seed++) begin
+        for (int o = 0; o < 3; o++) begin
+          for (int quarter = 0; quarter < 4; quarter++) begin
+            // restart the sample count, so that the start phase is the one named
+            tr_source_init_snr(offsets[o], 0.25 * quarter, 40 + 12 * seed + 4 * o + quarter, 7.3);
+            source_n = 0;
+            apply_reset(2);
+            while (lock_cycle < 0 && cycle <= 2 * LOCK_CYCLES) tick();
+            repeat (LOCK_CYCLES / 4) tick();
+            $display("pull-in %.0f ppm start %.2f seed %0d: lock at %0d symbols, drops %0d", offsets[o],
+                     0.25 * quarter, seed, lock_cycle * P, lock_drops);
+            if (lock_cycle < 0 || lock_cycle > LOCK_CYCLES) late++;
+            if (lock_drops != 0 || !tr_sts_lock) dropped++;
+            if (lock_cycle < 0) slowest = -1;
+            else if (slowest >= 0 && lock_cycle > slowest) slowest = lock_cycle;
+          end
+        end
+      end
+      $display("pull-in: slowest lock %0d symbols, %0d of 24 over 2^14 symbols, %0d lost lock", slowest * P, late,
+               dropped);
+      if (late != 0) $fatal(1, "pull-in: no lock within 2^14 symbols");
+      if (dropped != 0) $fatal(1, "pull-in: lock dropped");
+    end
 
     if (tones == 0) $fatal(1, "no tone output");
     $display("beats %0d tones %0d", beats, tones);
