@@ -27,14 +27,14 @@ Architecture review
      - Frame sync publishes swap, conjugation and quadrant with the grid. The carrier-phase unit
        owns the quadrant and compares pilots mapped through swap and conjugation. Frame sync applies
        swap and conjugation only.
-     - ``fs_p8``, ``fs_p16`` (every swap, conjugation and quadrant case, with the carrier-phase rule applied), ``cpr_p8`` (quadrant load, swapped and conjugated link). A top-level run on an ambiguous link is not yet covered.
+     - ``fs_p8``, ``fs_p16`` (every swap, conjugation and quadrant case, with the carrier-phase rule applied), ``cpr_p8`` (quadrant load, swapped and conjugated link), ``top_ambiguity_*`` (all 16 link transforms through the whole receiver)
    * - A2
      - A modulation switch could not be tied to a frame because frames carried no number and the
        receiver's count restarted at relock.
      - serious
      - Pilots carry the 16-bit transmitter frame number with a CRC-8. Commits name transmitter frame
        numbers and survive relock.
-     - ``ctl_p8`` (commits held across grid loss and re-sent), ``fs_p8`` (frame-number read and check)
+     - ``ctl_p8`` (commits held across grid loss and re-sent), ``fs_p8`` (frame-number read and check), ``top_mod_switch`` (21 switches at scheduled frames), ``top_commit_corners`` (commit overdue across an outage, applied late on relock)
    * - A3
      - Frame numbers taken from the 32-bit symbol index wrap after 2^20 frames while the status count
        does not, so a commit could hang or apply early.
@@ -48,7 +48,7 @@ Architecture review
      - serious
      - The soft reset clears itself and spares the register file. Pending commits are held in the
        control unit and sent again.
-     - ``ctl_p8`` (soft reset in traffic, access in the first cycle after it)
+     - ``ctl_p8`` (soft reset in traffic, access in the first cycle after it), ``top_soft_reset`` and ``top_reset_traffic`` (both resets in traffic at the top level)
    * - A5
      - A slip declared on one pilot gives about 2.5 false slips per frame per polarization at the QPSK
        operating point (Es/N0 7.3 dB).
@@ -68,7 +68,7 @@ Architecture review
        per polarization.
      - serious
      - One commit may be outstanding. A second gets SLVERR and changes nothing.
-     - ``ctl_p8`` (second commit gets SLVERR and changes nothing)
+     - ``ctl_p8`` and ``top_commit_corners`` (second commit gets SLVERR and changes nothing)
    * - A8
      - Loops tested only at P = 8 span eight times fewer symbols per cycle of delay than at P = 64,
        where the timing loop needs far longer to pull in.
@@ -146,9 +146,12 @@ Second review
      - With differential group delay the two equalizer outputs can converge to different symbol
        delays, and one frame start cannot describe both polarizations.
      - serious
-     - Frame sync finds the training on each polarization separately. Aligning the two outputs
-       before the grid is published is not built yet.
-     - ``fs_p8`` (a 3-symbol skew is detected, reported and keeps the grid down). The alignment is still open.
+     - Frame sync finds the training on each polarization separately and, for a skew of up to
+       (NTAPS - 1) / 4 symbols, asks the adaptation unit to shift the taps of the lagging output
+       before the grid is published. Larger skews are reported only.
+     - ``fs_p8`` (skew request, large skew reported only), ``eqa_shift_p8`` (shifted tap set and
+       snapshot invalidation), ``top_dgd`` (1.23 symbols of DGD locks after one shift).
+       ``top_dgd_2p5`` (2.5 symbols) fails in timing recovery ahead of frame sync and is listed.
    * - B4
      - Campus feeds uncompensated dispersion to the clock-tone detector. With a roll-off of 0.2 the
        tone vanishes near 992 ps/nm, inside the required range.
