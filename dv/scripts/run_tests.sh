@@ -13,6 +13,10 @@ ls dv/unit/*/tb.f 2>/dev/null | xargs -r -n1 dirname | xargs -r -n1 basename |
 if [ -x dv/top/run_top.sh ]; then
   bash dv/top/run_top.sh | tee -a "$results"
 fi
+# resets, commits, monitors and interrupts, and the reconfiguration of target 3
+for group in control target3; do
+  CONTROL_JOBS=${CONTROL_JOBS:-4} bash dv/top/run_control.sh "$group" | grep -E '^(PASS|FAIL) ' | tee -a "$results"
+done
 if [ -x dv/model/run_model_tests.sh ]; then
   bash dv/model/run_model_tests.sh | tee -a "$results"
 fi

@@ -65,7 +65,7 @@ results=$build/$group.results
 begin=$SECONDS
 while read -r spec; do
   [ -z "$spec" ] && continue
-  while [ "$(jobs -rp | wc -l)" -ge 2 ]; do wait -n; done
+  while [ "$(jobs -rp | wc -l)" -ge "${CONTROL_JOBS:-2}" ]; do wait -n; done
   run $(echo "$spec" | tr ':' ' ') &
 done <<<"$runs"
 wait
