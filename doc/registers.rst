@@ -125,11 +125,11 @@ Summary
    * - 0x050
      - SEQ_TO4
      - RW
-     - RDE dwell
+     - RDE dwell and tracking-step dwell
    * - 0x080
      - SHADOW
      - RW
-     - shadow modulation, tap count, step size
+     - shadow modulation, tap count, step sizes
    * - 0x084
      - COMMIT
      - CMT
@@ -145,7 +145,7 @@ Summary
    * - 0x090
      - ACTIVE
      - RO
-     - active modulation, tap count, step size
+     - active modulation, tap count, step sizes
    * - 0x100
      - STATUS
      - RO
@@ -551,8 +551,13 @@ settle time and the RDE dwell are waits, not time-outs.
      - [15:0]
      - RW
      - 0
-     - time in RDE before DD (a wait). The reset value 0 skips RDE, which then
-       lasts only the minimum dwell of 17 cycles.
+     - time in RDE before DD (a wait). The reset value 0 leaves the RDE state out.
+   * - SEQ_TO4
+     - TRACK_DWELL
+     - [31:16]
+     - RW
+     - 4
+     - least time in TRACK before DD takes the tracking step (a wait)
 
 Commit registers
 ~~~~~~~~~~~~~~~~
@@ -580,11 +585,17 @@ Commit registers
      - NTAPS
      - active tap count
    * - SHADOW
-     - MU
+     - MU_ACQ
      - [19:16]
      - RW
-     - 8
-     - step-size shift
+     - 6 + log2(P / 8)
+     - acquisition step shift (CMA, RDE, and DD before the gear shift)
+   * - SHADOW
+     - MU_TRACK
+     - [23:20]
+     - RW
+     - 10
+     - tracking step shift (DD after the gear shift)
    * - COMMIT
      - FRAME
      - [15:0]
@@ -664,11 +675,17 @@ Commit registers
      - NTAPS
      - active tap count
    * - ACTIVE
-     - MU
+     - MU_ACQ
      - [19:16]
      - RO
-     - 8
-     - active step-size shift
+     - 6 + log2(P / 8)
+     - active acquisition step shift
+   * - ACTIVE
+     - MU_TRACK
+     - [23:20]
+     - RO
+     - 10
+     - active tracking step shift
 
 COMMIT holds the last accepted request, and a refused write leaves it unchanged. Bytes of COMMIT
 not enabled by WSTRB keep their value, and the write still issues a request. A request is

@@ -159,13 +159,17 @@
 
 #define SBR_SEQ_TO4_RDE_DWELL_SHIFT          0u
 #define SBR_SEQ_TO4_RDE_DWELL_MASK           0x0000FFFFu
+#define SBR_SEQ_TO4_TRACK_DWELL_SHIFT        16u
+#define SBR_SEQ_TO4_TRACK_DWELL_MASK         0xFFFF0000u
 
 #define SBR_SHADOW_MOD_SHIFT                 0u
 #define SBR_SHADOW_MOD_MASK                  0x00000001u
 #define SBR_SHADOW_NTAPS_SHIFT               8u
 #define SBR_SHADOW_NTAPS_MASK                0x00003F00u
-#define SBR_SHADOW_MU_SHIFT                  16u
-#define SBR_SHADOW_MU_MASK                   0x000F0000u
+#define SBR_SHADOW_MU_ACQ_SHIFT              16u
+#define SBR_SHADOW_MU_ACQ_MASK               0x000F0000u
+#define SBR_SHADOW_MU_TRACK_SHIFT            20u
+#define SBR_SHADOW_MU_TRACK_MASK             0x00F00000u
 
 #define SBR_COMMIT_FRAME_SHIFT               0u
 #define SBR_COMMIT_FRAME_MASK                0x0000FFFFu
@@ -196,8 +200,10 @@
 #define SBR_ACTIVE_MOD_MASK                  0x00000001u
 #define SBR_ACTIVE_NTAPS_SHIFT               8u
 #define SBR_ACTIVE_NTAPS_MASK                0x00003F00u
-#define SBR_ACTIVE_MU_SHIFT                  16u
-#define SBR_ACTIVE_MU_MASK                   0x000F0000u
+#define SBR_ACTIVE_MU_ACQ_SHIFT              16u
+#define SBR_ACTIVE_MU_ACQ_MASK               0x000F0000u
+#define SBR_ACTIVE_MU_TRACK_SHIFT            20u
+#define SBR_ACTIVE_MU_TRACK_MASK             0x00F00000u
 
 #define SBR_STATUS_SEQ_STATE_SHIFT           0u
 #define SBR_STATUS_SEQ_STATE_MASK            0x0000000Fu

@@ -50,10 +50,12 @@ register map. The others are:
    * - ``seq_cd_load``, ``seq_scan_go``, ``seq_eqa_init``, ``seq_foe_go``
      - out
      - one-cycle sequencer pulses
-   * - ``seq_tr_en``, ``seq_eqa_mode``, ``seq_foe_fine_en``, ``seq_cpr_en``, ``seq_fs_en``
+   * - ``seq_tr_en``, ``seq_eqa_mode``, ``seq_eqa_track``, ``seq_foe_fine_en``, ``seq_cpr_en``,
+       ``seq_fs_en``
      - out
      - sequencer levels
-   * - ``cmt_valid``, ``cmt_now``, ``cmt_frame``, ``cmt_mod``, ``cmt_ntaps``, ``cmt_mu``
+   * - ``cmt_valid``, ``cmt_now``, ``cmt_frame``, ``cmt_mod``, ``cmt_ntaps``, ``cmt_mu``,
+       ``cmt_mu_track``
      - out
      - commit bus
    * - ``eq_cmt_ack``, ``eqa_cmt_ack``, ``cpr_cmt_ack``, ``dmap_cmt_ack``
@@ -134,7 +136,7 @@ progress.
 
 In the first cycle in which ``dp_rst_n`` is high, after ``rst_n`` or a soft
 reset, ``cmt_now`` is high with the active settings on ``cmt_mod``,
-``cmt_ntaps`` and ``cmt_mu``, so that units returning to their defaults
+``cmt_ntaps``, ``cmt_mu`` and ``cmt_mu_track``, so that units returning to their defaults
 take the active settings back. The end of a soft reset (not of ``rst_n``)
 sets IRQ_STATUS.DP_RST_DONE. A soft reset while the sequencer is running
 restarts acquisition (cause 3). The sequencer stays in its restart gap until
@@ -235,7 +237,8 @@ Commit during soft reset. A commit write during a soft reset is decided by
 the same rules. ``grid_valid`` is low then, so an immediate commit is
 accepted. A normal commit stays pending until the grid returns.
 
-``cmt_mod``, ``cmt_ntaps`` and ``cmt_mu`` are registers. They hold the values
+``cmt_mod``, ``cmt_ntaps``, ``cmt_mu`` (SHADOW.MU_ACQ) and ``cmt_mu_track``
+(SHADOW.MU_TRACK) are registers. They hold the values
 of the last ``cmt_valid`` or ``cmt_now`` and are meaningful only in the
 cycle of a pulse. ``cmt_valid`` and ``cmt_now`` are never high together, and
 ``cmt_valid`` is never high while ``grid_valid`` is low.
@@ -256,14 +259,16 @@ Value State    Action on entry                     Leaves when
 4     CMA      ``seq_eqa_init``, mode CMA          ``eqa_sts_converged``
 5     FOE      ``seq_foe_go``                      ``foe_sts_coarse_done``
 6     CPR      ``seq_cpr_en``, ``seq_foe_fine_en`` ``cpr_sts_lock``
-7     FS       ``seq_fs_en``                       ``fs_sts_lock`` and
+7     FS       ``seq_fs_en``, mode DD              ``fs_sts_lock`` and
                                                    ``fs_sts_frnum_ok``
-8     RDE      mode RDE (16QAM only)               RDE_DWELL
+8     RDE      mode RDE (16QAM, RDE_DWELL not 0)   RDE_DWELL
 9     TRACK    mode DD, IRQ ACQ_LOCKED             faults only
 ===== ======== =================================== ================================
 
 The campus variant goes from SETTLE to TR. From FS the sequencer goes to
-RDE if the active modulation is 16QAM and to TRACK otherwise.
+RDE if the active modulation is 16QAM and RDE_DWELL is not 0, and to TRACK
+otherwise. With the reset RDE_DWELL of 0, DD therefore follows CMA for 16QAM
+as well (see Decision-directed start).
 ``seq_cd_load``, ``seq_scan_go``, ``seq_eqa_init`` and ``seq_foe_go`` are
 one-cycle pulses in the first cycle of their state. The levels are
 functions of the state rank R, which is the state value, or the state value
@@ -273,11 +278,22 @@ minus one during a restart gap:
 Output              Value
 =================== ===============================================
 ``seq_tr_en``       R >= 3
-``seq_eqa_mode``    HOLD for R < 4, CMA for 4 to 7, RDE for 8, DD for 9
+``seq_eqa_mode``    HOLD for R < 4, CMA for 4 to 6, DD for 7 and 9, RDE for 8
 ``seq_foe_fine_en`` R >= 6
 ``seq_cpr_en``      R >= 6
 ``seq_fs_en``       R >= 7
 =================== ===============================================
+
+Step-size gear. ``seq_eqa_track`` is low in every state but TRACK. In
+TRACK it rises in the cycle after the first cycle in which the sequencer is
+outside a restart gap, the step timer is at least max(16, TRACK_DWELL x 256)
+and ``eqa_sts_converged`` is high. It then stays high until the state
+changes, and a restart or ACQ_STOP clears it in the cycle in which it takes
+effect. While it is high the adaptation unit steps DD blocks with MU_TRACK
+instead of MU_ACQ. With the reset steps, DD at MU_ACQ settles its signal
+modes within about 256 cycles at every ``P``, so the reset TRACK_DWELL of 4
+(1,024 cycles) shifts gear after about four time constants. A rollback does
+not change the gear.
 
 Step timing. A step timer counts the cycles in the state, 0 in its first
 cycle. A step completes at the end of the first cycle in which the timer is
@@ -286,9 +302,7 @@ entry pulse) and its condition holds, so a step whose condition holds on
 entry lasts exactly 17 cycles. In SETTLE the timer restarts from 0 after
 every cycle in which ``fe_nodata`` is high, and the condition is
 ``fe_nodata`` low and timer >= SETTLE x 256. In RDE the condition is
-timer >= RDE_DWELL x 256, so RDE lasts max(17, RDE_DWELL x 256 + 1)
-cycles. RDE_DWELL = 0 (the reset value) passes through RDE in the minimum
-dwell of 17 cycles. In CD with SCAN_EN, the condition is that
+timer >= RDE_DWELL x 256, so RDE lasts RDE_DWELL x 256 + 1 cycles. In CD with SCAN_EN, the condition is that
 ``cdg_sts_scan_done`` has been seen high at a timer value of 2 or more. A step whose time-out field T is not zero times
 out at the end of the cycle in which the timer equals T x 256 and the step
 does not complete. The CD step uses SCAN_TO with SCAN_EN and CD_TO
@@ -323,6 +337,26 @@ divergence not cured (cause 6)   FOE to TRACK      CMA
 When several faults meet in one cycle, the first row of the table wins
 and ACQ_STOP wins over all of them. A fault during a gap acts as in the
 state shown.
+
+Decision-directed start. RDE decides the radius of each output from its
+own magnitude. At the operating point of 16QAM (Es/N0 13.9 dB for a BER of
+1e-2) the magnitude spread puts about 16% of the outer-ring symbols below the
+1.4 threshold and about 9% of the middle-ring symbols on each side of theirs.
+The net pull lowers the gain, a lower gain moves more outer symbols inside,
+and the loop runs away (to a gain of about 0.82 in the top-level run), after
+which the carrier-phase search loses lock. DD after CMA has no such loop,
+because the carrier phase locks on the CMA output first and DD decides on the
+whole grid with the gain of the Decision-directed gain section of the
+adaptation unit. RDE_DWELL therefore resets to 0, which leaves RDE out, and
+RDE is kept for links with enough SNR margin. Acquisition to the first LLR
+frame stays within the 2^18-symbol budget (see the results of the
+verification document).
+
+DD starts in FS rather than TRACK. The carrier phase is locked when FS is
+entered, and the decisions return to the equalizer frame through the same
+phase that produced them, so a quadrant that frame lock has not resolved yet,
+or a slip of the unwrap, leaves the DD error unchanged. The time that frame
+lock takes (three frames or more) is then spent converging DD and its gain.
 
 Loss of signal is declared at the end of the cycle in which a run of
 consecutive ``fe_nodata`` cycles reaches LOS_CFG (not zero). In the next
@@ -390,6 +424,9 @@ DP_RST_CYCLES       16    length of a datapath soft reset
 COMMIT_LEAD_FRAMES  2     minimum lead of a commit (sbr_params.vh)
 SEQ_MIN_DWELL       16    cycles before a step condition counts
 SEQ_RESTART_GAP     4     cycles of the restart gap
+MU_ACQ_RESET        6     acquisition step shift after reset at P = 8,
+                          one more for every doubling of P
+MU_TRACK_RESET      10    tracking step shift after reset
 TIME_UNIT           256   cycles per time-out unit
 =================== ===== =========================================
 
@@ -421,7 +458,9 @@ register table in the testbench is written from the register map.
        levels, pulses, minimum dwell, every time-out, loss of frame lock,
        divergence window bounds, loss of signal, stop, 16QAM with an RDE
        dwell of 2 (513 cycles) and the blind scan, 16QAM with RDE_DWELL = 0
-       (RDE lasts 17 cycles), and ``rst_n`` in mid-transfer on each channel.
+       (no RDE state), the step-size gear (its delay at TRACK_DWELL 2 and 0,
+       its hold without convergence and its end at a restart and a stop),
+       and ``rst_n`` in mid-transfer on each channel.
    * - ``ctl_p64``
      - metro, P = 64, the same content plus a 40,000-frame outage that
        wraps the serial frame comparison.

@@ -10,9 +10,12 @@ modulus algorithm (CMA) and the radius-directed equalizer (RDE), both computed f
 equalizer output alone, and decision-directed LMS (DD), which uses the decisions that the
 carrier-phase unit rotates back into the equalizer output frame. Every block that is used
 produces a complete new tap set, which is sent to the equalizer with a one-cycle load pulse.
+DD compares the decisions with the equalizer output scaled by a gain that the unit derives
+from its own error power, so that the taps converge to an output without the gain bias of the
+least-squares solution and the fixed decision levels of the later units fit it.
 
-The unit keeps a snapshot of the last good tap set and restores it when the error power
-shows divergence, and it re-initializes the Y filters orthogonal to the X filters when both
+The unit keeps a snapshot of the last good tap set and restores it when the error power or
+the tap energy shows divergence, and it re-initializes the Y filters orthogonal to the X filters when both
 outputs carry the same source (a polarization singularity).
 
 Ports
@@ -45,7 +48,11 @@ Ports
    * - ``seq_eqa_init``
      - in
      - 1
-     - One-cycle pulse, centre-spike initialization
+     - One-cycle pulse, matched-filter initialization
+   * - ``seq_eqa_track``
+     - in
+     - 1
+     - DD blocks take the tracking step
    * - ``ctl_eqa_div_thresh``
      - in
      - 16
@@ -57,7 +64,8 @@ Ports
    * - ``grid_*``, ``cmt_*``
      - in
      -
-     - Frame grid and commit bus (tap count, step size and modulation are read)
+     - Frame grid and commit bus (tap count, ``cmt_mu``, ``cmt_mu_track`` and modulation are
+       read)
    * - ``eqa_cmt_ack``
      - out
      - 1
@@ -115,11 +123,11 @@ each input polarization, the sample ``x[t]`` at window element ``2 m_j + NTAPS -
 is the sample that tap ``t`` multiplies for that output symbol. A slot that does not exist
 stores zero.
 
-The stored input of a beat, its tag, and its step size and modulation (see Configuration) are
-written as one entry of a 64-entry circular store two cycles after the beat. The input store
+The stored input of a beat, its tag, and its two step sizes and modulation (see Configuration)
+are written as one entry of a 64-entry circular store two cycles after the beat. The input store
 is a ``sbr_ram_1r1w`` of ``32 + NE * 40 NTAPS`` bits. The equalizer output of the error
-symbols is written into a second ``sbr_ram_1r1w`` of ``32 + 48 NE`` bits at the same entry when
-the output beat arrives. Each side keeps its own entry counter that advances by one per beat
+symbols, scaled by the gain (see Decision-directed gain), is written into a second
+``sbr_ram_1r1w`` of ``32 + 48 NE`` bits at the same entry two cycles after the output beat. Each side keeps its own entry counter that advances by one per beat
 (input beats, equalizer output beats and decision beats), and reset clears all three. The
 counters stay aligned because the equalizer and the units after it pass every beat in order,
 so the carrier-phase unit must return exactly one decision beat for every equalizer output
@@ -161,7 +169,8 @@ CMA and RDE:
      - 16QAM
      - 52429 if ``p < 157287``, 262144 if ``157287 <= p < 367002``, 471859 otherwise
 
-DD: ``c_re = 4 (yi - di)`` and ``c_im = 4 (dq - yq)``.
+DD: ``c_re = 4 (gi - di)`` and ``c_im = 4 (dq - gq)``, where ``g = gi + j gq`` is the stored,
+gain-scaled equalizer output of the symbol.
 
 A slot that does not exist has ``c = 0``.
 
@@ -173,10 +182,10 @@ another for the imaginary part. The tap sent to the equalizer is ``A >> 14`` (ar
 shift). Filter xx pairs the X error with the X input, xy the X error with the Y input, yx the
 Y error with the X input and yy the Y error with the Y input.
 
-A block uses the step shift ``s = mu`` when it is a DD block and ``s = max(mu - 2, 0)`` when it
-is a CMA or RDE block, where ``mu`` is the committed step size (``cmt_mu``) stored with its
-input beat. The larger CMA and RDE step speeds up the acquisition, and the DD blocks that
-follow it keep the committed step for a low misadjustment. For a block with step shift ``s``:
+Each input beat stores the acquisition step ``mu`` (``cmt_mu``) and the tracking step
+``mu_track`` (``cmt_mu_track``) that are active for it. A DD block uses ``s = mu_track`` when
+``seq_eqa_track`` is high in the cycle of its decision beat (cycle ``F`` below) and ``s = mu``
+otherwise. A CMA or RDE block always uses ``s = mu``. For a block with step shift ``s``:
 
 1. ``U = sum over slots j of c_j * x_j[t]``, an exact complex product and sum
    (``U_re = sum(c_re x_re - c_im x_im)``, ``U_im = sum(c_re x_im + c_im x_re)``).
@@ -186,17 +195,92 @@ follow it keep the committed step for a low misadjustment. For a block with step
    -8372224 .. 8388607, so that a tap stays within -511 .. 511.
 
 Taps outside the active tap count (the rule of the equalizer specification) are held at
-``A = 8192`` (tap zero) as the Configuration section describes. Reset and ``seq_eqa_init`` set every accumulator to
-8192 except the real parts of the centre taps of xx and yy, which take
-``256 * 2^14 + 8192 = 4202496`` (tap 256, the equalizer's centre-spike start).
+``A = 8192`` (tap zero) as the Configuration section describes.
+
+Reset sets every accumulator to 8192 except the real parts of the centre taps of xx and yy,
+which take ``256 * 2^14 + 8192 = 4202496`` (tap 256, the spike that the equalizer also starts
+from). ``seq_eqa_init`` loads the matched-filter set instead: the real part of tap ``t`` of xx
+and of yy takes ``m(|t - (NTAPS - 1)/2|) * 2^14 + 8192``, and every other accumulator, and every
+accumulator of a tap outside the active count, takes 8192. The values ``m`` are the
+root-raised-cosine pulse of the frame format (roll-off 0.2) at half-symbol offsets, scaled to
+a sum of 256 and rounded to integers.
+
+.. list-table:: Matched-filter start ``m(d)`` by distance ``d`` from the centre tap
+   :header-rows: 1
+
+   * - ``NTAPS``
+     - ``d`` = 0 .. 7
+     - ``d`` = 8 .. 15
+   * - 15
+     - 139, 83, -7, -24, 6, 11, -5, -5
+     -
+   * - 31
+     - 134, 80, -7, -24, 6, 11, -5, -5
+     - 3, 2, -2, 0, 1, -1, 0, 1
+
+The spike passes the noise of the whole sampled band, about 3 dB more than the signal band
+holds at two samples per symbol. The taps that remove it lie in directions where the input
+carries noise only, and LMS moves along them at a rate proportional to the noise power, which
+takes several hundred thousand symbols at the operating SNR. The matched-filter start removes
+that noise from the first block (13.8 dB after the start against 10.6 dB for the spike at an
+Es/N0 of 13.9 dB, computed for the 15-tap set).
+
+Stability and misadjustment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With the equalizer scaling (tap 256 is a gain of 1 from input samples scaled to 128 per unit
-to output symbols of 512 per unit) the update is the normalized LMS step
-``h_n <- h_n - 2^-(s + 4) e_n conj(x_n)`` per error symbol. As a rule of thumb the loop is
-stable for ``2^-(s + 4) (W / 8) L <= 2^-6``, where ``W / 8`` is the mean number of errors per
-block and ``L`` the loop delay in blocks of the block's mode (about the delay in cycles of the
-table below). The CMA and RDE blocks set the bound, which asks for ``mu`` of 9 or more at
-``P`` = 8 and 12 or more at ``P`` = 64. DD blocks alone would need 8 and 11.
+to output symbols of 512 per unit) the update is the LMS step
+``h_n <- h_n - 2^-(s + 4) e_n conj(x_n)`` per error symbol in normalized units. Let ``R`` be the
+correlation matrix of the ``2 NTAPS`` normalized input samples of one output and ``k`` the
+slope of the error rule near its solution: 1 for DD, ``2 R_n`` for CMA and RDE with the
+normalized radius ``R_n`` (2 for QPSK, 2.64 for 16QAM). A tap error ``v`` along an eigenvector
+of ``R`` with eigenvalue ``lambda`` then follows
+
+``v[n + 1] = v[n] - g v[n - L]``, with ``g = 2^-(s + 4) (W / 8) k lambda``,
+
+where ``n`` counts blocks, ``W / 8`` is the mean number of errors per block and ``L`` is the
+loop delay of the block's mode in cycles (table below). The recursion is stable for
+``g < 2 sin(pi / (4 L + 2))`` and settles without ringing for ``g <= L^L / (L + 1)^(L + 1)``,
+about ``1 / (e (L + 1))``. The design uses the second condition. At two samples per symbol the
+signal fills about half of the sampled band, so the largest eigenvalue is about ``2 sx2`` with
+``sx2`` the mean power of a normalized input sample. At the nominal input level of 32 ADC codes
+RMS per component (128 in sample units) ``sx2 = 2`` and ``lambda = 4``, which gives the smallest
+step shifts below. A stronger input needs one more shift for every doubling of its power, and
+a ring-free setting still has a margin of about 4 to the stability limit.
+
+.. list-table:: Smallest step shift at the nominal input level
+   :header-rows: 1
+
+   * - ``P``
+     - CMA, RDE (``L``, limit on ``g``)
+     - DD (``L``, limit on ``g``)
+     - Smallest ``s``
+   * - 8
+     - 29, 0.0125
+     - 51, 0.0071
+     - 6
+   * - 16
+     - 30, 0.0121
+     - 52, 0.0070
+     - 7
+   * - 32
+     - 31, 0.0117
+     - 53, 0.0069
+     - 8
+   * - 64
+     - 32, 0.0113
+     - 54, 0.0068
+     - 9
+
+The smallest shift is ``6 + log2(P / 8)`` for every mode, and it is the reset value of the
+acquisition step. At that step an acquisition takes the same number of blocks at every ``P``,
+which is ``P / 8`` times more symbols at ``P`` = 64 than at ``P`` = 8, because the loop delay
+spans ``P / 8`` times more error symbols.
+
+The tracking step sets the steady-state misadjustment, the excess error power as a fraction of
+the minimum. For DD it is about ``2^-(s + 4) NTAPS sx2`` and does not depend on ``P``. The reset
+tracking step of 10 gives 0.2% (0.01 dB) with 15 taps at the nominal level, against 5.9%
+(0.25 dB) at an acquisition step of 6. It also lies inside the bound at every ``P``.
 
 Block selection and timing
 --------------------------
@@ -217,8 +301,9 @@ taps nor the error power, with one exception given under Error power and converg
 
 A used block read in cycle ``r`` loads its new set in cycle ``r + 9 + LV``, with
 ``LV = ceil(log2(NE))`` (1, 2, 3 and 4 for ``P`` = 8, 16, 32 and 64): ``eqa_taps`` changes and
-``eqa_taps_load`` is high in that cycle. ``seq_eqa_init`` in cycle ``t`` loads the spike set in
-cycle ``t + 1``, and the block that would have loaded in that cycle is dropped.
+``eqa_taps_load`` is high in that cycle. ``seq_eqa_init`` in cycle ``t`` loads the
+matched-filter set in cycle ``t + 1``, and the block that would have loaded in that cycle is
+dropped.
 
 The equalizer uses a set loaded in cycle ``t`` for every beat presented on ``tr_*`` in cycle
 ``t - 1`` or later. The loop delay below is counted from the cycle in which the error symbol is
@@ -257,23 +342,45 @@ Configuration
 -------------
 
 The tap count, step size and modulation follow the commit rules on the ``tr_index`` stream,
-exactly as in the equalizer: ``cmt_now`` in cycle ``t`` applies to beats presented in cycle
+The tap count, both step sizes and the modulation follow the commit rules on the ``tr_index``
+stream, exactly as in the equalizer: ``cmt_now`` in cycle ``t`` applies to beats presented in cycle
 ``t - 1`` or later, and a pending set applies from the first beat that starts in frame
 ``cmt_frame``. For a switching beat presented in cycle ``B`` the new values become active in cycle
 ``B + 3``, when ``eqa_cmt_ack`` is high for that one cycle (after ``cmt_now`` in cycle ``t`` they are
-active from cycle ``t + 1``, without an acknowledge). The step size and modulation of the input
+active from cycle ``t + 1``, without an acknowledge). The step sizes and modulation of the input
 beat are stored with it and used by its block, so a block always uses the values of its own beat
-(the step shift follows from that step size and the block's mode).
+(the step shift follows from them, the block's mode and ``seq_eqa_track``).
 
 The tap count is not stored with the beat. In every cycle in which the active count excludes a
 tap and no initialization, rollback or singularity writes the accumulators, both accumulators of
 that tap in all four filters are set to 8192, overriding a block update. The outer taps of
 ``eqa_taps`` therefore read zero from the cycle after the new count becomes active, with no load
 pulse, and the equalizer sees them at the next load (it masks them by its own count in any case).
-A rollback writes the snapshot into every accumulator, so a tap that is inactive now but was
-active when the snapshot was taken shows its snapshot value in the restored set and is zeroed one
-cycle later.
-Reset values are QPSK, ``NTAPS`` and ``mu`` = 8.
+An initialization and a rollback apply the active count in the same write, so a tap that is
+inactive in that cycle is zero in the loaded set even when the snapshot holds a value for it.
+
+Reset values are QPSK, ``NTAPS``, ``mu = 6 + log2(P / 8)`` (6, 7, 8 and 9 for ``P`` = 8, 16, 32 and
+64) and ``mu_track`` = 10.
+
+Decision-directed gain
+----------------------
+
+The unit holds a gain ``G`` of 15 bits with 14 fraction bits (16384 is 1.0). The equalizer
+output of every slot of a beat presented in cycle ``E`` is scaled with the gain of cycle
+``E + 1``, component by component, as ``(y * G + 8192) >> 14`` (arithmetic shift), and the
+result is stored for the DD error. CMA and RDE use the unscaled output.
+
+A least-squares equalizer converges to ``E[y | d] = a d`` with ``a = 1 - J`` below one, where ``J``
+is the minimum error power relative to the symbol energy. Scaling the output by ``G = a`` before
+the comparison moves the solution to ``a / G``, which is 1. The error that DD then measures is
+the least-squares error itself, so ``eqa_sts_err_power`` (``16384 J``) gives ``G`` directly:
+
+``G = 16384 - eqa_sts_err_power``, or 8192 when ``eqa_sts_err_power`` is 8192 or more.
+
+``G`` is set to this value at the end of cycle ``q`` of every error power period that is judged
+and in which every block that the period counts was a DD block, so that a period that still holds
+CMA or RDE errors, or a period dropped by a flush, leaves it unchanged. Reset and
+``seq_eqa_init`` set ``G`` to 16384. A rollback and a singularity leave it unchanged.
 
 Error power and convergence
 ---------------------------
@@ -305,12 +412,24 @@ and count, and ``eqa_sts_err_power`` keeps its value. HOLD leaves everything as 
 Snapshots and rollback
 ----------------------
 
-The end of every period is judged in one cycle ``q`` with ``a`` the new error power:
+The unit also watches the tap energy ``Et``, the sum of the squares of the 8 ``NTAPS`` tap
+components of ``eqa_taps``. A scan squares one component per cycle: cycle ``n`` (counted from
+the first cycle after reset) takes component ``n mod 8 NTAPS`` as ``eqa_taps`` holds it in that
+cycle, in the packing of the shared definitions. The sum of one pass over cycles ``n0`` to
+``n0 + 8 NTAPS - 1``, with ``n0`` a multiple of ``8 NTAPS``, is ``Et`` from cycle
+``n0 + 8 NTAPS + 2`` until the next pass replaces it. Reset sets ``Et`` to 0. ``Es`` is the value
+of ``Et`` in the cycle in which a snapshot is copied.
 
-* A good period is one after which ``eqa_sts_converged`` is high and ``a`` is at most
-  ``ctl_eqa_div_thresh``. In cycle ``q + 1`` the accumulators (all 24 bits, as they are in that
-  cycle) are copied into the snapshot, which becomes valid.
-* A divergent period is one with ``a`` above ``ctl_eqa_div_thresh`` while a valid snapshot
+The end of every period is judged in one cycle ``q`` with ``a`` the new error power and ``Et``
+of cycle ``q``. The energy test is ``Et > 4 Es`` while a valid snapshot exists, a growth of
+more than 6 dB over taps known to be good. It catches taps that run away along directions in
+which the input carries little power, where the error power rises late or not at all.
+
+* A good period is one after which ``eqa_sts_converged`` is high, ``a`` is at most
+  ``ctl_eqa_div_thresh`` and the energy test fails. In cycle ``q + 1`` the accumulators (all
+  24 bits, as they are in that cycle) are copied into the snapshot, which becomes valid.
+* A divergent period is one with ``a`` above ``ctl_eqa_div_thresh``, or one that passes the
+  energy test, while a valid snapshot
   exists. ``ctl_eqa_div_thresh`` is sampled in cycle ``q - 1``, and a divergent period ending
   in the cycle of ``seq_eqa_init`` does not roll back. In cycle ``q + 1`` ``eqa_evt_diverge``
   pulses, ``eqa_sts_rollback_count`` increments at the end of the cycle, the accumulators take
@@ -318,11 +437,15 @@ The end of every period is judged in one cycle ``q`` with ``a`` the new error po
   and the convergence flag restart as after ``seq_eqa_init``. The restored set is loaded in
   cycle ``q + 2``. The snapshot stays valid.
 
-Without a valid snapshot a high error power does nothing, so the acquisition from the spike
-start is never interrupted. ``cdc_swap_ack`` and ``seq_eqa_init`` make the snapshot invalid in
+Without a valid snapshot a high error power or tap energy does nothing, so an acquisition is never
+interrupted. ``cdc_swap_ack`` and ``seq_eqa_init`` make the snapshot invalid in
 the cycle after they are high, and a snapshot due in the cycle of either pulse or the cycle
 after it is not taken, because the old taps match a dispersion setting or a channel that no
-longer holds. Reset clears the count and makes the snapshot invalid.
+longer holds. A bank swap also suppresses the snapshot of the first period end after the cycle
+of ``cdc_swap_ack``. The acknowledge comes before the first output word of the new bank, and
+that period still adapted to the old bank for most of its length, so the first snapshot after a
+swap comes from a period that began after the acknowledge. Reset clears this hold, and
+``seq_eqa_init`` leaves it. Reset clears the count and makes the snapshot invalid.
 
 Polarization singularity
 ------------------------
@@ -354,19 +477,20 @@ stay zero, the flush drops every block in flight, the error power period, the st
 the convergence flag restart as after ``seq_eqa_init``, and the new set is loaded in cycle
 ``E + 9``. When ``eqa_evt_diverge`` is high in cycle ``E + 7``, the set is built from the restored
 X taps. When ``seq_eqa_init`` is high in cycle ``E + 8``, the event and the count still happen
-but the accumulators take the spike set. A flush in cycle ``f`` restarts the window, which then
+but the accumulators take the matched-filter set. A flush in cycle ``f`` restarts the window, which then
 begins with the first beat presented after cycle ``f``.
 
 Reset
 -----
 
-``rst_n`` sets the accumulators to the spike, clears the history, the entry counters, the
-period, the correlation window, the snapshot valid bit, both counts and every valid bit, and
-restores the reset settings. No load pulse is issued, because the equalizer resets to the same
-spike. The first input beat after reset can be accepted in
-the first cycle.
+``rst_n`` sets the accumulators to the spike and ``G`` to 16384, clears the history, the entry
+counters, the period, the correlation window, the tap energy scan and ``Et``, the snapshot valid
+bit, the swap hold, both counts and every valid bit, and restores the reset settings. No load
+pulse is issued, because the equalizer resets to the same spike. The first input beat after
+reset can be accepted in the first cycle.
 
-The two stores, the per-entry step size and modulation, the snapshot and the pipeline data
+The two stores, the per-entry step sizes and modulation, the snapshot with its ``Es``, and the
+pipeline data
 registers have no reset and hold unknown values after it. An entry is read only by the block
 of the beat that wrote it after reset, the snapshot is used only while it is valid and every
 pipeline value is qualified by a reset valid bit, so none of them reaches an output. Every

@@ -109,7 +109,8 @@ std::string start_acquisition(Bench &b, Modulation mod) {
     if (resp != reg::kRespOkay) return "CTRL write refused";
     return "";
   }
-  if (b.write(reg::kShadow, reg::shadow(1, kNtaps, 8)) != reg::kRespOkay) return "SHADOW write refused";
+  if (b.write(reg::kShadow, reg::shadow(1, kNtaps, reg::mu_acq_reset(kP))) != reg::kRespOkay)
+    return "SHADOW write refused";
   if (b.write(reg::kCommit, reg::kCommitImm) != reg::kRespOkay) return "immediate commit refused";
   return "";
 }
@@ -282,7 +283,6 @@ struct RegField {
 };
 
 std::vector<RegField> rw_registers() {
-  const uint32_t ntaps = static_cast<uint32_t>(kNtaps);
   return {
       {reg::kFeSkewInt, 0x3f3f3f3f, 0},
       {reg::kFeSkewFrac, 0x1f1f1f1f, 0},
@@ -300,8 +300,8 @@ std::vector<RegField> rw_registers() {
       {0x044, 0xffffffff, 2048 | (32u << 16)},
       {0x048, 0xffffffff, 128 | (128u << 16)},
       {0x04c, 0xffffffff, 64 | (64u << 16)},
-      {reg::kSeqTo4, 0xffff, 0},
-      {reg::kShadow, 0xf3f01, (ntaps << 8) | (8u << 16)},
+      {reg::kSeqTo4, 0xffffffff, 4u << 16},
+      {reg::kShadow, 0xff3f01, reg::shadow(0, kNtaps, reg::mu_acq_reset(kP))},
       {reg::kIrqEnable, 0x3fff, 0},
   };
 }
@@ -329,7 +329,7 @@ Result registers(const Args &args) {
     } fixed[] = {{reg::kCtrl, 0},
                  {reg::kCmtStatus, 0},
                  {reg::kCmtApplied, 0},
-                 {reg::kActive, (static_cast<uint32_t>(kNtaps) << 8) | (8u << 16)},
+                 {reg::kActive, reg::shadow(0, kNtaps, reg::mu_acq_reset(kP))},
                  {reg::kIrqStatus, 0},
                  {reg::kSeqInfo, 0},
                  {reg::kMonSnr, 0x7fff7fff}};

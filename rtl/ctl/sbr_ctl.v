@@ -72,6 +72,7 @@ module sbr_ctl #(
     // adaptation
     output [`SBR_MODE_W-1:0] seq_eqa_mode,
     output seq_eqa_init,
+    output seq_eqa_track,
     output [15:0] ctl_eqa_div_thresh,
     input [15:0] eqa_sts_err_power,
     input eqa_sts_converged,
@@ -119,6 +120,7 @@ module sbr_ctl #(
     output cmt_mod,
     output [`SBR_NTAP_W-1:0] cmt_ntaps,
     output [`SBR_SHIFT_W-1:0] cmt_mu,
+    output [`SBR_SHIFT_W-1:0] cmt_mu_track,
     input eq_cmt_ack,
     input eqa_cmt_ack,
     input cpr_cmt_ack,
@@ -126,6 +128,12 @@ module sbr_ctl #(
 );
 
   localparam IRQ_N = 14;
+
+  // step sizes after reset, tracking in the upper half
+  localparam integer MU_ACQ = 6 + $clog2(P / 8);
+  localparam [`SBR_SHIFT_W-1:0] MU_ACQ_RESET = MU_ACQ[`SBR_SHIFT_W-1:0];
+  localparam [`SBR_SHIFT_W-1:0] MU_TRACK_RESET = 4'd10;
+  localparam [2*`SBR_SHIFT_W-1:0] STEPS_RESET = {MU_TRACK_RESET, MU_ACQ_RESET};
   localparam WORDW = `SBR_AXIL_AW - 2;
 
   // frame numbers use offset bits [27:12] only
@@ -150,7 +158,7 @@ module sbr_ctl #(
   wire ctl_scan_en;
   wire [15:0] ctl_los_len;
   wire [15:0] ctl_div_window;
-  wire [16*9-1:0] ctl_seq_times;
+  wire [16*10-1:0] ctl_seq_times;
 
   // commit
   wire req_valid;
@@ -158,7 +166,7 @@ module sbr_ctl #(
   wire [`SBR_FRW-1:0] req_frame;
   wire req_mod;
   wire [`SBR_NTAP_W-1:0] req_ntaps;
-  wire [`SBR_SHIFT_W-1:0] req_mu;
+  wire [2*`SBR_SHIFT_W-1:0] req_steps;
   wire cs_pending;
   wire cs_sent;
   wire cs_late;
@@ -170,7 +178,8 @@ module sbr_ctl #(
   wire cs_applied_imm;
   wire act_mod;
   wire [`SBR_NTAP_W-1:0] act_ntaps;
-  wire [`SBR_SHIFT_W-1:0] act_mu;
+  wire [2*`SBR_SHIFT_W-1:0] act_steps;
+  wire [2*`SBR_SHIFT_W-1:0] cmt_steps;
   wire evt_cmt_done;
   wire evt_cmt_late;
   wire evt_cmt_overdue;
@@ -227,6 +236,8 @@ module sbr_ctl #(
   wire unused_inputs = ^{s_axil_awprot, s_axil_arprot, tr_index[31:28], grid_start[31:28]};
 
   assign ctl_fe_ovr_clear = ctl_cnt_clear;
+  assign cmt_mu = cmt_steps[`SBR_SHIFT_W-1:0];
+  assign cmt_mu_track = cmt_steps[2*`SBR_SHIFT_W-1:`SBR_SHIFT_W];
 
   sbr_ctl_axil u_axil (
       .clk(clk),
@@ -262,7 +273,8 @@ module sbr_ctl #(
       .P(P),
       .VARIANT(VARIANT),
       .NTAPS(NTAPS),
-      .IRQ_N(IRQ_N)
+      .IRQ_N(IRQ_N),
+      .STEPS_RESET(STEPS_RESET)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -311,7 +323,7 @@ module sbr_ctl #(
       .req_frame(req_frame),
       .req_mod(req_mod),
       .req_ntaps(req_ntaps),
-      .req_mu(req_mu),
+      .req_steps(req_steps),
       .cs_sent(cs_sent),
       .cs_late(cs_late),
       .cs_overdue(cs_overdue),
@@ -322,7 +334,7 @@ module sbr_ctl #(
       .cs_applied_imm(cs_applied_imm),
       .act_mod(act_mod),
       .act_ntaps(act_ntaps),
-      .act_mu(act_mu),
+      .act_steps(act_steps),
       .seq_state(seq_state),
       .seq_cause(seq_cause),
       .seq_from(seq_from),
@@ -379,7 +391,8 @@ module sbr_ctl #(
   );
 
   sbr_ctl_commit #(
-      .NTAPS(NTAPS)
+      .NTAPS(NTAPS),
+      .STEPS_RESET(STEPS_RESET)
   ) u_commit (
       .clk(clk),
       .rst_n(rst_n),
@@ -388,7 +401,7 @@ module sbr_ctl #(
       .req_frame(req_frame),
       .req_mod(req_mod),
       .req_ntaps(req_ntaps),
-      .req_mu(req_mu),
+      .req_steps(req_steps),
       .grid_valid(grid_valid),
       .frm_current(frm_current),
       .frm_lead(frm_lead),
@@ -405,7 +418,7 @@ module sbr_ctl #(
       .cmt_frame(cmt_frame),
       .cmt_mod(cmt_mod),
       .cmt_ntaps(cmt_ntaps),
-      .cmt_mu(cmt_mu),
+      .cmt_steps(cmt_steps),
       .cs_pending(cs_pending),
       .cs_sent(cs_sent),
       .cs_late(cs_late),
@@ -417,7 +430,7 @@ module sbr_ctl #(
       .cs_applied_imm(cs_applied_imm),
       .act_mod(act_mod),
       .act_ntaps(act_ntaps),
-      .act_mu(act_mu),
+      .act_steps(act_steps),
       .evt_done(evt_cmt_done),
       .evt_late(evt_cmt_late),
       .evt_overdue(evt_cmt_overdue)
@@ -454,6 +467,7 @@ module sbr_ctl #(
       .seq_scan_go(seq_scan_go),
       .seq_tr_en(seq_tr_en),
       .seq_eqa_mode(seq_eqa_mode),
+      .seq_eqa_track(seq_eqa_track),
       .seq_eqa_init(seq_eqa_init),
       .seq_foe_go(seq_foe_go),
       .seq_foe_fine_en(seq_foe_fine_en),

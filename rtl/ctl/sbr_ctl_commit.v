@@ -1,7 +1,8 @@
 `include "sbr_defs.vh"
 
 module sbr_ctl_commit #(
-    parameter NTAPS = 15
+    parameter NTAPS = 15,
+    parameter [2*`SBR_SHIFT_W-1:0] STEPS_RESET = 8'ha6
 ) (
     input clk,
     input rst_n,
@@ -12,7 +13,7 @@ module sbr_ctl_commit #(
     input [`SBR_FRW-1:0] req_frame,
     input req_mod,
     input [`SBR_NTAP_W-1:0] req_ntaps,
-    input [`SBR_SHIFT_W-1:0] req_mu,
+    input [2*`SBR_SHIFT_W-1:0] req_steps,
 
     // frame tracking
     input grid_valid,
@@ -37,7 +38,7 @@ module sbr_ctl_commit #(
     output [`SBR_FRW-1:0] cmt_frame,
     output cmt_mod,
     output [`SBR_NTAP_W-1:0] cmt_ntaps,
-    output [`SBR_SHIFT_W-1:0] cmt_mu,
+    output [2*`SBR_SHIFT_W-1:0] cmt_steps,
 
     // status
     output cs_pending,
@@ -51,7 +52,7 @@ module sbr_ctl_commit #(
     output cs_applied_imm,
     output act_mod,
     output [`SBR_NTAP_W-1:0] act_ntaps,
-    output [`SBR_SHIFT_W-1:0] act_mu,
+    output [2*`SBR_SHIFT_W-1:0] act_steps,
 
     // events
     output evt_done,
@@ -61,7 +62,6 @@ module sbr_ctl_commit #(
 
   `include "sbr_params.vh"
 
-  localparam [`SBR_SHIFT_W-1:0] MU_RESET = 4'd8;
   localparam [`SBR_FRW-1:0] LEAD = COMMIT_LEAD_FRAMES[`SBR_FRW-1:0];
 
   reg pending_q;
@@ -72,10 +72,10 @@ module sbr_ctl_commit #(
   reg [`SBR_FRW-1:0] eff_frame_q;
   reg pend_mod_q;
   reg [`SBR_NTAP_W-1:0] pend_ntaps_q;
-  reg [`SBR_SHIFT_W-1:0] pend_mu_q;
+  reg [2*`SBR_SHIFT_W-1:0] pend_steps_q;
   reg act_mod_q;
   reg [`SBR_NTAP_W-1:0] act_ntaps_q;
-  reg [`SBR_SHIFT_W-1:0] act_mu_q;
+  reg [2*`SBR_SHIFT_W-1:0] act_steps_q;
   reg [`SBR_FRW-1:0] applied_frame_q;
   reg applied_valid_q;
   reg applied_imm_q;
@@ -85,7 +85,7 @@ module sbr_ctl_commit #(
   reg [`SBR_FRW-1:0] cmt_frame_q;
   reg cmt_mod_q;
   reg [`SBR_NTAP_W-1:0] cmt_ntaps_q;
-  reg [`SBR_SHIFT_W-1:0] cmt_mu_q;
+  reg [2*`SBR_SHIFT_W-1:0] cmt_steps_q;
   reg evt_done_q;
   reg evt_late_q;
   reg evt_overdue_q;
@@ -119,7 +119,7 @@ module sbr_ctl_commit #(
       eff_frame_q <= {`SBR_FRW{1'b0}};
       pend_mod_q <= MOD_QPSK;
       pend_ntaps_q <= NTAPS[`SBR_NTAP_W-1:0];
-      pend_mu_q <= MU_RESET;
+      pend_steps_q <= STEPS_RESET;
     end else if (req_now) begin
       pending_q <= 1'b0;
       sent_q <= 1'b0;
@@ -135,7 +135,7 @@ module sbr_ctl_commit #(
       eff_frame_q <= req_frame;
       pend_mod_q <= req_mod;
       pend_ntaps_q <= req_ntaps;
-      pend_mu_q <= req_mu;
+      pend_steps_q <= req_steps;
     end else if (complete) begin
       pending_q <= 1'b0;
       sent_q <= 1'b0;
@@ -167,21 +167,21 @@ module sbr_ctl_commit #(
     if (!rst_n) begin
       act_mod_q <= MOD_QPSK;
       act_ntaps_q <= NTAPS[`SBR_NTAP_W-1:0];
-      act_mu_q <= MU_RESET;
+      act_steps_q <= STEPS_RESET;
       applied_frame_q <= {`SBR_FRW{1'b0}};
       applied_valid_q <= 1'b0;
       applied_imm_q <= 1'b0;
     end else if (req_now) begin
       act_mod_q <= req_mod;
       act_ntaps_q <= req_ntaps;
-      act_mu_q <= req_mu;
+      act_steps_q <= req_steps;
       applied_frame_q <= {`SBR_FRW{1'b0}};
       applied_valid_q <= 1'b1;
       applied_imm_q <= 1'b1;
     end else if (complete) begin
       act_mod_q <= pend_mod_q;
       act_ntaps_q <= pend_ntaps_q;
-      act_mu_q <= pend_mu_q;
+      act_steps_q <= pend_steps_q;
       applied_frame_q <= eff_frame_q;
       applied_valid_q <= 1'b1;
       applied_imm_q <= 1'b0;
@@ -197,7 +197,7 @@ module sbr_ctl_commit #(
       cmt_frame_q <= {`SBR_FRW{1'b0}};
       cmt_mod_q <= MOD_QPSK;
       cmt_ntaps_q <= NTAPS[`SBR_NTAP_W-1:0];
-      cmt_mu_q <= MU_RESET;
+      cmt_steps_q <= STEPS_RESET;
     end else begin
       cmt_valid_q <= send;
       cmt_now_q   <= now_fire;
@@ -209,12 +209,12 @@ module sbr_ctl_commit #(
       if (now_fire) begin
         cmt_mod_q <= act_mod_q;
         cmt_ntaps_q <= act_ntaps_q;
-        cmt_mu_q <= act_mu_q;
+        cmt_steps_q <= act_steps_q;
       end else if (send) begin
         cmt_frame_q <= send_late ? frm_lead : eff_frame_q;
         cmt_mod_q <= pend_mod_q;
         cmt_ntaps_q <= pend_ntaps_q;
-        cmt_mu_q <= pend_mu_q;
+        cmt_steps_q <= pend_steps_q;
       end
     end
   end
@@ -237,7 +237,7 @@ module sbr_ctl_commit #(
   assign cmt_frame = cmt_frame_q;
   assign cmt_mod = cmt_mod_q;
   assign cmt_ntaps = cmt_ntaps_q;
-  assign cmt_mu = cmt_mu_q;
+  assign cmt_steps = cmt_steps_q;
   assign cs_pending = pending_q;
   assign cs_sent = sent_q;
   assign cs_late = late_q;
@@ -249,7 +249,7 @@ module sbr_ctl_commit #(
   assign cs_applied_imm = applied_imm_q;
   assign act_mod = act_mod_q;
   assign act_ntaps = act_ntaps_q;
-  assign act_mu = act_mu_q;
+  assign act_steps = act_steps_q;
   assign evt_done = evt_done_q;
   assign evt_late = evt_late_q;
   assign evt_overdue = evt_overdue_q;

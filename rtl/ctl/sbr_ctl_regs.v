@@ -4,7 +4,8 @@ module sbr_ctl_regs #(
     parameter P = 8,
     parameter VARIANT = 0,
     parameter NTAPS = 15,
-    parameter IRQ_N = 14
+    parameter IRQ_N = 14,
+    parameter [2*`SBR_SHIFT_W-1:0] STEPS_RESET = 8'ha6
 ) (
     input clk,
     input rst_n,
@@ -51,7 +52,7 @@ module sbr_ctl_regs #(
     output [2:0] ctl_cpr_slip_n,
     output [3:0] ctl_fs_lock_n,
     output [3:0] ctl_fs_unlock_n,
-    output [16*9-1:0] ctl_seq_times,
+    output [16*10-1:0] ctl_seq_times,
 
     // commit request
     input grid_valid,
@@ -61,7 +62,7 @@ module sbr_ctl_regs #(
     output [`SBR_FRW-1:0] req_frame,
     output req_mod,
     output [`SBR_NTAP_W-1:0] req_ntaps,
-    output [`SBR_SHIFT_W-1:0] req_mu,
+    output [2*`SBR_SHIFT_W-1:0] req_steps,
 
     // commit status
     input cs_sent,
@@ -74,7 +75,7 @@ module sbr_ctl_regs #(
     input cs_applied_imm,
     input act_mod,
     input [`SBR_NTAP_W-1:0] act_ntaps,
-    input [`SBR_SHIFT_W-1:0] act_mu,
+    input [2*`SBR_SHIFT_W-1:0] act_steps,
 
     // status
     input [3:0] seq_state,
@@ -179,7 +180,7 @@ module sbr_ctl_regs #(
   localparam [DW-1:0] M_TR_CFG = 32'h0000_0f0f;
   localparam [DW-1:0] M_FOE_CFG = 32'h0000_0f1f;
   localparam [DW-1:0] M_CPR_FS_CFG = 32'h0000_ff07;
-  localparam [DW-1:0] M_SHADOW = 32'h000f_3f01;
+  localparam [DW-1:0] M_SHADOW = 32'h00ff_3f01;
   localparam [DW-1:0] M_COMMIT = 32'h0001_ffff;
   localparam [DW-1:0] M_IRQ = {{(DW - IRQ_N) {1'b0}}, {IRQ_N{1'b1}}};
 
@@ -196,8 +197,8 @@ module sbr_ctl_regs #(
   localparam [DW-1:0] R_SEQ_TO1 = {16'd32, 16'd2048};
   localparam [DW-1:0] R_SEQ_TO2 = {16'd128, 16'd128};
   localparam [DW-1:0] R_SEQ_TO3 = {16'd64, 16'd64};
-  localparam [DW-1:0] R_SEQ_TO4 = 32'd0;
-  localparam [DW-1:0] R_SHADOW = {12'd0, 4'd8, 2'd0, NTAPS[5:0], 8'd0};
+  localparam [DW-1:0] R_SEQ_TO4 = {16'd4, 16'd0};
+  localparam [DW-1:0] R_SHADOW = {8'd0, STEPS_RESET, 2'd0, NTAPS[5:0], 8'd0};
 
   localparam [DW-1:0] ID_VALUE = 32'h5342_0100;
   localparam [DW-1:0] BUILD_VALUE = {10'd0, NTAPS[5:0], 7'd0, VARIANT[0], P[7:0]};
@@ -282,7 +283,7 @@ module sbr_ctl_regs #(
   assign req_frame = commit_merged[15:0];
   assign req_mod = shadow_q[0];
   assign req_ntaps = shadow_q[13:8];
-  assign req_mu = shadow_q[19:16];
+  assign req_steps = shadow_q[23:16];
 
   // configuration registers
   always @(posedge clk or negedge rst_n) begin
@@ -327,7 +328,7 @@ module sbr_ctl_regs #(
         A_SEQ_TO1: seq_to1_q <= merge(seq_to1_q, reg_wr_data, byte_mask);
         A_SEQ_TO2: seq_to2_q <= merge(seq_to2_q, reg_wr_data, byte_mask);
         A_SEQ_TO3: seq_to3_q <= merge(seq_to3_q, reg_wr_data, byte_mask);
-        A_SEQ_TO4: seq_to4_q <= merge(seq_to4_q, reg_wr_data, byte_mask & M_HALF);
+        A_SEQ_TO4: seq_to4_q <= merge(seq_to4_q, reg_wr_data, byte_mask);
         A_SHADOW: shadow_q <= merge(shadow_q, reg_wr_data, byte_mask & M_SHADOW);
         A_COMMIT: commit_q <= commit_merged;
         A_IRQ_ENABLE: irq_enable_q <= merge(irq_enable_q, reg_wr_data, byte_mask & M_IRQ);
@@ -423,7 +424,7 @@ module sbr_ctl_regs #(
       A_CMT_STATUS:
       reg_rd_data = {8'd0, cs_acks, cs_overdue, cs_late, cs_sent, cs_pending, cs_frame};
       A_CMT_APPLIED: reg_rd_data = {14'd0, cs_applied_imm, cs_applied_valid, cs_applied_frame};
-      A_ACTIVE: reg_rd_data = {12'd0, act_mu, 2'd0, act_ntaps, 7'd0, act_mod};
+      A_ACTIVE: reg_rd_data = {8'd0, act_steps, 2'd0, act_ntaps, 7'd0, act_mod};
       A_STATUS:
       reg_rd_data = {
         11'd0,
@@ -498,6 +499,7 @@ module sbr_ctl_regs #(
   assign ctl_fs_lock_n = cpr_fs_cfg_q[11:8];
   assign ctl_fs_unlock_n = cpr_fs_cfg_q[15:12];
   assign ctl_seq_times = {
+    seq_to4_q[31:16],
     seq_to4_q[15:0],
     seq_to3_q[31:16],
     seq_to3_q[15:0],

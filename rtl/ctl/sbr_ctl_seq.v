@@ -15,7 +15,7 @@ module sbr_ctl_seq #(
     input imm_restart,
     input ctl_scan_en,
     input act_mod,
-    input [16*9-1:0] ctl_seq_times,
+    input [16*10-1:0] ctl_seq_times,
     input [15:0] ctl_div_window,
     input mon_los_event,
 
@@ -38,6 +38,7 @@ module sbr_ctl_seq #(
     output seq_tr_en,
     output [`SBR_MODE_W-1:0] seq_eqa_mode,
     output seq_eqa_init,
+    output seq_eqa_track,
     output seq_foe_go,
     output seq_foe_fine_en,
     output seq_cpr_en,
@@ -95,6 +96,7 @@ module sbr_ctl_seq #(
   reg evt_locked_q;
   reg evt_restart_q;
   reg evt_timeout_q;
+  reg track_q;
 
   wire [15:0] t_settle = ctl_seq_times[15:0];
   wire [15:0] t_cd = ctl_seq_times[31:16];
@@ -105,6 +107,7 @@ module sbr_ctl_seq #(
   wire [15:0] t_cpr = ctl_seq_times[111:96];
   wire [15:0] t_fs = ctl_seq_times[127:112];
   wire [15:0] t_rde = ctl_seq_times[143:128];
+  wire [15:0] t_track = ctl_seq_times[159:144];
 
   wire in_gap = gap_q != 3'd0;
   wire [3:0] rank = in_gap ? state_q - 1'b1 : state_q;
@@ -155,7 +158,7 @@ module sbr_ctl_seq #(
       end
       S_FS: begin
         step_cond  = fs_sts_lock & fs_sts_frnum_ok;
-        step_next  = (act_mod == MOD_16QAM) ? S_RDE : S_TRACK;
+        step_next  = ((act_mod == MOD_16QAM) && (t_rde != 16'd0)) ? S_RDE : S_TRACK;
         step_limit = t_fs;
         timeout_to = S_CMA;
       end
@@ -264,6 +267,20 @@ module sbr_ctl_seq #(
     end
   end
 
+  // tracking step once decision-directed adaptation has settled
+  wire track_go = (state_q == S_TRACK) & ~in_gap & dwell_ok & (timer_q >= {t_track, 8'd0}) &
+      eqa_sts_converged;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_q <= 1'b0;
+    end else if (ctl_acq_stop | restart | (state_q != S_TRACK)) begin
+      track_q <= 1'b0;
+    end else if (track_go) begin
+      track_q <= 1'b1;
+    end
+  end
+
   // restart record and events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,12 +313,14 @@ module sbr_ctl_seq #(
   assign seq_scan_go = (VARIANT == 0) & entry_q & (state_q == S_CD) & ctl_scan_en;
   assign seq_eqa_init = entry_q & (state_q == S_CMA);
   assign seq_foe_go = entry_q & (state_q == S_FOE);
+  assign seq_eqa_track = track_q;
   assign seq_tr_en = rank >= S_TR;
   assign seq_foe_fine_en = rank >= S_CPR;
   assign seq_cpr_en = rank >= S_CPR;
   assign seq_fs_en = rank >= S_FS;
-  assign seq_eqa_mode = (rank == S_TRACK) ? EQA_MODE_DD :
-      (rank == S_RDE) ? EQA_MODE_RDE : (rank >= S_CMA) ? EQA_MODE_CMA : EQA_MODE_HOLD;
+  // decision-directed from frame search on, once the carrier phase is locked
+  assign seq_eqa_mode = (rank == S_RDE) ? EQA_MODE_RDE : (rank >= S_FS) ? EQA_MODE_DD :
+      (rank >= S_CMA) ? EQA_MODE_CMA : EQA_MODE_HOLD;
   assign seq_state = state_q;
   assign seq_cause = cause_q;
   assign seq_from = from_q;

@@ -37,6 +37,7 @@ module sbr_eqa #(
     // sequencer and configuration
     input [`SBR_MODE_W-1:0] seq_eqa_mode,
     input seq_eqa_init,
+    input seq_eqa_track,
     input [15:0] ctl_eqa_div_thresh,
 
     // frame grid
@@ -50,6 +51,7 @@ module sbr_eqa #(
     input [`SBR_FRW-1:0] cmt_frame,
     input [`SBR_NTAP_W-1:0] cmt_ntaps,
     input [`SBR_SHIFT_W-1:0] cmt_mu,
+    input [`SBR_SHIFT_W-1:0] cmt_mu_track,
     input cmt_mod,
     output eqa_cmt_ack,
 
@@ -83,12 +85,17 @@ module sbr_eqa #(
   localparam YSTW = IDXW + NE * SYMW;
   localparam ADDRW = 6;
   localparam DEPTH = 1 << ADDRW;
-  localparam CFGW = MUW + 1;
+  localparam CFGW = 2 * MUW + 1;
   localparam UW = 26 + LV;
   localparam CMA_LAT = 5;
   localparam GRAD_LAT = 5 + LV;
-  localparam [`SBR_SHIFT_W-1:0] MU_RESET = 4'd8;
-  localparam [`SBR_SHIFT_W-1:0] MU_GEAR = 4'd2;
+  localparam integer MU_ACQ = 6 + $clog2(P / 8);
+  localparam [`SBR_SHIFT_W-1:0] MU_RESET = MU_ACQ[`SBR_SHIFT_W-1:0];
+  localparam [`SBR_SHIFT_W-1:0] MU_TRACK_RESET = 4'd10;
+  localparam GW = 15;
+  localparam [GW-1:0] GAIN_UNIT = 15'd16384;
+  localparam [GW-1:0] GAIN_MIN = 15'd8192;
+  localparam signed [YW+GW:0] GAIN_ROUND = 8192;
 
   function [NTAPS-1:0] tap_mask;
     input [NTAPW-2:0] half_count;
@@ -156,6 +163,8 @@ module sbr_eqa #(
   reg [NTAPS-1:0] mask_pending_q;
   reg [MUW-1:0] mu_active_q;
   reg [MUW-1:0] mu_pending_q;
+  reg [MUW-1:0] mu_track_active_q;
+  reg [MUW-1:0] mu_track_pending_q;
   reg mod_active_q;
   reg mod_pending_q;
   reg ack_q;
@@ -166,6 +175,8 @@ module sbr_eqa #(
       mask_pending_q <= {NTAPS{1'b1}};
       mu_active_q <= MU_RESET;
       mu_pending_q <= MU_RESET;
+      mu_track_active_q <= MU_TRACK_RESET;
+      mu_track_pending_q <= MU_TRACK_RESET;
       mod_active_q <= MOD_QPSK;
       mod_pending_q <= MOD_QPSK;
       ack_q <= 1'b0;
@@ -174,15 +185,18 @@ module sbr_eqa #(
       if (cmt_valid) begin
         mask_pending_q <= tap_mask(cmt_ntaps[NTAPW-1:1]);
         mu_pending_q   <= cmt_mu;
+        mu_track_pending_q <= cmt_mu_track;
         mod_pending_q  <= cmt_mod;
       end
       if (cmt_now) begin
         mask_active_q <= tap_mask(cmt_ntaps[NTAPW-1:1]);
         mu_active_q   <= cmt_mu;
+        mu_track_active_q <= cmt_mu_track;
         mod_active_q  <= cmt_mod;
       end else if (cmt_apply_s2) begin
         mask_active_q <= mask_pending_q;
         mu_active_q   <= mu_pending_q;
+        mu_track_active_q <= mu_track_pending_q;
         mod_active_q  <= mod_pending_q;
       end
     end
@@ -190,7 +204,8 @@ module sbr_eqa #(
 
   assign eqa_cmt_ack = ack_q;
 
-  wire [CFGW-1:0] cfg_beat = cmt_apply_s2 ? {mod_pending_q, mu_pending_q} : {mod_active_q, mu_active_q};
+  wire [CFGW-1:0] cfg_beat = cmt_apply_s2 ? {mod_pending_q, mu_track_pending_q, mu_pending_q} :
+      {mod_active_q, mu_track_active_q, mu_active_q};
 
   // stores
   reg [ADDRW-1:0] in_ptr;
@@ -281,6 +296,39 @@ module sbr_eqa #(
     addr_e1  <= out_ptr;
   end
 
+  // decision-directed gain on the stored output
+  reg [GW-1:0] gain_q;
+  reg valid_e2;
+  reg [IDXW-1:0] index_e2;
+  reg [ADDRW-1:0] addr_e2;
+  reg [NE*SYMW-1:0] out_gain_e2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_e2 <= 1'b0;
+    end else begin
+      valid_e2 <= valid_e1;
+    end
+  end
+
+  always @(posedge clk) begin
+    index_e2 <= index_e1;
+    addr_e2  <= addr_e1;
+  end
+
+  genvar k;
+  generate
+    for (k = 0; k < 4 * NE; k = k + 1) begin : g_gain
+      wire signed [YW-1:0] part = out_sym_e1[YW*k+:YW];
+      wire signed [YW+GW:0] product = part * $signed({1'b0, gain_q}) + GAIN_ROUND;
+      wire [YW+GW:0] unused_product = product;
+
+      always @(posedge clk) begin
+        out_gain_e2[YW*k+:YW] <= product[14+:YW];
+      end
+    end
+  endgenerate
+
   wire [YSTW-1:0] y_rd_data;
 
   sbr_ram_1r1w #(
@@ -288,16 +336,16 @@ module sbr_eqa #(
       .AW(ADDRW)
   ) u_out_store (
       .clk(clk),
-      .wr_en(valid_e1),
-      .wr_addr(addr_e1),
-      .wr_data({out_sym_e1, index_e1}),
+      .wr_en(valid_e2),
+      .wr_addr(addr_e2),
+      .wr_data({out_gain_e2, index_e2}),
       .rd_en(cpr_fb_valid),
       .rd_addr(fb_ptr),
       .rd_data(y_rd_data)
   );
 
   // constant-modulus errors
-  wire qam_e1 = cfg_store[addr_e1][MUW];
+  wire qam_e1 = cfg_store[addr_e1][2*MUW];
   wire [NE*ERRW-1:0] cma_err_e6;
 
   genvar j;
@@ -369,6 +417,7 @@ module sbr_eqa #(
   );
 
   reg dd_f1;
+  reg track_f1;
   reg [IDXW-1:0] index_f1;
   reg [ADDRW-1:0] addr_f1;
 
@@ -381,6 +430,7 @@ module sbr_eqa #(
   end
 
   always @(posedge clk) begin
+    track_f1 <= seq_eqa_track;
     index_f1 <= cpr_fb_index;
     addr_f1  <= fb_ptr;
   end
@@ -448,12 +498,12 @@ module sbr_eqa #(
     end
   end
 
-  // step by block mode, two steps larger for cma and rde
+  // tracking step for decision-directed blocks once the sequencer shifts gear
   wire [MUW-1:0] mu_entry = cfg_store[x_rd_addr][MUW-1:0];
-  wire [MUW-1:0] mu_acq = (mu_entry > MU_GEAR) ? mu_entry - MU_GEAR : {MUW{1'b0}};
+  wire [MUW-1:0] mu_track_entry = cfg_store[x_rd_addr][2*MUW-1:MUW];
 
   always @(posedge clk) begin
-    mu_q <= dd_f1 ? mu_entry : mu_acq;
+    mu_q <= (dd_f1 & track_f1) ? mu_track_entry : mu_entry;
   end
 
   // block selection
@@ -535,6 +585,7 @@ module sbr_eqa #(
   wire period_end;
   wire period_good;
   wire period_bad;
+  wire period_dd;
 
   sbr_eqa_stat u_stat (
       .clk(clk),
@@ -542,29 +593,95 @@ module sbr_eqa #(
       .init(flush),
       .div_thresh(ctl_eqa_div_thresh),
       .block_valid(block_valid),
+      .block_dd(sel_dd_q),
       .errors(block_err[ERRW-1:0]),
       .err_power(eqa_sts_err_power),
       .converged(eqa_sts_converged),
       .period_end(period_end),
       .period_good(period_good),
-      .period_bad(period_bad)
+      .period_bad(period_bad),
+      .period_dd(period_dd)
   );
+
+  // gain from the error power of a decision-directed period
+  wire [16:0] gain_next = {2'b00, GAIN_UNIT} - {1'b0, eqa_sts_err_power};
+  wire [16-GW:0] unused_gain = gain_next[16:GW];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_q <= GAIN_UNIT;
+    end else if (seq_eqa_init) begin
+      gain_q <= GAIN_UNIT;
+    end else if (period_end & period_dd) begin
+      gain_q <= (eqa_sts_err_power >= {1'b0, GAIN_MIN}) ? GAIN_MIN : gain_next[GW-1:0];
+    end
+  end
+
+  // tap energy, one tap component per cycle
+  localparam NCOMP = 8 * NTAPS;
+  localparam SCANW = $clog2(NCOMP);
+  localparam EW = 2 * `SBR_TAPW - 2 + $clog2(NCOMP);
+  reg [SCANW-1:0] scan_q;
+  reg scan_last_q1;
+  reg scan_last_q2;
+  reg signed [`SBR_TAPW-1:0] scan_tap_q1;
+  reg [2*`SBR_TAPW-1:0] scan_square_q2;
+  reg [EW-1:0] energy_sum_q;
+  reg [EW-1:0] tap_energy_q;
+  reg [EW-1:0] snap_energy_q;
+  wire [EW-1:0] energy_next = energy_sum_q + {{(EW - 2 * `SBR_TAPW) {1'b0}}, scan_square_q2};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_q <= {SCANW{1'b0}};
+      scan_last_q1 <= 1'b0;
+      scan_last_q2 <= 1'b0;
+      scan_tap_q1 <= {`SBR_TAPW{1'b0}};
+      scan_square_q2 <= {2 * `SBR_TAPW{1'b0}};
+      energy_sum_q <= {EW{1'b0}};
+      tap_energy_q <= {EW{1'b0}};
+    end else begin
+      scan_q <= (scan_q == NCOMP - 1) ? {SCANW{1'b0}} : scan_q + 1'b1;
+      scan_last_q1 <= scan_q == NCOMP - 1;
+      scan_last_q2 <= scan_last_q1;
+      scan_tap_q1 <= eqa_taps[`SBR_TAPW*scan_q+:`SBR_TAPW];
+      scan_square_q2 <= scan_tap_q1 * scan_tap_q1;
+      if (scan_last_q2) begin
+        energy_sum_q <= {EW{1'b0}};
+        tap_energy_q <= energy_next;
+      end else begin
+        energy_sum_q <= energy_next;
+      end
+    end
+  end
 
   // snapshots and rollback
   reg snap_take_q;
   reg snap_valid_q;
+  reg swap_hold_q;
   reg [`SBR_CNTW-1:0] rollback_count_q;
-  wire rollback = period_end & period_bad & snap_valid_q;
+  wire energy_over = snap_valid_q & ({2'b00, tap_energy_q} > {snap_energy_q, 2'b00});
+  wire rollback = period_end & (period_bad | energy_over) & snap_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rollback_q <= 1'b0;
       snap_take_q <= 1'b0;
       snap_valid_q <= 1'b0;
+      swap_hold_q <= 1'b0;
       rollback_count_q <= {`SBR_CNTW{1'b0}};
     end else begin
       rollback_q  <= rollback & ~seq_eqa_init;
-      snap_take_q <= period_end & period_good & ~seq_eqa_init & ~cdc_swap_ack;
+      snap_take_q <= period_end & period_good & ~energy_over & ~seq_eqa_init & ~cdc_swap_ack &
+          ~swap_hold_q;
+
+      // the period that ends first after a swap still holds taps of the old bank
+      if (cdc_swap_ack) begin
+        swap_hold_q <= 1'b1;
+      end else if (period_end) begin
+        swap_hold_q <= 1'b0;
+      end
+
       if (seq_eqa_init || cdc_swap_ack) begin
         snap_valid_q <= 1'b0;
       end else if (snap_take_q) begin
@@ -579,6 +696,7 @@ module sbr_eqa #(
   always @(posedge clk) begin
     if (snap_take_q) begin
       snapshot <= acc_state;
+      snap_energy_q <= tap_energy_q;
     end
   end
 

@@ -8,6 +8,7 @@ module sbr_eqa_stat (
     input init,
     input [15:0] div_thresh,
     input block_valid,
+    input block_dd,
     // slot 0: X error re, im, Y error re, im
     input [63:0] errors,
 
@@ -17,7 +18,8 @@ module sbr_eqa_stat (
     // period verdict, valid in the cycle of period_end
     output period_end,
     output period_good,
-    output period_bad
+    output period_bad,
+    output period_dd
 );
 
   localparam CW = 16;
@@ -31,10 +33,12 @@ module sbr_eqa_stat (
 
   // squares of the errors scaled by 1/16
   reg valid_q1;
+  reg dd_q1;
   reg [SQW-1:0] sq_q1[0:3];
 
   integer i;
   always @(posedge clk) begin
+    dd_q1 <= block_dd;
     for (i = 0; i < 4; i = i + 1) begin
       sq_q1[i] <= $signed(errors[CW*i+4+:QW]) * $signed(errors[CW*i+4+:QW]);
     end
@@ -42,9 +46,11 @@ module sbr_eqa_stat (
 
   // sum of four
   reg valid_q2;
+  reg dd_q2;
   reg [SQW+1:0] power_q2;
 
   always @(posedge clk) begin
+    dd_q2 <= dd_q1;
     power_q2 <= ({2'b00, sq_q1[0]} + {2'b00, sq_q1[1]}) + ({2'b00, sq_q1[2]} + {2'b00, sq_q1[3]});
   end
 
@@ -53,6 +59,8 @@ module sbr_eqa_stat (
   reg [PERIOD_LOG2-1:0] count;
   reg done_q3;
   reg [SUMW-1:0] total_q3;
+  reg all_dd;
+  reg all_dd_q3;
   wire [SUMW-1:0] contribution = {{(SUMW - SQW + 4) {1'b0}}, power_q2[SQW+1:6]};
   wire [SUMW-1:0] acc_next = acc + contribution;
   wire [5:0] unused_power = power_q2[5:0];
@@ -65,12 +73,15 @@ module sbr_eqa_stat (
       count <= {PERIOD_LOG2{1'b0}};
       done_q3 <= 1'b0;
       total_q3 <= {SUMW{1'b0}};
+      all_dd <= 1'b1;
+      all_dd_q3 <= 1'b0;
     end else if (init) begin
       valid_q1 <= 1'b0;
       valid_q2 <= 1'b0;
       acc <= {SUMW{1'b0}};
       count <= {PERIOD_LOG2{1'b0}};
       done_q3 <= 1'b0;
+      all_dd <= 1'b1;
     end else begin
       valid_q1 <= block_valid;
       valid_q2 <= valid_q1;
@@ -80,8 +91,11 @@ module sbr_eqa_stat (
         if (count == {PERIOD_LOG2{1'b1}}) begin
           total_q3 <= acc_next;
           acc <= {SUMW{1'b0}};
+          all_dd_q3 <= all_dd & dd_q2;
+          all_dd <= 1'b1;
         end else begin
           acc <= acc_next;
+          all_dd <= all_dd & dd_q2;
         end
       end
     end
@@ -93,6 +107,8 @@ module sbr_eqa_stat (
   reg done_q4;
   reg have_prev;
   reg have_prev_q4;
+  reg all_dd_q4;
+  reg all_dd_q5;
   reg [16:0] now_q4;
   reg [16:0] prev_q4;
 
@@ -139,6 +155,8 @@ module sbr_eqa_stat (
   end
 
   always @(posedge clk) begin
+    all_dd_q4 <= all_dd_q3;
+    all_dd_q5 <= all_dd_q4;
     have_prev_q5 <= have_prev_q4;
     now_q5 <= now_q4;
     deviation_q5 <= (now_q4 > prev_q4) ? now_q4 - prev_q4 : prev_q4 - now_q4;
@@ -157,6 +175,7 @@ module sbr_eqa_stat (
   assign period_end  = done_q5;
   assign period_good = converged_next & ~over_q5;
   assign period_bad  = over_q5;
+  assign period_dd   = all_dd_q5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

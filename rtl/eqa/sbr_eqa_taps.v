@@ -41,6 +41,52 @@ module sbr_eqa_taps #(
   localparam FILT_YX = 2;
   localparam FILT_YY = 3;
 
+  // matched-filter start: root-raised-cosine (roll-off 0.2) at two samples per symbol, taps
+  // summing to about 256, so that noise outside the signal band is rejected from the start
+  function integer matched_tap;
+    input integer t;
+    integer offset;
+    begin
+      offset = (t > CENTER) ? t - CENTER : CENTER - t;
+      matched_tap = 0;
+      if (NTAPS == 15) begin
+        case (offset)
+          0: matched_tap = 139;
+          1: matched_tap = 83;
+          2: matched_tap = -7;
+          3: matched_tap = -24;
+          4: matched_tap = 6;
+          5: matched_tap = 11;
+          6: matched_tap = -5;
+          7: matched_tap = -5;
+          default: matched_tap = 0;
+        endcase
+      end else if (NTAPS == 31) begin
+        case (offset)
+          0: matched_tap = 134;
+          1: matched_tap = 80;
+          2: matched_tap = -7;
+          3: matched_tap = -24;
+          4: matched_tap = 6;
+          5: matched_tap = 11;
+          6: matched_tap = -5;
+          7: matched_tap = -5;
+          8: matched_tap = 3;
+          9: matched_tap = 2;
+          10: matched_tap = -2;
+          11: matched_tap = 0;
+          12: matched_tap = 1;
+          13: matched_tap = -1;
+          14: matched_tap = 0;
+          15: matched_tap = 1;
+          default: matched_tap = 0;
+        endcase
+      end else begin
+        matched_tap = (offset == 0) ? 256 : 0;
+      end
+    end
+  endfunction
+
   // stage 1: rounding offset
   reg valid_r1;
   reg [MUW-1:0] mu_r1;
@@ -74,7 +120,10 @@ module sbr_eqa_taps #(
       localparam FILT = k / (2 * NTAPS);
       localparam IS_IM = k % 2;
       localparam IS_SPIKE = (IS_IM == 0) && (TAP == CENTER) && (FILT == FILT_XX || FILT == FILT_YY);
-      localparam signed [AW-1:0] ACC_INIT = IS_SPIKE ? ACC_UNIT : ACC_ZERO;
+      localparam signed [AW-1:0] ACC_RESET = IS_SPIKE ? ACC_UNIT : ACC_ZERO;
+      localparam integer MATCHED = matched_tap(TAP) * (1 << FRAC) + 8192;
+      localparam IS_MAIN = (IS_IM == 0) && (FILT == FILT_XX || FILT == FILT_YY);
+      localparam signed [AW-1:0] ACC_INIT = IS_MAIN ? MATCHED[AW-1:0] : ACC_ZERO;
 
       // yx from xy and yy from xx, time reversed and conjugated, yx negated
       localparam IS_Y = (FILT == FILT_YX) || (FILT == FILT_YY);
@@ -107,11 +156,11 @@ module sbr_eqa_taps #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          acc <= ACC_INIT;
+          acc <= ACC_RESET;
         end else if (init) begin
-          acc <= ACC_INIT;
+          acc <= active[TAP] ? ACC_INIT : ACC_ZERO;
         end else if (restore) begin
-          acc <= restore_acc[AW*k+:AW];
+          acc <= active[TAP] ? restore_acc[AW*k+:AW] : ACC_ZERO;
         end else if (orthogonal) begin
           if (IS_Y == 1) begin
             acc <= ortho_acc;

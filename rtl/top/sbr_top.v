@@ -122,6 +122,7 @@ module sbr_top #(
   // adaptation
   wire [`SBR_MODE_W-1:0] seq_eqa_mode;
   wire seq_eqa_init;
+  wire seq_eqa_track;
   wire [15:0] ctl_eqa_div_thresh;
   wire [15:0] eqa_sts_err_power;
   wire eqa_sts_converged;
@@ -202,6 +203,7 @@ module sbr_top #(
   wire cmt_mod;
   wire [`SBR_NTAP_W-1:0] cmt_ntaps;
   wire [`SBR_SHIFT_W-1:0] cmt_mu;
+  wire [`SBR_SHIFT_W-1:0] cmt_mu_track;
   wire eq_cmt_ack;
   wire eqa_cmt_ack;
   wire cpr_cmt_ack;
@@ -273,6 +275,7 @@ module sbr_top #(
       .tr_sts_freq(tr_sts_freq),
       .seq_eqa_mode(seq_eqa_mode),
       .seq_eqa_init(seq_eqa_init),
+      .seq_eqa_track(seq_eqa_track),
       .ctl_eqa_div_thresh(ctl_eqa_div_thresh),
       .eqa_sts_err_power(eqa_sts_err_power),
       .eqa_sts_converged(eqa_sts_converged),
@@ -310,6 +313,7 @@ module sbr_top #(
       .cmt_mod(cmt_mod),
       .cmt_ntaps(cmt_ntaps),
       .cmt_mu(cmt_mu),
+      .cmt_mu_track(cmt_mu_track),
       .eq_cmt_ack(eq_cmt_ack),
       .eqa_cmt_ack(eqa_cmt_ack),
       .cpr_cmt_ack(cpr_cmt_ack),
@@ -503,6 +507,7 @@ module sbr_top #(
       .cdc_swap_ack(cdc_swap_ack),
       .seq_eqa_mode(seq_eqa_mode),
       .seq_eqa_init(seq_eqa_init),
+      .seq_eqa_track(seq_eqa_track),
       .ctl_eqa_div_thresh(ctl_eqa_div_thresh),
       .grid_valid(grid_valid),
       .grid_start(grid_start),
@@ -512,6 +517,7 @@ module sbr_top #(
       .cmt_frame(cmt_frame),
       .cmt_ntaps(cmt_ntaps),
       .cmt_mu(cmt_mu),
+      .cmt_mu_track(cmt_mu_track),
       .cmt_mod(cmt_mod),
       .eqa_cmt_ack(eqa_cmt_ack),
       .eqa_taps(eqa_taps),

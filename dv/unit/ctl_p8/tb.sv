@@ -7,6 +7,10 @@ module tb;
   parameter LONG_OUTAGE = 0;
   parameter RANDOM_COMMITS = 25;
 
+  // step sizes after reset
+  localparam MU_ACQ_R = 6 + $clog2(P / 8);
+  localparam MU_TRACK_R = 10;
+
   localparam NTAPS = (VARIANT == 0) ? 15 : 31;
   localparam W = P + 1;
   localparam LEAD = 2;
@@ -155,6 +159,7 @@ module tb;
   logic [23:0] tr_sts_freq = 0;
   wire [1:0] seq_eqa_mode;
   wire seq_eqa_init;
+  wire seq_eqa_track;
   wire [15:0] ctl_eqa_div_thresh;
   logic [15:0] eqa_sts_err_power = 0;
   logic eqa_sts_converged = 0;
@@ -192,6 +197,7 @@ module tb;
   wire cmt_mod;
   wire [5:0] cmt_ntaps;
   wire [3:0] cmt_mu;
+  wire [3:0] cmt_mu_track;
   logic [3:0] ack = 0;
 
   sbr_ctl #(
@@ -254,6 +260,7 @@ module tb;
       .tr_sts_freq(tr_sts_freq),
       .seq_eqa_mode(seq_eqa_mode),
       .seq_eqa_init(seq_eqa_init),
+      .seq_eqa_track(seq_eqa_track),
       .ctl_eqa_div_thresh(ctl_eqa_div_thresh),
       .eqa_sts_err_power(eqa_sts_err_power),
       .eqa_sts_converged(eqa_sts_converged),
@@ -291,6 +298,7 @@ module tb;
       .cmt_mod(cmt_mod),
       .cmt_ntaps(cmt_ntaps),
       .cmt_mu(cmt_mu),
+      .cmt_mu_track(cmt_mu_track),
       .eq_cmt_ack(ack[0]),
       .eqa_cmt_ack(ack[1]),
       .cpr_cmt_ack(ack[2]),
@@ -384,10 +392,10 @@ module tb;
   logic [15:0] unit_pframe[4];
   logic [15:0] unit_switch[4];
   int now_count;
-  logic [19:0] last_now_values;
+  logic [23:0] last_now_values;
   int valid_count;
   logic [15:0] last_cmt_frame;
-  logic [19:0] last_cmt_values;
+  logic [23:0] last_cmt_values;
 
   always @(negedge clk) begin
     int hp;
@@ -417,12 +425,12 @@ module tb;
     end
     if (cmt_now) begin
       now_count++;
-      last_now_values = {cmt_mu, 2'd0, cmt_ntaps, 7'd0, cmt_mod};
+      last_now_values = {cmt_mu_track, cmt_mu, 2'd0, cmt_ntaps, 7'd0, cmt_mod};
     end
     if (cmt_valid) begin
       valid_count++;
       last_cmt_frame  = cmt_frame;
-      last_cmt_values = {cmt_mu, 2'd0, cmt_ntaps, 7'd0, cmt_mod};
+      last_cmt_values = {cmt_mu_track, cmt_mu, 2'd0, cmt_ntaps, 7'd0, cmt_mod};
     end
   end
 
@@ -686,12 +694,12 @@ module tb;
     add_reg(A_SEQ_TO1, T_RW, {16'd32, 16'd2048}, 32'hffff_ffff);
     add_reg(A_SEQ_TO2, T_RW, {16'd128, 16'd128}, 32'hffff_ffff);
     add_reg(A_SEQ_TO3, T_RW, {16'd64, 16'd64}, 32'hffff_ffff);
-    add_reg(A_SEQ_TO4, T_RW, 0, 32'h0000_ffff);
-    add_reg(A_SHADOW, T_RW, {12'd0, 4'd8, 2'd0, 6'(NTAPS), 8'd0}, 32'h000f_3f01);
+    add_reg(A_SEQ_TO4, T_RW, {16'd4, 16'd0}, 32'hffff_ffff);
+    add_reg(A_SHADOW, T_RW, {8'd0, 4'(MU_TRACK_R), 4'(MU_ACQ_R), 2'd0, 6'(NTAPS), 8'd0}, 32'h00ff_3f01);
     add_reg(A_COMMIT, T_CMT, 0, 32'h0001_ffff);
     add_reg(A_CMT_STATUS, T_RO, 0, 0);
     add_reg(A_CMT_APPLIED, T_RO, 0, 0);
-    add_reg(A_ACTIVE, T_RO, {12'd0, 4'd8, 2'd0, 6'(NTAPS), 8'd0}, 0);
+    add_reg(A_ACTIVE, T_RO, {8'd0, 4'(MU_TRACK_R), 4'(MU_ACQ_R), 2'd0, 6'(NTAPS), 8'd0}, 0);
     add_reg(A_STATUS, T_RO, 0, 0);
     add_reg(A_FRAME, T_RO, 0, 0);
     add_reg(A_SEQ_INFO, T_RO, 0, 0);
@@ -767,7 +775,8 @@ module tb;
     if (!cmt_now) fail("cmt_now not high in the first cycle of dp_rst_n");
     expect_eq("cmt_now mod", cmt_mod, 0);
     expect_eq("cmt_now ntaps", cmt_ntaps, NTAPS);
-    expect_eq("cmt_now mu", cmt_mu, 8);
+    expect_eq("cmt_now mu", cmt_mu, MU_ACQ_R);
+    expect_eq("cmt_now mu_track", cmt_mu_track, MU_TRACK_R);
     if (channel == 0) begin
       if (!arready) fail("arready low after edge 0");
       @(negedge clk);
@@ -1200,8 +1209,10 @@ module tb;
   logic [31:0] shadow_value;
   logic [31:0] active_value;
 
-  task automatic set_shadow(input logic mod, input int ntaps, input int mu);
-    shadow_value = {12'd0, 4'(mu), 2'd0, 6'(ntaps), 7'd0, mod};
+  task automatic set_shadow(input logic mod, input int ntaps, input int mu, input int mu_track = -1);
+    int track;
+    track = (mu_track < 0) ? (5 * mu + 3) % 16 : mu_track;
+    shadow_value = {8'd0, 4'(track), 4'(mu), 2'd0, 6'(ntaps), 7'd0, mod};
     axi_write(A_SHADOW, shadow_value, RESP_OKAY);
   endtask
 
@@ -1232,7 +1243,7 @@ module tb;
     if (valid_count != count_before + 1) fail("more than one cmt_valid");
     count_before = valid_count;
     frame = last_cmt_frame;
-    expect_eq("cmt values", last_cmt_values, commit_value[19:0]);
+    expect_eq("cmt values", last_cmt_values, commit_value[23:0]);
   endtask
 
   task automatic wait_complete(input logic [15:0] frame);
@@ -1378,7 +1389,8 @@ module tb;
         nows = now_count;
         while (!dp_rst_n) @(negedge clk);
         if (!cmt_now) fail("no cmt_now in the first cycle after the soft reset");
-        expect_eq("cmt_now values", {cmt_mu, 2'd0, cmt_ntaps, 7'd0, cmt_mod}, active_value[19:0]);
+        expect_eq("cmt_now values", {cmt_mu_track, cmt_mu, 2'd0, cmt_ntaps, 7'd0, cmt_mod},
+                  active_value[23:0]);
         expect_eq("cmt_now only at the end of the reset", now_count, nows);
         // access completing in the first cycle after the reset
         araddr  = A_CMT_STATUS;
@@ -1454,7 +1466,7 @@ module tb;
     commit(1'b1, 16'h0042, RESP_OKAY);
     idle(2);
     expect_eq("one cmt_now", now_count, nows + 1);
-    expect_eq("immediate values", last_now_values, commit_value[19:0]);
+    expect_eq("immediate values", last_now_values, commit_value[23:0]);
     expect_reg(A_CMT_STATUS, 32'h00ff_0000, 0);
     expect_reg(A_CMT_APPLIED, 32'h0003_0000, 32'h0003_0000);
     expect_reg(A_ACTIVE, 32'hffff_ffff, commit_value);
@@ -1601,13 +1613,13 @@ module tb;
     axi_write(A_SEQ_TO1, {16'(tr), 16'(scan)}, RESP_OKAY);
     axi_write(A_SEQ_TO2, {16'(foe), 16'(cma)}, RESP_OKAY);
     axi_write(A_SEQ_TO3, {16'(fs), 16'(cpr)}, RESP_OKAY);
-    axi_write(A_SEQ_TO4, {16'd0, 16'(rde)}, RESP_OKAY);
+    axi_write(A_SEQ_TO4, {16'd4, 16'(rde)}, RESP_OKAY);
     rde_dwell = rde;
   endtask
 
   function automatic int rank_mode(input int rank);
-    if (rank == S_TRACK) return 3;
     if (rank == S_RDE) return 2;
+    if (rank >= S_FS) return 3;
     if (rank >= S_CMA) return 1;
     return 0;
   endfunction
@@ -1618,6 +1630,7 @@ module tb;
     if (seq_foe_fine_en != (rank >= S_CPR)) fail($sformatf("fine_en at rank %0d", rank));
     if (seq_fs_en != (rank >= S_FS)) fail($sformatf("seq_fs_en at rank %0d", rank));
     if (seq_eqa_mode != rank_mode(rank)) fail($sformatf("eqa mode at rank %0d", rank));
+    if (seq_eqa_track && rank != S_TRACK) fail($sformatf("tracking step at rank %0d", rank));
   endtask
 
   // restart log: every restart gap, with the outputs checked in each of its cycles
@@ -1682,7 +1695,7 @@ module tb;
     expected.push_back(S_FOE);
     expected.push_back(S_CPR);
     expected.push_back(S_FS);
-    if (qam) expected.push_back(S_RDE);
+    if (qam && rde_dwell != 0) expected.push_back(S_RDE);
     expected.push_back(S_TRACK);
     pulse_cd_load  = 0;
     pulse_scan_go  = 0;
@@ -1717,7 +1730,7 @@ module tb;
         expect_eq("CPR step with lock on entry", edge_n - entered, 17);
       end
       if (k > 0 && expected[k-1] == S_RDE) begin
-        expect_eq("RDE dwell", edge_n - entered, rde_dwell == 0 ? 17 : rde_dwell * 256 + 1);
+        expect_eq("RDE dwell", edge_n - entered, rde_dwell * 256 + 1);
       end
     end
     idle(2);
@@ -1757,6 +1770,53 @@ module tb;
     eqa_evt_diverge = 1;
     @(negedge clk);
     eqa_evt_diverge = 0;
+  endtask
+
+  // cycles from the first cycle of TRACK to the first with the tracking step
+  task automatic gear_delay(output int cycles);
+    int c0;
+    while (dut.u_seq.state_q != S_TRACK || dut.u_seq.gap_q != 0) @(negedge clk);
+    c0 = edge_n;
+    while (!seq_eqa_track) begin
+      @(negedge clk);
+      if (edge_n - c0 > 20000) fail("no tracking step in TRACK");
+    end
+    cycles = edge_n - c0;
+  endtask
+
+  task automatic test_gear();
+    int d;
+    $display("sequencer: step-size gear");
+    axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
+    axi_write(A_SEQ_TO4, {16'd2, 16'd0}, RESP_OKAY);
+    rde_dwell = 0;
+    axi_write(A_CTRL, 32'h0000_0002, RESP_OKAY);
+    gear_delay(d);
+    expect_eq("gear after TRACK_DWELL 2", d, 2 * 256 + 1);
+    // a restart drops the gear together with the state
+    fs_evt_lost = 1;
+    @(negedge clk);
+    fs_evt_lost = 0;
+    if (seq_eqa_track) fail("tracking step kept through a restart");
+    // below the minimum dwell, and held back while the error power is not stable
+    axi_write(A_SEQ_TO4, 32'd0, RESP_OKAY);
+    gear_delay(d);
+    expect_eq("gear at TRACK_DWELL 0", d, 17);
+    axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
+    repeat (2) @(negedge clk);
+    if (seq_eqa_track) fail("tracking step kept after a stop");
+    hold_cma = 1;
+    axi_write(A_CTRL, 32'h0000_0002, RESP_OKAY);
+    while (dut.u_seq.state_q != S_CMA) @(negedge clk);
+    hold_cma = 0;
+    while (dut.u_seq.state_q != S_TRACK || dut.u_seq.gap_q != 0) @(negedge clk);
+    hold_cma = 1;
+    idle(600);
+    if (seq_eqa_track) fail("tracking step without convergence");
+    hold_cma = 0;
+    repeat (2) @(negedge clk);
+    if (!seq_eqa_track) fail("no tracking step after convergence");
+    axi_write(A_SEQ_TO4, {16'd4, 16'd0}, RESP_OKAY);
   endtask
 
   task automatic test_sequencer();
@@ -1898,11 +1958,13 @@ module tb;
     run_acquisition(1, 1);
     if (VARIANT == 0) expect_reg(A_IRQ_STATUS, 32'h0000_0800, 32'h0000_0800);
 
-    $display("sequencer: 16QAM passing through RDE at dwell 0");
+    $display("sequencer: 16QAM skipping RDE at dwell 0");
     axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
     axi_write(A_SEQ_TO4, 32'd0, RESP_OKAY);
     rde_dwell = 0;
     run_acquisition(1, 0);
+
+    test_gear();
 
     $display("sequencer: soft reset while running");
     axi_write(A_CTRL, 32'h0000_0001, RESP_OKAY);
@@ -2053,7 +2115,7 @@ module tb;
     test_counters();
     test_soft_reset_timing();
 
-    active_value = {12'd0, 4'd8, 2'd0, 6'(NTAPS), 8'd0};
+    active_value = {8'd0, 4'(MU_TRACK_R), 4'(MU_ACQ_R), 2'd0, 6'(NTAPS), 8'd0};
     test_commit_basic();
     test_commit_outage_short();
     test_commit_overdue();

@@ -17,7 +17,7 @@ dv/unit/eqa_p8/tb.sv
 -GP=16
 -GSEED=5
 -GLOOP_CYCLES=10000
--GLOOP_MU=8
+-GLOOP_MU=6
 -GNTAPS=15
 -fno-inline
 -CFLAGS -O0

@@ -6,7 +6,7 @@ module tb;
   parameter NTAPS = 15;
   parameter SEED = 3;
   parameter LOOP_CYCLES = 16000;
-  parameter LOOP_MU = 7;
+  parameter LOOP_MU = 5;
 
   localparam W = P + 1;
   localparam NS = 2 * W;
@@ -36,6 +36,7 @@ module tb;
   logic [5:0] cmt_ntaps = 6'(NTAPS);
   logic [3:0] cmt_mu = 4'd8;
   logic cmt_mod = 1'b0;
+  logic [15:0] div_thresh = 16'h4000;
   wire [TAPSW-1:0] taps;
   wire taps_load;
   wire eq_valid;
@@ -106,7 +107,8 @@ module tb;
       .cdc_swap_ack(1'b0),
       .seq_eqa_mode(mode),
       .seq_eqa_init(init),
-      .ctl_eqa_div_thresh(16'h4000),
+      .seq_eqa_track(1'b0),
+      .ctl_eqa_div_thresh(div_thresh),
       .grid_valid(1'b0),
       .grid_start(32'd0),
       .grid_frame(16'd0),
@@ -115,6 +117,7 @@ module tb;
       .cmt_frame(16'd0),
       .cmt_ntaps(cmt_ntaps),
       .cmt_mu(cmt_mu),
+      .cmt_mu_track(4'd10),
       .cmt_mod(cmt_mod),
       .eqa_cmt_ack(eqa_cmt_ack),
       .eqa_taps(taps),
@@ -392,6 +395,16 @@ module tb;
     end
   end
 
+  // what the last rollback saw in the cycle of its period end
+  logic energy_cause = 1'b0;
+  longint energy_seen = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_eqa.rollback) begin
+      energy_cause <= u_eqa.energy_over;
+      energy_seen <= longint'(u_eqa.tap_energy_q);
+    end
+  end
+
   task automatic run_loop();
     make_channel();
     next_sym = 0;
@@ -414,6 +427,21 @@ module tb;
     mode <= 2'd1;
     measure(8000, "after rollback");
     if (rollback_count != 16'd1 || rollback_checked != 1)
+      $fatal(1, "TEST FAILED: %0d rollbacks counted, %0d checked", rollback_count, rollback_checked);
+    // with the error power test out of reach, the tap energy alone finds the divergence
+    div_thresh <= 16'hffff;
+    set_mu(0);
+    mode <= 2'd1;
+    for (int c = 0; c < 160 && n_diverge == 1; c++) traffic(50);
+    if (n_diverge != 2) $fatal(1, "TEST FAILED: tap energy divergence not detected");
+    if (!energy_cause) $fatal(1, "TEST FAILED: rollback without a tap energy rise");
+    $display("tap energy: %0d against %0d at the snapshot", energy_seen, u_eqa.snap_energy_q);
+    div_thresh <= 16'h4000;
+    set_mu(LOOP_MU);
+    traffic(60);
+    mode <= 2'd1;
+    measure(8000, "after tap energy rollback");
+    if (rollback_count != 16'd2 || rollback_checked != 2)
       $fatal(1, "TEST FAILED: %0d rollbacks counted, %0d checked", rollback_count, rollback_checked);
     // one source on both inputs: both outputs must end up on it
     degenerate = 1;
@@ -440,7 +468,9 @@ module tb;
   logic ex_init = 1'b0;
   logic ex_cmt_now = 1'b0;
   logic [5:0] ex_cmt_ntaps = 6'(NTAPS);
-  logic [3:0] ex_cmt_mu = 4'd8;
+  logic [3:0] ex_cmt_mu = 4'd6;
+  logic [3:0] ex_cmt_mu_track = 4'd10;
+  logic ex_track = 1'b0;
   logic ex_cmt_mod = 1'b0;
   logic ex_cmt_valid = 1'b0;
   logic [15:0] ex_cmt_frame = 16'd0;
@@ -483,6 +513,7 @@ module tb;
       .cdc_swap_ack(1'b0),
       .seq_eqa_mode(ex_mode),
       .seq_eqa_init(ex_init),
+      .seq_eqa_track(ex_track),
       .ctl_eqa_div_thresh(16'h4000),
       .grid_valid(ex_grid_valid),
       .grid_start(ex_grid_start),
@@ -492,6 +523,7 @@ module tb;
       .cmt_frame(ex_cmt_frame),
       .cmt_ntaps(ex_cmt_ntaps),
       .cmt_mu(ex_cmt_mu),
+      .cmt_mu_track(ex_cmt_mu_track),
       .cmt_mod(ex_cmt_mod),
       .eqa_cmt_ack(ex_ack),
       .eqa_taps(ex_taps),
@@ -510,6 +542,10 @@ module tb;
   int m_mask[NTAPS];
   int m_x[NE][2][NTAPS][2];
   int m_exists[NE];
+  int m_gain;
+  int m_period_n;
+  longint m_period_sum;
+  int m_period_dd;
 
   longint ex_eq_cycle, ex_fb_cycle, ex_load_cycle;
   int ex_loads = 0;
@@ -525,11 +561,6 @@ module tb;
 
   function automatic void model_reset();
     for (int l = 0; l < 4; l++) for (int k = 0; k < H; k++) m_hist[l][k] = 0;
-    model_init();
-    for (int t = 0; t < NTAPS; t++) m_mask[t] = 1;
-  endfunction
-
-  function automatic void model_init();
     for (int f = 0; f < 4; f++)
     for (int t = 0; t < NTAPS; t++) begin
       m_acc[f][t][0] = 8192;
@@ -537,6 +568,44 @@ module tb;
     end
     m_acc[0][C][0] = 256 * 16384 + 8192;
     m_acc[3][C][0] = 256 * 16384 + 8192;
+    for (int t = 0; t < NTAPS; t++) m_mask[t] = 1;
+    m_gain = 16384;
+    m_period_n = 0;
+    m_period_sum = 0;
+    m_period_dd = 1;
+  endfunction
+
+  // root-raised-cosine pulse, roll-off 0.2, time in symbols
+  function automatic real rrc(input real t);
+    real b;
+    b = 0.2;
+    if (t == 0.0) return 1.0 - b + 4.0 * b / PI;
+    return ($sin(PI * t * (1.0 - b)) + 4.0 * b * t * $cos(PI * t * (1.0 + b))) /
+        (PI * t * (1.0 - 16.0 * b * b * t * t));
+  endfunction
+
+  // matched-filter start on the real parts of xx and yy
+  function automatic void model_init();
+    real total;
+    total = 0.0;
+    for (int t = 0; t < NTAPS; t++) total += rrc(real'(t - C) / 2.0);
+    for (int f = 0; f < 4; f++)
+    for (int t = 0; t < NTAPS; t++) begin
+      m_acc[f][t][0] = 8192;
+      m_acc[f][t][1] = 8192;
+    end
+    for (int t = 0; t < NTAPS; t++) begin
+      int h;
+      real v;
+      v = 256.0 * rrc(real'(t - C) / 2.0) / total;
+      h = (v >= 0.0) ? int'($floor(v + 0.5)) : -int'($floor(-v + 0.5));
+      m_acc[0][t][0] = h * 16384 + 8192;
+      m_acc[3][t][0] = h * 16384 + 8192;
+    end
+    m_gain = 16384;
+    m_period_n = 0;
+    m_period_sum = 0;
+    m_period_dd = 1;
   endfunction
 
   function automatic void model_mask(input int n);
@@ -617,6 +686,28 @@ module tb;
     end
   endfunction
 
+  // error power period and the decision-directed gain
+  task automatic model_period(input int c[NE][2][2], input int dd);
+    int z;
+    int power;
+    z = 0;
+    for (int o = 0; o < 2; o++) for (int k = 0; k < 2; k++) z += (c[0][o][k] >>> 4) * (c[0][o][k] >>> 4);
+    m_period_sum += z >> 6;
+    m_period_dd = m_period_dd & dd;
+    m_period_n++;
+    if (m_period_n == 1024) begin
+      power = (m_period_sum >> 5) > 65535 ? 65535 : int'(m_period_sum >> 5);
+      if (int'(ex_power) != power) begin
+        $display("error power %0d, expected %0d", ex_power, power);
+        $fatal(1, "TEST FAILED");
+      end
+      if (m_period_dd) m_gain = power >= 8192 ? 8192 : 16384 - power;
+      m_period_n = 0;
+      m_period_sum = 0;
+      m_period_dd = 1;
+    end
+  endtask
+
   task automatic check_taps(input string what);
     for (int f = 0; f < 4; f++)
     for (int t = 0; t < NTAPS; t++)
@@ -640,7 +731,8 @@ module tb;
 
   // one block: input beat, output beat and, for DD, decision beat
   task automatic exact_block(input int blk_mode, input int mu, input int ntaps, input int qam,
-                             input int amp, input int yamp, input int bad_tag, input int now = 1);
+                             input int amp, input int yamp, input int bad_tag, input int now = 1,
+                             input int track = 0, input int mu_track = 10);
     int s[4][NS];
     int y[4][W], d[4][W];
     int c[NE][2][2];
@@ -649,10 +741,12 @@ module tb;
     if (now) begin
       ex_cmt_now <= 1'b1;
       ex_cmt_mu <= 4'(mu);
+      ex_cmt_mu_track <= 4'(mu_track);
       ex_cmt_ntaps <= 6'(ntaps);
       ex_cmt_mod <= qam[0];
     end
     ex_mode <= 2'(blk_mode);
+    ex_track <= track[0];
     @(posedge clk);
     ex_cmt_now <= 1'b0;
     model_mask(ntaps);
@@ -701,10 +795,14 @@ module tb;
     @(posedge clk);
     ex_fb_valid <= 1'b0;
     if (blk_mode == 3) begin
+      // the stored output carries the gain of the output beat
       for (int j = 0; j < NE; j++) if (m_exists[j]) begin
         for (int o = 0; o < 2; o++) begin
-          c[j][o][0] = 4 * (y[2*o][m0+8*j] - d[2*o][m0+8*j]);
-          c[j][o][1] = 4 * (d[2*o+1][m0+8*j] - y[2*o+1][m0+8*j]);
+          int yg_re, yg_im;
+          yg_re = (y[2*o][m0+8*j] * m_gain + 8192) >>> 14;
+          yg_im = (y[2*o+1][m0+8*j] * m_gain + 8192) >>> 14;
+          c[j][o][0] = 4 * (yg_re - d[2*o][m0+8*j]);
+          c[j][o][1] = 4 * (d[2*o+1][m0+8*j] - yg_im);
         end
       end
     end else begin
@@ -723,9 +821,10 @@ module tb;
     expect_cycle = (blk_mode == 3) ? ex_fb_cycle + 10 + LV : ex_eq_cycle + 14 + LV;
     if (ex_load_cycle != expect_cycle)
       $fatal(1, "TEST FAILED: load in cycle %0d, expected %0d", ex_load_cycle, expect_cycle);
-    // acquisition blocks step two shifts larger, never below zero
-    shift = (blk_mode == 3) ? mu : (mu > 2 ? mu - 2 : 0);
+    // tracking step only for decision-directed blocks after the gear shift
+    shift = (blk_mode == 3 && track != 0) ? mu_track : mu;
     model_update(c, shift);
+    model_period(c, blk_mode == 3);
     check_taps($sformatf("block mode %0d mu %0d shift %0d ntaps %0d", blk_mode, mu, shift, ntaps));
   endtask
 
@@ -759,6 +858,7 @@ module tb;
     exact_block(1, 12, NTAPS, 0, 300, 400, 0);
     exact_block(2, 6, NTAPS, 1, 511, 700, 0);
     exact_block(3, 4, NTAPS, 0, 300, 600, 0);
+    exact_block(3, 4, NTAPS, 0, 300, 600, 0, 1, 1, 9);
     exact_block(3, 5, NTAPS, 0, 300, 600, 7);
     exact_block(0, 5, NTAPS, 0, 300, 600, 0);
     exact_block(1, 9, 5, 1, 250, 2047, 0);
@@ -766,7 +866,8 @@ module tb;
       int md;
       md = 1 + $urandom_range(2, 0);
       exact_block(md, $urandom_range(15, 0), 1 + 2 * $urandom_range(C, 0), $urandom_range(1, 0),
-                  50 + $urandom_range(461, 0), 100 + $urandom_range(1900, 0), 0);
+                  50 + $urandom_range(461, 0), 100 + $urandom_range(1900, 0), 0, 1,
+                  $urandom_range(1, 0), $urandom_range(15, 0));
       nblk++;
     end
     // step size, tap count and modulation scheduled for frame 100, which starts at the
@@ -779,6 +880,7 @@ module tb;
     ex_cmt_valid <= 1'b1;
     ex_cmt_frame <= 16'd100;
     ex_cmt_mu <= 4'd5;
+    ex_cmt_mu_track <= 4'd11;
     ex_cmt_ntaps <= 6'd9;
     ex_cmt_mod <= 1'b1;
     @(posedge clk);
@@ -786,9 +888,9 @@ module tb;
     exact_block(1, 9, NTAPS, 0, 300, 900, 0, 0);
     exact_block(1, 9, NTAPS, 0, 300, 900, 0, 0);
     if (ex_acks != 0) $fatal(1, "TEST FAILED: commit acknowledged early");
-    exact_block(1, 5, 9, 1, 300, 900, 0, 0);
-    exact_block(1, 5, 9, 1, 300, 900, 0, 0);
-    exact_block(3, 5, 9, 1, 300, 900, 0, 0);
+    exact_block(1, 5, 9, 1, 300, 900, 0, 0, 0, 11);
+    exact_block(1, 5, 9, 1, 300, 900, 0, 0, 0, 11);
+    exact_block(3, 5, 9, 1, 300, 900, 0, 0, 1, 11);
     if (ex_acks != 1) $fatal(1, "TEST FAILED: %0d commit acknowledgements", ex_acks);
     ex_grid_valid <= 1'b0;
     // initialization
@@ -800,7 +902,22 @@ module tb;
     model_apply_mask();
     check_taps("init");
     exact_block(1, 2, NTAPS, 0, 511, 1500, 0);
-    $display("exact: %0d blocks checked", nblk + 18);
+    // a whole period of decision-directed blocks sets the gain, which the next blocks use
+    ex_init <= 1'b1;
+    @(posedge clk);
+    ex_init <= 1'b0;
+    repeat (3) @(posedge clk);
+    model_init();
+    model_apply_mask();
+    for (int b = 0; b < 1024; b++) exact_block(3, 12, NTAPS, 0, 300, 30 + (b % 7) * 10, 0, 1, b % 2, 13);
+    if (m_gain == 16384) $fatal(1, "TEST FAILED: gain not set by the period");
+    $display("exact: gain %0d after a decision-directed period, error power %0d", m_gain, ex_power);
+    exact_block(3, 6, NTAPS, 1, 300, 1500, 0);
+    exact_block(3, 6, NTAPS, 1, 300, 1500, 0, 1, 1, 7);
+    // a blind block in a period keeps the gain
+    for (int b = 0; b < 1024; b++) exact_block(b == 500 ? 1 : 3, 12, NTAPS, 0, 300, 40, 0);
+    exact_block(3, 6, NTAPS, 1, 300, 1500, 0);
+    $display("exact: %0d blocks checked", nblk + 2071);
   endtask
 
   // sequence
