@@ -15,8 +15,8 @@ from its own error power, so that the taps converge to an output without the gai
 least-squares solution and the fixed decision levels of the later units fit it.
 
 The unit keeps a snapshot of the last good tap set and restores it when the error power or
-the tap energy shows divergence, and it re-initializes the Y filters orthogonal to the X filters when both
-outputs carry the same source (a polarization singularity).
+the tap energy shows divergence, and it re-initializes the Y filters orthogonal to the X
+filters when both outputs carry the same source (a polarization singularity).
 
 Ports
 -----
@@ -127,7 +127,8 @@ The stored input of a beat, its tag, and its two step sizes and modulation (see 
 are written as one entry of a 64-entry circular store two cycles after the beat. The input store
 is a ``sbr_ram_1r1w`` of ``32 + NE * 40 NTAPS`` bits. The equalizer output of the error
 symbols, scaled by the gain (see Decision-directed gain), is written into a second
-``sbr_ram_1r1w`` of ``32 + 48 NE`` bits at the same entry two cycles after the output beat. Each side keeps its own entry counter that advances by one per beat
+``sbr_ram_1r1w`` of ``32 + 48 NE`` bits at the same entry two cycles after the output beat.
+Each side keeps its own entry counter that advances by one per beat
 (input beats, equalizer output beats and decision beats), and reset clears all three. The
 counters stay aligned because the equalizer and the units after it pass every beat in order,
 so the carrier-phase unit must return exactly one decision beat for every equalizer output
@@ -341,7 +342,6 @@ delay shows up as tag mismatches.
 Configuration
 -------------
 
-The tap count, step size and modulation follow the commit rules on the ``tr_index`` stream,
 The tap count, both step sizes and the modulation follow the commit rules on the ``tr_index``
 stream, exactly as in the equalizer: ``cmt_now`` in cycle ``t`` applies to beats presented in cycle
 ``t - 1`` or later, and a pending set applies from the first beat that starts in frame
@@ -392,7 +392,12 @@ The 1,024th used block of a period closes it, and the period sum ``S`` sets
 ``eqa_sts_err_power = min(65535, S >> 5)``,
 
 which is ``16384`` times the mean of ``|e_n|^2`` over the two polarizations. The next used block
-starts a new period. With ``r`` the cycle in which the closing block's stored input is read,
+starts a new period. A used DD block whose previous used block (since reset or the last flush)
+was a CMA or RDE block discards the open period and starts a new one as its first block, and it
+never closes a period. The first period of DD errors therefore ends 1,024 DD blocks after the
+switch, and the decision-directed gain is set from it.
+
+With ``r`` the cycle in which the closing block's stored input is read,
 ``eqa_sts_err_power`` shows the new value from cycle ``r + 5`` and the period ends in cycle
 ``q = r + 6``, the cycle in which it is judged. The convergence flag decided in cycle ``q`` shows
 from cycle ``q + 1``. A flush in cycles ``r`` to ``r + 4`` drops the closing block before it

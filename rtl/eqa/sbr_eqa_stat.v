@@ -61,6 +61,8 @@ module sbr_eqa_stat (
   reg [SUMW-1:0] total_q3;
   reg all_dd;
   reg all_dd_q3;
+  reg last_dd;
+  wire dd_start = dd_q2 & ~last_dd;
   wire [SUMW-1:0] contribution = {{(SUMW - SQW + 4) {1'b0}}, power_q2[SQW+1:6]};
   wire [SUMW-1:0] acc_next = acc + contribution;
   wire [5:0] unused_power = power_q2[5:0];
@@ -75,6 +77,7 @@ module sbr_eqa_stat (
       total_q3 <= {SUMW{1'b0}};
       all_dd <= 1'b1;
       all_dd_q3 <= 1'b0;
+      last_dd <= 1'b1;
     end else if (init) begin
       valid_q1 <= 1'b0;
       valid_q2 <= 1'b0;
@@ -82,11 +85,22 @@ module sbr_eqa_stat (
       count <= {PERIOD_LOG2{1'b0}};
       done_q3 <= 1'b0;
       all_dd <= 1'b1;
+      last_dd <= 1'b1;
     end else begin
       valid_q1 <= block_valid;
       valid_q2 <= valid_q1;
-      done_q3  <= valid_q2 && (count == {PERIOD_LOG2{1'b1}});
+      done_q3  <= valid_q2 && ~dd_start && (count == {PERIOD_LOG2{1'b1}});
       if (valid_q2) begin
+        last_dd <= dd_q2;
+      end
+
+      // the first decision-directed block after blind ones opens a new period, so that the
+      // gain comes from a full period of DD errors as early as possible
+      if (valid_q2 && dd_start) begin
+        count <= {{(PERIOD_LOG2 - 1) {1'b0}}, 1'b1};
+        acc <= contribution;
+        all_dd <= 1'b1;
+      end else if (valid_q2) begin
         count <= count + 1'b1;
         if (count == {PERIOD_LOG2{1'b1}}) begin
           total_q3 <= acc_next;

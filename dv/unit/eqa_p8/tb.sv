@@ -546,6 +546,7 @@ module tb;
   int m_period_n;
   longint m_period_sum;
   int m_period_dd;
+  int m_last_dd;
 
   longint ex_eq_cycle, ex_fb_cycle, ex_load_cycle;
   int ex_loads = 0;
@@ -573,6 +574,7 @@ module tb;
     m_period_n = 0;
     m_period_sum = 0;
     m_period_dd = 1;
+    m_last_dd = 1;
   endfunction
 
   // root-raised-cosine pulse, roll-off 0.2, time in symbols
@@ -606,6 +608,7 @@ module tb;
     m_period_n = 0;
     m_period_sum = 0;
     m_period_dd = 1;
+    m_last_dd = 1;
   endfunction
 
   function automatic void model_mask(input int n);
@@ -692,6 +695,13 @@ module tb;
     int power;
     z = 0;
     for (int o = 0; o < 2; o++) for (int k = 0; k < 2; k++) z += (c[0][o][k] >>> 4) * (c[0][o][k] >>> 4);
+    // a DD block after a blind one opens a new period
+    if (dd && !m_last_dd) begin
+      m_period_n = 0;
+      m_period_sum = 0;
+      m_period_dd = 1;
+    end
+    m_last_dd = dd;
     m_period_sum += z >> 6;
     m_period_dd = m_period_dd & dd;
     m_period_n++;
@@ -914,10 +924,23 @@ module tb;
     $display("exact: gain %0d after a decision-directed period, error power %0d", m_gain, ex_power);
     exact_block(3, 6, NTAPS, 1, 300, 1500, 0);
     exact_block(3, 6, NTAPS, 1, 300, 1500, 0, 1, 1, 7);
-    // a blind block in a period keeps the gain
-    for (int b = 0; b < 1024; b++) exact_block(b == 500 ? 1 : 3, 12, NTAPS, 0, 300, 40, 0);
-    exact_block(3, 6, NTAPS, 1, 300, 1500, 0);
-    $display("exact: %0d blocks checked", nblk + 2071);
+    // a period closed by a blind block keeps the gain
+    begin
+      int gain_before, nloop;
+      nloop = 0;
+      while (m_period_n != 1023) begin
+        exact_block(3, 12, NTAPS, 0, 300, 40 + (nloop % 5) * 10, 0);
+        nloop++;
+      end
+      gain_before = m_gain;
+      exact_block(1, 12, NTAPS, 0, 300, 40, 0);
+      if (m_period_n != 0 || m_gain != gain_before) $fatal(1, "TEST FAILED: period not closed as expected");
+      // the DD block after it opens a new period
+      exact_block(3, 6, NTAPS, 1, 300, 1500, 0);
+      if (m_period_n != 1) $fatal(1, "TEST FAILED: DD block after a blind one did not open a period");
+      nblk += nloop;
+    end
+    $display("exact: %0d blocks checked", nblk + 1048);
   endtask
 
   // sequence
