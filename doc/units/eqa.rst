@@ -14,9 +14,9 @@ DD compares the decisions with the equalizer output scaled by a gain that the un
 from its own error power, so that the taps converge to an output without the gain bias of the
 least-squares solution and the fixed decision levels of the later units fit it.
 
-The unit keeps a snapshot of the last good tap set and restores it when the error power or
-the tap energy shows divergence, and it re-initializes the Y filters orthogonal to the X
-filters when both outputs carry the same source (a polarization singularity).
+The unit keeps a snapshot of the last good tap set and restores it when the error power
+shows divergence, and it re-initializes the Y filters orthogonal to the X filters when both
+outputs carry the same source (a polarization singularity).
 
 Ports
 -----
@@ -417,24 +417,12 @@ and count, and ``eqa_sts_err_power`` keeps its value. HOLD leaves everything as 
 Snapshots and rollback
 ----------------------
 
-The unit also watches the tap energy ``Et``, the sum of the squares of the 8 ``NTAPS`` tap
-components of ``eqa_taps``. A scan squares one component per cycle: cycle ``n`` (counted from
-the first cycle after reset) takes component ``n mod 8 NTAPS`` as ``eqa_taps`` holds it in that
-cycle, in the packing of the shared definitions. The sum of one pass over cycles ``n0`` to
-``n0 + 8 NTAPS - 1``, with ``n0`` a multiple of ``8 NTAPS``, is ``Et`` from cycle
-``n0 + 8 NTAPS + 2`` until the next pass replaces it. Reset sets ``Et`` to 0. ``Es`` is the value
-of ``Et`` in the cycle in which a snapshot is copied.
+The end of every period is judged in one cycle ``q`` with ``a`` the new error power:
 
-The end of every period is judged in one cycle ``q`` with ``a`` the new error power and ``Et``
-of cycle ``q``. The energy test is ``Et > 4 Es`` while a valid snapshot exists, a growth of
-more than 6 dB over taps known to be good. It catches taps that run away along directions in
-which the input carries little power, where the error power rises late or not at all.
-
-* A good period is one after which ``eqa_sts_converged`` is high, ``a`` is at most
-  ``ctl_eqa_div_thresh`` and the energy test fails. In cycle ``q + 1`` the accumulators (all
-  24 bits, as they are in that cycle) are copied into the snapshot, which becomes valid.
-* A divergent period is one with ``a`` above ``ctl_eqa_div_thresh``, or one that passes the
-  energy test, while a valid snapshot
+* A good period is one after which ``eqa_sts_converged`` is high and ``a`` is at most
+  ``ctl_eqa_div_thresh``. In cycle ``q + 1`` the accumulators (all 24 bits, as they are in that
+  cycle) are copied into the snapshot, which becomes valid.
+* A divergent period is one with ``a`` above ``ctl_eqa_div_thresh`` while a valid snapshot
   exists. ``ctl_eqa_div_thresh`` is sampled in cycle ``q - 1``, and a divergent period ending
   in the cycle of ``seq_eqa_init`` does not roll back. In cycle ``q + 1`` ``eqa_evt_diverge``
   pulses, ``eqa_sts_rollback_count`` increments at the end of the cycle, the accumulators take
@@ -442,7 +430,7 @@ which the input carries little power, where the error power rises late or not at
   and the convergence flag restart as after ``seq_eqa_init``. The restored set is loaded in
   cycle ``q + 2``. The snapshot stays valid.
 
-Without a valid snapshot a high error power or tap energy does nothing, so an acquisition is never
+Without a valid snapshot a high error power does nothing, so an acquisition is never
 interrupted. ``cdc_swap_ack`` and ``seq_eqa_init`` make the snapshot invalid in
 the cycle after they are high, and a snapshot due in the cycle of either pulse or the cycle
 after it is not taken, because the old taps match a dispersion setting or a channel that no
@@ -489,13 +477,12 @@ Reset
 -----
 
 ``rst_n`` sets the accumulators to the spike and ``G`` to 16384, clears the history, the entry
-counters, the period, the correlation window, the tap energy scan and ``Et``, the snapshot valid
-bit, the swap hold, both counts and every valid bit, and restores the reset settings. No load
-pulse is issued, because the equalizer resets to the same spike. The first input beat after
-reset can be accepted in the first cycle.
+counters, the period, the correlation window, the snapshot valid bit, the swap hold, both
+counts and every valid bit, and restores the reset settings. No load pulse is issued, because
+the equalizer resets to the same spike. The first input beat after reset can be accepted in
+the first cycle.
 
-The two stores, the per-entry step sizes and modulation, the snapshot with its ``Es``, and the
-pipeline data
+The two stores, the per-entry step sizes and modulation, the snapshot and the pipeline data
 registers have no reset and hold unknown values after it. An entry is read only by the block
 of the beat that wrote it after reset, the snapshot is used only while it is valid and every
 pipeline value is qualified by a reset valid bit, so none of them reaches an output. Every

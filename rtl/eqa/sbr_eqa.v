@@ -617,51 +617,12 @@ module sbr_eqa #(
     end
   end
 
-  // tap energy, one tap component per cycle
-  localparam NCOMP = 8 * NTAPS;
-  localparam SCANW = $clog2(NCOMP);
-  localparam EW = 2 * `SBR_TAPW - 2 + $clog2(NCOMP);
-  reg [SCANW-1:0] scan_q;
-  reg scan_last_q1;
-  reg scan_last_q2;
-  reg signed [`SBR_TAPW-1:0] scan_tap_q1;
-  reg [2*`SBR_TAPW-1:0] scan_square_q2;
-  reg [EW-1:0] energy_sum_q;
-  reg [EW-1:0] tap_energy_q;
-  reg [EW-1:0] snap_energy_q;
-  wire [EW-1:0] energy_next = energy_sum_q + {{(EW - 2 * `SBR_TAPW) {1'b0}}, scan_square_q2};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_q <= {SCANW{1'b0}};
-      scan_last_q1 <= 1'b0;
-      scan_last_q2 <= 1'b0;
-      scan_tap_q1 <= {`SBR_TAPW{1'b0}};
-      scan_square_q2 <= {2 * `SBR_TAPW{1'b0}};
-      energy_sum_q <= {EW{1'b0}};
-      tap_energy_q <= {EW{1'b0}};
-    end else begin
-      scan_q <= (scan_q == NCOMP - 1) ? {SCANW{1'b0}} : scan_q + 1'b1;
-      scan_last_q1 <= scan_q == NCOMP - 1;
-      scan_last_q2 <= scan_last_q1;
-      scan_tap_q1 <= eqa_taps[`SBR_TAPW*scan_q+:`SBR_TAPW];
-      scan_square_q2 <= scan_tap_q1 * scan_tap_q1;
-      if (scan_last_q2) begin
-        energy_sum_q <= {EW{1'b0}};
-        tap_energy_q <= energy_next;
-      end else begin
-        energy_sum_q <= energy_next;
-      end
-    end
-  end
-
   // snapshots and rollback
   reg snap_take_q;
   reg snap_valid_q;
   reg swap_hold_q;
   reg [`SBR_CNTW-1:0] rollback_count_q;
-  wire energy_over = snap_valid_q & ({2'b00, tap_energy_q} > {snap_energy_q, 2'b00});
-  wire rollback = period_end & (period_bad | energy_over) & snap_valid_q;
+  wire rollback = period_end & period_bad & snap_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -672,8 +633,7 @@ module sbr_eqa #(
       rollback_count_q <= {`SBR_CNTW{1'b0}};
     end else begin
       rollback_q  <= rollback & ~seq_eqa_init;
-      snap_take_q <= period_end & period_good & ~energy_over & ~seq_eqa_init & ~cdc_swap_ack &
-          ~swap_hold_q;
+      snap_take_q <= period_end & period_good & ~seq_eqa_init & ~cdc_swap_ack & ~swap_hold_q;
 
       // the period that ends first after a swap still holds taps of the old bank
       if (cdc_swap_ack) begin
@@ -696,7 +656,6 @@ module sbr_eqa #(
   always @(posedge clk) begin
     if (snap_take_q) begin
       snapshot <= acc_state;
-      snap_energy_q <= tap_energy_q;
     end
   end
 

@@ -395,16 +395,6 @@ module tb;
     end
   end
 
-  // what the last rollback saw in the cycle of its period end
-  logic energy_cause = 1'b0;
-  longint energy_seen = 0;
-  always @(posedge clk) begin
-    if (rst_n && u_eqa.rollback) begin
-      energy_cause <= u_eqa.energy_over;
-      energy_seen <= longint'(u_eqa.tap_energy_q);
-    end
-  end
-
   task automatic run_loop();
     make_channel();
     next_sym = 0;
@@ -427,21 +417,6 @@ module tb;
     mode <= 2'd1;
     measure(8000, "after rollback");
     if (rollback_count != 16'd1 || rollback_checked != 1)
-      $fatal(1, "TEST FAILED: %0d rollbacks counted, %0d checked", rollback_count, rollback_checked);
-    // with the error power test out of reach, the tap energy alone finds the divergence
-    div_thresh <= 16'hffff;
-    set_mu(0);
-    mode <= 2'd1;
-    for (int c = 0; c < 160 && n_diverge == 1; c++) traffic(50);
-    if (n_diverge != 2) $fatal(1, "TEST FAILED: tap energy divergence not detected");
-    if (!energy_cause) $fatal(1, "TEST FAILED: rollback without a tap energy rise");
-    $display("tap energy: %0d against %0d at the snapshot", energy_seen, u_eqa.snap_energy_q);
-    div_thresh <= 16'h4000;
-    set_mu(LOOP_MU);
-    traffic(60);
-    mode <= 2'd1;
-    measure(8000, "after tap energy rollback");
-    if (rollback_count != 16'd2 || rollback_checked != 2)
       $fatal(1, "TEST FAILED: %0d rollbacks counted, %0d checked", rollback_count, rollback_checked);
     // one source on both inputs: both outputs must end up on it
     degenerate = 1;
