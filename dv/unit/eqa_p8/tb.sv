@@ -843,7 +843,6 @@ module tb;
     exact_block(1, 12, NTAPS, 0, 300, 400, 0);
     exact_block(2, 6, NTAPS, 1, 511, 700, 0);
     exact_block(3, 4, NTAPS, 0, 300, 600, 0);
-    exact_block(3, 4, NTAPS, 0, 300, 600, 0, 1, 1, 9);
     exact_block(3, 5, NTAPS, 0, 300, 600, 7);
     exact_block(0, 5, NTAPS, 0, 300, 600, 0);
     exact_block(1, 9, 5, 1, 250, 2047, 0);
@@ -851,8 +850,8 @@ module tb;
       int md;
       md = 1 + $urandom_range(2, 0);
       exact_block(md, $urandom_range(15, 0), 1 + 2 * $urandom_range(C, 0), $urandom_range(1, 0),
-                  50 + $urandom_range(461, 0), 100 + $urandom_range(1900, 0), 0, 1,
-                  $urandom_range(1, 0), $urandom_range(15, 0));
+                  50 + $urandom_range(461, 0), 100 + $urandom_range(1900, 0), 0, 1, b % 2,
+                  (7 * b) % 16);
       nblk++;
     end
     // step size, tap count and modulation scheduled for frame 100, which starts at the
@@ -887,6 +886,15 @@ module tb;
     model_apply_mask();
     check_taps("init");
     exact_block(1, 2, NTAPS, 0, 511, 1500, 0);
+    $display("exact: %0d blocks checked", nblk + 18);
+  endtask
+
+  // the tracking step and the decision-directed gain, after the closed loop so that the loop
+  // sees the same random sequence as before these blocks existed
+  task automatic run_exact_gain();
+    int nblk;
+    nblk = 0;
+    exact_block(3, 4, NTAPS, 0, 300, 600, 0, 1, 1, 9);
     // a whole period of decision-directed blocks sets the gain, which the next blocks use
     ex_init <= 1'b1;
     @(posedge clk);
@@ -915,7 +923,7 @@ module tb;
       if (m_period_n != 1) $fatal(1, "TEST FAILED: DD block after a blind one did not open a period");
       nblk += nloop;
     end
-    $display("exact: %0d blocks checked", nblk + 1048);
+    $display("exact: %0d gain blocks checked", nblk + 1029);
   endtask
 
   // sequence
@@ -927,6 +935,7 @@ module tb;
     rst_n <= 1'b1;
     run_exact();
     run_loop();
+    run_exact_gain();
     $display("TEST PASSED");
     $finish;
   end
