@@ -228,7 +228,7 @@ class Traffic {
     if (mod == kQpsk) {
       write_ok(reg::kCtrl, reg::kCtrlAcqStart);
     } else {
-      write_ok(reg::kShadow, reg::shadow(1, kNtaps, 8));
+      write_ok(reg::kShadow, reg::shadow(1, kNtaps, reg::mu_acq_reset(kP)));
       write_ok(reg::kCommit, reg::kCommitImm);
     }
   }
@@ -358,12 +358,12 @@ void reset_traffic(const Options &opt) {
       {reg::kIrqEnable, 0xffffffffu, 0x5, "IRQ_ENABLE (written at edge 1)"},
       {reg::kCtrl, 0xffffffffu, 0, "CTRL"},
       {reg::kLosCfg, 0xffffffffu, 256, "LOS_CFG"},
-      {reg::kShadow, 0xffffffffu, reg::shadow(0, kNtaps, 8), "SHADOW"},
-      {reg::kSeqTo4, 0xffffffffu, 0, "SEQ_TO4"},
+      {reg::kShadow, 0xffffffffu, reg::shadow(0, kNtaps, reg::mu_acq_reset(kP)), "SHADOW"},
+      {reg::kSeqTo4, 0xffffffffu, 4u << 16, "SEQ_TO4"},
       {reg::kCommit, 0xffffffffu, 0, "COMMIT"},
       {reg::kCmtStatus, 0xffffffffu, 0, "CMT_STATUS"},
       {reg::kCmtApplied, 0xffffffffu, 0, "CMT_APPLIED"},
-      {reg::kActive, 0xffffffffu, reg::shadow(0, kNtaps, 8), "ACTIVE"},
+      {reg::kActive, 0xffffffffu, reg::shadow(0, kNtaps, reg::mu_acq_reset(kP)), "ACTIVE"},
       {reg::kStatus, 0x7e0fu, 0, "STATUS"},
       {reg::kFrame, 0xffffffffu, 0, "FRAME"},
       {reg::kSeqInfo, 0xffffffffu, 0, "SEQ_INFO"},
@@ -905,7 +905,7 @@ void acquisition(const Options &opt) {
   if (mod == kQpsk) {
     t.write_ok(reg::kCtrl, reg::kCtrlAcqStart | (scan ? reg::kCtrlScanEn : 0));
   } else {
-    t.write_ok(reg::kShadow, reg::shadow(1, kNtaps, 8));
+    t.write_ok(reg::kShadow, reg::shadow(1, kNtaps, reg::mu_acq_reset(kP)));
     t.write_ok(reg::kCommit, reg::kCommitImm);
   }
   start = std::max(b.aw_edge, b.w_edge);
