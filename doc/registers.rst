@@ -390,7 +390,7 @@ CTRL.CNT_CLEAR.
      - [15:0]
      - RW
      - 0
-     - ``ctl_cd_target``
+     - ``ctl_cd_target``, ps/nm. A write in state CD (without SCAN_EN) or later starts a stepped load
    * - CD_STEP
      - STEP_MAX
      - [15:0]

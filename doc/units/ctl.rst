@@ -270,7 +270,12 @@ RDE if the active modulation is 16QAM and RDE_DWELL is not 0, and to TRACK
 otherwise. With the reset RDE_DWELL of 0, DD therefore follows CMA for 16QAM
 as well (see Decision-directed start).
 ``seq_cd_load``, ``seq_scan_go``, ``seq_eqa_init`` and ``seq_foe_go`` are
-one-cycle pulses in the first cycle of their state. The levels are
+one-cycle pulses in the first cycle of their state. In the metro variant
+``seq_cd_load`` is also pulsed in the cycle after an accepted write to
+CD_TARGET, when the state is TR or later, or CD without SCAN_EN. The
+coefficient generator then steps from its current setting to the new target
+while traffic continues, and a write during a load replaces the target of
+that load. A write in IDLE or SETTLE only takes effect on entry to CD. The levels are
 functions of the state rank R, which is the state value, or the state value
 minus one during a restart gap:
 

@@ -156,6 +156,7 @@ module sbr_ctl #(
   wire ctl_acq_stop;
   wire ctl_cnt_clear;
   wire ctl_scan_en;
+  wire ctl_cd_retarget;
   wire [15:0] ctl_los_len;
   wire [15:0] ctl_div_window;
   wire [16*10-1:0] ctl_seq_times;
@@ -293,6 +294,7 @@ module sbr_ctl #(
       .ctl_acq_stop(ctl_acq_stop),
       .ctl_cnt_clear(ctl_cnt_clear),
       .ctl_scan_en(ctl_scan_en),
+      .ctl_cd_retarget(ctl_cd_retarget),
       .ctl_fe_skew_int(ctl_fe_skew_int),
       .ctl_fe_skew_frac(ctl_fe_skew_frac),
       .ctl_fe_dc_shift(ctl_fe_dc_shift),
@@ -448,6 +450,7 @@ module sbr_ctl #(
       .ctl_cnt_clear(ctl_cnt_clear),
       .imm_restart(req_valid & req_imm),
       .ctl_scan_en(ctl_scan_en),
+      .ctl_cd_retarget(ctl_cd_retarget),
       .act_mod(act_mod),
       .ctl_seq_times(ctl_seq_times),
       .ctl_div_window(ctl_div_window),

@@ -28,6 +28,7 @@ module sbr_ctl_regs #(
     output ctl_acq_stop,
     output ctl_cnt_clear,
     output ctl_scan_en,
+    output ctl_cd_retarget,
 
     // unit configuration
     output [4*`SBR_SKEW_INT_W-1:0] ctl_fe_skew_int,
@@ -472,6 +473,19 @@ module sbr_ctl_regs #(
   assign ctl_acq_stop = acq_stop_q;
   assign ctl_cnt_clear = cnt_clear_q;
   assign ctl_scan_en = ctrl_q[9];
+
+  // a dispersion target written after acquisition is stepped to at once
+  reg cd_retarget_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cd_retarget_q <= 1'b0;
+    end else begin
+      cd_retarget_q <= wr_ok & (wr_word == A_CD_TARGET);
+    end
+  end
+
+  assign ctl_cd_retarget = cd_retarget_q;
   assign ctl_fe_skew_int = {
     skew_int_q[29:24], skew_int_q[21:16], skew_int_q[13:8], skew_int_q[5:0]
   };

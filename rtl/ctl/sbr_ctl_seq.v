@@ -14,6 +14,7 @@ module sbr_ctl_seq #(
     input ctl_cnt_clear,
     input imm_restart,
     input ctl_scan_en,
+    input ctl_cd_retarget,
     input act_mod,
     input [16*10-1:0] ctl_seq_times,
     input [15:0] ctl_div_window,
@@ -309,7 +310,9 @@ module sbr_ctl_seq #(
   end
 
   // outputs
-  assign seq_cd_load = (VARIANT == 0) & entry_q & (state_q == S_CD) & ~ctl_scan_en;
+  wire cd_entry_load = entry_q & (state_q == S_CD) & ~ctl_scan_en;
+  wire cd_late_load = ctl_cd_retarget & ((state_q > S_CD) | ((state_q == S_CD) & ~ctl_scan_en));
+  assign seq_cd_load = (VARIANT == 0) & (cd_entry_load | cd_late_load);
   assign seq_scan_go = (VARIANT == 0) & entry_q & (state_q == S_CD) & ctl_scan_en;
   assign seq_eqa_init = entry_q & (state_q == S_CMA);
   assign seq_foe_go = entry_q & (state_q == S_FOE);
