@@ -137,13 +137,13 @@ unit.
      - 67.2
    * - ``sbr_eq`` (metro)
      - 8
-     - 1,185,786
-     - 618.0
+     - 1,038,134
+     - 357.5
      - 67.2
    * - ``sbr_eq`` (campus)
      - 8
-     - 2,427,010
-     - 629.6
+     - 2,130,038
+     - 285.2
      - 67.2
    * - ``sbr_eqa`` (metro)
      - 8
@@ -175,6 +175,41 @@ unit.
      - 6,805
      - 426.0
      - 67.2
+
+The ``sbr_eq`` rows were measured again after its arithmetic was regrouped
+(``SBR_UNITS=eq bash syn/synth.sh metro_p8``, and ``campus_p8``). Each filter now forms the exact
+products, adds up to eight of them in a first registered stage and the rest with the rounding shift
+and the saturation in a second, and delays its 12-bit outputs to keep the documented latency. The
+round and saturation stages that did nothing with a zero shift and the register after every level
+of the adder tree are gone. The table compares the unit before and after.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells before
+     - Cells after
+     - Flip-flops before
+     - Flip-flops after
+     - Area before (um^2)
+     - Area after (um^2)
+   * - ``sbr_eq`` metro, P = 8
+     - 1,185,786
+     - 1,038,134
+     - 162,756
+     - 35,624
+     - 184,347
+     - 135,422
+   * - ``sbr_eq`` campus, P = 8
+     - 2,427,010
+     - 2,130,038
+     - 332,549
+     - 66,321
+     - 377,808
+     - 276,544
+
+The 10 x 10 multipliers are now about 85 % of the unit's cells. ``sbr_eq`` at P = 64 has not been
+synthesized.
 
 Two paths fail:
 
