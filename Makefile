@@ -3,7 +3,7 @@ ELAB_BUILDS := metro_p8 campus_p8
 BUILD_DIR ?= build
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab elab-full mutants mutant-proofs synth pnr clean
+.PHONY: all lint test test-campus elab elab-full mutants mutant-proofs synth pnr clean
 
 all: lint test elab
 
@@ -12,6 +12,9 @@ lint:
 
 test:
 	bash dv/scripts/run_tests.sh
+
+test-campus:
+	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_campus.sh
 
 elab:
 	bash syn/elab.sh $(ELAB_BUILDS)

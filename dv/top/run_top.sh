@@ -37,6 +37,7 @@ verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique 
   -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O0} OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -CFLAGS "-std=c++17 -DSBR_P=$P -DSBR_VARIANT=$variant_num -I$root/dv/top -I$root/dv/model" \
   dv/top/tb_top.cpp dv/top/bench.cpp dv/top/llr_sink.cpp dv/top/ber.cpp dv/top/model_check.cpp \
+  dv/top/tests_campus.cpp \
   dv/model/*.cpp $channel_src \
   >"$build/build.log" 2>&1
 harness_ok=$?
@@ -52,7 +53,7 @@ for c in $checks; do
   fi
 done
 
-tests="smoke registers model_fe model_cdc model_cdg model_tr model_eq model_foe model_cpr model_fs model_eqa model_dmap model_chain awgn_qpsk awgn_16qam"
+tests="smoke registers model_fe model_cdc model_cdg model_tr model_eq model_foe model_cpr model_fs model_eqa model_dmap model_chain awgn_qpsk awgn_16qam latency"
 if [ $harness_ok -ne 0 ]; then
   for t in $tests; do echo "FAIL top_$t (harness build, see $build/build.log)"; done
   exit 1
@@ -73,6 +74,7 @@ run top_awgn_qpsk +test=awgn_qpsk +seed=3 +verilator+seed+5 &
 run top_awgn_16qam +test=awgn_16qam +seed=4 +verilator+seed+6 &
 run top_model_chain_qpsk +test=model_chain +mod=0 +seed=7 +verilator+seed+17 &
 run top_model_chain_16qam +test=model_chain +mod=1 +seed=8 +verilator+seed+19 &
+run top_latency +test=latency +seed=9 +verilator+seed+29 &
 wait
 
 result() {
@@ -121,7 +123,7 @@ for m in qpsk 16qam; do
   esac
 done
 if [ -z "$chain" ]; then echo "PASS top_model_chain"; else echo "FAIL top_model_chain ($chain)"; fi
-for t in top_registers top_awgn_qpsk top_awgn_16qam; do
+for t in top_registers top_awgn_qpsk top_awgn_16qam top_latency; do
   line=$(result $t)
   echo "${line:-FAIL $t (no result, see $build/$t.log)}"
 done

@@ -12,6 +12,7 @@
 #include "model_check.h"
 #include "probe.h"
 #include "regs.h"
+#include "tests_campus.h"
 #include "verilated.h"
 
 #ifndef SBR_P
@@ -510,6 +511,9 @@ int main(int argc, char **argv) {
   const std::string test = args.get("test", "smoke");
   const std::string name = args.get("name", test);
   if (test == "model") return model_units(args, name);
+  if (test == "dispersion") return dispersion_test(argc, argv, name);
+  if (test == "latency") return latency_test(argc, argv, name);
+  if (test == "campus_registers") return campus_registers_test(argc, argv, name);
   if (test == "wires") {
     auto context = make_context();
     Bench b(context.get(), kP, 1);

@@ -1,0 +1,339 @@
+#include "tests_campus.h"
+
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "ber.h"
+#include "bench.h"
+#include "channel/channel.h"
+#include "regs.h"
+#include "verilated.h"
+
+#ifndef SBR_P
+#define SBR_P 8
+#endif
+#ifndef SBR_VARIANT
+#define SBR_VARIANT 0
+#endif
+
+namespace sbr {
+namespace {
+
+constexpr int kP = SBR_P;
+constexpr bool kCampus = SBR_VARIANT != 0;
+constexpr int kNtaps = kCampus ? 31 : 15;
+constexpr int kFirstDataPosition = kTrainLen + 1;
+
+class Options {
+ public:
+  Options(int argc, char **argv) {
+    for (int i = 1; i < argc; ++i) {
+      const std::string s = argv[i];
+      if (s.rfind("+verilator", 0) == 0 || s.empty() || s[0] != '+') continue;
+      const auto eq = s.find('=');
+      if (eq == std::string::npos)
+        values_[s.substr(1)] = "1";
+      else
+        values_[s.substr(1, eq - 1)] = s.substr(eq + 1);
+    }
+  }
+  double num(const std::string &key, double fallback) const {
+    auto it = values_.find(key);
+    return it == values_.end() ? fallback : std::atof(it->second.c_str());
+  }
+
+ private:
+  std::map<std::string, std::string> values_;
+};
+
+std::unique_ptr<VerilatedContext> new_context(int argc, char **argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  return context;
+}
+
+ChannelConfig qpsk_channel(uint64_t seed, double esn0_db) {
+  ChannelConfig cfg;
+  cfg.seed = seed;
+  cfg.mod = kQpsk;
+  cfg.first_frame = static_cast<uint16_t>(0x2000 + seed * 53);
+  cfg.start_position = static_cast<int>((seed * 1237) % kFrameLen);
+  cfg.awgn_on = true;
+  cfg.esn0_db = esn0_db;
+  cfg.rms_codes = 32.0;
+  return cfg;
+}
+
+int report(const std::string &name, const std::string &failure) {
+  if (failure.empty()) {
+    std::printf("PASS %s\n", name.c_str());
+    return 0;
+  }
+  std::printf("FAIL %s (%s)\n", name.c_str(), failure.c_str());
+  return 1;
+}
+
+template <typename... Values>
+std::string format(const char *fmt, Values... values) {
+  char buf[240];
+  std::snprintf(buf, sizeof buf, fmt, values...);
+  return buf;
+}
+
+int ceil_log2(int n) {
+  int k = 0;
+  while ((1 << k) < n) ++k;
+  return k;
+}
+
+int cdc_latency(int p) {
+  switch (p) {
+    case 8: return 108;
+    case 16: return 97;
+    case 32: return 91;
+    default: return 89;
+  }
+}
+
+// ADC block of a data symbol to the LLR beat that carries it, from the unit latency tables
+int pipeline_latency() {
+  const int fe = 11;
+  const int cdc = kCampus ? 0 : cdc_latency(kP);
+  const int tr = 9;
+  const int eq = 10 + ceil_log2(2 * kNtaps);
+  const int foe = 7;
+  const int cpr = 20 + 256 / kP + 4;
+  const int fs = 2;
+  const int dmap = 9;
+  return fe + cdc + tr + eq + foe + cpr + fs + dmap;
+}
+
+// cycles that the position of one symbol in its beats can add to the pipeline figure
+constexpr int kAlignmentSlack = 5;
+
+struct Acquisition {
+  uint32_t state = 99;
+  uint64_t locked_cycle = 0;
+  uint32_t status = 0;
+};
+
+// polls STATUS every 256 cycles until enough frames are measured or a limit passes
+std::string run_to_frames(Bench &b, const BerMeter &meter, int frames, uint64_t start, uint64_t acq_cycles,
+                          uint64_t total, Acquisition &acq) {
+  while (!b.failed() && static_cast<int>(meter.frames_measured()) < frames) {
+    b.run(256);
+    acq.status = b.read(reg::kStatus);
+    if ((acq.status & reg::kStatusStateMask) != acq.state) {
+      acq.state = acq.status & reg::kStatusStateMask;
+      std::printf("INFO cycle %llu state %s\n", static_cast<unsigned long long>(b.cycle() - start),
+                  reg::state_name(acq.state));
+      if (acq.state == reg::kStateTrack && !acq.locked_cycle) acq.locked_cycle = b.cycle() - start;
+    }
+    if (b.sink().frames() == 0 && b.cycle() - start > acq_cycles) return "no LLR frame";
+    if (b.cycle() - start > total) break;
+  }
+  return "";
+}
+
+}  // namespace
+
+int dispersion_test(int argc, char **argv, const std::string &name) {
+  const Options opt(argc, argv);
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 21));
+  const double cd = opt.num("cd", 0);
+  const int frames = static_cast<int>(opt.num("frames", 4));
+  const double esn0 = opt.num("esn0", 12.0);
+  const double max_ber = opt.num("max_ber", 1e-3);
+  const uint64_t acq_cycles = (1u << 18) / kP + 2000;
+  const uint64_t total = acq_cycles + static_cast<uint64_t>(frames + 3) * kFrameLen / kP + 2000;
+
+  auto context = new_context(argc, argv);
+  Bench b(context.get(), kP, seed);
+  b.watchdog = total + 5000;
+
+  ChannelConfig cfg = qpsk_channel(seed, esn0);
+  cfg.cd_on = cd != 0;
+  cfg.cd_ps_nm = cd;
+  Channel ch(cfg);
+  const auto stream = ch.run((total + 200) * kP);
+  BerMeter meter(stream.frames, 1);
+  b.sink().on_frame = [&](const RxFrame &f) { meter.frame(f); };
+  b.feed(&stream);
+  b.reset(8);
+
+  // campus has no compensator, so the target only informs the timing detector
+  if (b.write(reg::kCdTarget, static_cast<uint32_t>(static_cast<int>(cd)) & 0xffff) != reg::kRespOkay)
+    return report(name, "CD_TARGET write refused");
+  if (b.write(reg::kCtrl, reg::kCtrlAcqStart) != reg::kRespOkay) return report(name, "CTRL write refused");
+  const uint64_t start = b.cycle();
+  std::printf("INFO dispersion %.0f ps/nm, es/n0 %.1f dB, theory BER %.3e\n", cd, esn0, theory_ber(kQpsk, esn0));
+
+  Acquisition acq;
+  std::string err = run_to_frames(b, meter, frames, start, acq_cycles, total, acq);
+  if (!err.empty()) {
+    const uint32_t status = b.read(reg::kStatus);
+    return report(name, format("no LLR frame within %llu symbols, state %s, TR_LOCK %u, MON_TR 0x%08x",
+                               static_cast<unsigned long long>(acq_cycles * kP),
+                               reg::state_name(status & reg::kStatusStateMask), status >> 8 & 1, b.read(reg::kMonTr)));
+  }
+  if (b.failed()) return report(name, b.failure());
+  if (meter.unmatched() || meter.sequence_breaks()) return report(name, meter.note());
+  if (static_cast<int>(meter.frames_measured()) < frames)
+    return report(name, format("only %llu of %d frames measured", static_cast<unsigned long long>(meter.frames_measured()), frames));
+  const uint32_t status = b.read(reg::kStatus);
+  const uint32_t slips = b.read(reg::kCntCprFs) & 0xffff;
+  std::printf("INFO locked at %llu cycles, first frame at %.0f symbols, BER %.4e (%llu errors in %llu bits), "
+              "%u slips\n",
+              static_cast<unsigned long long>(acq.locked_cycle),
+              static_cast<double>(b.sink().first_sof_cycle() - start) * kP, meter.ber(),
+              static_cast<unsigned long long>(meter.errors()), static_cast<unsigned long long>(meter.bits()), slips);
+  if (!(status & reg::kStatusFsLock)) return report(name, "frame lock lost by the end of the run");
+  if (meter.ber() > max_ber) return report(name, format("BER %.3e above %.1e", meter.ber(), max_ber));
+  return report(name, "");
+}
+
+int latency_test(int argc, char **argv, const std::string &name) {
+  const Options opt(argc, argv);
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 9));
+  const int frames = static_cast<int>(opt.num("frames", 3));
+  const uint64_t acq_cycles = (1u << 18) / kP + 2000;
+  const uint64_t total = acq_cycles + static_cast<uint64_t>(frames + 3) * kFrameLen / kP + 2000;
+
+  auto context = new_context(argc, argv);
+  Bench b(context.get(), kP, seed);
+  b.watchdog = total + 5000;
+
+  Channel ch(qpsk_channel(seed, 12.0));
+  const auto stream = ch.run((total + 200) * kP);
+  BerMeter meter(stream.frames, 0);
+
+  // tx symbol i has its on-time sample at adc sample 2i, which enters with block i / P
+  std::vector<int64_t> latencies;
+  b.sink().on_frame = [&](const RxFrame &f) {
+    const size_t before = meter.frame_log.size();
+    meter.frame(f);
+    if (meter.frame_log.size() == before) return;
+    const uint16_t number = meter.frame_log.back().first;
+    for (size_t k = 0; k < stream.frames.size(); ++k) {
+      if (stream.frames[k].number != number) continue;
+      const int64_t symbol = static_cast<int64_t>(k) * kFrameLen + kFirstDataPosition - stream.start_position;
+      if (symbol >= 0) latencies.push_back(static_cast<int64_t>(f.first_cycle) - symbol / kP);
+      break;
+    }
+  };
+  b.feed(&stream);
+  b.reset(8);
+  if (b.write(reg::kCtrl, reg::kCtrlAcqStart) != reg::kRespOkay) return report(name, "CTRL write refused");
+  const uint64_t start = b.cycle();
+
+  Acquisition acq;
+  const std::string err = run_to_frames(b, meter, frames, start, acq_cycles, total, acq);
+  if (!err.empty()) return report(name, format("no LLR frame within %llu symbols", static_cast<unsigned long long>(acq_cycles * kP)));
+  if (b.failed()) return report(name, b.failure());
+  if (meter.unmatched() || meter.sequence_breaks()) return report(name, meter.note());
+
+  const int low = pipeline_latency();
+  const int high = low + kAlignmentSlack;
+  std::printf("INFO documented latency %d to %d cycles (%d to %d symbols)\n", low, high, low * kP, high * kP);
+  std::string failure;
+  for (const int64_t cycles : latencies) {
+    std::printf("INFO frame latency %lld cycles, %lld symbols\n", static_cast<long long>(cycles),
+                static_cast<long long>(cycles * kP));
+    if ((cycles < low || cycles > high) && failure.empty())
+      failure = format("latency %lld cycles outside %d to %d", static_cast<long long>(cycles), low, high);
+  }
+  if (static_cast<int>(latencies.size()) < frames)
+    return report(name, format("%zu of %d frames timed", latencies.size(), frames));
+  return report(name, failure);
+}
+
+int campus_registers_test(int argc, char **argv, const std::string &name) {
+  const Options opt(argc, argv);
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 3));
+  const uint64_t limit = static_cast<uint64_t>(opt.num("cycles", 20000));
+  if (!kCampus) return report(name, "campus build only");
+
+  auto context = new_context(argc, argv);
+  Bench b(context.get(), kP, seed);
+  b.watchdog = limit + 5000;
+  Channel ch(qpsk_channel(seed, 12.0));
+  const auto stream = ch.run((limit + 6000) * kP);
+  b.feed(&stream);
+  b.reset(6);
+
+  int resp = -1;
+  const uint32_t build = b.read(reg::kBuild, &resp);
+  if (resp != reg::kRespOkay || (build >> 8 & 1) != 1 || (build >> 16 & 0x3f) != 31)
+    return report(name, format("BUILD reads 0x%08x resp %d, expected VARIANT 1 and NTAPS 31", build, resp));
+
+  // the dispersion and scan registers stay read-write
+  const struct {
+    uint32_t addr, data;
+  } writes[] = {{reg::kCdTarget, 0xfc18},
+                {reg::kCdTarget, 0x03e8},
+                {reg::kCdStep, 0x00800032},
+                {reg::kScanRange, 0x03e8fc18},
+                {0x02c, 0x00400011}};
+  for (const auto &w : writes) {
+    if (b.write(w.addr, w.data) != reg::kRespOkay) return report(name, format("write to 0x%03x refused", w.addr));
+    const uint32_t v = b.read(w.addr);
+    if (v != w.data) return report(name, format("0x%03x wrote 0x%08x, read 0x%08x", w.addr, w.data, v));
+  }
+
+  // generator status and monitors read zero and stay read-only
+  const uint32_t generator_fields[] = {reg::kMonCd, reg::kCntSwap};
+  for (uint32_t a : generator_fields) {
+    if (b.write(a, 0xffffffff) != reg::kRespSlverr) return report(name, format("write to 0x%03x not SLVERR", a));
+    const uint32_t v = b.read(a, &resp);
+    if (v != 0 || resp != reg::kRespOkay) return report(name, format("0x%03x reads 0x%08x resp %d", a, v, resp));
+  }
+
+  // dispersion step with short time-outs and the scan enabled, which campus must skip
+  if (b.write(reg::kSeqTo0, (1u << 16) | 1) != reg::kRespOkay) return report(name, "SEQ_TO0 write refused");
+  if (b.write(0x044, (32u << 16) | 1) != reg::kRespOkay) return report(name, "SEQ_TO1 write refused");
+  if (b.write(reg::kCtrl, reg::kCtrlScanEn | reg::kCtrlAcqStart) != reg::kRespOkay)
+    return report(name, "CTRL write refused");
+  std::printf("INFO CTRL reads 0x%08x after SCAN_EN was written\n", b.read(reg::kCtrl));
+
+  constexpr uint32_t kGeneratorStatus = 7u << 15;
+  std::vector<uint32_t> order;
+  uint32_t state = 99;
+  while (!b.failed() && b.cycle() < limit) {
+    const uint32_t status = b.read(reg::kStatus);
+    if (status & kGeneratorStatus)
+      return report(name, format("STATUS 0x%08x has CD_BUSY, SCAN_BUSY or SCAN_DONE set at cycle %llu", status,
+                                 static_cast<unsigned long long>(b.cycle())));
+    const uint32_t now = status & reg::kStatusStateMask;
+    if (now != state) {
+      state = now;
+      order.push_back(state);
+      std::printf("INFO cycle %llu state %s\n", static_cast<unsigned long long>(b.cycle()), reg::state_name(state));
+    }
+    if (state >= 4) break;
+  }
+  if (b.failed()) return report(name, b.failure());
+  std::string seen;
+  for (uint32_t s : order) seen += std::string(seen.empty() ? "" : " ") + reg::state_name(s);
+  for (uint32_t s : order)
+    if (s == 2) return report(name, "sequencer entered CD: " + seen);
+  if (state < 4) return report(name, "CMA not reached: " + seen);
+  if (order.size() < 3 || order[0] != 1 || order[1] != 3) return report(name, "state order " + seen);
+
+  const uint32_t irq = b.read(reg::kIrqStatus);
+  if (irq & ((1u << 11) | (1u << 5)))
+    return report(name, format("IRQ_STATUS 0x%08x has SCAN_DONE or ACQ_TIMEOUT set", irq));
+  const uint32_t info = b.read(reg::kSeqInfo);
+  if ((info & 0xf) == 4) return report(name, format("SEQ_INFO 0x%08x records a time-out", info));
+  const uint32_t mon_cd = b.read(reg::kMonCd);
+  const uint32_t swaps = b.read(reg::kCntSwap);
+  if (mon_cd || swaps) return report(name, format("MON_CD 0x%08x, CNT_SWAP 0x%08x after acquisition", mon_cd, swaps));
+  return report(name, "");
+}
+
+}  // namespace sbr
