@@ -207,6 +207,165 @@ Each AWGN test measures 16 frames (2^16 symbols per polarization, about 2.6 x 10
 which puts the statistical error of the penalty near 0.02 dB. The requirement measures 2^20 symbols,
 which is the same test with ``+frames=256``.
 
+Campus build
+------------
+
+The campus build has no dispersion compensator and no coefficient generator. Its 31-tap equalizer
+absorbs the channel dispersion (up to +-1,000 ps/nm) and the sequencer goes from SETTLE straight to
+TR. CD_TARGET, CD_STEP, SCAN_RANGE, SCAN_STEP and CTRL.SCAN_EN remain read-write registers. The
+campus clock-tone detector is to take its lag from CD_TARGET, so the dispersion tests write the
+channel dispersion there before ACQ_START.
+
+``dv/top/run_campus.sh`` (``make test-campus``) builds ``rtl/sbr_campus_p8.f`` through
+``run_top.sh``, reports the standard tests with ``top_campus_`` in place of ``top_``
+(``top_campus_awgn_qpsk``), runs the tests below and tallies the failures against
+``dv/tests/known_failures.txt``. It is not part of ``make test``. After the build it runs the
+standard set as ``make test`` does and then six more processes, of which the two at +-1,000 ps/nm
+run the whole acquisition window of 2^18 symbols, which adds up to an estimated 10 to 13 minutes on
+a quiet 8-core machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass criteria
+   * - ``top_campus_cd_0``, ``top_campus_cd_p500``, ``top_campus_cd_m500``,
+       ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
+     - DP-QPSK at Es/N0 12 dB with 0, +500, -500, +1,000 and -1,000 ps/nm, CD_TARGET set to the
+       same value, ACQ_START
+     - First frame within 2^18 symbols, 4 frames measured in sequence, FS_LOCK still set at the end,
+       BER at most 1e-3
+   * - ``top_campus_regmap``
+     - Writes to CD_TARGET, CD_STEP, SCAN_RANGE and SCAN_STEP, writes to MON_CD and CNT_SWAP, CD_TO
+       and SCAN_TO of one unit, then CTRL.SCAN_EN with ACQ_START on DP-QPSK at 12 dB until CMA
+     - The dispersion and scan registers read back. MON_CD and CNT_SWAP read zero and refuse writes
+       with SLVERR. STATUS never shows CD_BUSY, SCAN_BUSY or SCAN_DONE, the states run SETTLE, TR,
+       CMA without CD, and IRQ_STATUS shows neither SCAN_DONE nor ACQ_TIMEOUT.
+   * - ``top_latency`` (both variants, run by ``run_top.sh``)
+     - DP-QPSK at 12 dB without dispersion, ACQ_START, 3 frames
+     - Latency of the first data symbol of every frame within the documented range below
+
+Theory gives a BER of 3.4e-5 at 12 dB. The limit of 1e-3 is a sanity bound, met by theory at about
+9.8 dB, and it is no accuracy target. The dispersion tests accept ``+model=1``, which runs the unit
+models on the design's buses as in ``top_model_<unit>`` and prints how far each unit matched, and
+``+acq_symbols`` for a longer acquisition window.
+
+Latency
+~~~~~~~
+
+Latency is counted from the cycle in which the on-time sample of a symbol is at the ADC ports
+(transmitted symbol i is in block floor(i / P)) to the cycle in which the LLR beat carrying it is
+on the LLR port. The test follows the first data symbol of every frame (frame position 65), which
+is slot 0 of the first beat of the frame. The interface specification gives no latency. The
+documented figure is the sum of the unit latencies below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Path
+     - Metro (cycles)
+     - Campus (cycles)
+   * - ``sbr_fe``
+     - ADC block to output
+     - 11
+     - 11
+   * - ``sbr_cdc``
+     - input word to output word (LAT)
+     - 108
+     - none
+   * - ``sbr_tr``
+     - input block to the earliest beat that holds it
+     - 9
+     - 9
+   * - ``sbr_eq``
+     - ``tr_valid`` to ``eq_valid``
+     - 15
+     - 16
+   * - ``sbr_foe``
+     - ``eq_*`` to ``foe_*``
+     - 7
+     - 7
+   * - ``sbr_cpr``
+     - ``foe_*`` to ``cpr_*`` (20 + 256 / P + 4)
+     - 56
+     - 56
+   * - ``sbr_fs``
+     - ``cpr_*`` to ``fs_*``
+     - 2
+     - 2
+   * - ``sbr_dmap``
+     - input beat to the output beat it completes
+     - 9
+     - 9
+   * - Sum at P = 8
+     -
+     - 217
+     - 110
+
+The position of the symbol in its beats adds up to 5 cycles, so the test accepts the sum plus 0 to
+5 cycles. The elastic buffer can hold the symbol for one more beat, the equalizer delay D can move
+it into the next beat, the demapper sends the beat only when data index P - 1 has arrived, and a
+cycle without a beat (one in W at the nominal rate) can fall into any of these.
+
+Campus results
+~~~~~~~~~~~~~~
+
+Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one process per test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - Channel self-checks
+     - 10 PASS
+     -
+   * - ``top_campus_smoke``
+     - PASS
+     - two initial states give identical outputs, first LLR beat at cycle 19,422
+   * - ``top_campus_registers``
+     - PASS
+     -
+   * - ``top_campus_model_<unit>``
+     - PASS for fe, tr, eq, eqa, foe, cpr and fs, FAIL for dmap
+     - no LLR beat within 20,000 cycles. A 30,000-cycle run matches every dmap beat and shows the fs lock-flag offset of ``top_model_fs``
+   * - ``top_campus_model_chain``
+     - PASS
+     - 4 frames equal, DP-QPSK by cycle 22,014 and DP-16QAM by cycle 23,517
+   * - ``top_campus_awgn_qpsk``
+     - FAIL
+     - BER 1.191e-2, 0.252 dB from theory, first frame after 164,992 symbols
+   * - ``top_campus_awgn_16qam``
+     - FAIL
+     - BER 2.054e-2, 1.243 dB from theory, first frame after 188,312 symbols
+   * - ``top_campus_latency``
+     - PASS
+     - 113 cycles (904 symbols) in every frame, range 110 to 115
+   * - ``top_latency`` (metro)
+     - PASS
+     - 219 and 220 cycles (1,752 and 1,760 symbols), range 217 to 222
+   * - ``top_campus_regmap``
+     - PASS
+     - CTRL reads back SCAN_EN as written
+   * - ``top_campus_cd_0``
+     - PASS
+     - BER 8.0e-5 (5 errors in 62,496 bits), first frame after 138,656 symbols
+   * - ``top_campus_cd_p500``
+     - PASS
+     - BER 9.6e-5 (6 errors), first frame after 166,080 symbols
+   * - ``top_campus_cd_m500``
+     - FAIL
+     - no frame within 2^18 symbols. The first CMA convergence leaves a polarization skew (IRQ_STATUS.POL_SKEW) and FS times out. With a window of 2^19 symbols the second attempt locks (first frame after 513,040 symbols, BER 3.2e-5).
+   * - ``top_campus_cd_p1000``
+     - FAIL
+     - TR times out four times, timing never locks
+   * - ``top_campus_cd_m1000``
+     - FAIL
+     - TR times out four times, timing never locks
+
 Reference model
 ---------------
 
@@ -389,8 +548,8 @@ Cover points
      - Impairment test with DGD
      - Not yet (the tap shift is not built)
    * - Campus at 1,000 ps/nm with roll-off 0.2: timing locks through the lag-matched detector
-     - Campus top-level test
-     - Not yet (the detector is not built)
+     - ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
+     - Fails (the detector is not built)
    * - 16QAM frames over many frames: zero cycle slips with training and pilots on the corners
      - ``top_awgn_16qam`` slip counter
      - Not yet counted

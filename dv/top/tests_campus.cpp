@@ -11,6 +11,7 @@
 #include "ber.h"
 #include "bench.h"
 #include "channel/channel.h"
+#include "model_check.h"
 #include "regs.h"
 #include "verilated.h"
 
@@ -131,8 +132,9 @@ std::string run_to_frames(Bench &b, const BerMeter &meter, int frames, uint64_t 
     acq.status = b.read(reg::kStatus);
     if ((acq.status & reg::kStatusStateMask) != acq.state) {
       acq.state = acq.status & reg::kStatusStateMask;
-      std::printf("INFO cycle %llu state %s\n", static_cast<unsigned long long>(b.cycle() - start),
-                  reg::state_name(acq.state));
+      std::printf("INFO cycle %llu state %s, FS_STATUS 0x%03x, IRQ_STATUS 0x%04x\n",
+                  static_cast<unsigned long long>(b.cycle() - start), reg::state_name(acq.state), b.read(0x10c),
+                  b.read(reg::kIrqStatus));
       if (acq.state == reg::kStateTrack && !acq.locked_cycle) acq.locked_cycle = b.cycle() - start;
     }
     if (b.sink().frames() == 0 && b.cycle() - start > acq_cycles) return "no LLR frame";
@@ -150,12 +152,25 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
   const int frames = static_cast<int>(opt.num("frames", 4));
   const double esn0 = opt.num("esn0", 12.0);
   const double max_ber = opt.num("max_ber", 1e-3);
-  const uint64_t acq_cycles = (1u << 18) / kP + 2000;
+  const uint64_t acq_cycles = static_cast<uint64_t>(opt.num("acq_symbols", 1 << 18)) / kP + 2000;
   const uint64_t total = acq_cycles + static_cast<uint64_t>(frames + 3) * kFrameLen / kP + 2000;
 
   auto context = new_context(argc, argv);
   Bench b(context.get(), kP, seed);
   b.watchdog = total + 5000;
+
+  // +model=1 runs the unit models on the design's buses, to name the first unit that departs
+  std::unique_ptr<ModelCheck> check;
+  if (opt.num("model", 0) != 0) {
+    check = std::make_unique<ModelCheck>(b, kP, kNtaps, !kCampus);
+    b.on_sample = [&] { check->sample(); };
+  }
+  auto print_model = [&] {
+    if (!check) return;
+    for (const auto &u : check->units())
+      std::printf("INFO model %s compared %llu beats%s%s\n", u.name.c_str(), static_cast<unsigned long long>(u.beats),
+                  u.failure.empty() ? "" : ", ", u.failure.c_str());
+  };
 
   ChannelConfig cfg = qpsk_channel(seed, esn0);
   cfg.cd_on = cd != 0;
@@ -176,8 +191,12 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
 
   Acquisition acq;
   std::string err = run_to_frames(b, meter, frames, start, acq_cycles, total, acq);
+  print_model();
   if (!err.empty()) {
     const uint32_t status = b.read(reg::kStatus);
+    std::printf("INFO STATUS 0x%08x SEQ_INFO 0x%08x FS_STATUS 0x%08x CNT_CPR_FS 0x%08x CNT_EQA 0x%08x IRQ_STATUS 0x%08x\n",
+                status, b.read(reg::kSeqInfo), b.read(0x10c), b.read(reg::kCntCprFs), b.read(reg::kCntEqa),
+                b.read(reg::kIrqStatus));
     return report(name, format("no LLR frame within %llu symbols, state %s, TR_LOCK %u, MON_TR 0x%08x",
                                static_cast<unsigned long long>(acq_cycles * kP),
                                reg::state_name(status & reg::kStatusStateMask), status >> 8 & 1, b.read(reg::kMonTr)));
