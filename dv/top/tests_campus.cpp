@@ -29,6 +29,9 @@ constexpr int kP = SBR_P;
 constexpr bool kCampus = SBR_VARIANT != 0;
 constexpr int kNtaps = kCampus ? 31 : 15;
 constexpr int kFirstDataPosition = kTrainLen + 1;
+constexpr uint32_t kScanStep = 0x02c;
+constexpr uint32_t kSeqTo1 = 0x044;
+constexpr uint32_t kFsStatus = 0x10c;
 
 class Options {
  public:
@@ -121,7 +124,6 @@ constexpr int kAlignmentSlack = 5;
 struct Acquisition {
   uint32_t state = 99;
   uint64_t locked_cycle = 0;
-  uint32_t status = 0;
 };
 
 // polls STATUS every 256 cycles until enough frames are measured or a limit passes
@@ -129,11 +131,11 @@ std::string run_to_frames(Bench &b, const BerMeter &meter, int frames, uint64_t 
                           uint64_t total, Acquisition &acq) {
   while (!b.failed() && static_cast<int>(meter.frames_measured()) < frames) {
     b.run(256);
-    acq.status = b.read(reg::kStatus);
-    if ((acq.status & reg::kStatusStateMask) != acq.state) {
-      acq.state = acq.status & reg::kStatusStateMask;
+    const uint32_t status = b.read(reg::kStatus);
+    if ((status & reg::kStatusStateMask) != acq.state) {
+      acq.state = status & reg::kStatusStateMask;
       std::printf("INFO cycle %llu state %s, FS_STATUS 0x%03x, IRQ_STATUS 0x%04x\n",
-                  static_cast<unsigned long long>(b.cycle() - start), reg::state_name(acq.state), b.read(0x10c),
+                  static_cast<unsigned long long>(b.cycle() - start), reg::state_name(acq.state), b.read(kFsStatus),
                   b.read(reg::kIrqStatus));
       if (acq.state == reg::kStateTrack && !acq.locked_cycle) acq.locked_cycle = b.cycle() - start;
     }
@@ -195,7 +197,7 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
   if (!err.empty()) {
     const uint32_t status = b.read(reg::kStatus);
     std::printf("INFO STATUS 0x%08x SEQ_INFO 0x%08x FS_STATUS 0x%08x CNT_CPR_FS 0x%08x CNT_EQA 0x%08x IRQ_STATUS 0x%08x\n",
-                status, b.read(reg::kSeqInfo), b.read(0x10c), b.read(reg::kCntCprFs), b.read(reg::kCntEqa),
+                status, b.read(reg::kSeqInfo), b.read(kFsStatus), b.read(reg::kCntCprFs), b.read(reg::kCntEqa),
                 b.read(reg::kIrqStatus));
     return report(name, format("no LLR frame within %llu symbols, state %s, TR_LOCK %u, MON_TR 0x%08x",
                                static_cast<unsigned long long>(acq_cycles * kP),
@@ -298,7 +300,7 @@ int campus_registers_test(int argc, char **argv, const std::string &name) {
                 {reg::kCdTarget, 0x03e8},
                 {reg::kCdStep, 0x00800032},
                 {reg::kScanRange, 0x03e8fc18},
-                {0x02c, 0x00400011}};
+                {kScanStep, 0x00400011}};
   for (const auto &w : writes) {
     if (b.write(w.addr, w.data) != reg::kRespOkay) return report(name, format("write to 0x%03x refused", w.addr));
     const uint32_t v = b.read(w.addr);
@@ -315,7 +317,7 @@ int campus_registers_test(int argc, char **argv, const std::string &name) {
 
   // dispersion step with short time-outs and the scan enabled, which campus must skip
   if (b.write(reg::kSeqTo0, (1u << 16) | 1) != reg::kRespOkay) return report(name, "SEQ_TO0 write refused");
-  if (b.write(0x044, (32u << 16) | 1) != reg::kRespOkay) return report(name, "SEQ_TO1 write refused");
+  if (b.write(kSeqTo1, (32u << 16) | 1) != reg::kRespOkay) return report(name, "SEQ_TO1 write refused");
   if (b.write(reg::kCtrl, reg::kCtrlScanEn | reg::kCtrlAcqStart) != reg::kRespOkay)
     return report(name, "CTRL write refused");
   std::printf("INFO CTRL reads 0x%08x after SCAN_EN was written\n", b.read(reg::kCtrl));
