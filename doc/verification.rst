@@ -358,7 +358,7 @@ Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one pr
      - BER 9.6e-5 (6 errors), first frame after 166,080 symbols
    * - ``top_campus_cd_m500``
      - FAIL
-     - no frame within 2^18 symbols. The first CMA convergence leaves a polarization skew (IRQ_STATUS.POL_SKEW) and FS times out. With a window of 2^19 symbols the second attempt locks (first frame after 513,040 symbols, BER 3.2e-5).
+     - no frame within 2^18 symbols. The first CMA convergence leaves a polarization skew (IRQ_STATUS.POL_SKEW) and FS times out. With a window of 2^19 symbols the second attempt locks (first frame after 513,040 symbols, BER 3.2e-5). With seed 22 FS stays in its first attempt with POL_SKEW = 5.
    * - ``top_campus_cd_p1000``
      - FAIL
      - TR times out four times, timing never locks
