@@ -340,7 +340,7 @@ Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one pr
      - BER 1.191e-2, 0.252 dB from theory, first frame after 164,992 symbols. On the same channel (``+test=model_chain +seed=3 +esn0=7.33``) the first 6 frames equal the closed-loop model.
    * - ``top_campus_awgn_16qam``
      - FAIL
-     - BER 2.054e-2, 1.243 dB from theory, first frame after 188,312 symbols
+     - BER 2.054e-2, 1.243 dB from theory, first frame after 188,312 symbols. On the same channel (``+test=model_chain +mod=1 +seed=4 +esn0=13.90``) the first 6 frames equal the closed-loop model.
    * - ``top_campus_latency``
      - PASS
      - 113 cycles (904 symbols) in every frame, range 110 to 115
