@@ -361,7 +361,8 @@ Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one pr
      - no frame within 2^18 symbols. The first CMA convergence leaves a polarization skew (IRQ_STATUS.POL_SKEW) and FS times out. With a window of 2^19 symbols the second attempt locks (first frame after 513,040 symbols, BER 3.2e-5). With seed 22 FS stays in its first attempt with POL_SKEW = 5.
    * - ``top_campus_cd_p1000``
      - FAIL
-     - TR times out four times, timing never locks
+     - TR times out four times, timing never locks. With ``+model=1`` every unit that ran matches
+       its model, the tone magnitude of timing recovery included.
    * - ``top_campus_cd_m1000``
      - FAIL
      - TR times out four times, timing never locks
