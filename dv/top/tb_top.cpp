@@ -14,6 +14,7 @@
 #include "regs.h"
 #include "tests_control.h"
 #include "tests_accuracy.h"
+#include "tests_campus.h"
 #include "verilated.h"
 
 #ifndef SBR_P
@@ -519,6 +520,9 @@ int main(int argc, char **argv) {
   if (is_control_test(test)) return run_control_test(test, name, argc, argv);
   if (is_accuracy_test(test)) return run_accuracy_test(test, name, argc, argv);
   if (test == "dgd") return dgd_test(argc, argv, name);
+  if (test == "dispersion") return dispersion_test(argc, argv, name);
+  if (test == "latency") return latency_test(argc, argv, name);
+  if (test == "campus_registers") return campus_registers_test(argc, argv, name);
   if (test == "wires") {
     auto context = make_context();
     Bench b(context.get(), kP, 1);
