@@ -416,33 +416,64 @@ swap sets the rise. Blocks that read a bank never written since power-up are che
 valid and tag only.
 
 The dispersion cases feed a periodic band-limited signal (bins up to 0.3 ``fs``, rms 100 LSB per
-component) through a fibre response ``exp(-j*pi*lambda^2*D*f^2/c)`` (1,550 nm, 61.44 GS/s), load
-the coefficients ``round(2047*exp(+j*pi*lambda^2*D*f_k^2/c))`` with ``f_k = k*fs/256`` for ``k`` <
-128 and ``(k - 256)*fs/256`` above, and compare the output with the undispersed signal. The pass
-limit is 25 dB.
+component, no noise) through a fibre response ``exp(-j*pi*lambda^2*D*f^2/c)`` (1,550 nm, 61.44
+GS/s) and compare the output with the undispersed signal. Two coefficient sets are loaded. The
+full-band set is ``round(2047*exp(+j*pi*lambda^2*D*f_k^2/c))`` with ``f_k = k*fs/256`` for ``k`` <
+128 and ``(k - 256)*fs/256`` above, and its cases pass above 25 dB. The generator set is the
+band-limited set that ``sbr_cdg`` writes for ``D``, computed bit for bit from the Coefficients
+section of its document, and its cases pass above 30 dB.
 
 .. list-table::
    :header-rows: 1
 
    * - D (ps/nm)
+     - Coefficient set
      - Input SNR
      - Output SNR, P = 8
      - Output SNR, P = 16
    * - 2,000
+     - full band
      - -2.5 dB
      - 46.8 dB
      - 46.6 dB
    * - -3,500
+     - full band
      - -2.5 dB
      - 44.0 dB
      - 43.8 dB
    * - 5,000
+     - full band
      - -2.7 dB
      - 30.7 dB
      - 30.8 dB
+   * - 0
+     - generator
+     - 50.8 dB
+     - 46.9 dB
+     - 47.0 dB
+   * - 2,500
+     - generator
+     - -2.3 dB
+     - 46.3 dB
+     - 46.3 dB
+   * - -2,500
+     - generator
+     - -2.3 dB
+     - 46.4 dB
+     - 46.3 dB
+   * - 5,000
+     - generator
+     - -2.7 dB
+     - 43.8 dB
+     - 43.8 dB
+   * - -5,000
+     - generator
+     - -2.7 dB
+     - 43.3 dB
+     - 43.6 dB
 
-At 5,000 ps/nm the full-band coefficient set has response energy more than 64 samples from the
-centre (the band edge at ``fs/2`` maps to about 75 samples), and it reaches the kept results through
-the circular wrap. A float model of the same filter gives 29 dB with the full-band set and 41 dB
-when the coefficients are zero above 0.35 ``fs``, so a generator that limits the set to the signal
-band removes most of this loss.
+At 5,000 ps/nm the full-band set has response energy more than 64 samples from the centre (the
+band edge at ``fs/2`` maps to about 75 samples), and it reaches the kept results through the
+circular wrap. The generator set holds the group delay at its value for bin 88 outside the band
+(52 samples at 5,000 ps/nm), so the response stays inside the overlap and the loss disappears. The
+output SNR at 0 ps/nm is set by the rounding of the 10-bit input and output.

@@ -93,11 +93,26 @@ Ports
 Coefficients
 ------------
 
-The coefficient of bin ``k`` is ``H_k = exp(+j*pi*lambda^2*D*f_k^2/c)`` with ``lambda`` = 1,550 nm,
-``c`` = 299,792,458 m/s, ``f_k = k'*fs/256``, ``fs`` = 61.44 GHz and ``k' = k`` for ``k < 128``,
-``k - 256`` otherwise. It is the inverse of the channel's fibre response. The phase in turns is
-``D*k'^2*A`` with ``A = lambda^2*fs^2/(2*c*65536)`` per ps/nm (with 1 ps/nm = 10^-3 s/m), so
-``A`` = 2.3079967e-7.
+Inside the signal band the coefficient of bin ``k`` is the inverse of the channel's fibre
+response, ``H_k = exp(+j*pi*lambda^2*D*f_k^2/c)``, with ``lambda`` = 1,550 nm, ``c`` = 299,792,458
+m/s, ``f_k = k'*fs/256``, ``fs`` = 61.44 GHz and ``k' = k`` for ``k < 128``, ``k - 256`` otherwise.
+Outside the band the phase continues along the tangent of the parabola at the band edge, so the
+group delay stays at its band-edge value. The phase in turns is ``D*A*c(k')`` with
+
+.. code-block:: text
+
+   c(k') = k'^2                   for |k'| <= E
+   c(k') = 2*E*|k'| - E^2         for |k'| >  E
+   E     = 88
+
+and ``A = lambda^2*fs^2/(2*c*65536)`` per ps/nm (with 1 ps/nm = 10^-3 s/m), so ``A`` =
+2.3079967e-7.
+
+The band edge ``E`` covers the transmitter's root-raised-cosine spectrum (edge at 0.6 times the
+symbol rate, 76.8 bins) moved by a carrier frequency offset of up to 2.5 GHz (10.4 bins). A
+full-band parabola gives group delays of up to 75 samples at 5,000 ps/nm, more than the 64 samples
+of overlap on each side of a compensator block, and the response then wraps into the kept results.
+With the tangent the largest group delay is ``2*E*D*A*256`` samples, 52 samples at 5,000 ps/nm.
 
 The phase is kept in 32-bit accumulators with a weight of 2^-32 turn, and all phase arithmetic is
 modulo 2^32. For a setting ``D`` (16-bit signed) the generator forms
@@ -105,22 +120,26 @@ modulo 2^32. For a setting ``D`` (16-bit signed) the generator forms
 .. code-block:: text
 
    CQ = 64964331                          round(A * 2^48)
-   G  = (D * CQ + 2^15) >> 16             arithmetic shift, G*k'^2 is the phase of bin k'
+   G  = (D * CQ + 2^15) >> 16             arithmetic shift, G*c(k') is the phase of bin k'
 
-and then runs the recurrence over ``k'`` = -128 to 127, one bin per cycle:
+and then runs the recurrence over ``i`` = 0 to 255 (``k' = i - 128``), one bin per cycle:
 
 .. code-block:: text
 
-   phi   = G << 14                        phase of k' = -128
-   delta = G - (G << 8)                   phi(k'+1) - phi(k') at k' = -128, that is -255*G
-   repeat 256 times:
-     issue bin k = k' mod 256 with phase phi
+   phi   = 14784*G                        c(-128) = 2*88*128 - 88^2
+   delta = -176*G                         slope below the band, -2*E*G
+   repeat for i = 0 .. 255:
+     issue bin k = (i - 128) mod 256 with phase phi
      phi   = phi + delta
-     delta = delta + 2*G
+     delta = delta + 2*G                  if 40 <= i <= 214
+             delta + G                    if i = 39 or i = 215
+             delta                        otherwise
 
-which gives ``phi = G*k'^2 mod 2^32`` for every bin without a multiply per bin. The bins are
-written in the order 128, 129, ..., 255, 0, 1, ..., 127. The top 16 bits of ``phi`` address the
-common sine and cosine table, so the written coefficient is
+which gives ``phi = G*c(k') mod 2^32`` for every bin without a multiply per bin. The step of ``G``
+at ``i`` = 39 and 215 joins the slopes ``-176*G`` and ``176*G`` of the two lines to the slopes
+``(2k' + 1)*G`` of the parabola. The bins are written in the order 128, 129, ..., 255, 0, 1, ...,
+127. The top 16 bits of ``phi`` address the common sine and cosine table, so the written
+coefficient is
 
 .. code-block:: text
 
@@ -130,9 +149,11 @@ common sine and cosine table, so the written coefficient is
 exactly as the table primitive defines it (quarter-wave entries ``round(2047*sin(2*pi*(i + 0.5)/
 1024))``). For ``D`` = 0 every bin is ``(2047, 6)``, the first table entry.
 
-Compared with the float formula, the phase of each written coefficient is within 1/2048 turn plus
-2^-18 turn (the rounding of ``CQ`` and ``G``), and ``|H_written - 2047*H_k|`` is at most 7.5 for
-every ``D`` with ``|D|`` up to 32,767.
+Compared with the float law ``exp(+j*2*pi*D*A*c(k'))``, the phase of each written coefficient is
+within 1/2048 turn plus 2^-18 turn (the rounding of ``CQ`` and ``G``), and ``|H_written -
+2047*exp(+j*2*pi*D*A*c(k'))|`` is at most 7.5 for every ``D`` with ``|D|`` up to 32,767. The
+signal quality that the compensator reaches with these coefficients is listed under Unit tests in
+the document of the bulk dispersion compensator.
 
 Steps
 -----

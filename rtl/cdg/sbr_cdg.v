@@ -54,6 +54,11 @@ module sbr_cdg #(
   localparam signed [PRODW-1:0] ROUND_G = 2 ** 15;
   localparam signed [DW:0] WIDE_ZERO = 0;
 
+  // band edge in bins, and the fill counts where the slope stops following k'
+  localparam EDGE = 88;
+  localparam [8:0] RAMP_FIRST = 9'd127 - EDGE;
+  localparam [8:0] RAMP_LAST = 9'd127 + EDGE;
+
   // states
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_PLAN = 3'd1;
@@ -119,6 +124,12 @@ module sbr_cdg #(
   wire signed [PRODW-1:0] part_lo_wide = $signed({{(PRODW - PARTW) {part_lo[PARTW-1]}}, part_lo});
   wire signed [PRODW-1:0] g_round = part_hi_wide + part_lo_wide + ROUND_G;
   wire [PHW-1:0] g_wide = {{(PHW - GW) {g[GW-1]}}, g};
+
+  // the phase turns linear outside the band edge, so the slope step drops to g and then to zero
+  wire ramp_inside = count > RAMP_FIRST && count < RAMP_LAST;
+  wire ramp_edge = count == RAMP_FIRST || count == RAMP_LAST;
+  wire [PHW-1:0] slope_step = ramp_inside ? g2 : ramp_edge ? g_wide : {PHW{1'b0}};
+
   wire unused_g_round = &{1'b0, g_round[15:0]};
   wire unused_active_bank = cdc_active_bank;
 
@@ -198,8 +209,9 @@ module sbr_cdg #(
           part_hi <= next * CQ_HI;
           part_lo <= next * CQ_LO;
           g <= $signed(g_round[PRODW-1:16]);
-          phase <= g_wide << 14;
-          delta <= g_wide - (g_wide << 8);
+          // k' = -128 lies on the line, at 14784*g with a slope of -176*g
+          phase <= (g_wide << 14) - (g_wide << 10) - (g_wide << 9) - (g_wide << 6);
+          delta <= {PHW{1'b0}} - (g_wide << 7) - (g_wide << 5) - (g_wide << 4);
           g2 <= g_wide << 1;
           count <= count + 1'b1;
           if (count == 9'd2) begin
@@ -212,7 +224,7 @@ module sbr_cdg #(
           fill_active <= 1'b1;
           fill_addr <= count[7:0] + 8'd128;
           phase <= phase + delta;
-          delta <= delta + g2;
+          delta <= delta + slope_step;
           count <= count + 1'b1;
           if (count == LAST_BIN) begin
             state <= ST_WAIT;

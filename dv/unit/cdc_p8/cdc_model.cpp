@@ -182,6 +182,22 @@ double cdc_make_signal(double d_ps_nm, int seed) {
   return 10.0 * std::log10(sig / err);
 }
 
+// coefficients that the dispersion coefficient generator writes for setting d (ps/nm), with
+// the phase law k'^2 inside the band edge of 88 bins and its tangent outside
+void cdc_generator_bank(int d, int* re, int* im) {
+  const int64_t cq = 64964331, edge = 88;
+  const int64_t prod = int64_t(d) * cq + 32768;
+  const int64_t g = prod >= 0 ? prod / 65536 : -((-prod + 65535) / 65536);
+  for (int kp = -128; kp < 128; ++kp) {
+    const int64_t a = kp < 0 ? -kp : kp;
+    const int64_t law = a <= edge ? a * a : 2 * edge * a - edge * edge;
+    const uint32_t phi = static_cast<uint32_t>(static_cast<uint64_t>(g * law));
+    const double angle = ((phi >> 22) + 0.5) * 2.0 * kPi / 1024.0;
+    re[kp & 255] = static_cast<int>(std::lround(2047.0 * std::cos(angle)));
+    im[kp & 255] = static_cast<int>(std::lround(2047.0 * std::sin(angle)));
+  }
+}
+
 int cdc_dispersed(int pol, int n, int imag) {
   n %= kPeriod;
   return imag ? dis_im[pol][n] : dis_re[pol][n];

@@ -130,6 +130,14 @@ module tb;
     input int imag
   );
 
+  import "DPI-C" function void cdc_generator_bank(
+    input  int d,
+    output int re[256],
+    output int im[256]
+  );
+
+  int gen_re[256], gen_im[256];
+
   function automatic int rnd_real(real v);
     return int'($floor(v + 0.5));
   endfunction
@@ -375,7 +383,8 @@ module tb;
     begin_epoch();
   endtask
 
-  // coefficient set kinds: 0 identity, 1 random phases, 2 dispersion, 3 random values
+  // coefficient set kinds: 0 identity, 1 random phases, 2 dispersion, 3 random values,
+  // 4 the generator's set loaded by cdc_generator_bank
   task automatic coef_value(int kind, real dval, int k, output int re, output int im);
     real f, ph;
     case (kind)
@@ -393,6 +402,10 @@ module tb;
         ph = PI * LAMBDA * LAMBDA * (dval * 1.0e-3) * f * f / LIGHT;
         re = rnd_real(2047.0 * $cos(ph));
         im = rnd_real(2047.0 * $sin(ph));
+      end
+      4: begin
+        re = gen_re[k];
+        im = gen_im[k];
       end
       default: begin
         re = $urandom_range(4095) - 2048;
@@ -438,11 +451,16 @@ module tb;
     repeat (n) step();
   endtask
 
-  task automatic dispersion_case(real dval);
+  task automatic dispersion_case(real dval, bit generator, real limit);
     real snr, raw;
     raw = cdc_make_signal(dval, 77 + P);
     source = 2;
-    load_bank(2, dval);
+    if (generator) begin
+      cdc_generator_bank(int'(dval), gen_re, gen_im);
+      load_bank(4, dval);
+    end else begin
+      load_bank(2, dval);
+    end
     swap_at($urandom_range(T - 1));
     run(LAT + 2 * T);
     meas_sig = 0.0;
@@ -451,10 +469,10 @@ module tb;
     run(20 * T + 40);
     measure = 0;
     snr = 10.0 * $log10(meas_sig / meas_err);
-    $display("dispersion %0.0f ps/nm: input SNR %0.1f dB, compensated SNR %0.1f dB", dval, raw,
-             snr);
-    if (snr < 25.0)
-      fail($sformatf("compensated SNR %0.1f dB below 25 dB at %0.0f ps/nm", snr, dval));
+    $display("dispersion %0.0f ps/nm, %s coefficients: input SNR %0.1f dB, compensated SNR %0.1f dB",
+             dval, generator ? "generator" : "full-band", raw, snr);
+    if (snr < limit)
+      fail($sformatf("compensated SNR %0.1f dB below %0.0f dB at %0.0f ps/nm", snr, limit, dval));
     if (dval != 0.0 && raw > 10.0) fail("dispersion too weak to test");
   endtask
 
@@ -559,9 +577,16 @@ module tb;
     if (snr_full < 64.0 || snr_quarter < 45.5) fail("path SNR below the specification");
 
     // dispersion compensation
-    dispersion_case(2000.0);
-    dispersion_case(-3500.0);
-    dispersion_case(5000.0);
+    dispersion_case(2000.0, 0, 25.0);
+    dispersion_case(-3500.0, 0, 25.0);
+    dispersion_case(5000.0, 0, 25.0);
+
+    // band-limited coefficients of the generator
+    dispersion_case(0.0, 1, 30.0);
+    dispersion_case(2500.0, 1, 30.0);
+    dispersion_case(-2500.0, 1, 30.0);
+    dispersion_case(5000.0, 1, 30.0);
+    dispersion_case(-5000.0, 1, 30.0);
 
     // request in the first cycle after reset, with the banks still full
     do_reset(3);

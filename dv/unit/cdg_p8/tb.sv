@@ -83,11 +83,19 @@ module tb;
     return q;
   endfunction
 
-  // expected coefficients of setting d, by the integer recurrence
+  localparam int EDGE = 88;
+
+  // phase law in bins squared: k'^2 inside the band edge, its tangent outside
+  function automatic longint phase_law(int kp);
+    int a;
+    a = kp < 0 ? -kp : kp;
+    return a <= EDGE ? longint'(kp) * kp : 2 * EDGE * longint'(a) - EDGE * EDGE;
+  endfunction
+
+  // expected coefficients of setting d
   function automatic void model_bank(int d);
     longint g;
     longint phi;
-    longint delta;
     int kp;
     int bin;
     longint top10;
@@ -98,26 +106,23 @@ module tb;
     real fs;
     real c;
     g = floor_div(longint'(d) * CQ + 32768, 65536);
-    phi = ((g * 16384) % MOD32 + MOD32) % MOD32;
-    delta = ((g - g * 256) % MOD32 + MOD32) % MOD32;
     lambda = 1550.0e-9;
     fs = 61.44e9;
     c = 299792458.0;
     for (int i = 0; i < 256; i++) begin
       kp = i - 128;
       bin = kp & 255;
+      phi = ((g * phase_law(kp)) % MOD32 + MOD32) % MOD32;
       top10 = phi / (64'd1 << 22);
       angle = (real'(top10) + 0.5) * 2.0 * PI / 1024.0;
       exp_re[bin] = round_away(2047.0 * $cos(angle));
       exp_im[bin] = round_away(2047.0 * $sin(angle));
       // float formula
-      exact = PI * lambda * lambda * (real'(d) * 1.0e-3) * (real'(kp) * fs / 256.0) *
-          (real'(kp) * fs / 256.0) / c;
+      exact = PI * lambda * lambda * (real'(d) * 1.0e-3) * (fs / 256.0) * (fs / 256.0) *
+          real'(phase_law(kp)) / c;
       err = $sqrt((exp_re[bin] - 2047.0 * $cos(exact)) ** 2 +
                   (exp_im[bin] - 2047.0 * $sin(exact)) ** 2);
       if (err > float_err_max) float_err_max = err;
-      phi   = (phi + delta) % MOD32;
-      delta = (delta + 2 * g + 2 * MOD32) % MOD32;
     end
   endfunction
 
