@@ -142,7 +142,9 @@ The twiddle table has 16-bit entries scaled by 2^14, for ``e`` = 0 to 255:
    S[e] = round(16384 * sin(2*pi*e/256))
 
 No entry lies on a rounding tie. ``C[0]`` = 16,384, so exponent 0 multiplies exactly by one and
-exponent 64 exactly by ``-j`` (forward) or ``+j`` (inverse).
+exponent 64 exactly by ``-j`` (forward) or ``+j`` (inverse). ``C[32]`` = ``S[32]`` = 11,585, so every
+exponent that is a multiple of 32 is a quarter turn, possibly combined with the factor
+``11585*(1 - j)`` (forward) or ``11585*(1 + j)`` (inverse).
 
 **Input.** ``a[n] = x_b[n] * 2^F`` for each component.
 
@@ -158,8 +160,33 @@ then for every position ``n``:
 
 .. code-block:: text
 
-   e    = (n mod d) * 2^s   if bit (7 - s) of n is set, else 0
    a[n] = rot(u[n], (C[e], -S[e]), 15, DW)
+
+where the exponent ``e`` depends on the stage as listed below, with ``n_i`` for bit ``i`` of ``n``.
+The stages form radix-2^3 groups (stages 0 to 2 and 3 to 5) and a radix-2^2 group (stages 6 and
+7), so general twiddles only follow stages 2 and 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Exponent ``e``
+   * - 0
+     - ``64*n_7*n_6``
+   * - 1
+     - ``32*n_5*(n_7 + 2*n_6)``
+   * - 2
+     - ``((n_7 + 2*n_6 + 4*n_5) * (n mod 32)) mod 256``
+   * - 3
+     - ``64*n_4*n_3``
+   * - 4
+     - ``32*n_2*(n_4 + 2*n_3)``
+   * - 5
+     - ``((n_4 + 2*n_3 + 4*n_2) * (n mod 4) * 8) mod 256``
+   * - 6
+     - ``64*n_1*n_0``
+   * - 7
+     - 0
 
 The shift of 15 includes a division by two per stage, so the forward transform computes
 ``DFT(x_b) / 256`` and can never overflow. After stage 7 position ``n`` holds bin
@@ -183,14 +210,36 @@ then for stages 0 to 6 and every position ``q``:
 
 .. code-block:: text
 
-   e    = (q mod 2^(s+1)) * 2^(6-s)   if bit (s + 1) of q is set, else 0
    z[q] = rot(u[q], (C[e], S[e]), 14, DW)
 
-and for stage 7:
+with the exponent below (``q_i`` is bit ``i`` of ``q``), and for stage 7:
 
 .. code-block:: text
 
    y_b[q] = rot(u[q], (16384, 0), 14 + F, 10)
+
+The inverse stages form a radix-2^2 group (stages 0 and 1) and two radix-2^3 groups (stages 2 to 4
+and 5 to 7). General twiddles only follow stages 1 and 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Exponent ``e``
+   * - 0
+     - ``64*q_1*q_0``
+   * - 1
+     - ``((4*q_2 + 2*q_3 + q_4) * (q mod 4) * 8) mod 256``
+   * - 2
+     - ``32*q_2*(q_4 + 2*q_3)``
+   * - 3
+     - ``64*q_4*q_3``
+   * - 4
+     - ``((4*q_5 + 2*q_6 + q_7) * (q mod 32)) mod 256``
+   * - 5
+     - ``32*q_5*(q_7 + 2*q_6)``
+   * - 6
+     - ``64*q_7*q_6``
 
 The inverse transform has no scaling, so the path gain is ``Q/2048`` per bin (2,047/2,048 for a
 unit-magnitude coefficient). Saturation is symmetric everywhere, so the output never reads -512.
@@ -215,8 +264,8 @@ polarization each).
      - Noise per component (LSB^2)
      - SNR
    * - Full-scale random, all coefficients (2047, 0)
-     - 0.024
-     - 65.6 dB
+     - 0.025
+     - 65.4 dB
    * - Quarter-scale random, random unit-magnitude phases
      - 0.116
      - 46.7 dB
@@ -348,22 +397,35 @@ delay feedback stage keeps position order, so no reordering buffer is needed any
 64 all 16 stages are parallel, and at ``P`` = 8 each polarization has 32 lanes with three delay
 feedback stages on each side.
 
-Every stage is a butterfly followed by a five-cycle rotation for each lane. Where the twiddle of a
-lane is a nontrivial constant, or depends on ``t`` through a small constant table, the rotation is an
-``sbr_cmul``. Where the exponent is 0 (or 64) in every cycle, it is a rounding stage that computes the
-same result exactly (a swap and negation for 64, then round half up, shift and saturate), padded to
-the same latency. The bin multiply reads ``L`` coefficients per cycle through a registered
-multiplexer of ``2T`` words per lane. The input history and the output buffer are multiplexers over
-``T`` word positions.
+Every stage is a butterfly followed by a five-cycle rotation for each lane. The rotation of a lane
+takes one of three forms, chosen from the exponents that the lane sees over the ``T`` cycles of a
+block:
+
+* If every exponent is a multiple of 64, the rotation swaps the two components where the quarter
+  turn needs it and folds any negation into the rounding add (``~v + 1 + 2^(sh-1)``), followed by
+  the shift and saturation. Two delay registers pad it to the multiplier latency.
+* If every exponent is a multiple of 32 and at least one is an odd multiple, an odd multiple is
+  split into the factor ``11585*(1 - j)`` and a quarter turn. The lane forms ``re + im`` and
+  ``im - re``, multiplies both by 11,585 as the shift-add sum ``2^13 + 2^11 + 2^10 + 2^8 + 2^6 +
+  1`` (by 2^14 in cycles without the factor), and then applies the quarter turn and the rounding
+  as above.
+* Otherwise the lane holds a general twiddle. If the twiddle is the same in every cycle, the four
+  products are shift-add sums over the canonical signed digits of ``C[e]`` and ``S[e]`` (at most
+  seven nonzero digits). If it changes with ``t``, the rotation is an ``sbr_cmul`` that reads its
+  twiddle from a constant table of ``T`` entries.
+
+All three forms compute ``rot`` exactly, so the choice is invisible at the ports. The bin multiply
+reads ``L`` coefficients per cycle through a registered multiplexer of ``2T`` words per lane. The
+input history and the output buffer are multiplexers over ``T`` word positions.
 
 .. list-table::
    :header-rows: 1
 
-   * - Item (per polarization)
+   * - Item (per polarization, forward plus inverse)
      - P = 8
      - P = 16
      - P = 64
-   * - Delay feedback stages (lanes x stages, forward plus inverse)
+   * - Delay feedback stages (lanes x stages)
      - 32 x 6
      - 64 x 4
      - none
@@ -372,23 +434,29 @@ multiplexer of ``2T`` words per lane. The input history and the output buffer ar
      - 64 x 12
      - 256 x 16
    * - Twiddle multipliers (``sbr_cmul``)
-     - 258
-     - 450
-     - 1,284
-   * - Exact rounding stages
-     - 254
-     - 574
-     - 2,812
+     - 62
+     - 124
+     - none
+   * - Constant shift-add twiddles
+     - 32
+     - 64
+     - 680
+   * - Exact stages with the factor 11,585
+     - 88
+     - 112
+     - 328
+   * - Exact stages without a multiplier
+     - 330
+     - 724
+     - 3,088
    * - Bin multipliers
      - 32
      - 64
      - 256
 
-The first version keeps a radix-2 structure, so every one of the 16 stages has its own rotation and
-five pipeline registers per lane. A radix-2^2 or radix-2^3 arrangement would remove about half of
-the nontrivial twiddle multipliers and most rounding stages, at the price of a different rounding
-sequence. That is the main open area saving of this unit, together with the two delay registers
-that pad each rounding stage to the multiplier latency.
+The radix-2^3 split keeps the latency of the radix-2 version because every stage still takes five
+cycles. The two delay registers that pad each exact stage to that latency are the main area left to
+save in this unit, but removing them changes ``LAT``.
 
 Bound checker
 -------------
@@ -434,8 +502,8 @@ section of its document, and its cases pass above 30 dB.
    * - 2,000
      - full band
      - -2.5 dB
-     - 46.8 dB
-     - 46.6 dB
+     - 46.7 dB
+     - 46.7 dB
    * - -3,500
      - full band
      - -2.5 dB
@@ -449,7 +517,7 @@ section of its document, and its cases pass above 30 dB.
    * - 0
      - generator
      - 50.8 dB
-     - 46.9 dB
+     - 47.0 dB
      - 47.0 dB
    * - 2,500
      - generator
@@ -459,7 +527,7 @@ section of its document, and its cases pass above 30 dB.
    * - -2,500
      - generator
      - -2.3 dB
-     - 46.4 dB
+     - 46.3 dB
      - 46.3 dB
    * - 5,000
      - generator

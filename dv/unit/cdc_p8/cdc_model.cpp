@@ -53,6 +53,36 @@ void butterflies(int64_t* ar, int64_t* ai, int64_t* ur, int64_t* ui, int d) {
   }
 }
 
+int bit_of(int n, int b) { return (n >> b) & 1; }
+
+// twiddle exponent after forward stage s at position n
+int forward_exponent(int s, int n) {
+  switch (s) {
+    case 0: return 64 * bit_of(n, 7) * bit_of(n, 6);
+    case 1: return 32 * bit_of(n, 5) * (bit_of(n, 7) + 2 * bit_of(n, 6));
+    case 2: return ((bit_of(n, 7) + 2 * bit_of(n, 6) + 4 * bit_of(n, 5)) * (n % 32)) % 256;
+    case 3: return 64 * bit_of(n, 4) * bit_of(n, 3);
+    case 4: return 32 * bit_of(n, 2) * (bit_of(n, 4) + 2 * bit_of(n, 3));
+    case 5: return ((bit_of(n, 4) + 2 * bit_of(n, 3) + 4 * bit_of(n, 2)) * (n % 4) * 8) % 256;
+    case 6: return 64 * bit_of(n, 1) * bit_of(n, 0);
+    default: return 0;
+  }
+}
+
+// twiddle exponent after inverse stage s (0 to 6) at position q
+int inverse_exponent(int s, int q) {
+  switch (s) {
+    case 0: return 64 * bit_of(q, 1) * bit_of(q, 0);
+    case 1: return ((4 * bit_of(q, 2) + 2 * bit_of(q, 3) + bit_of(q, 4)) * (q % 4) * 8) % 256;
+    case 2: return 32 * bit_of(q, 2) * (bit_of(q, 4) + 2 * bit_of(q, 3));
+    case 3: return 64 * bit_of(q, 4) * bit_of(q, 3);
+    case 4: return ((4 * bit_of(q, 5) + 2 * bit_of(q, 6) + bit_of(q, 7)) * (q % 32)) % 256;
+    case 5: return 32 * bit_of(q, 5) * (bit_of(q, 7) + 2 * bit_of(q, 6));
+    case 6: return 64 * bit_of(q, 7) * bit_of(q, 6);
+    default: return 0;
+  }
+}
+
 void rotate(int64_t ur, int64_t ui, int64_t wr, int64_t wi, int sh, int w, int64_t& yr, int64_t& yi) {
   yr = sat(rnd(ur * wr - ui * wi, sh), w);
   yi = sat(rnd(ur * wi + ui * wr, sh), w);
@@ -104,7 +134,7 @@ void cdc_model_block(const int* xr, const int* xi, const int* qr, const int* qi,
     const int d = 1 << (7 - s);
     butterflies(ar, ai, ur, ui, d);
     for (int n = 0; n < kPoints; ++n) {
-      const int e = (n & d) ? ((n % d) << s) : 0;
+      const int e = forward_exponent(s, n);
       rotate(ur[n], ui[n], tw.c[e], -tw.s[e], 15, kDataBits, ar[n], ai[n]);
     }
   }
@@ -121,7 +151,7 @@ void cdc_model_block(const int* xr, const int* xi, const int* qr, const int* qi,
     butterflies(ar, ai, ur, ui, d);
     for (int q = 0; q < kPoints; ++q) {
       if (s <= 6) {
-        const int e = ((q >> (s + 1)) & 1) ? ((q % (1 << (s + 1))) << (6 - s)) : 0;
+        const int e = inverse_exponent(s, q);
         rotate(ur[q], ui[q], tw.c[e], tw.s[e], 14, kDataBits, ar[q], ai[q]);
       } else {
         rotate(ur[q], ui[q], 16384, 0, 14 + kFrac, kOutBits, ar[q], ai[q]);
