@@ -53,6 +53,36 @@ void butterflies(int64_t* ar, int64_t* ai, int64_t* ur, int64_t* ui, int d) {
   }
 }
 
+int bit_of(int n, int b) { return (n >> b) & 1; }
+
+// twiddle exponent after forward stage s at position n
+int forward_exponent(int s, int n) {
+  switch (s) {
+    case 0: return 64 * bit_of(n, 7) * bit_of(n, 6);
+    case 1: return 32 * bit_of(n, 5) * (bit_of(n, 7) + 2 * bit_of(n, 6));
+    case 2: return ((bit_of(n, 7) + 2 * bit_of(n, 6) + 4 * bit_of(n, 5)) * (n % 32)) % 256;
+    case 3: return 64 * bit_of(n, 4) * bit_of(n, 3);
+    case 4: return 32 * bit_of(n, 2) * (bit_of(n, 4) + 2 * bit_of(n, 3));
+    case 5: return ((bit_of(n, 4) + 2 * bit_of(n, 3) + 4 * bit_of(n, 2)) * (n % 4) * 8) % 256;
+    case 6: return 64 * bit_of(n, 1) * bit_of(n, 0);
+    default: return 0;
+  }
+}
+
+// twiddle exponent after inverse stage s (0 to 6) at position q
+int inverse_exponent(int s, int q) {
+  switch (s) {
+    case 0: return 64 * bit_of(q, 1) * bit_of(q, 0);
+    case 1: return ((4 * bit_of(q, 2) + 2 * bit_of(q, 3) + bit_of(q, 4)) * (q % 4) * 8) % 256;
+    case 2: return 32 * bit_of(q, 2) * (bit_of(q, 4) + 2 * bit_of(q, 3));
+    case 3: return 64 * bit_of(q, 4) * bit_of(q, 3);
+    case 4: return ((4 * bit_of(q, 5) + 2 * bit_of(q, 6) + bit_of(q, 7)) * (q % 32)) % 256;
+    case 5: return 32 * bit_of(q, 5) * (bit_of(q, 7) + 2 * bit_of(q, 6));
+    case 6: return 64 * bit_of(q, 7) * bit_of(q, 6);
+    default: return 0;
+  }
+}
+
 void rotate(int64_t ur, int64_t ui, int64_t wr, int64_t wi, int sh, int w, int64_t& yr, int64_t& yi) {
   yr = sat(rnd(ur * wr - ui * wi, sh), w);
   yi = sat(rnd(ur * wi + ui * wr, sh), w);
@@ -104,7 +134,7 @@ void cdc_model_block(const int* xr, const int* xi, const int* qr, const int* qi,
     const int d = 1 << (7 - s);
     butterflies(ar, ai, ur, ui, d);
     for (int n = 0; n < kPoints; ++n) {
-      const int e = (n & d) ? ((n % d) << s) : 0;
+      const int e = forward_exponent(s, n);
       rotate(ur[n], ui[n], tw.c[e], -tw.s[e], 15, kDataBits, ar[n], ai[n]);
     }
   }
@@ -121,7 +151,7 @@ void cdc_model_block(const int* xr, const int* xi, const int* qr, const int* qi,
     butterflies(ar, ai, ur, ui, d);
     for (int q = 0; q < kPoints; ++q) {
       if (s <= 6) {
-        const int e = ((q >> (s + 1)) & 1) ? ((q % (1 << (s + 1))) << (6 - s)) : 0;
+        const int e = inverse_exponent(s, q);
         rotate(ur[q], ui[q], tw.c[e], tw.s[e], 14, kDataBits, ar[q], ai[q]);
       } else {
         rotate(ur[q], ui[q], 16384, 0, 14 + kFrac, kOutBits, ar[q], ai[q]);
@@ -180,6 +210,22 @@ double cdc_make_signal(double d_ps_nm, int seed) {
     }
   }
   return 10.0 * std::log10(sig / err);
+}
+
+// coefficients that the dispersion coefficient generator writes for setting d (ps/nm), with
+// the phase law k'^2 inside the band edge of 88 bins and its tangent outside
+void cdc_generator_bank(int d, int* re, int* im) {
+  const int64_t cq = 64964331, edge = 88;
+  const int64_t prod = int64_t(d) * cq + 32768;
+  const int64_t g = prod >= 0 ? prod / 65536 : -((-prod + 65535) / 65536);
+  for (int kp = -128; kp < 128; ++kp) {
+    const int64_t a = kp < 0 ? -kp : kp;
+    const int64_t law = a <= edge ? a * a : 2 * edge * a - edge * edge;
+    const uint32_t phi = static_cast<uint32_t>(static_cast<uint64_t>(g * law));
+    const double angle = ((phi >> 22) + 0.5) * 2.0 * kPi / 1024.0;
+    re[kp & 255] = static_cast<int>(std::lround(2047.0 * std::cos(angle)));
+    im[kp & 255] = static_cast<int>(std::lround(2047.0 * std::sin(angle)));
+  }
 }
 
 int cdc_dispersed(int pol, int n, int imag) {
