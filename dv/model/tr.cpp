@@ -4,6 +4,7 @@ namespace sbr_model {
 
 Tr::Tr(int p) : p_(p), w_(p + 1) {
   nb_ = p >= 64 ? 1 : 64 / p;
+  t_ = p > 32 ? 16 : 15;
   reset();
 }
 
@@ -33,6 +34,8 @@ void Tr::reset() {
   sts_freq = 0;
   err_sum = static_cast<int>(kErrSumIdle);
   last_symbols = 0;
+  loop_updates = 0;
+  gain_kp = gain_ki = 0;
 }
 
 void Tr::cordic(i64 x, i64 y, int steps, int *angle, i64 *mag) {
@@ -111,11 +114,15 @@ void Tr::clock(const TrIn &in) {
     step1_.erase(t);
     step2_.erase(t);
   } else {
-    if (step2_.count(t)) {
-      step2_.erase(t);
+    auto s2 = step2_.find(t);
+    if (s2 != step2_.end()) {
+      gain_kp = s2->second[0];
+      gain_ki = s2->second[1];
+      step2_.erase(s2);
+      loop_updates++;
       i64 g = X_ * 256;
-      i64 inc = g >> (in.ki & 15);
-      i64 prp = g >> (in.kp & 15);
+      i64 inc = g >> gain_ki;
+      i64 prp = g >> gain_kp;
       const i64 lo = -(i64(1) << 22), hi = (i64(1) << 22) - 1;
       u_ = clamp(I_ + inc + prp, lo, hi);
       I_ = clamp(I_ + inc, lo, hi);
@@ -124,6 +131,15 @@ void Tr::clock(const TrIn &in) {
     if (s1 != step1_.end()) {
       int e = s1->second;
       step1_.erase(s1);
+
+      // acquisition gains while unlocked, except at P = 64
+      int kp = in.kp & 15, ki = in.ki & 15;
+      if (p_ <= 32 && !lock_) {
+        kp = kp > 1 ? kp - 1 : 0;
+        ki = ki > 2 ? ki - 2 : 0;
+      }
+      step2_[t + 1] = {kp, ki};
+
       if (lock_) {
         X_ = e;
       } else {
@@ -138,7 +154,6 @@ void Tr::clock(const TrIn &in) {
       } else if (err_sum_ >= kLockFall) {
         lock_ = false;
       }
-      step2_.insert(t + 1);
     }
   }
 
@@ -214,14 +229,14 @@ void Tr::clock(const TrIn &in) {
       while (s < 14 && ((rb_ >> s) < -8192 || (rb_ >> s) > 8191 || (qb_ >> s) < -8192 || (qb_ >> s) > 8191)) s++;
       int e = 0;
       cordic(rb_ >> s, qb_ >> s, 6, &e, nullptr);
-      step1_[c + 15] = e;
+      step1_[c + t_] = e;
       rs_ += rb_;
       qs_ += qb_;
       rb_ = qb_ = 0;
       if (blk % 8 == 7) {
         i64 mag = 0;
         cordic(clamp(rs_ >> 4, -32767, 32767), clamp(qs_ >> 4, -32767, 32767), 8, nullptr, &mag);
-        tone_out_[c + 18] = static_cast<int>(mag > 65535 ? 65535 : mag);
+        tone_out_[c + t_ + 3] = static_cast<int>(mag > 65535 ? 65535 : mag);
         rs_ = qs_ = 0;
       }
     }

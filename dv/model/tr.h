@@ -1,6 +1,5 @@
 #pragma once
 #include <map>
-#include <set>
 
 #include "common.h"
 
@@ -31,6 +30,9 @@ class Tr {
   int32_t sts_freq = 0;
   int err_sum = 0;  // lock indicator sum A after the last cycle
   int last_symbols = 0;  // symbols of the latest nco block
+  long loop_updates = 0;  // second steps since reset
+  int gain_kp = 0;  // kp_s and ki_s of the latest second step
+  int gain_ki = 0;
 
  private:
   struct Symbol {
@@ -59,8 +61,9 @@ class Tr {
   static constexpr i64 kLockFall = 196608;
   bool lock_ = false;
   i64 err_sum_ = kErrSumIdle;
+  int t_ = 15;
   std::map<i64, int> step1_;
-  std::set<i64> step2_;
+  std::map<i64, std::array<int, 2>> step2_;  // kp_s, ki_s chosen in the first step
 
   // detector
   i64 rb_ = 0, qb_ = 0, rs_ = 0, qs_ = 0;

@@ -566,6 +566,51 @@ bool test_tr_lock_noise() {
   return true;
 }
 
+// the loop pulls in on the acquisition gains and tracks on the programmed ones from the loop block
+// after the lock bit rose, and the second step keeps the gains of the first step's cycle
+bool test_tr_gear_shift() {
+  for (int p : {8, 64}) {
+    Tr tr(p);
+    long cycles = p == 8 ? 6000 : 1500;
+    ShapedSource src(static_cast<size_t>(cycles * p * 1.001 + 64));
+    bool lock_shown = false, prev_lock_shown = false;
+    long wide = 0, narrow = 0, updates = 0;
+    for (long c = 0; c < cycles; c++) {
+      tr.present();
+      prev_lock_shown = lock_shown;
+      lock_shown = tr.sts_lock;
+      SampleWord s;
+      s.valid = true;
+      for (auto &l : s.lane) l.resize(2 * p);
+      for (int j = 0; j < 2 * p; j++) {
+        double t = (2.0 * p * c + j) * (1.0 + 200e-6) + 0.25;
+        for (int l = 0; l < 4; l++) s.lane[l][j] = static_cast<int>(std::lround(180 * src.value(l, t)));
+      }
+      TrIn in;
+      in.in = &s;
+      in.kp = 3;
+      in.ki = 9;
+      // second steps at P = 8 fall in cycles 23 + 8B
+      if (p == 8 && c % 8 == 7) {
+        in.kp = 6;
+        in.ki = 12;
+      }
+      in.enable = c > 20;
+      tr.clock(in);
+      if (tr.loop_updates == updates) continue;
+      updates = tr.loop_updates;
+      EXPECT(p != 8 || c % 8 == 7);
+      bool acquire = p <= 32 && !prev_lock_shown;
+      EXPECT(tr.gain_kp == (acquire ? 2 : 3));
+      EXPECT(tr.gain_ki == (acquire ? 7 : 9));
+      (acquire ? wide : narrow)++;
+    }
+    EXPECT(tr.sts_lock && narrow > 0);
+    EXPECT(p == 64 ? wide == 0 : wide > 0);
+  }
+  return true;
+}
+
 // nominal rate with the loop off: interpolants are the input samples
 bool test_tr_nominal() {
   int p = 8;
@@ -1451,6 +1496,7 @@ int main() {
   run("tr_nominal", test_tr_nominal);
   run("tr_elastic_conservation", test_tr_conservation);
   run("tr_lock_noise", test_tr_lock_noise);
+  run("tr_gear_shift", test_tr_gear_shift);
   run("eq_spike", test_eq_spike);
   run("eqa_errors", test_eqa_errors);
   run("eqa_singularity", test_eqa_singularity);
