@@ -124,7 +124,8 @@ struct CommitBus {
   uint16_t frame = 0;
   int mod = 0;
   int ntaps = 0;
-  int mu = 8;
+  int mu = 6;
+  int mu_track = 10;
 };
 
 inline int ceil_log2(int v) {

@@ -1,7 +1,5 @@
 #include "eqa.h"
 
-#include <algorithm>
-
 namespace sbr_model {
 
 namespace {
@@ -14,6 +12,7 @@ constexpr i64 kCentre = 256 * 16384 + 8192;
 Eqa::Eqa(int p, int ntaps) : p_(p), w_(p + 1), ntaps_(ntaps) {
   ne_ = p / 8 + 1;
   lv_ = ceil_log2(ne_);
+  mu_reset_ = 6 + ceil_log2(p / 8);
   reset();
 }
 
@@ -32,7 +31,8 @@ void Eqa::reset() {
   active_n_ = ntaps_;
   zero_n_ = ntaps_;
   zero_n_at_.clear();
-  active_mu_ = 8;
+  active_mu_ = mu_reset_;
+  active_mu_track_ = 10;
   active_mod_ = 0;
   pend_ = false;
   held_ = false;
@@ -44,10 +44,19 @@ void Eqa::reset() {
   div_thresh_prev_ = div_thresh_ = 0x4000;
   period_sum_ = 0;
   period_count_ = 0;
+  period_all_dd_ = true;
   have_prev_ = false;
   stable_run_ = 0;
   snap_.clear();
   snap_valid_ = false;
+  swap_hold_ = false;
+  gain_ = 16384;
+  dd_gain = 16384;
+  scale_entry_ = -1;
+  et_ = es_ = et_pass_ = et_next_ = 0;
+  et_next_at_ = -1;
+  tap_energy = 0;
+  last_shift = 0;
   snap_at_ = rollback_at_ = no_snap_until_ = -1;
   sts_rollback_count = 0;
   evt_diverge = false;
@@ -81,16 +90,51 @@ Cplx Eqa::blind_error(int mode, int mod, int yi, int yq) {
   return c;
 }
 
-Cplx Eqa::dd_error(int yi, int yq, int di, int dq) { return Cplx{4 * i64(yi - di), 4 * i64(dq - yq)}; }
+Cplx Eqa::dd_error(int gi, int gq, int di, int dq) { return Cplx{4 * i64(gi - di), 4 * i64(dq - gq)}; }
+
+int Eqa::matched_tap(int ntaps, int d) {
+  static const int k15[8] = {139, 83, -7, -24, 6, 11, -5, -5};
+  static const int k31[16] = {134, 80, -7, -24, 6, 11, -5, -5, 3, 2, -2, 0, 1, -1, 0, 1};
+  if (d < 0 || d > (ntaps - 1) / 2) return 0;
+  return ntaps == 15 ? k15[d] : k31[d];
+}
+
+void Eqa::matched_start() {
+  int c = (ntaps_ - 1) / 2;
+  for (int t = 0; t < ntaps_; t++) {
+    for (int f = 0; f < 4; f++) acc_[t][f] = Cplx{kZero, kZero};
+    i64 m = i64(matched_tap(ntaps_, t > c ? t - c : c - t)) * 16384 + kZero;
+    acc_[t][0].re = m;
+    acc_[t][3].re = m;
+  }
+}
+
+void Eqa::zero_inactive() {
+  for (int t = 0; t < ntaps_; t++)
+    if (!tap_active(t, ntaps_, zero_n_))
+      for (int f = 0; f < 4; f++) acc_[t][f] = Cplx{kZero, kZero};
+}
+
+// tap energy: one component of eqa_taps per cycle, in bus order
+void Eqa::scan_energy() {
+  const int n = 8 * ntaps_;
+  const int k = static_cast<int>(cyc_ % n);
+  const Cplx &tap = taps[(k >> 1) % ntaps_][(k >> 1) / ntaps_];
+  const i64 v = (k & 1) ? tap.im : tap.re;
+  if (et_next_at_ == cyc_) {
+    et_ = et_next_;
+    et_next_at_ = -1;
+  }
+  if (k == 0) et_pass_ = 0;
+  et_pass_ += v * v;
+  if (k == n - 1) {
+    et_next_ = et_pass_;
+    et_next_at_ = cyc_ + 3;
+  }
+}
 
 void Eqa::apply(const Update &u) {
-  int c = (ntaps_ - 1) / 2;
-  if (u.spike) {
-    for (int t = 0; t < ntaps_; t++)
-      for (int f = 0; f < 4; f++) acc_[t][f] = Cplx{kZero, kZero};
-    acc_[c][0].re = kCentre;
-    acc_[c][3].re = kCentre;
-  } else if (!u.restore) {
+  if (!u.restore) {
     for (int t = 0; t < ntaps_; t++)
       for (int f = 0; f < 4; f++) {
         acc_[t][f].re = clamp(acc_[t][f].re - u.delta[t][f].re, kAccMin, kAccMax);
@@ -98,17 +142,15 @@ void Eqa::apply(const Update &u) {
       }
   }
   // the zeroing of inactive taps in the write cycle overrides a block update
-  if (!u.spike && !u.restore)
-    for (int t = 0; t < ntaps_; t++)
-      if (!tap_active(t, ntaps_, zero_n_))
-        for (int f = 0; f < 4; f++) acc_[t][f] = Cplx{kZero, kZero};
+  if (!u.restore) zero_inactive();
   for (int t = 0; t < ntaps_; t++)
     for (int f = 0; f < 4; f++) taps[t][f] = Cplx{acc_[t][f].re >> 14, acc_[t][f].im >> 14};
 }
 
 // a used block reaches the error power in cycle r + 4 and the 1,024th closes the period
-void Eqa::add_power(i64 v) {
-  period_sum_ += v;
+void Eqa::add_power(const Power &v) {
+  period_sum_ += v.v;
+  period_all_dd_ = period_all_dd_ && v.dd;
   if (++period_count_ < 1024) return;
   i64 a = period_sum_ >> 5;
   if (a > 65535) a = 65535;
@@ -116,11 +158,13 @@ void Eqa::add_power(i64 v) {
   j.a = a;
   j.b = power_;
   j.have_prev = have_prev_;
+  j.all_dd = period_all_dd_;
   judgements_[cyc_ + 2] = j;
   power_ = static_cast<int>(a);
   have_prev_ = true;
   period_sum_ = 0;
   period_count_ = 0;
+  period_all_dd_ = true;
 }
 
 void Eqa::judge(const Judgement &j, bool init) {
@@ -137,8 +181,14 @@ void Eqa::judge(const Judgement &j, bool init) {
   } else {
     stable_run_ = 0;
   }
-  if (conv_ && j.a <= div_thresh_prev_) snap_at_ = cyc_ + 1;
-  if (j.a > div_thresh_prev_ && snap_valid_ && !init) rollback_at_ = cyc_ + 1;
+
+  // taps grown by more than 6 dB over the snapshot
+  bool energy = snap_valid_ && et_ > 4 * es_;
+  if (conv_ && j.a <= div_thresh_prev_ && !energy && !swap_hold_) snap_at_ = cyc_ + 1;
+  if ((j.a > div_thresh_prev_ || energy) && snap_valid_ && !init) rollback_at_ = cyc_ + 1;
+  swap_hold_ = false;
+
+  if (j.all_dd) gain_ = j.a >= 8192 ? 8192 : 16384 - j.a;
 }
 
 // seq_eqa_init, a rollback or a singularity: blocks in flight and the period restart
@@ -151,6 +201,7 @@ void Eqa::flush() {
   stable_run_ = 0;
   period_sum_ = 0;
   period_count_ = 0;
+  period_all_dd_ = true;
   have_prev_ = false;
   restart_window();
 }
@@ -174,6 +225,7 @@ void Eqa::present() {
 
 void Eqa::clock(const EqaIn &in) {
   const i64 t = cyc_;
+  scan_energy();
   div_thresh_prev_ = div_thresh_;
   div_thresh_ = in.div_thresh & 0xffff;
   auto zn = zero_n_at_.find(t);
@@ -186,6 +238,7 @@ void Eqa::clock(const EqaIn &in) {
   if (in.cmt->now) {
     active_n_ = in.cmt->ntaps;
     active_mu_ = in.cmt->mu;
+    active_mu_track_ = in.cmt->mu_track;
     active_mod_ = in.cmt->mod;
     pend_ = false;
     zero_n_at_.erase(zero_n_at_.upper_bound(t), zero_n_at_.end());
@@ -196,6 +249,7 @@ void Eqa::clock(const EqaIn &in) {
     pend_frame_ = in.cmt->frame;
     pend_n_ = in.cmt->ntaps;
     pend_mu_ = in.cmt->mu;
+    pend_mu_track_ = in.cmt->mu_track;
     pend_mod_ = in.cmt->mod;
   }
   if (held_) {
@@ -206,6 +260,7 @@ void Eqa::clock(const EqaIn &in) {
       if (static_cast<uint16_t>(fr - pend_frame_) < 0x8000) {
         active_n_ = pend_n_;
         active_mu_ = pend_mu_;
+        active_mu_track_ = pend_mu_track_;
         active_mod_ = pend_mod_;
         pend_ = false;
         ackq_[t - 1 + 3] = true;
@@ -217,6 +272,7 @@ void Eqa::clock(const EqaIn &in) {
     in_ctr_ = (in_ctr_ + 1) & 63;
     e.tag = b.index;
     e.mu = active_mu_;
+    e.mu_track = active_mu_track_;
     e.mod = active_mod_;
     e.x.assign(ne_, std::vector<std::array<Cplx, 2>>(ntaps_));
     int m0 = static_cast<int>((0u - b.index) & 7u);
@@ -253,6 +309,7 @@ void Eqa::clock(const EqaIn &in) {
       o.y[j][0] = Cplx{in.eq->xi[m], in.eq->xq[m]};
       o.y[j][1] = Cplx{in.eq->yi[m], in.eq->yq[m]};
     }
+    scale_entry_ = entry;
     if (in.mode != 0) {
       i64 ar = in.eq->xi[m0] >> 4, ai = in.eq->xq[m0] >> 4;
       i64 br = in.eq->yi[m0] >> 4, bi = in.eq->yq[m0] >> 4;
@@ -280,6 +337,7 @@ void Eqa::clock(const EqaIn &in) {
     if (in.mode == 3) {
       Read r;
       r.kind = 3;
+      r.track = in.track;
       r.entry = entry;
       r.tag = in.fb->index;
       r.d.assign(ne_, {Cplx{0, 0}, Cplx{0, 0}});
@@ -316,7 +374,8 @@ void Eqa::clock(const EqaIn &in) {
           }
           const Cplx &y = oe.y[j][o];
           if (r.kind == 3) {
-            c[j][o] = dd_error(static_cast<int>(y.re), static_cast<int>(y.im), static_cast<int>(r.d[j][o].re),
+            const Cplx &g = oe.g[j][o];
+            c[j][o] = dd_error(static_cast<int>(g.re), static_cast<int>(g.im), static_cast<int>(r.d[j][o].re),
                                static_cast<int>(r.d[j][o].im));
           } else {
             c[j][o] = blind_error(r.kind, ie.mod, static_cast<int>(y.re), static_cast<int>(y.im));
@@ -324,8 +383,8 @@ void Eqa::clock(const EqaIn &in) {
         }
       Update u;
       u.delta.assign(ntaps_, {});
-      // blind blocks take a step four times larger than the committed one
-      int shift = r.kind == 3 ? ie.mu : std::max(ie.mu - 2, 0);
+      int shift = r.kind == 3 && r.track ? ie.mu_track : ie.mu;
+      last_shift = shift;
       i64 rr = shift > 0 ? (i64(1) << (shift - 1)) : 0;
       for (int tp = 0; tp < ntaps_; tp++)
         for (int f = 0; f < 4; f++) {
@@ -345,7 +404,7 @@ void Eqa::clock(const EqaIn &in) {
         i64 a = c[0][o].re >> 4, b = c[0][o].im >> 4;
         q += a * a + b * b;
       }
-      powers_[t + 4] = q >> 6;
+      powers_[t + 4] = Power{q >> 6, r.kind == 3};
       i64 due = t + 9 + lv_;
       if (!updates_.count(due)) updates_[due] = u;
     }
@@ -371,9 +430,7 @@ void Eqa::clock(const EqaIn &in) {
       acc_[tp][2] = Cplx{-xyr * 16384 + kZero, xyi * 16384 + kZero};
       acc_[tp][3] = Cplx{xxr * 16384 + kZero, -xxi * 16384 + kZero};
     }
-    for (int tp = 0; tp < ntaps_; tp++)
-      if (!tap_active(tp, ntaps_, zero_n_))
-        for (int f = 0; f < 4; f++) acc_[tp][f] = Cplx{kZero, kZero};
+    zero_inactive();
     flush();
     Update u;
     u.restore = true;
@@ -386,6 +443,7 @@ void Eqa::clock(const EqaIn &in) {
     rollback_at_ = -1;
     if (sts_rollback_count < 65535) sts_rollback_count++;
     acc_ = snap_;
+    zero_inactive();
     flush();
     if (sing_at_ >= t + 2) sing_at_ = -1;
     Update u;
@@ -399,6 +457,7 @@ void Eqa::clock(const EqaIn &in) {
     if (!stale && t > no_snap_until_) {
       snap_ = acc_;
       snap_valid_ = true;
+      es_ = et_;
     }
     snap_at_ = -1;
   }
@@ -406,13 +465,17 @@ void Eqa::clock(const EqaIn &in) {
     snap_valid_ = false;
     no_snap_until_ = t + 1;
   }
+  if (in.swap_ack) swap_hold_ = true;
 
   // initialization drops every block in flight
   if (in.init) {
     sing_at_ = -1;
+    matched_start();
+    zero_inactive();
     flush();
+    gain_ = 16384;
     Update u;
-    u.spike = true;
+    u.restore = true;
     updates_[t + 1] = u;
   }
 
@@ -431,6 +494,17 @@ void Eqa::clock(const EqaIn &in) {
     add_power(pw->second);
     powers_.erase(pw);
   }
+
+  // the output beat of this cycle is scaled with the gain of the next
+  if (scale_entry_ >= 0) {
+    OutEntry &o = out_store_[scale_entry_];
+    o.g = o.y;
+    for (auto &slot : o.g)
+      for (Cplx &v : slot) v = Cplx{(v.re * gain_ + 8192) >> 14, (v.im * gain_ + 8192) >> 14};
+    scale_entry_ = -1;
+  }
+  dd_gain = static_cast<int>(gain_);
+  tap_energy = et_;
   cyc_++;
 }
 

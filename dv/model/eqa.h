@@ -11,6 +11,7 @@ struct EqaIn {
   const SymBeat *fb = nullptr;
   int mode = 0;
   bool init = false;
+  bool track = false;
   const Grid *grid = nullptr;
   const CommitBus *cmt = nullptr;
   bool swap_ack = false;
@@ -26,7 +27,9 @@ class Eqa {
 
   // conjugated error of one symbol (CMA, RDE) and of a decision (DD)
   static Cplx blind_error(int mode, int mod, int yi, int yq);
-  static Cplx dd_error(int yi, int yq, int di, int dq);
+  static Cplx dd_error(int gi, int gq, int di, int dq);
+  // matched-filter start m(d) by distance from the centre tap
+  static int matched_tap(int ntaps, int d);
 
   TapSet taps;
   bool taps_load = false;
@@ -39,26 +42,31 @@ class Eqa {
   bool evt_sing = false;
   i64 used_blocks = 0;
   i64 skipped_blocks = 0;
+  int dd_gain = 16384;  // G after the last cycle
+  i64 tap_energy = 0;   // Et after the last cycle
+  int last_shift = 0;   // step shift of the latest used block
 
  private:
   struct InEntry {
     uint32_t tag = 0;
-    int mu = 8;
+    int mu = 6;
+    int mu_track = 10;
     int mod = 0;
     std::vector<std::vector<std::array<Cplx, 2>>> x;  // [slot][tap][input pol]
   };
   struct OutEntry {
     uint32_t tag = 0;
     std::vector<std::array<Cplx, 2>> y;  // [slot][pol]
+    std::vector<std::array<Cplx, 2>> g;  // y scaled by the gain
   };
   struct Read {
     int kind = 0;  // 1 CMA, 2 RDE, 3 DD
+    bool track = false;
     int entry = 0;
     uint32_t tag = 0;
     std::vector<std::array<Cplx, 2>> d;  // decisions per slot for DD
   };
   struct Update {
-    bool spike = false;
     bool restore = false;
     std::vector<std::array<Cplx, 4>> delta;  // [tap][filter]
   };
@@ -66,9 +74,17 @@ class Eqa {
     i64 a = 0;
     i64 b = 0;
     bool have_prev = false;
+    bool all_dd = false;
+  };
+  struct Power {
+    i64 v = 0;
+    bool dd = false;
   };
   void apply(const Update &u);
-  void add_power(i64 v);
+  void add_power(const Power &v);
+  void matched_start();
+  void zero_inactive();
+  void scan_energy();
   void judge(const Judgement &j, bool init);
   void flush();
 
@@ -79,23 +95,25 @@ class Eqa {
   std::array<InEntry, 64> in_store_;
   std::array<OutEntry, 64> out_store_;
   std::vector<std::array<Cplx, 4>> acc_;  // [tap][filter]
-  int active_n_ = 0, active_mu_ = 8, active_mod_ = 0;
+  int mu_reset_ = 6;
+  int active_n_ = 0, active_mu_ = 6, active_mu_track_ = 10, active_mod_ = 0;
   int zero_n_ = 0;                 // tap count active in the cycle being clocked
   std::map<i64, int> zero_n_at_;  // cycle -> tap count active from that cycle
   bool pend_ = false;
   uint16_t pend_frame_ = 0;
-  int pend_n_ = 0, pend_mu_ = 8, pend_mod_ = 0;
+  int pend_n_ = 0, pend_mu_ = 6, pend_mu_track_ = 10, pend_mod_ = 0;
   bool held_ = false;
   TrBeat held_beat_;
   Grid held_grid_;
   std::map<i64, Read> reads_;
   std::map<i64, Update> updates_;
   std::map<i64, bool> ackq_;
-  std::map<i64, i64> powers_;          // cycle r + 4 -> contribution of the block read in r
+  std::map<i64, Power> powers_;        // cycle r + 4 -> contribution of the block read in r
   std::map<i64, Judgement> judgements_;  // cycle q -> period end
   int div_thresh_prev_ = 0x4000;
   i64 period_sum_ = 0;
   int period_count_ = 0;
+  bool period_all_dd_ = true;
   bool have_prev_ = false;
   int stable_run_ = 0;
   int power_ = 0;
@@ -103,6 +121,10 @@ class Eqa {
   int div_thresh_ = 0x4000;
   std::vector<std::array<Cplx, 4>> snap_;
   bool snap_valid_ = false;
+  bool swap_hold_ = false;
+  i64 gain_ = 16384;
+  int scale_entry_ = -1;
+  i64 et_ = 0, es_ = 0, et_pass_ = 0, et_next_ = 0, et_next_at_ = -1;
   i64 snap_at_ = -1;
   i64 rollback_at_ = -1;
   i64 no_snap_until_ = -1;

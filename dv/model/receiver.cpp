@@ -42,6 +42,7 @@ struct Receiver::Units {
 
 Receiver::Receiver(int p, int variant) : p_(p), variant_(variant) {
   u_ = std::make_unique<Units>(p, ntaps());
+  ctl.cmt_mu = 6 + ceil_log2(p / 8);
 }
 
 Receiver::~Receiver() = default;
@@ -167,6 +168,7 @@ void Receiver::step(const std::array<std::vector<int>, 4> &adc, bool adc_valid) 
   cmt.mod = ctl.cmt_mod;
   cmt.ntaps = ctl.cmt_ntaps;
   cmt.mu = ctl.cmt_mu;
+  cmt.mu_track = ctl.cmt_mu_track;
 
   FeIn fi;
   fi.adc = &adc;
@@ -220,6 +222,7 @@ void Receiver::step(const std::array<std::vector<int>, 4> &adc, bool adc_valid) 
   ai.fb = &o.cpr_fb;
   ai.mode = ctl.seq_eqa_mode;
   ai.init = ctl.seq_eqa_init;
+  ai.track = ctl.seq_eqa_track;
   ai.grid = &o.grid;
   ai.cmt = &cmt;
   ai.swap_ack = o.cdc_swap_ack;

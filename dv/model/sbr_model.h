@@ -37,6 +37,7 @@ struct Controls {
 
   int seq_eqa_mode = 0;
   bool seq_eqa_init = false;
+  bool seq_eqa_track = false;
   int ctl_eqa_div_thresh = 0x4000;
 
   bool seq_foe_go = false;
@@ -56,7 +57,8 @@ struct Controls {
   uint16_t cmt_frame = 0;
   int cmt_mod = 0;
   int cmt_ntaps = 0;
-  int cmt_mu = 8;
+  int cmt_mu = 6;  // the receiver sets the reset value of its P
+  int cmt_mu_track = 10;
 
   void clear_pulses() {
     seq_cd_load = seq_scan_go = seq_eqa_init = seq_foe_go = false;

@@ -80,6 +80,7 @@ sbr_model::CommitBus BusReader::commit() {
   c.mod = static_cast<int>(number("cmt_mod"));
   c.ntaps = static_cast<int>(number("cmt_ntaps"));
   c.mu = static_cast<int>(number("cmt_mu"));
+  c.mu_track = static_cast<int>(number("cmt_mu_track"));
   return c;
 }
 
@@ -374,9 +375,9 @@ void ModelCheck::check_eq(Unit &u) {
 
 void ModelCheck::check_eqa(Unit &u) {
   if (!need(u, {"tr_valid", "tr_index", "tr_xi", "eq_valid", "eq_index", "eq_xi", "cpr_fb_valid", "cpr_fb_index",
-                "cpr_fb_xi", "seq_eqa_mode", "seq_eqa_init", "ctl_eqa_div_thresh", "cdc_swap_ack", "grid_valid",
-                "grid_start", "grid_frame", "cmt_valid", "cmt_now", "cmt_frame", "cmt_ntaps", "cmt_mu", "cmt_mod",
-                "eqa_taps", "eqa_taps_load"}))
+                "cpr_fb_xi", "seq_eqa_mode", "seq_eqa_init", "seq_eqa_track", "ctl_eqa_div_thresh", "cdc_swap_ack",
+                "grid_valid", "grid_start", "grid_frame", "cmt_valid", "cmt_now", "cmt_frame", "cmt_ntaps", "cmt_mu",
+                "cmt_mu_track", "cmt_mod", "eqa_taps", "eqa_taps_load"}))
     return;
   eqa_->present();
   const bool load = bus_.flag("eqa_taps_load");
@@ -420,6 +421,7 @@ void ModelCheck::check_eqa(Unit &u) {
   in.fb = &fb;
   in.mode = mode;
   in.init = bus_.flag("seq_eqa_init");
+  in.track = bus_.flag("seq_eqa_track");
   in.grid = &grid;
   in.cmt = &cmt;
   in.swap_ack = bus_.flag("cdc_swap_ack");
@@ -628,6 +630,7 @@ void ChainCheck::read_controls(sbr_model::Controls &ctl) {
   ctl.seq_tr_en = bus_.flag("seq_tr_en");
   ctl.seq_eqa_mode = level("seq_eqa_mode");
   ctl.seq_eqa_init = bus_.flag("seq_eqa_init");
+  ctl.seq_eqa_track = bus_.flag("seq_eqa_track");
   ctl.ctl_eqa_div_thresh = level("ctl_eqa_div_thresh");
   ctl.seq_foe_go = bus_.flag("seq_foe_go");
   ctl.seq_foe_fine_en = bus_.flag("seq_foe_fine_en");
@@ -644,6 +647,7 @@ void ChainCheck::read_controls(sbr_model::Controls &ctl) {
   ctl.cmt_mod = level("cmt_mod");
   ctl.cmt_ntaps = level("cmt_ntaps");
   ctl.cmt_mu = level("cmt_mu");
+  ctl.cmt_mu_track = level("cmt_mu_track");
 }
 
 bool ChainCheck::same_symbols(const char *prefix, const sbr_model::SymBeat &expected) {
@@ -740,8 +744,8 @@ void ChainCheck::sample() {
   if (failed()) return;
   const std::string gap = bus_.missing(
       {"dp_rst_n", "adc_xi", "adc_valid", "ctl_fe_skew_int", "ctl_tr_kp", "seq_tr_en", "seq_eqa_mode",
-       "ctl_eqa_div_thresh", "seq_foe_go", "seq_cpr_en", "seq_fs_en", "ctl_fs_lock_n", "cmt_valid", "cmt_mu",
-       "m_axis_tvalid", "m_axis_tdata", "fe_valid", "tr_valid", "eq_valid", "foe_valid", "cpr_valid", "fs_valid"});
+       "seq_eqa_track", "ctl_eqa_div_thresh", "seq_foe_go", "seq_cpr_en", "seq_fs_en", "ctl_fs_lock_n", "cmt_valid",
+       "cmt_mu", "cmt_mu_track", "m_axis_tvalid", "m_axis_tdata", "fe_valid", "tr_valid", "eq_valid", "foe_valid", "cpr_valid", "fs_valid"});
   if (!gap.empty()) {
     failure_ = gap;
     return;

@@ -768,6 +768,137 @@ bool test_eqa_singularity() {
   return true;
 }
 
+// the matched-filter start is the roll-off 0.2 root-raised-cosine pulse at half-symbol offsets,
+// scaled to a sum of 256, and an initialization loads it with the active count applied
+bool test_eqa_matched_start() {
+  auto rrc = [](double t) {
+    const double b = 0.2;
+    if (std::fabs(t) < 1e-12) return 1 - b + 4 * b / M_PI;
+    if (std::fabs(std::fabs(t) - 1 / (4 * b)) < 1e-12)
+      return b / std::sqrt(2.0) * ((1 + 2 / M_PI) * std::sin(M_PI / (4 * b)) + (1 - 2 / M_PI) * std::cos(M_PI / (4 * b)));
+    return (std::sin(M_PI * t * (1 - b)) + 4 * b * t * std::cos(M_PI * t * (1 + b))) /
+           (M_PI * t * (1 - (4 * b * t) * (4 * b * t)));
+  };
+  for (int ntaps : {15, 31}) {
+    int c = (ntaps - 1) / 2;
+    double sum = 0;
+    for (int t = 0; t < ntaps; t++) sum += rrc((t - c) / 2.0);
+    for (int d = 0; d <= c; d++) EXPECT(Eqa::matched_tap(ntaps, d) == std::lround(256 * rrc(d / 2.0) / sum));
+
+    int p = 8, w = 9;
+    Eqa eqa(p, ntaps);
+    Grid g;
+    SymBeat none;
+    none.resize(w);
+    TrBeat tr;
+    for (auto &l : tr.lane) l.assign(2 * w, 0);
+    long load = -1;
+    for (long cyc = 0; cyc < 10; cyc++) {
+      eqa.present();
+      if (eqa.taps_load) {
+        load = cyc;
+        for (int t = 0; t < ntaps; t++) {
+          bool on = tap_active(t, ntaps, 9);
+          EXPECT(eqa.taps[t][0].re == (on ? Eqa::matched_tap(ntaps, std::abs(t - c)) : 0));
+          EXPECT(eqa.taps[t][3].re == eqa.taps[t][0].re);
+          for (int f = 0; f < 4; f++) EXPECT(eqa.taps[t][f].im == 0 && (f == 0 || f == 3 || eqa.taps[t][f].re == 0));
+        }
+      }
+      CommitBus cmt;
+      cmt.now = cyc == 2;
+      cmt.ntaps = 9;
+      EqaIn in;
+      in.tr = &tr;
+      in.eq = &none;
+      in.fb = &none;
+      in.init = cyc == 5;
+      in.grid = &g;
+      in.cmt = &cmt;
+      eqa.clock(in);
+    }
+    EXPECT(load == 6);
+  }
+  return true;
+}
+
+// the gain follows the error power of periods made of DD blocks only, DD blocks take the
+// tracking step while seq_eqa_track is high, and the tap energy scan sees the reset spike
+bool test_eqa_dd_gain() {
+  int p = 8, w = 9;
+  Eqa eqa(p, 15);
+  Grid g;
+  CommitBus cmt;
+  std::mt19937 rng(12);
+  std::map<long, uint32_t> sent_tr;
+  std::map<long, SymBeat> sent_eq;
+  int last_power = 0, judged = 0;
+  long power_change = -1;
+  int gain_before = 16384;
+  for (long c = 0; c < 3300; c++) {
+    eqa.present();
+    if (eqa.sts_err_power != last_power) {
+      power_change = c;
+      gain_before = eqa.dd_gain;
+      last_power = eqa.sts_err_power;
+    }
+    TrBeat tr;
+    tr.valid = true;
+    tr.index = static_cast<uint32_t>(c * w);
+    for (auto &l : tr.lane) {
+      l.resize(2 * w);
+      for (auto &v : l) v = static_cast<int>(rng() % 200) - 100;
+    }
+    sent_tr[c] = tr.index;
+    SymBeat eq, fb;
+    eq.resize(w);
+    fb.resize(w);
+    eq.valid = c >= 15;
+    if (eq.valid) {
+      eq.index = sent_tr[c - 15];
+      for (int m = 0; m < w; m++) {
+        eq.xi[m] = (rng() & 1) ? 300 : -300;
+        eq.xq[m] = (rng() & 1) ? 300 : -300;
+        eq.yi[m] = (rng() & 1) ? 340 : -340;
+        eq.yq[m] = (rng() & 1) ? 340 : -340;
+      }
+      sent_eq[c] = eq;
+    }
+    if (sent_eq.count(c - 26)) {
+      fb = sent_eq[c - 26];
+      for (auto *v : {&fb.xi, &fb.xq, &fb.yi, &fb.yq})
+        for (int &x : *v) x = x > 0 ? 362 : -362;
+      sent_eq.erase(c - 26);
+    }
+    EqaIn in;
+    in.tr = &tr;
+    in.eq = &eq;
+    in.fb = &fb;
+    in.mode = c >= 1500 && c < 1600 ? 1 : 3;
+    in.track = c >= 2500;
+    in.grid = &g;
+    in.cmt = &cmt;
+    eqa.clock(in);
+
+    if (c == 121) EXPECT(eqa.tap_energy == 0);
+    if (c == 122) EXPECT(eqa.tap_energy == 2 * 256 * 256);
+    if (c > 1200 && c < 1400) EXPECT(eqa.last_shift == 6);
+    if (c > 2510) EXPECT(eqa.last_shift == 10);
+    if (power_change >= 0 && c == power_change) EXPECT(eqa.dd_gain == gain_before);
+    if (power_change >= 0 && c == power_change + 1) {
+      int expect = last_power >= 8192 ? 8192 : 16384 - last_power;
+      // the second period holds CMA blocks and leaves the gain
+      if (judged == 1) {
+        EXPECT(expect != gain_before && eqa.dd_gain == gain_before);
+      } else {
+        EXPECT(eqa.dd_gain == expect);
+      }
+      judged++;
+    }
+  }
+  EXPECT(judged == 3 && eqa.dd_gain < 16384);
+  return true;
+}
+
 // converged periods take a snapshot, a period above the threshold rolls back to it
 bool test_eqa_rollback() {
   int p = 8, w = 9;
@@ -1163,6 +1294,7 @@ struct LinkOptions {
   double echo = 0;           // inter-symbol interference for the adaptation
   long dd_after = -1;        // cycle from which the adaptation runs decision directed
   long rde_after = -1;       // cycle from which the adaptation runs radius directed
+  long track_after = -1;     // cycle from which DD blocks take the tracking step
   long jump_at = -1;         // symbol of a quarter-turn phase jump on x
   int max_bit_errors = 0;
   int kill_training_from = -1;
@@ -1249,13 +1381,17 @@ bool run_link(const LinkOptions &opt, LinkResult *res = nullptr) {
     if (cyc == restart) {
       c.cmt_now = true;
       c.cmt_ntaps = rx.ntaps();
-      c.cmt_mu = p == 8 ? 8 : 11;
+      c.cmt_mu = 6 + ceil_log2(p / 8);
+      c.cmt_mu_track = 10;
       c.cmt_mod = 0;
     }
     if (cyc == restart + 1) c.seq_cd_load = true;
-    if (cyc == restart + 2) c.seq_eqa_init = true;
+    // the matched-filter start is meant for adaptation, so a held equalizer keeps the reset spike
+    const bool adapts = opt.mode != 0 || opt.dd_after >= 0 || opt.rde_after >= 0;
+    if (cyc == restart + 2 && adapts) c.seq_eqa_init = true;
     if (opt.dd_after >= 0) c.seq_eqa_mode = cyc >= opt.dd_after ? 3 : opt.mode;
     if (opt.rde_after >= 0 && cyc >= opt.rde_after && (opt.dd_after < 0 || cyc < opt.dd_after)) c.seq_eqa_mode = 2;
+    c.seq_eqa_track = opt.track_after >= 0 && cyc >= opt.track_after;
     if (opt.offset_hz != 0) {
       c.ctl_foe_log2n = 12;
       // the fine loop delay spans 6 reports at P = 8 and 12 above, so the gain must fall with P
@@ -1501,6 +1637,8 @@ int main() {
   run("eqa_errors", test_eqa_errors);
   run("eqa_singularity", test_eqa_singularity);
   run("eqa_rollback", test_eqa_rollback);
+  run("eqa_matched_start", test_eqa_matched_start);
+  run("eqa_dd_gain", test_eqa_dd_gain);
   run("cpr_commit_timing", test_cpr_commit_timing);
   run("dmap_llr_values", test_llr_values);
   run("foe_cordic", test_foe_cordic);
@@ -1611,6 +1749,7 @@ int main() {
       EXPECT(run_link(o, &hold));
       o.mode = 1;
       o.dd_after = mode == 3 ? 6000 : -1;
+      o.track_after = mode == 3 ? 9000 : -1;
       o.skip_frames = 1;
       EXPECT(run_link(o, &adapt));
       std::printf("     echo 0.3: output error %.1f without adaptation, %.1f with it, %ld blocks used\n",
