@@ -63,6 +63,11 @@ void Eqa::reset() {
   sts_sing_count = 0;
   evt_sing = false;
   sing_at_ = -1;
+  shift_next_ = false;
+  shift_skew_ = 0;
+  next_tag_ = 0;
+  align_ack = false;
+  align_index = 0;
   restart_window();
   taps = spike_taps(ntaps_);
   taps_load = false;
@@ -113,6 +118,15 @@ void Eqa::zero_inactive() {
   for (int t = 0; t < ntaps_; t++)
     if (!tap_active(t, ntaps_, zero_n_))
       for (int f = 0; f < 4; f++) acc_[t][f] = Cplx{kZero, kZero};
+}
+
+// the filters of the lagging output move 2|d| half symbols towards tap 0
+void Eqa::shift_taps(int d) {
+  if (d == 0 || d > (ntaps_ - 1) / 4 || d < -(ntaps_ - 1) / 4) return;
+  const int n = 2 * (d > 0 ? d : -d);
+  const int f0 = d > 0 ? 2 : 0;
+  for (int f = f0; f < f0 + 2; f++)
+    for (int t = 0; t < ntaps_; t++) acc_[t][f] = t + n < ntaps_ ? acc_[t + n][f] : Cplx{kZero, kZero};
 }
 
 // tap energy: one component of eqa_taps per cycle, in bus order
@@ -213,6 +227,8 @@ void Eqa::present() {
   evt_diverge = rollback_at_ == cyc_;
   if (sing_at_ == cyc_ && evt_diverge) sing_at_ = -1;
   evt_sing = sing_at_ == cyc_;
+  align_ack = shift_next_ && !evt_diverge && !evt_sing;
+  align_index = next_tag_;
   auto it = updates_.find(cyc_);
   if (it != updates_.end()) {
     apply(it->second);
@@ -414,7 +430,7 @@ void Eqa::clock(const EqaIn &in) {
   // period end, judged before a flush of the same cycle clears the flag
   auto jd = judgements_.find(t);
   if (jd != judgements_.end()) {
-    judge(jd->second, in.init);
+    judge(jd->second, in.init || align_ack);
     judgements_.erase(jd);
   }
 
@@ -451,8 +467,21 @@ void Eqa::clock(const EqaIn &in) {
     updates_[t + 1] = u;
   }
 
-  // snapshot, not taken in the cycle of a dispersion swap or an initialization or the cycle after
-  bool stale = in.swap_ack || in.init;
+  // tap shift for the polarization alignment, through the rollback path
+  if (align_ack) {
+    shift_taps(shift_skew_);
+    flush();
+    if (sing_at_ >= t + 2) sing_at_ = -1;
+    Update u;
+    u.restore = true;
+    updates_[t + 1] = u;
+  }
+  shift_next_ = in.align_req && !align_ack && !in.init;
+  shift_skew_ = static_cast<int>(sext(in.align_skew, 4));
+
+  // snapshot, not taken in the cycle of a dispersion swap, an initialization or a shift, or the
+  // cycle after
+  bool stale = in.swap_ack || in.init || align_ack;
   if (snap_at_ == t) {
     if (!stale && t > no_snap_until_) {
       snap_ = acc_;
@@ -480,7 +509,7 @@ void Eqa::clock(const EqaIn &in) {
   }
 
   // inactive taps read zero, unless the accumulators are written as a whole in this cycle
-  if (!sing && !rollback && !in.init)
+  if (!sing && !rollback && !in.init && !align_ack)
     for (int tp = 0; tp < ntaps_; tp++)
       if (!tap_active(tp, ntaps_, zero_n_))
         for (int f = 0; f < 4; f++) {
@@ -503,6 +532,7 @@ void Eqa::clock(const EqaIn &in) {
       for (Cplx &v : slot) v = Cplx{(v.re * gain_ + 8192) >> 14, (v.im * gain_ + 8192) >> 14};
     scale_entry_ = -1;
   }
+  if (in.tr->valid) next_tag_ = in.tr->index + static_cast<uint32_t>(w_);
   dd_gain = static_cast<int>(gain_);
   tap_energy = et_;
   cyc_++;

@@ -16,6 +16,8 @@ struct EqaIn {
   const CommitBus *cmt = nullptr;
   bool swap_ack = false;
   int div_thresh = 0x4000;
+  bool align_req = false;
+  int align_skew = 0;  // four bits, two's complement
 };
 
 class Eqa {
@@ -40,6 +42,8 @@ class Eqa {
   bool evt_diverge = false;
   int sts_sing_count = 0;
   bool evt_sing = false;
+  bool align_ack = false;
+  uint32_t align_index = 0;
   i64 used_blocks = 0;
   i64 skipped_blocks = 0;
   int dd_gain = 16384;  // G after the last cycle
@@ -131,6 +135,10 @@ class Eqa {
   int sing_beats_ = 0;
   i64 sing_cre_ = 0, sing_cim_ = 0, sing_px_ = 0, sing_py_ = 0;
   i64 sing_at_ = -1;
+  bool shift_next_ = false;
+  int shift_skew_ = 0;
+  uint32_t next_tag_ = 0;
+  void shift_taps(int d);
   void restart_window() {
     sing_beats_ = 0;
     sing_cre_ = sing_cim_ = sing_px_ = sing_py_ = 0;

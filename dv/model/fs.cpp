@@ -2,7 +2,7 @@
 
 namespace sbr_model {
 
-Fs::Fs(int p) : p_(p), w_(p + 1) {
+Fs::Fs(int p, int ntaps) : p_(p), w_(p + 1), ntaps_(ntaps) {
   nfill_ = (63 + w_ - 1) / w_;
   reset();
 }
@@ -74,6 +74,15 @@ void Fs::reset() {
   sts_check_fail = 0;
   sts_pol_skew = 0;
   evt_lost = false;
+  align_req = false;
+  align_skew = 0;
+  lock_reg_ = false;
+  skew_reg_ = 0;
+  req_ = false;
+  req_skew_ = 0;
+  shift_pending_ = false;
+  fence_ = 0;
+  hold_until_ = -1;
 }
 
 bool Fs::frame_lock() const {
@@ -103,12 +112,12 @@ void Fs::present() {
   grid = grid_;
   grid.load = load_next_;
   load_next_ = false;
-  sts_lock = frame_lock();
+  sts_lock = lock_reg_;
   sts_frnum_ok = frnum_ok_;
   sts_check_fail = check_fail_;
-  sts_pol_skew = (trk_[0].state == kLocked && trk_[1].state == kLocked && trk_[0].pos != trk_[1].pos)
-                     ? ((trk_[1].pos - trk_[0].pos) & 4095)
-                     : 0;
+  sts_pol_skew = skew_reg_;
+  align_req = req_;
+  align_skew = req_skew_;
   evt_lost = false;
   auto d = drop_at_.find(cyc_);
   if (d != drop_at_.end()) {
@@ -168,6 +177,32 @@ void Fs::tracker_step(Tracker &tr, const CorrBeat &cb, int pol, bool enable, int
 void Fs::clock(const FsIn &in) {
   const i64 t = cyc_;
 
+  // status registers and the shift request from the tracker states of this cycle
+  const bool both_locked = trk_[0].state == kLocked && trk_[1].state == kLocked;
+  const int d = static_cast<int>(sext(trk_[1].pos - trk_[0].pos, 12));
+  const int reach = (ntaps_ - 1) / 4;
+  lock_reg_ = frame_lock();
+  skew_reg_ = both_locked && d != 0 ? (d & 4095) : 0;
+  const bool waiting = shift_pending_ || t <= hold_until_;
+  if (in.align_ack) {
+    req_ = false;
+  } else if (!req_ && !grid_.valid && in.enable && both_locked && d != 0 && d >= -reach && d <= reach &&
+             !waiting) {
+    req_ = true;
+    req_skew_ = d & 15;
+  }
+
+  // a shift holds the trackers until the first beat filtered with the new taps is decided
+  if (in.align_ack) {
+    shift_pending_ = true;
+    fence_ = in.align_index;
+    hold_until_ = -1;
+  } else if (shift_pending_ && in.cpr->valid && in.cpr->index - fence_ < 0x80000000u) {
+    shift_pending_ = false;
+    hold_until_ = t + 6;
+  }
+  const bool held = !in.enable || shift_pending_ || t <= hold_until_;
+
   // scheduled publication and check results (visible in the next cycle); a publication is
   // decided from the frame lock, the tracker states and the enable of this cycle
   {
@@ -204,10 +239,10 @@ void Fs::clock(const FsIn &in) {
   {
     auto it = corr_.find(t - 7);
     if (it != corr_.end()) {
-      for (int q = 0; q < 2; q++) tracker_step(trk_[q], it->second, q, in.enable, in.lock_n, in.unlock_n);
+      for (int q = 0; q < 2; q++) tracker_step(trk_[q], it->second, q, !held, in.lock_n, in.unlock_n);
       corr_.erase(it);
     }
-    if (!in.enable)
+    if (held)
       for (Tracker &tr : trk_) {
         tr.state = kHunt;
         tr.good = tr.fail = 0;

@@ -11,11 +11,13 @@ struct FsIn {
   bool enable = false;
   int lock_n = 3;
   int unlock_n = 4;
+  bool align_ack = false;
+  uint32_t align_index = 0;
 };
 
 class Fs {
  public:
-  explicit Fs(int p);
+  Fs(int p, int ntaps);
   void reset();
   void present();
   void clock(const FsIn &in);
@@ -36,6 +38,8 @@ class Fs {
   int sts_check_fail = 0;
   int sts_pol_skew = 0;
   bool evt_lost = false;
+  bool align_req = false;
+  int align_skew = 0;  // four bits, two's complement
 
   int tracker_state(int pol) const { return trk_[pol].state; }
   int tracker_pos(int pol) const { return trk_[pol].pos; }
@@ -60,7 +64,7 @@ class Fs {
   void tracker_step(Tracker &tr, const CorrBeat &cb, int pol, bool enable, int lock_n, int unlock_n);
   bool frame_lock() const;
 
-  int p_, w_, nfill_;
+  int p_, w_, ntaps_, nfill_;
   i64 cyc_ = 0;
   std::map<i64, SymBeat> outq_;
   std::deque<std::array<int, 2>> qhist_[2];
@@ -87,6 +91,15 @@ class Fs {
   bool load_next_ = false;
   int check_fail_ = 0;
   bool frnum_ok_ = false;
+
+  // registered status and the alignment handshake
+  bool lock_reg_ = false;
+  int skew_reg_ = 0;
+  bool req_ = false;
+  int req_skew_ = 0;
+  bool shift_pending_ = false;
+  uint32_t fence_ = 0;
+  i64 hold_until_ = -1;
 };
 
 }  // namespace sbr_model

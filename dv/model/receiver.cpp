@@ -14,7 +14,7 @@ namespace sbr_model {
 
 struct Receiver::Units {
   Units(int p, int ntaps)
-      : fe(p), cdc(p), tr(p), eq(p, ntaps), eqa(p, ntaps), foe(p), cpr(p), fs(p), dmap(p) {}
+      : fe(p), cdc(p), tr(p), eq(p, ntaps), eqa(p, ntaps), foe(p), cpr(p), fs(p, ntaps), dmap(p) {}
   Fe fe;
   Cdc cdc;
   Cdg cdg;
@@ -131,6 +131,8 @@ void Receiver::step(const std::array<std::vector<int>, 4> &adc, bool adc_valid) 
   o.eqa_evt_diverge = u.eqa.evt_diverge;
   o.eqa_sts_sing_count = u.eqa.sts_sing_count;
   o.eqa_evt_sing = u.eqa.evt_sing;
+  o.eqa_align_ack = u.eqa.align_ack;
+  o.eqa_align_index = u.eqa.align_index;
   o.foe = u.foe.out;
   o.foe_phase = u.foe.phase;
   o.foe_sts_freq = u.foe.sts_freq;
@@ -151,6 +153,8 @@ void Receiver::step(const std::array<std::vector<int>, 4> &adc, bool adc_valid) 
   o.fs_sts_check_fail = u.fs.sts_check_fail;
   o.fs_sts_pol_skew = u.fs.sts_pol_skew;
   o.fs_evt_lost = u.fs.evt_lost;
+  o.fs_align_req = u.fs.align_req;
+  o.fs_align_skew = u.fs.align_skew;
   o.m_axis = u.dmap.out;
   o.dmap_cmt_ack = u.dmap.cmt_ack;
   o.dmap_sts_nvar_x = u.dmap.sts_nvar_x;
@@ -227,6 +231,8 @@ void Receiver::step(const std::array<std::vector<int>, 4> &adc, bool adc_valid) 
   ai.cmt = &cmt;
   ai.swap_ack = o.cdc_swap_ack;
   ai.div_thresh = ctl.ctl_eqa_div_thresh;
+  ai.align_req = o.fs_align_req;
+  ai.align_skew = o.fs_align_skew;
 
   FoeIn oi;
   oi.eq = &o.eq;
@@ -251,6 +257,8 @@ void Receiver::step(const std::array<std::vector<int>, 4> &adc, bool adc_valid) 
   si.enable = ctl.seq_fs_en;
   si.lock_n = ctl.ctl_fs_lock_n;
   si.unlock_n = ctl.ctl_fs_unlock_n;
+  si.align_ack = o.eqa_align_ack;
+  si.align_index = o.eqa_align_index;
 
   DmapIn di;
   di.fs = &o.fs;

@@ -106,6 +106,8 @@ struct Outputs {
   bool eqa_evt_diverge = false;
   int eqa_sts_sing_count = 0;
   bool eqa_evt_sing = false;
+  bool eqa_align_ack = false;
+  uint32_t eqa_align_index = 0;
 
   SymBeat foe;
   std::vector<int> foe_phase;
@@ -129,6 +131,8 @@ struct Outputs {
   int fs_sts_check_fail = 0;
   int fs_sts_pol_skew = 0;
   bool fs_evt_lost = false;
+  bool fs_align_req = false;
+  int fs_align_skew = 0;
 
   LlrBeat m_axis;  // m_axis_tvalid, tlast, tuser, tdata as P 48-bit slots
   bool dmap_cmt_ack = false;

@@ -188,7 +188,7 @@ void ModelCheck::sample() {
     eqa_ = std::make_unique<sbr_model::Eqa>(p_, ntaps_);
     foe_ = std::make_unique<sbr_model::Foe>(p_);
     cpr_ = std::make_unique<sbr_model::Cpr>(p_);
-    fs_ = std::make_unique<sbr_model::Fs>(p_);
+    fs_ = std::make_unique<sbr_model::Fs>(p_, ntaps_);
     dmap_ = std::make_unique<sbr_model::Dmap>(p_);
     for (auto &bank : written_) bank.fill(false);
     complete_at_ = {-1, -1};
@@ -377,11 +377,16 @@ void ModelCheck::check_eqa(Unit &u) {
   if (!need(u, {"tr_valid", "tr_index", "tr_xi", "eq_valid", "eq_index", "eq_xi", "cpr_fb_valid", "cpr_fb_index",
                 "cpr_fb_xi", "seq_eqa_mode", "seq_eqa_init", "seq_eqa_track", "ctl_eqa_div_thresh", "cdc_swap_ack",
                 "grid_valid", "grid_start", "grid_frame", "cmt_valid", "cmt_now", "cmt_frame", "cmt_ntaps", "cmt_mu",
-                "cmt_mu_track", "cmt_mod", "eqa_taps", "eqa_taps_load"}))
+                "cmt_mu_track", "cmt_mod", "eqa_taps", "eqa_taps_load", "fs_align_req", "fs_align_skew",
+                "eqa_align_ack", "eqa_align_index"}))
     return;
   eqa_->present();
   const bool load = bus_.flag("eqa_taps_load");
   if (load != eqa_->taps_load) return mismatch(u, "eqa_taps_load", eqa_->taps_load, load);
+  const bool align = bus_.flag("eqa_align_ack");
+  if (align != eqa_->align_ack) return mismatch(u, "eqa_align_ack", eqa_->align_ack, align);
+  if (align && static_cast<uint32_t>(bus_.number("eqa_align_index")) != eqa_->align_index)
+    return mismatch(u, "eqa_align_index", eqa_->align_index, bus_.number("eqa_align_index"));
 
   // optional delay of the mode, to tell a timing offset from an arithmetic mismatch
   mode_history_.push_back(static_cast<int>(bus_.number("seq_eqa_mode")));
@@ -426,6 +431,8 @@ void ModelCheck::check_eqa(Unit &u) {
   in.cmt = &cmt;
   in.swap_ack = bus_.flag("cdc_swap_ack");
   in.div_thresh = static_cast<int>(bus_.number("ctl_eqa_div_thresh"));
+  in.align_req = bus_.flag("fs_align_req");
+  in.align_skew = static_cast<int>(bus_.number("fs_align_skew"));
   eqa_->clock(in);
 }
 
@@ -513,7 +520,8 @@ void ModelCheck::check_fs(Unit &u) {
   if (!need(u, {"cpr_valid", "cpr_index", "cpr_xi", "seq_fs_en", "ctl_fs_lock_n", "ctl_fs_unlock_n", "fs_valid",
                 "fs_index", "fs_xi", "fs_xq", "fs_yi", "fs_yq", "grid_valid", "grid_load", "grid_start", "grid_frame",
                 "grid_swap", "grid_conj", "grid_quad_x", "grid_quad_y", "fs_sts_lock", "fs_sts_frnum_ok",
-                "fs_sts_check_fail", "fs_evt_lost"}))
+                "fs_sts_check_fail", "fs_sts_pol_skew", "fs_evt_lost", "fs_align_req", "fs_align_skew",
+                "eqa_align_ack", "eqa_align_index"}))
     return;
   fs_->present();
   const auto &g = fs_->grid;
@@ -527,6 +535,11 @@ void ModelCheck::check_fs(Unit &u) {
     return;
   if (bus_.number("fs_sts_check_fail") != fs_->sts_check_fail)
     return mismatch(u, "fs_sts_check_fail", fs_->sts_check_fail, bus_.number("fs_sts_check_fail"));
+  if (bus_.number("fs_sts_pol_skew") != fs_->sts_pol_skew)
+    return mismatch(u, "fs_sts_pol_skew", fs_->sts_pol_skew, bus_.number("fs_sts_pol_skew"));
+  if (!same("fs_align_req", fs_->align_req)) return;
+  if (fs_->align_req && bus_.number("fs_align_skew") != fs_->align_skew)
+    return mismatch(u, "fs_align_skew", fs_->align_skew, bus_.number("fs_align_skew"));
   if (g.valid) {
     if (static_cast<uint32_t>(bus_.number("grid_start")) != g.start)
       return mismatch(u, "grid_start", g.start, bus_.number("grid_start"));
@@ -548,6 +561,8 @@ void ModelCheck::check_fs(Unit &u) {
   in.enable = bus_.flag("seq_fs_en");
   in.lock_n = static_cast<int>(bus_.number("ctl_fs_lock_n"));
   in.unlock_n = static_cast<int>(bus_.number("ctl_fs_unlock_n"));
+  in.align_ack = bus_.flag("eqa_align_ack");
+  in.align_index = static_cast<uint32_t>(bus_.number("eqa_align_index"));
   fs_->clock(in);
 }
 
@@ -678,7 +693,7 @@ void ChainCheck::compare_boundaries(const sbr_model::Outputs &o) {
   const auto tr = bus_.tr_beat();
   note_boundary(3, tr.valid != o.tr.valid || (tr.valid && (tr.index != o.tr.index || tr.lane != o.tr.lane)));
   const bool load = bus_.flag("eqa_taps_load");
-  bool taps_differ = load != o.eqa_taps_load;
+  bool taps_differ = load != o.eqa_taps_load || bus_.flag("eqa_align_ack") != o.eqa_align_ack;
   if (load && !taps_differ) {
     const auto taps = bus_.taps();
     for (size_t k = 0; k < taps.size() && !taps_differ; ++k)
@@ -694,7 +709,7 @@ void ChainCheck::compare_boundaries(const sbr_model::Outputs &o) {
   note_boundary(8, !same_symbols("cpr_fb_", o.cpr_fb));
   note_boundary(9, !same_symbols("fs_", o.fs));
   const auto g = bus_.grid();
-  note_boundary(10, g.valid != o.grid.valid || g.load != o.grid.load ||
+  note_boundary(10, g.valid != o.grid.valid || g.load != o.grid.load || bus_.flag("fs_align_req") != o.fs_align_req ||
                         (g.valid && (g.start != o.grid.start || g.frame != o.grid.frame || g.swap != o.grid.swap ||
                                      g.conj != o.grid.conj || g.quad_x != o.grid.quad_x ||
                                      g.quad_y != o.grid.quad_y)));

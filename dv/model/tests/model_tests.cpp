@@ -899,6 +899,66 @@ bool test_eqa_dd_gain() {
   return true;
 }
 
+// a request is taken in the cycle after it is seen, moves both filters of the lagging output by
+// 2|d| taps towards tap 0 and is acknowledged once with the tag of the next beat
+bool test_eqa_tap_shift() {
+  struct Case {
+    int ntaps, d;
+  };
+  for (Case k : {Case{15, 2}, Case{15, -1}, Case{31, 7}, Case{15, 4}}) {
+    int p = 8, w = 9;
+    Eqa eqa(p, k.ntaps);
+    Grid g;
+    CommitBus cmt;
+    SymBeat none;
+    none.resize(w);
+    const TapSet before = spike_taps(k.ntaps);
+    const long req_from = 20;
+    long ack = -1, load = -1;
+    int acks = 0;
+    uint32_t last_tag = 0;
+    bool req = false;
+    for (long c = 0; c < 40; c++) {
+      eqa.present();
+      if (eqa.align_ack) {
+        ack = c;
+        acks++;
+        EXPECT(eqa.align_index == last_tag + w);
+      }
+      if (eqa.taps_load) {
+        load = c;
+        const int reach = (k.ntaps - 1) / 4;
+        const bool moves = k.d != 0 && k.d >= -reach && k.d <= reach;
+        const int n = 2 * std::abs(k.d);
+        for (int t = 0; t < k.ntaps; t++)
+          for (int f = 0; f < 4; f++) {
+            const bool moved = moves && ((k.d > 0) == (f >= 2));
+            const Cplx ref = !moved ? before[t][f] : (t + n < k.ntaps ? before[t + n][f] : Cplx{0, 0});
+            EXPECT(eqa.taps[t][f].re == ref.re && eqa.taps[t][f].im == ref.im);
+          }
+      }
+      if (c == req_from) req = true;
+      if (ack >= 0 && c == ack + 1) req = false;
+      TrBeat tr;
+      tr.valid = c % 3 != 1;
+      tr.index = static_cast<uint32_t>(c * w);
+      for (auto &l : tr.lane) l.assign(2 * w, 0);
+      if (tr.valid) last_tag = tr.index;
+      EqaIn in;
+      in.tr = &tr;
+      in.eq = &none;
+      in.fb = &none;
+      in.grid = &g;
+      in.cmt = &cmt;
+      in.align_req = req;
+      in.align_skew = k.d & 15;
+      eqa.clock(in);
+    }
+    EXPECT(acks == 1 && ack == req_from + 1 && load == ack + 1);
+  }
+  return true;
+}
+
 // converged periods take a snapshot, a period above the threshold rolls back to it
 bool test_eqa_rollback() {
   int p = 8, w = 9;
@@ -1130,6 +1190,7 @@ struct Tx {
   double turns_per_symbol = 0;  // carrier frequency offset
   long jump_at = -1;            // quarter-turn phase jump of x from this symbol on
   int kill_training_from = -1;  // frames from this index on carry data in place of training
+  int pol_delay = 0;            // symbols by which y lags x (x lags y when negative)
   std::mt19937 rng{21};
   std::vector<std::array<int, 4>> sym;                   // xi, xq, yi, yq per symbol
   std::vector<std::vector<std::array<int, 8>>> databits;  // per frame, per data symbol: x b0..b3, y b0..b3
@@ -1260,6 +1321,10 @@ struct Tx {
   // adc sample j: odd samples are on time one symbol ahead, so that the front end's fixed delay of
   // one sample puts symbol k on sample 2k
   int sample(long j, int lane) const {
+    if ((lane >= 2 && pol_delay > 0) || (lane < 2 && pol_delay < 0)) {
+      j -= 2L * std::abs(pol_delay);
+      if (j < 0) return 0;
+    }
     if (!rendered.empty()) return j < static_cast<long>(rendered.size()) ? rendered[j][lane] : 0;
     if (shaped) {
       double ts = (j + 0.3) * (1.0 + ppm * 1e-6) / 2;
@@ -1299,6 +1364,7 @@ struct LinkOptions {
   int max_bit_errors = 0;
   int kill_training_from = -1;
   int skip_frames = 0;       // emitted frames allowed to carry errors while the taps converge
+  int pol_delay = 0;         // symbols by which y lags x
 };
 
 struct LinkResult {
@@ -1308,6 +1374,7 @@ struct LinkResult {
   int emitted = 0;
   int bit_errors = 0;
   int lost_events = 0;
+  int shifts = 0;
   bool grid_at_end = false;
 };
 
@@ -1325,6 +1392,7 @@ bool run_link(const LinkOptions &opt, LinkResult *res = nullptr) {
   tx.turns_per_symbol = opt.offset_hz / 30.72e9;
   tx.jump_at = opt.jump_at;
   tx.kill_training_from = opt.kill_training_from;
+  tx.pol_delay = opt.pol_delay;
   tx.ppm = opt.ppm;
   const int nframes = opt.frames;
   int qam_frame = -1;
@@ -1466,6 +1534,7 @@ bool run_link(const LinkOptions &opt, LinkResult *res = nullptr) {
     if (res) {
       res->slips = r.cpr_sts_slip_count;
       res->lost_events += r.fs_evt_lost;
+      res->shifts += r.eqa_align_ack;
       res->grid_at_end = r.grid.valid;
     }
     if (r.m_axis.valid) {
@@ -1639,6 +1708,7 @@ int main() {
   run("eqa_rollback", test_eqa_rollback);
   run("eqa_matched_start", test_eqa_matched_start);
   run("eqa_dd_gain", test_eqa_dd_gain);
+  run("eqa_tap_shift", test_eqa_tap_shift);
   run("cpr_commit_timing", test_cpr_commit_timing);
   run("dmap_llr_values", test_llr_values);
   run("foe_cordic", test_foe_cordic);
@@ -1715,6 +1785,21 @@ int main() {
     EXPECT(r.emitted <= 9);
     return true;
   });
+  for (int delay : {2, -5}) {
+    const int variant = delay > 0 ? 0 : 1;
+    std::string name = std::string(variant ? "link_campus" : "link_metro") + "_p8_pol_skew_" + std::to_string(delay);
+    run(name.c_str(), [delay, variant] {
+      LinkOptions o;
+      o.variant = variant;
+      o.frames = 14;
+      o.pol_delay = delay;
+      LinkResult r;
+      EXPECT(run_link(o, &r));
+      std::printf("     y behind x by %d symbols: %d shifts, %d frames emitted\n", delay, r.shifts, r.emitted);
+      EXPECT(r.shifts == 1 && r.emitted >= 4);
+      return true;
+    });
+  }
   run("link_metro_p8_phase_jump", [] {
     LinkOptions o;
     o.frames = 16;
