@@ -8,9 +8,15 @@ constexpr int64_t kCQ = 64964331;
 
 int64_t Cdg::g_of(int d) { return (static_cast<int64_t>(d) * kCQ + (1 << 15)) >> 16; }
 
+// parabola inside the band edge, its tangent outside
+int64_t Cdg::law(int kp) {
+  const int64_t a = kp < 0 ? -kp : kp;
+  return a <= kBandEdge ? a * a : 2 * kBandEdge * a - kBandEdge * kBandEdge;
+}
+
 uint32_t Cdg::phase_of(int d, int k) {
-  int64_t kp = k < 128 ? k : k - 256;
-  return static_cast<uint32_t>(static_cast<uint64_t>(g_of(d)) * static_cast<uint64_t>(kp * kp));
+  const int kp = k < 128 ? k : k - 256;
+  return static_cast<uint32_t>(static_cast<uint64_t>(g_of(d)) * static_cast<uint64_t>(law(kp)));
 }
 
 void Cdg::reset() {
@@ -40,7 +46,7 @@ void Cdg::present() {
   if (st_ == kStep && rel_ >= 6 && rel_ <= 261) {
     int i = static_cast<int>(rel_ - 6);
     int kp = i - 128;
-    uint32_t phi = static_cast<uint32_t>(static_cast<uint64_t>(g_) * static_cast<uint64_t>(int64_t(kp) * kp));
+    uint32_t phi = static_cast<uint32_t>(static_cast<uint64_t>(g_) * static_cast<uint64_t>(law(kp)));
     SinCos sc = sincos16(phi >> 16);
     wr_en = true;
     wr_addr = kp & 255;

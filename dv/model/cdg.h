@@ -25,7 +25,9 @@ class Cdg {
   void present();
   void clock(const CdgIn &in);
 
+  static constexpr int kBandEdge = 88;
   static int64_t g_of(int d);
+  static int64_t law(int kp);              // c(k'), the phase of bin k' in units of G
   static uint32_t phase_of(int d, int k);  // phase word of bin k for setting d
 
   bool wr_en = false;

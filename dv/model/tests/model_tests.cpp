@@ -282,22 +282,24 @@ bool test_cdg_zero_and_timing() {
     h.present();
     EXPECT(busy_next && !scan_seen && h.sts_cd_current == 300 && !h.sts_busy);
   }
-  // phase recurrence against the closed form
+  // phase recurrence with its slope steps at i = 39 and 215 against the closed form
   for (int d : {1, -1, 100, 5000, -5000, 32767, -32768}) {
     int64_t gg = Cdg::g_of(d);
-    uint32_t phi = static_cast<uint32_t>(gg << 14);
-    uint32_t delta = static_cast<uint32_t>(gg - (gg << 8));
-    for (int kp = -128; kp < 128; kp++) {
-      EXPECT(phi == Cdg::phase_of(d, kp & 255));
+    uint32_t phi = static_cast<uint32_t>(14784 * gg);
+    uint32_t delta = static_cast<uint32_t>(-176 * gg);
+    for (int i = 0; i < 256; i++) {
+      EXPECT(phi == Cdg::phase_of(d, (i - 128) & 255));
       phi += delta;
-      delta += static_cast<uint32_t>(2 * gg);
+      if (i >= 40 && i <= 214) delta += static_cast<uint32_t>(2 * gg);
+      if (i == 39 || i == 215) delta += static_cast<uint32_t>(gg);
     }
   }
-  // written coefficients stay close to the float formula
+  // written coefficients stay close to the float law
   for (int d : {1000, -5000, 32767}) {
     for (int k = 0; k < 256; k++) {
       double kp = k < 128 ? k : k - 256;
-      double ph = 2 * M_PI * d * kp * kp * 2.3079967e-7;
+      double c = std::fabs(kp) <= 88 ? kp * kp : 2 * 88 * std::fabs(kp) - 88 * 88;
+      double ph = 2 * M_PI * d * c * 2.3079967e-7;
       SinCos sc = sincos16(Cdg::phase_of(d, k) >> 16);
       double er = std::hypot(sc.c - 2047 * std::cos(ph), sc.s - 2047 * std::sin(ph));
       EXPECT(er <= 7.5);
