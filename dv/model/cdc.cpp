@@ -30,6 +30,34 @@ int bitrev8(int n) {
   return r;
 }
 
+int bit(int v, int i) { return (v >> i) & 1; }
+
+// twiddle exponents of the radix-2^3 groups (forward 0-2, 3-5, then 2^2) and the inverse mirror
+int forward_exponent(int s, int n) {
+  switch (s) {
+    case 0: return 64 * bit(n, 7) * bit(n, 6);
+    case 1: return 32 * bit(n, 5) * (bit(n, 7) + 2 * bit(n, 6));
+    case 2: return ((bit(n, 7) + 2 * bit(n, 6) + 4 * bit(n, 5)) * (n % 32)) % 256;
+    case 3: return 64 * bit(n, 4) * bit(n, 3);
+    case 4: return 32 * bit(n, 2) * (bit(n, 4) + 2 * bit(n, 3));
+    case 5: return ((bit(n, 4) + 2 * bit(n, 3) + 4 * bit(n, 2)) * (n % 4) * 8) % 256;
+    case 6: return 64 * bit(n, 1) * bit(n, 0);
+    default: return 0;
+  }
+}
+
+int inverse_exponent(int s, int q) {
+  switch (s) {
+    case 0: return 64 * bit(q, 1) * bit(q, 0);
+    case 1: return ((4 * bit(q, 2) + 2 * bit(q, 3) + bit(q, 4)) * (q % 4) * 8) % 256;
+    case 2: return 32 * bit(q, 2) * (bit(q, 4) + 2 * bit(q, 3));
+    case 3: return 64 * bit(q, 4) * bit(q, 3);
+    case 4: return ((4 * bit(q, 5) + 2 * bit(q, 6) + bit(q, 7)) * (q % 32)) % 256;
+    case 5: return 32 * bit(q, 5) * (bit(q, 7) + 2 * bit(q, 6));
+    default: return 64 * bit(q, 7) * bit(q, 6);
+  }
+}
+
 Cplx rot(Cplx x, i64 wr, i64 wi, int sh, int ow) {
   Cplx r;
   r.re = sat_sym(rnd(x.re * wr - x.im * wi, sh), ow);
@@ -63,7 +91,7 @@ void Cdc::filter_block(const std::array<Cplx, 256> &x, const std::array<Cplx, 25
       u[p + d] = Cplx{a[p].re - a[p + d].re, a[p].im - a[p + d].im};
     }
     for (int n = 0; n < 256; n++) {
-      int e = (n & d) ? (n % d) << s : 0;
+      int e = forward_exponent(s, n);
       a[n] = rot(u[n], t.c[e], -t.s[e], 15, kDW);
     }
   }
@@ -85,7 +113,7 @@ void Cdc::filter_block(const std::array<Cplx, 256> &x, const std::array<Cplx, 25
     }
     if (s < 7) {
       for (int q = 0; q < 256; q++) {
-        int e = ((q >> (s + 1)) & 1) ? (q % (1 << (s + 1))) << (6 - s) : 0;
+        int e = inverse_exponent(s, q);
         z[q] = rot(u[q], t.c[e], t.s[e], 14, kDW);
       }
     } else {
