@@ -53,9 +53,7 @@ void Eqa::reset() {
   gain_ = 16384;
   dd_gain = 16384;
   scale_entry_ = -1;
-  et_ = es_ = et_pass_ = et_next_ = 0;
-  et_next_at_ = -1;
-  tap_energy = 0;
+  last_used_ = 0;
   last_shift = 0;
   snap_at_ = rollback_at_ = no_snap_until_ = -1;
   sts_rollback_count = 0;
@@ -129,24 +127,6 @@ void Eqa::shift_taps(int d) {
     for (int t = 0; t < ntaps_; t++) acc_[t][f] = t + n < ntaps_ ? acc_[t + n][f] : Cplx{kZero, kZero};
 }
 
-// tap energy: one component of eqa_taps per cycle, in bus order
-void Eqa::scan_energy() {
-  const int n = 8 * ntaps_;
-  const int k = static_cast<int>(cyc_ % n);
-  const Cplx &tap = taps[(k >> 1) % ntaps_][(k >> 1) / ntaps_];
-  const i64 v = (k & 1) ? tap.im : tap.re;
-  if (et_next_at_ == cyc_) {
-    et_ = et_next_;
-    et_next_at_ = -1;
-  }
-  if (k == 0) et_pass_ = 0;
-  et_pass_ += v * v;
-  if (k == n - 1) {
-    et_next_ = et_pass_;
-    et_next_at_ = cyc_ + 3;
-  }
-}
-
 void Eqa::apply(const Update &u) {
   if (!u.restore) {
     for (int t = 0; t < ntaps_; t++)
@@ -163,6 +143,14 @@ void Eqa::apply(const Update &u) {
 
 // a used block reaches the error power in cycle r + 4 and the 1,024th closes the period
 void Eqa::add_power(const Power &v) {
+  // the first DD block after blind ones opens a new period
+  const int kind = v.dd ? 3 : 1;
+  if (v.dd && last_used_ == 1) {
+    period_sum_ = 0;
+    period_count_ = 0;
+    period_all_dd_ = true;
+  }
+  last_used_ = kind;
   period_sum_ += v.v;
   period_all_dd_ = period_all_dd_ && v.dd;
   if (++period_count_ < 1024) return;
@@ -195,11 +183,8 @@ void Eqa::judge(const Judgement &j, bool init) {
   } else {
     stable_run_ = 0;
   }
-
-  // taps grown by more than 6 dB over the snapshot
-  bool energy = snap_valid_ && et_ > 4 * es_;
-  if (conv_ && j.a <= div_thresh_prev_ && !energy && !swap_hold_) snap_at_ = cyc_ + 1;
-  if ((j.a > div_thresh_prev_ || energy) && snap_valid_ && !init) rollback_at_ = cyc_ + 1;
+  if (conv_ && j.a <= div_thresh_prev_ && !swap_hold_) snap_at_ = cyc_ + 1;
+  if (j.a > div_thresh_prev_ && snap_valid_ && !init) rollback_at_ = cyc_ + 1;
   swap_hold_ = false;
 
   if (j.all_dd) gain_ = j.a >= 8192 ? 8192 : 16384 - j.a;
@@ -216,6 +201,7 @@ void Eqa::flush() {
   period_sum_ = 0;
   period_count_ = 0;
   period_all_dd_ = true;
+  last_used_ = 0;
   have_prev_ = false;
   restart_window();
 }
@@ -241,7 +227,6 @@ void Eqa::present() {
 
 void Eqa::clock(const EqaIn &in) {
   const i64 t = cyc_;
-  scan_energy();
   div_thresh_prev_ = div_thresh_;
   div_thresh_ = in.div_thresh & 0xffff;
   auto zn = zero_n_at_.find(t);
@@ -486,7 +471,6 @@ void Eqa::clock(const EqaIn &in) {
     if (!stale && t > no_snap_until_) {
       snap_ = acc_;
       snap_valid_ = true;
-      es_ = et_;
     }
     snap_at_ = -1;
   }
@@ -534,7 +518,6 @@ void Eqa::clock(const EqaIn &in) {
   }
   if (in.tr->valid) next_tag_ = in.tr->index + static_cast<uint32_t>(w_);
   dd_gain = static_cast<int>(gain_);
-  tap_energy = et_;
   cyc_++;
 }
 

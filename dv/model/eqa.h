@@ -47,7 +47,6 @@ class Eqa {
   i64 used_blocks = 0;
   i64 skipped_blocks = 0;
   int dd_gain = 16384;  // G after the last cycle
-  i64 tap_energy = 0;   // Et after the last cycle
   int last_shift = 0;   // step shift of the latest used block
 
  private:
@@ -88,7 +87,6 @@ class Eqa {
   void add_power(const Power &v);
   void matched_start();
   void zero_inactive();
-  void scan_energy();
   void judge(const Judgement &j, bool init);
   void flush();
 
@@ -118,6 +116,7 @@ class Eqa {
   i64 period_sum_ = 0;
   int period_count_ = 0;
   bool period_all_dd_ = true;
+  int last_used_ = 0;  // kind of the last block that reached the error power since a flush
   bool have_prev_ = false;
   int stable_run_ = 0;
   int power_ = 0;
@@ -128,7 +127,6 @@ class Eqa {
   bool swap_hold_ = false;
   i64 gain_ = 16384;
   int scale_entry_ = -1;
-  i64 et_ = 0, es_ = 0, et_pass_ = 0, et_next_ = 0, et_next_at_ = -1;
   i64 snap_at_ = -1;
   i64 rollback_at_ = -1;
   i64 no_snap_until_ = -1;

@@ -823,8 +823,8 @@ bool test_eqa_matched_start() {
   return true;
 }
 
-// the gain follows the error power of periods made of DD blocks only, DD blocks take the
-// tracking step while seq_eqa_track is high, and the tap energy scan sees the reset spike
+// the gain follows the error power of periods made of DD blocks only, the first DD block after
+// blind ones opens a new period, and DD blocks take the tracking step while seq_eqa_track is high
 bool test_eqa_dd_gain() {
   int p = 8, w = 9;
   Eqa eqa(p, 15);
@@ -836,7 +836,8 @@ bool test_eqa_dd_gain() {
   int last_power = 0, judged = 0;
   long power_change = -1;
   int gain_before = 16384;
-  for (long c = 0; c < 3300; c++) {
+  long third_close = -1;
+  for (long c = 0; c < 3700; c++) {
     eqa.present();
     if (eqa.sts_err_power != last_power) {
       power_change = c;
@@ -875,20 +876,19 @@ bool test_eqa_dd_gain() {
     in.tr = &tr;
     in.eq = &eq;
     in.fb = &fb;
-    in.mode = c >= 1500 && c < 1600 ? 1 : 3;
-    in.track = c >= 2500;
+    in.mode = c >= 1500 && c < 2500 ? 1 : 3;
+    in.track = c >= 3000;
     in.grid = &g;
     in.cmt = &cmt;
     eqa.clock(in);
 
-    if (c == 121) EXPECT(eqa.tap_energy == 0);
-    if (c == 122) EXPECT(eqa.tap_energy == 2 * 256 * 256);
     if (c > 1200 && c < 1400) EXPECT(eqa.last_shift == 6);
-    if (c > 2510) EXPECT(eqa.last_shift == 10);
+    if (c > 3010) EXPECT(eqa.last_shift == 10);
     if (power_change >= 0 && c == power_change) EXPECT(eqa.dd_gain == gain_before);
     if (power_change >= 0 && c == power_change + 1) {
       int expect = last_power >= 8192 ? 8192 : 16384 - last_power;
-      // the second period holds CMA blocks and leaves the gain
+      // the second period ends on CMA blocks and leaves the gain
+      if (judged == 2) third_close = power_change;
       if (judged == 1) {
         EXPECT(expect != gain_before && eqa.dd_gain == gain_before);
       } else {
@@ -897,7 +897,8 @@ bool test_eqa_dd_gain() {
       judged++;
     }
   }
-  EXPECT(judged == 3 && eqa.dd_gain < 16384);
+  // the first DD block is read in cycle 2501, and its period shows 1,023 reads and 5 cycles later
+  EXPECT(judged == 3 && third_close == 2501 + 1023 + 5 && eqa.dd_gain < 16384);
   return true;
 }
 
