@@ -79,6 +79,11 @@ variance per sample. Impairments are applied in the order below, each one switch
      - Parameter
      - Model
      - Self-check
+   * - Link ambiguity
+     - swap, conjugation, quadrant q
+     - At the transmitter output: polarization swap, then conjugation, then rotation by ``j^q``
+     - ``channel_link``: each of the 16 transforms against a rotation by q quarter turns, ADC lanes
+       a signed permutation of the lanes without the transform
    * - Chromatic dispersion
      - ps/nm
      - ``exp(-j pi lambda^2 D f^2 / c)`` over the whole record, lambda 1,550 nm
@@ -180,9 +185,8 @@ Top-level tests
        difference the first unit-boundary bus, in stream order, whose valid contents differ is
        named
    * - ``top_registers``
-     - No traffic
-     - Reset value of every RW register and of CTRL, CMT_STATUS, CMT_APPLIED, ACTIVE, IRQ_STATUS,
-       SEQ_INFO and MON_SNR; random write and read back with reserved bits reading zero; writes
+     - No traffic. Reset value of every RW register and of CTRL, CMT_STATUS, CMT_APPLIED, ACTIVE,
+       IRQ_STATUS, SEQ_INFO and MON_SNR; random write and read back with reserved bits reading zero; writes
        with random WSTRB; SLVERR with zero data on ten unmapped addresses; SLVERR and no change on
        writes to read-only registers; address bits 1:0 ignored; a second commit while one is pending
        refused with COMMIT unchanged; reset values again after a second ``rst_n``
@@ -202,10 +206,211 @@ Top-level tests
    * - ``top_awgn_16qam``
      - DP-16QAM at 13.90 dB, SHADOW.MOD = 1 and an immediate commit
      - As above
+   * - ``top_imp_cd_0``, ``top_imp_cd_p2500``, ``top_imp_cd_m2500``, ``top_imp_cd_p5000``,
+       ``top_imp_cd_m5000``
+     - DP-QPSK at 12 dB, dispersion of 0, +-2,500 and +-5,000 ps/nm loaded as known (CD_TARGET,
+       CD_STEP.STEP_MAX = 0), ACQ_START, 32 frames
+     - First frame within 2^18 symbols, frames in sequence, penalty against theory at most 0.7 dB,
+       MON_CD.CURRENT equal to the load
+   * - ``top_imp_linewidth``
+     - As above without dispersion, 200 kHz combined linewidth
+     - As above
+   * - ``top_imp_freq_p2g``, ``top_imp_freq_m2g``
+     - As above, +-2 GHz offset
+     - As above, and MON_FOE within 10 MHz of the offset at the first STATUS.FOE_DONE (coarse) and
+       within 2 MHz after the last frame (tracked)
+   * - ``top_imp_ppm_p200``, ``top_imp_ppm_m200``
+     - As above, +-200 ppm sampling offset
+     - As above, and MON_TR within 25 ppm of the offset
+   * - ``top_imp_sop``
+     - As above, a random unitary followed by a rotation of 50 krad/s
+     - As above
+   * - ``top_foe_edge_p``, ``top_foe_edge_m``
+     - As above, +-2.5 GHz, the edge of the offset range
+     - As for the +-2 GHz tests
+   * - ``top_foe_beyond_p``, ``top_foe_beyond_m``
+     - As above, +-2.75 GHz
+     - As for the +-2 GHz tests
+   * - ``top_foe_alias_p``, ``top_foe_alias_m``
+     - DP-QPSK at 12 dB, +-4.2 GHz, SEQ_TO3.FS_TO = 16, 45,000 cycles
+     - Coarse MON_FOE within 10 MHz of the aliased offset (-3.48 GHz for +4.2 GHz), no LLR frame
+       and no grid, IRQ_STATUS.ACQ_TIMEOUT set, SEQ_INFO with cause 4 from FS to CMA
+   * - ``top_ambiguity_s<swap>c<conj>q<quadrant>``
+     - DP-QPSK at 12 dB with each of the 16 link transforms (swap 0 or 1, conjugation 0 or 1,
+       quadrant 0 to 3), 3 frames
+     - First frame within 2^18 symbols, frames in sequence, ``grid_swap``, ``grid_conj``,
+       ``grid_quad_x`` and ``grid_quad_y`` in the cycle of ``grid_load`` equal to the transform,
+       STATUS.GRID set and FS_STATUS.POL_SKEW zero after the last frame
 
 Each AWGN test measures 16 frames (2^16 symbols per polarization, about 2.6 x 10^5 bits for QPSK),
 which puts the statistical error of the penalty near 0.02 dB. The requirement measures 2^20 symbols,
 which is the same test with ``+frames=256``.
+
+The impairment tests (``top_imp_*``, ``top_foe_*`` and ``top_ambiguity_*``) are listed in
+``dv/top/tests_accuracy.txt`` and run by ``run_top.sh`` after the other tests, ``TOP_JOBS`` (4) at a
+time. Each is one run of ``+test=link`` (or ``+test=foe_alias``) with the impairment on the command
+line (``+cd``, ``+linewidth``, ``+freq``, ``+ppm``, ``+sop``, ``+swap``, ``+conj``, ``+quadrant``).
+They run at 12 dB to stay short, so their penalty limit is derived from the requirement rather than
+taken from it. Target 1 allows 0.2 dB for the AWGN implementation and target 2 allows 0.5 dB for all
+impairments together, and one impairment alone must stay inside that sum of 0.7 dB. Over 32 frames
+(5.0 x 10^5 bits) theory gives about 17 errors and the limit about 60, so the statistical error of a
+run (about 0.1 dB) does not decide the result. The dispersion is loaded in a single step because no
+traffic is carried while the sequencer is in CD. The coarse offset limit of 10 MHz is that of the
+offset unit test (50 MHz for 16QAM), the tracked limit of 2 MHz is the jitter that the offset unit
+document gives for a 200 kHz linewidth at the fastest stable tracking gain, and the 25 ppm timing
+limit is that of the timing unit test.
+
+An offset beyond one eighth of the symbol rate (3.84 GHz) aliases in the fourth-power estimate to
+the offset minus a quarter of the symbol rate. The residual of a quarter turn per symbol does not
+disturb the fourth-power carrier recovery, which locks, but the training no longer correlates, so
+the FS step times out and the sequencer restarts from CMA as the control unit specifies. Offsets
+from 2.5 GHz to 3.84 GHz are inside the estimator's unambiguous range and must lock
+(``top_foe_beyond_*``).
+
+Every run of ``+test=link`` also logs the decision-directed SNR and the gain of the carrier-phase
+output (``cpr_*``) over the first 2^15 symbols in TRACK, to tell a loss ahead of the demapper from
+one in it. In DP-16QAM at 13.90 dB (seed 4, 32 frames) that output was at 13.3 to 13.4 dB with a
+gain of 492 where the demapper's fixed 16QAM threshold of 324 assumes 512, while the BER penalty
+over the same frames was 0.89 dB. With the target 2 impairments added it was at 13.2 to 13.4 dB
+with a gain of 487 to 490 and a penalty of 1.13 dB.
+
+The register map has no field for the ambiguity state, so ``top_ambiguity_*`` reads the grid fields
+from the frame-sync outputs. The link transform is applied ahead of every other impairment, and
+with the centre-spike start of the equalizer and no carrier offset the receiver adds no swap or
+rotation of its own, so the published state must equal the transform. Conjugation cannot be
+produced by the receiver under any impairment.
+
+Control and reconfiguration tests
+---------------------------------
+
+These tests run from ``dv/top/run_control.sh`` in three groups, each with its own make target
+(``make control`` for the resets, commits, monitors and interrupts, ``make target3``, and
+``make target4`` for acquisition and relock). They share the symbol accounting of
+``dv/top/accounting.cpp``. It matches each received frame to the transmitted frame that follows the
+previous one, so a lost or repeated frame fails at once. Within a frame it compares the hard
+decision (LLR sign) of every data symbol with the transmitted bits and checks the modulation bit of
+TUSER. A frame whose errors a shift of one to three symbols explains fails at once, and the failure
+names the first wrong symbol and the shift. At the Es/N0 used here (16 dB or more for QPSK) no other
+bit error is allowed either, except in ``top_mod_switch``. Its 16QAM frames show rare isolated
+errors even at 24 dB, so there the errors of each modulation under switching are compared with a
+reference stretch of the same record without changes. The first frame after a reset or an outage may
+be any later frame. The reconfiguration tests also read the slip counter (CNT_CPR_FS.SLIP) in TRACK
+before the first change and after the last one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass criteria
+   * - ``top_reset_traffic``
+     - DP-QPSK at 16 dB in TRACK, settings changed and a commit pending, then ``rst_n`` low at a
+       random cycle with a write and a read in flight. A write and a read are presented from the
+       first cycle after ``rst_n`` rises
+     - No ready, response or LLR beat and ``irq`` low while ``rst_n`` is low. Both accesses
+       complete at the third edge after ``rst_n`` rises (edge 1 of the control unit) and not
+       earlier. Reset values of the control, commit, status, counter and monitor registers.
+       Re-acquisition and frames in sequence after the reset
+   * - ``top_soft_reset``
+     - Three soft resets in TRACK, the second one retriggered, with a commit pending and back to
+       back reads through each
+     - STATUS.DP_RST high in exactly the 16 cycles after the write cycle (extended by the
+       retrigger), unit status fields, unit counters and monitors at their reset values, no LLR
+       beat, a read and a write executing in the first cycle after each soft reset, DP_RST_DONE
+       and its W1C, SEQ_INFO cause 3, configuration and SHADOW kept, the pending commit applied
+       after relock, frames in sequence
+   * - ``top_commit_corners``
+     - Commits written at positions spread over the frame for the frame two ahead (on time) and
+       one ahead (late), a second commit while one is pending, an immediate commit under a grid,
+       and a commit whose frame passes during a 12-frame ADC outage
+     - On time or late as the frame at the send decides, LATE and CMT_LATE with ``irq`` and W1C,
+       SLVERR with COMMIT and CMT_STATUS unchanged, OVERDUE, FRAME.ESTIMATED and CMT_OVERDUE in
+       the outage, the overdue commit applied late after relock, no slip
+   * - ``top_relock``
+     - ADC valid low for LOS_CFG + 200 cycles or more in TRACK
+     - STATUS.LOS, SEQ_INFO cause 7 from TRACK to SETTLE, LOS and ACQ_RESTART interrupts, the
+       states climbing from SETTLE to TRACK within 2^18 symbols, frames in sequence
+   * - ``top_mod_switch``
+     - DP-QPSK at 24 dB with a 150 ppm sampling offset. One switch to 16QAM, 24 frames without
+       changes, then the transmitter alternating QPSK and 16QAM every 4 frames, 20 switches, each
+       committed for its frame at a random point three or four frames ahead
+     - Every commit on time at its frame, every frame with the transmitted modulation, no frame
+       missing, no slip. The bit errors of each modulation under switching stay within three
+       standard deviations of the rate of the frames without changes (one error added to the
+       reference count)
+   * - ``top_taps_step``
+     - DP-QPSK at 18 dB with -150 ppm, tap counts 14 down to 0 and 1 up to 15, then eight step
+       sizes from 8 to 12, each committed for a frame
+     - Every commit on time at its frame, no bit error, no slip, no frame missing
+   * - ``top_cd_change``
+     - DP-QPSK at 16 dB, CD_TARGET alternated between +200 and -200 ps/nm in TRACK 20 times with
+       the channel at 0 ps/nm
+     - MON_CD.CURRENT reaches each setting within its steps, CNT_SWAP counts one swap per step,
+       no bit error, no slip, no frame missing
+   * - ``top_acq_m<mod>_cd<D>``
+     - Acquisition from ``rst_n`` with CD_TARGET = D (0, +-2,500, +-5,000 ps/nm) loaded in one
+       step (CD_STEP.STEP_MAX = 0), DP-QPSK at 12 dB (ACQ_START) or DP-16QAM at 18 dB
+       (immediate commit)
+     - First frame start within 2^18 symbols of the starting write, MON_CD.CURRENT = D
+   * - ``top_acq_scan_cd<D>``
+     - Blind scan (CTRL.SCAN_EN) over the reset range at D = -3,700, 1,200 and 4,900 ps/nm
+     - First frame start within 2^21 symbols, MON_CD.SCAN_BEST within one SCAN_STEP of D,
+       IRQ_STATUS.SCAN_DONE set
+   * - ``top_monitors``
+     - DP-QPSK at 16 dB with 1 GHz offset, 100 ppm and 1,000 ps/nm
+     - ACQ_LOCKED and CMT_DONE with W1C, MON_SNR within 0.5 dB of the value computed from
+       MON_NVAR, MON_CD equal to CD_TARGET, MON_TR within 25 ppm, MON_FOE within 1 % plus 1 MHz.
+       The SNR against the channel is logged, because no tolerance is specified for it
+   * - ``top_interrupts``
+     - CMA_TO = 1 during acquisition, then an ADC outage in TRACK with LOS_CFG = 0
+     - ACQ_TIMEOUT with SEQ_INFO cause 4 from CMA to TR, FRAME_LOST without LOS and a restart
+       toward FOE (cause 5, or cause 6 toward CMA when a divergence is not cured first), ``irq``
+       and W1C for each, relock and frames in sequence
+
+Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_mod_switch``
+     - pass
+     - 21 switches, 143 frames (67 of them 16QAM), no slip. Under switching no QPSK error in
+       624,960 bits and one 16QAM error in 1,343,664 bits, against one in 687,456 bits of the
+       16QAM reference
+   * - ``top_taps_step``
+     - pass
+     - 37 commits, 119 frames, no bit error in 1,843,632 bits, no slip
+   * - ``top_cd_change``
+     - fail
+     - MON_CD.CURRENT stays at 0 after CD_TARGET is written in TRACK
+   * - ``top_acq_m*_cd*``
+     - pass
+     - worst 179,056 symbols (QPSK at 0 ps/nm), 16QAM worst 142,040 symbols
+   * - ``top_acq_scan_cd*``
+     - pass
+     - worst 1,293,000 symbols, estimates 60 to 80 ps/nm from the true value
+   * - ``top_relock``
+     - pass
+     - relock in 188,176 symbols from SETTLE
+   * - ``top_reset_traffic``, ``top_soft_reset``, ``top_commit_corners``, ``top_monitors``,
+       ``top_interrupts``
+     - pass
+     - relock after ``rst_n`` in 154,192 symbols and after the soft resets in 139,256, MON_TR
+       101.8 ppm for 100 ppm, MON_FOE 999.9 MHz for 1 GHz, the SNR monitor 0.94 dB below the
+       channel at 16 dB
+
+With the reset value of STEP_MAX (100 ps/nm) the load at +-5,000 ps/nm alone takes 50 steps,
+and neither DP-QPSK at +5,000 nor DP-16QAM at -5,000 ps/nm delivers a frame within 2^18 symbols
+(``+step_max=100``, run by hand). Software should therefore load the acquisition setting in one
+step.
+
+With ``OPT_FAST=-O1`` the groups take 126 s (``control``), 105 s (``target3``) and 312 s
+(``target4``) of wall time, two tests at a time, after a build of about 15 minutes on a loaded
+machine. At the default ``-O0`` the model runs about ten times slower, and ``target3`` takes
+about 15 minutes.
 
 Reference model
 ---------------
@@ -344,18 +549,273 @@ Requirement targets
      - Measurement
      - State
    * - 1: AWGN within 0.2 dB of theory and 0.1 dB of the float model at BER 1e-2
-     - ``top_awgn_qpsk``, ``top_awgn_16qam`` (theory); RTL and float curves through
-       ``penalty.py compare`` (float model)
-     - Theory part in the test suite; the float comparison is run by hand
+     - ``make target1`` over 2^20 symbols; ``top_awgn_qpsk`` and ``top_awgn_16qam`` over 16 frames
+       against theory in the test suite
+     - Measured, see below
    * - 2: combined impairments within 0.5 dB of the float AWGN result
-     - Channel with dispersion at the range edge, 200 kHz, 2 GHz, 200 ppm, 50 krad/s
-     - Not yet a test
+     - ``make target2``, channel with 5,000 ps/nm loaded as known, 200 kHz, 2 GHz, 200 ppm and
+       50 krad/s; each impairment alone in ``top_imp_*``
+     - Measured, see below
    * - 3: no lost, duplicated or slipped symbols under reconfiguration
      - BER meter frame sequence and per-frame error counts under scheduled commits
      - Not yet a test
    * - 4: acquisition within 2^18 symbols (2^21 with the scan)
      - Symbol count from ACQ_START to the first LLR frame, ``top_awgn_*`` at 2^18
      - Known dispersion only
+
+Target results
+--------------
+
+``make target1`` runs five points of each modulation, at the Es/N0 of theoretical BER 1e-2 and at
++-0.25 and +-0.5 dB around it, over 256 frames (2^20 symbols per polarization) each. Each point is
+one run of ``+test=link`` that writes its channel record, on which ``rx_float.py`` then runs. The float receiver
+counts the frames from 2^16 symbols after the start of its decision-directed stage to the end of
+the same record (about 280 frames). The Es/N0 at BER 1e-2 is interpolated in log BER between the
+two points around it, and where a curve does not cross 1e-2 inside the points the mean point
+penalty is used instead. ``JOBS`` (2) points run at once. ``make target2`` runs DP-16QAM at the
+same five points with all target 2 impairments on the RTL and compares with the float receiver
+on the AWGN-only records of the same seeds.
+
+Target 1 (``make target1``, seeds 3 and 4):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - RTL BER
+     - Float BER
+     - RTL against theory
+     - RTL against float
+   * - 6.833 dB (QPSK)
+     - 1.616e-2
+     - 1.549e-2
+     - 0.223 dB
+     - 0.068 dB
+   * - 7.083 dB
+     - 1.372e-2
+     - 1.310e-2
+     - 0.214 dB
+     - 0.071 dB
+   * - 7.333 dB
+     - 1.155e-2
+     - 1.104e-2
+     - 0.206 dB
+     - 0.065 dB
+   * - 7.583 dB
+     - 9.625e-3
+     - 9.243e-3
+     - 0.196 dB
+     - 0.056 dB
+   * - 7.833 dB
+     - 7.957e-3
+     - 7.624e-3
+     - 0.189 dB
+     - 0.056 dB
+   * - 13.403 dB (16QAM)
+     - 1.873e-2
+     - 1.554e-2
+     - 0.566 dB
+     - 0.341 dB
+   * - 13.653 dB
+     - 1.611e-2
+     - 1.330e-2
+     - 0.538 dB
+     - 0.332 dB
+   * - 13.903 dB
+     - 1.377e-2
+     - 1.128e-2
+     - 0.515 dB
+     - 0.327 dB
+   * - 14.153 dB
+     - 1.180e-2
+     - 9.516e-3
+     - 0.509 dB
+     - 0.334 dB
+   * - 14.403 dB
+     - 1.004e-2
+     - 7.968e-3
+     - 0.506 dB
+     - 0.341 dB
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - RTL at BER 1e-2
+     - Float at BER 1e-2
+     - Against theory (0.2 dB)
+     - Against float (0.1 dB)
+     - Result
+   * - DP-QPSK
+     - 7.531 dB
+     - 7.472 dB
+     - 0.197 dB
+     - 0.058 dB
+     - Pass
+   * - DP-16QAM
+     - 14.429 dB (mean point penalty)
+     - 14.080 dB
+     - 0.527 dB
+     - 0.349 dB
+     - Fail
+
+The ten points took 21.5 minutes with two at once on the shared machine (load average about 30 on
+eight cores). One 2^20-symbol RTL run took 122 to 145 s at ``OPT_FAST=-O1`` and one float run
+about 2 minutes. Every QPSK run counted two cycle slips (CNT_CPR_FS.SLIP), the 16QAM run at
+13.403 dB three and the other 16QAM runs none, and the BER includes them. The first frame arrived
+after 144,152 to 190,504 symbols.
+
+Target 2 (``make target2``, seed 4, DP-16QAM with 5,000 ps/nm loaded, 200 kHz, 2 GHz, 200 ppm
+and 50 krad/s on the RTL, AWGN only on the float receiver):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - RTL BER
+     - Float BER, AWGN only
+     - RTL against theory
+     - RTL against float
+   * - 13.403 dB
+     - 2.150e-2
+     - 1.554e-2
+     - 0.835 dB
+     - 0.610 dB
+   * - 13.653 dB
+     - 1.941e-2
+     - 1.330e-2
+     - 0.884 dB
+     - 0.678 dB
+   * - 13.903 dB
+     - 1.680e-2
+     - 1.128e-2
+     - 0.864 dB
+     - 0.677 dB
+   * - 14.153 dB
+     - 1.458e-2
+     - 9.516e-3
+     - 0.863 dB
+     - 0.688 dB
+   * - 14.403 dB
+     - 1.188e-2
+     - 7.968e-3
+     - 0.771 dB
+     - 0.606 dB
+
+The RTL curve does not cross BER 1e-2 inside the points, so its mean point penalty puts it at
+14.746 dB, 0.666 dB above the float AWGN-only result of 14.080 dB against a limit of 0.5 dB, and
+target 2 is not met. Against the RTL's own AWGN curve of target 1 the impairments cost about
+0.3 dB. The five points took 11 minutes at two jobs, and the runs counted 4, 3, 3, 1 and 0 cycle
+slips from the lowest Es/N0 up.
+
+Impairment results
+------------------
+
+DP-QPSK at 12 dB (theory 3.43e-5) over 32 frames (4.9997 x 10^5 bits), ``P`` = 8, fixed seeds from
+``tests_accuracy.txt``. Wall times are from two runs at once on a shared machine with a load
+average of 25 to 38 on eight cores, so a quiet machine is faster.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Errors
+     - Penalty against theory
+     - Monitors
+     - Wall time
+   * - ``top_imp_cd_0``
+     - 21
+     - 0.11 dB
+     - MON_CD 0
+     - 39 s
+   * - ``top_imp_cd_p2500``
+     - 31
+     - 0.32 dB
+     - MON_CD 2,500
+     - 44 s
+   * - ``top_imp_cd_m2500``
+     - 26
+     - 0.22 dB
+     - MON_CD -2,500
+     - 68 s
+   * - ``top_imp_cd_p5000``
+     - 23
+     - 0.15 dB
+     - MON_CD 5,000
+     - 65 s
+   * - ``top_imp_cd_m5000``
+     - 27
+     - 0.24 dB
+     - MON_CD -5,000
+     - 34 s
+   * - ``top_imp_linewidth``
+     - 44
+     - 0.52 dB
+     -
+     - 30 s
+   * - ``top_imp_freq_p2g``
+     - 16
+     - -0.04 dB
+     - coarse +2,006.5 MHz, tracked +2,000.04 MHz
+     - 45 s
+   * - ``top_imp_freq_m2g``
+     - 26
+     - 0.22 dB
+     - coarse -2,004.6 MHz, tracked -2,000.04 MHz
+     - 42 s
+   * - ``top_imp_ppm_p200``
+     - 26
+     - 0.22 dB
+     - MON_TR +200.5 ppm
+     - 35 s
+   * - ``top_imp_ppm_m200``
+     - 33
+     - 0.35 dB
+     - MON_TR -202.8 ppm
+     - 36 s
+   * - ``top_imp_sop``
+     - 23
+     - 0.15 dB
+     -
+     - 30 s
+   * - ``top_foe_edge_p``
+     - 32
+     - 0.34 dB
+     - coarse +2,500.6 MHz, tracked +2,499.99 MHz
+     - 28 s
+   * - ``top_foe_edge_m``
+     - 25
+     - 0.20 dB
+     - coarse -2,500.2 MHz, tracked -2,499.92 MHz
+     - 26 s
+   * - ``top_foe_beyond_p``
+     - 22
+     - 0.13 dB
+     - coarse +2,750.3 MHz, tracked +2,750.03 MHz
+     - 25 s
+   * - ``top_foe_beyond_m``
+     - 23
+     - 0.15 dB
+     - coarse -2,750.7 MHz, tracked -2,750.04 MHz
+     - 14 s
+   * - ``top_foe_alias_p``
+     - no frame
+     -
+     - coarse -3,478.5 MHz, SEQ_INFO cause 4 from FS to CMA, two time-outs
+     - 29 s
+   * - ``top_foe_alias_m``
+     - no frame
+     -
+     - coarse +3,479.0 MHz, SEQ_INFO cause 4 from FS to CMA, two time-outs
+     - 27 s
+   * - ``top_ambiguity_*`` (16 tests)
+     - 3 frames each
+     -
+     - published state equal to the transform in all 16
+     - 13 to 27 s each
+
+The coarse estimate at zero offset was between -6.8 and +6.9 MHz in these runs, against 0.28 MHz
+in the offset unit test at 20 dB with 2^12 symbols.
 
 Cover points
 ------------
@@ -381,7 +841,13 @@ Cover points
    * - Commit early, on time, late, and a second commit refused
      - Reconfiguration test
      - Not yet
-   * - Cycle slip on a pilot, polarization singularity, offset at +-2.5 GHz
+   * - Offset at +-2.5 GHz: coarse estimate read from MON_FOE, lock
+     - ``top_foe_edge_*``
+     - Done
+   * - Swap, conjugation and quadrant of the link, all 16 combinations
+     - ``top_ambiguity_*``
+     - Done
+   * - Cycle slip on a pilot, polarization singularity
      - Impairment tests
      - Not yet
    * - Differential group delay that puts the equalizer outputs a symbol or more apart (40 ps):
@@ -414,15 +880,19 @@ against about 7 minutes at ``-O1``. The AWGN tests then run at a few hundred cyc
 take 3 to 4 minutes each, in parallel with the other tests. ``top_model_chain`` runs as two
 processes, one per modulation, which reach their fourth frame near cycle 24,500 (DP-QPSK) and
 20,000 (DP-16QAM), so each takes about as long as ``top_model``. ``OPT_FAST`` can be set in the
-environment for long runs.
+environment for long runs. At ``OPT_FAST=-O1`` the harness runs at about 2,000 cycles per second,
+which makes a 2^20-symbol run about two minutes. The 33 tests of ``tests_accuracy.txt`` use about
+12 s of processor time each (6.8 minutes in total) and took 5.4 minutes at ``TOP_JOBS=2`` on a
+loaded machine. ``make target1`` and ``make target2`` are not part of the
+test suite, and each takes about 20 minutes at two jobs.
 
 Not yet done
 ------------
 
 The following are missing: the model of the control unit and a comparison of the blind scan
-of the coefficient generator with the design; the impairment
-test of target 2; the reconfiguration tests of target 3 (bank swap, modulation switch, tap count
-and step size under traffic); the blind-scan acquisition; ``adc_valid`` drops, soft reset and
-``rst_n`` in mid-traffic with an access in the first cycle after each reset; W1C and interrupt
-tests; and the ``P`` = 64 runs of targets 2 and 4. The top-level run takes longer than its budget
-of four minutes at ``P`` = 8 (see Run time).
+of the coefficient generator with the design; differential group delay in the impairment tests and
+in target 2; a dispersion change under traffic (no register action starts it in TRACK) and a
+channel whose dispersion follows it over the full range; random ``adc_valid`` drops; the
+interrupts DIVERGE, SING, SLIP and POL_SKEW raised by real events at the top level; and the
+``P`` = 64 runs of targets 2, 3 and 4. The top-level run takes longer than its budget of four
+minutes at ``P`` = 8 (see Run time).

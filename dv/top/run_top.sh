@@ -34,13 +34,16 @@ grep -l 'dv/top/model/' "$build"/obj/*.d 2>/dev/null | sed 's/\.d$//' | while re
 verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -O2 --public-depth 1 \
   -f "$flist" $libs $checkers --top-module sbr_top -Mdir "$build/obj" -o sbr_tb \
-  -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O0} OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -CFLAGS "-std=c++17 -DSBR_P=$P -DSBR_VARIANT=$variant_num -I$root/dv/top -I$root/dv/model" \
   dv/top/tb_top.cpp dv/top/bench.cpp dv/top/llr_sink.cpp dv/top/ber.cpp dv/top/model_check.cpp \
+  dv/top/test_dgd.cpp dv/top/tests_control.cpp dv/top/accounting.cpp dv/top/tests_accuracy.cpp \
   dv/model/*.cpp $channel_src \
   >"$build/build.log" 2>&1
 harness_ok=$?
 wait
+# long runs (make target1 to target4) build here and run their own tests
+[ "${1:-}" = --build-only ] && exit $harness_ok
 
 for c in $checks; do
   name=${c#check_}
@@ -52,16 +55,19 @@ for c in $checks; do
   fi
 done
 
-tests="smoke registers model_fe model_cdc model_cdg model_tr model_eq model_foe model_cpr model_fs model_eqa model_dmap model_chain awgn_qpsk awgn_16qam"
+tests="smoke registers model_fe model_cdc model_cdg model_tr model_eq model_foe model_cpr model_fs model_eqa model_dmap model_chain awgn_qpsk awgn_16qam dgd dgd_2p5"
 if [ $harness_ok -ne 0 ]; then
   for t in $tests; do echo "FAIL top_$t (harness build, see $build/build.log)"; done
+  grep -v '^#' dv/top/tests_accuracy.txt | while read -r t _; do
+    [ -n "$t" ] && echo "FAIL $t (harness build, see $build/build.log)"
+  done
   exit 1
 fi
 
 run() {
   local name=$1
   shift
-  timeout 600 "$build/obj/sbr_tb" +verilator+rand+reset+2 "$@" +name="$name" >"$build/$name.log" 2>&1
+  timeout 2400 "$build/obj/sbr_tb" +verilator+rand+reset+2 "$@" +name="$name" >"$build/$name.log" 2>&1
 }
 
 # one process per test; each is single-threaded
@@ -73,6 +79,10 @@ run top_awgn_qpsk +test=awgn_qpsk +seed=3 +verilator+seed+5 &
 run top_awgn_16qam +test=awgn_16qam +seed=4 +verilator+seed+6 &
 run top_model_chain_qpsk +test=model_chain +mod=0 +seed=7 +verilator+seed+17 &
 run top_model_chain_16qam +test=model_chain +mod=1 +seed=8 +verilator+seed+19 &
+wait
+# differential group delay of 1.23 and 2.5 symbols at 30.72 GBd
+run top_dgd +test=dgd +seed=7 +dgd_ps=40 +verilator+seed+17 &
+run top_dgd_2p5 +test=dgd +seed=8 +dgd_ps=81.4 +verilator+seed+19 &
 wait
 
 result() {
@@ -121,7 +131,22 @@ for m in qpsk 16qam; do
   esac
 done
 if [ -z "$chain" ]; then echo "PASS top_model_chain"; else echo "FAIL top_model_chain ($chain)"; fi
-for t in top_registers top_awgn_qpsk top_awgn_16qam; do
+for t in top_registers top_awgn_qpsk top_awgn_16qam top_dgd top_dgd_2p5; do
   line=$(result $t)
+  echo "${line:-FAIL $t (no result, see $build/$t.log)}"
+done
+
+# impairment and corner tests from their list, at most TOP_JOBS at once
+accuracy_tests=""
+while read -r name options; do
+  case $name in '' | '#'*) continue ;; esac
+  accuracy_tests="$accuracy_tests $name"
+  while [ "$(jobs -rp | wc -l)" -ge "${TOP_JOBS:-4}" ]; do wait -n; done
+  # shellcheck disable=SC2086
+  run "$name" +esn0=12 $options &
+done <dv/top/tests_accuracy.txt
+wait
+for t in $accuracy_tests; do
+  line=$(result "$t")
   echo "${line:-FAIL $t (no result, see $build/$t.log)}"
 done

@@ -12,6 +12,8 @@
 #include "model_check.h"
 #include "probe.h"
 #include "regs.h"
+#include "tests_control.h"
+#include "tests_accuracy.h"
 #include "verilated.h"
 
 #ifndef SBR_P
@@ -20,6 +22,10 @@
 #ifndef SBR_VARIANT
 #define SBR_VARIANT 0
 #endif
+
+namespace sbr {
+int dgd_test(int argc, char **argv, const std::string &name);
+}
 
 using namespace sbr;
 
@@ -510,6 +516,9 @@ int main(int argc, char **argv) {
   const std::string test = args.get("test", "smoke");
   const std::string name = args.get("name", test);
   if (test == "model") return model_units(args, name);
+  if (is_control_test(test)) return run_control_test(test, name, argc, argv);
+  if (is_accuracy_test(test)) return run_accuracy_test(test, name, argc, argv);
+  if (test == "dgd") return dgd_test(argc, argv, name);
   if (test == "wires") {
     auto context = make_context();
     Bench b(context.get(), kP, 1);
