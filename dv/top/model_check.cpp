@@ -563,6 +563,9 @@ void ModelCheck::check_fs(Unit &u) {
   in.unlock_n = static_cast<int>(bus_.number("ctl_fs_unlock_n"));
   in.align_ack = bus_.flag("eqa_align_ack");
   in.align_index = static_cast<uint32_t>(bus_.number("eqa_align_index"));
+  if (in.align_ack && u.notes.size() < 4)
+    u.notes.push_back("tap shift for skew " + std::to_string(sbr_model::sext(fs_->align_skew, 4)) +
+                      " acknowledged at datapath cycle " + std::to_string(cycle_));
   fs_->clock(in);
 }
 

@@ -108,6 +108,17 @@ ChannelConfig awgn_config(uint64_t seed, Modulation mod, double esn0_db) {
   return cfg;
 }
 
+// the model tests take an optional differential group delay, which makes the adaptation shift taps
+ChannelConfig model_config(const Args &args, uint64_t seed, Modulation mod) {
+  ChannelConfig cfg = awgn_config(seed, mod, args.num("esn0", mod == kQpsk ? 12.0 : 18.0));
+  const double dgd_ps = args.num("dgd_ps", 0);
+  if (dgd_ps != 0) {
+    cfg.dgd_on = true;
+    cfg.dgd_ps = dgd_ps;
+  }
+  return cfg;
+}
+
 // starts acquisition with the given modulation
 std::string start_acquisition(Bench &b, Modulation mod) {
   if (mod == kQpsk) {
@@ -445,7 +456,7 @@ int model_units(const Args &args, const std::string &name) {
   auto context = make_context();
   Bench b(context.get(), kP, seed);
   const Modulation mod = args.num("mod", 0) != 0 ? kQam16 : kQpsk;
-  Channel ch(awgn_config(seed, mod, args.num("esn0", mod == kQpsk ? 12.0 : 18.0)));
+  Channel ch(model_config(args, seed, mod));
   const auto stream = ch.run((cycles + 200) * kP);
   ModelCheck check(b, kP, kNtaps, SBR_VARIANT == 0);
   check.eqa_mode_delay = static_cast<int>(args.num("eqa_mode_delay", 0));
@@ -484,7 +495,7 @@ Result model_chain(const Args &args) {
   auto context = make_context();
   Bench b(context.get(), kP, seed);
   const Modulation mod = args.num("mod", 0) != 0 ? kQam16 : kQpsk;
-  Channel ch(awgn_config(seed, mod, args.num("esn0", mod == kQpsk ? 12.0 : 18.0)));
+  Channel ch(model_config(args, seed, mod));
   const auto stream = ch.run((cycles + 200) * kP);
   ChainCheck chain(b, kP, SBR_VARIANT);
   b.on_sample = [&] { chain.sample(); };
