@@ -438,8 +438,9 @@ multiply, the sine table and the frame format). Both uses below build the same s
      - The design's own input bus of the unit, read from the public wires every cycle
      - Against the design's output bus of the unit
 
-``dv/model/run_model_tests.sh`` builds the model with its 48 self-checks and runs them. They check
-single rules of the documents (tables, the deskew taps, the search tables, the correlator, bus
+``dv/model/run_model_tests.sh`` builds the model with its 54 self-checks and runs them. They check
+single rules of the documents (tables, the deskew taps, the coefficient phase law, the timing loop
+gains, the search tables, the correlator, the adaptation gain, start set and tap shift, bus
 packing, commit timing) and closed-loop links at ``P`` = 8 to 64 in both variants, in which the
 frames leaving the demapper must carry the transmitted bits. ``MODEL_ONLY=name`` runs the checks
 whose name contains ``name``. The program is built in ``model/`` under ``BUILD_DIR``, or in
@@ -471,7 +472,7 @@ calls ``clock()`` with the design's input bus of the unit.
    * - ``sbr_eq``
      - ``eq_valid``, ``eq_index``, ``eq_tapset``, every symbol
    * - ``sbr_eqa``
-     - every tap load (cycle and all fields)
+     - every tap load (cycle and all fields), ``eqa_align_ack`` with ``eqa_align_index``
    * - ``sbr_foe``
      - ``foe_valid``, ``foe_index``, every symbol and lane phase, ``foe_sts_freq``,
        ``foe_sts_coarse_done``
@@ -479,7 +480,8 @@ calls ``clock()`` with the design's input bus of the unit.
      - ``cpr_*`` and ``cpr_fb_*`` beats, phase reports, ``cpr_sts_lock``, slip count and event
    * - ``sbr_fs``
      - ``fs_*`` beats, the grid fields, ``fs_sts_lock``, ``fs_sts_frnum_ok``,
-       ``fs_sts_check_fail``, ``fs_evt_lost``
+       ``fs_sts_check_fail``, ``fs_sts_pol_skew``, ``fs_evt_lost``, ``fs_align_req`` and
+       ``fs_align_skew``
    * - ``sbr_dmap``
      - every LLR beat with TUSER and TLAST, both noise variances
    * - ``sbr_ctl``
@@ -489,7 +491,10 @@ A tone-magnitude mismatch of timing recovery is reported and the beats are still
 other mismatch ends the comparison of that unit and is reported with the cycle, the field, the
 expected and the seen value. ``+mod=1`` runs the comparison on DP-16QAM, and
 ``+eqa_mode_delay=n`` delays ``seq_eqa_mode`` into the adaptation model by ``n`` cycles to tell a
-timing offset from an arithmetic mismatch.
+timing offset from an arithmetic mismatch. ``+dgd_ps=x`` adds a differential group delay of ``x``
+ps to the channel of this test and of ``top_model_chain``, so that the equalizer outputs settle on
+different symbol delays and the alignment tap shift is compared. The frame sync line then lists
+each shift.
 
 ``top_model_chain`` runs the closed-loop receiver on the ADC samples of the design. The control
 unit is not modelled, so its configuration and sequencer outputs (``dp_rst_n``, ``ctl_*``,
