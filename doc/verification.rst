@@ -494,7 +494,8 @@ expected and the seen value. ``+mod=1`` runs the comparison on DP-16QAM, and
 timing offset from an arithmetic mismatch. ``+dgd_ps=x`` adds a differential group delay of ``x``
 ps to the channel of this test and of ``top_model_chain``, so that the equalizer outputs settle on
 different symbol delays and the alignment tap shift is compared. The frame sync line then lists
-each shift.
+each shift. ``+cd_ps_nm=d`` adds a dispersion of ``d`` ps/nm to the channel and writes it to
+CD_TARGET before acquisition, so that the generator writes coefficients of a nonzero setting.
 
 ``top_model_chain`` runs the closed-loop receiver on the ADC samples of the design. The control
 unit is not modelled, so its configuration and sequencer outputs (``dp_rst_n``, ``ctl_*``,

@@ -108,7 +108,8 @@ ChannelConfig awgn_config(uint64_t seed, Modulation mod, double esn0_db) {
   return cfg;
 }
 
-// the model tests take an optional differential group delay, which makes the adaptation shift taps
+// the model tests take an optional differential group delay, which makes the adaptation shift
+// taps, and an optional dispersion, which the compensator is set to
 ChannelConfig model_config(const Args &args, uint64_t seed, Modulation mod) {
   ChannelConfig cfg = awgn_config(seed, mod, args.num("esn0", mod == kQpsk ? 12.0 : 18.0));
   const double dgd_ps = args.num("dgd_ps", 0);
@@ -116,7 +117,18 @@ ChannelConfig model_config(const Args &args, uint64_t seed, Modulation mod) {
     cfg.dgd_on = true;
     cfg.dgd_ps = dgd_ps;
   }
+  const int cd = static_cast<int>(args.num("cd_ps_nm", 0));
+  if (cd != 0) {
+    cfg.cd_on = true;
+    cfg.cd_ps_nm = cd;
+  }
   return cfg;
+}
+
+std::string set_model_dispersion(Bench &b, const Args &args) {
+  const int cd = static_cast<int>(args.num("cd_ps_nm", 0));
+  if (b.write(reg::kCdTarget, static_cast<uint16_t>(cd)) != reg::kRespOkay) return "CD_TARGET write refused";
+  return "";
 }
 
 // starts acquisition with the given modulation
@@ -463,7 +475,8 @@ int model_units(const Args &args, const std::string &name) {
   b.on_sample = [&] { check.sample(); };
   b.feed(&stream);
   b.reset(6);
-  std::string err = start_acquisition(b, mod);
+  std::string err = set_model_dispersion(b, args);
+  if (err.empty()) err = start_acquisition(b, mod);
   while (err.empty() && b.cycle() < cycles && !b.failed()) b.run(1000);
   if (err.empty() && b.failed()) err = b.failure();
   int failures = 0;
@@ -501,7 +514,8 @@ Result model_chain(const Args &args) {
   b.on_sample = [&] { chain.sample(); };
   b.feed(&stream);
   b.reset(6);
-  const std::string err = start_acquisition(b, mod);
+  std::string err = set_model_dispersion(b, args);
+  if (err.empty()) err = start_acquisition(b, mod);
   if (!err.empty()) return fail_with(err);
   while (b.cycle() < cycles && !b.failed() && !chain.failed() && chain.frames() < frames) b.run(500);
   std::printf("INFO model chain: %llu beats and %llu frames equal, cycle %llu\n",
