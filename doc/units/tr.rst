@@ -261,13 +261,14 @@ the loop run away to a false frequency. Once locked, X is the wrapped error and
 a noise burst cannot move the timing by a whole symbol. The lock indicator is
 updated in the same step (see Lock indicator).
 
-The second step, one cycle later, is the proportional-integral update:
+The second step, one cycle later, is the proportional-integral update with
+the gain shifts kp_s and ki_s chosen in the cycle of the first step:
 
 ::
 
    g   = X * 256
-   inc = g >>> ctl_tr_ki
-   prp = g >>> ctl_tr_kp
+   inc = g >>> ki_s
+   prp = g >>> kp_s
    u   = sat(I + inc + prp, -2^22, 2^22 - 1)
    I   = sat(I + inc,       -2^22, 2^22 - 1)
 
@@ -279,71 +280,127 @@ also drops its second step). The NCO then runs at the nominal spacing.
 from the nominal rate of two input samples per symbol (positive when the input
 carries more than P symbols per cycle), so +200 ppm reads about -859,000.
 
+The loop pulls in with wider acquisition gains and tracks with the programmed
+ones. The choice is made from the lock bit as it was before the first step of
+the same loop block and from ``ctl_tr_kp`` and ``ctl_tr_ki`` in the cycle of
+the first step:
+
+::
+
+   if P <= 32 and not lock:  kp_s = max(ctl_tr_kp - 1, 0),  ki_s = max(ctl_tr_ki - 2, 0)
+   else:                     kp_s = ctl_tr_kp,              ki_s = ctl_tr_ki
+
+The acquisition gains double the loop bandwidth and keep the damping. Reset
+and ``seq_tr_en`` low clear the lock bit, so every pull-in starts with the
+acquisition gains. The loop block whose error sets the lock bit is still
+updated with them, and the tracking gains apply from the next loop block on.
+If the lock bit falls, the acquisition gains return from the next loop block,
+so a relock also runs wide. At P = 64 the gains never change, because the loop
+delay of 17 loop blocks leaves no phase margin for the wider loop (see the
+stability figures below).
+
 The recommended gains are ``ctl_tr_kp = 3`` and ``ctl_tr_ki = 9``, a
 proportional gain of 2^5 and an integral gain of 2^-1 in units of 2^-32 per
-2^-16 turn per loop block (damping about 0.7). They were chosen with the C++
-reference model on root-raised-cosine DP-QPSK (roll-off 0.2) with an 8-bit
-ADC at a lane rms of 32 codes, over start phases of 0, 1/4, 1/2 and 3/4 symbol
-and offsets of +200, -200 and 0 ppm. The table gives the symbols from reset to
-the rise of ``tr_sts_lock``, with one noise seed per case at 25 dB and six at
-7.3 dB (72 runs per P). Es/N0 is per polarization.
+2^-16 turn per loop block (damping about 0.7). During acquisition at P up to
+32 they become kp = 2 and ki = 7. The figures below come from the unit model
+built with ``TR_MODEL_MAIN``, on root-raised-cosine DP-QPSK (roll-off 0.2)
+with an 8-bit ADC at a lane rms of 32 codes, over start phases of 0, 1/4, 1/2
+and 3/4 symbol and offsets of +200, -200 and 0 ppm, with eight noise seeds per
+case at 7.3 dB (96 runs per P) and two at 25 dB (24 runs). Es/N0 is per
+polarization. Lock is counted in symbols from reset to the rise of
+``tr_sts_lock``. Jitter is the rms of the on-time sampling instant about its
+mean over the second half of a run of 2^17 symbols, averaged over the runs.
 
 .. list-table::
    :header-rows: 1
 
    * - P
      - Es/N0 (dB)
-     - median
+     - median lock
      - 90th percentile
      - slowest
      - runs over 2^14 symbols
+     - jitter (symbol rms)
    * - 8
      - 25
-     - 8,048
-     - 10,544
-     - 11,504
+     - 4,016
+     - 5,680
+     - 5,808
      - 0
+     - 0.0028
    * - 16
      - 25
-     - 8,032
-     - 10,528
-     - 11,360
+     - 3,648
+     - 5,280
+     - 5,664
      - 0
+     - 0.0030
    * - 64
      - 25
      - 8,512
-     - 9,856
-     - 10,304
+     - 10,176
+     - 10,240
      - 0
+     - 0.0031
    * - 8
      - 7.3
-     - 8,368
-     - 11,504
-     - 16,624
-     - 1
+     - 3,952
+     - 5,616
+     - 11,312
+     - 0
+     - 0.0119
    * - 16
      - 7.3
-     - 8,224
-     - 11,232
-     - 16,672
+     - 4,256
+     - 6,048
+     - 16,928
      - 1
+     - 0.0119
+   * - 32
+     - 7.3
+     - 4,960
+     - 6,016
+     - 16,832
+     - 1
+     - 0.0133
    * - 64
      - 7.3
-     - 8,640
-     - 10,624
-     - 21,440
+     - 8,960
+     - 10,368
+     - 19,200
      - 2
+     - 0.0160
 
-No run lost lock once it had locked. The runs over 2^14 symbols all start
-half a symbol (or 3/4 symbol at 0 ppm) off, where the tone sits at the unstable
-point of the detector and noise decides the direction of the first slip. At
-5 dB (36 runs per P) the median lock is still about 10,500 symbols, but 6 to
-11 runs need more than 2^14 symbols, and at P = 64 six runs lost lock once
-through a cycle slip, so 5 dB is outside the operating range of these gains.
+With the tracking gains alone (no acquisition gains) the same runs at 7.3 dB
+lock with a median of 8,240 symbols at P = 8 (slowest 14,384), 8,448 at
+P = 16 (slowest 21,024, 4 runs over 2^14) and 8,256 at P = 32 (slowest
+20,352, 2 runs over), and the jitter is 0.0119, 0.0120 and 0.0133 symbol
+rms. The acquisition gains leave the jitter unchanged, because the locked loop
+runs on the tracking gains. The slow runs start half a symbol (or 3/4 symbol at 0 ppm)
+off, where the tone sits at the unstable point of the detector and noise
+decides the direction of the first slip. At P = 64 the pull-in exceeds the
+2^14 symbols of the acquisition budget in about 2% of runs at 7.3 dB, and
+2 of the 96 runs lost lock once after locking. Faster pull-in at P = 64 needs
+a shorter loop delay or a loop that compensates for it.
+
+At 5 dB (36 runs per P) the median lock is 5,168 symbols at P = 8, 5,984 at
+P = 16 and 9,728 at P = 64, with 1, 3 and 8 runs over 2^14 symbols, and at
+P = 64 six runs lost lock once through a cycle slip, so 5 dB is outside the
+operating range of these gains.
 
 kp = 2 (ki = 9) pulls in faster at P = 8 but drops lock at P = 64, where the
-16-cycle delay is 1,024 symbols, and raises the jitter at 7.3 dB. ki = 10 and
+loop delay is 17 loop blocks, and raises the jitter at 7.3 dB. ki = 10 and
 ki = 8 (kp = 3) are slower in the worst case at 7.3 dB.
+
+Per loop block the proportional path moves the sampling phase by
+``2^-(kp+2)`` of the error and the integral path adds ``2^-(ki+2)`` of it to
+the phase step. With the recommended gains the open loop crosses unity gain
+at 0.035 rad per loop block. The loop delay of D loop blocks costs D times
+that in phase. The phase margin is 63 degrees at P = 8 (D = 2) and 33 degrees
+at P = 64 (D = 17), with gain margins of 30 dB and 8.4 dB. kp = 2 leaves
+23 degrees and 3.1 dB at P = 64. Without the third sum level (D = 16) the
+margin at P = 64 would be 35 degrees and the tracking jitter at 7.3 dB 0.0156
+instead of 0.0160 symbol rms (mean of 72 model runs).
 
 Lock indicator
 --------------
@@ -402,59 +459,75 @@ are for P = 8. A rule that counts consecutive small errors would rarely fire at
 7.3 dB, where only 69% of the errors are inside 1/16 turn.
 
 While the loop pulls in, the lock bit can rise before the integrator has
-settled, because a slowly turning tone also gives small errors for a while. At
-+-200 ppm the integrator was within 21 ppm (P = 8 and 16) and 40 ppm (P = 64)
-of the offset when the lock bit rose. After a start half a symbol off at 0 ppm
+settled, because a slowly turning tone also gives small errors for a while.
+With the tracking gains alone, at +-200 ppm the integrator was within 21 ppm
+(P = 8 and 16) and 40 ppm (P = 64) of the offset when the lock bit rose. After a start half a symbol off at 0 ppm
 it can still be up to about 80 ppm away, and the loop then settles without a
 cycle slip.
 
 Loop timing
 -----------
 
-For loop block B with last NCO block ``c_end = B*NB + NB - 1``, the first step
-runs in cycle ``c_end + 15`` and the second in cycle ``c_end + 16``.
-``seq_tr_en`` is sampled in both cycles, and ``ctl_tr_kp`` and ``ctl_tr_ki``
-in the second. The value of u after the loop filter
-activity of cycle t (update, clear or hold) is the one used by NCO block t,
-both for ``f_t`` and for the step to ``phase_(t+1)``.
+The detector adds its products in a tree of registered levels. Level 1 adds
+groups of 8 products and level 2 groups of 8 level-1 sums. At P = 64 (in
+general for P above 32) a third level adds groups of 3 level-2 sums, so that
+the final stage, which adds the remaining sums to the loop block accumulator,
+holds at most 6 operands at every P. The third level adds one cycle to the
+loop. The first-step offset T is 15 cycles for P up to 32 and 16 cycles at
+P = 64.
 
-The loop delay is therefore 16 cycles from the last NCO block of a loop block
-to the first NCO block that uses its update. Counted from the detector input,
-the interpolants of block ``c_end`` enter the detector in cycle ``c_end + 7``,
-the NCO loads the new word in cycle ``c_end + 17`` and places block
-``c_end + 16`` with it in cycle ``c_end + 18``, whose interpolants reach the
-detector in cycle ``c_end + 23``.
+For loop block B with last NCO block ``c_end = B*NB + NB - 1``, the first step
+runs in cycle ``c_end + T`` and the second in cycle ``c_end + T + 1``.
+``seq_tr_en`` is sampled in both cycles. ``ctl_tr_kp`` and ``ctl_tr_ki`` are
+registered inside the unit, so the second step uses the values present in the
+cycle of the first step. The value of u after the loop filter activity of
+cycle t (update, clear or hold) is the one used by NCO block t, both for
+``f_t`` and for the step to ``phase_(t+1)``.
+
+The loop delay is therefore T + 1 cycles from the last NCO block of a loop
+block to the first NCO block that uses its update. Counted from the detector
+input, the interpolants of block ``c_end`` enter the detector in cycle
+``c_end + 7``, the NCO loads the new word in cycle ``c_end + T + 2`` and places
+block ``c_end + T + 1`` with it in cycle ``c_end + T + 3``, whose interpolants
+reach the detector in cycle ``c_end + T + 8``.
 
 .. list-table::
    :header-rows: 1
 
    * - P
+     - T (cycles)
      - loop delay (cycles)
      - loop delay (symbols)
-     - loop block (symbols)
+     - loop delay (loop blocks)
    * - 8
+     - 15
      - 16
      - 128
-     - 64
+     - 2
    * - 16
+     - 15
      - 16
      - 256
-     - 64
+     - 4
    * - 32
+     - 15
      - 16
      - 512
-     - 64
+     - 8
    * - 64
      - 16
-     - 1,024
-     - 64
+     - 17
+     - 1,088
+     - 17
 
 A tone magnitude for sub-block S is output with ``tr_tone_valid`` high in
-cycle ``c_last + 18``, where ``c_last`` is the last NCO block of the sub-block.
+cycle ``c_last + T + 3``, where ``c_last`` is the last NCO block of the
+sub-block.
 
-``tr_sts_lock`` shows the lock bit of the first step from cycle ``c_end + 16``,
-and ``tr_sts_freq`` shows the integrator of the second step from cycle
-``c_end + 17``. A clear in cycle t shows on both from cycle t + 1.
+``tr_sts_lock`` shows the lock bit of the first step from cycle
+``c_end + T + 1``, and ``tr_sts_freq`` shows the integrator of the second step
+from cycle ``c_end + T + 2``. A clear in cycle t shows on both from cycle
+t + 1.
 
 Elastic buffer
 --------------
@@ -502,10 +575,10 @@ Latency and pipeline
      - elastic buffer write of block c
    * - c + 9
      - earliest beat holding symbols of block c
-   * - c_end + 15
+   * - c_end + T
      - loop filter first step (phase error of the loop block ending with block c_end)
-   * - c_end + 16
-     - loop filter second step, u used by NCO block c_end + 16
+   * - c_end + T + 1
+     - loop filter second step, u used by NCO block c_end + T + 1
 
 Reset
 -----
@@ -534,7 +607,7 @@ polarizations, about 24 dB SNR per sample) sampled at two samples per symbol
 with a sampling offset, and compare in every cycle ``tr_valid``, every beat
 (index and all samples), ``tr_tone_valid`` and ``tr_tone_mag``,
 ``tr_sts_lock`` and ``tr_sts_freq`` against a C++ model written from this
-section. Each test runs nine phases, and every phase except the second starts
+section. Each test runs twelve phases, and every phase except the second starts
 with a reset in mid-traffic. The first five are +200 ppm, the loop held by
 ``seq_tr_en`` for 100 cycles and released, -200 ppm, 0 ppm with kp = 2 and
 ki = 8 followed by 2% of input cycles with ``tr_in_valid`` low, and +150 ppm
@@ -544,16 +617,29 @@ rms of 32 codes) at 0, +200 and -200 ppm. Each of these eight phases must reach
 lock within 2^14 symbols and keep it, read the offset from ``tr_sts_freq`` within 25 ppm, show P + 1 blocks at a positive
 offset and P - 1 blocks at a negative one, and show no block of the opposite
 kind while locked. At +-200 ppm and 7.3 dB the offset read at the rise of the
-lock bit must be within 40 ppm. A last phase feeds noise alone (Es/N0 of
--60 dB) for 2^15 symbols, and the lock bit must stay low.
+lock bit must be within 40 ppm. The ninth phase feeds noise alone (Es/N0 of
+-60 dB) for 2^15 symbols, and the lock bit must stay low. The tenth phase runs
+2^16 symbols at 7.3 dB at +200, -200 and 0 ppm. It must hold lock and reports
+the rms jitter of the on-time instant about its mean over the second half of
+each run, computed from the NCO phase of the model, which matches the design in
+every cycle. The eleventh phase locks at +100 ppm and about 24 dB SNR per
+sample, replaces the signal by noise alone until the lock bit falls, restores
+the signal without a reset and must lock again within 2^14 symbols and keep
+lock for 2^12 symbols, so that the return to the acquisition gains is
+compared with the model. A last phase resets
+the unit 24 times at 7.3 dB, for start phases of 0, 1/4, 1/2 and 3/4 symbol,
+offsets of +200, -200 and 0 ppm and two noise seeds. Every run must lock
+within 2^14 symbols and keep lock for the following 2^12 symbols, and the
+slowest lock is reported.
 
 The bound checker ``sbr_tr_chk`` asserts that every block holds P - 1 to
 P + 1 symbols, that every NCO symbol reaches the elastic buffer, that the fill
 equals the symbols written less those emitted, that the buffer neither
 overflows nor underflows, that a beat follows every output decision, that
 ``tr_index`` advances by exactly W per beat, that the lock bit rises only with A
-below 98,304 and falls only with A of 196,608 or more, and that A is 262,144
-with the lock bit low after a cycle with ``seq_tr_en`` low.
+below 98,304 and falls only with A of 196,608 or more, that A is 262,144
+with the lock bit low after a cycle with ``seq_tr_en`` low, and that the loop
+filter uses ``ctl_tr_kp`` and ``ctl_tr_ki`` unchanged while the lock bit is set.
 
 .. list-table::
    :header-rows: 1
@@ -562,26 +648,34 @@ with the lock bit low after a cycle with ``seq_tr_en`` low.
      - P
      - lock (symbols) at +200, +200 after hold, -200, 0, +150 ppm
      - lock (symbols) at 7.3 dB, 0, +200, -200 ppm
+     - jitter (symbol rms) at 7.3 dB, +200, -200, 0 ppm
+     - slowest of the 24 pull-ins (symbols)
      - Result
    * - ``tr_p8``
      - 8
-     - 7,800 / 8,720 / 10,040 / 1,976 / 7,608
-     - 3,128 / 8,248 / 11,704
+     - 3,064 / 3,472 / 4,664 / 1,848 / 2,808
+     - 3,704 / 3,256 / 5,880
+     - 0.0097 / 0.0120 / 0.0076
+     - 6,392
      - passes
    * - ``tr_p16``
      - 16
-     - 7,728 / 7,392 / 10,544 / 2,160 / 6,192
-     - 13,808 / 8,560 / 7,792
+     - 3,184 / 2,912 / 5,232 / 2,288 / 3,568
+     - 8,816 / 3,440 / 3,440
+     - 0.0104 / 0.0104 / 0.0079
+     - 8,368
      - passes
-   * - same testbench, outside CI
+   * - ``tr_p64``
      - 64
-     - 6,912 / 7,424 / 8,768 / 7,936 / 8,704
-     - 9,280 / 9,408 / 11,648
-     - passes
+     - 6,848 / 7,296 / 8,704 / 8,512 / 8,704
+     - 9,408 / 9,472 / 11,904
+     - 0.0176 / 0.0158 / 0.0119
+     - 16,512 (1 run over 2^14, 1 run lost lock)
+     - fails (pull-in)
 
-The P = 64 build takes about 4.5 minutes, so it is not part of the unit test
-list. Its 0 ppm phase uses kp = 2, which is close to the stability limit at
-P = 64.
+``tr_p64`` builds the same testbench without C++ optimization, which keeps
+its build to about three minutes. Its 0 ppm phase uses kp = 2, which is close
+to the stability limit at P = 64.
 
 Campus clock tone
 -----------------

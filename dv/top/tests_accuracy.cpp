@@ -167,7 +167,7 @@ void apply_options(const Options &o, ChannelConfig &cfg, Link &link) {
 
 std::string start_acquisition(Bench &b, Modulation mod) {
   if (mod == kQpsk) return b.write(reg::kCtrl, reg::kCtrlAcqStart) == reg::kRespOkay ? "" : "CTRL write refused";
-  if (b.write(reg::kShadow, reg::shadow(1, kNtaps, 8)) != reg::kRespOkay) return "SHADOW write refused";
+  if (b.write(reg::kShadow, reg::shadow(1, kNtaps, reg::mu_acq_reset(kP))) != reg::kRespOkay) return "SHADOW write refused";
   if (b.write(reg::kCommit, reg::kCommitImm) != reg::kRespOkay) return "immediate commit refused";
   return "";
 }

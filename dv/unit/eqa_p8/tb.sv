@@ -6,7 +6,7 @@ module tb;
   parameter NTAPS = 15;
   parameter SEED = 3;
   parameter LOOP_CYCLES = 16000;
-  parameter LOOP_MU = 7;
+  parameter LOOP_MU = 5;
 
   localparam W = P + 1;
   localparam NS = 2 * W;
@@ -36,6 +36,7 @@ module tb;
   logic [5:0] cmt_ntaps = 6'(NTAPS);
   logic [3:0] cmt_mu = 4'd8;
   logic cmt_mod = 1'b0;
+  logic [15:0] div_thresh = 16'h4000;
   wire [TAPSW-1:0] taps;
   wire taps_load;
   wire eq_valid;
@@ -106,7 +107,8 @@ module tb;
       .cdc_swap_ack(1'b0),
       .seq_eqa_mode(mode),
       .seq_eqa_init(init),
-      .ctl_eqa_div_thresh(16'h4000),
+      .seq_eqa_track(1'b0),
+      .ctl_eqa_div_thresh(div_thresh),
       .grid_valid(1'b0),
       .grid_start(32'd0),
       .grid_frame(16'd0),
@@ -115,6 +117,7 @@ module tb;
       .cmt_frame(16'd0),
       .cmt_ntaps(cmt_ntaps),
       .cmt_mu(cmt_mu),
+      .cmt_mu_track(4'd10),
       .cmt_mod(cmt_mod),
       .eqa_cmt_ack(eqa_cmt_ack),
       .eqa_taps(taps),
@@ -444,7 +447,9 @@ module tb;
   logic ex_init = 1'b0;
   logic ex_cmt_now = 1'b0;
   logic [5:0] ex_cmt_ntaps = 6'(NTAPS);
-  logic [3:0] ex_cmt_mu = 4'd8;
+  logic [3:0] ex_cmt_mu = 4'd6;
+  logic [3:0] ex_cmt_mu_track = 4'd10;
+  logic ex_track = 1'b0;
   logic ex_cmt_mod = 1'b0;
   logic ex_cmt_valid = 1'b0;
   logic [15:0] ex_cmt_frame = 16'd0;
@@ -487,6 +492,7 @@ module tb;
       .cdc_swap_ack(1'b0),
       .seq_eqa_mode(ex_mode),
       .seq_eqa_init(ex_init),
+      .seq_eqa_track(ex_track),
       .ctl_eqa_div_thresh(16'h4000),
       .grid_valid(ex_grid_valid),
       .grid_start(ex_grid_start),
@@ -496,6 +502,7 @@ module tb;
       .cmt_frame(ex_cmt_frame),
       .cmt_ntaps(ex_cmt_ntaps),
       .cmt_mu(ex_cmt_mu),
+      .cmt_mu_track(ex_cmt_mu_track),
       .cmt_mod(ex_cmt_mod),
       .eqa_cmt_ack(ex_ack),
       .eqa_taps(ex_taps),
@@ -518,6 +525,11 @@ module tb;
   int m_mask[NTAPS];
   int m_x[NE][2][NTAPS][2];
   int m_exists[NE];
+  int m_gain;
+  int m_period_n;
+  longint m_period_sum;
+  int m_period_dd;
+  int m_last_dd;
 
   longint ex_eq_cycle, ex_fb_cycle, ex_load_cycle;
   int ex_loads = 0;
@@ -533,11 +545,6 @@ module tb;
 
   function automatic void model_reset();
     for (int l = 0; l < 4; l++) for (int k = 0; k < H; k++) m_hist[l][k] = 0;
-    model_init();
-    for (int t = 0; t < NTAPS; t++) m_mask[t] = 1;
-  endfunction
-
-  function automatic void model_init();
     for (int f = 0; f < 4; f++)
     for (int t = 0; t < NTAPS; t++) begin
       m_acc[f][t][0] = 8192;
@@ -545,6 +552,46 @@ module tb;
     end
     m_acc[0][C][0] = 256 * 16384 + 8192;
     m_acc[3][C][0] = 256 * 16384 + 8192;
+    for (int t = 0; t < NTAPS; t++) m_mask[t] = 1;
+    m_gain = 16384;
+    m_period_n = 0;
+    m_period_sum = 0;
+    m_period_dd = 1;
+    m_last_dd = 1;
+  endfunction
+
+  // root-raised-cosine pulse, roll-off 0.2, time in symbols
+  function automatic real rrc(input real t);
+    real b;
+    b = 0.2;
+    if (t == 0.0) return 1.0 - b + 4.0 * b / PI;
+    return ($sin(PI * t * (1.0 - b)) + 4.0 * b * t * $cos(PI * t * (1.0 + b))) /
+        (PI * t * (1.0 - 16.0 * b * b * t * t));
+  endfunction
+
+  // matched-filter start on the real parts of xx and yy
+  function automatic void model_init();
+    real total;
+    total = 0.0;
+    for (int t = 0; t < NTAPS; t++) total += rrc(real'(t - C) / 2.0);
+    for (int f = 0; f < 4; f++)
+    for (int t = 0; t < NTAPS; t++) begin
+      m_acc[f][t][0] = 8192;
+      m_acc[f][t][1] = 8192;
+    end
+    for (int t = 0; t < NTAPS; t++) begin
+      int h;
+      real v;
+      v = 256.0 * rrc(real'(t - C) / 2.0) / total;
+      h = (v >= 0.0) ? int'($floor(v + 0.5)) : -int'($floor(-v + 0.5));
+      m_acc[0][t][0] = h * 16384 + 8192;
+      m_acc[3][t][0] = h * 16384 + 8192;
+    end
+    m_gain = 16384;
+    m_period_n = 0;
+    m_period_sum = 0;
+    m_period_dd = 1;
+    m_last_dd = 1;
   endfunction
 
   function automatic void model_mask(input int n);
@@ -625,6 +672,35 @@ module tb;
     end
   endfunction
 
+  // error power period and the decision-directed gain
+  task automatic model_period(input int c[NE][2][2], input int dd);
+    int z;
+    int power;
+    z = 0;
+    for (int o = 0; o < 2; o++) for (int k = 0; k < 2; k++) z += (c[0][o][k] >>> 4) * (c[0][o][k] >>> 4);
+    // a DD block after a blind one opens a new period
+    if (dd && !m_last_dd) begin
+      m_period_n = 0;
+      m_period_sum = 0;
+      m_period_dd = 1;
+    end
+    m_last_dd = dd;
+    m_period_sum += z >> 6;
+    m_period_dd = m_period_dd & dd;
+    m_period_n++;
+    if (m_period_n == 1024) begin
+      power = (m_period_sum >> 5) > 65535 ? 65535 : int'(m_period_sum >> 5);
+      if (int'(ex_power) != power) begin
+        $display("error power %0d, expected %0d", ex_power, power);
+        $fatal(1, "TEST FAILED");
+      end
+      if (m_period_dd) m_gain = power >= 8192 ? 8192 : 16384 - power;
+      m_period_n = 0;
+      m_period_sum = 0;
+      m_period_dd = 1;
+    end
+  endtask
+
   task automatic check_taps(input string what);
     for (int f = 0; f < 4; f++)
     for (int t = 0; t < NTAPS; t++)
@@ -648,7 +724,8 @@ module tb;
 
   // one block: input beat, output beat and, for DD, decision beat
   task automatic exact_block(input int blk_mode, input int mu, input int ntaps, input int qam,
-                             input int amp, input int yamp, input int bad_tag, input int now = 1);
+                             input int amp, input int yamp, input int bad_tag, input int now = 1,
+                             input int track = 0, input int mu_track = 10);
     int s[4][NS];
     int y[4][W], d[4][W];
     int c[NE][2][2];
@@ -657,10 +734,12 @@ module tb;
     if (now) begin
       ex_cmt_now <= 1'b1;
       ex_cmt_mu <= 4'(mu);
+      ex_cmt_mu_track <= 4'(mu_track);
       ex_cmt_ntaps <= 6'(ntaps);
       ex_cmt_mod <= qam[0];
     end
     ex_mode <= 2'(blk_mode);
+    ex_track <= track[0];
     @(posedge clk);
     ex_cmt_now <= 1'b0;
     model_mask(ntaps);
@@ -709,10 +788,14 @@ module tb;
     @(posedge clk);
     ex_fb_valid <= 1'b0;
     if (blk_mode == 3) begin
+      // the stored output carries the gain of the output beat
       for (int j = 0; j < NE; j++) if (m_exists[j]) begin
         for (int o = 0; o < 2; o++) begin
-          c[j][o][0] = 4 * (y[2*o][m0+8*j] - d[2*o][m0+8*j]);
-          c[j][o][1] = 4 * (d[2*o+1][m0+8*j] - y[2*o+1][m0+8*j]);
+          int yg_re, yg_im;
+          yg_re = (y[2*o][m0+8*j] * m_gain + 8192) >>> 14;
+          yg_im = (y[2*o+1][m0+8*j] * m_gain + 8192) >>> 14;
+          c[j][o][0] = 4 * (yg_re - d[2*o][m0+8*j]);
+          c[j][o][1] = 4 * (d[2*o+1][m0+8*j] - yg_im);
         end
       end
     end else begin
@@ -731,9 +814,10 @@ module tb;
     expect_cycle = (blk_mode == 3) ? ex_fb_cycle + 10 + LV : ex_eq_cycle + 14 + LV;
     if (ex_load_cycle != expect_cycle)
       $fatal(1, "TEST FAILED: load in cycle %0d, expected %0d", ex_load_cycle, expect_cycle);
-    // acquisition blocks step two shifts larger, never below zero
-    shift = (blk_mode == 3) ? mu : (mu > 2 ? mu - 2 : 0);
+    // tracking step only for decision-directed blocks after the gear shift
+    shift = (blk_mode == 3 && track != 0) ? mu_track : mu;
     model_update(c, shift);
+    model_period(c, blk_mode == 3);
     check_taps($sformatf("block mode %0d mu %0d shift %0d ntaps %0d", blk_mode, mu, shift, ntaps));
   endtask
 
@@ -774,7 +858,8 @@ module tb;
       int md;
       md = 1 + $urandom_range(2, 0);
       exact_block(md, $urandom_range(15, 0), 1 + 2 * $urandom_range(C, 0), $urandom_range(1, 0),
-                  50 + $urandom_range(461, 0), 100 + $urandom_range(1900, 0), 0);
+                  50 + $urandom_range(461, 0), 100 + $urandom_range(1900, 0), 0, 1, b % 2,
+                  (7 * b) % 16);
       nblk++;
     end
     // step size, tap count and modulation scheduled for frame 100, which starts at the
@@ -787,6 +872,7 @@ module tb;
     ex_cmt_valid <= 1'b1;
     ex_cmt_frame <= 16'd100;
     ex_cmt_mu <= 4'd5;
+    ex_cmt_mu_track <= 4'd11;
     ex_cmt_ntaps <= 6'd9;
     ex_cmt_mod <= 1'b1;
     @(posedge clk);
@@ -794,9 +880,9 @@ module tb;
     exact_block(1, 9, NTAPS, 0, 300, 900, 0, 0);
     exact_block(1, 9, NTAPS, 0, 300, 900, 0, 0);
     if (ex_acks != 0) $fatal(1, "TEST FAILED: commit acknowledged early");
-    exact_block(1, 5, 9, 1, 300, 900, 0, 0);
-    exact_block(1, 5, 9, 1, 300, 900, 0, 0);
-    exact_block(3, 5, 9, 1, 300, 900, 0, 0);
+    exact_block(1, 5, 9, 1, 300, 900, 0, 0, 0, 11);
+    exact_block(1, 5, 9, 1, 300, 900, 0, 0, 0, 11);
+    exact_block(3, 5, 9, 1, 300, 900, 0, 0, 1, 11);
     if (ex_acks != 1) $fatal(1, "TEST FAILED: %0d commit acknowledgements", ex_acks);
     ex_grid_valid <= 1'b0;
     // initialization
@@ -811,6 +897,43 @@ module tb;
     $display("exact: %0d blocks checked", nblk + 18);
   endtask
 
+  // the tracking step and the decision-directed gain, after the closed loop so that the loop
+  // sees the same random sequence as before these blocks existed
+  task automatic run_exact_gain();
+    int nblk;
+    nblk = 0;
+    exact_block(3, 4, NTAPS, 0, 300, 600, 0, 1, 1, 9);
+    // a whole period of decision-directed blocks sets the gain, which the next blocks use
+    ex_init <= 1'b1;
+    @(posedge clk);
+    ex_init <= 1'b0;
+    repeat (3) @(posedge clk);
+    model_init();
+    model_apply_mask();
+    for (int b = 0; b < 1024; b++) exact_block(3, 12, NTAPS, 0, 300, 30 + (b % 7) * 10, 0, 1, b % 2, 13);
+    if (m_gain == 16384) $fatal(1, "TEST FAILED: gain not set by the period");
+    $display("exact: gain %0d after a decision-directed period, error power %0d", m_gain, ex_power);
+    exact_block(3, 6, NTAPS, 1, 300, 1500, 0);
+    exact_block(3, 6, NTAPS, 1, 300, 1500, 0, 1, 1, 7);
+    // a period closed by a blind block keeps the gain
+    begin
+      int gain_before, nloop;
+      nloop = 0;
+      while (m_period_n != 1023) begin
+        exact_block(3, 12, NTAPS, 0, 300, 40 + (nloop % 5) * 10, 0);
+        nloop++;
+      end
+      gain_before = m_gain;
+      exact_block(1, 12, NTAPS, 0, 300, 40, 0);
+      if (m_period_n != 0 || m_gain != gain_before) $fatal(1, "TEST FAILED: period not closed as expected");
+      // the DD block after it opens a new period
+      exact_block(3, 6, NTAPS, 1, 300, 1500, 0);
+      if (m_period_n != 1) $fatal(1, "TEST FAILED: DD block after a blind one did not open a period");
+      nblk += nloop;
+    end
+    $display("exact: %0d gain blocks checked", nblk + 1029);
+  endtask
+
   // sequence
   int seed;
   initial begin
@@ -820,6 +943,7 @@ module tb;
     rst_n <= 1'b1;
     run_exact();
     run_loop();
+    run_exact_gain();
     $display("TEST PASSED");
     $finish;
   end

@@ -13,6 +13,8 @@ typedef int64_t i64;
 const i64 sum_start = 262144;
 const i64 lock_on = 98304;
 const i64 lock_off = 196608;
+const int acq_kp_step = 1;  // acquisition gains, shifts below the tracking ones
+const int acq_ki_step = 2;
 
 i64 asr(i64 v, int s) { return v >> s; }  // arithmetic on the targets used
 i64 sat(i64 v, i64 lo, i64 hi) { return v < lo ? lo : (v > hi ? hi : v); }
@@ -58,6 +60,7 @@ Cordic cordic(i64 x, i64 y, int iterations) {
 
 struct Model {
   int P, W, NI, NB;
+  int ted_delay;               // cycles from the last nco block to the first step
   i64 t;                       // current cycle
   std::vector<int> x[4];       // sample history
   // nco
@@ -66,6 +69,7 @@ struct Model {
   // loop filter
   i64 integ, u, ext;
   int lock;
+  int kp_used, ki_used;           // gains chosen in the previous cycle
   i64 err_sum;                    // leaky sum of the error magnitude
   std::map<i64, int> pending;     // cycle -> phase error
   std::map<i64, int> pending_pi;  // cycle -> pi step
@@ -90,12 +94,14 @@ struct Model {
     W = P + 1;
     NI = 2 * P + 2;
     NB = P >= 64 ? 1 : 64 / P;
+    ted_delay = P > 32 ? 16 : 15;
     t = 0;
     for (int l = 0; l < 4; l++) x[l].clear();
     phase = 0;
     u_of_cycle.clear();
     integ = u = ext = 0;
     lock = 0;
+    kp_used = ki_used = 0;
     err_sum = sum_start;
     pending.clear();
     pending_pi.clear();
@@ -117,8 +123,9 @@ struct Model {
     return x[lane][(size_t)k];
   }
 
-  // two steps per loop block: unwrap and lock in cycle c_end + 15, PI in c_end + 16
+  // two steps per loop block: unwrap and lock in cycle c_end + ted_delay, PI one cycle later
   void loop_filter(int seq_en, int kp, int ki) {
+    int acquire = P <= 32 && !lock;
     std::map<i64, int>::iterator ia = pending.find(t);
     std::map<i64, int>::iterator ib = pending_pi.find(t);
     if (!seq_en) {
@@ -128,8 +135,8 @@ struct Model {
     } else {
       if (ib != pending_pi.end()) {
         i64 g = ext * 256;
-        i64 inc = asr(g, ki);
-        i64 prp = asr(g, kp);
+        i64 inc = asr(g, ki_used);
+        i64 prp = asr(g, kp_used);
         const i64 hi = (1 << 22) - 1, lo = -(1 << 22);
         u = sat(integ + inc + prp, lo, hi);
         integ = sat(integ + inc, lo, hi);
@@ -152,6 +159,8 @@ struct Model {
     if (ia != pending.end()) pending.erase(ia);
     if (ib != pending_pi.end()) pending_pi.erase(ib);
     u_of_cycle.push_back(u);
+    kp_used = acquire ? (kp > acq_kp_step ? kp - acq_kp_step : 0) : kp;
+    ki_used = acquire ? (ki > acq_ki_step ? ki - acq_ki_step : 0) : ki;
   }
 
   void nco_block(i64 c) {
@@ -222,14 +231,14 @@ struct Model {
                          asr(qblk, s) <= 8191))
         s++;
       Cordic r = cordic(asr(rblk, s), asr(qblk, s), 6);
-      pending[c + 15] = r.z;
+      pending[c + ted_delay] = r.z;
       rsub = (sub_count == 0) ? rblk : rsub + rblk;
       qsub = (sub_count == 0) ? qblk : qsub + qblk;
       sub_count++;
       if (sub_count == 8) {
         sub_count = 0;
         Cordic m = cordic(sat(asr(rsub, 4), -32767, 32767), sat(asr(qsub, 4), -32767, 32767), 8);
-        tones[c + 18] = (int)(m.x > 65535 ? 65535 : m.x);
+        tones[c + ted_delay + 3] = (int)(m.x > 65535 ? 65535 : m.x);
       }
     }
 
@@ -379,6 +388,7 @@ int tr_model_tone_valid() { return model.tones.count(model.t) ? 1 : 0; }
 int tr_model_tone_mag() { return model.tones.count(model.t) ? model.tones[model.t] : 0; }
 int tr_model_lock() { return model.sts_lock; }
 int tr_model_freq() { return (int)model.sts_freq; }
+int tr_model_phase() { return (int)model.phase; }
 int tr_model_count_hist(int i) { return (int)model.count_hist[i]; }
 int tr_model_last_count() { return model.last_count; }
 
@@ -399,20 +409,26 @@ int tr_source_sample(long long n, int comp) { return source.value(n, comp); }
 }  // extern "C"
 
 #ifdef TR_MODEL_MAIN
-// pull-in study: P ppm cycles [kp ki start seed noise]
+// pull-in and jitter study: P ppm start seed esn0 cycles [kp ki]
+// the jitter is the rms of the on-time position about its mean over the second half of the run
 int main(int argc, char** argv) {
-  int p = argc > 1 ? atoi(argv[1]) : 64;
-  double ppm = argc > 2 ? atof(argv[2]) : 200;
-  int cycles = argc > 3 ? atoi(argv[3]) : 2000;
-  int kp = argc > 4 ? atoi(argv[4]) : 3;
-  int ki = argc > 5 ? atoi(argv[5]) : 9;
+  if (argc < 7) {
+    fprintf(stderr, "usage: %s P ppm start seed esn0_db cycles [kp ki]\n", argv[0]);
+    return 2;
+  }
+  int p = atoi(argv[1]);
+  double ppm = atof(argv[2]);
+  double start = atof(argv[3]);
+  int seed = atoi(argv[4]);
+  double esn0 = atof(argv[5]);
+  int cycles = atoi(argv[6]);
+  int kp = argc > 7 ? atoi(argv[7]) : 3;
+  int ki = argc > 8 ? atoi(argv[8]) : 9;
   tr_model_reset(p);
-  double start = argc > 6 ? atof(argv[6]) : 0.3;
-  int seed = argc > 7 ? atoi(argv[7]) : 5;
-  double noise = argc > 8 ? atof(argv[8]) : 8.0;
-  tr_source_init(ppm, start, seed, 120.0, noise);
+  tr_source_init_snr(ppm, start, seed, esn0);
   long long n = 0;
   int first_lock = -1, drops = 0, prev = 0;
+  std::vector<double> offset;
   for (int c = 0; c < cycles; c++) {
     for (int k = 0; k < 2 * p; k++, n++)
       for (int l = 0; l < 4; l++) tr_model_set_input(l, k, tr_source_sample(n, l));
@@ -421,10 +437,27 @@ int main(int argc, char** argv) {
     if (lk && first_lock < 0) first_lock = c;
     if (prev && !lk) drops++;
     prev = lk;
+    // on-time position of the next block in symbols of the source, modulo one symbol
+    double pos = 2.0 * p * (double)model.t + (double)model.phase / 16777216.0;
+    double tt = start + pos * 0.5 * (1 + ppm * 1e-6);
+    offset.push_back(tt - std::floor(tt));
   }
-  printf("P=%d ppm=%g kp=%d ki=%d lock at cycle %d (%d symbols) drops %d freq %d hist %d %d %d\n", p, ppm,
-         kp, ki, first_lock, first_lock * p, drops, tr_model_freq(), tr_model_count_hist(0),
-         tr_model_count_hist(1), tr_model_count_hist(2));
+  size_t half = offset.size() / 2;
+  double cs = 0, sn = 0;
+  for (size_t i = half; i < offset.size(); i++) {
+    cs += std::cos(2 * M_PI * offset[i]);
+    sn += std::sin(2 * M_PI * offset[i]);
+  }
+  double mean = std::atan2(sn, cs) / (2 * M_PI);
+  double power = 0;
+  for (size_t i = half; i < offset.size(); i++) {
+    double d = offset[i] - mean;
+    d -= std::floor(d + 0.5);
+    power += d * d;
+  }
+  printf("P=%d ppm=%g start=%g seed=%d esn0=%g kp=%d ki=%d lock %d symbols drops %d freq %.1f ppm jitter %.5f symbol\n",
+         p, ppm, start, seed, esn0, kp, ki, first_lock < 0 ? -1 : first_lock * p, drops,
+         -tr_model_freq() * 1e6 / 4294967296.0, std::sqrt(power / (double)(offset.size() - half)));
   return 0;
 }
 #endif
