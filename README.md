@@ -98,7 +98,6 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   the 0.2 dB target. The equalizer settles 0.3 to 0.6 dB below the input SNR, no gain correction is
   applied before decisions, and the carrier-phase stage costs 0.1 to 0.2 dB.
 - `top_awgn_qpsk` passes with 0.196 dB against the 0.2 dB target, so it has almost no margin.
-- `top_model_fs` fails: the frame-sync lock flag rises about 6 cycles later than the model says.
 - Target 1 is measured over 16 frames (65,536 symbols per polarization), not the 2^20 symbols that
   the requirement names, and not yet against the float model on the same channel record.
 - Targets 2 (combined impairments), 3 (reconfiguration under traffic) and 4 with the blind scan are
