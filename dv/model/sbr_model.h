@@ -37,6 +37,7 @@ struct Controls {
 
   int seq_eqa_mode = 0;
   bool seq_eqa_init = false;
+  bool seq_eqa_track = false;
   int ctl_eqa_div_thresh = 0x4000;
 
   bool seq_foe_go = false;
@@ -56,7 +57,8 @@ struct Controls {
   uint16_t cmt_frame = 0;
   int cmt_mod = 0;
   int cmt_ntaps = 0;
-  int cmt_mu = 8;
+  int cmt_mu = 6;  // the receiver sets the reset value of its P
+  int cmt_mu_track = 10;
 
   void clear_pulses() {
     seq_cd_load = seq_scan_go = seq_eqa_init = seq_foe_go = false;
@@ -104,6 +106,8 @@ struct Outputs {
   bool eqa_evt_diverge = false;
   int eqa_sts_sing_count = 0;
   bool eqa_evt_sing = false;
+  bool eqa_align_ack = false;
+  uint32_t eqa_align_index = 0;
 
   SymBeat foe;
   std::vector<int> foe_phase;
@@ -127,6 +131,8 @@ struct Outputs {
   int fs_sts_check_fail = 0;
   int fs_sts_pol_skew = 0;
   bool fs_evt_lost = false;
+  bool fs_align_req = false;
+  int fs_align_skew = 0;
 
   LlrBeat m_axis;  // m_axis_tvalid, tlast, tuser, tdata as P 48-bit slots
   bool dmap_cmt_ack = false;

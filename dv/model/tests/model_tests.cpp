@@ -282,22 +282,24 @@ bool test_cdg_zero_and_timing() {
     h.present();
     EXPECT(busy_next && !scan_seen && h.sts_cd_current == 300 && !h.sts_busy);
   }
-  // phase recurrence against the closed form
+  // phase recurrence with its slope steps at i = 39 and 215 against the closed form
   for (int d : {1, -1, 100, 5000, -5000, 32767, -32768}) {
     int64_t gg = Cdg::g_of(d);
-    uint32_t phi = static_cast<uint32_t>(gg << 14);
-    uint32_t delta = static_cast<uint32_t>(gg - (gg << 8));
-    for (int kp = -128; kp < 128; kp++) {
-      EXPECT(phi == Cdg::phase_of(d, kp & 255));
+    uint32_t phi = static_cast<uint32_t>(14784 * gg);
+    uint32_t delta = static_cast<uint32_t>(-176 * gg);
+    for (int i = 0; i < 256; i++) {
+      EXPECT(phi == Cdg::phase_of(d, (i - 128) & 255));
       phi += delta;
-      delta += static_cast<uint32_t>(2 * gg);
+      if (i >= 40 && i <= 214) delta += static_cast<uint32_t>(2 * gg);
+      if (i == 39 || i == 215) delta += static_cast<uint32_t>(gg);
     }
   }
-  // written coefficients stay close to the float formula
+  // written coefficients stay close to the float law
   for (int d : {1000, -5000, 32767}) {
     for (int k = 0; k < 256; k++) {
       double kp = k < 128 ? k : k - 256;
-      double ph = 2 * M_PI * d * kp * kp * 2.3079967e-7;
+      double c = std::fabs(kp) <= 88 ? kp * kp : 2 * 88 * std::fabs(kp) - 88 * 88;
+      double ph = 2 * M_PI * d * c * 2.3079967e-7;
       SinCos sc = sincos16(Cdg::phase_of(d, k) >> 16);
       double er = std::hypot(sc.c - 2047 * std::cos(ph), sc.s - 2047 * std::sin(ph));
       EXPECT(er <= 7.5);
@@ -566,6 +568,51 @@ bool test_tr_lock_noise() {
   return true;
 }
 
+// the loop pulls in on the acquisition gains and tracks on the programmed ones from the loop block
+// after the lock bit rose, and the second step keeps the gains of the first step's cycle
+bool test_tr_gear_shift() {
+  for (int p : {8, 64}) {
+    Tr tr(p);
+    long cycles = p == 8 ? 6000 : 1500;
+    ShapedSource src(static_cast<size_t>(cycles * p * 1.001 + 64));
+    bool lock_shown = false, prev_lock_shown = false;
+    long wide = 0, narrow = 0, updates = 0;
+    for (long c = 0; c < cycles; c++) {
+      tr.present();
+      prev_lock_shown = lock_shown;
+      lock_shown = tr.sts_lock;
+      SampleWord s;
+      s.valid = true;
+      for (auto &l : s.lane) l.resize(2 * p);
+      for (int j = 0; j < 2 * p; j++) {
+        double t = (2.0 * p * c + j) * (1.0 + 200e-6) + 0.25;
+        for (int l = 0; l < 4; l++) s.lane[l][j] = static_cast<int>(std::lround(180 * src.value(l, t)));
+      }
+      TrIn in;
+      in.in = &s;
+      in.kp = 3;
+      in.ki = 9;
+      // second steps at P = 8 fall in cycles 23 + 8B
+      if (p == 8 && c % 8 == 7) {
+        in.kp = 6;
+        in.ki = 12;
+      }
+      in.enable = c > 20;
+      tr.clock(in);
+      if (tr.loop_updates == updates) continue;
+      updates = tr.loop_updates;
+      EXPECT(p != 8 || c % 8 == 7);
+      bool acquire = p <= 32 && !prev_lock_shown;
+      EXPECT(tr.gain_kp == (acquire ? 2 : 3));
+      EXPECT(tr.gain_ki == (acquire ? 7 : 9));
+      (acquire ? wide : narrow)++;
+    }
+    EXPECT(tr.sts_lock && narrow > 0);
+    EXPECT(p == 64 ? wide == 0 : wide > 0);
+  }
+  return true;
+}
+
 // nominal rate with the loop off: interpolants are the input samples
 bool test_tr_nominal() {
   int p = 8;
@@ -719,6 +766,198 @@ bool test_eqa_singularity() {
     } else {
       EXPECT(evt < 0 && eqa.sts_sing_count == 0);
     }
+  }
+  return true;
+}
+
+// the matched-filter start is the roll-off 0.2 root-raised-cosine pulse at half-symbol offsets,
+// scaled to a sum of 256, and an initialization loads it with the active count applied
+bool test_eqa_matched_start() {
+  auto rrc = [](double t) {
+    const double b = 0.2;
+    if (std::fabs(t) < 1e-12) return 1 - b + 4 * b / M_PI;
+    if (std::fabs(std::fabs(t) - 1 / (4 * b)) < 1e-12)
+      return b / std::sqrt(2.0) * ((1 + 2 / M_PI) * std::sin(M_PI / (4 * b)) + (1 - 2 / M_PI) * std::cos(M_PI / (4 * b)));
+    return (std::sin(M_PI * t * (1 - b)) + 4 * b * t * std::cos(M_PI * t * (1 + b))) /
+           (M_PI * t * (1 - (4 * b * t) * (4 * b * t)));
+  };
+  for (int ntaps : {15, 31}) {
+    int c = (ntaps - 1) / 2;
+    double sum = 0;
+    for (int t = 0; t < ntaps; t++) sum += rrc((t - c) / 2.0);
+    for (int d = 0; d <= c; d++) EXPECT(Eqa::matched_tap(ntaps, d) == std::lround(256 * rrc(d / 2.0) / sum));
+
+    int p = 8, w = 9;
+    Eqa eqa(p, ntaps);
+    Grid g;
+    SymBeat none;
+    none.resize(w);
+    TrBeat tr;
+    for (auto &l : tr.lane) l.assign(2 * w, 0);
+    long load = -1;
+    for (long cyc = 0; cyc < 10; cyc++) {
+      eqa.present();
+      if (eqa.taps_load) {
+        load = cyc;
+        for (int t = 0; t < ntaps; t++) {
+          bool on = tap_active(t, ntaps, 9);
+          EXPECT(eqa.taps[t][0].re == (on ? Eqa::matched_tap(ntaps, std::abs(t - c)) : 0));
+          EXPECT(eqa.taps[t][3].re == eqa.taps[t][0].re);
+          for (int f = 0; f < 4; f++) EXPECT(eqa.taps[t][f].im == 0 && (f == 0 || f == 3 || eqa.taps[t][f].re == 0));
+        }
+      }
+      CommitBus cmt;
+      cmt.now = cyc == 2;
+      cmt.ntaps = 9;
+      EqaIn in;
+      in.tr = &tr;
+      in.eq = &none;
+      in.fb = &none;
+      in.init = cyc == 5;
+      in.grid = &g;
+      in.cmt = &cmt;
+      eqa.clock(in);
+    }
+    EXPECT(load == 6);
+  }
+  return true;
+}
+
+// the gain follows the error power of periods made of DD blocks only, the first DD block after
+// blind ones opens a new period, and DD blocks take the tracking step while seq_eqa_track is high
+bool test_eqa_dd_gain() {
+  int p = 8, w = 9;
+  Eqa eqa(p, 15);
+  Grid g;
+  CommitBus cmt;
+  std::mt19937 rng(12);
+  std::map<long, uint32_t> sent_tr;
+  std::map<long, SymBeat> sent_eq;
+  int last_power = 0, judged = 0;
+  long power_change = -1;
+  int gain_before = 16384;
+  long third_close = -1;
+  for (long c = 0; c < 3700; c++) {
+    eqa.present();
+    if (eqa.sts_err_power != last_power) {
+      power_change = c;
+      gain_before = eqa.dd_gain;
+      last_power = eqa.sts_err_power;
+    }
+    TrBeat tr;
+    tr.valid = true;
+    tr.index = static_cast<uint32_t>(c * w);
+    for (auto &l : tr.lane) {
+      l.resize(2 * w);
+      for (auto &v : l) v = static_cast<int>(rng() % 200) - 100;
+    }
+    sent_tr[c] = tr.index;
+    SymBeat eq, fb;
+    eq.resize(w);
+    fb.resize(w);
+    eq.valid = c >= 15;
+    if (eq.valid) {
+      eq.index = sent_tr[c - 15];
+      for (int m = 0; m < w; m++) {
+        eq.xi[m] = (rng() & 1) ? 300 : -300;
+        eq.xq[m] = (rng() & 1) ? 300 : -300;
+        eq.yi[m] = (rng() & 1) ? 340 : -340;
+        eq.yq[m] = (rng() & 1) ? 340 : -340;
+      }
+      sent_eq[c] = eq;
+    }
+    if (sent_eq.count(c - 26)) {
+      fb = sent_eq[c - 26];
+      for (auto *v : {&fb.xi, &fb.xq, &fb.yi, &fb.yq})
+        for (int &x : *v) x = x > 0 ? 362 : -362;
+      sent_eq.erase(c - 26);
+    }
+    EqaIn in;
+    in.tr = &tr;
+    in.eq = &eq;
+    in.fb = &fb;
+    in.mode = c >= 1500 && c < 2500 ? 1 : 3;
+    in.track = c >= 3000;
+    in.grid = &g;
+    in.cmt = &cmt;
+    eqa.clock(in);
+
+    if (c > 1200 && c < 1400) EXPECT(eqa.last_shift == 6);
+    if (c > 3010) EXPECT(eqa.last_shift == 10);
+    if (power_change >= 0 && c == power_change) EXPECT(eqa.dd_gain == gain_before);
+    if (power_change >= 0 && c == power_change + 1) {
+      int expect = last_power >= 8192 ? 8192 : 16384 - last_power;
+      // the second period ends on CMA blocks and leaves the gain
+      if (judged == 2) third_close = power_change;
+      if (judged == 1) {
+        EXPECT(expect != gain_before && eqa.dd_gain == gain_before);
+      } else {
+        EXPECT(eqa.dd_gain == expect);
+      }
+      judged++;
+    }
+  }
+  // the first DD block is read in cycle 2501, and its period shows 1,023 reads and 5 cycles later
+  EXPECT(judged == 3 && third_close == 2501 + 1023 + 5 && eqa.dd_gain < 16384);
+  return true;
+}
+
+// a request is taken in the cycle after it is seen, moves both filters of the lagging output by
+// 2|d| taps towards tap 0 and is acknowledged once with the tag of the next beat
+bool test_eqa_tap_shift() {
+  struct Case {
+    int ntaps, d;
+  };
+  for (Case k : {Case{15, 2}, Case{15, -1}, Case{31, 7}, Case{15, 4}}) {
+    int p = 8, w = 9;
+    Eqa eqa(p, k.ntaps);
+    Grid g;
+    CommitBus cmt;
+    SymBeat none;
+    none.resize(w);
+    const TapSet before = spike_taps(k.ntaps);
+    const long req_from = 20;
+    long ack = -1, load = -1;
+    int acks = 0;
+    uint32_t last_tag = 0;
+    bool req = false;
+    for (long c = 0; c < 40; c++) {
+      eqa.present();
+      if (eqa.align_ack) {
+        ack = c;
+        acks++;
+        EXPECT(eqa.align_index == last_tag + w);
+      }
+      if (eqa.taps_load) {
+        load = c;
+        const int reach = (k.ntaps - 1) / 4;
+        const bool moves = k.d != 0 && k.d >= -reach && k.d <= reach;
+        const int n = 2 * std::abs(k.d);
+        for (int t = 0; t < k.ntaps; t++)
+          for (int f = 0; f < 4; f++) {
+            const bool moved = moves && ((k.d > 0) == (f >= 2));
+            const Cplx ref = !moved ? before[t][f] : (t + n < k.ntaps ? before[t + n][f] : Cplx{0, 0});
+            EXPECT(eqa.taps[t][f].re == ref.re && eqa.taps[t][f].im == ref.im);
+          }
+      }
+      if (c == req_from) req = true;
+      if (ack >= 0 && c == ack + 1) req = false;
+      TrBeat tr;
+      tr.valid = c % 3 != 1;
+      tr.index = static_cast<uint32_t>(c * w);
+      for (auto &l : tr.lane) l.assign(2 * w, 0);
+      if (tr.valid) last_tag = tr.index;
+      EqaIn in;
+      in.tr = &tr;
+      in.eq = &none;
+      in.fb = &none;
+      in.grid = &g;
+      in.cmt = &cmt;
+      in.align_req = req;
+      in.align_skew = k.d & 15;
+      eqa.clock(in);
+    }
+    EXPECT(acks == 1 && ack == req_from + 1 && load == ack + 1);
   }
   return true;
 }
@@ -954,6 +1193,7 @@ struct Tx {
   double turns_per_symbol = 0;  // carrier frequency offset
   long jump_at = -1;            // quarter-turn phase jump of x from this symbol on
   int kill_training_from = -1;  // frames from this index on carry data in place of training
+  int pol_delay = 0;            // symbols by which y lags x (x lags y when negative)
   std::mt19937 rng{21};
   std::vector<std::array<int, 4>> sym;                   // xi, xq, yi, yq per symbol
   std::vector<std::vector<std::array<int, 8>>> databits;  // per frame, per data symbol: x b0..b3, y b0..b3
@@ -1084,6 +1324,10 @@ struct Tx {
   // adc sample j: odd samples are on time one symbol ahead, so that the front end's fixed delay of
   // one sample puts symbol k on sample 2k
   int sample(long j, int lane) const {
+    if ((lane >= 2 && pol_delay > 0) || (lane < 2 && pol_delay < 0)) {
+      j -= 2L * std::abs(pol_delay);
+      if (j < 0) return 0;
+    }
     if (!rendered.empty()) return j < static_cast<long>(rendered.size()) ? rendered[j][lane] : 0;
     if (shaped) {
       double ts = (j + 0.3) * (1.0 + ppm * 1e-6) / 2;
@@ -1118,10 +1362,12 @@ struct LinkOptions {
   double echo = 0;           // inter-symbol interference for the adaptation
   long dd_after = -1;        // cycle from which the adaptation runs decision directed
   long rde_after = -1;       // cycle from which the adaptation runs radius directed
+  long track_after = -1;     // cycle from which DD blocks take the tracking step
   long jump_at = -1;         // symbol of a quarter-turn phase jump on x
   int max_bit_errors = 0;
   int kill_training_from = -1;
   int skip_frames = 0;       // emitted frames allowed to carry errors while the taps converge
+  int pol_delay = 0;         // symbols by which y lags x
 };
 
 struct LinkResult {
@@ -1131,6 +1377,7 @@ struct LinkResult {
   int emitted = 0;
   int bit_errors = 0;
   int lost_events = 0;
+  int shifts = 0;
   bool grid_at_end = false;
 };
 
@@ -1148,6 +1395,7 @@ bool run_link(const LinkOptions &opt, LinkResult *res = nullptr) {
   tx.turns_per_symbol = opt.offset_hz / 30.72e9;
   tx.jump_at = opt.jump_at;
   tx.kill_training_from = opt.kill_training_from;
+  tx.pol_delay = opt.pol_delay;
   tx.ppm = opt.ppm;
   const int nframes = opt.frames;
   int qam_frame = -1;
@@ -1204,13 +1452,17 @@ bool run_link(const LinkOptions &opt, LinkResult *res = nullptr) {
     if (cyc == restart) {
       c.cmt_now = true;
       c.cmt_ntaps = rx.ntaps();
-      c.cmt_mu = p == 8 ? 8 : 11;
+      c.cmt_mu = 6 + ceil_log2(p / 8);
+      c.cmt_mu_track = 10;
       c.cmt_mod = 0;
     }
     if (cyc == restart + 1) c.seq_cd_load = true;
-    if (cyc == restart + 2) c.seq_eqa_init = true;
+    // the matched-filter start is meant for adaptation, so a held equalizer keeps the reset spike
+    const bool adapts = opt.mode != 0 || opt.dd_after >= 0 || opt.rde_after >= 0;
+    if (cyc == restart + 2 && adapts) c.seq_eqa_init = true;
     if (opt.dd_after >= 0) c.seq_eqa_mode = cyc >= opt.dd_after ? 3 : opt.mode;
     if (opt.rde_after >= 0 && cyc >= opt.rde_after && (opt.dd_after < 0 || cyc < opt.dd_after)) c.seq_eqa_mode = 2;
+    c.seq_eqa_track = opt.track_after >= 0 && cyc >= opt.track_after;
     if (opt.offset_hz != 0) {
       c.ctl_foe_log2n = 12;
       // the fine loop delay spans 6 reports at P = 8 and 12 above, so the gain must fall with P
@@ -1285,6 +1537,7 @@ bool run_link(const LinkOptions &opt, LinkResult *res = nullptr) {
     if (res) {
       res->slips = r.cpr_sts_slip_count;
       res->lost_events += r.fs_evt_lost;
+      res->shifts += r.eqa_align_ack;
       res->grid_at_end = r.grid.valid;
     }
     if (r.m_axis.valid) {
@@ -1451,10 +1704,14 @@ int main() {
   run("tr_nominal", test_tr_nominal);
   run("tr_elastic_conservation", test_tr_conservation);
   run("tr_lock_noise", test_tr_lock_noise);
+  run("tr_gear_shift", test_tr_gear_shift);
   run("eq_spike", test_eq_spike);
   run("eqa_errors", test_eqa_errors);
   run("eqa_singularity", test_eqa_singularity);
   run("eqa_rollback", test_eqa_rollback);
+  run("eqa_matched_start", test_eqa_matched_start);
+  run("eqa_dd_gain", test_eqa_dd_gain);
+  run("eqa_tap_shift", test_eqa_tap_shift);
   run("cpr_commit_timing", test_cpr_commit_timing);
   run("dmap_llr_values", test_llr_values);
   run("foe_cordic", test_foe_cordic);
@@ -1531,6 +1788,21 @@ int main() {
     EXPECT(r.emitted <= 9);
     return true;
   });
+  for (int delay : {2, -5}) {
+    const int variant = delay > 0 ? 0 : 1;
+    std::string name = std::string(variant ? "link_campus" : "link_metro") + "_p8_pol_skew_" + std::to_string(delay);
+    run(name.c_str(), [delay, variant] {
+      LinkOptions o;
+      o.variant = variant;
+      o.frames = 14;
+      o.pol_delay = delay;
+      LinkResult r;
+      EXPECT(run_link(o, &r));
+      std::printf("     y behind x by %d symbols: %d shifts, %d frames emitted\n", delay, r.shifts, r.emitted);
+      EXPECT(r.shifts == 1 && r.emitted >= 4);
+      return true;
+    });
+  }
   run("link_metro_p8_phase_jump", [] {
     LinkOptions o;
     o.frames = 16;
@@ -1565,6 +1837,7 @@ int main() {
       EXPECT(run_link(o, &hold));
       o.mode = 1;
       o.dd_after = mode == 3 ? 6000 : -1;
+      o.track_after = mode == 3 ? 9000 : -1;
       o.skip_frames = 1;
       EXPECT(run_link(o, &adapt));
       std::printf("     echo 0.3: output error %.1f without adaptation, %.1f with it, %ld blocks used\n",
