@@ -231,11 +231,29 @@ Apart from the unbuffered reset, no class has a slew or capacitance violation. T
 slack of ``sbr_fe`` inside a class is in ``sbr_fe_gs`` (465.1 ps at P = 64), and with the port
 budgets ``sbr_fe_gs`` and ``sbr_fe_lane`` keep 17.1 ps and 48.5 ps at P = 64 on their own.
 
-``make pnr`` was run for ``sbr_ctl`` at P = 8 (metro) with one core. Synthesis gave 6,607 cells.
-After clock tree synthesis the worst setup slack was 787.7 ps and the worst hold slack 0.2 ps, and
-global routing ended with no overflow. Detailed routing was stopped at 70% of its first pass (695
-open violations) because of the time available, so routing, final timing and the netlist test
-were not reached.
+``make pnr`` ran to completion for ``sbr_ctl`` at P = 8 (metro) on the control unit as it stood
+before its adaptation step fields and the dispersion load after acquisition were added. The results
+are below. The gate-level test of the routed netlist in Icarus has not been run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Instances after routing (standard cells, fill cells excluded)
+     - 9,060, of which 1,106 flip-flops
+   * - Standard-cell area
+     - 1,105 um^2 in a 2,365 um^2 core
+   * - Detailed routing
+     - every net routed, 0 violations after the last iteration
+   * - Worst setup slack, slow corner
+     - 800.0 ps
+   * - Worst hold slack over both corners
+     - 18.4 ps (slow corner), 30.4 ps register to register at the fast corner
+   * - Antenna
+     - no net or pin violation
+   * - Run time
+     - 1 h 11 min in detailed routing, about 1 h 50 min in all
 
 Not run
 ~~~~~~~
