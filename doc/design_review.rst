@@ -75,13 +75,14 @@ Architecture review
      - serious
      - Loop delays are given in cycles and symbols for each P. Targets 2 and 4 and loop stability
        also run on a P = 64 build.
-     - Loop delays are stated per P in the unit documents. ``cpr_p64`` and ``ctl_p64`` run in CI. Targets 2 and 4 at P = 64 are not yet run.
+     - Loop delays are stated per P in the unit documents. ``cpr_p64``, ``ctl_p64`` and ``tr_p64`` run in CI. ``tr_p64`` fails its pull-in limit at P = 64 and is listed. Targets 2 and 4 at P = 64 are not yet run.
    * - A9
      - A layout piece of one lane does not fit under 40,000 cells, and an FFT has no lane slice.
      - serious
      - Layout pieces are one butterfly filter of one lane, one FFT stage or one group of bin
        multipliers, and the remainder, from one config and SDC.
-     - Not yet run (no layout in this release)
+     - ``make pnr`` routes ``sbr_ctl`` at P = 8 with no violation (``doc/implementation.rst``). The
+       datapath pieces have not been laid out.
    * - A10
      - Bottom-up synthesis with black-box children leaves paths through unregistered child ports
        untimed, and a multiply followed by a wide add fits no 2.083 ns stage.
