@@ -114,6 +114,33 @@ port then has ``m_axis_tuser[0]`` set, and the sink must discard the truncated f
 frame-start beat while a frame is still open. At the fastest symbol rate the port carries up to
 0.969 beats per cycle at P = 64.
 
+Latency
+-------
+
+The latency from the ADC ports to the LLR port is the sum of the unit latencies that the unit
+documents give, 217 cycles in the metro build and 110 cycles in the campus build at P = 8, plus up
+to 5 cycles that depend on where a symbol falls in its beats (the elastic buffer, the equalizer's
+symbol delay, the demapper's packing and cycles without a beat). The latency is counted from the
+cycle in which the on-time sample of a symbol is on the ADC ports to the cycle in which the LLR beat
+that carries it is on the LLR port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cycles
+     - Symbols
+   * - Metro, P = 8
+     - 217 to 222
+     - 1,736 to 1,776
+   * - Campus, P = 8
+     - 110 to 115
+     - 880 to 920
+
+Campus saves the 108 cycles of the dispersion compensator and spends one more cycle in its longer
+equalizer. At P = 64 the timing loop adds a pipeline stage to the clock-tone sum, which does not
+change the forward latency, and the carrier-phase latency falls with P (20 + 256 / P + 4 cycles).
+
 Frame format
 ------------
 
