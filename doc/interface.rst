@@ -138,8 +138,7 @@ that carries it is on the LLR port.
      - 880 to 920
 
 Campus saves the 108 cycles of the dispersion compensator and spends one more cycle in its longer
-equalizer. At P = 64 the timing loop adds a pipeline stage to the clock-tone sum, which does not
-change the forward latency, and the carrier-phase latency falls with P (20 + 256 / P + 4 cycles).
+equalizer. The figures for P = 64 follow from the same unit tables but have not been measured.
 
 Frame format
 ------------
