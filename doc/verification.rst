@@ -656,6 +656,7 @@ ps to the channel of this test and of ``top_model_chain``, so that the equalizer
 different symbol delays and the alignment tap shift is compared. The frame sync line then lists
 each shift. ``+cd_ps_nm=d`` adds a dispersion of ``d`` ps/nm to the channel and writes it to
 CD_TARGET before acquisition, so that the generator writes coefficients of a nonzero setting.
+``+ntaps=n`` commits an active tap count of ``n`` at once before a QPSK acquisition.
 
 ``top_model_chain`` runs the closed-loop receiver on the ADC samples of the design. The control
 unit is not modelled, so its configuration and sequencer outputs (``dp_rst_n``, ``ctl_*``,

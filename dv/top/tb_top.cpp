@@ -126,9 +126,15 @@ ChannelConfig model_config(const Args &args, uint64_t seed, Modulation mod) {
   return cfg;
 }
 
-std::string set_model_dispersion(Bench &b, const Args &args) {
+// the dispersion target, and for QPSK an optional active tap count committed at once
+std::string set_model_options(Bench &b, const Args &args, Modulation mod) {
   const int cd = static_cast<int>(args.num("cd_ps_nm", 0));
   if (b.write(reg::kCdTarget, static_cast<uint16_t>(cd)) != reg::kRespOkay) return "CD_TARGET write refused";
+  const int ntaps = static_cast<int>(args.num("ntaps", kNtaps));
+  if (mod != kQpsk || ntaps == kNtaps) return "";
+  if (b.write(reg::kShadow, reg::shadow(0, ntaps, reg::mu_acq_reset(kP))) != reg::kRespOkay)
+    return "SHADOW write refused";
+  if (b.write(reg::kCommit, reg::kCommitImm) != reg::kRespOkay) return "immediate commit refused";
   return "";
 }
 
@@ -476,7 +482,7 @@ int model_units(const Args &args, const std::string &name) {
   b.on_sample = [&] { check.sample(); };
   b.feed(&stream);
   b.reset(6);
-  std::string err = set_model_dispersion(b, args);
+  std::string err = set_model_options(b, args, mod);
   if (err.empty()) err = start_acquisition(b, mod);
   while (err.empty() && b.cycle() < cycles && !b.failed()) b.run(1000);
   if (err.empty() && b.failed()) err = b.failure();
@@ -515,7 +521,7 @@ Result model_chain(const Args &args) {
   b.on_sample = [&] { chain.sample(); };
   b.feed(&stream);
   b.reset(6);
-  std::string err = set_model_dispersion(b, args);
+  std::string err = set_model_options(b, args, mod);
   if (err.empty()) err = start_acquisition(b, mod);
   if (!err.empty()) return fail_with(err);
   while (b.cycle() < cycles && !b.failed() && !chain.failed() && chain.frames() < frames) b.run(500);
