@@ -104,9 +104,6 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   not yet measured. No top-level test covers a swapped, conjugated or quadrant-rotated link, reset
   or soft reset in traffic, ADC-valid drops or interrupts.
 - Nothing runs at the top level at P = 64 in CI. Unit tests at P = 64 exist for cpr and ctl only.
-- The project has two C++ models written from the specification: the closed-loop model in
-  `dv/model` and the per-unit models used by the harness in `dv/top/model`. They are to be merged
-  into one.
 - Campus is linted and elaborated, and its equalizer has a unit test, but it has not run at the top
   level. Its clock-tone detector does not yet use the dispersion-matched lag of the design review
   (row B4), so timing may not lock near 1,000 ps/nm.
