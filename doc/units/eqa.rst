@@ -511,7 +511,7 @@ frame sync holds it until the acknowledge. ``fs_align_skew`` is sampled in cycle
 shift cycle:
 
 * ``eqa_align_ack`` is high, and the accumulators take the shifted set through the same path as a
-  rollback. ``seq_eqa_init`` in the shift cycle takes precedence and loads the spike set, and the
+  rollback. ``seq_eqa_init`` in the shift cycle takes precedence and loads the matched-filter start set, and the
   acknowledge is still given.
 * The cycle is a flush (see Block selection and timing). The error power period, the stable count
   and the convergence flag restart as after a rollback, and the singularity window restarts.
@@ -522,8 +522,8 @@ shift cycle:
 The shifted set is loaded in cycle ``a + 1``, so the equalizer filters every beat presented on
 ``tr_*`` in cycle ``a`` or later with it. ``eqa_align_index`` is ``tr_index + W`` of the last beat
 presented on ``tr_*`` before cycle ``a`` (0 when no beat came since reset), which is the tag of
-the first beat filtered with the shifted set. As with a rollback, an inactive tap can show a moved
-value in the loaded set and is zeroed one cycle later. A singularity in cycle ``a + 1`` builds the Y
+the first beat filtered with the shifted set. As with a rollback, the active tap count is applied
+in the same write, so an inactive tap of the loaded set is already zero. A singularity in cycle ``a + 1`` builds the Y
 filters from the shifted X taps.
 
 Reset
