@@ -301,7 +301,13 @@ Unit configuration
 These fields drive the configuration inputs of the units straight from their register bits. The
 meaning, units and valid range of each are given in the specification of the unit that reads
 it. ``ctl_fe_ovr_clear`` is not a register bit but the one-cycle pulse issued by
-CTRL.CNT_CLEAR.
+CTRL.CNT_CLEAR. ``ctl_cd_step_max`` is the one exception: it is 0 while the sequencer is in
+state CD, so a load made during acquisition reaches its target in a single step.
+
+CD_STEP.STEP_MAX resets to 50 ps/nm. A single step of 100 ps/nm leaves about -15 dB of ISI at
+the swap, which causes bit errors at 16 dB before the adaptation can remove it. The ISI power
+grows with the square of the step, so 50 ps/nm leaves about -21 dB. Acquisition is not slowed by the smaller step, because loads in
+state CD ignore it.
 
 .. list-table::
    :header-rows: 1
@@ -395,8 +401,8 @@ CTRL.CNT_CLEAR.
      - STEP_MAX
      - [15:0]
      - RW
-     - 100
-     - ``ctl_cd_step_max``
+     - 50
+     - ``ctl_cd_step_max``, ps/nm, except in state CD
    * - CD_STEP
      - STEP_GAP
      - [31:16]

@@ -24,7 +24,8 @@ Ports
    * - ``ctl_cd_step_max``
      - in
      - 16
-     - Largest step, signed ps/nm. Zero or negative means a single step.
+     - Largest step, signed ps/nm. Zero or negative means a single step. The control unit drives 0
+       while its sequencer is in state CD.
    * - ``ctl_cd_step_gap``
      - in
      - 16

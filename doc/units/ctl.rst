@@ -120,7 +120,8 @@ Register file
 
 Every register is a flop reset by ``rst_n``. Configuration fields drive the
 unit inputs straight from the flops, so a write reaches a unit at the end of
-the write cycle. W1P bits produce a one-cycle pulse in the cycle after the
+the write cycle. The exception is ``ctl_cd_step_max``, which the sequencer
+forces to 0 in state CD (see Acquisition sequencer). W1P bits produce a one-cycle pulse in the cycle after the
 write executes. A datapath soft reset does not change the register file and
 the port remains open through it.
 
@@ -275,7 +276,16 @@ one-cycle pulses in the first cycle of their state. In the metro variant
 CD_TARGET, when the state is TR or later, or CD without SCAN_EN. The
 coefficient generator then steps from its current setting to the new target
 while traffic continues, and a write during a load replaces the target of
-that load. A write in IDLE or SETTLE only takes effect on entry to CD. The levels are
+that load. A write in IDLE or SETTLE only takes effect on entry to CD.
+
+Loads in CD are not stepped. In the metro variant ``ctl_cd_step_max`` is 0
+in every cycle in which the state is CD and carries
+CD_STEP.STEP_MAX in every other cycle. The generator reads the step limit
+when it plans each step, so the load on entry to CD, and a load started by
+a write in CD, go to the target in a single step whatever STEP_MAX is. No
+traffic flows in CD, and stepping would break the acquisition budget (a load
+to ±5,000 ps/nm at the reset STEP_MAX would take 100 steps). Loads started
+in TR or later are stepped with STEP_MAX. The levels are
 functions of the state rank R, which is the state value, or the state value
 minus one during a restart gap:
 
@@ -299,6 +309,18 @@ instead of MU_ACQ. With the reset steps, DD at MU_ACQ settles its signal
 modes within about 256 cycles at every ``P``, so the reset TRACK_DWELL of 4
 (1,024 cycles) shifts gear after about four time constants. A rollback does
 not change the gear.
+
+A dispersion load also takes the gear back. ``seq_eqa_track`` falls in the
+cycle after every cycle in which ``cdg_sts_busy`` is high, and it rises
+again only under the rule above with one more condition: with *b* the last
+cycle in which ``cdg_sts_busy`` was high, the cycle *c* that meets the rule
+must also have c - b > TRACK_DWELL x 256. The gear then rises in cycle c + 1.
+After reset no load counts as recent. Each bank swap of a stepped load
+leaves ISI that DD at MU_TRACK (16 times slower than MU_ACQ at the reset
+steps) removes only over several thousand cycles, far longer than the
+spacing of the steps. The residual then grows from step to step and causes
+errors at 16 dB, so the whole load and TRACK_DWELL x 256 cycles after its
+last swap are adapted with MU_ACQ.
 
 Step timing. A step timer counts the cycles in the state, 0 in its first
 cycle. A step completes at the end of the first cycle in which the timer is
@@ -465,12 +487,16 @@ register table in the testbench is written from the register map.
        dwell of 2 (513 cycles) and the blind scan, 16QAM with RDE_DWELL = 0
        (no RDE state), the step-size gear (its delay at TRACK_DWELL 2 and 0,
        its hold without convergence and its end at a restart and a stop),
-       and ``rst_n`` in mid-transfer on each channel.
+       a CD_TARGET write in IDLE (no load) and in TRACK (one load, the step
+       limit passed on, the gear low during the load and back 514 cycles
+       after it at TRACK_DWELL 2), a step limit of 0 in every cycle of
+       state CD, and ``rst_n`` in mid-transfer on each channel.
    * - ``ctl_p64``
      - metro, P = 64, the same content plus a 40,000-frame outage that
        wraps the serial frame comparison.
    * - ``ctl_campus_p8``
-     - campus, P = 8, the same content without the dispersion step.
+     - campus, P = 8, the same content without the dispersion step and
+       the dispersion loads.
 
 The bound checker ``sbr_ctl_chk`` asserts the AXI4-Lite handshake rules on
 both sides (valid held until ready with a stable payload, legal response

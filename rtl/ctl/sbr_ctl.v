@@ -157,6 +157,8 @@ module sbr_ctl #(
   wire ctl_cnt_clear;
   wire ctl_scan_en;
   wire ctl_cd_retarget;
+  wire [`SBR_CD_W-1:0] reg_cd_step_max;
+  wire seq_cd_direct;
   wire [15:0] ctl_los_len;
   wire [15:0] ctl_div_window;
   wire [16*10-1:0] ctl_seq_times;
@@ -240,6 +242,9 @@ module sbr_ctl #(
   assign cmt_mu = cmt_steps[`SBR_SHIFT_W-1:0];
   assign cmt_mu_track = cmt_steps[2*`SBR_SHIFT_W-1:`SBR_SHIFT_W];
 
+  // loads made during acquisition go to the target in one step
+  assign ctl_cd_step_max = seq_cd_direct ? {`SBR_CD_W{1'b0}} : reg_cd_step_max;
+
   sbr_ctl_axil u_axil (
       .clk(clk),
       .rst_n(rst_n),
@@ -302,7 +307,7 @@ module sbr_ctl #(
       .ctl_fe_gs_shift(ctl_fe_gs_shift),
       .ctl_los_len(ctl_los_len),
       .ctl_cd_target(ctl_cd_target),
-      .ctl_cd_step_max(ctl_cd_step_max),
+      .ctl_cd_step_max(reg_cd_step_max),
       .ctl_cd_step_gap(ctl_cd_step_gap),
       .ctl_scan_start(ctl_scan_start),
       .ctl_scan_stop(ctl_scan_stop),
@@ -476,6 +481,7 @@ module sbr_ctl #(
       .seq_foe_fine_en(seq_foe_fine_en),
       .seq_cpr_en(seq_cpr_en),
       .seq_fs_en(seq_fs_en),
+      .seq_cd_direct(seq_cd_direct),
       .seq_state(seq_state),
       .seq_cause(seq_cause),
       .seq_from(seq_from),

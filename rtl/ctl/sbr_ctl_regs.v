@@ -187,7 +187,7 @@ module sbr_ctl_regs #(
 
   localparam [DW-1:0] R_FE_CFG = 32'h0000_021a;
   localparam [DW-1:0] R_LOS_CFG = 32'd256;
-  localparam [DW-1:0] R_CD_STEP = {16'd256, 16'd100};
+  localparam [DW-1:0] R_CD_STEP = {16'd256, 16'd50};
   localparam [DW-1:0] R_SCAN_RANGE = {16'h1388, 16'hec78};
   localparam [DW-1:0] R_SCAN_STEP = {SCAN_DWELL[15:0], 16'd170};
   localparam [DW-1:0] R_TR_CFG = 32'h0000_0903;

@@ -44,6 +44,7 @@ module sbr_ctl_seq #(
     output seq_foe_fine_en,
     output seq_cpr_en,
     output seq_fs_en,
+    output seq_cd_direct,
 
     // status
     output [3:0] seq_state,
@@ -98,6 +99,7 @@ module sbr_ctl_seq #(
   reg evt_restart_q;
   reg evt_timeout_q;
   reg track_q;
+  reg [TW-1:0] quiet_q;
 
   wire [15:0] t_settle = ctl_seq_times[15:0];
   wire [15:0] t_cd = ctl_seq_times[31:16];
@@ -268,14 +270,26 @@ module sbr_ctl_seq #(
     end
   end
 
+  // cycles since the last dispersion load
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= {TW{1'b1}};
+    end else if (cdg_sts_busy) begin
+      quiet_q <= {TW{1'b0}};
+    end else if (quiet_q != {TW{1'b1}}) begin
+      quiet_q <= quiet_q + 1'b1;
+    end
+  end
+
   // tracking step once decision-directed adaptation has settled
   wire track_go = (state_q == S_TRACK) & ~in_gap & dwell_ok & (timer_q >= {t_track, 8'd0}) &
-      eqa_sts_converged;
+      (quiet_q >= {t_track, 8'd0}) & eqa_sts_converged;
 
+  // a dispersion step moves the optimum taps, so the acquisition step follows every load
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_q <= 1'b0;
-    end else if (ctl_acq_stop | restart | (state_q != S_TRACK)) begin
+    end else if (ctl_acq_stop | restart | (state_q != S_TRACK) | cdg_sts_busy) begin
       track_q <= 1'b0;
     end else if (track_go) begin
       track_q <= 1'b1;
@@ -317,6 +331,7 @@ module sbr_ctl_seq #(
   assign seq_eqa_init = entry_q & (state_q == S_CMA);
   assign seq_foe_go = entry_q & (state_q == S_FOE);
   assign seq_eqa_track = track_q;
+  assign seq_cd_direct = (VARIANT == 0) & (state_q == S_CD);
   assign seq_tr_en = rank >= S_TR;
   assign seq_foe_fine_en = rank >= S_CPR;
   assign seq_cpr_en = rank >= S_CPR;

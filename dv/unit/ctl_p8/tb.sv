@@ -462,11 +462,17 @@ module tb;
   int   pulse_eqa_init = 0;
   int   pulse_foe_go = 0;
 
+  int   busy_first_edge = -1;
+  int   busy_last_edge = -1;
+  int   cd_direct_cycles = 0;
+
   always @(negedge clk) begin
     if (seq_cd_load) begin
       pulse_cd_load++;
       cd_cnt = cd_busy_len;
     end
+    if (cd_cnt > 0 && !cdg_sts_busy) busy_first_edge = edge_n;
+    if (cd_cnt > 0) busy_last_edge = edge_n;
     cdg_sts_busy = cd_cnt > 0;
     if (cd_cnt > 0) cd_cnt--;
     if (seq_scan_go) begin
@@ -500,6 +506,14 @@ module tb;
     fs_cnt = seq_fs_en ? fs_cnt + 1 : 0;
     fs_sts_lock = !hold_fs && fs_cnt > fs_delay;
     fs_sts_frnum_ok = fs_sts_lock && fs_cnt > fs_delay + 5;
+  end
+
+  // loads made in CD see no step limit
+  always @(negedge clk) begin
+    if (rst_n && VARIANT == 0 && dut.u_seq.state_q == S_CD) begin
+      cd_direct_cycles++;
+      if (ctl_cd_step_max != 0) fail($sformatf("step limit %0d in state CD", ctl_cd_step_max));
+    end
   end
 
   // ---------------------------------------------------------------------
@@ -683,7 +697,7 @@ module tb;
     add_reg(A_FE_CFG, T_RW, 32'h0000_021a, 32'h0000_0f1f);
     add_reg(A_LOS_CFG, T_RW, 256, 32'h0000_ffff);
     add_reg(A_CD_TARGET, T_RW, 0, 32'h0000_ffff);
-    add_reg(A_CD_STEP, T_RW, {16'd256, 16'd100}, 32'hffff_ffff);
+    add_reg(A_CD_STEP, T_RW, {16'd256, 16'd50}, 32'hffff_ffff);
     add_reg(A_SCAN_RANGE, T_RW, {16'h1388, 16'hec78}, 32'hffff_ffff);
     add_reg(A_SCAN_STEP, T_RW, {16'(16384 / P), 16'd170}, 32'hffff_ffff);
     add_reg(A_TR_CFG, T_RW, 32'h0000_0903, 32'h0000_0f0f);
@@ -1819,6 +1833,46 @@ module tb;
     axi_write(A_SEQ_TO4, {16'd4, 16'd0}, RESP_OKAY);
   endtask
 
+  // a target written in TRACK: one load, the step limit passed on, the gear back after the load
+  task automatic test_cd_retarget();
+    int loads;
+    int n;
+    $display("sequencer: dispersion target written in TRACK");
+    axi_write(A_CD_STEP, {16'd256, 16'd50}, RESP_OKAY);
+    axi_write(A_SEQ_TO4, {16'd2, 16'd0}, RESP_OKAY);
+    axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
+    loads = pulse_cd_load;
+    axi_write(A_CD_TARGET, 32'd300, RESP_OKAY);
+    idle(2);
+    expect_eq("load pulses in IDLE", pulse_cd_load - loads, 0);
+    axi_write(A_CTRL, 32'h0000_0002, RESP_OKAY);
+    wait_state(S_TRACK, 8000);
+    n = 0;
+    while (!seq_eqa_track) begin
+      @(negedge clk);
+      if (++n > 2000) fail("no tracking step before the dispersion load");
+    end
+    expect_eq("step limit in TRACK", ctl_cd_step_max, 50);
+    loads = pulse_cd_load;
+    cd_busy_len = 300;
+    axi_write(A_CD_TARGET, 32'hffff_ff38, RESP_OKAY);
+    while (cd_cnt > 0) begin
+      @(negedge clk);
+      if (edge_n > busy_first_edge && seq_eqa_track) fail("tracking step during a dispersion load");
+    end
+    expect_eq("load pulses in TRACK", pulse_cd_load - loads, 1);
+    while (!seq_eqa_track) begin
+      @(negedge clk);
+      if (edge_n - busy_last_edge > 2000) fail("no tracking step after the dispersion load");
+    end
+    expect_eq("gear after the load", edge_n - busy_last_edge, 2 * 256 + 2);
+    cd_busy_len = 20;
+    axi_write(A_SEQ_TO4, {16'd4, 16'd0}, RESP_OKAY);
+    axi_write(A_CD_TARGET, 32'd0, RESP_OKAY);
+    while (cd_cnt > 0) @(negedge clk);
+    if (cd_direct_cycles == 0) fail("state CD never checked for the step limit");
+  endtask
+
   task automatic test_sequencer();
     logic [31:0] data;
     int t0;
@@ -1965,6 +2019,7 @@ module tb;
     run_acquisition(1, 0);
 
     test_gear();
+    if (VARIANT == 0) test_cd_retarget();
 
     $display("sequencer: soft reset while running");
     axi_write(A_CTRL, 32'h0000_0001, RESP_OKAY);
