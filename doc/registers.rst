@@ -306,8 +306,8 @@ state CD, so a load made during acquisition reaches its target in a single step.
 
 CD_STEP.STEP_MAX resets to 50 ps/nm. A single step of 100 ps/nm leaves about -15 dB of ISI at
 the swap, which causes bit errors at 16 dB before the adaptation can remove it. The ISI power
-grows with the square of the step, so 50 ps/nm leaves about -21 dB. Acquisition is not slowed by the smaller step, because loads in
-state CD ignore it.
+grows with the square of the step, so 50 ps/nm leaves about -21 dB. The smaller step does not
+slow acquisition, because loads in state CD ignore it.
 
 .. list-table::
    :header-rows: 1

@@ -121,9 +121,9 @@ Register file
 Every register is a flop reset by ``rst_n``. Configuration fields drive the
 unit inputs straight from the flops, so a write reaches a unit at the end of
 the write cycle. The exception is ``ctl_cd_step_max``, which the sequencer
-forces to 0 in state CD (see Acquisition sequencer). W1P bits produce a one-cycle pulse in the cycle after the
-write executes. A datapath soft reset does not change the register file and
-the port remains open through it.
+forces to 0 in state CD (see Acquisition sequencer). W1P bits produce a
+one-cycle pulse in the cycle after the write executes. A datapath soft reset
+does not change the register file and the port remains open through it.
 
 Datapath soft reset
 -------------------
@@ -279,15 +279,16 @@ while traffic continues, and a write during a load replaces the target of
 that load. A write in IDLE or SETTLE only takes effect on entry to CD.
 
 Loads in CD are not stepped. In the metro variant ``ctl_cd_step_max`` is 0
-in every cycle in which the state is CD and carries
-CD_STEP.STEP_MAX in every other cycle. The generator reads the step limit
-when it plans each step, so the load on entry to CD, and a load started by
-a write in CD, go to the target in a single step whatever STEP_MAX is. No
-traffic flows in CD, and stepping would break the acquisition budget (a load
-to ±5,000 ps/nm at the reset STEP_MAX would take 100 steps). Loads started
-in TR or later are stepped with STEP_MAX. The levels are
-functions of the state rank R, which is the state value, or the state value
-minus one during a restart gap:
+in every cycle in which the state is CD and carries CD_STEP.STEP_MAX in
+every other cycle. The generator reads the step limit when it plans each
+step, so the load on entry to CD, and a load started by a write in CD, go
+to the target in a single step whatever STEP_MAX is. No traffic flows in
+CD, and stepping would break the acquisition budget (a load to
+±5,000 ps/nm at the reset STEP_MAX would take 100 steps). Loads started in
+TR or later are stepped with STEP_MAX.
+
+The levels are functions of the state rank R, which is the state value, or
+the state value minus one during a restart gap:
 
 =================== ===============================================
 Output              Value
@@ -316,9 +317,9 @@ again only under the rule above with one more condition: with *b* the last
 cycle in which ``cdg_sts_busy`` was high, the cycle *c* that meets the rule
 must also have c - b > TRACK_DWELL x 256. The gear then rises in cycle c + 1.
 After reset no load counts as recent. Each bank swap of a stepped load
-leaves ISI that DD at MU_TRACK (16 times slower than MU_ACQ at the reset
-steps) removes only over several thousand cycles, far longer than the
-spacing of the steps. The residual then grows from step to step and causes
+leaves ISI that DD at MU_TRACK (16 times slower than MU_ACQ with the reset
+steps at P = 8) removes only over several thousand cycles, far longer than
+the spacing of the steps. The residual then grows from step to step and causes
 errors at 16 dB, so the whole load and TRACK_DWELL x 256 cycles after its
 last swap are adapted with MU_ACQ.
 
