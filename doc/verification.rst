@@ -384,8 +384,8 @@ Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
      - pass
      - 37 commits, 119 frames, no bit error in 1,843,632 bits, no slip
    * - ``top_cd_change``
-     - fail
-     - MON_CD.CURRENT stays at 0 after CD_TARGET is written in TRACK
+     - pass
+     - 113 frames, no bit error in 1,749,888 bits, no slip
    * - ``top_acq_m*_cd*``
      - pass
      - worst 179,056 symbols (QPSK at 0 ps/nm), 16QAM worst 142,040 symbols
@@ -402,10 +402,9 @@ Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
        101.8 ppm for 100 ppm, MON_FOE 999.9 MHz for 1 GHz, the SNR monitor 0.94 dB below the
        channel at 16 dB
 
-With the reset value of STEP_MAX (100 ps/nm) the load at +-5,000 ps/nm alone takes 50 steps,
-and neither DP-QPSK at +5,000 nor DP-16QAM at -5,000 ps/nm delivers a frame within 2^18 symbols
-(``+step_max=100``, run by hand). Software should therefore load the acquisition setting in one
-step.
+A load made while the sequencer is in CD reaches its target in one step whatever STEP_MAX is, so
+the acquisition tests do not depend on it. Run by hand with ``+step_max=100``, DP-QPSK at +5,000
+and DP-16QAM at -5,000 ps/nm delivered their first frame after 140,792 and 144,808 symbols.
 
 The harness is compiled with ``OPT_FAST=-O1``. The groups then take 126 s (``control``), 105 s
 (``target3``) and 312 s (``target4``) of wall time, two tests at a time, after a build of about 15
@@ -1058,8 +1057,7 @@ Not yet done
 
 The following are missing: the model of the control unit and a comparison of the blind scan
 of the coefficient generator with the design; differential group delay in the impairment tests and
-in target 2; a dispersion change under traffic (no register action starts it in TRACK) and a
-channel whose dispersion follows it over the full range; random ``adc_valid`` drops; the
+in target 2; a channel whose dispersion follows a change of the setting over the full range; random ``adc_valid`` drops; the
 interrupts DIVERGE, SING, SLIP and POL_SKEW raised by real events at the top level; and the
 ``P`` = 64 runs of targets 2, 3 and 4. The top-level run takes longer than its budget of four
 minutes at ``P`` = 8 (see Run time).

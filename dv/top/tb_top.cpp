@@ -325,7 +325,7 @@ std::vector<RegField> rw_registers() {
       {reg::kFeCfg, 0xf1f, 10 | (1 << 4) | (2 << 8)},
       {reg::kLosCfg, 0xffff, 256},
       {reg::kCdTarget, 0xffff, 0},
-      {reg::kCdStep, 0xffffffff, 100 | (256u << 16)},
+      {reg::kCdStep, 0xffffffff, 50 | (256u << 16)},
       {reg::kScanRange, 0xffffffff, 0xec78 | (0x1388u << 16)},
       {reg::kScanStep, 0xffffffff, 170 | (static_cast<uint32_t>(16384 / kP) << 16)},
       {reg::kTrCfg, 0xf0f, 3 | (9 << 8)},

@@ -264,7 +264,7 @@ CommitResult commit_and_wait(Traffic &t, uint32_t shadow, uint16_t frame, const 
   r.late = r.late || (status & kCmtLate);
   r.applied = t.read(reg::kCmtApplied);
   const uint32_t active = t.read(reg::kActive);
-  REQUIRE(active == (shadow & 0xf3f01), "%s: ACTIVE 0x%08x after the commit, SHADOW was 0x%08x", what, active, shadow);
+  REQUIRE(active == (shadow & 0xff3f01), "%s: ACTIVE 0x%08x after the commit, SHADOW was 0x%08x", what, active, shadow);
   REQUIRE((r.applied & kAppliedValid) && !(r.applied & kAppliedImm), "%s: CMT_APPLIED 0x%08x", what, r.applied);
   return r;
 }
@@ -563,7 +563,7 @@ void soft_reset(const Options &opt) {
   REQUIRE((applied & kAppliedValid) && (late ? serial_ge(applied, pending_frame + 1) : (applied & 0xffff) == pending_frame),
           "commit for frame %u pending through the soft reset: CMT_APPLIED 0x%08x CMT_STATUS 0x%08x", pending_frame,
           applied, cmt);
-  REQUIRE(t.read(reg::kActive) == (setting & 0xf3f01), "ACTIVE 0x%08x after the surviving commit", t.read(reg::kActive));
+  REQUIRE(t.read(reg::kActive) == (setting & 0xff3f01), "ACTIVE 0x%08x after the surviving commit", t.read(reg::kActive));
   t.wait_frames(2, "frames after the commit");
   info("relock in %llu symbols, frames resume at %u, commit for frame %u applied at %u%s",
        static_cast<unsigned long long>(relock * kP), t.account->numbers[first_after], pending_frame, applied & 0xffff,
