@@ -455,6 +455,7 @@ void Eqa::clock(const EqaIn &in) {
   // tap shift for the polarization alignment, through the rollback path
   if (align_ack) {
     shift_taps(shift_skew_);
+    zero_inactive();
     flush();
     if (sing_at_ >= t + 2) sing_at_ = -1;
     Update u;

@@ -962,6 +962,56 @@ bool test_eqa_tap_shift() {
   return true;
 }
 
+// a shift applies the active count in its own write, and an initialization in the shift cycle
+// loads the matched-filter start and is still acknowledged
+bool test_eqa_shift_active_count() {
+  for (bool init_in_shift : {false, true}) {
+    const int p = 8, w = 9, ntaps = 15, active = 9, d = 3;
+    const int c = (ntaps - 1) / 2;
+    Eqa eqa(p, ntaps);
+    Grid g;
+    SymBeat none;
+    none.resize(w);
+    TrBeat tr;
+    for (auto &l : tr.lane) l.assign(2 * w, 0);
+    const long req_from = 10;
+    long ack = -1, load = -1;
+    TapSet start = eqa.taps;
+    for (long cyc = 0; cyc < 30; cyc++) {
+      eqa.present();
+      if (eqa.align_ack) ack = cyc;
+      if (eqa.taps_load && cyc == 6) start = eqa.taps;
+      if (eqa.taps_load && ack >= 0 && cyc == ack + 1) {
+        load = cyc;
+        const int n = 2 * d;
+        for (int t = 0; t < ntaps; t++)
+          for (int f = 0; f < 4; f++) {
+            Cplx ref = start[t][f];
+            if (!init_in_shift && f >= 2) ref = t + n < ntaps ? start[t + n][f] : Cplx{0, 0};
+            if (!tap_active(t, ntaps, active)) ref = Cplx{0, 0};
+            EXPECT(eqa.taps[t][f].re == ref.re && eqa.taps[t][f].im == ref.im);
+          }
+        if (init_in_shift) EXPECT(eqa.taps[c][0].re == Eqa::matched_tap(ntaps, 0));
+      }
+      CommitBus cmt;
+      cmt.now = cyc == 2;
+      cmt.ntaps = active;
+      EqaIn in;
+      in.tr = &tr;
+      in.eq = &none;
+      in.fb = &none;
+      in.init = cyc == 5 || (init_in_shift && ack == cyc);
+      in.grid = &g;
+      in.cmt = &cmt;
+      in.align_req = cyc >= req_from && ack < 0;
+      in.align_skew = d & 15;
+      eqa.clock(in);
+    }
+    EXPECT(ack == req_from + 1 && load == ack + 1);
+  }
+  return true;
+}
+
 // converged periods take a snapshot, a period above the threshold rolls back to it
 bool test_eqa_rollback() {
   int p = 8, w = 9;
@@ -1712,6 +1762,7 @@ int main() {
   run("eqa_matched_start", test_eqa_matched_start);
   run("eqa_dd_gain", test_eqa_dd_gain);
   run("eqa_tap_shift", test_eqa_tap_shift);
+  run("eqa_shift_active_count", test_eqa_shift_active_count);
   run("cpr_commit_timing", test_cpr_commit_timing);
   run("dmap_llr_values", test_llr_values);
   run("foe_cordic", test_foe_cordic);
