@@ -23,18 +23,22 @@ one 480 MHz core clock in ASAP7 and is parameterized by the number of symbols pe
 
 - Lane front end: integer and fractional deskew, DC removal, adaptive Gram-Schmidt I/Q
   orthogonalization, overrange counters.
-- Bulk dispersion compensation (metro): 256-point overlap-save FFT and IFFT per polarization with
-  double-buffered coefficient banks swapped at a block boundary, and a quadratic-phase coefficient
-  generator that steps setting changes.
-- Timing recovery: Godard clock-tone detector, second-order loop, NCO and cubic Farrow interpolator
-  with an elastic buffer that emits `P + 1`-symbol beats tagged with a 32-bit symbol index.
-- 2x2 T/2-spaced butterfly equalizer (15 taps metro, 31 campus) with block CMA, RDE and
-  decision-directed adaptation.
+- Bulk dispersion compensation (metro): 256-point overlap-save FFT and IFFT per polarization in
+  radix-2^3 groups, with double-buffered coefficient banks swapped at a block boundary, and a
+  quadratic-phase coefficient generator, limited to the signal band, that steps setting changes
+  under traffic and loads the acquisition setting in one step.
+- Timing recovery: Godard clock-tone detector, second-order loop with wider gains until lock, NCO
+  and cubic Farrow interpolator with an elastic buffer that emits `P + 1`-symbol beats tagged with a
+  32-bit symbol index.
+- 2x2 T/2-spaced butterfly equalizer (15 taps metro, 31 campus) with block CMA and decision-directed
+  adaptation (RDE selectable), a matched-filter start, an acquisition and a tracking step, gain
+  correction of the decision-directed error, rollback, singularity recovery and a tap shift that
+  aligns the two polarizations.
 - Fourth-power coarse frequency estimate with fine tracking, two-stage blind phase search with unwrap
-  and pilot-aided slip detection, training-based frame sync with frame-number read, and a max-log
+  and pilot-aided slip correction, training-based frame sync with frame-number read, and a max-log
   demapper with noise-variance scaling.
-- Control: AXI4-Lite registers, frame-scheduled commits of modulation, tap count and step size,
-  an acquisition sequencer, a datapath soft reset and interrupts.
+- Control: AXI4-Lite registers, frame-scheduled commits of modulation, tap count and step sizes,
+  an acquisition sequencer, monitors, a datapath soft reset and interrupts.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, resets), `frame.rst` (frame format),
 `units/*.rst` (each unit bit-exactly), `verification.rst` (test plan) and `design_review.rst`.
@@ -58,81 +62,87 @@ SciPy is installed by `.ci/run` if it is missing.
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the four shipped builds; waivers with reasons in `syn/lint_waivers.vlt` |
-| `make test` | Every unit test and top-level test, printing one PASS or FAIL line each and a tally |
+| `make test` | Every unit test, the top-level tests of `dv/top/run_top.sh` and the `control` and `target3` groups, and the reference model self-checks, printing one PASS or FAIL line each and a tally |
 | `make elab` | Yosys reads the P = 8 builds flat and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make elab-full` | The same check on all four shipped builds, the P = 64 ones module by module (outside CI) |
 | `make mutants` | Runs the mutants of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units.txt` |
+| `make control`, `make target3`, `make target4` | One group of control tests each: resets, commits, monitors and interrupts; reconfiguration under traffic (target 3); acquisition and relock (target 4) |
+| `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records (outside CI, 10 to 20 minutes each) |
+| `make test-campus` | The top-level tests on the campus build and its dispersion, latency and register tests (outside CI, about 10 to 13 minutes) |
+| `make elab-full` | The elaboration check on all four shipped builds, the P = 64 ones module by module (outside CI) |
 | `make synth` | Bottom-up synthesis and OpenSTA timing of the P = 64 builds (hours; outside CI) |
-| `make pnr` | The stock OpenROAD flow on one unit at P = 8, `sbr_ctl` by default (outside CI) |
+| `make pnr` | The stock OpenROAD flow on one unit at P = 8, `sbr_ctl` by default (outside CI, about two hours) |
 
-`.ci/run` runs `make lint`, `make test`, `make elab` and `make mutants`.
+`.ci/run` runs `make lint` and `make elab` beside `make test`, then `make mutants`. `make target1`,
+`make target2`, `make target4` and `make test-campus` stay outside CI because of their run time.
 
 ## Measured results
 
-All figures are from the P = 8 metro build in simulation unless a row says otherwise. Nothing has
-been laid out, so no area, clock or power figure is claimed.
+All figures are from the P = 8 metro build in simulation unless a row says otherwise. Only the
+control unit has been laid out, so no area, clock or power figure is claimed for the block.
 
 | Check | Result | Measured by |
 | --- | --- | --- |
-| Unit tests (22 folders under `dv/unit`, bit-exact against models in the testbenches) | all pass | `make test` |
-| Channel model self-checks (10 impairments) | all pass | `make test` (`dv/top/run_top.sh`) |
-| Top-level unit-boundary comparison against the reference model | fe, cdc, cdg, tr, eq, eqa, foe, cpr and dmap match bit-exactly on a DP-16QAM run to tracking; fs differs in the cycle of its lock flag | `make test` (`top_model_*`) |
-| Reference model self-checks (48, closed loop at P = 8 to 64, metro and campus) | all pass | `make test` (`dv/model/run_model_tests.sh`) |
-| Register map through the AXI4-Lite port | pass | `make test` (`top_registers`) |
-| Acquisition with known dispersion, AWGN | first LLR frame after 190,424 symbols (QPSK) and 144,104 symbols (16QAM), limit 2^18 | `make test` (`top_awgn_qpsk`, `top_awgn_16qam`) |
-| Target 1, DP-QPSK in AWGN at the Es/N0 of theoretical BER 1e-2 (7.33 dB), 16 frames | BER 1.147e-2, 0.196 dB from theory (target 0.2 dB) | `make test` (`top_awgn_qpsk`) |
-| Target 1, DP-16QAM in AWGN at 13.90 dB, 16 frames | BER 1.86e-2, 1.05 dB from theory (target 0.2 dB) | `make test` (`top_awgn_16qam`) |
-| Float receiver penalty at BER 1e-2 | 0.13 dB (QPSK), 0.17 dB (16QAM) | `dv/float/penalty.py` |
+| Unit tests (24 folders under `dv/unit`, bit-exact against models in the testbenches) | all pass except `tr_p64` (timing pull-in at P = 64, listed below) | `make test` |
+| Channel model self-checks (11) | all pass | `make test` (`dv/top/run_top.sh`) |
+| Top-level unit-boundary comparison against the reference model | all ten units match bit-exactly on a DP-QPSK run to tracking | `make test` (`top_model_*`) |
+| The same comparison on other settings | all ten units match on DP-16QAM, with 40 ps of DGD and 9 active taps (one tap shift), and with 40 ps and -3,000 ps/nm | `+test=model` with `+mod=1`, `+dgd_ps`, `+ntaps` and `+cd_ps_nm`, run by hand |
+| Every LLR beat against the closed-loop reference model | equal for four frames of DP-QPSK and of DP-16QAM | `make test` (`top_model_chain`) |
+| Reference model self-checks (55, closed loop at P = 8 to 64, metro and campus) | all pass | `make test` (`dv/model/run_model_tests.sh`) |
+| Register map, resets and commits through the AXI4-Lite port | `top_registers`, `top_reset_traffic`, `top_soft_reset`, `top_commit_corners`, `top_interrupts`, `top_monitors` pass | `make test` (`make control`) |
+| Each impairment alone (dispersion 0, +-2,500, +-5,000 ps/nm, 200 kHz, +-2 GHz, +-200 ppm, 50 krad/s), offsets at and past +-2.5 GHz, all 16 swap, conjugation and quadrant transforms of the link | all 33 pass | `make test` (`top_imp_*`, `top_foe_*`, `top_ambiguity_*`) |
+| Differential group delay of 1.23 symbols | skew found, one tap shift, frames in sequence | `make test` (`top_dgd`) |
+| Target 1, DP-QPSK, 2^20 symbols per point | 0.164 dB from theory (target 0.2 dB), 0.025 dB from the float receiver (target 0.1 dB) | `make target1` |
+| Target 1, DP-16QAM, 2^20 symbols per point | 0.233 dB from theory (target 0.2 dB, missed), 0.055 dB from the float receiver (target 0.1 dB) | `make target1` |
+| Target 3, reconfiguration under traffic | 21 modulation switches, 37 tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip | `make target3` (`top_mod_switch`, `top_taps_step`, `top_cd_change`) |
+| Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 cycles (limit 110 to 115) | `make test` (`top_latency`), `make test-campus` |
 | Mutants, 30 one-line faults over all eleven units | 24 killed by their unit tests, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`) | `make mutants`, `make mutant-proofs` |
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
 | Elaboration, campus at P = 64 | clean (17 minutes, 13.5 GB) | `make elab-full` |
-| Synthesis and timing at 480 MHz, slow corner, 11 units at P = 8 and fe, cdg, tr at P = 64 | every unit meets setup except tr (-132 ps from the unregistered `ctl_tr_ki` port budget, and -24.5 ps in the clock-tone adder at P = 64); cpr not finished | `make synth` (partial run, see `doc/implementation.rst`) |
+| Layout of `sbr_ctl` at P = 8 | every net routed, no routing violation, setup slack 800 ps at the slow corner, hold slack 18.4 ps (9,060 cells) | `make pnr` (see `doc/implementation.rst`) |
+| Equalizer area, P = 8 | 1,038,134 cells and 35,624 flip-flops (metro), from 1,185,786 and 162,756 | `make synth` flow on `sbr_eq` (`doc/implementation.rst`) |
+| Synthesis and timing at 480 MHz, slow corner, 11 units at P = 8 and fe, cdg, tr at P = 64 | every unit met setup except tr, whose two failing paths have since been registered and split but not timed again; cpr not finished | `make synth` (partial run, see `doc/implementation.rst`) |
 
 ## Known issues
 
 Each line is a missed target, a failing test that stays in the suite, or a feature not built yet.
 Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test` as known failures.
 
-- `top_awgn_16qam` fails: DP-16QAM BER 1.86e-2 where theory gives 1e-2, a 1.05 dB penalty against
-  the 0.2 dB target. The equalizer settles 0.3 to 0.6 dB below the input SNR, no gain correction is
-  applied before decisions, and the carrier-phase stage costs 0.1 to 0.2 dB.
-- `top_awgn_qpsk` passes with 0.196 dB against the 0.2 dB target, so it has almost no margin.
-- Target 1 is measured over 16 frames (65,536 symbols per polarization), not the 2^20 symbols that
-  the requirement names, and not yet against the float model on the same channel record.
-- Targets 2 (combined impairments), 3 (reconfiguration under traffic) and 4 with the blind scan are
-  not yet measured. No top-level test covers a swapped, conjugated or quadrant-rotated link, reset
-  or soft reset in traffic, ADC-valid drops or interrupts.
-- Nothing runs at the top level at P = 64 in CI. Unit tests at P = 64 exist for cpr and ctl only.
-- Campus is linted and elaborated, and its equalizer has a unit test, but it has not run at the top
-  level. Its clock-tone detector does not yet use the dispersion-matched lag of the design review
-  (row B4), so timing may not lock near 1,000 ps/nm.
-- Polarizations that converge to different symbol delays are detected and reported
-  (`FS_STATUS.POL_SKEW`) but not aligned, so frame lock is not reached on such a link (row B3).
-- Timing recovery pull-in at Es/N0 7.3 dB takes up to 16,624 symbols at P = 8 and 21,440 at P = 64
-  from a half-symbol start, over the 2^14 budget of the acquisition plan.
-- The dispersion compensator uses full-band coefficients, and at 5,000 ps/nm the response wraps into
-  the kept output, which limits the path SNR to about 31 dB.
-- After a rollback the adaptation unit sends the snapshot values of taps that a smaller committed
-  tap count has made inactive in one tap load. The equalizer masks them, so the output is not
-  affected, but the documented invariant is broken for that load.
-- Divergence is detected from the error power only, not from the tap energy.
-- Blind adaptation (CMA and RDE) uses a step four times larger than the committed one. With the
-  reset step size (mu = 8) that is past the conservative stability bound of the adaptation
-  document at P = 8 (mu of 9 or more), although no divergence was seen at P = 8. At P = 64 the
-  document asks software to commit mu of 12 or more, and the reset value is not changed by P.
-- RDE is passed through in its minimum dwell by default, because entering it at the SNR that CMA
-  reaches pulled the equalizer gain down to about 0.82 and broke carrier-phase lock on 16QAM.
+- Target 1 misses on DP-16QAM: over 2^20 symbols per point the receiver reaches BER 1e-2 at
+  14.135 dB, 0.233 dB from theory against the 0.2 dB target (`make target1`). It is 0.055 dB from
+  the float receiver, which itself is 0.18 dB from theory. The equalizer output stays about 0.3 dB
+  below the best 15-tap equalizer of its own input at every step size tried, and carrier phase
+  costs about 0.1 dB. `top_awgn_16qam` (16 frames, seed 4) measures 0.35 dB and fails.
+- Target 2 misses: DP-16QAM with all target 2 impairments reached BER 1e-2 0.666 dB above the float
+  receiver's AWGN result against the 0.5 dB target (`make target2`), measured before the adaptation
+  and dispersion changes of this release.
+- Target 4 was measured before the adaptation, timing and dispersion changes of this release
+  (`make target4`): worst 179,056 symbols with known dispersion (limit 2^18) and 1,293,000 with the
+  blind scan (limit 2^21).
+- Timing recovery pull-in at Es/N0 7.3 dB is inside the 2^14-symbol plan at P = 8 (slowest 6,392
+  symbols in `tr_p8`) but not at P = 64, where the 17-cycle loop delay leaves no room for wider
+  acquisition gains. `tr_p64` fails: 1 of 24 pull-ins exceeds 2^14 symbols and 1 loses lock once.
+- `top_dgd_2p5` fails: with 2.5 symbols of DGD timing recovery never locks, so frame sync and the
+  tap shift are not reached. 1.23 symbols (`top_dgd`) passes.
+- Campus (`make test-campus`): `top_campus_awgn_qpsk` (0.25 dB) and `top_campus_awgn_16qam`
+  (1.24 dB) miss target 1. `top_campus_cd_p1000` and `top_campus_cd_m1000` fail because the
+  dispersion-matched clock tone of review row B4 is not built. `top_campus_cd_m500` failed on a
+  polarization skew before the tap shift was built and has not been run since.
+  `top_campus_model_dmap` compares no beat because campus locks after the 20,000 cycles of the run.
+  These were measured before the adaptation changes of this release.
+- The register map has no field for the ambiguity state (swap, conjugation, quadrants), so
+  `top_ambiguity_*` reads the frame grid through the harness.
+- Divergence is detected from the error power only. A tap-energy test was built and removed again,
+  because with one source on both inputs it rolled back every period and starved the singularity
+  detector.
 - The coarse frequency estimator returns about +2.13 GHz on all-zero input. The sequencer starts it
   only after data flows.
-- Timing recovery misses setup by 132 ps on the path from the `ctl_tr_ki` and `ctl_tr_kp` ports
-  through the gain shift into the loop-filter add (timed with a 30% port budget), and by 24.5 ps at
-  P = 64 in the ten-operand accumulate of the clock-tone detector.
-- `make synth` has run for 11 units at P = 8 and three at P = 64 only. cdc, eq, eqa, foe, cpr, fs,
-  dmap and ctl at P = 64 and cpr at any size have not finished. `make pnr` on sbr_ctl at P = 8 was
-  stopped during detailed routing, so no routed result, netlist test or hold figure after routing
-  exists.
+- Nothing runs at the top level at P = 64. Unit tests at P = 64 exist for cpr, ctl and tr.
+- `make synth` has run for 11 units at P = 8 and three at P = 64 only, before the timing-recovery
+  fixes and the compensator and equalizer regrouping. cdc, eq, eqa, foe, cpr, fs, dmap and ctl at
+  P = 64 and cpr at any size have not finished. The layout of `sbr_ctl` predates the control
+  changes of this release, and the gate-level test of its routed netlist has not been run.
 - Coverage and formal proofs are not built yet.
 - `make elab` in CI checks the P = 8 builds only, because Yosys needs over 13 GB for a P = 64 build.
   The metro P = 64 build has not completed `make elab-full`.
-- Several unit tests build for 2 to 5 minutes, and CI takes longer than the ten minutes it aims at.
+- CI takes about 45 minutes on 8 cores, over the ten minutes it aims at.
