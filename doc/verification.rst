@@ -753,55 +753,55 @@ Target 1 (``make target1``, seeds 3 and 4):
      - RTL against theory
      - RTL against float
    * - 6.833 dB (QPSK)
-     - 1.616e-2
+     - 1.588e-2
      - 1.549e-2
-     - 0.223 dB
-     - 0.068 dB
+     - 0.194 dB
+     - 0.040 dB
    * - 7.083 dB
-     - 1.372e-2
+     - 1.347e-2
      - 1.310e-2
-     - 0.214 dB
-     - 0.071 dB
+     - 0.185 dB
+     - 0.043 dB
    * - 7.333 dB
-     - 1.155e-2
+     - 1.134e-2
      - 1.104e-2
-     - 0.206 dB
-     - 0.065 dB
+     - 0.178 dB
+     - 0.038 dB
    * - 7.583 dB
-     - 9.625e-3
+     - 9.368e-3
      - 9.243e-3
-     - 0.196 dB
-     - 0.056 dB
+     - 0.159 dB
+     - 0.018 dB
    * - 7.833 dB
-     - 7.957e-3
+     - 7.731e-3
      - 7.624e-3
-     - 0.189 dB
-     - 0.056 dB
+     - 0.152 dB
+     - 0.018 dB
    * - 13.403 dB (16QAM)
-     - 1.873e-2
+     - 1.590e-2
      - 1.554e-2
-     - 0.566 dB
-     - 0.341 dB
+     - 0.265 dB
+     - 0.040 dB
    * - 13.653 dB
-     - 1.611e-2
+     - 1.366e-2
      - 1.330e-2
-     - 0.538 dB
-     - 0.332 dB
+     - 0.252 dB
+     - 0.046 dB
    * - 13.903 dB
-     - 1.377e-2
+     - 1.177e-2
      - 1.128e-2
-     - 0.515 dB
-     - 0.327 dB
+     - 0.256 dB
+     - 0.068 dB
    * - 14.153 dB
-     - 1.180e-2
+     - 9.876e-3
      - 9.516e-3
-     - 0.509 dB
-     - 0.334 dB
+     - 0.231 dB
+     - 0.056 dB
    * - 14.403 dB
-     - 1.004e-2
+     - 8.377e-3
      - 7.968e-3
-     - 0.506 dB
-     - 0.341 dB
+     - 0.237 dB
+     - 0.072 dB
 
 .. list-table::
    :header-rows: 1
@@ -813,23 +813,51 @@ Target 1 (``make target1``, seeds 3 and 4):
      - Against float (0.1 dB)
      - Result
    * - DP-QPSK
-     - 7.531 dB
+     - 7.497 dB
      - 7.472 dB
-     - 0.197 dB
-     - 0.058 dB
+     - 0.164 dB
+     - 0.025 dB
      - Pass
    * - DP-16QAM
-     - 14.429 dB (mean point penalty)
+     - 14.135 dB
      - 14.080 dB
-     - 0.527 dB
-     - 0.349 dB
-     - Fail
+     - 0.233 dB
+     - 0.055 dB
+     - Fail against theory
 
-The ten points took 21.5 minutes with two at once on the shared machine (load average about 30 on
-eight cores). One 2^20-symbol RTL run took 122 to 145 s at ``OPT_FAST=-O1`` and one float run
-about 2 minutes. Every QPSK run counted two cycle slips (CNT_CPR_FS.SLIP), the 16QAM run at
-13.403 dB three and the other 16QAM runs none, and the BER includes them. The first frame arrived
-after 144,152 to 190,504 symbols.
+The ten points took 10.5 minutes with four at once. The float receiver is itself 0.18 dB from
+theory on 16QAM at BER 1e-2, so the RTL has little room left against the 0.2 dB target.
+
+The 16QAM loss was traced stage by stage on the unit-boundary buses of a ``+test=awgn_16qam`` run
+(13.90 dB, seed 4, 16 frames). The SNR of each stage is fitted against the transmitted data
+symbols, and the decision error rate counts symbols on the wrong side of the fixed 16QAM
+thresholds after carrier phase. The first column is the design before the adaptation changes of
+this release (no decision-directed gain correction, spike start, one step size).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Before
+     - After
+   * - Best 15-tap least-squares equalizer of the equalizer input (``tr_*``)
+     - 13.99 dB
+     - 13.99 dB
+   * - Equalizer output, X / Y, and gain
+     - 13.15 / 13.24 dB, 0.951
+     - 13.66 / 13.70 dB, 0.997
+   * - Carrier-phase output, X / Y
+     - 12.95 / 13.08 dB
+     - 13.56 / 13.56 dB
+   * - Decision error rate, X / Y
+     - 7.5 % / 7.0 %
+     - 4.96 % / 4.95 %
+   * - BER and penalty against theory (16 frames)
+     - 1.86e-2, 1.05 dB
+     - 1.25e-2, 0.35 dB
+
+The equalizer output stays about 0.3 dB below the best equalizer of its own input at step sizes
+from 6 to 10, so the remaining loss is not misadjustment. Carrier phase costs about 0.1 dB more.
 
 Target 2 (``make target2``, seed 4, DP-16QAM with 5,000 ps/nm loaded, 200 kHz, 2 GHz, 200 ppm
 and 50 krad/s on the RTL, AWGN only on the float receiver):
