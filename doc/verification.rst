@@ -723,11 +723,12 @@ Requirement targets
        50 krad/s; each impairment alone in ``top_imp_*``
      - Measured, see below
    * - 3: no lost, duplicated or slipped symbols under reconfiguration
-     - BER meter frame sequence and per-frame error counts under scheduled commits
-     - Not yet a test
+     - ``make target3`` (``top_mod_switch``, ``top_taps_step``, ``top_cd_change``) with the symbol
+       accounting of ``dv/top/accounting.cpp``
+     - Measured, see Control and reconfiguration tests
    * - 4: acquisition within 2^18 symbols (2^21 with the scan)
-     - Symbol count from ACQ_START to the first LLR frame, ``top_awgn_*`` at 2^18
-     - Known dispersion only
+     - ``make target4``, symbol count from the starting write to the first LLR frame
+     - Measured, see Control and reconfiguration tests
 
 Target results
 --------------
