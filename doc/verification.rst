@@ -872,36 +872,38 @@ and 50 krad/s on the RTL, AWGN only on the float receiver):
      - RTL against theory
      - RTL against float
    * - 13.403 dB
-     - 2.150e-2
+     - 2.331e-2
      - 1.554e-2
-     - 0.835 dB
-     - 0.610 dB
+     - 0.999 dB
+     - 0.774 dB
    * - 13.653 dB
-     - 1.941e-2
+     - 2.010e-2
      - 1.330e-2
-     - 0.884 dB
-     - 0.678 dB
+     - 0.952 dB
+     - 0.746 dB
    * - 13.903 dB
-     - 1.680e-2
+     - 1.738e-2
      - 1.128e-2
-     - 0.864 dB
-     - 0.677 dB
+     - 0.926 dB
+     - 0.739 dB
    * - 14.153 dB
-     - 1.458e-2
+     - 1.492e-2
      - 9.516e-3
-     - 0.863 dB
-     - 0.688 dB
+     - 0.903 dB
+     - 0.728 dB
    * - 14.403 dB
-     - 1.188e-2
+     - 1.280e-2
      - 7.968e-3
-     - 0.771 dB
-     - 0.606 dB
+     - 0.892 dB
+     - 0.727 dB
 
 The RTL curve does not cross BER 1e-2 inside the points, so its mean point penalty puts it at
-14.746 dB, 0.666 dB above the float AWGN-only result of 14.080 dB against a limit of 0.5 dB, and
-target 2 is not met. Against the RTL's own AWGN curve of target 1 the impairments cost about
-0.3 dB. The five points took 11 minutes at two jobs, and the runs counted 4, 3, 3, 1 and 0 cycle
-slips from the lowest Es/N0 up.
+14.837 dB, 0.757 dB above the float AWGN-only result of 14.080 dB against a limit of 0.5 dB, and
+target 2 is not met. The five points took 4 minutes at four jobs. Against the RTL's own AWGN result
+of target 1 the impairments now cost about 0.7 dB, where they cost about 0.3 dB before the
+adaptation of this release, which adapts with a tracking step 16 times smaller than the
+acquisition step once it has settled. A tracking step too slow for the 50 krad/s polarization
+rotation is the likely cause, and it has not been confirmed.
 
 Impairment results
 ------------------

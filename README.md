@@ -92,6 +92,7 @@ control unit has been laid out, so no area, clock or power figure is claimed for
 | Each impairment alone (dispersion 0, +-2,500, +-5,000 ps/nm, 200 kHz, +-2 GHz, +-200 ppm, 50 krad/s), offsets at and past +-2.5 GHz, all 16 swap, conjugation and quadrant transforms of the link | all 33 pass | `make test` (`top_imp_*`, `top_foe_*`, `top_ambiguity_*`) |
 | Differential group delay of 1.23 symbols | skew found, one tap shift, frames in sequence | `make test` (`top_dgd`) |
 | Target 1, DP-QPSK, 2^20 symbols per point | 0.164 dB from theory (target 0.2 dB), 0.025 dB from the float receiver (target 0.1 dB) | `make target1` |
+| Target 2, DP-16QAM with all impairments, 2^20 symbols per point | 0.757 dB from the float receiver's AWGN result (target 0.5 dB, missed) | `make target2` |
 | Target 1, DP-16QAM, 2^20 symbols per point | 0.233 dB from theory (target 0.2 dB, missed), 0.055 dB from the float receiver (target 0.1 dB) | `make target1` |
 | Target 3, reconfiguration under traffic | 21 modulation switches, 37 tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip | `make target3` (`top_mod_switch`, `top_taps_step`, `top_cd_change`) |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 cycles (limit 110 to 115) | `make test` (`top_latency`), `make test-campus` |
@@ -113,9 +114,12 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   the float receiver, which itself is 0.18 dB from theory. The equalizer output stays about 0.3 dB
   below the best 15-tap equalizer of its own input at every step size tried, and carrier phase
   costs about 0.1 dB. `top_awgn_16qam` (16 frames, seed 4) measures 0.35 dB and fails.
-- Target 2 misses: DP-16QAM with all target 2 impairments reached BER 1e-2 0.666 dB above the float
-  receiver's AWGN result against the 0.5 dB target (`make target2`), measured before the adaptation
-  and dispersion changes of this release.
+- Target 2 misses: DP-16QAM with all target 2 impairments reaches BER 1e-2 at 14.837 dB, 0.757 dB
+  above the float receiver's AWGN result against the 0.5 dB target (`make target2`). The impairments
+  cost about 0.7 dB against the receiver's own AWGN result, where they cost about 0.3 dB (0.666 dB
+  in all) before the adaptation moved to a tracking step 16 times smaller after convergence. A
+  tracking step too slow for the 50 krad/s polarization rotation is the likely cause, not yet
+  confirmed.
 - Target 4 was measured before the adaptation, timing and dispersion changes of this release
   (`make target4`): worst 179,056 symbols with known dispersion (limit 2^18) and 1,293,000 with the
   blind scan (limit 2^21).
