@@ -92,8 +92,8 @@ control unit has been laid out, so no area, clock or power figure is claimed for
 | Each impairment alone (dispersion 0, +-2,500, +-5,000 ps/nm, 200 kHz, +-2 GHz, +-200 ppm, 50 krad/s), offsets at and past +-2.5 GHz, all 16 swap, conjugation and quadrant transforms of the link | all 33 pass | `make test` (`top_imp_*`, `top_foe_*`, `top_ambiguity_*`) |
 | Differential group delay of 1.23 symbols | skew found, one tap shift, frames in sequence | `make test` (`top_dgd`) |
 | Target 1, DP-QPSK, 2^20 symbols per point | 0.164 dB from theory (target 0.2 dB), 0.025 dB from the float receiver (target 0.1 dB) | `make target1` |
-| Target 2, DP-16QAM with all impairments, 2^20 symbols per point | 0.757 dB from the float receiver's AWGN result (target 0.5 dB, missed) | `make target2` |
 | Target 1, DP-16QAM, 2^20 symbols per point | 0.233 dB from theory (target 0.2 dB, missed), 0.055 dB from the float receiver (target 0.1 dB) | `make target1` |
+| Target 2, DP-16QAM with all impairments, 2^20 symbols per point | 0.757 dB from the float receiver's AWGN result (target 0.5 dB, missed) | `make target2` |
 | Target 3, reconfiguration under traffic | 21 modulation switches, 37 tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip | `make target3` (`top_mod_switch`, `top_taps_step`, `top_cd_change`) |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 cycles (limit 110 to 115) | `make test` (`top_latency`), `make test-campus` |
 | Mutants, 30 one-line faults over all eleven units | 24 killed by their unit tests, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`) | `make mutants`, `make mutant-proofs` |
