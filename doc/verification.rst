@@ -388,10 +388,10 @@ Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
      - 113 frames, no bit error in 1,749,888 bits, no slip
    * - ``top_acq_m*_cd*``
      - pass
-     - worst 179,056 symbols (QPSK at 0 ps/nm), 16QAM worst 142,040 symbols
+     - worst 179,056 symbols
    * - ``top_acq_scan_cd*``
      - pass
-     - worst 1,293,000 symbols, estimates 60 to 80 ps/nm from the true value
+     - worst 1,273,920 symbols
    * - ``top_relock``
      - pass
      - relock in 188,176 symbols from SETTLE

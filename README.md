@@ -95,6 +95,7 @@ control unit has been laid out, so no area, clock or power figure is claimed for
 | Target 1, DP-16QAM, 2^20 symbols per point | 0.233 dB from theory (target 0.2 dB, missed), 0.055 dB from the float receiver (target 0.1 dB) | `make target1` |
 | Target 2, DP-16QAM with all impairments, 2^20 symbols per point | 0.757 dB from the float receiver's AWGN result (target 0.5 dB, missed) | `make target2` |
 | Target 3, reconfiguration under traffic | 21 modulation switches, 37 tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip | `make target3` (`top_mod_switch`, `top_taps_step`, `top_cd_change`) |
+| Target 4, acquisition from reset at 0, +-2,500 and +-5,000 ps/nm (DP-QPSK and DP-16QAM) and with the blind scan at three dispersions, and relock | all 14 pass, worst 179,056 symbols with known dispersion (limit 2^18), 1,273,920 with the scan (limit 2^21) | `make target4` |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 cycles (limit 110 to 115) | `make test` (`top_latency`), `make test-campus` |
 | Mutants, 30 one-line faults over all eleven units | 24 killed by their unit tests, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`) | `make mutants`, `make mutant-proofs` |
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
@@ -120,9 +121,6 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   in all) before the adaptation moved to a tracking step 16 times smaller after convergence. A
   tracking step too slow for the 50 krad/s polarization rotation is the likely cause, not yet
   confirmed.
-- Target 4 was measured before the adaptation, timing and dispersion changes of this release
-  (`make target4`): worst 179,056 symbols with known dispersion (limit 2^18) and 1,293,000 with the
-  blind scan (limit 2^21).
 - Timing recovery pull-in at Es/N0 7.3 dB is inside the 2^14-symbol plan at P = 8 (slowest 6,392
   symbols in `tr_p8`) but not at P = 64, where the 17-cycle loop delay leaves no room for wider
   acquisition gains. `tr_p64` fails: 1 of 24 pull-ins exceeds 2^14 symbols and 1 loses lock once.
