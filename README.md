@@ -147,4 +147,5 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - Coverage and formal proofs are not built yet.
 - `make elab` in CI checks the P = 8 builds only, because Yosys needs over 13 GB for a P = 64 build.
   The metro P = 64 build has not completed `make elab-full`.
-- CI takes about 45 minutes on 8 cores, over the ten minutes it aims at.
+- `.ci/run` took 38 minutes on 8 cores, part of it beside other simulations, over the ten minutes
+  it aims at. Most of it is the top-level harness build and runs and the 30 mutant builds.
