@@ -1086,9 +1086,9 @@ test suite, and each takes about 20 minutes at two jobs.
 Not yet done
 ------------
 
-The following are missing: the model of the control unit and a comparison of the blind scan
-of the coefficient generator with the design; differential group delay in the impairment tests and
-in target 2; a channel whose dispersion follows a change of the setting over the full range; random ``adc_valid`` drops; the
-interrupts DIVERGE, SING, SLIP and POL_SKEW raised by real events at the top level; and the
-``P`` = 64 runs of targets 2, 3 and 4. The top-level run takes longer than its budget of four
-minutes at ``P`` = 8 (see Run time).
+The following are missing: the model of the control unit; differential group delay in target 2;
+a channel whose dispersion follows a change of the setting over the full range; a 65-symbol cycle
+that meets a bank swap; a polarization singularity during CMA and a cycle slip on a pilot at the
+top level; random ``adc_valid`` drops; the interrupts DIVERGE, SING, SLIP and POL_SKEW raised by
+real events at the top level; and every top-level run at ``P`` = 64. The top-level run takes longer
+than its budget of four minutes at ``P`` = 8 (see Run time).
