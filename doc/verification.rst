@@ -1086,7 +1086,8 @@ test suite, and each takes about 20 minutes at two jobs.
 Not yet done
 ------------
 
-The following are missing: the model of the control unit; differential group delay in target 2;
+The following are missing: the model of the control unit; a blind scan compared with the model;
+differential group delay in target 2;
 a channel whose dispersion follows a change of the setting over the full range; a 65-symbol cycle
 that meets a bank swap; a polarization singularity during CMA and a cycle slip on a pilot at the
 top level; random ``adc_valid`` drops; the interrupts DIVERGE, SING, SLIP and POL_SKEW raised by
