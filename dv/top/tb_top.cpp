@@ -10,6 +10,7 @@
 #include "bench.h"
 #include "channel/channel.h"
 #include "model_check.h"
+#include "plusargs.h"
 #include "probe.h"
 #include "regs.h"
 #include "tests_control.h"
@@ -45,31 +46,7 @@ std::unique_ptr<VerilatedContext> make_context() {
   return context;
 }
 
-struct Args {
-  std::map<std::string, std::string> values;
-  std::string get(const std::string &key, const std::string &fallback) const {
-    auto it = values.find(key);
-    return it == values.end() ? fallback : it->second;
-  }
-  double num(const std::string &key, double fallback) const {
-    auto it = values.find(key);
-    return it == values.end() ? fallback : std::atof(it->second.c_str());
-  }
-};
-
-Args parse(int argc, char **argv) {
-  Args a;
-  for (int i = 1; i < argc; ++i) {
-    std::string s = argv[i];
-    if (s.rfind("+verilator", 0) == 0 || s[0] != '+') continue;
-    const auto eq = s.find('=');
-    if (eq == std::string::npos)
-      a.values[s.substr(1)] = "1";
-    else
-      a.values[s.substr(1, eq - 1)] = s.substr(eq + 1);
-  }
-  return a;
-}
+using Args = PlusArgs;
 
 struct Result {
   bool pass = false;
@@ -544,7 +521,7 @@ Result model_chain(const Args &args) {
 int main(int argc, char **argv) {
   g_argc = argc;
   g_argv = argv;
-  const Args args = parse(argc, argv);
+  const Args args(argc, argv);
   const std::string test = args.get("test", "smoke");
   const std::string name = args.get("name", test);
   if (test == "model") return model_units(args, name);

@@ -13,6 +13,7 @@
 #include "bench.h"
 #include "channel/channel.h"
 #include "probe.h"
+#include "plusargs.h"
 #include "regs.h"
 #include "verilated.h"
 
@@ -42,32 +43,7 @@ constexpr int kCauseTimeout = 4;
 double foe_hz(uint32_t mon) { return static_cast<double>(static_cast<int32_t>(mon)) * kSymbolRate / 16777216.0; }
 double tr_ppm(uint32_t mon) { return -static_cast<double>(static_cast<int32_t>(mon)) * 1e6 / 4294967296.0; }
 
-struct Options {
-  std::map<std::string, std::string> values;
-  bool has(const std::string &key) const { return values.count(key) != 0; }
-  std::string get(const std::string &key, const std::string &fallback) const {
-    auto it = values.find(key);
-    return it == values.end() ? fallback : it->second;
-  }
-  double num(const std::string &key, double fallback) const {
-    auto it = values.find(key);
-    return it == values.end() ? fallback : std::atof(it->second.c_str());
-  }
-};
-
-Options parse(int argc, char **argv) {
-  Options o;
-  for (int i = 1; i < argc; ++i) {
-    const std::string s = argv[i];
-    if (s.rfind("+verilator", 0) == 0 || s[0] != '+') continue;
-    const auto eq = s.find('=');
-    if (eq == std::string::npos)
-      o.values[s.substr(1)] = "1";
-    else
-      o.values[s.substr(1, eq - 1)] = s.substr(eq + 1);
-  }
-  return o;
-}
+using Options = PlusArgs;
 
 struct Link {
   ChannelConfig channel;
@@ -447,7 +423,7 @@ std::string alias_test(const Options &o, int argc, char **argv) {
 bool is_accuracy_test(const std::string &test) { return test == "link" || test == "foe_alias"; }
 
 int run_accuracy_test(const std::string &test, const std::string &name, int argc, char **argv) {
-  const Options o = parse(argc, argv);
+  const Options o(argc, argv);
   const std::string err = test == "link" ? link_test(o, argc, argv) : alias_test(o, argc, argv);
   if (err == "record only") {
     std::printf("INFO %s channel record written\n", name.c_str());

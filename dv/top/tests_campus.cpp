@@ -10,6 +10,7 @@
 
 #include "ber.h"
 #include "bench.h"
+#include "plusargs.h"
 #include "channel/channel.h"
 #include "model_check.h"
 #include "regs.h"
@@ -33,27 +34,7 @@ constexpr uint32_t kScanStep = 0x02c;
 constexpr uint32_t kSeqTo1 = 0x044;
 constexpr uint32_t kFsStatus = 0x10c;
 
-class Options {
- public:
-  Options(int argc, char **argv) {
-    for (int i = 1; i < argc; ++i) {
-      const std::string s = argv[i];
-      if (s.rfind("+verilator", 0) == 0 || s.empty() || s[0] != '+') continue;
-      const auto eq = s.find('=');
-      if (eq == std::string::npos)
-        values_[s.substr(1)] = "1";
-      else
-        values_[s.substr(1, eq - 1)] = s.substr(eq + 1);
-    }
-  }
-  double num(const std::string &key, double fallback) const {
-    auto it = values_.find(key);
-    return it == values_.end() ? fallback : std::atof(it->second.c_str());
-  }
-
- private:
-  std::map<std::string, std::string> values_;
-};
+using Options = PlusArgs;
 
 std::unique_ptr<VerilatedContext> new_context(int argc, char **argv) {
   auto context = std::make_unique<VerilatedContext>();

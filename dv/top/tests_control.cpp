@@ -16,6 +16,7 @@
 #include "bench.h"
 #include "channel/channel.h"
 #include "regs.h"
+#include "plusargs.h"
 #include "verilated.h"
 
 #ifndef SBR_P
@@ -91,27 +92,7 @@ std::string format(const char *fmt, ...) {
     if (!(cond)) throw Failure(format(__VA_ARGS__)); \
   } while (0)
 
-struct Options {
-  std::map<std::string, std::string> values;
-  double num(const std::string &key, double fallback) const {
-    auto it = values.find(key);
-    return it == values.end() ? fallback : std::atof(it->second.c_str());
-  }
-};
-
-Options parse_options(int argc, char **argv) {
-  Options o;
-  for (int i = 1; i < argc; ++i) {
-    std::string s = argv[i];
-    if (s.empty() || s[0] != '+' || s.rfind("+verilator", 0) == 0) continue;
-    const auto eq = s.find('=');
-    if (eq == std::string::npos)
-      o.values[s.substr(1)] = "1";
-    else
-      o.values[s.substr(1, eq - 1)] = s.substr(eq + 1);
-  }
-  return o;
-}
+using Options = PlusArgs;
 
 void info(const char *fmt, ...) {
   char buf[512];
@@ -1140,7 +1121,7 @@ bool is_control_test(const std::string &test) { return tests().count(test) != 0;
 int run_control_test(const std::string &test, const std::string &name, int argc, char **argv) {
   g_argc = argc;
   g_argv = argv;
-  const Options opt = parse_options(argc, argv);
+  const Options opt(argc, argv);
   try {
     tests().at(test)(opt);
   } catch (const Failure &f) {
