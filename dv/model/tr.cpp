@@ -34,6 +34,8 @@ void Tr::reset() {
   sts_freq = 0;
   err_sum = static_cast<int>(kErrSumIdle);
   last_symbols = 0;
+  nco_phase = 0;
+  nco_step = 0;
   loop_updates = 0;
   gain_kp = gain_ki = 0;
 }
@@ -176,6 +178,8 @@ void Tr::clock(const TrIn &in) {
       phase_ = c2;
     }
     last_symbols = b.n;
+    nco_phase = phase_;
+    nco_step = b.f;
     blocks_[t] = b;
   }
 

@@ -30,6 +30,8 @@ class Tr {
   int32_t sts_freq = 0;
   int err_sum = 0;  // lock indicator sum A after the last cycle
   int last_symbols = 0;  // symbols of the latest nco block
+  i64 nco_phase = 0;  // phase of the next nco block, 2^-24 sample
+  i64 nco_step = 0;   // spacing word f of the latest nco block
   long loop_updates = 0;  // second steps since reset
   int gain_kp = 0;  // kp_s and ki_s of the latest second step
   int gain_ki = 0;

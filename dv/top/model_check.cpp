@@ -122,6 +122,20 @@ ModelCheck::ModelCheck(Bench &bench, int p, int ntaps, bool metro)
   if (!metro) units_.resize(8);
 }
 
+const ModelCheck::Unit *ModelCheck::unit(const std::string &name) const {
+  for (const auto &u : units_)
+    if (u.name == name) return &u;
+  return nullptr;
+}
+
+void ModelCheck::select(std::initializer_list<const char *> names) {
+  for (auto &u : units_) {
+    bool keep = false;
+    for (const char *n : names) keep = keep || u.name == n;
+    u.active = keep;
+  }
+}
+
 bool ModelCheck::need(Unit &u, std::initializer_list<const char *> names) {
   const std::string gap = bus_.missing(names);
   if (gap.empty()) return true;

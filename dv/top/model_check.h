@@ -63,6 +63,10 @@ class ModelCheck {
     uint64_t beats = 0;
   };
   const std::vector<Unit> &units() const { return units_; }
+  const Unit *unit(const std::string &name) const;
+  // the listed units are compared and the others are left out
+  void select(std::initializer_list<const char *> names);
+  const sbr_model::Tr *tr_model() const { return tr_.get(); }
   int eqa_mode_delay = 0;
 
  private:
