@@ -138,6 +138,31 @@ void apply_dispersion_dgd(TwoPol &s, double cd_ps_nm, double dgd_ps, const Jones
   std::copy(fy.begin(), fy.begin() + static_cast<long>(n), s.y.begin());
 }
 
+void apply_dispersion_schedule(TwoPol &s, const std::vector<std::pair<size_t, double>> &schedule) {
+  const size_t n = s.x.size();
+  // longer than the impulse response at the largest dispersion of the range
+  const size_t margin = 1024;
+  TwoPol out;
+  out.x.assign(n, 0.0);
+  out.y.assign(n, 0.0);
+  for (size_t i = 0; i < schedule.size(); ++i) {
+    const size_t begin = i == 0 ? 0 : std::min(schedule[i].first, n);
+    const size_t end = i + 1 < schedule.size() ? std::min(schedule[i + 1].first, n) : n;
+    if (begin >= end) continue;
+    const size_t lo = begin > margin ? begin - margin : 0;
+    const size_t hi = std::min(n, end + margin);
+    TwoPol part;
+    part.x.assign(s.x.begin() + static_cast<long>(lo), s.x.begin() + static_cast<long>(hi));
+    part.y.assign(s.y.begin() + static_cast<long>(lo), s.y.begin() + static_cast<long>(hi));
+    apply_dispersion_dgd(part, schedule[i].second, 0.0, identity_jones());
+    std::copy(part.x.begin() + static_cast<long>(begin - lo), part.x.begin() + static_cast<long>(end - lo),
+              out.x.begin() + static_cast<long>(begin));
+    std::copy(part.y.begin() + static_cast<long>(begin - lo), part.y.begin() + static_cast<long>(end - lo),
+              out.y.begin() + static_cast<long>(begin));
+  }
+  s = out;
+}
+
 namespace {
 
 constexpr int kResampleHalf = 32;
@@ -315,8 +340,18 @@ ChannelOutput Channel::run(size_t num_symbols) {
   Jones dgd_axes = random_unitary(axes_rng);
   Jones start = cfg_.unitary_on ? random_unitary(axes_rng) : identity_jones();
   out.unitary = start;
-  if (cfg_.cd_on || cfg_.dgd_on)
-    apply_dispersion_dgd(sig, cfg_.cd_on ? cfg_.cd_ps_nm : 0.0, cfg_.dgd_on ? cfg_.dgd_ps : 0.0, dgd_axes);
+  const bool scheduled = cfg_.cd_on && !cfg_.cd_schedule.empty();
+  if (scheduled) {
+    // the schedule counts adc samples, the dispersion acts on transmitter samples
+    std::vector<std::pair<size_t, double>> tx_schedule;
+    for (const auto &entry : cfg_.cd_schedule)
+      tx_schedule.emplace_back(static_cast<size_t>(std::llround(static_cast<double>(entry.first) * (1.0 + drift))),
+                               entry.second);
+    apply_dispersion_schedule(sig, tx_schedule);
+  }
+  if ((cfg_.cd_on && !scheduled) || cfg_.dgd_on)
+    apply_dispersion_dgd(sig, cfg_.cd_on && !scheduled ? cfg_.cd_ps_nm : 0.0, cfg_.dgd_on ? cfg_.dgd_ps : 0.0,
+                         dgd_axes);
 
   // adc sample n sits at transmitter sample n * (1 + ppm)
   const size_t n_out = 2 * num_symbols;

@@ -35,6 +35,8 @@ struct ChannelConfig {
   // impairments
   bool cd_on = false;
   double cd_ps_nm = 0.0;
+  // (adc sample, ps/nm): the dispersion from that sample on, in place of cd_ps_nm
+  std::vector<std::pair<size_t, double>> cd_schedule;
   bool dgd_on = false;
   double dgd_ps = 0.0;
   bool sop_on = false;
@@ -70,6 +72,8 @@ TwoPol matched_filter(const TwoPol &samples, const std::vector<double> &taps);
 Jones random_unitary(Prng &rng);
 Jones identity_jones();
 void apply_dispersion_dgd(TwoPol &s, double cd_ps_nm, double dgd_ps, const Jones &dgd_axes);
+// segments between (sample, ps/nm) entries, each dispersed with its own value
+void apply_dispersion_schedule(TwoPol &s, const std::vector<std::pair<size_t, double>> &schedule);
 std::vector<cplx> resample(const std::vector<cplx> &in, double step, double first, size_t count);
 void apply_sop(TwoPol &s, double rad_s, const Jones &start);
 void apply_carrier(TwoPol &s, double freq_hz, double linewidth_hz, Prng &rng);
