@@ -3,7 +3,7 @@ ELAB_BUILDS := metro_p8 campus_p8
 BUILD_DIR ?= build
 export TMPDIR := /tmp
 
-.PHONY: all lint test test-campus elab elab-full mutants mutant-proofs synth pnr clean control target1 target2 target3 target4
+.PHONY: all lint test test-campus elab elab-full mutants mutant-proofs synth pnr clean control target1 target2 target3 target4 sweep
 
 all: lint test elab
 
@@ -43,6 +43,9 @@ target3:
 
 target4:
 	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh target4
+
+sweep:
+	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh sweep
 
 synth:
 	SBR_SYN_DIR=$(BUILD_DIR)/syn bash syn/synth.sh metro_p64 campus_p64

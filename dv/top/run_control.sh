@@ -14,7 +14,13 @@ case $group in
 top_soft_reset:+test=soft_reset:+seed=2
 top_commit_corners:+test=commit_corners:+seed=3
 top_monitors:+test=monitors:+seed=8
-top_interrupts:+test=interrupts:+seed=9" ;;
+top_interrupts:+test=interrupts:+seed=9
+top_monitors_neg:+test=monitors:+seed=25:+freq=-1.5e9:+ppm=-150:+cd=-2000
+top_long_cycle_swap:+test=long_cycle_swap:+seed=21
+top_divergence:+test=divergence:+seed=22
+top_irq_sources:+test=irq_sources:+seed=23
+top_irq_pol_skew:+test=irq_pol_skew:+seed=7
+top_adc_drops:+test=adc_drops:+seed=24" ;;
   target3)
     runs="top_mod_switch:+test=mod_switch:+seed=5
 top_taps_step:+test=taps_step:+seed=6
@@ -36,8 +42,12 @@ top_cd_change:+test=cd_change:+seed=7" ;;
       seed=$((seed + 1))
     done
     runs="${runs}top_relock:+test=relock:+seed=4" ;;
+  sweep)
+    # about 200 dispersion steps at 800 cycles each, too long for the test suite
+    runs="top_cd_sweep:+test=cd_sweep:+seed=26
+top_cd_sweep_down:+test=cd_sweep:+seed=27:+from=5000:+to=-5000:+ppm=-120" ;;
   *)
-    echo "unknown group $group (control, target3, target4)"
+    echo "unknown group $group (control, target3, target4, sweep)"
     exit 2 ;;
 esac
 

@@ -5,6 +5,7 @@
 #include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <functional>
 #include <map>
 #include <memory>
@@ -15,6 +16,8 @@
 #include "ber.h"
 #include "bench.h"
 #include "channel/channel.h"
+#include "model_check.h"
+#include "probe.h"
 #include "regs.h"
 #include "plusargs.h"
 #include "verilated.h"
@@ -70,6 +73,10 @@ constexpr uint32_t kIrqFrameLost = 1u << 6;
 constexpr uint32_t kIrqScanDone = 1u << 11;
 constexpr uint32_t kCauseLos = 7;
 constexpr uint32_t kStateSettle = 1;
+constexpr uint32_t kIrqDiverge = 1u << 8;
+constexpr uint32_t kIrqPolSkew = 1u << 13;
+constexpr uint32_t kStatusEqaConv = 1u << 9;
+constexpr uint32_t kStatusCdBusy = 1u << 15;
 
 int g_argc = 0;
 char **g_argv = nullptr;
@@ -973,6 +980,16 @@ void relock(const Options &opt) {
        static_cast<unsigned long long>((b.cycle() - start) * kP), path.c_str(), t.account->numbers[count_before]);
 }
 
+// MON_SNR of a noise variance as the control unit converts it
+int snr_code(uint32_t n) {
+  if (n == 0) return 0x7fff;
+  int e = 0;
+  while ((n >> (e + 1)) != 0) ++e;
+  const int m = static_cast<int>((16 * n) >> e) - 16;
+  const int x = 16 * 15 - (16 * e + m);
+  return static_cast<int>(std::floor((771.0 * x + 128.0) / 256.0));
+}
+
 // monitors against the channel's true values, and the interrupts of acquisition and commits
 void monitors(const Options &opt) {
   const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
@@ -1004,18 +1021,23 @@ void monitors(const Options &opt) {
   const uint32_t left = t.read(reg::kIrqStatus);
   REQUIRE(!(left & irq & (kIrqAcqLocked | kIrqAcqRestart)), "IRQ_STATUS 0x%08x after clearing 0x%08x", left, irq);
 
-  // noise variance and its conversion to dB
-  const uint32_t nvar = t.read(reg::kMonNvar);
-  const uint32_t snr = t.read(reg::kMonSnr);
+  // noise variance and its conversion to 1/16 dB, read again when a frame ended between the reads
+  uint32_t nvar = 0, snr = 0;
+  for (int attempt = 0; attempt < 4; ++attempt) {
+    nvar = t.read(reg::kMonNvar);
+    snr = t.read(reg::kMonSnr);
+    if (t.read(reg::kMonNvar) == nvar) break;
+  }
   for (int pol = 0; pol < 2; ++pol) {
-    const double n = static_cast<double>((nvar >> (16 * pol)) & 0xffff);
-    const double reported = static_cast<int16_t>((snr >> (16 * pol)) & 0xffff) / 16.0;
+    const uint32_t n = (nvar >> (16 * pol)) & 0xffff;
+    const int reported = static_cast<int16_t>((snr >> (16 * pol)) & 0xffff);
     REQUIRE(n > 0, "MON_NVAR 0x%08x in TRACK", nvar);
+    REQUIRE(reported == snr_code(n), "MON_SNR %d for MON_NVAR %u, the conversion gives %d", reported, n, snr_code(n));
     const double from_nvar = 10.0 * std::log10(32768.0 / n);
-    REQUIRE(std::fabs(reported - from_nvar) <= 0.5, "MON_SNR %.2f dB for MON_NVAR %.0f (%.2f dB)", reported, n,
-            from_nvar);
+    REQUIRE(std::fabs(reported / 16.0 - from_nvar) <= 0.5, "MON_SNR %.2f dB for MON_NVAR %u (%.2f dB)",
+            reported / 16.0, n, from_nvar);
     // the estimate includes the receiver's own penalty, and no tolerance against the channel is specified
-    info("pol %c: MON_NVAR %.0f, MON_SNR %.2f dB, channel %.2f dB", pol ? 'Y' : 'X', n, reported, esn0);
+    info("pol %c: MON_NVAR %u, MON_SNR %.2f dB, channel %.2f dB", pol ? 'Y' : 'X', n, reported / 16.0, esn0);
   }
 
   // dispersion, carrier offset and timing offset
@@ -1028,7 +1050,7 @@ void monitors(const Options &opt) {
   info("MON_FOE %d (%.1f MHz, channel %.1f MHz), MON_TR %d (%.1f ppm, channel %.1f ppm)", foe, foe_hz * 1e-6,
        freq * 1e-6, tr, tr_ppm, ppm);
   REQUIRE(std::fabs(tr_ppm - ppm) <= 25.0, "MON_TR reads %.1f ppm for a %.1f ppm offset", tr_ppm, ppm);
-  REQUIRE(std::fabs(std::fabs(foe_hz) - freq) <= 0.01 * freq + 1e6, "MON_FOE reads %.1f MHz for a %.1f MHz offset",
+  REQUIRE(std::fabs(foe_hz - freq) <= 0.01 * std::fabs(freq) + 1e6, "MON_FOE reads %.1f MHz for a %.1f MHz offset",
           foe_hz * 1e-6, freq * 1e-6);
 
   // a commit completes with CMT_DONE
@@ -1104,12 +1126,699 @@ void interrupts(const Options &opt) {
   t.wait_frames(2, "frames after relock");
 }
 
+// the word of the timing-recovery input in one cycle, with the nco state after its block
+struct TrWord {
+  bool valid = false;
+  bool bank = false;
+  int symbols = 0;
+};
+
+// bank changes on the timing-recovery input and the nco blocks of P + 1 symbols around them
+class SwapWatch {
+ public:
+  SwapWatch(Bench &bench, ModelCheck &check)
+      : bench_(bench),
+        check_(check),
+        pre_valid_(bench.context(), "pre_valid"),
+        bank_(bench.context(), "cdc_bank"),
+        active_(bench.context(), "cdc_active_bank"),
+        request_(bench.context(), "cdg_swap_req") {}
+
+  bool ok() const { return pre_valid_.ok() && bank_.ok() && active_.ok() && request_.ok(); }
+
+  void sample() {
+    check_.sample();
+    const uint64_t c = bench_.cycle();
+    const sbr_model::Tr *tr = check_.tr_model();
+    TrWord w;
+    w.valid = pre_valid_.value() != 0;
+    w.bank = bank_.value() != 0;
+    w.symbols = tr ? tr->last_symbols : 0;
+    if (tr) {
+      phase = tr->nco_phase;
+      steps_.push_back(tr->nco_step);
+      step_sum_ += tr->nco_step;
+      if (steps_.size() > kStepWindow) {
+        step_sum_ -= steps_.front();
+        steps_.pop_front();
+      }
+      step = step_sum_ / static_cast<int64_t>(steps_.size());
+    }
+    if (request_.value()) request_cycle = c;
+    const bool active = active_.value() != 0;
+    if (active != active_bank_) toggle_cycle = c;
+    active_bank_ = active;
+
+    if (w.valid && last_.valid && w.bank != last_.bank) {
+      change_cycle = c;
+      ++changes;
+      if (first_change == 0) first_change = c;
+      if ((c - first_change) % kBlockCycles != 0) misplaced = c;
+      const bool before = last_.symbols == kP + 1;
+      const bool at = w.symbols == kP + 1;
+      if (before || at) {
+        ++boundary_hits;
+        hit_cycle = c;
+        hit_before = before;
+        ++(before ? hits_before : hits_at);
+      }
+      block_words_ = kBlockCycles;
+    }
+    if (block_words_ > 0) {
+      if (w.valid && w.symbols == kP + 1) ++block_hits;
+      --block_words_;
+    }
+    if (w.valid) ++words;
+    if (w.valid && w.symbols == kP + 1) {
+      ++long_blocks;
+      long_cycles.push_back(c);
+    }
+    last_ = w;
+  }
+
+  // the nco blocks with P + 1 symbols from block `now` on, if the loop keeps the mean spacing word
+  std::vector<uint64_t> long_blocks_ahead(uint64_t now, uint64_t horizon) const {
+    std::vector<uint64_t> found;
+    int64_t ph = phase;
+    for (uint64_t k = now; k < now + horizon; ++k) {
+      const int64_t c0 = ph - (int64_t{1} << 25) + 2 * (kP - 1) * step;
+      const int64_t c1 = ph + 2 * kP * step;
+      if (c0 >= 0) {
+        ph = c0;
+      } else if (c1 >= 0) {
+        ph = c1;
+      } else {
+        found.push_back(k);
+        ph = ph + (int64_t{1} << 25) + 2 * (kP + 1) * step;
+      }
+    }
+    return found;
+  }
+
+  static constexpr uint64_t kBlockCycles = 64 / kP;
+  int64_t phase = 0, step = 0;
+  uint64_t request_cycle = 0, toggle_cycle = 0, change_cycle = 0, first_change = 0, misplaced = 0;
+  uint64_t hit_cycle = 0;
+  bool hit_before = false;
+  int changes = 0, boundary_hits = 0, block_hits = 0, hits_before = 0, hits_at = 0;
+  uint64_t words = 0, long_blocks = 0;
+  std::vector<uint64_t> long_cycles;
+
+  // offset of the nearest block of P + 1 symbols seen from a cycle
+  int64_t nearest_long(uint64_t cycle) const {
+    int64_t best = INT64_MAX;
+    for (uint64_t c : long_cycles) {
+      const int64_t d = static_cast<int64_t>(c) - static_cast<int64_t>(cycle);
+      if (std::llabs(d) < std::llabs(best)) best = d;
+    }
+    return best;
+  }
+
+ private:
+  Bench &bench_;
+  ModelCheck &check_;
+  Probe pre_valid_, bank_, active_, request_;
+  bool active_bank_ = false;
+  TrWord last_;
+  // the spacing word swings with the proportional path of the loop, so its mean drives the forecast
+  static constexpr size_t kStepWindow = 256;
+  std::deque<int64_t> steps_;
+  int64_t step_sum_ = 0;
+  int block_words_ = 0;
+};
+
+// nco blocks of P + 1 symbols timed onto the first block of a new dispersion bank
+void long_cycle_swap(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const int wanted = static_cast<int>(opt.num("hits", 4));
+  const int attempts = static_cast<int>(opt.num("attempts", 40));
+  const int swing = static_cast<int>(opt.num("swing", 20));
+  const int cd = static_cast<int>(opt.num("cd", 0));
+  // With the recommended loop gains the proportional path moves the block of P + 1 symbols by
+  // several cycles over the 110 cycles between the release and the new bank, so each attempt
+  // runs with the smallest gains and a constant spacing word.
+  const bool freeze = opt.num("freeze", 1) != 0;
+  ChannelConfig cfg = traffic_config(seed, kQpsk, opt.num("esn0", 20.0));
+  cfg.sampling_on = true;
+  cfg.ppm = opt.num("ppm", 200.0);
+  cfg.cd_on = cd != 0;
+  cfg.cd_ps_nm = cd;
+  const uint64_t budget = (1 << 19) / kP + static_cast<uint64_t>(attempts + 2) * 4000;
+  Traffic t(seed, cfg, budget);
+  Bench &b = *t.bench;
+  ModelCheck check(b, kP, kNtaps, true);
+  check.select({"fe", "tr", "cdc", "cdg"});
+  SwapWatch watch(b, check);
+  REQUIRE(watch.ok(), "no public wires pre_valid, cdc_bank, cdc_active_bank or cdg_swap_req in sbr_top");
+  b.on_sample = [&] { watch.sample(); };
+  t.account->max_frame_errors = static_cast<int>(opt.num("max_frame_errors", 0));
+
+  b.reset(8);
+  t.write_ok(reg::kCdTarget, static_cast<uint16_t>(cd));
+  t.acquire(kQpsk);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition");
+  t.wait_frames(2, "frames after acquisition");
+  const uint32_t slips_start = read_slips(b);
+  const uint32_t swaps_start = t.read(reg::kCntSwap);
+  const uint32_t step_max = t.read(reg::kCdStep) & 0xffff;
+  const uint32_t hold = 0xffffu << 16 | step_max;
+  const uint32_t release = step_max;
+
+  // the request is held by the step gap and released by a write of gap 0 at a chosen edge
+  auto tr_alive = [&] {
+    const ModelCheck::Unit *u = check.unit("tr");
+    REQUIRE(u && u->active, "timing recovery left its model: %s", u ? u->failure.c_str() : "no unit");
+  };
+  int setting = cd;
+  int swaps = 0;
+  auto start_step = [&] {
+    setting = setting == cd ? cd + swing : cd;
+    t.write_ok(reg::kCdStep, hold);
+    t.write_ok(reg::kCdTarget, static_cast<uint16_t>(setting));
+    const uint64_t filled = b.cycle() + 300;
+    while (b.cycle() < filled) t.run(16);
+    return b.cycle();
+  };
+  auto release_at = [&](uint64_t edge) {
+    b.timing.max_valid_delay = 0;
+    b.timing.ready_percent = 100;
+    while (b.cycle() < edge) b.tick();
+    b.post_write(reg::kCdStep, release);
+    const int changes = watch.changes;
+    while (b.write_pending()) b.tick();
+    t.check();
+    REQUIRE(b.aw_edge == edge && b.w_edge == edge, "gap release accepted at edge %+lld of the plan",
+            static_cast<long long>(b.aw_edge - edge));
+    const uint64_t limit = b.cycle() + 400;
+    while (watch.changes == changes) {
+      REQUIRE(b.cycle() < limit, "no bank change on the timing-recovery input after the release");
+      b.tick();
+    }
+    t.check();
+    b.timing.max_valid_delay = 3;
+    b.timing.ready_percent = 70;
+    ++swaps;
+  };
+
+  // calibration: request, toggle and first word of the new bank after a release
+  start_step();
+  uint64_t edge = b.cycle() + 2;
+  release_at(edge);
+  const int64_t to_request = static_cast<int64_t>(watch.request_cycle - edge);
+  const int64_t to_word = static_cast<int64_t>(watch.change_cycle - watch.toggle_cycle);
+  const uint64_t toggle_phase = watch.toggle_cycle % SwapWatch::kBlockCycles;
+  info("release at edge %llu: request %+lld, toggle seen at %+lld, first word of the new bank %+lld",
+       static_cast<unsigned long long>(edge), static_cast<long long>(to_request),
+       static_cast<long long>(watch.toggle_cycle - edge), static_cast<long long>(watch.change_cycle - edge));
+
+  // each attempt aims the first new word at a predicted block of P + 1 symbols, or the one after it
+  const int64_t T = static_cast<int64_t>(SwapWatch::kBlockCycles);
+  int tries = 0;
+  while (watch.boundary_hits < wanted || !watch.hits_before || !watch.hits_at) {
+    REQUIRE(tries < attempts, "%d of %d coincidences in %d attempts (%d blocks of P + 1 symbols in %llu words)",
+            watch.boundary_hits, wanted, tries, static_cast<int>(watch.long_blocks),
+            static_cast<unsigned long long>(watch.words));
+    ++tries;
+    tr_alive();
+    const uint32_t gains = t.read(reg::kTrCfg);
+    if (freeze) t.write_ok(reg::kTrCfg, 0x0f0f);
+    const uint64_t earliest = start_step() + 2;
+    const uint64_t deadline = b.cycle() + 40000;
+    int64_t planned = -1;
+    uint64_t aimed = 0;
+    while (planned < 0) {
+      REQUIRE(b.cycle() < deadline, "no block of P + 1 symbols at a bank boundary within 40000 cycles");
+      const uint64_t now = b.cycle();
+      int64_t edge_wanted = -1;
+      for (uint64_t longest : watch.long_blocks_ahead(now, 20000)) {
+        // the block of P + 1 symbols as the first of the new bank, or as the last of the old one
+        const uint64_t first_word = longest + (tries % 2 ? 0 : 1);
+        const uint64_t toggle = first_word - static_cast<uint64_t>(to_word);
+        if (toggle % T != toggle_phase) continue;
+        const int64_t e = static_cast<int64_t>(toggle) - 1 - T / 2 - to_request;
+        if (e < static_cast<int64_t>(std::max(now, earliest))) continue;
+        edge_wanted = e;
+        aimed = longest;
+        break;
+      }
+      if (edge_wanted == static_cast<int64_t>(now))
+        planned = edge_wanted;
+      else
+        b.tick();
+    }
+    t.check();
+    const int hits = watch.boundary_hits;
+    release_at(static_cast<uint64_t>(planned));
+    if (freeze) t.write_ok(reg::kTrCfg, gains);
+    info("attempt %d: block of P + 1 symbols predicted at %llu (nearest seen %+lld), new bank from %llu, %s", tries,
+         static_cast<unsigned long long>(aimed), static_cast<long long>(watch.nearest_long(aimed)),
+         static_cast<unsigned long long>(watch.change_cycle),
+         watch.boundary_hits > hits ? (watch.hit_before ? "met (block before the new bank)" : "met (first block of the new bank)")
+                                    : "missed");
+  }
+  t.write_ok(reg::kCdStep, release);
+  t.write_ok(reg::kCdTarget, static_cast<uint16_t>(cd));
+  ++swaps;
+  while (t.read(reg::kStatus) & kStatusCdBusy) t.run(64);
+  t.wait_frames(3, "frames after the last swap");
+
+  // conservation, bank tags and the unit models
+  REQUIRE(watch.misplaced == 0, "bank tag changed at cycle %llu, off the block boundary",
+          static_cast<unsigned long long>(watch.misplaced));
+  const uint32_t swaps_seen = t.read(reg::kCntSwap) - swaps_start;
+  REQUIRE(swaps_seen == static_cast<uint32_t>(swaps), "%u bank swaps counted, %d made", swaps_seen, swaps);
+  const uint32_t slips = read_slips(b);
+  REQUIRE(slips == slips_start, "%u cycle slips", slips - slips_start);
+  REQUIRE(t.account->gaps() == 0, "frames missing from the sequence");
+  REQUIRE(t.state() == reg::kStateTrack, "sequencer left TRACK");
+  for (const char *name : {"fe", "tr", "cdc", "cdg"}) {
+    const ModelCheck::Unit *u = check.unit(name);
+    REQUIRE(u->failure.empty(), "%s against its model: %s", name, u->failure.c_str());
+    REQUIRE(u->beats > 0, "%s: no beat compared", name);
+  }
+  info("%d coincidences in %d attempts (%d as the last block of the old bank, %d as the first of the new), %d blocks of P + 1 symbols inside a first bank block, %llu of %llu nco blocks "
+       "with P + 1 symbols, %d swaps, %llu frames in sequence, %llu bit errors",
+       watch.boundary_hits, tries, watch.hits_before, watch.hits_at, watch.block_hits, static_cast<unsigned long long>(watch.long_blocks),
+       static_cast<unsigned long long>(watch.words), swaps, static_cast<unsigned long long>(t.account->frames()),
+       static_cast<unsigned long long>(t.account->bit_errors()));
+}
+
+// the channel's dispersion stepped over the full range, each step followed by a write of CD_TARGET
+void dispersion_sweep(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const int from = static_cast<int>(opt.num("from", -5000));
+  const int to = static_cast<int>(opt.num("to", 5000));
+  const uint64_t dwell = static_cast<uint64_t>(opt.num("dwell", 800));
+  const uint64_t begin = static_cast<uint64_t>(opt.num("begin", (1 << 18) / kP + 16 * kFrameCycles));
+  const int step = static_cast<int>(opt.num("step", 50));
+  const int steps = (std::abs(to - from) + step - 1) / step;
+  const int direction = to > from ? 1 : -1;
+
+  // the swap acts on the block fed about one step time after the write, less the front-end delay
+  const uint64_t lead = 262 + 64 / kP / 2 - 11;
+  ChannelConfig cfg = traffic_config(seed, kQpsk, opt.num("esn0", 16.0));
+  cfg.sampling_on = opt.num("ppm", 0) != 0;
+  cfg.ppm = opt.num("ppm", 0);
+  cfg.cd_on = true;
+  std::vector<int> settings;
+  cfg.cd_schedule.emplace_back(0, from);
+  for (int k = 1; k <= steps; ++k) {
+    const int value = std::abs(to - from) <= k * step ? to : from + direction * k * step;
+    settings.push_back(value);
+    cfg.cd_schedule.emplace_back((begin + k * dwell) * 2 * kP, value);
+  }
+  const uint64_t budget = begin + (steps + 8) * dwell + 8 * kFrameCycles;
+  Traffic t(seed, cfg, budget);
+  Bench &b = *t.bench;
+  t.account->max_frame_errors = static_cast<int>(opt.num("max_frame_errors", 0));
+  b.reset(8);
+  t.write_ok(reg::kCdStep, (256u << 16) | static_cast<uint32_t>(step));
+  t.write_ok(reg::kCdTarget, static_cast<uint16_t>(from));
+  t.acquire(kQpsk);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition");
+  t.wait_frames(2, "frames after acquisition");
+  REQUIRE(b.cycle() + lead + 64 < begin + dwell, "acquisition ended at cycle %llu, after the sweep began",
+          static_cast<unsigned long long>(b.cycle()));
+  const uint32_t slips_start = read_slips(b);
+  const uint32_t swaps_start = t.read(reg::kCntSwap);
+  const int16_t first = static_cast<int16_t>(t.read(reg::kMonCd) & 0xffff);
+  REQUIRE(first == from, "MON_CD.CURRENT %d after acquisition at %d ps/nm", first, from);
+  Probe grid(b.context(), "grid_valid");
+  REQUIRE(grid.ok(), "no public wire grid_valid in sbr_top");
+  b.on_sample = [&] {
+    if (!grid.value()) b.fail("grid_valid fell during the sweep");
+  };
+
+  // one write per channel step, the applied value read back before the next
+  int applied = from;
+  uint64_t worst = 0;
+  for (int k = 1; k <= steps; ++k) {
+    const int value = settings[k - 1];
+    const uint64_t change = begin + k * dwell;
+    while (b.cycle() + lead < change) t.run(std::min<uint64_t>(64, change - lead - b.cycle()));
+    const uint64_t written = b.cycle();
+    t.write_ok(reg::kCdTarget, static_cast<uint16_t>(value));
+    for (;;) {
+      const uint32_t status = t.read(reg::kStatus);
+      REQUIRE(status & reg::kStatusGridValid, "STATUS 0x%08x without GRID at %d ps/nm", status, applied);
+      REQUIRE((status & reg::kStatusStateMask) == reg::kStateTrack, "state %s at %d ps/nm",
+              reg::state_name(status & reg::kStatusStateMask), applied);
+      const int current = static_cast<int16_t>(t.read(reg::kMonCd) & 0xffff);
+      if (current == value) break;
+      REQUIRE(current == applied, "MON_CD.CURRENT %d while stepping from %d to %d", current, applied, value);
+      REQUIRE(b.cycle() < change + dwell - lead, "MON_CD.CURRENT still %d at the next channel step", current);
+      t.run(16);
+    }
+    worst = std::max(worst, b.cycle() - written);
+    applied = value;
+  }
+  t.wait_frames(3, "frames after the sweep");
+  b.on_sample = nullptr;
+  const uint32_t swaps = t.read(reg::kCntSwap) - swaps_start;
+  REQUIRE(swaps == static_cast<uint32_t>(steps), "%u bank swaps counted for %d steps", swaps, steps);
+  const uint32_t slips = read_slips(b);
+  REQUIRE(slips == slips_start, "%u cycle slips in the sweep", slips - slips_start);
+  REQUIRE(t.account->gaps() == 0, "frames missing from the sequence");
+  REQUIRE(t.state() == reg::kStateTrack, "sequencer left TRACK");
+  info("%d steps of %d ps/nm from %d to %d, every %llu cycles, applied within %llu cycles of the write, %llu frames in "
+       "sequence, %llu bit errors in %llu bits, no slip",
+       steps, step, from, to, static_cast<unsigned long long>(dwell), static_cast<unsigned long long>(worst),
+       static_cast<unsigned long long>(t.account->frames()), static_cast<unsigned long long>(t.account->bit_errors()),
+       static_cast<unsigned long long>(t.account->bits()));
+}
+
+// irq against one set IRQ_STATUS bit: high with the bit enabled under CTRL.IRQ_EN, low with either
+// clear, and the bit cleared by a write of one. refired tells whether the event came again after a cycle.
+void check_irq_source(Traffic &t, uint32_t bit, const char *name,
+                      const std::function<bool(uint64_t)> &refired = nullptr) {
+  Bench &b = *t.bench;
+  REQUIRE(t.read(reg::kIrqStatus) & bit, "IRQ_STATUS.%s not set by its event", name);
+  const uint32_t ctrl = t.read(reg::kCtrl) & ~(reg::kCtrlIrqEn | 0xfu);
+  const uint32_t enable = t.read(reg::kIrqEnable);
+
+  t.write_ok(reg::kIrqEnable, 0);
+  t.write_ok(reg::kCtrl, ctrl | reg::kCtrlIrqEn);
+  b.run(2);
+  REQUIRE(!b.top()->irq, "irq high with IRQ_ENABLE clear (%s pending)", name);
+  t.write_ok(reg::kIrqEnable, bit);
+  b.run(2);
+  REQUIRE(b.top()->irq, "irq low with %s set and enabled", name);
+  t.write_ok(reg::kCtrl, ctrl);
+  b.run(2);
+  REQUIRE(!b.top()->irq, "irq high with %s enabled but CTRL.IRQ_EN clear", name);
+  t.write_ok(reg::kCtrl, ctrl | reg::kCtrlIrqEn);
+  b.run(2);
+  REQUIRE(b.top()->irq, "irq low after CTRL.IRQ_EN was set again with %s pending", name);
+
+  const uint64_t cleared = b.cycle();
+  t.write_ok(reg::kIrqStatus, bit);
+  b.run(2);
+  const bool still = t.read(reg::kIrqStatus) & bit;
+  const bool again = refired && refired(cleared);
+  REQUIRE(!still || again, "IRQ_STATUS.%s not cleared by a write of one", name);
+  if (!still) REQUIRE(!b.top()->irq, "irq high after %s was cleared", name);
+  t.write_ok(reg::kIrqEnable, enable);
+  info("%s: irq with its enable, none without it or CTRL.IRQ_EN, cleared by a write of one%s", name,
+       still ? " (the event came again)" : "");
+}
+
+// pulses of a one-bit public wire, by cycle
+class PulseLog {
+ public:
+  PulseLog(Bench &bench, const char *name) : bench_(bench), probe_(bench.context(), name) {}
+  bool ok() const { return probe_.ok(); }
+  void sample() {
+    if (probe_.value()) cycles.push_back(bench_.cycle());
+  }
+  bool since(uint64_t cycle) const { return !cycles.empty() && cycles.back() >= cycle; }
+  std::vector<uint64_t> cycles;
+
+ private:
+  Bench &bench_;
+  Probe probe_;
+};
+
+// a tracking step beyond the stability bound of the adaptation, so that DD diverges in TRACK
+void divergence(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const int mu_bad = static_cast<int>(opt.num("mu_track", 0));
+  const uint64_t budget = 3 * (1 << 19) / kP + 80 * kFrameCycles;
+  Traffic t(seed, traffic_config(seed, kQpsk, opt.num("esn0", 16.0)), budget);
+  Bench &b = *t.bench;
+  ModelCheck check(b, kP, kNtaps, SBR_VARIANT == 0);
+  check.select({"eqa"});
+  PulseLog diverge(b, "eqa_evt_diverge");
+  Probe gear(b.context(), "seq_eqa_track");
+  REQUIRE(diverge.ok() && gear.ok(), "no public wires eqa_evt_diverge or seq_eqa_track in sbr_top");
+  b.on_sample = [&] {
+    check.sample();
+    diverge.sample();
+  };
+  b.reset(8);
+  t.acquire(kQpsk);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition");
+  t.wait_frames(2, "frames after acquisition");
+
+  // the gear shift, then periods enough for a good snapshot
+  const uint64_t shift_limit = b.cycle() + 16 * kFrameCycles;
+  while (!gear.value()) {
+    REQUIRE(b.cycle() < shift_limit, "no tracking step within 16 frames of TRACK");
+    t.run(64);
+  }
+  t.wait_frames(8, "frames after the gear shift");
+  REQUIRE(t.read(reg::kStatus) & kStatusEqaConv, "STATUS without EQA_CONV after 8 frames of tracking");
+  REQUIRE(diverge.cycles.empty(), "divergence before the step was changed");
+  const uint32_t rollbacks_start = t.read(reg::kCntEqa) & 0xffff;
+  const uint32_t thresh = t.read(reg::kEqaCfg) & 0xffff;
+  const int mu_acq = reg::mu_acq_reset(kP);
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  t.write_ok(reg::kIrqEnable, kIrqDiverge | kIrqAcqRestart);
+  t.write_ok(reg::kCtrl, reg::kCtrlIrqEn);
+
+  // the bad step for a frame; frames from then on are not compared until the step is restored
+  const uint16_t bad_frame = static_cast<uint16_t>(t.frame_number() + 3);
+  expect_on_time(commit_and_wait(t, reg::shadow(0, kNtaps, mu_acq, mu_bad), bad_frame, "bad step"), bad_frame,
+                 "bad step");
+  t.account->pause();
+  const uint64_t applied = b.cycle();
+  while (!(t.read(reg::kIrqStatus) & kIrqDiverge)) {
+    REQUIRE(b.cycle() - applied < 32 * kFrameCycles, "no DIVERGE within 32 frames of MU_TRACK = %d", mu_bad);
+    t.run(32);
+  }
+  const uint32_t power = t.read(reg::kMonEqa) & 0xffff;
+  const uint32_t rollbacks = (t.read(reg::kCntEqa) & 0xffff) - rollbacks_start;
+  REQUIRE(!diverge.cycles.empty(), "IRQ_STATUS.DIVERGE without an eqa_evt_diverge pulse");
+  info("MU_TRACK %d from frame %u: first rollback %llu cycles later, MON_EQA %u (threshold %u), %u rollbacks counted",
+       mu_bad, bad_frame, static_cast<unsigned long long>(diverge.cycles.front() - applied), power, thresh, rollbacks);
+  REQUIRE(rollbacks >= 1 && rollbacks <= diverge.cycles.size(), "CNT_EQA.ROLLBACK up by %u for %zu pulses", rollbacks,
+          diverge.cycles.size());
+  REQUIRE(power > thresh || diverge.cycles.size() > 1, "MON_EQA %u after a rollback, threshold %u", power, thresh);
+  check_irq_source(t, kIrqDiverge, "DIVERGE", [&](uint64_t c) { return diverge.since(c); });
+
+  // the step restored by a commit under a grid, or by an immediate one after a restart
+  const uint32_t good = reg::shadow(0, kNtaps, mu_acq, reg::kMuTrackReset);
+  t.write_ok(reg::kShadow, good);
+  if (t.read(reg::kStatus) & reg::kStatusGridValid) {
+    const uint16_t frame = static_cast<uint16_t>(t.frame_number() + 3);
+    if (t.write(reg::kCommit, frame) != reg::kRespOkay)
+      REQUIRE(t.write(reg::kCommit, reg::kCommitImm) == reg::kRespOkay, "neither commit accepted after the grid fell");
+  } else {
+    REQUIRE(t.write(reg::kCommit, reg::kCommitImm) == reg::kRespOkay, "immediate commit refused without a grid");
+  }
+  const uint64_t restore = b.cycle();
+  while ((t.read(reg::kCmtStatus) & kCmtPending) || t.read(reg::kActive) != good) {
+    REQUIRE(b.cycle() - restore < (1 << 19) / kP, "good step not active within 2^19 symbols");
+    t.run(64);
+  }
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "tracking after the step was restored");
+  const uint32_t seq = t.read(reg::kSeqInfo);
+  const uint32_t irq = t.read(reg::kIrqStatus);
+
+  // two rollbacks closer than the window leave the divergence not cured, a restart toward CMA
+  const uint64_t window = static_cast<uint64_t>(t.read(reg::kEqaCfg) >> 16) * 256;
+  bool uncured = false;
+  for (size_t i = 1; i < diverge.cycles.size(); ++i)
+    uncured = uncured || diverge.cycles[i] - diverge.cycles[i - 1] < window;
+  info("%zu rollbacks, %s, SEQ_INFO 0x%08x, IRQ_STATUS 0x%08x", diverge.cycles.size(),
+       uncured ? "two within the window" : "none within the window", seq, irq);
+  if (uncured)
+    REQUIRE((irq & kIrqAcqRestart) && ((seq & 0xf) == kCauseDiverge || (seq & 0xf) == kCauseFrameLost ||
+                                       (seq & 0xf) == 2),
+            "two rollbacks within %llu cycles, SEQ_INFO 0x%08x IRQ_STATUS 0x%08x", static_cast<unsigned long long>(window),
+            seq, irq);
+  bool cause6 = false;
+  if ((seq & 0xf) == kCauseDiverge) {
+    cause6 = true;
+    REQUIRE((seq >> 8 & 0xf) == kStateCma, "SEQ_INFO 0x%08x: divergence not cured must restart from CMA", seq);
+  }
+
+  // traffic in sequence again, and the rollbacks as the model of the adaptation unit has them
+  t.account->resume();
+  t.wait_frames(4, "frames after the restore");
+  const uint32_t slips = read_slips(b);
+  const ModelCheck::Unit *u = check.unit("eqa");
+  REQUIRE(u->failure.empty(), "adaptation against its model: %s", u->failure.c_str());
+  REQUIRE(u->beats > 0, "adaptation: nothing compared");
+  info("recovered%s, %llu frames, %llu after the restore without error, %u slips in all",
+       cause6 ? " through a restart from CMA" : "", static_cast<unsigned long long>(t.account->frames()),
+       static_cast<unsigned long long>(4), slips);
+}
+
+// every interrupt source raised by its event at the top level except DIVERGE, SING, SLIP and POL_SKEW
+void irq_sources(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const uint64_t budget = 5 * (1 << 19) / kP + 100 * kFrameCycles;
+  Traffic t(seed, traffic_config(seed, kQpsk, opt.num("esn0", 16.0)), budget);
+  Bench &b = *t.bench;
+  t.account->max_frame_errors = 1 << 20;
+  b.reset(8);
+  t.write_ok(reg::kIrqEnable, kIrqAll);
+
+  // a scan of one candidate, then TRACK
+  t.write_ok(reg::kScanRange, 0);
+  t.write_ok(reg::kCtrl, reg::kCtrlIrqEn | reg::kCtrlScanEn | reg::kCtrlAcqStart);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition with the scan");
+  t.wait_frames(2, "frames after acquisition");
+  t.write_ok(reg::kCtrl, reg::kCtrlIrqEn);
+  check_irq_source(t, kIrqScanDone, "SCAN_DONE");
+  check_irq_source(t, kIrqAcqLocked, "ACQ_LOCKED");
+
+  // a commit on time, then one for the next frame, which is late
+  const uint16_t frame = static_cast<uint16_t>(t.frame_number() + 3);
+  expect_on_time(commit_and_wait(t, reg::shadow(0, kNtaps, 7), frame, "on time"), frame, "on time");
+  check_irq_source(t, kIrqCmtDone, "CMT_DONE");
+  const CommitResult late = commit_and_wait(t, reg::shadow(0, kNtaps, 8), static_cast<uint16_t>(t.frame_number() + 1),
+                                            "late");
+  REQUIRE(late.late, "commit for the next frame not late");
+  check_irq_source(t, kIrqCmtLate, "CMT_LATE");
+
+  // soft reset with a CMA time-out of one unit, which keeps timing out until it is restored
+  const uint32_t to2 = t.read(kSeqTo2);
+  t.write_ok(kSeqTo2, (to2 & 0xffff0000u) | 1);
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  t.write_ok(reg::kCtrl, reg::kCtrlIrqEn | reg::kCtrlSoftRst);
+  b.sink().reset();
+  t.account->allow_gap();
+  b.run(kDpResetCycles + 4);
+  check_irq_source(t, kIrqDpRstDone, "DP_RST_DONE");
+  check_irq_source(t, kIrqAcqRestart, "ACQ_RESTART");
+  const uint64_t start = b.cycle();
+  while (!(t.read(reg::kIrqStatus) & kIrqAcqTimeout)) {
+    REQUIRE(b.cycle() - start < (1 << 18) / kP, "no ACQ_TIMEOUT with CMA_TO = 1");
+    t.run(64);
+  }
+  t.write_ok(kSeqTo2, to2);
+  check_irq_source(t, kIrqAcqTimeout, "ACQ_TIMEOUT");
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition after the soft reset");
+  t.wait_frames(2, "frames after the soft reset");
+
+  // a commit pending over a loss of signal
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  const uint16_t expiring = static_cast<uint16_t>(t.frame_number() + 3);
+  t.write_ok(reg::kShadow, reg::shadow(0, kNtaps, 6));
+  REQUIRE(t.write(reg::kCommit, expiring) == reg::kRespOkay, "commit before the outage refused");
+  t.account->pause();
+  b.set_adc_drop(100);
+  b.run((t.read(reg::kLosCfg) & 0xffff) + 6 * kFrameCycles);
+  check_irq_source(t, kIrqLos, "LOS");
+  check_irq_source(t, kIrqCmtOverdue, "CMT_OVERDUE");
+  b.set_adc_drop(0);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "relock after the loss of signal");
+  t.account->resume();
+  t.wait_frames(2, "frames after relock");
+
+  // without loss-of-signal detection an outage ends in a loss of frame lock
+  t.write_ok(reg::kLosCfg, 0);
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  t.account->pause();
+  b.set_adc_drop(100);
+  const uint64_t outage = b.cycle();
+  while (!(t.read(reg::kIrqStatus) & kIrqFrameLost)) {
+    REQUIRE(b.cycle() - outage < 16 * kFrameCycles, "no FRAME_LOST within 16 frames of an outage");
+    t.run(64);
+  }
+  check_irq_source(t, kIrqFrameLost, "FRAME_LOST");
+  b.set_adc_drop(0);
+  t.write_ok(reg::kLosCfg, 256);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "relock after the loss of frame lock");
+  t.account->resume();
+  t.wait_frames(2, "frames after relock");
+}
+
+// differential group delay of over a symbol: frame sync sees the polarizations apart before the taps shift
+void irq_pol_skew(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 7));
+  ChannelConfig cfg = traffic_config(seed, kQpsk, opt.num("esn0", 12.0));
+  cfg.first_frame = static_cast<uint16_t>(0x2000 + seed * 31);
+  cfg.start_position = static_cast<int>((seed * 2711) % kFrameLen);
+  cfg.dgd_on = true;
+  cfg.dgd_ps = opt.num("dgd_ps", 40.0);
+  cfg.unitary_on = true;
+  Traffic t(seed, cfg, (1 << 19) / kP + 20 * kFrameCycles);
+  Bench &b = *t.bench;
+  t.account->max_frame_errors = 1 << 20;
+  Probe skew(b.context(), "fs_sts_pol_skew");
+  REQUIRE(skew.ok(), "no public wire fs_sts_pol_skew in sbr_top");
+  uint64_t rises = 0, last_rise = 0;
+  int64_t previous = 0, first_value = 0;
+  b.on_sample = [&] {
+    const int64_t s = skew.field(0, 12);
+    if (s != 0 && previous == 0) {
+      ++rises;
+      last_rise = b.cycle();
+      if (!first_value) first_value = s;
+    }
+    previous = s;
+  };
+  b.reset(8);
+  t.write_ok(reg::kIrqEnable, kIrqPolSkew);
+  t.write_ok(reg::kCtrl, reg::kCtrlIrqEn | reg::kCtrlAcqStart);
+  const uint64_t start = b.cycle();
+  while (rises == 0) {
+    REQUIRE(b.cycle() - start < (1 << 19) / kP, "no polarization skew within 2^19 symbols at %.0f ps",
+            cfg.dgd_ps);
+    t.run(64);
+  }
+  const uint32_t fs_status = t.read(kFsStatus);
+  info("skew %lld symbols at cycle %llu, FS_STATUS 0x%08x", static_cast<long long>(first_value),
+       static_cast<unsigned long long>(last_rise), fs_status);
+  check_irq_source(t, kIrqPolSkew, "POL_SKEW", [&](uint64_t c) { return last_rise >= c; });
+}
+
+// adc_valid dropped at random: every cycle counted, symbols conserved and the LLRs equal the model
+void adc_drops(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const int percent = static_cast<int>(opt.num("percent", 1));
+  const uint64_t frames = static_cast<uint64_t>(opt.num("frames", 4));
+  Traffic t(seed, traffic_config(seed, kQpsk, opt.num("esn0", 14.0)), (1 << 19) / kP + (frames + 8) * kFrameCycles);
+  Bench &b = *t.bench;
+  t.account->max_frame_errors = 1 << 20;
+  ChainCheck chain(b, kP, SBR_VARIANT);
+  uint64_t dropped = 0;
+  b.on_sample = [&] {
+    chain.sample();
+    if (!b.in_reset() && !b.top()->adc_valid) ++dropped;
+  };
+  b.reset(8);
+  dropped = 0;
+  b.set_adc_drop(percent);
+  t.acquire(kQpsk);
+  const uint64_t start = b.cycle();
+  while (chain.frames() < frames) {
+    REQUIRE(!chain.failed(), "LLR port against the model: %s", chain.failure().c_str());
+    REQUIRE(b.cycle() - start < (1 << 19) / kP + (frames + 4) * kFrameCycles,
+            "%llu of %llu frames equal to the model by cycle %llu (state %s)",
+            static_cast<unsigned long long>(chain.frames()), static_cast<unsigned long long>(frames),
+            static_cast<unsigned long long>(b.cycle()), reg::state_name(t.state()));
+    t.run(256);
+  }
+  REQUIRE(!chain.failed(), "LLR port against the model: %s", chain.failure().c_str());
+  b.set_adc_drop(0);
+  b.run(32);
+  const uint32_t counted = t.read(reg::kCntNodata);
+  REQUIRE(counted == dropped, "CNT_NODATA %u for %llu cycles with adc_valid low", counted,
+          static_cast<unsigned long long>(dropped));
+  REQUIRE(t.account->gaps() == 0 && t.account->frames() >= frames - 1, "%llu frames, %llu gaps",
+          static_cast<unsigned long long>(t.account->frames()), static_cast<unsigned long long>(t.account->gaps()));
+  info("%d%% of cycles without data (%llu), %llu beats and %llu frames equal to the model, %llu frames in sequence, "
+       "%llu bit errors in %llu bits",
+       percent, static_cast<unsigned long long>(dropped), static_cast<unsigned long long>(chain.beats()),
+       static_cast<unsigned long long>(chain.frames()), static_cast<unsigned long long>(t.account->frames()),
+       static_cast<unsigned long long>(t.account->bit_errors()), static_cast<unsigned long long>(t.account->bits()));
+}
+
 const std::map<std::string, std::function<void(const Options &)>> &tests() {
   static const std::map<std::string, std::function<void(const Options &)>> table = {
       {"reset_traffic", reset_traffic}, {"soft_reset", soft_reset},       {"mod_switch", modulation_switch},
       {"taps_step", taps_and_step},     {"cd_change", dispersion_change}, {"commit_corners", commit_corners},
       {"acquisition", acquisition},     {"relock", relock},               {"monitors", monitors},
       {"interrupts", interrupts},
+      {"long_cycle_swap", long_cycle_swap},
+      {"cd_sweep", dispersion_sweep},
+      {"divergence", divergence},
+      {"irq_sources", irq_sources},
+      {"irq_pol_skew", irq_pol_skew},
+      {"adc_drops", adc_drops},
   };
   return table;
 }
