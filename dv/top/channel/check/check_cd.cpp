@@ -65,6 +65,24 @@ int main() {
   const double expected = kWavelength * kWavelength * (d_ps_nm * 1e-3) * (f2 - f1) / kLightSpeed;
   c.near(delay[1] - delay[0], expected, 0.01 * expected, "differential group delay over 20 GHz");
 
+  // a schedule matches the fixed dispersion of each segment away from the change
+  {
+    std::vector<std::pair<size_t, double>> schedule = {{0, -3000.0}, {n / 2, 4000.0}};
+    TwoPol stepped = s;
+    apply_dispersion_schedule(stepped, schedule);
+    TwoPol low = s, high = s;
+    apply_dispersion_dgd(low, -3000.0, 0.0, identity_jones());
+    apply_dispersion_dgd(high, 4000.0, 0.0, identity_jones());
+    double err_low = 0.0, err_high = 0.0, power = 0.0;
+    for (int i = 256; i < n / 2 - 256; ++i) {
+      err_low += std::norm(stepped.x[i] - low.x[i]) + std::norm(stepped.y[i] - low.y[i]);
+      err_high += std::norm(stepped.x[n / 2 + i] - high.x[n / 2 + i]) + std::norm(stepped.y[n / 2 + i] - high.y[n / 2 + i]);
+      power += std::norm(low.x[i]) + std::norm(low.y[i]);
+    }
+    c.expect(10.0 * std::log10(std::max(err_low, err_high) / power) < -40.0,
+             "scheduled dispersion differs from the fixed value of its segment");
+  }
+
   // energy conserved
   double e0 = 0.0, e1 = 0.0;
   for (int i = 0; i < n; ++i) {
