@@ -359,13 +359,66 @@ before the first change and after the last one.
    * - ``top_monitors``
      - DP-QPSK at 16 dB with 1 GHz offset, 100 ppm and 1,000 ps/nm
      - ACQ_LOCKED and CMT_DONE with W1C, MON_SNR within 0.5 dB of the value computed from
-       MON_NVAR, MON_CD equal to CD_TARGET, MON_TR within 25 ppm, MON_FOE within 1 % plus 1 MHz.
-       The SNR against the channel is logged, because no tolerance is specified for it
+       MON_NVAR and equal to its conversion in the control unit specification, MON_CD equal to
+       CD_TARGET, MON_TR within 25 ppm, MON_FOE with its sign within 1 % plus 1 MHz. The SNR
+       against the channel is logged, because no tolerance is specified for it
+   * - ``top_monitors_neg``
+     - As ``top_monitors`` with -1.5 GHz, -150 ppm and -2,000 ps/nm
+     - As ``top_monitors``
    * - ``top_interrupts``
      - CMA_TO = 1 during acquisition, then an ADC outage in TRACK with LOS_CFG = 0
      - ACQ_TIMEOUT with SEQ_INFO cause 4 from CMA to TR, FRAME_LOST without LOS and a restart
        toward FOE (cause 5, or cause 6 toward CMA when a divergence is not cured first), ``irq``
        and W1C for each, relock and frames in sequence
+   * - ``top_irq_sources``
+     - One run that raises SCAN_DONE (a scan of the single candidate 0), ACQ_LOCKED, CMT_DONE,
+       CMT_LATE (a commit for the next frame), DP_RST_DONE and ACQ_RESTART (a soft reset),
+       ACQ_TIMEOUT (CMA_TO = 1 after the soft reset), LOS and CMT_OVERDUE (an outage with a
+       commit pending) and FRAME_LOST (an outage with LOS_CFG = 0)
+     - For each source: ``irq`` high with only its bit enabled, low with IRQ_ENABLE clear and low
+       with CTRL.IRQ_EN clear, the bit cleared by a write of one and ``irq`` low after it
+   * - ``top_irq_pol_skew``
+     - 40 ps of differential group delay at 12 dB (the channel of ``top_dgd``)
+     - ``fs_sts_pol_skew`` non-zero during acquisition, then POL_SKEW as in ``top_irq_sources``
+   * - ``top_irq_slip``
+     - DP-QPSK at 16 dB in TRACK, the ADC samples of both polarizations turned by a quarter turn
+       from a random cycle on
+     - ``cpr_evt_slip`` pulses with CNT_CPR_FS.SLIP between one and two per pulse (it counts each
+       polarization), SLIP as in ``top_irq_sources``, TRACK
+       kept and frames in sequence
+   * - ``top_divergence``
+     - DP-QPSK at 16 dB in TRACK after the gear shift, MU_TRACK = 0 committed for a frame (far
+       outside the stability bound of the adaptation unit), then the reset MU_TRACK restored by a
+       commit, or by an immediate commit when no grid is left
+     - DIVERGE with MON_EQA above EQA_CFG.DIV_THRESH and CNT_EQA.ROLLBACK counting the
+       ``eqa_evt_diverge`` pulses, ``irq`` and W1C as in ``top_irq_sources``, the adaptation unit
+       equal to its model in every cycle through the rollbacks (so the restored taps are the
+       snapshot), two rollbacks within DIV_WINDOW restarting from CMA with cause 6, TRACK again,
+       frames in sequence without error and no slip after the restore
+   * - ``top_long_cycle_swap``
+     - DP-QPSK at 20 dB with +200 ppm, CD_TARGET alternated between 0 and +20 ps/nm in TRACK. The
+       generator's request is held with CD_STEP.STEP_GAP = 65535 and released by a write of gap 0
+       at an edge chosen from the state of the timing model, so that a block of P + 1 symbols is the
+       last block of the old bank or the first block of the new bank at the timing-recovery input.
+       The loop gains are set to 15 during each attempt, because with the recommended gains the
+       proportional path moves that block by several cycles over the 110 cycles from the release
+       to the new bank
+     - Four coincidences, at least one of each kind, seen on ``pre_valid`` and ``cdc_bank`` with
+       the symbol count of the timing model. Bank tags changing only at block boundaries, the
+       front end, compensator, generator and timing recovery equal to their models in every
+       cycle, one swap counted per step, frames in sequence without error, no slip
+   * - ``top_adc_drops``
+     - DP-QPSK at 14 dB, ``adc_valid`` low in 1 % of the cycles at random from TRACK on. SETTLE
+       needs 1,024 cycles in a row with data, so drops during acquisition would hold it there
+     - CNT_NODATA equal to the dropped cycles, every LLR beat of eight frames equal to the
+       closed-loop model, frames in sequence
+   * - ``top_cd_sweep``, ``top_cd_sweep_down``
+     - DP-QPSK at 16 dB, the channel's dispersion stepped by 50 ps/nm every 800 cycles from -5,000
+       to +5,000 ps/nm (and from +5,000 to -5,000 with -120 ppm). CD_TARGET is written for every
+       step so that its swap meets the change of the channel
+     - MON_CD.CURRENT taking every step in turn before the next one, ``grid_valid`` high in every
+       cycle, TRACK throughout, one swap counted per step, frames in sequence without error, no
+       slip
 
 Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
 
@@ -401,6 +454,32 @@ Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
      - relock after ``rst_n`` in 154,192 symbols and after the soft resets in 139,256, MON_TR
        101.8 ppm for 100 ppm, MON_FOE 999.9 MHz for 1 GHz, the SNR monitor 0.94 dB below the
        channel at 16 dB
+   * - ``top_monitors_neg``
+     - pass
+     - MON_FOE -1,500.2 MHz for -1.5 GHz, MON_TR -149.8 ppm for -150 ppm, MON_CD -2,000, the SNR
+       monitor at 15.81 dB (MON_NVAR 911 and 915) for a channel at 16 dB
+   * - ``top_long_cycle_swap``
+     - pass
+     - four coincidences in four attempts (two of each kind), 47 of 29,559 blocks with 9 symbols,
+       6 swaps, 25 frames without error
+   * - ``top_divergence``
+     - pass
+     - first rollback 804 cycles after MU_TRACK = 0 took effect, with MON_EQA 65,535 against the
+       threshold of 32,768. A second rollback within the window restarted from TRACK to CMA (cause
+       6), the restoring commit was sent late after relock, and the adaptation unit matched its
+       model over 38,155 beats
+   * - ``top_irq_sources``, ``top_irq_pol_skew``, ``top_irq_slip``
+     - pass
+     - 13 sources. The skew was 1 symbol, and the quarter turn gave one slip pulse that
+       CNT_CPR_FS.SLIP counted twice
+   * - ``top_adc_drops``
+     - pass
+     - 64 cycles without data, 4,159 beats and 8 frames equal to the model, 627 bit errors in
+       109,368 bits
+   * - ``top_cd_sweep``, ``top_cd_sweep_down``
+     - pass
+     - 200 steps each, MON_CD at the new value within 351 cycles of the write, 360 frames and no
+       bit error in 5,609,016 bits each, no slip
 
 A load made while the sequencer is in CD reaches its target in one step whatever STEP_MAX is, so
 the acquisition tests do not depend on it. Run by hand with ``+step_max=100``, DP-QPSK at +5,000
@@ -409,7 +488,11 @@ and DP-16QAM at -5,000 ps/nm delivered their first frame after 140,792 and 144,8
 The harness is compiled with ``OPT_FAST=-O1``. The groups then take 126 s (``control``), 105 s
 (``target3``) and 312 s (``target4``) of wall time, two tests at a time, after a build of about 15
 minutes on a loaded machine. At ``-O0`` the model runs about ten times slower. ``make test`` runs
-the ``control`` and ``target3`` groups.
+the ``control`` and ``target3`` groups. The 126 s of ``control`` were measured before the interrupt,
+divergence, long-cycle, drop and negative-monitor tests were added. Run alone on a loaded machine
+these take 40 to 110 s each, and the group as a whole has not been timed since. The two dispersion
+sweeps take about four minutes each, so they form their own group (``make sweep``) outside
+``make test``.
 
 Campus build
 ------------
@@ -1030,8 +1113,8 @@ Cover points
      - ``top_model_tr`` at +-200 ppm
      - Not yet
    * - A 65-symbol cycle at a bank swap
-     - Dispersion change under traffic at ``P`` = 64
-     - Not yet
+     - ``top_long_cycle_swap``, a block of P + 1 = 9 symbols at ``P`` = 8
+     - Done at ``P`` = 8 (four coincidences), not run at ``P`` = 64
    * - Frame start in every lane of a beat
      - BER meter
      - Not yet
@@ -1088,8 +1171,7 @@ Not yet done
 
 The following are missing: the model of the control unit; a blind scan compared with the model;
 differential group delay in target 2;
-a channel whose dispersion follows a change of the setting over the full range; a 65-symbol cycle
-that meets a bank swap; a polarization singularity during CMA and a cycle slip on a pilot at the
-top level; random ``adc_valid`` drops; the interrupts DIVERGE, SING, SLIP and POL_SKEW raised by
-real events at the top level; and every top-level run at ``P`` = 64. The top-level run takes longer
+a polarization singularity during CMA and a cycle slip on a pilot at the top level; the interrupt
+SING raised by a real event at the top level; random ``adc_valid`` drops during acquisition; and
+every top-level run at ``P`` = 64, including the 65-symbol cycle at a bank swap. The top-level run takes longer
 than its budget of four minutes at ``P`` = 8 (see Run time).

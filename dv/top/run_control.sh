@@ -20,6 +20,7 @@ top_long_cycle_swap:+test=long_cycle_swap:+seed=21
 top_divergence:+test=divergence:+seed=22
 top_irq_sources:+test=irq_sources:+seed=23
 top_irq_pol_skew:+test=irq_pol_skew:+seed=7
+top_irq_slip:+test=irq_slip:+seed=28
 top_adc_drops:+test=adc_drops:+seed=24" ;;
   target3)
     runs="top_mod_switch:+test=mod_switch:+seed=5

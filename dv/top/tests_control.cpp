@@ -75,6 +75,7 @@ constexpr uint32_t kCauseLos = 7;
 constexpr uint32_t kStateSettle = 1;
 constexpr uint32_t kIrqDiverge = 1u << 8;
 constexpr uint32_t kIrqPolSkew = 1u << 13;
+constexpr uint32_t kIrqSlip = 1u << 10;
 constexpr uint32_t kStatusEqaConv = 1u << 9;
 constexpr uint32_t kStatusCdBusy = 1u << 15;
 
@@ -1598,12 +1599,16 @@ void divergence(const Options &opt) {
   // the step restored by a commit under a grid, or by an immediate one after a restart
   const uint32_t good = reg::shadow(0, kNtaps, mu_acq, reg::kMuTrackReset);
   t.write_ok(reg::kShadow, good);
+  bool immediate = false;
   if (t.read(reg::kStatus) & reg::kStatusGridValid) {
     const uint16_t frame = static_cast<uint16_t>(t.frame_number() + 3);
-    if (t.write(reg::kCommit, frame) != reg::kRespOkay)
+    if (t.write(reg::kCommit, frame) != reg::kRespOkay) {
       REQUIRE(t.write(reg::kCommit, reg::kCommitImm) == reg::kRespOkay, "neither commit accepted after the grid fell");
+      immediate = true;
+    }
   } else {
     REQUIRE(t.write(reg::kCommit, reg::kCommitImm) == reg::kRespOkay, "immediate commit refused without a grid");
+    immediate = true;
   }
   const uint64_t restore = b.cycle();
   while ((t.read(reg::kCmtStatus) & kCmtPending) || t.read(reg::kActive) != good) {
@@ -1619,8 +1624,8 @@ void divergence(const Options &opt) {
   bool uncured = false;
   for (size_t i = 1; i < diverge.cycles.size(); ++i)
     uncured = uncured || diverge.cycles[i] - diverge.cycles[i - 1] < window;
-  info("%zu rollbacks, %s, SEQ_INFO 0x%08x, IRQ_STATUS 0x%08x", diverge.cycles.size(),
-       uncured ? "two within the window" : "none within the window", seq, irq);
+  info("%zu rollbacks, %s, step restored by %s commit, SEQ_INFO 0x%08x, IRQ_STATUS 0x%08x", diverge.cycles.size(),
+       uncured ? "two within the window" : "none within the window", immediate ? "an immediate" : "a framed", seq, irq);
   if (uncured)
     REQUIRE((irq & kIrqAcqRestart) && ((seq & 0xf) == kCauseDiverge || (seq & 0xf) == kCauseFrameLost ||
                                        (seq & 0xf) == 2),
@@ -1634,14 +1639,17 @@ void divergence(const Options &opt) {
 
   // traffic in sequence again, and the rollbacks as the model of the adaptation unit has them
   t.account->resume();
+  const uint32_t slips_after = read_slips(b);
+  const uint64_t frames_after = t.account->frames();
   t.wait_frames(4, "frames after the restore");
-  const uint32_t slips = read_slips(b);
+  REQUIRE(read_slips(b) == slips_after, "%u cycle slips after the restore", read_slips(b) - slips_after);
   const ModelCheck::Unit *u = check.unit("eqa");
   REQUIRE(u->failure.empty(), "adaptation against its model: %s", u->failure.c_str());
   REQUIRE(u->beats > 0, "adaptation: nothing compared");
-  info("recovered%s, %llu frames, %llu after the restore without error, %u slips in all",
-       cause6 ? " through a restart from CMA" : "", static_cast<unsigned long long>(t.account->frames()),
-       static_cast<unsigned long long>(4), slips);
+  info("recovered%s, %llu frames in sequence without error after the restore, adaptation equal to its model over "
+       "%llu beats",
+       cause6 ? " through a restart from CMA" : "", static_cast<unsigned long long>(t.account->frames() - frames_after),
+       static_cast<unsigned long long>(u->beats));
 }
 
 // every interrupt source raised by its event at the top level except DIVERGE, SING, SLIP and POL_SKEW
@@ -1765,11 +1773,56 @@ void irq_pol_skew(const Options &opt) {
   check_irq_source(t, kIrqPolSkew, "POL_SKEW", [&](uint64_t c) { return last_rise >= c; });
 }
 
+// a quarter turn of the carrier in TRACK, which the pilots must find as one cycle slip
+void irq_slip(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  Traffic t(seed, traffic_config(seed, kQpsk, opt.num("esn0", 16.0)), (1 << 19) / kP + 24 * kFrameCycles);
+  Bench &b = *t.bench;
+  t.account->max_frame_errors = 1 << 20;
+  PulseLog slip(b, "cpr_evt_slip");
+  REQUIRE(slip.ok(), "no public wire cpr_evt_slip in sbr_top");
+  b.on_sample = [&] { slip.sample(); };
+  b.reset(8);
+  t.acquire(kQpsk);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition");
+  t.wait_frames(2, "frames after acquisition");
+  const uint32_t slips_start = read_slips(b);
+  const size_t pulses_start = slip.cycles.size();
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+
+  // both polarizations turned by j from a sample ahead of the bench, as a laser phase step would
+  const size_t step_sample = (b.cycle() + 64 + t.rng.below(kFrameCycles)) * 2 * kP;
+  for (size_t i = step_sample; i < t.stream.lanes[0].size(); ++i) {
+    for (int pol = 0; pol < 2; ++pol) {
+      const int re = t.stream.lanes[2 * pol][i];
+      const int im = t.stream.lanes[2 * pol + 1][i];
+      t.stream.lanes[2 * pol][i] = static_cast<int8_t>(std::min(127, -im));
+      t.stream.lanes[2 * pol + 1][i] = static_cast<int8_t>(re);
+    }
+  }
+  const uint64_t start = b.cycle();
+  while (!(t.read(reg::kIrqStatus) & kIrqSlip)) {
+    REQUIRE(b.cycle() - start < 8 * kFrameCycles, "no SLIP within 8 frames of a quarter-turn phase step");
+    t.run(32);
+  }
+  REQUIRE(slip.cycles.size() > pulses_start, "IRQ_STATUS.SLIP without a cpr_evt_slip pulse after the step");
+  info("phase step at cycle %llu, slip at cycle %llu", static_cast<unsigned long long>(step_sample / (2 * kP)),
+       static_cast<unsigned long long>(slip.cycles[pulses_start]));
+  check_irq_source(t, kIrqSlip, "SLIP", [&](uint64_t c) { return slip.since(c); });
+  t.wait_frames(3, "frames after the slip");
+  const uint32_t slips = read_slips(b) - slips_start;
+  // the counter takes each polarization, the pulse each cycle with a slip
+  const size_t pulses = slip.cycles.size() - pulses_start;
+  REQUIRE(slips >= pulses && slips <= 2 * pulses, "CNT_CPR_FS.SLIP up by %u for %zu pulses", slips, pulses);
+  REQUIRE(t.state() == reg::kStateTrack && t.account->gaps() == 0, "frames lost after the slip (state %s)",
+          reg::state_name(t.state()));
+}
+
 // adc_valid dropped at random: every cycle counted, symbols conserved and the LLRs equal the model
 void adc_drops(const Options &opt) {
   const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
   const int percent = static_cast<int>(opt.num("percent", 1));
-  const uint64_t frames = static_cast<uint64_t>(opt.num("frames", 4));
+  const uint64_t frames = static_cast<uint64_t>(opt.num("frames", 8));
   Traffic t(seed, traffic_config(seed, kQpsk, opt.num("esn0", 14.0)), (1 << 19) / kP + (frames + 8) * kFrameCycles);
   Bench &b = *t.bench;
   t.account->max_frame_errors = 1 << 20;
@@ -1781,14 +1834,18 @@ void adc_drops(const Options &opt) {
   };
   b.reset(8);
   dropped = 0;
-  b.set_adc_drop(percent);
   t.acquire(kQpsk);
+
+  // SETTLE waits for 1,024 cycles in a row with data, which random drops never leave, so they
+  // start in TRACK
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition");
+  b.set_adc_drop(percent);
   const uint64_t start = b.cycle();
-  while (chain.frames() < frames) {
+  const uint64_t first = chain.frames();
+  while (chain.frames() < first + frames) {
     REQUIRE(!chain.failed(), "LLR port against the model: %s", chain.failure().c_str());
-    REQUIRE(b.cycle() - start < (1 << 19) / kP + (frames + 4) * kFrameCycles,
-            "%llu of %llu frames equal to the model by cycle %llu (state %s)",
-            static_cast<unsigned long long>(chain.frames()), static_cast<unsigned long long>(frames),
+    REQUIRE(b.cycle() - start < (frames + 4) * kFrameCycles, "%llu of %llu frames equal to the model by cycle %llu (state %s)",
+            static_cast<unsigned long long>(chain.frames() - first), static_cast<unsigned long long>(frames),
             static_cast<unsigned long long>(b.cycle()), reg::state_name(t.state()));
     t.run(256);
   }
@@ -1818,6 +1875,7 @@ const std::map<std::string, std::function<void(const Options &)>> &tests() {
       {"divergence", divergence},
       {"irq_sources", irq_sources},
       {"irq_pol_skew", irq_pol_skew},
+      {"irq_slip", irq_slip},
       {"adc_drops", adc_drops},
   };
   return table;
