@@ -386,27 +386,31 @@ before the first change and after the last one.
      - ``cpr_evt_slip`` pulses with CNT_CPR_FS.SLIP between one and two per pulse (it counts each
        polarization), SLIP as in ``top_irq_sources``, TRACK
        kept and frames in sequence
-   * - ``top_divergence``
+   * - ``top_divergence``, ``top_divergence_window1``
      - DP-QPSK at 16 dB in TRACK after the gear shift, MU_TRACK = 0 committed for a frame (far
        outside the stability bound of the adaptation unit), then the reset MU_TRACK restored by a
-       commit, or by an immediate commit when no grid is left
+       commit, or by an immediate commit when no grid is left. The second run sets DIV_WINDOW to 1,
+       so that the rollbacks are never close enough to restart
      - DIVERGE with MON_EQA above EQA_CFG.DIV_THRESH and CNT_EQA.ROLLBACK counting the
        ``eqa_evt_diverge`` pulses, ``irq`` and W1C as in ``top_irq_sources``, the adaptation unit
        equal to its model in every cycle through the rollbacks (so the restored taps are the
-       snapshot), two rollbacks within DIV_WINDOW restarting from CMA with cause 6, TRACK again,
-       frames in sequence without error and no slip after the restore
-   * - ``top_long_cycle_swap``
-     - DP-QPSK at 20 dB with +200 ppm, CD_TARGET alternated between 0 and +20 ps/nm in TRACK. The
+       snapshot), two rollbacks within DIV_WINDOW restarting from CMA with cause 6, TRACK again.
+       Frames are compared from the second frame after MON_EQA is back under the threshold, in
+       sequence, without error and without a slip
+   * - ``top_long_cycle_swap``, ``top_long_cycle_swap_cd``
+     - DP-QPSK at 20 dB with +200 ppm, CD_TARGET alternated between 0 and +20 ps/nm in TRACK
+       (between 2,000 and 2,050 ps/nm over a channel at 2,000 ps/nm in the second run). The
        generator's request is held with CD_STEP.STEP_GAP = 65535 and released by a write of gap 0
        at an edge chosen from the state of the timing model, so that a block of P + 1 symbols is the
        last block of the old bank or the first block of the new bank at the timing-recovery input.
        The loop gains are set to 15 during each attempt, because with the recommended gains the
        proportional path moves that block by several cycles over the 110 cycles from the release
        to the new bank
-     - Four coincidences, at least one of each kind, seen on ``pre_valid`` and ``cdc_bank`` with
-       the symbol count of the timing model. Bank tags changing only at block boundaries, the
-       front end, compensator, generator and timing recovery equal to their models in every
-       cycle, one swap counted per step, frames in sequence without error, no slip
+     - Four coincidences (six in the second run), at least one of each kind, seen on
+       ``pre_valid`` and ``cdc_bank`` with the symbol count of the timing model. Bank tags
+       changing only at block boundaries, the front end, compensator, generator and timing
+       recovery equal to their models in every cycle, one swap counted per step, frames in
+       sequence without error, no slip
    * - ``top_adc_drops``
      - DP-QPSK at 14 dB, ``adc_valid`` low in 1 % of the cycles at random from TRACK on. SETTLE
        needs 1,024 cycles in a row with data, so drops during acquisition would hold it there
@@ -458,16 +462,18 @@ Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
      - pass
      - MON_FOE -1,500.2 MHz for -1.5 GHz, MON_TR -149.8 ppm for -150 ppm, MON_CD -2,000, the SNR
        monitor at 15.81 dB (MON_NVAR 911 and 915) for a channel at 16 dB
-   * - ``top_long_cycle_swap``
+   * - ``top_long_cycle_swap``, ``top_long_cycle_swap_cd``
      - pass
      - four coincidences in four attempts (two of each kind), 47 of 29,559 blocks with 9 symbols,
-       6 swaps, 25 frames without error
-   * - ``top_divergence``
+       6 swaps, 25 frames without error. At 2,000 ps/nm six in six attempts, 8 swaps, 49 frames
+       without error
+   * - ``top_divergence``, ``top_divergence_window1``
      - pass
      - first rollback 804 cycles after MU_TRACK = 0 took effect, with MON_EQA 65,535 against the
        threshold of 32,768. A second rollback within the window restarted from TRACK to CMA (cause
        6), the restoring commit was sent late after relock, and the adaptation unit matched its
-       model over 38,155 beats
+       model over 39,068 beats. With DIV_WINDOW = 1 two rollbacks and no restart, the restoring
+       commit on time, and the model matched over 34,169 beats
    * - ``top_irq_sources``, ``top_irq_pol_skew``, ``top_irq_slip``
      - pass
      - 13 sources. The skew was 1 symbol, and the quarter turn gave one slip pulse that

@@ -18,6 +18,8 @@ top_interrupts:+test=interrupts:+seed=9
 top_monitors_neg:+test=monitors:+seed=25:+freq=-1.5e9:+ppm=-150:+cd=-2000
 top_long_cycle_swap:+test=long_cycle_swap:+seed=21
 top_divergence:+test=divergence:+seed=22
+top_divergence_window1:+test=divergence:+seed=29:+div_window=1
+top_long_cycle_swap_cd:+test=long_cycle_swap:+seed=30:+cd=2000:+swing=50:+hits=6
 top_irq_sources:+test=irq_sources:+seed=23
 top_irq_pol_skew:+test=irq_pol_skew:+seed=7
 top_irq_slip:+test=irq_slip:+seed=28

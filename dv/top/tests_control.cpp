@@ -1179,7 +1179,6 @@ class SwapWatch {
       const bool at = w.symbols == kP + 1;
       if (before || at) {
         ++boundary_hits;
-        hit_cycle = c;
         hit_before = before;
         ++(before ? hits_before : hits_at);
       }
@@ -1219,7 +1218,6 @@ class SwapWatch {
   static constexpr uint64_t kBlockCycles = 64 / kP;
   int64_t phase = 0, step = 0;
   uint64_t request_cycle = 0, toggle_cycle = 0, change_cycle = 0, first_change = 0, misplaced = 0;
-  uint64_t hit_cycle = 0;
   bool hit_before = false;
   int changes = 0, boundary_hits = 0, block_hits = 0, hits_before = 0, hits_at = 0;
   uint64_t words = 0, long_blocks = 0;
@@ -1575,6 +1573,8 @@ void divergence(const Options &opt) {
   t.write_ok(reg::kIrqStatus, kIrqAll);
   t.write_ok(reg::kIrqEnable, kIrqDiverge | kIrqAcqRestart);
   t.write_ok(reg::kCtrl, reg::kCtrlIrqEn);
+  if (opt.has("div_window"))
+    t.write_ok(reg::kEqaCfg, (static_cast<uint32_t>(opt.num("div_window", 16)) << 16) | thresh);
 
   // the bad step for a frame; frames from then on are not compared until the step is restored
   const uint16_t bad_frame = static_cast<uint16_t>(t.frame_number() + 3);
@@ -1635,6 +1635,19 @@ void divergence(const Options &opt) {
   if ((seq & 0xf) == kCauseDiverge) {
     cause6 = true;
     REQUIRE((seq >> 8 & 0xf) == kStateCma, "SEQ_INFO 0x%08x: divergence not cured must restart from CMA", seq);
+  }
+
+  // taps left diverged by the last blocks at the bad step are rolled back at the next period end,
+  // so frames are compared from the second frame after a period below the threshold
+  const uint64_t settle = b.cycle();
+  while ((t.read(reg::kMonEqa) & 0xffff) > thresh) {
+    REQUIRE(b.cycle() - settle < 32 * kFrameCycles, "MON_EQA above the threshold 32 frames after the restore");
+    t.run(64);
+  }
+  const uint64_t sink_frames = b.sink().frames();
+  while (b.sink().frames() < sink_frames + 2) {
+    REQUIRE(b.cycle() - settle < 48 * kFrameCycles, "no frame on the port after the restore");
+    t.run(64);
   }
 
   // traffic in sequence again, and the rollbacks as the model of the adaptation unit has them
