@@ -283,9 +283,10 @@ produced by the receiver under any impairment.
 Control and reconfiguration tests
 ---------------------------------
 
-These tests run from ``dv/top/run_control.sh`` in three groups, each with its own make target
-(``make control`` for the resets, commits, monitors and interrupts, ``make target3``, and
-``make target4`` for acquisition and relock). They share the symbol accounting of
+These tests run from ``dv/top/run_control.sh`` in four groups, each with its own make target
+(``make control`` for the resets, commits, monitors and interrupts, ``make target3``,
+``make target4`` for acquisition and relock, and ``make sweep`` for the full-range dispersion
+sweeps). They share the symbol accounting of
 ``dv/top/accounting.cpp``. It matches each received frame to the transmitted frame that follows the
 previous one, so a lost or repeated frame fails at once. Within a frame it compares the hard
 decision (LLR sign) of every data symbol with the transmitted bits and checks the modulation bit of
@@ -496,7 +497,7 @@ The harness is compiled with ``OPT_FAST=-O1``. The groups then take 126 s (``con
 minutes on a loaded machine. At ``-O0`` the model runs about ten times slower. ``make test`` runs
 the ``control`` and ``target3`` groups. The 126 s of ``control`` were measured before the interrupt,
 divergence, long-cycle, drop and negative-monitor tests were added. Run alone on a loaded machine
-these take 40 to 110 s each, and the group as a whole has not been timed since. The two dispersion
+these take 16 to 84 s each, and the group as a whole has not been timed since. The two dispersion
 sweeps take about four minutes each, so they form their own group (``make sweep``) outside
 ``make test``.
 
