@@ -492,14 +492,11 @@ A load made while the sequencer is in CD reaches its target in one step whatever
 the acquisition tests do not depend on it. Run by hand with ``+step_max=100``, DP-QPSK at +5,000
 and DP-16QAM at -5,000 ps/nm delivered their first frame after 140,792 and 144,808 symbols.
 
-The harness is compiled with ``OPT_FAST=-O1``. The groups then take 126 s (``control``), 105 s
+The harness is compiled with ``OPT_FAST=-O1``. The groups then take 313 s (``control``), 105 s
 (``target3``) and 312 s (``target4``) of wall time, two tests at a time, after a build of about 15
 minutes on a loaded machine. At ``-O0`` the model runs about ten times slower. ``make test`` runs
-the ``control`` and ``target3`` groups. The 126 s of ``control`` were measured before the interrupt,
-divergence, long-cycle, drop and negative-monitor tests were added. Run alone on a loaded machine
-these take 16 to 84 s each, and the group as a whole has not been timed since. The two dispersion
-sweeps take about four minutes each, so they form their own group (``make sweep``) outside
-``make test``.
+the ``control`` and ``target3`` groups. The two dispersion sweeps take about four minutes each,
+so they form their own group (``make sweep``) outside ``make test``.
 
 Campus build
 ------------
