@@ -495,8 +495,9 @@ and DP-16QAM at -5,000 ps/nm delivered their first frame after 140,792 and 144,8
 The harness is compiled with ``OPT_FAST=-O1``. The groups then take 313 s (``control``), 105 s
 (``target3``) and 312 s (``target4``) of wall time, two tests at a time, after a build of about 15
 minutes on a loaded machine. At ``-O0`` the model runs about ten times slower. ``make test`` runs
-the ``control`` and ``target3`` groups. The two dispersion sweeps take about four minutes each,
-so they form their own group (``make sweep``) outside ``make test``.
+the ``control`` and ``target3`` groups. The two dispersion sweeps run about 200,000 cycles each and took
+157 and 169 s on a quiet machine and 236 s on a loaded one, above the budget of a test in
+``make test``, so they form their own group (``make sweep``).
 
 Campus build
 ------------
