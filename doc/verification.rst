@@ -394,8 +394,8 @@ before the first change and after the last one.
        so that the rollbacks are never close enough to restart
      - DIVERGE with MON_EQA above EQA_CFG.DIV_THRESH and CNT_EQA.ROLLBACK counting the
        ``eqa_evt_diverge`` pulses, ``irq`` and W1C as in ``top_irq_sources``, the adaptation unit
-       equal to its model in every cycle through the rollbacks (so the restored taps are the
-       snapshot), two rollbacks within DIV_WINDOW restarting from CMA with cause 6, TRACK again.
+       equal to its model in every cycle through the rollbacks (each ``eqa_evt_diverge`` pulse in
+       the cycle the model gives and every restored tap set equal to the model's snapshot), two rollbacks within DIV_WINDOW restarting from CMA with cause 6, TRACK again.
        Frames are compared from the second frame after MON_EQA is back under the threshold, in
        sequence, without error and without a slip
    * - ``top_long_cycle_swap``, ``top_long_cycle_swap_cd``

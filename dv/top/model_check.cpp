@@ -395,6 +395,8 @@ void ModelCheck::check_eqa(Unit &u) {
                 "eqa_align_ack", "eqa_align_index"}))
     return;
   eqa_->present();
+  if (bus_.probe("eqa_evt_diverge").ok() && bus_.flag("eqa_evt_diverge") != eqa_->evt_diverge)
+    return mismatch(u, "eqa_evt_diverge", eqa_->evt_diverge, !eqa_->evt_diverge);
   const bool load = bus_.flag("eqa_taps_load");
   if (load != eqa_->taps_load) return mismatch(u, "eqa_taps_load", eqa_->taps_load, load);
   const bool align = bus_.flag("eqa_align_ack");
