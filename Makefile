@@ -3,7 +3,7 @@ ELAB_BUILDS := metro_p8 campus_p8
 BUILD_DIR ?= build
 export TMPDIR := /tmp
 
-.PHONY: all lint test test-campus elab elab-full mutants mutant-proofs synth pnr clean control target1 target2 target3 target4 sweep
+.PHONY: all lint test test-campus elab elab-full mutants mutant-proofs synth pnr gate clean control target1 target2 target3 target4 sweep
 
 all: lint test elab
 
@@ -53,6 +53,9 @@ synth:
 pnr:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  WORK_HOME=$(abspath $(BUILD_DIR))/syn/pnr NUM_CORES=$$(nproc) finish
+
+gate:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) bash syn/pnr/gate.sh $(or $(SBR_UNIT),ctl)
 
 clean:
 	rm -rf $(BUILD_DIR)
