@@ -20,6 +20,9 @@ PILOT_SPACING = 32
 DATA_LEN = 3906
 WINDOW = 32
 
+# equalizer length and bulk compensation of each build
+VARIANTS = {"metro": {"ntaps": 15, "compensate": True}, "campus": {"ntaps": 31, "compensate": False}}
+
 
 # frame format
 
@@ -411,12 +414,13 @@ def measure(v, start, mod, frames, skip_frames=1, slip_run=3):
     return {"errors": errors, "bits": bits, "ber": errors / bits if bits else 1.0, "frames": min(measured)}
 
 
-def run(prefix, skip_frames=1, ntaps=15):
+def run(prefix, skip_frames=1, ntaps=15, compensate=True):
     adc, frames, meta = load(prefix)
     mod = int(meta["mod"])
     x, y = front_end(adc)
-    x = dispersion(x, meta.get("cd", 0.0))
-    y = dispersion(y, meta.get("cd", 0.0))
+    if compensate:
+        x = dispersion(x, meta.get("cd", 0.0))
+        y = dispersion(y, meta.get("cd", 0.0))
     zx, zy, _ = timing(x, y)
     v, dd_start = receive(zx, zy, mod, ntaps=ntaps)
     return measure(v, dd_start + (1 << 16), mod, frames, skip_frames=skip_frames)
@@ -426,9 +430,12 @@ def main():
     ap = argparse.ArgumentParser(description=__doc__)
     ap.add_argument("prefix")
     ap.add_argument("--skip-frames", type=int, default=1)
-    ap.add_argument("--ntaps", type=int, default=15)
+    ap.add_argument("--variant", choices=sorted(VARIANTS), default="metro")
+    ap.add_argument("--ntaps", type=int, help="overrides the tap count of the variant")
     args = ap.parse_args()
-    result = run(args.prefix, args.skip_frames, args.ntaps)
+    config = VARIANTS[args.variant]
+    ntaps = args.ntaps or config["ntaps"]
+    result = run(args.prefix, args.skip_frames, ntaps, config["compensate"])
     if "error" in result:
         print(f"error {result['error']}")
         return 1

@@ -4,6 +4,7 @@
   targets.py target2      DP-16QAM with all impairments together, against the float AWGN-only curve
 
 The harness is built by dv/top/run_top.sh --build-only into BUILD_DIR. JOBS simulations run at once.
+VARIANT=campus runs the campus harness against the campus float receiver (31 taps, no compensator).
 """
 
 import argparse
@@ -28,6 +29,11 @@ SEEDS = {0: 3, 1: 4}
 COMBINED = ("+cd=5000", "+linewidth=200e3", "+freq=2e9", "+ppm=200", "+sop=50e3")
 NAMES = {0: "DP-QPSK", 1: "DP-16QAM"}
 TAGS = {0: "qpsk", 1: "16qam"}
+
+
+def result_name(mod):
+    prefix = "target1_campus_" if os.environ.get("VARIANT", "metro") == "campus" else "target1_"
+    return prefix + TAGS[mod]
 
 
 def build_dir():
@@ -66,7 +72,9 @@ def simulate(top, name, mod, esn0, frames, extra, record=None, record_only=False
 
 
 def float_receiver(record):
-    r = subprocess.run([sys.executable, os.path.join(HERE, "rx_float.py"), record], capture_output=True, text=True)
+    variant = os.environ.get("VARIANT", "metro")
+    r = subprocess.run([sys.executable, os.path.join(HERE, "rx_float.py"), "--variant", variant, record],
+                       capture_output=True, text=True)
     m = re.search(r"^ber (\S+) errors (\d+) bits (\d+)", r.stdout, re.M)
     for ext in (".adc", ".frames", ".txt"):
         if os.path.exists(record + ext):
@@ -147,14 +155,14 @@ def target1(args, top):
         xr, how_r = crossing(mod, [r[1] for r in rows], [r[2].get("ber") for r in rows])
         xf, how_f = crossing(mod, [r[1] for r in rows], [r[3].get("ber") for r in rows])
         if xr is None or xf is None:
-            print(f"FAIL target1_{TAGS[mod]} (no RTL or float point measured)")
+            print(f"FAIL {result_name(mod)} (no RTL or float point measured)")
             ok = False
             continue
         pt, pf = xr - ref, xr - xf
         print(f"  at BER 1e-2: RTL {xr:.3f} dB ({how_r}), float {xf:.3f} dB ({how_f})")
         verdict = "PASS" if pt <= 0.2 and pf <= 0.1 else "FAIL"
         ok = ok and verdict == "PASS"
-        print(f"{verdict} target1_{TAGS[mod]} (penalty {pt:+.3f} dB against theory, limit 0.2 dB; "
+        print(f"{verdict} {result_name(mod)} (penalty {pt:+.3f} dB against theory, limit 0.2 dB; "
               f"{pf:+.3f} dB against the float receiver, limit 0.1 dB)")
     return 0 if ok else 1
 
