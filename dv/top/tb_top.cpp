@@ -462,6 +462,18 @@ int model_units(const Args &args, const std::string &name) {
   std::string err = set_model_options(b, args, mod);
   if (err.empty()) err = start_acquisition(b, mod);
   while (err.empty() && b.cycle() < cycles && !b.failed()) b.run(1000);
+
+  // a unit still without output (dmap, as campus locks later) extends the run to two frames past its first beat
+  const uint64_t cycles_limit = static_cast<uint64_t>(args.num("cycles_limit", 3 * cycles));
+  auto silent = [&] {
+    for (const auto &u : check.units())
+      if (u.active && u.beats == 0) return true;
+    return false;
+  };
+  if (err.empty() && silent()) {
+    while (silent() && b.cycle() < cycles_limit && !b.failed()) b.run(256);
+    if (!b.failed()) b.run(2 * kFrameLen / kP);
+  }
   if (err.empty() && b.failed()) err = b.failure();
   int failures = 0;
   for (const auto &u : check.units()) {
@@ -478,7 +490,8 @@ int model_units(const Args &args, const std::string &name) {
     } else {
       std::printf("PASS %s\n", line.c_str());
     }
-    std::printf("INFO %s compared %llu beats\n", line.c_str(), static_cast<unsigned long long>(u.beats));
+    std::printf("INFO %s compared %llu beats by cycle %llu\n", line.c_str(), static_cast<unsigned long long>(u.beats),
+                static_cast<unsigned long long>(b.cycle()));
     for (const auto &n : u.notes) std::printf("INFO %s also: %s\n", line.c_str(), n.c_str());
   }
   return failures ? 1 : 0;
