@@ -43,10 +43,10 @@ std::unique_ptr<VerilatedContext> new_context(int argc, char **argv) {
   return context;
 }
 
-ChannelConfig qpsk_channel(uint64_t seed, double esn0_db) {
+ChannelConfig qpsk_channel(uint64_t seed, double esn0_db, Modulation mod = kQpsk) {
   ChannelConfig cfg;
   cfg.seed = seed;
-  cfg.mod = kQpsk;
+  cfg.mod = mod;
   cfg.first_frame = static_cast<uint16_t>(0x2000 + seed * 53);
   cfg.start_position = static_cast<int>((seed * 1237) % kFrameLen);
   cfg.awgn_on = true;
@@ -132,10 +132,12 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
   const Options opt(argc, argv);
   const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 21));
   const double cd = opt.num("cd", 0);
+  const Modulation mod = opt.num("mod", 0) != 0 ? kQam16 : kQpsk;
   const int frames = static_cast<int>(opt.num("frames", 4));
-  const double esn0 = opt.num("esn0", 12.0);
+  const double esn0 = opt.num("esn0", mod == kQpsk ? 12.0 : 18.0);
   const double max_ber = opt.num("max_ber", 1e-3);
-  const uint64_t acq_cycles = static_cast<uint64_t>(opt.num("acq_symbols", 1 << 18)) / kP + 2000;
+  const uint64_t acq_symbols = static_cast<uint64_t>(opt.num("acq_symbols", 1 << 18));
+  const uint64_t acq_cycles = acq_symbols / kP + 2000;
   const uint64_t total = acq_cycles + static_cast<uint64_t>(frames + 3) * kFrameLen / kP + 2000;
 
   auto context = new_context(argc, argv);
@@ -144,10 +146,16 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
 
   // +model=1 runs the unit models on the design's buses, to name the first unit that departs
   std::unique_ptr<ModelCheck> check;
-  if (opt.num("model", 0) != 0) {
-    check = std::make_unique<ModelCheck>(b, kP, kNtaps, !kCampus);
-    b.on_sample = [&] { check->sample(); };
-  }
+  if (opt.num("model", 0) != 0) check = std::make_unique<ModelCheck>(b, kP, kNtaps, !kCampus);
+
+  // +chain=1 runs the closed-loop model on the design's ADC samples and compares every LLR beat
+  std::unique_ptr<ChainCheck> chain;
+  if (opt.num("chain", 0) != 0) chain = std::make_unique<ChainCheck>(b, kP, SBR_VARIANT);
+  if (check || chain)
+    b.on_sample = [&] {
+      if (check) check->sample();
+      if (chain) chain->sample();
+    };
   auto print_model = [&] {
     if (!check) return;
     for (const auto &u : check->units())
@@ -155,7 +163,7 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
                   u.failure.empty() ? "" : ", ", u.failure.c_str());
   };
 
-  ChannelConfig cfg = qpsk_channel(seed, esn0);
+  ChannelConfig cfg = qpsk_channel(seed, esn0, mod);
   cfg.cd_on = cd != 0;
   cfg.cd_ps_nm = cd;
   Channel ch(cfg);
@@ -168,13 +176,23 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
   // campus has no compensator, so the target only informs the timing detector
   if (b.write(reg::kCdTarget, static_cast<uint32_t>(static_cast<int>(cd)) & 0xffff) != reg::kRespOkay)
     return report(name, "CD_TARGET write refused");
-  if (b.write(reg::kCtrl, reg::kCtrlAcqStart) != reg::kRespOkay) return report(name, "CTRL write refused");
+  if (mod == kQpsk) {
+    if (b.write(reg::kCtrl, reg::kCtrlAcqStart) != reg::kRespOkay) return report(name, "CTRL write refused");
+  } else {
+    if (b.write(reg::kShadow, reg::shadow(1, kNtaps, reg::mu_acq_reset(kP))) != reg::kRespOkay)
+      return report(name, "SHADOW write refused");
+    if (b.write(reg::kCommit, reg::kCommitImm) != reg::kRespOkay) return report(name, "immediate commit refused");
+  }
   const uint64_t start = b.cycle();
-  std::printf("INFO dispersion %.0f ps/nm, es/n0 %.1f dB, theory BER %.3e\n", cd, esn0, theory_ber(kQpsk, esn0));
+  std::printf("INFO dispersion %.0f ps/nm, %s, es/n0 %.1f dB, theory BER %.3e\n", cd, mod == kQpsk ? "QPSK" : "16QAM",
+              esn0, theory_ber(mod, esn0));
 
   Acquisition acq;
   std::string err = run_to_frames(b, meter, frames, start, acq_cycles, total, acq);
   print_model();
+  if (chain)
+    std::printf("INFO model chain: %llu beats and %llu frames equal%s%s\n", static_cast<unsigned long long>(chain->beats()),
+                static_cast<unsigned long long>(chain->frames()), chain->failed() ? ", " : "", chain->failure().c_str());
   if (!err.empty()) {
     const uint32_t status = b.read(reg::kStatus);
     std::printf("INFO STATUS 0x%08x SEQ_INFO 0x%08x FS_STATUS 0x%08x CNT_CPR_FS 0x%08x CNT_EQA 0x%08x IRQ_STATUS 0x%08x\n",
@@ -188,13 +206,23 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
   if (meter.unmatched() || meter.sequence_breaks()) return report(name, meter.note());
   if (static_cast<int>(meter.frames_measured()) < frames)
     return report(name, format("only %llu of %d frames measured", static_cast<unsigned long long>(meter.frames_measured()), frames));
+  if (chain) {
+    if (chain->failed()) return report(name, "model chain: " + chain->failure());
+    if (chain->frames() < static_cast<uint64_t>(frames))
+      return report(name, format("model chain compared %llu of %d frames", static_cast<unsigned long long>(chain->frames()),
+                                 frames));
+  }
   const uint32_t status = b.read(reg::kStatus);
   const uint32_t slips = b.read(reg::kCntCprFs) & 0xffff;
-  std::printf("INFO locked at %llu cycles, first frame at %.0f symbols, BER %.4e (%llu errors in %llu bits), "
+  const uint64_t first_frame_symbols = (b.sink().first_sof_cycle() - start) * kP;
+  std::printf("INFO locked at %llu cycles, first frame at %llu symbols, BER %.4e (%llu errors in %llu bits), "
               "%u slips\n",
-              static_cast<unsigned long long>(acq.locked_cycle),
-              static_cast<double>(b.sink().first_sof_cycle() - start) * kP, meter.ber(),
-              static_cast<unsigned long long>(meter.errors()), static_cast<unsigned long long>(meter.bits()), slips);
+              static_cast<unsigned long long>(acq.locked_cycle), static_cast<unsigned long long>(first_frame_symbols),
+              meter.ber(), static_cast<unsigned long long>(meter.errors()), static_cast<unsigned long long>(meter.bits()),
+              slips);
+  if (first_frame_symbols > acq_symbols)
+    return report(name, format("first frame after %llu symbols, limit %llu", static_cast<unsigned long long>(first_frame_symbols),
+                               static_cast<unsigned long long>(acq_symbols)));
   if (!(status & reg::kStatusFsLock)) return report(name, "frame lock lost by the end of the run");
   if (meter.ber() > max_ber) return report(name, format("BER %.3e above %.1e", meter.ber(), max_ber));
   return report(name, "");
