@@ -141,6 +141,8 @@ done
 accuracy_tests=""
 while read -r name options; do
   case $name in '' | '#'*) continue ;; esac
+  # dispersion beyond the campus range needs the compensator
+  [ "$variant" = campus ] && case $name in top_imp_cd_[pm]*) continue ;; esac
   accuracy_tests="$accuracy_tests $name"
   while [ "$(jobs -rp | wc -l)" -ge "${TOP_JOBS:-4}" ]; do wait -n; done
   # shellcheck disable=SC2086
