@@ -17,6 +17,8 @@ fi
 for group in control target3; do
   CONTROL_JOBS=${CONTROL_JOBS:-4} bash dv/top/run_control.sh "$group" | grep -E '^(PASS|FAIL) ' | tee -a "$results"
 done
+# the campus build and its short group
+bash dv/top/run_campus.sh short | grep -E '^(PASS|FAIL) ' | tee -a "$results"
 if [ -x dv/model/run_model_tests.sh ]; then
   bash dv/model/run_model_tests.sh | tee -a "$results"
 fi
