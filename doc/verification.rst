@@ -422,11 +422,13 @@ channel dispersion there before ACQ_START.
 
 ``dv/top/run_campus.sh`` (``make test-campus``) builds ``rtl/sbr_campus_p8.f`` through
 ``run_top.sh``, reports the standard tests with ``top_campus_`` in place of ``top_``
-(``top_campus_awgn_qpsk``), runs the tests below and tallies the failures against
-``dv/tests/known_failures.txt``. It is not part of ``make test``. After the build it runs the
-standard set as ``make test`` does and then six more processes, of which the two at +-1,000 ps/nm
-run the whole acquisition window of 2^18 symbols, which adds up to an estimated 10 to 13 minutes on
-a quiet 8-core machine.
+(``top_campus_awgn_qpsk``), runs the tests below, ``CAMPUS_JOBS`` (6) at a time, and tallies the
+failures against ``dv/tests/known_failures.txt``. The impairment tests of ``tests_accuracy.txt``
+run as well, except the dispersion tests beyond +-1,000 ps/nm. ``run_campus.sh short`` builds the
+harness and runs only ``top_campus_regmap``, ``top_campus_cd_p500``, ``top_campus_mod_switch``,
+``top_campus_taps_step`` and ``top_campus_latency``, which is the campus group of ``make test``.
+The campus harness builds in about 6 minutes with two jobs on a loaded machine (40 s when only the
+testbench changed), and the short group then takes about 2 minutes at ``CAMPUS_JOBS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -436,10 +438,20 @@ a quiet 8-core machine.
      - Pass criteria
    * - ``top_campus_cd_0``, ``top_campus_cd_p500``, ``top_campus_cd_m500``,
        ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
-     - DP-QPSK at Es/N0 12 dB with 0, +500, -500, +1,000 and -1,000 ps/nm, CD_TARGET set to the
-       same value, ACQ_START
-     - First frame within 2^18 symbols, 4 frames measured in sequence, FS_LOCK still set at the end,
-       BER at most 1e-3
+     - DP-QPSK at Es/N0 12 dB with 0, +500, -500, +1,000 and -1,000 ps/nm. After ``rst_n``,
+       CD_TARGET is written with the channel dispersion and then CTRL.ACQ_START.
+     - First frame within 2^18 symbols of the start, 4 frames measured in sequence, every LLR beat
+       equal to the closed-loop model (``+chain=1``), FS_LOCK still set at the end, BER at most
+       1e-3
+   * - ``top_campus_cd_16qam_m500``, ``top_campus_cd_16qam_p1000``
+     - DP-16QAM at 18 dB with -500 and +1,000 ps/nm. CD_TARGET is written, then SHADOW with
+       MOD = 1 and an immediate commit.
+     - As above
+   * - ``top_campus_mod_switch``, ``top_campus_taps_step``
+     - The target 3 runs of ``top_mod_switch`` and ``top_taps_step`` on the campus build. The tap
+       count steps from 30 down to 0 and back to 31, one commit per step.
+     - As for metro: no frame missing or repeated, zero slips, no bit error in
+       ``top_campus_taps_step``, and the switching error rate within the reference run
    * - ``top_campus_regmap``
      - Writes to CD_TARGET, CD_STEP, SCAN_RANGE and SCAN_STEP, writes to MON_CD and CNT_SWAP, CD_TO
        and SCAN_TO of one unit, then CTRL.SCAN_EN with ACQ_START on DP-QPSK at 12 dB until CMA
@@ -525,51 +537,132 @@ Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one pr
      - Result
      - Figures
    * - Channel self-checks
-     - 10 PASS
+     - 11 PASS
      -
    * - ``top_campus_smoke``
      - PASS
-     - two initial states give identical outputs, first LLR beat at cycle 19,422
+     - two initial states give identical outputs, first LLR beat at cycle 17,375
    * - ``top_campus_registers``
      - PASS
      -
    * - ``top_campus_model_<unit>``
-     - PASS for fe, tr, eq, eqa, foe, cpr and fs, FAIL for dmap
-     - no LLR beat within 20,000 cycles. A 30,000-cycle run matches every dmap beat and shows the fs lock-flag offset of ``top_model_fs``
+     - PASS for fe, tr, eq, eqa, foe, cpr, fs and dmap
+     - 2,188 dmap beats by cycle 20,020
    * - ``top_campus_model_chain``
      - PASS
-     - 4 frames equal, DP-QPSK by cycle 22,014 and DP-16QAM by cycle 23,517
+     - 4 frames equal, DP-QPSK by cycle 19,519 and DP-16QAM by cycle 22,023
    * - ``top_campus_awgn_qpsk``
      - FAIL
-     - BER 1.191e-2, 0.252 dB from theory, first frame after 164,992 symbols. On the same channel (``+test=model_chain +seed=3 +esn0=7.33``) the first 6 frames equal the closed-loop model.
+     - BER 1.202e-2, 0.265 dB from theory over 16 frames, first frame after 144,512 symbols
    * - ``top_campus_awgn_16qam``
      - FAIL
-     - BER 2.054e-2, 1.243 dB from theory, first frame after 188,312 symbols. On the same channel (``+test=model_chain +mod=1 +seed=4 +esn0=13.90``) the first 6 frames equal the closed-loop model.
+     - BER 1.349e-2, 0.481 dB from theory over 16 frames, first frame after 147,352 symbols
    * - ``top_campus_latency``
      - PASS
-     - 113 cycles (904 symbols) in every frame, range 110 to 115
-   * - ``top_latency`` (metro)
+     - 114 cycles (912 symbols) in every frame, range 110 to 115
+   * - ``top_campus_dgd``
      - PASS
-     - 219 and 220 cycles (1,752 and 1,760 symbols), range 217 to 222
+     - first frame after 182,576 symbols, no tap shift needed
+   * - ``top_campus_dgd_2p5``
+     - FAIL
+     - timing recovery never locks, as in ``top_dgd_2p5``
    * - ``top_campus_regmap``
      - PASS
      - CTRL reads back SCAN_EN as written
    * - ``top_campus_cd_0``
      - PASS
-     - BER 8.0e-5 (5 errors in 62,496 bits), first frame after 138,656 symbols
+     - first frame after 138,656 symbols, BER 8.0e-5 (5 errors in 62,496 bits), 5 frames equal to
+       the model
    * - ``top_campus_cd_p500``
      - PASS
-     - BER 9.6e-5 (6 errors), first frame after 166,080 symbols
+     - first frame after 149,696 symbols, BER 1.1e-4 (7 errors), 5 frames equal to the model
    * - ``top_campus_cd_m500``
+     - PASS
+     - first frame after 148,496 symbols, BER 1.6e-5 (1 error), 5 frames equal to the model
+   * - ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
      - FAIL
-     - no frame within 2^18 symbols. The first CMA convergence leaves a polarization skew (IRQ_STATUS.POL_SKEW) and FS times out. With a window of 2^19 symbols the second attempt locks (first frame after 513,040 symbols, BER 3.2e-5). With seed 22 FS stays in its first attempt with POL_SKEW = 5.
-   * - ``top_campus_cd_p1000``
+     - TR times out on every attempt, timing never locks, no frame in 2^18 symbols
+   * - ``top_campus_cd_16qam_m500``
+     - PASS
+     - first frame after 151,672 symbols, BER 3.7e-4 (46 errors in 124,992 bits, theory 1.4e-4),
+       5 frames equal to the model
+   * - ``top_campus_cd_16qam_p1000``
      - FAIL
-     - TR times out four times, timing never locks. With ``+model=1`` every unit that ran matches
-       its model, the tone magnitude of timing recovery included.
-   * - ``top_campus_cd_m1000``
-     - FAIL
-     - TR times out four times, timing never locks
+     - timing never locks, as at +1,000 ps/nm with DP-QPSK
+   * - ``top_campus_mod_switch``
+     - PASS
+     - 21 switches, 140 frames in sequence (73 QPSK, 67 16QAM), 0 bit errors, 0 slips
+   * - ``top_campus_taps_step``
+     - PASS
+     - 62 tap-count and 8 step-size commits, 215 frames in sequence, 0 bit errors, 0 slips
+
+Target 1 on the campus build is run by ``VARIANT=campus make target1``. The float receiver then
+takes the campus configuration (``rx_float.py --variant campus``), a 31-tap equalizer without
+dispersion compensation. The run took 22 minutes at two jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - RTL BER
+     - Float BER
+     - RTL against theory
+     - RTL against float
+   * - 6.833 dB (QPSK)
+     - 1.591e-2
+     - 1.540e-2
+     - 0.197 dB
+     - 0.052 dB
+   * - 7.083 dB
+     - 1.343e-2
+     - 1.305e-2
+     - 0.182 dB
+     - 0.045 dB
+   * - 7.333 dB
+     - 1.139e-2
+     - 1.095e-2
+     - 0.185 dB
+     - 0.056 dB
+   * - 7.583 dB
+     - 9.464e-3
+     - 9.106e-3
+     - 0.173 dB
+     - 0.053 dB
+   * - 7.833 dB
+     - 7.793e-3
+     - 7.544e-3
+     - 0.162 dB
+     - 0.042 dB
+   * - 13.403 dB (16QAM)
+     - 1.630e-2
+     - 1.537e-2
+     - 0.309 dB
+     - 0.104 dB
+   * - 13.653 dB
+     - 1.416e-2
+     - 1.320e-2
+     - 0.312 dB
+     - 0.119 dB
+   * - 13.903 dB
+     - 1.211e-2
+     - 1.120e-2
+     - 0.302 dB
+     - 0.126 dB
+   * - 14.153 dB
+     - 1.020e-2
+     - 9.436e-3
+     - 0.281 dB
+     - 0.118 dB
+   * - 14.403 dB
+     - 8.619e-3
+     - 7.902e-3
+     - 0.279 dB
+     - 0.125 dB
+
+At BER 1e-2 campus DP-QPSK is 0.175 dB from theory and 0.052 dB from the float receiver, which
+meets target 1 (``target1_campus_qpsk`` passes). Campus DP-16QAM is 0.280 dB from theory and
+0.114 dB from the float receiver, which misses both limits (``target1_campus_16qam`` fails). The
+campus float receiver is itself 0.165 dB (DP-16QAM) and 0.123 dB (DP-QPSK) from theory.
 
 Reference model
 ---------------
