@@ -571,20 +571,21 @@ Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one pr
      - CTRL reads back SCAN_EN as written
    * - ``top_campus_cd_0``
      - PASS
-     - first frame after 138,656 symbols, BER 8.0e-5 (5 errors in 62,496 bits), 5 frames equal to
+     - first frame after 138,688 symbols, BER 8.0e-5 (5 errors in 62,496 bits), 5 frames equal to
        the model
    * - ``top_campus_cd_p500``
      - PASS
-     - first frame after 149,696 symbols, BER 1.1e-4 (7 errors), 5 frames equal to the model
+     - first frame after 149,728 symbols, BER 1.1e-4 (7 errors), 5 frames equal to the model
    * - ``top_campus_cd_m500``
      - PASS
-     - first frame after 148,496 symbols, BER 1.6e-5 (1 error), 5 frames equal to the model
+     - first frame after 148,520 symbols, BER 1.6e-5 (1 error), 5 frames equal to the model
    * - ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
      - FAIL
-     - TR times out on every attempt, timing never locks, no frame in 2^18 symbols
+     - TR times out on every attempt, timing never locks, no frame in 2^18 symbols. With
+       ``+model=1`` fe, tr, eq, foe, cpr and fs match their models over 31,000 beats.
    * - ``top_campus_cd_16qam_m500``
      - PASS
-     - first frame after 151,672 symbols, BER 3.7e-4 (46 errors in 124,992 bits, theory 1.4e-4),
+     - first frame after 151,696 symbols, BER 3.7e-4 (46 errors in 124,992 bits, theory 1.4e-4),
        5 frames equal to the model
    * - ``top_campus_cd_16qam_p1000``
      - FAIL
@@ -662,7 +663,10 @@ dispersion compensation. The run took 22 minutes at two jobs.
 At BER 1e-2 campus DP-QPSK is 0.175 dB from theory and 0.052 dB from the float receiver, which
 meets target 1 (``target1_campus_qpsk`` passes). Campus DP-16QAM is 0.280 dB from theory and
 0.114 dB from the float receiver, which misses both limits (``target1_campus_16qam`` fails). The
-campus float receiver is itself 0.165 dB (DP-16QAM) and 0.123 dB (DP-QPSK) from theory.
+campus float receiver is itself 0.165 dB (DP-16QAM) and 0.123 dB (DP-QPSK) from theory. On the
+channel of ``top_campus_awgn_16qam`` (``+test=model_chain +mod=1 +seed=4 +esn0=13.90 +frames=6``)
+the first 6 frames on the LLR port equal the closed-loop model, so the loss follows from the unit
+documents and not from a departure of the design.
 
 Reference model
 ---------------

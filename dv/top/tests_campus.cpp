@@ -1,5 +1,6 @@
 #include "tests_campus.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <map>
@@ -183,7 +184,8 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
       return report(name, "SHADOW write refused");
     if (b.write(reg::kCommit, reg::kCommitImm) != reg::kRespOkay) return report(name, "immediate commit refused");
   }
-  const uint64_t start = b.cycle();
+  // symbols count from the handshake of the starting write
+  const uint64_t start = std::max(b.aw_edge, b.w_edge);
   std::printf("INFO dispersion %.0f ps/nm, %s, es/n0 %.1f dB, theory BER %.3e\n", cd, mod == kQpsk ? "QPSK" : "16QAM",
               esn0, theory_ber(mod, esn0));
 
