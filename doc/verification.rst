@@ -566,6 +566,9 @@ Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one pr
    * - ``top_campus_dgd_2p5``
      - FAIL
      - timing recovery never locks, as in ``top_dgd_2p5``
+   * - ``top_campus_imp_*``, ``top_campus_foe_*``, ``top_campus_ambiguity_*``
+     - 29 PASS
+     - the list of ``tests_accuracy.txt`` without the four dispersion tests beyond +-1,000 ps/nm
    * - ``top_campus_regmap``
      - PASS
      - CTRL reads back SCAN_EN as written
