@@ -449,7 +449,8 @@ testbench changed), and the short group then takes about 2 minutes at ``CAMPUS_J
      - As above
    * - ``top_campus_mod_switch``, ``top_campus_taps_step``
      - The target 3 runs of ``top_mod_switch`` and ``top_taps_step`` on the campus build. The tap
-       count steps from 30 down to 0 and back to 31, one commit per step.
+       count steps from 30 down to 0 and back to 31, one commit per step. ``+track_steps=1`` adds
+       five commits of MU_TRACK, because MU_ACQ no longer acts once DD uses the tracking step.
      - As for metro: no frame missing or repeated, zero slips, no bit error in
        ``top_campus_taps_step``, and the switching error rate within the reference run
    * - ``top_campus_regmap``
@@ -598,7 +599,7 @@ Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one pr
      - 21 switches, 140 frames in sequence (73 QPSK, 67 16QAM), 0 bit errors, 0 slips
    * - ``top_campus_taps_step``
      - PASS
-     - 62 tap-count and 8 step-size commits, 215 frames in sequence, 0 bit errors, 0 slips
+     - 62 tap-count, 8 MU_ACQ and 5 MU_TRACK commits, 230 frames in sequence, 0 bit errors, 0 slips
 
 Target 1 on the campus build is run by ``VARIANT=campus make target1``. The float receiver then
 takes the campus configuration (``rx_float.py --variant campus``), a 31-tap equalizer without

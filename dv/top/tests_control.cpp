@@ -659,10 +659,17 @@ void taps_and_step(const Options &opt) {
   cfg.ppm = opt.num("ppm", -150.0);
 
   // tap count from the full set down to the centre tap and back, then step sizes
-  std::vector<std::pair<int, int>> plan;
-  for (int n = kNtaps - 1; n >= 0; --n) plan.emplace_back(n, 8);
-  for (int n = 1; n <= kNtaps; ++n) plan.emplace_back(n, 8);
-  for (int mu : {9, 10, 11, 12, 8, 10, 9, 8}) plan.emplace_back(kNtaps, mu);
+  struct Step {
+    int ntaps, mu, mu_track;
+  };
+  std::vector<Step> plan;
+  for (int n = kNtaps - 1; n >= 0; --n) plan.push_back({n, 8, reg::kMuTrackReset});
+  for (int n = 1; n <= kNtaps; ++n) plan.push_back({n, 8, reg::kMuTrackReset});
+  for (int mu : {9, 10, 11, 12, 8, 10, 9, 8}) plan.push_back({kNtaps, mu, reg::kMuTrackReset});
+
+  // MU_ACQ is idle once DD has taken the tracking step, so +track_steps=1 also moves MU_TRACK
+  if (opt.num("track_steps", 0) != 0)
+    for (int mu_track : {9, 11, 12, 8, 10}) plan.push_back({kNtaps, 8, mu_track});
   const uint64_t budget = (1 << 19) / kP + static_cast<uint64_t>(plan.size() * 4 + 10) * kFrameCycles;
   start_traffic(run, cfg, budget, kQpsk);
   Traffic &t = *run.traffic;
@@ -672,10 +679,11 @@ void taps_and_step(const Options &opt) {
     const uint16_t now = t.frame_number();
     t.run(t.rng.below(kFrameCycles / 2));
     const uint16_t frame = static_cast<uint16_t>(now + kCommitLead + 1);
-    const CommitResult r = commit_and_wait(t, reg::shadow(0, step.first, step.second), frame, "tap count or step");
+    const CommitResult r =
+        commit_and_wait(t, reg::shadow(0, step.ntaps, step.mu, step.mu_track), frame, "tap count or step");
     expect_on_time(r, frame, "tap count or step");
-    info("cycle %llu tap count %d, step %d from frame %u", static_cast<unsigned long long>(t.bench->cycle()),
-         step.first, step.second, frame);
+    info("cycle %llu tap count %d, step %d, tracking step %d from frame %u",
+         static_cast<unsigned long long>(t.bench->cycle()), step.ntaps, step.mu, step.mu_track, frame);
   }
   finish_traffic(run, "tap count and step size");
 }
