@@ -463,8 +463,8 @@ testbench changed), and the short group then takes about 2 minutes at ``CAMPUS_J
      - DP-QPSK at 12 dB without dispersion, ACQ_START, 3 frames
      - Latency of the first data symbol of every frame within the documented range below
 
-Theory gives a BER of 3.4e-5 at 12 dB. The limit of 1e-3 is a sanity bound, met by theory at about
-9.8 dB, and it is no accuracy target. The dispersion tests accept ``+model=1``, which runs the unit
+Theory gives a BER of 3.4e-5 for DP-QPSK at 12 dB and 1.4e-4 for DP-16QAM at 18 dB. The limit of
+1e-3 is a sanity bound, met by DP-QPSK theory at about 9.8 dB, and it is no accuracy target. The dispersion tests accept ``+model=1``, which runs the unit
 models on the design's buses as in ``top_model_<unit>`` and prints how far each unit matched, and
 ``+acq_symbols`` for a longer acquisition window.
 
