@@ -295,27 +295,29 @@ struct RegField {
   uint32_t reset;  // value after rst_n
 };
 
+// campus reads its dispersion and scan fields as zero and ignores writes to them
 std::vector<RegField> rw_registers() {
+  const bool campus = SBR_VARIANT != 0;
   return {
       {reg::kFeSkewInt, 0x3f3f3f3f, 0},
       {reg::kFeSkewFrac, 0x1f1f1f1f, 0},
       {reg::kFeCfg, 0xf1f, 10 | (1 << 4) | (2 << 8)},
       {reg::kLosCfg, 0xffff, 256},
-      {reg::kCdTarget, 0xffff, 0},
-      {reg::kCdStep, 0xffffffff, 50 | (256u << 16)},
-      {reg::kScanRange, 0xffffffff, 0xec78 | (0x1388u << 16)},
-      {reg::kScanStep, 0xffffffff, 170 | (static_cast<uint32_t>(16384 / kP) << 16)},
+      {reg::kCdTarget, campus ? 0 : 0xffffu, 0},
+      {reg::kCdStep, campus ? 0 : 0xffffffffu, campus ? 0 : 50 | (256u << 16)},
+      {reg::kScanRange, campus ? 0 : 0xffffffffu, campus ? 0 : 0xec78 | (0x1388u << 16)},
+      {reg::kScanStep, campus ? 0 : 0xffffffffu, campus ? 0 : 170 | (static_cast<uint32_t>(16384 / kP) << 16)},
       {reg::kTrCfg, 0xf0f, 3 | (9 << 8)},
       {reg::kEqaCfg, 0xffffffff, 0x8000 | (16u << 16)},
       {reg::kFoeCfg, 0xf1f, 16 | (6 << 8)},
       {reg::kCprFsCfg, 0xff07, 3 | (3 << 8) | (4 << 12)},
-      {reg::kSeqTo0, 0xffffffff, 4 | (256u << 16)},
-      {0x044, 0xffffffff, 2048 | (32u << 16)},
+      {reg::kSeqTo0, campus ? 0x0000ffffu : 0xffffffffu, campus ? 4 : 4 | (256u << 16)},
+      {0x044, campus ? 0xffff0000u : 0xffffffffu, campus ? 32u << 16 : 2048 | (32u << 16)},
       {0x048, 0xffffffff, 128 | (128u << 16)},
       {0x04c, 0xffffffff, 64 | (64u << 16)},
       {reg::kSeqTo4, 0xffffffff, 4u << 16},
       {reg::kShadow, 0xff3f01, reg::shadow(0, kNtaps, reg::mu_acq_reset(kP))},
-      {reg::kIrqEnable, 0x3fff, 0},
+      {reg::kIrqEnable, campus ? 0x37ffu : 0x3fffu, 0},
   };
 }
 

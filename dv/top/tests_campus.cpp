@@ -174,7 +174,7 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
   b.feed(&stream);
   b.reset(8);
 
-  // campus has no compensator, so the target only informs the timing detector
+  // the dispersion is written as a driver shared with metro writes it
   if (b.write(reg::kCdTarget, static_cast<uint32_t>(static_cast<int>(cd)) & 0xffff) != reg::kRespOkay)
     return report(name, "CD_TARGET write refused");
   if (mod == kQpsk) {
@@ -288,7 +288,7 @@ int latency_test(int argc, char **argv, const std::string &name) {
 int campus_registers_test(int argc, char **argv, const std::string &name) {
   const Options opt(argc, argv);
   const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 3));
-  const uint64_t limit = static_cast<uint64_t>(opt.num("cycles", 20000));
+  const uint64_t limit = static_cast<uint64_t>(opt.num("cycles", 30000));
   if (!kCampus) return report(name, "campus build only");
 
   auto context = new_context(argc, argv);
@@ -298,73 +298,121 @@ int campus_registers_test(int argc, char **argv, const std::string &name) {
   const auto stream = ch.run((limit + 6000) * kP);
   b.feed(&stream);
   b.reset(6);
+  Prng rng(seed * 17 + 5);
 
   int resp = -1;
   const uint32_t build = b.read(reg::kBuild, &resp);
   if (resp != reg::kRespOkay || (build >> 8 & 1) != 1 || (build >> 16 & 0x3f) != 31)
     return report(name, format("BUILD reads 0x%08x resp %d, expected VARIANT 1 and NTAPS 31", build, resp));
 
-  // the dispersion and scan registers stay read-write
+  // dispersion and scan fields read zero and take writes with OKAY, other fields work as in metro
+  struct Field {
+    uint32_t addr, zero, live, reset;
+  };
+  const Field fields[] = {
+      {reg::kCdTarget, 0xffffffff, 0, 0},
+      {reg::kCdStep, 0xffffffff, 0, 0},
+      {reg::kScanRange, 0xffffffff, 0, 0},
+      {kScanStep, 0xffffffff, 0, 0},
+      {reg::kSeqTo0, 0xffff0000, 0x0000ffff, 4},
+      {kSeqTo1, 0x0000ffff, 0xffff0000, 32u << 16},
+      {reg::kIrqEnable, 1u << 11, 0x37ff, 0},
+      {reg::kMonCd, 0xffffffff, 0, 0},
+      {reg::kCntSwap, 0xffffffff, 0, 0},
+  };
+  for (const auto &f : fields) {
+    const uint32_t v = b.read(f.addr, &resp);
+    if (resp != reg::kRespOkay || v != f.reset)
+      return report(name, format("0x%03x reads 0x%08x resp %d after reset, expected 0x%08x", f.addr, v, resp, f.reset));
+  }
+  for (int round = 0; round < 3; ++round) {
+    for (const auto &f : fields) {
+      const uint32_t data = round == 0 ? 0xffffffff : static_cast<uint32_t>(rng.next());
+      if (b.write(f.addr, data) != reg::kRespOkay)
+        return report(name, format("write of 0x%08x to 0x%03x not OKAY", data, f.addr));
+      const uint32_t v = b.read(f.addr);
+      if (v != (data & f.live))
+        return report(name, format("0x%03x wrote 0x%08x, read 0x%08x, expected 0x%08x", f.addr, data, v, data & f.live));
+    }
+  }
+  if (b.write(reg::kCtrl, reg::kCtrlScanEn | reg::kCtrlIrqEn) != reg::kRespOkay) return report(name, "CTRL write refused");
+  if (b.read(reg::kCtrl) != reg::kCtrlIrqEn)
+    return report(name, format("CTRL reads 0x%08x after SCAN_EN and IRQ_EN were written", b.read(reg::kCtrl)));
+
+  // acquisition with SCAN_EN and the short dispersion and scan time-outs written, which campus ignores
   const struct {
     uint32_t addr, data;
-  } writes[] = {{reg::kCdTarget, 0xfc18},
-                {reg::kCdTarget, 0x03e8},
-                {reg::kCdStep, 0x00800032},
-                {reg::kScanRange, 0x03e8fc18},
-                {kScanStep, 0x00400011}};
-  for (const auto &w : writes) {
-    if (b.write(w.addr, w.data) != reg::kRespOkay) return report(name, format("write to 0x%03x refused", w.addr));
-    const uint32_t v = b.read(w.addr);
-    if (v != w.data) return report(name, format("0x%03x wrote 0x%08x, read 0x%08x", w.addr, w.data, v));
-  }
-
-  // generator status and monitors read zero and stay read-only
-  const uint32_t generator_fields[] = {reg::kMonCd, reg::kCntSwap};
-  for (uint32_t a : generator_fields) {
-    if (b.write(a, 0xffffffff) != reg::kRespSlverr) return report(name, format("write to 0x%03x not SLVERR", a));
-    const uint32_t v = b.read(a, &resp);
-    if (v != 0 || resp != reg::kRespOkay) return report(name, format("0x%03x reads 0x%08x resp %d", a, v, resp));
-  }
-
-  // dispersion step with short time-outs and the scan enabled, which campus must skip
-  if (b.write(reg::kSeqTo0, (1u << 16) | 1) != reg::kRespOkay) return report(name, "SEQ_TO0 write refused");
-  if (b.write(kSeqTo1, (32u << 16) | 1) != reg::kRespOkay) return report(name, "SEQ_TO1 write refused");
+  } setup[] = {{reg::kCdTarget, 0xfc18},
+               {reg::kCdStep, 0x00800032},
+               {reg::kScanRange, 0x03e8fc18},
+               {kScanStep, 0x00400011},
+               {reg::kSeqTo0, (1u << 16) | 4},
+               {kSeqTo1, (32u << 16) | 1},
+               {reg::kIrqEnable, 0},
+               {reg::kMonCd, 0x12345678},
+               {reg::kCntSwap, 1}};
+  for (const auto &w : setup)
+    if (b.write(w.addr, w.data) != reg::kRespOkay) return report(name, format("write to 0x%03x not OKAY", w.addr));
   if (b.write(reg::kCtrl, reg::kCtrlScanEn | reg::kCtrlAcqStart) != reg::kRespOkay)
     return report(name, "CTRL write refused");
-  std::printf("INFO CTRL reads 0x%08x after SCAN_EN was written\n", b.read(reg::kCtrl));
 
   constexpr uint32_t kGeneratorStatus = 7u << 15;
+  constexpr uint32_t kIrqScanDone = 1u << 11;
+  constexpr uint32_t kIrqAcqTimeout = 1u << 5;
+  auto zero_fields = [&](const char *when) -> std::string {
+    const uint32_t status = b.read(reg::kStatus);
+    if (status & kGeneratorStatus) return format("STATUS 0x%08x has CD_BUSY, SCAN_BUSY or SCAN_DONE set %s", status, when);
+    const uint32_t irq = b.read(reg::kIrqStatus);
+    if (irq & kIrqScanDone) return format("IRQ_STATUS 0x%08x has SCAN_DONE set %s", irq, when);
+    const uint32_t ctrl = b.read(reg::kCtrl);
+    if (ctrl & reg::kCtrlScanEn) return format("CTRL reads 0x%08x %s", ctrl, when);
+    for (const auto &f : fields) {
+      const uint32_t v = b.read(f.addr);
+      if (v & f.zero) return format("0x%03x reads 0x%08x %s", f.addr, v, when);
+    }
+    return "";
+  };
+
   std::vector<uint32_t> order;
   uint32_t state = 99;
-  while (!b.failed() && b.cycle() < limit) {
+  std::string err;
+  while (!b.failed() && b.cycle() < limit && err.empty()) {
+    b.run(64);
     const uint32_t status = b.read(reg::kStatus);
     if (status & kGeneratorStatus)
-      return report(name, format("STATUS 0x%08x has CD_BUSY, SCAN_BUSY or SCAN_DONE set at cycle %llu", status,
-                                 static_cast<unsigned long long>(b.cycle())));
+      err = format("STATUS 0x%08x has CD_BUSY, SCAN_BUSY or SCAN_DONE set at cycle %llu", status,
+                   static_cast<unsigned long long>(b.cycle()));
     const uint32_t now = status & reg::kStatusStateMask;
     if (now != state) {
       state = now;
       order.push_back(state);
       std::printf("INFO cycle %llu state %s\n", static_cast<unsigned long long>(b.cycle()), reg::state_name(state));
     }
-    if (state >= 4) break;
+    if (state == reg::kStateTrack) break;
   }
   if (b.failed()) return report(name, b.failure());
+  if (!err.empty()) return report(name, err);
   std::string seen;
   for (uint32_t s : order) seen += std::string(seen.empty() ? "" : " ") + reg::state_name(s);
   for (uint32_t s : order)
     if (s == 2) return report(name, "sequencer entered CD: " + seen);
-  if (state < 4) return report(name, "CMA not reached: " + seen);
-  if (order.size() < 3 || order[0] != 1 || order[1] != 3) return report(name, "state order " + seen);
-
+  if (order.size() < 3 || order[0] != 1 || order[1] != 3 || order[2] != 4) return report(name, "state order " + seen);
+  if (state != reg::kStateTrack) return report(name, "TRACK not reached: " + seen);
   const uint32_t irq = b.read(reg::kIrqStatus);
-  if (irq & ((1u << 11) | (1u << 5)))
-    return report(name, format("IRQ_STATUS 0x%08x has SCAN_DONE or ACQ_TIMEOUT set", irq));
+  if (irq & kIrqAcqTimeout) return report(name, format("IRQ_STATUS 0x%08x has ACQ_TIMEOUT set", irq));
+  err = zero_fields("in TRACK");
+  if (!err.empty()) return report(name, err);
+
+  // a dispersion write in TRACK starts nothing
+  if (b.write(reg::kCdTarget, 0x01f4) != reg::kRespOkay || b.write(reg::kCdStep, 0x01000032) != reg::kRespOkay)
+    return report(name, "dispersion write in TRACK not OKAY");
   const uint32_t info = b.read(reg::kSeqInfo);
-  if ((info & 0xf) == 4) return report(name, format("SEQ_INFO 0x%08x records a time-out", info));
-  const uint32_t mon_cd = b.read(reg::kMonCd);
-  const uint32_t swaps = b.read(reg::kCntSwap);
-  if (mon_cd || swaps) return report(name, format("MON_CD 0x%08x, CNT_SWAP 0x%08x after acquisition", mon_cd, swaps));
+  b.run(2000);
+  if ((b.read(reg::kStatus) & reg::kStatusStateMask) != reg::kStateTrack || b.read(reg::kSeqInfo) != info)
+    return report(name, format("dispersion write in TRACK restarted acquisition, SEQ_INFO 0x%08x", b.read(reg::kSeqInfo)));
+  err = zero_fields("after a dispersion write in TRACK");
+  if (!err.empty()) return report(name, err);
+  if (b.failed()) return report(name, b.failure());
   return report(name, "");
 }
 
