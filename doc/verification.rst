@@ -416,9 +416,10 @@ Campus build
 
 The campus build has no dispersion compensator and no coefficient generator. Its 31-tap equalizer
 absorbs the channel dispersion (up to +-1,000 ps/nm) and the sequencer goes from SETTLE straight to
-TR. CD_TARGET, CD_STEP, SCAN_RANGE, SCAN_STEP and CTRL.SCAN_EN remain read-write registers. The
-campus clock-tone detector is to take its lag from CD_TARGET, so the dispersion tests write the
-channel dispersion there before ACQ_START.
+TR. The dispersion and scan fields stay mapped and follow the campus rule of the register map
+(Campus variant): they read zero and a write returns OKAY and changes nothing. The dispersion
+tests still write the channel dispersion to CD_TARGET before ACQ_START, as a driver shared with
+metro would.
 
 ``dv/top/run_campus.sh`` (``make test-campus``) builds ``rtl/sbr_campus_p8.f`` through
 ``run_top.sh``, reports the standard tests with ``top_campus_`` in place of ``top_``
@@ -454,11 +455,17 @@ testbench changed), and the short group then takes about 2 minutes at ``CAMPUS_J
      - As for metro: no frame missing or repeated, zero slips, no bit error in
        ``top_campus_taps_step``, and the switching error rate within the reference run
    * - ``top_campus_regmap``
-     - Writes to CD_TARGET, CD_STEP, SCAN_RANGE and SCAN_STEP, writes to MON_CD and CNT_SWAP, CD_TO
-       and SCAN_TO of one unit, then CTRL.SCAN_EN with ACQ_START on DP-QPSK at 12 dB until CMA
-     - The dispersion and scan registers read back. MON_CD and CNT_SWAP read zero and refuse writes
-       with SLVERR. STATUS never shows CD_BUSY, SCAN_BUSY or SCAN_DONE, the states run SETTLE, TR,
-       CMA without CD, and IRQ_STATUS shows neither SCAN_DONE nor ACQ_TIMEOUT.
+     - Reads after ``rst_n``, then all-ones and random writes to CD_TARGET, CD_STEP, SCAN_RANGE,
+       SCAN_STEP, SEQ_TO0, SEQ_TO1, IRQ_ENABLE, MON_CD and CNT_SWAP and to CTRL.SCAN_EN. Then
+       CD_TO and SCAN_TO of one unit and CTRL.SCAN_EN with ACQ_START on DP-QPSK at 12 dB until
+       TRACK, and a dispersion write in TRACK.
+     - Every write returns OKAY. The campus fields read zero at every step, and the other fields of
+       SEQ_TO0, SEQ_TO1, IRQ_ENABLE and CTRL read back as written. STATUS never shows CD_BUSY,
+       SCAN_BUSY or SCAN_DONE, the states run SETTLE, TR, CMA without CD, IRQ_STATUS shows neither
+       SCAN_DONE nor ACQ_TIMEOUT, and the write in TRACK restarts nothing.
+   * - ``top_campus_registers``
+     - The ``top_registers`` sequence on the campus build
+     - As in metro, with the campus fields at zero in the reset values and the write masks
    * - ``top_latency`` (both variants, run by ``run_top.sh``)
      - DP-QPSK at 12 dB without dispersion, ACQ_START, 3 frames
      - Latency of the first data symbol of every frame within the documented range below
@@ -544,8 +551,8 @@ Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one pr
      - PASS
      - two initial states give identical outputs, first LLR beat at cycle 17,375
    * - ``top_campus_registers``
-     - PASS
-     -
+     - FAIL
+     - CD_STEP reads its metro reset value 0x01000032. The campus rule is not in the design yet.
    * - ``top_campus_model_<unit>``
      - PASS for fe, tr, eq, eqa, foe, cpr, fs and dmap
      - 2,188 dmap beats by cycle 20,020
@@ -571,8 +578,8 @@ Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one pr
      - 29 PASS
      - the list of ``tests_accuracy.txt`` without the four dispersion tests beyond +-1,000 ps/nm
    * - ``top_campus_regmap``
-     - PASS
-     - CTRL reads back SCAN_EN as written
+     - FAIL
+     - CD_STEP reads 0x01000032 after reset, for the reason of ``top_campus_registers``
    * - ``top_campus_cd_0``
      - PASS
      - first frame after 138,688 symbols, BER 8.0e-5 (5 errors in 62,496 bits), 5 frames equal to
