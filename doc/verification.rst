@@ -579,7 +579,9 @@ Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one pr
      - the list of ``tests_accuracy.txt`` without the four dispersion tests beyond +-1,000 ps/nm
    * - ``top_campus_regmap``
      - FAIL
-     - CD_STEP reads 0x01000032 after reset, for the reason of ``top_campus_registers``
+     - CD_STEP reads 0x01000032 after reset, for the reason of ``top_campus_registers``. On a
+       build of the control unit with the campus rule, writes to MON_CD and CNT_SWAP return SLVERR
+       where the rule gives OKAY, and every other check passes.
    * - ``top_campus_cd_0``
      - PASS
      - first frame after 138,688 symbols, BER 8.0e-5 (5 errors in 62,496 bits), 5 frames equal to
