@@ -1,5 +1,6 @@
 #include "tests_campus.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <map>
@@ -43,10 +44,10 @@ std::unique_ptr<VerilatedContext> new_context(int argc, char **argv) {
   return context;
 }
 
-ChannelConfig qpsk_channel(uint64_t seed, double esn0_db) {
+ChannelConfig qpsk_channel(uint64_t seed, double esn0_db, Modulation mod = kQpsk) {
   ChannelConfig cfg;
   cfg.seed = seed;
-  cfg.mod = kQpsk;
+  cfg.mod = mod;
   cfg.first_frame = static_cast<uint16_t>(0x2000 + seed * 53);
   cfg.start_position = static_cast<int>((seed * 1237) % kFrameLen);
   cfg.awgn_on = true;
@@ -132,10 +133,12 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
   const Options opt(argc, argv);
   const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 21));
   const double cd = opt.num("cd", 0);
+  const Modulation mod = opt.num("mod", 0) != 0 ? kQam16 : kQpsk;
   const int frames = static_cast<int>(opt.num("frames", 4));
-  const double esn0 = opt.num("esn0", 12.0);
+  const double esn0 = opt.num("esn0", mod == kQpsk ? 12.0 : 18.0);
   const double max_ber = opt.num("max_ber", 1e-3);
-  const uint64_t acq_cycles = static_cast<uint64_t>(opt.num("acq_symbols", 1 << 18)) / kP + 2000;
+  const uint64_t acq_symbols = static_cast<uint64_t>(opt.num("acq_symbols", 1 << 18));
+  const uint64_t acq_cycles = acq_symbols / kP + 2000;
   const uint64_t total = acq_cycles + static_cast<uint64_t>(frames + 3) * kFrameLen / kP + 2000;
 
   auto context = new_context(argc, argv);
@@ -144,10 +147,16 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
 
   // +model=1 runs the unit models on the design's buses, to name the first unit that departs
   std::unique_ptr<ModelCheck> check;
-  if (opt.num("model", 0) != 0) {
-    check = std::make_unique<ModelCheck>(b, kP, kNtaps, !kCampus);
-    b.on_sample = [&] { check->sample(); };
-  }
+  if (opt.num("model", 0) != 0) check = std::make_unique<ModelCheck>(b, kP, kNtaps, !kCampus);
+
+  // +chain=1 runs the closed-loop model on the design's ADC samples and compares every LLR beat
+  std::unique_ptr<ChainCheck> chain;
+  if (opt.num("chain", 0) != 0) chain = std::make_unique<ChainCheck>(b, kP, SBR_VARIANT);
+  if (check || chain)
+    b.on_sample = [&] {
+      if (check) check->sample();
+      if (chain) chain->sample();
+    };
   auto print_model = [&] {
     if (!check) return;
     for (const auto &u : check->units())
@@ -155,7 +164,7 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
                   u.failure.empty() ? "" : ", ", u.failure.c_str());
   };
 
-  ChannelConfig cfg = qpsk_channel(seed, esn0);
+  ChannelConfig cfg = qpsk_channel(seed, esn0, mod);
   cfg.cd_on = cd != 0;
   cfg.cd_ps_nm = cd;
   Channel ch(cfg);
@@ -165,16 +174,27 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
   b.feed(&stream);
   b.reset(8);
 
-  // campus has no compensator, so the target only informs the timing detector
+  // the dispersion is written as a driver shared with metro writes it
   if (b.write(reg::kCdTarget, static_cast<uint32_t>(static_cast<int>(cd)) & 0xffff) != reg::kRespOkay)
     return report(name, "CD_TARGET write refused");
-  if (b.write(reg::kCtrl, reg::kCtrlAcqStart) != reg::kRespOkay) return report(name, "CTRL write refused");
-  const uint64_t start = b.cycle();
-  std::printf("INFO dispersion %.0f ps/nm, es/n0 %.1f dB, theory BER %.3e\n", cd, esn0, theory_ber(kQpsk, esn0));
+  if (mod == kQpsk) {
+    if (b.write(reg::kCtrl, reg::kCtrlAcqStart) != reg::kRespOkay) return report(name, "CTRL write refused");
+  } else {
+    if (b.write(reg::kShadow, reg::shadow(1, kNtaps, reg::mu_acq_reset(kP))) != reg::kRespOkay)
+      return report(name, "SHADOW write refused");
+    if (b.write(reg::kCommit, reg::kCommitImm) != reg::kRespOkay) return report(name, "immediate commit refused");
+  }
+  // symbols count from the handshake of the starting write
+  const uint64_t start = std::max(b.aw_edge, b.w_edge);
+  std::printf("INFO dispersion %.0f ps/nm, %s, es/n0 %.1f dB, theory BER %.3e\n", cd, mod == kQpsk ? "QPSK" : "16QAM",
+              esn0, theory_ber(mod, esn0));
 
   Acquisition acq;
   std::string err = run_to_frames(b, meter, frames, start, acq_cycles, total, acq);
   print_model();
+  if (chain)
+    std::printf("INFO model chain: %llu beats and %llu frames equal%s%s\n", static_cast<unsigned long long>(chain->beats()),
+                static_cast<unsigned long long>(chain->frames()), chain->failed() ? ", " : "", chain->failure().c_str());
   if (!err.empty()) {
     const uint32_t status = b.read(reg::kStatus);
     std::printf("INFO STATUS 0x%08x SEQ_INFO 0x%08x FS_STATUS 0x%08x CNT_CPR_FS 0x%08x CNT_EQA 0x%08x IRQ_STATUS 0x%08x\n",
@@ -188,13 +208,23 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
   if (meter.unmatched() || meter.sequence_breaks()) return report(name, meter.note());
   if (static_cast<int>(meter.frames_measured()) < frames)
     return report(name, format("only %llu of %d frames measured", static_cast<unsigned long long>(meter.frames_measured()), frames));
+  if (chain) {
+    if (chain->failed()) return report(name, "model chain: " + chain->failure());
+    if (chain->frames() < static_cast<uint64_t>(frames))
+      return report(name, format("model chain compared %llu of %d frames", static_cast<unsigned long long>(chain->frames()),
+                                 frames));
+  }
   const uint32_t status = b.read(reg::kStatus);
   const uint32_t slips = b.read(reg::kCntCprFs) & 0xffff;
-  std::printf("INFO locked at %llu cycles, first frame at %.0f symbols, BER %.4e (%llu errors in %llu bits), "
+  const uint64_t first_frame_symbols = (b.sink().first_sof_cycle() - start) * kP;
+  std::printf("INFO locked at %llu cycles, first frame at %llu symbols, BER %.4e (%llu errors in %llu bits), "
               "%u slips\n",
-              static_cast<unsigned long long>(acq.locked_cycle),
-              static_cast<double>(b.sink().first_sof_cycle() - start) * kP, meter.ber(),
-              static_cast<unsigned long long>(meter.errors()), static_cast<unsigned long long>(meter.bits()), slips);
+              static_cast<unsigned long long>(acq.locked_cycle), static_cast<unsigned long long>(first_frame_symbols),
+              meter.ber(), static_cast<unsigned long long>(meter.errors()), static_cast<unsigned long long>(meter.bits()),
+              slips);
+  if (first_frame_symbols > acq_symbols)
+    return report(name, format("first frame after %llu symbols, limit %llu", static_cast<unsigned long long>(first_frame_symbols),
+                               static_cast<unsigned long long>(acq_symbols)));
   if (!(status & reg::kStatusFsLock)) return report(name, "frame lock lost by the end of the run");
   if (meter.ber() > max_ber) return report(name, format("BER %.3e above %.1e", meter.ber(), max_ber));
   return report(name, "");
@@ -258,7 +288,7 @@ int latency_test(int argc, char **argv, const std::string &name) {
 int campus_registers_test(int argc, char **argv, const std::string &name) {
   const Options opt(argc, argv);
   const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 3));
-  const uint64_t limit = static_cast<uint64_t>(opt.num("cycles", 20000));
+  const uint64_t limit = static_cast<uint64_t>(opt.num("cycles", 30000));
   if (!kCampus) return report(name, "campus build only");
 
   auto context = new_context(argc, argv);
@@ -268,73 +298,121 @@ int campus_registers_test(int argc, char **argv, const std::string &name) {
   const auto stream = ch.run((limit + 6000) * kP);
   b.feed(&stream);
   b.reset(6);
+  Prng rng(seed * 17 + 5);
 
   int resp = -1;
   const uint32_t build = b.read(reg::kBuild, &resp);
   if (resp != reg::kRespOkay || (build >> 8 & 1) != 1 || (build >> 16 & 0x3f) != 31)
     return report(name, format("BUILD reads 0x%08x resp %d, expected VARIANT 1 and NTAPS 31", build, resp));
 
-  // the dispersion and scan registers stay read-write
+  // dispersion and scan fields read zero and take writes with OKAY, other fields work as in metro
+  struct Field {
+    uint32_t addr, zero, live, reset;
+  };
+  const Field fields[] = {
+      {reg::kCdTarget, 0xffffffff, 0, 0},
+      {reg::kCdStep, 0xffffffff, 0, 0},
+      {reg::kScanRange, 0xffffffff, 0, 0},
+      {kScanStep, 0xffffffff, 0, 0},
+      {reg::kSeqTo0, 0xffff0000, 0x0000ffff, 4},
+      {kSeqTo1, 0x0000ffff, 0xffff0000, 32u << 16},
+      {reg::kIrqEnable, 1u << 11, 0x37ff, 0},
+      {reg::kMonCd, 0xffffffff, 0, 0},
+      {reg::kCntSwap, 0xffffffff, 0, 0},
+  };
+  for (const auto &f : fields) {
+    const uint32_t v = b.read(f.addr, &resp);
+    if (resp != reg::kRespOkay || v != f.reset)
+      return report(name, format("0x%03x reads 0x%08x resp %d after reset, expected 0x%08x", f.addr, v, resp, f.reset));
+  }
+  for (int round = 0; round < 3; ++round) {
+    for (const auto &f : fields) {
+      const uint32_t data = round == 0 ? 0xffffffff : static_cast<uint32_t>(rng.next());
+      if (b.write(f.addr, data) != reg::kRespOkay)
+        return report(name, format("write of 0x%08x to 0x%03x not OKAY", data, f.addr));
+      const uint32_t v = b.read(f.addr);
+      if (v != (data & f.live))
+        return report(name, format("0x%03x wrote 0x%08x, read 0x%08x, expected 0x%08x", f.addr, data, v, data & f.live));
+    }
+  }
+  if (b.write(reg::kCtrl, reg::kCtrlScanEn | reg::kCtrlIrqEn) != reg::kRespOkay) return report(name, "CTRL write refused");
+  if (b.read(reg::kCtrl) != reg::kCtrlIrqEn)
+    return report(name, format("CTRL reads 0x%08x after SCAN_EN and IRQ_EN were written", b.read(reg::kCtrl)));
+
+  // acquisition with SCAN_EN and the short dispersion and scan time-outs written, which campus ignores
   const struct {
     uint32_t addr, data;
-  } writes[] = {{reg::kCdTarget, 0xfc18},
-                {reg::kCdTarget, 0x03e8},
-                {reg::kCdStep, 0x00800032},
-                {reg::kScanRange, 0x03e8fc18},
-                {kScanStep, 0x00400011}};
-  for (const auto &w : writes) {
-    if (b.write(w.addr, w.data) != reg::kRespOkay) return report(name, format("write to 0x%03x refused", w.addr));
-    const uint32_t v = b.read(w.addr);
-    if (v != w.data) return report(name, format("0x%03x wrote 0x%08x, read 0x%08x", w.addr, w.data, v));
-  }
-
-  // generator status and monitors read zero and stay read-only
-  const uint32_t generator_fields[] = {reg::kMonCd, reg::kCntSwap};
-  for (uint32_t a : generator_fields) {
-    if (b.write(a, 0xffffffff) != reg::kRespSlverr) return report(name, format("write to 0x%03x not SLVERR", a));
-    const uint32_t v = b.read(a, &resp);
-    if (v != 0 || resp != reg::kRespOkay) return report(name, format("0x%03x reads 0x%08x resp %d", a, v, resp));
-  }
-
-  // dispersion step with short time-outs and the scan enabled, which campus must skip
-  if (b.write(reg::kSeqTo0, (1u << 16) | 1) != reg::kRespOkay) return report(name, "SEQ_TO0 write refused");
-  if (b.write(kSeqTo1, (32u << 16) | 1) != reg::kRespOkay) return report(name, "SEQ_TO1 write refused");
+  } setup[] = {{reg::kCdTarget, 0xfc18},
+               {reg::kCdStep, 0x00800032},
+               {reg::kScanRange, 0x03e8fc18},
+               {kScanStep, 0x00400011},
+               {reg::kSeqTo0, (1u << 16) | 4},
+               {kSeqTo1, (32u << 16) | 1},
+               {reg::kIrqEnable, 0},
+               {reg::kMonCd, 0x12345678},
+               {reg::kCntSwap, 1}};
+  for (const auto &w : setup)
+    if (b.write(w.addr, w.data) != reg::kRespOkay) return report(name, format("write to 0x%03x not OKAY", w.addr));
   if (b.write(reg::kCtrl, reg::kCtrlScanEn | reg::kCtrlAcqStart) != reg::kRespOkay)
     return report(name, "CTRL write refused");
-  std::printf("INFO CTRL reads 0x%08x after SCAN_EN was written\n", b.read(reg::kCtrl));
 
   constexpr uint32_t kGeneratorStatus = 7u << 15;
+  constexpr uint32_t kIrqScanDone = 1u << 11;
+  constexpr uint32_t kIrqAcqTimeout = 1u << 5;
+  auto zero_fields = [&](const char *when) -> std::string {
+    const uint32_t status = b.read(reg::kStatus);
+    if (status & kGeneratorStatus) return format("STATUS 0x%08x has CD_BUSY, SCAN_BUSY or SCAN_DONE set %s", status, when);
+    const uint32_t irq = b.read(reg::kIrqStatus);
+    if (irq & kIrqScanDone) return format("IRQ_STATUS 0x%08x has SCAN_DONE set %s", irq, when);
+    const uint32_t ctrl = b.read(reg::kCtrl);
+    if (ctrl & reg::kCtrlScanEn) return format("CTRL reads 0x%08x %s", ctrl, when);
+    for (const auto &f : fields) {
+      const uint32_t v = b.read(f.addr);
+      if (v & f.zero) return format("0x%03x reads 0x%08x %s", f.addr, v, when);
+    }
+    return "";
+  };
+
   std::vector<uint32_t> order;
   uint32_t state = 99;
-  while (!b.failed() && b.cycle() < limit) {
+  std::string err;
+  while (!b.failed() && b.cycle() < limit && err.empty()) {
+    b.run(64);
     const uint32_t status = b.read(reg::kStatus);
     if (status & kGeneratorStatus)
-      return report(name, format("STATUS 0x%08x has CD_BUSY, SCAN_BUSY or SCAN_DONE set at cycle %llu", status,
-                                 static_cast<unsigned long long>(b.cycle())));
+      err = format("STATUS 0x%08x has CD_BUSY, SCAN_BUSY or SCAN_DONE set at cycle %llu", status,
+                   static_cast<unsigned long long>(b.cycle()));
     const uint32_t now = status & reg::kStatusStateMask;
     if (now != state) {
       state = now;
       order.push_back(state);
       std::printf("INFO cycle %llu state %s\n", static_cast<unsigned long long>(b.cycle()), reg::state_name(state));
     }
-    if (state >= 4) break;
+    if (state == reg::kStateTrack) break;
   }
   if (b.failed()) return report(name, b.failure());
+  if (!err.empty()) return report(name, err);
   std::string seen;
   for (uint32_t s : order) seen += std::string(seen.empty() ? "" : " ") + reg::state_name(s);
   for (uint32_t s : order)
     if (s == 2) return report(name, "sequencer entered CD: " + seen);
-  if (state < 4) return report(name, "CMA not reached: " + seen);
-  if (order.size() < 3 || order[0] != 1 || order[1] != 3) return report(name, "state order " + seen);
-
+  if (order.size() < 3 || order[0] != 1 || order[1] != 3 || order[2] != 4) return report(name, "state order " + seen);
+  if (state != reg::kStateTrack) return report(name, "TRACK not reached: " + seen);
   const uint32_t irq = b.read(reg::kIrqStatus);
-  if (irq & ((1u << 11) | (1u << 5)))
-    return report(name, format("IRQ_STATUS 0x%08x has SCAN_DONE or ACQ_TIMEOUT set", irq));
+  if (irq & kIrqAcqTimeout) return report(name, format("IRQ_STATUS 0x%08x has ACQ_TIMEOUT set", irq));
+  err = zero_fields("in TRACK");
+  if (!err.empty()) return report(name, err);
+
+  // a dispersion write in TRACK starts nothing
+  if (b.write(reg::kCdTarget, 0x01f4) != reg::kRespOkay || b.write(reg::kCdStep, 0x01000032) != reg::kRespOkay)
+    return report(name, "dispersion write in TRACK not OKAY");
   const uint32_t info = b.read(reg::kSeqInfo);
-  if ((info & 0xf) == 4) return report(name, format("SEQ_INFO 0x%08x records a time-out", info));
-  const uint32_t mon_cd = b.read(reg::kMonCd);
-  const uint32_t swaps = b.read(reg::kCntSwap);
-  if (mon_cd || swaps) return report(name, format("MON_CD 0x%08x, CNT_SWAP 0x%08x after acquisition", mon_cd, swaps));
+  b.run(2000);
+  if ((b.read(reg::kStatus) & reg::kStatusStateMask) != reg::kStateTrack || b.read(reg::kSeqInfo) != info)
+    return report(name, format("dispersion write in TRACK restarted acquisition, SEQ_INFO 0x%08x", b.read(reg::kSeqInfo)));
+  err = zero_fields("after a dispersion write in TRACK");
+  if (!err.empty()) return report(name, err);
+  if (b.failed()) return report(name, b.failure());
   return report(name, "");
 }
 
