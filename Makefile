@@ -3,7 +3,7 @@ ELAB_BUILDS := metro_p8 campus_p8
 BUILD_DIR ?= build
 export TMPDIR := /tmp
 
-.PHONY: all lint test test-campus elab elab-full mutants mutant-proofs synth pnr clean control target1 target2 target3 target4
+.PHONY: all lint test test-campus test-p64 elab elab-full mutants mutant-proofs synth pnr clean control target1 target2 target3 target4
 
 all: lint test elab
 
@@ -15,6 +15,9 @@ test:
 
 test-campus:
 	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_campus.sh
+
+test-p64:
+	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_p64.sh metro campus
 
 elab:
 	bash syn/elab.sh $(ELAB_BUILDS)

@@ -16,6 +16,7 @@
 #include "tests_control.h"
 #include "tests_accuracy.h"
 #include "tests_campus.h"
+#include "tests_loops.h"
 #include "verilated.h"
 
 #ifndef SBR_P
@@ -87,7 +88,7 @@ ChannelConfig awgn_config(uint64_t seed, Modulation mod, double esn0_db) {
 }
 
 // the model tests take an optional differential group delay, which makes the adaptation shift
-// taps, and an optional dispersion, which the compensator is set to
+// taps, an optional dispersion, which the compensator is set to, and an optional sampling offset
 ChannelConfig model_config(const Args &args, uint64_t seed, Modulation mod) {
   ChannelConfig cfg = awgn_config(seed, mod, args.num("esn0", mod == kQpsk ? 12.0 : 18.0));
   const double dgd_ps = args.num("dgd_ps", 0);
@@ -99,6 +100,10 @@ ChannelConfig model_config(const Args &args, uint64_t seed, Modulation mod) {
   if (cd != 0) {
     cfg.cd_on = true;
     cfg.cd_ps_nm = cd;
+  }
+  if (args.has("ppm")) {
+    cfg.sampling_on = true;
+    cfg.ppm = args.num("ppm", 0);
   }
   return cfg;
 }
@@ -218,7 +223,8 @@ Result awgn(const Args &args, Modulation mod) {
   const int frames = static_cast<int>(args.num("frames", 16));
   const double max_penalty = args.num("max_penalty", 0.2);
   const uint64_t acq_symbols = static_cast<uint64_t>(args.num("acq_symbols", 1 << 18));
-  const uint64_t acq_cycles = acq_symbols / kP + 2000;
+  // the margin is 16,000 symbols at every P
+  const uint64_t acq_cycles = (acq_symbols + 16000) / kP;
   const uint64_t total = acq_cycles + static_cast<uint64_t>(frames + 3) * kFrameLen / kP + 2000;
 
   auto context = make_context();
@@ -531,6 +537,7 @@ int main(int argc, char **argv) {
   if (test == "dispersion") return dispersion_test(argc, argv, name);
   if (test == "latency") return latency_test(argc, argv, name);
   if (test == "campus_registers") return campus_registers_test(argc, argv, name);
+  if (test == "loops") return loops_test(argc, argv, name);
   if (test == "wires") {
     auto context = make_context();
     Bench b(context.get(), kP, 1);

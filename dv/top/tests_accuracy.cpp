@@ -151,7 +151,7 @@ std::string start_acquisition(Bench &b, Modulation mod) {
 Observed run_link(const Link &link, const Options &o, int argc, char **argv) {
   Observed seen;
   const Modulation mod = link.channel.mod;
-  const uint64_t acq_cycles = link.acq_symbols / kP + 2000;
+  const uint64_t acq_cycles = (link.acq_symbols + 16000) / kP;
   const uint64_t total = link.expect_lock
                              ? acq_cycles + static_cast<uint64_t>(link.frames + 3) * kFrameLen / kP + 2000
                              : link.idle_cycles;
