@@ -1014,6 +1014,71 @@ average of 25 to 38 on eight cores, so a quiet machine is faster.
 The coarse estimate at zero offset was between -6.8 and +6.9 MHz in these runs, against 0.28 MHz
 in the offset unit test at 20 dB with 2^12 symbols.
 
+Full parallelism
+----------------
+
+``dv/top/run_p64.sh`` (``make test-p64``) builds the harness from ``rtl/sbr_metro_p64.f`` and
+``rtl/sbr_campus_p64.f`` through ``run_top.sh`` and runs the tests below on each, two at a time,
+with the names ``top_p64_`` (metro) and ``top_campus_p64_`` (campus). The build and the harness are
+those of ``P`` = 8. Only the test lengths change, because every acquisition step that counts beats
+spans eight times more symbols. Variants can be named on the command line
+(``bash dv/top/run_p64.sh campus``) and tests selected with ``P64_TESTS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass criteria
+   * - ``top_p64_model_<unit>``
+     - DP-QPSK at 12 dB, 14,000 cycles after ACQ_START
+     - As ``top_model_<unit>``
+   * - ``top_p64_model_ppm_p200_<unit>``, ``top_p64_model_ppm_m200_<unit>``
+     - As above with a sampling offset of +200 and -200 ppm
+     - As ``top_model_<unit>``
+   * - ``top_p64_model_chain_qpsk``, ``top_p64_model_chain_16qam``
+     - As ``top_model_chain``, at most 14,000 cycles
+     - As ``top_model_chain``
+   * - ``top_p64_awgn_qpsk``, ``top_p64_awgn_16qam``
+     - As ``top_awgn_*``, 8 frames, 2^20 symbols allowed for the first frame
+     - Frames in sequence with the right modulation, penalty at most 0.2 dB
+   * - ``top_p64_ppm_p200``, ``top_p64_ppm_m200``
+     - DP-QPSK at 12 dB with +200 and -200 ppm, 8 frames, 2^20 symbols allowed for the first frame
+     - As ``top_imp_ppm_*``
+   * - ``top_p64_acquisition``
+     - The first frame of each AWGN and sampling-offset test
+     - Within 2^18 symbols of the start
+   * - ``top_p64_loops_p200``, ``top_p64_loops_m200``
+     - DP-QPSK at 12 dB with +200 ppm, +2 GHz and 200 kHz linewidth (and with -200 ppm and
+       -2 GHz), ACQ_START, then 2^19 symbols in TRACK
+     - See below
+
+The acquisition time is checked separately from the BER because it exceeds its budget at ``P`` = 64
+(see the results below), and a BER test that failed on it would measure nothing.
+
+Loop test
+~~~~~~~~~
+
+``+test=loops`` follows the status that each acquisition step waits for, from the rise of the
+step's own enable or start pulse: ``tr_sts_lock`` after ``seq_tr_en``, ``eqa_sts_converged`` after
+``seq_eqa_init``, ``foe_sts_coarse_done`` after ``seq_foe_go``, ``cpr_sts_lock`` after
+``seq_cpr_en`` and ``fs_sts_lock`` after ``seq_fs_en``. It also follows the error of the frequency
+word ``foe_sts_freq`` against the channel offset from the coarse estimate on. All registers keep
+their reset values. Once STATUS reads TRACK the test holds the link for ``+hold_symbols`` and
+fails on any of the following:
+
+* a fall of any of the five status flags, a restart (SEQ_INFO.RESTARTS), an ``eqa_evt_diverge``
+  or a cycle slip (CNT_CPR_FS.SLIP) in TRACK, or STATUS leaving TRACK,
+* a timing pull-in longer than the 2^14 symbols that the timing unit document gives as its share
+  of the acquisition budget,
+* a frequency word more than 2 MHz from the offset over the second half of the hold,
+* MON_TR more than 25 ppm from the sampling offset,
+* frames out of sequence, or a BER penalty above 0.7 dB.
+
+The pull-in times are logged in cycles and symbols, the carrier-phase lock also in 32-symbol
+windows, together with the time that fine tracking takes to bring the frequency word inside
+1 MHz of the offset.
+
 Cover points
 ------------
 

@@ -68,7 +68,7 @@ std::string run(const PlusArgs &o, int argc, char **argv) {
   const uint64_t acq_cycles = static_cast<uint64_t>(o.num("acq_symbols", 1 << 20)) / kP;
   const uint64_t hold_cycles = static_cast<uint64_t>(o.num("hold_symbols", 1 << 19)) / kP;
   const double tr_limit = o.num("tr_limit", 1 << 14);
-  const double settle_hz = o.num("settle_mhz", 1.0) * 1e6;
+  const double settle_hz = o.num("settle_mhz", 2.0) * 1e6;
   const double track_hz = o.num("track_limit_mhz", 2.0) * 1e6;
   const double max_penalty = o.num("max_penalty", 0.7);
 
@@ -125,6 +125,8 @@ std::string run(const PlusArgs &o, int argc, char **argv) {
   int64_t unsettled = -1;
   int64_t track_cycle = -1;
   double hold_worst = 0.0;
+  double hold_square = 0.0;
+  uint64_t hold_count = 0;
   int64_t gear_cycle = -1;
   int diverge_count = 0;
   int64_t last_cycle = 0;
@@ -141,8 +143,11 @@ std::string run(const PlusArgs &o, int argc, char **argv) {
       unsettled = cycle;
     }
     if (coarse_cycle >= 0 && error > settle_hz) unsettled = cycle;
-    if (track_cycle >= 0 && cycle - track_cycle >= static_cast<int64_t>(hold_cycles / 2))
+    if (track_cycle >= 0 && cycle - track_cycle >= static_cast<int64_t>(hold_cycles / 2)) {
       hold_worst = std::max(hold_worst, error);
+      hold_square += error * error;
+      ++hold_count;
+    }
     if (gear.value() && gear_cycle < 0) gear_cycle = cycle;
     if (diverge.value() && track_cycle >= 0) ++diverge_count;
   };
@@ -208,10 +213,12 @@ std::string run(const PlusArgs &o, int argc, char **argv) {
     std::printf("INFO carrier-phase lock after %.1f windows of %d symbols\n",
                 steps[3].pulls.back() * symbols_per_cycle / kWindow, kWindow);
   if (coarse_cycle >= 0)
-    std::printf("INFO coarse offset error %.3f MHz, fine tracking inside %.2f MHz after %lld cycles (%.0f symbols), "
-                "worst %.3f MHz over the second half of the hold\n",
+    std::printf("INFO coarse offset error %.3f MHz, fine tracking last outside %.2f MHz %lld cycles (%.0f symbols) "
+                "after the coarse word, "
+                "worst %.3f MHz and rms %.3f MHz over the second half of the hold\n",
                 coarse_error * 1e-6, settle_hz * 1e-6, static_cast<long long>(unsettled + 1 - coarse_cycle),
-                (unsettled + 1 - coarse_cycle) * symbols_per_cycle, hold_worst * 1e-6);
+                (unsettled + 1 - coarse_cycle) * symbols_per_cycle, hold_worst * 1e-6,
+                hold_count ? std::sqrt(hold_square / static_cast<double>(hold_count)) * 1e-6 : 0.0);
   std::printf("INFO TRACK at cycle %lld (%.0f symbols), step gear at cycle %lld, first frame at %.0f symbols\n",
               static_cast<long long>(track_cycle), track_cycle * symbols_per_cycle, static_cast<long long>(gear_cycle),
               b.sink().frames() ? (static_cast<double>(b.sink().first_sof_cycle()) - start) * symbols_per_cycle : -1.0);
