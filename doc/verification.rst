@@ -1079,6 +1079,79 @@ The pull-in times are logged in cycles and symbols, the carrier-phase lock also 
 windows, together with the time that fine tracking takes to bring the frequency word inside
 1 MHz of the offset.
 
+Results at full parallelism
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below were made one by one with the options of ``run_p64.sh`` unless a figure says
+otherwise, two at a time on a machine with a load average of 25 to 35.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_p64_model_<unit>``
+     - pass for fe, cdc, cdg, tr, eq, eqa, foe, cpr and fs
+     - Run for 7,000 cycles, which ended before frame lock, so the demapper had no beat to compare.
+       The script now runs 14,000 cycles, which has not been run
+   * - ``top_p64_model_ppm_p200_<unit>``
+     - pass for fe, cdc, cdg, tr, eq, eqa, foe, cpr and fs
+     - Run for 10,000 cycles, with no demapper beat as above
+   * - ``top_p64_model_chain_16qam``
+     - pass
+     - 489 beats and 7 frames equal by cycle 8,523
+   * - ``top_p64_awgn_qpsk``
+     - pass
+     - BER 1.111e-2 over 124,992 bits at 7.33 dB, penalty 0.150 dB
+   * - ``top_p64_acquisition``
+     - fail
+     - First frame of ``top_p64_awgn_qpsk`` after 595,584 symbols (limit 262,144)
+   * - ``top_p64_loops_p200``
+     - pass
+     - See the loop table
+
+The acquisition fails its budget in the adaptation step. In ``top_p64_awgn_qpsk`` the sequencer
+stayed in CMA from cycle 1,829 to cycle 8,090, which is 400,704 symbols. ``eqa_sts_converged`` is
+set at the end of the fourth error-power period after ``seq_eqa_init`` at the earliest, because the
+first period has no predecessor and three stable ones must follow. A period is 1,024 used blocks and
+a block is one beat, so the flag cannot rise within 4,096 cycles, which is 262,144 symbols at
+``P`` = 64 and the whole acquisition budget. The design matches the adaptation model in these runs,
+so the unit specification has to change before the design can meet the budget at ``P`` = 64.
+
+Loop figures of ``top_p64_loops_p200`` (seed 31, DP-QPSK at 12 dB, +200 ppm, +2 GHz, 200 kHz), each
+counted from the enable or start pulse of the step:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - Plan
+     - Measured
+   * - Timing, ``tr_sts_lock``
+     - Median 8,960 symbols at 7.3 dB and 8,512 at 25 dB, at most 2^14 (timing unit document)
+     - 207 cycles (13,248 symbols). No fall in TRACK, MON_TR 200.9 ppm
+   * - Adaptation, ``eqa_sts_converged``
+     - Not before 4,096 cycles (see above)
+     - 5,211 cycles (333,504 symbols). No divergence, step gear up 1,023 cycles after TRACK
+   * - Coarse frequency, ``foe_sts_coarse_done``
+     - 2^16 symbols of estimate
+     - 1,067 cycles (68,288 symbols), error 2.76 MHz
+   * - Carrier phase, ``cpr_sts_lock``
+     - 16 good windows and the 13-cycle report delay
+     - 29 cycles (1,856 symbols). No fall and no slip in TRACK
+   * - Fine frequency, ``foe_sts_freq``
+     - Well damped at the reset shift of 6 (offset unit document)
+     - Worst error 1.13 MHz over the second half of the hold
+   * - Frame lock, ``fs_sts_lock``
+     - Three frames
+     - 186 cycles (11,904 symbols). No fall in TRACK
+
+TRACK was reached after 515,136 symbols and held for 536,448 symbols (130 frames) without a restart,
+with a BER of 5.21e-5 over 2.0 x 10^6 bits, a penalty of 0.22 dB against theory at 12 dB. The
+timing pull-in of this run lies above the 90th percentile of the unit model runs (10,368 symbols
+at 7.3 dB) and inside the 2^14-symbol limit.
+
 Cover points
 ------------
 
@@ -1148,6 +1221,16 @@ which makes a 2^20-symbol run about two minutes. The 33 tests of ``tests_accurac
 loaded machine. ``make target1`` and ``make target2`` are not part of the
 test suite, and each takes about 20 minutes at two jobs.
 
+At ``P`` = 64 Verilator generates about 480 MB of C++ for the metro build, 16 times the ``P`` = 8
+code, which it groups into four translation units. With ``OPT_FAST=-O0`` and two jobs the metro
+build took 21.5 minutes (10 minutes of Verilator at a peak of 7.4 GB, then about 2.5 GB for each
+compiler process) and the campus build 26 minutes at a peak of 3.1 GB, both on a machine with a
+load average of about 30. The harness then runs about 30 to 35 cycles per second of processor time
+(about 2,000 symbols per second), and a test that acquires and then measures 8 frames needs about
+10,000 cycles, which is 5 minutes of processor time. The tests of ``make test-p64`` use about
+70 minutes of processor time on the metro build and 55 on the campus build, so the target takes
+well over an hour besides its builds and is not part of ``make test`` or CI.
+
 Not yet done
 ------------
 
@@ -1156,5 +1239,6 @@ differential group delay in target 2;
 a channel whose dispersion follows a change of the setting over the full range; a 65-symbol cycle
 that meets a bank swap; a polarization singularity during CMA and a cycle slip on a pilot at the
 top level; random ``adc_valid`` drops; the interrupts DIVERGE, SING, SLIP and POL_SKEW raised by
-real events at the top level; and every top-level run at ``P`` = 64. The top-level run takes longer
-than its budget of four minutes at ``P`` = 8 (see Run time).
+real events at the top level; and at ``P`` = 64 the control, reconfiguration, target and
+impairment tests other than the sampling offset. The top-level run takes longer than its budget of
+four minutes at ``P`` = 8 (see Run time).
