@@ -1019,9 +1019,9 @@ Full parallelism
 
 ``dv/top/run_p64.sh`` (``make test-p64``) builds the harness from ``rtl/sbr_metro_p64.f`` and
 ``rtl/sbr_campus_p64.f`` through ``run_top.sh`` and runs the tests below on each, two at a time,
-with the names ``top_p64_`` (metro) and ``top_campus_p64_`` (campus). The build and the harness are
-those of ``P`` = 8. Only the test lengths change, because every acquisition step that counts beats
-spans eight times more symbols. Variants can be named on the command line
+with the names ``top_p64_`` (metro) and ``top_campus_p64_`` (campus). The campus build runs them
+without the loop tests. The harness is the one of ``P`` = 8. Only the test lengths change, because
+every acquisition step that counts beats spans eight times more symbols. Variants can be named on the command line
 (``bash dv/top/run_p64.sh campus``) and tests selected with ``P64_TESTS``.
 
 .. list-table::
@@ -1036,8 +1036,8 @@ spans eight times more symbols. Variants can be named on the command line
    * - ``top_p64_model_ppm_p200_<unit>``, ``top_p64_model_ppm_m200_<unit>``
      - As above with a sampling offset of +200 and -200 ppm
      - As ``top_model_<unit>``
-   * - ``top_p64_model_chain_qpsk``, ``top_p64_model_chain_16qam``
-     - As ``top_model_chain``, at most 14,000 cycles
+   * - ``top_p64_model_chain_qpsk``, ``top_p64_model_chain_16qam``, ``top_p64_model_chain_ppm_p200``
+     - As ``top_model_chain``, at most 14,000 cycles, the last with DP-QPSK at +200 ppm
      - As ``top_model_chain``
    * - ``top_p64_awgn_qpsk``, ``top_p64_awgn_16qam``
      - As ``top_awgn_*``, 8 frames, 2^20 symbols allowed for the first frame
@@ -1076,8 +1076,8 @@ fails on any of the following:
 * frames out of sequence, or a BER penalty above 0.7 dB.
 
 The pull-in times are logged in cycles and symbols, the carrier-phase lock also in 32-symbol
-windows, together with the time that fine tracking takes to bring the frequency word inside
-1 MHz of the offset.
+windows, together with the last cycle after the coarse estimate in which the frequency word was
+more than 2 MHz from the offset.
 
 Results at full parallelism
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1104,9 +1104,17 @@ otherwise, two at a time on a machine with a load average of 25 to 35.
    * - ``top_p64_awgn_qpsk``
      - pass
      - BER 1.111e-2 over 124,992 bits at 7.33 dB, penalty 0.150 dB
+   * - ``top_p64_awgn_16qam``
+     - fail
+     - BER 1.289e-2 over 343,728 bits at 13.90 dB, penalty 0.404 dB, as at ``P`` = 8
+       (``top_awgn_16qam``)
    * - ``top_p64_acquisition``
      - fail
-     - First frame of ``top_p64_awgn_qpsk`` after 595,584 symbols (limit 262,144)
+     - First frame after 595,584 symbols in ``top_p64_awgn_qpsk`` and 516,352 in
+       ``top_p64_awgn_16qam`` (limit 262,144)
+   * - ``top_campus_p64_model_chain_ppm_p200``
+     - pass
+     - 317 beats and 5 frames equal by cycle 8,019
    * - ``top_p64_loops_p200``
      - pass
      - See the loop table

@@ -42,6 +42,7 @@ ${prefix}_model_ppm_p200 +test=model +seed=12 +ppm=200 +cycles=14000
 ${prefix}_model_ppm_m200 +test=model +seed=13 +ppm=-200 +cycles=14000
 ${prefix}_model_chain_qpsk +test=model_chain +mod=0 +seed=7 +frames=4 +cycles=14000
 ${prefix}_model_chain_16qam +test=model_chain +mod=1 +seed=8 +frames=4 +cycles=14000
+${prefix}_model_chain_ppm_p200 +test=model_chain +mod=0 +seed=7 +ppm=200 +frames=4 +cycles=14000
 ${prefix}_awgn_qpsk +test=awgn_qpsk +seed=3 +frames=8 +acq_symbols=1048576
 ${prefix}_awgn_16qam +test=awgn_16qam +seed=4 +frames=8 +acq_symbols=1048576
 ${prefix}_ppm_p200 +test=link +ppm=200 +esn0=12 +seed=19 +frames=8 +acq_symbols=1048576 +max_penalty=0.7
