@@ -1115,6 +1115,13 @@ otherwise, two at a time on a machine with a load average of 25 to 35.
    * - ``top_campus_p64_model_chain_ppm_p200``
      - pass
      - 317 beats and 5 frames equal by cycle 8,019
+   * - ``top_campus_p64_ppm_m200``
+     - pass
+     - 6 errors in 171,864 bits at 12 dB (theory 3.43e-5), penalty 0.009 dB, MON_TR -199.9 ppm
+   * - ``top_campus_p64_acquisition``
+     - fail
+     - First frame of ``top_campus_p64_ppm_m200`` after 491,776 symbols, with about 5,190 cycles
+       in CMA
    * - ``top_p64_loops_p200``
      - pass
      - See the loop table
