@@ -1112,9 +1112,15 @@ otherwise, two at a time on a machine with a load average of 25 to 35.
      - fail
      - First frame after 595,584 symbols in ``top_p64_awgn_qpsk`` and 516,352 in
        ``top_p64_awgn_16qam`` (limit 262,144)
+   * - ``top_p64_loops_p200``, ``top_p64_loops_m200``
+     - pass
+     - See the loop table
    * - ``top_campus_p64_model_chain_ppm_p200``
      - pass
      - 317 beats and 5 frames equal by cycle 8,019
+   * - ``top_campus_p64_awgn_qpsk``
+     - pass
+     - BER 1.091e-2 over 140,616 bits at 7.33 dB, penalty 0.123 dB, first frame after 491,648 symbols
    * - ``top_campus_p64_ppm_m200``
      - pass
      - 6 errors in 171,864 bits at 12 dB (theory 3.43e-5), penalty 0.009 dB, MON_TR -199.9 ppm
@@ -1122,9 +1128,6 @@ otherwise, two at a time on a machine with a load average of 25 to 35.
      - fail
      - First frame of ``top_campus_p64_ppm_m200`` after 491,776 symbols, with about 5,190 cycles
        in CMA
-   * - ``top_p64_loops_p200``
-     - pass
-     - See the loop table
 
 The acquisition fails its budget in the adaptation step. In ``top_p64_awgn_qpsk`` the sequencer
 stayed in CMA from cycle 1,829 to cycle 8,090, which is 400,704 symbols. ``eqa_sts_converged`` is
@@ -1134,38 +1137,52 @@ a block is one beat, so the flag cannot rise within 4,096 cycles, which is 262,1
 ``P`` = 64 and the whole acquisition budget. The design matches the adaptation model in these runs,
 so the unit specification has to change before the design can meet the budget at ``P`` = 64.
 
-Loop figures of ``top_p64_loops_p200`` (seed 31, DP-QPSK at 12 dB, +200 ppm, +2 GHz, 200 kHz), each
-counted from the enable or start pulse of the step:
+Loop figures of ``top_p64_loops_p200`` (seed 31, DP-QPSK at 12 dB, +200 ppm, +2 GHz, 200 kHz) and
+``top_p64_loops_m200`` (seed 32, -200 ppm, -2 GHz), each counted from the enable or start pulse of
+the step:
 
 .. list-table::
    :header-rows: 1
 
    * - Loop
      - Plan
-     - Measured
+     - +200 ppm, +2 GHz
+     - -200 ppm, -2 GHz
    * - Timing, ``tr_sts_lock``
      - Median 8,960 symbols at 7.3 dB and 8,512 at 25 dB, at most 2^14 (timing unit document)
-     - 207 cycles (13,248 symbols). No fall in TRACK, MON_TR 200.9 ppm
+     - 207 cycles (13,248 symbols), MON_TR 200.9 ppm
+     - 185 cycles (11,840 symbols), MON_TR -197.5 ppm
    * - Adaptation, ``eqa_sts_converged``
      - Not before 4,096 cycles (see above)
-     - 5,211 cycles (333,504 symbols). No divergence, step gear up 1,023 cycles after TRACK
+     - 5,211 cycles (333,504 symbols)
+     - 5,213 cycles (333,632 symbols)
    * - Coarse frequency, ``foe_sts_coarse_done``
      - 2^16 symbols of estimate
      - 1,067 cycles (68,288 symbols), error 2.76 MHz
+     - 1,067 cycles, error 3.88 MHz
    * - Carrier phase, ``cpr_sts_lock``
      - 16 good windows and the 13-cycle report delay
-     - 29 cycles (1,856 symbols). No fall and no slip in TRACK
+     - 29 cycles (1,856 symbols)
+     - 29 cycles
    * - Fine frequency, ``foe_sts_freq``
      - Well damped at the reset shift of 6 (offset unit document)
      - Worst error 1.13 MHz over the second half of the hold
+     - Inside 2 MHz from 133 cycles after the coarse word on, worst 0.87 MHz and rms 0.36 MHz over
+       the second half of the hold
    * - Frame lock, ``fs_sts_lock``
      - Three frames
-     - 186 cycles (11,904 symbols). No fall in TRACK
+     - 186 cycles (11,904 symbols)
+     - 165 cycles (10,560 symbols)
+   * - TRACK, then the hold
+     - 2^19 symbols without a fall, restart, divergence or slip
+     - From 515,136 symbols, held for 536,448 (130 frames), BER 5.21e-5, penalty 0.22 dB
+     - From 514,880 symbols, held for 534,912 (130 frames), BER 6.35e-5, penalty 0.33 dB
 
-TRACK was reached after 515,136 symbols and held for 536,448 symbols (130 frames) without a restart,
-with a BER of 5.21e-5 over 2.0 x 10^6 bits, a penalty of 0.22 dB against theory at 12 dB. The
-timing pull-in of this run lies above the 90th percentile of the unit model runs (10,368 symbols
-at 7.3 dB) and inside the 2^14-symbol limit.
+Both runs passed. No status flag fell and no slip, divergence or restart occurred in TRACK, and the
+step gear rose about 1,000 cycles after TRACK as TRACK_DWELL sets it. Each BER is over 2.0 x 10^6
+bits at 12 dB, where theory gives 3.43e-5. Both timing pull-ins lie above the 90th percentile of
+the unit model runs (10,368 symbols at 7.3 dB) and inside the 2^14-symbol limit. Two runs cannot
+confirm the 2% rate of long pull-ins that the timing unit document gives for ``P`` = 64.
 
 Cover points
 ------------
