@@ -1212,6 +1212,176 @@ average of 25 to 38 on eight cores, so a quiet machine is faster.
 The coarse estimate at zero offset was between -6.8 and +6.9 MHz in these runs, against 0.28 MHz
 in the offset unit test at 20 dB with 2^12 symbols.
 
+Full parallelism
+----------------
+
+``dv/top/run_p64.sh`` (``make test-p64``) builds the harness from ``rtl/sbr_metro_p64.f`` and
+``rtl/sbr_campus_p64.f`` through ``run_top.sh`` and runs the tests below on each, two at a time,
+with the names ``top_p64_`` (metro) and ``top_campus_p64_`` (campus). The campus build runs them
+without the loop tests. The harness is the one of ``P`` = 8. Only the test lengths change, because
+every acquisition step that counts beats spans eight times more symbols. Variants can be named on the command line
+(``bash dv/top/run_p64.sh campus``) and tests selected with ``P64_TESTS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass criteria
+   * - ``top_p64_model_<unit>``
+     - DP-QPSK at 12 dB, 14,000 cycles after ACQ_START
+     - As ``top_model_<unit>``
+   * - ``top_p64_model_ppm_p200_<unit>``, ``top_p64_model_ppm_m200_<unit>``
+     - As above with a sampling offset of +200 and -200 ppm
+     - As ``top_model_<unit>``
+   * - ``top_p64_model_chain_qpsk``, ``top_p64_model_chain_16qam``, ``top_p64_model_chain_ppm_p200``
+     - As ``top_model_chain``, at most 14,000 cycles, the last with DP-QPSK at +200 ppm
+     - As ``top_model_chain``
+   * - ``top_p64_awgn_qpsk``, ``top_p64_awgn_16qam``
+     - As ``top_awgn_*``, 8 frames, 2^20 symbols allowed for the first frame
+     - Frames in sequence with the right modulation, penalty at most 0.2 dB
+   * - ``top_p64_ppm_p200``, ``top_p64_ppm_m200``
+     - DP-QPSK at 12 dB with +200 and -200 ppm, 8 frames, 2^20 symbols allowed for the first frame
+     - As ``top_imp_ppm_*``
+   * - ``top_p64_acquisition``
+     - The first frame of each AWGN and sampling-offset test
+     - Within 2^18 symbols of the start
+   * - ``top_p64_loops_p200``, ``top_p64_loops_m200``
+     - DP-QPSK at 12 dB with +200 ppm, +2 GHz and 200 kHz linewidth (and with -200 ppm and
+       -2 GHz), ACQ_START, then 2^19 symbols in TRACK
+     - See below
+
+The acquisition time is checked separately from the BER because it exceeds its budget at ``P`` = 64
+(see the results below), and a BER test that failed on it would measure nothing.
+
+Loop test
+~~~~~~~~~
+
+``+test=loops`` follows the status that each acquisition step waits for, from the rise of the
+step's own enable or start pulse: ``tr_sts_lock`` after ``seq_tr_en``, ``eqa_sts_converged`` after
+``seq_eqa_init``, ``foe_sts_coarse_done`` after ``seq_foe_go``, ``cpr_sts_lock`` after
+``seq_cpr_en`` and ``fs_sts_lock`` after ``seq_fs_en``. It also follows the error of the frequency
+word ``foe_sts_freq`` against the channel offset from the coarse estimate on. All registers keep
+their reset values. Once STATUS reads TRACK the test holds the link for ``+hold_symbols`` and
+fails on any of the following:
+
+* a fall of any of the five status flags, a restart (SEQ_INFO.RESTARTS), an ``eqa_evt_diverge``
+  or a cycle slip (CNT_CPR_FS.SLIP) in TRACK, or STATUS leaving TRACK,
+* a timing pull-in longer than the 2^14 symbols that the timing unit document gives as its share
+  of the acquisition budget,
+* a frequency word more than 2 MHz from the offset over the second half of the hold,
+* MON_TR more than 25 ppm from the sampling offset,
+* frames out of sequence, or a BER penalty above 0.7 dB.
+
+The pull-in times are logged in cycles and symbols, the carrier-phase lock also in 32-symbol
+windows, together with the last cycle after the coarse estimate in which the frequency word was
+more than 2 MHz from the offset.
+
+Results at full parallelism
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below were made one by one with the options of ``run_p64.sh`` unless a figure says
+otherwise, two at a time on a machine with a load average of 25 to 35.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_p64_model_<unit>``
+     - pass for fe, cdc, cdg, tr, eq, eqa, foe, cpr and fs
+     - Run for 7,000 cycles, which ended before frame lock, so the demapper had no beat to compare.
+       The script now runs 14,000 cycles, which has not been run
+   * - ``top_p64_model_ppm_p200_<unit>``
+     - pass for fe, cdc, cdg, tr, eq, eqa, foe, cpr and fs
+     - Run for 10,000 cycles, with no demapper beat as above
+   * - ``top_p64_model_chain_16qam``
+     - pass
+     - 489 beats and 7 frames equal by cycle 8,523
+   * - ``top_p64_awgn_qpsk``
+     - pass
+     - BER 1.111e-2 over 124,992 bits at 7.33 dB, penalty 0.150 dB
+   * - ``top_p64_awgn_16qam``
+     - fail
+     - BER 1.289e-2 over 343,728 bits at 13.90 dB, penalty 0.404 dB, as at ``P`` = 8
+       (``top_awgn_16qam``)
+   * - ``top_p64_acquisition``
+     - fail
+     - First frame after 595,584 symbols in ``top_p64_awgn_qpsk`` and 516,352 in
+       ``top_p64_awgn_16qam`` (limit 262,144)
+   * - ``top_p64_loops_p200``, ``top_p64_loops_m200``
+     - pass
+     - See the loop table
+   * - ``top_campus_p64_model_chain_ppm_p200``
+     - pass
+     - 317 beats and 5 frames equal by cycle 8,019
+   * - ``top_campus_p64_awgn_qpsk``
+     - pass
+     - BER 1.091e-2 over 140,616 bits at 7.33 dB, penalty 0.123 dB, first frame after 491,648 symbols
+   * - ``top_campus_p64_ppm_m200``
+     - pass
+     - 6 errors in 171,864 bits at 12 dB (theory 3.43e-5), penalty 0.009 dB, MON_TR -199.9 ppm
+   * - ``top_campus_p64_acquisition``
+     - fail
+     - First frame of ``top_campus_p64_ppm_m200`` after 491,776 symbols, with about 5,190 cycles
+       in CMA
+
+The acquisition fails its budget in the adaptation step. In ``top_p64_awgn_qpsk`` the sequencer
+stayed in CMA from cycle 1,829 to cycle 8,090, which is 400,704 symbols. ``eqa_sts_converged`` is
+set at the end of the fourth error-power period after ``seq_eqa_init`` at the earliest, because the
+first period has no predecessor and three stable ones must follow. A period is 1,024 used blocks and
+a block is one beat, so the flag cannot rise within 4,096 cycles, which is 262,144 symbols at
+``P`` = 64 and the whole acquisition budget. The design matches the adaptation model in these runs,
+so the unit specification has to change before the design can meet the budget at ``P`` = 64.
+
+Loop figures of ``top_p64_loops_p200`` (seed 31, DP-QPSK at 12 dB, +200 ppm, +2 GHz, 200 kHz) and
+``top_p64_loops_m200`` (seed 32, -200 ppm, -2 GHz), each counted from the enable or start pulse of
+the step:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - Plan
+     - +200 ppm, +2 GHz
+     - -200 ppm, -2 GHz
+   * - Timing, ``tr_sts_lock``
+     - Median 8,960 symbols at 7.3 dB and 8,512 at 25 dB, at most 2^14 (timing unit document)
+     - 207 cycles (13,248 symbols), MON_TR 200.9 ppm
+     - 185 cycles (11,840 symbols), MON_TR -197.5 ppm
+   * - Adaptation, ``eqa_sts_converged``
+     - Not before 4,096 cycles (see above)
+     - 5,211 cycles (333,504 symbols)
+     - 5,213 cycles (333,632 symbols)
+   * - Coarse frequency, ``foe_sts_coarse_done``
+     - 2^16 symbols of estimate
+     - 1,067 cycles (68,288 symbols), error 2.76 MHz
+     - 1,067 cycles, error 3.88 MHz
+   * - Carrier phase, ``cpr_sts_lock``
+     - 16 good windows and the 13-cycle report delay
+     - 29 cycles (1,856 symbols)
+     - 29 cycles
+   * - Fine frequency, ``foe_sts_freq``
+     - Well damped at the reset shift of 6 (offset unit document)
+     - Worst error 1.13 MHz over the second half of the hold
+     - Inside 2 MHz from 133 cycles after the coarse word on, worst 0.87 MHz and rms 0.36 MHz over
+       the second half of the hold
+   * - Frame lock, ``fs_sts_lock``
+     - Three frames
+     - 186 cycles (11,904 symbols)
+     - 165 cycles (10,560 symbols)
+   * - TRACK, then the hold
+     - 2^19 symbols without a fall, restart, divergence or slip
+     - From 515,136 symbols, held for 536,448 (130 frames), BER 5.21e-5, penalty 0.22 dB
+     - From 514,880 symbols, held for 534,912 (130 frames), BER 6.35e-5, penalty 0.33 dB
+
+Both runs passed. No status flag fell and no slip, divergence or restart occurred in TRACK, and the
+step gear rose about 1,000 cycles after TRACK as TRACK_DWELL sets it. Each BER is over 2.0 x 10^6
+bits at 12 dB, where theory gives 3.43e-5. Both timing pull-ins lie above the 90th percentile of
+the unit model runs (10,368 symbols at 7.3 dB) and inside the 2^14-symbol limit. Two runs cannot
+confirm the 2% rate of long pull-ins that the timing unit document gives for ``P`` = 64.
+
 Cover points
 ------------
 
@@ -1281,6 +1451,16 @@ which makes a 2^20-symbol run about two minutes. The 33 tests of ``tests_accurac
 loaded machine. ``make target1`` and ``make target2`` are not part of the
 test suite, and each takes about 20 minutes at two jobs.
 
+At ``P`` = 64 Verilator generates about 480 MB of C++ for the metro build, 16 times the ``P`` = 8
+code, which it groups into four translation units. With ``OPT_FAST=-O0`` and two jobs the metro
+build took 21.5 minutes (10 minutes of Verilator at a peak of 7.4 GB, then about 2.5 GB for each
+compiler process) and the campus build 26 minutes at a peak of 3.1 GB, both on a machine with a
+load average of about 30. The harness then runs about 30 to 35 cycles per second of processor time
+(about 2,000 symbols per second), and a test that acquires and then measures 8 frames needs about
+10,000 cycles, which is 5 minutes of processor time. The tests of ``make test-p64`` use about
+70 minutes of processor time on the metro build and 55 on the campus build, so the target takes
+well over an hour besides its builds and is not part of ``make test`` or CI.
+
 Not yet done
 ------------
 
@@ -1288,5 +1468,6 @@ The following are missing: the model of the control unit; a blind scan compared 
 differential group delay in target 2;
 a polarization singularity during CMA and a cycle slip on a pilot at the top level; the interrupt
 SING raised by a real event at the top level; random ``adc_valid`` drops during acquisition; and
-every top-level run at ``P`` = 64, including the 65-symbol cycle at a bank swap. The top-level run takes longer
-than its budget of four minutes at ``P`` = 8 (see Run time).
+at ``P`` = 64 the control, reconfiguration, target and impairment tests other than the sampling
+offset, including the 65-symbol cycle at a bank swap. The top-level run takes longer than its
+budget of four minutes at ``P`` = 8 (see Run time).
