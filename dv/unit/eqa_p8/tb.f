@@ -1,4 +1,5 @@
 -f rtl/common.f
++incdir+dv/unit/eqa_common
 rtl/eq/sbr_eq_tree.v
 rtl/eq/sbr_eq_commit.v
 rtl/eq/sbr_eq_fir.v
