@@ -19,120 +19,10 @@ module tb;
   localparam NSYM = (LOOP_CYCLES + 18000) * W;
   localparam real PI = 3.14159265358979;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+`include "eqa_loop.svh"
 
   longint cyc = 0;
   always @(posedge clk) cyc <= cyc + 1;
-
-  // closed loop
-  logic tr_valid = 1'b0;
-  logic [31:0] tr_index = 32'd0;
-  logic [NS*10-1:0] tr_xi = '0, tr_xq = '0, tr_yi = '0, tr_yq = '0;
-  logic [1:0] mode = 2'd0;
-  logic init = 1'b0;
-  logic cmt_now = 1'b0;
-  logic [5:0] cmt_ntaps = 6'(NTAPS);
-  logic [3:0] cmt_mu = 4'd8;
-  logic cmt_mod = 1'b0;
-  logic [15:0] div_thresh = 16'h4000;
-  wire [TAPSW-1:0] taps;
-  wire taps_load;
-  wire eq_valid;
-  wire [31:0] eq_index;
-  wire [W*12-1:0] eq_xi, eq_xq, eq_yi, eq_yq;
-  wire [7:0] eq_tapset;
-  wire eq_cmt_ack, eqa_cmt_ack;
-  wire [15:0] err_power;
-  wire converged;
-  wire [15:0] rollback_count, sing_count;
-  wire evt_diverge, evt_sing;
-
-  sbr_eq #(
-      .P(P),
-      .NTAPS(NTAPS)
-  ) u_eq (
-      .clk(clk),
-      .rst_n(rst_n),
-      .tr_valid(tr_valid),
-      .tr_index(tr_index),
-      .tr_xi(tr_xi),
-      .tr_xq(tr_xq),
-      .tr_yi(tr_yi),
-      .tr_yq(tr_yq),
-      .eqa_taps(taps),
-      .eqa_taps_load(taps_load),
-      .grid_valid(1'b0),
-      .grid_start(32'd0),
-      .grid_frame(16'd0),
-      .cmt_valid(1'b0),
-      .cmt_now(cmt_now),
-      .cmt_frame(16'd0),
-      .cmt_ntaps(cmt_ntaps),
-      .eq_cmt_ack(eq_cmt_ack),
-      .eq_valid(eq_valid),
-      .eq_index(eq_index),
-      .eq_xi(eq_xi),
-      .eq_xq(eq_xq),
-      .eq_yi(eq_yi),
-      .eq_yq(eq_yq),
-      .eq_tapset(eq_tapset)
-  );
-
-  sbr_eqa #(
-      .P(P),
-      .NTAPS(NTAPS)
-  ) u_eqa (
-      .clk(clk),
-      .rst_n(rst_n),
-      .tr_valid(tr_valid),
-      .tr_index(tr_index),
-      .tr_xi(tr_xi),
-      .tr_xq(tr_xq),
-      .tr_yi(tr_yi),
-      .tr_yq(tr_yq),
-      .eq_valid(eq_valid),
-      .eq_index(eq_index),
-      .eq_xi(eq_xi),
-      .eq_xq(eq_xq),
-      .eq_yi(eq_yi),
-      .eq_yq(eq_yq),
-      .cpr_fb_valid(1'b0),
-      .cpr_fb_index(32'd0),
-      .cpr_fb_xi('0),
-      .cpr_fb_xq('0),
-      .cpr_fb_yi('0),
-      .cpr_fb_yq('0),
-      .cdc_swap_ack(1'b0),
-      .seq_eqa_mode(mode),
-      .seq_eqa_init(init),
-      .seq_eqa_track(1'b0),
-      .ctl_eqa_div_thresh(div_thresh),
-      .grid_valid(1'b0),
-      .grid_start(32'd0),
-      .grid_frame(16'd0),
-      .cmt_valid(1'b0),
-      .cmt_now(cmt_now),
-      .cmt_frame(16'd0),
-      .cmt_ntaps(cmt_ntaps),
-      .cmt_mu(cmt_mu),
-      .cmt_mu_track(4'd10),
-      .cmt_mod(cmt_mod),
-      .eqa_cmt_ack(eqa_cmt_ack),
-      .eqa_taps(taps),
-      .eqa_taps_load(taps_load),
-      .eqa_sts_err_power(err_power),
-      .eqa_sts_converged(converged),
-      .eqa_sts_rollback_count(rollback_count),
-      .eqa_sts_sing_count(sing_count),
-      .eqa_evt_diverge(evt_diverge),
-      .eqa_evt_sing(evt_sing),
-      .fs_align_req(1'b0),
-      .fs_align_skew(4'd0),
-      .eqa_align_ack(),
-      .eqa_align_index()
-  );
 
   // channel: QPSK at T/2 with linear interpolation, mild ISI per polarization,
   // a fixed polarization rotation, noise and 10-bit quantization
@@ -348,8 +238,24 @@ module tb;
     if (sing_count != 16'd0) $fatal(1, "TEST FAILED: singularity declared on a separable channel");
   endtask
 
-  // snapshots seen at the output, for the rollback check
+  // snapshot and rollback reference, with period ends counted from the loads of used blocks
+  localparam HIST = 16;
+  localparam PERIOD = 1024;
+  logic [TAPSW-1:0] hist_taps[HIST];
+  int hist_power[HIST];
+  bit hist_conv[HIST];
+  longint ack_cycles[$];
+  longint init_cycles[$];
+  longint flush_cycle = -1000;
+  longint last_end = -1000;
+  longint snap_cycle = -1;
   logic [TAPSW-1:0] snap_taps;
+  int period_loads = 0;
+  int periods = 0;
+  int snap_period = -1;
+  bit last_good = 0;
+  bit last_taken = 0;
+  int last_power = 0;
   int n_snaps = 0;
   int n_diverge = 0;
   int rollback_checked = 0;
@@ -357,6 +263,79 @@ module tb;
   int n_sing = 0;
   int sing_checked = 0;
   logic sing_seen_q = 1'b0;
+
+  function automatic bit acked(input longint first, input longint last);
+    foreach (ack_cycles[i]) if (ack_cycles[i] >= first && ack_cycles[i] <= last) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit inited(input longint first, input longint last);
+    foreach (init_cycles[i]) if (init_cycles[i] >= first && init_cycles[i] <= last) return 1;
+    return 0;
+  endfunction
+
+  // verdict on the period that ended in cycle q, 1 when it must roll back
+  function automatic bit judge(input longint q);
+    bit valid, blocked, hold;
+    last_power = hist_power[q%HIST];
+    valid = snap_cycle >= 0 && snap_cycle < q && !acked(snap_cycle, q - 1) && !inited(snap_cycle, q - 1);
+    last_good = hist_conv[(q+1)%HIST] && last_power <= int'(div_thresh);
+    blocked = acked(q, q + 1) || inited(q, q + 1);
+    hold = acked(last_end, q - 1);
+    last_taken = last_good && !blocked && !hold;
+    periods++;
+    last_end = q;
+    if (last_taken) begin
+      snap_cycle = q + 1;
+      snap_taps = hist_taps[(q+1)%HIST];
+      snap_period = periods;
+      n_snaps++;
+    end
+    return last_power > int'(div_thresh) && valid && !inited(q, q);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      hist_taps[cyc%HIST] = taps;
+      hist_power[cyc%HIST] = int'(err_power);
+      hist_conv[cyc%HIST] = converged;
+      if (swap_ack) ack_cycles.push_back(cyc);
+      if (init) init_cycles.push_back(cyc);
+      if (diverge_q) begin
+        if (!taps_load || taps != snap_taps) begin
+          $display("rollback: load %0d, taps differ from the snapshot of period %0d", taps_load, snap_period);
+          $fatal(1, "TEST FAILED");
+        end
+        rollback_checked++;
+      end
+      if (taps_load && cyc != flush_cycle + 1) begin
+        period_loads++;
+        if (period_loads == PERIOD) begin
+          period_loads = 0;
+          if (judge(cyc - 3 - LV)) begin
+            $display("no rollback after the period ending in cycle %0d, error power %0d", cyc - 3 - LV, last_power);
+            $fatal(1, "TEST FAILED");
+          end
+        end
+      end
+
+      // the closing block and up to 1 + LV blocks before it are still in flight
+      if (evt_diverge) begin
+        // the sequencer's reaction: hold adaptation until the step is fixed
+        mode <= 2'd0;
+        n_diverge++;
+        if (period_loads < PERIOD - 2 - LV || !judge(cyc - 1)) begin
+          $display("rollback in cycle %0d without a divergent period, %0d blocks in the period", cyc, period_loads);
+          $fatal(1, "TEST FAILED");
+        end
+      end
+      if (init || evt_diverge || evt_sing) begin
+        flush_cycle = cyc;
+        period_loads = 0;
+      end
+    end
+    diverge_q <= rst_n && evt_diverge;
+  end
 
   function automatic int tap_of(input logic [TAPSW-1:0] set, input int f, input int t, input int k);
     return int'($signed(set[10*(2*(f*NTAPS+t)+k)+:10]));
@@ -378,24 +357,6 @@ module tb;
         end
       end
       sing_checked++;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst_n && u_eqa.snap_take_q) begin
-      snap_taps = taps;
-      n_snaps++;
-    end
-    diverge_q <= rst_n && evt_diverge;
-    // the sequencer's reaction: hold adaptation until the step is fixed
-    if (rst_n && evt_diverge) mode <= 2'd0;
-    if (rst_n && evt_diverge) n_diverge++;
-    if (rst_n && diverge_q) begin
-      if (!taps_load || taps != snap_taps) begin
-        $display("rollback: load %0d, taps differ from the last snapshot", taps_load);
-        $fatal(1, "TEST FAILED");
-      end
-      rollback_checked++;
     end
   end
 
@@ -430,6 +391,80 @@ module tb;
     $display("singular input: %0d singularities, count %0d", n_sing, sing_count);
     if (n_sing < 2 || sing_count != 16'(n_sing) || sing_checked != n_sing)
       $fatal(1, "TEST FAILED: singularity handling");
+  endtask
+
+  task automatic pulse_init();
+    init <= 1'b1;
+    @(posedge clk);
+    init <= 1'b0;
+  endtask
+
+  task automatic pulse_swap();
+    swap_ack <= 1'b1;
+    @(posedge clk);
+    swap_ack <= 1'b0;
+  endtask
+
+  task automatic wait_periods(input int n, input string what);
+    int target;
+    target = periods + n;
+    for (int c = 0; c < 4000 * n && periods < target; c++) traffic(1);
+    if (periods < target) $fatal(1, "TEST FAILED: %s, %0d period ends missing", what, target - periods);
+  endtask
+
+  task automatic converge_again(input string what);
+    int snaps;
+    snaps = n_snaps;
+    set_mu(LOOP_MU);
+    pulse_init();
+    mode <= 2'd1;
+    for (int c = 0; c < 600 && n_snaps == snaps; c++) traffic(50);
+    if (n_snaps == snaps) $fatal(1, "TEST FAILED: no snapshot %s", what);
+  endtask
+
+  // a snapshot taken before a bank swap is never restored after it
+  task automatic run_swap_hold();
+    int rollbacks, first, snaps;
+    degenerate = 0;
+    next_sym = 0;
+    converge_again("before the first swap");
+
+    // the first period end after the swap is good but takes no snapshot, so nothing is
+    // restored when the next periods diverge
+    // a period end just before the swap is counted a few cycles later
+    pulse_swap();
+    traffic(8);
+    wait_periods(1, "after the first swap");
+    if (!last_good) $fatal(1, "TEST FAILED: period after the swap not good, error power %0d", last_power);
+    if (last_taken) $fatal(1, "TEST FAILED: reference took a snapshot in the period after a swap");
+    first = periods;
+    rollbacks = n_diverge;
+    set_mu(0);
+    wait_periods(2, "while diverging after the swap");
+    if (last_power <= int'(div_thresh)) $fatal(1, "TEST FAILED: no divergence after the swap");
+    if (n_diverge != rollbacks) $fatal(1, "TEST FAILED: rollback to a snapshot from before the bank swap");
+    $display("swap hold: no rollback over %0d periods, error power %0d", periods - first, last_power);
+
+    // the second period end after a swap takes the snapshot that a divergence restores
+    next_sym = 0;
+    converge_again("before the second swap");
+    pulse_swap();
+    traffic(8);
+    snaps = n_snaps;
+    first = periods;
+    wait_periods(2, "after the second swap");
+    if (n_snaps != snaps + 1 || snap_period != first + 2)
+      $fatal(1, "TEST FAILED: snapshot of period %0d after the swap, expected the second", snap_period - first);
+    rollbacks = n_diverge;
+    set_mu(0);
+    for (int c = 0; c < 160 && n_diverge == rollbacks; c++) traffic(50);
+    traffic(4);
+    if (n_diverge != rollbacks + 1 || rollback_checked != n_diverge)
+      $fatal(1, "TEST FAILED: %0d rollbacks after the second swap, %0d checked", n_diverge - rollbacks,
+             rollback_checked);
+    $display("swap hold: rollback to the snapshot of period %0d after the swap", snap_period - first);
+    set_mu(LOOP_MU);
+    mode <= 2'd0;
   endtask
 
   // exact update
@@ -944,6 +979,7 @@ module tb;
     run_exact();
     run_loop();
     run_exact_gain();
+    run_swap_hold();
     $display("TEST PASSED");
     $finish;
   end
