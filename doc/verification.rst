@@ -872,38 +872,41 @@ and 50 krad/s on the RTL, AWGN only on the float receiver):
      - RTL against theory
      - RTL against float
    * - 13.403 dB
-     - 2.331e-2
+     - 1.793e-2
      - 1.554e-2
-     - 0.999 dB
-     - 0.774 dB
+     - 0.484 dB
+     - 0.259 dB
    * - 13.653 dB
-     - 2.010e-2
+     - 1.560e-2
      - 1.330e-2
-     - 0.952 dB
-     - 0.746 dB
+     - 0.481 dB
+     - 0.275 dB
    * - 13.903 dB
-     - 1.738e-2
+     - 1.343e-2
      - 1.128e-2
-     - 0.926 dB
-     - 0.739 dB
+     - 0.473 dB
+     - 0.285 dB
    * - 14.153 dB
-     - 1.492e-2
+     - 1.157e-2
      - 9.516e-3
-     - 0.903 dB
-     - 0.728 dB
+     - 0.479 dB
+     - 0.303 dB
    * - 14.403 dB
-     - 1.280e-2
+     - 9.907e-3
      - 7.968e-3
-     - 0.892 dB
-     - 0.727 dB
+     - 0.486 dB
+     - 0.321 dB
 
-The RTL curve does not cross BER 1e-2 inside the points, so its mean point penalty puts it at
-14.837 dB, 0.757 dB above the float AWGN-only result of 14.080 dB against a limit of 0.5 dB, and
-target 2 is not met. The five points took 4 minutes at four jobs. Against the RTL's own AWGN result
-of target 1 the impairments now cost about 0.7 dB, where they cost about 0.3 dB before the
-adaptation of this release, which adapts with a tracking step 16 times smaller than the
-acquisition step once it has settled. A tracking step too slow for the 50 krad/s polarization
-rotation is the likely cause, and it has not been confirmed.
+The RTL reaches BER 1e-2 at 14.388 dB, 0.308 dB above the float AWGN-only result of 14.080 dB
+against a limit of 0.5 dB, so target 2 is met. The five points took 15 minutes at two jobs.
+
+The loss was traced to the tracking step with single impairments on ``+test=link`` (DP-16QAM,
+13.90 dB, seed 4, 48 frames), with SHADOW.MU_TRACK set in the immediate commit that starts the
+16QAM acquisition. The 50 krad/s rotation alone cost 0.37 dB over the AWGN run at a tracking
+step of 10, 0.09 dB at 8 and 0.10 dB at 7. The AWGN run itself was 0.289 dB from theory at 10
+and 0.287 dB at 8. With all target 2 impairments the cost over the AWGN run was 0.31 dB at a
+step of 9 and 0.24 dB at 7 and 8. The reset tracking step is 8 since then, as the adaptation
+document derives under Stability and misadjustment.
 
 Impairment results
 ------------------

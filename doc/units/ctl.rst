@@ -317,8 +317,8 @@ again only under the rule above with one more condition: with *b* the last
 cycle in which ``cdg_sts_busy`` was high, the cycle *c* that meets the rule
 must also have c - b > TRACK_DWELL x 256. The gear then rises in cycle c + 1.
 After reset no load counts as recent. Each bank swap of a stepped load
-leaves ISI that DD at MU_TRACK (16 times slower than MU_ACQ with the reset
-steps at P = 8) removes only over several thousand cycles, far longer than
+leaves ISI that DD at MU_TRACK (4 times slower than MU_ACQ with the reset
+steps at P = 8) removes only over about a thousand cycles, several times
 the spacing of the steps. The residual then grows from step to step and causes
 errors at 16 dB, so the whole load and TRACK_DWELL x 256 cycles after its
 last swap are adapted with MU_ACQ.
@@ -454,7 +454,8 @@ SEQ_MIN_DWELL       16    cycles before a step condition counts
 SEQ_RESTART_GAP     4     cycles of the restart gap
 MU_ACQ_RESET        6     acquisition step shift after reset at P = 8,
                           one more for every doubling of P
-MU_TRACK_RESET      10    tracking step shift after reset
+MU_TRACK_RESET      8     tracking step shift after reset, MU_ACQ_RESET
+                          where that is larger (P = 64)
 TIME_UNIT           256   cycles per time-out unit
 =================== ===== =========================================
 

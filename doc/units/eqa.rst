@@ -291,9 +291,19 @@ which is ``P / 8`` times more symbols at ``P`` = 64 than at ``P`` = 8, because t
 spans ``P / 8`` times more error symbols.
 
 The tracking step sets the steady-state misadjustment, the excess error power as a fraction of
-the minimum. For DD it is about ``2^-(s + 4) NTAPS sx2`` and does not depend on ``P``. The reset
-tracking step of 10 gives 0.2% (0.01 dB) with 15 taps at the nominal level, against 5.9%
-(0.25 dB) at an acquisition step of 6. It also lies inside the bound at every ``P``.
+the minimum. For DD it is about ``2^-(s + 4) NTAPS sx2`` and does not depend on ``P``. With 15
+taps at the nominal level this is 2.9% (0.12 dB) at a step of 6, 0.7% (0.03 dB) at 8 and 0.2%
+(0.01 dB) at 10.
+
+The tracking step also sets how far the taps lag behind a rotating polarization. The signal
+modes settle with a time constant ``tau`` of ``1 / g`` blocks, which is ``2^(s + 5)`` symbols
+at the nominal level. A Jones rotation at ``w`` rad/s leaves the taps about ``w tau`` behind, and
+the lag adds about ``(w tau)^2`` of the signal power to the error. At 50 krad/s and 30.72 GBd a
+step of 10 lags by 0.053 rad (-25.5 dB), which is 7% of the minimum error power of DP-16QAM
+near BER 1e-2 and costs about 0.3 dB. A step of 8 lags by 0.013 rad (-37.5 dB, 0.5%).
+
+The reset tracking step is therefore 8, which keeps both terms near 0.03 dB, or the acquisition
+step where that is larger (``P`` = 64), so that it never lies below the bound above.
 
 Block selection and timing
 --------------------------
@@ -372,7 +382,7 @@ An initialization and a rollback apply the active count in the same write, so a 
 inactive in that cycle is zero in the loaded set even when the snapshot holds a value for it.
 
 Reset values are QPSK, ``NTAPS``, ``mu = 6 + log2(P / 8)`` (6, 7, 8 and 9 for ``P`` = 8, 16, 32 and
-64) and ``mu_track`` = 10.
+64) and ``mu_track = max(8, mu)`` (8, 8, 8 and 9).
 
 Decision-directed gain
 ----------------------

@@ -97,7 +97,9 @@ module sbr_eqa #(
   localparam GRAD_LAT = 5 + LV;
   localparam integer MU_ACQ = 6 + $clog2(P / 8);
   localparam [`SBR_SHIFT_W-1:0] MU_RESET = MU_ACQ[`SBR_SHIFT_W-1:0];
-  localparam [`SBR_SHIFT_W-1:0] MU_TRACK_RESET = 4'd10;
+  // a step of 8 keeps up with a 50 krad/s polarization rotation, but never below the acquisition step
+  localparam integer MU_TRACK = (MU_ACQ > 8) ? MU_ACQ : 8;
+  localparam [`SBR_SHIFT_W-1:0] MU_TRACK_RESET = MU_TRACK[`SBR_SHIFT_W-1:0];
   localparam GW = 15;
   localparam [GW-1:0] GAIN_UNIT = 15'd16384;
   localparam [GW-1:0] GAIN_MIN = 15'd8192;
