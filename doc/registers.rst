@@ -600,7 +600,7 @@ Commit registers
      - MU_TRACK
      - [23:20]
      - RW
-     - max(8, 6 + log2(P / 8))
+     - 10
      - tracking step shift (DD after the gear shift)
    * - COMMIT
      - FRAME
@@ -690,7 +690,7 @@ Commit registers
      - MU_TRACK
      - [23:20]
      - RO
-     - max(8, 6 + log2(P / 8))
+     - 10
      - active tracking step shift
 
 COMMIT holds the last accepted request, and a refused write leaves it unchanged. Bytes of COMMIT

@@ -779,30 +779,30 @@ Target 1 (``make target1``, seeds 3 and 4):
      - 0.152 dB
      - 0.018 dB
    * - 13.403 dB (16QAM)
-     - 1.590e-2
+     - 1.598e-2
      - 1.554e-2
-     - 0.265 dB
-     - 0.040 dB
+     - 0.274 dB
+     - 0.049 dB
    * - 13.653 dB
-     - 1.366e-2
+     - 1.371e-2
      - 1.330e-2
-     - 0.252 dB
-     - 0.046 dB
+     - 0.258 dB
+     - 0.052 dB
    * - 13.903 dB
-     - 1.177e-2
+     - 1.178e-2
      - 1.128e-2
-     - 0.256 dB
-     - 0.068 dB
+     - 0.258 dB
+     - 0.070 dB
    * - 14.153 dB
-     - 9.876e-3
+     - 9.966e-3
      - 9.516e-3
-     - 0.231 dB
-     - 0.056 dB
+     - 0.245 dB
+     - 0.070 dB
    * - 14.403 dB
-     - 8.377e-3
+     - 8.434e-3
      - 7.968e-3
-     - 0.237 dB
-     - 0.072 dB
+     - 0.247 dB
+     - 0.082 dB
 
 .. list-table::
    :header-rows: 1
@@ -820,14 +820,16 @@ Target 1 (``make target1``, seeds 3 and 4):
      - 0.025 dB
      - Pass
    * - DP-16QAM
-     - 14.135 dB
+     - 14.148 dB
      - 14.080 dB
-     - 0.233 dB
-     - 0.055 dB
+     - 0.245 dB
+     - 0.068 dB
      - Fail against theory
 
-The ten points took 10.5 minutes with four at once. The float receiver is itself 0.18 dB from
-theory on 16QAM at BER 1e-2, so the RTL has little room left against the 0.2 dB target.
+The ten points took 10.5 minutes with four at once. The 16QAM rows were measured again after
+16QAM moved to a tracking step of 8 (25 minutes with two at once), which cost 0.012 dB against
+the 0.233 dB of the step of 10. The float receiver is itself 0.18 dB from theory on 16QAM at
+BER 1e-2, so the RTL has little room left against the 0.2 dB target.
 
 The 16QAM loss was traced stage by stage on the unit-boundary buses of a ``+test=awgn_16qam`` run
 (13.90 dB, seed 4, 16 frames). The SNR of each stage is fitted against the transmitted data
@@ -905,8 +907,11 @@ The loss was traced to the tracking step with single impairments on ``+test=link
 16QAM acquisition. The 50 krad/s rotation alone cost 0.37 dB over the AWGN run at a tracking
 step of 10, 0.09 dB at 8 and 0.10 dB at 7. The AWGN run itself was 0.289 dB from theory at 10
 and 0.287 dB at 8. With all target 2 impairments the cost over the AWGN run was 0.31 dB at a
-step of 9 and 0.24 dB at 7 and 8. The reset tracking step is 8 since then, as the adaptation
-document derives under Stability and misadjustment.
+step of 9 and 0.24 dB at 7 and 8. A tracking step of 8 for both modulations made the DP-QPSK
+points of target 1 0.02 to 0.03 dB worse, so 16QAM tracking blocks now use a step two shifts
+below MU_TRACK (8 with the reset value) and QPSK keeps MU_TRACK, as the adaptation document
+gives under Gradient and tap update. The 16QAM runs of target 2 use exactly the steps of the
+measurement above.
 
 Impairment results
 ------------------

@@ -305,8 +305,9 @@ TRACK it rises in the cycle after the first cycle in which the sequencer is
 outside a restart gap, the step timer is at least max(16, TRACK_DWELL x 256)
 and ``eqa_sts_converged`` is high. It then stays high until the state
 changes, and a restart or ACQ_STOP clears it in the cycle in which it takes
-effect. While it is high the adaptation unit steps DD blocks with MU_TRACK
-instead of MU_ACQ. With the reset steps, DD at MU_ACQ settles its signal
+effect. While it is high the adaptation unit steps DD blocks with the
+tracking step that it derives from MU_TRACK instead of MU_ACQ. With the
+reset steps, DD at MU_ACQ settles its signal
 modes within about 256 cycles at every ``P``, so the reset TRACK_DWELL of 4
 (1,024 cycles) shifts gear after about four time constants. A rollback does
 not change the gear.
@@ -317,11 +318,11 @@ again only under the rule above with one more condition: with *b* the last
 cycle in which ``cdg_sts_busy`` was high, the cycle *c* that meets the rule
 must also have c - b > TRACK_DWELL x 256. The gear then rises in cycle c + 1.
 After reset no load counts as recent. Each bank swap of a stepped load
-leaves ISI that DD at MU_TRACK (4 times slower than MU_ACQ with the reset
-steps at P = 8) removes only over about a thousand cycles, several times
-the spacing of the steps. The residual then grows from step to step and causes
-errors at 16 dB, so the whole load and TRACK_DWELL x 256 cycles after its
-last swap are adapted with MU_ACQ.
+leaves ISI that DD at the tracking step (16 times slower than MU_ACQ with the
+reset steps at P = 8, and 4 times for 16QAM) removes only over one to several
+thousand cycles, longer than the spacing of the steps. The residual then grows
+from step to step and causes errors at 16 dB, so the whole load and
+TRACK_DWELL x 256 cycles after its last swap are adapted with MU_ACQ.
 
 Step timing. A step timer counts the cycles in the state, 0 in its first
 cycle. A step completes at the end of the first cycle in which the timer is
@@ -454,8 +455,7 @@ SEQ_MIN_DWELL       16    cycles before a step condition counts
 SEQ_RESTART_GAP     4     cycles of the restart gap
 MU_ACQ_RESET        6     acquisition step shift after reset at P = 8,
                           one more for every doubling of P
-MU_TRACK_RESET      8     tracking step shift after reset, MU_ACQ_RESET
-                          where that is larger (P = 64)
+MU_TRACK_RESET      10    tracking step shift after reset
 TIME_UNIT           256   cycles per time-out unit
 =================== ===== =========================================
 

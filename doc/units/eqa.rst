@@ -195,10 +195,13 @@ another for the imaginary part. The tap sent to the equalizer is ``A >> 14`` (ar
 shift). Filter xx pairs the X error with the X input, xy the X error with the Y input, yx the
 Y error with the X input and yy the Y error with the Y input.
 
-Each input beat stores the acquisition step ``mu`` (``cmt_mu``) and the tracking step
-``mu_track`` (``cmt_mu_track``) that are active for it. A DD block uses ``s = mu_track`` when
-``seq_eqa_track`` is high in the cycle of its decision beat (cycle ``F`` below) and ``s = mu``
-otherwise. A CMA or RDE block always uses ``s = mu``. For a block with step shift ``s``:
+Each input beat stores the acquisition step ``mu`` (``cmt_mu``), the tracking step ``mu_track``
+(``cmt_mu_track``) and the modulation that are active for it. A DD block is a tracking block
+when ``seq_eqa_track`` is high in the cycle of its decision beat (cycle ``F`` below). A tracking
+block of a QPSK beat uses ``s = mu_track``, and one of a 16QAM beat uses
+``s = max(mu_track - 2, min(mu, mu_track))``, which is two shifts below ``mu_track`` but never
+below the smaller of the two steps. Every other block, CMA and RDE included, uses ``s = mu``.
+For a block with step shift ``s``:
 
 1. ``U = sum over slots j of c_j * x_j[t]``, an exact complex product and sum
    (``U_re = sum(c_re x_re - c_im x_im)``, ``U_im = sum(c_re x_im + c_im x_re)``).
@@ -302,8 +305,11 @@ the lag adds about ``(w tau)^2`` of the signal power to the error. At 50 krad/s 
 step of 10 lags by 0.053 rad (-25.5 dB), which is 7% of the minimum error power of DP-16QAM
 near BER 1e-2 and costs about 0.3 dB. A step of 8 lags by 0.013 rad (-37.5 dB, 0.5%).
 
-The reset tracking step is therefore 8, which keeps both terms near 0.03 dB, or the acquisition
-step where that is larger (``P`` = 64), so that it never lies below the bound above.
+The 16QAM tracking step of 8 (from the reset ``mu_track`` of 10) keeps both terms near
+0.03 dB. QPSK keeps the step of 10, because near its own BER 1e-2 point the minimum error power
+is about 4.5 times larger, so the lag at 50 krad/s is 1.6% of it (0.07 dB), while a step of 8
+would add 0.5% of misadjustment in a static channel. Neither step goes below the acquisition
+step, which lies inside the bound at every ``P``.
 
 Block selection and timing
 --------------------------
@@ -382,7 +388,7 @@ An initialization and a rollback apply the active count in the same write, so a 
 inactive in that cycle is zero in the loaded set even when the snapshot holds a value for it.
 
 Reset values are QPSK, ``NTAPS``, ``mu = 6 + log2(P / 8)`` (6, 7, 8 and 9 for ``P`` = 8, 16, 32 and
-64) and ``mu_track = max(8, mu)`` (8, 8, 8 and 9).
+64) and ``mu_track`` = 10.
 
 Decision-directed gain
 ----------------------

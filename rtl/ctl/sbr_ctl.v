@@ -132,8 +132,7 @@ module sbr_ctl #(
   // step sizes after reset, tracking in the upper half
   localparam integer MU_ACQ = 6 + $clog2(P / 8);
   localparam [`SBR_SHIFT_W-1:0] MU_ACQ_RESET = MU_ACQ[`SBR_SHIFT_W-1:0];
-  localparam integer MU_TRACK = (MU_ACQ > 8) ? MU_ACQ : 8;
-  localparam [`SBR_SHIFT_W-1:0] MU_TRACK_RESET = MU_TRACK[`SBR_SHIFT_W-1:0];
+  localparam [`SBR_SHIFT_W-1:0] MU_TRACK_RESET = 4'd10;
   localparam [2*`SBR_SHIFT_W-1:0] STEPS_RESET = {MU_TRACK_RESET, MU_ACQ_RESET};
   localparam WORDW = `SBR_AXIL_AW - 2;
 

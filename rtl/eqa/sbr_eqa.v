@@ -97,9 +97,7 @@ module sbr_eqa #(
   localparam GRAD_LAT = 5 + LV;
   localparam integer MU_ACQ = 6 + $clog2(P / 8);
   localparam [`SBR_SHIFT_W-1:0] MU_RESET = MU_ACQ[`SBR_SHIFT_W-1:0];
-  // a step of 8 keeps up with a 50 krad/s polarization rotation, but never below the acquisition step
-  localparam integer MU_TRACK = (MU_ACQ > 8) ? MU_ACQ : 8;
-  localparam [`SBR_SHIFT_W-1:0] MU_TRACK_RESET = MU_TRACK[`SBR_SHIFT_W-1:0];
+  localparam [`SBR_SHIFT_W-1:0] MU_TRACK_RESET = 4'd10;
   localparam GW = 15;
   localparam [GW-1:0] GAIN_UNIT = 15'd16384;
   localparam [GW-1:0] GAIN_MIN = 15'd8192;
@@ -510,9 +508,21 @@ module sbr_eqa #(
   // tracking step for decision-directed blocks once the sequencer shifts gear
   wire [MUW-1:0] mu_entry = cfg_store[x_rd_addr][MUW-1:0];
   wire [MUW-1:0] mu_track_entry = cfg_store[x_rd_addr][2*MUW-1:MUW];
+  wire qam_entry = cfg_store[x_rd_addr][2*MUW];
+
+  // 16QAM tracks two shifts faster because a polarization rotation costs it more, but never
+  // faster than the smaller of its two steps
+  wire [MUW:0] mu_track_less = {1'b0, mu_track_entry} - 2'd2;
+  wire [MUW-1:0] mu_track_floor = (mu_entry < mu_track_entry) ? mu_entry : mu_track_entry;
+  wire use_floor = mu_track_less[MUW] | (mu_track_less[MUW-1:0] < mu_track_floor);
+  wire [MUW-1:0] mu_track_qam = use_floor ? mu_track_floor : mu_track_less[MUW-1:0];
 
   always @(posedge clk) begin
-    mu_q <= (dd_f1 & track_f1) ? mu_track_entry : mu_entry;
+    if (dd_f1 & track_f1) begin
+      mu_q <= qam_entry ? mu_track_qam : mu_track_entry;
+    end else begin
+      mu_q <= mu_entry;
+    end
   end
 
   // block selection

@@ -9,7 +9,7 @@ module tb;
 
   // step sizes after reset
   localparam MU_ACQ_R = 6 + $clog2(P / 8);
-  localparam MU_TRACK_R = (MU_ACQ_R > 8) ? MU_ACQ_R : 8;
+  localparam MU_TRACK_R = 10;
 
   localparam NTAPS = (VARIANT == 0) ? 15 : 31;
   localparam W = P + 1;

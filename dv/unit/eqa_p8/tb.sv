@@ -849,8 +849,16 @@ module tb;
     expect_cycle = (blk_mode == 3) ? ex_fb_cycle + 10 + LV : ex_eq_cycle + 14 + LV;
     if (ex_load_cycle != expect_cycle)
       $fatal(1, "TEST FAILED: load in cycle %0d, expected %0d", ex_load_cycle, expect_cycle);
-    // tracking step only for decision-directed blocks after the gear shift
-    shift = (blk_mode == 3 && track != 0) ? mu_track : mu;
+    // tracking step only for decision-directed blocks after the gear shift, 16QAM two shifts lower
+    shift = mu;
+    if (blk_mode == 3 && track != 0) begin
+      shift = mu_track;
+      if (qam != 0) begin
+        int floor_shift;
+        floor_shift = mu < mu_track ? mu : mu_track;
+        shift = mu_track - 2 > floor_shift ? mu_track - 2 : floor_shift;
+      end
+    end
     model_update(c, shift);
     model_period(c, blk_mode == 3);
     check_taps($sformatf("block mode %0d mu %0d shift %0d ntaps %0d", blk_mode, mu, shift, ntaps));
@@ -950,6 +958,8 @@ module tb;
     $display("exact: gain %0d after a decision-directed period, error power %0d", m_gain, ex_power);
     exact_block(3, 6, NTAPS, 1, 300, 1500, 0);
     exact_block(3, 6, NTAPS, 1, 300, 1500, 0, 1, 1, 7);
+    exact_block(3, 6, NTAPS, 1, 300, 1500, 0, 1, 1, 10);
+    exact_block(3, 9, NTAPS, 1, 300, 1500, 0, 1, 1, 1);
     // a period closed by a blind block keeps the gain
     begin
       int gain_before, nloop;
