@@ -910,8 +910,10 @@ and 0.287 dB at 8. With all target 2 impairments the cost over the AWGN run was 
 step of 9 and 0.24 dB at 7 and 8. A tracking step of 8 for both modulations made the DP-QPSK
 points of target 1 0.02 to 0.03 dB worse, so 16QAM tracking blocks now use a step two shifts
 below MU_TRACK (8 with the reset value) and QPSK keeps MU_TRACK, as the adaptation document
-gives under Gradient and tap update. The 16QAM runs of target 2 use exactly the steps of the
-measurement above.
+gives under Gradient and tap update. The 16QAM runs of target 2 and target 1 take the same
+steps as before that change, and the 13.903 dB point of target 2 run again gave the same 107,431
+errors. The DP-QPSK point at 7.333 dB of target 1 run again gave 1.134e-2, the figure of the
+table above.
 
 Impairment results
 ------------------
