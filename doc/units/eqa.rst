@@ -195,10 +195,13 @@ another for the imaginary part. The tap sent to the equalizer is ``A >> 14`` (ar
 shift). Filter xx pairs the X error with the X input, xy the X error with the Y input, yx the
 Y error with the X input and yy the Y error with the Y input.
 
-Each input beat stores the acquisition step ``mu`` (``cmt_mu``) and the tracking step
-``mu_track`` (``cmt_mu_track``) that are active for it. A DD block uses ``s = mu_track`` when
-``seq_eqa_track`` is high in the cycle of its decision beat (cycle ``F`` below) and ``s = mu``
-otherwise. A CMA or RDE block always uses ``s = mu``. For a block with step shift ``s``:
+Each input beat stores the acquisition step ``mu`` (``cmt_mu``), the tracking step ``mu_track``
+(``cmt_mu_track``) and the modulation that are active for it. A DD block is a tracking block
+when ``seq_eqa_track`` is high in the cycle of its decision beat (cycle ``F`` below). A tracking
+block of a QPSK beat uses ``s = mu_track``, and one of a 16QAM beat uses
+``s = max(mu_track - 2, min(mu, mu_track))``, which is two shifts below ``mu_track`` but never
+below the smaller of the two steps. Every other block, CMA and RDE included, uses ``s = mu``.
+For a block with step shift ``s``:
 
 1. ``U = sum over slots j of c_j * x_j[t]``, an exact complex product and sum
    (``U_re = sum(c_re x_re - c_im x_im)``, ``U_im = sum(c_re x_im + c_im x_re)``).
@@ -291,9 +294,22 @@ which is ``P / 8`` times more symbols at ``P`` = 64 than at ``P`` = 8, because t
 spans ``P / 8`` times more error symbols.
 
 The tracking step sets the steady-state misadjustment, the excess error power as a fraction of
-the minimum. For DD it is about ``2^-(s + 4) NTAPS sx2`` and does not depend on ``P``. The reset
-tracking step of 10 gives 0.2% (0.01 dB) with 15 taps at the nominal level, against 5.9%
-(0.25 dB) at an acquisition step of 6. It also lies inside the bound at every ``P``.
+the minimum. For DD it is about ``2^-(s + 4) NTAPS sx2`` and does not depend on ``P``. With 15
+taps at the nominal level this is 2.9% (0.12 dB) at a step of 6, 0.7% (0.03 dB) at 8 and 0.2%
+(0.01 dB) at 10.
+
+The tracking step also sets how far the taps lag behind a rotating polarization. The signal
+modes settle with a time constant ``tau`` of ``1 / g`` blocks, which is ``2^(s + 5)`` symbols
+at the nominal level. A Jones rotation at ``w`` rad/s leaves the taps about ``w tau`` behind, and
+the lag adds about ``(w tau)^2`` of the signal power to the error. At 50 krad/s and 30.72 GBd a
+step of 10 lags by 0.053 rad (-25.5 dB), which is 7% of the minimum error power of DP-16QAM
+near BER 1e-2 and costs about 0.3 dB. A step of 8 lags by 0.013 rad (-37.5 dB, 0.5%).
+
+The 16QAM tracking step of 8 (from the reset ``mu_track`` of 10) keeps both terms near
+0.03 dB. QPSK keeps the step of 10, because near its own BER 1e-2 point the minimum error power
+is about 4.5 times larger, so the lag at 50 krad/s is 1.6% of it (0.07 dB), while a step of 8
+would add 0.5% of misadjustment in a static channel. Neither step goes below the acquisition
+step, which lies inside the bound at every ``P``.
 
 Block selection and timing
 --------------------------
