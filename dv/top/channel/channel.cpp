@@ -205,6 +205,24 @@ std::vector<cplx> resample(const std::vector<cplx> &in, double step, double firs
   return out;
 }
 
+Jones rotation_jones(double angle, double phase) {
+  const double c = std::cos(angle), sn = std::sin(angle);
+  const cplx e = std::polar(1.0, phase);
+  return {cplx(c), -sn * std::conj(e), sn * e, cplx(c)};
+}
+
+void apply_phase_steps(TwoPol &symbols, const std::vector<PhaseStep> &steps) {
+  static const cplx turns[4] = {cplx(1.0, 0.0), cplx(0.0, 1.0), cplx(-1.0, 0.0), cplx(0.0, -1.0)};
+  for (const auto &step : steps) {
+    const cplx rot = turns[step.quarters & 3];
+    const size_t end = step.length ? std::min(symbols.x.size(), step.first + step.length) : symbols.x.size();
+    for (size_t i = step.first; i < end; ++i) {
+      if (step.pols & 1) symbols.x[i] *= rot;
+      if (step.pols & 2) symbols.y[i] *= rot;
+    }
+  }
+}
+
 void apply_sop(TwoPol &s, double rad_s, const Jones &start) {
   const double step = rad_s / kSampleRate;
   for (size_t n = 0; n < s.x.size(); ++n) {
@@ -307,13 +325,19 @@ ChannelOutput Channel::run(size_t num_symbols) {
     ++pos;
   }
 
+  // one source on both inputs, then the phase steps, on the symbols sent but not on the record
+  TwoPol sent = out.tx_symbols;
+  for (size_t i = 0; i < std::min(cfg_.shared_until, tx_len); ++i) sent.y[i] = sent.x[i];
+  apply_phase_steps(sent, cfg_.phase_steps);
+
   const auto taps = rrc_taps(cfg_.rolloff, cfg_.rrc_span);
-  TwoPol sig = shape_pulses(out.tx_symbols, taps);
+  TwoPol sig = shape_pulses(sent, taps);
   if (cfg_.link_swap || cfg_.link_conj || (cfg_.link_quadrant & 3))
     apply_link(sig, cfg_.link_swap, cfg_.link_conj, cfg_.link_quadrant);
 
   Jones dgd_axes = random_unitary(axes_rng);
   Jones start = cfg_.unitary_on ? random_unitary(axes_rng) : identity_jones();
+  if (cfg_.jones_on) start = rotation_jones(cfg_.jones_angle, cfg_.jones_phase);
   out.unitary = start;
   if (cfg_.cd_on || cfg_.dgd_on)
     apply_dispersion_dgd(sig, cfg_.cd_on ? cfg_.cd_ps_nm : 0.0, cfg_.dgd_on ? cfg_.dgd_ps : 0.0, dgd_axes);
@@ -329,7 +353,7 @@ ChannelOutput Channel::run(size_t num_symbols) {
     sig.y.resize(n_out);
   }
 
-  if (cfg_.sop_on || cfg_.unitary_on) apply_sop(sig, cfg_.sop_on ? cfg_.sop_rad_s : 0.0, start);
+  if (cfg_.sop_on || cfg_.unitary_on || cfg_.jones_on) apply_sop(sig, cfg_.sop_on ? cfg_.sop_rad_s : 0.0, start);
   if (cfg_.freq_on || cfg_.phase_noise_on)
     apply_carrier(sig, cfg_.freq_on ? cfg_.freq_hz : 0.0, cfg_.phase_noise_on ? cfg_.linewidth_hz : 0.0, phase_rng);
 

@@ -18,6 +18,15 @@ constexpr double kLightSpeed = 299792458.0;
 
 using Jones = std::array<cplx, 4>;  // row major 2x2
 
+// turn of the transmitted symbols by quarter turns, from symbol first for length symbols (0: to
+// the end), on the polarizations of pols (bit 0 X, bit 1 Y)
+struct PhaseStep {
+  size_t first = 0;
+  size_t length = 0;
+  int quarters = 1;
+  int pols = 3;
+};
+
 struct ChannelConfig {
   uint64_t seed = 1;
 
@@ -40,6 +49,11 @@ struct ChannelConfig {
   bool sop_on = false;
   double sop_rad_s = 0.0;
   bool unitary_on = false;  // fixed random Jones matrix ahead of the rotation
+  bool jones_on = false;     // fixed rotation by jones_angle with phase jones_phase instead
+  double jones_angle = 0.0;
+  double jones_phase = 0.0;
+  size_t shared_until = 0;  // Y sends the X symbols up to this transmitted symbol
+  std::vector<PhaseStep> phase_steps;
   bool phase_noise_on = false;
   double linewidth_hz = 0.0;
   bool freq_on = false;
@@ -69,6 +83,8 @@ TwoPol shape_pulses(const TwoPol &symbols, const std::vector<double> &taps);
 TwoPol matched_filter(const TwoPol &samples, const std::vector<double> &taps);
 Jones random_unitary(Prng &rng);
 Jones identity_jones();
+Jones rotation_jones(double angle, double phase);
+void apply_phase_steps(TwoPol &symbols, const std::vector<PhaseStep> &steps);
 void apply_dispersion_dgd(TwoPol &s, double cd_ps_nm, double dgd_ps, const Jones &dgd_axes);
 std::vector<cplx> resample(const std::vector<cplx> &in, double step, double first, size_t count);
 void apply_sop(TwoPol &s, double rad_s, const Jones &start);
