@@ -37,7 +37,7 @@ verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique 
   -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -CFLAGS "-std=c++17 -DSBR_P=$P -DSBR_VARIANT=$variant_num -I$root/dv/top -I$root/dv/model" \
   dv/top/tb_top.cpp dv/top/bench.cpp dv/top/llr_sink.cpp dv/top/ber.cpp dv/top/model_check.cpp \
-  dv/top/test_dgd.cpp dv/top/tests_control.cpp dv/top/accounting.cpp dv/top/tests_accuracy.cpp dv/top/tests_campus.cpp \
+  dv/top/test_dgd.cpp dv/top/tests_control.cpp dv/top/accounting.cpp dv/top/tests_accuracy.cpp dv/top/tests_campus.cpp dv/top/tests_corner.cpp \
   dv/model/*.cpp $channel_src \
   >"$build/build.log" 2>&1
 harness_ok=$?

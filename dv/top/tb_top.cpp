@@ -16,6 +16,7 @@
 #include "tests_control.h"
 #include "tests_accuracy.h"
 #include "tests_campus.h"
+#include "tests_corner.h"
 #include "verilated.h"
 
 #ifndef SBR_P
@@ -527,6 +528,7 @@ int main(int argc, char **argv) {
   if (test == "model") return model_units(args, name);
   if (is_control_test(test)) return run_control_test(test, name, argc, argv);
   if (is_accuracy_test(test)) return run_accuracy_test(test, name, argc, argv);
+  if (is_corner_test(test)) return run_corner_test(test, name, argc, argv);
   if (test == "dgd") return dgd_test(argc, argv, name);
   if (test == "dispersion") return dispersion_test(argc, argv, name);
   if (test == "latency") return latency_test(argc, argv, name);
