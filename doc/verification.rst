@@ -79,6 +79,12 @@ variance per sample. Impairments are applied in the order below, each one switch
      - Parameter
      - Model
      - Self-check
+   * - Shared source and phase steps
+     - last shared symbol, steps (first symbol, length, quarter turns, polarizations)
+     - On the transmitted symbols ahead of pulse shaping: Y sends the X symbols up to the given
+       symbol, then each step turns its symbols by quarter turns
+     - ``channel_phase_step``: ADC lanes against a record without them, turned exactly where the
+       pulses of the turned symbols reach
    * - Link ambiguity
      - swap, conjugation, quadrant q
      - At the transmitter output: polarization swap, then conjugation, then rotation by ``j^q``
@@ -99,7 +105,8 @@ variance per sample. Impairments are applied in the order below, each one switch
      - ``channel_sampling``: error against sums of tones below -60 dB, position of a symbol
    * - SOP rotation
      - rad/s
-     - Fixed random unitary, then a rotation at the given rate
+     - Fixed random unitary (or a fixed rotation by a given angle and phase), then a rotation at
+       the given rate
      - ``channel_sop``: unitarity, angle after 2^20 samples, power
    * - Frequency offset
      - Hz
@@ -241,6 +248,31 @@ Top-level tests
      - First frame within 2^18 symbols, frames in sequence, ``grid_swap``, ``grid_conj``,
        ``grid_quad_x`` and ``grid_quad_y`` in the cycle of ``grid_load`` equal to the transform,
        STATUS.GRID set and FS_STATUS.POL_SKEW zero after the last frame
+   * - ``top_dgd_0p5``, ``top_dgd_3``
+     - DP-QPSK at 12 dB with 0.5 and 3 symbols of differential group delay (16.3 and 97.7 ps) on
+       random axes, ACQ_START, 12 frames. Three symbols is the largest skew that the tap shift of
+       the 15-tap equalizer removes, (NTAPS - 1) / 4
+     - First frame within 2^18 symbols, frames in sequence, BER at most 1e-3
+   * - ``top_sing_shared``
+     - DP-QPSK at 14 dB. Both inputs carry the X source up to symbol 60,000 and their own sources
+       after it. IRQ_ENABLE.SING and CTRL.IRQ_EN are set with ACQ_START
+     - At least one singularity, each with ``seq_eqa_mode`` at CMA. In the cycle after every
+       ``eqa_evt_sing`` a tap load whose X filters equal those of the pulse cycle and whose Y
+       filters are the orthogonal set of the adaptation document. CNT_EQA.SING,
+       ``eqa_sts_sing_count`` and the model equal to the number of pulses. ``irq`` high two cycles
+       after the first pulse, IRQ_STATUS.SING set in TRACK, and both cleared by writing one to
+       SING. Every tap load and LLR beat equal to the closed-loop model until 4 frames have left
+       the port
+   * - ``top_slip``
+     - DP-QPSK at 16 dB. The X symbols are turned by a quarter from pilot 40 of frame 56 of the
+       record on, the Y symbols are turned back by a quarter from the symbol before pilot 70 of
+       frame 57 on, and pilot 30 of frame 58 alone is turned by a quarter on both polarizations
+     - Frame 55 leaves the port (lock ahead of the first step). One ``cpr_evt_slip`` by the end of
+       frame 56, the second by the end of frame 57 and none after, with CNT_CPR_FS.SLIP and the model
+       at 2 and IRQ_STATUS.SLIP set. The only wrong data symbols are, ahead of each step, one
+       unbroken run inside the window of the deciding pilot, or the step symbol alone when that
+       pilot opens its window. Every carrier-phase output and LLR beat equal to the closed-loop
+       model
 
 Each AWGN test measures 16 frames (2^16 symbols per polarization, about 2.6 x 10^5 bits for QPSK),
 which puts the statistical error of the penalty near 0.02 dB. The requirement measures 2^20 symbols,
@@ -279,6 +311,50 @@ from the frame-sync outputs. The link transform is applied ahead of every other 
 with the centre-spike start of the equalizer and no carrier offset the receiver adds no swap or
 rotation of its own, so the published state must equal the transform. Conjugation cannot be
 produced by the receiver under any impairment.
+
+A polarization singularity was not produced by a unitary channel. With a fixed rotation of 45
+degrees between the channel axes and the receiver (phase 0 with seeds 1 to 3, 90 degrees with
+seed 4) the equalizer outputs start orthogonal from the matched-filter set, and CMA took each of
+them to its own source in every run. ``top_sing_shared`` therefore sends the X source on both
+inputs until symbol 60,000, so that both equalizer outputs carry one source when CMA starts (near
+symbol 17,000), and then releases the Y source. While the inputs carry one source the orthogonal
+Y set still passes it, so the singularity recurs in every correlation window until the release.
+CMA then converges and acquisition completes as usual.
+
+The steps of ``top_slip`` are applied to the transmitted symbols, so a step starts at one symbol
+exactly. A quarter turn does not change the blind phase search or its unwrap, so only the pilots
+find it, and the retroactive correction turns back the whole window of the first disagreeing
+pilot. The data symbols of that window ahead of the step are therefore turned wrongly, which is
+the specified behaviour and not a defect. A single turned pilot starts a run of one that the next
+pilot clears, so it is neither corrected nor counted.
+
+Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once on a loaded machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+     - Wall time
+   * - ``top_dgd_0p5``
+     - FAIL
+     - TR times out four times, timing never locks
+     - 68 s
+   * - ``top_dgd_3``
+     - PASS
+     - skew 3, one shift, first frame after 150,720 symbols, BER 7.5e-5
+     - 56 s
+   * - ``top_sing_shared``
+     - PASS
+     - five singularities in CMA, the first 1,053 cycles after CMA began, TRACK at cycle 21,899,
+       no bit error in 46,872 bits
+     - 40 s
+   * - ``top_slip``
+     - PASS
+     - 28 and 27 data symbols turned back ahead of the two steps, no other error, no slip for the
+       single turned pilot
+     - 45 s
 
 Control and reconfiguration tests
 ---------------------------------
@@ -1044,13 +1120,15 @@ Cover points
    * - Swap, conjugation and quadrant of the link, all 16 combinations
      - ``top_ambiguity_*``
      - Done
-   * - Cycle slip on a pilot, polarization singularity
-     - Impairment tests
-     - Not yet
+   * - Cycle slip on a pilot and just before one, a single turned pilot, polarization singularity
+       during CMA
+     - ``top_slip``, ``top_sing_shared``
+     - Done (the singularity from a shared source)
    * - Differential group delay that puts the equalizer outputs a symbol or more apart (40 ps):
        skew reported, taps shifted, frame lock reached
-     - ``top_dgd`` (1.23 symbols), ``top_dgd_2p5`` (2.5 symbols)
-     - Passes at 1.23 symbols. Fails at 2.5 symbols, where timing recovery does not lock
+     - ``top_dgd_0p5``, ``top_dgd`` (1.23 symbols), ``top_dgd_2p5``, ``top_dgd_3``
+     - Passes at 1.23 and 3 symbols (one shift of 3 symbols). Fails at 0.5 and 2.5 symbols, where
+       timing recovery does not lock
    * - Campus at 1,000 ps/nm with roll-off 0.2: timing locks through the lag-matched detector
      - ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
      - Fails (the detector is not built)
@@ -1089,7 +1167,6 @@ Not yet done
 The following are missing: the model of the control unit; a blind scan compared with the model;
 differential group delay in target 2;
 a channel whose dispersion follows a change of the setting over the full range; a 65-symbol cycle
-that meets a bank swap; a polarization singularity during CMA and a cycle slip on a pilot at the
-top level; random ``adc_valid`` drops; the interrupts DIVERGE, SING, SLIP and POL_SKEW raised by
+that meets a bank swap; random ``adc_valid`` drops; the interrupts DIVERGE and POL_SKEW raised by
 real events at the top level; and every top-level run at ``P`` = 64. The top-level run takes longer
 than its budget of four minutes at ``P`` = 8 (see Run time).

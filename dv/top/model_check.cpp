@@ -676,6 +676,12 @@ bool ChainCheck::same_symbols(const char *prefix, const sbr_model::SymBeat &expe
          seen.yq == expected.yq;
 }
 
+int64_t ChainCheck::first_difference(const std::string &boundary) const {
+  for (size_t k = 0; k < boundary_names_.size(); ++k)
+    if (boundary_names_[k] == boundary) return first_diff_[k];
+  return -1;
+}
+
 void ChainCheck::note_boundary(int k, bool differs) {
   if (differs && first_diff_[k] < 0) first_diff_[k] = static_cast<int64_t>(cycle_);
 }

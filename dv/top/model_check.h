@@ -119,6 +119,9 @@ class ChainCheck {
   const std::string &failure() const { return failure_; }
   uint64_t beats() const { return beats_; }
   uint64_t frames() const { return frames_; }
+  const sbr_model::Outputs &model() const { return rx_.out(); }
+  // datapath cycle in which a unit boundary first differed from the model, -1 if never
+  int64_t first_difference(const std::string &boundary) const;
 
  private:
   void read_controls(sbr_model::Controls &ctl);

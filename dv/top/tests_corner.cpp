@@ -199,6 +199,10 @@ std::string sing_test(const Options &o, int argc, char **argv) {
   const uint32_t count = b.read(reg::kCntEqa) >> 16;
   const int64_t wire_count = bus.number("eqa_sts_sing_count");
   if (!pulses) return "no singularity";
+  if (run.chain->first_difference("eqa") >= 0)
+    return fmt("tap loads differ from the model from datapath cycle %lld", run.chain->first_difference("eqa"));
+  if (run.chain->model().eqa_sts_sing_count != static_cast<int>(pulses))
+    return fmt("%lld singularities, the model counts %lld", pulses, run.chain->model().eqa_sts_sing_count);
   if (pulses_in_cma != pulses) return fmt("%lld of %lld singularities outside CMA", pulses - pulses_in_cma, pulses);
   if (count != pulses || wire_count != static_cast<int64_t>(pulses))
     return fmt("CNT_EQA.SING %lld, eqa_sts_sing_count %lld, %lld eqa_evt_sing pulses", count, wire_count, pulses);
@@ -336,6 +340,10 @@ std::string slip_test(const Options &o, int argc, char **argv) {
   if (!before_seen) return fmt("frame %lld, ahead of the first step, not received", slip_frame - 1);
   if (pulses != 2 || count != 2) return fmt("%lld cpr_evt_slip pulses and CNT_CPR_FS.SLIP %lld, expected 2", pulses, count);
   if (!(irq_status & kIrqSlip)) return "IRQ_STATUS.SLIP clear after the slips";
+  if (run.chain->model().cpr_sts_slip_count != 2)
+    return fmt("the model counts %lld slips", run.chain->model().cpr_sts_slip_count);
+  if (run.chain->first_difference("cpr") >= 0)
+    return fmt("carrier-phase output differs from the model from datapath cycle %lld", run.chain->first_difference("cpr"));
 
   // errors only in the window of the deciding pilot ahead of each step: that part is turned back
   // with the rest, so its data symbols are wrong in one unbroken run up to the step. When the
