@@ -266,7 +266,8 @@ Top-level tests
    * - ``top_slip``
      - DP-QPSK at 16 dB. The X symbols are turned by a quarter from pilot 40 of frame 56 of the
        record on, the Y symbols are turned back by a quarter from the symbol before pilot 70 of
-       frame 57 on, and pilot 30 of frame 58 alone is turned by a quarter on both polarizations
+       frame 57 on, pilot 30 of frame 58 alone is turned by a quarter on both polarizations, and
+       pilots 30 and 31 of frame 59 are turned the same way
      - Frame 55 leaves the port (lock ahead of the first step). One ``cpr_evt_slip`` by the end of
        frame 56, the second by the end of frame 57 and none after, with CNT_CPR_FS.SLIP and the model
        at 2 and IRQ_STATUS.SLIP set. The only wrong data symbols are, ahead of each step, one
@@ -326,7 +327,8 @@ exactly. A quarter turn does not change the blind phase search or its unwrap, so
 find it, and the retroactive correction turns back the whole window of the first disagreeing
 pilot. The data symbols of that window ahead of the step are therefore turned wrongly, which is
 the specified behaviour and not a defect. A single turned pilot starts a run of one that the next
-pilot clears, so it is neither corrected nor counted.
+pilot clears, so it is neither corrected nor counted, and two turned pilots in a row stay one
+short of the three that the reset SLIP_N asks for.
 
 Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once on a loaded machine:
 
@@ -352,9 +354,9 @@ Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once 
      - 40 s
    * - ``top_slip``
      - PASS
-     - 28 and 27 data symbols turned back ahead of the two steps, no other error, no slip for the
-       single turned pilot
-     - 45 s
+     - 28 and 27 data symbols turned back ahead of the two steps (21 and 20 with seed 2), no
+       other error, no slip for the turned pilots
+     - 52 s
 
 Control and reconfiguration tests
 ---------------------------------

@@ -227,10 +227,11 @@ std::string slip_test(const Options &o, int argc, char **argv) {
   const int pilot_before = static_cast<int>(o.num("pilot_before", 70));
   const int pilot_bad = static_cast<int>(o.num("pilot_bad", 30));
   ChannelConfig cfg = corner_config(o, seed, 16.0);
-  const uint64_t cycles = static_cast<uint64_t>(o.num("cycles", (slip_frame + 5) * kFrameLen / kP + 2000));
+  const uint64_t cycles = static_cast<uint64_t>(o.num("cycles", (slip_frame + 6) * kFrameLen / kP + 2000));
 
   // frame F: x turned from pilot pilot_on, frame F + 1: y turned back from the symbol before
-  // pilot pilot_before, frame F + 2: pilot pilot_bad alone turned on both polarizations
+  // pilot pilot_before, frame F + 2: pilot pilot_bad alone turned on both polarizations, frame
+  // F + 3: two pilots in a row turned, one short of the run that declares a slip
   struct Event {
     int frame;
     int pos;
@@ -239,10 +240,12 @@ std::string slip_test(const Options &o, int argc, char **argv) {
   const int pos_on = kTrainLen + kPilotSpacing * pilot_on;
   const int pos_before = kTrainLen + kPilotSpacing * pilot_before - 1;
   const int pos_bad = kTrainLen + kPilotSpacing * pilot_bad;
-  const Event events[3] = {
+  const Event events[] = {
       {slip_frame, pos_on, {symbol_at(cfg, slip_frame, pos_on), 0, 1, 1}},
       {slip_frame + 1, pos_before, {symbol_at(cfg, slip_frame + 1, pos_before), 0, 3, 2}},
       {slip_frame + 2, pos_bad, {symbol_at(cfg, slip_frame + 2, pos_bad), 1, 1, 3}},
+      {slip_frame + 3, pos_bad, {symbol_at(cfg, slip_frame + 3, pos_bad), 1, 1, 3}},
+      {slip_frame + 3, pos_bad + kPilotSpacing, {symbol_at(cfg, slip_frame + 3, pos_bad + kPilotSpacing), 1, 1, 3}},
   };
   for (const auto &e : events) cfg.phase_steps.push_back(e.step);
 
@@ -302,7 +305,7 @@ std::string slip_test(const Options &o, int argc, char **argv) {
   if (b.write(reg::kCtrl, reg::kCtrlIrqEn | reg::kCtrlAcqStart) != reg::kRespOkay) return "CTRL write refused";
   const uint64_t start = b.cycle();
   uint32_t state = 99;
-  auto done = [&] { return !errors.empty() && errors.back().index >= slip_frame + 3; };
+  auto done = [&] { return !errors.empty() && errors.back().index >= slip_frame + 4; };
   while (run.failure().empty() && !done() && b.cycle() - start < cycles) {
     b.run(256);
     const uint32_t now = run.state();
@@ -327,7 +330,7 @@ std::string slip_test(const Options &o, int argc, char **argv) {
                     fe.positions[pol].size(), fe.positions[pol].front(), fe.positions[pol].back());
   if (!run.failure().empty()) return run.failure();
   if (!seen_failure.empty()) return seen_failure;
-  if (!done()) return fmt("frame %lld not received by the end of the run (state %lld)", slip_frame + 3, state);
+  if (!done()) return fmt("frame %lld not received by the end of the run (state %lld)", slip_frame + 4, state);
 
   // lock ahead of the first step, one slip per step and none for the single pilot
   bool before_seen = false;
