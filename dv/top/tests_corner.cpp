@@ -257,7 +257,6 @@ std::string slip_test(const Options &o, int argc, char **argv) {
 
   // slips seen on the wires, and the count when each frame left the port
   uint64_t pulses = 0;
-  std::string seen_failure;
   std::vector<std::pair<int, uint64_t>> frame_pulses;
   b.on_sample = [&] {
     run.chain->sample();
@@ -329,7 +328,6 @@ std::string slip_test(const Options &o, int argc, char **argv) {
         std::printf("INFO frame %d pol %d: %zu data symbols wrong, positions %d to %d\n", fe.index, pol,
                     fe.positions[pol].size(), fe.positions[pol].front(), fe.positions[pol].back());
   if (!run.failure().empty()) return run.failure();
-  if (!seen_failure.empty()) return seen_failure;
   if (!done()) return fmt("frame %lld not received by the end of the run (state %lld)", slip_frame + 4, state);
 
   // lock ahead of the first step, one slip per step and none for the single pilot
