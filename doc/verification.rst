@@ -315,8 +315,9 @@ produced by the receiver under any impairment.
 
 A polarization singularity was not produced by a unitary channel. With a fixed rotation of 45
 degrees between the channel axes and the receiver (phase 0 with seeds 1 to 3, 90 degrees with
-seed 4) the equalizer outputs start orthogonal from the matched-filter set, and CMA took each of
-them to its own source in every run. ``top_sing_shared`` therefore sends the X source on both
+seed 4, and rotations of 1 and 5 Mrad/s from it with seeds 1 and 2) the equalizer outputs start
+orthogonal from the matched-filter set, and CMA took each of them to its own source in every run.
+These runs are ``+test=sing`` with ``+angle``, ``+phase`` and ``+sop``. ``top_sing_shared`` therefore sends the X source on both
 inputs until symbol 60,000, so that both equalizer outputs carry one source when CMA starts (near
 symbol 17,000), and then releases the Y source. While the inputs carry one source the orthogonal
 Y set still passes it, so the singularity recurs in every correlation window until the release.
