@@ -67,9 +67,11 @@ std::string dgd_run(int argc, char **argv) {
   if (!ack.ok() || !skew.ok()) return "no public alignment wires in sbr_top";
   int shifts = 0;
   int64_t last_skew = 0;
+  bool skew_seen = false;
   b.on_sample = [&] {
     if (b.in_reset()) return;
     const int64_t s = skew.field(0, 12);
+    skew_seen = skew_seen || s != 0;
     if (s != last_skew && s != 0)
       std::printf("INFO cycle %llu skew %lld\n", static_cast<unsigned long long>(b.cycle()),
                   static_cast<long long>(s));
@@ -104,6 +106,9 @@ std::string dgd_run(int argc, char **argv) {
     if (b.cycle() - start > total) break;
   }
   if (b.failed()) return b.failure();
+  const bool skew_irq = (b.read(reg::kIrqStatus) >> 13 & 1) != 0;
+  if (skew_irq != skew_seen)
+    return skew_seen ? "IRQ_STATUS.POL_SKEW clear after a skew" : "IRQ_STATUS.POL_SKEW set without a skew";
   if (meter.unmatched() || meter.sequence_breaks()) return meter.note();
   if (static_cast<int>(meter.frames_measured()) < frames)
     return "only " + std::to_string(meter.frames_measured()) + " frames measured";

@@ -354,6 +354,14 @@ ChannelOutput Channel::run(size_t num_symbols) {
   }
 
   if (cfg_.sop_on || cfg_.unitary_on || cfg_.jones_on) apply_sop(sig, cfg_.sop_on ? cfg_.sop_rad_s : 0.0, start);
+  if (cfg_.sop_jump_symbol) {
+    const double c = std::cos(cfg_.sop_jump_rad), sn = std::sin(cfg_.sop_jump_rad);
+    for (size_t n = 2 * cfg_.sop_jump_symbol; n < n_out; ++n) {
+      const cplx x = sig.x[n], y = sig.y[n];
+      sig.x[n] = c * x - sn * y;
+      sig.y[n] = sn * x + c * y;
+    }
+  }
   if (cfg_.freq_on || cfg_.phase_noise_on)
     apply_carrier(sig, cfg_.freq_on ? cfg_.freq_hz : 0.0, cfg_.phase_noise_on ? cfg_.linewidth_hz : 0.0, phase_rng);
 

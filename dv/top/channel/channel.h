@@ -53,6 +53,8 @@ struct ChannelConfig {
   double jones_angle = 0.0;
   double jones_phase = 0.0;
   size_t shared_until = 0;  // Y sends the X symbols up to this transmitted symbol
+  size_t sop_jump_symbol = 0;  // polarization transient: a rotation by sop_jump_rad from here on
+  double sop_jump_rad = 0.0;
   std::vector<PhaseStep> phase_steps;
   bool phase_noise_on = false;
   double linewidth_hz = 0.0;

@@ -1,4 +1,5 @@
 #include <cmath>
+#include <cstdlib>
 
 #include "../channel.h"
 #include "check.h"
@@ -37,5 +38,25 @@ int main() {
   apply_sop(t, 0.0, u);
   const cplx ex = u[0] * cplx(0.3, 0.1) + u[1] * cplx(-0.2, 0.5);
   c.expect(std::abs(t.x[3] - ex) < 1e-12, "start matrix");
+
+  // a transient of a quarter turn exchanges the lanes from its sample on (x takes -y, y takes x),
+  // within one code for the rounding of the other gain
+  ChannelConfig cfg;
+  cfg.seed = 4;
+  cfg.rms_codes = 16.0;
+  const ChannelOutput ref = Channel(cfg).run(4096);
+  cfg.sop_jump_symbol = 1000;
+  cfg.sop_jump_rad = M_PI / 2.0;
+  const ChannelOutput out = Channel(cfg).run(4096);
+  bool ahead = true, after = true;
+  for (size_t k = 0; k < ref.lanes[0].size(); ++k) {
+    for (int lane = 0; lane < 4; ++lane) {
+      const int turned = lane < 2 ? -ref.lanes[lane + 2][k] : ref.lanes[lane - 2][k];
+      if (k < 2000) ahead = ahead && std::abs(out.lanes[lane][k] - ref.lanes[lane][k]) <= 1;
+      else after = after && std::abs(out.lanes[lane][k] - turned) <= 1;
+    }
+  }
+  c.expect(ahead, "lanes changed ahead of the transient");
+  c.expect(after, "lanes after the transient are not the reference turned by a quarter");
   return c.finish();
 }
