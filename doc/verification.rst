@@ -252,7 +252,9 @@ Top-level tests
      - DP-QPSK at 12 dB with 0.5 and 3 symbols of differential group delay (16.3 and 97.7 ps) on
        random axes, ACQ_START, 12 frames. Three symbols is the largest skew that the tap shift of
        the 15-tap equalizer removes, (NTAPS - 1) / 4
-     - First frame within 2^18 symbols, frames in sequence, BER at most 1e-3
+     - First frame within 2^18 symbols, frames in sequence, BER at most 1e-3, and
+       IRQ_STATUS.POL_SKEW set when ``fs_sts_pol_skew`` was non-zero and clear otherwise (as in
+       ``top_dgd`` and ``top_dgd_2p5``)
    * - ``top_sing_shared``
      - DP-QPSK at 14 dB. Both inputs carry the X source up to symbol 60,000 and their own sources
        after it. IRQ_ENABLE.SING and CTRL.IRQ_EN are set with ACQ_START
@@ -274,6 +276,15 @@ Top-level tests
        unbroken run inside the window of the deciding pilot, or the step symbol alone when that
        pilot opens its window. Every carrier-phase output and LLR beat equal to the closed-loop
        model
+   * - ``top_diverge``
+     - DP-QPSK at 16 dB, EQA_CFG.DIV_THRESH = 4,096 (a quarter of the symbol energy) and
+       IRQ_ENABLE.DIVERGE set with ACQ_START. At position 2,000 of frame 46 of the record the
+       polarization turns by 45 degrees in one sample and stays there
+     - Frame 45 leaves the port (lock ahead of the transient) with no rollback before it. At least
+       one ``eqa_evt_diverge``, with CNT_EQA.ROLLBACK and the model equal to the number of pulses,
+       IRQ_STATUS.DIVERGE and ``irq`` set, SEQ_INFO to CMA if its cause is 6, three frames after
+       the transient. Every unit equal to its model on its own input bus, and every tap load and
+       LLR beat equal to the closed-loop model
 
 Each AWGN test measures 16 frames (2^16 symbols per polarization, about 2.6 x 10^5 bits for QPSK),
 which puts the statistical error of the penalty near 0.02 dB. The requirement measures 2^20 symbols,
@@ -331,6 +342,17 @@ the specified behaviour and not a defect. A single turned pilot starts a run of 
 pilot clears, so it is neither corrected nor counted, and two turned pilots in a row stay one
 short of the three that the reset SLIP_N asks for.
 
+``top_diverge`` makes the rollback a real event. The transient mixes the two sources on both
+equalizer outputs, the error power of the next period passes DIV_THRESH and the taps return to the
+snapshot. The snapshot no longer fits the channel, the frame-sync trackers lose the training and the
+sequencer restarts from FOE, which clears the record of the first divergence, so the second
+rollback in FOE is not a divergence that was not cured. In the frame in which both trackers have
+fallen to HUNT the grid is still published and the position is unchanged, and the frame-sync
+document reads that frame like every other. The model counts the read (a failure with the record of
+the test, a good read in a shorter record of the same seed), but the design leaves
+``fs_sts_check_fail`` and ``fs_sts_frnum_ok`` unchanged. The test is listed as a known failure
+until the frame-sync document or the design is changed.
+
 Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once on a loaded machine:
 
 .. list-table::
@@ -353,6 +375,11 @@ Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once 
      - five singularities in CMA, the first 1,053 cycles after CMA began, TRACK at cycle 21,899,
        no bit error in 46,872 bits
      - 40 s
+   * - ``top_diverge``
+     - FAIL
+     - two rollbacks (1,163 cycles apart, with a restart for loss of frame lock between them), then
+       relock. Frame sync differs from its model at datapath cycle 25,615, see below
+     - 57 s
    * - ``top_slip``
      - PASS
      - 28 and 27 data symbols turned back ahead of the two steps (21 and 20 with seed 2), no
@@ -1170,6 +1197,5 @@ Not yet done
 The following are missing: the model of the control unit; a blind scan compared with the model;
 differential group delay in target 2;
 a channel whose dispersion follows a change of the setting over the full range; a 65-symbol cycle
-that meets a bank swap; random ``adc_valid`` drops; the interrupts DIVERGE and POL_SKEW raised by
-real events at the top level; and every top-level run at ``P`` = 64. The top-level run takes longer
+that meets a bank swap; random ``adc_valid`` drops; and every top-level run at ``P`` = 64. The top-level run takes longer
 than its budget of four minutes at ``P`` = 8 (see Run time).

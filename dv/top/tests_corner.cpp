@@ -28,9 +28,12 @@ namespace {
 constexpr int kP = SBR_P;
 constexpr int kNtaps = SBR_VARIANT ? 31 : 15;
 
+constexpr uint32_t kIrqDiverge = 1u << 8;
 constexpr uint32_t kIrqSing = 1u << 9;
 constexpr uint32_t kIrqSlip = 1u << 10;
 constexpr int kModeCma = 1;
+constexpr int kCauseNotCured = 6;
+constexpr uint32_t kStateCma = 4;
 
 using Options = PlusArgs;
 
@@ -372,13 +375,106 @@ std::string slip_test(const Options &o, int argc, char **argv) {
   return "";
 }
 
+// a polarization transient in TRACK with a divergence threshold above the tracking error power:
+// the adaptation rolls back, and a second divergence inside the window restarts from CMA
+std::string diverge_test(const Options &o, int argc, char **argv) {
+  const uint64_t seed = static_cast<uint64_t>(o.num("seed", 1));
+  const int jump_frame = static_cast<int>(o.num("jump_frame", 46));
+  const uint32_t div_thresh = static_cast<uint32_t>(o.num("div_thresh", 4096));
+  const uint32_t div_window = 16;
+  const int frames_after = static_cast<int>(o.num("frames_after", 3));
+  ChannelConfig cfg = corner_config(o, seed, 16.0);
+  cfg.sop_jump_symbol = symbol_at(cfg, jump_frame, 2000);
+  cfg.sop_jump_rad = o.num("jump_angle", 45.0) * M_PI / 180.0;
+  const uint64_t cycles = static_cast<uint64_t>(o.num("cycles", 60000));
+  Run run(cfg, cycles, argc, argv);
+  Bench &b = *run.bench;
+  BusReader &bus = *run.bus;
+  const uint16_t number0 = run.stream.frames.front().number;
+
+  std::vector<uint64_t> pulses;
+  std::vector<int> frames_seen;
+  uint64_t pulses_before_jump = 0;
+
+  // every unit model on the design's own input bus as well, to name the unit that differs first
+  ModelCheck units(b, kP, kNtaps, SBR_VARIANT == 0);
+  b.on_sample = [&] {
+    run.chain->sample();
+    units.sample();
+    if (!b.in_reset() && bus.flag("eqa_evt_diverge")) pulses.push_back(b.cycle());
+  };
+  b.sink().on_frame = [&](const RxFrame &f) {
+    const size_t logged = run.meter->frame_log.size();
+    run.meter->frame(f);
+    if (run.meter->frame_log.size() == logged) return;
+    const int index = static_cast<uint16_t>(run.meter->frame_log.back().first - number0);
+    frames_seen.push_back(index);
+    if (index == jump_frame - 1) pulses_before_jump = pulses.size();
+  };
+
+  b.feed(&run.stream);
+  b.reset(8);
+  if (b.write(reg::kEqaCfg, div_thresh | div_window << 16) != reg::kRespOkay) return "EQA_CFG write refused";
+  if (b.write(reg::kIrqEnable, kIrqDiverge) != reg::kRespOkay) return "IRQ_ENABLE write refused";
+  if (b.write(reg::kCtrl, reg::kCtrlIrqEn | reg::kCtrlAcqStart) != reg::kRespOkay) return "CTRL write refused";
+  const uint64_t start = b.cycle();
+  uint32_t state = 99;
+  auto after = [&] {
+    int n = 0;
+    for (int f : frames_seen) n += f > jump_frame;
+    return n;
+  };
+  while (run.failure().empty() && after() < frames_after && b.cycle() - start < cycles) {
+    b.run(256);
+    const uint32_t now = run.state();
+    if (now != state) {
+      state = now;
+      std::printf("INFO cycle %llu state %s, %zu rollbacks\n", static_cast<unsigned long long>(b.cycle() - start),
+                  reg::state_name(state), pulses.size());
+    }
+  }
+  const uint32_t irq_status = b.read(reg::kIrqStatus);
+  const uint32_t seq_info = b.read(reg::kSeqInfo);
+  const uint32_t count = b.read(reg::kCntEqa) & 0xffff;
+  std::printf("INFO %zu rollbacks, CNT_EQA.ROLLBACK %u, IRQ_STATUS 0x%04x, SEQ_INFO 0x%08x, model chain %llu frames "
+              "equal\n",
+              pulses.size(), count, irq_status, seq_info, static_cast<unsigned long long>(run.chain->frames()));
+  for (size_t k = 0; k < pulses.size(); ++k)
+    std::printf("INFO rollback at cycle %llu\n", static_cast<unsigned long long>(pulses[k]));
+  for (const auto &u : units.units())
+    std::printf("INFO unit %s: %llu beats, %s\n", u.name.c_str(), static_cast<unsigned long long>(u.beats),
+                u.failure.empty() ? "equal" : u.failure.c_str());
+  for (const auto &u : units.units())
+    if (!u.failure.empty()) return "unit " + u.name + " differs from its model: " + u.failure;
+  if (!run.failure().empty()) return run.failure();
+
+  bool before_seen = false;
+  for (int f : frames_seen) before_seen |= f == jump_frame - 1;
+  if (!before_seen) return fmt("frame %lld, ahead of the transient, not received", jump_frame - 1);
+  if (pulses_before_jump) return fmt("%lld rollbacks ahead of the transient", pulses_before_jump);
+  if (pulses.empty()) return "no rollback";
+  if (count != pulses.size() || run.chain->model().eqa_sts_rollback_count != static_cast<int>(pulses.size()))
+    return fmt("CNT_EQA.ROLLBACK %lld, the model %lld, %lld eqa_evt_diverge pulses", count,
+               run.chain->model().eqa_sts_rollback_count, static_cast<long long>(pulses.size()));
+  if (run.chain->first_difference("eqa") >= 0)
+    return fmt("tap loads differ from the model from datapath cycle %lld", run.chain->first_difference("eqa"));
+  if (!(irq_status & kIrqDiverge) || !b.top()->irq) return fmt("IRQ_STATUS 0x%04llx and irq %lld after a rollback", irq_status, b.top()->irq);
+  if ((seq_info & 0xf) == kCauseNotCured && (seq_info >> 8 & 0xf) != kStateCma)
+    return fmt("SEQ_INFO 0x%08llx, cause 6 must restart from CMA", seq_info);
+  if (after() < frames_after) return fmt("%lld frames after the transient by the end of the run", after());
+  if (run.meter->unmatched()) return run.meter->note();
+  return "";
+}
+
 }  // namespace
 
-bool is_corner_test(const std::string &test) { return test == "sing" || test == "slip"; }
+bool is_corner_test(const std::string &test) { return test == "sing" || test == "slip" || test == "diverge"; }
 
 int run_corner_test(const std::string &test, const std::string &name, int argc, char **argv) {
   const Options o(argc, argv);
-  const std::string err = test == "sing" ? sing_test(o, argc, argv) : slip_test(o, argc, argv);
+  const std::string err = test == "sing"    ? sing_test(o, argc, argv)
+                          : test == "slip" ? slip_test(o, argc, argv)
+                                           : diverge_test(o, argc, argv);
   if (err.empty())
     std::printf("PASS %s\n", name.c_str());
   else
