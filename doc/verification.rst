@@ -247,7 +247,8 @@ Top-level tests
        quadrant 0 to 3), 3 frames
      - First frame within 2^18 symbols, frames in sequence, ``grid_swap``, ``grid_conj``,
        ``grid_quad_x`` and ``grid_quad_y`` in the cycle of ``grid_load`` equal to the transform,
-       STATUS.GRID set and FS_STATUS.POL_SKEW zero after the last frame
+       STATUS.GRID set and FS_STATUS.POL_SKEW zero after the last frame. FS_STATUS.SWAP, CONJ,
+       QUAD_X and QUAD_Y zero before ACQ_START and equal to the transform after the last frame
    * - ``top_dgd_0p5``, ``top_dgd_3``
      - DP-QPSK at 12 dB with 0.5 and 3 symbols of differential group delay (16.3 and 97.7 ps) on
        random axes, ACQ_START, 12 frames. Three symbols is the largest skew that the tap shift of
@@ -318,8 +319,8 @@ gain of 492 where the demapper's fixed 16QAM threshold of 324 assumes 512, while
 over the same frames was 0.89 dB. With the target 2 impairments added it was at 13.2 to 13.4 dB
 with a gain of 487 to 490 and a penalty of 1.13 dB.
 
-The register map has no field for the ambiguity state, so ``top_ambiguity_*`` reads the grid fields
-from the frame-sync outputs. The link transform is applied ahead of every other impairment, and
+``top_ambiguity_*`` reads the ambiguity state both from the frame-sync outputs and from FS_STATUS.
+The link transform is applied ahead of every other impairment, and
 with the centre-spike start of the equalizer and no carrier offset the receiver adds no swap or
 rotation of its own, so the published state must equal the transform. Conjugation cannot be
 produced by the receiver under any impairment.

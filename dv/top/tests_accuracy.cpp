@@ -69,6 +69,7 @@ struct Observed {
   bool grid_seen = false;
   int grid_swap = -1, grid_conj = -1, grid_quad_x = -1, grid_quad_y = -1;
   uint32_t status = 0, fs_status = 0, seq_info = 0, irq_status = 0;
+  uint32_t fs_status_idle = 0;  // before acquisition, no grid
   uint32_t mon_foe = 0, mon_tr = 0, mon_cd = 0, cnt_cpr_fs = 0;
   double cpr_snr_db[2] = {0.0, 0.0};
   double cpr_gain[2] = {0.0, 0.0};
@@ -224,6 +225,7 @@ Observed run_link(const Link &link, const Options &o, int argc, char **argv) {
       return seen;
     }
   }
+  seen.fs_status_idle = b.read(kFsStatus);
   seen.failure = start_acquisition(b, mod);
   if (!seen.failure.empty()) return seen;
   const uint64_t start = b.cycle();
@@ -382,6 +384,17 @@ std::string link_test(const Options &o, int argc, char **argv) {
       return buf;
     }
     if (!(seen.status & reg::kStatusGridValid) || (seen.fs_status & 0xfff) != 0) return "STATUS.GRID low or a skew";
+
+    // FS_STATUS.SWAP, CONJ, QUAD_X and QUAD_Y: zero without a grid, the published state with it
+    const uint32_t fields = seen.fs_status >> 16;
+    const uint32_t expect = static_cast<uint32_t>(link.channel.link_swap) | static_cast<uint32_t>(link.channel.link_conj) << 1 |
+                            static_cast<uint32_t>(q) << 4 | static_cast<uint32_t>(q) << 6;
+    if ((seen.fs_status_idle >> 16) != 0 || fields != expect) {
+      char buf[160];
+      std::snprintf(buf, sizeof buf, "FS_STATUS 0x%08x without a grid and 0x%08x with it, ambiguity fields 0x%02x expected",
+                    seen.fs_status_idle, seen.fs_status, expect);
+      return buf;
+    }
   }
   return "";
 }
