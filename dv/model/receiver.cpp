@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "cdc.h"
 #include "cdg.h"
 #include "cpr.h"
@@ -43,6 +45,7 @@ struct Receiver::Units {
 Receiver::Receiver(int p, int variant) : p_(p), variant_(variant) {
   u_ = std::make_unique<Units>(p, ntaps());
   ctl.cmt_mu = 6 + ceil_log2(p / 8);
+  ctl.cmt_mu_track = std::max(8, ctl.cmt_mu);
 }
 
 Receiver::~Receiver() = default;

@@ -663,6 +663,19 @@ bool test_tr_dgd() {
   return true;
 }
 
+// the reset tracking step is 8, or the acquisition step where that is larger
+bool test_eqa_reset_steps() {
+  for (int p : {8, 16, 32, 64}) {
+    const int mu = 6 + ceil_log2(p / 8);
+    const int track = p == 64 ? 9 : 8;
+    Eqa eqa(p, 15);
+    EXPECT(eqa.active_mu_track() == track);
+    Receiver rx(p, 0);
+    EXPECT(rx.ctl.cmt_mu == mu && rx.ctl.cmt_mu_track == track);
+  }
+  return true;
+}
+
 // nominal rate with the loop off: interpolants are the input samples
 bool test_tr_nominal() {
   int p = 8;
@@ -933,7 +946,7 @@ bool test_eqa_dd_gain() {
     eqa.clock(in);
 
     if (c > 1200 && c < 1400) EXPECT(eqa.last_shift == 6);
-    if (c > 3010) EXPECT(eqa.last_shift == 10);
+    if (c > 3010) EXPECT(eqa.last_shift == 8);
     if (power_change >= 0 && c == power_change) EXPECT(eqa.dd_gain == gain_before);
     if (power_change >= 0 && c == power_change + 1) {
       int expect = last_power >= 8192 ? 8192 : 16384 - last_power;
@@ -1553,7 +1566,7 @@ bool run_link(const LinkOptions &opt, LinkResult *res = nullptr) {
       c.cmt_now = true;
       c.cmt_ntaps = rx.ntaps();
       c.cmt_mu = 6 + ceil_log2(p / 8);
-      c.cmt_mu_track = 10;
+      c.cmt_mu_track = std::max(8, c.cmt_mu);
       c.cmt_mod = 0;
     }
     if (cyc == restart + 1) c.seq_cd_load = true;
@@ -1806,6 +1819,7 @@ int main() {
   run("tr_lock_noise", test_tr_lock_noise);
   run("tr_gear_shift", test_tr_gear_shift);
   run("tr_dgd", test_tr_dgd);
+  run("eqa_reset_steps", test_eqa_reset_steps);
   run("eq_spike", test_eq_spike);
   run("eqa_errors", test_eqa_errors);
   run("eqa_singularity", test_eqa_singularity);
