@@ -257,8 +257,8 @@ Top-level tests
        IRQ_STATUS.POL_SKEW set when ``fs_sts_pol_skew`` was non-zero and clear otherwise (as in
        ``top_dgd`` and ``top_dgd_2p5``)
    * - ``top_sing_shared``
-     - DP-QPSK at 14 dB. Both inputs carry the X source up to symbol 60,000 and their own sources
-       after it. IRQ_ENABLE.SING and CTRL.IRQ_EN are set with ACQ_START
+     - DP-QPSK at 14 dB. Both inputs carry the X source from symbol 24,000 to symbol 60,000 and
+       their own sources before and after. IRQ_ENABLE.SING and CTRL.IRQ_EN are set with ACQ_START
      - At least one singularity, each with ``seq_eqa_mode`` at CMA. In the cycle after every
        ``eqa_evt_sing`` a tap load whose X filters equal those of the pulse cycle and whose Y
        filters are the orthogonal set of the adaptation document. CNT_EQA.SING,
@@ -330,10 +330,13 @@ degrees between the channel axes and the receiver (phase 0 with seeds 1 to 3, 90
 seed 4, and rotations of 1 and 5 Mrad/s from it with seeds 1 and 2) the equalizer outputs start
 orthogonal from the matched-filter set, and CMA took each of them to its own source in every run.
 These runs are ``+test=sing`` with ``+angle``, ``+phase`` and ``+sop``. ``top_sing_shared`` therefore sends the X source on both
-inputs until symbol 60,000, so that both equalizer outputs carry one source when CMA starts (near
-symbol 17,000), and then releases the Y source. While the inputs carry one source the orthogonal
-Y set still passes it, so the singularity recurs in every correlation window until the release.
-CMA then converges and acquisition completes as usual.
+inputs from symbol 24,000 to symbol 60,000 (``+shared_from`` and ``+shared``), so that both
+equalizer outputs carry one source during CMA (entered near symbol 17,000), and then releases the
+Y source. The shared stretch begins after timing recovery has locked, because a clock-tone
+detector that takes the determinant of the tone matrix of the two inputs has no signal while
+both carry one source. While the inputs carry one source the orthogonal Y set still passes it, so
+the singularity recurs in every correlation window until the release. CMA then converges and
+acquisition completes as usual.
 
 The steps of ``top_slip`` are applied to the transmitted symbols, so a step starts at one symbol
 exactly. A quarter turn does not change the blind phase search or its unwrap, so only the pilots
@@ -373,9 +376,9 @@ Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once 
      - 56 s
    * - ``top_sing_shared``
      - PASS
-     - five singularities in CMA, the first 1,053 cycles after CMA began, TRACK at cycle 21,899,
-       no bit error in 46,872 bits
-     - 40 s
+     - four singularities in CMA, the first at cycle 4,315, TRACK at cycle 21,899, no bit error
+       in 46,872 bits
+     - 14 s
    * - ``top_diverge``
      - FAIL
      - two rollbacks (1,163 cycles apart, with a restart for loss of frame lock between them), then

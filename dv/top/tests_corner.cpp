@@ -113,6 +113,7 @@ std::string sing_test(const Options &o, int argc, char **argv) {
   cfg.jones_on = true;
   cfg.jones_angle = o.num("angle", 45.0) * M_PI / 180.0;
   cfg.jones_phase = o.num("phase", 0.0) * M_PI / 180.0;
+  cfg.shared_from = static_cast<size_t>(o.num("shared_from", 0));
   cfg.shared_until = static_cast<size_t>(o.num("shared", 0));
   if (o.has("sop")) {
     cfg.sop_on = true;

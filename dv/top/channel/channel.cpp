@@ -327,7 +327,7 @@ ChannelOutput Channel::run(size_t num_symbols) {
 
   // one source on both inputs, then the phase steps, on the symbols sent but not on the record
   TwoPol sent = out.tx_symbols;
-  for (size_t i = 0; i < std::min(cfg_.shared_until, tx_len); ++i) sent.y[i] = sent.x[i];
+  for (size_t i = cfg_.shared_from; i < std::min(cfg_.shared_until, tx_len); ++i) sent.y[i] = sent.x[i];
   apply_phase_steps(sent, cfg_.phase_steps);
 
   const auto taps = rrc_taps(cfg_.rolloff, cfg_.rrc_span);

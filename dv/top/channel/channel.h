@@ -52,7 +52,8 @@ struct ChannelConfig {
   bool jones_on = false;     // fixed rotation by jones_angle with phase jones_phase instead
   double jones_angle = 0.0;
   double jones_phase = 0.0;
-  size_t shared_until = 0;  // Y sends the X symbols up to this transmitted symbol
+  size_t shared_from = 0;   // Y sends the X symbols from this transmitted symbol
+  size_t shared_until = 0;  // up to this one
   size_t sop_jump_symbol = 0;  // polarization transient: a rotation by sop_jump_rad from here on
   double sop_jump_rad = 0.0;
   std::vector<PhaseStep> phase_steps;
