@@ -125,7 +125,7 @@ struct CommitBus {
   int mod = 0;
   int ntaps = 0;
   int mu = 6;
-  int mu_track = 8;
+  int mu_track = 10;
 };
 
 inline int ceil_log2(int v) {

@@ -1,7 +1,5 @@
 #include "eqa.h"
 
-#include <algorithm>
-
 namespace sbr_model {
 
 namespace {
@@ -34,7 +32,7 @@ void Eqa::reset() {
   zero_n_ = ntaps_;
   zero_n_at_.clear();
   active_mu_ = mu_reset_;
-  active_mu_track_ = std::max(8, mu_reset_);
+  active_mu_track_ = 10;
   active_mod_ = 0;
   pend_ = false;
   held_ = false;

@@ -32,7 +32,6 @@ class Eqa {
   static Cplx dd_error(int gi, int gq, int di, int dq);
   // matched-filter start m(d) by distance from the centre tap
   static int matched_tap(int ntaps, int d);
-  int active_mu_track() const { return active_mu_track_; }
 
   TapSet taps;
   bool taps_load = false;
@@ -54,7 +53,7 @@ class Eqa {
   struct InEntry {
     uint32_t tag = 0;
     int mu = 6;
-    int mu_track = 8;
+    int mu_track = 10;
     int mod = 0;
     std::vector<std::vector<std::array<Cplx, 2>>> x;  // [slot][tap][input pol]
   };

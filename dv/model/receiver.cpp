@@ -1,5 +1,3 @@
-#include <algorithm>
-
 #include "cdc.h"
 #include "cdg.h"
 #include "cpr.h"
@@ -45,7 +43,6 @@ struct Receiver::Units {
 Receiver::Receiver(int p, int variant) : p_(p), variant_(variant) {
   u_ = std::make_unique<Units>(p, ntaps());
   ctl.cmt_mu = 6 + ceil_log2(p / 8);
-  ctl.cmt_mu_track = std::max(8, ctl.cmt_mu);
 }
 
 Receiver::~Receiver() = default;

@@ -57,8 +57,8 @@ struct Controls {
   uint16_t cmt_frame = 0;
   int cmt_mod = 0;
   int cmt_ntaps = 0;
-  int cmt_mu = 6;  // the receiver sets the reset values of its P
-  int cmt_mu_track = 8;
+  int cmt_mu = 6;  // the receiver sets the reset value of its P
+  int cmt_mu_track = 10;
 
   void clear_pulses() {
     seq_cd_load = seq_scan_go = seq_eqa_init = seq_foe_go = false;

@@ -4,7 +4,7 @@ namespace sbr_model {
 
 Tr::Tr(int p) : p_(p), w_(p + 1) {
   nb_ = p >= 64 ? 1 : 64 / p;
-  t_ = 18;
+  t_ = p > 32 ? 16 : 15;
   reset();
 }
 
@@ -14,16 +14,13 @@ void Tr::reset() {
   x_base_ = 0;
   phase_ = 0;
   blocks_.clear();
-  for (auto &h : hist_) h[0] = h[1] = 0;
   for (int &v : prev_last_) v = 0;
   X_ = I_ = u_ = 0;
   lock_ = false;
   err_sum_ = kErrSumIdle;
   step1_.clear();
   step2_.clear();
-  lb_.fill(0);
-  lb_prev_.fill(0);
-  rs_ = qs_ = 0;
+  rb_ = qb_ = rs_ = qs_ = 0;
   tone_out_.clear();
   buf_.clear();
   index_ = 0;
@@ -125,7 +122,7 @@ void Tr::clock(const TrIn &in) {
       gain_ki = s2->second[1];
       step2_.erase(s2);
       loop_updates++;
-      i64 g = X_ * 128;
+      i64 g = X_ * 256;
       i64 inc = g >> gain_ki;
       i64 prp = g >> gain_kp;
       const i64 lo = -(i64(1) << 22), hi = (i64(1) << 22) - 1;
@@ -149,7 +146,7 @@ void Tr::clock(const TrIn &in) {
         X_ = e;
       } else {
         i64 d = sext(e - X_, 16);
-        X_ = clamp(X_ + d, -131072, 131072);
+        X_ = clamp(X_ + d, -65536, 65536);
       }
       // lock indicator: running mean of the error magnitude
       i64 mag = e >= 0 ? e : -1 - e;
@@ -212,88 +209,38 @@ void Tr::clock(const TrIn &in) {
         b.sym[m].v[2 * l] = y[2 * m][l];
         b.sym[m].v[2 * l + 1] = y[2 * m + 1][l];
       }
-    // band-edge filter on the valid interpolants of each lane, f = u_k - u_(k-2)
-    std::vector<std::array<int, 4>> f(ni + 1);  // f[j + 1] holds f_j, f[0] is f_-1
-    for (int l = 0; l < 4; l++) f[0][l] = prev_last_[l];
-    for (int j = 0; j < ni; j++)
-      for (int l = 0; l < 4; l++) {
-        if (j >= 2 * b.n) {
-          f[j + 1][l] = 0;
-          continue;
-        }
-        f[j + 1][l] = v[j][l] - hist_[l][1];
-        hist_[l][1] = hist_[l][0];
-        hist_[l][0] = v[j][l];
-      }
-    if (b.n > 0)
-      for (int l = 0; l < 4; l++) prev_last_[l] = f[2 * b.n][l];
-
-    // block sums of the tone matrix, lanes xi, xq, yi, yq
-    auto fx = [&](int j) { return Cplx{f[j + 1][0], f[j + 1][1]}; };
-    auto fy = [&](int j) { return Cplx{f[j + 1][2], f[j + 1][3]}; };
-    auto mul_conj = [](Cplx a, Cplx b) {
-      return Cplx{a.re * b.re + a.im * b.im, a.im * b.re - a.re * b.im};
-    };
-    std::array<i64, 8> sum{};
+    i64 r = 0, q = 0;
     for (int j = 0; j < ni; j++) {
-      const i64 sign = (j & 1) ? -1 : 1;
-      const Cplx x = fx(j), y = fy(j);
-      const Cplx xy = mul_conj(x, y);
-      sum[0] += sign * (i64(x.re) * x.re + i64(x.im) * x.im);
-      sum[1] += sign * (i64(y.re) * y.re + i64(y.im) * y.im);
-      sum[2] += sign * xy.re;
-      sum[3] += sign * xy.im;
+      i64 rj = 0;
+      for (int l = 0; l < 4; l++) rj += i64(v[j][l]) * v[j][l];
+      r += (j & 1) ? -rj : rj;
     }
     for (int j = -1; j <= 2 * p_; j++) {
-      const i64 sign = (j & 1) ? -1 : 1;
-      const Cplx x0 = fx(j), x1 = fx(j + 1), y0 = fy(j), y1 = fy(j + 1);
-      const Cplx a = mul_conj(x0, y1), c2 = mul_conj(x1, y0);
-      sum[4] += sign * mul_conj(x0, x1).re;
-      sum[5] += sign * mul_conj(y0, y1).re;
-      sum[6] += sign * (a.re + c2.re);
-      sum[7] += sign * (a.im + c2.im);
+      i64 qj = 0;
+      for (int l = 0; l < 4; l++) {
+        i64 a = j < 0 ? prev_last_[l] : v[j][l];
+        qj += a * v[j + 1][l];
+      }
+      q += (j & 1) ? -qj : qj;
     }
-    for (int k = 0; k < 8; k++) lb_[k] += sum[k];
-
+    if (b.n > 0)
+      for (int l = 0; l < 4; l++) prev_last_[l] = v[2 * b.n - 1][l];
+    rb_ += r;
+    qb_ += q;
     if (c % nb_ == nb_ - 1) {
       i64 blk = c / nb_;
-
-      // mixed determinant of this loop block (a) and the one before (b)
-      i64 v16[16];
-      for (int k = 0; k < 8; k++) {
-        v16[k] = k >= 6 ? lb_[k] >> 1 : lb_[k];
-        v16[k + 8] = k >= 6 ? lb_prev_[k] >> 1 : lb_prev_[k];
-      }
-      int sh = 0;
-      auto fits = [&](int s_try) {
-        for (i64 val : v16)
-          if ((val >> s_try) < -1024 || (val >> s_try) > 1023) return false;
-        return true;
-      };
-      while (sh < 17 && !fits(sh)) sh++;
-      i64 n[16];
-      for (int k = 0; k < 16; k++) n[k] = v16[k] >> sh;
-      i64 d_re = 0, d_im = 0;
-      for (int pass = 0; pass < 2; pass++) {
-        const int a = pass ? 8 : 0, bb = pass ? 0 : 8;
-        const i64 txy_re = n[a + 2] - n[a + 7], txy_im = n[a + 3] + n[a + 6];
-        const i64 tyx_re = n[bb + 2] + n[bb + 7], tyx_im = n[bb + 6] - n[bb + 3];
-        d_re += n[a] * n[bb + 1] - n[a + 4] * n[bb + 5] - txy_re * tyx_re + txy_im * tyx_im;
-        d_im += n[a] * n[bb + 5] + n[a + 4] * n[bb + 1] - txy_re * tyx_im - txy_im * tyx_re;
-      }
+      int s = 0;
+      while (s < 14 && ((rb_ >> s) < -8192 || (rb_ >> s) > 8191 || (qb_ >> s) < -8192 || (qb_ >> s) > 8191)) s++;
       int e = 0;
-      cordic(d_re >> 10, d_im >> 10, 6, &e, nullptr);
+      cordic(rb_ >> s, qb_ >> s, 6, &e, nullptr);
       step1_[c + t_] = e;
-
-      // tone magnitude of the sum over both polarizations
-      rs_ += lb_[0] + lb_[1];
-      qs_ += lb_[4] + lb_[5];
-      lb_prev_ = lb_;
-      lb_.fill(0);
+      rs_ += rb_;
+      qs_ += qb_;
+      rb_ = qb_ = 0;
       if (blk % 8 == 7) {
         i64 mag = 0;
-        cordic(clamp(rs_ >> 6, -32767, 32767), clamp(qs_ >> 6, -32767, 32767), 8, nullptr, &mag);
-        tone_out_[c + t_] = static_cast<int>(mag > 65535 ? 65535 : mag);
+        cordic(clamp(rs_ >> 4, -32767, 32767), clamp(qs_ >> 4, -32767, 32767), 8, nullptr, &mag);
+        tone_out_[c + t_ + 3] = static_cast<int>(mag > 65535 ? 65535 : mag);
         rs_ = qs_ = 0;
       }
     }

@@ -1,5 +1,4 @@
 #pragma once
-#include <array>
 #include <map>
 
 #include "common.h"
@@ -55,25 +54,21 @@ class Tr {
   i64 x_base_ = 0;
   i64 phase_ = 0;
   std::map<i64, NcoBlock> blocks_;
-  int hist_[4][2] = {};   // band-edge filter: the last two valid interpolants of each lane
-  int prev_last_[4] = {};  // last filter output of the previous block
+  int prev_last_[4] = {0, 0, 0, 0};
 
   // loop filter
   i64 X_ = 0, I_ = 0, u_ = 0;
   static constexpr i64 kErrSumIdle = 262144;
-  static constexpr i64 kLockRise = 114688;
+  static constexpr i64 kLockRise = 98304;
   static constexpr i64 kLockFall = 196608;
   bool lock_ = false;
   i64 err_sum_ = kErrSumIdle;
-  int t_ = 18;
+  int t_ = 15;
   std::map<i64, int> step1_;
   std::map<i64, std::array<int, 2>> step2_;  // kp_s, ki_s chosen in the first step
 
   // detector
-  // loop block sums RXX, RYY, RXY re and im, QXX, QYY, QXY re and im, and those of the loop
-  // block before
-  std::array<i64, 8> lb_{}, lb_prev_{};
-  i64 rs_ = 0, qs_ = 0;
+  i64 rb_ = 0, qb_ = 0, rs_ = 0, qs_ = 0;
   std::map<i64, int> tone_out_;
 
   // elastic buffer

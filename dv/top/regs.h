@@ -62,14 +62,9 @@ constexpr uint32_t kStatusFsLock = 1u << 12;
 constexpr uint32_t kStateIdle = 0;
 constexpr uint32_t kStateTrack = 9;
 
-#ifndef SBR_P
-#define SBR_P 8
-#endif
-
-// step sizes after reset: MU_ACQ is 6 + log2(P / 8), MU_TRACK is the larger of 8 and MU_ACQ
+// step sizes after reset: MU_ACQ is 6 + log2(P / 8), MU_TRACK is 10
 constexpr int mu_acq_reset(int p) { return p >= 64 ? 9 : p >= 32 ? 8 : p >= 16 ? 7 : 6; }
-constexpr int mu_track_reset(int p) { return mu_acq_reset(p) > 8 ? mu_acq_reset(p) : 8; }
-constexpr int kMuTrackReset = mu_track_reset(SBR_P);
+constexpr int kMuTrackReset = 10;
 
 inline uint32_t shadow(int mod, int ntaps, int mu_acq, int mu_track = kMuTrackReset) {
   return static_cast<uint32_t>(mod & 1) | (static_cast<uint32_t>(ntaps & 0x3f) << 8) |

@@ -592,8 +592,8 @@ bool test_tr_gear_shift() {
       in.in = &s;
       in.kp = 3;
       in.ki = 9;
-      // second steps at P = 8 fall in cycles 26 + 8B
-      if (p == 8 && c % 8 == 2) {
+      // second steps at P = 8 fall in cycles 23 + 8B
+      if (p == 8 && c % 8 == 7) {
         in.kp = 6;
         in.ki = 12;
       }
@@ -601,7 +601,7 @@ bool test_tr_gear_shift() {
       tr.clock(in);
       if (tr.loop_updates == updates) continue;
       updates = tr.loop_updates;
-      EXPECT(p != 8 || c % 8 == 2);
+      EXPECT(p != 8 || c % 8 == 7);
       bool acquire = p <= 32 && !prev_lock_shown;
       EXPECT(tr.gain_kp == (acquire ? 2 : 3));
       EXPECT(tr.gain_ki == (acquire ? 7 : 9));
@@ -609,69 +609,6 @@ bool test_tr_gear_shift() {
     }
     EXPECT(tr.sts_lock && narrow > 0);
     EXPECT(p == 64 ? wide == 0 : wide > 0);
-  }
-  return true;
-}
-
-// differential group delay of 0, 0.5 and 2.5 symbols between principal states at 45 degrees: the
-// determinant locks the loop at every delay, while the tone magnitude of the summed polarizations
-// nearly vanishes at the half-symbol delays
-bool test_tr_dgd() {
-  const int p = 8;
-  const long cycles = 6000;
-  const double ppm = 200.0;
-  double mag_at_zero = 0.0;
-  for (double dgd_samples : {0.0, 1.0, 5.0}) {
-    Tr tr(p);
-    ShapedSource src(static_cast<size_t>(cycles * p * 1.001 + 64));
-    double mag_sum = 0.0;
-    long mags = 0;
-    for (long c = 0; c < cycles; c++) {
-      tr.present();
-      if (tr.tone_valid && c > cycles / 2) {
-        mag_sum += tr.tone_mag;
-        mags++;
-      }
-      SampleWord s;
-      s.valid = true;
-      for (auto &l : s.lane) l.resize(2 * p);
-      for (int j = 0; j < 2 * p; j++) {
-        const double t = (2.0 * p * c + j) * (1.0 + ppm * 1e-6) + 0.5 + dgd_samples;
-        for (int l = 0; l < 2; l++) {
-          const double fast = src.value(l, t), slow = src.value(l + 2, t - dgd_samples);
-          s.lane[l][j] = static_cast<int>(std::lround(127 * (fast - slow)));
-          s.lane[l + 2][j] = static_cast<int>(std::lround(127 * (fast + slow)));
-        }
-      }
-      TrIn in;
-      in.in = &s;
-      in.kp = 3;
-      in.ki = 9;
-      in.enable = c > 20;
-      tr.clock(in);
-    }
-    const double mag = mags ? mag_sum / mags : 0.0;
-    if (getenv("MODEL_DEBUG"))
-      std::printf("dgd %.1f symbols lock %d freq %d tone magnitude %.0f\n", dgd_samples / 2, tr.sts_lock, tr.sts_freq, mag);
-    EXPECT(tr.sts_lock);
-    EXPECT(std::fabs(tr.sts_freq + ppm / 200.0 * 859000) < 120000);
-    if (dgd_samples == 0.0)
-      mag_at_zero = mag;
-    else
-      EXPECT(mag < mag_at_zero / 4);
-  }
-  return true;
-}
-
-// the reset tracking step is 8, or the acquisition step where that is larger
-bool test_eqa_reset_steps() {
-  for (int p : {8, 16, 32, 64}) {
-    const int mu = 6 + ceil_log2(p / 8);
-    const int track = p == 64 ? 9 : 8;
-    Eqa eqa(p, 15);
-    EXPECT(eqa.active_mu_track() == track);
-    Receiver rx(p, 0);
-    EXPECT(rx.ctl.cmt_mu == mu && rx.ctl.cmt_mu_track == track);
   }
   return true;
 }
@@ -946,7 +883,7 @@ bool test_eqa_dd_gain() {
     eqa.clock(in);
 
     if (c > 1200 && c < 1400) EXPECT(eqa.last_shift == 6);
-    if (c > 3010) EXPECT(eqa.last_shift == 8);
+    if (c > 3010) EXPECT(eqa.last_shift == 10);
     if (power_change >= 0 && c == power_change) EXPECT(eqa.dd_gain == gain_before);
     if (power_change >= 0 && c == power_change + 1) {
       int expect = last_power >= 8192 ? 8192 : 16384 - last_power;
@@ -1566,7 +1503,7 @@ bool run_link(const LinkOptions &opt, LinkResult *res = nullptr) {
       c.cmt_now = true;
       c.cmt_ntaps = rx.ntaps();
       c.cmt_mu = 6 + ceil_log2(p / 8);
-      c.cmt_mu_track = std::max(8, c.cmt_mu);
+      c.cmt_mu_track = 10;
       c.cmt_mod = 0;
     }
     if (cyc == restart + 1) c.seq_cd_load = true;
@@ -1682,7 +1619,6 @@ bool run_link(const LinkOptions &opt, LinkResult *res = nullptr) {
   if (getenv("MODEL_DEBUG"))
     std::printf("grid quad %d %d swap %d conj %d\n", rx.out().grid.quad_x, rx.out().grid.quad_y, rx.out().grid.swap,
                 rx.out().grid.conj);
-  if (res) res->eq_error = evm_n ? std::sqrt(evm / evm_n) : 0;
   EXPECT(llr_frames.size() >= 2);
   // find the transmitted frame of the first emitted frame, then every later one follows it
   int first = -1;
@@ -1740,6 +1676,7 @@ bool run_link(const LinkOptions &opt, LinkResult *res = nullptr) {
   if (opt.commit || opt.qam_commit) EXPECT(acks == 4);
   if (res) {
     res->emitted = static_cast<int>(llr_frames.size());
+    res->eq_error = evm_n ? std::sqrt(evm / evm_n) : 0;
     res->eqa_used = rx.eqa_used_blocks();
     res->eqa_skipped = rx.eqa_skipped_blocks();
   }
@@ -1818,8 +1755,6 @@ int main() {
   run("tr_elastic_conservation", test_tr_conservation);
   run("tr_lock_noise", test_tr_lock_noise);
   run("tr_gear_shift", test_tr_gear_shift);
-  run("tr_dgd", test_tr_dgd);
-  run("eqa_reset_steps", test_eqa_reset_steps);
   run("eq_spike", test_eq_spike);
   run("eqa_errors", test_eqa_errors);
   run("eqa_singularity", test_eqa_singularity);
@@ -1884,17 +1819,13 @@ int main() {
       return run_link(o);
     });
   }
-  // the timing loop can settle on either half symbol, which a held spike does not absorb, so the
-  // timing links with dispersion or at P = 32 and 64 adapt with CMA
   run("link_campus_p64_timing_200ppm", [] {
     LinkOptions o;
     o.p = 64;
     o.variant = 1;
     o.shaped = true;
     o.ppm = 200;
-    o.frames = 100;
-    o.mode = 1;
-    o.skip_frames = 4;
+    o.frames = 24;
     return run_link(o);
   });
   run("link_metro_p8_loss_of_frame_lock", [] {
@@ -1953,10 +1884,8 @@ int main() {
       o.echo = 0.3;
       o.mode = 0;
       o.frames = 20;
-      // the timing loop can settle on either half symbol, and the held spike then passes the
-      // transition samples, so only the output error of the held run is used
       LinkResult hold, adapt;
-      run_link(o, &hold);
+      EXPECT(run_link(o, &hold));
       o.mode = 1;
       o.dd_after = mode == 3 ? 6000 : -1;
       o.track_after = mode == 3 ? 9000 : -1;
@@ -1976,7 +1905,6 @@ int main() {
       o.shaped = true;
       o.cd = cd;
       o.frames = 16;
-      o.mode = 1;
       return run_link(o);
     });
   }
@@ -1986,8 +1914,7 @@ int main() {
     o.shaped = true;
     o.ppm = -200;
     o.cd = 1000;
-    o.frames = 60;
-    o.mode = 1;
+    o.frames = 20;
     return run_link(o);
   });
   run("link_metro_p16_offset_2ghz", [] {
