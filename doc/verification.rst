@@ -332,9 +332,8 @@ orthogonal from the matched-filter set, and CMA took each of them to its own sou
 These runs are ``+test=sing`` with ``+angle``, ``+phase`` and ``+sop``. ``top_sing_shared`` therefore sends the X source on both
 inputs from symbol 24,000 to symbol 60,000 (``+shared_from`` and ``+shared``), so that both
 equalizer outputs carry one source during CMA (entered near symbol 17,000), and then releases the
-Y source. The shared stretch begins after timing recovery has locked, because a clock-tone
-detector that takes the determinant of the tone matrix of the two inputs has no signal while
-both carry one source. While the inputs carry one source the orthogonal Y set still passes it, so
+Y source. The shared stretch begins after timing recovery has locked, so
+the test does not depend on how the clock tone behaves while both inputs carry one source. While the inputs carry one source the orthogonal Y set still passes it, so
 the singularity recurs in every correlation window until the release. CMA then converges and
 acquisition completes as usual.
 
