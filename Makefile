@@ -3,7 +3,8 @@ ELAB_BUILDS := metro_p8 campus_p8
 BUILD_DIR ?= build
 export TMPDIR := /tmp
 
-.PHONY: all lint test test-campus elab elab-full mutants mutant-proofs synth pnr clean control target1 target2 target3 target4
+.PHONY: all lint test test-campus elab elab-full mutants mutant-proofs synth pnr clean control target1 target2 target3 target4 \
+  coverage coverage-report formal
 
 all: lint test elab
 
@@ -12,6 +13,16 @@ lint:
 
 test:
 	bash dv/scripts/run_tests.sh
+
+coverage:
+	COVERAGE=1 BUILD_DIR=$(abspath $(BUILD_DIR)) bash dv/scripts/run_tests.sh; tests=$$?; \
+	  BUILD_DIR=$(abspath $(BUILD_DIR)) python3 dv/coverage/report.py && [ $$tests -eq 0 ]
+
+coverage-report:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) python3 dv/coverage/report.py
+
+formal:
+	BUILD_DIR=$(abspath $(BUILD_DIR)) bash dv/formal/run_formal.sh
 
 test-campus:
 	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_campus.sh

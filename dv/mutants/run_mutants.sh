@@ -14,6 +14,9 @@ equivalent=dv/mutants/equivalent.tsv
 jobs=${JOBS:-$(nproc)}
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
+# every copy sits at the same depth under the work folder, so a compiler cache keyed on
+# relative paths shares the unchanged objects between mutants
+export CCACHE_BASEDIR=$work
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6

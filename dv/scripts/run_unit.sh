@@ -10,14 +10,20 @@ cd "$root" || exit 2
 log=$build/run.log
 # unit simulations take seconds, so the C++ is compiled without optimization to keep builds short
 cxx_opt=${UNIT_CXX_OPT:--O0}
+coverage_build=""
+coverage_run=""
+if [ -n "${COVERAGE_DIR:-}" ]; then
+  coverage_build="--coverage-line --coverage-user"
+  coverage_run=+verilator+coverage+file+$COVERAGE_DIR/unit_$name.dat
+fi
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -O2 \
+  --x-assign unique --x-initial unique -O2 $coverage_build \
   -MAKEFLAGS "OPT_FAST=$cxx_opt OPT_SLOW=$cxx_opt OPT_GLOBAL=$cxx_opt" \
-  -f dv/unit/"$name"/tb.f --top-module tb -Mdir "$build" -j 4 >"$build/build.log" 2>&1; then
+  -f dv/unit/"$name"/tb.f --top-module tb -Mdir "$build" -j "${BUILD_JOBS:-4}" >"$build/build.log" 2>&1; then
   echo "FAIL $name (build, see $build/build.log)"
   exit 1
 fi
-if ! "$build/Vtb" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1; then
+if ! "$build/Vtb" +verilator+rand+reset+2 +verilator+seed+"$seed" $coverage_run >"$log" 2>&1; then
   echo "FAIL $name (run, see $log)"
   exit 1
 fi

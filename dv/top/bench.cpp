@@ -1,6 +1,11 @@
 #include "bench.h"
 
 #include <cstdio>
+#include <string>
+
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace sbr {
 
@@ -19,7 +24,15 @@ Bench::Bench(VerilatedContext *context, int p, uint64_t seed)
   top_->eval();
 }
 
-Bench::~Bench() { top_->final(); }
+Bench::~Bench() {
+  top_->final();
+#if VM_COVERAGE
+  // the counters go with the model, so each model writes its own file and leaves the context empty
+  static int written = 0;
+  context_->coveragep()->write(context_->coverageFilename() + "." + std::to_string(written++) + ".dat");
+  context_->coveragep()->clear();
+#endif
+}
 
 void Bench::fail(const std::string &what) {
   if (!failure_.empty()) return;

@@ -41,10 +41,16 @@ top_cd_change:+test=cd_change:+seed=7" ;;
     exit 2 ;;
 esac
 
-bash dv/top/run_top.sh --build-only || {
+if [ -n "${HARNESS_STATUS:-}" ]; then
+  harness_ok=$HARNESS_STATUS
+else
+  bash dv/top/run_top.sh --build-only
+  harness_ok=$?
+fi
+if [ "$harness_ok" -ne 0 ]; then
   echo "FAIL $group (harness build, see $build/build.log)"
   exit 1
-}
+fi
 
 run() {
   local name=$1
@@ -54,7 +60,7 @@ run() {
   local seed
   seed=$(printf '%s\n' "$@" | sed -n 's/^+seed=//p')
   timeout "${TEST_TIMEOUT:-7200}" "$build/obj/sbr_tb" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" "$@" \
-    +name="$name" >"$build/$name.log" 2>&1
+    +name="$name" ${COVERAGE_DIR:++verilator+coverage+file+$COVERAGE_DIR/$name} >"$build/$name.log" 2>&1
   line=$(grep -E "^(PASS|FAIL) $name( |$)" "$build/$name.log" | tail -1)
   echo "${line:-FAIL $name (no result, see $build/$name.log)} [$((SECONDS - begin)) s]" | tee -a "$results"
 }

@@ -13,35 +13,43 @@ cxx="g++ -std=c++17 -O2 -Wall -Wextra -Idv/top"
 # channel self-checks
 channel_src="dv/top/channel/channel.cpp dv/top/channel/frame.cpp dv/top/channel/fft.cpp"
 checks=$(ls dv/top/channel/check/check_*.cpp | xargs -n1 basename | sed 's/\.cpp$//')
-(
-  for f in $channel_src; do
-    $cxx -c -o "$build/channel/$(basename "$f" .cpp).o" "$f" || exit 1
-  done
-  for c in $checks; do
-    $cxx -o "$build/channel/$c" "dv/top/channel/check/$c.cpp" "$build"/channel/{channel,frame,fft}.o
-  done
-  $cxx -o "$build/channel/chgen" dv/top/channel/chgen.cpp "$build"/channel/{channel,frame,fft}.o
-) >"$build/channel/build.log" 2>&1 &
 
-# harness
-variant_num=0
-[ "$variant" = campus ] && variant_num=1
-checkers=$(ls dv/checkers/*.sv 2>/dev/null)
-# unit directories as libraries, so that submodules missing from a file list are still found
-libs=$(for d in rtl/*/; do printf -- '-y %s ' "${d%/}"; done)
-# objects whose dependency files still name the former dv/top/model sources are rebuilt
-grep -l 'dv/top/model/' "$build"/obj/*.d 2>/dev/null | sed 's/\.d$//' | while read -r stale; do rm -f "$stale.d" "$stale.o"; done
-verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style -O2 --public-depth 1 \
-  -f "$flist" $libs $checkers --top-module sbr_top -Mdir "$build/obj" -o sbr_tb \
-  -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-  -CFLAGS "-std=c++17 -DSBR_P=$P -DSBR_VARIANT=$variant_num -I$root/dv/top -I$root/dv/model" \
-  dv/top/tb_top.cpp dv/top/bench.cpp dv/top/llr_sink.cpp dv/top/ber.cpp dv/top/model_check.cpp \
-  dv/top/test_dgd.cpp dv/top/tests_control.cpp dv/top/accounting.cpp dv/top/tests_accuracy.cpp dv/top/tests_campus.cpp \
-  dv/model/*.cpp $channel_src \
-  >"$build/build.log" 2>&1
-harness_ok=$?
-wait
+# a caller that built the harness already passes the build status in HARNESS_STATUS
+coverage_build=""
+[ -n "${COVERAGE_DIR:-}" ] && coverage_build="--coverage-line --coverage-user"
+if [ -n "${HARNESS_STATUS:-}" ]; then
+  harness_ok=$HARNESS_STATUS
+else
+  (
+    for f in $channel_src; do
+      $cxx -c -o "$build/channel/$(basename "$f" .cpp).o" "$f" || exit 1
+    done
+    for c in $checks; do
+      $cxx -o "$build/channel/$c" "dv/top/channel/check/$c.cpp" "$build"/channel/{channel,frame,fft}.o
+    done
+    $cxx -o "$build/channel/chgen" dv/top/channel/chgen.cpp "$build"/channel/{channel,frame,fft}.o
+  ) >"$build/channel/build.log" 2>&1 &
+
+  # harness
+  variant_num=0
+  [ "$variant" = campus ] && variant_num=1
+  checkers=$(ls dv/checkers/*.sv 2>/dev/null)
+  # unit directories as libraries, so that submodules missing from a file list are still found
+  libs=$(for d in rtl/*/; do printf -- '-y %s ' "${d%/}"; done)
+  # objects whose dependency files still name the former dv/top/model sources are rebuilt
+  grep -l 'dv/top/model/' "$build"/obj/*.d 2>/dev/null | sed 's/\.d$//' | while read -r stale; do rm -f "$stale.d" "$stale.o"; done
+  verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique $coverage_build \
+    -Wno-fatal -Wno-lint -Wno-style -O2 --public-depth 1 \
+    -f "$flist" $libs $checkers --top-module sbr_top -Mdir "$build/obj" -o sbr_tb \
+    -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    -CFLAGS "-std=c++17 -DSBR_P=$P -DSBR_VARIANT=$variant_num -I$root/dv/top -I$root/dv/model" \
+    dv/top/tb_top.cpp dv/top/bench.cpp dv/top/llr_sink.cpp dv/top/ber.cpp dv/top/model_check.cpp \
+    dv/top/test_dgd.cpp dv/top/tests_control.cpp dv/top/accounting.cpp dv/top/tests_accuracy.cpp dv/top/tests_campus.cpp \
+    dv/model/*.cpp $channel_src \
+    >"$build/build.log" 2>&1
+  harness_ok=$?
+  wait
+fi
 # long runs (make target1 to target4) build here and run their own tests
 [ "${1:-}" = --build-only ] && exit $harness_ok
 
@@ -67,7 +75,8 @@ fi
 run() {
   local name=$1
   shift
-  timeout 2400 "$build/obj/sbr_tb" +verilator+rand+reset+2 "$@" +name="$name" >"$build/$name.log" 2>&1
+  timeout 2400 "$build/obj/sbr_tb" +verilator+rand+reset+2 "$@" +name="$name" \
+    ${COVERAGE_DIR:++verilator+coverage+file+$COVERAGE_DIR/$name} >"$build/$name.log" 2>&1
 }
 
 # one process per test; each is single-threaded
