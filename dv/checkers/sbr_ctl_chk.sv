@@ -24,7 +24,8 @@ module sbr_ctl_chk (
     input cmt_now,
     input cs_pending,
     input req_valid,
-    input req_imm
+    input req_imm,
+    input evt_cmt_late
 );
 
   // master side: valid held until ready with a stable payload
@@ -91,6 +92,31 @@ module sbr_ctl_chk (
   a_imm_no_grid :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_imm |-> !grid_valid);
 
+  // handshake orders
+  c_aw_before_w :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awvalid && s_axil_awready && !(s_axil_wvalid && s_axil_wready));
+  c_w_before_aw :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axil_wvalid && s_axil_wready && !(s_axil_awvalid && s_axil_awready));
+  c_aw_with_w :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready);
+  c_b_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready);
+  c_r_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready);
+
+  // commit cases
+  c_commit_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) cmt_valid && !evt_cmt_late);
+  c_commit_late :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_cmt_late);
+  c_commit_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && s_axil_bresp == 2'b10 && cs_pending);
+  c_commit_now :
+  cover property (@(posedge clk) disable iff (!rst_n) req_valid && req_imm);
+
 endmodule
 
 bind sbr_ctl sbr_ctl_chk u_sbr_ctl_chk (
@@ -119,5 +145,6 @@ bind sbr_ctl sbr_ctl_chk u_sbr_ctl_chk (
     .cmt_now(cmt_now),
     .cs_pending(cs_pending),
     .req_valid(req_valid),
-    .req_imm(req_imm)
+    .req_imm(req_imm),
+    .evt_cmt_late(evt_cmt_late)
 );

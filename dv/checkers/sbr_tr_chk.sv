@@ -77,6 +77,14 @@ module sbr_tr_chk #(
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) eb_emit |-> eb_fill >= W);
 
+  // blocks of each size into the buffer
+  c_block_short :
+  cover property (@(posedge clk) disable iff (!rst_n) interp_valid && interp_count == 2'd0);
+  c_block_nominal :
+  cover property (@(posedge clk) disable iff (!rst_n) interp_valid && interp_count == 2'd1);
+  c_block_long :
+  cover property (@(posedge clk) disable iff (!rst_n) interp_valid && interp_count == 2'd2);
+
   // one beat per emit, indices without gap or repeat
   a_beat_follows_emit :
   assert property (@(posedge clk) disable iff (!rst_n) tr_valid == $past(eb_emit));
