@@ -47,12 +47,13 @@ if [ -n "$harness_pid" ]; then
   bash dv/top/run_top.sh >"$results/top.out" 2>&1 &
   top_pid=$!
   # resets, commits, monitors and interrupts, and the reconfiguration of target 3
+  group_pids=""
   for group in control target3; do
     CONTROL_JOBS=${CONTROL_JOBS:-2} bash dv/top/run_control.sh "$group" 2>&1 |
       grep -E '^(PASS|FAIL) ' >"$results/$group.out" &
+    group_pids="$group_pids $!"
   done
-  wait "$top_pid"
-  wait
+  wait "$top_pid" $group_pids
   cat "$results/top.out" "$results/control.out" "$results/target3.out"
 fi
 if [ -n "$model_pid" ]; then
