@@ -149,29 +149,37 @@ with open(os.path.join(coverage_dir, "uncovered.txt"), "w") as listing:
 
 # cover points of the test plan
 try:
-    cover_points = read_table(cover_file, 4)
+    cover_points = read_table(cover_file, 5)
 except (OSError, ValueError) as error:
     print("FAIL coverage (cover points: %s)" % error)
     sys.exit(1)
-for name, source, pattern, description in cover_points:
-    if source == "point":
-        matching = [c for k, c in user_points.items() if pattern in k]
+for name, source, pattern, needed, description in cover_points:
+    needed = int(needed)
+    if source == "none":
+        report(False, "cover_" + name, "no test measures it")
+    elif source == "point":
+        matching = [c for k, c in user_points.items() if k.split(" ")[0] == pattern]
         if not matching:
-            report(False, "cover_" + name, "no cover point named %s in the database" % pattern)
+            report(False, "cover_" + name, "no cover point %s in the database" % pattern)
         else:
-            hit = sum(matching)
-            report(hit > 0, "cover_" + name, "hit %d times" % hit if hit else "not hit")
+            hit = sum(c > 0 for c in matching)
+            total = sum(matching)
+            report(total >= needed, "cover_" + name, "%s hit %d times" % (pattern, total))
     elif source.startswith("log:"):
-        logs = glob.glob(os.path.join(build, source[4:]))
+        logs = sorted(glob.glob(os.path.join(build, source[4:])))
         if not logs:
             report(False, "cover_" + name, "no log %s" % source[4:])
             continue
-        expression = re.compile(pattern)
-        found = 0
-        for log in logs:
-            with open(log, errors="replace") as text:
-                found += sum(1 for line in text if expression.search(line))
-        report(found > 0, "cover_" + name, "seen %d times" % found if found else "not seen in %d logs" % len(logs))
+        missing = []
+        for expression in pattern.split(" & "):
+            found = 0
+            for log in logs:
+                with open(log, errors="replace") as text:
+                    found += sum(1 for line in text if re.search(expression, line))
+            if found < needed:
+                missing.append("%s seen %d times" % (expression, found))
+        text = "in %d logs" % len(logs)
+        report(not missing, "cover_" + name, text if not missing else "; ".join(missing) + " " + text)
     else:
         report(False, "cover_" + name, "unknown source %s" % source)
 

@@ -115,6 +115,8 @@ module sbr_ctl_axil_prop (
   reg [2:0] executed;
   reg [3:0] write_age;
   reg [3:0] read_age;
+  reg b_due;
+  reg r_due;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -124,6 +126,8 @@ module sbr_ctl_axil_prop (
       executed <= 3'd0;
       write_age <= 4'd0;
       read_age <= 4'd0;
+      b_due <= 1'b0;
+      r_due <= 1'b0;
     end else begin
       aw_open <= aw_open + aw_take - b_give;
       w_open <= w_open + w_take - b_give;
@@ -131,6 +135,8 @@ module sbr_ctl_axil_prop (
       executed <= executed + reg_wr_en - b_give;
       write_age <= (aw_open != 3'd0 && w_open != 3'd0 && !b_give) ? write_age + 4'd1 : 4'd0;
       read_age <= (ar_open != 3'd0 && !r_give) ? read_age + 4'd1 : 4'd0;
+      b_due <= aw_open != 3'd0 && w_open != 3'd0 && !s_axil_bvalid;
+      r_due <= ar_open != 3'd0 && !s_axil_rvalid;
     end
   end
 
@@ -142,6 +148,8 @@ module sbr_ctl_axil_prop (
       assert (executed <= 3'd1);
       assert (!reg_wr_en || executed == 3'd0);
       assert (!s_axil_bvalid || executed == 3'd1);
+      assert (!b_due || s_axil_bvalid);
+      assert (!r_due || s_axil_rvalid);
       assert (write_age <= RESPONSE_MAX);
       assert (read_age <= RESPONSE_MAX);
       assert (!s_axil_bvalid || s_axil_bresp == 2'b00 || s_axil_bresp == 2'b10);
