@@ -25,7 +25,9 @@ module sbr_ctl_chk (
     input cs_pending,
     input req_valid,
     input req_imm,
-    input evt_cmt_late
+    input evt_cmt_late,
+    input evt_cmt_done,
+    input cs_applied_imm
 );
 
   // master side: valid held until ready with a stable payload
@@ -92,6 +94,47 @@ module sbr_ctl_chk (
   a_imm_no_grid :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_imm |-> !grid_valid);
 
+  // requests taken and not yet answered
+  int aw_open;
+  int w_open;
+  int ar_open;
+  logic outstanding;
+  wire applied = evt_cmt_done && !cs_applied_imm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_open <= 0;
+      w_open <= 0;
+      ar_open <= 0;
+      outstanding <= 1'b0;
+    end else begin
+      aw_open <= aw_open + int'(s_axil_awvalid && s_axil_awready) - int'(s_axil_bvalid && s_axil_bready);
+      w_open <= w_open + int'(s_axil_wvalid && s_axil_wready) - int'(s_axil_bvalid && s_axil_bready);
+      ar_open <= ar_open + int'(s_axil_arvalid && s_axil_arready) - int'(s_axil_rvalid && s_axil_rready);
+      if (req_valid && req_imm) outstanding <= 1'b0;
+      else if (req_valid) outstanding <= 1'b1;
+      else if (applied) outstanding <= 1'b0;
+    end
+  end
+
+  // every request answered once, the next cycle when no response waits
+  a_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_open <= 2 && w_open <= 2 && ar_open <= 2);
+  a_b_matched :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> aw_open > 0 && w_open > 0);
+  a_r_matched :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_open > 0);
+  a_b_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_open > 0 && w_open > 0 && !s_axil_bvalid |=> s_axil_bvalid);
+  a_r_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_open > 0 && !s_axil_rvalid |=> s_axil_rvalid);
+
+  // a commit is applied once, and only one that was requested
+  a_applied_once :
+  assert property (@(posedge clk) disable iff (!rst_n) applied |-> outstanding);
+  a_pending_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding == (cs_pending || applied));
+
   // handshake orders
   c_aw_before_w :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -146,5 +189,7 @@ bind sbr_ctl sbr_ctl_chk u_sbr_ctl_chk (
     .cs_pending(cs_pending),
     .req_valid(req_valid),
     .req_imm(req_imm),
-    .evt_cmt_late(evt_cmt_late)
+    .evt_cmt_late(evt_cmt_late),
+    .evt_cmt_done(evt_cmt_done),
+    .cs_applied_imm(cs_applied_imm)
 );

@@ -1,3 +1,5 @@
+`include "sbr_defs.vh"
+
 module sbr_tr_chk #(
     parameter P = 8
 ) (
@@ -7,6 +9,8 @@ module sbr_tr_chk #(
     input logic [1:0] nco_count,
     input logic interp_valid,
     input logic [1:0] interp_count,
+    input logic [`SBR_SW*(2*P+2)-1:0] interp_xi,
+    input logic [`SBR_SW*(2*P+2)-1:0] tr_xi,
     input logic [7:0] eb_fill,
     input logic [7:0] eb_write_count,
     input logic eb_emit,
@@ -77,6 +81,49 @@ module sbr_tr_chk #(
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) eb_emit |-> eb_fill >= W);
 
+  // symbols taken and not yet delivered, within the buffer and its two stages
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_symbols - beats * W <= DEPTH + 2 * W);
+
+  // a symbol picked at random, about one block in 64, is followed to its beat
+  localparam int SLOT = 2 * `SBR_SW;
+  localparam int BLOCKS_MAX = (W + P - 2) / (P - 1) + 2;
+  logic watching;
+  logic [SLOT-1:0] watched;
+  longint ahead;
+  int blocks;
+  wire arrive = watching && tr_valid && ahead < W;
+
+  always_ff @(posedge clk or negedge rst_n) begin : watch
+    int pick;
+    if (!rst_n) begin
+      watching <= 1'b0;
+      watched <= '0;
+      ahead <= 0;
+      blocks <= 0;
+    end else if (!watching && interp_valid && $urandom_range(63) == 0) begin
+      pick = $urandom_range(symbols(interp_count) - 1);
+      watching <= 1'b1;
+      watched <= interp_xi[SLOT*pick+:SLOT];
+      ahead <= interp_symbols - beats * W + pick - (tr_valid ? W : 0);
+      blocks <= 0;
+    end else if (arrive) begin
+      watching <= 1'b0;
+    end else if (watching) begin
+      if (tr_valid) ahead <= ahead - W;
+      if (interp_valid) blocks <= blocks + 1;
+    end
+  end
+
+  a_symbol_order :
+  assert property (@(posedge clk) disable iff (!rst_n) arrive |-> tr_xi[SLOT*ahead+:SLOT] == watched);
+
+  a_symbol_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) watching |-> blocks <= BLOCKS_MAX);
+
+  c_symbol_followed :
+  cover property (@(posedge clk) disable iff (!rst_n) arrive);
+
   // blocks of each size into the buffer
   c_block_short :
   cover property (@(posedge clk) disable iff (!rst_n) interp_valid && interp_count == 2'd0);
@@ -118,6 +165,8 @@ bind sbr_tr sbr_tr_chk #(
     .nco_count     (nco_count),
     .interp_valid  (interp_valid),
     .interp_count  (interp_count),
+    .interp_xi     (u_eb.in_xi),
+    .tr_xi         (tr_xi),
     .eb_fill       (eb_fill),
     .eb_write_count(eb_write_count),
     .eb_emit       (eb_emit),

@@ -130,6 +130,12 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+# every unit with RTL must have points
+for folder in sorted(glob.glob(os.path.join(root, "rtl", "*", ""))):
+    unit = os.path.basename(os.path.dirname(folder))
+    if glob.glob(os.path.join(folder, "*.v")) and unit not in units:
+        report(False, "coverage_" + unit, "no coverage points from any test")
+
 summary = []
 for unit in sorted(units):
     lines = units[unit]["lines"]
