@@ -1017,6 +1017,10 @@ in the offset unit test at 20 dB with 2^12 symbols.
 Cover points
 ------------
 
+``make coverage-report`` reports each point below as hit or not under the name in the first
+column of ``dv/coverage/cover_points.tsv`` (see Coverage). The states give the results of the unit
+tests and single top-level runs made for this release.
+
 .. list-table::
    :header-rows: 1
 
@@ -1025,10 +1029,11 @@ Cover points
      - State
    * - Every sequencer state from IDLE to TRACK reached, for each modulation
      - STATUS polling in ``top_awgn_*``
-     - Logged
+     - DP-QPSK polls every state from SETTLE to TRACK. DP-16QAM polls neither CPR nor RDE, which
+       pass between two polls
    * - Elastic buffer beats of P - 1, P and P + 1 symbols per cycle
-     - ``top_model_tr`` at +-200 ppm
-     - Not yet
+     - ``c_block_short``, ``c_block_nominal`` and ``c_block_long`` of the timing checker
+     - Hit in ``tr_p8``
    * - A 65-symbol cycle at a bank swap
      - Dispersion change under traffic at ``P`` = 64
      - Not yet
@@ -1036,8 +1041,8 @@ Cover points
      - BER meter
      - Not yet
    * - Commit early, on time, late, and a second commit refused
-     - Reconfiguration test
-     - Not yet
+     - ``c_commit_ahead``, ``c_commit_late`` and ``c_commit_refused`` of the control checker
+     - Hit in ``ctl_p8``. A commit sent exactly at the lead distance is not told apart
    * - Offset at +-2.5 GHz: coarse estimate read from MON_FOE, lock
      - ``top_foe_edge_*``
      - Done
@@ -1062,11 +1067,12 @@ Cover points
      - Reconfiguration test
      - Not yet at the top level (covered in ``ctl_p64``)
    * - An immediate commit without a grid changes the settings and restarts acquisition
-     - Reconfiguration test
-     - Not yet at the top level (covered in ``ctl_p8``)
+     - ``c_commit_now`` of the control checker
+     - Hit in ``ctl_p8``, not yet at the top level
    * - AXI4-Lite: AW before W, W before AW, both together, response back-pressure
-     - Random handshake timing in every test
-     - Exercised, not counted
+     - ``c_aw_before_w``, ``c_w_before_aw``, ``c_aw_with_w`` and ``c_b_stalled`` of the control
+       checker
+     - Hit in ``ctl_p8``
 
 Run time
 --------
@@ -1082,6 +1088,175 @@ which makes a 2^20-symbol run about two minutes. The 33 tests of ``tests_accurac
 12 s of processor time each (6.8 minutes in total) and took 5.4 minutes at ``TOP_JOBS=2`` on a
 loaded machine. ``make target1`` and ``make target2`` are not part of the
 test suite, and each takes about 20 minutes at two jobs.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the tools it uses (apt packages, ccache, NumPy and SciPy) and runs six
+pieces. Lint, elaboration and the proofs are single-threaded tools and start first, in the
+background. The tests follow in the foreground with coverage on, then the coverage report and the
+mutants. Each piece writes ``build/ci_<piece>.log``. The run prints every log, then one line with
+the exit status and wall time of each piece, and closes with the test tally.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Command
+     - Runs beside
+   * - lint
+     - ``make lint`` (the four builds at once)
+     - every other piece
+   * - elab
+     - ``make elab``
+     - every other piece
+   * - formal
+     - ``make formal``
+     - every other piece
+   * - test
+     - ``COVERAGE=1 make test``
+     - lint, elab and formal
+   * - coverage
+     - ``make coverage-report``
+     - lint, elab and formal
+   * - mutants
+     - ``make mutants``
+     - lint, elab and formal
+
+``make test`` starts the harness build (two compile jobs) and the model self-check build at once
+and runs the unit tests beside them, ``(JOBS - 2) / 2`` at a time with two compile jobs each
+(``UNIT_JOBS`` and ``BUILD_JOBS`` override this). Once the harness is built, ``run_top.sh`` and the
+``control`` and ``target3`` groups run side by side from that one build, which the groups receive
+through ``HARNESS_STATUS`` instead of building again. A failed model self-check build is reported
+as ``FAIL model_tests``.
+
+Verilator builds go through ccache. CI keeps the cache in ``$TMPDIR/sbr-ccache`` with paths taken
+relative to the clone, so a later run on the same machine compiles only the C++ of the modules that
+changed, and every unit test and mutant shares one compiled copy of the Verilator runtime.
+``run_mutants.sh`` takes paths relative to its work folder, so the mutant copies share the objects
+that a mutation does not touch.
+
+Every check of the former run is kept. The long runs remain outside CI under their own targets
+because each takes 10 to 20 minutes or more: ``make test-campus``, ``make target1`` to
+``make target4``, ``make elab-full`` (flattening the P = 64 builds takes over 12 GB) and
+``make mutant-proofs``.
+
+CI time
+~~~~~~~
+
+The former run took 25 minutes on the CI machine. Its pieces ran one after the other except lint
+and elaboration: the unit tests with four compile jobs each, then the harness build, the
+top-level tests, the ``control`` group and the ``target3`` group in turn (each group first
+re-running the harness build step), and then the mutants. The pieces below were measured on the
+development machine beside other work at a load average of 25 to 30 on 8 cores, where wall time
+is four to five times the processor time, so the processor time is the figure to plan with.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Processor time
+     - Wall time at that load
+   * - 11 unit tests built and run with two compile jobs each (``cdg_p8`` 21 s, ``cdc_p8`` 170 s)
+     - 905 s
+     - 52 minutes in total, two at a time
+   * - Harness build at ``OPT_FAST=-O1``, two compile jobs
+     - 531 s
+     - 32 minutes
+   * - ``top_awgn_qpsk``, ``top_awgn_16qam``
+     - 13 s each
+     - 2.1 and 1.3 minutes
+   * - ``dmap_p8`` built and run, without and with the compiler cache filled
+     - 58 s and 19 s
+     - 1.8 and 0.6 minutes
+   * - ``make formal``
+     - 57 s
+     - 5 minutes
+
+Coverage
+--------
+
+``make coverage`` runs the test suite with ``COVERAGE=1`` and then ``make coverage-report``. With
+``COVERAGE=1`` every Verilator build of the suite, unit and harness alike, is instrumented with
+``--coverage-line`` and ``--coverage-user``, so the tests run once for both results. Every unit
+test writes ``build/coverage/data/unit_<test>.dat``. The harness writes one file for each design it
+builds during a test (``<test>.<n>.dat``), from the ``Bench`` destructor, because the counters are
+freed with the design. ``verilator_coverage`` merges the files into ``build/coverage/merged.dat``.
+
+Points are summed over instances and tests, and only files under ``rtl/`` count. A line is covered
+when a block that contains it ran. A branch is each arm of an ``if``, ``case`` or conditional as
+Verilator counts them. The report gives one ``coverage_<unit>`` line for every folder of ``rtl/``
+with its line and branch figures, which pass at 90 % each. A unit without points fails. The
+uncovered points are listed in ``build/coverage/uncovered.txt``.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv`` with the file, the line, the kind (``line``,
+``branch`` or ``any``) and the reason. A row without a reason, or one that matches no point, fails the
+report. The list is empty in this release.
+
+The cover points of the test plan are listed in ``dv/coverage/cover_points.tsv`` and reported as
+``cover_<name>``. A point of source ``point`` is a ``cover property`` of a bound checker, counted in
+the coverage database. A point of source ``log`` is one or more regular expressions (joined by
+`` & ``) that must each match the given number of lines in the named test logs. A point of source
+``none`` is measured by no test yet and fails. A figure under the goal or a cover point not hit is a
+failure, and the report tallies failures against ``dv/tests/known_failures.txt`` as ``make test``
+does.
+
+Formal proofs
+-------------
+
+``make formal`` (``dv/formal/run_formal.sh``) runs each ``.sby`` file of ``dv/formal`` through
+SymbiYosys with two tasks. The ``prove`` task uses abc pdr, so a pass is an unbounded proof. The
+``cover`` task (smtbmc with yices, 12 steps) must reach the covers of the same wrapper, which shows
+that the assumptions leave the assertions something to check. Each wrapper drives the inputs of
+its unit freely, resets it once in the first cycle and holds the assumptions in the table. A
+failed assertion, an unreached cover, a time-out (``FORMAL_TIMEOUT``, 1,800 s per task) or a
+missing tool fails the target. Every property is also a concurrent assertion in the bound checker
+of its unit, so it is checked in every simulation that contains the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - RTL read and size
+     - Assumptions
+     - Properties
+   * - ``tr_eb``
+     - ``rtl/tr/sbr_tr_eb.v`` at P = 2 (W = 3, five entries)
+     - Blocks of P - 1 to P + 1 symbols at any rate. One data bit per symbol, because every bit of
+       a symbol takes the same path.
+     - A symbol picked by the solver leaves in the beat and slot that its place in the stream
+       gives, with its data, so none is lost, repeated or reordered. The fill never exceeds
+       2W - 1, and a beat leaves only with W symbols held. Symbols taken and not yet delivered
+       never exceed 2W - 1 + 2W. A symbol leaves within (W + P - 2) / (P - 1) + 2 blocks after its
+       own (five at P = 2). The beat index counts the symbols delivered.
+   * - ``ctl_axil``
+     - ``rtl/ctl/sbr_ctl_axil.v`` at full width
+     - The master holds a valid until ready and holds BREADY and RREADY low for at most two
+       cycles.
+     - At most two writes and two reads are taken and unanswered. No response comes without a
+       request, and one register write is made per write response. A write whose address and data
+       are in, with no response waiting, is answered in the next cycle, and a read likewise. Every
+       response handshake follows within three cycles. Responses are OKAY or SLVERR.
+   * - ``ctl_commit``
+     - ``rtl/ctl/sbr_ctl_commit.v`` with ``sbr_params.vh``
+     - A frame commit is requested only while none is pending and an immediate commit only without
+       a grid, as the register file ensures (checked in simulation by ``a_one_commit`` and
+       ``a_imm_no_grid``). Acknowledgements, frame numbers and the datapath reset are free.
+     - The pending flag follows the one commit in flight, and a sent commit is pending. Every
+       frame commit that is applied was requested, is applied once and carries the requested
+       settings. The active settings change only with the done event. The commit bus never
+       carries a frame commit and an immediate one in the same cycle.
+
+All three prove without a bound. On the development machine ``tr_eb`` took 55 s of processor time
+and the two control proofs about one second each. The concurrent forms are ``a_held_bound``,
+``a_symbol_order`` and ``a_symbol_progress`` beside the existing count checks of the timing
+checker, which follows one symbol in about 64 blocks chosen at random, and ``a_open_bound``,
+``a_b_matched``, ``a_r_matched``, ``a_b_prompt``, ``a_r_prompt``, ``a_applied_once`` and
+``a_pending_tracks`` of the control checker.
+
+The bank tags of the dispersion compensator and the SLVERR answer to a second commit in the
+register file are not proved. Both units are being changed in this release. The second commit is
+checked in simulation by ``a_one_commit`` and the cover point ``commit_refused``.
 
 Not yet done
 ------------
