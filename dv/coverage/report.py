@@ -106,7 +106,10 @@ except (OSError, ValueError) as error:
     sys.exit(1)
 excluded = set()
 for source, line, kind, reason in exclusions:
-    hits = [k for k in counts if k[0] == source and k[1] == int(line) and (kind == "any" or k[3] == "v_" + kind)]
+    first, _, last = line.partition("-")
+    first, last = int(first), int(last or first)
+    hits = [k for k in counts
+            if k[0] == source and first <= k[1] <= last and (kind == "any" or k[3] == "v_" + kind)]
     if not hits:
         report(False, "coverage_exclusions", "%s:%s %s matches no point" % (source, line, kind))
     excluded.update(hits)
