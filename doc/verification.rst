@@ -1173,6 +1173,14 @@ is four to five times the processor time, so the processor time is the figure to
      - 57 s
      - 5 minutes
 
+The 13 unit tests measured use 1,791 s of processor time (``eqa_p8`` 387 s and ``eqa_p16`` 499 s,
+of which 131 s and 225 s are simulation at ``-O0``), so the 24 unit tests and the harness build are
+most of the test piece. In the former run the harness build and the three groups of top-level
+tests waited for the unit tests and for each other. Now the harness build overlaps the unit tests
+and the groups overlap each other, and the compiler cache removes most of the repeated C++
+compilation from the unit tests and the mutants. The lint of the P = 64 builds (about 8 minutes in
+the former run) and the new schedule as a whole have not been timed on this machine.
+
 Coverage
 --------
 
@@ -1189,9 +1197,60 @@ Verilator counts them. The report gives one ``coverage_<unit>`` line for every f
 with its line and branch figures, which pass at 90 % each. A unit without points fails. The
 uncovered points are listed in ``build/coverage/uncovered.txt``.
 
-Exclusions are listed in ``dv/coverage/exclusions.tsv`` with the file, the line, the kind (``line``,
-``branch`` or ``any``) and the reason. A row without a reason, or one that matches no point, fails the
-report. The list is empty in this release.
+Exclusions are listed in ``dv/coverage/exclusions.tsv`` with the file, the line or line range, the
+kind (``line``, ``branch`` or ``any``) and the reason. A row without a reason, or one that matches no
+point, fails the report. Verilator instruments the bodies of constant functions although they run
+only at elaboration, so those bodies are excluded (``seed_table`` and ``gains_of`` of the demapper,
+``spike_taps`` and ``level_count`` of the equalizer, ``matched_tap`` of the adaptation, ``fs_prbs``
+and ``fs_bits_of`` of frame sync, and ``clog2`` of the offset estimator). Nothing else is excluded.
+
+The figures below come from the ten unit tests at P = 8 (``cdg_p8``, ``cpr_p8``, ``ctl_p8``,
+``dmap_p8``, ``eq_p8``, ``eqa_p8``, ``fe_p8``, ``foe_p8``, ``fs_p8`` and ``tr_p8``), run one at a time
+with ``COVERAGE_DIR`` set. The other unit tests and the top-level tests add to them in a full run.
+``sbr_cdc`` (from ``cdc_p8``) and ``sbr_top`` (from the harness) were not measured for this release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``cdg``
+     - 41 of 43 (95.3 %)
+     - 43 of 44 (97.7 %)
+   * - ``common``
+     - 308 of 309 (99.7 %)
+     - 4 of 4 (100 %)
+   * - ``cpr``
+     - 460 of 471 (97.7 %)
+     - 109 of 118 (92.4 %)
+   * - ``ctl``
+     - 356 of 356 (100 %)
+     - 123 of 126 (97.6 %)
+   * - ``dmap``
+     - 145 of 145 (100 %)
+     - 138 of 142 (97.2 %)
+   * - ``eq``
+     - 96 of 96 (100 %)
+     - 40 of 40 (100 %)
+   * - ``eqa``
+     - 301 of 303 (99.3 %)
+     - 116 of 120 (96.7 %)
+   * - ``fe``
+     - 174 of 183 (95.1 %)
+     - 32 of 32 (100 %)
+   * - ``foe``
+     - 150 of 150 (100 %)
+     - 42 of 44 (95.5 %)
+   * - ``fs``
+     - 242 of 242 (100 %)
+     - 132 of 138 (95.7 %)
+   * - ``tr``
+     - 169 of 169 (100 %)
+     - 124 of 130 (95.4 %)
+
+Instrumented, a unit test took 1 % (``eq_p8``) to 42 % (``cdg_p8``) more processor time, most of
+it in the build. ``eqa_p8`` went from 387 s to 410 s and ``cpr_p8`` from 109 s to 131 s.
 
 The cover points of the test plan are listed in ``dv/coverage/cover_points.tsv`` and reported as
 ``cover_<name>``. A point of source ``point`` is a ``cover property`` of a bound checker, counted in
