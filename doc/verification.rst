@@ -1202,12 +1202,13 @@ kind (``line``, ``branch`` or ``any``) and the reason. A row without a reason, o
 point, fails the report. Verilator instruments the bodies of constant functions although they run
 only at elaboration, so those bodies are excluded (``seed_table`` and ``gains_of`` of the demapper,
 ``spike_taps`` and ``level_count`` of the equalizer, ``matched_tap`` of the adaptation, ``fs_prbs``
-and ``fs_bits_of`` of frame sync, and ``clog2`` of the offset estimator). Nothing else is excluded.
+and ``fs_bits_of`` of frame sync, ``clog2`` of the offset estimator, and the twiddle, exponent, stage
+and age functions of the dispersion compensator). Nothing else is excluded.
 
-The figures below come from the ten unit tests at P = 8 (``cdg_p8``, ``cpr_p8``, ``ctl_p8``,
-``dmap_p8``, ``eq_p8``, ``eqa_p8``, ``fe_p8``, ``foe_p8``, ``fs_p8`` and ``tr_p8``), run one at a time
-with ``COVERAGE_DIR`` set. The other unit tests and the top-level tests add to them in a full run.
-``sbr_cdc`` (from ``cdc_p8``) and ``sbr_top`` (from the harness) were not measured for this release.
+The figures below come from the eleven unit tests at P = 8 (``cdc_p8``, ``cdg_p8``, ``cpr_p8``,
+``ctl_p8``, ``dmap_p8``, ``eq_p8``, ``eqa_p8``, ``fe_p8``, ``foe_p8``, ``fs_p8`` and ``tr_p8``), run
+two at a time with ``COVERAGE_DIR`` set. The other unit tests and the top-level tests add to them in
+a full run. ``sbr_top`` is reached only by the harness and was not measured for this release.
 
 .. list-table::
    :header-rows: 1
@@ -1215,6 +1216,9 @@ with ``COVERAGE_DIR`` set. The other unit tests and the top-level tests add to t
    * - Unit
      - Lines
      - Branches
+   * - ``cdc``
+     - 118 of 118 (100 %)
+     - 41 of 42 (97.6 %)
    * - ``cdg``
      - 41 of 43 (95.3 %)
      - 43 of 44 (97.7 %)
@@ -1250,7 +1254,9 @@ with ``COVERAGE_DIR`` set. The other unit tests and the top-level tests add to t
      - 124 of 130 (95.4 %)
 
 Instrumented, a unit test took 1 % (``eq_p8``) to 42 % (``cdg_p8``) more processor time, most of
-it in the build. ``eqa_p8`` went from 387 s to 410 s and ``cpr_p8`` from 109 s to 131 s.
+it in the build. ``eqa_p8`` went from 387 s to 410 s and ``cpr_p8`` from 109 s to 131 s. ``cdc_p8``
+is the exception at 1,181 s against 170 s, 421 s of it system time. The cause has not been
+looked into, and it decides whether CI keeps coverage on in every run.
 
 The cover points of the test plan are listed in ``dv/coverage/cover_points.tsv`` and reported as
 ``cover_<name>``. A point of source ``point`` is a ``cover property`` of a bound checker, counted in
