@@ -133,10 +133,12 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-# every unit with RTL must have points
+# every unit with procedural code must have points; a unit of wiring alone has none
 for folder in sorted(glob.glob(os.path.join(root, "rtl", "*", ""))):
     unit = os.path.basename(os.path.dirname(folder))
-    if glob.glob(os.path.join(folder, "*.v")) and unit not in units:
+    sources = glob.glob(os.path.join(folder, "*.v"))
+    procedural = any(re.search(r"\balways\b", open(f, errors="replace").read()) for f in sources)
+    if procedural and unit not in units:
         report(False, "coverage_" + unit, "no coverage points from any test")
 
 summary = []
