@@ -1260,7 +1260,7 @@ Instrumented, a unit test took 1 % (``eq_p8``) to 42 % (``cdg_p8``) more process
 it in the build. ``eqa_p8`` went from 387 s to 410 s and ``cpr_p8`` from 109 s to 131 s. ``cdc_p8``
 is the exception at 1,181 s against 170 s, 421 s of it system time. The cause has not been
 looked into. The instrumented harness build took 1,556 s against 531 s and its run of
-``top_registers`` 17.5 s against 13 s. These two builds decide whether CI keeps coverage on in
+``top_registers`` 17.5 s. These two builds decide whether CI keeps coverage on in
 every run.
 
 The cover points of the test plan are listed in ``dv/coverage/cover_points.tsv`` and reported as
