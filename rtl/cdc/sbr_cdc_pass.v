@@ -55,8 +55,6 @@ module sbr_cdc_pass #(
       localparam XW = AW + TW_FRAC + 2;
       localparam signed [XW-1:0] ROUND = {{(XW - 1) {1'b0}}, 1'b1} <<< (SHIFT - 1);
       localparam signed [XW-1:0] ROUND_NEG = ROUND + 1'b1;
-      localparam signed [XW-1:0] OUT_MAX = {{(XW - OW + 1) {1'b0}}, {(OW - 1) {1'b1}}};
-      localparam signed [XW-1:0] OUT_MIN = -OUT_MAX;
 
       wire signed [AW-1:0] ext_re = {x_re[IW-1], x_re};
       wire signed [AW-1:0] ext_im = {x_im[IW-1], x_im};
@@ -130,25 +128,19 @@ module sbr_cdc_pass #(
       end
 
       // saturate
-      reg signed [OW-1:0] re_s5;
-      reg signed [OW-1:0] im_s5;
+      wire signed [OW-1:0] re_s5;
+      wire signed [OW-1:0] im_s5;
 
-      always @(posedge clk) begin
-        if (re_s4 > OUT_MAX) begin
-          re_s5 <= OUT_MAX[OW-1:0];
-        end else if (re_s4 < OUT_MIN) begin
-          re_s5 <= OUT_MIN[OW-1:0];
-        end else begin
-          re_s5 <= re_s4[OW-1:0];
-        end
-        if (im_s4 > OUT_MAX) begin
-          im_s5 <= OUT_MAX[OW-1:0];
-        end else if (im_s4 < OUT_MIN) begin
-          im_s5 <= OUT_MIN[OW-1:0];
-        end else begin
-          im_s5 <= im_s4[OW-1:0];
-        end
-      end
+      sbr_sat #(
+          .IW(XW),
+          .OW(OW)
+      ) u_sat (
+          .clk(clk),
+          .in_re(re_s4),
+          .in_im(im_s4),
+          .out_re(re_s5),
+          .out_im(im_s5)
+      );
 
       wire unused_swap = &{1'b0, swap, negate_re, negate_im};
 
@@ -158,8 +150,6 @@ module sbr_cdc_pass #(
       localparam XW = IW + 1;
       localparam signed [XW-1:0] ROUND = (DROP > 0) ? ({{(XW - 1) {1'b0}}, 1'b1} <<< (DROP - 1)) : {XW{1'b0}};
       localparam signed [XW-1:0] ROUND_NEG = ROUND + 1'b1;
-      localparam signed [XW-1:0] OUT_MAX = {{(XW - OW + 1) {1'b0}}, {(OW - 1) {1'b1}}};
-      localparam signed [XW-1:0] OUT_MIN = -OUT_MAX;
 
       wire signed [XW-1:0] ext_re = {x_re[IW-1], x_re};
       wire signed [XW-1:0] ext_im = {x_im[IW-1], x_im};
@@ -187,25 +177,19 @@ module sbr_cdc_pass #(
       end
 
       // saturate
-      reg signed [OW-1:0] re_s3;
-      reg signed [OW-1:0] im_s3;
+      wire signed [OW-1:0] re_s3;
+      wire signed [OW-1:0] im_s3;
 
-      always @(posedge clk) begin
-        if (re_s2 > OUT_MAX) begin
-          re_s3 <= OUT_MAX[OW-1:0];
-        end else if (re_s2 < OUT_MIN) begin
-          re_s3 <= OUT_MIN[OW-1:0];
-        end else begin
-          re_s3 <= re_s2[OW-1:0];
-        end
-        if (im_s2 > OUT_MAX) begin
-          im_s3 <= OUT_MAX[OW-1:0];
-        end else if (im_s2 < OUT_MIN) begin
-          im_s3 <= OUT_MIN[OW-1:0];
-        end else begin
-          im_s3 <= im_s2[OW-1:0];
-        end
-      end
+      sbr_sat #(
+          .IW(XW),
+          .OW(OW)
+      ) u_sat (
+          .clk(clk),
+          .in_re(re_s2),
+          .in_im(im_s2),
+          .out_re(re_s3),
+          .out_im(im_s3)
+      );
 
       // match the multiplier latency
       reg signed [OW-1:0] re_s4;

@@ -16,8 +16,6 @@ module sbr_cmul #(
   localparam PW = AW + BW;
   localparam SW = PW + 1;
   localparam signed [SW-1:0] ROUND = (SHIFT > 0) ? ({{(SW - 1) {1'b0}}, 1'b1} <<< (SHIFT - 1)) : {SW{1'b0}};
-  localparam signed [SW-1:0] OUT_MAX = {{(SW - OW + 1) {1'b0}}, {(OW - 1) {1'b1}}};
-  localparam signed [SW-1:0] OUT_MIN = -OUT_MAX;
 
   // input register
   reg signed [AW-1:0] a_re_s1;
@@ -64,25 +62,19 @@ module sbr_cmul #(
   end
 
   // saturate
-  reg signed [OW-1:0] re_s5;
-  reg signed [OW-1:0] im_s5;
+  wire signed [OW-1:0] re_s5;
+  wire signed [OW-1:0] im_s5;
 
-  always @(posedge clk) begin
-    if (re_s4 > OUT_MAX) begin
-      re_s5 <= OUT_MAX[OW-1:0];
-    end else if (re_s4 < OUT_MIN) begin
-      re_s5 <= OUT_MIN[OW-1:0];
-    end else begin
-      re_s5 <= re_s4[OW-1:0];
-    end
-    if (im_s4 > OUT_MAX) begin
-      im_s5 <= OUT_MAX[OW-1:0];
-    end else if (im_s4 < OUT_MIN) begin
-      im_s5 <= OUT_MIN[OW-1:0];
-    end else begin
-      im_s5 <= im_s4[OW-1:0];
-    end
-  end
+  sbr_sat #(
+      .IW(SW),
+      .OW(OW)
+  ) u_sat (
+      .clk(clk),
+      .in_re(re_s4),
+      .in_im(im_s4),
+      .out_re(re_s5),
+      .out_im(im_s5)
+  );
 
   assign p_re = re_s5;
   assign p_im = im_s5;
