@@ -30,12 +30,14 @@ rtl/foe/sbr_foe_cordic.v
 rtl/foe/sbr_foe_est.v
 rtl/foe/sbr_foe.v
 rtl/cpr/sbr_cpr_gather.v
+rtl/cpr/sbr_cpr_bps_phase.v
 rtl/cpr/sbr_cpr_bps.v
 rtl/cpr/sbr_cpr_cmt.v
 rtl/cpr/sbr_cpr_pilot.v
 rtl/cpr/sbr_cpr_slip.v
 rtl/cpr/sbr_cpr_unwrap.v
 rtl/cpr/sbr_cpr_hold.v
+rtl/cpr/sbr_cpr_derot.v
 rtl/cpr/sbr_cpr.v
 rtl/fs/sbr_fs_lane.v
 rtl/fs/sbr_fs_corr.v

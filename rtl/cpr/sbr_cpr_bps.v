@@ -17,16 +17,12 @@ module sbr_cpr_bps (
   localparam N = 32;
   localparam UW = 10;
   localparam KW = 9;
-  localparam PW = UW + KW;
-  localparam RW = 13;
   localparam MW = 8;
   localparam DW = 2 * MW + 1;
-  localparam TW = DW + 3;
   localparam SW = DW + 5;
   localparam PH = 8;
   localparam FINE_DELAY = 5;
   localparam MOD_DELAY = 6;
-  localparam signed [PW+1:0] ROUND = 64;
 
   // search constants
   function [2*KW-1:0] fine_const;
@@ -89,29 +85,7 @@ module sbr_cpr_bps (
     end
   endfunction
 
-  // rotated component to clipped distance from the nearest level
-  function [MW-1:0] level_error;
-    input signed [RW-1:0] r;
-    input qam;
-    reg [RW-1:0] mag;
-    reg [RW-1:0] lvl;
-    reg [RW-1:0] diff;
-    begin
-      mag = r[RW-1] ? -r : r;
-      if (!qam) begin
-        lvl = 13'd181;
-      end else if (mag >= 13'd162) begin
-        lvl = 13'd243;
-      end else begin
-        lvl = 13'd81;
-      end
-      diff = (mag >= lvl) ? mag - lvl : lvl - mag;
-      level_error = (diff > 13'd255) ? 8'd255 : diff[MW-1:0];
-    end
-  endfunction
-
-  // one search stage: rotate, distance, window sum, smallest metric
-  // coarse: phases k in 0..7, fine: phases 8 * c + j
+  // window held for the fine stage, coarse phases k in 0..7, fine phases 8 * c + j
   reg [N*UW-1:0] win_i_d[1:FINE_DELAY + 1];
   reg [N*UW-1:0] win_q_d[1:FINE_DELAY + 1];
   reg [N-1:0] mod_d[2:MOD_DELAY + 1];
@@ -148,110 +122,55 @@ module sbr_cpr_bps (
   reg [2:0] coarse_best_s6;
   reg [2:0] coarse_best_d[7:11];
 
-  // both stages share one layout: entry st * 256 + phase * 32 + symbol
-  localparam NE = 2 * PH * N;
-
-  reg signed [KW-1:0] k_cos[0:2*PH-1];
-  reg signed [KW-1:0] k_sin[0:2*PH-1];
-  reg [N*UW-1:0] src_i[0:1];
-  reg [N*UW-1:0] src_q[0:1];
-  reg [N-1:0] src_mod[0:1];
+  // fine phases around the coarse winner
+  reg signed [KW-1:0] fine_cos[0:PH-1];
+  reg signed [KW-1:0] fine_sin[0:PH-1];
   reg [2*KW-1:0] k_pair;
-  integer st;
   integer ph;
-  integer sym;
-  integer x;
 
   always @(*) begin
-    src_i[0] = in_i;
-    src_q[0] = in_q;
-    src_mod[0] = in_mod_s1;
-    src_i[1] = win_i_d[FINE_DELAY+1];
-    src_q[1] = win_q_d[FINE_DELAY+1];
-    src_mod[1] = mod_d[MOD_DELAY+1];
     for (ph = 0; ph < PH; ph = ph + 1) begin
-      k_pair = coarse_const(ph[2:0]);
-      k_cos[ph] = k_pair[2*KW-1:KW];
-      k_sin[ph] = k_pair[KW-1:0];
       k_pair = fine_const({coarse_best_s6, ph[2:0]});
-      k_cos[PH+ph] = k_pair[2*KW-1:KW];
-      k_sin[PH+ph] = k_pair[KW-1:0];
+      fine_cos[ph] = k_pair[2*KW-1:KW];
+      fine_sin[ph] = k_pair[KW-1:0];
     end
   end
 
-  // rotate
-  reg signed [PW-1:0] p_ic[0:NE-1];
-  reg signed [PW-1:0] p_qs[0:NE-1];
-  reg signed [PW-1:0] p_qc[0:NE-1];
-  reg signed [PW-1:0] p_is[0:NE-1];
+  // one metric per test phase, coarse in cycles 0 to 5 and fine in cycles 6 to 11
+  wire [PH*SW-1:0] coarse_metric_s5;
+  wire [PH*SW-1:0] fine_metric_s11;
 
-  always @(posedge clk) begin
-    for (st = 0; st < 2; st = st + 1) begin
-      for (ph = 0; ph < PH; ph = ph + 1) begin
-        for (sym = 0; sym < N; sym = sym + 1) begin
-          x = (st * PH + ph) * N + sym;
-          p_ic[x] <= $signed(src_i[st][sym*UW+:UW]) * k_cos[st*PH+ph];
-          p_qs[x] <= $signed(src_q[st][sym*UW+:UW]) * k_sin[st*PH+ph];
-          p_qc[x] <= $signed(src_q[st][sym*UW+:UW]) * k_cos[st*PH+ph];
-          p_is[x] <= $signed(src_i[st][sym*UW+:UW]) * k_sin[st*PH+ph];
-        end
-      end
+  genvar g;
+  generate
+    for (g = 0; g < PH; g = g + 1) begin : g_phase
+      localparam [2:0] PHASE = g;
+
+      sbr_cpr_bps_phase #(
+          .FIXED  (1),
+          .K_FIXED(coarse_const(PHASE))
+      ) u_coarse (
+          .clk(clk),
+          .in_i(in_i),
+          .in_q(in_q),
+          .k_cos({KW{1'b0}}),
+          .k_sin({KW{1'b0}}),
+          .in_mod_s1(in_mod_s1),
+          .metric_s5(coarse_metric_s5[g*SW+:SW])
+      );
+
+      sbr_cpr_bps_phase #(
+          .FIXED(0)
+      ) u_fine (
+          .clk(clk),
+          .in_i(win_i_d[FINE_DELAY+1]),
+          .in_q(win_q_d[FINE_DELAY+1]),
+          .k_cos(fine_cos[g]),
+          .k_sin(fine_sin[g]),
+          .in_mod_s1(mod_d[MOD_DELAY+1]),
+          .metric_s5(fine_metric_s11[g*SW+:SW])
+      );
     end
-  end
-
-  // distance to the nearest level
-  reg signed [PW+1:0] sum_i[0:NE-1];
-  reg signed [PW+1:0] sum_q[0:NE-1];
-  reg [MW-1:0] err_i[0:NE-1];
-  reg [MW-1:0] err_q[0:NE-1];
-
-  always @(*) begin
-    for (x = 0; x < NE; x = x + 1) begin
-      sum_i[x] = $signed({{2{p_ic[x][PW-1]}}, p_ic[x]} + {{2{p_qs[x][PW-1]}}, p_qs[x]} + ROUND) >>> 7;
-      sum_q[x] = $signed({{2{p_qc[x][PW-1]}}, p_qc[x]} - {{2{p_is[x][PW-1]}}, p_is[x]} + ROUND) >>> 7;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (x = 0; x < NE; x = x + 1) begin
-      err_i[x] <= level_error(sum_i[x][RW-1:0], src_mod[x/(PH*N)][x%N]);
-      err_q[x] <= level_error(sum_q[x][RW-1:0], src_mod[x/(PH*N)][x%N]);
-    end
-  end
-
-  // squared distance and window sum in two steps
-  reg [TW-1:0] distance[0:NE-1];
-  reg [TW-1:0] part[0:2*PH*4-1];
-  reg [SW-1:0] total[0:2*PH-1];
-  reg [PH*SW-1:0] metric[0:1];
-  integer q;
-
-  always @(posedge clk) begin
-    for (x = 0; x < NE; x = x + 1) begin
-      distance[x] <= {{(TW - MW) {1'b0}}, err_i[x]} * {{(TW - MW) {1'b0}}, err_i[x]} +
-          {{(TW - MW) {1'b0}}, err_q[x]} * {{(TW - MW) {1'b0}}, err_q[x]};
-    end
-    for (x = 0; x < 2 * PH; x = x + 1) begin
-      for (q = 0; q < 4; q = q + 1) begin
-        part[x*4+q] <= distance[x*N+8*q] + distance[x*N+8*q+1] + distance[x*N+8*q+2] +
-            distance[x*N+8*q+3] + distance[x*N+8*q+4] + distance[x*N+8*q+5] +
-            distance[x*N+8*q+6] + distance[x*N+8*q+7];
-      end
-      total[x] <= {2'b00, part[x*4]} + {2'b00, part[x*4+1]} + {2'b00, part[x*4+2]} +
-          {2'b00, part[x*4+3]};
-    end
-  end
-
-  always @(*) begin
-    for (st = 0; st < 2; st = st + 1) begin
-      for (ph = 0; ph < PH; ph = ph + 1) begin
-        metric[st][ph*SW+:SW] = total[st*PH+ph];
-      end
-    end
-  end
-
-  wire [PH*SW-1:0] coarse_metric_s5 = metric[0];
-  wire [PH*SW-1:0] fine_metric_s11 = metric[1];
+  endgenerate
 
   // smallest metric, lowest index on a tie
   function [2:0] argmin;
