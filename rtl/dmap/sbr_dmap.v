@@ -184,8 +184,6 @@ module sbr_dmap #(
   reg qam_d2;
   reg first_d2;
   reg last_d2;
-  reg [19:0] gain_x_d2;
-  reg [19:0] gain_y_d2;
   reg [26:0] minus_off_x_d2;
   reg [26:0] minus_off_y_d2;
   reg [W*YW-1:0] xi_d2;
@@ -209,8 +207,6 @@ module sbr_dmap #(
     qam_d2 <= frame_qam;
     first_d2 <= first_d1;
     last_d2 <= last_d1;
-    gain_x_d2 <= frame_qam ? cur_gm_x : cur_gq_x;
-    gain_y_d2 <= frame_qam ? cur_gm_y : cur_gq_y;
     minus_off_x_d2 <= -{1'b0, cur_off_x};
     minus_off_y_d2 <= -{1'b0, cur_off_y};
     xi_d2 <= xi_d1;
@@ -220,6 +216,10 @@ module sbr_dmap #(
   end
 
   // llr lanes
+  // every lane registers its own copy of the gains, because one register driving all
+  // lanes misses the clock at P = 64 on its fan-out
+  wire [19:0] gain_x_d1 = frame_qam ? cur_gm_x : cur_gq_x;
+  wire [19:0] gain_y_d1 = frame_qam ? cur_gm_y : cur_gq_y;
   wire [W*48-1:0] lane_slot;
   wire [W*19-1:0] lane_dist_x;
   wire [W*19-1:0] lane_dist_y;
@@ -235,8 +235,8 @@ module sbr_dmap #(
           .yq(yq_d2[YW*g+:YW]),
           .used(used_d2[g]),
           .qam(qam_d2),
-          .gain_x(gain_x_d2),
-          .gain_y(gain_y_d2),
+          .gain_x_d1(gain_x_d1),
+          .gain_y_d1(gain_y_d1),
           .minus_offset_x(minus_off_x_d2),
           .minus_offset_y(minus_off_y_d2),
           .slot(lane_slot[48*g+:48]),

@@ -10,8 +10,9 @@ module sbr_dmap_lane (
     input [`SBR_YW-1:0] yq,
     input used,
     input qam,
-    input [19:0] gain_x,
-    input [19:0] gain_y,
+    // gains one cycle ahead of the symbols
+    input [19:0] gain_x_d1,
+    input [19:0] gain_y_d1,
     input [26:0] minus_offset_x,
     input [26:0] minus_offset_y,
 
@@ -70,6 +71,14 @@ module sbr_dmap_lane (
       else llr_round = r[5:0];
     end
   endfunction
+
+  reg [19:0] gain_x;
+  reg [19:0] gain_y;
+
+  always @(posedge clk) begin
+    gain_x <= gain_x_d1;
+    gain_y <= gain_y_d1;
+  end
 
   // products and decisions
   reg signed [ZW-1:0] z_s1[0:3];
