@@ -289,20 +289,29 @@ time_unit() {
 }
 
 summarize() {
-  # cells per class including its children, then one line per class
+  # cells and flip-flops per class including its children, then one line per class
   awk -v work="$work" -v unit="$unit" -v p="$p" '
     {
       class = $1
       count[class] = $2
       getline result < (work "/" class ".result")
       split(result, field, " ")
+      flops[class] = 0
+      netlist = work "/" class ".v"
+      while ((getline line < netlist) > 0) {
+        if (line ~ /^ +[A-Za-z0-9_]*DFF[A-Za-z0-9_]* /) {
+          flops[class]++
+        }
+      }
+      close(netlist)
       total[class] = field[2]
       for (i = 3; i <= NF; i++) {
         split($i, child, ":")
         total[class] += child[2] * total[child[1]]
+        flops[class] += child[2] * flops[child[1]]
       }
-      printf "%-8s %3d %-24s %6d %8d %9d %8s %8s %8s\n", unit, p, class, count[class], field[2], total[class],
-        field[4], field[6], field[5]
+      printf "%-8s %3d %-24s %6d %8d %9d %8s %8s %8s %8d\n", unit, p, class, count[class], field[2], total[class],
+        field[4], field[6], field[5], flops[class]
     }' "$work/classes.txt" >"$work/summary.txt"
 }
 
@@ -323,7 +332,7 @@ done
 # one line per class, then one line per unit: its worst setup slack is the lower of
 # the top's (port budgets included) and every class's register-to-register slack
 {
-  printf "%-8s %3s %-24s %6s %8s %9s %8s %8s %8s\n" unit P module copies cells total setup internal hold
+  printf "%-8s %3s %-24s %6s %8s %9s %8s %8s %8s %8s\n" unit P module copies cells total setup internal hold flops
   cat "$out"/*/summary.txt 2>/dev/null
 } >"$out/timing.txt"
 for work in "$out"/*/; do
@@ -342,17 +351,18 @@ for work in "$out"/*/; do
     {
       top_setup = $7 + 0
       cells = $6
+      flops = $10
     }
     END {
       if (top_setup < setup) {
         setup = top_setup
       }
-      printf "%-16s %9d %8.1f %8.1f\n", key, cells, setup, hold
+      printf "%-16s %9d %8d %8.1f %8.1f\n", key, cells, flops, setup, hold
     }' "$work/summary.txt"
 done >"$out/units.txt"
 cat "$out/timing.txt"
 echo
-printf "%-16s %9s %8s %8s\n" unit cells setup hold
+printf "%-16s %9s %8s %8s %8s\n" unit cells flops setup hold
 cat "$out/units.txt"
-awk '$3 < 0 || $4 < 0 {bad = 1} END {exit bad}' "$out/units.txt" || status=1
+awk '$4 < 0 || $5 < 0 {bad = 1} END {exit bad}' "$out/units.txt" || status=1
 exit $status
