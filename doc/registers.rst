@@ -161,7 +161,7 @@ Summary
    * - 0x10C
      - FS_STATUS
      - RO
-     - polarization skew seen by frame sync
+     - polarization skew and ambiguity state seen by frame sync
    * - 0x120
      - CNT_OVR_X
      - RO
@@ -218,6 +218,24 @@ Summary
      - IRQ_ENABLE
      - RW
      - interrupt enable
+
+Campus variant
+~~~~~~~~~~~~~~
+
+The campus variant has no dispersion compensation and no blind scan. The fields that serve
+only these functions stay mapped in campus, so one driver can serve both variants. In campus
+they read as zero, including after reset, and a write to them returns OKAY and changes
+nothing. The rule covers the following fields:
+
+* CTRL.SCAN_EN,
+* CD_TARGET, CD_STEP, SCAN_RANGE and SCAN_STEP (every field),
+* SEQ_TO0.CD_TO and SEQ_TO1.SCAN_TO,
+* STATUS.CD_BUSY, STATUS.SCAN_BUSY and STATUS.SCAN_DONE,
+* CNT_SWAP and MON_CD (every field),
+* bit 11 (SCAN_DONE) of IRQ_STATUS and IRQ_ENABLE.
+
+The reset values given in the tables below are those of the metro variant. The other fields
+of the registers named above behave in campus as in metro.
 
 Identification and control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -291,7 +309,7 @@ Identification and control
      - [9]
      - RW
      - 0
-     - metro only, blind scan instead of loading CD_TARGET
+     - blind scan instead of loading CD_TARGET (metro only)
 
 If ACQ_START and ACQ_STOP are written as 1 together, ACQ_STOP wins.
 
@@ -862,6 +880,30 @@ Status and counters
      - RO
      - 0
      - ``fs_sts_pol_skew``, two's complement
+   * - FS_STATUS
+     - SWAP
+     - [16]
+     - RO
+     - 0
+     - ``grid_swap`` while ``grid_valid`` is high, else 0
+   * - FS_STATUS
+     - CONJ
+     - [17]
+     - RO
+     - 0
+     - ``grid_conj`` while ``grid_valid`` is high, else 0
+   * - FS_STATUS
+     - QUAD_X
+     - [21:20]
+     - RO
+     - 0
+     - ``grid_quad_x`` while ``grid_valid`` is high, else 0
+   * - FS_STATUS
+     - QUAD_Y
+     - [23:22]
+     - RO
+     - 0
+     - ``grid_quad_y`` while ``grid_valid`` is high, else 0
    * - CNT_OVR_X
      - XI
      - [15:0]
@@ -927,6 +969,10 @@ POL_SKEW is the frame position of input Y minus that of input X, in symbols. It 
 only while both polarizations are locked at different positions, and frame lock is not reached
 then. A positive value means that the Y training arrives later. Bit 11 is the sign, so software
 sign-extends it.
+
+SWAP, CONJ, QUAD_X and QUAD_Y show the ambiguity state that frame sync published with the
+current grid, with the meaning given in the frame sync specification. They are read from the
+unit outputs in the cycle of the read, like POL_SKEW, and are zero while no grid is published.
 
 Sequencer states: 0 IDLE, 1 SETTLE, 2 CD, 3 TR, 4 CMA, 5 FOE, 6 CPR, 7 FS, 8 RDE, 9 TRACK.
 Restart causes: 0 none, 1 ACQ_START, 2 immediate commit, 3 soft reset, 4 time-out, 5 loss of

@@ -253,6 +253,14 @@
 /* two's complement, bit 11 is the sign */
 #define SBR_FS_STATUS_POL_SKEW_SHIFT         0u
 #define SBR_FS_STATUS_POL_SKEW_MASK          0x00000FFFu
+#define SBR_FS_STATUS_SWAP_SHIFT             16u
+#define SBR_FS_STATUS_SWAP_MASK              0x00010000u
+#define SBR_FS_STATUS_CONJ_SHIFT             17u
+#define SBR_FS_STATUS_CONJ_MASK              0x00020000u
+#define SBR_FS_STATUS_QUAD_X_SHIFT           20u
+#define SBR_FS_STATUS_QUAD_X_MASK            0x00300000u
+#define SBR_FS_STATUS_QUAD_Y_SHIFT           22u
+#define SBR_FS_STATUS_QUAD_Y_MASK            0x00C00000u
 
 #define SBR_CNT_OVR_X_XI_SHIFT               0u
 #define SBR_CNT_OVR_X_XI_MASK                0x0000FFFFu

@@ -64,6 +64,9 @@ register map. The others are:
    * - ``tr_valid``, ``tr_index``, ``grid_valid``, ``grid_start``, ``grid_frame``
      - in
      - beat tag at the equalizer input and the frame grid
+   * - ``grid_swap``, ``grid_conj``, ``grid_quad_x``, ``grid_quad_y``
+     - in
+     - ambiguity state published with the grid, read into FS_STATUS
    * - ``*_sts_*``, ``fe_nodata``, ``cdc_swap_ack``
      - in
      - unit status, read into registers and by the sequencer
@@ -477,7 +480,9 @@ register table in the testbench is written from the register map.
        strobes, read-only and unmapped addresses, field-to-port mapping,
        read and write meeting on one register, requests queued behind a
        waiting response, interrupts and W1C, polarization skew readback
-       and its interrupt timing and re-arming, counters and SNR, soft reset
+       and its interrupt timing and re-arming, the ambiguity state with
+       and without a grid, the dispersion and scan status fields,
+       counters and SNR, soft reset
        length and retrigger with traffic and an access in the first cycle
        after it, commits on time and late, second commit refused,
        immediate commits with and without a grid, outage and overdue,
@@ -497,7 +502,8 @@ register table in the testbench is written from the register map.
        wraps the serial frame comparison.
    * - ``ctl_campus_p8``
      - campus, P = 8, the same content without the dispersion step and
-       the dispersion loads.
+       the dispersion loads. The dispersion and scan fields are checked to
+       read zero after reset, after writes and with their inputs driven.
 
 The bound checker ``sbr_ctl_chk`` asserts the AXI4-Lite handshake rules on
 both sides (valid held until ready with a stable payload, legal response

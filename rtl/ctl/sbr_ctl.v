@@ -108,6 +108,10 @@ module sbr_ctl #(
     input grid_valid,
     input [`SBR_IDXW-1:0] grid_start,
     input [`SBR_FRW-1:0] grid_frame,
+    input grid_swap,
+    input grid_conj,
+    input [1:0] grid_quad_x,
+    input [1:0] grid_quad_y,
 
     // demapper
     input [15:0] dmap_sts_nvar_x,
@@ -369,6 +373,10 @@ module sbr_ctl #(
       .cpr_sts_slip_count(cpr_sts_slip_count),
       .fs_sts_check_fail(fs_sts_check_fail),
       .fs_sts_pol_skew(fs_sts_pol_skew),
+      .grid_swap(grid_swap),
+      .grid_conj(grid_conj),
+      .grid_quad_x(grid_quad_x),
+      .grid_quad_y(grid_quad_y),
       .mon_nvar(mon_nvar),
       .mon_snr(mon_snr),
       .mon_cd(mon_cd),

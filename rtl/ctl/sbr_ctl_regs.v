@@ -108,6 +108,10 @@ module sbr_ctl_regs #(
     input [`SBR_CNTW-1:0] cpr_sts_slip_count,
     input [`SBR_CNTW-1:0] fs_sts_check_fail,
     input [11:0] fs_sts_pol_skew,
+    input grid_swap,
+    input grid_conj,
+    input [1:0] grid_quad_x,
+    input [1:0] grid_quad_y,
     input [31:0] mon_nvar,
     input [31:0] mon_snr,
     input [31:0] mon_cd,
@@ -123,6 +127,10 @@ module sbr_ctl_regs #(
   localparam DW = `SBR_AXIL_DW;
   localparam [4:0] DP_RST_CYCLES = 5'd16;
   localparam IRQ_DP_RST_DONE = 12;
+  localparam IRQ_SCAN_DONE = 11;
+
+  // campus has no dispersion or scan hardware, so those fields read zero and ignore writes
+  localparam [0:0] METRO = (VARIANT == 0);
 
   // scan dwell of 2^14 symbols
   localparam integer SCAN_DWELL = 16384 / P;
@@ -173,29 +181,35 @@ module sbr_ctl_regs #(
   localparam [9:0] A_IRQ_ENABLE = 10'h061;
 
   // writable bits and reset values
-  localparam [DW-1:0] M_CTRL = 32'h0000_0300;
+  localparam [DW-1:0] M_CTRL = METRO ? 32'h0000_0300 : 32'h0000_0100;
   localparam [DW-1:0] M_FE_SKEW_INT = 32'h3f3f_3f3f;
   localparam [DW-1:0] M_FE_SKEW_FRAC = 32'h1f1f_1f1f;
   localparam [DW-1:0] M_FE_CFG = 32'h0000_0f1f;
   localparam [DW-1:0] M_HALF = 32'h0000_ffff;
+  localparam [DW-1:0] M_FULL = 32'hffff_ffff;
+  localparam [DW-1:0] M_CD_TARGET = METRO ? M_HALF : 32'd0;
+  localparam [DW-1:0] M_CD_SCAN = METRO ? M_FULL : 32'd0;
+  localparam [DW-1:0] M_SEQ_TO0 = METRO ? M_FULL : 32'h0000_ffff;
+  localparam [DW-1:0] M_SEQ_TO1 = METRO ? M_FULL : 32'hffff_0000;
   localparam [DW-1:0] M_TR_CFG = 32'h0000_0f0f;
   localparam [DW-1:0] M_FOE_CFG = 32'h0000_0f1f;
   localparam [DW-1:0] M_CPR_FS_CFG = 32'h0000_ff07;
   localparam [DW-1:0] M_SHADOW = 32'h00ff_3f01;
   localparam [DW-1:0] M_COMMIT = 32'h0001_ffff;
-  localparam [DW-1:0] M_IRQ = {{(DW - IRQ_N) {1'b0}}, {IRQ_N{1'b1}}};
+  localparam [DW-1:0] M_IRQ_ALL = {{(DW - IRQ_N) {1'b0}}, {IRQ_N{1'b1}}};
+  localparam [DW-1:0] M_IRQ = METRO ? M_IRQ_ALL : M_IRQ_ALL & ~(32'd1 << IRQ_SCAN_DONE);
 
   localparam [DW-1:0] R_FE_CFG = 32'h0000_021a;
   localparam [DW-1:0] R_LOS_CFG = 32'd256;
-  localparam [DW-1:0] R_CD_STEP = {16'd256, 16'd50};
-  localparam [DW-1:0] R_SCAN_RANGE = {16'h1388, 16'hec78};
-  localparam [DW-1:0] R_SCAN_STEP = {SCAN_DWELL[15:0], 16'd170};
+  localparam [DW-1:0] R_CD_STEP = METRO ? {16'd256, 16'd50} : 32'd0;
+  localparam [DW-1:0] R_SCAN_RANGE = METRO ? {16'h1388, 16'hec78} : 32'd0;
+  localparam [DW-1:0] R_SCAN_STEP = METRO ? {SCAN_DWELL[15:0], 16'd170} : 32'd0;
   localparam [DW-1:0] R_TR_CFG = 32'h0000_0903;
   localparam [DW-1:0] R_EQA_CFG = {16'd16, 16'h8000};
   localparam [DW-1:0] R_FOE_CFG = 32'h0000_0610;
   localparam [DW-1:0] R_CPR_FS_CFG = 32'h0000_4303;
-  localparam [DW-1:0] R_SEQ_TO0 = {16'd256, 16'd4};
-  localparam [DW-1:0] R_SEQ_TO1 = {16'd32, 16'd2048};
+  localparam [DW-1:0] R_SEQ_TO0 = METRO ? {16'd256, 16'd4} : {16'd0, 16'd4};
+  localparam [DW-1:0] R_SEQ_TO1 = METRO ? {16'd32, 16'd2048} : {16'd32, 16'd0};
   localparam [DW-1:0] R_SEQ_TO2 = {16'd128, 16'd128};
   localparam [DW-1:0] R_SEQ_TO3 = {16'd64, 16'd64};
   localparam [DW-1:0] R_SEQ_TO4 = {16'd4, 16'd0};
@@ -317,16 +331,16 @@ module sbr_ctl_regs #(
         A_FE_SKEW_FRAC: skew_frac_q <= merge(skew_frac_q, reg_wr_data, byte_mask & M_FE_SKEW_FRAC);
         A_FE_CFG: fe_cfg_q <= merge(fe_cfg_q, reg_wr_data, byte_mask & M_FE_CFG);
         A_LOS_CFG: los_cfg_q <= merge(los_cfg_q, reg_wr_data, byte_mask & M_HALF);
-        A_CD_TARGET: cd_target_q <= merge(cd_target_q, reg_wr_data, byte_mask & M_HALF);
-        A_CD_STEP: cd_step_q <= merge(cd_step_q, reg_wr_data, byte_mask);
-        A_SCAN_RANGE: scan_range_q <= merge(scan_range_q, reg_wr_data, byte_mask);
-        A_SCAN_STEP: scan_step_q <= merge(scan_step_q, reg_wr_data, byte_mask);
+        A_CD_TARGET: cd_target_q <= merge(cd_target_q, reg_wr_data, byte_mask & M_CD_TARGET);
+        A_CD_STEP: cd_step_q <= merge(cd_step_q, reg_wr_data, byte_mask & M_CD_SCAN);
+        A_SCAN_RANGE: scan_range_q <= merge(scan_range_q, reg_wr_data, byte_mask & M_CD_SCAN);
+        A_SCAN_STEP: scan_step_q <= merge(scan_step_q, reg_wr_data, byte_mask & M_CD_SCAN);
         A_TR_CFG: tr_cfg_q <= merge(tr_cfg_q, reg_wr_data, byte_mask & M_TR_CFG);
         A_EQA_CFG: eqa_cfg_q <= merge(eqa_cfg_q, reg_wr_data, byte_mask);
         A_FOE_CFG: foe_cfg_q <= merge(foe_cfg_q, reg_wr_data, byte_mask & M_FOE_CFG);
         A_CPR_FS_CFG: cpr_fs_cfg_q <= merge(cpr_fs_cfg_q, reg_wr_data, byte_mask & M_CPR_FS_CFG);
-        A_SEQ_TO0: seq_to0_q <= merge(seq_to0_q, reg_wr_data, byte_mask);
-        A_SEQ_TO1: seq_to1_q <= merge(seq_to1_q, reg_wr_data, byte_mask);
+        A_SEQ_TO0: seq_to0_q <= merge(seq_to0_q, reg_wr_data, byte_mask & M_SEQ_TO0);
+        A_SEQ_TO1: seq_to1_q <= merge(seq_to1_q, reg_wr_data, byte_mask & M_SEQ_TO1);
         A_SEQ_TO2: seq_to2_q <= merge(seq_to2_q, reg_wr_data, byte_mask);
         A_SEQ_TO3: seq_to3_q <= merge(seq_to3_q, reg_wr_data, byte_mask);
         A_SEQ_TO4: seq_to4_q <= merge(seq_to4_q, reg_wr_data, byte_mask);
@@ -382,7 +396,7 @@ module sbr_ctl_regs #(
   wire [DW-1:0] irq_dp_done = {
     {(DW - IRQ_DP_RST_DONE - 1) {1'b0}}, dp_done_q, {IRQ_DP_RST_DONE{1'b0}}
   };
-  wire [DW-1:0] irq_set = irq_events_w | irq_dp_done;
+  wire [DW-1:0] irq_set = (irq_events_w | irq_dp_done) & M_IRQ;
   wire [DW-1:0] irq_clear = (wr_ok & (wr_word == A_IRQ_STATUS)) ? (set_bits & M_IRQ) : {DW{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -432,9 +446,9 @@ module sbr_ctl_regs #(
         ~dp_rst_n_q,
         mon_los,
         fe_nodata,
-        cdg_sts_scan_done,
-        cdg_sts_scan_busy,
-        cdg_sts_busy,
+        cdg_sts_scan_done & METRO,
+        cdg_sts_scan_busy & METRO,
+        cdg_sts_busy & METRO,
         grid_valid,
         fs_sts_frnum_ok,
         fs_sts_lock,
@@ -447,16 +461,20 @@ module sbr_ctl_regs #(
       };
       A_FRAME: reg_rd_data = {14'd0, frm_counting, frm_seen, frm_current};
       A_SEQ_INFO: reg_rd_data = {seq_restarts, 4'd0, seq_to, seq_from, seq_cause};
-      A_FS_STATUS: reg_rd_data = {20'd0, fs_sts_pol_skew};
+      A_FS_STATUS:
+      reg_rd_data = {
+        8'd0, grid_quad_y & {2{grid_valid}}, grid_quad_x & {2{grid_valid}}, 2'd0,
+        grid_conj & grid_valid, grid_swap & grid_valid, 4'd0, fs_sts_pol_skew
+      };
       A_CNT_OVR_X: reg_rd_data = fe_sts_ovr_count[31:0];
       A_CNT_OVR_Y: reg_rd_data = fe_sts_ovr_count[63:32];
       A_CNT_NODATA: reg_rd_data = mon_nodata_count;
       A_CNT_EQA: reg_rd_data = {eqa_sts_sing_count, eqa_sts_rollback_count};
       A_CNT_CPR_FS: reg_rd_data = {fs_sts_check_fail, cpr_sts_slip_count};
-      A_CNT_SWAP: reg_rd_data = {16'd0, mon_swap_count};
+      A_CNT_SWAP: reg_rd_data = {16'd0, mon_swap_count & {16{METRO}}};
       A_MON_NVAR: reg_rd_data = mon_nvar;
       A_MON_SNR: reg_rd_data = mon_snr;
-      A_MON_CD: reg_rd_data = mon_cd;
+      A_MON_CD: reg_rd_data = mon_cd & {DW{METRO}};
       A_MON_FOE: reg_rd_data = mon_foe;
       A_MON_TR: reg_rd_data = mon_tr;
       A_MON_EQA: reg_rd_data = {16'd0, mon_err_power};
@@ -481,7 +499,7 @@ module sbr_ctl_regs #(
     if (!rst_n) begin
       cd_retarget_q <= 1'b0;
     end else begin
-      cd_retarget_q <= wr_ok & (wr_word == A_CD_TARGET);
+      cd_retarget_q <= METRO & wr_ok & (wr_word == A_CD_TARGET);
     end
   end
 

@@ -78,7 +78,16 @@ module tb;
   localparam I_SCAN_DONE = 11;
   localparam I_DP_RST_DONE = 12;
   localparam I_POL_SKEW = 13;
-  localparam IRQ_MASK = 32'h0000_3fff;
+  localparam METRO = (VARIANT == 0);
+
+  // campus has no dispersion or scan fields: they read zero and ignore writes
+  localparam IRQ_MASK = METRO ? 32'h0000_3fff : 32'h0000_37ff;
+  localparam CTRL_MASK = METRO ? 32'h0000_0300 : 32'h0000_0100;
+  localparam CD_SCAN_MASK = METRO ? 32'hffff_ffff : 32'h0000_0000;
+
+  // a plain RW register for the port tests, CD_TARGET in metro
+  localparam A_SCRATCH = METRO ? A_CD_TARGET : A_FE_SKEW_INT;
+  localparam SCRATCH_MASK = METRO ? 32'h0000_ffff : 32'h3f3f_3f3f;
 
   localparam S_IDLE = 0;
   localparam S_SETTLE = 1;
@@ -189,6 +198,10 @@ module tb;
   logic grid_valid = 0;
   logic [31:0] grid_start = 0;
   logic [15:0] grid_frame = 0;
+  logic grid_swap = 0;
+  logic grid_conj = 0;
+  logic [1:0] grid_quad_x = 0;
+  logic [1:0] grid_quad_y = 0;
   logic [15:0] dmap_sts_nvar_x = 0;
   logic [15:0] dmap_sts_nvar_y = 0;
   wire cmt_valid;
@@ -290,6 +303,10 @@ module tb;
       .grid_valid(grid_valid),
       .grid_start(grid_start),
       .grid_frame(grid_frame),
+      .grid_swap(grid_swap),
+      .grid_conj(grid_conj),
+      .grid_quad_x(grid_quad_x),
+      .grid_quad_y(grid_quad_y),
       .dmap_sts_nvar_x(dmap_sts_nvar_x),
       .dmap_sts_nvar_y(dmap_sts_nvar_y),
       .cmt_valid(cmt_valid),
@@ -674,6 +691,19 @@ module tb;
 
   reg_entry_t regs[$];
 
+  function automatic logic [31:0] scratch(input logic [31:0] value);
+    scratch = value & SCRATCH_MASK;
+  endfunction
+
+  // the scratch register as seen on the unit outputs
+  function automatic logic [31:0] scratch_out();
+    if (METRO) return {16'd0, ctl_cd_target};
+    return {
+      2'd0, ctl_fe_skew_int[23:18], 2'd0, ctl_fe_skew_int[17:12],
+      2'd0, ctl_fe_skew_int[11:6], 2'd0, ctl_fe_skew_int[5:0]
+    };
+  endfunction
+
   function automatic logic [31:0] build_value();
     build_value = {10'd0, 6'(NTAPS), 7'd0, 1'(VARIANT), 8'(P)};
   endfunction
@@ -691,21 +721,21 @@ module tb;
     regs.delete();
     add_reg(A_ID, T_RO, 32'h5342_0100, 0);
     add_reg(A_BUILD, T_RO, build_value(), 0);
-    add_reg(A_CTRL, T_RW, 0, 32'h0000_0300);
+    add_reg(A_CTRL, T_RW, 0, CTRL_MASK);
     add_reg(A_FE_SKEW_INT, T_RW, 0, 32'h3f3f_3f3f);
     add_reg(A_FE_SKEW_FRAC, T_RW, 0, 32'h1f1f_1f1f);
     add_reg(A_FE_CFG, T_RW, 32'h0000_021a, 32'h0000_0f1f);
     add_reg(A_LOS_CFG, T_RW, 256, 32'h0000_ffff);
-    add_reg(A_CD_TARGET, T_RW, 0, 32'h0000_ffff);
-    add_reg(A_CD_STEP, T_RW, {16'd256, 16'd50}, 32'hffff_ffff);
-    add_reg(A_SCAN_RANGE, T_RW, {16'h1388, 16'hec78}, 32'hffff_ffff);
-    add_reg(A_SCAN_STEP, T_RW, {16'(16384 / P), 16'd170}, 32'hffff_ffff);
+    add_reg(A_CD_TARGET, T_RW, 0, 32'h0000_ffff & CD_SCAN_MASK);
+    add_reg(A_CD_STEP, T_RW, {16'd256, 16'd50} & CD_SCAN_MASK, CD_SCAN_MASK);
+    add_reg(A_SCAN_RANGE, T_RW, {16'h1388, 16'hec78} & CD_SCAN_MASK, CD_SCAN_MASK);
+    add_reg(A_SCAN_STEP, T_RW, {16'(16384 / P), 16'd170} & CD_SCAN_MASK, CD_SCAN_MASK);
     add_reg(A_TR_CFG, T_RW, 32'h0000_0903, 32'h0000_0f0f);
     add_reg(A_EQA_CFG, T_RW, {16'd16, 16'h8000}, 32'hffff_ffff);
     add_reg(A_FOE_CFG, T_RW, 32'h0000_0610, 32'h0000_0f1f);
     add_reg(A_CPR_FS_CFG, T_RW, 32'h0000_4303, 32'h0000_ff07);
-    add_reg(A_SEQ_TO0, T_RW, {16'd256, 16'd4}, 32'hffff_ffff);
-    add_reg(A_SEQ_TO1, T_RW, {16'd32, 16'd2048}, 32'hffff_ffff);
+    add_reg(A_SEQ_TO0, T_RW, {16'd256 & CD_SCAN_MASK[31:16], 16'd4}, {CD_SCAN_MASK[31:16], 16'hffff});
+    add_reg(A_SEQ_TO1, T_RW, {16'd32, 16'd2048 & CD_SCAN_MASK[15:0]}, {16'hffff, CD_SCAN_MASK[15:0]});
     add_reg(A_SEQ_TO2, T_RW, {16'd128, 16'd128}, 32'hffff_ffff);
     add_reg(A_SEQ_TO3, T_RW, {16'd64, 16'd64}, 32'hffff_ffff);
     add_reg(A_SEQ_TO4, T_RW, {16'd4, 16'd0}, 32'hffff_ffff);
@@ -776,7 +806,7 @@ module tb;
       araddr  = A_ID;
       arvalid = 1;
     end else if (channel == 1) begin
-      awaddr  = A_CD_TARGET;
+      awaddr  = A_SCRATCH;
       awvalid = 1;
     end else begin
       wdata  = 32'h0000_1234;
@@ -806,18 +836,18 @@ module tb;
       drive_w(32'h0000_1234, 4'hf);
       take_b(resp);
       expect_eq("first write response", resp, RESP_OKAY);
-      expect_reg(A_CD_TARGET, 32'hffff_ffff, 32'h1234);
-      axi_write(A_CD_TARGET, 0, RESP_OKAY);
+      expect_reg(A_SCRATCH, 32'hffff_ffff, 32'h1234);
+      axi_write(A_SCRATCH, 0, RESP_OKAY);
     end else begin
       if (!wready) fail("wready low after edge 0");
       @(negedge clk);
       expect_eq("first W edge", edge_n, e0 + 1);
       wvalid = 0;
-      drive_aw(A_CD_TARGET);
+      drive_aw(A_SCRATCH);
       take_b(resp);
       expect_eq("first write response", resp, RESP_OKAY);
-      expect_reg(A_CD_TARGET, 32'hffff_ffff, 32'h1234);
-      axi_write(A_CD_TARGET, 0, RESP_OKAY);
+      expect_reg(A_SCRATCH, 32'hffff_ffff, 32'h1234);
+      axi_write(A_SCRATCH, 0, RESP_OKAY);
     end
   endtask
 
@@ -869,13 +899,13 @@ module tb;
     expect_eq("dc shift", ctl_fe_dc_shift, 7);
     expect_eq("gs en", ctl_fe_gs_en, 0);
     expect_eq("gs shift", ctl_fe_gs_shift, 12);
-    expect_eq("cd target", ctl_cd_target, 16'hf830);
-    expect_eq("cd step", ctl_cd_step_max, 16'h0045);
-    expect_eq("cd gap", ctl_cd_step_gap, 16'h0123);
-    expect_eq("scan start", ctl_scan_start, 16'hf448);
-    expect_eq("scan stop", ctl_scan_stop, 16'h0bb8);
-    expect_eq("scan step", ctl_scan_step, 16'h0064);
-    expect_eq("scan dwell", ctl_scan_dwell, 16'h0400);
+    expect_eq("cd target", ctl_cd_target, 16'hf830 & CD_SCAN_MASK[15:0]);
+    expect_eq("cd step", ctl_cd_step_max, 16'h0045 & CD_SCAN_MASK[15:0]);
+    expect_eq("cd gap", ctl_cd_step_gap, 16'h0123 & CD_SCAN_MASK[15:0]);
+    expect_eq("scan start", ctl_scan_start, 16'hf448 & CD_SCAN_MASK[15:0]);
+    expect_eq("scan stop", ctl_scan_stop, 16'h0bb8 & CD_SCAN_MASK[15:0]);
+    expect_eq("scan step", ctl_scan_step, 16'h0064 & CD_SCAN_MASK[15:0]);
+    expect_eq("scan dwell", ctl_scan_dwell, 16'h0400 & CD_SCAN_MASK[15:0]);
     expect_eq("kp", ctl_tr_kp, 5);
     expect_eq("ki", ctl_tr_ki, 11);
     expect_eq("div thresh", ctl_eqa_div_thresh, 16'h7abc);
@@ -926,19 +956,19 @@ module tb;
     int same = 0;
     $display("registers: read and write on one register");
     repeat (120) begin
-      axi_read(A_CD_TARGET, old_value);
-      new_value = {16'd0, 16'($urandom)};
+      axi_read(A_SCRATCH, old_value);
+      new_value = $urandom & SCRATCH_MASK;
       max_delay = 2;
       fork
         begin
           fork
-            drive_aw(A_CD_TARGET);
+            drive_aw(A_SCRATCH);
             drive_w(new_value, 4'hf);
           join
           take_b(resp);
         end
         begin
-          drive_ar(A_CD_TARGET);
+          drive_ar(A_SCRATCH);
           take_r(data, resp);
         end
       join
@@ -1122,6 +1152,57 @@ module tb;
     expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 0);
   endtask
 
+  // ambiguity state, zero while no grid is published
+  task automatic test_ambiguity();
+    logic [5:0] state;
+    $display("status: ambiguity state");
+    fs_sts_pol_skew = 0;
+    grid_swap = 1;
+    grid_conj = 1;
+    grid_quad_x = 3;
+    grid_quad_y = 3;
+    idle(1);
+    expect_reg(A_FS_STATUS, 32'hffff_ffff, 0);
+    grid_valid = 1;
+    for (int k = 0; k < 64; k++) begin
+      state = 6'(k ^ 6'h2a);
+      {grid_quad_y, grid_quad_x, grid_conj, grid_swap} = state;
+      idle(1);
+      expect_reg(A_FS_STATUS, 32'hffff_ffff, {
+                 8'd0, state[5:4], state[3:2], 2'd0, state[1], state[0], 16'd0});
+    end
+    fs_sts_pol_skew = 12'h9a5;
+    idle(1);
+    expect_reg(A_FS_STATUS, 32'hffff_ffff, {8'd0, state[5:4], state[3:2], 2'd0, state[1:0], 16'h09a5});
+    grid_valid = 0;
+    idle(1);
+    expect_reg(A_FS_STATUS, 32'hffff_ffff, 32'h0000_09a5);
+    fs_sts_pol_skew = 0;
+    grid_swap = 0;
+    grid_conj = 0;
+    grid_quad_x = 0;
+    grid_quad_y = 0;
+    idle(3);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+  endtask
+
+  // dispersion and scan status, zero in campus whatever the inputs
+  task automatic test_cd_status();
+    $display("status: dispersion and scan fields");
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    cdg_sts_scan_busy = 1;
+    cd_cnt = 40;
+    idle(3);
+    expect_reg(A_STATUS, 32'h0001_8000, METRO ? 32'h0001_8000 : 0);
+    cdg_sts_scan_busy = 0;
+    while (cdg_sts_busy) @(negedge clk);
+    scan_cnt = 2;
+    idle(6);
+    expect_reg(A_STATUS, 32'h0003_8000, 0);
+    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, METRO ? 32'(1 << I_SCAN_DONE) : 0);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+  endtask
+
   // ---------------------------------------------------------------------
   // counters and monitors
 
@@ -1160,7 +1241,7 @@ module tb;
       cdc_swap_ack = 0;
       idle(2);
     end
-    expect_reg(A_CNT_SWAP, 32'hffff_ffff, 5);
+    expect_reg(A_CNT_SWAP, 32'hffff_ffff, METRO ? 5 : 0);
     fork
       axi_write(A_CTRL, 32'h0000_0008, RESP_OKAY);
       begin
@@ -1183,7 +1264,7 @@ module tb;
     tr_sts_freq = 24'h01_2345;
     eqa_sts_err_power = 16'h0abc;
     idle(2);
-    expect_reg(A_MON_CD, 32'hffff_ffff, 32'h0190_fc18);
+    expect_reg(A_MON_CD, 32'hffff_ffff, 32'h0190_fc18 & CD_SCAN_MASK);
     expect_reg(A_MON_FOE, 32'hffff_ffff, 32'hff80_1234);
     expect_reg(A_MON_TR, 32'hffff_ffff, 32'h0001_2345);
     expect_reg(A_MON_EQA, 32'hffff_ffff, 32'h0000_0abc);
@@ -1503,28 +1584,28 @@ module tb;
   task automatic test_pipelined();
     logic [ 1:0] resp;
     logic [31:0] data;
-    logic [15:0] prev;
+    logic [31:0] prev;
     $display("axi: requests queued behind a waiting response");
-    prev = ctl_cd_target;
+    prev = scratch_out();
     fork
       drive_aw(12'hffc);
       drive_w(32'h0000_0001, 4'hf);
     join
     fork
-      drive_aw(A_CD_TARGET);
+      drive_aw(A_SCRATCH);
       drive_w(32'h0000_0bad, 4'hf);
     join
     idle(3);
     if (awready || wready) fail("third write accepted while one waits");
     if (!bvalid || bresp != RESP_SLVERR) fail("first write response lost");
-    expect_eq("queued write not executed", ctl_cd_target, prev);
+    expect_eq("queued write not executed", scratch_out(), prev);
     take_b(resp);
     expect_eq("first response", resp, RESP_SLVERR);
     take_b(resp);
     expect_eq("second response", resp, RESP_OKAY);
-    expect_eq("queued write executed", ctl_cd_target, 16'h0bad);
+    expect_eq("queued write executed", scratch_out(), scratch(32'h0000_0bad));
     drive_ar(12'hffc);
-    drive_ar(A_CD_TARGET);
+    drive_ar(A_SCRATCH);
     idle(3);
     if (arready) fail("third read accepted while one waits");
     take_r(data, resp);
@@ -1532,7 +1613,7 @@ module tb;
     expect_eq("first read data", data, 0);
     take_r(data, resp);
     expect_eq("second read response", resp, RESP_OKAY);
-    expect_eq("second read data", data, 32'h0000_0bad);
+    expect_eq("second read data", data, scratch(32'h0000_0bad));
   endtask
 
   // an outage longer than half the frame-number space
@@ -2081,8 +2162,8 @@ module tb;
         join
         second_edge = (aw_edge > w_edge) ? aw_edge : w_edge;
         take_b(resp);
-        axi_write(A_CD_TARGET, 32'h0000_0777, RESP_OKAY);
-        expect_reg(A_CD_TARGET, 32'hffff_ffff, 32'h0000_0777);
+        axi_write(A_SCRATCH, scratch(32'h0000_0777), RESP_OKAY);
+        expect_reg(A_SCRATCH, 32'hffff_ffff, scratch(32'h0000_0777));
         if (dp_rst_n) fail("register traffic not inside the soft reset");
       end
       begin
@@ -2106,9 +2187,9 @@ module tb;
       begin
         while (dp_rst_n) @(negedge clk);
         while (!dp_rst_n) @(negedge clk);
-        awaddr  = A_CD_TARGET;
+        awaddr  = A_SCRATCH;
         awvalid = 1;
-        wdata   = 32'h0000_0abc;
+        wdata   = scratch(32'h0000_0abc);
         wstrb   = 4'hf;
         wvalid  = 1;
         if (!awready || !wready) fail("write not ready in the first cycle after the soft reset");
@@ -2120,7 +2201,7 @@ module tb;
       end
     join
     max_delay = 3;
-    expect_reg(A_CD_TARGET, 32'hffff_ffff, 32'h0000_0abc);
+    expect_reg(A_SCRATCH, 32'hffff_ffff, scratch(32'h0000_0abc));
     expect_reg(A_IRQ_STATUS, 32'h0000_1000, 32'h0000_1000);
     axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
   endtask
@@ -2130,7 +2211,7 @@ module tb;
     fork
       begin
         fork
-          drive_aw(A_CD_TARGET);
+          drive_aw(A_SCRATCH);
           drive_w(32'h0000_5555, 4'hf);
         join
       end
@@ -2167,6 +2248,8 @@ module tb;
     test_pipelined();
     test_irq();
     test_pol_skew();
+    test_ambiguity();
+    test_cd_status();
     test_counters();
     test_soft_reset_timing();
 
