@@ -1,21 +1,25 @@
 #!/usr/bin/env bash
 # Yosys (read_slang) reads each shipped build and fails on a latch, a combinational
 # loop, an undriven net or a multiply driven net. The P = 8 builds are checked flat,
-# so loops through module ports are seen. The P = 64 builds are checked module by
-# module, because flattening them takes over 12 GB; their structure differs from
-# P = 8 only in generate counts.
+# so loops through module ports are seen. The P = 64 builds are checked without
+# flattening and one unit at a time, the top with every unit as a black box, because
+# reading a whole P = 64 build takes over 13 GB. Their structure differs from P = 8
+# only in generate counts.
 set -u
 cd "$(dirname "$0")/.." || exit 2
 export TMPDIR=/tmp
-status=0
-for build in "$@"; do
-  flist=rtl/sbr_$build.f
+units_metro="fe cdc cdg tr eq eqa foe cpr fs dmap ctl"
+units_campus="fe tr eq eqa foe cpr fs dmap ctl"
+
+# one elaboration of $top, checked
+check() {
+  local name=$1 top=$2 flatten=$3
+  shift 3
+  local log rc
   log=$(mktemp)
-  flatten=flatten
-  case $build in *_p64) flatten="" ;; esac
   yosys -q -l "$log" -p "
-    read_slang -f $flist --top sbr_top
-    hierarchy -top sbr_top
+    read_slang -f $flist --top $top $*
+    hierarchy -top $top
     proc
     $flatten
     opt_clean
@@ -24,12 +28,35 @@ for build in "$@"; do
   " >/dev/null 2>&1
   rc=$?
   if [ $rc -eq 0 ]; then
-    echo "elab $build: clean"
+    echo "elab $name: clean"
   else
-    echo "elab $build: FAILED"
+    echo "elab $name: FAILED"
     grep -iE 'warning|error|found|latch|loop|driver' "$log" | head -40
-    status=1
   fi
   rm -f "$log"
+  return $rc
+}
+
+status=0
+for build in "$@"; do
+  flist=rtl/sbr_$build.f
+  case $build in
+    *_p64)
+      case $build in
+        metro_*) units=$units_metro ;;
+        *) units=$units_campus ;;
+      esac
+      ntaps=$(sed -n 's/^-GVARIANT=1$/31/p' "$flist")
+      blackboxes=""
+      for unit in $units; do
+        blackboxes="$blackboxes --blackboxed-module sbr_$unit"
+        check "$build sbr_$unit" "sbr_$unit" "" -G NTAPS="${ntaps:-15}" || status=1
+      done
+      check "$build sbr_top" sbr_top "" $blackboxes || status=1
+      ;;
+    *)
+      check "$build" sbr_top flatten || status=1
+      ;;
+  esac
 done
 exit $status
