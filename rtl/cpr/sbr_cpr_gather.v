@@ -24,17 +24,21 @@ module sbr_cpr_gather #(
   reg open_full;
 
   // window assembly and tail selection
+  // every slot is an and-or select over the 32 offsets, each with a constant lane, because an
+  // index computed from the offset makes synthesis build a shifter across the whole beat
   reg [E*WIN*DW-1:0] data_c;
   reg [E-1:0] done_c;
   reg [E-1:0] full_c;
   reg [WIN*DW-1:0] tail_c;
   reg [WIN-1:0] tail_we;
+  reg [WIN-1:0] offset_hot;
   reg last_closes;
   reg last_opens;
   integer offset_int;
   integer last_int;
   integer e;
   integer o;
+  integer k;
   integer lane;
 
   always @(*) begin
@@ -42,27 +46,33 @@ module sbr_cpr_gather #(
     last_int = (offset_int + W - 1) / WIN;
     last_closes = ((offset_int + W - 1) % WIN) == WIN - 1;
     last_opens = (last_int != 0) || (offset_int == 0);
+    for (k = 0; k < WIN; k = k + 1) begin
+      offset_hot[k] = (in_offset == k[4:0]);
+    end
     for (e = 0; e < E; e = e + 1) begin
       done_c[e] = in_valid && (WIN * e + WIN - 1 <= offset_int + W - 1);
       full_c[e] = (e > 0) || (offset_int == 0) || open_full;
       for (o = 0; o < WIN; o = o + 1) begin
-        lane = WIN * e + o - offset_int;
-        if (lane < 0) begin
-          data_c[(e*WIN+o)*DW+:DW] = open_slot[o];
-        end else if (lane < W) begin
-          data_c[(e*WIN+o)*DW+:DW] = in_data[lane*DW+:DW];
-        end else begin
-          data_c[(e*WIN+o)*DW+:DW] = {DW{1'b0}};
+        data_c[(e*WIN+o)*DW+:DW] = {DW{1'b0}};
+        for (k = 0; k < WIN; k = k + 1) begin
+          lane = WIN * e + o - k;
+          if (lane < 0) begin
+            data_c[(e*WIN+o)*DW+:DW] = data_c[(e*WIN+o)*DW+:DW] | ({DW{offset_hot[k]}} & open_slot[o]);
+          end else if (lane < W) begin
+            data_c[(e*WIN+o)*DW+:DW] = data_c[(e*WIN+o)*DW+:DW] | ({DW{offset_hot[k]}} & in_data[lane*DW+:DW]);
+          end
         end
       end
     end
     for (o = 0; o < WIN; o = o + 1) begin
-      lane = WIN * last_int + o - offset_int;
-      tail_we[o] = in_valid && (lane >= 0) && (lane < W);
-      if ((lane >= 0) && (lane < W)) begin
-        tail_c[o*DW+:DW] = in_data[lane*DW+:DW];
-      end else begin
-        tail_c[o*DW+:DW] = {DW{1'b0}};
+      tail_we[o] = 1'b0;
+      tail_c[o*DW+:DW] = {DW{1'b0}};
+      for (k = 0; k < WIN; k = k + 1) begin
+        lane = WIN * ((k + W - 1) / WIN) + o - k;
+        if ((lane >= 0) && (lane < W)) begin
+          tail_we[o] = tail_we[o] | (in_valid & offset_hot[k]);
+          tail_c[o*DW+:DW] = tail_c[o*DW+:DW] | ({DW{offset_hot[k]}} & in_data[lane*DW+:DW]);
+        end
       end
     end
   end
