@@ -40,8 +40,8 @@ Results are written per class to ``<class>.setup.rpt`` (five worst paths), ``<cl
 capacitance violators) and ``<class>.result``. The script prints two tables over all units that
 ran. ``build/syn/timing.txt`` has one line per class: the number of its instances in the unit, its
 own cells, its cells with all children, its worst setup slack with the port budgets, its worst
-register-to-register setup slack and its worst hold slack, all in ps. ``build/syn/units.txt`` has
-one line per unit. The worst setup slack of a unit is the lower of its top's (port budgets
+register-to-register setup slack and its worst hold slack, all in ps, and its flip-flops with all
+children. ``build/syn/units.txt`` has one line per unit with its cells, flip-flops and worst slacks. The worst setup slack of a unit is the lower of its top's (port budgets
 included) and every class's register-to-register slack, because a path that leaves a class through
 a port is timed again in the parent with the real arrival times. The script fails if a unit has a
 negative setup or hold slack.
@@ -208,8 +208,7 @@ of the adder tree are gone. The table compares the unit before and after.
      - 377,808
      - 276,544
 
-The 10 x 10 multipliers are now about 85 % of the unit's cells. ``sbr_eq`` at P = 64 has not been
-synthesized.
+The 10 x 10 multipliers are now about 85 % of the unit's cells.
 
 Two paths fail:
 
@@ -225,7 +224,8 @@ Two paths fail:
 
 Two classes fail on their own only through a port budget and pass in the parent, where the port
 is driven by a register: ``sbr_tr_nco`` at P = 64 (-24.2 ps from ``freq``, 501 ps in ``sbr_tr``)
-and ``sbr_dmap_lane`` at P = 8 (-269.1 ps from ``gain_y``, 248 ps in ``sbr_dmap``).
+and ``sbr_dmap_lane`` at P = 8 (-269.1 ps from ``gain_y``, 248 ps in ``sbr_dmap``, before the lane
+registered its gains).
 
 Apart from the unbuffered reset, no class has a slew or capacitance violation. The worst setup
 slack of ``sbr_fe`` inside a class is in ``sbr_fe_gs`` (465.1 ps at P = 64), and with the port
@@ -255,15 +255,91 @@ are below. The gate-level test of the routed netlist in Icarus has not been run.
    * - Run time
      - 1 h 11 min in detailed routing, about 1 h 50 min in all
 
+Units at P = 64
+~~~~~~~~~~~~~~~
+
+Each unit of the shipped P = 64 builds was synthesized and timed on its own with the RTL of this
+working copy, by
+
+.. code-block:: sh
+
+   SBR_UNITS=<unit> SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+
+and with ``campus_p64`` for the campus rows. Cells and flip-flops count every instance of every
+class in the unit, and slack is in ps. The machine was shared, so the run times below are
+wall-clock times under load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Worst setup slack
+     - Worst hold slack
+   * - ``sbr_eq`` (metro)
+     - 7,399,033
+     - 234,760
+     - 314.3
+     - 67.2
+   * - ``sbr_dmap``
+     - 839,839
+     - 85,398
+     - 290.7
+     - 67.2
+   * - ``sbr_ctl`` (metro)
+     - 7,078
+     - 1,158
+     - 389.8
+     - 67.2
+   * - ``sbr_ctl`` (campus)
+     - 6,483
+     - 1,010
+     - 394.8
+     - 67.2
+
+The ``sbr_eq`` run took 26 minutes and each ``sbr_ctl`` run 3 minutes. The worst setup slack of
+``sbr_eq`` is on the tap bus from the tap registers in the unit top to the 130 filters, where each
+tap bit drives 66 loads (540.7 ps). The filter class ``sbr_eq_fir`` keeps 53.8 ps on its own with the
+port budgets and 626.0 ps from register to register.
+
+``sbr_cpr`` had not finished synthesis at any size. Its phase search ``sbr_cpr_bps`` was one class
+with every test phase of both search stages, 2,048 multipliers of 10 x 9 bits and 1,024 squarers in
+one netlist for abc, and at P = 64 the derotation and decision of all 130 lane and polarization
+pairs sat flat in the unit top. Each test phase is now a module of its own (``sbr_cpr_bps_phase``),
+so the eight coarse phases, whose coefficients are constants, form eight small classes and the
+eight fine phases one. The derotation and decision of one symbol is ``sbr_cpr_derot``. At P = 64
+the window collection ``sbr_cpr_gather`` then took over 5 GB in technology mapping. It selected
+each of its 128 window slots with a lane index computed from the beat offset, which synthesis maps
+to a shifter across the whole 2,600-bit beat. Each slot is now an and-or select over the 32
+offsets, each with a constant lane. The unit is bit-exact with the earlier RTL.
+
+``sbr_dmap`` at P = 64 failed by 36.0 ps with the earlier RTL (837,180 cells). The path started at
+the gain registers ``gain_x_d2`` and ``gain_y_d2`` in the unit top, each bit of which drove the
+multipliers of all 65 lanes (501.5 ps to the lane inputs), and ended after the 12 x 21 multiply in
+``sbr_dmap_lane``. Every lane now registers its own copy of the two gains from the same select, so
+the latency and the results are unchanged and each lane has 40 more flip-flops. Synthesis merges
+duplicate registers inside one module, which is why the copies are in the lane and not in the
+top. The unit now meets timing with 290.7 ps from register to register inside the lane and
+359.8 ps in the top, and the run took 34 minutes. On its own the lane class fails only through the
+port budget, by 170.7 ps from the symbol input ``xq``, which the top drives from a register.
+
 Not run
 ~~~~~~~
 
-- P = 64 for ``sbr_cdc``, ``sbr_eq``, ``sbr_eqa``, ``sbr_foe``, ``sbr_cpr``, ``sbr_fs``,
-  ``sbr_dmap`` and ``sbr_ctl``. Synthesis of ``sbr_tr`` at P = 64 took 24 minutes and of ``sbr_fe``
-  15 minutes with one core, and ``sbr_cdc`` already has 4 million cells at P = 8.
-- ``sbr_cpr`` at any size. Its synthesis at P = 8 had not finished after 20 minutes.
-- The campus variant of ``sbr_eqa`` (31 taps). Its timing at P = 8 was stopped before the
-  gradient class finished. The other units are the same in both variants except ``sbr_eq`` and
-  ``sbr_ctl``, which ran.
+- ``sbr_cdc`` at P = 64. Its elaboration takes 8 GB and about 9 minutes and gives 514 classes in
+  25,644 instances, 236 of them constant twiddle multipliers and 245 rotators. Synthesis was
+  stopped after 33 minutes in the coarse passes, before technology mapping. Timing takes 20 to
+  50 s a class on the shared machine, so the 514 classes one after the other take several hours.
+- ``sbr_cpr`` at P = 64 after the changes above. Its elaboration takes 3 minutes and 0.7 GB and gives 23 classes.
+  Synthesis was still in the coarse passes after 35 minutes on the shared machine, so cells and
+  slack are not known.
+- ``sbr_eqa`` at P = 64 (metro and campus), ``sbr_eq`` campus at P = 64, and ``sbr_fs``,
+  ``sbr_foe`` and ``sbr_cdg`` at P = 64. ``sbr_fe`` at P = 64 was not run again, so its row above
+  is from the earlier run.
+- The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
+  gradient class finished.
+- The unit checks of ``make elab-full`` for ``metro_p64`` and ``campus_p64``. The check of the
+  ``metro_p64`` top with every unit as a black box ran clean in 318 s with 6.1 GB.
 - Timing with wire load or parasitics in ``make synth``. The layout flow is the only check with
   placement, clock tree and routing.
