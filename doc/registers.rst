@@ -219,24 +219,6 @@ Summary
      - RW
      - interrupt enable
 
-Campus variant
-~~~~~~~~~~~~~~
-
-The campus variant has no dispersion compensation and no blind scan. The fields that serve
-only these functions stay mapped in campus, so one driver can serve both variants. In campus
-they read as zero, including after reset, and a write to them returns OKAY and changes
-nothing. The rule covers the following fields:
-
-* CTRL.SCAN_EN,
-* CD_TARGET, CD_STEP, SCAN_RANGE and SCAN_STEP (every field),
-* SEQ_TO0.CD_TO and SEQ_TO1.SCAN_TO,
-* STATUS.CD_BUSY, STATUS.SCAN_BUSY and STATUS.SCAN_DONE,
-* CNT_SWAP and MON_CD (every field),
-* bit 11 (SCAN_DONE) of IRQ_STATUS and IRQ_ENABLE.
-
-The reset values given in the tables below are those of the metro variant. The other fields
-of the registers named above behave in campus as in metro.
-
 Identification and control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1108,3 +1090,20 @@ one cycle. An event in the same cycle as a write that clears its bit leaves the 
      - POL_SKEW
      - ``fs_sts_pol_skew`` changed from zero to a non-zero value
 
+Campus variant
+~~~~~~~~~~~~~~
+
+The campus variant has no dispersion compensation and no blind scan. The fields that serve
+only these functions stay mapped in campus, so one driver can serve both variants. In campus
+they read as zero, including after reset, and a write to them returns OKAY and changes
+nothing. The rule covers the following fields:
+
+* CTRL.SCAN_EN,
+* CD_TARGET, CD_STEP, SCAN_RANGE and SCAN_STEP (every field),
+* SEQ_TO0.CD_TO and SEQ_TO1.SCAN_TO,
+* STATUS.CD_BUSY, STATUS.SCAN_BUSY and STATUS.SCAN_DONE,
+* CNT_SWAP and MON_CD (every field),
+* bit 11 (SCAN_DONE) of IRQ_STATUS and IRQ_ENABLE.
+
+The reset values given in the tables above are those of the metro variant. The other fields
+of the registers named above behave in campus as in metro.
