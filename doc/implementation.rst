@@ -332,9 +332,11 @@ Not run
   stopped after 33 minutes in the coarse passes, before technology mapping. Timing takes 20 to
   50 s a class on the shared machine, so the 514 classes one after the other take several hours.
 - ``sbr_cpr`` at P = 64 after the changes above. Its elaboration takes 3 minutes and 0.7 GB and gives 23 classes.
-  Synthesis passed the technology mapping with at most 3.9 GB, where the earlier RTL had stopped
-  at 5.3 GB, and was in abc after 42 minutes on the shared machine, so cells and slack are not
-  known.
+  Synthesis finished in 43 minutes with at most 3.8 GB, where the earlier RTL had stopped in
+  technology mapping at 5.3 GB, and Yosys counts 7,593,282 cells. Timing had not finished, so
+  the slack of the unit is not known. On its own ``sbr_cpr_slip`` fails the port budgets by
+  1,090.1 ps from ``slot_lane`` to ``declared`` through the serial pilot chain and keeps 612.7 ps
+  from register to register. Whether the path fails in the parent is not known.
 - ``sbr_eqa`` at P = 64 (metro and campus), ``sbr_eq`` campus at P = 64, and ``sbr_fs``,
   ``sbr_foe`` and ``sbr_cdg`` at P = 64. ``sbr_fe`` at P = 64 was not run again, so its row above
   is from the earlier run.
