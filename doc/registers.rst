@@ -1096,7 +1096,8 @@ Campus variant
 The campus variant has no dispersion compensation and no blind scan. The fields that serve
 only these functions stay mapped in campus, so one driver can serve both variants. In campus
 they read as zero, including after reset, and a write to them returns OKAY and changes
-nothing. The rule covers the following fields:
+nothing. CNT_SWAP and MON_CD are read-only in both variants, so a write to them returns SLVERR as
+for every read-only register. The rule covers the following fields:
 
 * CTRL.SCAN_EN,
 * CD_TARGET, CD_STEP, SCAN_RANGE and SCAN_STEP (every field),

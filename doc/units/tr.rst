@@ -685,5 +685,7 @@ the band-edge products across the excess band, and with a roll-off of 0.2 the to
 992 ps/nm, inside the campus range of +-1,000 ps/nm. The campus detector must therefore form the
 tone from sample pairs separated by a lag matched to the configured dispersion, L = round(0.01512 *
 D) half-symbol samples for D in ps/nm (15 samples at 1,000 ps/nm), which is the group-delay
-difference between the two band edges one symbol rate apart. This detector is not built yet, and
-the campus build uses the detector above.
+difference between the two band edges one symbol rate apart. Campus has no dispersion setting
+today, because CD_TARGET reads zero in campus (register map, Campus variant), so the detector also
+needs a campus field that gives D. Neither is built yet, and the campus build uses the detector
+above.

@@ -305,20 +305,22 @@ int campus_registers_test(int argc, char **argv, const std::string &name) {
   if (resp != reg::kRespOkay || (build >> 8 & 1) != 1 || (build >> 16 & 0x3f) != 31)
     return report(name, format("BUILD reads 0x%08x resp %d, expected VARIANT 1 and NTAPS 31", build, resp));
 
-  // dispersion and scan fields read zero and take writes with OKAY, other fields work as in metro
+  // dispersion and scan fields read zero and take writes with OKAY, other fields work as in metro;
+  // the read-only counters and monitors refuse writes as in metro
   struct Field {
     uint32_t addr, zero, live, reset;
+    bool read_only;
   };
   const Field fields[] = {
-      {reg::kCdTarget, 0xffffffff, 0, 0},
-      {reg::kCdStep, 0xffffffff, 0, 0},
-      {reg::kScanRange, 0xffffffff, 0, 0},
-      {kScanStep, 0xffffffff, 0, 0},
-      {reg::kSeqTo0, 0xffff0000, 0x0000ffff, 4},
-      {kSeqTo1, 0x0000ffff, 0xffff0000, 32u << 16},
-      {reg::kIrqEnable, 1u << 11, 0x37ff, 0},
-      {reg::kMonCd, 0xffffffff, 0, 0},
-      {reg::kCntSwap, 0xffffffff, 0, 0},
+      {reg::kCdTarget, 0xffffffff, 0, 0, false},
+      {reg::kCdStep, 0xffffffff, 0, 0, false},
+      {reg::kScanRange, 0xffffffff, 0, 0, false},
+      {kScanStep, 0xffffffff, 0, 0, false},
+      {reg::kSeqTo0, 0xffff0000, 0x0000ffff, 4, false},
+      {kSeqTo1, 0x0000ffff, 0xffff0000, 32u << 16, false},
+      {reg::kIrqEnable, 1u << 11, 0x37ff, 0, false},
+      {reg::kMonCd, 0xffffffff, 0, 0, true},
+      {reg::kCntSwap, 0xffffffff, 0, 0, true},
   };
   for (const auto &f : fields) {
     const uint32_t v = b.read(f.addr, &resp);
@@ -328,8 +330,9 @@ int campus_registers_test(int argc, char **argv, const std::string &name) {
   for (int round = 0; round < 3; ++round) {
     for (const auto &f : fields) {
       const uint32_t data = round == 0 ? 0xffffffff : static_cast<uint32_t>(rng.next());
-      if (b.write(f.addr, data) != reg::kRespOkay)
-        return report(name, format("write of 0x%08x to 0x%03x not OKAY", data, f.addr));
+      const int expected = f.read_only ? reg::kRespSlverr : reg::kRespOkay;
+      if (b.write(f.addr, data) != expected)
+        return report(name, format("write of 0x%08x to 0x%03x not %s", data, f.addr, f.read_only ? "SLVERR" : "OKAY"));
       const uint32_t v = b.read(f.addr);
       if (v != (data & f.live))
         return report(name, format("0x%03x wrote 0x%08x, read 0x%08x, expected 0x%08x", f.addr, data, v, data & f.live));
@@ -348,9 +351,7 @@ int campus_registers_test(int argc, char **argv, const std::string &name) {
                {kScanStep, 0x00400011},
                {reg::kSeqTo0, (1u << 16) | 4},
                {kSeqTo1, (32u << 16) | 1},
-               {reg::kIrqEnable, 0},
-               {reg::kMonCd, 0x12345678},
-               {reg::kCntSwap, 1}};
+               {reg::kIrqEnable, 0}};
   for (const auto &w : setup)
     if (b.write(w.addr, w.data) != reg::kRespOkay) return report(name, format("write to 0x%03x not OKAY", w.addr));
   if (b.write(reg::kCtrl, reg::kCtrlScanEn | reg::kCtrlAcqStart) != reg::kRespOkay)
