@@ -55,14 +55,14 @@ Architecture review
      - serious
      - A slip needs at least three consecutive agreeing pilots. The correction is applied
        retroactively after the point where decisions leave for adaptation.
-     - ``cpr_p8``, ``cpr_p64`` (slips confirmed after 3 and 5 pilots and corrected retroactively). The false-slip rate at the QPSK operating point is not yet measured.
+     - ``cpr_p8``, ``cpr_p64`` (slips confirmed after 3 and 5 pilots and corrected retroactively), ``top_slip`` (quarter turns on and just before a pilot corrected once each, one and two turned pilots in DP-QPSK not corrected, every LLR equal to the model). The false-slip rate at the QPSK operating point is not yet measured.
    * - A6
      - A dispersion change made in one bank swap leaves strong ISI, can exceed the equalizer span and
        can slip the timing loop. Rollback then restores taps matched to the old bank.
      - serious
      - Setting changes are stepped with a bounded step and a minimum spacing, one swap per step. A
        swap invalidates older snapshots.
-     - ``cdg_p8`` (bounded steps and spacing). Snapshot invalidation by a swap is specified in the adaptation unit but not yet covered by a test.
+     - ``cdg_p8`` (bounded steps and spacing), ``eqa_p8`` (a snapshot taken before a swap is not used for a rollback after it), ``top_cd_change``, ``top_cd_sweep`` and ``top_cd_sweep_down`` (stepped changes under traffic over the full range), ``top_long_cycle_swap`` (a 65-symbol block at the swap)
    * - A7
      - Two commits sharing one pending set switch the demapper early and corrupt about 20,000 symbols
        per polarization.
@@ -75,21 +75,22 @@ Architecture review
      - serious
      - Loop delays are given in cycles and symbols for each P. Targets 2 and 4 and loop stability
        also run on a P = 64 build.
-     - Loop delays are stated per P in the unit documents. ``cpr_p64``, ``ctl_p64`` and ``tr_p64`` run in CI. ``tr_p64`` fails its pull-in limit at P = 64 and is listed. Targets 2 and 4 at P = 64 are not yet run.
+     - Loop delays are stated per P in the unit documents. ``cpr_p64``, ``ctl_p64`` and ``tr_p64`` run in CI. ``tr_p64`` fails its pull-in limit at P = 64 and is listed. ``make test-p64`` runs the metro and campus builds at P = 64 against the model: the timing, adaptation and carrier-phase loops lock and hold 2^19 symbols at +-200 ppm (``top_p64_loops_*``). Acquisition at P = 64 takes 0.49 to 0.60 million symbols against the 2^18 of target 4 and is listed. Target 2 at P = 64 is not yet run.
    * - A9
      - A layout piece of one lane does not fit under 40,000 cells, and an FFT has no lane slice.
      - serious
      - Layout pieces are one butterfly filter of one lane, one FFT stage or one group of bin
        multipliers, and the remainder, from one config and SDC.
-     - ``make pnr`` routes ``sbr_ctl`` at P = 8 with no violation (``doc/implementation.rst``). The
-       datapath pieces have not been laid out.
+     - ``make pnr`` routes ``sbr_ctl`` and ``sbr_cdg`` at P = 8 with no violation, and ``make gate``
+       runs the routed ``sbr_cdg`` (``doc/implementation.rst``). The datapath pieces have not been
+       laid out.
    * - A10
      - Bottom-up synthesis with black-box children leaves paths through unregistered child ports
        untimed, and a multiply followed by a wide add fits no 2.083 ns stage.
      - serious
      - A multiply stage holds no wide add. Each parent is timed against timing models of its
        children.
-     - Multiply stages hold no wide add by design rule. Timing against child models is not yet run (``doc/implementation.rst``).
+     - Multiply stages hold no wide add by design rule. ``make synth`` times each parent against the timing models of its children (``doc/implementation.rst``), at P = 64 so far for ``sbr_fe``, ``sbr_cdg``, ``sbr_tr``, ``sbr_eq`` (metro), ``sbr_dmap`` and ``sbr_ctl``.
    * - A11
      - A fourth-power estimate over 2^13 16QAM symbols has about 64 MHz rms error, and 6% of
        acquisitions start outside the carrier-phase capture range.
@@ -142,7 +143,7 @@ Second review
      - serious
      - In 16QAM frames training and pilots are sent on the outer corners of the grid, where the
        16QAM search has its minimum at the true phase.
-     - Frame format change. ``cpr_p8`` runs 16QAM frames with corner pilots. The zero-slip target at the top level is not yet covered.
+     - Frame format change. ``cpr_p8`` runs 16QAM frames with corner pilots. ``top_mod_switch`` counts no slip over 21 switches between QPSK and 16QAM frames.
    * - B3
      - With differential group delay the two equalizer outputs can converge to different symbol
        delays, and one frame start cannot describe both polarizations.
@@ -151,15 +152,19 @@ Second review
        (NTAPS - 1) / 4 symbols, asks the adaptation unit to shift the taps of the lagging output
        before the grid is published. Larger skews are reported only.
      - ``fs_p8`` (skew request, large skew reported only), ``eqa_shift_p8`` (shifted tap set and
-       snapshot invalidation), ``top_dgd`` (1.23 symbols of DGD locks after one shift).
-       ``top_dgd_2p5`` (2.5 symbols) fails in timing recovery ahead of frame sync and is listed.
+       snapshot invalidation), ``top_dgd`` (1.23 symbols of DGD locks after one shift), ``top_dgd_3``
+       (3 symbols, the largest shift of the 15-tap equalizer). ``top_dgd_0p5`` and ``top_dgd_2p5``
+       fail in timing recovery ahead of frame sync, because the summed clock tone vanishes at a DGD
+       of an odd number of half symbols, and are listed.
    * - B4
      - Campus feeds uncompensated dispersion to the clock-tone detector. With a roll-off of 0.2 the
        tone vanishes near 992 ps/nm, inside the required range.
      - serious
      - Campus forms the tone from sample pairs separated by a lag matched to the configured
-       dispersion. Not built yet, because campus timing recovery is later work.
-     - Not built yet (campus timing recovery uses the plain detector)
+       dispersion. Not built yet. Campus also needs a dispersion field for it, because CD_TARGET reads
+       zero in campus.
+     - Not built yet (campus timing recovery uses the plain detector, ``top_campus_cd_p1000`` and
+       ``top_campus_cd_m1000`` fail and are listed)
    * - B5
      - A commit whose frame passes during a long outage looks up to 2^15 frames ahead after relock,
        so it waits milliseconds more and no late interrupt is raised.
