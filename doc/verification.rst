@@ -1549,8 +1549,8 @@ tests and single top-level runs made for this release.
      - ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
      - Fails (the detector is not built)
    * - 16QAM frames over many frames: zero cycle slips with training and pilots on the corners
-     - ``top_awgn_16qam`` slip counter
-     - Not yet counted
+     - ``top_mod_switch`` (slip counter and symbol accounting over the 16QAM frames between switches)
+     - Done at ``P`` = 8
    * - A commit held over an outage longer than half the frame-number range is applied late on
        relock, with the late interrupt
      - Reconfiguration test
