@@ -512,7 +512,8 @@ module sbr_eqa #(
 
   // 16QAM tracks two shifts faster because a polarization rotation costs it more, but never
   // faster than the smaller of its two steps
-  wire [MUW:0] mu_track_less = {1'b0, mu_track_entry} - 2'd2;
+  localparam [MUW:0] QAM_TRACK_LEAD = 2;
+  wire [MUW:0] mu_track_less = {1'b0, mu_track_entry} - QAM_TRACK_LEAD;
   wire [MUW-1:0] mu_track_floor = (mu_entry < mu_track_entry) ? mu_entry : mu_track_entry;
   wire use_floor = mu_track_less[MUW] | (mu_track_less[MUW-1:0] < mu_track_floor);
   wire [MUW-1:0] mu_track_qam = use_floor ? mu_track_floor : mu_track_less[MUW-1:0];
