@@ -1,5 +1,7 @@
 #include "eqa.h"
 
+#include <algorithm>
+
 namespace sbr_model {
 
 namespace {
@@ -94,6 +96,12 @@ Cplx Eqa::blind_error(int mode, int mod, int yi, int yq) {
 }
 
 Cplx Eqa::dd_error(int gi, int gq, int di, int dq) { return Cplx{4 * i64(gi - di), 4 * i64(dq - gq)}; }
+
+int Eqa::step_shift(bool tracking, int mod, int mu, int mu_track) {
+  if (!tracking) return mu;
+  if (mod == 0) return mu_track;
+  return std::max(mu_track - 2, std::min(mu, mu_track));
+}
 
 int Eqa::matched_tap(int ntaps, int d) {
   static const int k15[8] = {139, 83, -7, -24, 6, 11, -5, -5};
@@ -384,7 +392,7 @@ void Eqa::clock(const EqaIn &in) {
         }
       Update u;
       u.delta.assign(ntaps_, {});
-      int shift = r.kind == 3 && r.track ? ie.mu_track : ie.mu;
+      int shift = step_shift(r.kind == 3 && r.track, ie.mod, ie.mu, ie.mu_track);
       last_shift = shift;
       i64 rr = shift > 0 ? (i64(1) << (shift - 1)) : 0;
       for (int tp = 0; tp < ntaps_; tp++)

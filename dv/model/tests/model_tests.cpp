@@ -902,6 +902,100 @@ bool test_eqa_dd_gain() {
   return true;
 }
 
+// a 16QAM tracking block steps two shifts below mu_track but not below min(mu, mu_track), and
+// the settings are those stored with the input beat, not those active at the read
+bool test_eqa_tracking_step() {
+  EXPECT(Eqa::step_shift(false, 0, 6, 10) == 6);
+  EXPECT(Eqa::step_shift(false, 1, 6, 10) == 6);
+  EXPECT(Eqa::step_shift(true, 0, 6, 10) == 10);
+  EXPECT(Eqa::step_shift(true, 0, 9, 7) == 7);
+  EXPECT(Eqa::step_shift(true, 1, 6, 10) == 8);
+  EXPECT(Eqa::step_shift(true, 1, 9, 10) == 9);
+  EXPECT(Eqa::step_shift(true, 1, 6, 7) == 6);
+  EXPECT(Eqa::step_shift(true, 1, 12, 10) == 10);
+  EXPECT(Eqa::step_shift(true, 1, 15, 15) == 15);
+  EXPECT(Eqa::step_shift(true, 1, 0, 1) == 0);
+
+  // settings changed with cmt_now while DD blocks run
+  struct Phase {
+    long from;
+    int mod, mu, mu_track;
+  };
+  const Phase phases[] = {{0, 1, 6, 10}, {800, 1, 9, 10}, {1200, 0, 6, 10}, {1600, 1, 6, 7}, {2000, 1, 7, 15}};
+  int p = 8, w = 9;
+  Eqa eqa(p, 15);
+  Grid g;
+  std::mt19937 rng(31);
+  std::map<long, uint32_t> sent_tr;
+  std::map<long, SymBeat> sent_eq;
+  long checked = 0;
+  for (long c = 0; c < 2400; c++) {
+    eqa.present();
+    CommitBus cmt;
+    for (const Phase &ph : phases)
+      if (ph.from == c) {
+        cmt.now = true;
+        cmt.mod = ph.mod;
+        cmt.ntaps = 15;
+        cmt.mu = ph.mu;
+        cmt.mu_track = ph.mu_track;
+      }
+    TrBeat tr;
+    tr.valid = true;
+    tr.index = static_cast<uint32_t>(c * w);
+    for (auto &l : tr.lane) {
+      l.resize(2 * w);
+      for (auto &v : l) v = static_cast<int>(rng() % 200) - 100;
+    }
+    sent_tr[c] = tr.index;
+    SymBeat eq, fb;
+    eq.resize(w);
+    fb.resize(w);
+    eq.valid = c >= 15;
+    if (eq.valid) {
+      eq.index = sent_tr[c - 15];
+      for (int m = 0; m < w; m++) {
+        eq.xi[m] = (rng() & 1) ? 300 : -300;
+        eq.xq[m] = (rng() & 1) ? 300 : -300;
+        eq.yi[m] = (rng() & 1) ? 340 : -340;
+        eq.yq[m] = (rng() & 1) ? 340 : -340;
+      }
+      sent_eq[c] = eq;
+    }
+    if (sent_eq.count(c - 26)) {
+      fb = sent_eq[c - 26];
+      for (auto *v : {&fb.xi, &fb.xq, &fb.yi, &fb.yq})
+        for (int &x : *v) x = x > 0 ? 362 : -362;
+      sent_eq.erase(c - 26);
+    }
+    EqaIn in;
+    in.tr = &tr;
+    in.eq = &eq;
+    in.fb = &fb;
+    in.mode = 3;
+    in.track = c >= 300;
+    in.grid = &g;
+    in.cmt = &cmt;
+    i64 used = eqa.used_blocks;
+    eqa.clock(in);
+    if (eqa.used_blocks == used) continue;
+
+    // a block read in cycle c has the input beat of cycle c - 42
+    int expect = -1;
+    if (c > 100 && c < 290) expect = 6;
+    if (c > 345 && c < 840) expect = 8;
+    if (c > 850 && c < 1240) expect = 9;
+    if (c > 1250 && c < 1640) expect = 10;
+    if (c > 1650 && c < 2040) expect = 6;
+    if (c > 2050) expect = 13;
+    if (expect < 0) continue;
+    EXPECT(eqa.last_shift == expect);
+    checked++;
+  }
+  EXPECT(checked > 2000);
+  return true;
+}
+
 // a request is taken in the cycle after it is seen, moves both filters of the lagging output by
 // 2|d| taps towards tap 0 and is acknowledged once with the tag of the next beat
 bool test_eqa_tap_shift() {
@@ -1761,6 +1855,7 @@ int main() {
   run("eqa_rollback", test_eqa_rollback);
   run("eqa_matched_start", test_eqa_matched_start);
   run("eqa_dd_gain", test_eqa_dd_gain);
+  run("eqa_tracking_step", test_eqa_tracking_step);
   run("eqa_tap_shift", test_eqa_tap_shift);
   run("eqa_shift_active_count", test_eqa_shift_active_count);
   run("cpr_commit_timing", test_cpr_commit_timing);
