@@ -256,7 +256,7 @@ The sequencer has the states below. STATUS[3:0] reads the state.
 Value State    Action on entry                     Leaves when
 ===== ======== =================================== ================================
 0     IDLE     all outputs off                     ACQ_START, immediate commit
-1     SETTLE   none                                SETTLE time of data, see below
+1     SETTLE   none                                settle time, see below
 2     CD       ``seq_cd_load``, or ``seq_scan_go`` load: ``cdg_sts_busy`` low,
                with SCAN_EN                        scan: ``cdg_sts_scan_done``
 3     TR       ``seq_tr_en`` rises                 ``tr_sts_lock``
@@ -331,14 +331,28 @@ Step timing. A step timer counts the cycles in the state, 0 in its first
 cycle. A step completes at the end of the first cycle in which the timer is
 at least 16 (``SEQ_MIN_DWELL``, to ignore status left over from before the
 entry pulse) and its condition holds, so a step whose condition holds on
-entry lasts exactly 17 cycles. In SETTLE the timer restarts from 0 after
-every cycle in which ``fe_nodata`` is high, and the condition is
-``fe_nodata`` low and timer >= SETTLE x 256. In RDE the condition is
+entry lasts exactly 17 cycles. In RDE the condition is
 timer >= RDE_DWELL x 256, so RDE lasts RDE_DWELL x 256 + 1 cycles. In CD with SCAN_EN, the condition is that
 ``cdg_sts_scan_done`` has been seen high at a timer value of 2 or more. A step whose time-out field T is not zero times
 out at the end of the cycle in which the timer equals T x 256 and the step
 does not complete. The CD step uses SCAN_TO with SCAN_EN and CD_TO
 otherwise.
+
+Settle time. In SETTLE the condition is ``fe_nodata`` low and
+timer >= SETTLE x 256. The timer restarts from 0 after every cycle in which
+``fe_nodata`` is high and the run of consecutive ``fe_nodata`` cycles ending
+in that cycle is at least LOS_CFG cycles long (LOS_CFG not zero). The run is
+counted in every state, and a run that began before SETTLE or in the restart
+gap counts in full. A shorter run leaves the timer counting through it. A
+front end that drops a valid now and then therefore still acquires, while
+an outage holds the timer at 0 from the cycle after its run reaches LOS_CFG
+up to and including the first cycle with data. With LOS_CFG = 100 and
+SETTLE = 1, for example, a run of 99 cycles does not change the timer, and
+a run of 100 restarts it at the end of its last cycle. If ``fe_nodata`` then
+stays low, SETTLE completes at the end of the 257th cycle after the run.
+With LOS_CFG = 0 (loss of signal disabled) no run restarts the timer, and
+SETTLE completes at the end of the first cycle with ``fe_nodata`` low in
+which the timer is at least max(16, SETTLE x 256).
 
 Restarts. A restart to state S enters S through a gap of 4 cycles
 (``SEQ_RESTART_GAP``) in which the outputs follow rank S - 1, so every unit
@@ -490,7 +504,9 @@ register table in the testbench is written from the register map.
        resend after a soft reset, commits during a soft reset, 25 random
        commits with random outages and soft resets, the sequencer order,
        levels, pulses, minimum dwell, every time-out, loss of frame lock,
-       divergence window bounds, loss of signal, stop, 16QAM with an RDE
+       divergence window bounds, loss of signal, the settle time with
+       isolated drops, with runs one short of and equal to LOS_CFG and with
+       LOS_CFG = 0, stop, 16QAM with an RDE
        dwell of 2 (513 cycles) and the blind scan, 16QAM with RDE_DWELL = 0
        (no RDE state), the step-size gear (its delay at TRACK_DWELL 2 and 0,
        its hold without convergence and its end at a restart and a stop),

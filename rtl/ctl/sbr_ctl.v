@@ -213,6 +213,7 @@ module sbr_ctl #(
   wire [15:0] mon_swap_count;
   wire mon_los;
   wire mon_los_event;
+  wire mon_outage;
   wire mon_scan_done_event;
   wire mon_pol_skew_event;
   wire [31:0] mon_nvar;
@@ -468,6 +469,7 @@ module sbr_ctl #(
       .ctl_seq_times(ctl_seq_times),
       .ctl_div_window(ctl_div_window),
       .mon_los_event(mon_los_event),
+      .mon_outage(mon_outage),
       .fe_nodata(fe_nodata),
       .cdg_sts_busy(cdg_sts_busy),
       .cdg_sts_scan_done(cdg_sts_scan_done),
@@ -520,6 +522,7 @@ module sbr_ctl #(
       .mon_swap_count(mon_swap_count),
       .mon_los(mon_los),
       .mon_los_event(mon_los_event),
+      .mon_outage(mon_outage),
       .mon_scan_done_event(mon_scan_done_event),
       .mon_pol_skew_event(mon_pol_skew_event),
       .mon_nvar(mon_nvar),

@@ -22,6 +22,7 @@ module sbr_ctl_mon (
     output [15:0] mon_swap_count,
     output mon_los,
     output mon_los_event,
+    output mon_outage,
     output mon_scan_done_event,
     output mon_pol_skew_event,
     output [31:0] mon_nvar,
@@ -52,6 +53,9 @@ module sbr_ctl_mon (
   wire [15:0] run_next = (run_q == 16'hffff) ? run_q : run_q + 1'b1;
   wire los_hit = fe_nodata & (ctl_los_len != 16'd0) & (run_next == ctl_los_len) &
       (run_q != ctl_los_len);
+
+  // run at the loss-of-signal length
+  wire outage = fe_nodata & (ctl_los_len != 16'd0) & (run_next >= ctl_los_len);
 
   // no-data count and loss of signal
   always @(posedge clk or negedge rst_n) begin
@@ -125,6 +129,7 @@ module sbr_ctl_mon (
   assign mon_swap_count = swap_count_q;
   assign mon_los = los_q;
   assign mon_los_event = los_event_q;
+  assign mon_outage = outage;
   assign mon_scan_done_event = scan_event_q;
   assign mon_pol_skew_event = skew_event_q;
   assign mon_nvar = nvar_q;

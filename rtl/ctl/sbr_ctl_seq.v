@@ -19,6 +19,7 @@ module sbr_ctl_seq #(
     input [16*10-1:0] ctl_seq_times,
     input [15:0] ctl_div_window,
     input mon_los_event,
+    input mon_outage,
 
     // unit status
     input fe_nodata,
@@ -243,7 +244,9 @@ module sbr_ctl_seq #(
       scan_seen_q <= 1'b0;
     end else begin
       entry_q <= 1'b0;
-      if ((state_q == S_SETTLE) & fe_nodata) begin
+      // only an outage restarts the settle time, because a front end that drops a valid now
+      // and then rarely gives a thousand data cycles in a row
+      if ((state_q == S_SETTLE) & mon_outage) begin
         timer_q <= {TW{1'b0}};
       end else if (running & (timer_q != {TW{1'b1}})) begin
         timer_q <= timer_q + 1'b1;
