@@ -1954,6 +1954,135 @@ module tb;
     if (cd_direct_cycles == 0) fail("state CD never checked for the step limit");
   endtask
 
+  // settle time: fe_nodata per cycle from the first cycle after the restart gap
+  bit settle_pattern[$];
+
+  task automatic pattern_add(input bit value, input int cycles);
+    repeat (cycles) settle_pattern.push_back(value);
+  endtask
+
+  // random drops, each run at most max_run long
+  task automatic pattern_drops(input int cycles, input int percent, input int max_run);
+    int k = 0;
+    int run;
+    while (k < cycles) begin
+      if ($urandom_range(99) < percent) begin
+        run = $urandom_range(max_run, 1);
+        pattern_add(1, run);
+        pattern_add(0, 1);
+        k += run + 1;
+      end else begin
+        pattern_add(0, 1);
+        k++;
+      end
+    end
+  endtask
+
+  // a start from any state with fe_nodata at gap_nodata in the gap and then from the pattern;
+  // last is the final cycle of SETTLE, counted from its first cycle after the gap
+  task automatic settle_case(input string name, input int settle, input int los,
+                             input bit gap_nodata, output int last);
+    int timer = 0;
+    int run = 0;
+    int k = 0;
+    bit nodata;
+    int next_state = (VARIANT == 0) ? S_CD : S_TR;
+    axi_write(A_SEQ_TO0, {16'd4, 16'(settle)}, RESP_OKAY);
+    axi_write(A_LOS_CFG, los, RESP_OKAY);
+    fe_nodata = 0;
+    idle(2);
+    restarts.delete();
+    fork
+      axi_write(A_CTRL, 32'h0000_0002, RESP_OKAY);
+      begin
+        while (dut.u_seq.state_q != S_SETTLE || dut.u_seq.gap_q == 0) @(negedge clk);
+
+        // restart gap
+        while (dut.u_seq.gap_q != 0) begin
+          fe_nodata = gap_nodata;
+          run = gap_nodata ? run + 1 : 0;
+          @(negedge clk);
+        end
+
+        // one model step per cycle of SETTLE
+        forever begin
+          if (dut.u_seq.state_q != S_SETTLE) begin
+            fail($sformatf("%s: SETTLE left after %0d cycles", name, k));
+          end
+          nodata = (k < settle_pattern.size()) ? settle_pattern[k] : 1'b0;
+          fe_nodata = nodata;
+          run = nodata ? run + 1 : 0;
+          if (!nodata && timer >= 16 && timer >= settle * 256) break;
+          if (nodata && los != 0 && run >= los) timer = 0;
+          else timer++;
+          k++;
+          if (k > 200000) fail($sformatf("%s: model never left SETTLE", name));
+          @(negedge clk);
+        end
+        @(negedge clk);
+        fe_nodata = 0;
+        if (dut.u_seq.state_q != next_state || dut.u_seq.gap_q != 0) begin
+          fail($sformatf("%s: SETTLE not left at the end of cycle %0d", name, k));
+        end
+      end
+    join
+    expect_restart(1, -1, S_SETTLE, 10);
+    settle_pattern.delete();
+    last = k;
+  endtask
+
+  task automatic test_settle();
+    int last;
+    $display("sequencer: settle time with drops and outages");
+
+    pattern_add(0, 200);
+    pattern_add(1, 99);
+    settle_case("run one short of LOS_CFG", 1, 100, 0, last);
+    expect_eq("settle with a run of 99", last, 299);
+
+    pattern_add(0, 200);
+    pattern_add(1, 100);
+    settle_case("run of LOS_CFG", 1, 100, 0, last);
+    expect_eq("settle with a run of 100", last, 299 + 257);
+
+    pattern_add(0, 200);
+    pattern_add(1, 1000);
+    settle_case("outage", 1, 100, 0, last);
+    expect_eq("settle after an outage", last, 1199 + 257);
+
+    pattern_add(1, 95);
+    settle_case("run from the gap one short", 1, 100, 1, last);
+    expect_eq("settle with a run of 4 + 95", last, 256);
+
+    pattern_add(1, 96);
+    settle_case("run from the gap", 1, 100, 1, last);
+    expect_eq("settle with a run of 4 + 96", last, 95 + 257);
+
+    pattern_add(0, 200);
+    pattern_add(1, 1000);
+    settle_case("outage without loss of signal", 1, 0, 0, last);
+    expect_eq("settle at LOS_CFG 0", last, 1200);
+
+    pattern_add(1, 10);
+    settle_case("drops at the start without loss of signal", 1, 0, 1, last);
+    expect_eq("settle at LOS_CFG 0 with early drops", last, 256);
+
+    // reset settle time and run length with 1 % single drops
+    pattern_add(0, 1);
+    pattern_drops(3000, 1, 1);
+    settle_case("1 % single drops", 4, 256, 0, last);
+    if (last < 1024 || last > 1100) fail($sformatf("settle of %0d cycles with 1 %% drops", last));
+
+    pattern_add(0, 1);
+    pattern_drops(3000, 3, 99);
+    settle_case("bursts shorter than LOS_CFG", 1, 100, 0, last);
+    if (last < 256 || last > 400) fail($sformatf("settle of %0d cycles with short bursts", last));
+
+    axi_write(A_SEQ_TO0, {16'd4, 16'd1}, RESP_OKAY);
+    axi_write(A_LOS_CFG, 100, RESP_OKAY);
+    wait_state(S_TRACK, 4000);
+  endtask
+
   task automatic test_sequencer();
     logic [31:0] data;
     int t0;
@@ -2077,6 +2206,8 @@ module tb;
     expect_reg(A_STATUS, 32'h0008_0000, 0);
     wait_state(S_TRACK, 4000);
     expect_reg(A_IRQ_STATUS, 32'h0000_0080, 32'h0000_0080);
+
+    test_settle();
 
     $display("sequencer: stop");
     axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
