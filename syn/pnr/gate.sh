@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Gate-level checks of a routed unit in Icarus: reset from unknown state, then the unit test.
+# Gate-level checks of a routed unit in Icarus: reset from unknown state and a port test, then
+# the unit test where it uses the ports only.
 # Usage: syn/pnr/gate.sh UNIT [NETLIST]
 set -u
 unit=${1:-ctl}
@@ -25,6 +26,11 @@ for test in reset unit; do
     tb=$root/dv/gate/reset_$unit.sv
   else
     tb=$out/tb_unit.sv
+    # hierarchical names do not survive synthesis
+    if grep -q "dut\." "$tb"; then
+      echo "NOT RUN gate_${unit}_unit (the unit testbench reads internal signals of the design)"
+      continue
+    fi
   fi
   if ! iverilog -g2012 -I "$root/rtl/include" -o "$out/$test.vvp" -s tb "$tb" "$netlist" \
     "$cells"/*RVT*.v "$cells/empty.v" >"$out/$test.build.log" 2>&1; then
