@@ -15,7 +15,7 @@ test:
 	bash dv/scripts/run_tests.sh
 
 coverage:
-	COVERAGE=1 BUILD_DIR=$(abspath $(BUILD_DIR)) bash dv/scripts/run_tests.sh; tests=$$?; \
+	COVERAGE=1 COVERAGE_TOP=1 BUILD_DIR=$(abspath $(BUILD_DIR)) bash dv/scripts/run_tests.sh; tests=$$?; \
 	  BUILD_DIR=$(abspath $(BUILD_DIR)) python3 dv/coverage/report.py && [ $$tests -eq 0 ]
 
 coverage-report:

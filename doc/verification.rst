@@ -1593,8 +1593,8 @@ Continuous integration
 
 ``.ci/run`` installs the tools it uses (apt packages, ccache, NumPy and SciPy) and runs six
 pieces. Lint, elaboration and the proofs are single-threaded tools and start first, in the
-background. The tests follow in the foreground with coverage on, then the coverage report and the
-mutants. Each piece writes ``build/ci_<piece>.log``. The run prints every log, then one line with
+background. The tests follow in the foreground with coverage of the unit tests on, then the
+coverage report and the mutants. Each piece writes ``build/ci_<piece>.log``. The run prints every log, then one line with
 the exit status and wall time of each piece, and closes with the test tally.
 
 .. list-table::
@@ -1683,9 +1683,11 @@ the former run) and the new schedule as a whole have not been timed on this mach
 Coverage
 --------
 
-``make coverage`` runs the test suite with ``COVERAGE=1`` and then ``make coverage-report``. With
-``COVERAGE=1`` every Verilator build of the suite, unit and harness alike, is instrumented with
-``--coverage-line`` and ``--coverage-user``, so the tests run once for both results. Every unit
+``make coverage`` runs the test suite with ``COVERAGE=1 COVERAGE_TOP=1`` and then ``make
+coverage-report``. ``COVERAGE=1`` instruments every unit test with ``--coverage-line`` and
+``--coverage-user``, so the tests run once for both results, and ``COVERAGE_TOP=1`` instruments
+the top-level harness as well. CI sets ``COVERAGE=1`` only, because the instrumented harness build
+takes about three times as long, so the figures of CI come from the unit tests. Every unit
 test writes ``build/coverage/data/unit_<test>.dat``. The harness writes one file for each design it
 builds during a test (``<test>.<n>.dat``), from the ``Bench`` destructor, because the counters are
 freed with the design. ``verilator_coverage`` merges the files into ``build/coverage/merged.dat``.
@@ -1759,8 +1761,7 @@ Instrumented, a unit test took 1 % (``eq_p8``) to 42 % (``cdg_p8``) more process
 it in the build. ``eqa_p8`` went from 387 s to 410 s and ``cpr_p8`` from 109 s to 131 s. ``cdc_p8``
 is the exception at 1,181 s against 170 s, 421 s of it system time. The cause has not been
 looked into. The instrumented harness build took 1,556 s against 531 s and its run of
-``top_registers`` 17.5 s. These two builds decide whether CI keeps coverage on in
-every run.
+``top_registers`` 17.5 s. For that reason CI instruments the unit tests only.
 
 The cover points of the test plan are listed in ``dv/coverage/cover_points.tsv`` and reported as
 ``cover_<name>``. A point of source ``point`` is a ``cover property`` of a bound checker, counted in

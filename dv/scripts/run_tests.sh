@@ -2,8 +2,9 @@
 # Run every unit test (dv/unit/*/tb.f) and every top-level test, then print the tally.
 # A failing test listed in dv/tests/known_failures.txt is reported as a known failure
 # with its reason and does not fail the run; it stays listed in the README's known issues.
-# COVERAGE=1 builds every model with line, branch and cover-point coverage and keeps one
-# coverage file per test for make coverage-report.
+# COVERAGE=1 builds the unit tests with line, branch and cover-point coverage and keeps one
+# coverage file per test for make coverage-report. COVERAGE_TOP=1 also instruments the top-level
+# harness, which triples its build time, so CI leaves it out and make coverage sets it.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 2
@@ -21,11 +22,14 @@ if [ "${COVERAGE:-0}" = 1 ]; then
   rm -rf "$COVERAGE_DIR"
   mkdir -p "$COVERAGE_DIR"
 fi
+top_env=""
+[ "${COVERAGE_TOP:-0}" = 1 ] || top_env="-u COVERAGE_DIR"
 
 # harness and model builds beside the unit tests
 harness_pid=""
 if [ -x dv/top/run_top.sh ]; then
-  bash dv/top/run_top.sh --build-only >"$results/harness.out" 2>&1 &
+  # shellcheck disable=SC2086
+  env $top_env bash dv/top/run_top.sh --build-only >"$results/harness.out" 2>&1 &
   harness_pid=$!
 fi
 model_pid=""
@@ -45,24 +49,29 @@ fi
 unit_jobs=${UNIT_JOBS:-$(((jobs - 2) / 2))}
 [ "$unit_jobs" -ge 1 ] || unit_jobs=1
 ls dv/unit/*/tb.f 2>/dev/null | xargs -r -n1 dirname | xargs -r -n1 basename |
-  BUILD_JOBS=${BUILD_JOBS:-2} xargs -r -P "$unit_jobs" -n1 bash dv/scripts/run_unit.sh | tee "$results/unit.out"
+  BUILD_JOBS=${BUILD_JOBS:-2} xargs -r -P "$unit_jobs" -n1 bash dv/scripts/run_unit.sh >"$results/unit.out" &
+unit_pid=$!
 
 # top-level tests and the control groups from one harness build
 if [ -n "$harness_pid" ]; then
   wait "$harness_pid"
   export HARNESS_STATUS=$?
-  bash dv/top/run_top.sh >"$results/top.out" 2>&1 &
+  # shellcheck disable=SC2086
+  env $top_env bash dv/top/run_top.sh >"$results/top.out" 2>&1 &
   top_pid=$!
   # resets, commits, monitors and interrupts, and the reconfiguration of target 3
   group_pids=""
   for group in control target3; do
-    CONTROL_JOBS=${CONTROL_JOBS:-2} bash dv/top/run_control.sh "$group" 2>&1 |
+    # shellcheck disable=SC2086
+    CONTROL_JOBS=${CONTROL_JOBS:-2} env $top_env bash dv/top/run_control.sh "$group" 2>&1 |
       grep -E '^(PASS|FAIL) ' >"$results/$group.out" &
     group_pids="$group_pids $!"
   done
   wait "$top_pid" $group_pids
   cat "$results/top.out" "$results/control.out" "$results/target3.out"
 fi
+wait "$unit_pid"
+cat "$results/unit.out"
 if [ -n "$campus_pid" ]; then
   wait "$campus_pid"
   cat "$results/campus.out"
