@@ -38,13 +38,6 @@ if [ -x dv/model/run_model_tests.sh ]; then
   model_pid=$!
 fi
 
-# the campus build and its short group, without coverage
-campus_pid=""
-if [ -x dv/top/run_campus.sh ]; then
-  env -u COVERAGE_DIR bash dv/top/run_campus.sh short 2>&1 | grep -E '^(PASS|FAIL) ' >"$results/campus.out" &
-  campus_pid=$!
-fi
-
 # unit tests, two build jobs each, leaving two cores to the harness build
 unit_jobs=${UNIT_JOBS:-$(((jobs - 2) / 2))}
 [ "$unit_jobs" -ge 1 ] || unit_jobs=1
@@ -56,6 +49,16 @@ unit_pid=$!
 if [ -n "$harness_pid" ]; then
   wait "$harness_pid"
   export HARNESS_STATUS=$?
+fi
+
+# the campus build and its short group, without coverage, once the metro build has freed its memory
+campus_pid=""
+if [ -x dv/top/run_campus.sh ]; then
+  env -u COVERAGE_DIR -u HARNESS_STATUS bash dv/top/run_campus.sh short 2>&1 | grep -E '^(PASS|FAIL) ' >"$results/campus.out" &
+  campus_pid=$!
+fi
+
+if [ -n "$harness_pid" ]; then
   # shellcheck disable=SC2086
   env $top_env bash dv/top/run_top.sh >"$results/top.out" 2>&1 &
   top_pid=$!
