@@ -1604,10 +1604,10 @@ the exit status and wall time of each piece, and closes with the test tally.
      - Command
      - Runs beside
    * - lint
-     - ``make lint`` (the four builds at once)
+     - ``make lint`` (the P = 8 builds at once, then the P = 64 builds one after the other)
      - every other piece
    * - elab
-     - ``make elab``
+     - ``make elab``, after lint, because lint of a P = 64 build takes about 7.5 GB
      - every other piece
    * - formal
      - ``make formal``
