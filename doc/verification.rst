@@ -526,6 +526,17 @@ before the first change and after the last one.
        needs 1,024 cycles in a row with data, so drops during acquisition would hold it there
      - CNT_NODATA equal to the dropped cycles, every LLR beat of eight frames equal to the
        closed-loop model, frames in sequence
+   * - ``top_adc_drops_acq``
+     - DP-QPSK at 14 dB, ``adc_valid`` low in 1 % of the cycles at random from ``rst_n`` on, and
+       acquisition started by software with CD_TARGET loaded and ACQ_START. After four frames in
+       TRACK a second ACQ_START, with ``adc_valid`` held low for LOS_CFG + 64 cycles halfway
+       through SETTLE
+     - SETTLE left within 16 cycles of the settle time, counted from its entry, with no loss of
+       signal. First frame start within 2^18 symbols of the starting write, SEQ_INFO holding the
+       ACQ_START restart alone. After the outage STATUS.LOS and IRQ_STATUS.LOS set and SETTLE
+       left within 16 cycles of the settle time, counted from the first cycle with ``fe_nodata``
+       low. Every LLR beat of four frames after each lock equal to the closed-loop model, frames
+       in sequence, CNT_NODATA equal to the dropped cycles
    * - ``top_cd_sweep``, ``top_cd_sweep_down``
      - DP-QPSK at 16 dB, the channel's dispersion stepped by 50 ps/nm every 800 cycles from -5,000
        to +5,000 ps/nm (and from +5,000 to -5,000 with -120 ppm). CD_TARGET is written for every

@@ -78,6 +78,11 @@ constexpr uint32_t kIrqPolSkew = 1u << 13;
 constexpr uint32_t kIrqSlip = 1u << 10;
 constexpr uint32_t kStatusEqaConv = 1u << 9;
 constexpr uint32_t kStatusCdBusy = 1u << 15;
+constexpr uint32_t kCauseStart = 1;
+constexpr uint64_t kTimeUnit = 256;
+constexpr uint64_t kRestartGap = 4;
+constexpr uint64_t kFeNodataDelay = 11;
+constexpr uint64_t kSettleSlack = 16;
 
 int g_argc = 0;
 char **g_argv = nullptr;
@@ -1885,6 +1890,208 @@ void adc_drops(const Options &opt) {
        static_cast<unsigned long long>(t.account->bit_errors()), static_cast<unsigned long long>(t.account->bits()));
 }
 
+struct SettleSpan {
+  uint64_t last_seen = 0;
+  uint64_t first_after = 0;
+  uint32_t next_state = 0;
+  bool los_seen = false;
+};
+
+// polls STATUS until the sequencer leaves SETTLE, so that the exit lies between the two reads
+SettleSpan watch_settle(Traffic &t, uint64_t entry, uint64_t limit, const char *what) {
+  Bench &b = *t.bench;
+  SettleSpan span;
+  span.last_seen = entry;
+  for (;;) {
+    const uint32_t status = t.read(reg::kStatus);
+    const uint64_t seen = b.ar_edge + 1;
+    if (seen < entry) continue;
+    span.los_seen = span.los_seen || (status & kStatusLos);
+    const uint32_t s = status & reg::kStatusStateMask;
+    if (s != kStateSettle) {
+      span.first_after = seen;
+      span.next_state = s;
+      return span;
+    }
+    span.last_seen = seen;
+    REQUIRE(seen < entry + limit, "%s: still in SETTLE %llu cycles after its timer started", what,
+            static_cast<unsigned long long>(seen - entry));
+  }
+}
+
+// cycle in which the step timer of the state entered by a W1P restart reads 0
+uint64_t restart_entry(const Bench &b) { return std::max(b.aw_edge, b.w_edge) + 2 + kRestartGap + 1; }
+
+// adc_valid dropped at random from reset through acquisition, then an outage in SETTLE
+void adc_drops_acquisition(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const int percent = static_cast<int>(opt.num("percent", 1));
+  const uint64_t frames = static_cast<uint64_t>(opt.num("frames", 4));
+  const int cd = static_cast<int>(opt.num("cd", 0));
+  const uint64_t limit_symbols = 1u << 18;
+  ChannelConfig cfg = traffic_config(seed, kQpsk, opt.num("esn0", 14.0));
+  cfg.cd_on = cd != 0;
+  cfg.cd_ps_nm = cd;
+  Traffic t(seed, cfg, 2 * limit_symbols / kP + (2 * frames + 16) * kFrameCycles);
+  Bench &b = *t.bench;
+  t.account->max_frame_errors = 1 << 20;
+  ChainCheck chain(b, kP, SBR_VARIANT);
+  uint64_t dropped = 0;
+  uint64_t nodata_run = 0;
+  uint64_t longest_run = 0;
+  b.on_sample = [&] {
+    chain.sample();
+    if (b.in_reset()) return;
+    if (b.top()->adc_valid) {
+      nodata_run = 0;
+    } else {
+      ++dropped;
+      longest_run = std::max(longest_run, ++nodata_run);
+    }
+  };
+  auto check_chain = [&](const char *what) {
+    REQUIRE(!chain.failed(), "%s: LLR port against the model: %s", what, chain.failure().c_str());
+  };
+
+  // drops start once dp_rst_n is high, because the front end counts no block before it
+  b.reset(8);
+  b.run(4);
+  dropped = 0;
+  b.set_adc_drop(percent);
+  const uint64_t settle_cycles = (t.read(reg::kSeqTo0) & 0xffff) * kTimeUnit;
+  const uint64_t los_len = t.read(reg::kLosCfg) & 0xffff;
+  REQUIRE(settle_cycles > 2 * kSettleSlack && los_len != 0, "SEQ_TO0.SETTLE %llu cycles, LOS_CFG %llu",
+          static_cast<unsigned long long>(settle_cycles), static_cast<unsigned long long>(los_len));
+
+  // acquisition as software starts it, dispersion known
+  t.write_ok(reg::kCdStep, 256u << 16);
+  t.write_ok(reg::kCdTarget, static_cast<uint16_t>(cd));
+  t.write_ok(reg::kCtrl, reg::kCtrlAcqStart);
+  const uint64_t start = std::max(b.aw_edge, b.w_edge);
+  uint64_t entry = restart_entry(b);
+  const uint64_t dropped_at_start = dropped;
+
+  // isolated drops leave the settle time running
+  SettleSpan span = watch_settle(t, entry, settle_cycles + 16 * kSettleSlack, "acquisition");
+  REQUIRE(span.first_after >= entry + settle_cycles - kSettleSlack &&
+              span.last_seen <= entry + settle_cycles + kSettleSlack,
+          "SETTLE left between cycles %llu and %llu after its timer started, settle time %llu cycles",
+          static_cast<unsigned long long>(span.last_seen - entry),
+          static_cast<unsigned long long>(span.first_after - entry), static_cast<unsigned long long>(settle_cycles));
+  REQUIRE(!span.los_seen && longest_run < los_len, "loss of signal in SETTLE with runs of at most %llu cycles",
+          static_cast<unsigned long long>(longest_run));
+  info("SETTLE left %llu to %llu cycles after its timer started, %llu no-data cycles since the start",
+       static_cast<unsigned long long>(span.last_seen - entry), static_cast<unsigned long long>(span.first_after - entry),
+       static_cast<unsigned long long>(dropped - dropped_at_start));
+
+  // on to the first LLR frame and TRACK
+  uint32_t state = span.next_state;
+  std::string path = std::string("SETTLE ") + reg::state_name(state);
+  while (state != reg::kStateTrack || (b.sink().frames() == 0 && !b.sink().in_frame())) {
+    REQUIRE((b.cycle() - start) * kP <= limit_symbols, "no LLR frame within %llu symbols (state %s, visited %s)",
+            static_cast<unsigned long long>(limit_symbols), reg::state_name(state), path.c_str());
+    check_chain("acquisition");
+    t.run(64);
+    const uint32_t s = t.state();
+    if (s != state) {
+      state = s;
+      path += std::string(" ") + reg::state_name(s);
+    }
+  }
+  const uint64_t symbols = (b.sink().first_sof_cycle() - start) * kP;
+  REQUIRE(symbols <= limit_symbols, "first LLR frame after %llu symbols, limit %llu",
+          static_cast<unsigned long long>(symbols), static_cast<unsigned long long>(limit_symbols));
+  uint32_t seq_info = t.read(reg::kSeqInfo);
+  REQUIRE(seq_info == (1u << 16 | kStateSettle << 8 | reg::kStateIdle << 4 | kCauseStart),
+          "SEQ_INFO 0x%08x in TRACK, expected the ACQ_START restart alone", seq_info);
+  uint32_t irq = t.read(reg::kIrqStatus);
+  REQUIRE(!(irq & (kIrqLos | kIrqAcqTimeout)), "IRQ_STATUS 0x%08x after acquisition with isolated drops", irq);
+  info("first LLR frame after %llu symbols (limit %llu), states %s", static_cast<unsigned long long>(symbols),
+       static_cast<unsigned long long>(limit_symbols), path.c_str());
+
+  const uint64_t first = chain.frames();
+  const uint64_t track_start = b.cycle();
+  while (chain.frames() < first + frames) {
+    check_chain("TRACK");
+    REQUIRE(b.cycle() - track_start < (frames + 4) * kFrameCycles, "%llu of %llu frames in TRACK by cycle %llu",
+            static_cast<unsigned long long>(chain.frames() - first), static_cast<unsigned long long>(frames),
+            static_cast<unsigned long long>(b.cycle()));
+    t.run(256);
+  }
+  check_chain("TRACK");
+  REQUIRE(t.account->gaps() == 0 && t.account->frames() >= frames - 1, "%llu frames, %llu gaps after acquisition",
+          static_cast<unsigned long long>(t.account->frames()), static_cast<unsigned long long>(t.account->gaps()));
+
+  // restart, and an outage longer than LOS_CFG halfway through the settle time
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  t.account->pause();
+  t.write_ok(reg::kCtrl, reg::kCtrlAcqStart);
+  entry = restart_entry(b);
+  b.run(entry - std::min(entry, b.cycle()));
+  while (b.cycle() < entry + settle_cycles / 2) {
+    const uint32_t s = t.state();
+    REQUIRE(s == kStateSettle, "state %s within the settle time after ACQ_START in TRACK", reg::state_name(s));
+  }
+  b.set_adc_drop(100);
+  const uint64_t outage_start = b.cycle();
+  bool los_seen = false;
+  while (b.cycle() < outage_start + los_len + 64) los_seen = los_seen || (t.read(reg::kStatus) & kStatusLos);
+  b.set_adc_drop(percent);
+  const uint64_t outage_len = b.cycle() - outage_start;
+  const uint64_t outage_end = b.cycle() + kFeNodataDelay;
+
+  span = watch_settle(t, entry, outage_end - entry + settle_cycles + 16 * kSettleSlack, "outage in SETTLE");
+  span.los_seen = span.los_seen || los_seen;
+  REQUIRE(span.los_seen, "STATUS.LOS never read high during a %llu-cycle outage, LOS_CFG %llu",
+          static_cast<unsigned long long>(outage_len), static_cast<unsigned long long>(los_len));
+  REQUIRE(span.first_after >= outage_end + settle_cycles - kSettleSlack &&
+              span.last_seen <= outage_end + settle_cycles + kSettleSlack,
+          "SETTLE left between cycles %llu and %llu after the outage ended, settle time %llu cycles",
+          static_cast<unsigned long long>(span.last_seen - outage_end),
+          static_cast<unsigned long long>(span.first_after - outage_end),
+          static_cast<unsigned long long>(settle_cycles));
+  irq = t.read(reg::kIrqStatus);
+  REQUIRE(irq & kIrqLos, "IRQ_STATUS 0x%08x after a %llu-cycle outage in SETTLE", irq,
+          static_cast<unsigned long long>(outage_len));
+
+  // loss of signal takes no restart in SETTLE
+  seq_info = t.read(reg::kSeqInfo);
+  REQUIRE(seq_info == (2u << 16 | kStateSettle << 8 | reg::kStateTrack << 4 | kCauseStart),
+          "SEQ_INFO 0x%08x after the outage, expected the second ACQ_START restart as the last", seq_info);
+  info("outage of %llu cycles in SETTLE, SETTLE left %llu to %llu cycles after it ended",
+       static_cast<unsigned long long>(outage_len), static_cast<unsigned long long>(span.last_seen - outage_end),
+       static_cast<unsigned long long>(span.first_after - outage_end));
+
+  // relock and the frames after it
+  t.wait_state(reg::kStateTrack, limit_symbols / kP, "relock");
+  t.account->resume();
+  const uint64_t resumed = chain.frames();
+  const uint64_t accounted = t.account->frames();
+  const uint64_t relock_start = b.cycle();
+  while (chain.frames() < resumed + frames) {
+    check_chain("TRACK after relock");
+    REQUIRE(b.cycle() - relock_start < (frames + 4) * kFrameCycles, "%llu of %llu frames after relock",
+            static_cast<unsigned long long>(chain.frames() - resumed), static_cast<unsigned long long>(frames));
+    t.run(256);
+  }
+  check_chain("TRACK after relock");
+  REQUIRE(t.account->gaps() == 0 && t.account->frames() >= accounted + frames - 1,
+          "%llu frames after relock, %llu gaps", static_cast<unsigned long long>(t.account->frames() - accounted),
+          static_cast<unsigned long long>(t.account->gaps()));
+
+  // every no-data cycle counted
+  b.set_adc_drop(0);
+  b.run(32);
+  const uint32_t counted = t.read(reg::kCntNodata);
+  REQUIRE(counted == dropped, "CNT_NODATA %u for %llu cycles with adc_valid low", counted,
+          static_cast<unsigned long long>(dropped));
+  info("%d%% of cycles without data, %llu no-data cycles in all, %llu beats and %llu frames equal to the model, "
+       "%llu frames in sequence, %llu bit errors in %llu bits",
+       percent, static_cast<unsigned long long>(dropped), static_cast<unsigned long long>(chain.beats()),
+       static_cast<unsigned long long>(chain.frames()), static_cast<unsigned long long>(t.account->frames()),
+       static_cast<unsigned long long>(t.account->bit_errors()), static_cast<unsigned long long>(t.account->bits()));
+}
+
 const std::map<std::string, std::function<void(const Options &)>> &tests() {
   static const std::map<std::string, std::function<void(const Options &)>> table = {
       {"reset_traffic", reset_traffic}, {"soft_reset", soft_reset},       {"mod_switch", modulation_switch},
@@ -1898,6 +2105,7 @@ const std::map<std::string, std::function<void(const Options &)>> &tests() {
       {"irq_pol_skew", irq_pol_skew},
       {"irq_slip", irq_slip},
       {"adc_drops", adc_drops},
+      {"adc_drops_acq", adc_drops_acquisition},
   };
   return table;
 }
