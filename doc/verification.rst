@@ -531,12 +531,16 @@ before the first change and after the last one.
        acquisition started by software with CD_TARGET loaded and ACQ_START. After four frames in
        TRACK a second ACQ_START, with ``adc_valid`` held low for LOS_CFG + 64 cycles halfway
        through SETTLE
-     - SETTLE left within 16 cycles of the settle time, counted from its entry, with no loss of
-       signal. First frame start within 2^18 symbols of the starting write, SEQ_INFO holding the
-       ACQ_START restart alone. After the outage STATUS.LOS and IRQ_STATUS.LOS set and SETTLE
-       left within 16 cycles of the settle time, counted from the first cycle with ``fe_nodata``
-       low. Every LLR beat of four frames after each lock equal to the closed-loop model, frames
-       in sequence, CNT_NODATA equal to the dropped cycles
+     - SETTLE left within 16 cycles of the settle time after its timer started, with no loss of
+       signal, first frame start within 2^18 symbols of the starting write, SEQ_INFO holding the
+       ACQ_START restart alone, and every LLR beat equal to the closed-loop model with frames in
+       sequence. After the outage STATUS.LOS and IRQ_STATUS.LOS set, SETTLE left within 16 cycles
+       of the settle time after the first cycle with ``fe_nodata`` low, and no restart recorded
+       for the loss of signal. CNT_NODATA equal to the dropped cycles
+   * - ``top_settle_outage_relock``
+     - ``top_adc_drops_acq`` without the random drops, continued through relock and four frames
+     - The checks of ``top_adc_drops_acq``, and after relock every LLR beat equal to the
+       closed-loop model with frames in sequence
    * - ``top_cd_sweep``, ``top_cd_sweep_down``
      - DP-QPSK at 16 dB, the channel's dispersion stepped by 50 ps/nm every 800 cycles from -5,000
        to +5,000 ps/nm (and from +5,000 to -5,000 with -120 ppm). CD_TARGET is written for every
@@ -603,6 +607,15 @@ Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
      - pass
      - 64 cycles without data, 4,159 beats and 8 frames equal to the model, 627 bit errors in
        109,368 bits
+   * - ``top_adc_drops_acq``
+     - fail
+     - Still in SETTLE 1,282 cycles after its timer started, with a settle time of 1,024 cycles,
+       because the settle timer restarts after every cycle with ``fe_nodata`` high
+   * - ``top_settle_outage_relock``
+     - fail
+     - The settle times and registers as expected, with SETTLE left 1,023 to 1,026 cycles after
+       the outage ended. After relock the frame-sync grid first differs from the model at datapath
+       cycle 39,754, and the design sends an LLR beat at cycle 39,772 where the model sends none
    * - ``top_cd_sweep``, ``top_cd_sweep_down``
      - pass
      - 200 steps each, MON_CD at the new value within 351 cycles of the write, 360 frames and no

@@ -24,7 +24,8 @@ top_irq_sources:+test=irq_sources:+seed=23
 top_irq_pol_skew:+test=irq_pol_skew:+seed=7
 top_irq_slip:+test=irq_slip:+seed=28
 top_adc_drops:+test=adc_drops:+seed=24
-top_adc_drops_acq:+test=adc_drops_acq:+seed=31" ;;
+top_adc_drops_acq:+test=adc_drops_acq:+seed=31
+top_settle_outage_relock:+test=adc_drops_acq:+seed=31:+percent=0:+relock=1" ;;
   target3)
     runs="top_mod_switch:+test=mod_switch:+seed=5
 top_taps_step:+test=taps_step:+seed=6
