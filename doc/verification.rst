@@ -522,8 +522,8 @@ before the first change and after the last one.
        recovery equal to their models in every cycle, one swap counted per step, frames in
        sequence without error, no slip
    * - ``top_adc_drops``
-     - DP-QPSK at 14 dB, ``adc_valid`` low in 1 % of the cycles at random from TRACK on. SETTLE
-       needs 1,024 cycles in a row with data, so drops during acquisition would hold it there
+     - DP-QPSK at 14 dB, ``adc_valid`` low in 1 % of the cycles at random from TRACK on
+       (``top_adc_drops_acq`` covers drops during acquisition)
      - CNT_NODATA equal to the dropped cycles, every LLR beat of eight frames equal to the
        closed-loop model, frames in sequence
    * - ``top_adc_drops_acq``
@@ -1708,8 +1708,9 @@ Coverage
 --------
 
 ``make coverage`` runs the test suite with ``COVERAGE=1 COVERAGE_TOP=1`` and then ``make
-coverage-report``. ``COVERAGE=1`` instruments every unit test with ``--coverage-line`` and
-``--coverage-user``, so the tests run once for both results, and ``COVERAGE_TOP=1`` instruments
+coverage-report``. ``COVERAGE=1`` instruments the P = 8 unit tests with ``--coverage-line`` and
+``--coverage-user`` (the P = 16 and P = 64 tests repeat them, and an instrumented ``cdc_p16`` needs
+over 6 GB to compile), so the tests run once for both results, and ``COVERAGE_TOP=1`` instruments
 the top-level harness as well. CI sets ``COVERAGE=1`` only, because the instrumented harness build
 takes about three times as long, so the figures of CI come from the unit tests. Every unit
 test writes ``build/coverage/data/unit_<test>.dat``. The harness writes one file for each design it

@@ -12,7 +12,10 @@ log=$build/run.log
 cxx_opt=${UNIT_CXX_OPT:--O0}
 coverage_build=""
 coverage_run=""
-if [ -n "${COVERAGE_DIR:-}" ]; then
+# coverage comes from the P = 8 tests, because the wider builds repeat them and their
+# instrumented C++ takes over 6 GB to compile
+case $name in *_p8 | *_p8_*) cov_dir=${COVERAGE_DIR:-} ;; *) cov_dir="" ;; esac
+if [ -n "$cov_dir" ]; then
   coverage_build="--coverage-line --coverage-user"
   coverage_run=+verilator+coverage+file+$COVERAGE_DIR/unit_$name.dat
 fi

@@ -1862,8 +1862,7 @@ void adc_drops(const Options &opt) {
   dropped = 0;
   t.acquire(kQpsk);
 
-  // SETTLE waits for 1,024 cycles in a row with data, which random drops never leave, so they
-  // start in TRACK
+  // drops start in TRACK here; top_adc_drops_acq drops them from reset on
   t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition");
   b.set_adc_drop(percent);
   const uint64_t start = b.cycle();
