@@ -608,9 +608,9 @@ Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
      - 64 cycles without data, 4,159 beats and 8 frames equal to the model, 627 bit errors in
        109,368 bits
    * - ``top_adc_drops_acq``
-     - fail
-     - Still in SETTLE 1,282 cycles after its timer started, with a settle time of 1,024 cycles,
-       because the settle timer restarts after every cycle with ``fe_nodata`` high
+     - pass
+     - SETTLE left 1,020 to 1,026 cycles after its timer started and after the 323-cycle outage,
+       551 no-data cycles in all, 2,445 beats and 5 frames equal to the model
    * - ``top_settle_outage_relock``
      - fail
      - The settle times and registers as expected, with SETTLE left 1,023 to 1,026 cycles after
