@@ -232,8 +232,9 @@ slack of ``sbr_fe`` inside a class is in ``sbr_fe_gs`` (465.1 ps at P = 64), and
 budgets ``sbr_fe_gs`` and ``sbr_fe_lane`` keep 17.1 ps and 48.5 ps at P = 64 on their own.
 
 ``make pnr`` has run to completion for two units at P = 8 (metro), ``sbr_cdg``
-(``make pnr SBR_UNIT=cdg``) and ``sbr_ctl``. The ``sbr_ctl`` run was made on the control unit as it
-stood before its adaptation step fields and the dispersion load after acquisition were added.
+(``make pnr SBR_UNIT=cdg``) and ``sbr_ctl``. The ``sbr_ctl`` run was made on the control unit with
+its ambiguity fields and campus register rule, before the settle time was made tolerant of single
+no-data cycles (a change of the sequencer and monitor only).
 
 .. list-table::
    :header-rows: 1
@@ -243,34 +244,37 @@ stood before its adaptation step fields and the dispersion load after acquisitio
      - ``sbr_ctl``
    * - Instances after routing (standard cells, fill cells excluded)
      - 7,952, of which 468 flip-flops
-     - 9,060, of which 1,106 flip-flops
+     - 9,635, of which 1,164 flip-flops
    * - Standard-cell area
      - 914 um^2 in a 2,192 um^2 core
-     - 1,105 um^2 in a 2,365 um^2 core
+     - 1,169 um^2 in a 2,500 um^2 core
    * - Detailed routing
      - every net routed, 0 violations after the last iteration
      - every net routed, 0 violations after the last iteration
    * - Worst setup slack, slow corner
      - 505.8 ps
-     - 800.0 ps
+     - 688.5 ps
    * - Worst hold slack
      - 15.4 ps (slow corner), 30.7 ps at the fast corner
-     - 18.4 ps (slow corner), 30.4 ps register to register at the fast corner
+     - 18.9 ps (slow corner), 29.9 ps at the fast corner
    * - Antenna
      - no net or pin violation
      - no net or pin violation
    * - Run time
      - 1 h 9 min in detailed routing, about 1 h 24 min in all
-     - 1 h 11 min in detailed routing, about 1 h 50 min in all
+     - 25 min in detailed routing, about 1 h in all
    * - Gate-level checks (``make gate``)
      - both pass on the routed netlist
-     - not run
+     - the reset and register-port check passes; the unit test reads internal signals of the
+       design and does not run on a netlist
 
 ``make gate`` (``syn/pnr/gate.sh``) runs two checks on the routed netlist of the unit in Icarus with
 the platform's regular-threshold cell models. The first starts every register unknown, holds the
 inputs at their idle values, releases ``rst_n`` after four cycles and requires every control output
-to be known in each of the next eight cycles (``dv/gate/reset_<unit>.sv``). The second runs the
-unit's own testbench (``dv/unit/<unit>_p8``) on the netlist. The unit test of ``sbr_cdg`` took
+to be known in each of the next eight cycles (``dv/gate/reset_<unit>.sv``). For ``sbr_ctl`` it
+then reads ID, writes and reads back FE_SKEW_INT and reads an unmapped address through the
+AXI4-Lite port. The second runs the unit's own testbench (``dv/unit/<unit>_p8``) on the netlist
+where that testbench uses the ports only, and reports NOT RUN otherwise. The unit test of ``sbr_cdg`` took
 about 25 minutes of simulation on the netlist.
 
 Units at P = 64
