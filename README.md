@@ -31,121 +31,142 @@ one 480 MHz core clock in ASAP7 and is parameterized by the number of symbols pe
   and cubic Farrow interpolator with an elastic buffer that emits `P + 1`-symbol beats tagged with a
   32-bit symbol index.
 - 2x2 T/2-spaced butterfly equalizer (15 taps metro, 31 campus) with block CMA and decision-directed
-  adaptation (RDE selectable), a matched-filter start, an acquisition and a tracking step, gain
-  correction of the decision-directed error, rollback, singularity recovery and a tap shift that
-  aligns the two polarizations.
+  adaptation (RDE selectable), a matched-filter start, an acquisition and a tracking step (two
+  shifts faster for DP-16QAM), gain correction of the decision-directed error, rollback,
+  singularity recovery and a tap shift that aligns the two polarizations.
 - Fourth-power coarse frequency estimate with fine tracking, two-stage blind phase search with unwrap
   and pilot-aided slip correction, training-based frame sync with frame-number read, and a max-log
   demapper with noise-variance scaling.
 - Control: AXI4-Lite registers, frame-scheduled commits of modulation, tap count and step sizes,
-  an acquisition sequencer, monitors, a datapath soft reset and interrupts.
+  an acquisition sequencer, monitors, the ambiguity state of the link (FS_STATUS), a datapath soft
+  reset and interrupts. In campus the dispersion and scan fields read zero and ignore writes.
 
-The specification is in `doc/`: `interface.rst` (ports, registers, resets), `frame.rst` (frame format),
-`units/*.rst` (each unit bit-exactly), `verification.rst` (test plan) and `design_review.rst`.
-Software includes `sw/sbr_regs.h`.
+The specification is in `doc/`: `interface.rst` (ports, resets, latency), `registers.rst`
+(register map), `frame.rst` (frame format), `units/*.rst` (each unit bit-exactly),
+`verification.rst` (test plan and results), `implementation.rst` (synthesis, timing and layout)
+and `design_review.rst`. Software includes `sw/sbr_regs.h`.
 
 ## Layout of the repository
 
 | Folder | Content |
 | --- | --- |
 | `rtl/` | RTL, one folder per unit, shared include files in `rtl/include`, primitives in `rtl/common`, one `.f` list per shipped build (`sbr_metro_p8.f`, `sbr_metro_p64.f`, `sbr_campus_p8.f`, `sbr_campus_p64.f`) |
-| `dv/` | Unit testbenches (`dv/unit`), bound checkers (`dv/checkers`), the C++ Verilator harness with channel and reference models (`dv/top`), the float receiver (`dv/float`), mutants (`dv/mutants`) |
+| `dv/` | Unit testbenches (`dv/unit`), bound checkers (`dv/checkers`), the C++ Verilator harness with channel model (`dv/top`), the reference model (`dv/model`), the float receiver (`dv/float`), coverage (`dv/coverage`), proofs (`dv/formal`), gate-level checks (`dv/gate`), mutants (`dv/mutants`) |
 | `doc/` | Specification and review record |
-| `syn/` | Lint and elaboration scripts and lint waivers |
+| `syn/` | Lint, elaboration, synthesis and layout scripts, constraints and lint waivers |
 | `sw/` | Register header |
 
 ## Building and testing
 
-The flow image provides Verilator 5.052, slang, Yosys with `read_slang`, g++ and Python 3 with NumPy.
-SciPy is installed by `.ci/run` if it is missing.
+The flow image provides Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Icarus
+Verilog, the OpenROAD flow, g++ and Python 3 with NumPy. `.ci/run` installs SciPy and ccache if
+they are missing.
 
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the four shipped builds; waivers with reasons in `syn/lint_waivers.vlt` |
-| `make test` | Every unit test, the top-level tests of `dv/top/run_top.sh` and the `control` and `target3` groups, and the reference model self-checks, printing one PASS or FAIL line each and a tally |
+| `make test` | Every unit test, the top-level tests of `dv/top/run_top.sh`, the `control` and `target3` groups, a short campus group and the reference model self-checks, printing one PASS or FAIL line each and a tally; `COVERAGE=1` builds with coverage |
+| `make coverage` | `make test` with coverage, then the report: line and branch coverage per unit against 90 %, exclusions with reasons in `dv/coverage/exclusions.tsv`, and the cover points of `dv/coverage/cover_points.tsv` |
+| `make formal` | SymbiYosys proofs of `dv/formal` (elastic buffer, register port, commit) |
 | `make elab` | Yosys reads the P = 8 builds flat and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make mutants` | Runs the mutants of `dv/mutants/mutants.tsv` for the units listed in `dv/mutants/units.txt` |
-| `make control`, `make target3`, `make target4` | One group of control tests each: resets, commits, monitors and interrupts; reconfiguration under traffic (target 3); acquisition and relock (target 4) |
-| `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records (outside CI, 10 to 20 minutes each) |
-| `make test-campus` | The top-level tests on the campus build and its dispersion, latency and register tests (outside CI, about 10 to 13 minutes) |
-| `make elab-full` | The elaboration check on all four shipped builds, the P = 64 ones module by module (outside CI) |
-| `make synth` | Bottom-up synthesis and OpenSTA timing of the P = 64 builds (hours; outside CI) |
-| `make pnr` | The stock OpenROAD flow on one unit at P = 8, `sbr_ctl` by default (outside CI, about two hours) |
+| `make mutants` | Runs the 30 mutants of `dv/mutants/mutants.tsv` against their tests |
+| `make control`, `make target3`, `make target4`, `make sweep` | One group of control tests each: resets, commits, monitors, interrupts, divergence and valid drops; reconfiguration under traffic (target 3); acquisition and relock (target 4); dispersion swept over the full range under traffic |
+| `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records; `VARIANT=campus make target1` for campus (outside CI, about 20 minutes each) |
+| `make test-campus` | The top-level tests on the campus build (outside CI, about 15 minutes) |
+| `make test-p64` | Model, error-rate and loop tests on the metro and campus builds at P = 64 (outside CI: about 45 minutes of builds and over an hour of runs) |
+| `make elab-full` | The elaboration check on all four shipped builds, the P = 64 ones unit by unit with the top checked against black-box units (outside CI) |
+| `make synth` | Bottom-up synthesis and OpenSTA timing of the P = 64 builds, unit by unit (hours; outside CI) |
+| `make pnr`, `make gate` | The stock OpenROAD flow on one unit at P = 8 (`SBR_UNIT`, `sbr_ctl` by default), then the reset and unit test of the routed netlist in Icarus (outside CI, 1.5 to 2 hours) |
 
-`.ci/run` runs `make lint` and `make elab` beside `make test`, then `make mutants`. `make target1`,
-`make target2`, `make target4` and `make test-campus` stay outside CI because of their run time.
+`.ci/run` runs `make lint`, `make elab` and `make formal` beside `make test` with coverage, then
+the coverage report and `make mutants`. The other targets stay outside CI because of their run
+time.
 
 ## Measured results
 
-All figures are from the P = 8 metro build in simulation unless a row says otherwise. Only the
-control unit has been laid out, so no area, clock or power figure is claimed for the block.
+All figures are from the P = 8 metro build in simulation unless a row says otherwise.
 
 | Check | Result | Measured by |
 | --- | --- | --- |
-| Unit tests (24 folders under `dv/unit`, bit-exact against models in the testbenches) | all pass except `tr_p64` (timing pull-in at P = 64, listed below) | `make test` |
-| Channel model self-checks (11) | all pass | `make test` (`dv/top/run_top.sh`) |
+| Unit tests (24 under `dv/unit`, bit-exact against models in the testbenches) | all pass except `tr_p64` (timing pull-in at P = 64, listed below) | `make test` |
+| Channel model self-checks | all pass | `make test` (`dv/top/run_top.sh`) |
 | Top-level unit-boundary comparison against the reference model | all ten units match bit-exactly on a DP-QPSK run to tracking | `make test` (`top_model_*`) |
-| The same comparison on other settings | all ten units match on DP-16QAM, with 40 ps of DGD and 9 active taps (one tap shift), and with 40 ps and -3,000 ps/nm | `+test=model` with `+mod=1`, `+dgd_ps`, `+ntaps` and `+cd_ps_nm`, run by hand |
 | Every LLR beat against the closed-loop reference model | equal for four frames of DP-QPSK and of DP-16QAM | `make test` (`top_model_chain`) |
-| Reference model self-checks (55, closed loop at P = 8 to 64, metro and campus) | all pass | `make test` (`dv/model/run_model_tests.sh`) |
-| Register map, resets and commits through the AXI4-Lite port | `top_registers`, `top_reset_traffic`, `top_soft_reset`, `top_commit_corners`, `top_interrupts`, `top_monitors` pass | `make test` (`make control`) |
-| Each impairment alone (dispersion 0, +-2,500, +-5,000 ps/nm, 200 kHz, +-2 GHz, +-200 ppm, 50 krad/s), offsets at and past +-2.5 GHz, all 16 swap, conjugation and quadrant transforms of the link | all 33 pass | `make test` (`top_imp_*`, `top_foe_*`, `top_ambiguity_*`) |
-| Differential group delay of 1.23 symbols | skew found, one tap shift, frames in sequence | `make test` (`top_dgd`) |
+| Reference model self-checks (closed loop at P = 8 to 64, metro and campus) | all pass | `make test` (`dv/model/run_model_tests.sh`) |
+| Register map, resets, commits, monitors and interrupts through the AXI4-Lite port | every interrupt source raised by a real event, seen on `irq` and cleared by a write of one; monitors against the channel's offset, sampling offset and dispersion of both signs | `make test` (`make control`) |
+| Each impairment alone (dispersion 0, +-2,500, +-5,000 ps/nm, 200 kHz, +-2 GHz, +-200 ppm, 50 krad/s), offsets at and past +-2.5 GHz, all 16 swap, conjugation and quadrant transforms of the link (read back from FS_STATUS) | all pass | `make test` (`top_imp_*`, `top_foe_*`, `top_ambiguity_*`) |
+| Polarization singularity during CMA (one source on both inputs), cycle slips on and just before a pilot, single turned pilots in DP-QPSK | detected, counted, raised, corrected once each; turned pilots not corrected; every LLR equal to the model | `make test` (`top_sing_shared`, `top_slip`) |
+| Differential group delay of 1.23 and 3 symbols | skew found, tap shift, frames in sequence | `make test` (`top_dgd`, `top_dgd_3`) |
+| Forced divergence, random `adc_valid` drops in tracking and from reset through acquisition, a P + 1 symbol block at a bank swap | rollback and restart as specified; acquisition within 2^18 symbols with 1 % drops, symbols conserved and LLRs equal to the model; four coincidences confirmed by a probe with no mixed block | `make test` (`top_divergence*`, `top_adc_drops*`, `top_long_cycle_swap*`) |
 | Target 1, DP-QPSK, 2^20 symbols per point | 0.164 dB from theory (target 0.2 dB), 0.025 dB from the float receiver (target 0.1 dB) | `make target1` |
-| Target 1, DP-16QAM, 2^20 symbols per point | 0.233 dB from theory (target 0.2 dB, missed), 0.055 dB from the float receiver (target 0.1 dB) | `make target1` |
-| Target 2, DP-16QAM with all impairments, 2^20 symbols per point | 0.757 dB from the float receiver's AWGN result (target 0.5 dB, missed) | `make target2` |
-| Target 3, reconfiguration under traffic | 21 modulation switches, 37 tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip | `make target3` (`top_mod_switch`, `top_taps_step`, `top_cd_change`) |
-| Target 4, acquisition from reset at 0, +-2,500 and +-5,000 ps/nm (DP-QPSK and DP-16QAM) and with the blind scan at three dispersions, and relock | all 14 pass, worst 179,056 symbols with known dispersion (limit 2^18), 1,273,920 with the scan (limit 2^21) | `make target4` |
-| Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 cycles (limit 110 to 115) | `make test` (`top_latency`), `make test-campus` |
+| Target 1, DP-16QAM, 2^20 symbols per point | 0.245 dB from theory (target 0.2 dB, missed), within 0.1 dB of the float receiver | `make target1` |
+| Target 1, campus | DP-QPSK 0.175 dB from theory and 0.052 dB from the float receiver (met); DP-16QAM 0.280 dB and 0.114 dB (missed) | `VARIANT=campus make target1` |
+| Target 2, DP-16QAM with all impairments, 2^20 symbols per point | 0.308 dB from the float receiver's AWGN result (target 0.5 dB) | `make target2` |
+| Target 3, reconfiguration under traffic | 21 modulation switches, tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip; the same for campus switches and tap-count and step commits | `make target3`, `make test` (`top_campus_mod_switch`, `top_campus_taps_step`) |
+| Dispersion swept from -5,000 to +5,000 ps/nm and back under traffic, channel following each step | 200 steps each way, one swap per step, grid held, no error or slip | `make sweep` |
+| Target 4, acquisition from reset at 0, +-2,500 and +-5,000 ps/nm (DP-QPSK and DP-16QAM) and with the blind scan at three dispersions, and relock | worst 179,056 symbols with known dispersion (limit 2^18), 1,273,920 with the scan (limit 2^21) | `make target4` |
+| Campus dispersion 0 and +-500 ps/nm | first frame after 138,688 to 151,696 symbols (limit 2^18), every LLR beat equal to the model | `make test-campus` |
+| Top level at P = 64, metro and campus | nine units and the LLR chain equal to the model; DP-QPSK 0.12 to 0.15 dB from theory; timing, adaptation and carrier-phase loops held for 2^19 symbols at +-200 ppm; acquisition misses (listed) | `make test-p64` |
+| Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
+| Line and branch coverage of the P = 8 unit tests, and the cover points of the test plan | every unit at 95.1 % of lines or more and 95.4 % of branches or more (goal 90 %); 20 of 25 cover points hit, the rest listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`); `make coverage` adds the top-level tests |
+| Formal proofs (abc pdr, unbounded) | elastic buffer conserves symbols in order with bounded fill and delay; register port answers every request once; one commit in flight, each applied once | `make formal` |
 | Mutants, 30 one-line faults over all eleven units | 24 killed by their unit tests, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`) | `make mutants`, `make mutant-proofs` |
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
-| Elaboration, campus at P = 64 | clean (17 minutes, 13.5 GB) | `make elab-full` |
-| Layout of `sbr_ctl` at P = 8 | every net routed, no routing violation, setup slack 800 ps at the slow corner, hold slack 18.4 ps (9,060 cells) | `make pnr` (see `doc/implementation.rst`) |
-| Equalizer area, P = 8 | 1,038,134 cells and 35,624 flip-flops (metro), from 1,185,786 and 162,756 | `make synth` flow on `sbr_eq` (`doc/implementation.rst`) |
-| Synthesis and timing at 480 MHz, slow corner, 11 units at P = 8 and fe, cdg, tr at P = 64 | every unit met setup except tr, whose two failing paths have since been registered and split but not timed again; cpr not finished | `make synth` (partial run, see `doc/implementation.rst`) |
+| Elaboration at P = 64 | campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB), its units not yet run | `make elab-full` |
+| Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps, reset check and unit test pass on the routed netlist. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. Both with every net routed and no routing or antenna violation | `make pnr`, `make gate` (`doc/implementation.rst`) |
+| Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro), `sbr_dmap` and `sbr_ctl`, and earlier by `sbr_fe` and `sbr_cdg`; every unit at P = 8 except `sbr_tr` and `sbr_cpr` (see known issues) | `make synth` (`doc/implementation.rst`) |
+| CI on a clean clone | 166 passed, 0 failed, 6 known failures; lint, elaboration, proofs, coverage and mutants clean; 979 s with the compiler cache of an earlier run (a run two commits earlier, with an empty cache and the machine busy with a layout, took 2,158 s) | `.ci/run` |
 
 ## Known issues
 
 Each line is a missed target, a failing test that stays in the suite, or a feature not built yet.
 Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test` as known failures.
 
-- Target 1 misses on DP-16QAM: over 2^20 symbols per point the receiver reaches BER 1e-2 at
-  14.135 dB, 0.233 dB from theory against the 0.2 dB target (`make target1`). It is 0.055 dB from
-  the float receiver, which itself is 0.18 dB from theory. The equalizer output stays about 0.3 dB
-  below the best 15-tap equalizer of its own input at every step size tried, and carrier phase
-  costs about 0.1 dB. `top_awgn_16qam` (16 frames, seed 4) measures 0.35 dB and fails.
-- Target 2 misses: DP-16QAM with all target 2 impairments reaches BER 1e-2 at 14.837 dB, 0.757 dB
-  above the float receiver's AWGN result against the 0.5 dB target (`make target2`). The impairments
-  cost about 0.7 dB against the receiver's own AWGN result, where they cost about 0.3 dB (0.666 dB
-  in all) before the adaptation moved to a tracking step 16 times smaller after convergence. A
-  tracking step too slow for the 50 krad/s polarization rotation is the likely cause, not yet
-  confirmed.
-- Timing recovery pull-in at Es/N0 7.3 dB is inside the 2^14-symbol plan at P = 8 (slowest 6,392
-  symbols in `tr_p8`) but not at P = 64, where the 17-cycle loop delay leaves no room for wider
-  acquisition gains. `tr_p64` fails: 1 of 24 pull-ins exceeds 2^14 symbols and 1 loses lock once.
-- `top_dgd_2p5` fails: with 2.5 symbols of DGD timing recovery never locks, so frame sync and the
-  tap shift are not reached. 1.23 symbols (`top_dgd`) passes.
-- Campus (`make test-campus`): `top_campus_awgn_qpsk` (0.25 dB) and `top_campus_awgn_16qam`
-  (1.24 dB) miss target 1. `top_campus_cd_p1000` and `top_campus_cd_m1000` fail because the
-  dispersion-matched clock tone of review row B4 is not built. `top_campus_cd_m500` failed on a
-  polarization skew before the tap shift was built and has not been run since.
-  `top_campus_model_dmap` compares no beat because campus locks after the 20,000 cycles of the run.
-  These were measured before the adaptation changes of this release.
-- The register map has no field for the ambiguity state (swap, conjugation, quadrants), so
-  `top_ambiguity_*` reads the frame grid through the harness.
+- Target 1 misses on DP-16QAM: 0.245 dB from theory against 0.2 dB (`make target1`); the float
+  receiver itself is 0.18 dB from theory. The 16QAM tracking step that brought target 2 inside its
+  limit costs about 0.01 dB here (0.233 dB before). `top_awgn_16qam` (16 frames) measures 0.32 dB
+  and fails, as does `top_p64_awgn_16qam` (0.40 dB). Campus DP-16QAM misses too (0.280 dB,
+  `VARIANT=campus make target1`), and the 16-frame campus runs `top_campus_awgn_qpsk` (0.27 dB)
+  and `top_campus_awgn_16qam` (0.48 dB) fail.
+- Differential group delay of an odd number of half symbols: the summed clock tone vanishes at 0.5
+  and 2.5 symbols for every polarization state, so timing recovery never locks (`top_dgd_0p5`,
+  `top_dgd_2p5`, `top_campus_dgd_2p5`). A detector steered by the determinant of the polarization
+  tone matrix locked at both delays but raised the DP-QPSK AWGN penalty of `top_awgn_qpsk` to
+  0.225 dB and slowed the pull-in at P = 64, so it is not in this release.
+- Campus at +-1,000 ps/nm: the dispersion-matched clock tone of review row B4 is not built, and
+  campus has no dispersion field to set its lag (CD_TARGET reads zero in campus), so
+  `top_campus_cd_p1000`, `top_campus_cd_m1000` and `top_campus_cd_16qam_p1000` fail.
+- `top_settle_outage_relock`: after a second ACQ_START in tracking, an outage in SETTLE and
+  relock, the frame-sync grid and the LLR port differ from the closed-loop model at the relock.
+  Which of the two departs from the frame-sync document has not been found.
+- `top_diverge`: after a 45-degree polarization transient both frame-sync trackers fall to HUNT
+  while the grid is still published, and the design neither counts nor passes the frame-number
+  read of that frame, which the frame-sync document requires. The LLRs then differ from the model
+  at the relock.
+- Acquisition at P = 64 takes 491,776 to 595,584 symbols against the 2^18 of target 4
+  (`top_p64_acquisition`, `top_campus_p64_acquisition`). The adaptation's convergence flag needs
+  four error-power periods of 1,024 blocks, which is 2^18 symbols by itself at P = 64.
+- Timing recovery pull-in at P = 64 exceeds 2^14 symbols in about 2 % of runs (`tr_p64`), because
+  the 17-cycle loop delay leaves no room for wider acquisition gains.
+- Timing at P = 64 is not complete. `make synth` has not run `sbr_cdc`, `sbr_eqa`, `sbr_foe`,
+  `sbr_fs` and campus `sbr_eq` at P = 64, and `sbr_fe` and `sbr_cdg` not since earlier changes.
+  `sbr_cpr` now synthesizes at P = 64 (7.6 million cells, 43 minutes) but has not been timed, and
+  its slip class fails by 1,090 ps on its own with port budgets (612.7 ps register to register).
+  The registered loop gain and split tone sum of `sbr_tr` have not been timed again.
+- Cover points not reached: DP-16QAM sequencer states CPR and RDE between polls, a frame start in
+  every lane of a beat, a commit held over an outage of half the frame-number range at the top level,
+  DGD of 2.5 symbols, campus at 1,000 ps/nm (`cover_*` lines of the tally).
+- The SNR monitor has no stated tolerance, so it is logged against the channel (15.81 dB for a
+  16 dB channel) and not checked.
 - Divergence is detected from the error power only. A tap-energy test was built and removed again,
   because with one source on both inputs it rolled back every period and starved the singularity
   detector.
+- `.ci/run` takes about 16 minutes with a warm compiler cache and about 36 minutes with an empty
+  one on a busy machine, over the half hour that CI with coverage, proofs and mutants aims at
+  when the cache is empty. The slowest pieces are the coverage build of `cdc_p8` and the lint of
+  the metro P = 64 build.
 - The coarse frequency estimator returns about +2.13 GHz on all-zero input. The sequencer starts it
   only after data flows.
-- Nothing runs at the top level at P = 64. Unit tests at P = 64 exist for cpr, ctl and tr.
-- `make synth` has run for 11 units at P = 8 and three at P = 64 only, before the timing-recovery
-  fixes and the compensator and equalizer regrouping. cdc, eq, eqa, foe, cpr, fs, dmap and ctl at
-  P = 64 and cpr at any size have not finished. The layout of `sbr_ctl` predates the control
-  changes of this release, and the gate-level test of its routed netlist has not been run.
-- Coverage and formal proofs are not built yet.
-- `make elab` in CI checks the P = 8 builds only, because Yosys needs over 13 GB for a P = 64 build.
-  The metro P = 64 build has not completed `make elab-full`.
-- `.ci/run` took 38 minutes on 8 cores, part of it beside other simulations, over the ten minutes
-  it aims at. Most of it is the top-level harness build and runs and the 30 mutant builds.
+- No datapath piece has been laid out. The unit testbench of `sbr_ctl` reads internal signals, so
+  only the reset and register-port check runs on its routed netlist.
