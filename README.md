@@ -99,7 +99,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Differential group delay of 1.23 and 3 symbols | skew found, tap shift, frames in sequence | `make test` (`top_dgd`, `top_dgd_3`) |
 | Forced divergence, random `adc_valid` drops in tracking and from reset through acquisition, a P + 1 symbol block at a bank swap | rollback and restart as specified; acquisition within 2^18 symbols with 1 % drops, symbols conserved and LLRs equal to the model; four coincidences confirmed by a probe with no mixed block | `make test` (`top_divergence*`, `top_adc_drops*`, `top_long_cycle_swap*`) |
 | Target 1, DP-QPSK, 2^20 symbols per point | 0.164 dB from theory (target 0.2 dB), 0.025 dB from the float receiver (target 0.1 dB) | `make target1` |
-| Target 1, DP-16QAM, 2^20 symbols per point | 0.245 dB from theory (target 0.2 dB, missed), within 0.1 dB of the float receiver | `make target1` |
+| Target 1, DP-16QAM, 2^20 symbols per point | 0.245 dB from theory (target 0.2 dB, missed), 0.068 dB from the float receiver (target 0.1 dB) | `make target1` |
 | Target 1, campus | DP-QPSK 0.175 dB from theory and 0.052 dB from the float receiver (met); DP-16QAM 0.280 dB and 0.114 dB (missed) | `VARIANT=campus make target1` |
 | Target 2, DP-16QAM with all impairments, 2^20 symbols per point | 0.308 dB from the float receiver's AWGN result (target 0.5 dB) | `make target2` |
 | Target 3, reconfiguration under traffic | 21 modulation switches, tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip; the same for campus switches and tap-count and step commits | `make target3`, `make test` (`top_campus_mod_switch`, `top_campus_taps_step`) |
