@@ -116,7 +116,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Elaboration at P = 64 | campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB), its units not yet run | `make elab-full` |
 | Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps, reset check and unit test pass on the routed netlist. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. Both with every net routed and no routing or antenna violation | `make pnr`, `make gate` (`doc/implementation.rst`) |
 | Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro), `sbr_dmap` and `sbr_ctl`, and earlier by `sbr_fe` and `sbr_cdg`; every unit at P = 8 except `sbr_tr` and `sbr_cpr` (see known issues) | `make synth` (`doc/implementation.rst`) |
-| CI on a clean clone | 166 passed, 0 failed, 6 known failures; lint, elaboration, proofs, coverage and mutants clean; 979 s with the compiler cache of an earlier run (a run two commits earlier, with an empty cache and the machine busy with a layout, took 2,158 s) | `.ci/run` |
+| CI on a clean clone | 166 passed, 0 failed, 6 known failures; lint, elaboration, proofs and mutants clean; coverage report passes with its 5 unreached cover points listed; 979 s with the compiler cache of an earlier run (a run on an earlier commit of this release, with an empty cache and the machine busy with a layout, took 2,158 s) | `.ci/run` |
 
 ## Known issues
 
