@@ -1701,8 +1701,16 @@ of which 131 s and 225 s are simulation at ``-O0``), so the 24 unit tests and th
 most of the test piece. In the former run the harness build and the three groups of top-level
 tests waited for the unit tests and for each other. Now the harness build overlaps the unit tests
 and the groups overlap each other, and the compiler cache removes most of the repeated C++
-compilation from the unit tests and the mutants. The lint of the P = 64 builds (about 8 minutes in
-the former run) and the new schedule as a whole have not been timed on this machine.
+compilation from the unit tests and the mutants. The unit tests now also run beside the top-level
+tests instead of before them.
+
+Two whole runs of ``.ci/run`` on a clean clone were made on the development machine. The first,
+with an empty compiler cache and a layout run and other simulations beside it, took 2,158 s. In it
+the Verilator lint of the metro P = 64 build and the instrumented build of ``cdc_p16`` were killed
+for lack of memory, which is why the P = 64 lint builds now run one after the other, elaboration
+waits for lint, and coverage comes from the P = 8 unit tests. The second, on the final commit with
+the cache of the first, took 979 s: lint 805 s, test 650 s, elaboration 174 s, proofs 55 s,
+coverage report 8 s and mutants 191 s, with lint, elaboration and the proofs beside the rest.
 
 Coverage
 --------
@@ -1857,6 +1865,5 @@ Not yet done
 ------------
 
 The following are missing: the model of the control unit; a blind scan compared with the model;
-differential group delay in target 2; random ``adc_valid`` drops during acquisition; and at ``P`` = 64 the control, reconfiguration,
-target and impairment tests other than the sampling offset, including the 65-symbol cycle at a bank
-swap. The top-level run takes longer than its budget of four minutes at ``P`` = 8 (see Run time).
+differential group delay in target 2; and at ``P`` = 64 the control, reconfiguration, target and
+impairment tests other than the sampling offset, including the 65-symbol cycle at a bank swap. The top-level run takes longer than its budget of four minutes at ``P`` = 8 (see Run time).
