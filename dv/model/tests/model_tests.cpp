@@ -823,28 +823,12 @@ bool test_eqa_matched_start() {
   return true;
 }
 
-// the gain follows the error power of periods made of DD blocks only, the first DD block after
-// blind ones opens a new period, and DD blocks take the tracking step while seq_eqa_track is high
-bool test_eqa_dd_gain() {
-  int p = 8, w = 9;
-  Eqa eqa(p, 15);
-  Grid g;
-  CommitBus cmt;
-  std::mt19937 rng(12);
-  std::map<long, uint32_t> sent_tr;
-  std::map<long, SymBeat> sent_eq;
-  int last_power = 0, judged = 0;
-  long power_change = -1;
-  int gain_before = 16384;
-  long third_close = -1;
-  for (long c = 0; c < 3700; c++) {
-    eqa.present();
-    if (eqa.sts_err_power != last_power) {
-      power_change = c;
-      gain_before = eqa.dd_gain;
-      last_power = eqa.sts_err_power;
-    }
-    TrBeat tr;
+// random interpolator beats, equalizer beats of random QPSK-like points 15 cycles later, and
+// their decisions fed back 26 cycles after that, for the decision-directed tests
+struct DdFeed {
+  DdFeed(int width, unsigned seed) : w(width), rng(seed) {}
+
+  void beats(long c, TrBeat &tr, SymBeat &eq, SymBeat &fb) {
     tr.valid = true;
     tr.index = static_cast<uint32_t>(c * w);
     for (auto &l : tr.lane) {
@@ -852,7 +836,6 @@ bool test_eqa_dd_gain() {
       for (auto &v : l) v = static_cast<int>(rng() % 200) - 100;
     }
     sent_tr[c] = tr.index;
-    SymBeat eq, fb;
     eq.resize(w);
     fb.resize(w);
     eq.valid = c >= 15;
@@ -872,6 +855,36 @@ bool test_eqa_dd_gain() {
         for (int &x : *v) x = x > 0 ? 362 : -362;
       sent_eq.erase(c - 26);
     }
+  }
+
+  int w;
+  std::mt19937 rng;
+  std::map<long, uint32_t> sent_tr;
+  std::map<long, SymBeat> sent_eq;
+};
+
+// the gain follows the error power of periods made of DD blocks only, the first DD block after
+// blind ones opens a new period, and DD blocks take the tracking step while seq_eqa_track is high
+bool test_eqa_dd_gain() {
+  int p = 8, w = 9;
+  Eqa eqa(p, 15);
+  Grid g;
+  CommitBus cmt;
+  DdFeed feed(w, 12);
+  int last_power = 0, judged = 0;
+  long power_change = -1;
+  int gain_before = 16384;
+  long third_close = -1;
+  for (long c = 0; c < 3700; c++) {
+    eqa.present();
+    if (eqa.sts_err_power != last_power) {
+      power_change = c;
+      gain_before = eqa.dd_gain;
+      last_power = eqa.sts_err_power;
+    }
+    TrBeat tr;
+    SymBeat eq, fb;
+    feed.beats(c, tr, eq, fb);
     EqaIn in;
     in.tr = &tr;
     in.eq = &eq;
@@ -925,9 +938,7 @@ bool test_eqa_tracking_step() {
   int p = 8, w = 9;
   Eqa eqa(p, 15);
   Grid g;
-  std::mt19937 rng(31);
-  std::map<long, uint32_t> sent_tr;
-  std::map<long, SymBeat> sent_eq;
+  DdFeed feed(w, 31);
   long checked = 0;
   for (long c = 0; c < 2400; c++) {
     eqa.present();
@@ -941,33 +952,8 @@ bool test_eqa_tracking_step() {
         cmt.mu_track = ph.mu_track;
       }
     TrBeat tr;
-    tr.valid = true;
-    tr.index = static_cast<uint32_t>(c * w);
-    for (auto &l : tr.lane) {
-      l.resize(2 * w);
-      for (auto &v : l) v = static_cast<int>(rng() % 200) - 100;
-    }
-    sent_tr[c] = tr.index;
     SymBeat eq, fb;
-    eq.resize(w);
-    fb.resize(w);
-    eq.valid = c >= 15;
-    if (eq.valid) {
-      eq.index = sent_tr[c - 15];
-      for (int m = 0; m < w; m++) {
-        eq.xi[m] = (rng() & 1) ? 300 : -300;
-        eq.xq[m] = (rng() & 1) ? 300 : -300;
-        eq.yi[m] = (rng() & 1) ? 340 : -340;
-        eq.yq[m] = (rng() & 1) ? 340 : -340;
-      }
-      sent_eq[c] = eq;
-    }
-    if (sent_eq.count(c - 26)) {
-      fb = sent_eq[c - 26];
-      for (auto *v : {&fb.xi, &fb.xq, &fb.yi, &fb.yq})
-        for (int &x : *v) x = x > 0 ? 362 : -362;
-      sent_eq.erase(c - 26);
-    }
+    feed.beats(c, tr, eq, fb);
     EqaIn in;
     in.tr = &tr;
     in.eq = &eq;
