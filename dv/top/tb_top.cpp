@@ -20,12 +20,7 @@
 #include "tests_corner.h"
 #include "verilated.h"
 
-#ifndef SBR_P
-#define SBR_P 8
-#endif
-#ifndef SBR_VARIANT
-#define SBR_VARIANT 0
-#endif
+#include "build.h"
 
 namespace sbr {
 int dgd_test(int argc, char **argv, const std::string &name);
@@ -34,9 +29,6 @@ int dgd_test(int argc, char **argv, const std::string &name);
 using namespace sbr;
 
 namespace {
-
-constexpr int kP = SBR_P;
-constexpr int kNtaps = SBR_VARIANT ? 31 : 15;
 
 int g_argc = 0;
 char **g_argv = nullptr;

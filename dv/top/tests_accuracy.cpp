@@ -17,18 +17,10 @@
 #include "regs.h"
 #include "verilated.h"
 
-#ifndef SBR_P
-#define SBR_P 8
-#endif
-#ifndef SBR_VARIANT
-#define SBR_VARIANT 0
-#endif
+#include "build.h"
 
 namespace sbr {
 namespace {
-
-constexpr int kP = SBR_P;
-constexpr int kNtaps = SBR_VARIANT ? 31 : 15;
 
 constexpr uint32_t kSeqTo3 = 0x04c;
 constexpr uint32_t kFsStatus = 0x10c;

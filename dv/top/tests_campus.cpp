@@ -17,19 +17,11 @@
 #include "regs.h"
 #include "verilated.h"
 
-#ifndef SBR_P
-#define SBR_P 8
-#endif
-#ifndef SBR_VARIANT
-#define SBR_VARIANT 0
-#endif
+#include "build.h"
 
 namespace sbr {
 namespace {
 
-constexpr int kP = SBR_P;
-constexpr bool kCampus = SBR_VARIANT != 0;
-constexpr int kNtaps = kCampus ? 31 : 15;
 constexpr int kFirstDataPosition = kTrainLen + 1;
 constexpr uint32_t kScanStep = 0x02c;
 constexpr uint32_t kSeqTo1 = 0x044;

@@ -22,18 +22,11 @@
 #include "plusargs.h"
 #include "verilated.h"
 
-#ifndef SBR_P
-#define SBR_P 8
-#endif
-#ifndef SBR_VARIANT
-#define SBR_VARIANT 0
-#endif
+#include "build.h"
 
 namespace sbr {
 namespace {
 
-constexpr int kP = SBR_P;
-constexpr int kNtaps = SBR_VARIANT ? 31 : 15;
 constexpr uint64_t kFrameCycles = kFrameLen / kP;
 constexpr int kDpResetCycles = 16;
 constexpr int kCommitLead = 2;

@@ -15,18 +15,10 @@
 #include "regs.h"
 #include "verilated.h"
 
-#ifndef SBR_P
-#define SBR_P 8
-#endif
-#ifndef SBR_VARIANT
-#define SBR_VARIANT 0
-#endif
+#include "build.h"
 
 namespace sbr {
 namespace {
-
-constexpr int kP = SBR_P;
-constexpr int kNtaps = SBR_VARIANT ? 31 : 15;
 
 constexpr uint32_t kIrqDiverge = 1u << 8;
 constexpr uint32_t kIrqSing = 1u << 9;

@@ -15,18 +15,11 @@
 #include "regs.h"
 #include "verilated.h"
 
-#ifndef SBR_P
-#define SBR_P 8
-#endif
-#ifndef SBR_VARIANT
-#define SBR_VARIANT 0
-#endif
+#include "build.h"
 
 namespace sbr {
 namespace {
 
-constexpr int kP = SBR_P;
-constexpr int kNtaps = SBR_VARIANT ? 31 : 15;
 constexpr int kWindow = 32;
 
 // one acquisition step: the start level or pulse, the status it waits for, and how long each
