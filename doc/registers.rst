@@ -396,7 +396,8 @@ slow acquisition, because loads in state CD ignore it.
      - [15:0]
      - RW
      - 0
-     - ``ctl_cd_target``, ps/nm. A write in state CD (without SCAN_EN) or later starts a stepped load
+     - ``ctl_cd_target``, ps/nm. In metro a write in state CD (without SCAN_EN) or later starts a
+       stepped load. In campus the field sets the timing tone lag (see Campus variant)
    * - CD_STEP
      - STEP_MAX
      - [15:0]
@@ -1100,7 +1101,7 @@ nothing. CNT_SWAP and MON_CD are read-only in both variants, so a write to them 
 for every read-only register. The rule covers the following fields:
 
 * CTRL.SCAN_EN,
-* CD_TARGET, CD_STEP, SCAN_RANGE and SCAN_STEP (every field),
+* CD_STEP, SCAN_RANGE and SCAN_STEP (every field),
 * SEQ_TO0.CD_TO and SEQ_TO1.SCAN_TO,
 * STATUS.CD_BUSY, STATUS.SCAN_BUSY and STATUS.SCAN_DONE,
 * CNT_SWAP and MON_CD (every field),
@@ -1108,3 +1109,10 @@ for every read-only register. The rule covers the following fields:
 
 The reset values given in the tables above are those of the metro variant. The other fields
 of the registers named above behave in campus as in metro.
+
+CD_TARGET.TARGET is read and write in campus as in metro, with reset value 0 and bits [31:16]
+reserved. It starts no dispersion load. Timing recovery takes the lag of its clock-tone detector
+from it in every cycle in which ``seq_tr_en`` is low (Timing recovery, section Campus clock
+tone). A write therefore reaches the detector at the next acquisition, and a write while the
+timing loop runs reads back at once but leaves the lag unchanged until then. The field is not
+shadowed and a commit does not apply it.

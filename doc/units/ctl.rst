@@ -519,8 +519,10 @@ register table in the testbench is written from the register map.
        wraps the serial frame comparison.
    * - ``ctl_campus_p8``
      - campus, P = 8, the same content without the dispersion step and
-       the dispersion loads. The dispersion and scan fields are checked to
-       read zero after reset, after writes and with their inputs driven.
+       the dispersion loads. The dispersion and scan fields other than
+       CD_TARGET are checked to read zero after reset, after writes and with
+       their inputs driven. CD_TARGET reads back as written and drives
+       ``ctl_cd_target``.
 
 The bound checker ``sbr_ctl_chk`` asserts the AXI4-Lite handshake rules on
 both sides (valid held until ready with a stable payload, legal response

@@ -44,6 +44,10 @@ Ports
      - in
      - 1
      - loop enable; low clears the loop filter and runs the NCO at its nominal rate
+   * - ``ctl_cd_target``
+     - in
+     - 16
+     - dispersion setting in ps/nm, sets the detector lag in campus (see Campus clock tone)
    * - ``tr_valid``
      - out
      - 1
@@ -681,11 +685,64 @@ Campus clock tone
 -----------------
 
 Campus has no bulk dispersion compensator in front of the detector. Dispersion turns the phase of
-the band-edge products across the excess band, and with a roll-off of 0.2 the tone vanishes near
-992 ps/nm, inside the campus range of +-1,000 ps/nm. The campus detector must therefore form the
-tone from sample pairs separated by a lag matched to the configured dispersion, L = round(0.01512 *
-D) half-symbol samples for D in ps/nm (15 samples at 1,000 ps/nm), which is the group-delay
-difference between the two band edges one symbol rate apart. Campus has no dispersion setting
-today, because CD_TARGET reads zero in campus (register map, Campus variant), so the detector also
-needs a campus field that gives D. Neither is built yet, and the campus build uses the detector
-above.
+the band-edge products across the excess band, and with a roll-off of 0.2 the tone of the detector
+above vanishes near 992 ps/nm, inside the campus range of +-1,000 ps/nm. The campus build
+(``VARIANT`` = 1) therefore pairs each detector sample with one L half-symbol samples earlier,
+where L matches the group-delay difference of the two band edges one symbol rate apart. The metro
+build uses the detector above unchanged and ignores ``ctl_cd_target``.
+
+Lag
+~~~
+
+The lag is taken from the dispersion setting D (``ctl_cd_target``, two's complement, ps/nm):
+
+::
+
+   a   = |D|                                   (0 to 32768)
+   L   = min((a * 62 + 2048) >> 12, 15)        (0 to 15)
+
+which is round(0.01512 * |D|) with the constant 62 / 4096. L is 0 up to 33 ps/nm, 8 at 500 ps/nm
+and 15 from 958 ps/nm on. The sign of D is not used. A lag of L restores the upper band-edge
+products for one sign of dispersion and the lower ones for the other, and the detector takes the
+real part of the products, which contains both.
+
+The lag register is 0 after reset. In every cycle in which ``seq_tr_en`` is low it loads L from
+the ``ctl_cd_target`` of that cycle, and it holds while ``seq_tr_en`` is high. The value loaded in
+cycle t is used from cycle t + 1. A new dispersion setting therefore takes effect at the next
+acquisition, because a lag change turns the tone and would slip a locked loop.
+
+Detector
+~~~~~~~~
+
+Let u be the stream of detector samples ``v = y >>> 2`` in the order the NCO emits them, only the
+2n_c valid interpolants of every block, with u zero before block 0. For NCO block c, lane k
+(k = 0 to 2P + 1) holds ``v_k`` (zero for k >= 2n_c), and ``u_(k-m)`` is the stream sample m
+positions before lane k, which lies in an earlier block when m > k. With
+``<a, b> = a_xi*b_xi + a_xq*b_xq + a_yi*b_yi + a_yq*b_yq`` the block sums are
+
+::
+
+   R_c = sum over k = 0 .. 2P+1 of (-1)^(k+L)   * <v_k, u_(k-L)>
+   Q_c = sum over k = 0 .. 2P+1 of (-1)^(k+L+1) * <v_k, u_(k-L-1)>
+
+with L the lag register in the cycle in which the interpolants of block c are the detector input
+(cycle c + 7). Every block holds an even number of samples, so the sign follows the stream
+position of the earlier sample of each pair. For L = 0 these are exactly R_c and Q_c of the
+detector above, with the pair across the block boundary as the k = 0 term of Q_c. Loop tone,
+sub-block sums, normalization, angle, magnitude and loop timing follow from R_c and Q_c as above,
+and T and the loop delay are the same as in metro.
+
+A delay line holds the 16 latest stream samples of each of the four lanes (8 bits each, 512
+flip-flops). It is zero after reset and advances once per NCO block by the 2n_c samples of the
+block. At P = 8 a block of 14 samples keeps the two latest samples of the block before in the
+line. The partner ``u_(k-L)`` of lane k is taken from the line or the block itself through a
+barrel shift by L of the line followed by the block lanes, and ``u_(k-L-1)`` is the partner of
+lane k - 1. The shift and the products fit in the product stage, so no cycle is added.
+
+The lock point moves with the dispersion by a fraction of a symbol, because the lagged tone
+refers to the middle of each sample pair and carries the constant dispersion phase of the band
+edges. The campus equalizer absorbs this offset.
+
+The tone of the lagged detector keeps only one of the two band-edge terms, so its magnitude at
+1,000 ps/nm is about half of the tone without dispersion. The loop gains and the lock thresholds
+are the same as in metro.
