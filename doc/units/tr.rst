@@ -706,10 +706,12 @@ and 15 from 958 ps/nm on. The sign of D is not used. A lag of L restores the upp
 products for one sign of dispersion and the lower ones for the other, and the detector takes the
 real part of the products, which contains both.
 
-The lag register is 0 after reset. In every cycle in which ``seq_tr_en`` is low it loads L from
-the ``ctl_cd_target`` of that cycle, and it holds while ``seq_tr_en`` is high. The value loaded in
-cycle t is used from cycle t + 1. A new dispersion setting therefore takes effect at the next
-acquisition, because a lag change turns the tone and would slip a locked loop.
+The unit registers a in every cycle, and the lag register is loaded from the registered value,
+so the L loaded in cycle t is the one of ``ctl_cd_target`` in cycle t - 1. Both registers are 0
+after reset. The lag register loads L in every cycle in which ``seq_tr_en`` is low and holds while
+``seq_tr_en`` is high. A value loaded in cycle t is used from cycle t + 1. A new dispersion setting
+therefore takes effect at the next acquisition, because a lag change turns the tone and would slip
+a locked loop.
 
 Detector
 ~~~~~~~~
@@ -717,32 +719,39 @@ Detector
 Let u be the stream of detector samples ``v = y >>> 2`` in the order the NCO emits them, only the
 2n_c valid interpolants of every block, with u zero before block 0. For NCO block c, lane k
 (k = 0 to 2P + 1) holds ``v_k`` (zero for k >= 2n_c), and ``u_(k-m)`` is the stream sample m
-positions before lane k, which lies in an earlier block when m > k. With
-``<a, b> = a_xi*b_xi + a_xq*b_xq + a_yi*b_yi + a_yq*b_yq`` the block sums are
+positions before lane k, which lies in an earlier block when m > k (``u_(k+1)`` is lane k + 1).
+With ``<a, b> = a_xi*b_xi + a_xq*b_xq + a_yi*b_yi + a_yq*b_yq`` and L the lag register in the
+cycle in which the interpolants of block c are the detector input (cycle c + 7), each lane is
+paired with two mates:
 
 ::
 
-   R_c = sum over k = 0 .. 2P+1 of (-1)^(k+L)   * <v_k, u_(k-L)>
-   Q_c = sum over k = 0 .. 2P+1 of (-1)^(k+L+1) * <v_k, u_(k-L-1)>
+   L = 0:   mr_k = u_k                      mq_k = u_(k-1)
+   L > 0:   mr_k = u_(k-L) - u_(k-L-2)      mq_k = u_(k-L-1) - u_(k-L+1)
 
-with L the lag register in the cycle in which the interpolants of block c are the detector input
-(cycle c + 7). Every block holds an even number of samples, so the sign follows the stream
-position of the earlier sample of each pair. For L = 0 these are exactly R_c and Q_c of the
-detector above, with the pair across the block boundary as the k = 0 term of Q_c. Loop tone,
-sub-block sums, normalization, angle, magnitude and loop timing follow from R_c and Q_c as above,
-and T and the loop delay are the same as in metro.
+   R_c = sum over k = 0 .. 2P+1 of (-1)^(k+L)   * <v_k, mr_k>
+   Q_c = sum over k = 0 .. 2P+1 of (-1)^(k+L+1) * <v_k, mq_k>
 
-A delay line holds the 16 latest stream samples of each of the four lanes (8 bits each, 512
+The mates are differences of 8-bit samples (9 bits) and never exceed that width. Every block
+holds an even number of samples, so the sign follows the stream position of each pair. For
+L = 0 the sums are exactly R_c and Q_c of the detector above, with the pair across the block
+boundary as the k = 0 term of Q_c. Loop tone, sub-block sums, normalization, angle, magnitude and
+loop timing follow from R_c and Q_c as above, and T and the loop delay are the same as in metro.
+
+For L > 0 each sum joins two lags half a symbol apart, whose tones are in opposite phase. The
+lagged tone carries only one band-edge term and has half the size of the tone without
+dispersion, and the second lag restores the size and lowers the phase error of a loop block by
+about 3 dB. A mate difference is formed ahead of the multiplier, so the detector keeps one
+multiplier per product.
+
+A delay line holds the 17 latest stream samples of each of the four lanes (8 bits each, 544
 flip-flops). It is zero after reset and advances once per NCO block by the 2n_c samples of the
-block. At P = 8 a block of 14 samples keeps the two latest samples of the block before in the
-line. The partner ``u_(k-L)`` of lane k is taken from the line or the block itself through a
-barrel shift by L of the line followed by the block lanes, and ``u_(k-L-1)`` is the partner of
-lane k - 1. The shift and the products fit in the product stage, so no cycle is added.
+block. At P = 8 a block of 14 samples keeps the three latest samples of the block before in the
+line. The samples ``u_(j-L)`` for j = -2 to 2P + 2 are taken from the line and the block lanes
+through one barrel shift by L, and the mates of every lane are differences of two of them. The
+shift, the difference and the products fit in the product stage, so no cycle is added.
 
 The lock point moves with the dispersion by a fraction of a symbol, because the lagged tone
 refers to the middle of each sample pair and carries the constant dispersion phase of the band
-edges. The campus equalizer absorbs this offset.
-
-The tone of the lagged detector keeps only one of the two band-edge terms, so its magnitude at
-1,000 ps/nm is about half of the tone without dispersion. The loop gains and the lock thresholds
-are the same as in metro.
+edges. The campus equalizer absorbs this offset. The loop gains and the lock thresholds are the
+same as in metro.
