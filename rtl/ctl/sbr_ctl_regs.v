@@ -187,7 +187,7 @@ module sbr_ctl_regs #(
   localparam [DW-1:0] M_FE_CFG = 32'h0000_0f1f;
   localparam [DW-1:0] M_HALF = 32'h0000_ffff;
   localparam [DW-1:0] M_FULL = 32'hffff_ffff;
-  localparam [DW-1:0] M_CD_TARGET = METRO ? M_HALF : 32'd0;
+  localparam [DW-1:0] M_CD_TARGET = M_HALF;
   localparam [DW-1:0] M_CD_SCAN = METRO ? M_FULL : 32'd0;
   localparam [DW-1:0] M_SEQ_TO0 = METRO ? M_FULL : 32'h0000_ffff;
   localparam [DW-1:0] M_SEQ_TO1 = METRO ? M_FULL : 32'hffff_0000;

@@ -275,6 +275,7 @@ module sbr_top #(
       .ctl_tr_kp(ctl_tr_kp),
       .ctl_tr_ki(ctl_tr_ki),
       .seq_tr_en(seq_tr_en),
+      .ctl_cd_target(ctl_cd_target),
       .tr_valid(tr_valid),
       .tr_index(tr_index),
       .tr_sts_lock(tr_sts_lock),
@@ -435,7 +436,8 @@ module sbr_top #(
   endgenerate
 
   sbr_tr #(
-      .P(P)
+      .P(P),
+      .VARIANT(VARIANT)
   ) u_tr (
       .clk(clk),
       .rst_n(dp_rst_n),
@@ -447,6 +449,7 @@ module sbr_top #(
       .ctl_tr_kp(ctl_tr_kp),
       .ctl_tr_ki(ctl_tr_ki),
       .seq_tr_en(seq_tr_en),
+      .ctl_cd_target(ctl_cd_target),
       .tr_valid(tr_valid),
       .tr_index(tr_index),
       .tr_xi(tr_xi),

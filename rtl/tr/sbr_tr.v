@@ -1,7 +1,8 @@
 `include "sbr_defs.vh"
 
 module sbr_tr #(
-    parameter P = 8
+    parameter P = 8,
+    parameter VARIANT = 0
 ) (
     input clk,
     input rst_n,
@@ -17,6 +18,7 @@ module sbr_tr #(
     input [`SBR_SHIFT_W-1:0] ctl_tr_kp,
     input [`SBR_SHIFT_W-1:0] ctl_tr_ki,
     input seq_tr_en,
+    input [`SBR_CD_W-1:0] ctl_cd_target,
 
     // output beats, 2W samples per lane
     output tr_valid,
@@ -149,10 +151,13 @@ module sbr_tr #(
   wire signed [15:0] sub_im;
 
   sbr_tr_ted #(
-      .P(P)
+      .P      (P),
+      .VARIANT(VARIANT)
   ) u_ted (
-      .clk       (clk),
-      .rst_n     (rst_n),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctl_cd_target(ctl_cd_target),
+      .seq_tr_en    (seq_tr_en),
       .in_valid  (interp_valid),
       .in_count  (interp_count),
       .in_xi     (interp[0+:IW]),

@@ -1,10 +1,15 @@
 `include "sbr_defs.vh"
 
 module sbr_tr_ted #(
-    parameter P = 8
+    parameter P = 8,
+    parameter VARIANT = 0
 ) (
     input clk,
     input rst_n,
+
+    // campus lag setting
+    input [`SBR_CD_W-1:0] ctl_cd_target,
+    input seq_tr_en,
 
     // interpolants, lanes past the block's symbols are zero
     input in_valid,
@@ -54,6 +59,7 @@ module sbr_tr_ted #(
   localparam [CNTW-1:0] BLOCK_LAST = BLOCK_CYCLES[CNTW-1:0] - 1'b1;
   localparam signed [SUBW-1:0] MAG_MAX = 32'sd32767;
   localparam signed [SUBW-1:0] MAG_MIN = -32'sd32767;
+  localparam CAMPUS = (VARIANT != 0);
 
   // power and lag-one products, odd lanes negated
   wire [4*SW*NI-1:0] comps = {in_yq, in_yi, in_xq, in_xi};
@@ -64,7 +70,8 @@ module sbr_tr_ted #(
   genvar c;
   genvar j;
   generate
-    for (c = 0; c < 4; c = c + 1) begin : g_comp
+    // campus forms its products in sbr_tr_lag
+    for (c = 0; c < (CAMPUS ? 0 : 4); c = c + 1) begin : g_comp
       // last interpolant of the previous block pairs with lane 0
       wire [DW-1:0] last_low = comps[SW*(NI*c+2*P-3)+SW-DW+:DW];
       wire [DW-1:0] last_nom = comps[SW*(NI*c+2*P-1)+SW-DW+:DW];
@@ -111,6 +118,36 @@ module sbr_tr_ted #(
     end
   endgenerate
 
+  // campus pairs samples a dispersion-matched lag apart
+  wire [PW*NR-1:0] rterm_s8;
+  wire [PW*NQ-1:0] qterm_s8;
+
+  generate
+    if (CAMPUS) begin : g_campus
+      sbr_tr_lag #(
+          .P(P)
+      ) u_lag (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .ctl_cd_target(ctl_cd_target),
+          .seq_tr_en    (seq_tr_en),
+          .in_valid     (in_valid),
+          .in_count     (in_count),
+          .in_xi        (in_xi),
+          .in_xq        (in_xq),
+          .in_yi        (in_yi),
+          .in_yq        (in_yq),
+          .rprod        (rterm_s8),
+          .qprod        (qterm_s8)
+      );
+    end else begin : g_metro
+      wire unused_lag = &{1'b0, ctl_cd_target, seq_tr_en};
+
+      assign rterm_s8 = rprod_s8;
+      assign qterm_s8 = qprod_s8;
+    end
+  endgenerate
+
   // adder tree
   wire [L1W*NR1-1:0] rsum_s9;
   wire [L1W*NQ1-1:0] qsum_s9;
@@ -123,7 +160,7 @@ module sbr_tr_ted #(
       .OW(L1W)
   ) u_rsum1 (
       .clk  (clk),
-      .terms(rprod_s8),
+      .terms(rterm_s8),
       .sums (rsum_s9)
   );
 
@@ -133,7 +170,7 @@ module sbr_tr_ted #(
       .OW(L1W)
   ) u_qsum1 (
       .clk  (clk),
-      .terms(qprod_s8),
+      .terms(qterm_s8),
       .sums (qsum_s9)
   );
 

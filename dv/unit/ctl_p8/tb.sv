@@ -80,7 +80,7 @@ module tb;
   localparam I_POL_SKEW = 13;
   localparam METRO = (VARIANT == 0);
 
-  // campus has no dispersion or scan fields: they read zero and ignore writes
+  // campus dispersion step and scan fields read zero and ignore writes, CD_TARGET stays live
   localparam IRQ_MASK = METRO ? 32'h0000_3fff : 32'h0000_37ff;
   localparam CTRL_MASK = METRO ? 32'h0000_0300 : 32'h0000_0100;
   localparam CD_SCAN_MASK = METRO ? 32'hffff_ffff : 32'h0000_0000;
@@ -726,7 +726,7 @@ module tb;
     add_reg(A_FE_SKEW_FRAC, T_RW, 0, 32'h1f1f_1f1f);
     add_reg(A_FE_CFG, T_RW, 32'h0000_021a, 32'h0000_0f1f);
     add_reg(A_LOS_CFG, T_RW, 256, 32'h0000_ffff);
-    add_reg(A_CD_TARGET, T_RW, 0, 32'h0000_ffff & CD_SCAN_MASK);
+    add_reg(A_CD_TARGET, T_RW, 0, 32'h0000_ffff);
     add_reg(A_CD_STEP, T_RW, {16'd256, 16'd50} & CD_SCAN_MASK, CD_SCAN_MASK);
     add_reg(A_SCAN_RANGE, T_RW, {16'h1388, 16'hec78} & CD_SCAN_MASK, CD_SCAN_MASK);
     add_reg(A_SCAN_STEP, T_RW, {16'(16384 / P), 16'd170} & CD_SCAN_MASK, CD_SCAN_MASK);
@@ -899,7 +899,7 @@ module tb;
     expect_eq("dc shift", ctl_fe_dc_shift, 7);
     expect_eq("gs en", ctl_fe_gs_en, 0);
     expect_eq("gs shift", ctl_fe_gs_shift, 12);
-    expect_eq("cd target", ctl_cd_target, 16'hf830 & CD_SCAN_MASK[15:0]);
+    expect_eq("cd target", ctl_cd_target, 16'hf830);
     expect_eq("cd step", ctl_cd_step_max, 16'h0045 & CD_SCAN_MASK[15:0]);
     expect_eq("cd gap", ctl_cd_step_gap, 16'h0123 & CD_SCAN_MASK[15:0]);
     expect_eq("scan start", ctl_scan_start, 16'hf448 & CD_SCAN_MASK[15:0]);

@@ -56,6 +56,7 @@ module tb;
       .ctl_tr_kp    (ctl_tr_kp),
       .ctl_tr_ki    (ctl_tr_ki),
       .seq_tr_en    (seq_tr_en),
+      .ctl_cd_target(16'd0),
       .tr_valid     (tr_valid),
       .tr_index     (tr_index),
       .tr_xi        (tr_lane[0]),
