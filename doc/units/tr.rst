@@ -681,6 +681,90 @@ filter uses ``ctl_tr_kp`` and ``ctl_tr_ki`` unchanged while the lock bit is set.
 its build to about three minutes. Its 0 ppm phase uses kp = 2, which is close
 to the stability limit at P = 64.
 
+``tr_campus_p8`` builds the campus unit at P = 8 and drives it with framed DP-QPSK from the
+top-level channel model (roll-off 0.2, 8-bit ADC at a lane rms of 32 codes) with dispersion and
+a clock offset. Each case starts with a reset while ``seq_tr_en`` is low and ``ctl_cd_target``
+holds the channel dispersion, and releases the loop four cycles later. In every cycle the final
+sum of the detector tree (``R_c`` and ``Q_c`` of each block, three cycles after the detector
+input) is compared with sums computed in the testbench from the interpolants and a lag register
+built from this section. Each case must lock within 2^14 symbols, keep lock for 2^12 more
+symbols and read the offset from ``tr_sts_freq`` within 25 ppm, with the block kinds checked as
+in ``tr_p8``. A further phase writes 0 to ``ctl_cd_target`` while the loop runs at 15, checks
+that the lag stays and lock holds, and that the lag is 0 four cycles after ``seq_tr_en`` falls.
+The last phase runs -1,000 ps/nm with the lag 0 and only reports the tone. The tone column is the
+mean of ``tr_tone_mag`` while locked, and over the whole run in the last row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Dispersion (ps/nm)
+     - Offset (ppm)
+     - Es/N0 (dB)
+     - L
+     - Lock (symbols)
+     - Offset read (ppm)
+     - Tone
+   * - 0
+     - +200
+     - 12
+     - 0
+     - 3,888
+     - 199.7
+     - 40,166
+   * - +500
+     - -200
+     - 12
+     - 8
+     - 3,504
+     - -194.3
+     - 38,264
+   * - -500
+     - +100
+     - 12
+     - 8
+     - 2,672
+     - 94.9
+     - 41,506
+   * - +1,000
+     - +200
+     - 12
+     - 15
+     - 5,424
+     - 209.3
+     - 41,168
+   * - -1,000
+     - -200
+     - 12
+     - 15
+     - 3,248
+     - -212.0
+     - 44,853
+   * - +1,000
+     - 0
+     - 7.3
+     - 15
+     - 2,480
+     - -17.5
+     - 32,567
+   * - -1,000
+     - +200
+     - 7.3
+     - 15
+     - 5,808
+     - 209.1
+     - 36,560
+   * - -1,000
+     - -200
+     - 12
+     - 0
+     - no lock in 2^14 symbols
+     -
+     - 4,994
+
+The test passes and compares the detector sums of 9,468 blocks (3,046 at L = 0, 1,786 at
+L = 8 and 4,660 at L = 15). It runs one seed per case, so the lock times are single runs and
+not a distribution.
+
 Campus clock tone
 -----------------
 
@@ -701,12 +785,12 @@ The lag is taken from the dispersion setting D (``ctl_cd_target``, two's complem
    a   = |D|                                   (0 to 32768)
    L   = min((a * 62 + 2048) >> 12, 15)        (0 to 15)
 
-which is round(0.01512 * |D|) with the constant 62 / 4096. L is 0 up to 33 ps/nm, 8 at 500 ps/nm
+which is ``round(0.01512 * |D|)`` with the constant 62 / 4096. L is 0 up to 33 ps/nm, 8 at 500 ps/nm
 and 15 from 958 ps/nm on. The sign of D is not used. A lag of L restores the upper band-edge
 products for one sign of dispersion and the lower ones for the other, and the detector takes the
 real part of the products, which contains both.
 
-The unit registers a in every cycle, and the lag register is loaded from the registered value,
+The unit registers ``a`` in every cycle, and the lag register is loaded from the registered value,
 so the L loaded in cycle t is the one of ``ctl_cd_target`` in cycle t - 1. Both registers are 0
 after reset. The lag register loads L in every cycle in which ``seq_tr_en`` is low and holds while
 ``seq_tr_en`` is high. A value loaded in cycle t is used from cycle t + 1. A new dispersion setting
