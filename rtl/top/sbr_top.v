@@ -275,7 +275,6 @@ module sbr_top #(
       .ctl_tr_kp(ctl_tr_kp),
       .ctl_tr_ki(ctl_tr_ki),
       .seq_tr_en(seq_tr_en),
-      .ctl_cd_target(ctl_cd_target),
       .tr_valid(tr_valid),
       .tr_index(tr_index),
       .tr_sts_lock(tr_sts_lock),
