@@ -34,3 +34,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sbr_top.v" -match "*'ctl_cd_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sbr_top.v" -match "*'ctl_scan_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sbr_top.v" -match "*'seq_cd_load'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sbr_top.v" -match "*'seq_scan_go'*"
+
+// campus forms the detector products in sbr_tr_lag, so the metro product registers stay empty
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tr/sbr_tr_ted.v" -match "*'comps'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tr/sbr_tr_ted.v" -match "*'rprod_s8'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tr/sbr_tr_ted.v" -match "*'qprod_s8'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tr/sbr_tr_ted.v" -match "*'last'*"

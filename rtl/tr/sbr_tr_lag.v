@@ -29,12 +29,12 @@ module sbr_tr_lag #(
   localparam DW = 8;
   localparam PW = 17;
   localparam LAGW = 4;
-  localparam [LAGW-1:0] LAG_MAX = 4'd15;
   localparam DEPTH = 17;
   localparam EW = DW * (DEPTH + NI + 1);
   localparam SCALEW = CW + 7;
   localparam SCALE_SHIFT = 12;
   localparam [SCALEW-1:0] SCALE_HALF = 23'd2048;
+  localparam [SCALEW-SCALE_SHIFT-1:0] LAG_MAX = 11'd15;
 
   // lag from the dispersion setting, registered once because abs, scale and round do not fit a cycle
   reg [CW:0] cd_abs;
@@ -50,7 +50,8 @@ module sbr_tr_lag #(
   wire [SCALEW-1:0] cd_scaled = {cd_abs, 6'd0} - {5'd0, cd_abs, 1'b0};
   wire [SCALEW-1:0] cd_rounded = cd_scaled + SCALE_HALF;
   wire [SCALEW-SCALE_SHIFT-1:0] lag_full = cd_rounded[SCALEW-1:SCALE_SHIFT];
-  wire [LAGW-1:0] lag_new = (lag_full > LAG_MAX) ? LAG_MAX : lag_full[LAGW-1:0];
+  wire [LAGW-1:0] lag_new = (lag_full > LAG_MAX) ? LAG_MAX[LAGW-1:0] : lag_full[LAGW-1:0];
+  wire unused_round = &{1'b0, cd_rounded[SCALE_SHIFT-1:0]};
   reg [LAGW-1:0] lag;
 
   always @(posedge clk or negedge rst_n) begin
@@ -82,6 +83,7 @@ module sbr_tr_lag #(
 
       wire [EW-1:0] stream = {{DW{1'b0}}, lanes, line[DW*DEPTH*c+:DW*DEPTH]};
       wire [EW-1:0] shifted = stream << (DW * lag);
+      wire unused_shift = &{1'b0, shifted[DW*(DEPTH-2)-1:0]};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
