@@ -161,10 +161,12 @@ Second review
        tone vanishes near 992 ps/nm, inside the required range.
      - serious
      - Campus forms the tone from sample pairs separated by a lag matched to the configured
-       dispersion. Not built yet. Campus also needs a dispersion field for it, because CD_TARGET reads
-       zero in campus.
-     - Not built yet (campus timing recovery uses the plain detector, ``top_campus_cd_p1000`` and
-       ``top_campus_cd_m1000`` fail and are listed)
+       dispersion, joined with a second lag half a symbol further to restore the tone size.
+       CD_TARGET is live in campus and sets the lag while the timing loop is off.
+     - ``tr_campus_p8`` (lock at 0, +-500 and +-1,000 ps/nm, detector sums against the
+       specification). ``top_campus_cd_p1000`` and ``top_campus_cd_m1000`` lock and meet their BER
+       limit without the model comparison, and wait for the closed-loop model to form the lagged
+       tone.
    * - B5
      - A commit whose frame passes during a long outage looks up to 2^15 frames ahead after relock,
        so it waits milliseconds more and no late interrupt is raised.

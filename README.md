@@ -39,7 +39,8 @@ one 480 MHz core clock in ASAP7 and is parameterized by the number of symbols pe
   demapper with noise-variance scaling.
 - Control: AXI4-Lite registers, frame-scheduled commits of modulation, tap count and step sizes,
   an acquisition sequencer, monitors, the ambiguity state of the link (FS_STATUS), a datapath soft
-  reset and interrupts. In campus the dispersion and scan fields read zero and ignore writes.
+  reset and interrupts. In campus the dispersion step and scan fields read zero and ignore writes,
+  and CD_TARGET sets the lag of the timing clock-tone detector.
 
 The specification is in `doc/`: `interface.rst` (ports, resets, latency), `registers.rst`
 (register map), `frame.rst` (frame format), `units/*.rst` (each unit bit-exactly),
@@ -88,7 +89,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 
 | Check | Result | Measured by |
 | --- | --- | --- |
-| Unit tests (24 under `dv/unit`, bit-exact against models in the testbenches) | all pass except `tr_p64` (timing pull-in at P = 64, listed below) | `make test` |
+| Unit tests (25 under `dv/unit`, bit-exact against models in the testbenches) | all pass except `tr_p64` (timing pull-in at P = 64, listed below) | `make test` |
 | Channel model self-checks | all pass | `make test` (`dv/top/run_top.sh`) |
 | Top-level unit-boundary comparison against the reference model | all ten units match bit-exactly on a DP-QPSK run to tracking | `make test` (`top_model_*`) |
 | Every LLR beat against the closed-loop reference model | equal for four frames of DP-QPSK and of DP-16QAM | `make test` (`top_model_chain`) |
@@ -105,7 +106,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Target 3, reconfiguration under traffic | 21 modulation switches, tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip; the same for campus switches and tap-count and step commits | `make target3`, `make test` (`top_campus_mod_switch`, `top_campus_taps_step`) |
 | Dispersion swept from -5,000 to +5,000 ps/nm and back under traffic, channel following each step | 200 steps each way, one swap per step, grid held, no error or slip | `make sweep` |
 | Target 4, acquisition from reset at 0, +-2,500 and +-5,000 ps/nm (DP-QPSK and DP-16QAM) and with the blind scan at three dispersions, and relock | worst 179,056 symbols with known dispersion (limit 2^18), 1,273,920 with the scan (limit 2^21) | `make target4` |
-| Campus dispersion 0 and +-500 ps/nm | first frame after 138,688 to 151,696 symbols (limit 2^18), every LLR beat equal to the model | `make test-campus` |
+| Campus dispersion 0 to +-1,000 ps/nm | 0 ps/nm: first frame after 138,688 symbols (limit 2^18), every LLR beat equal to the model. +-1,000 ps/nm run without the model comparison: first frame after 151,344 and 182,912 symbols (DP-16QAM at +1,000: 173,448), BER at most 3.0e-4. The comparison at +-500 and +-1,000 ps/nm waits for the model of the lagged clock tone (listed) | `make test-campus`, `tr_campus_p8` |
 | Top level at P = 64, metro and campus | nine units and the LLR chain equal to the model; DP-QPSK 0.12 to 0.15 dB from theory; timing, adaptation and carrier-phase loops held for 2^19 symbols at +-200 ppm; acquisition misses (listed) | `make test-p64` |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
 | Line and branch coverage of the P = 8 unit tests, and the cover points of the test plan | every unit at 95.1 % of lines or more and 95.4 % of branches or more (goal 90 %); 20 of 25 cover points hit, the rest listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`); `make coverage` adds the top-level tests |
@@ -134,9 +135,11 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   `top_dgd_2p5`, `top_campus_dgd_2p5`). A detector steered by the determinant of the polarization
   tone matrix locked at both delays but raised the DP-QPSK AWGN penalty of `top_awgn_qpsk` to
   0.225 dB and slowed the pull-in at P = 64, so it is not in this release.
-- Campus at +-1,000 ps/nm: the dispersion-matched clock tone of review row B4 is not built, and
-  campus has no dispersion field to set its lag (CD_TARGET reads zero in campus), so
-  `top_campus_cd_p1000`, `top_campus_cd_m1000` and `top_campus_cd_16qam_p1000` fail.
+- Campus dispersion tests: the campus clock tone now pairs samples a lag apart that CD_TARGET
+  sets, and the closed-loop model still forms the plain tone, so the model comparison of the
+  campus dispersion tests at +-500 and +-1,000 ps/nm fails at timing recovery. The same runs
+  lock and meet their BER limit without the comparison. `top_campus_regmap` and
+  `top_campus_registers` still expect CD_TARGET to read zero in campus.
 - `top_settle_outage_relock`: after a second ACQ_START in tracking, an outage in SETTLE and
   relock, the frame-sync grid and the LLR port differ from the closed-loop model at the relock.
   Which of the two departs from the frame-sync document has not been found.
