@@ -763,7 +763,9 @@ mean of ``tr_tone_mag`` while locked, and over the whole run in the last row.
 
 The test passes and compares the detector sums of 9,468 blocks (3,046 at L = 0, 1,786 at
 L = 8 and 4,660 at L = 15). It runs one seed per case, so the lock times are single runs and
-not a distribution.
+not a distribution. ``tr_campus_p16`` runs the same testbench at P = 16. It passes, compares
+4,776 blocks, and locks after 2,656 to 6,240 symbols with the offset read within 12.2 ppm. The
+campus detector at P = 64 has been linted but not simulated at unit level.
 
 Campus clock tone
 -----------------

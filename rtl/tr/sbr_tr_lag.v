@@ -47,6 +47,7 @@ module sbr_tr_lag #(
     end
   end
 
+  // scale by 62 / 4096 and round
   wire [SCALEW-1:0] cd_scaled = {cd_abs, 6'd0} - {5'd0, cd_abs, 1'b0};
   wire [SCALEW-1:0] cd_rounded = cd_scaled + SCALE_HALF;
   wire [SCALEW-SCALE_SHIFT-1:0] lag_full = cd_rounded[SCALEW-1:SCALE_SHIFT];

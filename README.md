@@ -89,7 +89,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 
 | Check | Result | Measured by |
 | --- | --- | --- |
-| Unit tests (25 under `dv/unit`, bit-exact against models in the testbenches) | all pass except `tr_p64` (timing pull-in at P = 64, listed below) | `make test` |
+| Unit tests (26 under `dv/unit`, bit-exact against models in the testbenches) | all pass except `tr_p64` (timing pull-in at P = 64, listed below) | `make test` |
 | Channel model self-checks | all pass | `make test` (`dv/top/run_top.sh`) |
 | Top-level unit-boundary comparison against the reference model | all ten units match bit-exactly on a DP-QPSK run to tracking | `make test` (`top_model_*`) |
 | Every LLR beat against the closed-loop reference model | equal for four frames of DP-QPSK and of DP-16QAM | `make test` (`top_model_chain`) |
@@ -106,7 +106,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Target 3, reconfiguration under traffic | 21 modulation switches, tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip; the same for campus switches and tap-count and step commits | `make target3`, `make test` (`top_campus_mod_switch`, `top_campus_taps_step`) |
 | Dispersion swept from -5,000 to +5,000 ps/nm and back under traffic, channel following each step | 200 steps each way, one swap per step, grid held, no error or slip | `make sweep` |
 | Target 4, acquisition from reset at 0, +-2,500 and +-5,000 ps/nm (DP-QPSK and DP-16QAM) and with the blind scan at three dispersions, and relock | worst 179,056 symbols with known dispersion (limit 2^18), 1,273,920 with the scan (limit 2^21) | `make target4` |
-| Campus dispersion 0 to +-1,000 ps/nm | 0 ps/nm: first frame after 138,688 symbols (limit 2^18), every LLR beat equal to the model. +-1,000 ps/nm run without the model comparison: first frame after 151,344 and 182,912 symbols (DP-16QAM at +1,000: 173,448), BER at most 3.0e-4. The comparison at +-500 and +-1,000 ps/nm waits for the model of the lagged clock tone (listed) | `make test-campus`, `tr_campus_p8` |
+| Campus dispersion 0 to +-1,000 ps/nm | 0 ps/nm: first frame after 138,688 symbols (limit 2^18), every LLR beat equal to the model. +-1,000 ps/nm run without the model comparison: first frame after 151,344 and 182,912 symbols (DP-16QAM at +1,000: 173,448), BER at most 3.0e-4. The comparison at +-500 and +-1,000 ps/nm waits for the model of the lagged clock tone (listed) | `make test-campus`, `tr_campus_p8`, `tr_campus_p16` |
 | Top level at P = 64, metro and campus | nine units and the LLR chain equal to the model; DP-QPSK 0.12 to 0.15 dB from theory; timing, adaptation and carrier-phase loops held for 2^19 symbols at +-200 ppm; acquisition misses (listed) | `make test-p64` |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
 | Line and branch coverage of the P = 8 unit tests, and the cover points of the test plan | every unit at 95.1 % of lines or more and 95.4 % of branches or more (goal 90 %); 20 of 25 cover points hit, the rest listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`); `make coverage` adds the top-level tests |
