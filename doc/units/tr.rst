@@ -5,7 +5,10 @@ The timing recovery unit resamples the fixed-rate input stream at the
 transmitter's symbol clock. A numerically controlled oscillator (NCO) places
 two interpolants per symbol on the input time axis, a cubic Farrow
 interpolator computes them, and a clock-tone detector on the interpolator
-output steers the NCO through a second-order loop filter. Each input cycle
+output steers the NCO through a second-order loop filter. Where differential
+group delay (DGD) cancels the clock tone summed over the two polarizations,
+the loop is steered by the determinant of the polarization tone matrix
+instead. Each input cycle
 yields P - 1, P or P + 1 whole symbols. An elastic buffer collects them and
 emits beats of exactly W = P + 1 symbols, each tagged with the stream index of
 its first symbol.
@@ -228,15 +231,126 @@ a 16-bit angle z in units of 2^-16 turn, modulo 2^16. With N iterations:
      else:       x, y, z = x - (y >>> i), y + (x >>> i), z - A_i
 
 with ``A = 8192, 4836, 2555, 1297, 651, 326, 163, 81`` (the right-hand sides
-use the values before the iteration). The loop angle uses N = 6 and the phase
-error e is z read as a signed 16-bit number. The last iteration step (326,
-0.03 rad) is well below the tone noise of a loop block (about 650, 0.06 rad).
+use the values before the iteration). The loop angle uses N = 6, and the sum
+error ``eS`` of the loop block is z read as a signed 16-bit number. The last
+iteration step (326, 0.03 rad) is well below the tone noise of a loop block
+(about 650, 0.06 rad).
 
 The tone magnitude uses the sub-block sums ``RS`` and ``QS`` (sums of RB and
 QB over the 8 loop blocks of the sub-block) with N = 8,
 ``x = sat(RS >>> 4, -32767, 32767)`` and ``y = sat(QS >>> 4, -32767, 32767)``,
 and ``tr_tone_mag = min(x_final, 65535)``. The CORDIC gain (1.6467) is not
-removed. The blind dispersion scan adds these magnitudes over its dwell.
+removed. The blind dispersion scan adds these magnitudes over its dwell. The
+magnitude is that of the summed tone, so it shrinks near the DGD values at
+which the summed tone vanishes.
+
+Determinant detector
+--------------------
+
+With a DGD of tau symbols between the two principal states, the summed tone
+is proportional to ``cos(pi*tau)`` for every state of polarization and
+vanishes at tau = 0.5, 1.5 and 2.5. The tone matrix of the two polarizations
+is similar to the diagonal matrix of the tones of the two principal states, so
+its determinant is their product. The determinant does not depend on DGD or
+on the state of polarization, and its angle is twice the timing phase. It
+repeats every half symbol, and the equalizer absorbs the half symbol on which
+the loop settles.
+
+The detector uses the same 8-bit interpolants v, the same alternating sign
+``s_j = (-1)^j`` and the same straddling pair as the summed tone. With
+``x_j = vxi_j + i*vxq_j``, ``y_j = vyi_j + i*vyq_j`` and conj the complex
+conjugate, NCO block c yields eight real sums:
+
+::
+
+   RXX_c = sum over j = 0 .. 2P+1 of s_j * |x_j|^2
+   RYY_c = sum over j = 0 .. 2P+1 of s_j * |y_j|^2
+   RXY_c = sum over j = 0 .. 2P+1 of s_j * x_j * conj(y_j)            (complex)
+   QXX_c = sum over j = -1 .. 2P of s_j * Re(x_j * conj(x_(j+1)))
+   QYY_c = sum over j = -1 .. 2P of s_j * Re(y_j * conj(y_(j+1)))
+   QXY_c = sum over j = -1 .. 2P of s_j * (x_j * conj(y_(j+1)) + x_(j+1) * conj(y_j))   (complex)
+
+``RXX_c + RYY_c = R_c`` and ``QXX_c + QYY_c = Q_c``. The unit forms QXY as
+``-x_-1 * conj(y_0) + sum over j = 0 .. 2P+1 of s_j * x_j * conj(y_(j+1) - y_(j-1))``
+with ``y_(2P+2) = 0``, which is the same value with half the multipliers. The
+loop block sums RXX, RYY, RXY, QXX, QYY and QXY are the sums over the NB
+blocks of the loop block, each part 28-bit signed and exact.
+
+The eight values ``V_0`` to ``V_7`` are, in this order, RXX, RYY, ``RXY.re``,
+``RXY.im``, QXX, QYY, ``QXY.re >>> 1`` and ``QXY.im >>> 1``. The shift s is
+the smallest value in 0 to 17 such that every ``V_k >>> s`` lies in
+[-1024, 1023], and ``n_k = V_k >>> s``. The tone matrix entries are
+``Txx = n_0 + i*n_4``, ``Tyy = n_1 + i*n_5``, ``Txy = RXY + i*QXY/2`` and
+``Tyx = conj(RXY) + i*conj(QXY)/2``, so that
+
+::
+
+   a = n_2 - n_7      b = n_3 + n_6           (Txy = a + i*b)
+   c = n_2 + n_7      d = n_6 - n_3           (Tyx = c + i*d)
+   D_re = n_0*n_1 - n_4*n_5 - a*c + b*d
+   D_im = n_0*n_5 + n_4*n_1 - a*d - b*c
+
+D_re and D_im are exact (25-bit signed). The determinant error ``eD`` of the
+loop block is the angle z of the CORDIC above with N = 6, ``x = D_re >>> 9``
+and ``y = D_im >>> 9``, read as a signed 16-bit number. It is in units of
+2^-16 turn of the determinant, and one turn of the determinant is half a
+symbol. The trace ``t = (n_0 + n_1) + i*(n_4 + n_5)`` is the summed tone in
+the same scale.
+
+The determinant of a single loop block multiplies the noise of its entries,
+so at a given Es/N0 eD is noisier than eS. At 7.3 dB it does not hold lock,
+and at 12 dB its jitter is about 0.010 symbol rms against 0.006 for the
+summed tone. The determinant therefore steers the loop only where the summed
+tone is lost.
+
+Detector selection
+------------------
+
+A mode bit chooses the error that steers the loop (0 sum, 1 determinant). It
+is decided once per tone sub-block from the coherence of the trace and of the
+determinant over the 8 loop blocks of the sub-block. With
+``|v|_1 = |v.re|' + |v.im|'`` and ``|w|' = w`` for w >= 0 and ``-1 - w`` for
+w < 0, and ``dx = D_re >>> 9``, ``dy = D_im >>> 9`` per loop block, the sums
+over the sub-block are
+
+::
+
+   CD = sum of (dx + i*dy)          MD = sum of |dx + i*dy|_1
+   CT = sum of t                    MT = sum of |t|_1
+
+The coherence ``|CD|_1 / MD`` is near 1 when the determinant keeps its
+angle over the sub-block and about 0.35 for noise, and likewise
+``|CT|_1 / MT`` for the trace. At 12 dB the median coherence of the trace is
+0.93 at tau = 0 and 0.35 at tau = 0.5, and that of the determinant 0.82 at
+tau = 0.5. The sub-block votes
+
+::
+
+   vote_det = (8 * |CD|_1 >= 5 * MD) and (8 * |CT|_1 < 4 * MT)
+   vote_sum = (8 * |CT|_1 >= 6 * MT)
+
+A 3-bit counter m (0 to 7) and the mode bit are updated with every sub-block:
+
+::
+
+   if vote_det:                 m = min(m + 1, 7)
+   else if vote_sum or mode = 0: m = max(m - 1, 0)
+   if m = 7: mode = 1
+   if m = 0: mode = 0
+
+In sum mode every sub-block without a determinant vote counts down, so noise
+alone cannot reach the determinant. In determinant mode only a coherent trace
+counts down, so the mode holds through a loss of signal and returns to the sum
+once the summed tone is back. Seven sub-blocks (3,584 symbols) is the shortest
+switch. The counter and the mode bit are cleared by reset only.
+
+Mode and error are not aligned. The loop filter takes, in every cycle, the
+sum error that reaches it in that cycle when the mode bit is 0, and the
+determinant error when it is 1. The determinant error of loop block B arrives
+three cycles after its sum error (see Loop timing). At a switch, the errors of
+up to three loop blocks are therefore used twice or not at all. The mode bit
+of a sub-block whose last NCO block is ``c_end`` applies from cycle
+``c_end + T + 1`` on.
 
 Loop filter
 -----------
@@ -247,7 +361,8 @@ of 2^-32 input sample per interpolant), the lock bit and the error sum A of the
 lock indicator. All except A are 0 after reset. It runs once per loop block, in
 two steps.
 
-The first step takes the phase error e of the loop block:
+The first step takes the phase error e of the loop block (eS in sum mode,
+eD in determinant mode) and records the mode:
 
 ::
 
@@ -266,13 +381,17 @@ the gain shifts kp_s and ki_s chosen in the cycle of the first step:
 
 ::
 
-   g   = X * 256
+   g   = X * 256      (sum mode of the first step)
+   g   = X * 128      (determinant mode of the first step)
    inc = g >>> ki_s
    prp = g >>> kp_s
    u   = sat(I + inc + prp, -2^22, 2^22 - 1)
    I   = sat(I + inc,       -2^22, 2^22 - 1)
 
-Both right-hand sides use the integrator before the update. In any cycle in
+Both right-hand sides use the integrator before the update. eD counts the
+timing phase twice, so its gain is halved to keep the loop bandwidth. X, the
+unwrapping and the lock indicator work on e as it comes, so in determinant mode
+they see the phase of the determinant. In any cycle in
 which ``seq_tr_en`` is low, X, I, u and the lock bit are set to zero and A to
 262,144, and a step falling in that cycle is dropped (a dropped first step
 also drops its second step). The NCO then runs at the nominal spacing.
@@ -474,7 +593,11 @@ general for P above 32) a third level adds groups of 3 level-2 sums, so that
 the final stage, which adds the remaining sums to the loop block accumulator,
 holds at most 6 operands at every P. The third level adds one cycle to the
 loop. The first-step offset T is 15 cycles for P up to 32 and 16 cycles at
-P = 64.
+P = 64. T applies to the sum error. The determinant error of the same loop
+block reaches the loop filter three cycles later, in cycle ``c_end + T + 3``,
+because the normalization, the products and their sum take a register stage
+each. In determinant mode the loop delay is therefore three cycles longer than
+in the table below.
 
 For loop block B with last NCO block ``c_end = B*NB + NB - 1``, the first step
 runs in cycle ``c_end + T`` and the second in cycle ``c_end + T + 1``.
@@ -583,8 +706,8 @@ Latency and pipeline
 Reset
 -----
 
-``rst_n`` clears the NCO phase, the loop filter, the lock bit, the tone
-accumulators, the elastic buffer fill, the pipeline valid flags and the index
+``rst_n`` clears the NCO phase, the loop filter, the lock bit, the detector
+mode and its counter, the tone accumulators, the elastic buffer fill, the pipeline valid flags and the index
 counter, and sets A to 262,144. Beats restart at index 0 with the samples of input block 0 (the first
 cycle after reset). The first beat is output in cycle 11, because the buffer
 holds W symbols only after blocks 0 and 1. The inputs are taken in every cycle
