@@ -291,8 +291,8 @@ the smallest value in 0 to 17 such that every ``V_k >>> s`` lies in
    D_im = n_0*n_5 + n_4*n_1 - a*d - b*c
 
 D_re and D_im are exact (25-bit signed). The determinant error ``eD`` of the
-loop block is the angle z of the CORDIC above with N = 6, ``x = D_re >>> 9``
-and ``y = D_im >>> 9``, read as a signed 16-bit number. It is in units of
+loop block is the angle z of the CORDIC above with N = 6, ``x = D_re >>> 11``
+and ``y = D_im >>> 11``, read as a signed 16-bit number. It is in units of
 2^-16 turn of the determinant, and one turn of the determinant is half a
 symbol. The trace ``t = (n_0 + n_1) + i*(n_4 + n_5)`` is the summed tone in
 the same scale.
@@ -307,50 +307,84 @@ Detector selection
 ------------------
 
 A mode bit chooses the error that steers the loop (0 sum, 1 determinant). It
-is decided once per tone sub-block from the coherence of the trace and of the
-determinant over the 8 loop blocks of the sub-block. With
-``|v|_1 = |v.re|' + |v.im|'`` and ``|w|' = w`` for w >= 0 and ``-1 - w`` for
-w < 0, and ``dx = D_re >>> 9``, ``dy = D_im >>> 9`` per loop block, the sums
-over the sub-block are
+is decided once per selection window of 32 loop blocks (window K holds loop
+blocks 32K to 32K + 31) from how steadily the trace and the determinant turn
+from one loop block to the next. With ``|w|' = w`` for w >= 0 and ``-1 - w``
+for w < 0, ``|v|_1 = |v.re|' + |v.im|'`` for a complex v, and per loop block
 
 ::
 
-   CD = sum of (dx + i*dy)          MD = sum of |dx + i*dy|_1
-   CT = sum of t                    MT = sum of |t|_1
+   u = (D_re >>> 13) + i*(D_im >>> 13)          (12-bit parts)
+   pD = u * conj(u_prev)                         (u_prev of the previous loop block)
+   pT = t * conj(t_prev)                         (t_prev likewise)
 
-The coherence ``|CD|_1 / MD`` is near 1 when the determinant keeps its
-angle over the sub-block and about 0.35 for noise, and likewise
-``|CT|_1 / MT`` for the trace. At 12 dB the median coherence of the trace is
-0.93 at tau = 0 and 0.35 at tau = 0.5, and that of the determinant 0.82 at
-tau = 0.5. The sub-block votes
+where ``u_prev`` and ``t_prev`` are zero for loop block 0, the window sums are
 
 ::
 
-   vote_det = (8 * |CD|_1 >= 5 * MD) and (8 * |CT|_1 < 4 * MT)
-   vote_sum = (8 * |CT|_1 >= 6 * MT)
+   CD = sum of pD          AD = sum of |pD|_1
+   CT = sum of pT          AT = sum of |pT|_1
 
-A 3-bit counter m (0 to 7) and the mode bit are updated with every sub-block:
+(exact, 32-bit signed). The coherence ``|CD|_1 / AD`` is near 1 when the
+determinant turns at a steady rate and falls toward 0 for noise, and likewise
+``|CT|_1 / AT`` for the trace. Taking the product with the previous loop block
+makes the measure independent of a frequency error, which matters because in
+sum mode the loop wanders freely while the summed tone is lost. The window
+votes
 
 ::
 
-   if vote_det:                 m = min(m + 1, 7)
-   else if vote_sum or mode = 0: m = max(m - 1, 0)
-   if m = 7: mode = 1
+   vote_det = (2 * |CD|_1 >= AD) and (8 * |CT|_1 < 3 * AT)
+   vote_sum = (2 * |CT|_1 >= AT)
+
+and a 2-bit counter m (0 to 3) and the mode bit are updated with every window:
+
+::
+
+   if vote_det:                   m = min(m + 1, 3)
+   else if vote_sum or mode = 0:  m = max(m - 1, 0)
+   if m = 3: mode = 1
    if m = 0: mode = 0
 
-In sum mode every sub-block without a determinant vote counts down, so noise
-alone cannot reach the determinant. In determinant mode only a coherent trace
-counts down, so the mode holds through a loss of signal and returns to the sum
-once the summed tone is back. Seven sub-blocks (3,584 symbols) is the shortest
-switch. The counter and the mode bit are cleared by reset only.
+In sum mode every window without a determinant vote counts down, so noise
+alone does not reach the determinant. In determinant mode only a coherent
+trace counts down, so the mode holds through a loss of signal and returns to
+the sum once the summed tone is back. The counter and the mode bit are cleared
+by reset only.
 
-Mode and error are not aligned. The loop filter takes, in every cycle, the
-sum error that reaches it in that cycle when the mode bit is 0, and the
-determinant error when it is 1. The determinant error of loop block B arrives
-three cycles after its sum error (see Loop timing). At a switch, the errors of
-up to three loop blocks are therefore used twice or not at all. The mode bit
-of a sub-block whose last NCO block is ``c_end`` applies from cycle
-``c_end + T + 1`` on.
+The coherence figures below are medians (5th and 95th percentiles in
+parentheses) over windows at P = 8 with the reference model, DP-QPSK at
++200 ppm.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``|CT|_1 / AT``
+     - ``|CD|_1 / AD``
+   * - tau = 0, 12 dB
+     - 0.83 (0.77, 0.87)
+     - 0.61 (0.44, 0.74)
+   * - tau = 0, 7.3 dB
+     - 0.72 (0.63, 0.78)
+     - 0.29 (0.13, 0.56)
+   * - tau = 0.5, 12 dB
+     - 0.16 (0.06, 0.30)
+     - 0.61 (0.40, 0.81)
+   * - tau = 2.5, 12 dB
+     - 0.20 (0.04, 0.36)
+     - 0.59 (0.44, 0.86)
+   * - noise alone
+     - 0.14 (0.04, 0.35)
+     - 0.21 (0.05, 0.46)
+
+The mode and the errors travel separately. The loop CORDIC takes, in every
+cycle, the sum tone when the mode bit is 0 and the determinant when it is 1,
+and the loop filter sees the mode along with the resulting error. The
+determinant of loop block B reaches the CORDIC three cycles after its sum tone
+(see Loop timing), so at a switch the errors of up to three loop blocks are
+used twice or not at all. The mode bit decided with the window whose last NCO
+block is ``c_end`` applies to every first step from cycle ``c_end + T + 6`` on.
 
 Loop filter
 -----------
