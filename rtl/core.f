@@ -7,6 +7,8 @@ rtl/tr/sbr_tr_nco.v
 rtl/tr/sbr_tr_mupow.v
 rtl/tr/sbr_tr_farrow.v
 rtl/tr/sbr_tr_sum.v
+rtl/tr/sbr_tr_det_acc.v
+rtl/tr/sbr_tr_det.v
 rtl/tr/sbr_tr_ted.v
 rtl/tr/sbr_tr_cordic.v
 rtl/tr/sbr_tr_lf.v

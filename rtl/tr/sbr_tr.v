@@ -144,6 +144,7 @@ module sbr_tr #(
   wire loop_valid;
   wire signed [13:0] loop_re;
   wire signed [13:0] loop_im;
+  wire loop_half;
   wire sub_valid;
   wire signed [15:0] sub_re;
   wire signed [15:0] sub_im;
@@ -162,6 +163,7 @@ module sbr_tr #(
       .loop_valid(loop_valid),
       .loop_re   (loop_re),
       .loop_im   (loop_im),
+      .loop_half (loop_half),
       .sub_valid (sub_valid),
       .sub_re    (sub_re),
       .sub_im    (sub_im)
@@ -184,6 +186,17 @@ module sbr_tr #(
       .out_angle(err),
       .out_mag  (loop_mag)
   );
+
+  // the mode follows its tone through the angle pipeline
+  reg [3:0] half_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_pipe <= 4'd0;
+    end else begin
+      half_pipe <= {half_pipe[2:0], loop_half};
+    end
+  end
 
   wire mag_valid;
   wire signed [15:0] mag_angle;
@@ -229,6 +242,7 @@ module sbr_tr #(
       .ki       (ctl_tr_ki),
       .err_valid(err_valid),
       .err      (err),
+      .err_half (half_pipe[3]),
       .freq     (freq),
       .integ    (tr_sts_freq),
       .lock     (tr_sts_lock)

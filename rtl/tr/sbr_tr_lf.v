@@ -10,9 +10,10 @@ module sbr_tr_lf #(
     input [`SBR_SHIFT_W-1:0] kp,
     input [`SBR_SHIFT_W-1:0] ki,
 
-    // phase error, 2^-16 turn
+    // phase error, 2^-16 turn, of the determinant when half is set
     input err_valid,
     input signed [15:0] err,
+    input err_half,
 
     output signed [15:0] freq,
     output signed [`SBR_FREQ_W-1:0] integ,
@@ -39,6 +40,7 @@ module sbr_tr_lf #(
   // unwrap while unlocked, so that pull-in sees no sawtooth
   reg signed [EW-1:0] ext;
   reg ext_valid;
+  reg ext_half;
   reg [ESUMW-1:0] err_sum;
   reg lock_r;
 
@@ -56,16 +58,19 @@ module sbr_tr_lf #(
     if (!rst_n) begin
       ext <= {EW{1'b0}};
       ext_valid <= 1'b0;
+      ext_half <= 1'b0;
       err_sum <= SUM_START;
       lock_r <= 1'b0;
     end else if (!enable) begin
       ext <= {EW{1'b0}};
       ext_valid <= 1'b0;
+      ext_half <= 1'b0;
       err_sum <= SUM_START;
       lock_r <= 1'b0;
     end else begin
       ext_valid <= err_valid;
       if (err_valid) begin
+        ext_half <= err_half;
         ext <= lock_r ? {{(EW - 16) {err[15]}}, err} : ext_sat[EW-1:0];
         err_sum <= err_sum_next;
         if (!lock_r && err_sum_next < LOCK_ON) begin
@@ -95,8 +100,9 @@ module sbr_tr_lf #(
     end
   end
 
-  // proportional and integral paths
-  wire signed [GW-1:0] gained = {ext, 8'd0};
+  // proportional and integral paths, at half gain on the determinant, which
+  // turns twice per symbol of timing
+  wire signed [GW-1:0] gained = ext_half ? {ext[EW-1], ext, 7'd0} : {ext, 8'd0};
   wire signed [GW-1:0] inc = gained >>> ki_r;
   wire signed [GW-1:0] prop = gained >>> kp_r;
 

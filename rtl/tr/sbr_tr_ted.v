@@ -14,10 +14,11 @@ module sbr_tr_ted #(
     input [`SBR_SW*(2*P+2)-1:0] in_yi,
     input [`SBR_SW*(2*P+2)-1:0] in_yq,
 
-    // normalized loop tone, one per loop block
+    // normalized loop tone, one per loop block, from the determinant in half mode
     output loop_valid,
     output signed [13:0] loop_re,
     output signed [13:0] loop_im,
+    output loop_half,
 
     // scaled sub-block tone, one per 8 loop blocks
     output sub_valid,
@@ -304,11 +305,40 @@ module sbr_tr_ted #(
   wire signed [SUBW-1:0] qsub_sat = (qsub_scaled > MAG_MAX) ? MAG_MAX :
       (qsub_scaled < MAG_MIN) ? MAG_MIN : qsub_scaled;
 
+  // determinant of the polarization tone matrix
+  wire det_valid;
+  wire signed [NW-1:0] det_re;
+  wire signed [NW-1:0] det_im;
+  wire det_mode;
+
+  sbr_tr_det #(
+      .P(P)
+  ) u_det (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (in_valid),
+      .in_count  (in_count),
+      .in_xi     (in_xi),
+      .in_xq     (in_xq),
+      .in_yi     (in_yi),
+      .in_yq     (in_yq),
+      .in_rprod  (rprod_s8),
+      .in_qprod  (qprod_s8),
+      .sum_valid (valid_last),
+      .sum_first (block_count == {CNTW{1'b0}}),
+      .block_done(block_done),
+      .out_valid (det_valid),
+      .out_re    (det_re),
+      .out_im    (det_im),
+      .mode      (det_mode)
+  );
+
   wire unused_high = &{1'b0, rnorm[AW-1:NW], qnorm[AW-1:NW], rsub_sat[SUBW-1:MW], qsub_sat[SUBW-1:MW]};
 
-  assign loop_valid = block_done;
-  assign loop_re = rnorm[NW-1:0];
-  assign loop_im = qnorm[NW-1:0];
+  assign loop_valid = det_mode ? det_valid : block_done;
+  assign loop_re = det_mode ? det_re : rnorm[NW-1:0];
+  assign loop_im = det_mode ? det_im : qnorm[NW-1:0];
+  assign loop_half = det_mode;
   assign sub_valid = sub_done;
   assign sub_re = rsub_sat[MW-1:0];
   assign sub_im = qsub_sat[MW-1:0];
