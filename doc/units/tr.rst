@@ -298,10 +298,11 @@ symbol. The trace ``t = (n_0 + n_1) + i*(n_4 + n_5)`` is the summed tone in
 the same scale.
 
 The determinant of a single loop block multiplies the noise of its entries,
-so at a given Es/N0 eD is noisier than eS. At 7.3 dB it does not hold lock,
-and at 12 dB its jitter is about 0.010 symbol rms against 0.006 for the
-summed tone. The determinant therefore steers the loop only where the summed
-tone is lost.
+so at a given Es/N0 eD is noisier than eS. In runs of a bit-accurate model of
+this section at P = 8 with DP-QPSK, eD alone does not hold lock at 7.3 dB, and
+at 12 dB its jitter is about 0.010 symbol rms against 0.006 for the summed
+tone. The determinant therefore steers the loop only where the summed tone is
+lost.
 
 Detector selection
 ------------------
@@ -353,7 +354,7 @@ the sum once the summed tone is back. The counter and the mode bit are cleared
 by reset only.
 
 The coherence figures below are medians (5th and 95th percentiles in
-parentheses) over windows at P = 8 with the reference model, DP-QPSK at
+parentheses) over the windows of runs of the same model at P = 8, DP-QPSK at
 +200 ppm.
 
 .. list-table::
