@@ -354,8 +354,8 @@ the sum once the summed tone is back. The counter and the mode bit are cleared
 by reset only.
 
 The coherence figures below are medians (5th and 95th percentiles in
-parentheses) over the windows of runs of the same model at P = 8, DP-QPSK at
-+200 ppm.
+parentheses) over the 252 windows of four runs of the same model at P = 8,
+DP-QPSK at +200 ppm, each with its own start phase and state of polarization.
 
 .. list-table::
    :header-rows: 1
@@ -364,20 +364,20 @@ parentheses) over the windows of runs of the same model at P = 8, DP-QPSK at
      - ``|CT|_1 / AT``
      - ``|CD|_1 / AD``
    * - tau = 0, 12 dB
-     - 0.83 (0.77, 0.87)
-     - 0.61 (0.44, 0.74)
+     - 0.83 (0.78, 0.87)
+     - 0.59 (0.36, 0.72)
    * - tau = 0, 7.3 dB
-     - 0.72 (0.63, 0.78)
-     - 0.29 (0.13, 0.56)
+     - 0.72 (0.62, 0.80)
+     - 0.29 (0.08, 0.52)
    * - tau = 0.5, 12 dB
-     - 0.16 (0.06, 0.30)
-     - 0.61 (0.40, 0.81)
+     - 0.18 (0.05, 0.39)
+     - 0.60 (0.39, 0.78)
    * - tau = 2.5, 12 dB
-     - 0.20 (0.04, 0.36)
-     - 0.59 (0.44, 0.86)
+     - 0.18 (0.05, 0.39)
+     - 0.60 (0.40, 0.76)
    * - noise alone
-     - 0.14 (0.04, 0.35)
-     - 0.21 (0.05, 0.46)
+     - 0.18 (0.05, 0.40)
+     - 0.22 (0.05, 0.46)
 
 The mode and the errors travel separately. The loop CORDIC takes, in every
 cycle, the sum tone when the mode bit is 0 and the determinant when it is 1,
