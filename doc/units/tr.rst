@@ -797,6 +797,10 @@ offsets of +200, -200 and 0 ppm and two noise seeds. Every run must lock
 within 2^14 symbols and keep lock for the following 2^12 symbols, and the
 slowest lock is reported.
 
+The unit tests carry no DGD, and the detector stays in sum mode in every
+phase. Determinant mode is exercised at the top level, where
+``top_dgd_0p5`` and ``top_dgd_2p5`` lock only through it.
+
 The bound checker ``sbr_tr_chk`` asserts that every block holds P - 1 to
 P + 1 symbols, that every NCO symbol reaches the elastic buffer, that the fill
 equals the symbols written less those emitted, that the buffer neither
