@@ -153,9 +153,9 @@ Second review
        before the grid is published. Larger skews are reported only.
      - ``fs_p8`` (skew request, large skew reported only), ``eqa_shift_p8`` (shifted tap set and
        snapshot invalidation), ``top_dgd`` (1.23 symbols of DGD locks after one shift), ``top_dgd_3``
-       (3 symbols, the largest shift of the 15-tap equalizer). ``top_dgd_0p5`` and ``top_dgd_2p5``
-       fail in timing recovery ahead of frame sync, because the summed clock tone vanishes at a DGD
-       of an odd number of half symbols, and are listed.
+       (3 symbols, the largest shift of the 15-tap equalizer). ``top_dgd_0p5`` and ``top_dgd_2p5``,
+       where the summed clock tone vanishes, lock through the determinant detector of timing
+       recovery.
    * - B4
      - Campus feeds uncompensated dispersion to the clock-tone detector. With a roll-off of 0.2 the
        tone vanishes near 992 ps/nm, inside the required range.

@@ -366,9 +366,10 @@ Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once 
      - Figures
      - Wall time
    * - ``top_dgd_0p5``
-     - FAIL
-     - TR times out four times, timing never locks
-     - 68 s
+     - PASS
+     - timing locks through the determinant detector 1,829 cycles after TR is entered, no
+       shift, first frame after 161,632 symbols, BER 6.9e-5
+     - 20 s
    * - ``top_dgd_3``
      - PASS
      - skew 3, one shift, first frame after 150,720 symbols, BER 7.5e-5
@@ -1567,8 +1568,8 @@ tests and single top-level runs made for this release.
    * - Differential group delay that puts the equalizer outputs a symbol or more apart (40 ps):
        skew reported, taps shifted, frame lock reached
      - ``top_dgd_0p5``, ``top_dgd`` (1.23 symbols), ``top_dgd_2p5``, ``top_dgd_3``
-     - Passes at 1.23 and 3 symbols (one shift of 3 symbols). Fails at 0.5 and 2.5 symbols, where
-       timing recovery does not lock
+     - Passes at all four delays, with one shift at 1.23 and 3 symbols, none at 0.5 and two at
+       2.5. At 0.5 and 2.5 symbols timing recovery locks through its determinant detector
    * - Campus at 1,000 ps/nm with roll-off 0.2: timing locks through the lag-matched detector
      - ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
      - Fails (the detector is not built)
