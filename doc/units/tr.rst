@@ -392,7 +392,7 @@ and the loop filter sees the mode along with the resulting error. The
 determinant of loop block B reaches the CORDIC three cycles after its sum tone
 (see Loop timing), so at a switch the errors of up to three loop blocks are
 used twice or not at all. The mode bit decided with the window whose last NCO
-block is ``c_end`` applies to every first step from cycle ``c_end + T + 6`` on.
+block is ``c_end`` applies to every first step from cycle ``c_end + T + 7`` on.
 
 Loop filter
 -----------

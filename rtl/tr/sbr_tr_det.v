@@ -490,19 +490,40 @@ module sbr_tr_det #(
     end
   end
 
-  // window votes and the mode counter
+  // window votes and the mode counter. the magnitudes are registered first,
+  // because an add and a compare of 36 bits in series do not fit one cycle.
   wire [CW-1:0] det_coh_mag_re = det_coh_re[CW-1] ? ~det_coh_re : det_coh_re;
   wire [CW-1:0] det_coh_mag_im = det_coh_im[CW-1] ? ~det_coh_im : det_coh_im;
   wire [CW-1:0] trace_coh_mag_re = trace_coh_re[CW-1] ? ~trace_coh_re : trace_coh_re;
   wire [CW-1:0] trace_coh_mag_im = trace_coh_im[CW-1] ? ~trace_coh_im : trace_coh_im;
-  wire [VW-1:0] det_coh_mag = {{(VW - CW) {1'b0}}, det_coh_mag_re} + {{(VW - CW) {1'b0}}, det_coh_mag_im};
-  wire [VW-1:0] trace_coh_mag = {{(VW - CW) {1'b0}}, trace_coh_mag_re} + {{(VW - CW) {1'b0}}, trace_coh_mag_im};
-  wire [VW-1:0] det_mag_ext = {{(VW - CW) {1'b0}}, det_mag_sum};
   wire [VW-1:0] trace_mag_ext = {{(VW - CW) {1'b0}}, trace_mag_sum};
 
-  wire vote_det = ({det_coh_mag[VW-2:0], 1'b0} >= det_mag_ext)
-      && ({trace_coh_mag[VW-4:0], 3'b000} < {trace_mag_ext[VW-2:0], 1'b0} + trace_mag_ext);
-  wire vote_sum = ({trace_coh_mag[VW-2:0], 1'b0} >= trace_mag_ext);
+  reg vote_valid;
+  reg [VW-1:0] det_coh_mag;
+  reg [VW-1:0] trace_coh_mag;
+  reg [VW-1:0] det_mag_all;
+  reg [VW-1:0] trace_mag_all;
+  reg [VW-1:0] trace_mag_triple;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vote_valid <= 1'b0;
+    end else begin
+      vote_valid <= window_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    det_coh_mag <= {{(VW - CW) {1'b0}}, det_coh_mag_re} + {{(VW - CW) {1'b0}}, det_coh_mag_im};
+    trace_coh_mag <= {{(VW - CW) {1'b0}}, trace_coh_mag_re} + {{(VW - CW) {1'b0}}, trace_coh_mag_im};
+    det_mag_all <= {{(VW - CW) {1'b0}}, det_mag_sum};
+    trace_mag_all <= trace_mag_ext;
+    trace_mag_triple <= {trace_mag_ext[VW-2:0], 1'b0} + trace_mag_ext;
+  end
+
+  wire vote_det = ({det_coh_mag[VW-2:0], 1'b0} >= det_mag_all)
+      && ({trace_coh_mag[VW-4:0], 3'b000} < trace_mag_triple);
+  wire vote_sum = ({trace_coh_mag[VW-2:0], 1'b0} >= trace_mag_all);
 
   reg [1:0] mode_count;
   reg mode_r;
@@ -516,7 +537,7 @@ module sbr_tr_det #(
     if (!rst_n) begin
       mode_count <= 2'd0;
       mode_r <= 1'b0;
-    end else if (window_done) begin
+    end else if (vote_valid) begin
       mode_count <= count_next;
       if (count_next == 2'd3) begin
         mode_r <= 1'b1;
