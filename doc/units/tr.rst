@@ -382,9 +382,9 @@ DP-QPSK at +200 ppm, each with its own start phase and state of polarization.
 With tau = 0.5 or 2.5 at 12 dB, +200 and -200 ppm and four start phases and
 states of polarization each (16 runs per P), the same model locks after
 12,104 to 24,392 symbols at P = 8 with a jitter of 0.008 to 0.011 symbol rms,
-and after 9,600 to 43,264 symbols at P = 64 with 0.012 to 0.017. At P = 64 the
-lock bit fell again after its first rise in 5 of the 16 runs (up to three
-times, always in determinant mode) before the loop settled.
+and after 16,192 to 63,936 symbols at P = 64 with 0.012 to 0.017. At P = 64 the
+lock bit fell once after its first rise in 3 of the 16 runs, in determinant
+mode, before the loop settled.
 
 The mode and the errors travel separately. The loop CORDIC takes, in every
 cycle, the sum tone when the mode bit is 0 and the determinant when it is 1,
