@@ -367,8 +367,9 @@ Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once 
      - Wall time
    * - ``top_dgd_0p5``
      - PASS
-     - timing locks through the determinant detector 1,829 cycles after TR is entered, no
-       shift, first frame after 161,632 symbols, BER 6.9e-5
+     - timing locks through the determinant detector, and TR ends within 1,829 cycles of its
+       entry (STATUS polled every 256 cycles), no shift, first frame after 161,632 symbols,
+       BER 6.9e-5
      - 20 s
    * - ``top_dgd_3``
      - PASS
