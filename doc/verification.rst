@@ -795,8 +795,9 @@ Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one pr
      - PASS
      - first frame after 182,576 symbols, no tap shift needed
    * - ``top_campus_dgd_2p5``
-     - FAIL
-     - timing recovery never locks, as in ``top_dgd_2p5``
+     - PASS
+     - timing locks through the determinant detector, two shifts, first frame after 212,632
+       symbols, BER 5.3e-5
    * - ``top_campus_imp_*``, ``top_campus_foe_*``, ``top_campus_ambiguity_*``
      - 29 PASS
      - the list of ``tests_accuracy.txt`` without the four dispersion tests beyond +-1,000 ps/nm

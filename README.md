@@ -129,8 +129,6 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   and fails, as does `top_p64_awgn_16qam` (0.40 dB). Campus DP-16QAM misses too (0.280 dB,
   `VARIANT=campus make target1`), and the 16-frame campus runs `top_campus_awgn_qpsk` (0.27 dB)
   and `top_campus_awgn_16qam` (0.48 dB) fail.
-- Campus with 2.5 symbols of differential group delay (`top_campus_dgd_2p5`) has not been run
-  since timing recovery gained its determinant detector, and stays listed.
 - Campus at +-1,000 ps/nm: the dispersion-matched clock tone of review row B4 is not built, and
   campus has no dispersion field to set its lag (CD_TARGET reads zero in campus), so
   `top_campus_cd_p1000`, `top_campus_cd_m1000` and `top_campus_cd_16qam_p1000` fail.
