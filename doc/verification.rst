@@ -366,9 +366,11 @@ Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once 
      - Figures
      - Wall time
    * - ``top_dgd_0p5``
-     - FAIL
-     - TR times out four times, timing never locks
-     - 68 s
+     - PASS
+     - timing locks through the determinant detector, and TR ends within 1,829 cycles of its
+       entry (STATUS polled every 256 cycles), no shift, first frame after 161,632 symbols,
+       BER 6.9e-5
+     - 20 s
    * - ``top_dgd_3``
      - PASS
      - skew 3, one shift, first frame after 150,720 symbols, BER 7.5e-5
@@ -793,8 +795,9 @@ Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one pr
      - PASS
      - first frame after 182,576 symbols, no tap shift needed
    * - ``top_campus_dgd_2p5``
-     - FAIL
-     - timing recovery never locks, as in ``top_dgd_2p5``
+     - PASS
+     - timing locks through the determinant detector, two shifts, first frame after 212,632
+       symbols, BER 5.3e-5
    * - ``top_campus_imp_*``, ``top_campus_foe_*``, ``top_campus_ambiguity_*``
      - 29 PASS
      - the list of ``tests_accuracy.txt`` without the four dispersion tests beyond +-1,000 ps/nm
@@ -1567,8 +1570,8 @@ tests and single top-level runs made for this release.
    * - Differential group delay that puts the equalizer outputs a symbol or more apart (40 ps):
        skew reported, taps shifted, frame lock reached
      - ``top_dgd_0p5``, ``top_dgd`` (1.23 symbols), ``top_dgd_2p5``, ``top_dgd_3``
-     - Passes at 1.23 and 3 symbols (one shift of 3 symbols). Fails at 0.5 and 2.5 symbols, where
-       timing recovery does not lock
+     - Passes at all four delays, with one shift at 1.23 and 3 symbols, none at 0.5 and two at
+       2.5. At 0.5 and 2.5 symbols timing recovery locks through its determinant detector
    * - Campus at 1,000 ps/nm with roll-off 0.2: timing locks through the lag-matched detector
      - ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
      - Fails (the detector is not built)
