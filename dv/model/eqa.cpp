@@ -149,7 +149,7 @@ void Eqa::apply(const Update &u) {
     for (int f = 0; f < 4; f++) taps[t][f] = Cplx{acc_[t][f].re >> 14, acc_[t][f].im >> 14};
 }
 
-// a used block reaches the error power in cycle r + 4 and the 1,024th closes the period
+// a used block reaches the error power in cycle r + 4 and the 8192 / P-th closes the period
 void Eqa::add_power(const Power &v) {
   // the first DD block after blind ones opens a new period
   const int kind = v.dd ? 3 : 1;
@@ -161,7 +161,7 @@ void Eqa::add_power(const Power &v) {
   last_used_ = kind;
   period_sum_ += v.v;
   period_all_dd_ = period_all_dd_ && v.dd;
-  if (++period_count_ < 1024) return;
+  if (++period_count_ < 8192 / p_) return;
   i64 a = period_sum_ >> 5;
   if (a > 65535) a = 65535;
   Judgement j;
@@ -409,10 +409,11 @@ void Eqa::clock(const EqaIn &in) {
           u.delta[tp][f] = Cplx{clamp((ure + rr) >> shift, lo, hi), clamp((uim + rr) >> shift, lo, hi)};
         }
       i64 q = 0;
-      for (int o = 0; o < 2; o++) {
-        i64 a = c[0][o].re >> 4, b = c[0][o].im >> 4;
-        q += a * a + b * b;
-      }
+      for (int j = 0; j < p_ / 8; j++)
+        for (int o = 0; o < 2; o++) {
+          i64 a = c[j][o].re >> 4, b = c[j][o].im >> 4;
+          q += a * a + b * b;
+        }
       powers_[t + 4] = Power{q >> 6, r.kind == 3};
       i64 due = t + 9 + lv_;
       if (!updates_.count(due)) updates_[due] = u;

@@ -1165,6 +1165,81 @@ bool test_eqa_rollback() {
   return true;
 }
 
+// a period holds 8192 / P used blocks and sums the errors of slots 0 to P / 8 - 1, so the last
+// slot of a beat with m0 = 0 is left out of the error power
+bool test_eqa_power_period(int p) {
+  const int w = p + 1;
+  const int blocks = 8192 / p;
+  Eqa eqa(p, 15);
+  Grid g;
+  CommitBus cmt;
+  SymBeat none;
+  none.resize(w);
+  std::map<long, TrBeat> sent;
+  std::mt19937 rng(p);
+
+  // squared error of one symbol by the error rules, after the shift by 4
+  auto power_of = [](int yi, int yq) {
+    const int64_t e = (int64_t(yi) * yi + int64_t(yq) * yq - 262144 + 256) >> 9;
+    auto sat = [](int64_t v) { return std::max<int64_t>(-32767, std::min<int64_t>(32767, v)); };
+    const int64_t re = sat((e * yi + 64) >> 7) >> 4, im = sat((e * -yq + 64) >> 7) >> 4;
+    return re * re + im * im;
+  };
+
+  // random signs keep the outputs uncorrelated, and the last slot of a beat has a larger amplitude
+  std::vector<int64_t> sums;
+  long first_power = -1, first_conv = -1;
+  int power = 0;
+  for (long c = 0; c < 15 + 5L * blocks + 40; c++) {
+    eqa.present();
+    if (eqa.sts_err_power != 0 && first_power < 0) {
+      first_power = c;
+      power = eqa.sts_err_power;
+    }
+    if (eqa.sts_converged && first_conv < 0) first_conv = c;
+    TrBeat tr;
+    tr.valid = true;
+    tr.index = static_cast<uint32_t>(c * w);
+    for (auto &l : tr.lane) l.assign(2 * w, 50);
+    sent[c] = tr;
+    SymBeat eq;
+    eq.resize(w);
+    eq.valid = c >= 15;
+    if (eq.valid) {
+      eq.index = sent[c - 15].index;
+      sent.erase(c - 15);
+      const int m0 = static_cast<int>((8 - eq.index % 8) % 8);
+      int64_t z = 0;
+      for (int m = 0; m < w; m++) {
+        const int amp = m0 == 0 && m == p ? 900 : 400;
+        auto sign = [&] { return (rng() & 1) ? amp : -amp; };
+        eq.xi[m] = sign();
+        eq.xq[m] = sign();
+        eq.yi[m] = sign();
+        eq.yq[m] = sign();
+        if ((m - m0) % 8 == 0 && m < m0 + p) z += power_of(eq.xi[m], eq.xq[m]) + power_of(eq.yi[m], eq.yq[m]);
+      }
+      sums.push_back(z >> 6);
+    }
+    EqaIn in;
+    in.tr = &tr;
+    in.eq = &eq;
+    in.fb = &none;
+    in.mode = 1;
+    in.grid = &g;
+    in.cmt = &cmt;
+    in.div_thresh = 0xffff;
+    eqa.clock(in);
+  }
+  int64_t first_sum = 0;
+  for (int k = 0; k < blocks; k++) first_sum += sums[k];
+  auto closing = [&](int k) { return 15L + long(blocks) * k - 1; };
+  EXPECT(first_power == closing(1) + 10);
+  EXPECT(power == std::min<int64_t>(65535, first_sum >> 5));
+  EXPECT(first_conv == closing(4) + 12);
+  return true;
+}
+
 // a commit recorded in cycle t switches the beat of cycle t + 2 at the earliest, and cmt_now in
 // the switching cycle suppresses the acknowledge
 bool test_cpr_commit_timing() {
@@ -1839,6 +1914,8 @@ int main() {
   run("eqa_errors", test_eqa_errors);
   run("eqa_singularity", test_eqa_singularity);
   run("eqa_rollback", test_eqa_rollback);
+  run("eqa_power_period_p8", [] { return test_eqa_power_period(8); });
+  run("eqa_power_period_p64", [] { return test_eqa_power_period(64); });
   run("eqa_matched_start", test_eqa_matched_start);
   run("eqa_dd_gain", test_eqa_dd_gain);
   run("eqa_tracking_step", test_eqa_tracking_step);
