@@ -364,12 +364,16 @@ void Fs::clock(const FsIn &in) {
   }
 
   // grid withdrawal
+  // The trackers are still out of lock in the last published cycle, which arms the wait again.
+  // It is cleared here, or the next grid would be withdrawn at its first frame start.
   {
     auto d = drop_at_.find(t + 1);
     if (d != drop_at_.end()) {
       published_ = false;
       grid_.valid = false;
       frnum_ok_ = false;
+      lose_pending_ = false;
+      lose_silent_ = false;
     }
   }
   prev_en_ = in.enable;

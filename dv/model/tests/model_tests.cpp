@@ -1892,6 +1892,49 @@ bool link(int p, int variant, int mode) {
   return run_link(o);
 }
 
+// a restart withdraws the grid at the next frame start, and the grid of the relock that follows
+// stays published, because the wait for a withdrawal ends with it
+bool test_fs_relock_after_withdrawal() {
+  const int p = 8, w = p + 1;
+  Tx tx;
+  tx.p = p;
+  tx.amp = 362;
+  tx.frame0 = 500;
+  tx.make_frames(16);
+  Fs fs(p, 15);
+  const long off_from = 6 * kFrameLen / w, off_until = off_from + 200;
+  int loads = 0, falls = 0, lost = 0;
+  bool was_valid = false;
+  long relock_load = -1;
+  for (long c = 0; (c + 1) * w <= static_cast<long>(tx.sym.size()); c++) {
+    fs.present();
+    loads += fs.grid.load;
+    lost += fs.evt_lost;
+    if (was_valid && !fs.grid.valid) falls++;
+    if (fs.grid.load && c > off_until) relock_load = c;
+    was_valid = fs.grid.valid;
+    SymBeat b;
+    b.resize(w);
+    b.valid = true;
+    b.index = static_cast<uint32_t>(c * w);
+    for (int m = 0; m < w; m++) {
+      const auto &v = tx.sym[c * w + m];
+      b.xi[m] = v[0];
+      b.xq[m] = v[1];
+      b.yi[m] = v[2];
+      b.yq[m] = v[3];
+    }
+    FsIn in;
+    in.cpr = &b;
+    in.enable = c < off_from || c >= off_until;
+    fs.clock(in);
+  }
+  EXPECT(loads == 2 && falls == 1 && lost == 0);
+  EXPECT(relock_load > 0 && fs.grid.valid);
+  EXPECT(fs.grid.frame == static_cast<uint16_t>(tx.frame0 + (fs.grid.start / kFrameLen)));
+  return true;
+}
+
 }  // namespace
 
 int main() {
@@ -1926,6 +1969,7 @@ int main() {
   run("foe_cordic", test_foe_cordic);
   run("bus_packing", test_packing);
   run("fs_correlator", test_fs_correlator);
+  run("fs_relock_after_withdrawal", test_fs_relock_after_withdrawal);
   run("cdc_dispersion_stream_2000", [] { return test_cdc_dispersion(2000); });
   run("cdc_dispersion_stream_-4000", [] { return test_cdc_dispersion(-4000); });
   run("link_metro_p8_hold", [] { return link(8, 0, 0); });
