@@ -22,6 +22,10 @@ Bench::Bench(VerilatedContext *context, int p, uint64_t seed)
   top_->s_axil_awprot = 0;
   top_->s_axil_arprot = 0;
   top_->eval();
+  fs_valid_ = Probe(context, "fs_valid");
+  fs_index_ = Probe(context, "fs_index");
+  grid_valid_ = Probe(context, "grid_valid");
+  grid_start_ = Probe(context, "grid_start");
 }
 
 Bench::~Bench() {
@@ -142,6 +146,9 @@ void Bench::sample_outputs() {
                            0x100000001b3ull;
     mix(control);
   }
+  if (!in_reset_ && fs_valid_.value())
+    sink_.symbol_beat(static_cast<uint32_t>(fs_index_.value()), grid_valid_.value() != 0,
+                      static_cast<uint32_t>(grid_start_.value()));
   if (t->s_axil_bvalid) mix(t->s_axil_bresp);
   if (t->s_axil_rvalid) mix((static_cast<uint64_t>(t->s_axil_rdata) << 2) | t->s_axil_rresp);
   if (t->m_axis_tvalid && !in_reset_) {

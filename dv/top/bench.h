@@ -7,6 +7,7 @@
 #include "Vsbr_top.h"
 #include "channel/channel.h"
 #include "llr_sink.h"
+#include "probe.h"
 #include "verilated.h"
 
 namespace sbr {
@@ -78,6 +79,9 @@ class Bench {
   uint64_t control_signature_ = 0xcbf29ce484222325ull;
   std::string failure_;
   LlrSink sink_;
+
+  // frame-sync output and grid, which place each frame start in a lane of a beat
+  Probe fs_valid_, fs_index_, grid_valid_, grid_start_;
 
   const ChannelOutput *stream_ = nullptr;
   size_t sample_pos_ = 0;

@@ -34,6 +34,8 @@ void LlrSink::beat(const uint32_t *tdata, bool tlast, uint32_t tuser, uint64_t c
     current_ = RxFrame();
     current_.mod = mod;
     current_.first_cycle = cycle;
+    current_.start_lane = start_lane_;
+    start_lane_ = -1;
   } else if (in_frame_ && mod != current_.mod) {
     fail(cycle, "modulation changes inside a frame");
   }
@@ -68,6 +70,14 @@ void LlrSink::beat(const uint32_t *tdata, bool tlast, uint32_t tuser, uint64_t c
     in_frame_ = false;
   }
   last_beat_cycle_ = cycle;
+}
+
+// a frame starts 4096 symbols after the previous one, far more than the pipeline to the port, so
+// the last frame start seen belongs to the next frame on the port
+void LlrSink::symbol_beat(uint32_t index, bool grid_valid, uint32_t grid_start) {
+  if (!grid_valid) return;
+  const uint32_t lane = (grid_start - index) % kFrameLen;
+  if (lane <= static_cast<uint32_t>(p_)) start_lane_ = static_cast<int>(lane);
 }
 
 void LlrSink::idle(uint64_t cycle, bool outputs_zero) {

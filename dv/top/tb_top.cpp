@@ -231,8 +231,10 @@ Result awgn(const Args &args, Modulation mod) {
   FILE *dump = nullptr;
   const std::string dump_path = args.get("dump", "");
   if (!dump_path.empty()) dump = std::fopen(dump_path.c_str(), "wb");
+  std::vector<int> lane_frames(kP + 1, 0);
   b.sink().on_frame = [&](const RxFrame &f) {
     meter.frame(f);
+    if (f.start_lane >= 0) ++lane_frames[f.start_lane];
     if (dump) {
       std::fputc(f.mod, dump);
       for (int pol = 0; pol < 2; ++pol) std::fwrite(f.llr[pol].data(), 1, f.llr[pol].size(), dump);
@@ -267,6 +269,16 @@ Result awgn(const Args &args, Modulation mod) {
     if (b.cycle() - start > total) break;
   }
   if (dump) std::fclose(dump);
+
+  // lane of the frame-sync beat in which each frame starts
+  std::string lanes;
+  int lanes_seen = 0;
+  for (int m = 0; m <= kP; ++m) {
+    lanes += " " + std::to_string(lane_frames[m]);
+    lanes_seen += lane_frames[m] != 0;
+  }
+  std::printf("INFO frames per start lane:%s\n", lanes.c_str());
+  std::printf("INFO frames start in %d of %d lanes\n", lanes_seen, kP + 1);
   if (b.failed()) return fail_with(b.failure());
   if (meter.unmatched() || meter.sequence_breaks()) return fail_with(meter.note());
   if (meter.modulation_errors()) return fail_with("TUSER modulation differs from the transmitted frame");
