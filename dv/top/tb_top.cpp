@@ -216,6 +216,7 @@ Result awgn(const Args &args, Modulation mod) {
   const int frames = static_cast<int>(args.num("frames", 16));
   const double max_penalty = args.num("max_penalty", 0.2);
   const uint64_t acq_symbols = static_cast<uint64_t>(args.num("acq_symbols", 1 << 18));
+  const int rde_dwell = static_cast<int>(args.num("rde_dwell", 0));
   // the margin is 16,000 symbols at every P
   const uint64_t acq_cycles = (acq_symbols + 16000) / kP;
   const uint64_t total = acq_cycles + static_cast<uint64_t>(frames + 3) * kFrameLen / kP + 2000;
@@ -244,15 +245,21 @@ Result awgn(const Args &args, Modulation mod) {
   b.reset(8);
   std::string err = check_identity(b);
   if (!err.empty()) return fail_with(err);
+  if (rde_dwell) {
+    const uint32_t timeouts = b.read(reg::kSeqTo4);
+    if (b.write(reg::kSeqTo4, (timeouts & 0xffff0000u) | static_cast<uint32_t>(rde_dwell)) != reg::kRespOkay)
+      return fail_with("SEQ_TO4 write refused");
+  }
   err = start_acquisition(b, mod);
   if (!err.empty()) return fail_with(err);
   const uint64_t start = b.cycle();
   std::printf("INFO es/n0 %.2f dB, theory BER %.3e\n", esn0, theory_ber(mod, esn0));
 
+  // STATUS is read back to back until TRACK, because CPR can last only 17 cycles
   uint32_t state = 99;
   uint64_t locked_cycle = 0;
   while (!b.failed() && static_cast<int>(meter.frames_measured()) < frames) {
-    b.run(256);
+    if (locked_cycle) b.run(256);
     const uint32_t status = b.read(reg::kStatus);
     if ((status & reg::kStatusStateMask) != state) {
       state = status & reg::kStatusStateMask;
