@@ -2064,6 +2064,7 @@ void adc_drops_acquisition(const Options &opt) {
     t.account->resume();
     const uint64_t resumed = chain.frames();
     const uint64_t accounted = t.account->frames();
+    const uint64_t gaps = t.account->gaps();
     const uint64_t relock_start = b.cycle();
     while (chain.frames() < resumed + frames) {
       check_chain("TRACK after relock");
@@ -2072,9 +2073,11 @@ void adc_drops_acquisition(const Options &opt) {
       t.run(256);
     }
     check_chain("TRACK after relock");
-    REQUIRE(t.account->gaps() == 0 && t.account->frames() >= accounted + frames - 1,
+    // the frames sent during the restart never leave the port, so only the first frame after
+    // relock may skip ahead
+    REQUIRE(t.account->gaps() <= gaps + 1 && t.account->frames() >= accounted + frames - 1,
             "%llu frames after relock, %llu gaps", static_cast<unsigned long long>(t.account->frames() - accounted),
-            static_cast<unsigned long long>(t.account->gaps()));
+            static_cast<unsigned long long>(t.account->gaps() - gaps));
   }
 
   // every no-data cycle counted
