@@ -4,7 +4,7 @@ BUILD_DIR ?= build
 export TMPDIR := /tmp
 
 .PHONY: all lint test test-campus test-p64 elab elab-full mutants mutant-proofs synth pnr gate clean control \
-  target1 target2 target3 target4 sweep coverage coverage-report formal
+  target1 target2 target3 target4 sweep outage coverage coverage-report formal
 
 all: lint test elab
 
@@ -57,6 +57,9 @@ target3:
 
 target4:
 	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh target4
+
+outage:
+	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh outage
 
 sweep:
 	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh sweep

@@ -25,7 +25,8 @@ top_irq_pol_skew:+test=irq_pol_skew:+seed=7
 top_irq_slip:+test=irq_slip:+seed=28
 top_adc_drops:+test=adc_drops:+seed=24
 top_adc_drops_acq:+test=adc_drops_acq:+seed=31
-top_settle_outage_relock:+test=adc_drops_acq:+seed=31:+percent=0:+relock=1" ;;
+top_settle_outage_relock:+test=adc_drops_acq:+seed=31:+percent=0:+relock=1
+top_commit_outage_jump:+test=commit_long_outage:+seed=32:+outage_frames=16:+jump_frames=32800" ;;
   target3)
     runs="top_mod_switch:+test=mod_switch:+seed=5
 top_taps_step:+test=taps_step:+seed=6
@@ -51,8 +52,11 @@ top_cd_change:+test=cd_change:+seed=7" ;;
     # about 200 dispersion steps at 800 cycles each, too long for the test suite
     runs="top_cd_sweep:+test=cd_sweep:+seed=26
 top_cd_sweep_down:+test=cd_sweep:+seed=27:+from=5000:+to=-5000:+ppm=-120" ;;
+  outage)
+    # 32,800 frames of 4096 / P cycles each, far beyond the budget of a test in make test
+    runs="top_commit_long_outage:+test=commit_long_outage:+seed=33" ;;
   *)
-    echo "unknown group $group (control, target3, target4, sweep)"
+    echo "unknown group $group (control, target3, target4, sweep, outage)"
     exit 2 ;;
 esac
 

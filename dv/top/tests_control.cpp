@@ -871,6 +871,80 @@ void commit_corners(const Options &opt) {
        static_cast<unsigned long long>((b.cycle() - relock_start) * kP));
 }
 
+// a commit held over an outage after which the frame is more than 2^15 frames past it: the serial
+// comparison alone would take the commit for one almost 2^16 frames ahead, so only OVERDUE sends
+// it late after relock. The transmitter either runs through the whole outage or resumes with its
+// numbering jump_frames further on.
+void commit_long_outage(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const uint64_t outage_frames = static_cast<uint64_t>(opt.num("outage_frames", 32800));
+  const uint64_t jump_frames = static_cast<uint64_t>(opt.num("jump_frames", 0));
+  const uint64_t budget = 2 * (1 << 19) / kP + 16 * kFrameCycles;
+  ChannelConfig cfg = traffic_config(seed, kQpsk, opt.num("esn0", 16.0));
+  Traffic t(seed, cfg, budget);
+  Bench &b = *t.bench;
+  b.reset(8);
+  t.acquire(kQpsk);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition");
+  t.wait_frames(2, "frames after acquisition");
+  t.write_ok(reg::kCtrl, reg::kCtrlIrqEn);
+  t.write_ok(reg::kIrqEnable, kIrqCmtLate | kIrqCmtOverdue);
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+
+  // the outage cuts the line, and a second record of the same transmitter resumes it
+  const uint16_t expiring = static_cast<uint16_t>(t.frame_number() + 4);
+  t.write_ok(reg::kShadow, reg::shadow(0, kNtaps, 10));
+  REQUIRE(t.write(reg::kCommit, expiring) == reg::kRespOkay, "commit before the outage refused");
+  t.account->pause();
+  const uint64_t outage_start = b.cycle();
+  b.watchdog = outage_start + outage_frames * kFrameCycles + budget;
+  b.feed(nullptr);
+  t.run(outage_frames * kFrameCycles);
+  const uint32_t during = t.read(reg::kCmtStatus);
+  const uint32_t frame_reg = t.read(reg::kFrame);
+  const uint32_t irq_during = t.read(reg::kIrqStatus);
+  REQUIRE((during & kCmtPending) && (during & kCmtOverdue) && !(during & kCmtLate),
+          "CMT_STATUS 0x%08x after frame %u passed in an outage", during, expiring);
+  REQUIRE(frame_reg & kFrameEstimated, "FRAME 0x%08x without ESTIMATED in an outage", frame_reg);
+  REQUIRE(jump_frames || static_cast<uint16_t>(static_cast<uint16_t>(frame_reg) - expiring) >= 0x8000,
+          "FRAME 0x%08x at the end of the outage is not more than 2^15 frames past frame %u", frame_reg, expiring);
+  REQUIRE((irq_during & kIrqCmtOverdue) && (irq_during & kIrqLos), "IRQ_STATUS 0x%08x in the outage", irq_during);
+
+  // the transmitter went on sending at P symbols per cycle
+  const uint64_t sent = static_cast<uint64_t>(cfg.start_position) + b.cycle() * kP;
+  ChannelConfig resumed = cfg;
+  resumed.seed = seed + 1000;
+  resumed.first_frame = static_cast<uint16_t>(cfg.first_frame + sent / kFrameLen + jump_frames);
+  resumed.start_position = static_cast<int>(sent % kFrameLen);
+  t.stream = Channel(resumed).run((budget + 400) * kP);
+  t.account.reset(new SymbolAccount(t.stream.frames));
+  b.feed(&t.stream);
+  const uint64_t relock_start = b.cycle();
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "relock after the outage");
+  uint32_t status = t.read(reg::kCmtStatus);
+  while (status & kCmtPending) {
+    REQUIRE(b.cycle() - relock_start < (1 << 19) / kP + 8 * kFrameCycles,
+            "commit for frame %u still pending after relock (0x%08x)", expiring, status);
+    t.run(64);
+    status = t.read(reg::kCmtStatus);
+  }
+  const uint32_t applied = t.read(reg::kCmtApplied);
+  const uint16_t ahead = static_cast<uint16_t>(static_cast<uint16_t>(applied) - expiring);
+  REQUIRE((status & kCmtLate) && (applied & kAppliedValid) && ahead >= 0x8000,
+          "commit for frame %u over the outage: CMT_STATUS 0x%08x CMT_APPLIED 0x%08x, expected late by more than 2^15 "
+          "frames",
+          expiring, status, applied);
+  REQUIRE(t.read(reg::kIrqStatus) & kIrqCmtLate, "CMT_LATE not raised by the overdue commit");
+  REQUIRE(t.read(reg::kActive) == (reg::shadow(0, kNtaps, 10) & 0xff3f01), "ACTIVE 0x%08x after the late commit",
+          t.read(reg::kActive));
+  t.wait_frames(3, "frames after relock");
+  info("commit for frame %u over a %llu-frame outage and a numbering jump of %llu frames applied late at frame %u, "
+       "%u frames on, relock in %llu symbols",
+       expiring, static_cast<unsigned long long>(outage_frames), static_cast<unsigned long long>(jump_frames),
+       applied & 0xffff, ahead,
+       static_cast<unsigned long long>((b.cycle() - relock_start) * kP));
+}
+
 // acquisition from reset as software runs it, counted to the first LLR frame
 void acquisition(const Options &opt) {
   const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
@@ -2108,6 +2182,7 @@ const std::map<std::string, std::function<void(const Options &)>> &tests() {
       {"irq_slip", irq_slip},
       {"adc_drops", adc_drops},
       {"adc_drops_acq", adc_drops_acquisition},
+      {"commit_long_outage", commit_long_outage},
   };
   return table;
 }
