@@ -255,8 +255,14 @@ ones the previous setting (none after reset). The setting changes only at a publ
 
 While the grid is published every frame is read. A read fails when it is invalid, its CRC is
 wrong, or ``F`` differs from the predicted number ``grid_frame + (start - grid_start)[27:12]``.
-A failure increments ``fs_sts_check_fail`` and clears ``fs_sts_frnum_ok``, a good read sets it.
-The grid keeps the predicted numbering in every case.
+A failure increments ``fs_sts_check_fail`` and clears ``fs_sts_frnum_ok`` in cycle ``t + 7``, and
+a good read sets it. The grid keeps the predicted numbering in every case.
+
+A read is a check when ``grid_valid`` is high in its decision cycle ``t + 6``. This includes the
+reads made after loss of lock while the grid waits for its withdrawal, among them the read of the
+frame in which a tracker left LOCKED, whatever the tracker states. A failure decided in the last
+cycle with ``grid_valid`` high is still counted, and ``fs_sts_frnum_ok`` then falls with the grid
+whatever the result.
 
 Loss of lock
 ------------

@@ -335,6 +335,18 @@ module sbr_fs #(
       fs_evt_lost <= 1'b0;
       fs_sts_lock <= frame_lock;
       fs_sts_pol_skew <= (both_locked && pos_x != pos_y) ? pos_y - pos_x : 12'd0;
+
+      // frame-number check while the grid is published, waiting drop included
+      if (grid_state != GRID_ACQ && read_done) begin
+        if (read_good && read_frame == predicted) begin
+          fs_sts_frnum_ok <= 1'b1;
+        end else begin
+          fs_sts_frnum_ok <= 1'b0;
+          if (fs_sts_check_fail != {`SBR_CNTW{1'b1}})
+            fs_sts_check_fail <= fs_sts_check_fail + 1'b1;
+        end
+      end
+
       case (grid_state)
         GRID_ACQ: begin
           if (read_good && frame_lock && seq_fs_en) begin
@@ -353,15 +365,6 @@ module sbr_fs #(
           end
         end
         GRID_PUB: begin
-          if (read_done) begin
-            if (read_good && read_frame == predicted) begin
-              fs_sts_frnum_ok <= 1'b1;
-            end else begin
-              fs_sts_frnum_ok <= 1'b0;
-              if (fs_sts_check_fail != {`SBR_CNTW{1'b1}})
-                fs_sts_check_fail <= fs_sts_check_fail + 1'b1;
-            end
-          end
           if (!both_locked || !seq_fs_en) begin
             grid_state <= GRID_DROP;
             drop_lost  <= seq_fs_en;

@@ -546,6 +546,42 @@ module tb;
     steady(1);
     $display("loss of lock and relock passed");
 
+    // the read of the frame that lost lock is still a check, good after a failed one
+    n = frame_of(next_index) + 1;
+    garble_first = n;
+    garble_last = n + 2;
+    flip_frame = n + 1;
+    fails0 = fs_sts_check_fail;
+    wait_frame_pos(n + 2, 4000);
+    if (!grid_valid || !fs_sts_frnum_ok || fs_sts_check_fail !== fails0 + 1)
+      fail("good read after loss of lock not passed");
+    seen_lost = 0;
+    wait_frame_pos(n + 3, 0);
+    step();
+    step();
+    if (!seen_lost || grid_valid || fs_sts_frnum_ok) fail("grid not dropped after a good read");
+    seen_load = 0;
+    acquire(n + 3);
+
+    // and a wrong number in that frame is counted
+    n = frame_of(next_index) + 1;
+    garble_first = n;
+    garble_last = n + 2;
+    wrong_frame = n + 2;
+    fails0 = fs_sts_check_fail;
+    wait_frame_pos(n + 2, 4000);
+    if (!grid_valid || fs_sts_frnum_ok || fs_sts_check_fail !== fails0 + 1)
+      fail("failed read after loss of lock not counted");
+    seen_lost = 0;
+    wait_frame_pos(n + 3, 0);
+    step();
+    step();
+    if (!seen_lost || grid_valid) fail("grid not dropped after a failed read");
+    seen_load = 0;
+    acquire(n + 3);
+    steady(1);
+    $display("reads after loss of lock passed");
+
     // polarization skew without an answer: no grid, skew reported, request held
     restart(5, 0, 1, 3, 1, 0, 3);
     for (int f = 0; f < 5; f++) steady_wait();
