@@ -413,17 +413,27 @@ CMA or RDE errors, or a period dropped by a flush, leaves it unchanged. Reset an
 Error power and convergence
 ---------------------------
 
-Every used block contributes ``v = z >> 6``, where ``z`` is the sum of the squares of
-``c >> 4`` (arithmetic shift) over the real and imaginary parts of slot 0's X and Y errors.
-The 1,024th used block of a period closes it, and the period sum ``S`` sets
+The error power is measured over periods of a fixed number of symbols. A period holds
+``NP = 8192 / P`` used blocks (1,024, 512, 256 and 128 for ``P`` = 8, 16, 32 and 64), and every
+used block contributes ``v = z >> 6``, where ``z`` is the sum of the squares of ``c >> 4``
+(arithmetic shift) over the real and imaginary parts of the X and Y errors of slots 0 to
+``P / 8 - 1``. These slots exist in every beat because ``W = P + 1``, so a period always sums the
+errors of 1,024 error symbols and the estimate has the same variance at every ``P``. Slot
+``P / 8``, which exists only when ``m0 = 0``, is left out of the error power but not out of the
+gradient. The ``NP``-th used block of a period closes it, and the period sum ``S`` sets
 
 ``eqa_sts_err_power = min(65535, S >> 5)``,
 
 which is ``16384`` times the mean of ``|e_n|^2`` over the two polarizations. The next used block
 starts a new period. A used DD block whose previous used block (since reset or the last flush)
 was a CMA or RDE block discards the open period and starts a new one as its first block, and it
-never closes a period. The first period of DD errors therefore ends 1,024 DD blocks after the
+never closes a period. The first period of DD errors therefore ends ``NP`` DD blocks after the
 switch, and the decision-directed gain is set from it.
+
+In CMA and RDE nearly every beat is a used block, so a period lasts about 1,024 cycles at
+``P`` = 8 and 128 cycles at ``P`` = 64. The convergence flag can rise four periods after the
+start of an adaptation (36,864 symbols at ``P`` = 8 and 33,280 at ``P`` = 64), and the stable
+and rise limits below see the same spread of the estimate at every ``P``.
 
 With ``r`` the cycle in which the closing block's stored input is read,
 ``eqa_sts_err_power`` shows the new value from cycle ``r + 5`` and the period ends in cycle
