@@ -608,14 +608,16 @@ module sbr_eqa #(
   wire period_bad;
   wire period_dd;
 
-  sbr_eqa_stat u_stat (
+  sbr_eqa_stat #(
+      .P(P)
+  ) u_stat (
       .clk(clk),
       .rst_n(rst_n),
       .init(flush),
       .div_thresh(ctl_eqa_div_thresh),
       .block_valid(block_valid),
       .block_dd(sel_dd_q),
-      .errors(block_err[ERRW-1:0]),
+      .errors(block_err[ERRW*(P/8)-1:0]),
       .err_power(eqa_sts_err_power),
       .converged(eqa_sts_converged),
       .period_end(period_end),

@@ -1,7 +1,9 @@
 `include "sbr_defs.vh"
 
 // error power over periods of used blocks and the convergence flag
-module sbr_eqa_stat (
+module sbr_eqa_stat #(
+    parameter P = 8
+) (
     input clk,
     input rst_n,
 
@@ -9,8 +11,8 @@ module sbr_eqa_stat (
     input [15:0] div_thresh,
     input block_valid,
     input block_dd,
-    // slot 0: X error re, im, Y error re, im
-    input [63:0] errors,
+    // slots 0 to P/8 - 1, each X error re, im, Y error re, im
+    input [(P/8)*64-1:0] errors,
 
     output reg [15:0] err_power,
     output reg converged,
@@ -22,11 +24,14 @@ module sbr_eqa_stat (
     output period_dd
 );
 
+  localparam NS = P / 8;
+  localparam NQ = 4 * NS;
   localparam CW = 16;
   localparam QW = 12;
   localparam SQW = 2 * QW;
+  localparam PW = SQW + 2 + $clog2(NS);
   localparam SUMW = 29;
-  localparam PERIOD_LOG2 = 10;
+  localparam PERIOD_LOG2 = 10 - $clog2(NS);
   localparam POWER_SHIFT = 5;
   localparam [16:0] CONV_LIMIT = 17'd16384;
   localparam STABLE_NEEDED = 3;
@@ -34,24 +39,39 @@ module sbr_eqa_stat (
   // squares of the errors scaled by 1/16
   reg valid_q1;
   reg dd_q1;
-  reg [SQW-1:0] sq_q1[0:3];
+  reg [SQW-1:0] sq_q1[0:NQ-1];
 
   integer i;
   always @(posedge clk) begin
     dd_q1 <= block_dd;
-    for (i = 0; i < 4; i = i + 1) begin
+    for (i = 0; i < NQ; i = i + 1) begin
       sq_q1[i] <= $signed(errors[CW*i+4+:QW]) * $signed(errors[CW*i+4+:QW]);
     end
   end
 
-  // sum of four
+  // sum over the slots
   reg valid_q2;
   reg dd_q2;
-  reg [SQW+1:0] power_q2;
+  reg [PW-1:0] power_q2;
+  reg [PW-1:0] partial[0:NQ-1];
+  integer k;
+  integer stride;
+
+  // balanced tree, partial[0] ends up with the sum
+  always @(*) begin
+    for (k = 0; k < NQ; k = k + 1) begin
+      partial[k] = {{(PW - SQW) {1'b0}}, sq_q1[k]};
+    end
+    for (stride = 1; stride < NQ; stride = stride * 2) begin
+      for (k = 0; k + stride < NQ; k = k + 2 * stride) begin
+        partial[k] = partial[k] + partial[k+stride];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     dd_q2 <= dd_q1;
-    power_q2 <= ({2'b00, sq_q1[0]} + {2'b00, sq_q1[1]}) + ({2'b00, sq_q1[2]} + {2'b00, sq_q1[3]});
+    power_q2 <= partial[0];
   end
 
   // period accumulation
@@ -63,7 +83,7 @@ module sbr_eqa_stat (
   reg all_dd_q3;
   reg last_dd;
   wire dd_start = dd_q2 & ~last_dd;
-  wire [SUMW-1:0] contribution = {{(SUMW - SQW + 4) {1'b0}}, power_q2[SQW+1:6]};
+  wire [SUMW-1:0] contribution = {{(SUMW - PW + 6) {1'b0}}, power_q2[PW-1:6]};
   wire [SUMW-1:0] acc_next = acc + contribution;
   wire [5:0] unused_power = power_q2[5:0];
 

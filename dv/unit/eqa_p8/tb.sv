@@ -240,7 +240,7 @@ module tb;
 
   // snapshot and rollback reference, with period ends counted from the loads of used blocks
   localparam HIST = 16;
-  localparam PERIOD = 1024;
+  localparam PERIOD = 8192 / P;
   logic [TAPSW-1:0] hist_taps[HIST];
   int hist_power[HIST];
   bit hist_conv[HIST];
@@ -712,7 +712,8 @@ module tb;
     int z;
     int power;
     z = 0;
-    for (int o = 0; o < 2; o++) for (int k = 0; k < 2; k++) z += (c[0][o][k] >>> 4) * (c[0][o][k] >>> 4);
+    for (int j = 0; j < P / 8; j++)
+    for (int o = 0; o < 2; o++) for (int k = 0; k < 2; k++) z += (c[j][o][k] >>> 4) * (c[j][o][k] >>> 4);
     // a DD block after a blind one opens a new period
     if (dd && !m_last_dd) begin
       m_period_n = 0;
@@ -723,7 +724,7 @@ module tb;
     m_period_sum += z >> 6;
     m_period_dd = m_period_dd & dd;
     m_period_n++;
-    if (m_period_n == 1024) begin
+    if (m_period_n == PERIOD) begin
       power = (m_period_sum >> 5) > 65535 ? 65535 : int'(m_period_sum >> 5);
       if (int'(ex_power) != power) begin
         $display("error power %0d, expected %0d", ex_power, power);
@@ -953,7 +954,7 @@ module tb;
     repeat (3) @(posedge clk);
     model_init();
     model_apply_mask();
-    for (int b = 0; b < 1024; b++) exact_block(3, 12, NTAPS, 0, 300, 30 + (b % 7) * 10, 0, 1, b % 2, 13);
+    for (int b = 0; b < PERIOD; b++) exact_block(3, 12, NTAPS, 0, 300, 30 + (b % 7) * 10, 0, 1, b % 2, 13);
     if (m_gain == 16384) $fatal(1, "TEST FAILED: gain not set by the period");
     $display("exact: gain %0d after a decision-directed period, error power %0d", m_gain, ex_power);
     exact_block(3, 6, NTAPS, 1, 300, 1500, 0);
@@ -964,7 +965,7 @@ module tb;
     begin
       int gain_before, nloop;
       nloop = 0;
-      while (m_period_n != 1023) begin
+      while (m_period_n != PERIOD - 1) begin
         exact_block(3, 12, NTAPS, 0, 300, 40 + (nloop % 5) * 10, 0);
         nloop++;
       end
@@ -976,7 +977,7 @@ module tb;
       if (m_period_n != 1) $fatal(1, "TEST FAILED: DD block after a blind one did not open a period");
       nblk += nloop;
     end
-    $display("exact: %0d gain blocks checked", nblk + 1029);
+    $display("exact: %0d gain blocks checked", nblk + PERIOD + 5);
   endtask
 
   // sequence
