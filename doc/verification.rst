@@ -213,6 +213,9 @@ Top-level tests
    * - ``top_awgn_16qam``
      - DP-16QAM at 13.90 dB, SHADOW.MOD = 1 and an immediate commit
      - As above
+   * - ``top_awgn_16qam_rde``
+     - As above at 20 dB with SEQ_TO4.RDE_DWELL = 2, two frames (``tests_accuracy.txt``)
+     - First frame within 2^18 symbols, frames in sequence with the right modulation
    * - ``top_imp_cd_0``, ``top_imp_cd_p2500``, ``top_imp_cd_m2500``, ``top_imp_cd_p5000``,
        ``top_imp_cd_m5000``
      - DP-QPSK at 12 dB, dispersion of 0, +-2,500 and +-5,000 ps/nm loaded as known (CD_TARGET,
@@ -290,6 +293,19 @@ Top-level tests
 Each AWGN test measures 16 frames (2^16 symbols per polarization, about 2.6 x 10^5 bits for QPSK),
 which puts the statistical error of the penalty near 0.02 dB. The requirement measures 2^20 symbols,
 which is the same test with ``+frames=256``.
+
+Until TRACK the AWGN tests read STATUS back to back, which takes a few cycles per read, so that
+CPR is seen even when it lasts only its minimum of 17 cycles. ``top_awgn_16qam_rde`` repeats the
+DP-16QAM test at 20 dB with SEQ_TO4.RDE_DWELL = 2 over two frames, because RDE is left out with the
+reset dwell and runs away at 13.90 dB (see Decision-directed start in the control unit document).
+The coverage report reads the states from its log, and its penalty limit of 3 dB is not a BER
+target.
+
+The AWGN tests also log the lane of the frame-sync output beat (``fs_*``, ``P + 1`` lanes) that
+holds the first symbol of each frame that leaves the port. The bench takes it from ``fs_index`` and
+``grid_start`` and hands the last frame start seen to the next frame on the port, which is safe
+because frames start 4,096 symbols apart. At ``P`` = 8 a frame of 4,096 = 455 x 9 + 1 symbols
+starts one lane after the previous one, so any nine frames in a row cover the nine lanes.
 
 The impairment tests (``top_imp_*``, ``top_foe_*`` and ``top_ambiguity_*``) are listed in
 ``dv/top/tests_accuracy.txt`` and run by ``run_top.sh`` after the other tests, ``TOP_JOBS`` (4) at a
@@ -392,10 +408,10 @@ Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once 
 Control and reconfiguration tests
 ---------------------------------
 
-These tests run from ``dv/top/run_control.sh`` in four groups, each with its own make target
+These tests run from ``dv/top/run_control.sh`` in five groups, each with its own make target
 (``make control`` for the resets, commits, monitors and interrupts, ``make target3``,
-``make target4`` for acquisition and relock, and ``make sweep`` for the full-range dispersion
-sweeps). They share the symbol accounting of
+``make target4`` for acquisition and relock, ``make sweep`` for the full-range dispersion
+sweeps and ``make outage`` for the commit held over 32,800 frames). They share the symbol accounting of
 ``dv/top/accounting.cpp``. It matches each received frame to the transmitted frame that follows the
 previous one, so a lost or repeated frame fails at once. Within a frame it compares the hard
 decision (LLR sign) of every data symbol with the transmitted bits and checks the modulation bit of
@@ -436,6 +452,20 @@ before the first change and after the last one.
      - On time or late as the frame at the send decides, LATE and CMT_LATE with ``irq`` and W1C,
        SLVERR with COMMIT and CMT_STATUS unchanged, OVERDUE, FRAME.ESTIMATED and CMT_OVERDUE in
        the outage, the overdue commit applied late after relock, no slip
+   * - ``top_commit_long_outage``
+     - DP-QPSK at 16 dB. A commit for the frame four ahead, then no ADC data for 32,800 frames
+       (2^15 + 32), after which a second record of the transmitter resumes at the frame number
+       that its symbol count has reached
+     - PENDING and OVERDUE without LATE, FRAME.ESTIMATED more than 2^15 frames past the commit,
+       CMT_OVERDUE and LOS at the end of the outage. After relock the commit sent late more than
+       2^15 frames past its frame, with LATE, CMT_LATE and ACTIVE updated, then three frames in
+       sequence
+   * - ``top_commit_outage_jump``
+     - As ``top_commit_long_outage`` with a 16-frame outage, after which the transmitter numbering
+       resumes 32,800 frames further on
+     - As ``top_commit_long_outage`` from the end of the outage on. The first known frame after
+       relock is more than 2^15 frames past the commit, so the serial comparison alone would hold
+       it, and only OVERDUE sends it late
    * - ``top_relock``
      - ADC valid low for LOS_CFG + 200 cycles or more in TRACK
      - STATUS.LOS, SEQ_INFO cause 7 from TRACK to SETTLE, LOS and ACQ_RESTART interrupts, the
@@ -540,7 +570,8 @@ before the first change and after the last one.
    * - ``top_settle_outage_relock``
      - ``top_adc_drops_acq`` without the random drops, continued through relock and four frames
      - The checks of ``top_adc_drops_acq``, and after relock every LLR beat equal to the
-       closed-loop model with frames in sequence
+       closed-loop model with frames in sequence. Only the first frame after relock may skip
+       ahead, past the frames sent during the restart
    * - ``top_cd_sweep``, ``top_cd_sweep_down``
      - DP-QPSK at 16 dB, the channel's dispersion stepped by 50 ps/nm every 800 cycles from -5,000
        to +5,000 ps/nm (and from +5,000 to -5,000 with -120 ppm). CD_TARGET is written for every
@@ -612,14 +643,29 @@ Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
      - SETTLE left 1,020 to 1,026 cycles after its timer started and after the 323-cycle outage,
        551 no-data cycles in all, 2,445 beats and 5 frames equal to the model
    * - ``top_settle_outage_relock``
-     - fail
-     - The settle times and registers as expected, with SETTLE left 1,023 to 1,026 cycles after
-       the outage ended. After relock the frame-sync grid first differs from the model at datapath
-       cycle 39,754, and the design sends an LLR beat at cycle 39,772 where the model sends none
+     - pass
+     - SETTLE left 1,023 to 1,026 cycles after the outage ended, TRACK at cycle 39,405, 4,567
+       beats and 9 frames equal to the model, 8 frames in sequence without a bit error
+   * - ``top_commit_outage_jump``
+     - pass
+     - commit for frame 12,425 applied late at frame 45,272 (32,847 frames on), relock in 155,352
+       symbols
+   * - ``top_commit_long_outage``
+     - not run
+     - see below
    * - ``top_cd_sweep``, ``top_cd_sweep_down``
      - pass
      - 200 steps each, MON_CD at the new value within 351 cycles of the write, 360 frames and no
        bit error in 5,609,016 bits each, no slip
+
+``top_commit_long_outage`` simulates about 16.8 million cycles at ``P`` = 8, because the control
+unit counts the frames of an outage from the clock at 512 cycles per frame and no register
+shortens the count. A run with a 2,000-frame outage and a numbering jump of 30,800 frames
+(``+outage_frames=2000 +jump_frames=30800``, seed 33) passed in 432 s of processor time for about
+1.07 million cycles, about 2,500 cycles per second. The full test therefore needs about two hours
+of processor time, so it forms the group of ``make outage`` (with a time limit of 8 hours) and has
+not been run for this release. ``top_commit_outage_jump`` in ``make test`` reaches the same send
+decision in 21 s of processor time.
 
 A load made while the sequencer is in CD reaches its target in one step whatever STEP_MAX is, so
 the acquisition tests do not depend on it. Run by hand with ``+step_max=100``, DP-QPSK at +5,000
@@ -1540,8 +1586,8 @@ tests and single top-level runs made for this release.
      - State
    * - Every sequencer state from IDLE to TRACK reached, for each modulation
      - STATUS polling in ``top_awgn_*``
-     - DP-QPSK polls every state from SETTLE to TRACK. DP-16QAM polls neither CPR nor RDE, which
-       pass between two polls
+     - Done. ``top_awgn_qpsk`` and ``top_awgn_16qam`` read every state from SETTLE to TRACK that
+       the reset RDE_DWELL of 0 leaves in, and ``top_awgn_16qam_rde`` reads RDE as well
    * - Elastic buffer beats of P - 1, P and P + 1 symbols per cycle
      - ``c_block_short``, ``c_block_nominal`` and ``c_block_long`` of the timing checker
      - Hit in ``tr_p8``
@@ -1549,8 +1595,8 @@ tests and single top-level runs made for this release.
      - ``top_long_cycle_swap``, a block of P + 1 = 9 symbols at ``P`` = 8
      - Done at ``P`` = 8 (four coincidences), not run at ``P`` = 64
    * - Frame start in every lane of a beat
-     - BER meter
-     - Not yet
+     - Frame-start lane of the LLR sink, counted in ``top_awgn_*``
+     - Done in ``top_awgn_qpsk`` (every one of the 9 lanes at ``P`` = 8)
    * - Commit early, on time, late, and a second commit refused
      - ``c_commit_ahead``, ``c_commit_late`` and ``c_commit_refused`` of the control checker
      - Hit in ``ctl_p8``. A commit sent exactly at the lead distance is not told apart
@@ -1577,8 +1623,9 @@ tests and single top-level runs made for this release.
      - Done at ``P`` = 8
    * - A commit held over an outage longer than half the frame-number range is applied late on
        relock, with the late interrupt
-     - Reconfiguration test
-     - Not yet at the top level (covered in ``ctl_p64``)
+     - ``top_commit_long_outage`` (``make outage``), ``top_commit_outage_jump``
+     - Not run in full at the top level (covered in ``ctl_p64``). ``top_commit_outage_jump``
+       reaches the same send decision after a 16-frame outage
    * - An immediate commit without a grid changes the settings and restarts acquisition
      - ``c_commit_now`` of the control checker
      - Hit in ``ctl_p8``, not yet at the top level

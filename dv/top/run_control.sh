@@ -53,7 +53,8 @@ top_cd_change:+test=cd_change:+seed=7" ;;
     runs="top_cd_sweep:+test=cd_sweep:+seed=26
 top_cd_sweep_down:+test=cd_sweep:+seed=27:+from=5000:+to=-5000:+ppm=-120" ;;
   outage)
-    # 32,800 frames of 4096 / P cycles each, far beyond the budget of a test in make test
+    # 32,800 frames of 4096 / P cycles each take about two hours of processor time at P = 8
+    : "${TEST_TIMEOUT:=28800}"
     runs="top_commit_long_outage:+test=commit_long_outage:+seed=33" ;;
   *)
     echo "unknown group $group (control, target3, target4, sweep, outage)"

@@ -137,9 +137,6 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - Campus at +-1,000 ps/nm: the dispersion-matched clock tone of review row B4 is not built, and
   campus has no dispersion field to set its lag (CD_TARGET reads zero in campus), so
   `top_campus_cd_p1000`, `top_campus_cd_m1000` and `top_campus_cd_16qam_p1000` fail.
-- `top_settle_outage_relock`: after a second ACQ_START in tracking, an outage in SETTLE and
-  relock, the frame-sync grid and the LLR port differ from the closed-loop model at the relock.
-  Which of the two departs from the frame-sync document has not been found.
 - `top_diverge`: after a 45-degree polarization transient both frame-sync trackers fall to HUNT
   while the grid is still published, and the design neither counts nor passes the frame-number
   read of that frame, which the frame-sync document requires. The LLRs then differ from the model
@@ -154,8 +151,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   `sbr_cpr` now synthesizes at P = 64 (7.6 million cells, 43 minutes) but has not been timed, and
   its slip class fails by 1,090 ps on its own with port budgets (612.7 ps register to register).
   The registered loop gain and split tone sum of `sbr_tr` have not been timed again.
-- Cover points not reached: DP-16QAM sequencer states CPR and RDE between polls, a frame start in
-  every lane of a beat, a commit held over an outage of half the frame-number range at the top level,
+- Cover points not reached: a commit held over an outage of half the frame-number range at the top
+  level (`top_commit_long_outage` under `make outage` has not been run in full),
   DGD of 2.5 symbols, campus at 1,000 ps/nm (`cover_*` lines of the tally).
 - The SNR monitor has no stated tolerance, so it is logged against the channel (15.81 dB for a
   16 dB channel) and not checked.
