@@ -230,8 +230,8 @@ holding position 800, with ``p0`` the position of its lane 0.
 Grid
 ----
 
-While no grid is published, the first valid and good read that completes while frame lock holds
-and ``seq_fs_en`` is high publishes the grid. With ``L`` the frame just read:
+The grid is published by the first valid and good read whose decision cycle (``t + 6`` below)
+has ``grid_valid`` low, frame lock and ``seq_fs_en`` high. With ``L`` the frame just read:
 
 * ``grid_start`` = start of frame ``L`` + 4096, the first symbol of frame ``L + 1``,
 * ``grid_frame`` = ``F + 1`` (mod 2^16),
@@ -267,13 +267,20 @@ whatever the result.
 Loss of lock
 ------------
 
-When either tracker leaves LOCKED, or ``seq_fs_en`` falls, while the grid is published, the unit
-waits for the next input beat that holds the first symbol of a frame by the grid. If that beat
-is on the input port in cycle ``t``, ``grid_valid`` and ``fs_sts_frnum_ok`` fall in cycle
-``t + 2`` and ``fs_evt_lost`` is high in that cycle, except after ``seq_fs_en`` fell, which
-withdraws the grid silently. The tracker decides 8 cycles after the beat that holds the last
-training symbol, so the grid falls at the start of the frame after the frame with the last
-failed check. A new grid can then be published by a new lock and read.
+Loss of lock is seen in the first cycle ``q`` in which ``grid_valid`` is high and either
+``seq_fs_en`` is low or a tracker state is not LOCKED. A tracker decision made in cycle ``u + 7``
+counts from cycle ``u + 8``, when it shows in the tracker state. The unit then waits for the first
+input beat on the input port in cycle ``q`` or later that holds the first symbol of a frame by the
+grid. If that beat is on the input port in cycle ``t``, ``grid_valid`` and ``fs_sts_frnum_ok``
+fall in cycle ``t + 2`` and ``fs_evt_lost`` is high in that cycle. When ``seq_fs_en`` was low in
+cycle ``q`` the grid is withdrawn silently, without ``fs_evt_lost``. What happens to
+``seq_fs_en`` and the trackers after cycle ``q`` changes neither the wait nor the pulse.
+
+A tracker decision shows 8 cycles after the beat that holds the last training symbol, so the grid
+falls at the start of the frame after the frame with the last failed check. The wait ends with
+the withdrawal. A new grid can then be published by a new lock and read, and only a loss of lock
+seen while that grid is published withdraws it. A read that completed while the previous grid
+was still waiting can publish, because publication is decided in cycle ``t + 6``.
 
 Output path
 -----------
