@@ -57,7 +57,6 @@ void Fs::reset() {
   pub_.clear();
   published_ = false;
   lose_pending_ = lose_silent_ = false;
-  prev_en_ = false;
   drop_at_.clear();
   applied_swap_ = applied_conj_ = false;
   apply_at_ = -1;
@@ -203,33 +202,37 @@ void Fs::clock(const FsIn &in) {
   }
   const bool held = !in.enable || shift_pending_ || t <= hold_until_;
 
-  // scheduled publication and check results (visible in the next cycle); a publication is
-  // decided from the frame lock, the tracker states and the enable of this cycle
+  // a read decided while the grid is published is a check, and otherwise it publishes with the
+  // frame lock, the tracker states and the enable of this cycle
   {
     auto it = pub_.find(t);
     if (it != pub_.end()) {
-      Publish pb = it->second;
-      if (pb.publish && !published_ && frame_lock() && in.enable) {
-        pb.g.swap = trk_[0].s != 0;
-        pb.g.conj = trk_[0].c != 0;
-        pb.g.quad_x = trk_[0].k & 3;
-        pb.g.quad_y = trk_[1].k & 3;
-        published_ = true;
-        grid_ = pb.g;
-        grid_.valid = true;
-        load_next_ = true;
-        frnum_ok_ = true;
-        kzero_at_ = t + 1;
-        next_swap_ = pb.g.swap;
-        next_conj_ = pb.g.conj;
-        apply_at_ = t + 1;
-      } else if (pb.check && published_) {
-        if (pb.good) {
+      const Publish pb = it->second;
+      if (published_) {
+        const uint16_t predicted = static_cast<uint16_t>(grid_.frame + (((pb.start - grid_.start) >> 12) & 0xffff));
+        if (pb.good && pb.frame == predicted) {
           frnum_ok_ = true;
         } else {
           frnum_ok_ = false;
           if (check_fail_ < 65535) check_fail_++;
         }
+      } else if (pb.good && frame_lock() && in.enable) {
+        Grid g;
+        g.start = pb.start + 4096;
+        g.frame = static_cast<uint16_t>(pb.frame + 1);
+        g.swap = trk_[0].s != 0;
+        g.conj = trk_[0].c != 0;
+        g.quad_x = trk_[0].k & 3;
+        g.quad_y = trk_[1].k & 3;
+        published_ = true;
+        grid_ = g;
+        grid_.valid = true;
+        load_next_ = true;
+        frnum_ok_ = true;
+        kzero_at_ = t + 1;
+        next_swap_ = g.swap;
+        next_conj_ = g.conj;
+        apply_at_ = t + 1;
       }
       pub_.erase(it);
     }
@@ -263,15 +266,10 @@ void Fs::clock(const FsIn &in) {
     apply_at_ = -1;
   }
 
-  // loss of lock
-  if (published_ && !lose_pending_) {
-    if (!in.enable && prev_en_) {
-      lose_pending_ = true;
-      lose_silent_ = true;
-    } else if (trk_[0].state != kLocked || trk_[1].state != kLocked || !in.enable) {
-      lose_pending_ = true;
-      lose_silent_ = !in.enable;
-    }
+  // loss of lock, seen in the tracker states shown in this cycle
+  if (published_ && !lose_pending_ && (!both_locked || !in.enable)) {
+    lose_pending_ = true;
+    lose_silent_ = !in.enable;
   }
 
   if (in.cpr->valid) {
@@ -345,19 +343,10 @@ void Fs::clock(const FsIn &in) {
         int p0 = static_cast<int>((b.index - tx.pos) & 4095);
         uint32_t start = b.index - p0;
         Publish pb;
-        if (!published_) {
-          if (good) {
-            pb.publish = true;
-            pb.g.start = start + 4096;
-            pb.g.frame = static_cast<uint16_t>(f + 1);
-            pub_[t + 6] = pb;
-          }
-        } else {
-          uint16_t pred = static_cast<uint16_t>(grid_.frame + (((start - grid_.start) >> 12) & 0xffff));
-          pb.check = true;
-          pb.good = good && f == pred;
-          pub_[t + 6] = pb;
-        }
+        pb.good = good;
+        pb.frame = f;
+        pb.start = start;
+        pub_[t + 6] = pb;
         rd_active_ = false;
       }
     }
@@ -376,7 +365,6 @@ void Fs::clock(const FsIn &in) {
       lose_silent_ = false;
     }
   }
-  prev_en_ = in.enable;
   cyc_++;
 }
 

@@ -56,10 +56,9 @@ class Fs {
     std::vector<Corr> lane[2];
   };
   struct Publish {
-    bool publish = false;
-    bool check = false;
-    bool good = false;
-    Grid g;
+    bool good = false;  // valid with the right CRC
+    uint16_t frame = 0;
+    uint32_t start = 0;  // first symbol of the frame read
   };
   void tracker_step(Tracker &tr, const CorrBeat &cb, int pol, bool enable, int lock_n, int unlock_n);
   bool frame_lock() const;
@@ -81,7 +80,6 @@ class Fs {
   bool published_ = false;
   bool lose_pending_ = false;
   bool lose_silent_ = false;
-  bool prev_en_ = false;
   std::map<i64, bool> drop_at_;  // cycle -> raise event
   bool applied_swap_ = false, applied_conj_ = false;
   i64 apply_at_ = -1;

@@ -1935,6 +1935,55 @@ bool test_fs_relock_after_withdrawal() {
   return true;
 }
 
+// an acknowledge without a request holds the trackers from its own cycle, which shows in their
+// states one cycle later, so a frame start in the cycle of the acknowledge does not end the grid
+// and the next frame start does
+bool test_fs_loss_seen_in_tracker_states() {
+  const int p = 8, w = p + 1;
+  Tx tx;
+  tx.p = p;
+  tx.amp = 362;
+  tx.frame0 = 900;
+  tx.make_frames(12);
+  Fs fs(p, 15);
+  long ack = -1, fall = -1;
+  int lost = 0, loads = 0;
+  bool was_valid = false;
+  for (long c = 0; (c + 1) * w <= static_cast<long>(tx.sym.size()); c++) {
+    fs.present();
+    loads += fs.grid.load;
+    if (fall < 0) lost += fs.evt_lost;
+    if (was_valid && !fs.grid.valid && fall < 0) fall = c;
+    was_valid = fs.grid.valid;
+    SymBeat b;
+    b.resize(w);
+    b.valid = true;
+    b.index = static_cast<uint32_t>(c * w);
+    for (int m = 0; m < w; m++) {
+      const auto &v = tx.sym[c * w + m];
+      b.xi[m] = v[0];
+      b.xq[m] = v[1];
+      b.yi[m] = v[2];
+      b.yq[m] = v[3];
+    }
+    FsIn in;
+    in.cpr = &b;
+    in.enable = true;
+    if (ack < 0 && fs.grid.valid && b.index > fs.grid.start + kFrameLen &&
+        ((fs.grid.start - b.index) & (kFrameLen - 1)) <= static_cast<uint32_t>(p)) {
+      ack = c;
+      in.align_ack = true;
+      in.align_index = b.index + w;
+    }
+    fs.clock(in);
+  }
+  const long frame_cycles = kFrameLen / w;
+  EXPECT(loads >= 1 && ack > 0);
+  EXPECT(fall >= ack + frame_cycles && fall <= ack + frame_cycles + 3);
+  EXPECT(lost == 1);
+  return true;
+}
+
 }  // namespace
 
 int main() {
@@ -1970,6 +2019,7 @@ int main() {
   run("bus_packing", test_packing);
   run("fs_correlator", test_fs_correlator);
   run("fs_relock_after_withdrawal", test_fs_relock_after_withdrawal);
+  run("fs_loss_seen_in_tracker_states", test_fs_loss_seen_in_tracker_states);
   run("cdc_dispersion_stream_2000", [] { return test_cdc_dispersion(2000); });
   run("cdc_dispersion_stream_-4000", [] { return test_cdc_dispersion(-4000); });
   run("link_metro_p8_hold", [] { return link(8, 0, 0); });
