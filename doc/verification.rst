@@ -366,11 +366,10 @@ equalizer outputs, the error power of the next period passes DIV_THRESH and the 
 snapshot. The snapshot no longer fits the channel, the frame-sync trackers lose the training and the
 sequencer restarts from FOE, which clears the record of the first divergence, so the second
 rollback in FOE is not a divergence that was not cured. In the frame in which both trackers have
-fallen to HUNT the grid is still published and the position is unchanged, and the frame-sync
-document reads that frame like every other. The model counts the read (a failure with the record of
-the test, a good read in a shorter record of the same seed), but the design leaves
-``fs_sts_check_fail`` and ``fs_sts_frnum_ok`` unchanged. The test is listed as a known failure
-until the frame-sync document or the design is changed.
+fallen to HUNT the grid is still published and the position is unchanged, and frame sync reads and
+counts that frame like every other. Every unit then equals its model and every LLR beat equals the
+closed-loop model, but one frame that leaves the port after the transient matches no transmitted
+frame (best BER 0.354 with seed 1), which the test does not allow, so it stays a known failure.
 
 Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once on a loaded machine:
 
@@ -397,8 +396,9 @@ Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once 
    * - ``top_diverge``
      - FAIL
      - two rollbacks (1,163 cycles apart, with a restart for loss of frame lock between them), then
-       relock. Frame sync differs from its model at datapath cycle 25,615, see below
-     - 57 s
+       relock, 19 frames equal to the closed-loop model. One frame matches no transmitted frame,
+       see above
+     - 103 s
    * - ``top_slip``
      - PASS
      - 28 and 27 data symbols turned back ahead of the two steps (21 and 20 with seed 2), no

@@ -137,10 +137,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - Campus at +-1,000 ps/nm: the dispersion-matched clock tone of review row B4 is not built, and
   campus has no dispersion field to set its lag (CD_TARGET reads zero in campus), so
   `top_campus_cd_p1000`, `top_campus_cd_m1000` and `top_campus_cd_16qam_p1000` fail.
-- `top_diverge`: after a 45-degree polarization transient both frame-sync trackers fall to HUNT
-  while the grid is still published, and the design neither counts nor passes the frame-number
-  read of that frame, which the frame-sync document requires. The LLRs then differ from the model
-  at the relock.
+- `top_diverge`: every unit and every LLR beat match their models through the two rollbacks and
+  the relock, but one frame that leaves the port after the transient matches no transmitted frame
+  (best BER 0.354), and the test asks that every frame match.
 - Acquisition at P = 64 takes 491,776 to 595,584 symbols against the 2^18 of target 4
   (`top_p64_acquisition`, `top_campus_p64_acquisition`). The adaptation's convergence flag needs
   four error-power periods of 1,024 blocks, which is 2^18 symbols by itself at P = 64.
