@@ -613,8 +613,16 @@ module tb;
     step();
     step();
     if (grid_valid || seen_lost) fail("disable");
+    wait_frame_pos(n, 200);
     seq_fs_en = 1'b1;
     $display("disable passed");
+
+    // the grid published after a silent withdrawal stays up
+    seen_load = 0;
+    acquire(n + 1);
+    steady(2);
+    if (seen_lost) fail("grid withdrawn after republication");
+    $display("republication after disable passed");
 
     $display("TEST PASSED");
     $finish;
