@@ -871,10 +871,10 @@ void commit_corners(const Options &opt) {
        static_cast<unsigned long long>((b.cycle() - relock_start) * kP));
 }
 
-// a commit held over an outage after which the frame is more than 2^15 frames past it: the serial
-// comparison alone would take the commit for one almost 2^16 frames ahead, so only OVERDUE sends
-// it late after relock. The transmitter either runs through the whole outage or resumes with its
-// numbering jump_frames further on.
+// a commit held over an outage that ends more than 2^15 frames past its frame
+// The serial comparison alone would take the commit for one almost 2^16 frames ahead, so only
+// OVERDUE sends it late after relock. The transmitter either runs through the whole outage or
+// resumes with its numbering jump_frames further on.
 void commit_long_outage(const Options &opt) {
   const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
   const uint64_t outage_frames = static_cast<uint64_t>(opt.num("outage_frames", 32800));
