@@ -350,11 +350,13 @@ equalizer outputs, the error power of the next period passes DIV_THRESH and the 
 snapshot. The snapshot no longer fits the channel, the frame-sync trackers lose the training and the
 sequencer restarts from FOE, which clears the record of the first divergence, so the second
 rollback in FOE is not a divergence that was not cured. In the frame in which both trackers have
-fallen to HUNT the grid is still published and the position is unchanged, and the frame-sync
-document reads that frame like every other. The model counts the read (a failure with the record of
-the test, a good read in a shorter record of the same seed), but the design leaves
-``fs_sts_check_fail`` and ``fs_sts_frnum_ok`` unchanged. The test is listed as a known failure
-until the frame-sync document or the design is changed.
+fallen to HUNT the grid is still published and the position is unchanged, and that frame is read
+and counted like every other. The test is listed as a known failure because the frame-sync model
+keeps waiting to withdraw a grid after it has withdrawn it, and so withdraws the grid published
+after relock at its first frame start, where the frame-sync document keeps it. With that wait
+ended at the withdrawal in a local build of the model, every comparison matches, and the BER meter
+finds that frames 47 to 50 of the record, sent after the transient while the grid is still
+published, match no transmitted frame (BER 0.35 to 0.42).
 
 Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once on a loaded machine:
 
@@ -381,8 +383,8 @@ Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once 
    * - ``top_diverge``
      - FAIL
      - two rollbacks (1,163 cycles apart, with a restart for loss of frame lock between them), then
-       relock. Frame sync differs from its model at datapath cycle 25,615, see below
-     - 57 s
+       relock. Frame sync differs from its model at datapath cycle 36,262, see below
+     - 60 s
    * - ``top_slip``
      - PASS
      - 28 and 27 data symbols turned back ahead of the two steps (21 and 20 with seed 2), no
@@ -614,8 +616,10 @@ Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
    * - ``top_settle_outage_relock``
      - fail
      - The settle times and registers as expected, with SETTLE left 1,023 to 1,026 cycles after
-       the outage ended. After relock the frame-sync grid first differs from the model at datapath
-       cycle 39,754, and the design sends an LLR beat at cycle 39,772 where the model sends none
+       the outage ended. After relock the model withdraws the new grid at its first frame start
+       (datapath cycle 39,754), which the frame-sync document does not, and the design sends an
+       LLR beat at cycle 39,772 where the model sends none. With the model's wait ended at the
+       withdrawal the LLR port matches, and the test counts the frames lost in the outage as a gap
    * - ``top_cd_sweep``, ``top_cd_sweep_down``
      - pass
      - 200 steps each, MON_CD at the new value within 351 cycles of the write, 360 frames and no
