@@ -374,6 +374,7 @@ module sbr_fs #(
           if (boundary) begin
             grid_state <= GRID_ACQ;
             grid_valid <= 1'b0;
+            // takes precedence over a good read decided in the same cycle
             fs_sts_frnum_ok <= 1'b0;
             fs_evt_lost <= drop_lost;
           end
