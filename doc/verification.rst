@@ -366,10 +366,11 @@ equalizer outputs, the error power of the next period passes DIV_THRESH and the 
 snapshot. The snapshot no longer fits the channel, the frame-sync trackers lose the training and the
 sequencer restarts from FOE, which clears the record of the first divergence, so the second
 rollback in FOE is not a divergence that was not cured. In the frame in which both trackers have
-fallen to HUNT the grid is still published and the position is unchanged, and frame sync reads and
-counts that frame like every other. Every unit then equals its model and every LLR beat equals the
-closed-loop model, but one frame that leaves the port after the transient matches no transmitted
-frame (best BER 0.354 with seed 1), which the test does not allow, so it stays a known failure.
+fallen to HUNT the grid is still published and the position is unchanged, and that frame is read
+and counted like every other. Every unit then equals its model and every LLR beat equals the
+closed-loop model, but frames 47 to 50 of the record, sent after the transient while the grid is
+still published, match no transmitted frame (BER 0.35 to 0.42). The test does not allow that, so
+it stays a known failure.
 
 Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once on a loaded machine:
 
@@ -396,8 +397,8 @@ Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once 
    * - ``top_diverge``
      - FAIL
      - two rollbacks (1,163 cycles apart, with a restart for loss of frame lock between them), then
-       relock, 19 frames equal to the closed-loop model. One frame matches no transmitted frame,
-       see above
+       relock, 19 frames equal to the closed-loop model. Frames 47 to 50 match no transmitted
+       frame, see above
      - 103 s
    * - ``top_slip``
      - PASS
