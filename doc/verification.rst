@@ -1645,9 +1645,9 @@ take 3 to 4 minutes each, in parallel with the other tests. ``top_model_chain`` 
 processes, one per modulation, which reach their fourth frame near cycle 24,500 (DP-QPSK) and
 20,000 (DP-16QAM), so each takes about as long as ``top_model``. ``OPT_FAST`` can be set in the
 environment for long runs. At ``OPT_FAST=-O1`` the harness runs at about 2,000 cycles per second,
-which makes a 2^20-symbol run about two minutes. The 33 tests of ``tests_accuracy.txt`` use about
-12 s of processor time each (6.8 minutes in total) and took 5.4 minutes at ``TOP_JOBS=2`` on a
-loaded machine. ``make target1`` and ``make target2`` are not part of the
+which makes a 2^20-symbol run about two minutes. The 33 tests of ``tests_accuracy.txt`` ahead of
+``top_awgn_16qam_rde`` use about 12 s of processor time each (6.8 minutes in total) and took 5.4
+minutes at ``TOP_JOBS=2`` on a loaded machine. ``top_awgn_16qam_rde`` adds 7.5 s. ``make target1`` and ``make target2`` are not part of the
 test suite, and each takes about 20 minutes at two jobs.
 
 At ``P`` = 64 Verilator generates about 480 MB of C++ for the metro build, 16 times the ``P`` = 8
