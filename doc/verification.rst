@@ -1444,15 +1444,19 @@ otherwise, two at a time on a machine with a load average of 25 to 35.
      - 489 beats and 7 frames equal by cycle 8,523
    * - ``top_p64_awgn_qpsk``
      - pass
-     - BER 1.111e-2 over 124,992 bits at 7.33 dB, penalty 0.150 dB
+     - BER 1.140e-2 over 171,864 bits at 7.33 dB, penalty 0.187 dB
    * - ``top_p64_awgn_16qam``
      - fail
-     - BER 1.289e-2 over 343,728 bits at 13.90 dB, penalty 0.404 dB, as at ``P`` = 8
+     - BER 1.175e-2 over 281,232 bits at 13.90 dB, penalty 0.253 dB, as at ``P`` = 8
        (``top_awgn_16qam``)
+   * - ``top_p64_ppm_p200``, ``top_p64_ppm_m200``
+     - pass
+     - BER 3.49e-5 and 4.07e-5 over 171,864 bits each at 12 dB, penalty 0.009 and 0.090 dB
    * - ``top_p64_acquisition``
      - fail
-     - First frame after 595,584 symbols in ``top_p64_awgn_qpsk`` and 516,352 in
-       ``top_p64_awgn_16qam`` (limit 262,144)
+     - First frame after 284,288 symbols in ``top_p64_awgn_qpsk`` (limit 262,144), and after
+       225,536, 232,064 and 226,752 symbols in ``top_p64_awgn_16qam``, ``top_p64_ppm_p200`` and
+       ``top_p64_ppm_m200``
    * - ``top_p64_loops_p200``, ``top_p64_loops_m200``
      - pass
      - See the loop table
@@ -1470,13 +1474,16 @@ otherwise, two at a time on a machine with a load average of 25 to 35.
      - First frame of ``top_campus_p64_ppm_m200`` after 491,776 symbols, with about 5,190 cycles
        in CMA
 
-The acquisition fails its budget in the adaptation step. In ``top_p64_awgn_qpsk`` the sequencer
-stayed in CMA from cycle 1,829 to cycle 8,090, which is 400,704 symbols. ``eqa_sts_converged`` is
-set at the end of the fourth error-power period after ``seq_eqa_init`` at the earliest, because the
-first period has no predecessor and three stable ones must follow. A period is 1,024 used blocks and
-a block is one beat, so the flag cannot rise within 4,096 cycles, which is 262,144 symbols at
-``P`` = 64 and the whole acquisition budget. The design matches the adaptation model in these runs,
-so the unit specification has to change before the design can meet the budget at ``P`` = 64.
+The metro rows above were run again after the error-power period of the adaptation unit became
+a fixed number of symbols (128 blocks at ``P`` = 64). The model comparisons of that build were not
+run, because the adaptation model does not follow the new period yet. About 2,800 to 2,900 cycles
+of every acquisition lie outside CMA, which leaves about 1,200 cycles (nine periods) for CMA within
+the budget. In ``top_p64_awgn_qpsk`` (seed 3) the sequencer stayed in CMA from cycle 1,829 to cycle
+3,399, which is 100,480 symbols. A probe of ``eqa_sts_err_power`` showed the error power near its
+final value from the second period on, but it moved by 10 to 20% from one period to the next, so
+the third stable period in a row ended only with the eleventh. With seed 5 at the same Es/N0
+(``+frames=2``) CMA took 779 cycles (six periods) and the first frame came after 228,608 symbols.
+In the other runs CMA took 661 to 809 cycles.
 
 Loop figures of ``top_p64_loops_p200`` (seed 31, DP-QPSK at 12 dB, +200 ppm, +2 GHz, 200 kHz) and
 ``top_p64_loops_m200`` (seed 32, -200 ppm, -2 GHz), each counted from the enable or start pulse of

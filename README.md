@@ -144,9 +144,12 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   while the grid is still published, and the design neither counts nor passes the frame-number
   read of that frame, which the frame-sync document requires. The LLRs then differ from the model
   at the relock.
-- Acquisition at P = 64 takes 491,776 to 595,584 symbols against the 2^18 of target 4
-  (`top_p64_acquisition`, `top_campus_p64_acquisition`). The adaptation's convergence flag needs
-  four error-power periods of 1,024 blocks, which is 2^18 symbols by itself at P = 64.
+- Acquisition at P = 64 misses the 2^18 symbols of target 4 with DP-QPSK at 7.33 dB and seed 3
+  (284,288 symbols, `top_p64_acquisition`). The error power of the adaptation varies enough between
+  its 128-block periods there to hold the convergence flag for eleven periods. The other metro
+  runs acquire within 225,536 to 236,096 symbols. The campus figure of 491,776 symbols
+  (`top_campus_p64_acquisition`) was measured before the error-power period became a fixed number
+  of symbols.
 - Timing recovery pull-in at P = 64 exceeds 2^14 symbols in about 2 % of runs (`tr_p64`), because
   the 17-cycle loop delay leaves no room for wider acquisition gains.
 - Timing at P = 64 is not complete. `make synth` has not run `sbr_cdc`, `sbr_eqa`, `sbr_foe`,
