@@ -230,8 +230,8 @@ holding position 800, with ``p0`` the position of its lane 0.
 Grid
 ----
 
-While no grid is published, the first valid and good read that completes while frame lock holds
-and ``seq_fs_en`` is high publishes the grid. With ``L`` the frame just read:
+The grid is published by the first valid and good read whose decision cycle (``t + 6`` below)
+has ``grid_valid`` low, frame lock and ``seq_fs_en`` high. With ``L`` the frame just read:
 
 * ``grid_start`` = start of frame ``L`` + 4096, the first symbol of frame ``L + 1``,
 * ``grid_frame`` = ``F + 1`` (mod 2^16),
@@ -255,19 +255,32 @@ ones the previous setting (none after reset). The setting changes only at a publ
 
 While the grid is published every frame is read. A read fails when it is invalid, its CRC is
 wrong, or ``F`` differs from the predicted number ``grid_frame + (start - grid_start)[27:12]``.
-A failure increments ``fs_sts_check_fail`` and clears ``fs_sts_frnum_ok``, a good read sets it.
-The grid keeps the predicted numbering in every case.
+A failure increments ``fs_sts_check_fail`` and clears ``fs_sts_frnum_ok`` in cycle ``t + 7``, and
+a good read sets it. The grid keeps the predicted numbering in every case.
+
+A read is a check when ``grid_valid`` is high in its decision cycle ``t + 6``. This includes the
+reads made after loss of lock while the grid waits for its withdrawal, among them the read of the
+frame in which a tracker left LOCKED, whatever the tracker states. A failure decided in the last
+cycle with ``grid_valid`` high is still counted, and ``fs_sts_frnum_ok`` then falls with the grid
+whatever the result.
 
 Loss of lock
 ------------
 
-When either tracker leaves LOCKED, or ``seq_fs_en`` falls, while the grid is published, the unit
-waits for the next input beat that holds the first symbol of a frame by the grid. If that beat
-is on the input port in cycle ``t``, ``grid_valid`` and ``fs_sts_frnum_ok`` fall in cycle
-``t + 2`` and ``fs_evt_lost`` is high in that cycle, except after ``seq_fs_en`` fell, which
-withdraws the grid silently. The tracker decides 8 cycles after the beat that holds the last
-training symbol, so the grid falls at the start of the frame after the frame with the last
-failed check. A new grid can then be published by a new lock and read.
+Loss of lock is seen in the first cycle ``q`` in which ``grid_valid`` is high and either
+``seq_fs_en`` is low or a tracker state is not LOCKED. A tracker decision made in cycle ``u + 7``
+counts from cycle ``u + 8``, when it shows in the tracker state. The unit then waits for the first
+input beat on the input port in cycle ``q`` or later that holds the first symbol of a frame by the
+grid. If that beat is on the input port in cycle ``t``, ``grid_valid`` and ``fs_sts_frnum_ok``
+fall in cycle ``t + 2`` and ``fs_evt_lost`` is high in that cycle. When ``seq_fs_en`` was low in
+cycle ``q`` the grid is withdrawn silently, without ``fs_evt_lost``. What happens to
+``seq_fs_en`` and the trackers after cycle ``q`` changes neither the wait nor the pulse.
+
+A tracker decision shows 8 cycles after the beat that holds the last training symbol, so the grid
+falls at the start of the frame after the frame with the last failed check. The wait ends with
+the withdrawal. A new grid can then be published by a new lock and read, and only a loss of lock
+seen while that grid is published withdraws it. A read that completed while the previous grid
+was still waiting can publish, because publication is decided in cycle ``t + 6``.
 
 Output path
 -----------

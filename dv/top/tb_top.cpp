@@ -216,6 +216,7 @@ Result awgn(const Args &args, Modulation mod) {
   const int frames = static_cast<int>(args.num("frames", 16));
   const double max_penalty = args.num("max_penalty", 0.2);
   const uint64_t acq_symbols = static_cast<uint64_t>(args.num("acq_symbols", 1 << 18));
+  const int rde_dwell = static_cast<int>(args.num("rde_dwell", 0));
   // the margin is 16,000 symbols at every P
   const uint64_t acq_cycles = (acq_symbols + 16000) / kP;
   const uint64_t total = acq_cycles + static_cast<uint64_t>(frames + 3) * kFrameLen / kP + 2000;
@@ -231,8 +232,10 @@ Result awgn(const Args &args, Modulation mod) {
   FILE *dump = nullptr;
   const std::string dump_path = args.get("dump", "");
   if (!dump_path.empty()) dump = std::fopen(dump_path.c_str(), "wb");
+  std::vector<int> lane_frames(kP + 1, 0);
   b.sink().on_frame = [&](const RxFrame &f) {
     meter.frame(f);
+    if (f.start_lane >= 0) ++lane_frames[f.start_lane];
     if (dump) {
       std::fputc(f.mod, dump);
       for (int pol = 0; pol < 2; ++pol) std::fwrite(f.llr[pol].data(), 1, f.llr[pol].size(), dump);
@@ -242,15 +245,21 @@ Result awgn(const Args &args, Modulation mod) {
   b.reset(8);
   std::string err = check_identity(b);
   if (!err.empty()) return fail_with(err);
+  if (rde_dwell) {
+    const uint32_t timeouts = b.read(reg::kSeqTo4);
+    if (b.write(reg::kSeqTo4, (timeouts & 0xffff0000u) | static_cast<uint32_t>(rde_dwell)) != reg::kRespOkay)
+      return fail_with("SEQ_TO4 write refused");
+  }
   err = start_acquisition(b, mod);
   if (!err.empty()) return fail_with(err);
   const uint64_t start = b.cycle();
   std::printf("INFO es/n0 %.2f dB, theory BER %.3e\n", esn0, theory_ber(mod, esn0));
 
+  // STATUS is read back to back until TRACK, because CPR can last only 17 cycles
   uint32_t state = 99;
   uint64_t locked_cycle = 0;
   while (!b.failed() && static_cast<int>(meter.frames_measured()) < frames) {
-    b.run(256);
+    if (locked_cycle) b.run(256);
     const uint32_t status = b.read(reg::kStatus);
     if ((status & reg::kStatusStateMask) != state) {
       state = status & reg::kStatusStateMask;
@@ -267,6 +276,16 @@ Result awgn(const Args &args, Modulation mod) {
     if (b.cycle() - start > total) break;
   }
   if (dump) std::fclose(dump);
+
+  // lane of the frame-sync beat in which each frame starts
+  std::string lanes;
+  int lanes_seen = 0;
+  for (int m = 0; m <= kP; ++m) {
+    lanes += " " + std::to_string(lane_frames[m]);
+    lanes_seen += lane_frames[m] != 0;
+  }
+  std::printf("INFO frames per start lane:%s\n", lanes.c_str());
+  std::printf("INFO frames start in %d of %d lanes\n", lanes_seen, kP + 1);
   if (b.failed()) return fail_with(b.failure());
   if (meter.unmatched() || meter.sequence_breaks()) return fail_with(meter.note());
   if (meter.modulation_errors()) return fail_with("TUSER modulation differs from the transmitted frame");

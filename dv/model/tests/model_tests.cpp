@@ -1165,6 +1165,81 @@ bool test_eqa_rollback() {
   return true;
 }
 
+// a period holds 8192 / P used blocks and sums the errors of slots 0 to P / 8 - 1, so the last
+// slot of a beat with m0 = 0 is left out of the error power
+bool test_eqa_power_period(int p) {
+  const int w = p + 1;
+  const int blocks = 8192 / p;
+  Eqa eqa(p, 15);
+  Grid g;
+  CommitBus cmt;
+  SymBeat none;
+  none.resize(w);
+  std::map<long, TrBeat> sent;
+  std::mt19937 rng(p);
+
+  // squared error of one symbol by the error rules, after the shift by 4
+  auto power_of = [](int yi, int yq) {
+    const int64_t e = (int64_t(yi) * yi + int64_t(yq) * yq - 262144 + 256) >> 9;
+    auto sat = [](int64_t v) { return std::max<int64_t>(-32767, std::min<int64_t>(32767, v)); };
+    const int64_t re = sat((e * yi + 64) >> 7) >> 4, im = sat((e * -yq + 64) >> 7) >> 4;
+    return re * re + im * im;
+  };
+
+  // random signs keep the outputs uncorrelated, and the last slot of a beat has a larger amplitude
+  std::vector<int64_t> sums;
+  long first_power = -1, first_conv = -1;
+  int power = 0;
+  for (long c = 0; c < 15 + 5L * blocks + 40; c++) {
+    eqa.present();
+    if (eqa.sts_err_power != 0 && first_power < 0) {
+      first_power = c;
+      power = eqa.sts_err_power;
+    }
+    if (eqa.sts_converged && first_conv < 0) first_conv = c;
+    TrBeat tr;
+    tr.valid = true;
+    tr.index = static_cast<uint32_t>(c * w);
+    for (auto &l : tr.lane) l.assign(2 * w, 50);
+    sent[c] = tr;
+    SymBeat eq;
+    eq.resize(w);
+    eq.valid = c >= 15;
+    if (eq.valid) {
+      eq.index = sent[c - 15].index;
+      sent.erase(c - 15);
+      const int m0 = static_cast<int>((8 - eq.index % 8) % 8);
+      int64_t z = 0;
+      for (int m = 0; m < w; m++) {
+        const int amp = m0 == 0 && m == p ? 900 : 400;
+        auto sign = [&] { return (rng() & 1) ? amp : -amp; };
+        eq.xi[m] = sign();
+        eq.xq[m] = sign();
+        eq.yi[m] = sign();
+        eq.yq[m] = sign();
+        if ((m - m0) % 8 == 0 && m < m0 + p) z += power_of(eq.xi[m], eq.xq[m]) + power_of(eq.yi[m], eq.yq[m]);
+      }
+      sums.push_back(z >> 6);
+    }
+    EqaIn in;
+    in.tr = &tr;
+    in.eq = &eq;
+    in.fb = &none;
+    in.mode = 1;
+    in.grid = &g;
+    in.cmt = &cmt;
+    in.div_thresh = 0xffff;
+    eqa.clock(in);
+  }
+  int64_t first_sum = 0;
+  for (int k = 0; k < blocks; k++) first_sum += sums[k];
+  auto closing = [&](int k) { return 15L + long(blocks) * k - 1; };
+  EXPECT(first_power == closing(1) + 10);
+  EXPECT(power == std::min<int64_t>(65535, first_sum >> 5));
+  EXPECT(first_conv == closing(4) + 12);
+  return true;
+}
+
 // a commit recorded in cycle t switches the beat of cycle t + 2 at the earliest, and cmt_now in
 // the switching cycle suppresses the acknowledge
 bool test_cpr_commit_timing() {
@@ -1817,6 +1892,98 @@ bool link(int p, int variant, int mode) {
   return run_link(o);
 }
 
+// a restart withdraws the grid at the next frame start, and the grid of the relock that follows
+// stays published, because the wait for a withdrawal ends with it
+bool test_fs_relock_after_withdrawal() {
+  const int p = 8, w = p + 1;
+  Tx tx;
+  tx.p = p;
+  tx.amp = 362;
+  tx.frame0 = 500;
+  tx.make_frames(16);
+  Fs fs(p, 15);
+  const long off_from = 6 * kFrameLen / w, off_until = off_from + 200;
+  int loads = 0, falls = 0, lost = 0;
+  bool was_valid = false;
+  long relock_load = -1;
+  for (long c = 0; (c + 1) * w <= static_cast<long>(tx.sym.size()); c++) {
+    fs.present();
+    loads += fs.grid.load;
+    lost += fs.evt_lost;
+    if (was_valid && !fs.grid.valid) falls++;
+    if (fs.grid.load && c > off_until) relock_load = c;
+    was_valid = fs.grid.valid;
+    SymBeat b;
+    b.resize(w);
+    b.valid = true;
+    b.index = static_cast<uint32_t>(c * w);
+    for (int m = 0; m < w; m++) {
+      const auto &v = tx.sym[c * w + m];
+      b.xi[m] = v[0];
+      b.xq[m] = v[1];
+      b.yi[m] = v[2];
+      b.yq[m] = v[3];
+    }
+    FsIn in;
+    in.cpr = &b;
+    in.enable = c < off_from || c >= off_until;
+    fs.clock(in);
+  }
+  EXPECT(loads == 2 && falls == 1 && lost == 0);
+  EXPECT(relock_load > 0 && fs.grid.valid);
+  EXPECT(fs.grid.frame == static_cast<uint16_t>(tx.frame0 + (fs.grid.start / kFrameLen)));
+  return true;
+}
+
+// an acknowledge without a request holds the trackers from its own cycle, which shows in their
+// states one cycle later, so a frame start in the cycle of the acknowledge does not end the grid
+// and the next frame start does
+bool test_fs_loss_seen_in_tracker_states() {
+  const int p = 8, w = p + 1;
+  Tx tx;
+  tx.p = p;
+  tx.amp = 362;
+  tx.frame0 = 900;
+  tx.make_frames(12);
+  Fs fs(p, 15);
+  long ack = -1, fall = -1;
+  int lost = 0, loads = 0;
+  bool was_valid = false;
+  for (long c = 0; (c + 1) * w <= static_cast<long>(tx.sym.size()); c++) {
+    fs.present();
+    loads += fs.grid.load;
+    if (fall < 0) lost += fs.evt_lost;
+    if (was_valid && !fs.grid.valid && fall < 0) fall = c;
+    was_valid = fs.grid.valid;
+    SymBeat b;
+    b.resize(w);
+    b.valid = true;
+    b.index = static_cast<uint32_t>(c * w);
+    for (int m = 0; m < w; m++) {
+      const auto &v = tx.sym[c * w + m];
+      b.xi[m] = v[0];
+      b.xq[m] = v[1];
+      b.yi[m] = v[2];
+      b.yq[m] = v[3];
+    }
+    FsIn in;
+    in.cpr = &b;
+    in.enable = true;
+    if (ack < 0 && fs.grid.valid && b.index > fs.grid.start + kFrameLen &&
+        ((fs.grid.start - b.index) & (kFrameLen - 1)) <= static_cast<uint32_t>(p)) {
+      ack = c;
+      in.align_ack = true;
+      in.align_index = b.index + w;
+    }
+    fs.clock(in);
+  }
+  const long frame_cycles = kFrameLen / w;
+  EXPECT(loads >= 1 && ack > 0);
+  EXPECT(fall >= ack + frame_cycles && fall <= ack + frame_cycles + 3);
+  EXPECT(lost == 1);
+  return true;
+}
+
 }  // namespace
 
 int main() {
@@ -1839,6 +2006,8 @@ int main() {
   run("eqa_errors", test_eqa_errors);
   run("eqa_singularity", test_eqa_singularity);
   run("eqa_rollback", test_eqa_rollback);
+  run("eqa_power_period_p8", [] { return test_eqa_power_period(8); });
+  run("eqa_power_period_p64", [] { return test_eqa_power_period(64); });
   run("eqa_matched_start", test_eqa_matched_start);
   run("eqa_dd_gain", test_eqa_dd_gain);
   run("eqa_tracking_step", test_eqa_tracking_step);
@@ -1849,6 +2018,8 @@ int main() {
   run("foe_cordic", test_foe_cordic);
   run("bus_packing", test_packing);
   run("fs_correlator", test_fs_correlator);
+  run("fs_relock_after_withdrawal", test_fs_relock_after_withdrawal);
+  run("fs_loss_seen_in_tracker_states", test_fs_loss_seen_in_tracker_states);
   run("cdc_dispersion_stream_2000", [] { return test_cdc_dispersion(2000); });
   run("cdc_dispersion_stream_-4000", [] { return test_cdc_dispersion(-4000); });
   run("link_metro_p8_hold", [] { return link(8, 0, 0); });

@@ -135,16 +135,16 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   campus dispersion tests at +-500 and +-1,000 ps/nm fails at timing recovery. The same runs
   lock and meet their BER limit without the comparison. `top_campus_regmap` and
   `top_campus_registers` still expect CD_TARGET to read zero in campus.
-- `top_settle_outage_relock`: after a second ACQ_START in tracking, an outage in SETTLE and
-  relock, the frame-sync grid and the LLR port differ from the closed-loop model at the relock.
-  Which of the two departs from the frame-sync document has not been found.
-- `top_diverge`: after a 45-degree polarization transient both frame-sync trackers fall to HUNT
-  while the grid is still published, and the design neither counts nor passes the frame-number
-  read of that frame, which the frame-sync document requires. The LLRs then differ from the model
-  at the relock.
-- Acquisition at P = 64 takes 491,776 to 595,584 symbols against the 2^18 of target 4
-  (`top_p64_acquisition`, `top_campus_p64_acquisition`). The adaptation's convergence flag needs
-  four error-power periods of 1,024 blocks, which is 2^18 symbols by itself at P = 64.
+- `top_diverge`: every unit and every LLR beat match their models through the two rollbacks and
+  the relock, but frames 47 to 50 of the record, which leave the port after the transient while
+  the grid is still published, match no transmitted frame (BER 0.35 to 0.42), and the test asks
+  that every frame match.
+- Acquisition at P = 64 misses the 2^18 symbols of target 4 with DP-QPSK at 7.33 dB and seed 3
+  (284,288 symbols, `top_p64_acquisition`). The error power of the adaptation varies enough between
+  its 128-block periods there to hold the convergence flag for eleven periods. The other metro
+  runs acquire within 225,536 to 236,096 symbols. The campus figure of 491,776 symbols
+  (`top_campus_p64_acquisition`) was measured before the error-power period became a fixed number
+  of symbols.
 - Timing recovery pull-in at P = 64 exceeds 2^14 symbols in about 2 % of runs (`tr_p64`), because
   the 17-cycle loop delay leaves no room for wider acquisition gains.
 - Timing at P = 64 is not complete. `make synth` has not run `sbr_cdc`, `sbr_eqa`, `sbr_foe`,
@@ -152,8 +152,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   `sbr_cpr` now synthesizes at P = 64 (7.6 million cells, 43 minutes) but has not been timed, and
   its slip class fails by 1,090 ps on its own with port budgets (612.7 ps register to register).
   The registered loop gain and split tone sum of `sbr_tr` have not been timed again.
-- Cover points not reached: DP-16QAM sequencer states CPR and RDE between polls, a frame start in
-  every lane of a beat, a commit held over an outage of half the frame-number range at the top level,
+- Cover points not reached: a commit held over an outage of half the frame-number range at the top
+  level (`top_commit_long_outage` under `make outage` has not been run in full),
   DGD of 2.5 symbols, campus at 1,000 ps/nm (`cover_*` lines of the tally).
 - The SNR monitor has no stated tolerance, so it is logged against the channel (15.81 dB for a
   16 dB channel) and not checked.
