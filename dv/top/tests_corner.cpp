@@ -389,20 +389,35 @@ std::string diverge_test(const Options &o, int argc, char **argv) {
   std::vector<int> frames_seen;
   uint64_t pulses_before_jump = 0;
 
+  // frames sent between the transient and the grid withdrawal carry the disturbed link, which
+  // the frame-sync document allows; every other frame must match a transmitted one
+  bool jump_passed = false;
+  bool withdrawn = false;
+  bool grid_was_valid = false;
+  uint64_t transient_unmatched = 0;
+
   // every unit model on the design's own input bus as well, to name the unit that differs first
   ModelCheck units(b, kP, kNtaps, SBR_VARIANT == 0);
   b.on_sample = [&] {
     run.chain->sample();
     units.sample();
     if (!b.in_reset() && bus.flag("eqa_evt_diverge")) pulses.push_back(b.cycle());
+    const bool grid_valid = !b.in_reset() && bus.flag("grid_valid");
+    if (jump_passed && grid_was_valid && !grid_valid) withdrawn = true;
+    grid_was_valid = grid_valid;
   };
   b.sink().on_frame = [&](const RxFrame &f) {
     const size_t logged = run.meter->frame_log.size();
+    const uint64_t unmatched = run.meter->unmatched();
     run.meter->frame(f);
+    if (run.meter->unmatched() != unmatched && jump_passed && !withdrawn) ++transient_unmatched;
     if (run.meter->frame_log.size() == logged) return;
     const int index = static_cast<uint16_t>(run.meter->frame_log.back().first - number0);
     frames_seen.push_back(index);
-    if (index == jump_frame - 1) pulses_before_jump = pulses.size();
+    if (index == jump_frame - 1) {
+      pulses_before_jump = pulses.size();
+      jump_passed = true;
+    }
   };
 
   b.feed(&run.stream);
@@ -455,7 +470,12 @@ std::string diverge_test(const Options &o, int argc, char **argv) {
   if ((seq_info & 0xf) == kCauseNotCured && (seq_info >> 8 & 0xf) != kStateCma)
     return fmt("SEQ_INFO 0x%08llx, cause 6 must restart from CMA", seq_info);
   if (after() < frames_after) return fmt("%lld frames after the transient by the end of the run", after());
-  if (run.meter->unmatched()) return run.meter->note();
+  std::printf("INFO %llu unmatched frames between the transient and the grid withdrawal\n",
+              static_cast<unsigned long long>(transient_unmatched));
+  if (!withdrawn) return "no grid withdrawal after the transient";
+  if (run.meter->unmatched() != transient_unmatched)
+    return fmt("%lld unmatched frames outside the transient: ", static_cast<long long>(run.meter->unmatched() - transient_unmatched)) +
+           run.meter->note();
   return "";
 }
 
