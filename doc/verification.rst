@@ -61,6 +61,35 @@ Environment
 prints one ``PASS name`` or ``FAIL name (reason)`` line per test. ``P`` and ``VARIANT`` can be set
 in the environment (``P=64 VARIANT=campus``). Logs go to ``build/dv/``.
 
+The run lists of the top-level tests are kept in ``tests/cases/``, one file per group. Every line
+holds one test, its name followed by the harness options, and lines that begin with ``#`` are
+comments. A test is added by adding its line to the list of its group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - List
+     - Group
+     - Run by
+   * - ``top.txt``
+     - Smoke, registers, model, AWGN, latency and DGD tests
+     - ``run_top.sh``, up to ``BASIC_JOBS`` (9) at a time
+   * - ``accuracy.txt``
+     - Impairment and corner tests, at 12 dB unless the line sets ``+esn0``
+     - ``run_top.sh``, after ``top.txt``
+   * - ``control.txt``, ``target3.txt``, ``target4.txt``, ``sweep.txt``
+     - Control groups of the same names
+     - ``run_control.sh GROUP``
+   * - ``campus_quick.txt``
+     - Campus tests of both campus groups
+     - ``run_campus.sh``
+   * - ``campus_short.txt``, ``campus_full.txt``
+     - Campus tests of the short group only and of the full group only
+     - ``run_campus.sh short``, ``run_campus.sh``
+   * - ``p64.txt``, ``p64_metro.txt``
+     - Tests of the P = 64 builds under ``top_p64_`` names, and those of the metro build only
+     - ``run_p64.sh``, which renames them ``top_campus_p64_`` for campus
+
 Channel model
 -------------
 
@@ -292,7 +321,7 @@ which puts the statistical error of the penalty near 0.02 dB. The requirement me
 which is the same test with ``+frames=256``.
 
 The impairment tests (``top_imp_*``, ``top_foe_*`` and ``top_ambiguity_*``) are listed in
-``dv/top/tests_accuracy.txt`` and run by ``run_top.sh`` after the other tests, ``TOP_JOBS`` (4) at a
+``tests/cases/accuracy.txt`` and run by ``run_top.sh`` after the other tests, ``TOP_JOBS`` (4) at a
 time. Each is one run of ``+test=link`` (or ``+test=foe_alias``) with the impairment on the command
 line (``+cd``, ``+linewidth``, ``+freq``, ``+ppm``, ``+sop``, ``+swap``, ``+conj``, ``+quadrant``).
 They run at 12 dB to stay short, so their penalty limit is derived from the requirement rather than
@@ -356,7 +385,7 @@ the test, a good read in a shorter record of the same seed), but the design leav
 ``fs_sts_check_fail`` and ``fs_sts_frnum_ok`` unchanged. The test is listed as a known failure
 until the frame-sync document or the design is changed.
 
-Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once on a loaded machine:
+Results at ``P`` = 8 with the seeds of ``tests/cases/accuracy.txt``, two runs at once on a loaded machine:
 
 .. list-table::
    :header-rows: 1
@@ -549,7 +578,7 @@ before the first change and after the last one.
        cycle, TRACK throughout, one swap counted per step, frames in sequence without error, no
        slip
 
-Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
+Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/cases/``:
 
 .. list-table::
    :header-rows: 1
@@ -645,7 +674,7 @@ metro would.
 ``dv/top/run_campus.sh`` (``make test-campus``) builds ``rtl/sbr_campus_p8.f`` through
 ``run_top.sh``, reports the standard tests with ``top_campus_`` in place of ``top_``
 (``top_campus_awgn_qpsk``), runs the tests below, ``CAMPUS_JOBS`` (6) at a time, and tallies the
-failures against ``dv/tests/known_failures.txt``. The impairment tests of ``tests_accuracy.txt``
+failures against ``dv/tests/known_failures.txt``. The impairment tests of ``accuracy.txt``
 run as well, except the dispersion tests beyond +-1,000 ps/nm. ``run_campus.sh short`` builds the
 harness and runs only ``top_campus_regmap``, ``top_campus_cd_p500``, ``top_campus_mod_switch``,
 ``top_campus_taps_step`` and ``top_campus_latency``, which is the campus group of ``make test``.
@@ -757,7 +786,7 @@ cycle without a beat (one in W at the nominal rate) can fall into any of these.
 Campus results
 ~~~~~~~~~~~~~~
 
-Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one process per test.
+Measured at P = 8 with the seeds of ``tests/cases/top.txt`` and the campus lists, one process per test.
 
 .. list-table::
    :header-rows: 1
@@ -797,7 +826,7 @@ Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one pr
      - timing recovery never locks, as in ``top_dgd_2p5``
    * - ``top_campus_imp_*``, ``top_campus_foe_*``, ``top_campus_ambiguity_*``
      - 29 PASS
-     - the list of ``tests_accuracy.txt`` without the four dispersion tests beyond +-1,000 ps/nm
+     - the list of ``accuracy.txt`` without the four dispersion tests beyond +-1,000 ps/nm
    * - ``top_campus_regmap``
      - FAIL
      - CD_STEP reads 0x01000032 after reset, for the reason of ``top_campus_registers``. On a
@@ -1250,7 +1279,7 @@ Impairment results
 ------------------
 
 DP-QPSK at 12 dB (theory 3.43e-5) over 32 frames (4.9997 x 10^5 bits), ``P`` = 8, fixed seeds from
-``tests_accuracy.txt``. Wall times are from two runs at once on a shared machine with a load
+``accuracy.txt``. Wall times are from two runs at once on a shared machine with a load
 average of 25 to 38 on eight cores, so a quiet machine is faster.
 
 .. list-table::
@@ -1423,7 +1452,7 @@ more than 2 MHz from the offset.
 Results at full parallelism
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The runs below were made one by one with the options of ``run_p64.sh`` unless a figure says
+The runs below were made one by one with the options of ``tests/cases/p64.txt`` unless a figure says
 otherwise, two at a time on a machine with a load average of 25 to 35.
 
 .. list-table::
@@ -1597,7 +1626,7 @@ take 3 to 4 minutes each, in parallel with the other tests. ``top_model_chain`` 
 processes, one per modulation, which reach their fourth frame near cycle 24,500 (DP-QPSK) and
 20,000 (DP-16QAM), so each takes about as long as ``top_model``. ``OPT_FAST`` can be set in the
 environment for long runs. At ``OPT_FAST=-O1`` the harness runs at about 2,000 cycles per second,
-which makes a 2^20-symbol run about two minutes. The 33 tests of ``tests_accuracy.txt`` use about
+which makes a 2^20-symbol run about two minutes. The 33 tests of ``accuracy.txt`` use about
 12 s of processor time each (6.8 minutes in total) and took 5.4 minutes at ``TOP_JOBS=2`` on a
 loaded machine. ``make target1`` and ``make target2`` are not part of the
 test suite, and each takes about 20 minutes at two jobs.

@@ -11,35 +11,29 @@ build=${BUILD_DIR:-$root/build}/dv/top_campus_p${P}
 known=dv/tests/known_failures.txt
 results=$(mktemp)
 
-# name, then the harness options; the first list is also the short group of make test
-quick_tests="top_campus_regmap +test=campus_registers +seed=3 +verilator+seed+31
-top_campus_cd_p500 +test=dispersion +cd=500 +seed=22 +chain=1 +verilator+seed+35
-top_campus_mod_switch +test=mod_switch +seed=5 +verilator+seed+5
-top_campus_taps_step +test=taps_step +seed=6 +track_steps=1 +verilator+seed+6"
-more_tests="top_campus_cd_0 +test=dispersion +cd=0 +seed=21 +chain=1 +verilator+seed+33
-top_campus_cd_m500 +test=dispersion +cd=-500 +seed=23 +chain=1 +verilator+seed+37
-top_campus_cd_p1000 +test=dispersion +cd=1000 +seed=24 +chain=1 +verilator+seed+39
-top_campus_cd_m1000 +test=dispersion +cd=-1000 +seed=25 +chain=1 +verilator+seed+41
-top_campus_cd_16qam_m500 +test=dispersion +mod=1 +cd=-500 +seed=27 +chain=1 +verilator+seed+45
-top_campus_cd_16qam_p1000 +test=dispersion +mod=1 +cd=1000 +seed=26 +chain=1 +verilator+seed+43"
+# test lists: name, then the harness options
+cases() {
+  grep -hEv '^[[:space:]]*(#|$)' "$@"
+}
+for list in tests/cases/campus_quick.txt tests/cases/campus_short.txt tests/cases/campus_full.txt; do
+  [ -f "$list" ] || { echo "FAIL top_campus_lists (no $list)"; rm -f "$results"; exit 1; }
+done
 
 if [ "$group" = short ]; then
   VARIANT=campus P=$P bash dv/top/run_top.sh --build-only || {
     echo "FAIL top_campus_build (harness build, see $build/build.log)"
     exit 1
   }
-  campus_tests="$quick_tests
-top_campus_latency +test=latency +seed=9 +verilator+seed+29"
+  campus_tests=$(cases tests/cases/campus_quick.txt tests/cases/campus_short.txt)
 else
   VARIANT=campus P=$P bash dv/top/run_top.sh | sed -E 's/^(PASS|FAIL) top_/\1 top_campus_/' | tee "$results"
-  campus_tests="$quick_tests
-$more_tests"
+  campus_tests=$(cases tests/cases/campus_quick.txt tests/cases/campus_full.txt)
 fi
 
 run() {
   local name=$1
   shift
-  timeout 2400 "$build/obj/sbr_tb" +verilator+rand+reset+2 "$@" +name="$name" >"$build/$name.log" 2>&1
+  timeout 2400 "$build/obj/sbr_tb" +verilator+rand+reset+2 "$@" +name="$name" </dev/null >"$build/$name.log" 2>&1
 }
 
 # at most CAMPUS_JOBS processes at once

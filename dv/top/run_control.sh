@@ -8,49 +8,9 @@ P=${P:-8}
 variant=${VARIANT:-metro}
 build=${BUILD_DIR:-$root/build}/dv/top_${variant}_p${P}
 
+list=tests/cases/$group.txt
 case $group in
-  control)
-    runs="top_reset_traffic:+test=reset_traffic:+seed=1
-top_soft_reset:+test=soft_reset:+seed=2
-top_commit_corners:+test=commit_corners:+seed=3
-top_monitors:+test=monitors:+seed=8
-top_interrupts:+test=interrupts:+seed=9
-top_monitors_neg:+test=monitors:+seed=25:+freq=-1.5e9:+ppm=-150:+cd=-2000
-top_long_cycle_swap:+test=long_cycle_swap:+seed=21
-top_divergence:+test=divergence:+seed=22
-top_divergence_window1:+test=divergence:+seed=29:+div_window=1
-top_long_cycle_swap_cd:+test=long_cycle_swap:+seed=30:+cd=2000:+swing=50:+hits=6
-top_irq_sources:+test=irq_sources:+seed=23
-top_irq_pol_skew:+test=irq_pol_skew:+seed=7
-top_irq_slip:+test=irq_slip:+seed=28
-top_adc_drops:+test=adc_drops:+seed=24
-top_adc_drops_acq:+test=adc_drops_acq:+seed=31
-top_settle_outage_relock:+test=adc_drops_acq:+seed=31:+percent=0:+relock=1" ;;
-  target3)
-    runs="top_mod_switch:+test=mod_switch:+seed=5
-top_taps_step:+test=taps_step:+seed=6
-top_cd_change:+test=cd_change:+seed=7" ;;
-  target4)
-    runs=""
-    seed=10
-    for mod in 0 1; do
-      for cd in 0 2500 -2500 5000 -5000; do
-        name=top_acq_m${mod}_cd${cd}
-        runs="$runs$name:+test=acquisition:+mod=$mod:+cd=$cd:+seed=$seed
-"
-        seed=$((seed + 1))
-      done
-    done
-    for cd in -3700 1200 4900; do
-      runs="${runs}top_acq_scan_cd$cd:+test=acquisition:+scan=1:+cd=$cd:+seed=$seed
-"
-      seed=$((seed + 1))
-    done
-    runs="${runs}top_relock:+test=relock:+seed=4" ;;
-  sweep)
-    # about 200 dispersion steps at 800 cycles each, too long for the test suite
-    runs="top_cd_sweep:+test=cd_sweep:+seed=26
-top_cd_sweep_down:+test=cd_sweep:+seed=27:+from=5000:+to=-5000:+ppm=-120" ;;
+  control | target3 | target4 | sweep) ;;
   *)
     echo "unknown group $group (control, target3, target4, sweep)"
     exit 2 ;;
@@ -75,7 +35,7 @@ run() {
   local seed
   seed=$(printf '%s\n' "$@" | sed -n 's/^+seed=//p')
   timeout "${TEST_TIMEOUT:-7200}" "$build/obj/sbr_tb" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" "$@" \
-    +name="$name" ${COVERAGE_DIR:++verilator+coverage+file+$COVERAGE_DIR/$name} >"$build/$name.log" 2>&1
+    +name="$name" ${COVERAGE_DIR:++verilator+coverage+file+$COVERAGE_DIR/$name} </dev/null >"$build/$name.log" 2>&1
   line=$(grep -E "^(PASS|FAIL) $name( |$)" "$build/$name.log" | tail -1)
   echo "${line:-FAIL $name (no result, see $build/$name.log)} [$((SECONDS - begin)) s]" | tee -a "$results"
 }
@@ -84,12 +44,13 @@ results=$build/$group.results
 : >"$results"
 
 begin=$SECONDS
-while read -r spec; do
-  [ -z "$spec" ] && continue
+while read -r name options; do
   while [ "$(jobs -rp | wc -l)" -ge "${CONTROL_JOBS:-2}" ]; do wait -n; done
-  run $(echo "$spec" | tr ':' ' ') &
-done <<<"$runs"
+  # shellcheck disable=SC2086
+  run "$name" $options &
+done < <(grep -Ev '^[[:space:]]*(#|$)' "$list")
 wait
+[ -s "$results" ] || echo "FAIL $group (no tests in $list)" | tee -a "$results"
 echo "INFO $group wall time $((SECONDS - begin)) s"
 if [ "$group" = target4 ]; then
   worst() {

@@ -18,7 +18,7 @@ run() {
   local seed
   seed=$(printf '%s\n' "$@" | sed -n 's/^+seed=//p')
   timeout "${TEST_TIMEOUT:-5400}" "$build/obj/sbr_tb" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" "$@" \
-    +name="$name" >"$build/$name.log" 2>&1
+    +name="$name" </dev/null >"$build/$name.log" 2>&1
   # the model test prints one line per unit
   local lines
   lines=$(grep -E "^(PASS|FAIL) $name(_[a-z]+)?( |$)" "$build/$name.log")
@@ -35,23 +35,15 @@ run_variant() {
   mkdir -p "$build"
   : >"$results"
 
-  # name, then the harness options; acquisition takes longer than its budget at P = 64, so the BER
-  # tests get 2^20 symbols for it and the first frame is checked against the budget separately
-  local runs="${prefix}_model +test=model +seed=2 +cycles=14000
-${prefix}_model_ppm_p200 +test=model +seed=12 +ppm=200 +cycles=14000
-${prefix}_model_ppm_m200 +test=model +seed=13 +ppm=-200 +cycles=14000
-${prefix}_model_chain_qpsk +test=model_chain +mod=0 +seed=7 +frames=4 +cycles=14000
-${prefix}_model_chain_16qam +test=model_chain +mod=1 +seed=8 +frames=4 +cycles=14000
-${prefix}_model_chain_ppm_p200 +test=model_chain +mod=0 +seed=7 +ppm=200 +frames=4 +cycles=14000
-${prefix}_awgn_qpsk +test=awgn_qpsk +seed=3 +frames=8 +acq_symbols=1048576
-${prefix}_awgn_16qam +test=awgn_16qam +seed=4 +frames=8 +acq_symbols=1048576
-${prefix}_ppm_p200 +test=link +ppm=200 +esn0=12 +seed=19 +frames=8 +acq_symbols=1048576 +max_penalty=0.7
-${prefix}_ppm_m200 +test=link +ppm=-200 +esn0=12 +seed=20 +frames=8 +acq_symbols=1048576 +max_penalty=0.7"
-  if [ "$variant" = metro ]; then
-    runs="$runs
-${prefix}_loops_p200 +test=loops +seed=31 +ppm=200 +freq=2e9 +linewidth=200e3 +hold_symbols=524288
-${prefix}_loops_m200 +test=loops +seed=32 +ppm=-200 +freq=-2e9 +linewidth=200e3 +hold_symbols=524288"
-  fi
+  # test lists, renamed for campus
+  local lists=tests/cases/p64.txt
+  [ "$variant" = metro ] && lists="$lists tests/cases/p64_metro.txt"
+  local runs list
+  for list in $lists; do
+    [ -f "$list" ] || { echo "FAIL ${prefix}_lists (no $list)" | tee -a "$results"; return; }
+  done
+  # shellcheck disable=SC2086
+  runs=$(grep -hEv '^[[:space:]]*(#|$)' $lists | sed "s/^top_p64_/${prefix}_/")
   [ -n "${P64_TESTS:-}" ] && runs=$(echo "$runs" | grep -E "^(${P64_TESTS// /|}) ")
 
   local begin=$SECONDS

@@ -10,6 +10,16 @@ build=${BUILD_DIR:-$root/build}/dv/top_${variant}_p${P}
 mkdir -p "$build/channel"
 cxx="g++ -std=c++17 -O2 -Wall -Wextra -Idv/top"
 
+# test lists: name, then the harness options
+cases() {
+  grep -hEv '^[[:space:]]*(#|$)' "$@"
+}
+for list in tests/cases/top.txt tests/cases/accuracy.txt; do
+  [ -f "$list" ] || { echo "FAIL top_lists (no $list)"; exit 1; }
+done
+model_units="fe tr eq eqa foe cpr fs dmap"
+[ "$variant" = metro ] && model_units="fe cdc cdg tr eq eqa foe cpr fs dmap"
+
 # channel self-checks
 channel_src="dv/top/channel/channel.cpp dv/top/channel/frame.cpp dv/top/channel/fft.cpp"
 checks=$(ls dv/top/channel/check/check_*.cpp | xargs -n1 basename | sed 's/\.cpp$//')
@@ -64,11 +74,13 @@ for c in $checks; do
   fi
 done
 
-tests="smoke registers model_fe model_cdc model_cdg model_tr model_eq model_foe model_cpr model_fs model_eqa model_dmap model_chain awgn_qpsk awgn_16qam dgd dgd_2p5 latency"
+# results of the basic group; the smoke pair, the model units and the chain pair give folded lines
+folded="top_smoke $(printf 'top_model_%s ' $model_units)top_model_chain"
+plain=$(cases tests/cases/top.txt | awk '$1 !~ /^top_(smoke_[ab]|model|model_chain_qpsk|model_chain_16qam)$/ { print $1 }')
 if [ $harness_ok -ne 0 ]; then
-  for t in $tests; do echo "FAIL top_$t (harness build, see $build/build.log)"; done
-  grep -v '^#' dv/top/tests_accuracy.txt | while read -r t _; do
-    [ -n "$t" ] && echo "FAIL $t (harness build, see $build/build.log)"
+  for t in $folded $plain; do echo "FAIL $t (harness build, see $build/build.log)"; done
+  cases tests/cases/accuracy.txt | while read -r t _; do
+    echo "FAIL $t (harness build, see $build/build.log)"
   done
   exit 1
 fi
@@ -77,23 +89,15 @@ run() {
   local name=$1
   shift
   timeout 2400 "$build/obj/sbr_tb" +verilator+rand+reset+2 "$@" +name="$name" \
-    ${COVERAGE_DIR:++verilator+coverage+file+$COVERAGE_DIR/$name} >"$build/$name.log" 2>&1
+    ${COVERAGE_DIR:++verilator+coverage+file+$COVERAGE_DIR/$name} </dev/null >"$build/$name.log" 2>&1
 }
 
-# one process per test; each is single-threaded
-run top_smoke_a +test=smoke +seed=1 +verilator+seed+11 &
-run top_smoke_b +test=smoke +seed=1 +verilator+seed+23 &
-run top_registers +test=registers +seed=5 +verilator+seed+13 &
-run top_model +test=model +seed=2 +cycles=20000 +verilator+seed+9 &
-run top_awgn_qpsk +test=awgn_qpsk +seed=3 +verilator+seed+5 &
-run top_awgn_16qam +test=awgn_16qam +seed=4 +verilator+seed+6 &
-run top_model_chain_qpsk +test=model_chain +mod=0 +seed=7 +verilator+seed+17 &
-run top_model_chain_16qam +test=model_chain +mod=1 +seed=8 +verilator+seed+19 &
-run top_latency +test=latency +seed=9 +verilator+seed+29 &
-wait
-# differential group delay of 1.23 and 2.5 symbols at 30.72 GBd
-run top_dgd +test=dgd +seed=7 +dgd_ps=40 +verilator+seed+17 &
-run top_dgd_2p5 +test=dgd +seed=8 +dgd_ps=81.4 +verilator+seed+19 &
+# basic group, one process per test, at most BASIC_JOBS at once
+while read -r name options; do
+  while [ "$(jobs -rp | wc -l)" -ge "${BASIC_JOBS:-9}" ]; do wait -n; done
+  # shellcheck disable=SC2086
+  run "$name" $options &
+done < <(cases tests/cases/top.txt)
 wait
 
 result() {
@@ -126,9 +130,7 @@ elif [ -n "$data_diff" ]; then
 else
   echo "PASS top_smoke"
 fi
-units="fe tr eq eqa foe cpr fs dmap"
-[ "$variant" = metro ] && units="fe cdc cdg tr eq eqa foe cpr fs dmap"
-for unit in $units; do
+for unit in $model_units; do
   line=$(grep -E "^(PASS|FAIL) top_model_$unit( |$)" "$build/top_model.log" | tail -1)
   echo "${line:-FAIL top_model_$unit (no result, see $build/top_model.log)}"
 done
@@ -142,7 +144,7 @@ for m in qpsk 16qam; do
   esac
 done
 if [ -z "$chain" ]; then echo "PASS top_model_chain"; else echo "FAIL top_model_chain ($chain)"; fi
-for t in top_registers top_awgn_qpsk top_awgn_16qam top_dgd top_dgd_2p5 top_latency; do
+for t in $plain; do
   line=$(result $t)
   echo "${line:-FAIL $t (no result, see $build/$t.log)}"
 done
@@ -150,14 +152,13 @@ done
 # impairment and corner tests from their list, at most TOP_JOBS at once
 accuracy_tests=""
 while read -r name options; do
-  case $name in '' | '#'*) continue ;; esac
   # dispersion beyond the campus range needs the compensator
   [ "$variant" = campus ] && case $name in top_imp_cd_[pm]*) continue ;; esac
   accuracy_tests="$accuracy_tests $name"
   while [ "$(jobs -rp | wc -l)" -ge "${TOP_JOBS:-4}" ]; do wait -n; done
   # shellcheck disable=SC2086
   run "$name" +esn0=12 $options &
-done <dv/top/tests_accuracy.txt
+done < <(cases tests/cases/accuracy.txt)
 wait
 for t in $accuracy_tests; do
   line=$(result "$t")

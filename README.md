@@ -52,6 +52,7 @@ and `design_review.rst`. Software includes `sw/sbr_regs.h`.
 | --- | --- |
 | `rtl/` | RTL, one folder per unit, shared include files in `rtl/include`, primitives in `rtl/common`, one `.f` list per shipped build (`sbr_metro_p8.f`, `sbr_metro_p64.f`, `sbr_campus_p8.f`, `sbr_campus_p64.f`) |
 | `dv/` | Unit testbenches (`dv/unit`), bound checkers (`dv/checkers`), the C++ Verilator harness with channel model (`dv/top`), the reference model (`dv/model`), the float receiver (`dv/float`), coverage (`dv/coverage`), proofs (`dv/formal`), gate-level checks (`dv/gate`), mutants (`dv/mutants`) |
+| `tests/cases/` | Run lists of the top-level test groups, one test per line (name, then harness options) |
 | `doc/` | Specification and review record |
 | `syn/` | Lint, elaboration, synthesis and layout scripts, constraints and lint waivers |
 | `sw/` | Register header |
