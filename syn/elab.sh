@@ -37,9 +37,10 @@ check() {
   return $rc
 }
 
-status=0
-for build in "$@"; do
-  flist=rtl/sbr_$build.f
+elab_build() {
+  local build=$1
+  local flist=rtl/sbr_$build.f
+  local status=0 units unit ntaps blackboxes
   case $build in
     *_p64)
       case $build in
@@ -58,5 +59,31 @@ for build in "$@"; do
       check "$build" sbr_top flatten || status=1
       ;;
   esac
+  return $status
+}
+
+# The P = 8 builds run side by side (about 3 GB each), the P = 64 builds one after the other.
+logs=$(mktemp -d)
+trap 'rm -rf "$logs"' EXIT
+large=""
+for build in "$@"; do
+  case $build in
+    *_p64) large="$large $build" ;;
+    *) (elab_build "$build" >"$logs/$build.out" 2>&1; echo $? >"$logs/$build.rc") & ;;
+  esac
+done
+for build in $large; do
+  elab_build "$build" >"$logs/$build.out" 2>&1
+  echo $? >"$logs/$build.rc"
+done
+wait
+
+status=0
+for build in "$@"; do
+  cat "$logs/$build.out"
+  if [ "$(cat "$logs/$build.rc" 2>/dev/null)" != 0 ]; then
+    [ -s "$logs/$build.out" ] || echo "elab $build: FAILED (no result)"
+    status=1
+  fi
 done
 exit $status
