@@ -1657,11 +1657,11 @@ the exit status and wall time of each piece, and closes with the test tally.
      - Command
      - Runs beside
    * - lint
-     - ``make lint`` (the P = 8 builds at once, then the P = 64 builds one after the other)
+     - ``make lint`` on ``metro_p8``, ``campus_p8`` and ``metro_p64``, then on ``campus_p64``
      - every other piece
    * - elab
-     - ``make elab``, after lint, because lint of a P = 64 build takes about 7.5 GB
-     - every other piece
+     - ``make elab``, after the lint of ``metro_p64``
+     - the lint of ``campus_p64`` and every other piece
    * - formal
      - ``make formal``
      - every other piece
@@ -1675,6 +1675,11 @@ the exit status and wall time of each piece, and closes with the test tally.
      - ``make mutants``
      - lint, elab and formal
 
+The Verilator lint of ``metro_p64`` takes about 7.5 GB, the largest of any piece. Elaboration
+takes about 3 GB for each P = 8 build and checks the two builds side by side, so it waits for the
+``metro_p64`` lint and then runs beside the lint of ``campus_p64``. The lint piece reports the
+status of both lint runs and the wall time from the start of the first to the end of the second.
+
 ``make test`` starts the harness build (two compile jobs) and the model self-check build at once
 and runs the unit tests beside them, ``(JOBS - 2) / 2`` at a time with two compile jobs each
 (``UNIT_JOBS`` and ``BUILD_JOBS`` override this). Once the harness is built, ``run_top.sh`` and the
@@ -1687,6 +1692,14 @@ relative to the clone, so a later run on the same machine compiles only the C++ 
 changed, and every unit test and mutant shares one compiled copy of the Verilator runtime.
 ``run_mutants.sh`` takes paths relative to its work folder, so the mutant copies share the objects
 that a mutation does not touch.
+
+Linting the P = 64 builds unit by unit, with each unit inside a wrapper that gives it the
+parameters of its instance and ``sbr_top`` against port-only copies of the units, would cut the
+peak memory and let the units run in parallel. It is not used, because it does not report the same
+warnings as the whole build. Verilator finds SYNCASYNCNET only across units. Without the waiver file
+the whole ``metro_p8`` build reports it on ``sync_q`` (``rtl/common/sbr_rst_sync.v``) and on
+``dp_rst_n_q`` (``rtl/ctl/sbr_ctl_regs.v``), and the split lint reports neither, while the other six
+warnings of ``metro_p8`` and the other 15 of ``campus_p8`` come out the same both ways.
 
 Every check of the former run is kept. The long runs remain outside CI under their own targets
 because each takes 10 to 20 minutes or more: ``make test-campus``, ``make target1`` to

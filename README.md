@@ -69,7 +69,7 @@ they are missing.
 | `make test` | Every unit test, the top-level tests of `dv/top/run_top.sh`, the `control` and `target3` groups, a short campus group and the reference model self-checks, printing one PASS or FAIL line each and a tally; `COVERAGE=1` builds with coverage |
 | `make coverage` | `make test` with coverage, then the report: line and branch coverage per unit against 90 %, exclusions with reasons in `dv/coverage/exclusions.tsv`, and the cover points of `dv/coverage/cover_points.tsv` |
 | `make formal` | SymbiYosys proofs of `dv/formal` (elastic buffer, register port, commit) |
-| `make elab` | Yosys reads the P = 8 builds flat and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make elab` | Yosys reads the P = 8 builds flat, side by side, and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | Runs the 30 mutants of `dv/mutants/mutants.tsv` against their tests |
 | `make control`, `make target3`, `make target4`, `make sweep` | One group of control tests each: resets, commits, monitors, interrupts, divergence and valid drops; reconfiguration under traffic (target 3); acquisition and relock (target 4); dispersion swept over the full range under traffic |
 | `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records; `VARIANT=campus make target1` for campus (outside CI, about 20 minutes each) |
@@ -80,8 +80,12 @@ they are missing.
 | `make pnr`, `make gate` | The stock OpenROAD flow on one unit at P = 8 (`SBR_UNIT`, `sbr_ctl` by default), then the reset and unit test of the routed netlist in Icarus (outside CI, 1.5 to 2 hours) |
 
 `.ci/run` runs `make lint`, `make elab` and `make formal` beside `make test` with coverage, then
-the coverage report and `make mutants`. The other targets stay outside CI because of their run
-time.
+the coverage report and `make mutants`. The lint of the metro P = 64 build takes about 7.5 GB, so
+`make elab` waits for it and then runs beside the lint of the campus P = 64 build. The other targets
+stay outside CI because of their run time.
+
+The run lists of the top-level groups are in `tests/cases/`, one file per group with one test per
+line (the name, then the harness options). A test is added by adding its line to the list.
 
 ## Measured results
 
