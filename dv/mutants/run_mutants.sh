@@ -27,7 +27,15 @@ run_one() {
     echo "$id LINE-GONE $file:$line"
     return
   fi
-  BUILD_DIR=$copy/build timeout 1500 bash "$copy/dv/scripts/run_unit.sh" "$test" >"$copy/out.txt" 2>&1
+  # With COVERAGE=1 each mutant is built with the coverage instrumentation of the unit tests, so
+  # that the compiler cache left by the tests serves every module that the mutant does not touch.
+  local coverage_dir=""
+  if [ "${COVERAGE:-0}" = 1 ]; then
+    coverage_dir=$copy/coverage
+    mkdir -p "$coverage_dir"
+  fi
+  BUILD_DIR=$copy/build COVERAGE_DIR=$coverage_dir timeout 1500 bash "$copy/dv/scripts/run_unit.sh" "$test" \
+    >"$copy/out.txt" 2>&1
   local rc=$?
   if [ $rc -eq 124 ]; then
     echo "$id TIMEOUT $test"
