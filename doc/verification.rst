@@ -1672,7 +1672,7 @@ the exit status and wall time of each piece, and closes with the test tally.
      - ``make coverage-report``
      - lint, elab and formal
    * - mutants
-     - ``make mutants``
+     - ``COVERAGE=1 make mutants``
      - lint, elab and formal
 
 The Verilator lint of ``metro_p64`` takes about 7.5 GB, the largest of any piece. Elaboration
@@ -1691,7 +1691,9 @@ Verilator builds go through ccache. CI keeps the cache in ``$TMPDIR/sbr-ccache``
 relative to the clone, so a later run on the same machine compiles only the C++ of the modules that
 changed, and every unit test and mutant shares one compiled copy of the Verilator runtime.
 ``run_mutants.sh`` takes paths relative to its work folder, so the mutant copies share the objects
-that a mutation does not touch.
+that a mutation does not touch. CI runs the mutants with ``COVERAGE=1``, which builds each mutant
+with the coverage instrumentation that the P = 8 unit tests have in CI. The generated C++ of an
+untouched module is then the same as in the unit test build, so it comes from the cache.
 
 Linting the P = 64 builds unit by unit, with each unit inside a wrapper that gives it the
 parameters of its instance and ``sbr_top`` against port-only copies of the units, would cut the
@@ -1750,9 +1752,52 @@ Two whole runs of ``.ci/run`` on a clean clone were made on the development mach
 with an empty compiler cache and a layout run and other simulations beside it, took 2,158 s. In it
 the Verilator lint of the metro P = 64 build and the instrumented build of ``cdc_p16`` were killed
 for lack of memory, which is why the P = 64 lint builds now run one after the other, elaboration
-waits for lint, and coverage comes from the P = 8 unit tests. The second, on the final commit with
-the cache of the first, took 979 s: lint 805 s, test 650 s, elaboration 174 s, proofs 55 s,
-coverage report 8 s and mutants 191 s, with lint, elaboration and the proofs beside the rest.
+waits for the metro P = 64 lint, and coverage comes from the P = 8 unit tests. The second, on the
+final commit with the cache of the first, took 979 s: lint 805 s, test 650 s, elaboration 174 s,
+proofs 55 s, coverage report 8 s and mutants 191 s, with lint, elaboration and the proofs beside
+the rest.
+
+Lint followed by elaboration was the longest chain of that run. Elaboration now checks its two
+builds side by side and starts after the metro P = 64 lint instead of after all lint, and the
+mutants reuse the objects of the instrumented unit tests. These changes were measured piece by
+piece on the development machine at a load average of 8 to 25 on 8 cores, each before and after
+in the same way and close together in time, and not as a whole CI run. Times are wall times, with
+the user processor time in parentheses where it was taken. The mutant figures start from an empty
+compiler cache and one instrumented build of the unit test, as the test piece leaves it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Command
+     - Before
+     - After
+   * - Elaboration of ``metro_p8`` and ``campus_p8``
+     - ``time bash syn/elab.sh metro_p8 campus_p8``
+     - 307 s, one build after the other (166 s and 141 s)
+     - 233 s, side by side
+   * - Lint of ``campus_p64`` and elaboration, the part of the chain after the metro P = 64 lint
+     - ``make lint BUILDS=campus_p64`` and ``make elab``
+     - 424 s at a load average near 20 and 395 s near 10, one after the other
+     - 391 s near 20 and 200 s near 10, side by side
+   * - Mutant ``m01`` built and run after the instrumented build of ``dmap_p8``
+     - ``time bash dv/scripts/run_unit.sh dmap_p8`` in the mutant copy, ``BUILD_JOBS=2``, and
+       ``COVERAGE_DIR`` set after
+     - 52.6 s (31.5 s) without instrumentation
+     - 29.9 s (18.3 s) with it
+   * - The six ``ctl`` mutants after the instrumented build of ``ctl_p8``
+     - ``time bash dv/mutants/run_mutants.sh`` with ``ctl`` alone in ``dv/mutants/units.txt``,
+       ``JOBS=2 BUILD_JOBS=2``, and ``COVERAGE=1`` after
+     - 126 s (164 s)
+     - 95 s (158 s)
+
+The mutants gave the same results both ways (``m01`` killed, four of the six ``ctl`` mutants killed
+and ``m04`` and ``m08`` surviving as proved equivalent). Alone, the campus P = 64 lint took 337 s
+(161 s of processor time) and 1.75 GB, and elaboration peaked at 3.1 GB for ``metro_p8`` and
+2.4 GB for ``campus_p8``, so the part that runs side by side stays below the 7.5 GB of the metro
+P = 64 lint. Near a load average of 20 every core is already busy, so running side by side gains
+little there. The metro P = 64 lint itself was not timed again, because its one run was killed at
+7.5 GB for lack of memory on the shared machine.
 
 Coverage
 --------

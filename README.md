@@ -70,7 +70,7 @@ they are missing.
 | `make coverage` | `make test` with coverage, then the report: line and branch coverage per unit against 90 %, exclusions with reasons in `dv/coverage/exclusions.tsv`, and the cover points of `dv/coverage/cover_points.tsv` |
 | `make formal` | SymbiYosys proofs of `dv/formal` (elastic buffer, register port, commit) |
 | `make elab` | Yosys reads the P = 8 builds flat, side by side, and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make mutants` | Runs the 30 mutants of `dv/mutants/mutants.tsv` against their tests |
+| `make mutants` | Runs the 30 mutants of `dv/mutants/mutants.tsv` against their tests. `COVERAGE=1` builds them with the coverage instrumentation of the unit tests, as CI does, to reuse their compiled objects |
 | `make control`, `make target3`, `make target4`, `make sweep` | One group of control tests each: resets, commits, monitors, interrupts, divergence and valid drops; reconfiguration under traffic (target 3); acquisition and relock (target 4); dispersion swept over the full range under traffic |
 | `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records; `VARIANT=campus make target1` for campus (outside CI, about 20 minutes each) |
 | `make test-campus` | The top-level tests on the campus build (outside CI, about 15 minutes) |
@@ -81,8 +81,12 @@ they are missing.
 
 `.ci/run` runs `make lint`, `make elab` and `make formal` beside `make test` with coverage, then
 the coverage report and `make mutants`. The lint of the metro P = 64 build takes about 7.5 GB, so
-`make elab` waits for it and then runs beside the lint of the campus P = 64 build. The other targets
-stay outside CI because of their run time.
+`make elab` waits for it and then runs beside the lint of the campus P = 64 build. Measured on its
+own on a shared machine at a load average near 10, that part (`make lint BUILDS=campus_p64` and
+`make elab`) took 200 s side by side against 395 s one after the other. With `COVERAGE=1`, six
+mutants of `sbr_ctl` took 95 s against 126 s (`bash dv/mutants/run_mutants.sh`, `JOBS=2`).
+The whole of `.ci/run` was not timed after these changes. The other targets stay outside CI
+because of their run time.
 
 The run lists of the top-level groups are in `tests/cases/`, one file per group with one test per
 line (the name, then the harness options). A test is added by adding its line to the list.
