@@ -62,7 +62,7 @@ elab_build() {
   return $status
 }
 
-# The P = 8 builds run side by side (about 3 GB each), the P = 64 builds one after the other.
+# The P = 8 builds run side by side (about 3 GB each), then the P = 64 builds one after the other.
 logs=$(mktemp -d)
 trap 'rm -rf "$logs"' EXIT
 large=""
@@ -72,11 +72,11 @@ for build in "$@"; do
     *) (elab_build "$build" >"$logs/$build.out" 2>&1; echo $? >"$logs/$build.rc") & ;;
   esac
 done
+wait
 for build in $large; do
   elab_build "$build" >"$logs/$build.out" 2>&1
   echo $? >"$logs/$build.rc"
 done
-wait
 
 status=0
 for build in "$@"; do
