@@ -61,6 +61,35 @@ Environment
 prints one ``PASS name`` or ``FAIL name (reason)`` line per test. ``P`` and ``VARIANT`` can be set
 in the environment (``P=64 VARIANT=campus``). Logs go to ``build/dv/``.
 
+The run lists of the top-level tests are kept in ``tests/cases/``, one file per group. Every line
+holds one test, its name followed by the harness options, and lines that begin with ``#`` are
+comments. A test is added by adding its line to the list of its group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - List
+     - Group
+     - Run by
+   * - ``top.txt``
+     - Smoke, registers, model, AWGN, latency and DGD tests
+     - ``run_top.sh``, up to ``BASIC_JOBS`` (9) at a time
+   * - ``accuracy.txt``
+     - Impairment and corner tests, at 12 dB unless the line sets ``+esn0``
+     - ``run_top.sh``, after ``top.txt``
+   * - ``control.txt``, ``target3.txt``, ``target4.txt``, ``sweep.txt``
+     - Control groups of the same names
+     - ``run_control.sh GROUP``
+   * - ``campus_quick.txt``
+     - Campus tests of both campus groups
+     - ``run_campus.sh``
+   * - ``campus_short.txt``, ``campus_full.txt``
+     - Campus tests of the short group only and of the full group only
+     - ``run_campus.sh short``, ``run_campus.sh``
+   * - ``p64.txt``, ``p64_metro.txt``
+     - Tests of the P = 64 builds under ``top_p64_`` names, and those of the metro build only
+     - ``run_p64.sh``, which renames them ``top_campus_p64_`` for campus
+
 Channel model
 -------------
 
@@ -214,7 +243,7 @@ Top-level tests
      - DP-16QAM at 13.90 dB, SHADOW.MOD = 1 and an immediate commit
      - As above
    * - ``top_awgn_16qam_rde``
-     - As above at 20 dB with SEQ_TO4.RDE_DWELL = 2, two frames (``tests_accuracy.txt``)
+     - As above at 20 dB with SEQ_TO4.RDE_DWELL = 2, two frames (``tests/cases/accuracy.txt``)
      - First frame within 2^18 symbols, frames in sequence with the right modulation
    * - ``top_imp_cd_0``, ``top_imp_cd_p2500``, ``top_imp_cd_m2500``, ``top_imp_cd_p5000``,
        ``top_imp_cd_m5000``
@@ -308,7 +337,7 @@ because frames start 4,096 symbols apart. At ``P`` = 8 a frame of 4,096 = 455 x 
 starts one lane after the previous one, so any nine frames in a row cover the nine lanes.
 
 The impairment tests (``top_imp_*``, ``top_foe_*`` and ``top_ambiguity_*``) are listed in
-``dv/top/tests_accuracy.txt`` and run by ``run_top.sh`` after the other tests, ``TOP_JOBS`` (4) at a
+``tests/cases/accuracy.txt`` and run by ``run_top.sh`` after the other tests, ``TOP_JOBS`` (4) at a
 time. Each is one run of ``+test=link`` (or ``+test=foe_alias``) with the impairment on the command
 line (``+cd``, ``+linewidth``, ``+freq``, ``+ppm``, ``+sop``, ``+swap``, ``+conj``, ``+quadrant``).
 They run at 12 dB to stay short, so their penalty limit is derived from the requirement rather than
@@ -372,7 +401,7 @@ closed-loop model, but frames 47 to 50 of the record, sent after the transient w
 still published, match no transmitted frame (BER 0.35 to 0.42). The test does not allow that, so
 it stays a known failure.
 
-Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once on a loaded machine:
+Results at ``P`` = 8 with the seeds of ``tests/cases/accuracy.txt``, two runs at once on a loaded machine:
 
 .. list-table::
    :header-rows: 1
@@ -583,7 +612,7 @@ before the first change and after the last one.
        cycle, TRACK throughout, one swap counted per step, frames in sequence without error, no
        slip
 
-Results at ``P`` = 8 (metro) with the seeds of ``run_control.sh``:
+Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/cases/``:
 
 .. list-table::
    :header-rows: 1
@@ -694,7 +723,7 @@ metro would.
 ``dv/top/run_campus.sh`` (``make test-campus``) builds ``rtl/sbr_campus_p8.f`` through
 ``run_top.sh``, reports the standard tests with ``top_campus_`` in place of ``top_``
 (``top_campus_awgn_qpsk``), runs the tests below, ``CAMPUS_JOBS`` (6) at a time, and tallies the
-failures against ``dv/tests/known_failures.txt``. The impairment tests of ``tests_accuracy.txt``
+failures against ``dv/tests/known_failures.txt``. The impairment tests of ``accuracy.txt``
 run as well, except the dispersion tests beyond +-1,000 ps/nm. ``run_campus.sh short`` builds the
 harness and runs only ``top_campus_regmap``, ``top_campus_cd_p500``, ``top_campus_mod_switch``,
 ``top_campus_taps_step`` and ``top_campus_latency``, which is the campus group of ``make test``.
@@ -806,7 +835,7 @@ cycle without a beat (one in W at the nominal rate) can fall into any of these.
 Campus results
 ~~~~~~~~~~~~~~
 
-Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one process per test.
+Measured at P = 8 with the seeds of ``tests/cases/top.txt`` and the campus lists, one process per test.
 
 .. list-table::
    :header-rows: 1
@@ -847,7 +876,7 @@ Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one pr
        symbols, BER 5.3e-5
    * - ``top_campus_imp_*``, ``top_campus_foe_*``, ``top_campus_ambiguity_*``
      - 29 PASS
-     - the list of ``tests_accuracy.txt`` without the four dispersion tests beyond +-1,000 ps/nm
+     - the list of ``accuracy.txt`` without the four dispersion tests beyond +-1,000 ps/nm
    * - ``top_campus_regmap``
      - FAIL
      - CD_STEP reads 0x01000032 after reset, for the reason of ``top_campus_registers``. On a
@@ -1300,7 +1329,7 @@ Impairment results
 ------------------
 
 DP-QPSK at 12 dB (theory 3.43e-5) over 32 frames (4.9997 x 10^5 bits), ``P`` = 8, fixed seeds from
-``tests_accuracy.txt``. Wall times are from two runs at once on a shared machine with a load
+``accuracy.txt``. Wall times are from two runs at once on a shared machine with a load
 average of 25 to 38 on eight cores, so a quiet machine is faster.
 
 .. list-table::
@@ -1473,7 +1502,7 @@ more than 2 MHz from the offset.
 Results at full parallelism
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The runs below were made one by one with the options of ``run_p64.sh`` unless a figure says
+The runs below were made one by one with the options of ``tests/cases/p64.txt`` unless a figure says
 otherwise, two at a time on a machine with a load average of 25 to 35.
 
 .. list-table::
@@ -1655,7 +1684,7 @@ take 3 to 4 minutes each, in parallel with the other tests. ``top_model_chain`` 
 processes, one per modulation, which reach their fourth frame near cycle 24,500 (DP-QPSK) and
 20,000 (DP-16QAM), so each takes about as long as ``top_model``. ``OPT_FAST`` can be set in the
 environment for long runs. At ``OPT_FAST=-O1`` the harness runs at about 2,000 cycles per second,
-which makes a 2^20-symbol run about two minutes. The 33 tests of ``tests_accuracy.txt`` ahead of
+which makes a 2^20-symbol run about two minutes. The 33 tests of ``accuracy.txt`` ahead of
 ``top_awgn_16qam_rde`` use about 12 s of processor time each (6.8 minutes in total) and took 5.4
 minutes at ``TOP_JOBS=2`` on a loaded machine. ``top_awgn_16qam_rde`` adds 7.5 s. ``make target1`` and ``make target2`` are not part of the
 test suite, and each takes about 20 minutes at two jobs.
@@ -1686,11 +1715,11 @@ the exit status and wall time of each piece, and closes with the test tally.
      - Command
      - Runs beside
    * - lint
-     - ``make lint`` (the P = 8 builds at once, then the P = 64 builds one after the other)
+     - ``make lint`` on ``metro_p8``, ``campus_p8`` and ``metro_p64``, then on ``campus_p64``
      - every other piece
    * - elab
-     - ``make elab``, after lint, because lint of a P = 64 build takes about 7.5 GB
-     - every other piece
+     - ``make elab``, after the lint of ``metro_p64``
+     - the lint of ``campus_p64`` and every other piece
    * - formal
      - ``make formal``
      - every other piece
@@ -1701,8 +1730,13 @@ the exit status and wall time of each piece, and closes with the test tally.
      - ``make coverage-report``
      - lint, elab and formal
    * - mutants
-     - ``make mutants``
+     - ``COVERAGE=1 make mutants``
      - lint, elab and formal
+
+The Verilator lint of ``metro_p64`` takes about 7.5 GB, the largest of any piece. Elaboration
+takes about 3 GB for each P = 8 build and checks the two builds side by side, so it waits for the
+``metro_p64`` lint and then runs beside the lint of ``campus_p64``. The lint piece reports the
+status of both lint runs and the wall time from the start of the first to the end of the second.
 
 ``make test`` starts the harness build (two compile jobs) and the model self-check build at once
 and runs the unit tests beside them, ``(JOBS - 2) / 2`` at a time with two compile jobs each
@@ -1715,7 +1749,17 @@ Verilator builds go through ccache. CI keeps the cache in ``$TMPDIR/sbr-ccache``
 relative to the clone, so a later run on the same machine compiles only the C++ of the modules that
 changed, and every unit test and mutant shares one compiled copy of the Verilator runtime.
 ``run_mutants.sh`` takes paths relative to its work folder, so the mutant copies share the objects
-that a mutation does not touch.
+that a mutation does not touch. CI runs the mutants with ``COVERAGE=1``, which builds each mutant
+with the coverage instrumentation that the P = 8 unit tests have in CI. The generated C++ of an
+untouched module is then the same as in the unit test build, so it comes from the cache.
+
+Linting the P = 64 builds unit by unit, with each unit inside a wrapper that gives it the
+parameters of its instance and ``sbr_top`` against port-only copies of the units, would cut the
+peak memory and let the units run in parallel. It is not used, because it does not report the same
+warnings as the whole build. Verilator finds SYNCASYNCNET only across units. Without the waiver file
+the whole ``metro_p8`` build reports it on ``sync_q`` (``rtl/common/sbr_rst_sync.v``) and on
+``dp_rst_n_q`` (``rtl/ctl/sbr_ctl_regs.v``), and the split lint reports neither, while the other six
+warnings of ``metro_p8`` and the other 15 of ``campus_p8`` come out the same both ways.
 
 Every check of the former run is kept. The long runs remain outside CI under their own targets
 because each takes 10 to 20 minutes or more: ``make test-campus``, ``make target1`` to
@@ -1766,9 +1810,52 @@ Two whole runs of ``.ci/run`` on a clean clone were made on the development mach
 with an empty compiler cache and a layout run and other simulations beside it, took 2,158 s. In it
 the Verilator lint of the metro P = 64 build and the instrumented build of ``cdc_p16`` were killed
 for lack of memory, which is why the P = 64 lint builds now run one after the other, elaboration
-waits for lint, and coverage comes from the P = 8 unit tests. The second, on the final commit with
-the cache of the first, took 979 s: lint 805 s, test 650 s, elaboration 174 s, proofs 55 s,
-coverage report 8 s and mutants 191 s, with lint, elaboration and the proofs beside the rest.
+waits for the metro P = 64 lint, and coverage comes from the P = 8 unit tests. The second, on the
+final commit with the cache of the first, took 979 s: lint 805 s, test 650 s, elaboration 174 s,
+proofs 55 s, coverage report 8 s and mutants 191 s, with lint, elaboration and the proofs beside
+the rest.
+
+Lint followed by elaboration was the longest chain of that run. Elaboration now checks its two
+builds side by side and starts after the metro P = 64 lint instead of after all lint, and the
+mutants reuse the objects of the instrumented unit tests. These changes were measured piece by
+piece on the development machine at a load average of 8 to 25 on 8 cores, each before and after
+in the same way and close together in time, and not as a whole CI run. Times are wall times, with
+the user processor time in parentheses where it was taken. The mutant figures start from an empty
+compiler cache and one instrumented build of the unit test, as the test piece leaves it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Command
+     - Before
+     - After
+   * - Elaboration of ``metro_p8`` and ``campus_p8``
+     - ``time bash syn/elab.sh metro_p8 campus_p8``
+     - 307 s, one build after the other (166 s and 141 s)
+     - 233 s, side by side
+   * - Lint of ``campus_p64`` and elaboration, the part of the chain after the metro P = 64 lint
+     - ``make lint BUILDS=campus_p64`` and ``make elab``
+     - 424 s at a load average near 20 and 395 s near 10, one after the other
+     - 391 s near 20 and 200 s near 10, side by side
+   * - Mutant ``m01`` built and run after the instrumented build of ``dmap_p8``
+     - ``time bash dv/scripts/run_unit.sh dmap_p8`` in the mutant copy, ``BUILD_JOBS=2``, and
+       ``COVERAGE_DIR`` set after
+     - 52.6 s (31.5 s) without instrumentation
+     - 29.9 s (18.3 s) with it
+   * - The six ``ctl`` mutants after the instrumented build of ``ctl_p8``
+     - ``time bash dv/mutants/run_mutants.sh`` with ``ctl`` alone in ``dv/mutants/units.txt``,
+       ``JOBS=2 BUILD_JOBS=2``, and ``COVERAGE=1`` after
+     - 126 s (164 s)
+     - 95 s (158 s)
+
+The mutants gave the same results both ways (``m01`` killed, four of the six ``ctl`` mutants killed
+and ``m04`` and ``m08`` surviving as proved equivalent). Alone, the campus P = 64 lint took 337 s
+(161 s of processor time) and 1.75 GB, and elaboration peaked at 3.1 GB for ``metro_p8`` and
+2.4 GB for ``campus_p8``, so the part that runs side by side stays below the 7.5 GB of the metro
+P = 64 lint. Near a load average of 20 every core is already busy, so running side by side gains
+little there. The metro P = 64 lint itself was not timed again, because its one run was killed at
+7.5 GB for lack of memory on the shared machine.
 
 Coverage
 --------
