@@ -13,8 +13,8 @@
 namespace sbr_model {
 
 struct Receiver::Units {
-  Units(int p, int ntaps)
-      : fe(p), cdc(p), tr(p), eq(p, ntaps), eqa(p, ntaps), foe(p), cpr(p), fs(p, ntaps), dmap(p) {}
+  Units(int p, int ntaps, bool campus)
+      : fe(p), cdc(p), tr(p, campus), eq(p, ntaps), eqa(p, ntaps), foe(p), cpr(p), fs(p, ntaps), dmap(p) {}
   Fe fe;
   Cdc cdc;
   Cdg cdg;
@@ -41,7 +41,7 @@ struct Receiver::Units {
 };
 
 Receiver::Receiver(int p, int variant) : p_(p), variant_(variant) {
-  u_ = std::make_unique<Units>(p, ntaps());
+  u_ = std::make_unique<Units>(p, ntaps(), variant != 0);
   ctl.cmt_mu = 6 + ceil_log2(p / 8);
 }
 
@@ -212,6 +212,7 @@ void Receiver::step(const std::array<std::vector<int>, 4> &adc, bool adc_valid) 
   ti.kp = ctl.ctl_tr_kp;
   ti.ki = ctl.ctl_tr_ki;
   ti.enable = ctl.seq_tr_en;
+  ti.cd_target = ctl.ctl_cd_target;
 
   EqIn ei;
   ei.tr = &o.tr;

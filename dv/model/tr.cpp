@@ -1,8 +1,11 @@
 #include "tr.h"
 
+#include <algorithm>
+#include <cstdlib>
+
 namespace sbr_model {
 
-Tr::Tr(int p) : p_(p), w_(p + 1) {
+Tr::Tr(int p, bool campus) : p_(p), w_(p + 1), campus_(campus) {
   nb_ = p >= 64 ? 1 : 64 / p;
   t_ = p > 32 ? 16 : 15;
   reset();
@@ -14,7 +17,9 @@ void Tr::reset() {
   x_base_ = 0;
   phase_ = 0;
   blocks_.clear();
-  for (int &v : prev_last_) v = 0;
+  history_.assign(kLagDepth, {0, 0, 0, 0});
+  lag_ = 0;
+  lag = 0;
   X_ = I_ = u_ = 0;
   lock_ = false;
   err_sum_ = kErrSumIdle;
@@ -34,6 +39,8 @@ void Tr::reset() {
   sts_freq = 0;
   err_sum = static_cast<int>(kErrSumIdle);
   last_symbols = 0;
+  det_block = -1;
+  det_r = det_q = 0;
   nco_phase = 0;
   nco_step = 0;
   loop_updates = 0;
@@ -75,10 +82,60 @@ int Tr::farrow(int sm1, int s0, int s1, int s2, int mu) {
   return static_cast<int>(clamp((acc + 1024) >> 11, -512, 511));
 }
 
+int Tr::lag_of(int cd_target) {
+  const i64 a = std::abs(i64(sext(cd_target, 16)));
+  return static_cast<int>(std::min<i64>((a * 62 + 2048) >> 12, 15));
+}
+
 i64 Tr::sample(int lane, i64 idx) const {
   i64 k = idx - x_base_;
   if (idx < 0 || k < 0 || k >= static_cast<i64>(x_[lane].size())) return 0;
   return x_[lane][static_cast<size_t>(k)];
+}
+
+// the partner of lane k, m samples earlier in the stream, is in the block or in the history
+void Tr::detect(const NcoBlock &b, i64 c) {
+  const int ni = 2 * p_ + 2;
+  const int hist = static_cast<int>(history_.size());
+  auto partner = [&](int k, int m, int l) -> i64 {
+    return k >= m ? b.v[k - m][l] : history_[hist + k - m][l];
+  };
+  const int lag = lag_;
+  i64 r = 0, q = 0;
+  for (int k = 0; k < ni; k++) {
+    i64 rk = 0, qk = 0;
+    for (int l = 0; l < 4; l++) {
+      rk += i64(b.v[k][l]) * partner(k, lag, l);
+      qk += i64(b.v[k][l]) * partner(k, lag + 1, l);
+    }
+    r += ((k + lag) & 1) ? -rk : rk;
+    q += ((k + lag + 1) & 1) ? -qk : qk;
+  }
+  det_block = c;
+  det_r = r;
+  det_q = q;
+  for (int k = 0; k < 2 * b.n; k++) history_.push_back(b.v[k]);
+  history_.erase(history_.begin(), history_.end() - kLagDepth);
+
+  rb_ += r;
+  qb_ += q;
+  if (c % nb_ == nb_ - 1) {
+    i64 blk = c / nb_;
+    int s = 0;
+    while (s < 14 && ((rb_ >> s) < -8192 || (rb_ >> s) > 8191 || (qb_ >> s) < -8192 || (qb_ >> s) > 8191)) s++;
+    int e = 0;
+    cordic(rb_ >> s, qb_ >> s, 6, &e, nullptr);
+    step1_[c + t_] = e;
+    rs_ += rb_;
+    qs_ += qb_;
+    rb_ = qb_ = 0;
+    if (blk % 8 == 7) {
+      i64 mag = 0;
+      cordic(clamp(rs_ >> 4, -32767, 32767), clamp(qs_ >> 4, -32767, 32767), 8, nullptr, &mag);
+      tone_out_[c + t_ + 3] = static_cast<int>(mag > 65535 ? 65535 : mag);
+      rs_ = qs_ = 0;
+    }
+  }
 }
 
 void Tr::present() {
@@ -183,7 +240,7 @@ void Tr::clock(const TrIn &in) {
     blocks_[t] = b;
   }
 
-  // interpolants and detector of block t - 1
+  // interpolants of block t - 1
   if (t >= 1) {
     const i64 c = t - 1;
     NcoBlock &b = blocks_[c];
@@ -209,42 +266,13 @@ void Tr::clock(const TrIn &in) {
         b.sym[m].v[2 * l] = y[2 * m][l];
         b.sym[m].v[2 * l + 1] = y[2 * m + 1][l];
       }
-    i64 r = 0, q = 0;
-    for (int j = 0; j < ni; j++) {
-      i64 rj = 0;
-      for (int l = 0; l < 4; l++) rj += i64(v[j][l]) * v[j][l];
-      r += (j & 1) ? -rj : rj;
-    }
-    for (int j = -1; j <= 2 * p_; j++) {
-      i64 qj = 0;
-      for (int l = 0; l < 4; l++) {
-        i64 a = j < 0 ? prev_last_[l] : v[j][l];
-        qj += a * v[j + 1][l];
-      }
-      q += (j & 1) ? -qj : qj;
-    }
-    if (b.n > 0)
-      for (int l = 0; l < 4; l++) prev_last_[l] = v[2 * b.n - 1][l];
-    rb_ += r;
-    qb_ += q;
-    if (c % nb_ == nb_ - 1) {
-      i64 blk = c / nb_;
-      int s = 0;
-      while (s < 14 && ((rb_ >> s) < -8192 || (rb_ >> s) > 8191 || (qb_ >> s) < -8192 || (qb_ >> s) > 8191)) s++;
-      int e = 0;
-      cordic(rb_ >> s, qb_ >> s, 6, &e, nullptr);
-      step1_[c + t_] = e;
-      rs_ += rb_;
-      qs_ += qb_;
-      rb_ = qb_ = 0;
-      if (blk % 8 == 7) {
-        i64 mag = 0;
-        cordic(clamp(rs_ >> 4, -32767, 32767), clamp(qs_ >> 4, -32767, 32767), 8, nullptr, &mag);
-        tone_out_[c + t_ + 3] = static_cast<int>(mag > 65535 ? 65535 : mag);
-        rs_ = qs_ = 0;
-      }
-    }
+    b.v = std::move(v);
   }
+
+  // detector of block t - 7, with the lag register of this cycle
+  if (t >= 7) detect(blocks_[t - 7], t - 7);
+  if (campus_ && !in.enable) lag_ = lag_of(in.cd_target);
+  lag = lag_;
 
   // elastic buffer write of block t - 8
   if (t >= 8) {

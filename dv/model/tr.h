@@ -10,11 +10,12 @@ struct TrIn {
   int kp = 3;
   int ki = 9;
   bool enable = false;
+  int cd_target = 0;  // ctl_cd_target, read by the campus detector only
 };
 
 class Tr {
  public:
-  explicit Tr(int p);
+  explicit Tr(int p, bool campus = false);
   void reset();
   void present();
   void clock(const TrIn &in);
@@ -22,6 +23,8 @@ class Tr {
   // 6- or 8-step vectoring cordic of the timing loop: angle in 2^-16 turn, final x
   static void cordic(i64 x, i64 y, int steps, int *angle, i64 *mag);
   static int farrow(int sm1, int s0, int s1, int s2, int mu);
+  // campus detector lag in half-symbol samples for a dispersion setting in ps/nm
+  static int lag_of(int cd_target);
 
   TrBeat out;
   bool tone_valid = false;
@@ -33,6 +36,10 @@ class Tr {
   i64 nco_phase = 0;  // phase of the next nco block, 2^-24 sample
   i64 nco_step = 0;   // spacing word f of the latest nco block
   long loop_updates = 0;  // second steps since reset
+  int lag = 0;  // campus lag register after the last cycle
+  i64 det_block = -1;  // latest nco block through the detector, with its sums R_c and Q_c
+  i64 det_r = 0;
+  i64 det_q = 0;
   int gain_kp = 0;  // kp_s and ki_s of the latest second step
   int gain_ki = 0;
 
@@ -45,16 +52,22 @@ class Tr {
     i64 f = 0;
     int n = 0;
     std::vector<Symbol> sym;
+    std::vector<std::array<int, 4>> v;  // detector samples, zero past the valid ones
   };
   i64 sample(int lane, i64 idx) const;
 
+  void detect(const NcoBlock &b, i64 c);
+
   int p_, w_, nb_;
+  bool campus_;
   i64 cyc_ = 0;
   std::array<std::vector<int>, 4> x_;
   i64 x_base_ = 0;
   i64 phase_ = 0;
   std::map<i64, NcoBlock> blocks_;
-  int prev_last_[4] = {0, 0, 0, 0};
+  static constexpr int kLagDepth = 16;
+  std::vector<std::array<int, 4>> history_;  // latest detector stream samples, the newest last
+  int lag_ = 0;
 
   // loop filter
   i64 X_ = 0, I_ = 0, u_ = 0;

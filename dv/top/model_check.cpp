@@ -197,7 +197,7 @@ void ModelCheck::sample() {
     fe_ = std::make_unique<sbr_model::Fe>(p_);
     cdc_ = std::make_unique<sbr_model::Cdc>(p_);
     cdg_ = std::make_unique<sbr_model::Cdg>();
-    tr_ = std::make_unique<sbr_model::Tr>(p_);
+    tr_ = std::make_unique<sbr_model::Tr>(p_, !metro_);
     eq_ = std::make_unique<sbr_model::Eq>(p_, ntaps_);
     eqa_ = std::make_unique<sbr_model::Eqa>(p_, ntaps_);
     foe_ = std::make_unique<sbr_model::Foe>(p_);
@@ -329,7 +329,7 @@ void ModelCheck::check_cdg(Unit &u) {
 }
 
 void ModelCheck::check_tr(Unit &u) {
-  if (!need(u, {"pre_valid", "pre_xi", "ctl_tr_kp", "ctl_tr_ki", "seq_tr_en", "tr_valid", "tr_index", "tr_xi",
+  if (!need(u, {"pre_valid", "pre_xi", "ctl_cd_target", "ctl_tr_kp", "ctl_tr_ki", "seq_tr_en", "tr_valid", "tr_index", "tr_xi",
                 "tr_xq", "tr_yi", "tr_yq", "tr_tone_valid", "tr_tone_mag", "tr_sts_lock", "tr_sts_freq"}))
     return;
   tr_->present();
@@ -356,6 +356,7 @@ void ModelCheck::check_tr(Unit &u) {
   in.kp = static_cast<int>(bus_.number("ctl_tr_kp"));
   in.ki = static_cast<int>(bus_.number("ctl_tr_ki"));
   in.enable = bus_.flag("seq_tr_en");
+  in.cd_target = static_cast<int>(bus_.signed_number("ctl_cd_target"));
   tr_->clock(in);
 }
 
@@ -648,8 +649,8 @@ void ChainCheck::read_controls(sbr_model::Controls &ctl) {
   ctl.ctl_fe_gs_en = bus_.flag("ctl_fe_gs_en");
   ctl.ctl_fe_gs_shift = level("ctl_fe_gs_shift");
   ctl.ctl_fe_ovr_clear = bus_.flag("ctl_fe_ovr_clear");
+  ctl.ctl_cd_target = level_signed("ctl_cd_target");
   if (variant_ == 0) {
-    ctl.ctl_cd_target = level_signed("ctl_cd_target");
     ctl.ctl_cd_step_max = level_signed("ctl_cd_step_max");
     ctl.ctl_cd_step_gap = level("ctl_cd_step_gap");
     ctl.ctl_scan_start = level_signed("ctl_scan_start");
@@ -783,7 +784,7 @@ void ChainCheck::check_port(const sbr_model::Outputs &o) {
 void ChainCheck::sample() {
   if (failed()) return;
   const std::string gap = bus_.missing(
-      {"dp_rst_n", "adc_xi", "adc_valid", "ctl_fe_skew_int", "ctl_tr_kp", "seq_tr_en", "seq_eqa_mode",
+      {"dp_rst_n", "adc_xi", "adc_valid", "ctl_fe_skew_int", "ctl_cd_target", "ctl_tr_kp", "seq_tr_en", "seq_eqa_mode",
        "seq_eqa_track", "ctl_eqa_div_thresh", "seq_foe_go", "seq_cpr_en", "seq_fs_en", "ctl_fs_lock_n", "cmt_valid",
        "cmt_mu", "cmt_mu_track", "m_axis_tvalid", "m_axis_tdata", "fe_valid", "tr_valid", "eq_valid", "foe_valid", "cpr_valid", "fs_valid"});
   if (!gap.empty()) {

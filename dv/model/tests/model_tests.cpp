@@ -646,6 +646,117 @@ bool test_tr_nominal() {
   return true;
 }
 
+// the campus lag against the rounding of |D| * 62 / 4096 in floating point and the table values
+bool test_tr_campus_lag() {
+  for (int d = -32768; d <= 32767; d++) {
+    const double rounded = std::floor(std::fabs(static_cast<double>(d)) * 62.0 / 4096.0 + 0.5);
+    EXPECT(Tr::lag_of(d) == static_cast<int>(std::min(rounded, 15.0)));
+    EXPECT(Tr::lag_of(d & 0xffff) == Tr::lag_of(d));
+  }
+  EXPECT(Tr::lag_of(33) == 0 && Tr::lag_of(-33) == 0 && Tr::lag_of(34) == 1);
+  EXPECT(Tr::lag_of(500) == 8 && Tr::lag_of(-500) == 8);
+  EXPECT(Tr::lag_of(957) == 14 && Tr::lag_of(958) == 15 && Tr::lag_of(1000) == 15);
+  EXPECT(Tr::lag_of(-32768) == 15);
+  return true;
+}
+
+// detector sums of every block against the lagged products of the emitted stream, with the lag
+// loaded from ctl_cd_target only while the loop is held; metro keeps the plain detector
+bool tr_detector_stream(int p, bool campus) {
+  Tr tr(p, campus);
+  const int w = p + 1;
+  const long cycles = p == 8 ? 9000 : 2000;
+  ShapedSource src(static_cast<size_t>(cycles * p * 1.003 + 64));
+  std::mt19937 rng(p * 7 + campus);
+  std::vector<int> symbols, targets;
+  std::vector<bool> enables;
+  std::vector<std::array<int, 4>> stream;
+  std::map<long, std::array<i64, 2>> sums;
+  for (long c = 0; c < cycles; c++) {
+    tr.present();
+    if (tr.out.valid) {
+      EXPECT(tr.out.index == stream.size() / 2);
+      for (int k = 0; k < 2 * w; k++)
+        stream.push_back({tr.out.lane[0][k] >> 2, tr.out.lane[1][k] >> 2, tr.out.lane[2][k] >> 2,
+                          tr.out.lane[3][k] >> 2});
+    }
+    SampleWord s;
+    s.valid = true;
+    for (auto &l : s.lane) l.resize(2 * p);
+    for (int j = 0; j < 2 * p; j++) {
+      double t = (2.0 * p * c + j) * (1.0 + 2500e-6) + 0.5;
+      for (int l = 0; l < 4; l++) s.lane[l][j] = static_cast<int>(std::lround(180 * src.value(l, t)));
+    }
+    // the loop runs in stretches, and the setting changes in and out of them
+    TrIn in;
+    in.in = &s;
+    in.enable = c % (cycles / 4) > 40;
+    if (rng() % 9 == 0) in.cd_target = static_cast<int>(rng() % 2400) - 1200;
+    else in.cd_target = targets.empty() ? 0 : targets.back();
+    tr.clock(in);
+    symbols.push_back(tr.last_symbols);
+    targets.push_back(in.cd_target);
+    enables.push_back(in.enable);
+    if (tr.det_block == c - 7) sums[c - 7] = {tr.det_r, tr.det_q};
+  }
+
+  auto u = [&](long i, int l) -> i64 { return i < 0 ? 0 : stream[static_cast<size_t>(i)][l]; };
+  long position = 0, checked = 0, odd_blocks = 0, lagged = 0;
+  int lag = 0;
+  std::vector<int> lag_in_cycle(cycles + 8, 0);
+  for (long t = 0; t + 1 < static_cast<long>(lag_in_cycle.size()); t++) {
+    if (t < cycles && campus && !enables[t]) {
+      const double a = std::fabs(static_cast<double>(targets[t]));
+      lag = static_cast<int>(std::min(std::floor(a * 62.0 / 4096.0 + 0.5), 15.0));
+    }
+    lag_in_cycle[t + 1] = lag;
+  }
+  for (long c = 0; c < cycles - 7; c++) {
+    const int n2 = 2 * symbols[c];
+    if (position + n2 > static_cast<long>(stream.size())) break;
+    const int l0 = lag_in_cycle[c + 7];
+    i64 r = 0, q = 0;
+    for (int k = 0; k < n2; k++) {
+      const long i = position + k;
+      for (int l = 0; l < 4; l++) {
+        const i64 prod_r = u(i, l) * u(i - l0, l);
+        const i64 prod_q = u(i, l) * u(i - l0 - 1, l);
+        r += ((i - l0) % 2 == 0) ? prod_r : -prod_r;
+        q += ((i - l0 - 1) % 2 == 0) ? prod_q : -prod_q;
+      }
+    }
+    auto it = sums.find(c);
+    EXPECT(it != sums.end());
+    if (it->second[0] != r || it->second[1] != q) {
+      char buf[160];
+      std::snprintf(buf, sizeof buf, "p %d block %ld lag %d: model R %lld Q %lld, stream R %lld Q %lld", p, c, l0,
+                    static_cast<long long>(it->second[0]), static_cast<long long>(it->second[1]),
+                    static_cast<long long>(r), static_cast<long long>(q));
+      detail = buf;
+      return false;
+    }
+    position += n2;
+    checked++;
+    if (n2 != 2 * p) odd_blocks++;
+    if (l0 > 1) lagged++;
+  }
+  if (getenv("MODEL_DEBUG"))
+    std::printf("p %d campus %d: %ld blocks, %ld with P +- 1 symbols, %ld with a lag over 1\n", p, campus, checked,
+                odd_blocks, lagged);
+  EXPECT(checked > cycles - 40);
+  EXPECT(odd_blocks > 3);
+  EXPECT(campus ? lagged > checked / 2 : lagged == 0);
+  EXPECT(campus || tr.lag == 0);
+  return true;
+}
+
+bool test_tr_campus_detector() {
+  for (int p : {8, 64})
+    for (bool campus : {true, false})
+      if (!tr_detector_stream(p, campus)) return false;
+  return true;
+}
+
 // the centre spike passes the on-time samples with a gain of 4 and a delay of D symbols
 bool test_eq_spike() {
   for (int ntaps : {15, 31}) {
@@ -1835,6 +1946,8 @@ int main() {
   run("tr_elastic_conservation", test_tr_conservation);
   run("tr_lock_noise", test_tr_lock_noise);
   run("tr_gear_shift", test_tr_gear_shift);
+  run("tr_campus_lag", test_tr_campus_lag);
+  run("tr_campus_detector_stream", test_tr_campus_detector);
   run("eq_spike", test_eq_spike);
   run("eqa_errors", test_eqa_errors);
   run("eqa_singularity", test_eqa_singularity);
