@@ -92,8 +92,8 @@ run top_model_chain_16qam +test=model_chain +mod=1 +seed=8 +verilator+seed+19 &
 run top_latency +test=latency +seed=9 +verilator+seed+29 &
 wait
 # differential group delay of 1.23 and 2.5 symbols at 30.72 GBd
-run top_dgd +test=dgd +seed=7 +dgd_ps=40 +verilator+seed+17 &
-run top_dgd_2p5 +test=dgd +seed=8 +dgd_ps=81.4 +verilator+seed+19 &
+run top_dgd +test=dgd +seed=7 +dgd_ps=40 +chain=1 +verilator+seed+17 &
+run top_dgd_2p5 +test=dgd +seed=8 +dgd_ps=81.4 +chain=1 +verilator+seed+19 &
 wait
 
 result() {

@@ -7,13 +7,12 @@
 #include "ber.h"
 #include "bench.h"
 #include "channel/channel.h"
+#include "model_check.h"
 #include "probe.h"
 #include "regs.h"
 #include "verilated.h"
 
-#ifndef SBR_P
-#define SBR_P 8
-#endif
+#include "build.h"
 
 namespace sbr {
 
@@ -29,7 +28,6 @@ double arg(int argc, char **argv, const std::string &key, double fallback) {
 // a link with differential group delay: the grid must come up, aligning the equalizer outputs
 // when they settle on different symbol delays, and frames must arrive in sequence
 std::string dgd_run(int argc, char **argv) {
-  constexpr int kP = SBR_P;
   const uint64_t seed = static_cast<uint64_t>(arg(argc, argv, "seed", 1));
   const double dgd_ps = arg(argc, argv, "dgd_ps", 40.0);
   const double esn0 = arg(argc, argv, "esn0", 12.0);
@@ -68,7 +66,12 @@ std::string dgd_run(int argc, char **argv) {
   int shifts = 0;
   int64_t last_skew = 0;
   bool skew_seen = false;
+
+  // +chain=1 runs the closed-loop model on the design's ADC samples and compares every LLR beat
+  std::unique_ptr<ChainCheck> chain;
+  if (arg(argc, argv, "chain", 0) != 0) chain = std::make_unique<ChainCheck>(b, kP, kCampus ? 1 : 0);
   b.on_sample = [&] {
+    if (chain) chain->sample();
     if (b.in_reset()) return;
     const int64_t s = skew.field(0, 12);
     skew_seen = skew_seen || s != 0;
@@ -105,13 +108,19 @@ std::string dgd_run(int argc, char **argv) {
     }
     if (b.cycle() - start > total) break;
   }
+  if (chain)
+    std::printf("INFO model chain: %llu beats and %llu frames equal%s%s\n", static_cast<unsigned long long>(chain->beats()),
+                static_cast<unsigned long long>(chain->frames()), chain->failed() ? ", " : "", chain->failure().c_str());
   if (b.failed()) return b.failure();
+  if (chain && chain->failed()) return "model chain: " + chain->failure();
   const bool skew_irq = (b.read(reg::kIrqStatus) >> 13 & 1) != 0;
   if (skew_irq != skew_seen)
     return skew_seen ? "IRQ_STATUS.POL_SKEW clear after a skew" : "IRQ_STATUS.POL_SKEW set without a skew";
   if (meter.unmatched() || meter.sequence_breaks()) return meter.note();
   if (static_cast<int>(meter.frames_measured()) < frames)
     return "only " + std::to_string(meter.frames_measured()) + " frames measured";
+  if (chain && chain->frames() < static_cast<uint64_t>(frames))
+    return "model chain compared " + std::to_string(chain->frames()) + " of " + std::to_string(frames) + " frames";
   std::printf("INFO first frame at %.0f symbols, %d shifts, BER %.3e over %llu bits\n",
               static_cast<double>(b.sink().first_sof_cycle() - start) * kP, shifts, meter.ber(),
               static_cast<unsigned long long>(meter.bits()));

@@ -12,6 +12,7 @@
 #include "ber.h"
 #include "bench.h"
 #include "plusargs.h"
+#include "probe.h"
 #include "channel/channel.h"
 #include "model_check.h"
 #include "regs.h"
@@ -166,9 +167,11 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
   b.feed(&stream);
   b.reset(8);
 
-  // the dispersion is written as a driver shared with metro writes it
-  if (b.write(reg::kCdTarget, static_cast<uint32_t>(static_cast<int>(cd)) & 0xffff) != reg::kRespOkay)
-    return report(name, "CD_TARGET write refused");
+  // in campus CD_TARGET sets the lag of the timing tone, which loads while the loop is held
+  const uint32_t target = static_cast<uint32_t>(static_cast<int>(cd)) & 0xffff;
+  if (b.write(reg::kCdTarget, target) != reg::kRespOkay) return report(name, "CD_TARGET write refused");
+  if (b.read(reg::kCdTarget) != target)
+    return report(name, format("CD_TARGET reads 0x%08x after 0x%04x was written", b.read(reg::kCdTarget), target));
   if (mod == kQpsk) {
     if (b.write(reg::kCtrl, reg::kCtrlAcqStart) != reg::kRespOkay) return report(name, "CTRL write refused");
   } else {
@@ -285,9 +288,12 @@ int campus_registers_test(int argc, char **argv, const std::string &name) {
 
   auto context = new_context(argc, argv);
   Bench b(context.get(), kP, seed);
-  b.watchdog = limit + 5000;
+  b.watchdog = limit + 10000;
   Channel ch(qpsk_channel(seed, 12.0));
-  const auto stream = ch.run((limit + 6000) * kP);
+  const auto stream = ch.run((limit + 11000) * kP);
+  // the closed-loop model follows the lag through both acquisitions
+  ChainCheck chain(b, kP, SBR_VARIANT);
+  b.on_sample = [&] { chain.sample(); };
   b.feed(&stream);
   b.reset(6);
   Prng rng(seed * 17 + 5);
@@ -298,13 +304,14 @@ int campus_registers_test(int argc, char **argv, const std::string &name) {
     return report(name, format("BUILD reads 0x%08x resp %d, expected VARIANT 1 and NTAPS 31", build, resp));
 
   // dispersion and scan fields read zero and take writes with OKAY, other fields work as in metro;
-  // the read-only counters and monitors refuse writes as in metro
+  // the read-only counters and monitors refuse writes as in metro. CD_TARGET stays live for the
+  // timing tone lag.
   struct Field {
     uint32_t addr, zero, live, reset;
     bool read_only;
   };
   const Field fields[] = {
-      {reg::kCdTarget, 0xffffffff, 0, 0, false},
+      {reg::kCdTarget, 0xffff0000, 0x0000ffff, 0, false},
       {reg::kCdStep, 0xffffffff, 0, 0, false},
       {reg::kScanRange, 0xffffffff, 0, 0, false},
       {kScanStep, 0xffffffff, 0, 0, false},
@@ -319,12 +326,24 @@ int campus_registers_test(int argc, char **argv, const std::string &name) {
     if (resp != reg::kRespOkay || v != f.reset)
       return report(name, format("0x%03x reads 0x%08x resp %d after reset, expected 0x%08x", f.addr, v, resp, f.reset));
   }
+  Probe cd_wire(context.get(), "ctl_cd_target");
+  if (!cd_wire.ok()) return report(name, "no public wire ctl_cd_target in sbr_top");
+  auto drives_target = [&](uint32_t value) -> std::string {
+    const int64_t seen = cd_wire.field(0, 16);
+    const int64_t expected = static_cast<int16_t>(value & 0xffff);
+    if (seen == expected) return "";
+    return format("ctl_cd_target is %lld with CD_TARGET 0x%04x", static_cast<long long>(seen), value & 0xffff);
+  };
+  std::string err = drives_target(0);
+  if (!err.empty()) return report(name, err + " after reset");
   for (int round = 0; round < 3; ++round) {
     for (const auto &f : fields) {
       const uint32_t data = round == 0 ? 0xffffffff : static_cast<uint32_t>(rng.next());
       const int expected = f.read_only ? reg::kRespSlverr : reg::kRespOkay;
       if (b.write(f.addr, data) != expected)
         return report(name, format("write of 0x%08x to 0x%03x not %s", data, f.addr, f.read_only ? "SLVERR" : "OKAY"));
+      if (f.addr == reg::kCdTarget) err = drives_target(data);
+      if (!err.empty()) return report(name, err);
       const uint32_t v = b.read(f.addr);
       if (v != (data & f.live))
         return report(name, format("0x%03x wrote 0x%08x, read 0x%08x, expected 0x%08x", f.addr, data, v, data & f.live));
@@ -334,10 +353,11 @@ int campus_registers_test(int argc, char **argv, const std::string &name) {
   if (b.read(reg::kCtrl) != reg::kCtrlIrqEn)
     return report(name, format("CTRL reads 0x%08x after SCAN_EN and IRQ_EN were written", b.read(reg::kCtrl)));
 
-  // acquisition with SCAN_EN and the short dispersion and scan time-outs written, which campus ignores
+  // acquisition with SCAN_EN and the short dispersion and scan time-outs written, which campus
+  // ignores; -32 ps/nm gives a lag of 0 on this channel without dispersion
   const struct {
     uint32_t addr, data;
-  } setup[] = {{reg::kCdTarget, 0xfc18},
+  } setup[] = {{reg::kCdTarget, 0xffe0},
                {reg::kCdStep, 0x00800032},
                {reg::kScanRange, 0x03e8fc18},
                {kScanStep, 0x00400011},
@@ -368,7 +388,6 @@ int campus_registers_test(int argc, char **argv, const std::string &name) {
 
   std::vector<uint32_t> order;
   uint32_t state = 99;
-  std::string err;
   while (!b.failed() && b.cycle() < limit && err.empty()) {
     b.run(64);
     const uint32_t status = b.read(reg::kStatus);
@@ -396,9 +415,13 @@ int campus_registers_test(int argc, char **argv, const std::string &name) {
   err = zero_fields("in TRACK");
   if (!err.empty()) return report(name, err);
 
-  // a dispersion write in TRACK starts nothing
+  // a dispersion write in TRACK starts nothing and reads back at once, and the lag holds
+  // until the next acquisition, so the timing output stays equal to the model
   if (b.write(reg::kCdTarget, 0x01f4) != reg::kRespOkay || b.write(reg::kCdStep, 0x01000032) != reg::kRespOkay)
     return report(name, "dispersion write in TRACK not OKAY");
+  err = drives_target(0x01f4);
+  if (!err.empty()) return report(name, err + " in TRACK");
+  if (b.read(reg::kCdTarget) != 0x01f4) return report(name, format("CD_TARGET reads 0x%08x in TRACK", b.read(reg::kCdTarget)));
   const uint32_t info = b.read(reg::kSeqInfo);
   b.run(2000);
   if ((b.read(reg::kStatus) & reg::kStatusStateMask) != reg::kStateTrack || b.read(reg::kSeqInfo) != info)
@@ -406,6 +429,17 @@ int campus_registers_test(int argc, char **argv, const std::string &name) {
   err = zero_fields("after a dispersion write in TRACK");
   if (!err.empty()) return report(name, err);
   if (b.failed()) return report(name, b.failure());
+  if (chain.failed()) return report(name, "model chain: " + chain.failure());
+
+  // a new acquisition loads the lag of 500 ps/nm (8 samples)
+  if (b.write(reg::kCtrl, reg::kCtrlAcqStart) != reg::kRespOkay) return report(name, "second ACQ_START refused");
+  b.run(3000);
+  if (b.failed()) return report(name, b.failure());
+  std::printf("INFO model chain: %llu beats equal, timing boundary %s\n", static_cast<unsigned long long>(chain.beats()),
+              chain.first_difference("tr") < 0 ? "equal" : "differs");
+  if (chain.first_difference("tr") >= 0)
+    return report(name, format("timing recovery output differs from the model from datapath cycle %lld",
+                               static_cast<long long>(chain.first_difference("tr"))));
   return report(name, "");
 }
 
