@@ -19,6 +19,7 @@ void Tr::reset() {
   blocks_.clear();
   history_.assign(kLagDepth, {0, 0, 0, 0});
   lag_ = 0;
+  target_ = 0;
   lag = 0;
   X_ = I_ = u_ = 0;
   lock_ = false;
@@ -105,8 +106,11 @@ void Tr::detect(const NcoBlock &b, i64 c) {
   for (int k = 0; k < ni; k++) {
     i64 rk = 0, qk = 0;
     for (int l = 0; l < 4; l++) {
-      rk += i64(b.v[k][l]) * partner(k, lag, l);
-      qk += i64(b.v[k][l]) * partner(k, lag + 1, l);
+      // a lag above 0 joins the lags L and L + 2 (and L + 1 and L - 1), whose tones are in opposite phase
+      const i64 mate_r = lag == 0 ? partner(k, 0, l) : partner(k, lag, l) - partner(k, lag + 2, l);
+      const i64 mate_q = lag == 0 ? partner(k, 1, l) : partner(k, lag + 1, l) - partner(k, lag - 1, l);
+      rk += i64(b.v[k][l]) * mate_r;
+      qk += i64(b.v[k][l]) * mate_q;
     }
     r += ((k + lag) & 1) ? -rk : rk;
     q += ((k + lag + 1) & 1) ? -qk : qk;
@@ -271,7 +275,8 @@ void Tr::clock(const TrIn &in) {
 
   // detector of block t - 7, with the lag register of this cycle
   if (t >= 7) detect(blocks_[t - 7], t - 7);
-  if (campus_ && !in.enable) lag_ = lag_of(in.cd_target);
+  if (campus_ && !in.enable) lag_ = lag_of(target_);
+  target_ = in.cd_target;
   lag = lag_;
 
   // elastic buffer write of block t - 8

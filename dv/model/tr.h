@@ -65,9 +65,10 @@ class Tr {
   i64 x_base_ = 0;
   i64 phase_ = 0;
   std::map<i64, NcoBlock> blocks_;
-  static constexpr int kLagDepth = 16;
+  static constexpr int kLagDepth = 17;
   std::vector<std::array<int, 4>> history_;  // latest detector stream samples, the newest last
   int lag_ = 0;
+  int target_ = 0;  // ctl_cd_target of the cycle before
 
   // loop filter
   i64 X_ = 0, I_ = 0, u_ = 0;

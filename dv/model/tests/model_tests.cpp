@@ -704,9 +704,9 @@ bool tr_detector_stream(int p, bool campus) {
   long position = 0, checked = 0, odd_blocks = 0, lagged = 0;
   int lag = 0;
   std::vector<int> lag_in_cycle(cycles + 8, 0);
-  for (long t = 0; t + 1 < static_cast<long>(lag_in_cycle.size()); t++) {
+  for (long t = 1; t + 1 < static_cast<long>(lag_in_cycle.size()); t++) {
     if (t < cycles && campus && !enables[t]) {
-      const double a = std::fabs(static_cast<double>(targets[t]));
+      const double a = std::fabs(static_cast<double>(targets[t - 1]));
       lag = static_cast<int>(std::min(std::floor(a * 62.0 / 4096.0 + 0.5), 15.0));
     }
     lag_in_cycle[t + 1] = lag;
@@ -719,8 +719,10 @@ bool tr_detector_stream(int p, bool campus) {
     for (int k = 0; k < n2; k++) {
       const long i = position + k;
       for (int l = 0; l < 4; l++) {
-        const i64 prod_r = u(i, l) * u(i - l0, l);
-        const i64 prod_q = u(i, l) * u(i - l0 - 1, l);
+        const i64 mate_r = l0 == 0 ? u(i, l) : u(i - l0, l) - u(i - l0 - 2, l);
+        const i64 mate_q = l0 == 0 ? u(i - 1, l) : u(i - l0 - 1, l) - u(i - l0 + 1, l);
+        const i64 prod_r = u(i, l) * mate_r;
+        const i64 prod_q = u(i, l) * mate_q;
         r += ((i - l0) % 2 == 0) ? prod_r : -prod_r;
         q += ((i - l0 - 1) % 2 == 0) ? prod_q : -prod_q;
       }
