@@ -759,6 +759,119 @@ bool test_tr_campus_detector() {
   return true;
 }
 
+void fft(std::vector<std::complex<double>> &a, bool inverse) {
+  const size_t n = a.size();
+  for (size_t i = 1, j = 0; i < n; i++) {
+    size_t bit = n >> 1;
+    for (; j & bit; bit >>= 1) j ^= bit;
+    j ^= bit;
+    if (i < j) std::swap(a[i], a[j]);
+  }
+  for (size_t len = 2; len <= n; len <<= 1) {
+    const double ang = 2 * M_PI / static_cast<double>(len) * (inverse ? 1 : -1);
+    const std::complex<double> step(std::cos(ang), std::sin(ang));
+    for (size_t i = 0; i < n; i += len) {
+      std::complex<double> w(1);
+      for (size_t k = 0; k < len / 2; k++) {
+        const auto x = a[i + k], y = a[i + k + len / 2] * w;
+        a[i + k] = x + y;
+        a[i + k + len / 2] = x - y;
+        w *= step;
+      }
+    }
+  }
+  if (inverse)
+    for (auto &x : a) x /= static_cast<double>(n);
+}
+
+// DP-QPSK with a raised-cosine spectrum of roll-off 0.2 at two samples per symbol, delayed by a
+// fraction of a symbol and dispersed at 1550 nm and 30.72 GBd, as 10-bit samples of rms 96
+std::vector<std::array<int, 4>> dispersed_qpsk(int n, double cd_ps_nm, double delay, uint32_t seed) {
+  std::mt19937 rng(seed);
+  std::vector<std::array<int, 4>> out(n);
+  const double baud = 30.72e9, wavelength = 1550e-9, light = 299792458.0;
+  for (int pol = 0; pol < 2; pol++) {
+    std::vector<std::complex<double>> a(n, 0.0);
+    for (int k = 0; k < n / 2; k++) a[2 * k] = {(rng() & 1) ? 1.0 : -1.0, (rng() & 1) ? 1.0 : -1.0};
+    fft(a, false);
+    for (int m = 0; m < n; m++) {
+      const double f = 2.0 * (m < n / 2 ? m : m - n) / n;  // in symbol rates
+      const double af = std::fabs(f);
+      double h = af <= 0.4 ? 1.0 : (af < 0.6 ? 0.5 * (1 + std::cos(M_PI / 0.2 * (af - 0.4))) : 0.0);
+      const double phase = M_PI * wavelength * wavelength / light * cd_ps_nm * 1e-3 * (f * baud) * (f * baud) -
+                           2 * M_PI * f * delay;
+      a[m] *= h * std::complex<double>(std::cos(phase), std::sin(phase));
+    }
+    fft(a, true);
+    double power = 0;
+    for (const auto &x : a) power += std::norm(x);
+    const double scale = 96.0 / std::sqrt(power / (2.0 * n));
+    for (int j = 0; j < n; j++) {
+      out[j][2 * pol] = static_cast<int>(clamp(std::lround(scale * a[j].real()), -512, 511));
+      out[j][2 * pol + 1] = static_cast<int>(clamp(std::lround(scale * a[j].imag()), -512, 511));
+    }
+  }
+  return out;
+}
+
+struct ToneRun {
+  long lock_cycle = -1;
+  bool held = true;
+  double tone = 0;
+};
+
+ToneRun tone_run(bool campus, int cd, double delay) {
+  const int p = 8, cycles = 4096;
+  const auto x = dispersed_qpsk(2 * p * cycles, cd, delay, 11);
+  Tr tr(p, campus);
+  ToneRun r;
+  long tones = 0;
+  for (int c = 0; c < cycles; c++) {
+    tr.present();
+    if (tr.sts_lock && r.lock_cycle < 0) r.lock_cycle = c;
+    if (!tr.sts_lock && r.lock_cycle >= 0) r.held = false;
+    if (tr.tone_valid && c >= cycles / 2) {
+      r.tone += tr.tone_mag;
+      tones++;
+    }
+    SampleWord s;
+    s.valid = true;
+    for (int l = 0; l < 4; l++) {
+      s.lane[l].resize(2 * p);
+      for (int j = 0; j < 2 * p; j++) s.lane[l][j] = x[2 * p * c + j][l];
+    }
+    TrIn in;
+    in.in = &s;
+    in.enable = c > 20;
+    in.cd_target = cd;
+    tr.clock(in);
+  }
+  r.tone /= tones;
+  return r;
+}
+
+// the lagged tone at +-1,000 ps/nm locks and has about the size of the plain tone without
+// dispersion, where the plain tone nearly vanishes
+bool test_tr_campus_tone() {
+  const ToneRun plain = tone_run(false, 0, 0.5);
+  const ToneRun plain_cd = tone_run(false, 1000, 0.5);
+  if (getenv("MODEL_DEBUG"))
+    std::printf("plain tone %.0f at 0 ps/nm (lock at cycle %ld), %.0f at 1000 ps/nm\n", plain.tone,
+                plain.lock_cycle, plain_cd.tone);
+  EXPECT(plain.lock_cycle >= 0 && plain.held);
+  EXPECT(plain_cd.tone < 0.3 * plain.tone);
+  for (int cd : {1000, -1000, 500})
+    for (double delay : {0.0, 0.5}) {
+      const ToneRun lagged = tone_run(true, cd, delay);
+      if (getenv("MODEL_DEBUG"))
+        std::printf("lagged tone %.0f at %d ps/nm, start %.1f symbol, lock at cycle %ld\n", lagged.tone, cd, delay,
+                    lagged.lock_cycle);
+      EXPECT(lagged.lock_cycle >= 0 && lagged.lock_cycle < 16384 / 8 && lagged.held);
+      EXPECT(lagged.tone > 0.5 * plain.tone && lagged.tone < 2 * plain.tone);
+    }
+  return true;
+}
+
 // the centre spike passes the on-time samples with a gain of 4 and a delay of D symbols
 bool test_eq_spike() {
   for (int ntaps : {15, 31}) {
@@ -1950,6 +2063,7 @@ int main() {
   run("tr_gear_shift", test_tr_gear_shift);
   run("tr_campus_lag", test_tr_campus_lag);
   run("tr_campus_detector_stream", test_tr_campus_detector);
+  run("tr_campus_tone_1000", test_tr_campus_tone);
   run("eq_spike", test_eq_spike);
   run("eqa_errors", test_eqa_errors);
   run("eqa_singularity", test_eqa_singularity);
