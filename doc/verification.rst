@@ -253,9 +253,10 @@ Top-level tests
      - DP-QPSK at 12 dB with 0.5 and 3 symbols of differential group delay (16.3 and 97.7 ps) on
        random axes, ACQ_START, 12 frames. Three symbols is the largest skew that the tap shift of
        the 15-tap equalizer removes, (NTAPS - 1) / 4
-     - First frame within 2^18 symbols, frames in sequence, BER at most 1e-3, and
-       IRQ_STATUS.POL_SKEW set when ``fs_sts_pol_skew`` was non-zero and clear otherwise (as in
-       ``top_dgd`` and ``top_dgd_2p5``)
+     - First frame within 2^18 symbols, frames in sequence, BER at most 1e-3, every LLR beat
+       equal to the closed-loop model (``+chain=1``), and IRQ_STATUS.POL_SKEW set when
+       ``fs_sts_pol_skew`` was non-zero and clear otherwise (as in ``top_dgd`` and
+       ``top_dgd_2p5``)
    * - ``top_sing_shared``
      - DP-QPSK at 14 dB. Both inputs carry the X source from symbol 24,000 to symbol 60,000 and
        their own sources before and after. IRQ_ENABLE.SING and CTRL.IRQ_EN are set with ACQ_START
@@ -638,9 +639,12 @@ Campus build
 The campus build has no dispersion compensator and no coefficient generator. Its 31-tap equalizer
 absorbs the channel dispersion (up to +-1,000 ps/nm) and the sequencer goes from SETTLE straight to
 TR. The dispersion and scan fields stay mapped and follow the campus rule of the register map
-(Campus variant): they read zero and a write returns OKAY and changes nothing. The dispersion
-tests still write the channel dispersion to CD_TARGET before ACQ_START, as a driver shared with
-metro would.
+(Campus variant): they read zero and a write returns OKAY and changes nothing. CD_TARGET is the
+exception. It reads back as written and sets the lag of the campus clock tone, which timing
+recovery loads while ``seq_tr_en`` is low. The dispersion tests therefore write the channel
+dispersion to CD_TARGET before ACQ_START or the commit that starts acquisition, as a driver shared
+with metro would, and check that it reads back. The closed-loop model reads ``ctl_cd_target`` from
+the design in both variants.
 
 ``dv/top/run_campus.sh`` (``make test-campus``) builds ``rtl/sbr_campus_p8.f`` through
 ``run_top.sh``, reports the standard tests with ``top_campus_`` in place of ``top_``
@@ -678,12 +682,18 @@ testbench changed), and the short group then takes about 2 minutes at ``CAMPUS_J
    * - ``top_campus_regmap``
      - Reads after ``rst_n``, then all-ones and random writes to CD_TARGET, CD_STEP, SCAN_RANGE,
        SCAN_STEP, SEQ_TO0, SEQ_TO1, IRQ_ENABLE, MON_CD and CNT_SWAP and to CTRL.SCAN_EN. Then
-       CD_TO and SCAN_TO of one unit and CTRL.SCAN_EN with ACQ_START on DP-QPSK at 12 dB until
-       TRACK, and a dispersion write in TRACK.
-     - Every write returns OKAY. The campus fields read zero at every step, and the other fields of
-       SEQ_TO0, SEQ_TO1, IRQ_ENABLE and CTRL read back as written. STATUS never shows CD_BUSY,
-       SCAN_BUSY or SCAN_DONE, the states run SETTLE, TR, CMA without CD, IRQ_STATUS shows neither
-       SCAN_DONE nor ACQ_TIMEOUT, and the write in TRACK restarts nothing.
+       CD_TARGET at -32 ps/nm (lag 0), CD_TO and SCAN_TO of one unit and CTRL.SCAN_EN with
+       ACQ_START on DP-QPSK at 12 dB until TRACK, a write of 500 ps/nm (lag 8) in TRACK, 2,000
+       cycles, and a second ACQ_START followed by 3,000 cycles. The closed-loop model runs
+       throughout.
+     - Every write to a read-write field returns OKAY and MON_CD and CNT_SWAP return SLVERR. The
+       campus fields read zero at every step, CD_TARGET reads back bits [15:0] and drives
+       ``ctl_cd_target`` with them after every write, and the other fields of SEQ_TO0, SEQ_TO1,
+       IRQ_ENABLE and CTRL read back as written. STATUS never shows CD_BUSY, SCAN_BUSY or
+       SCAN_DONE, the states run SETTLE, TR, CMA without CD, IRQ_STATUS shows neither SCAN_DONE
+       nor ACQ_TIMEOUT, and the write in TRACK restarts nothing. Every LLR beat up to the second
+       ACQ_START and the timing recovery output to the end equal the model, so the lag holds in
+       TRACK and loads at the new acquisition.
    * - ``top_campus_registers``
      - The ``top_registers`` sequence on the campus build
      - As in metro, with the campus fields at zero in the reset values and the write masks
