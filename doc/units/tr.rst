@@ -44,6 +44,10 @@ Ports
      - in
      - 1
      - loop enable; low clears the loop filter and runs the NCO at its nominal rate
+   * - ``ctl_cd_target``
+     - in
+     - 16
+     - dispersion setting in ps/nm, sets the detector lag in campus (see Campus clock tone)
    * - ``tr_valid``
      - out
      - 1
@@ -677,15 +681,161 @@ filter uses ``ctl_tr_kp`` and ``ctl_tr_ki`` unchanged while the lock bit is set.
 its build to about three minutes. Its 0 ppm phase uses kp = 2, which is close
 to the stability limit at P = 64.
 
+``tr_campus_p8`` builds the campus unit at P = 8 and drives it with framed DP-QPSK from the
+top-level channel model (roll-off 0.2, 8-bit ADC at a lane rms of 32 codes) with dispersion and
+a clock offset. Each case starts with a reset while ``seq_tr_en`` is low and ``ctl_cd_target``
+holds the channel dispersion, and releases the loop four cycles later. In every cycle the final
+sum of the detector tree (``R_c`` and ``Q_c`` of each block, three cycles after the detector
+input) is compared with sums computed in the testbench from the interpolants and a lag register
+built from this section. Each case must lock within 2^14 symbols, keep lock for 2^12 more
+symbols and read the offset from ``tr_sts_freq`` within 25 ppm, with the block kinds checked as
+in ``tr_p8``. A further phase writes 0 to ``ctl_cd_target`` while the loop runs at 15, checks
+that the lag stays and lock holds, and that the lag is 0 four cycles after ``seq_tr_en`` falls.
+The last phase runs -1,000 ps/nm with the lag 0 and only reports the tone. The tone column is the
+mean of ``tr_tone_mag`` while locked, and over the whole run in the last row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Dispersion (ps/nm)
+     - Offset (ppm)
+     - Es/N0 (dB)
+     - L
+     - Lock (symbols)
+     - Offset read (ppm)
+     - Tone
+   * - 0
+     - +200
+     - 12
+     - 0
+     - 3,888
+     - 199.7
+     - 40,166
+   * - +500
+     - -200
+     - 12
+     - 8
+     - 3,504
+     - -194.3
+     - 38,264
+   * - -500
+     - +100
+     - 12
+     - 8
+     - 2,672
+     - 94.9
+     - 41,506
+   * - +1,000
+     - +200
+     - 12
+     - 15
+     - 5,424
+     - 209.3
+     - 41,168
+   * - -1,000
+     - -200
+     - 12
+     - 15
+     - 3,248
+     - -212.0
+     - 44,853
+   * - +1,000
+     - 0
+     - 7.3
+     - 15
+     - 2,480
+     - -17.5
+     - 32,567
+   * - -1,000
+     - +200
+     - 7.3
+     - 15
+     - 5,808
+     - 209.1
+     - 36,560
+   * - -1,000
+     - -200
+     - 12
+     - 0
+     - no lock in 2^14 symbols
+     -
+     - 4,994
+
+The test passes and compares the detector sums of 9,468 blocks (3,046 at L = 0, 1,786 at
+L = 8 and 4,660 at L = 15). It runs one seed per case, so the lock times are single runs and
+not a distribution.
+
 Campus clock tone
 -----------------
 
 Campus has no bulk dispersion compensator in front of the detector. Dispersion turns the phase of
-the band-edge products across the excess band, and with a roll-off of 0.2 the tone vanishes near
-992 ps/nm, inside the campus range of +-1,000 ps/nm. The campus detector must therefore form the
-tone from sample pairs separated by a lag matched to the configured dispersion, L = round(0.01512 *
-D) half-symbol samples for D in ps/nm (15 samples at 1,000 ps/nm), which is the group-delay
-difference between the two band edges one symbol rate apart. Campus has no dispersion setting
-today, because CD_TARGET reads zero in campus (register map, Campus variant), so the detector also
-needs a campus field that gives D. Neither is built yet, and the campus build uses the detector
-above.
+the band-edge products across the excess band, and with a roll-off of 0.2 the tone of the detector
+above vanishes near 992 ps/nm, inside the campus range of +-1,000 ps/nm. The campus build
+(``VARIANT`` = 1) therefore pairs each detector sample with one L half-symbol samples earlier,
+where L matches the group-delay difference of the two band edges one symbol rate apart. The metro
+build uses the detector above unchanged and ignores ``ctl_cd_target``.
+
+Lag
+~~~
+
+The lag is taken from the dispersion setting D (``ctl_cd_target``, two's complement, ps/nm):
+
+::
+
+   a   = |D|                                   (0 to 32768)
+   L   = min((a * 62 + 2048) >> 12, 15)        (0 to 15)
+
+which is ``round(0.01512 * |D|)`` with the constant 62 / 4096. L is 0 up to 33 ps/nm, 8 at 500 ps/nm
+and 15 from 958 ps/nm on. The sign of D is not used. A lag of L restores the upper band-edge
+products for one sign of dispersion and the lower ones for the other, and the detector takes the
+real part of the products, which contains both.
+
+The unit registers ``a`` in every cycle, and the lag register is loaded from the registered value,
+so the L loaded in cycle t is the one of ``ctl_cd_target`` in cycle t - 1. Both registers are 0
+after reset. The lag register loads L in every cycle in which ``seq_tr_en`` is low and holds while
+``seq_tr_en`` is high. A value loaded in cycle t is used from cycle t + 1. A new dispersion setting
+therefore takes effect at the next acquisition, because a lag change turns the tone and would slip
+a locked loop.
+
+Detector
+~~~~~~~~
+
+Let u be the stream of detector samples ``v = y >>> 2`` in the order the NCO emits them, only the
+2n_c valid interpolants of every block, with u zero before block 0. For NCO block c, lane k
+(k = 0 to 2P + 1) holds ``v_k`` (zero for k >= 2n_c), and ``u_(k-m)`` is the stream sample m
+positions before lane k, which lies in an earlier block when m > k (``u_(k+1)`` is lane k + 1).
+With ``<a, b> = a_xi*b_xi + a_xq*b_xq + a_yi*b_yi + a_yq*b_yq`` and L the lag register in the
+cycle in which the interpolants of block c are the detector input (cycle c + 7), each lane is
+paired with two mates:
+
+::
+
+   L = 0:   mr_k = u_k                      mq_k = u_(k-1)
+   L > 0:   mr_k = u_(k-L) - u_(k-L-2)      mq_k = u_(k-L-1) - u_(k-L+1)
+
+   R_c = sum over k = 0 .. 2P+1 of (-1)^(k+L)   * <v_k, mr_k>
+   Q_c = sum over k = 0 .. 2P+1 of (-1)^(k+L+1) * <v_k, mq_k>
+
+The mates are differences of 8-bit samples (9 bits) and never exceed that width. Every block
+holds an even number of samples, so the sign follows the stream position of each pair. For
+L = 0 the sums are exactly R_c and Q_c of the detector above, with the pair across the block
+boundary as the k = 0 term of Q_c. Loop tone, sub-block sums, normalization, angle, magnitude and
+loop timing follow from R_c and Q_c as above, and T and the loop delay are the same as in metro.
+
+For L > 0 each sum joins two lags half a symbol apart, whose tones are in opposite phase. The
+lagged tone carries only one band-edge term and has half the size of the tone without
+dispersion, and the second lag restores the size and lowers the phase error of a loop block by
+about 3 dB. A mate difference is formed ahead of the multiplier, so the detector keeps one
+multiplier per product.
+
+A delay line holds the 17 latest stream samples of each of the four lanes (8 bits each, 544
+flip-flops). It is zero after reset and advances once per NCO block by the 2n_c samples of the
+block. At P = 8 a block of 14 samples keeps the three latest samples of the block before in the
+line. The samples ``u_(j-L)`` for j = -2 to 2P + 2 are taken from the line and the block lanes
+through one barrel shift by L, and the mates of every lane are differences of two of them. The
+shift, the difference and the products fit in the product stage, so no cycle is added.
+
+The lock point moves with the dispersion by a fraction of a symbol, because the lagged tone
+refers to the middle of each sample pair and carries the constant dispersion phase of the band
+edges. The campus equalizer absorbs this offset. The loop gains and the lock thresholds are the
+same as in metro.
