@@ -25,7 +25,17 @@ void Tr::reset() {
   lock_ = false;
   err_sum_ = kErrSumIdle;
   step1_.clear();
+  step1_det_.clear();
   step2_.clear();
+  mode_change_.clear();
+  mode_ = false;
+  mode_count_ = 0;
+  parts_.fill(0);
+  cd_re_ = cd_im_ = md_ = ct_re_ = ct_im_ = mt_ = 0;
+  det_mode = false;
+  det_steps = 0;
+  last_ed = 0;
+  last_d_re = last_d_im = 0;
   rb_ = qb_ = rs_ = qs_ = 0;
   tone_out_.clear();
   buf_.clear();
@@ -94,6 +104,58 @@ i64 Tr::sample(int lane, i64 idx) const {
   return x_[lane][static_cast<size_t>(k)];
 }
 
+// error, trace and mode vote of the determinant detector at the end of loop block c
+void Tr::determinant(i64 c) {
+  std::array<i64, 8> v = parts_;
+  v[6] >>= 1;
+  v[7] >>= 1;
+  parts_.fill(0);
+  int s = 0;
+  auto fits = [&](int shift) {
+    for (i64 x : v)
+      if ((x >> shift) < -1024 || (x >> shift) > 1023) return false;
+    return true;
+  };
+  while (s < 17 && !fits(s)) s++;
+  i64 n[8];
+  for (int k = 0; k < 8; k++) n[k] = v[k] >> s;
+  const i64 a = n[2] - n[7], bb = n[3] + n[6];
+  const i64 cc = n[2] + n[7], d = n[6] - n[3];
+  const i64 d_re = n[0] * n[1] - n[4] * n[5] - a * cc + bb * d;
+  const i64 d_im = n[0] * n[5] + n[4] * n[1] - a * d - bb * cc;
+  const i64 dx = d_re >> 9, dy = d_im >> 9;
+  int e = 0;
+  cordic(dx, dy, 6, &e, nullptr);
+  step1_det_[c + t_ + 3] = e;
+  last_ed = e;
+  last_d_re = d_re;
+  last_d_im = d_im;
+
+  auto mag = [](i64 w) { return w >= 0 ? w : -1 - w; };
+  const i64 t_re = n[0] + n[1], t_im = n[4] + n[5];
+  cd_re_ += dx;
+  cd_im_ += dy;
+  md_ += mag(dx) + mag(dy);
+  ct_re_ += t_re;
+  ct_im_ += t_im;
+  mt_ += mag(t_re) + mag(t_im);
+  if ((c / nb_) % 8 != 7) return;
+
+  const i64 cd1 = mag(cd_re_) + mag(cd_im_), ct1 = mag(ct_re_) + mag(ct_im_);
+  const bool vote_det = 8 * cd1 >= 5 * md_ && 8 * ct1 < 4 * mt_;
+  const bool vote_sum = 8 * ct1 >= 6 * mt_;
+  bool mode = mode_change_.empty() ? mode_ : mode_change_.rbegin()->second;
+  if (vote_det) {
+    mode_count_ = std::min(mode_count_ + 1, 7);
+  } else if (vote_sum || !mode) {
+    mode_count_ = std::max(mode_count_ - 1, 0);
+  }
+  if (mode_count_ == 7) mode = true;
+  if (mode_count_ == 0) mode = false;
+  mode_change_[c + t_ + 1] = mode;
+  cd_re_ = cd_im_ = md_ = ct_re_ = ct_im_ = mt_ = 0;
+}
+
 // the partner of lane k, m samples earlier in the stream, is in the block or in the history
 void Tr::detect(const NcoBlock &b, i64 c) {
   const int ni = 2 * p_ + 2;
@@ -118,6 +180,27 @@ void Tr::detect(const NcoBlock &b, i64 c) {
   det_block = c;
   det_r = r;
   det_q = q;
+
+  // polarization tone matrix parts, on the unlagged pairs with the straddling one as j = -1
+  auto lane = [&](int j, int l) -> i64 { return j < 0 ? history_[hist - 1][l] : (j < ni ? b.v[j][l] : 0); };
+  for (int j = -1; j < ni; j++) {
+    const i64 xr = lane(j, 0), xi = lane(j, 1), yr = lane(j, 2), yi = lane(j, 3);
+    const i64 xr1 = lane(j + 1, 0), xi1 = lane(j + 1, 1), yr1 = lane(j + 1, 2), yi1 = lane(j + 1, 3);
+    const i64 sign = (j & 1) ? -1 : 1;
+    if (j >= 0) {
+      parts_[0] += sign * (xr * xr + xi * xi);
+      parts_[1] += sign * (yr * yr + yi * yi);
+      parts_[2] += sign * (xr * yr + xi * yi);
+      parts_[3] += sign * (xi * yr - xr * yi);
+    }
+    if (j <= 2 * p_) {
+      parts_[4] += sign * (xr * xr1 + xi * xi1);
+      parts_[5] += sign * (yr * yr1 + yi * yi1);
+      parts_[6] += sign * ((xr * yr1 + xi * yi1) + (xr1 * yr + xi1 * yi));
+      parts_[7] += sign * ((xi * yr1 - xr * yi1) + (xi1 * yr - xr1 * yi));
+    }
+  }
+
   for (int k = 0; k < 2 * b.n; k++) history_.push_back(b.v[k]);
   history_.erase(history_.begin(), history_.end() - kLagDepth);
 
@@ -130,6 +213,7 @@ void Tr::detect(const NcoBlock &b, i64 c) {
     int e = 0;
     cordic(rb_ >> s, qb_ >> s, 6, &e, nullptr);
     step1_[c + t_] = e;
+    determinant(c);
     rs_ += rb_;
     qs_ += qb_;
     rb_ = qb_ = 0;
@@ -169,31 +253,44 @@ void Tr::clock(const TrIn &in) {
   for (int l = 0; l < 4; l++)
     for (int j = 0; j < n2; j++) x_[l].push_back(in.in->valid ? in.in->lane[l][j] : 0);
 
+  // the mode bit of a sub-block applies from c_end + T + 1, and each cycle takes the error of its mode
+  auto mc = mode_change_.find(t);
+  if (mc != mode_change_.end()) {
+    mode_ = mc->second;
+    mode_change_.erase(mc);
+  }
+  det_mode = mode_;
+  std::map<i64, int> &arrivals = mode_ ? step1_det_ : step1_;
+  (mode_ ? step1_ : step1_det_).erase(t);
+
   // loop filter activity of cycle t
   if (!in.enable) {
     X_ = I_ = u_ = 0;
     lock_ = false;
     err_sum_ = kErrSumIdle;
-    step1_.erase(t);
+    arrivals.erase(t);
     step2_.erase(t);
   } else {
     auto s2 = step2_.find(t);
     if (s2 != step2_.end()) {
       gain_kp = s2->second[0];
       gain_ki = s2->second[1];
+      const bool det = s2->second[2] != 0;
       step2_.erase(s2);
       loop_updates++;
-      i64 g = X_ * 256;
+      // the determinant counts the timing phase twice, so its gain is halved
+      i64 g = X_ * (det ? 128 : 256);
       i64 inc = g >> gain_ki;
       i64 prp = g >> gain_kp;
       const i64 lo = -(i64(1) << 22), hi = (i64(1) << 22) - 1;
       u_ = clamp(I_ + inc + prp, lo, hi);
       I_ = clamp(I_ + inc, lo, hi);
     }
-    auto s1 = step1_.find(t);
-    if (s1 != step1_.end()) {
+    auto s1 = arrivals.find(t);
+    if (s1 != arrivals.end()) {
       int e = s1->second;
-      step1_.erase(s1);
+      arrivals.erase(s1);
+      if (mode_) det_steps++;
 
       // acquisition gains while unlocked, except at P = 64
       int kp = in.kp & 15, ki = in.ki & 15;
@@ -201,7 +298,7 @@ void Tr::clock(const TrIn &in) {
         kp = kp > 1 ? kp - 1 : 0;
         ki = ki > 2 ? ki - 2 : 0;
       }
-      step2_[t + 1] = {kp, ki};
+      step2_[t + 1] = {kp, ki, mode_ ? 1 : 0};
 
       if (lock_) {
         X_ = e;

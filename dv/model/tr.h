@@ -37,6 +37,10 @@ class Tr {
   i64 nco_step = 0;   // spacing word f of the latest nco block
   long loop_updates = 0;  // second steps since reset
   int lag = 0;  // campus lag register after the last cycle
+  bool det_mode = false;  // detector mode bit after the last cycle (0 sum, 1 determinant)
+  long det_steps = 0;     // first steps taken on a determinant error since reset
+  int last_ed = 0;        // determinant error of the latest loop block
+  i64 last_d_re = 0, last_d_im = 0;
   i64 det_block = -1;  // latest nco block through the detector, with its sums R_c and Q_c
   i64 det_r = 0;
   i64 det_q = 0;
@@ -78,8 +82,18 @@ class Tr {
   bool lock_ = false;
   i64 err_sum_ = kErrSumIdle;
   int t_ = 15;
-  std::map<i64, int> step1_;
-  std::map<i64, std::array<int, 2>> step2_;  // kp_s, ki_s chosen in the first step
+  std::map<i64, int> step1_;      // sum errors by arrival cycle
+  std::map<i64, int> step1_det_;  // determinant errors by arrival cycle
+  std::map<i64, std::array<int, 3>> step2_;  // kp_s, ki_s and the mode of the first step
+  std::map<i64, bool> mode_change_;  // mode bit by the cycle from which it applies
+  bool mode_ = false;
+  int mode_count_ = 0;
+
+  // determinant detector: loop block sums RXX, RYY, RXY re and im, QXX, QYY, QXY re and im,
+  // and the coherence sums CD, MD, CT and MT of the sub-block
+  std::array<i64, 8> parts_{};
+  i64 cd_re_ = 0, cd_im_ = 0, md_ = 0, ct_re_ = 0, ct_im_ = 0, mt_ = 0;
+  void determinant(i64 c);
 
   // detector
   i64 rb_ = 0, qb_ = 0, rs_ = 0, qs_ = 0;

@@ -785,30 +785,42 @@ void fft(std::vector<std::complex<double>> &a, bool inverse) {
 }
 
 // DP-QPSK with a raised-cosine spectrum of roll-off 0.2 at two samples per symbol, delayed by a
-// fraction of a symbol and dispersed at 1550 nm and 30.72 GBd, as 10-bit samples of rms 96
-std::vector<std::array<int, 4>> dispersed_qpsk(int n, double cd_ps_nm, double delay, uint32_t seed) {
+// fraction of a symbol, dispersed at 1550 nm and 30.72 GBd, and with a differential group delay
+// between principal axes turned by a given angle, as 10-bit samples of rms 96
+std::vector<std::array<int, 4>> shaped_qpsk(int n, double cd_ps_nm, double delay, uint32_t seed, double dgd = 0,
+                                            double axis = 0) {
   std::mt19937 rng(seed);
   std::vector<std::array<int, 4>> out(n);
   const double baud = 30.72e9, wavelength = 1550e-9, light = 299792458.0;
-  for (int pol = 0; pol < 2; pol++) {
-    std::vector<std::complex<double>> a(n, 0.0);
+  std::vector<std::complex<double>> pol[2];
+  for (auto &a : pol) {
+    a.assign(n, 0.0);
     for (int k = 0; k < n / 2; k++) a[2 * k] = {(rng() & 1) ? 1.0 : -1.0, (rng() & 1) ? 1.0 : -1.0};
     fft(a, false);
-    for (int m = 0; m < n; m++) {
-      const double f = 2.0 * (m < n / 2 ? m : m - n) / n;  // in symbol rates
-      const double af = std::fabs(f);
-      double h = af <= 0.4 ? 1.0 : (af < 0.6 ? 0.5 * (1 + std::cos(M_PI / 0.2 * (af - 0.4))) : 0.0);
-      const double phase = M_PI * wavelength * wavelength / light * cd_ps_nm * 1e-3 * (f * baud) * (f * baud) -
-                           2 * M_PI * f * delay;
-      a[m] *= h * std::complex<double>(std::cos(phase), std::sin(phase));
-    }
+  }
+  const double ca = std::cos(axis), sa = std::sin(axis);
+  for (int m = 0; m < n; m++) {
+    const double f = 2.0 * (m < n / 2 ? m : m - n) / n;  // in symbol rates
+    const double af = std::fabs(f);
+    double h = af <= 0.4 ? 1.0 : (af < 0.6 ? 0.5 * (1 + std::cos(M_PI / 0.2 * (af - 0.4))) : 0.0);
+    const double phase = M_PI * wavelength * wavelength / light * cd_ps_nm * 1e-3 * (f * baud) * (f * baud) -
+                         2 * M_PI * f * delay;
+    const std::complex<double> common = h * std::complex<double>(std::cos(phase), std::sin(phase));
+    const std::complex<double> slow(std::cos(2 * M_PI * f * dgd), -std::sin(2 * M_PI * f * dgd));
+    const std::complex<double> fast = ca * pol[0][m] + sa * pol[1][m];
+    const std::complex<double> late = (-sa * pol[0][m] + ca * pol[1][m]) * slow;
+    pol[0][m] = common * (ca * fast - sa * late);
+    pol[1][m] = common * (sa * fast + ca * late);
+  }
+  for (int k = 0; k < 2; k++) {
+    auto &a = pol[k];
     fft(a, true);
     double power = 0;
     for (const auto &x : a) power += std::norm(x);
     const double scale = 96.0 / std::sqrt(power / (2.0 * n));
     for (int j = 0; j < n; j++) {
-      out[j][2 * pol] = static_cast<int>(clamp(std::lround(scale * a[j].real()), -512, 511));
-      out[j][2 * pol + 1] = static_cast<int>(clamp(std::lround(scale * a[j].imag()), -512, 511));
+      out[j][2 * k] = static_cast<int>(clamp(std::lround(scale * a[j].real()), -512, 511));
+      out[j][2 * k + 1] = static_cast<int>(clamp(std::lround(scale * a[j].imag()), -512, 511));
     }
   }
   return out;
@@ -822,7 +834,7 @@ struct ToneRun {
 
 ToneRun tone_run(bool campus, int cd, double delay) {
   const int p = 8, cycles = 4096;
-  const auto x = dispersed_qpsk(2 * p * cycles, cd, delay, 11);
+  const auto x = shaped_qpsk(2 * p * cycles, cd, delay, 11);
   Tr tr(p, campus);
   ToneRun r;
   long tones = 0;
@@ -869,6 +881,194 @@ bool test_tr_campus_tone() {
       EXPECT(lagged.lock_cycle >= 0 && lagged.lock_cycle < 16384 / 8 && lagged.held);
       EXPECT(lagged.tone > 0.5 * plain.tone && lagged.tone < 2 * plain.tone);
     }
+  return true;
+}
+
+struct Gauss {
+  i64 re = 0, im = 0;
+  Gauss operator+(const Gauss &o) const { return {re + o.re, im + o.im}; }
+  Gauss operator-(const Gauss &o) const { return {re - o.re, im - o.im}; }
+  Gauss operator*(const Gauss &o) const { return {re * o.re - im * o.im, re * o.im + im * o.re}; }
+  Gauss operator*(i64 k) const { return {re * k, im * k}; }
+  Gauss conj() const { return {re, -im}; }
+  Gauss times_i() const { return {-im, re}; }
+};
+
+// determinant of every loop block against the tone matrix formed from the emitted stream (with the
+// cross term in its half-multiplier form), and the mode bit against the votes of the sub-blocks.
+// The loop is held for the first third, as in SETTLE, and the mode bit keeps its value through it.
+bool tr_determinant_stream(int p, double dgd) {
+  Tr tr(p);
+  const int nb = p >= 64 ? 1 : 64 / p, t_off = p > 32 ? 16 : 15;
+  const int cycles = 131072 / (2 * p);
+  const auto x = shaped_qpsk(2 * p * cycles, 0, 0.25, 5, dgd, 0.5);
+  std::vector<int> symbols;
+  std::vector<bool> modes;
+  std::vector<std::array<Gauss, 2>> stream;  // x and y of each detector sample
+  std::map<long, std::array<i64, 2>> dets;
+  for (int c = 0; c < cycles; c++) {
+    tr.present();
+    if (tr.out.valid)
+      for (int k = 0; k < 2 * (p + 1); k++)
+        stream.push_back({Gauss{tr.out.lane[0][k] >> 2, tr.out.lane[1][k] >> 2},
+                          Gauss{tr.out.lane[2][k] >> 2, tr.out.lane[3][k] >> 2}});
+    SampleWord s;
+    s.valid = true;
+    for (int l = 0; l < 4; l++) {
+      s.lane[l].resize(2 * p);
+      for (int j = 0; j < 2 * p; j++) s.lane[l][j] = x[2 * p * c + j][l];
+    }
+    TrIn in;
+    in.in = &s;
+    in.enable = c > cycles / 3;
+    tr.clock(in);
+    symbols.push_back(tr.last_symbols);
+    modes.push_back(tr.det_mode);
+    if (tr.det_block == c - 7 && (c - 7) % nb == nb - 1) dets[(c - 7) / nb] = {tr.last_d_re, tr.last_d_im};
+  }
+
+  auto mag = [](i64 w) { return w >= 0 ? w : -1 - w; };
+  auto norm1 = [&](const Gauss &g) { return mag(g.re) + mag(g.im); };
+  long position = 0, det_blocks = 0;
+  Gauss rxy, qxy, cd, ct;
+  i64 rxx = 0, ryy = 0, qxx = 0, qyy = 0, md = 0, mt = 0;
+  int count = 0;
+  bool mode = false;
+  std::map<long, bool> changes;
+  long checked_until = 0;
+  for (int c = 0; c < cycles - 8; c++) {
+    const int n2 = 2 * symbols[c];
+    if (position + n2 > static_cast<long>(stream.size())) break;
+    auto sample = [&](int j) -> std::array<Gauss, 2> {
+      if (j >= n2) return {Gauss{}, Gauss{}};
+      if (position + j < 0) return {Gauss{}, Gauss{}};
+      return stream[static_cast<size_t>(position + j)];
+    };
+    qxy = qxy - sample(-1)[0] * sample(0)[1].conj();
+    for (int j = 0; j <= 2 * p + 1; j++) {
+      const i64 sign = (j & 1) ? -1 : 1;
+      const Gauss xj = sample(j)[0], yj = sample(j)[1];
+      rxx += sign * (xj * xj.conj()).re;
+      ryy += sign * (yj * yj.conj()).re;
+      rxy = rxy + xj * yj.conj() * sign;
+      const Gauss y_next = j + 1 <= 2 * p + 1 ? sample(j + 1)[1] : Gauss{};
+      qxy = qxy + xj * (y_next - sample(j - 1)[1]).conj() * sign;
+    }
+    for (int j = -1; j <= 2 * p; j++) {
+      const i64 sign = (j & 1) ? -1 : 1;
+      qxx += sign * (sample(j)[0] * sample(j + 1)[0].conj()).re;
+      qyy += sign * (sample(j)[1] * sample(j + 1)[1].conj()).re;
+    }
+    position += n2;
+    if (c % nb != nb - 1) continue;
+
+    const i64 v[8] = {rxx, ryy, rxy.re, rxy.im, qxx, qyy, qxy.re >> 1, qxy.im >> 1};
+    int shift = 0;
+    for (; shift < 17; shift++) {
+      bool fits = true;
+      for (i64 k : v) fits = fits && (k >> shift) >= -1024 && (k >> shift) <= 1023;
+      if (fits) break;
+    }
+    i64 n[8];
+    for (int k = 0; k < 8; k++) n[k] = v[k] >> shift;
+    const Gauss txx{n[0], n[4]}, tyy{n[1], n[5]};
+    const Gauss r_xy{n[2], n[3]}, q_xy{n[6], n[7]};
+    const Gauss txy = r_xy + q_xy.times_i(), tyx = r_xy.conj() + q_xy.conj().times_i();
+    const Gauss det = txx * tyy - txy * tyx;
+    auto it = dets.find(c / nb);
+    EXPECT(it != dets.end());
+    if (it->second[0] != det.re || it->second[1] != det.im) {
+      char buf[160];
+      std::snprintf(buf, sizeof buf, "p %d loop block %d: model D %lld %lld, matrix D %lld %lld", p, c / nb,
+                    static_cast<long long>(it->second[0]), static_cast<long long>(it->second[1]),
+                    static_cast<long long>(det.re), static_cast<long long>(det.im));
+      detail = buf;
+      return false;
+    }
+    det_blocks++;
+    rxx = ryy = qxx = qyy = 0;
+    rxy = qxy = Gauss{};
+
+    const Gauss d{det.re >> 9, det.im >> 9}, t = txx + tyy;
+    cd = cd + d;
+    md += norm1(d);
+    ct = ct + t;
+    mt += norm1(t);
+    if ((c / nb) % 8 != 7) continue;
+    const bool vote_det = 8 * norm1(cd) >= 5 * md && 8 * norm1(ct) < 4 * mt;
+    const bool vote_sum = 8 * norm1(ct) >= 6 * mt;
+    if (vote_det) count = std::min(count + 1, 7);
+    else if (vote_sum || !mode) count = std::max(count - 1, 0);
+    if (count == 7) mode = true;
+    if (count == 0) mode = false;
+    changes[c + t_off + 1] = mode;
+    checked_until = c + t_off + 1;
+    cd = ct = Gauss{};
+    md = mt = 0;
+  }
+
+  bool expected = false;
+  long det_cycles = 0;
+  for (long t = 0; t <= checked_until && t < cycles; t++) {
+    auto ch = changes.find(t);
+    if (ch != changes.end()) expected = ch->second;
+    if (modes[t] != expected) {
+      char buf[120];
+      std::snprintf(buf, sizeof buf, "p %d cycle %ld: mode bit %d, votes give %d", p, t, static_cast<int>(modes[t]),
+                    static_cast<int>(expected));
+      detail = buf;
+      return false;
+    }
+    det_cycles += expected;
+  }
+  if (getenv("MODEL_DEBUG"))
+    std::printf("p %d dgd %.2f: %ld loop blocks, %ld of %ld cycles in determinant mode, lock %d\n", p, dgd,
+                det_blocks, det_cycles, checked_until, static_cast<int>(tr.sts_lock));
+  EXPECT(det_blocks > cycles / nb - 40);
+  EXPECT(dgd == 0.5 ? det_cycles > checked_until / 2 : det_cycles == 0);
+  return true;
+}
+
+bool test_tr_determinant() {
+  for (int p : {8, 64})
+    for (double dgd : {0.5, 0.0})
+      if (!tr_determinant_stream(p, dgd)) return false;
+  return true;
+}
+
+// the loop locks on the determinant where differential group delay cancels the summed tone, and
+// stays on the summed tone elsewhere. The loop is held for 1,024 cycles first, as in SETTLE,
+// because a loop released at once on a vanished summed tone drives its integrator to the rail
+// before the determinant can win seven votes.
+bool test_tr_dgd_lock() {
+  const int p = 8, cycles = 8192;
+  for (double dgd : {0.5, 2.5, 0.0, 1.23}) {
+    const auto x = shaped_qpsk(2 * p * cycles, 0, 0.25, 13, dgd, 0.5);
+    Tr tr(p);
+    long lock = -1, lost = 0;
+    for (int c = 0; c < cycles; c++) {
+      tr.present();
+      if (tr.sts_lock && lock < 0) lock = c;
+      if (!tr.sts_lock && lock >= 0 && c > cycles / 2) lost++;
+      SampleWord s;
+      s.valid = true;
+      for (int l = 0; l < 4; l++) {
+        s.lane[l].resize(2 * p);
+        for (int j = 0; j < 2 * p; j++) s.lane[l][j] = x[2 * p * c + j][l];
+      }
+      TrIn in;
+      in.in = &s;
+      in.enable = c >= 1024;
+      tr.clock(in);
+    }
+    const bool half_odd = dgd == 0.5 || dgd == 2.5;
+    if (getenv("MODEL_DEBUG"))
+      std::printf("dgd %.2f: lock at cycle %ld, %ld unlocked cycles in the second half, mode %d, %ld determinant steps\n",
+                  dgd, lock, lost, static_cast<int>(tr.det_mode), tr.det_steps);
+    EXPECT(lock >= 0 && lost == 0 && tr.sts_lock);
+    EXPECT(tr.det_mode == half_odd);
+    EXPECT(half_odd ? tr.det_steps > 0 : tr.det_steps == 0);
+  }
   return true;
 }
 
@@ -2064,6 +2264,8 @@ int main() {
   run("tr_campus_lag", test_tr_campus_lag);
   run("tr_campus_detector_stream", test_tr_campus_detector);
   run("tr_campus_tone_1000", test_tr_campus_tone);
+  run("tr_determinant_stream", test_tr_determinant);
+  run("tr_dgd_lock", test_tr_dgd_lock);
   run("eq_spike", test_eq_spike);
   run("eqa_errors", test_eqa_errors);
   run("eqa_singularity", test_eqa_singularity);
