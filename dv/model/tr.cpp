@@ -31,7 +31,8 @@ void Tr::reset() {
   mode_ = false;
   mode_count_ = 0;
   parts_.fill(0);
-  cd_re_ = cd_im_ = md_ = ct_re_ = ct_im_ = mt_ = 0;
+  u_prev_re_ = u_prev_im_ = t_prev_re_ = t_prev_im_ = 0;
+  cd_re_ = cd_im_ = ad_ = ct_re_ = ct_im_ = at_ = 0;
   det_mode = false;
   det_steps = 0;
   last_ed = 0;
@@ -123,37 +124,45 @@ void Tr::determinant(i64 c) {
   const i64 cc = n[2] + n[7], d = n[6] - n[3];
   const i64 d_re = n[0] * n[1] - n[4] * n[5] - a * cc + bb * d;
   const i64 d_im = n[0] * n[5] + n[4] * n[1] - a * d - bb * cc;
-  const i64 dx = d_re >> 9, dy = d_im >> 9;
   int e = 0;
-  cordic(dx, dy, 6, &e, nullptr);
+  cordic(d_re >> 11, d_im >> 11, 6, &e, nullptr);
   step1_det_[c + t_ + 3] = e;
   last_ed = e;
   last_d_re = d_re;
   last_d_im = d_im;
 
+  // turn of the determinant and of the trace from the loop block before
   auto mag = [](i64 w) { return w >= 0 ? w : -1 - w; };
+  const i64 u_re = d_re >> 13, u_im = d_im >> 13;
   const i64 t_re = n[0] + n[1], t_im = n[4] + n[5];
-  cd_re_ += dx;
-  cd_im_ += dy;
-  md_ += mag(dx) + mag(dy);
-  ct_re_ += t_re;
-  ct_im_ += t_im;
-  mt_ += mag(t_re) + mag(t_im);
-  if ((c / nb_) % 8 != 7) return;
+  const i64 pd_re = u_re * u_prev_re_ + u_im * u_prev_im_, pd_im = u_im * u_prev_re_ - u_re * u_prev_im_;
+  const i64 pt_re = t_re * t_prev_re_ + t_im * t_prev_im_, pt_im = t_im * t_prev_re_ - t_re * t_prev_im_;
+  u_prev_re_ = u_re;
+  u_prev_im_ = u_im;
+  t_prev_re_ = t_re;
+  t_prev_im_ = t_im;
+  cd_re_ += pd_re;
+  cd_im_ += pd_im;
+  ad_ += mag(pd_re) + mag(pd_im);
+  ct_re_ += pt_re;
+  ct_im_ += pt_im;
+  at_ += mag(pt_re) + mag(pt_im);
+  if ((c / nb_) % 32 != 31) return;
 
+  // window vote
   const i64 cd1 = mag(cd_re_) + mag(cd_im_), ct1 = mag(ct_re_) + mag(ct_im_);
-  const bool vote_det = 8 * cd1 >= 5 * md_ && 8 * ct1 < 4 * mt_;
-  const bool vote_sum = 8 * ct1 >= 6 * mt_;
+  const bool vote_det = 2 * cd1 >= ad_ && 8 * ct1 < 3 * at_;
+  const bool vote_sum = 2 * ct1 >= at_;
   bool mode = mode_change_.empty() ? mode_ : mode_change_.rbegin()->second;
   if (vote_det) {
-    mode_count_ = std::min(mode_count_ + 1, 7);
+    mode_count_ = std::min(mode_count_ + 1, 3);
   } else if (vote_sum || !mode) {
     mode_count_ = std::max(mode_count_ - 1, 0);
   }
-  if (mode_count_ == 7) mode = true;
+  if (mode_count_ == 3) mode = true;
   if (mode_count_ == 0) mode = false;
-  mode_change_[c + t_ + 1] = mode;
-  cd_re_ = cd_im_ = md_ = ct_re_ = ct_im_ = mt_ = 0;
+  mode_change_[c + t_ + 6] = mode;
+  cd_re_ = cd_im_ = ad_ = ct_re_ = ct_im_ = at_ = 0;
 }
 
 // the partner of lane k, m samples earlier in the stream, is in the block or in the history
@@ -253,7 +262,7 @@ void Tr::clock(const TrIn &in) {
   for (int l = 0; l < 4; l++)
     for (int j = 0; j < n2; j++) x_[l].push_back(in.in->valid ? in.in->lane[l][j] : 0);
 
-  // the mode bit of a sub-block applies from c_end + T + 1, and each cycle takes the error of its mode
+  // the mode bit of a window applies from c_end + T + 6, and each cycle takes the error of its mode
   auto mc = mode_change_.find(t);
   if (mc != mode_change_.end()) {
     mode_ = mc->second;

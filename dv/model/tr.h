@@ -89,10 +89,11 @@ class Tr {
   bool mode_ = false;
   int mode_count_ = 0;
 
-  // determinant detector: loop block sums RXX, RYY, RXY re and im, QXX, QYY, QXY re and im,
-  // and the coherence sums CD, MD, CT and MT of the sub-block
+  // determinant detector: loop block sums RXX, RYY, RXY re and im, QXX, QYY, QXY re and im, the
+  // determinant and trace of the loop block before, and the window sums CD, AD, CT and AT
   std::array<i64, 8> parts_{};
-  i64 cd_re_ = 0, cd_im_ = 0, md_ = 0, ct_re_ = 0, ct_im_ = 0, mt_ = 0;
+  i64 u_prev_re_ = 0, u_prev_im_ = 0, t_prev_re_ = 0, t_prev_im_ = 0;
+  i64 cd_re_ = 0, cd_im_ = 0, ad_ = 0, ct_re_ = 0, ct_im_ = 0, at_ = 0;
   void determinant(i64 c);
 
   // detector

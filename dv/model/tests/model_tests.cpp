@@ -895,8 +895,7 @@ struct Gauss {
 };
 
 // determinant of every loop block against the tone matrix formed from the emitted stream (with the
-// cross term in its half-multiplier form), and the mode bit against the votes of the sub-blocks.
-// The loop is held for the first third, as in SETTLE, and the mode bit keeps its value through it.
+// cross term in its half-multiplier form), and the mode bit against the votes of the windows
 bool tr_determinant_stream(int p, double dgd) {
   Tr tr(p);
   const int nb = p >= 64 ? 1 : 64 / p, t_off = p > 32 ? 16 : 15;
@@ -920,7 +919,7 @@ bool tr_determinant_stream(int p, double dgd) {
     }
     TrIn in;
     in.in = &s;
-    in.enable = c > cycles / 3;
+    in.enable = c > 20;
     tr.clock(in);
     symbols.push_back(tr.last_symbols);
     modes.push_back(tr.det_mode);
@@ -930,8 +929,8 @@ bool tr_determinant_stream(int p, double dgd) {
   auto mag = [](i64 w) { return w >= 0 ? w : -1 - w; };
   auto norm1 = [&](const Gauss &g) { return mag(g.re) + mag(g.im); };
   long position = 0, det_blocks = 0;
-  Gauss rxy, qxy, cd, ct;
-  i64 rxx = 0, ryy = 0, qxx = 0, qyy = 0, md = 0, mt = 0;
+  Gauss rxy, qxy, cd, ct, u_prev, t_prev;
+  i64 rxx = 0, ryy = 0, qxx = 0, qyy = 0, ad = 0, at = 0;
   int count = 0;
   bool mode = false;
   std::map<long, bool> changes;
@@ -989,22 +988,25 @@ bool tr_determinant_stream(int p, double dgd) {
     rxx = ryy = qxx = qyy = 0;
     rxy = qxy = Gauss{};
 
-    const Gauss d{det.re >> 9, det.im >> 9}, t = txx + tyy;
-    cd = cd + d;
-    md += norm1(d);
-    ct = ct + t;
-    mt += norm1(t);
-    if ((c / nb) % 8 != 7) continue;
-    const bool vote_det = 8 * norm1(cd) >= 5 * md && 8 * norm1(ct) < 4 * mt;
-    const bool vote_sum = 8 * norm1(ct) >= 6 * mt;
-    if (vote_det) count = std::min(count + 1, 7);
+    const Gauss u{det.re >> 13, det.im >> 13}, t = txx + tyy;
+    const Gauss pd = u * u_prev.conj(), pt = t * t_prev.conj();
+    u_prev = u;
+    t_prev = t;
+    cd = cd + pd;
+    ad += norm1(pd);
+    ct = ct + pt;
+    at += norm1(pt);
+    if ((c / nb) % 32 != 31) continue;
+    const bool vote_det = 2 * norm1(cd) >= ad && 8 * norm1(ct) < 3 * at;
+    const bool vote_sum = 2 * norm1(ct) >= at;
+    if (vote_det) count = std::min(count + 1, 3);
     else if (vote_sum || !mode) count = std::max(count - 1, 0);
-    if (count == 7) mode = true;
+    if (count == 3) mode = true;
     if (count == 0) mode = false;
-    changes[c + t_off + 1] = mode;
-    checked_until = c + t_off + 1;
+    changes[c + t_off + 6] = mode;
+    checked_until = c + t_off + 6;
     cd = ct = Gauss{};
-    md = mt = 0;
+    ad = at = 0;
   }
 
   bool expected = false;
@@ -1037,9 +1039,7 @@ bool test_tr_determinant() {
 }
 
 // the loop locks on the determinant where differential group delay cancels the summed tone, and
-// stays on the summed tone elsewhere. The loop is held for 1,024 cycles first, as in SETTLE,
-// because a loop released at once on a vanished summed tone drives its integrator to the rail
-// before the determinant can win seven votes.
+// stays on the summed tone elsewhere
 bool test_tr_dgd_lock() {
   const int p = 8, cycles = 8192;
   for (double dgd : {0.5, 2.5, 0.0, 1.23}) {
@@ -1058,7 +1058,7 @@ bool test_tr_dgd_lock() {
       }
       TrIn in;
       in.in = &s;
-      in.enable = c >= 1024;
+      in.enable = c > 20;
       tr.clock(in);
     }
     const bool half_odd = dgd == 0.5 || dgd == 2.5;
