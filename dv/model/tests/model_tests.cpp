@@ -830,6 +830,7 @@ struct ToneRun {
   long lock_cycle = -1;
   bool held = true;
   double tone = 0;
+  long det_steps = 0;
 };
 
 ToneRun tone_run(bool campus, int cd, double delay) {
@@ -859,6 +860,7 @@ ToneRun tone_run(bool campus, int cd, double delay) {
     tr.clock(in);
   }
   r.tone /= tones;
+  r.det_steps = tr.det_steps;
   return r;
 }
 
@@ -876,8 +878,8 @@ bool test_tr_campus_tone() {
     for (double delay : {0.0, 0.5}) {
       const ToneRun lagged = tone_run(true, cd, delay);
       if (getenv("MODEL_DEBUG"))
-        std::printf("lagged tone %.0f at %d ps/nm, start %.1f symbol, lock at cycle %ld\n", lagged.tone, cd, delay,
-                    lagged.lock_cycle);
+        std::printf("lagged tone %.0f at %d ps/nm, start %.1f symbol, lock at cycle %ld, %ld determinant steps\n",
+                    lagged.tone, cd, delay, lagged.lock_cycle, lagged.det_steps);
       EXPECT(lagged.lock_cycle >= 0 && lagged.lock_cycle < 16384 / 8 && lagged.held);
       EXPECT(lagged.tone > 0.5 * plain.tone && lagged.tone < 2 * plain.tone);
     }
