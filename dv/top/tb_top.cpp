@@ -294,7 +294,8 @@ struct RegField {
   uint32_t reset;  // value after rst_n
 };
 
-// campus reads its dispersion and scan fields as zero and ignores writes to them
+// campus reads its dispersion and scan fields as zero and ignores writes to them, except CD_TARGET,
+// which sets the lag of its clock tone
 std::vector<RegField> rw_registers() {
   const bool campus = SBR_VARIANT != 0;
   return {
@@ -302,7 +303,7 @@ std::vector<RegField> rw_registers() {
       {reg::kFeSkewFrac, 0x1f1f1f1f, 0},
       {reg::kFeCfg, 0xf1f, 10 | (1 << 4) | (2 << 8)},
       {reg::kLosCfg, 0xffff, 256},
-      {reg::kCdTarget, campus ? 0 : 0xffffu, 0},
+      {reg::kCdTarget, 0xffffu, 0},
       {reg::kCdStep, campus ? 0 : 0xffffffffu, campus ? 0 : 50 | (256u << 16)},
       {reg::kScanRange, campus ? 0 : 0xffffffffu, campus ? 0 : 0xec78 | (0x1388u << 16)},
       {reg::kScanStep, campus ? 0 : 0xffffffffu, campus ? 0 : 170 | (static_cast<uint32_t>(16384 / kP) << 16)},
