@@ -367,13 +367,14 @@ Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once 
      - Figures
      - Wall time
    * - ``top_dgd_0p5``
-     - FAIL
-     - TR times out four times, timing never locks
-     - 68 s
+     - PASS
+     - no shift, first frame after 161,632 symbols, BER 6.9e-5, 13 frames equal to the model
+     - 95 s
    * - ``top_dgd_3``
      - PASS
-     - skew 3, one shift, first frame after 150,720 symbols, BER 7.5e-5
-     - 56 s
+     - skew 3, one shift, first frame after 150,720 symbols, BER 7.5e-5, 13 frames equal to the
+       model
+     - 55 s
    * - ``top_sing_shared``
      - PASS
      - four singularities in CMA, the first at cycle 4,315, TRACK at cycle 21,899, no bit error
@@ -651,8 +652,9 @@ the design in both variants.
 (``top_campus_awgn_qpsk``), runs the tests below, ``CAMPUS_JOBS`` (6) at a time, and tallies the
 failures against ``dv/tests/known_failures.txt``. The impairment tests of ``tests_accuracy.txt``
 run as well, except the dispersion tests beyond +-1,000 ps/nm. ``run_campus.sh short`` builds the
-harness and runs only ``top_campus_regmap``, ``top_campus_cd_p500``, ``top_campus_mod_switch``,
-``top_campus_taps_step`` and ``top_campus_latency``, which is the campus group of ``make test``.
+harness and runs only ``top_campus_regmap``, ``top_campus_cd_p500``, ``top_campus_cd_p1000``,
+``top_campus_mod_switch``, ``top_campus_taps_step`` and ``top_campus_latency``, which is the
+campus group of ``make test``. ``top_campus_cd_p1000`` took 46 s alone on a loaded machine.
 The campus harness builds in about 6 minutes with two jobs on a loaded machine (40 s when only the
 testbench changed), and the short group then takes about 2 minutes at ``CAMPUS_JOBS=2``.
 
@@ -1577,8 +1579,8 @@ tests and single top-level runs made for this release.
    * - Differential group delay that puts the equalizer outputs a symbol or more apart (40 ps):
        skew reported, taps shifted, frame lock reached
      - ``top_dgd_0p5``, ``top_dgd`` (1.23 symbols), ``top_dgd_2p5``, ``top_dgd_3``
-     - Passes at 1.23 and 3 symbols (one shift of 3 symbols). Fails at 0.5 and 2.5 symbols, where
-       timing recovery does not lock
+     - Passes at 0.5, 1.23, 2.5 and 3 symbols, with every LLR equal to the model. At 0.5 and
+       2.5 symbols timing recovery locks on the determinant detector
    * - Campus at 1,000 ps/nm with roll-off 0.2: timing locks through the lag-matched detector
      - ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
      - Fails (the detector is not built)

@@ -96,7 +96,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Register map, resets, commits, monitors and interrupts through the AXI4-Lite port | every interrupt source raised by a real event, seen on `irq` and cleared by a write of one; monitors against the channel's offset, sampling offset and dispersion of both signs | `make test` (`make control`) |
 | Each impairment alone (dispersion 0, +-2,500, +-5,000 ps/nm, 200 kHz, +-2 GHz, +-200 ppm, 50 krad/s), offsets at and past +-2.5 GHz, all 16 swap, conjugation and quadrant transforms of the link (read back from FS_STATUS) | all pass | `make test` (`top_imp_*`, `top_foe_*`, `top_ambiguity_*`) |
 | Polarization singularity during CMA (one source on both inputs), cycle slips on and just before a pilot, single turned pilots in DP-QPSK | detected, counted, raised, corrected once each; turned pilots not corrected; every LLR equal to the model | `make test` (`top_sing_shared`, `top_slip`) |
-| Differential group delay of 1.23 and 3 symbols | skew found, tap shift, frames in sequence | `make test` (`top_dgd`, `top_dgd_3`) |
+| Differential group delay of 0.5, 1.23, 2.5 and 3 symbols | timing locked (on the determinant detector at 0.5 and 2.5 symbols), skew found, tap shift, frames in sequence, every LLR equal to the model | `make test` (`top_dgd_0p5`, `top_dgd`, `top_dgd_2p5`, `top_dgd_3`) |
 | Forced divergence, random `adc_valid` drops in tracking and from reset through acquisition, a P + 1 symbol block at a bank swap | rollback and restart as specified; acquisition within 2^18 symbols with 1 % drops, symbols conserved and LLRs equal to the model; four coincidences confirmed by a probe with no mixed block | `make test` (`top_divergence*`, `top_adc_drops*`, `top_long_cycle_swap*`) |
 | Target 1, DP-QPSK, 2^20 symbols per point | 0.164 dB from theory (target 0.2 dB), 0.025 dB from the float receiver (target 0.1 dB) | `make target1` |
 | Target 1, DP-16QAM, 2^20 symbols per point | 0.245 dB from theory (target 0.2 dB, missed), 0.068 dB from the float receiver (target 0.1 dB) | `make target1` |
@@ -129,11 +129,6 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   and fails, as does `top_p64_awgn_16qam` (0.40 dB). Campus DP-16QAM misses too (0.280 dB,
   `VARIANT=campus make target1`), and the 16-frame campus runs `top_campus_awgn_qpsk` (0.27 dB)
   and `top_campus_awgn_16qam` (0.48 dB) fail.
-- Differential group delay of an odd number of half symbols: the summed clock tone vanishes at 0.5
-  and 2.5 symbols for every polarization state, so timing recovery never locks (`top_dgd_0p5`,
-  `top_dgd_2p5`, `top_campus_dgd_2p5`). A detector steered by the determinant of the polarization
-  tone matrix locked at both delays but raised the DP-QPSK AWGN penalty of `top_awgn_qpsk` to
-  0.225 dB and slowed the pull-in at P = 64, so it is not in this release.
 - Campus at +-1,000 ps/nm: the dispersion-matched clock tone of review row B4 is not built, and
   campus has no dispersion field to set its lag (CD_TARGET reads zero in campus), so
   `top_campus_cd_p1000`, `top_campus_cd_m1000` and `top_campus_cd_16qam_p1000` fail.
