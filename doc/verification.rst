@@ -940,11 +940,19 @@ multiply, the sine table and the frame format). Both uses below build the same s
      - The design's own input bus of the unit, read from the public wires every cycle
      - Against the design's output bus of the unit
 
-``dv/model/run_model_tests.sh`` builds the model with its 54 self-checks and runs them. They check
+``dv/model/run_model_tests.sh`` builds the model with its 61 self-checks and runs them. They check
 single rules of the documents (tables, the deskew taps, the coefficient phase law, the timing loop
 gains, the search tables, the correlator, the adaptation gain, start set and tap shift, bus
 packing, commit timing) and closed-loop links at ``P`` = 8 to 64 in both variants, in which the
-frames leaving the demapper must carry the transmitted bits. ``MODEL_ONLY=name`` runs the checks
+frames leaving the demapper must carry the transmitted bits. The timing detectors are checked
+against sums formed again from the emitted interpolant stream: the campus lag against a
+floating-point rounding of every 16-bit setting, the lagged sums of every block with the lag
+changed while the loop is held and while it runs, and the determinant of every loop block with the
+mode bit against the votes of its windows. Two checks run the timing unit alone on a raised-cosine
+signal (roll-off 0.2) built in the frequency domain. The lagged tone must lock at +-1,000 and
++500 ps/nm with at least half the size of the plain tone without dispersion, where the plain tone
+falls below 0.3 of it. The loop must lock on the determinant at 0.5 and 2.5 symbols of
+differential group delay and stay on the summed tone at 0 and 1.23 symbols. ``MODEL_ONLY=name`` runs the checks
 whose name contains ``name``. The program is built in ``model/`` under ``BUILD_DIR``, or in
 ``MODEL_BUILD_DIR`` when that is set.
 
