@@ -14,11 +14,11 @@ results=$(mktemp)
 # name, then the harness options; the first list is also the short group of make test
 quick_tests="top_campus_regmap +test=campus_registers +seed=3 +verilator+seed+31
 top_campus_cd_p500 +test=dispersion +cd=500 +seed=22 +chain=1 +verilator+seed+35
+top_campus_cd_p1000 +test=dispersion +cd=1000 +seed=24 +chain=1 +verilator+seed+39
 top_campus_mod_switch +test=mod_switch +seed=5 +verilator+seed+5
 top_campus_taps_step +test=taps_step +seed=6 +track_steps=1 +verilator+seed+6"
 more_tests="top_campus_cd_0 +test=dispersion +cd=0 +seed=21 +chain=1 +verilator+seed+33
 top_campus_cd_m500 +test=dispersion +cd=-500 +seed=23 +chain=1 +verilator+seed+37
-top_campus_cd_p1000 +test=dispersion +cd=1000 +seed=24 +chain=1 +verilator+seed+39
 top_campus_cd_m1000 +test=dispersion +cd=-1000 +seed=25 +chain=1 +verilator+seed+41
 top_campus_cd_16qam_m500 +test=dispersion +mod=1 +cd=-500 +seed=27 +chain=1 +verilator+seed+45
 top_campus_cd_16qam_p1000 +test=dispersion +mod=1 +cd=1000 +seed=26 +chain=1 +verilator+seed+43"

@@ -101,10 +101,19 @@ std::string dgd_run(int argc, char **argv) {
                   reg::state_name(state));
     }
     if (b.sink().frames() == 0 && b.cycle() - start > acq_cycles) {
+      std::string model;
+      if (chain && chain->failed()) {
+        model = ", model chain: " + chain->failure();
+      } else if (chain) {
+        const int64_t tr_cycle = chain->first_difference("tr");
+        model = tr_cycle < 0 ? ", timing output equal to the model"
+                             : ", timing output differs from the model from datapath cycle " + std::to_string(tr_cycle);
+        model += chain->model().tr_sts_lock ? ", model timing locked" : ", model timing unlocked";
+      }
       char buf[128];
-      std::snprintf(buf, sizeof buf, "no LLR frame within 2^18 symbols (state %s, %d shifts, skew %lld)",
+      std::snprintf(buf, sizeof buf, "no LLR frame within 2^18 symbols (state %s, %d shifts, skew %lld",
                     reg::state_name(state), shifts, static_cast<long long>(last_skew));
-      return buf;
+      return buf + model + ")";
     }
     if (b.cycle() - start > total) break;
   }
