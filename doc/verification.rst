@@ -770,6 +770,9 @@ Campus results
 ~~~~~~~~~~~~~~
 
 Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one process per test.
+The rows of the register, dispersion and DGD tests and of ``top_campus_latency``,
+``top_campus_mod_switch`` and ``top_campus_taps_step`` come from the build with the lagged clock
+tone and the determinant detector. The other rows are from the build before them.
 
 .. list-table::
    :header-rows: 1
@@ -784,8 +787,8 @@ Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one pr
      - PASS
      - two initial states give identical outputs, first LLR beat at cycle 17,375
    * - ``top_campus_registers``
-     - FAIL
-     - CD_STEP reads its metro reset value 0x01000032. The campus rule is not in the design yet.
+     - PASS
+     - reset values, write masks and read-back with the campus rule, CD_TARGET live
    * - ``top_campus_model_<unit>``
      - PASS for fe, tr, eq, eqa, foe, cpr, fs and dmap
      - 2,188 dmap beats by cycle 20,020
@@ -803,39 +806,43 @@ Measured at P = 8 with the seeds of ``run_top.sh`` and ``run_campus.sh``, one pr
      - 114 cycles (912 symbols) in every frame, range 110 to 115
    * - ``top_campus_dgd``
      - PASS
-     - first frame after 182,576 symbols, no tap shift needed
+     - first frame after 182,576 symbols, no tap shift needed, 13 frames equal to the model
    * - ``top_campus_dgd_2p5``
      - FAIL
-     - timing recovery never locks, as in ``top_dgd_2p5``
+     - timing recovery never locks. Its output departs from the closed-loop model at datapath
+       cycle 2,913, where the model has switched to the determinant detector and locks, as the
+       metro build does in ``top_dgd_2p5``
    * - ``top_campus_imp_*``, ``top_campus_foe_*``, ``top_campus_ambiguity_*``
      - 29 PASS
      - the list of ``tests_accuracy.txt`` without the four dispersion tests beyond +-1,000 ps/nm
    * - ``top_campus_regmap``
-     - FAIL
-     - CD_STEP reads 0x01000032 after reset, for the reason of ``top_campus_registers``. On a
-       build of the control unit with the campus rule, writes to MON_CD and CNT_SWAP return SLVERR
-       where the rule gives OKAY, and every other check passes.
+     - PASS
+     - TRACK at cycle 17,700, 1,956 LLR beats and the timing output equal to the model through
+       the write in TRACK and the second acquisition
    * - ``top_campus_cd_0``
      - PASS
-     - first frame after 138,688 symbols, BER 8.0e-5 (5 errors in 62,496 bits), 5 frames equal to
+     - first frame after 138,648 symbols, BER 8.0e-5 (5 errors in 62,496 bits), 5 frames equal to
        the model
    * - ``top_campus_cd_p500``
      - PASS
-     - first frame after 149,728 symbols, BER 1.1e-4 (7 errors), 5 frames equal to the model
+     - first frame after 149,704 symbols, BER 9.6e-5 (6 errors), 5 frames equal to the model
    * - ``top_campus_cd_m500``
      - PASS
-     - first frame after 148,520 symbols, BER 1.6e-5 (1 error), 5 frames equal to the model
-   * - ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
-     - FAIL
-     - TR times out on every attempt, timing never locks, no frame in 2^18 symbols. With
-       ``+model=1`` fe, tr, eq, foe, cpr and fs match their models over 31,000 beats.
+     - first frame after 156,664 symbols, BER 8.0e-5 (5 errors), 5 frames equal to the model
+   * - ``top_campus_cd_p1000``
+     - PASS
+     - first frame after 151,304 symbols, BER 8.0e-5 (5 errors), 5 frames equal to the model
+   * - ``top_campus_cd_m1000``
+     - PASS
+     - first frame after 182,872 symbols, BER 6.4e-5 (4 errors), 5 frames equal to the model
    * - ``top_campus_cd_16qam_m500``
      - PASS
-     - first frame after 151,696 symbols, BER 3.7e-4 (46 errors in 124,992 bits, theory 1.4e-4),
+     - first frame after 159,856 symbols, BER 4.4e-4 (55 errors in 124,992 bits, theory 1.4e-4),
        5 frames equal to the model
    * - ``top_campus_cd_16qam_p1000``
-     - FAIL
-     - timing never locks, as at +1,000 ps/nm with DP-QPSK
+     - PASS
+     - first frame after 173,432 symbols, BER 3.0e-4 (38 errors in 124,992 bits), 5 frames equal
+       to the model
    * - ``top_campus_mod_switch``
      - PASS
      - 21 switches, 140 frames in sequence (73 QPSK, 67 16QAM), 0 bit errors, 0 slips
@@ -1591,7 +1598,7 @@ tests and single top-level runs made for this release.
        2.5 symbols timing recovery locks on the determinant detector
    * - Campus at 1,000 ps/nm with roll-off 0.2: timing locks through the lag-matched detector
      - ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
-     - Fails (the detector is not built)
+     - Done, every LLR equal to the model. ``top_campus_cd_p1000`` runs in ``make test``
    * - 16QAM frames over many frames: zero cycle slips with training and pilots on the corners
      - ``top_mod_switch`` (slip counter and symbol accounting over the 16QAM frames between switches)
      - Done at ``P`` = 8

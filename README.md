@@ -105,7 +105,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Target 3, reconfiguration under traffic | 21 modulation switches, tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip; the same for campus switches and tap-count and step commits | `make target3`, `make test` (`top_campus_mod_switch`, `top_campus_taps_step`) |
 | Dispersion swept from -5,000 to +5,000 ps/nm and back under traffic, channel following each step | 200 steps each way, one swap per step, grid held, no error or slip | `make sweep` |
 | Target 4, acquisition from reset at 0, +-2,500 and +-5,000 ps/nm (DP-QPSK and DP-16QAM) and with the blind scan at three dispersions, and relock | worst 179,056 symbols with known dispersion (limit 2^18), 1,273,920 with the scan (limit 2^21) | `make target4` |
-| Campus dispersion 0 and +-500 ps/nm | first frame after 138,688 to 151,696 symbols (limit 2^18), every LLR beat equal to the model | `make test-campus` |
+| Campus dispersion 0, +-500 and +-1,000 ps/nm | first frame after 138,648 to 182,872 symbols (limit 2^18), every LLR beat equal to the model | `make test` (`top_campus_cd_p500`, `top_campus_cd_p1000`), `make test-campus` |
 | Top level at P = 64, metro and campus | nine units and the LLR chain equal to the model; DP-QPSK 0.12 to 0.15 dB from theory; timing, adaptation and carrier-phase loops held for 2^19 symbols at +-200 ppm; acquisition misses (listed) | `make test-p64` |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
 | Line and branch coverage of the P = 8 unit tests, and the cover points of the test plan | every unit at 95.1 % of lines or more and 95.4 % of branches or more (goal 90 %); 20 of 25 cover points hit, the rest listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`); `make coverage` adds the top-level tests |
@@ -129,9 +129,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   and fails, as does `top_p64_awgn_16qam` (0.40 dB). Campus DP-16QAM misses too (0.280 dB,
   `VARIANT=campus make target1`), and the 16-frame campus runs `top_campus_awgn_qpsk` (0.27 dB)
   and `top_campus_awgn_16qam` (0.48 dB) fail.
-- Campus at +-1,000 ps/nm: the dispersion-matched clock tone of review row B4 is not built, and
-  campus has no dispersion field to set its lag (CD_TARGET reads zero in campus), so
-  `top_campus_cd_p1000`, `top_campus_cd_m1000` and `top_campus_cd_16qam_p1000` fail.
+- `top_campus_dgd_2p5`: the campus build does not lock with 2.5 symbols of differential group
+  delay. Its timing output departs from the closed-loop model, which switches to the determinant
+  detector as the metro build does.
 - `top_settle_outage_relock`: after a second ACQ_START in tracking, an outage in SETTLE and
   relock, the frame-sync grid and the LLR port differ from the closed-loop model at the relock.
   Which of the two departs from the frame-sync document has not been found.
