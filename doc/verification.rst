@@ -368,7 +368,8 @@ Results at ``P`` = 8 with the seeds of ``tests_accuracy.txt``, two runs at once 
      - Wall time
    * - ``top_dgd_0p5``
      - PASS
-     - no shift, first frame after 161,632 symbols, BER 6.9e-5, 13 frames equal to the model
+     - timing locks through the determinant detector 1,829 cycles after TR is entered, no
+       shift, first frame after 161,632 symbols, BER 6.9e-5, 13 frames equal to the model
      - 95 s
    * - ``top_dgd_3``
      - PASS
@@ -1594,8 +1595,9 @@ tests and single top-level runs made for this release.
    * - Differential group delay that puts the equalizer outputs a symbol or more apart (40 ps):
        skew reported, taps shifted, frame lock reached
      - ``top_dgd_0p5``, ``top_dgd`` (1.23 symbols), ``top_dgd_2p5``, ``top_dgd_3``
-     - Passes at 0.5, 1.23, 2.5 and 3 symbols, with every LLR equal to the model. At 0.5 and
-       2.5 symbols timing recovery locks on the determinant detector
+     - Passes at all four delays, with one shift at 1.23 and 3 symbols, none at 0.5 and two at
+       2.5, and every LLR equal to the model. At 0.5 and 2.5 symbols timing recovery locks
+       through its determinant detector
    * - Campus at 1,000 ps/nm with roll-off 0.2: timing locks through the lag-matched detector
      - ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
      - Done, every LLR equal to the model. ``top_campus_cd_p1000`` runs in ``make test``

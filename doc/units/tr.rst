@@ -302,10 +302,11 @@ symbol. The trace ``t = (n_0 + n_1) + i*(n_4 + n_5)`` is the summed tone in
 the same scale.
 
 The determinant of a single loop block multiplies the noise of its entries,
-so at a given Es/N0 eD is noisier than eS. At 7.3 dB it does not hold lock,
-and at 12 dB its jitter is about 0.010 symbol rms against 0.006 for the
-summed tone. The determinant therefore steers the loop only where the summed
-tone is lost.
+so at a given Es/N0 eD is noisier than eS. In runs of a bit-accurate model of
+this section at P = 8 with DP-QPSK, eD alone does not hold lock at 7.3 dB, and
+at 12 dB its jitter is about 0.010 symbol rms against 0.006 for the summed
+tone. The determinant therefore steers the loop only where the summed tone is
+lost.
 
 Detector selection
 ------------------
@@ -357,8 +358,8 @@ the sum once the summed tone is back. The counter and the mode bit are cleared
 by reset only.
 
 The coherence figures below are medians (5th and 95th percentiles in
-parentheses) over windows at P = 8 with the reference model, DP-QPSK at
-+200 ppm.
+parentheses) over the 252 windows of four runs of the same model at P = 8,
+DP-QPSK at +200 ppm, each with its own start phase and state of polarization.
 
 .. list-table::
    :header-rows: 1
@@ -367,20 +368,27 @@ parentheses) over windows at P = 8 with the reference model, DP-QPSK at
      - ``|CT|_1 / AT``
      - ``|CD|_1 / AD``
    * - tau = 0, 12 dB
-     - 0.83 (0.77, 0.87)
-     - 0.61 (0.44, 0.74)
+     - 0.83 (0.78, 0.87)
+     - 0.59 (0.36, 0.72)
    * - tau = 0, 7.3 dB
-     - 0.72 (0.63, 0.78)
-     - 0.29 (0.13, 0.56)
+     - 0.72 (0.62, 0.80)
+     - 0.29 (0.08, 0.52)
    * - tau = 0.5, 12 dB
-     - 0.16 (0.06, 0.30)
-     - 0.61 (0.40, 0.81)
+     - 0.18 (0.05, 0.39)
+     - 0.60 (0.39, 0.78)
    * - tau = 2.5, 12 dB
-     - 0.20 (0.04, 0.36)
-     - 0.59 (0.44, 0.86)
+     - 0.18 (0.05, 0.39)
+     - 0.60 (0.40, 0.76)
    * - noise alone
-     - 0.14 (0.04, 0.35)
-     - 0.21 (0.05, 0.46)
+     - 0.18 (0.05, 0.40)
+     - 0.22 (0.05, 0.46)
+
+With tau = 0.5 or 2.5 at 12 dB, +200 and -200 ppm and four start phases and
+states of polarization each (16 runs per P), the same model locks after
+12,104 to 24,392 symbols at P = 8 with a jitter of 0.008 to 0.011 symbol rms,
+and after 16,192 to 63,936 symbols at P = 64 with 0.012 to 0.017. At P = 64 the
+lock bit fell once after its first rise in 3 of the 16 runs, in determinant
+mode, before the loop settled.
 
 The mode and the errors travel separately. The loop CORDIC takes, in every
 cycle, the sum tone when the mode bit is 0 and the determinant when it is 1,
@@ -388,7 +396,7 @@ and the loop filter sees the mode along with the resulting error. The
 determinant of loop block B reaches the CORDIC three cycles after its sum tone
 (see Loop timing), so at a switch the errors of up to three loop blocks are
 used twice or not at all. The mode bit decided with the window whose last NCO
-block is ``c_end`` applies to every first step from cycle ``c_end + T + 6`` on.
+block is ``c_end`` applies to every first step from cycle ``c_end + T + 7`` on.
 
 Loop filter
 -----------
@@ -792,6 +800,10 @@ the unit 24 times at 7.3 dB, for start phases of 0, 1/4, 1/2 and 3/4 symbol,
 offsets of +200, -200 and 0 ppm and two noise seeds. Every run must lock
 within 2^14 symbols and keep lock for the following 2^12 symbols, and the
 slowest lock is reported.
+
+The unit tests carry no DGD, and the detector stays in sum mode in every
+phase. Determinant mode is exercised at the top level, where
+``top_dgd_0p5`` and ``top_dgd_2p5`` lock only through it.
 
 The bound checker ``sbr_tr_chk`` asserts that every block holds P - 1 to
 P + 1 symbols, that every NCO symbol reaches the elastic buffer, that the fill
