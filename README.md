@@ -39,7 +39,8 @@ one 480 MHz core clock in ASAP7 and is parameterized by the number of symbols pe
   demapper with noise-variance scaling.
 - Control: AXI4-Lite registers, frame-scheduled commits of modulation, tap count and step sizes,
   an acquisition sequencer, monitors, the ambiguity state of the link (FS_STATUS), a datapath soft
-  reset and interrupts. In campus the dispersion and scan fields read zero and ignore writes.
+  reset and interrupts. In campus the dispersion step and scan fields read zero and ignore writes,
+  and CD_TARGET sets the lag of the timing clock-tone detector.
 
 The specification is in `doc/`: `interface.rst` (ports, resets, latency), `registers.rst`
 (register map), `frame.rst` (frame format), `units/*.rst` (each unit bit-exactly),
@@ -88,7 +89,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 
 | Check | Result | Measured by |
 | --- | --- | --- |
-| Unit tests (24 under `dv/unit`, bit-exact against models in the testbenches) | all pass except `tr_p64` (timing pull-in at P = 64, listed below) | `make test` |
+| Unit tests (25 under `dv/unit`, bit-exact against models in the testbenches) | all pass except `tr_p64` (timing pull-in at P = 64, listed below) | `make test` |
 | Channel model self-checks | all pass | `make test` (`dv/top/run_top.sh`) |
 | Top-level unit-boundary comparison against the reference model | all ten units match bit-exactly on a DP-QPSK run to tracking | `make test` (`top_model_*`) |
 | Every LLR beat against the closed-loop reference model | equal for four frames of DP-QPSK and of DP-16QAM | `make test` (`top_model_chain`) |
