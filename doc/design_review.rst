@@ -164,9 +164,8 @@ Second review
        dispersion, joined with a second lag half a symbol further to restore the tone size.
        CD_TARGET is live in campus and sets the lag while the timing loop is off.
      - ``tr_campus_p8`` (lock at 0, +-500 and +-1,000 ps/nm, detector sums against the
-       specification). ``top_campus_cd_p1000`` and ``top_campus_cd_m1000`` lock and meet their BER
-       limit without the model comparison, and wait for the closed-loop model to form the lagged
-       tone.
+       specification). ``top_campus_cd_p1000`` and ``top_campus_cd_m1000`` pass with every LLR equal
+       to the closed-loop model.
    * - B5
      - A commit whose frame passes during a long outage looks up to 2^15 frames ahead after relock,
        so it waits milliseconds more and no late interrupt is raised.
