@@ -161,7 +161,7 @@ void Tr::determinant(i64 c) {
   }
   if (mode_count_ == 3) mode = true;
   if (mode_count_ == 0) mode = false;
-  mode_change_[c + t_ + 6] = mode;
+  mode_change_[c + t_ + 7] = mode;
   cd_re_ = cd_im_ = ad_ = ct_re_ = ct_im_ = at_ = 0;
 }
 
@@ -262,7 +262,7 @@ void Tr::clock(const TrIn &in) {
   for (int l = 0; l < 4; l++)
     for (int j = 0; j < n2; j++) x_[l].push_back(in.in->valid ? in.in->lane[l][j] : 0);
 
-  // the mode bit of a window applies from c_end + T + 6, and each cycle takes the error of its mode
+  // the mode bit of a window applies from c_end + T + 7, and each cycle takes the error of its mode
   auto mc = mode_change_.find(t);
   if (mc != mode_change_.end()) {
     mode_ = mc->second;

@@ -1005,8 +1005,8 @@ bool tr_determinant_stream(int p, double dgd) {
     else if (vote_sum || !mode) count = std::max(count - 1, 0);
     if (count == 3) mode = true;
     if (count == 0) mode = false;
-    changes[c + t_off + 6] = mode;
-    checked_until = c + t_off + 6;
+    changes[c + t_off + 7] = mode;
+    checked_until = c + t_off + 7;
     cd = ct = Gauss{};
     ad = at = 0;
   }
