@@ -285,9 +285,10 @@ Top-level tests
      - DP-QPSK at 12 dB with 0.5 and 3 symbols of differential group delay (16.3 and 97.7 ps) on
        random axes, ACQ_START, 12 frames. Three symbols is the largest skew that the tap shift of
        the 15-tap equalizer removes, (NTAPS - 1) / 4
-     - First frame within 2^18 symbols, frames in sequence, BER at most 1e-3, and
-       IRQ_STATUS.POL_SKEW set when ``fs_sts_pol_skew`` was non-zero and clear otherwise (as in
-       ``top_dgd`` and ``top_dgd_2p5``)
+     - First frame within 2^18 symbols, frames in sequence, BER at most 1e-3, every LLR beat
+       equal to the closed-loop model (``+chain=1``), and IRQ_STATUS.POL_SKEW set when
+       ``fs_sts_pol_skew`` was non-zero and clear otherwise (as in ``top_dgd`` and
+       ``top_dgd_2p5``)
    * - ``top_sing_shared``
      - DP-QPSK at 14 dB. Both inputs carry the X source from symbol 24,000 to symbol 60,000 and
        their own sources before and after. IRQ_ENABLE.SING and CTRL.IRQ_EN are set with ACQ_START
@@ -412,14 +413,14 @@ Results at ``P`` = 8 with the seeds of ``tests/cases/accuracy.txt``, two runs at
      - Wall time
    * - ``top_dgd_0p5``
      - PASS
-     - timing locks through the determinant detector, and TR ends within 1,829 cycles of its
-       entry (STATUS polled every 256 cycles), no shift, first frame after 161,632 symbols,
-       BER 6.9e-5
-     - 20 s
+     - timing locks through the determinant detector 1,829 cycles after TR is entered, no
+       shift, first frame after 161,632 symbols, BER 6.9e-5, 13 frames equal to the model
+     - 95 s
    * - ``top_dgd_3``
      - PASS
-     - skew 3, one shift, first frame after 150,720 symbols, BER 7.5e-5
-     - 56 s
+     - skew 3, one shift, first frame after 150,720 symbols, BER 7.5e-5, 13 frames equal to the
+       model
+     - 55 s
    * - ``top_sing_shared``
      - PASS
      - four singularities in CMA, the first at cycle 4,315, TRACK at cycle 21,899, no bit error
@@ -716,17 +717,21 @@ Campus build
 The campus build has no dispersion compensator and no coefficient generator. Its 31-tap equalizer
 absorbs the channel dispersion (up to +-1,000 ps/nm) and the sequencer goes from SETTLE straight to
 TR. The dispersion and scan fields stay mapped and follow the campus rule of the register map
-(Campus variant): they read zero and a write returns OKAY and changes nothing. The dispersion
-tests still write the channel dispersion to CD_TARGET before ACQ_START, as a driver shared with
-metro would.
+(Campus variant): they read zero and a write returns OKAY and changes nothing. CD_TARGET is the
+exception. It reads back as written and sets the lag of the campus clock tone, which timing
+recovery loads while ``seq_tr_en`` is low. The dispersion tests therefore write the channel
+dispersion to CD_TARGET before ACQ_START or the commit that starts acquisition, as a driver shared
+with metro would, and check that it reads back. The closed-loop model reads ``ctl_cd_target`` from
+the design in both variants.
 
 ``dv/top/run_campus.sh`` (``make test-campus``) builds ``rtl/sbr_campus_p8.f`` through
 ``run_top.sh``, reports the standard tests with ``top_campus_`` in place of ``top_``
 (``top_campus_awgn_qpsk``), runs the tests below, ``CAMPUS_JOBS`` (6) at a time, and tallies the
 failures against ``dv/tests/known_failures.txt``. The impairment tests of ``accuracy.txt``
 run as well, except the dispersion tests beyond +-1,000 ps/nm. ``run_campus.sh short`` builds the
-harness and runs only ``top_campus_regmap``, ``top_campus_cd_p500``, ``top_campus_mod_switch``,
-``top_campus_taps_step`` and ``top_campus_latency``, which is the campus group of ``make test``.
+harness and runs only ``top_campus_regmap``, ``top_campus_cd_p500``, ``top_campus_cd_p1000``,
+``top_campus_mod_switch``, ``top_campus_taps_step`` and ``top_campus_latency``, which is the
+campus group of ``make test``. ``top_campus_cd_p1000`` took 46 s alone on a loaded machine.
 The campus harness builds in about 6 minutes with two jobs on a loaded machine (40 s when only the
 testbench changed), and the short group then takes about 2 minutes at ``CAMPUS_JOBS=2``.
 
@@ -756,12 +761,18 @@ testbench changed), and the short group then takes about 2 minutes at ``CAMPUS_J
    * - ``top_campus_regmap``
      - Reads after ``rst_n``, then all-ones and random writes to CD_TARGET, CD_STEP, SCAN_RANGE,
        SCAN_STEP, SEQ_TO0, SEQ_TO1, IRQ_ENABLE, MON_CD and CNT_SWAP and to CTRL.SCAN_EN. Then
-       CD_TO and SCAN_TO of one unit and CTRL.SCAN_EN with ACQ_START on DP-QPSK at 12 dB until
-       TRACK, and a dispersion write in TRACK.
-     - Every write returns OKAY. The campus fields read zero at every step, and the other fields of
-       SEQ_TO0, SEQ_TO1, IRQ_ENABLE and CTRL read back as written. STATUS never shows CD_BUSY,
-       SCAN_BUSY or SCAN_DONE, the states run SETTLE, TR, CMA without CD, IRQ_STATUS shows neither
-       SCAN_DONE nor ACQ_TIMEOUT, and the write in TRACK restarts nothing.
+       CD_TARGET at -32 ps/nm (lag 0), CD_TO and SCAN_TO of one unit and CTRL.SCAN_EN with
+       ACQ_START on DP-QPSK at 12 dB until TRACK, a write of 500 ps/nm (lag 8) in TRACK, 2,000
+       cycles, and a second ACQ_START followed by 3,000 cycles. The closed-loop model runs
+       throughout.
+     - Every write to a read-write field returns OKAY and MON_CD and CNT_SWAP return SLVERR. The
+       campus fields read zero at every step, CD_TARGET reads back bits [15:0] and drives
+       ``ctl_cd_target`` with them after every write, and the other fields of SEQ_TO0, SEQ_TO1,
+       IRQ_ENABLE and CTRL read back as written. STATUS never shows CD_BUSY, SCAN_BUSY or
+       SCAN_DONE, the states run SETTLE, TR, CMA without CD, IRQ_STATUS shows neither SCAN_DONE
+       nor ACQ_TIMEOUT, and the write in TRACK restarts nothing. Every LLR beat up to the second
+       ACQ_START and the timing recovery output to the end equal the model, so the lag holds in
+       TRACK and loads at the new acquisition.
    * - ``top_campus_registers``
      - The ``top_registers`` sequence on the campus build
      - As in metro, with the campus fields at zero in the reset values and the write masks
@@ -836,6 +847,9 @@ Campus results
 ~~~~~~~~~~~~~~
 
 Measured at P = 8 with the seeds of ``tests/cases/top.txt`` and the campus lists, one process per test.
+The rows of the register, dispersion and DGD tests and of ``top_campus_latency``,
+``top_campus_mod_switch`` and ``top_campus_taps_step`` come from the build with the lagged clock
+tone and the determinant detector. The other rows are from the build before them.
 
 .. list-table::
    :header-rows: 1
@@ -850,8 +864,8 @@ Measured at P = 8 with the seeds of ``tests/cases/top.txt`` and the campus lists
      - PASS
      - two initial states give identical outputs, first LLR beat at cycle 17,375
    * - ``top_campus_registers``
-     - FAIL
-     - CD_STEP reads its metro reset value 0x01000032. The campus rule is not in the design yet.
+     - PASS
+     - reset values, write masks and read-back with the campus rule, CD_TARGET live
    * - ``top_campus_model_<unit>``
      - PASS for fe, tr, eq, eqa, foe, cpr, fs and dmap
      - 2,188 dmap beats by cycle 20,020
@@ -869,40 +883,43 @@ Measured at P = 8 with the seeds of ``tests/cases/top.txt`` and the campus lists
      - 114 cycles (912 symbols) in every frame, range 110 to 115
    * - ``top_campus_dgd``
      - PASS
-     - first frame after 182,576 symbols, no tap shift needed
+     - first frame after 182,576 symbols, no tap shift needed, 13 frames equal to the model
    * - ``top_campus_dgd_2p5``
-     - PASS
-     - timing locks through the determinant detector, two shifts, first frame after 212,632
-       symbols, BER 5.3e-5
+     - FAIL
+     - timing recovery never locks. Its output departs from the closed-loop model at datapath
+       cycle 2,913, where the model has switched to the determinant detector and locks, as the
+       metro build does in ``top_dgd_2p5``
    * - ``top_campus_imp_*``, ``top_campus_foe_*``, ``top_campus_ambiguity_*``
      - 29 PASS
      - the list of ``accuracy.txt`` without the four dispersion tests beyond +-1,000 ps/nm
    * - ``top_campus_regmap``
-     - FAIL
-     - CD_STEP reads 0x01000032 after reset, for the reason of ``top_campus_registers``. On a
-       build of the control unit with the campus rule, writes to MON_CD and CNT_SWAP return SLVERR
-       where the rule gives OKAY, and every other check passes.
+     - PASS
+     - TRACK at cycle 17,700, 1,956 LLR beats and the timing output equal to the model through
+       the write in TRACK and the second acquisition
    * - ``top_campus_cd_0``
      - PASS
-     - first frame after 138,688 symbols, BER 8.0e-5 (5 errors in 62,496 bits), 5 frames equal to
+     - first frame after 138,648 symbols, BER 8.0e-5 (5 errors in 62,496 bits), 5 frames equal to
        the model
    * - ``top_campus_cd_p500``
      - PASS
-     - first frame after 149,728 symbols, BER 1.1e-4 (7 errors), 5 frames equal to the model
+     - first frame after 149,704 symbols, BER 9.6e-5 (6 errors), 5 frames equal to the model
    * - ``top_campus_cd_m500``
      - PASS
-     - first frame after 148,520 symbols, BER 1.6e-5 (1 error), 5 frames equal to the model
-   * - ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
-     - FAIL
-     - TR times out on every attempt, timing never locks, no frame in 2^18 symbols. With
-       ``+model=1`` fe, tr, eq, foe, cpr and fs match their models over 31,000 beats.
+     - first frame after 156,664 symbols, BER 8.0e-5 (5 errors), 5 frames equal to the model
+   * - ``top_campus_cd_p1000``
+     - PASS
+     - first frame after 151,304 symbols, BER 8.0e-5 (5 errors), 5 frames equal to the model
+   * - ``top_campus_cd_m1000``
+     - PASS
+     - first frame after 182,872 symbols, BER 6.4e-5 (4 errors), 5 frames equal to the model
    * - ``top_campus_cd_16qam_m500``
      - PASS
-     - first frame after 151,696 symbols, BER 3.7e-4 (46 errors in 124,992 bits, theory 1.4e-4),
+     - first frame after 159,856 symbols, BER 4.4e-4 (55 errors in 124,992 bits, theory 1.4e-4),
        5 frames equal to the model
    * - ``top_campus_cd_16qam_p1000``
-     - FAIL
-     - timing never locks, as at +1,000 ps/nm with DP-QPSK
+     - PASS
+     - first frame after 173,432 symbols, BER 3.0e-4 (38 errors in 124,992 bits), 5 frames equal
+       to the model
    * - ``top_campus_mod_switch``
      - PASS
      - 21 switches, 140 frames in sequence (73 QPSK, 67 16QAM), 0 bit errors, 0 slips
@@ -1007,11 +1024,19 @@ multiply, the sine table and the frame format). Both uses below build the same s
      - The design's own input bus of the unit, read from the public wires every cycle
      - Against the design's output bus of the unit
 
-``dv/model/run_model_tests.sh`` builds the model with its 54 self-checks and runs them. They check
+``dv/model/run_model_tests.sh`` builds the model with its 61 self-checks and runs them. They check
 single rules of the documents (tables, the deskew taps, the coefficient phase law, the timing loop
 gains, the search tables, the correlator, the adaptation gain, start set and tap shift, bus
 packing, commit timing) and closed-loop links at ``P`` = 8 to 64 in both variants, in which the
-frames leaving the demapper must carry the transmitted bits. ``MODEL_ONLY=name`` runs the checks
+frames leaving the demapper must carry the transmitted bits. The timing detectors are checked
+against sums formed again from the emitted interpolant stream: the campus lag against a
+floating-point rounding of every 16-bit setting, the lagged sums of every block with the lag
+changed while the loop is held and while it runs, and the determinant of every loop block with the
+mode bit against the votes of its windows. Two checks run the timing unit alone on a raised-cosine
+signal (roll-off 0.2) built in the frequency domain. The lagged tone must lock at +-1,000 and
++500 ps/nm with at least half the size of the plain tone without dispersion, where the plain tone
+falls below 0.3 of it. The loop must lock on the determinant at 0.5 and 2.5 symbols of
+differential group delay and stay on the summed tone at 0 and 1.23 symbols. ``MODEL_ONLY=name`` runs the checks
 whose name contains ``name``. The program is built in ``model/`` under ``BUILD_DIR``, or in
 ``MODEL_BUILD_DIR`` when that is set.
 
@@ -1654,10 +1679,11 @@ tests and single top-level runs made for this release.
        skew reported, taps shifted, frame lock reached
      - ``top_dgd_0p5``, ``top_dgd`` (1.23 symbols), ``top_dgd_2p5``, ``top_dgd_3``
      - Passes at all four delays, with one shift at 1.23 and 3 symbols, none at 0.5 and two at
-       2.5. At 0.5 and 2.5 symbols timing recovery locks through its determinant detector
+       2.5, and every LLR equal to the model. At 0.5 and 2.5 symbols timing recovery locks
+       through its determinant detector
    * - Campus at 1,000 ps/nm with roll-off 0.2: timing locks through the lag-matched detector
      - ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
-     - Fails (the detector is not built)
+     - Done, every LLR equal to the model. ``top_campus_cd_p1000`` runs in ``make test``
    * - 16QAM frames over many frames: zero cycle slips with training and pilots on the corners
      - ``top_mod_switch`` (slip counter and symbol accounting over the 16QAM frames between switches)
      - Done at ``P`` = 8

@@ -1,8 +1,11 @@
 #include "tr.h"
 
+#include <algorithm>
+#include <cstdlib>
+
 namespace sbr_model {
 
-Tr::Tr(int p) : p_(p), w_(p + 1) {
+Tr::Tr(int p, bool campus) : p_(p), w_(p + 1), campus_(campus) {
   nb_ = p >= 64 ? 1 : 64 / p;
   t_ = p > 32 ? 16 : 15;
   reset();
@@ -14,12 +17,26 @@ void Tr::reset() {
   x_base_ = 0;
   phase_ = 0;
   blocks_.clear();
-  for (int &v : prev_last_) v = 0;
+  history_.assign(kLagDepth, {0, 0, 0, 0});
+  lag_ = 0;
+  target_ = 0;
+  lag = 0;
   X_ = I_ = u_ = 0;
   lock_ = false;
   err_sum_ = kErrSumIdle;
   step1_.clear();
+  step1_det_.clear();
   step2_.clear();
+  mode_change_.clear();
+  mode_ = false;
+  mode_count_ = 0;
+  parts_.fill(0);
+  u_prev_re_ = u_prev_im_ = t_prev_re_ = t_prev_im_ = 0;
+  cd_re_ = cd_im_ = ad_ = ct_re_ = ct_im_ = at_ = 0;
+  det_mode = false;
+  det_steps = 0;
+  last_ed = 0;
+  last_d_re = last_d_im = 0;
   rb_ = qb_ = rs_ = qs_ = 0;
   tone_out_.clear();
   buf_.clear();
@@ -34,6 +51,8 @@ void Tr::reset() {
   sts_freq = 0;
   err_sum = static_cast<int>(kErrSumIdle);
   last_symbols = 0;
+  det_block = -1;
+  det_r = det_q = 0;
   nco_phase = 0;
   nco_step = 0;
   loop_updates = 0;
@@ -75,10 +94,145 @@ int Tr::farrow(int sm1, int s0, int s1, int s2, int mu) {
   return static_cast<int>(clamp((acc + 1024) >> 11, -512, 511));
 }
 
+int Tr::lag_of(int cd_target) {
+  const i64 a = std::abs(i64(sext(cd_target, 16)));
+  return static_cast<int>(std::min<i64>((a * 62 + 2048) >> 12, 15));
+}
+
 i64 Tr::sample(int lane, i64 idx) const {
   i64 k = idx - x_base_;
   if (idx < 0 || k < 0 || k >= static_cast<i64>(x_[lane].size())) return 0;
   return x_[lane][static_cast<size_t>(k)];
+}
+
+// error, trace and mode vote of the determinant detector at the end of loop block c
+void Tr::determinant(i64 c) {
+  std::array<i64, 8> v = parts_;
+  v[6] >>= 1;
+  v[7] >>= 1;
+  parts_.fill(0);
+  int s = 0;
+  auto fits = [&](int shift) {
+    for (i64 x : v)
+      if ((x >> shift) < -1024 || (x >> shift) > 1023) return false;
+    return true;
+  };
+  while (s < 17 && !fits(s)) s++;
+  i64 n[8];
+  for (int k = 0; k < 8; k++) n[k] = v[k] >> s;
+  const i64 a = n[2] - n[7], bb = n[3] + n[6];
+  const i64 cc = n[2] + n[7], d = n[6] - n[3];
+  const i64 d_re = n[0] * n[1] - n[4] * n[5] - a * cc + bb * d;
+  const i64 d_im = n[0] * n[5] + n[4] * n[1] - a * d - bb * cc;
+  int e = 0;
+  cordic(d_re >> 11, d_im >> 11, 6, &e, nullptr);
+  step1_det_[c + t_ + 3] = e;
+  last_ed = e;
+  last_d_re = d_re;
+  last_d_im = d_im;
+
+  // turn of the determinant and of the trace from the loop block before
+  auto mag = [](i64 w) { return w >= 0 ? w : -1 - w; };
+  const i64 u_re = d_re >> 13, u_im = d_im >> 13;
+  const i64 t_re = n[0] + n[1], t_im = n[4] + n[5];
+  const i64 pd_re = u_re * u_prev_re_ + u_im * u_prev_im_, pd_im = u_im * u_prev_re_ - u_re * u_prev_im_;
+  const i64 pt_re = t_re * t_prev_re_ + t_im * t_prev_im_, pt_im = t_im * t_prev_re_ - t_re * t_prev_im_;
+  u_prev_re_ = u_re;
+  u_prev_im_ = u_im;
+  t_prev_re_ = t_re;
+  t_prev_im_ = t_im;
+  cd_re_ += pd_re;
+  cd_im_ += pd_im;
+  ad_ += mag(pd_re) + mag(pd_im);
+  ct_re_ += pt_re;
+  ct_im_ += pt_im;
+  at_ += mag(pt_re) + mag(pt_im);
+  if ((c / nb_) % 32 != 31) return;
+
+  // window vote
+  const i64 cd1 = mag(cd_re_) + mag(cd_im_), ct1 = mag(ct_re_) + mag(ct_im_);
+  const bool vote_det = 2 * cd1 >= ad_ && 8 * ct1 < 3 * at_;
+  const bool vote_sum = 2 * ct1 >= at_;
+  bool mode = mode_change_.empty() ? mode_ : mode_change_.rbegin()->second;
+  if (vote_det) {
+    mode_count_ = std::min(mode_count_ + 1, 3);
+  } else if (vote_sum || !mode) {
+    mode_count_ = std::max(mode_count_ - 1, 0);
+  }
+  if (mode_count_ == 3) mode = true;
+  if (mode_count_ == 0) mode = false;
+  mode_change_[c + t_ + 7] = mode;
+  cd_re_ = cd_im_ = ad_ = ct_re_ = ct_im_ = at_ = 0;
+}
+
+// the partner of lane k, m samples earlier in the stream, is in the block or in the history
+void Tr::detect(const NcoBlock &b, i64 c) {
+  const int ni = 2 * p_ + 2;
+  const int hist = static_cast<int>(history_.size());
+  auto partner = [&](int k, int m, int l) -> i64 {
+    return k >= m ? b.v[k - m][l] : history_[hist + k - m][l];
+  };
+  const int lag = lag_;
+  i64 r = 0, q = 0;
+  for (int k = 0; k < ni; k++) {
+    i64 rk = 0, qk = 0;
+    for (int l = 0; l < 4; l++) {
+      // a lag above 0 joins the lags L and L + 2 (and L + 1 and L - 1), whose tones are in opposite phase
+      const i64 mate_r = lag == 0 ? partner(k, 0, l) : partner(k, lag, l) - partner(k, lag + 2, l);
+      const i64 mate_q = lag == 0 ? partner(k, 1, l) : partner(k, lag + 1, l) - partner(k, lag - 1, l);
+      rk += i64(b.v[k][l]) * mate_r;
+      qk += i64(b.v[k][l]) * mate_q;
+    }
+    r += ((k + lag) & 1) ? -rk : rk;
+    q += ((k + lag + 1) & 1) ? -qk : qk;
+  }
+  det_block = c;
+  det_r = r;
+  det_q = q;
+
+  // polarization tone matrix parts, on the unlagged pairs with the straddling one as j = -1
+  auto lane = [&](int j, int l) -> i64 { return j < 0 ? history_[hist - 1][l] : (j < ni ? b.v[j][l] : 0); };
+  for (int j = -1; j < ni; j++) {
+    const i64 xr = lane(j, 0), xi = lane(j, 1), yr = lane(j, 2), yi = lane(j, 3);
+    const i64 xr1 = lane(j + 1, 0), xi1 = lane(j + 1, 1), yr1 = lane(j + 1, 2), yi1 = lane(j + 1, 3);
+    const i64 sign = (j & 1) ? -1 : 1;
+    if (j >= 0) {
+      parts_[0] += sign * (xr * xr + xi * xi);
+      parts_[1] += sign * (yr * yr + yi * yi);
+      parts_[2] += sign * (xr * yr + xi * yi);
+      parts_[3] += sign * (xi * yr - xr * yi);
+    }
+    if (j <= 2 * p_) {
+      parts_[4] += sign * (xr * xr1 + xi * xi1);
+      parts_[5] += sign * (yr * yr1 + yi * yi1);
+      parts_[6] += sign * ((xr * yr1 + xi * yi1) + (xr1 * yr + xi1 * yi));
+      parts_[7] += sign * ((xi * yr1 - xr * yi1) + (xi1 * yr - xr1 * yi));
+    }
+  }
+
+  for (int k = 0; k < 2 * b.n; k++) history_.push_back(b.v[k]);
+  history_.erase(history_.begin(), history_.end() - kLagDepth);
+
+  rb_ += r;
+  qb_ += q;
+  if (c % nb_ == nb_ - 1) {
+    i64 blk = c / nb_;
+    int s = 0;
+    while (s < 14 && ((rb_ >> s) < -8192 || (rb_ >> s) > 8191 || (qb_ >> s) < -8192 || (qb_ >> s) > 8191)) s++;
+    int e = 0;
+    cordic(rb_ >> s, qb_ >> s, 6, &e, nullptr);
+    step1_[c + t_] = e;
+    determinant(c);
+    rs_ += rb_;
+    qs_ += qb_;
+    rb_ = qb_ = 0;
+    if (blk % 8 == 7) {
+      i64 mag = 0;
+      cordic(clamp(rs_ >> 4, -32767, 32767), clamp(qs_ >> 4, -32767, 32767), 8, nullptr, &mag);
+      tone_out_[c + t_ + 3] = static_cast<int>(mag > 65535 ? 65535 : mag);
+      rs_ = qs_ = 0;
+    }
+  }
 }
 
 void Tr::present() {
@@ -108,31 +262,44 @@ void Tr::clock(const TrIn &in) {
   for (int l = 0; l < 4; l++)
     for (int j = 0; j < n2; j++) x_[l].push_back(in.in->valid ? in.in->lane[l][j] : 0);
 
+  // the mode bit of a window applies from c_end + T + 7, and each cycle takes the error of its mode
+  auto mc = mode_change_.find(t);
+  if (mc != mode_change_.end()) {
+    mode_ = mc->second;
+    mode_change_.erase(mc);
+  }
+  det_mode = mode_;
+  std::map<i64, int> &arrivals = mode_ ? step1_det_ : step1_;
+  (mode_ ? step1_ : step1_det_).erase(t);
+
   // loop filter activity of cycle t
   if (!in.enable) {
     X_ = I_ = u_ = 0;
     lock_ = false;
     err_sum_ = kErrSumIdle;
-    step1_.erase(t);
+    arrivals.erase(t);
     step2_.erase(t);
   } else {
     auto s2 = step2_.find(t);
     if (s2 != step2_.end()) {
       gain_kp = s2->second[0];
       gain_ki = s2->second[1];
+      const bool det = s2->second[2] != 0;
       step2_.erase(s2);
       loop_updates++;
-      i64 g = X_ * 256;
+      // the determinant counts the timing phase twice, so its gain is halved
+      i64 g = X_ * (det ? 128 : 256);
       i64 inc = g >> gain_ki;
       i64 prp = g >> gain_kp;
       const i64 lo = -(i64(1) << 22), hi = (i64(1) << 22) - 1;
       u_ = clamp(I_ + inc + prp, lo, hi);
       I_ = clamp(I_ + inc, lo, hi);
     }
-    auto s1 = step1_.find(t);
-    if (s1 != step1_.end()) {
+    auto s1 = arrivals.find(t);
+    if (s1 != arrivals.end()) {
       int e = s1->second;
-      step1_.erase(s1);
+      arrivals.erase(s1);
+      if (mode_) det_steps++;
 
       // acquisition gains while unlocked, except at P = 64
       int kp = in.kp & 15, ki = in.ki & 15;
@@ -140,7 +307,7 @@ void Tr::clock(const TrIn &in) {
         kp = kp > 1 ? kp - 1 : 0;
         ki = ki > 2 ? ki - 2 : 0;
       }
-      step2_[t + 1] = {kp, ki};
+      step2_[t + 1] = {kp, ki, mode_ ? 1 : 0};
 
       if (lock_) {
         X_ = e;
@@ -183,7 +350,7 @@ void Tr::clock(const TrIn &in) {
     blocks_[t] = b;
   }
 
-  // interpolants and detector of block t - 1
+  // interpolants of block t - 1
   if (t >= 1) {
     const i64 c = t - 1;
     NcoBlock &b = blocks_[c];
@@ -209,42 +376,14 @@ void Tr::clock(const TrIn &in) {
         b.sym[m].v[2 * l] = y[2 * m][l];
         b.sym[m].v[2 * l + 1] = y[2 * m + 1][l];
       }
-    i64 r = 0, q = 0;
-    for (int j = 0; j < ni; j++) {
-      i64 rj = 0;
-      for (int l = 0; l < 4; l++) rj += i64(v[j][l]) * v[j][l];
-      r += (j & 1) ? -rj : rj;
-    }
-    for (int j = -1; j <= 2 * p_; j++) {
-      i64 qj = 0;
-      for (int l = 0; l < 4; l++) {
-        i64 a = j < 0 ? prev_last_[l] : v[j][l];
-        qj += a * v[j + 1][l];
-      }
-      q += (j & 1) ? -qj : qj;
-    }
-    if (b.n > 0)
-      for (int l = 0; l < 4; l++) prev_last_[l] = v[2 * b.n - 1][l];
-    rb_ += r;
-    qb_ += q;
-    if (c % nb_ == nb_ - 1) {
-      i64 blk = c / nb_;
-      int s = 0;
-      while (s < 14 && ((rb_ >> s) < -8192 || (rb_ >> s) > 8191 || (qb_ >> s) < -8192 || (qb_ >> s) > 8191)) s++;
-      int e = 0;
-      cordic(rb_ >> s, qb_ >> s, 6, &e, nullptr);
-      step1_[c + t_] = e;
-      rs_ += rb_;
-      qs_ += qb_;
-      rb_ = qb_ = 0;
-      if (blk % 8 == 7) {
-        i64 mag = 0;
-        cordic(clamp(rs_ >> 4, -32767, 32767), clamp(qs_ >> 4, -32767, 32767), 8, nullptr, &mag);
-        tone_out_[c + t_ + 3] = static_cast<int>(mag > 65535 ? 65535 : mag);
-        rs_ = qs_ = 0;
-      }
-    }
+    b.v = std::move(v);
   }
+
+  // detector of block t - 7, with the lag register of this cycle
+  if (t >= 7) detect(blocks_[t - 7], t - 7);
+  if (campus_ && !in.enable) lag_ = lag_of(target_);
+  target_ = in.cd_target;
+  lag = lag_;
 
   // elastic buffer write of block t - 8
   if (t >= 8) {

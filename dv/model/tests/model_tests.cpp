@@ -646,6 +646,434 @@ bool test_tr_nominal() {
   return true;
 }
 
+// the campus lag against the rounding of |D| * 62 / 4096 in floating point and the table values
+bool test_tr_campus_lag() {
+  for (int d = -32768; d <= 32767; d++) {
+    const double rounded = std::floor(std::fabs(static_cast<double>(d)) * 62.0 / 4096.0 + 0.5);
+    EXPECT(Tr::lag_of(d) == static_cast<int>(std::min(rounded, 15.0)));
+    EXPECT(Tr::lag_of(d & 0xffff) == Tr::lag_of(d));
+  }
+  EXPECT(Tr::lag_of(33) == 0 && Tr::lag_of(-33) == 0 && Tr::lag_of(34) == 1);
+  EXPECT(Tr::lag_of(500) == 8 && Tr::lag_of(-500) == 8);
+  EXPECT(Tr::lag_of(957) == 14 && Tr::lag_of(958) == 15 && Tr::lag_of(1000) == 15);
+  EXPECT(Tr::lag_of(-32768) == 15);
+  return true;
+}
+
+// detector sums of every block against the lagged products of the emitted stream, with the lag
+// loaded from ctl_cd_target only while the loop is held; metro keeps the plain detector
+bool tr_detector_stream(int p, bool campus) {
+  Tr tr(p, campus);
+  const int w = p + 1;
+  const long cycles = p == 8 ? 9000 : 2000;
+  ShapedSource src(static_cast<size_t>(cycles * p * 1.003 + 64));
+  std::mt19937 rng(p * 7 + campus);
+  std::vector<int> symbols, targets;
+  std::vector<bool> enables;
+  std::vector<std::array<int, 4>> stream;
+  std::map<long, std::array<i64, 2>> sums;
+  for (long c = 0; c < cycles; c++) {
+    tr.present();
+    if (tr.out.valid) {
+      EXPECT(tr.out.index == stream.size() / 2);
+      for (int k = 0; k < 2 * w; k++)
+        stream.push_back({tr.out.lane[0][k] >> 2, tr.out.lane[1][k] >> 2, tr.out.lane[2][k] >> 2,
+                          tr.out.lane[3][k] >> 2});
+    }
+    SampleWord s;
+    s.valid = true;
+    for (auto &l : s.lane) l.resize(2 * p);
+    for (int j = 0; j < 2 * p; j++) {
+      double t = (2.0 * p * c + j) * (1.0 + 2500e-6) + 0.5;
+      for (int l = 0; l < 4; l++) s.lane[l][j] = static_cast<int>(std::lround(180 * src.value(l, t)));
+    }
+    // the loop runs in stretches, and the setting changes in and out of them
+    TrIn in;
+    in.in = &s;
+    in.enable = c % (cycles / 4) > 40;
+    if (rng() % 9 == 0) in.cd_target = static_cast<int>(rng() % 2400) - 1200;
+    else in.cd_target = targets.empty() ? 0 : targets.back();
+    tr.clock(in);
+    symbols.push_back(tr.last_symbols);
+    targets.push_back(in.cd_target);
+    enables.push_back(in.enable);
+    if (tr.det_block == c - 7) sums[c - 7] = {tr.det_r, tr.det_q};
+  }
+
+  auto u = [&](long i, int l) -> i64 { return i < 0 ? 0 : stream[static_cast<size_t>(i)][l]; };
+  long position = 0, checked = 0, odd_blocks = 0, lagged = 0;
+  int lag = 0;
+  std::vector<int> lag_in_cycle(cycles + 8, 0);
+  for (long t = 1; t + 1 < static_cast<long>(lag_in_cycle.size()); t++) {
+    if (t < cycles && campus && !enables[t]) {
+      const double a = std::fabs(static_cast<double>(targets[t - 1]));
+      lag = static_cast<int>(std::min(std::floor(a * 62.0 / 4096.0 + 0.5), 15.0));
+    }
+    lag_in_cycle[t + 1] = lag;
+  }
+  for (long c = 0; c < cycles - 7; c++) {
+    const int n2 = 2 * symbols[c];
+    if (position + n2 > static_cast<long>(stream.size())) break;
+    const int l0 = lag_in_cycle[c + 7];
+    i64 r = 0, q = 0;
+    for (int k = 0; k < n2; k++) {
+      const long i = position + k;
+      for (int l = 0; l < 4; l++) {
+        const i64 mate_r = l0 == 0 ? u(i, l) : u(i - l0, l) - u(i - l0 - 2, l);
+        const i64 mate_q = l0 == 0 ? u(i - 1, l) : u(i - l0 - 1, l) - u(i - l0 + 1, l);
+        const i64 prod_r = u(i, l) * mate_r;
+        const i64 prod_q = u(i, l) * mate_q;
+        r += ((i - l0) % 2 == 0) ? prod_r : -prod_r;
+        q += ((i - l0 - 1) % 2 == 0) ? prod_q : -prod_q;
+      }
+    }
+    auto it = sums.find(c);
+    EXPECT(it != sums.end());
+    if (it->second[0] != r || it->second[1] != q) {
+      char buf[160];
+      std::snprintf(buf, sizeof buf, "p %d block %ld lag %d: model R %lld Q %lld, stream R %lld Q %lld", p, c, l0,
+                    static_cast<long long>(it->second[0]), static_cast<long long>(it->second[1]),
+                    static_cast<long long>(r), static_cast<long long>(q));
+      detail = buf;
+      return false;
+    }
+    position += n2;
+    checked++;
+    if (n2 != 2 * p) odd_blocks++;
+    if (l0 > 1) lagged++;
+  }
+  if (getenv("MODEL_DEBUG"))
+    std::printf("p %d campus %d: %ld blocks, %ld with P +- 1 symbols, %ld with a lag over 1\n", p, campus, checked,
+                odd_blocks, lagged);
+  EXPECT(checked > cycles - 40);
+  EXPECT(odd_blocks > 3);
+  EXPECT(campus ? lagged > checked / 2 : lagged == 0);
+  EXPECT(campus || tr.lag == 0);
+  return true;
+}
+
+bool test_tr_campus_detector() {
+  for (int p : {8, 64})
+    for (bool campus : {true, false})
+      if (!tr_detector_stream(p, campus)) return false;
+  return true;
+}
+
+void fft(std::vector<std::complex<double>> &a, bool inverse) {
+  const size_t n = a.size();
+  for (size_t i = 1, j = 0; i < n; i++) {
+    size_t bit = n >> 1;
+    for (; j & bit; bit >>= 1) j ^= bit;
+    j ^= bit;
+    if (i < j) std::swap(a[i], a[j]);
+  }
+  for (size_t len = 2; len <= n; len <<= 1) {
+    const double ang = 2 * M_PI / static_cast<double>(len) * (inverse ? 1 : -1);
+    const std::complex<double> step(std::cos(ang), std::sin(ang));
+    for (size_t i = 0; i < n; i += len) {
+      std::complex<double> w(1);
+      for (size_t k = 0; k < len / 2; k++) {
+        const auto x = a[i + k], y = a[i + k + len / 2] * w;
+        a[i + k] = x + y;
+        a[i + k + len / 2] = x - y;
+        w *= step;
+      }
+    }
+  }
+  if (inverse)
+    for (auto &x : a) x /= static_cast<double>(n);
+}
+
+// DP-QPSK with a raised-cosine spectrum of roll-off 0.2 at two samples per symbol, delayed by a
+// fraction of a symbol, dispersed at 1550 nm and 30.72 GBd, and with a differential group delay
+// between principal axes turned by a given angle, as 10-bit samples of rms 96
+std::vector<std::array<int, 4>> shaped_qpsk(int n, double cd_ps_nm, double delay, uint32_t seed, double dgd = 0,
+                                            double axis = 0) {
+  std::mt19937 rng(seed);
+  std::vector<std::array<int, 4>> out(n);
+  const double baud = 30.72e9, wavelength = 1550e-9, light = 299792458.0;
+  std::vector<std::complex<double>> pol[2];
+  for (auto &a : pol) {
+    a.assign(n, 0.0);
+    for (int k = 0; k < n / 2; k++) a[2 * k] = {(rng() & 1) ? 1.0 : -1.0, (rng() & 1) ? 1.0 : -1.0};
+    fft(a, false);
+  }
+  const double ca = std::cos(axis), sa = std::sin(axis);
+  for (int m = 0; m < n; m++) {
+    const double f = 2.0 * (m < n / 2 ? m : m - n) / n;  // in symbol rates
+    const double af = std::fabs(f);
+    double h = af <= 0.4 ? 1.0 : (af < 0.6 ? 0.5 * (1 + std::cos(M_PI / 0.2 * (af - 0.4))) : 0.0);
+    const double phase = M_PI * wavelength * wavelength / light * cd_ps_nm * 1e-3 * (f * baud) * (f * baud) -
+                         2 * M_PI * f * delay;
+    const std::complex<double> common = h * std::complex<double>(std::cos(phase), std::sin(phase));
+    const std::complex<double> slow(std::cos(2 * M_PI * f * dgd), -std::sin(2 * M_PI * f * dgd));
+    const std::complex<double> fast = ca * pol[0][m] + sa * pol[1][m];
+    const std::complex<double> late = (-sa * pol[0][m] + ca * pol[1][m]) * slow;
+    pol[0][m] = common * (ca * fast - sa * late);
+    pol[1][m] = common * (sa * fast + ca * late);
+  }
+  for (int k = 0; k < 2; k++) {
+    auto &a = pol[k];
+    fft(a, true);
+    double power = 0;
+    for (const auto &x : a) power += std::norm(x);
+    const double scale = 96.0 / std::sqrt(power / (2.0 * n));
+    for (int j = 0; j < n; j++) {
+      out[j][2 * k] = static_cast<int>(clamp(std::lround(scale * a[j].real()), -512, 511));
+      out[j][2 * k + 1] = static_cast<int>(clamp(std::lround(scale * a[j].imag()), -512, 511));
+    }
+  }
+  return out;
+}
+
+struct ToneRun {
+  long lock_cycle = -1;
+  bool held = true;
+  double tone = 0;
+  long det_steps = 0;
+};
+
+ToneRun tone_run(bool campus, int cd, double delay) {
+  const int p = 8, cycles = 4096;
+  const auto x = shaped_qpsk(2 * p * cycles, cd, delay, 11);
+  Tr tr(p, campus);
+  ToneRun r;
+  long tones = 0;
+  for (int c = 0; c < cycles; c++) {
+    tr.present();
+    if (tr.sts_lock && r.lock_cycle < 0) r.lock_cycle = c;
+    if (!tr.sts_lock && r.lock_cycle >= 0) r.held = false;
+    if (tr.tone_valid && c >= cycles / 2) {
+      r.tone += tr.tone_mag;
+      tones++;
+    }
+    SampleWord s;
+    s.valid = true;
+    for (int l = 0; l < 4; l++) {
+      s.lane[l].resize(2 * p);
+      for (int j = 0; j < 2 * p; j++) s.lane[l][j] = x[2 * p * c + j][l];
+    }
+    TrIn in;
+    in.in = &s;
+    in.enable = c > 20;
+    in.cd_target = cd;
+    tr.clock(in);
+  }
+  r.tone /= tones;
+  r.det_steps = tr.det_steps;
+  return r;
+}
+
+// the lagged tone at +-1,000 ps/nm locks and has about the size of the plain tone without
+// dispersion, where the plain tone nearly vanishes
+bool test_tr_campus_tone() {
+  const ToneRun plain = tone_run(false, 0, 0.5);
+  const ToneRun plain_cd = tone_run(false, 1000, 0.5);
+  if (getenv("MODEL_DEBUG"))
+    std::printf("plain tone %.0f at 0 ps/nm (lock at cycle %ld), %.0f at 1000 ps/nm\n", plain.tone,
+                plain.lock_cycle, plain_cd.tone);
+  EXPECT(plain.lock_cycle >= 0 && plain.held);
+  EXPECT(plain_cd.tone < 0.3 * plain.tone);
+  for (int cd : {1000, -1000, 500})
+    for (double delay : {0.0, 0.5}) {
+      const ToneRun lagged = tone_run(true, cd, delay);
+      if (getenv("MODEL_DEBUG"))
+        std::printf("lagged tone %.0f at %d ps/nm, start %.1f symbol, lock at cycle %ld, %ld determinant steps\n",
+                    lagged.tone, cd, delay, lagged.lock_cycle, lagged.det_steps);
+      EXPECT(lagged.lock_cycle >= 0 && lagged.lock_cycle < 16384 / 8 && lagged.held);
+      EXPECT(lagged.tone > 0.5 * plain.tone && lagged.tone < 2 * plain.tone);
+    }
+  return true;
+}
+
+struct Gauss {
+  i64 re = 0, im = 0;
+  Gauss operator+(const Gauss &o) const { return {re + o.re, im + o.im}; }
+  Gauss operator-(const Gauss &o) const { return {re - o.re, im - o.im}; }
+  Gauss operator*(const Gauss &o) const { return {re * o.re - im * o.im, re * o.im + im * o.re}; }
+  Gauss operator*(i64 k) const { return {re * k, im * k}; }
+  Gauss conj() const { return {re, -im}; }
+  Gauss times_i() const { return {-im, re}; }
+};
+
+// determinant of every loop block against the tone matrix formed from the emitted stream (with the
+// cross term in its half-multiplier form), and the mode bit against the votes of the windows
+bool tr_determinant_stream(int p, double dgd) {
+  Tr tr(p);
+  const int nb = p >= 64 ? 1 : 64 / p, t_off = p > 32 ? 16 : 15;
+  const int cycles = 131072 / (2 * p);
+  const auto x = shaped_qpsk(2 * p * cycles, 0, 0.25, 5, dgd, 0.5);
+  std::vector<int> symbols;
+  std::vector<bool> modes;
+  std::vector<std::array<Gauss, 2>> stream;  // x and y of each detector sample
+  std::map<long, std::array<i64, 2>> dets;
+  for (int c = 0; c < cycles; c++) {
+    tr.present();
+    if (tr.out.valid)
+      for (int k = 0; k < 2 * (p + 1); k++)
+        stream.push_back({Gauss{tr.out.lane[0][k] >> 2, tr.out.lane[1][k] >> 2},
+                          Gauss{tr.out.lane[2][k] >> 2, tr.out.lane[3][k] >> 2}});
+    SampleWord s;
+    s.valid = true;
+    for (int l = 0; l < 4; l++) {
+      s.lane[l].resize(2 * p);
+      for (int j = 0; j < 2 * p; j++) s.lane[l][j] = x[2 * p * c + j][l];
+    }
+    TrIn in;
+    in.in = &s;
+    in.enable = c > 20;
+    tr.clock(in);
+    symbols.push_back(tr.last_symbols);
+    modes.push_back(tr.det_mode);
+    if (tr.det_block == c - 7 && (c - 7) % nb == nb - 1) dets[(c - 7) / nb] = {tr.last_d_re, tr.last_d_im};
+  }
+
+  auto mag = [](i64 w) { return w >= 0 ? w : -1 - w; };
+  auto norm1 = [&](const Gauss &g) { return mag(g.re) + mag(g.im); };
+  long position = 0, det_blocks = 0;
+  Gauss rxy, qxy, cd, ct, u_prev, t_prev;
+  i64 rxx = 0, ryy = 0, qxx = 0, qyy = 0, ad = 0, at = 0;
+  int count = 0;
+  bool mode = false;
+  std::map<long, bool> changes;
+  long checked_until = 0;
+  for (int c = 0; c < cycles - 8; c++) {
+    const int n2 = 2 * symbols[c];
+    if (position + n2 > static_cast<long>(stream.size())) break;
+    auto sample = [&](int j) -> std::array<Gauss, 2> {
+      if (j >= n2) return {Gauss{}, Gauss{}};
+      if (position + j < 0) return {Gauss{}, Gauss{}};
+      return stream[static_cast<size_t>(position + j)];
+    };
+    qxy = qxy - sample(-1)[0] * sample(0)[1].conj();
+    for (int j = 0; j <= 2 * p + 1; j++) {
+      const i64 sign = (j & 1) ? -1 : 1;
+      const Gauss xj = sample(j)[0], yj = sample(j)[1];
+      rxx += sign * (xj * xj.conj()).re;
+      ryy += sign * (yj * yj.conj()).re;
+      rxy = rxy + xj * yj.conj() * sign;
+      const Gauss y_next = j + 1 <= 2 * p + 1 ? sample(j + 1)[1] : Gauss{};
+      qxy = qxy + xj * (y_next - sample(j - 1)[1]).conj() * sign;
+    }
+    for (int j = -1; j <= 2 * p; j++) {
+      const i64 sign = (j & 1) ? -1 : 1;
+      qxx += sign * (sample(j)[0] * sample(j + 1)[0].conj()).re;
+      qyy += sign * (sample(j)[1] * sample(j + 1)[1].conj()).re;
+    }
+    position += n2;
+    if (c % nb != nb - 1) continue;
+
+    const i64 v[8] = {rxx, ryy, rxy.re, rxy.im, qxx, qyy, qxy.re >> 1, qxy.im >> 1};
+    int shift = 0;
+    for (; shift < 17; shift++) {
+      bool fits = true;
+      for (i64 k : v) fits = fits && (k >> shift) >= -1024 && (k >> shift) <= 1023;
+      if (fits) break;
+    }
+    i64 n[8];
+    for (int k = 0; k < 8; k++) n[k] = v[k] >> shift;
+    const Gauss txx{n[0], n[4]}, tyy{n[1], n[5]};
+    const Gauss r_xy{n[2], n[3]}, q_xy{n[6], n[7]};
+    const Gauss txy = r_xy + q_xy.times_i(), tyx = r_xy.conj() + q_xy.conj().times_i();
+    const Gauss det = txx * tyy - txy * tyx;
+    auto it = dets.find(c / nb);
+    EXPECT(it != dets.end());
+    if (it->second[0] != det.re || it->second[1] != det.im) {
+      char buf[160];
+      std::snprintf(buf, sizeof buf, "p %d loop block %d: model D %lld %lld, matrix D %lld %lld", p, c / nb,
+                    static_cast<long long>(it->second[0]), static_cast<long long>(it->second[1]),
+                    static_cast<long long>(det.re), static_cast<long long>(det.im));
+      detail = buf;
+      return false;
+    }
+    det_blocks++;
+    rxx = ryy = qxx = qyy = 0;
+    rxy = qxy = Gauss{};
+
+    const Gauss u{det.re >> 13, det.im >> 13}, t = txx + tyy;
+    const Gauss pd = u * u_prev.conj(), pt = t * t_prev.conj();
+    u_prev = u;
+    t_prev = t;
+    cd = cd + pd;
+    ad += norm1(pd);
+    ct = ct + pt;
+    at += norm1(pt);
+    if ((c / nb) % 32 != 31) continue;
+    const bool vote_det = 2 * norm1(cd) >= ad && 8 * norm1(ct) < 3 * at;
+    const bool vote_sum = 2 * norm1(ct) >= at;
+    if (vote_det) count = std::min(count + 1, 3);
+    else if (vote_sum || !mode) count = std::max(count - 1, 0);
+    if (count == 3) mode = true;
+    if (count == 0) mode = false;
+    changes[c + t_off + 7] = mode;
+    checked_until = c + t_off + 7;
+    cd = ct = Gauss{};
+    ad = at = 0;
+  }
+
+  bool expected = false;
+  long det_cycles = 0;
+  for (long t = 0; t <= checked_until && t < cycles; t++) {
+    auto ch = changes.find(t);
+    if (ch != changes.end()) expected = ch->second;
+    if (modes[t] != expected) {
+      char buf[120];
+      std::snprintf(buf, sizeof buf, "p %d cycle %ld: mode bit %d, votes give %d", p, t, static_cast<int>(modes[t]),
+                    static_cast<int>(expected));
+      detail = buf;
+      return false;
+    }
+    det_cycles += expected;
+  }
+  if (getenv("MODEL_DEBUG"))
+    std::printf("p %d dgd %.2f: %ld loop blocks, %ld of %ld cycles in determinant mode, lock %d\n", p, dgd,
+                det_blocks, det_cycles, checked_until, static_cast<int>(tr.sts_lock));
+  EXPECT(det_blocks > cycles / nb - 40);
+  EXPECT(dgd == 0.5 ? det_cycles > checked_until / 2 : det_cycles == 0);
+  return true;
+}
+
+bool test_tr_determinant() {
+  for (int p : {8, 64})
+    for (double dgd : {0.5, 0.0})
+      if (!tr_determinant_stream(p, dgd)) return false;
+  return true;
+}
+
+// the loop locks on the determinant where differential group delay cancels the summed tone, and
+// stays on the summed tone elsewhere
+bool test_tr_dgd_lock() {
+  const int p = 8, cycles = 8192;
+  for (double dgd : {0.5, 2.5, 0.0, 1.23}) {
+    const auto x = shaped_qpsk(2 * p * cycles, 0, 0.25, 13, dgd, 0.5);
+    Tr tr(p);
+    long lock = -1, lost = 0;
+    for (int c = 0; c < cycles; c++) {
+      tr.present();
+      if (tr.sts_lock && lock < 0) lock = c;
+      if (!tr.sts_lock && lock >= 0 && c > cycles / 2) lost++;
+      SampleWord s;
+      s.valid = true;
+      for (int l = 0; l < 4; l++) {
+        s.lane[l].resize(2 * p);
+        for (int j = 0; j < 2 * p; j++) s.lane[l][j] = x[2 * p * c + j][l];
+      }
+      TrIn in;
+      in.in = &s;
+      in.enable = c > 20;
+      tr.clock(in);
+    }
+    const bool half_odd = dgd == 0.5 || dgd == 2.5;
+    if (getenv("MODEL_DEBUG"))
+      std::printf("dgd %.2f: lock at cycle %ld, %ld unlocked cycles in the second half, mode %d, %ld determinant steps\n",
+                  dgd, lock, lost, static_cast<int>(tr.det_mode), tr.det_steps);
+    EXPECT(lock >= 0 && lost == 0 && tr.sts_lock);
+    EXPECT(tr.det_mode == half_odd);
+    EXPECT(half_odd ? tr.det_steps > 0 : tr.det_steps == 0);
+  }
+  return true;
+}
+
 // the centre spike passes the on-time samples with a gain of 4 and a delay of D symbols
 bool test_eq_spike() {
   for (int ntaps : {15, 31}) {
@@ -2002,6 +2430,11 @@ int main() {
   run("tr_elastic_conservation", test_tr_conservation);
   run("tr_lock_noise", test_tr_lock_noise);
   run("tr_gear_shift", test_tr_gear_shift);
+  run("tr_campus_lag", test_tr_campus_lag);
+  run("tr_campus_detector_stream", test_tr_campus_detector);
+  run("tr_campus_tone_1000", test_tr_campus_tone);
+  run("tr_determinant_stream", test_tr_determinant);
+  run("tr_dgd_lock", test_tr_dgd_lock);
   run("eq_spike", test_eq_spike);
   run("eqa_errors", test_eqa_errors);
   run("eqa_singularity", test_eqa_singularity);

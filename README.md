@@ -106,7 +106,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Register map, resets, commits, monitors and interrupts through the AXI4-Lite port | every interrupt source raised by a real event, seen on `irq` and cleared by a write of one; monitors against the channel's offset, sampling offset and dispersion of both signs | `make test` (`make control`) |
 | Each impairment alone (dispersion 0, +-2,500, +-5,000 ps/nm, 200 kHz, +-2 GHz, +-200 ppm, 50 krad/s), offsets at and past +-2.5 GHz, all 16 swap, conjugation and quadrant transforms of the link (read back from FS_STATUS) | all pass | `make test` (`top_imp_*`, `top_foe_*`, `top_ambiguity_*`) |
 | Polarization singularity during CMA (one source on both inputs), cycle slips on and just before a pilot, single turned pilots in DP-QPSK | detected, counted, raised, corrected once each; turned pilots not corrected; every LLR equal to the model | `make test` (`top_sing_shared`, `top_slip`) |
-| Differential group delay of 0.5, 1.23, 2.5 and 3 symbols | timing locked, skew found, tap shift, frames in sequence | `make test` (`top_dgd_0p5`, `top_dgd`, `top_dgd_2p5`, `top_dgd_3`) |
+| Differential group delay of 0.5, 1.23, 2.5 and 3 symbols | timing locked (on the determinant detector at 0.5 and 2.5 symbols), skew found, tap shift, frames in sequence, every LLR equal to the model | `make test` (`top_dgd_0p5`, `top_dgd`, `top_dgd_2p5`, `top_dgd_3`) |
 | Forced divergence, random `adc_valid` drops in tracking and from reset through acquisition, a P + 1 symbol block at a bank swap | rollback and restart as specified; acquisition within 2^18 symbols with 1 % drops, symbols conserved and LLRs equal to the model; four coincidences confirmed by a probe with no mixed block | `make test` (`top_divergence*`, `top_adc_drops*`, `top_long_cycle_swap*`) |
 | Target 1, DP-QPSK, 2^20 symbols per point | 0.164 dB from theory (target 0.2 dB), 0.025 dB from the float receiver (target 0.1 dB) | `make target1` |
 | Target 1, DP-16QAM, 2^20 symbols per point | 0.245 dB from theory (target 0.2 dB, missed), 0.068 dB from the float receiver (target 0.1 dB) | `make target1` |
@@ -115,7 +115,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Target 3, reconfiguration under traffic | 21 modulation switches, tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip; the same for campus switches and tap-count and step commits | `make target3`, `make test` (`top_campus_mod_switch`, `top_campus_taps_step`) |
 | Dispersion swept from -5,000 to +5,000 ps/nm and back under traffic, channel following each step | 200 steps each way, one swap per step, grid held, no error or slip | `make sweep` |
 | Target 4, acquisition from reset at 0, +-2,500 and +-5,000 ps/nm (DP-QPSK and DP-16QAM) and with the blind scan at three dispersions, and relock | worst 179,056 symbols with known dispersion (limit 2^18), 1,273,920 with the scan (limit 2^21) | `make target4` |
-| Campus dispersion 0 to +-1,000 ps/nm | 0 ps/nm: first frame after 138,688 symbols (limit 2^18), every LLR beat equal to the model. +-1,000 ps/nm run without the model comparison: first frame after 151,344 and 182,912 symbols (DP-16QAM at +1,000: 173,448), BER at most 3.0e-4. The comparison at +-500 and +-1,000 ps/nm waits for the model of the lagged clock tone (listed) | `make test-campus`, `tr_campus_p8`, `tr_campus_p16` |
+| Campus dispersion 0, +-500 and +-1,000 ps/nm | first frame after 138,648 to 182,872 symbols (limit 2^18), every LLR beat equal to the model | `make test` (`top_campus_cd_p500`, `top_campus_cd_p1000`), `make test-campus` |
 | Top level at P = 64, metro and campus | nine units and the LLR chain equal to the model; DP-QPSK 0.12 to 0.15 dB from theory; timing, adaptation and carrier-phase loops held for 2^19 symbols at +-200 ppm; acquisition misses (listed) | `make test-p64` |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
 | Line and branch coverage of the P = 8 unit tests, and the cover points of the test plan | every unit at 95.1 % of lines or more and 95.4 % of branches or more (goal 90 %); 20 of 25 cover points hit, the rest listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`); `make coverage` adds the top-level tests |
@@ -139,11 +139,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   and fails, as does `top_p64_awgn_16qam` (0.40 dB). Campus DP-16QAM misses too (0.280 dB,
   `VARIANT=campus make target1`), and the 16-frame campus runs `top_campus_awgn_qpsk` (0.27 dB)
   and `top_campus_awgn_16qam` (0.48 dB) fail.
-- Campus dispersion tests: the campus clock tone now pairs samples a lag apart that CD_TARGET
-  sets, and the closed-loop model still forms the plain tone, so the model comparison of the
-  campus dispersion tests at +-500 and +-1,000 ps/nm fails at timing recovery. The same runs
-  lock and meet their BER limit without the comparison. `top_campus_regmap` and
-  `top_campus_registers` still expect CD_TARGET to read zero in campus.
+- `top_campus_dgd_2p5`: the campus build does not lock with 2.5 symbols of differential group
+  delay. Its timing output departs from the closed-loop model, which switches to the determinant
+  detector as the metro build does.
 - `top_diverge`: every unit and every LLR beat match their models through the two rollbacks and
   the relock, but frames 47 to 50 of the record, which leave the port after the transient while
   the grid is still published, match no transmitted frame (BER 0.35 to 0.42), and the test asks
