@@ -274,7 +274,13 @@ conjugate, NCO block c yields eight real sums:
    QYY_c = sum over j = -1 .. 2P of s_j * Re(y_j * conj(y_(j+1)))
    QXY_c = sum over j = -1 .. 2P of s_j * (x_j * conj(y_(j+1)) + x_(j+1) * conj(y_j))   (complex)
 
-``RXX_c + RYY_c = R_c`` and ``QXX_c + QYY_c = Q_c``. The unit forms QXY as
+``RXX_c + RYY_c = R_c`` and ``QXX_c + QYY_c = Q_c``. The campus build takes RXX, RYY, QXX and
+QYY from the products of its own detector (Campus clock tone), split by polarization in the same
+way, so that ``RXX_c + RYY_c`` and ``QXX_c + QYY_c`` are the campus R_c and Q_c. With the lag at 0
+they are the sums above, and with a lag above 0 the X part of R_c is
+``sum over k = 0 .. 2P+1 of (-1)^(k+L) * (vxi_k*mrxi_k + vxq_k*mrxq_k)`` and the others follow
+in the same way. RXY and QXY pair unlagged samples in both builds, so the campus determinant is
+matched to dispersion only at lag 0. The unit forms QXY as
 ``-x_-1 * conj(y_0) + sum over j = 0 .. 2P+1 of s_j * x_j * conj(y_(j+1) - y_(j-1))``
 with ``y_(2P+2) = 0``, which is the same value with half the multipliers. The
 loop block sums RXX, RYY, RXY, QXX, QYY and QXY are the sums over the NB
