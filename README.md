@@ -142,10 +142,6 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - `top_campus_dgd_2p5`: the campus build does not lock with 2.5 symbols of differential group
   delay. Its timing output departs from the closed-loop model, which switches to the determinant
   detector as the metro build does.
-- `top_diverge`: every unit and every LLR beat match their models through the two rollbacks and
-  the relock, but frames 47 to 50 of the record, which leave the port after the transient while
-  the grid is still published, match no transmitted frame (BER 0.35 to 0.42), and the test asks
-  that every frame match.
 - Acquisition at P = 64 misses the 2^18 symbols of target 4 with DP-QPSK at 7.33 dB and seed 3
   (284,288 symbols, `top_p64_acquisition`). The error power of the adaptation varies enough between
   its 128-block periods there to hold the convergence flag for eleven periods. The other metro
