@@ -81,7 +81,8 @@ Layout flow
 -----------
 
 ``syn/pnr/config.mk`` is a design configuration for the stock OpenROAD flow. It builds one unit
-(``sbr_ctl`` by default, ``SBR_UNIT=<unit>`` selects another) at P = 8 with the ``slang`` front end,
+(``sbr_ctl`` by default, ``SBR_UNIT=<unit>`` selects another, and ``SBR_TOP`` with ``SBR_PARAMS``
+select one module of that unit's folder as the top) at P = 8 with the ``slang`` front end,
 ``SYNTH_ARGS = -noabc``, no adder map, the slow (``WC``) and fast (``BC``) corners and
 ``syn/sbr.sdc``. The results go to ``build/syn/pnr``.
 
@@ -232,7 +233,10 @@ slack of ``sbr_fe`` inside a class is in ``sbr_fe_gs`` (465.1 ps at P = 64), and
 budgets ``sbr_fe_gs`` and ``sbr_fe_lane`` keep 17.1 ps and 48.5 ps at P = 64 on their own.
 
 ``make pnr`` has run to completion for two units at P = 8 (metro), ``sbr_cdg``
-(``make pnr SBR_UNIT=cdg``) and ``sbr_ctl``. The ``sbr_ctl`` run was made on the control unit with
+(``make pnr SBR_UNIT=cdg``) and ``sbr_ctl``, and for one datapath piece, a demapper lane
+(``make pnr SBR_UNIT=dmap SBR_TOP=sbr_dmap_lane SBR_PARAMS=``), which turns one symbol of each
+polarization into its LLRs with the gain multiplies and the 16QAM distance arithmetic. A P = 8
+demapper has 8 such lanes and a P = 64 one 65. The ``sbr_ctl`` run was made on the control unit with
 its ambiguity fields and campus register rule, before the settle time was made tolerant of single
 no-data cycles (a change of the sequencer and monitor only).
 
@@ -242,31 +246,41 @@ no-data cycles (a change of the sequencer and monitor only).
    * - Item
      - ``sbr_cdg``
      - ``sbr_ctl``
+     - ``sbr_dmap_lane``
    * - Instances after routing (standard cells, fill cells excluded)
      - 7,952, of which 468 flip-flops
      - 9,635, of which 1,164 flip-flops
+     - 11,693, of which 596 flip-flops
    * - Standard-cell area
      - 914 um^2 in a 2,192 um^2 core
      - 1,169 um^2 in a 2,500 um^2 core
+     - 1,418 um^2 in a 3,445 um^2 core
    * - Detailed routing
+     - every net routed, 0 violations after the last iteration
      - every net routed, 0 violations after the last iteration
      - every net routed, 0 violations after the last iteration
    * - Worst setup slack, slow corner
      - 505.8 ps
      - 688.5 ps
+     - 194.3 ps
    * - Worst hold slack
      - 15.4 ps (slow corner), 30.7 ps at the fast corner
      - 18.9 ps (slow corner), 29.9 ps at the fast corner
+     - 24.0 ps (slow corner), 36.6 ps at the fast corner
    * - Antenna
      - no net or pin violation
      - no net or pin violation
+     - the antenna reports list no violation
    * - Run time
      - 1 h 9 min in detailed routing, about 1 h 24 min in all
      - 25 min in detailed routing, about 1 h in all
+     - 55 min in detailed routing, 1 h 32 min in all, beside eight simulation builds
    * - Gate-level checks (``make gate``)
      - both pass on the routed netlist
      - the reset and register-port check passes; the unit test reads internal signals of the
        design and does not run on a netlist
+     - not run. The lane has no reset and no unit testbench of its own (``dmap_p8`` tests the
+       whole unit)
 
 ``make gate`` (``syn/pnr/gate.sh``) runs two checks on the routed netlist of the unit in Icarus with
 the platform's regular-threshold cell models. The first starts every register unknown, holds the

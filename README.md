@@ -78,7 +78,7 @@ they are missing.
 | `make test-p64` | Model, error-rate and loop tests on the metro and campus builds at P = 64 (outside CI: about 45 minutes of builds and over an hour of runs) |
 | `make elab-full` | The elaboration check on all four shipped builds, the P = 64 ones unit by unit with the top checked against black-box units (outside CI) |
 | `make synth` | Bottom-up synthesis and OpenSTA timing of the P = 64 builds, unit by unit (hours; outside CI) |
-| `make pnr`, `make gate` | The stock OpenROAD flow on one unit at P = 8 (`SBR_UNIT`, `sbr_ctl` by default), then the reset and unit test of the routed netlist in Icarus (outside CI, 1.5 to 2 hours) |
+| `make pnr`, `make gate` | The stock OpenROAD flow on one unit at P = 8 (`SBR_UNIT`, `sbr_ctl` by default; `SBR_TOP` and `SBR_PARAMS` pick one module of the unit), then the reset and unit test of the routed netlist in Icarus (outside CI, 1.5 to 2 hours) |
 
 `.ci/run` runs `make lint`, `make elab` and `make formal` beside `make test` with coverage, then
 the coverage report and `make mutants`. The lint of the metro P = 64 build takes about 7.5 GB, so
@@ -124,7 +124,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
 | Elaboration at P = 64 | campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB), its units not yet run | `make elab-full` |
-| Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps, reset check and unit test pass on the routed netlist. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. Both with every net routed and no routing or antenna violation | `make pnr`, `make gate` (`doc/implementation.rst`) |
+| Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps, reset check and unit test pass on the routed netlist. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`, a datapath piece): 11,693 cells, setup 194.3 ps, hold 24.0 ps, no gate-level check. All with every net routed and no routing or antenna violation | `make pnr`, `make gate` (`doc/implementation.rst`) |
 | Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro), `sbr_dmap` and `sbr_ctl`, and earlier by `sbr_fe` and `sbr_cdg`; every unit at P = 8 except `sbr_tr` and `sbr_cpr` (see known issues) | `make synth` (`doc/implementation.rst`) |
 | CI on a clean clone | 166 passed, 0 failed, 6 known failures; lint, elaboration, proofs and mutants clean; coverage report passes with its 5 unreached cover points listed; 979 s with the compiler cache of an earlier run (a run on an earlier commit of this release, with an empty cache and the machine busy with a layout, took 2,158 s) | `.ci/run` |
 
@@ -169,5 +169,6 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   the metro P = 64 build.
 - The coarse frequency estimator returns about +2.13 GHz on all-zero input. The sequencer starts it
   only after data flows.
-- No datapath piece has been laid out. The unit testbench of `sbr_ctl` reads internal signals, so
-  only the reset and register-port check runs on its routed netlist.
+- The only datapath piece laid out is one demapper lane. No gate-level check runs on it, because it
+  has no reset and no testbench of its own. The unit testbench of `sbr_ctl` reads internal
+  signals, so only the reset and register-port check runs on its routed netlist.
