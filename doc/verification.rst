@@ -1476,14 +1476,14 @@ otherwise, two at a time on a machine with a load average of 25 to 35.
 
 The metro rows above were run again after the error-power period of the adaptation unit became
 a fixed number of symbols (128 blocks at ``P`` = 64). The model comparisons of that build were not
-run, because the adaptation model does not follow the new period yet. About 2,800 to 2,900 cycles
-of every acquisition lie outside CMA, which leaves about 1,200 cycles (nine periods) for CMA within
-the budget. In ``top_p64_awgn_qpsk`` (seed 3) the sequencer stayed in CMA from cycle 1,829 to cycle
-3,399, which is 100,480 symbols. A probe of ``eqa_sts_err_power`` showed the error power near its
-final value from the second period on, but it moved by 10 to 20% from one period to the next, so
-the third stable period in a row ended only with the eleventh. With seed 5 at the same Es/N0
-(``+frames=2``) CMA took 779 cycles (six periods) and the first frame came after 228,608 symbols.
-In the other runs CMA took 661 to 809 cycles.
+run, because the adaptation model does not follow the new period yet. About 2,800 to 3,000 cycles
+of every acquisition lie outside CMA, which leaves eight to ten periods for CMA within the budget. In ``top_p64_awgn_qpsk`` (seed 3) CMA lasted eleven periods (about 1,430 cycles). A
+probe of ``eqa_sts_err_power`` showed the error power near its final value from the second period
+on, but it moved by 10 to 20% from one period to the next until the third stable period in a row
+ended. Once the flag was set it moved by 2 to 5%. The same test with seeds 5, 6 and 7 and
+``+frames=2`` needed six, six and ten periods and delivered its first frame after 228,608,
+235,584 and 271,040 symbols, so DP-QPSK at 7.33 dB misses the budget in two of four seeds. In the
+other runs CMA took five or six periods (661 to 809 cycles).
 
 Loop figures of ``top_p64_loops_p200`` (seed 31, DP-QPSK at 12 dB, +200 ppm, +2 GHz, 200 kHz) and
 ``top_p64_loops_m200`` (seed 32, -200 ppm, -2 GHz), each counted from the enable or start pulse of
@@ -1498,33 +1498,36 @@ the step:
      - -200 ppm, -2 GHz
    * - Timing, ``tr_sts_lock``
      - Median 8,960 symbols at 7.3 dB and 8,512 at 25 dB, at most 2^14 (timing unit document)
-     - 207 cycles (13,248 symbols), MON_TR 200.9 ppm
-     - 185 cycles (11,840 symbols), MON_TR -197.5 ppm
+     - 207 cycles (13,248 symbols), MON_TR 199.7 ppm
+     - 185 cycles (11,840 symbols), MON_TR -196.0 ppm
    * - Adaptation, ``eqa_sts_converged``
-     - Not before 4,096 cycles (see above)
-     - 5,211 cycles (333,504 symbols)
-     - 5,213 cycles (333,632 symbols)
+     - Not before four periods of 128 blocks, about 520 cycles
+     - 792 cycles (50,688 symbols)
+     - 792 cycles (50,688 symbols)
    * - Coarse frequency, ``foe_sts_coarse_done``
      - 2^16 symbols of estimate
-     - 1,067 cycles (68,288 symbols), error 2.76 MHz
-     - 1,067 cycles, error 3.88 MHz
+     - 1,066 cycles (68,224 symbols), error 0.45 MHz
+     - 1,067 cycles, error 0.82 MHz
    * - Carrier phase, ``cpr_sts_lock``
      - 16 good windows and the 13-cycle report delay
      - 29 cycles (1,856 symbols)
      - 29 cycles
    * - Fine frequency, ``foe_sts_freq``
      - Well damped at the reset shift of 6 (offset unit document)
-     - Worst error 1.13 MHz over the second half of the hold
-     - Inside 2 MHz from 133 cycles after the coarse word on, worst 0.87 MHz and rms 0.36 MHz over
+     - Inside 2 MHz from the cycle after the coarse word on, worst 1.21 MHz and rms 0.40 MHz over
+       the second half of the hold
+     - Inside 2 MHz from the cycle after the coarse word on, worst 0.88 MHz and rms 0.41 MHz over
        the second half of the hold
    * - Frame lock, ``fs_sts_lock``
      - Three frames
-     - 186 cycles (11,904 symbols)
-     - 165 cycles (10,560 symbols)
+     - 191 cycles (12,224 symbols)
+     - 169 cycles (10,816 symbols)
    * - TRACK, then the hold
      - 2^19 symbols without a fall, restart, divergence or slip
-     - From 515,136 symbols, held for 536,448 (130 frames), BER 5.21e-5, penalty 0.22 dB
-     - From 514,880 symbols, held for 534,912 (130 frames), BER 6.35e-5, penalty 0.33 dB
+     - From 236,864 symbols, held for 535,872 (131 frames), BER 5.42e-5, penalty 0.24 dB, first
+       frame after 236,096 symbols
+     - From 233,664 symbols, held for 535,744 (130 frames), BER 5.56e-5, penalty 0.26 dB, first
+       frame after 233,472 symbols
 
 Both runs passed. No status flag fell and no slip, divergence or restart occurred in TRACK, and the
 step gear rose about 1,000 cycles after TRACK as TRACK_DWELL sets it. Each BER is over 2.0 x 10^6

@@ -144,10 +144,11 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   while the grid is still published, and the design neither counts nor passes the frame-number
   read of that frame, which the frame-sync document requires. The LLRs then differ from the model
   at the relock.
-- Acquisition at P = 64 misses the 2^18 symbols of target 4 with DP-QPSK at 7.33 dB and seed 3
-  (284,288 symbols, `top_p64_acquisition`). The error power of the adaptation varies enough between
-  its 128-block periods there to hold the convergence flag for eleven periods. The other metro
-  runs acquire within 225,536 to 236,096 symbols. The campus figure of 491,776 symbols
+- Acquisition at P = 64 misses the 2^18 symbols of target 4 with DP-QPSK at 7.33 dB in two of
+  four seeds (284,288 symbols with seed 3 in `top_p64_acquisition`, 271,040 with seed 7). The
+  error power of the adaptation varies enough between its 128-block periods there to hold the
+  convergence flag for ten or eleven periods. The other metro runs acquire within 225,536 to
+  236,096 symbols. The campus figure of 491,776 symbols
   (`top_campus_p64_acquisition`) was measured before the error-power period became a fixed number
   of symbols.
 - Timing recovery pull-in at P = 64 exceeds 2^14 symbols in about 2 % of runs (`tr_p64`), because
