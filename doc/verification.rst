@@ -1474,16 +1474,17 @@ otherwise, two at a time on a machine with a load average of 25 to 35.
      - First frame of ``top_campus_p64_ppm_m200`` after 491,776 symbols, with about 5,190 cycles
        in CMA
 
-The metro rows above were run again after the error-power period of the adaptation unit became
-a fixed number of symbols (128 blocks at ``P`` = 64). The model comparisons of that build were not
-run, because the adaptation model does not follow the new period yet. About 2,800 to 3,000 cycles
-of every acquisition lie outside CMA, which leaves eight to ten periods for CMA within the budget. In ``top_p64_awgn_qpsk`` (seed 3) CMA lasted eleven periods (about 1,430 cycles). A
-probe of ``eqa_sts_err_power`` showed the error power near its final value from the second period
-on, but it moved by 10 to 20% from one period to the next until the third stable period in a row
-ended. Once the flag was set it moved by 2 to 5%. The same test with seeds 5, 6 and 7 and
-``+frames=2`` needed six, six and ten periods and delivered its first frame after 228,608,
-235,584 and 271,040 symbols, so DP-QPSK at 7.33 dB misses the budget in two of four seeds. In the
-other runs CMA took five or six periods (661 to 809 cycles).
+The metro rows above were run again after the error-power period of the adaptation unit became a
+fixed number of symbols (128 blocks at ``P`` = 64). The model comparisons of that build were not
+run, because the adaptation model does not follow the new period yet. About 2,800 to 3,000 cycles of
+every acquisition lie outside CMA, which leaves eight to ten periods for CMA within the budget. In
+``top_p64_awgn_qpsk`` (seed 3) CMA lasted eleven periods (about 1,430 cycles). A probe of
+``eqa_sts_err_power`` showed the error power near its final value from the second period on, but it
+moved by 10 to 20% from one period to the next until the third stable period in a row ended. Once
+the flag was set it moved by 2 to 5%. The same test with seeds 5, 6 and 7 and ``+frames=2`` needed
+six, six and ten periods and delivered its first frame after 228,608, 235,584 and 271,040 symbols,
+so DP-QPSK at 7.33 dB misses the budget in two of four seeds. In the other runs CMA took five or six
+periods (661 to 809 cycles).
 
 Loop figures of ``top_p64_loops_p200`` (seed 31, DP-QPSK at 12 dB, +200 ppm, +2 GHz, 200 kHz) and
 ``top_p64_loops_m200`` (seed 32, -200 ppm, -2 GHz), each counted from the enable or start pulse of
