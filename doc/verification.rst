@@ -1484,7 +1484,12 @@ moved by 10 to 20% from one period to the next until the third stable period in 
 the flag was set it moved by 2 to 5%. The same test with seeds 5, 6 and 7 and ``+frames=2`` needed
 six, six and ten periods and delivered its first frame after 228,608, 235,584 and 271,040 symbols,
 so DP-QPSK at 7.33 dB misses the budget in two of four seeds. In the other runs CMA took five or six
-periods (661 to 809 cycles).
+periods (661 to 809 cycles). The acquisition step of 9 puts the CMA loop above the ring-free limit
+of Stability and misadjustment in the adaptation unit document, and at ``P`` = 64 one error-power
+period is about as long as one ring of that loop. Seeds 3 and 7 run with SHADOW.MU_ACQ = 10 and an
+immediate commit instead of ACQ_START showed no such swings and needed eight periods each (first
+frame after 251,072 and 246,144 symbols), which is two periods more than the good seeds need at the
+step of 9. The reset step was therefore left at 9.
 
 Loop figures of ``top_p64_loops_p200`` (seed 31, DP-QPSK at 12 dB, +200 ppm, +2 GHz, 200 kHz) and
 ``top_p64_loops_m200`` (seed 32, -200 ppm, -2 GHz), each counted from the enable or start pulse of
