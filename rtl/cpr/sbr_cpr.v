@@ -326,10 +326,10 @@ module sbr_cpr #(
 
   // derotation and decisions
 
-  reg [1:0] qc_read_x_d[14:DEC_LAT];
-  reg [1:0] qc_read_y_d[14:DEC_LAT];
-  reg [W-1:0] est_x_d[14:DEC_LAT];
-  reg [W-1:0] est_y_d[14:DEC_LAT];
+  reg [1:0] qc_read_x_d[14:DEC_LAT-1];
+  reg [1:0] qc_read_y_d[14:DEC_LAT-1];
+  reg [W-1:0] est_x_d[14:DEC_LAT-1];
+  reg [W-1:0] est_y_d[14:DEC_LAT-1];
   wire [W-1:0] est_x_rd;
   wire [W-1:0] est_y_rd;
   wire [W*YW-1:0] rot_xi;
@@ -350,7 +350,7 @@ module sbr_cpr #(
     qc_read_y_d[14] <= qc_y;
     est_x_d[14] <= est_x_rd;
     est_y_d[14] <= est_y_rd;
-    for (i = 15; i <= DEC_LAT; i = i + 1) begin
+    for (i = 15; i <= DEC_LAT - 1; i = i + 1) begin
       qc_read_x_d[i] <= qc_read_x_d[i-1];
       qc_read_y_d[i] <= qc_read_y_d[i-1];
       est_x_d[i] <= est_x_d[i-1];
@@ -441,19 +441,19 @@ module sbr_cpr #(
       .slot_quad_y(slot_quad_y_s3)
   );
 
-  reg [NS-1:0] slot_valid_d[PILOT_LAT+1:DEC_LAT];
-  reg [NS*7-1:0] slot_lane_d[PILOT_LAT+1:DEC_LAT];
-  reg [NS*2-1:0] slot_quad_x_d[PILOT_LAT+1:DEC_LAT];
-  reg [NS*2-1:0] slot_quad_y_d[PILOT_LAT+1:DEC_LAT];
+  reg [NS-1:0] slot_valid_d[PILOT_LAT+1:DEC_LAT-1];
+  reg [NS*7-1:0] slot_lane_d[PILOT_LAT+1:DEC_LAT-1];
+  reg [NS*2-1:0] slot_quad_x_d[PILOT_LAT+1:DEC_LAT-1];
+  reg [NS*2-1:0] slot_quad_y_d[PILOT_LAT+1:DEC_LAT-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (i = PILOT_LAT + 1; i <= DEC_LAT; i = i + 1) begin
+      for (i = PILOT_LAT + 1; i <= DEC_LAT - 1; i = i + 1) begin
         slot_valid_d[i] <= {NS{1'b0}};
       end
     end else begin
       slot_valid_d[PILOT_LAT+1] <= slot_valid_s3;
-      for (i = PILOT_LAT + 2; i <= DEC_LAT; i = i + 1) begin
+      for (i = PILOT_LAT + 2; i <= DEC_LAT - 1; i = i + 1) begin
         slot_valid_d[i] <= slot_valid_d[i-1];
       end
     end
@@ -463,7 +463,7 @@ module sbr_cpr #(
     slot_lane_d[PILOT_LAT+1] <= slot_lane_s3;
     slot_quad_x_d[PILOT_LAT+1] <= slot_quad_x_s3;
     slot_quad_y_d[PILOT_LAT+1] <= slot_quad_y_s3;
-    for (i = PILOT_LAT + 2; i <= DEC_LAT; i = i + 1) begin
+    for (i = PILOT_LAT + 2; i <= DEC_LAT - 1; i = i + 1) begin
       slot_lane_d[i] <= slot_lane_d[i-1];
       slot_quad_x_d[i] <= slot_quad_x_d[i-1];
       slot_quad_y_d[i] <= slot_quad_y_d[i-1];
@@ -498,15 +498,15 @@ module sbr_cpr #(
       .rst_n(rst_n),
       .enable(seq_cpr_en),
       .slip_n(ctl_cpr_slip_n),
-      .slot_valid(slot_valid_d[DEC_LAT]),
-      .slot_lane(slot_lane_d[DEC_LAT]),
-      .slot_quad(slot_quad_x_d[DEC_LAT]),
+      .slot_valid(slot_valid_d[DEC_LAT-1]),
+      .slot_lane(slot_lane_d[DEC_LAT-1]),
+      .slot_quad(slot_quad_x_d[DEC_LAT-1]),
+      .lane_est(est_x_d[DEC_LAT-1]),
+      .qc_read(qc_read_x_d[DEC_LAT-1]),
+      .index_low(index_d[DEC_LAT-1][12:0]),
       .lane_neg_i(neg_xi),
       .lane_neg_q(neg_xq),
-      .lane_est(est_x_d[DEC_LAT]),
-      .qc_read(qc_read_x_d[DEC_LAT]),
       .qc_now(qc_x),
-      .index_low(index_d[DEC_LAT][12:0]),
       .corr(corr_x),
       .declared(declared_x),
       .start_window(start_x)
@@ -519,15 +519,15 @@ module sbr_cpr #(
       .rst_n(rst_n),
       .enable(seq_cpr_en),
       .slip_n(ctl_cpr_slip_n),
-      .slot_valid(slot_valid_d[DEC_LAT]),
-      .slot_lane(slot_lane_d[DEC_LAT]),
-      .slot_quad(slot_quad_y_d[DEC_LAT]),
+      .slot_valid(slot_valid_d[DEC_LAT-1]),
+      .slot_lane(slot_lane_d[DEC_LAT-1]),
+      .slot_quad(slot_quad_y_d[DEC_LAT-1]),
+      .lane_est(est_y_d[DEC_LAT-1]),
+      .qc_read(qc_read_y_d[DEC_LAT-1]),
+      .index_low(index_d[DEC_LAT-1][12:0]),
       .lane_neg_i(neg_yi),
       .lane_neg_q(neg_yq),
-      .lane_est(est_y_d[DEC_LAT]),
-      .qc_read(qc_read_y_d[DEC_LAT]),
       .qc_now(qc_y),
-      .index_low(index_d[DEC_LAT][12:0]),
       .corr(corr_y),
       .declared(declared_y),
       .start_window(start_y)

@@ -7,16 +7,18 @@ module sbr_cpr_slip #(
     input enable,
     input [2:0] slip_n,
 
-    // pilot slots and the derotated beat, cycle 18
+    // pilot slots, their estimate flags and the index, cycle 17
     input [(P+32)/32-1:0] slot_valid,
     input [(P+32)/32*7-1:0] slot_lane,
     input [(P+32)/32*2-1:0] slot_quad,
-    input [P:0] lane_neg_i,
-    input [P:0] lane_neg_q,
     input [P:0] lane_est,
     input [1:0] qc_read,
-    input [1:0] qc_now,
     input [12:0] index_low,
+
+    // derotated beat and current quadrant, cycle 18
+    input [P:0] lane_neg_i,
+    input [P:0] lane_neg_q,
+    input [1:0] qc_now,
 
     // declared correction of this cycle and the first window of its run
     output [1:0] corr,
@@ -27,49 +29,110 @@ module sbr_cpr_slip #(
   localparam W = P + 1;
   localparam NS = (W + 31) / 32;
 
+  // slot selects, cycle 18
+  reg [NS-1:0] pilot_s18;
+  reg [NS*8-1:0] window_s18;
+  wire [NS*2-1:0] base;
+
+  // The pilots of a beat are 32 symbols apart, so slot r always lies in lanes 32r to 32r + 31
+  // and only the low five bits of its lane select.
+  genvar r;
+  genvar j;
+  generate
+    for (r = 0; r < NS; r = r + 1) begin : g_slot
+      localparam LANES = (W - 32 * r < 32) ? W - 32 * r : 32;
+      wire [6:0] lane = slot_lane[r*7+:7];
+      wire [12:0] lane_pos = index_low + {6'd0, lane};
+      wire [LANES-1:0] select_c;
+      reg [LANES-1:0] select_s18;
+      reg [1:0] expect_s18;
+      wire unused_slot = &{1'b0, lane[6:5], lane_pos[4:0]};
+
+      for (j = 0; j < LANES; j = j + 1) begin : g_select
+        assign select_c[j] = (lane[4:0] == j);
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pilot_s18[r] <= 1'b0;
+        end else begin
+          pilot_s18[r] <= slot_valid[r] && |(lane_est[32*r+:LANES] & select_c);
+        end
+      end
+
+      always @(posedge clk) begin
+        select_s18 <= select_c;
+        expect_s18 <= slot_quad[r*2+:2] - qc_read;
+        window_s18[r*8+:8] <= lane_pos[12:5];
+      end
+
+      // quadrant of the pilot less its expected quadrant and the corrections since its read
+      wire neg_i = |(lane_neg_i[32*r+:LANES] & select_s18);
+      wire neg_q = |(lane_neg_q[32*r+:LANES] & select_s18);
+      assign base[r*2+:2] = {neg_q, neg_i ^ neg_q} - expect_s18 - qc_now;
+    end
+  endgenerate
+
+  // run state
   reg [2:0] run;
   reg [1:0] run_offset;
   reg [7:0] run_window;
 
-  reg [2:0] run_c;
-  reg [1:0] run_offset_c;
-  reg [1:0] qc_c;
-  reg [1:0] corr_c;
-  reg declared_c;
-  reg [7:0] run_window_c;
-  reg [7:0] start_c;
-  reg [12:0] lane_pos;
-  reg [1:0] recv;
-  reg [1:0] offset;
-  reg [6:0] lane;
-  reg neg_i;
-  reg neg_q;
-  reg est;
-  integer r;
-
-  wire [127:0] neg_i_all = {{(128 - W) {1'b0}}, lane_neg_i};
-  wire [127:0] neg_q_all = {{(128 - W) {1'b0}}, lane_neg_q};
-  wire [127:0] est_all = {{(128 - W) {1'b0}}, lane_est};
   wire [2:0] limit = (slip_n < 3'd3) ? 3'd3 : slip_n;
 
-  // pilots in index order
+  // Every run needs at least three pilots and a beat holds at most three, so at most one slip is
+  // declared in a cycle, and no pilot before it sees a correction of this cycle. The outputs are
+  // therefore found from the plain offsets, and only the next run state takes the pilots after
+  // the slip with its offset removed.
+  reg [2:0] find_run;
+  reg [1:0] find_offset;
+  reg [7:0] find_window;
+  reg [1:0] corr_c;
+  reg declared_c;
+  reg [7:0] start_c;
+  integer k;
+
+  always @(*) begin
+    find_run = run;
+    find_offset = run_offset;
+    find_window = run_window;
+    corr_c = 2'd0;
+    declared_c = 1'b0;
+    start_c = 8'd0;
+    for (k = 0; k < NS; k = k + 1) begin
+      if (enable && pilot_s18[k]) begin
+        if (base[k*2+:2] == 2'd0) begin
+          find_run = 3'd0;
+        end else if (find_run != 3'd0 && base[k*2+:2] == find_offset) begin
+          find_run = find_run + 3'd1;
+        end else begin
+          find_run = 3'd1;
+          find_offset = base[k*2+:2];
+          find_window = window_s18[k*8+:8];
+        end
+        if (find_run >= limit && !declared_c) begin
+          corr_c = base[k*2+:2];
+          declared_c = 1'b1;
+          start_c = find_window;
+        end
+      end
+    end
+  end
+
+  reg [2:0] run_c;
+  reg [1:0] run_offset_c;
+  reg [7:0] run_window_c;
+  reg [1:0] offset;
+  reg [1:0] applied;
+
   always @(*) begin
     run_c = run;
     run_offset_c = run_offset;
     run_window_c = run_window;
-    qc_c = qc_now;
-    corr_c = 2'd0;
-    declared_c = 1'b0;
-    start_c = 8'd0;
-    for (r = 0; r < NS; r = r + 1) begin
-      lane = slot_lane[r*7+:7];
-      lane_pos = index_low + {6'd0, lane};
-      neg_i = neg_i_all[lane];
-      neg_q = neg_q_all[lane];
-      est = est_all[lane];
-      recv = {neg_q, neg_i ^ neg_q};
-      offset = recv - slot_quad[r*2+:2] - (qc_c - qc_read);
-      if (enable && slot_valid[r] && est) begin
+    applied = 2'd0;
+    for (k = 0; k < NS; k = k + 1) begin
+      offset = base[k*2+:2] - applied;
+      if (enable && pilot_s18[k]) begin
         if (offset == 2'd0) begin
           run_c = 3'd0;
         end else if (run_c != 3'd0 && offset == run_offset_c) begin
@@ -77,14 +140,11 @@ module sbr_cpr_slip #(
         end else begin
           run_c = 3'd1;
           run_offset_c = offset;
-          run_window_c = lane_pos[12:5];
+          run_window_c = window_s18[k*8+:8];
         end
         if (run_c >= limit) begin
           run_c = 3'd0;
-          qc_c = qc_c + offset;
-          corr_c = corr_c + offset;
-          declared_c = 1'b1;
-          start_c = run_window_c;
+          applied = offset;
         end
       end
     end
@@ -104,8 +164,6 @@ module sbr_cpr_slip #(
       run_window <= run_window_c;
     end
   end
-
-  wire unused_low = &{1'b0, lane_pos[4:0]};
 
   assign corr = corr_c;
   assign declared = declared_c;
