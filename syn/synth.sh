@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # usage: syn/synth.sh BUILD... (metro_p64, campus_p8, ...), SBR_UNITS="tr fe" limits the units
+# and SBR_TOP=sbr_cpr_slip takes one module of the single unit named as the top
 set -u
 cd "$(dirname "$0")/.." || exit 2
 export TMPDIR=/tmp
@@ -183,13 +184,13 @@ ram_model() {
 run_unit() {
   local build=$1 unit=$2
   local flist=rtl/sbr_$build.f
-  local p variant ntaps key work top=sbr_$unit
+  local p variant ntaps key work top=${SBR_TOP:-sbr_$unit}
   p=$(sed -n 's/^-GP=//p' "$flist")
   variant=$(sed -n 's/^-GVARIANT=//p' "$flist")
   ntaps=$([ "$variant" = 1 ] && echo 31 || echo 15)
 
   # a unit without NTAPS or VARIANT is the same in both variants and runs once
-  key=${unit}_p$p
+  key=${top#sbr_}_p$p
   grep -q 'parameter NTAPS' "rtl/$unit/$top.v" && key=${key}_n$ntaps
   grep -q 'parameter VARIANT' "rtl/$unit/$top.v" && key=${key}_v$variant
   work=$out/$key
