@@ -12,7 +12,8 @@ Synthesis and timing flow
 by unit, bottom-up, in ``build/syn/<unit>_p<P>`` (with ``_n<NTAPS>`` and ``_v<VARIANT>`` where
 the unit top has those parameters). A unit whose top has neither ``NTAPS`` nor
 ``VARIANT`` is the same in both variants and runs once. ``SBR_UNITS`` limits the run to the named
-units. For each unit the script does the following:
+units, and ``SBR_TOP`` makes one module of a single named unit the top, so that one class can be
+timed on its own. For each unit the script does the following:
 
 #. Yosys elaborates ``sbr_<unit>`` with ``read_slang`` from the build's file list, with ``P`` from
    that list and ``NTAPS`` of the variant, and keeps the hierarchy. Every submodule is elaborated
@@ -120,20 +121,15 @@ unit.
      - 4,435
      - 218.4
      - 67.2
-   * - ``sbr_cdg``
-     - 64
-     - 4,371
-     - 207.2
-     - 67.2
    * - ``sbr_tr``
      - 8
-     - 300,623
-     - -132.1
+     - 300,755
+     - 311.1
      - 67.2
    * - ``sbr_tr``
      - 64
-     - 2,139,788
-     - -132.1
+     - 2,140,443
+     - 328.8
      - 67.2
    * - ``sbr_eq`` (metro)
      - 8
@@ -210,20 +206,19 @@ of the adder tree are gone. The table compares the unit before and after.
 
 The 10 x 10 multipliers are now about 85 % of the unit's cells.
 
-Two paths fail:
-
-- ``sbr_tr`` at P = 8 and 64, -132.1 ps, from the unit input ``ctl_tr_ki`` to the loop filter's
-  ``out_r`` and ``integ_r`` registers in ``sbr_tr_lf``. The gain is an unregistered input that
-  sets the arithmetic right shift of the phase error, and the shifted term goes through the
-  3-operand 28-bit add and the saturation in the same cycle. ``ctl_tr_kp`` reaches -3.6 ps on the
-  same path. The logic from the ``ext`` register alone meets timing with 435 ps to spare.
-- ``sbr_tr_ted`` at P = 64, -24.5 ps, from the second-level partial sums (``sums`` of ``u_rsum2``,
-  registered in ``sbr_tr_sum``) to ``racc_s11``. At P = 64 the final sum adds the 9 partial sums
-  and the accumulator, 10 operands of 28 bits, in one cycle. At P = 8 it has 3 operands and meets
-  timing with 176 ps to spare.
+The ``sbr_tr`` rows were measured again after the loop gains were registered in ``sbr_tr_lf``
+and the detector sum got a third level at P = 64 (``SBR_UNITS=tr bash syn/synth.sh metro_p8``, and
+``metro_p64``). The earlier RTL failed on two paths. The first ran from the unregistered gain
+inputs ``ctl_tr_ki`` and ``ctl_tr_kp`` through the shift, the 3-operand 28-bit add and the
+saturation of the loop filter (-132.1 ps at P = 8 and 64). The second added 10 operands of 28 bits
+in the last sum of ``sbr_tr_ted`` at P = 64 (-24.5 ps). The loop filter now keeps 311.1 ps at
+P = 8 and 389.7 ps at P = 64 from its gain registers, and ``sbr_tr_ted`` at P = 64 keeps 421.0 ps
+from register to register and 118.6 ps with the port budgets. The worst path of the unit is then
+in the CORDIC ``sbr_tr_cordic_v1`` at P = 64 (328.8 ps) and in the loop filter at P = 8. The
+P = 64 run took 46 minutes with at most 3.6 GB, and the P = 8 run 6 minutes.
 
 Two classes fail on their own only through a port budget and pass in the parent, where the port
-is driven by a register: ``sbr_tr_nco`` at P = 64 (-24.2 ps from ``freq``, 501 ps in ``sbr_tr``)
+is driven by a register: ``sbr_tr_nco`` at P = 64 (-24.2 ps from ``freq``, 501.2 ps in ``sbr_tr``)
 and ``sbr_dmap_lane`` at P = 8 (-269.1 ps from ``gain_y``, 248 ps in ``sbr_dmap``, before the lane
 registered its gains).
 
@@ -309,6 +304,16 @@ wall-clock times under load.
      - 85,398
      - 290.7
      - 67.2
+   * - ``sbr_foe``
+     - 2,102,750
+     - 165,599
+     - 349.8
+     - 67.2
+   * - ``sbr_cdg``
+     - 4,873
+     - 468
+     - 183.8
+     - 67.2
    * - ``sbr_ctl`` (metro)
      - 7,078
      - 1,158
@@ -320,7 +325,10 @@ wall-clock times under load.
      - 394.8
      - 67.2
 
-The ``sbr_eq`` run took 26 minutes and each ``sbr_ctl`` run 3 minutes. The worst setup slack of
+The ``sbr_eq`` run took 26 minutes, the ``sbr_foe`` run 4 minutes, the ``sbr_cdg`` run 24 s and
+each ``sbr_ctl`` run 3 minutes. The worst paths of ``sbr_foe`` and ``sbr_cdg`` start at unit inputs
+(``ctl_foe_fine_shift`` and ``tr_tone_mag``) and are timed with the input budget. From register to
+register their tops keep 719.2 ps and 693.6 ps. The worst setup slack of
 ``sbr_eq`` is on the tap bus from the tap registers in the unit top to the 130 filters, where each
 tap bit drives 66 loads (540.7 ps). The filter class ``sbr_eq_fir`` keeps 53.8 ps on its own with the
 port budgets and 626.0 ps from register to register.
@@ -346,6 +354,55 @@ top. The unit now meets timing with 290.7 ps from register to register inside th
 359.8 ps in the top, and the run took 34 minutes. On its own the lane class fails only through the
 port budget, by 170.7 ps from the symbol input ``xq``, which the top drives from a register.
 
+The slip detector ``sbr_cpr_slip`` failed the port budgets at P = 64 by 1,090.1 ps, from
+``slot_lane`` to ``declared`` through its pilot chain. Each of the three pilot slots selected its
+lane from the whole beat, and each pilot's offset took the quadrant correction declared by the
+pilots before it in the same cycle. The lane select of every slot, its estimate flag, its expected
+quadrant less Qc_read and its start window are now registered from the cycle-17 copies of the
+slot signals, and a slot selects among its own 32 lanes only, because the pilots of a beat are 32
+symbols apart. Only the signs of the derotated pilots and Qc_now are still taken in cycle 18. A
+run needs at least three pilots, so no pilot before a slip sees a correction of the same cycle.
+The declared slip is therefore found from the uncorrected offsets, and only the next run state
+takes the corrected offsets of the pilots after it. Latency and results of the unit are unchanged.
+The class alone was timed with
+
+.. code-block:: sh
+
+   SBR_UNITS=cpr SBR_TOP=sbr_cpr_slip SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+
+and with ``metro_p8``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - P
+     - Cells
+     - Flip-flops
+     - Setup slack with port budgets
+     - Setup slack, register to register
+     - Hold slack
+   * - ``sbr_cpr_slip``
+     - 64
+     - 742
+     - 111
+     - -142.5
+     - 846.1
+     - 109.4
+   * - ``sbr_cpr_slip``
+     - 8
+     - 184
+     - 33
+     - 283.6
+     - 1,382.6
+     - 79.3
+
+At P = 64 the remaining failure is from the sign inputs ``lane_neg_i`` and ``lane_neg_q`` to
+``start_window``, ``corr`` and ``declared``, with both port budgets on one path. In the unit the
+signs come from the registered outputs of the pilot rotators and the outputs go to the slip
+records, the generation counters and the Qc registers. Because the unit has not been timed, the
+slack of this path in the unit is not known.
+
 Not run
 ~~~~~~~
 
@@ -353,15 +410,14 @@ Not run
   25,644 instances, 236 of them constant twiddle multipliers and 245 rotators. Synthesis was
   stopped after 33 minutes in the coarse passes, before technology mapping. Timing takes 20 to
   50 s a class on the shared machine, so the 514 classes one after the other take several hours.
-- ``sbr_cpr`` at P = 64 after the changes above. Its elaboration takes 3 minutes and 0.7 GB and gives 23 classes.
-  Synthesis finished in 43 minutes with at most 3.8 GB, where the earlier RTL had stopped in
-  technology mapping at 5.3 GB, and Yosys counts 7,593,282 cells. Timing had not finished, so
-  the slack of the unit is not known. On its own ``sbr_cpr_slip`` fails the port budgets by
-  1,090.1 ps from ``slot_lane`` to ``declared`` through the serial pilot chain and keeps 612.7 ps
-  from register to register. Whether the path fails in the parent is not known.
-- ``sbr_eqa`` at P = 64 (metro and campus), ``sbr_eq`` campus at P = 64, and ``sbr_fs``,
-  ``sbr_foe`` and ``sbr_cdg`` at P = 64. ``sbr_fe`` at P = 64 was not run again, so its row above
-  is from the earlier run.
+- ``sbr_cpr`` as a whole at P = 64, which leaves its slack in the parent unknown. Its elaboration
+  takes 3 minutes and 0.7 GB and gives 23 classes. Synthesis of the unit before the change of
+  the slip detector finished in 43 minutes with at most 3.8 GB, and Yosys counted 7,593,282
+  cells, but its timing did not finish. Two later runs with the current RTL were stopped in
+  elaboration because the shared machine ran short of memory.
+- ``sbr_eqa`` at P = 64 (metro and campus), ``sbr_eq`` campus at P = 64 and ``sbr_fs`` at P = 64.
+  The ``sbr_fs`` run was stopped in elaboration for lack of time. ``sbr_fe`` at P = 64 was not
+  run again, so its row above is from the earlier run.
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
 - The unit checks of ``make elab-full`` for ``metro_p64`` and ``campus_p64``. The check of the
