@@ -90,7 +90,7 @@ Architecture review
      - serious
      - A multiply stage holds no wide add. Each parent is timed against timing models of its
        children.
-     - Multiply stages hold no wide add by design rule. ``make synth`` times each parent against the timing models of its children (``doc/implementation.rst``), at P = 64 so far for ``sbr_fe``, ``sbr_cdg``, ``sbr_tr``, ``sbr_foe``, ``sbr_eq`` (metro), ``sbr_dmap`` and ``sbr_ctl``.
+     - Multiply stages hold no wide add by design rule. ``make synth`` times each parent against the timing models of its children (``doc/implementation.rst``), at P = 64 so far for ``sbr_fe``, ``sbr_cdg``, ``sbr_tr``, ``sbr_foe``, ``sbr_fs`` (metro), ``sbr_eq`` (metro), ``sbr_dmap`` and ``sbr_ctl``.
    * - A11
      - A fourth-power estimate over 2^13 16QAM symbols has about 64 MHz rms error, and 6% of
        acquisitions start outside the carrier-phase capture range.
