@@ -108,8 +108,8 @@ unit.
      - 67.2
    * - ``sbr_fe``
      - 64
-     - 1,631,906
-     - 465.1
+     - 1,627,958
+     - 485.3
      - 67.2
    * - ``sbr_cdc``
      - 8
@@ -223,8 +223,9 @@ and ``sbr_dmap_lane`` at P = 8 (-269.1 ps from ``gain_y``, 248 ps in ``sbr_dmap`
 registered its gains).
 
 Apart from the unbuffered reset, no class has a slew or capacitance violation. The worst setup
-slack of ``sbr_fe`` inside a class is in ``sbr_fe_gs`` (465.1 ps at P = 64), and with the port
-budgets ``sbr_fe_gs`` and ``sbr_fe_lane`` keep 17.1 ps and 48.5 ps at P = 64 on their own.
+slack of ``sbr_fe`` inside a class is in ``sbr_fe_gs`` (485.3 ps at P = 64, 122,014 flip-flops in
+the unit), and with the port budgets ``sbr_fe_gs`` and ``sbr_fe_lane`` keep 26.3 ps and 40.4 ps at
+P = 64 on their own. The P = 64 row was measured again with the RTL of this revision.
 
 ``make pnr`` has run to completion for two units at P = 8 (metro), ``sbr_cdg``
 (``make pnr SBR_UNIT=cdg``) and ``sbr_ctl``. The ``sbr_ctl`` run was made on the control unit with
@@ -422,8 +423,7 @@ Not run
   cells, but its timing did not finish. Two later runs with the current RTL were stopped in
   elaboration because the shared machine ran short of memory.
 - ``sbr_eqa`` at P = 64 (metro and campus), ``sbr_eq`` campus at P = 64 and campus ``sbr_fs``
-  (31 taps) at P = 64. ``sbr_fe`` at P = 64 was not run again, so its row above is from the earlier
-  run.
+  (31 taps) at P = 64.
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
 - The unit checks of ``make elab-full`` for ``metro_p64`` and ``campus_p64``. The check of the

@@ -115,7 +115,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
 | Elaboration at P = 64 | campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB), its units not yet run | `make elab-full` |
 | Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps, reset check and unit test pass on the routed netlist. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. Both with every net routed and no routing or antenna violation | `make pnr`, `make gate` (`doc/implementation.rst`) |
-| Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro), `sbr_dmap`, `sbr_ctl`, `sbr_foe`, `sbr_cdg`, `sbr_tr` and `sbr_fs` (metro), and earlier by `sbr_fe`; every unit at P = 8 except `sbr_cpr`, which has not been timed (see known issues) | `make synth` (`doc/implementation.rst`) |
+| Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro), `sbr_dmap`, `sbr_ctl`, `sbr_foe`, `sbr_cdg`, `sbr_tr`, `sbr_fs` (metro) and `sbr_fe`; every unit at P = 8 except `sbr_cpr`, which has not been timed (see known issues) | `make synth` (`doc/implementation.rst`) |
 | CI on a clean clone | 166 passed, 0 failed, 6 known failures; lint, elaboration, proofs and mutants clean; coverage report passes with its 5 unreached cover points listed; 979 s with the compiler cache of an earlier run (a run on an earlier commit of this release, with an empty cache and the machine busy with a layout, took 2,158 s) | `.ci/run` |
 
 ## Known issues
@@ -150,7 +150,7 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - Timing recovery pull-in at P = 64 exceeds 2^14 symbols in about 2 % of runs (`tr_p64`), because
   the 17-cycle loop delay leaves no room for wider acquisition gains.
 - Timing at P = 64 is not complete. `make synth` has not run `sbr_cdc`, `sbr_eqa`, campus `sbr_fs`
-  and campus `sbr_eq` at P = 64, and `sbr_fe` not since earlier changes. `sbr_cpr` synthesized at
+  and campus `sbr_eq` at P = 64. `sbr_cpr` synthesized at
   P = 64 before the last change of its slip class (7.6 million cells, 43 minutes) but has not been
   timed. On its own the slip class now fails by 142.5 ps with port budgets (846.1 ps register to
   register), and its slack in the unit is not known.
