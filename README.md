@@ -73,6 +73,7 @@ they are missing.
 | `make elab` | Yosys reads the P = 8 builds flat, side by side, and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | Runs the 30 mutants of `dv/mutants/mutants.tsv` against their tests. `COVERAGE=1` builds them with the coverage instrumentation of the unit tests, as CI does, to reuse their compiled objects |
 | `make control`, `make target3`, `make target4`, `make sweep` | One group of control tests each: resets, commits, monitors, interrupts, divergence and valid drops; reconfiguration under traffic (target 3); acquisition and relock (target 4); dispersion swept over the full range under traffic |
+| `make outage` | A commit held over a 32,800-frame outage at the top level and applied late on relock (outside CI, about two hours of processor time) |
 | `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records; `VARIANT=campus make target1` for campus (outside CI, about 20 minutes each) |
 | `make test-campus` | The top-level tests on the campus build (outside CI, about 15 minutes) |
 | `make test-p64` | Model, error-rate and loop tests on the metro and campus builds at P = 64 (outside CI: about 45 minutes of builds and over an hour of runs) |
@@ -136,7 +137,7 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - Target 1 misses on DP-16QAM: 0.245 dB from theory against 0.2 dB (`make target1`); the float
   receiver itself is 0.18 dB from theory. The 16QAM tracking step that brought target 2 inside its
   limit costs about 0.01 dB here (0.233 dB before). `top_awgn_16qam` (16 frames) measures 0.32 dB
-  and fails, as does `top_p64_awgn_16qam` (0.40 dB). Campus DP-16QAM misses too (0.280 dB,
+  and fails, as does `top_p64_awgn_16qam` (0.25 dB). Campus DP-16QAM misses too (0.280 dB,
   `VARIANT=campus make target1`), and the 16-frame campus runs `top_campus_awgn_qpsk` (0.27 dB)
   and `top_campus_awgn_16qam` (0.48 dB) fail.
 - `top_campus_dgd_2p5`: the campus build does not lock with 2.5 symbols of differential group
@@ -157,9 +158,11 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   timed. On its own the slip class now fails by 142.5 ps with port budgets (846.1 ps register to
   register), and its slack in the unit is not known. `sbr_tr` was timed before its determinant
   detector and campus clock tone were added, which are not timed.
-- Cover points not reached: a commit held over an outage of half the frame-number range at the top
-  level (`top_commit_long_outage` under `make outage` has not been run in full),
-  DGD of 2.5 symbols, campus at 1,000 ps/nm (`cover_*` lines of the tally).
+- One cover point is not reached in CI: a commit held over an outage of half the frame-number
+  range at the top level (`cover_commit_outage_late`). `top_commit_outage_jump` in `make test`
+  reaches the same late apply with a 16-frame outage and a jump of the transmitter's frame
+  numbers, and the real 32,800-frame outage (`top_commit_long_outage`, `make outage`, about two
+  hours) has not been run in full.
 - The SNR monitor has no stated tolerance, so it is logged against the channel (15.81 dB for a
   16 dB channel) and not checked.
 - Divergence is detected from the error power only. A tap-energy test was built and removed again,
