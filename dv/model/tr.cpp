@@ -53,6 +53,7 @@ void Tr::reset() {
   last_symbols = 0;
   det_block = -1;
   det_r = det_q = 0;
+  det_parts.fill(0);
   nco_phase = 0;
   nco_step = 0;
   loop_updates = 0;
@@ -174,41 +175,58 @@ void Tr::detect(const NcoBlock &b, i64 c) {
   };
   const int lag = lag_;
   i64 r = 0, q = 0;
+  std::array<i64, 2> r_pol{}, q_pol{};
   for (int k = 0; k < ni; k++) {
-    i64 rk = 0, qk = 0;
+    std::array<i64, 2> rk{}, qk{};
     for (int l = 0; l < 4; l++) {
       // a lag above 0 joins the lags L and L + 2 (and L + 1 and L - 1), whose tones are in opposite phase
       const i64 mate_r = lag == 0 ? partner(k, 0, l) : partner(k, lag, l) - partner(k, lag + 2, l);
       const i64 mate_q = lag == 0 ? partner(k, 1, l) : partner(k, lag + 1, l) - partner(k, lag - 1, l);
-      rk += i64(b.v[k][l]) * mate_r;
-      qk += i64(b.v[k][l]) * mate_q;
+      rk[l / 2] += i64(b.v[k][l]) * mate_r;
+      qk[l / 2] += i64(b.v[k][l]) * mate_q;
     }
-    r += ((k + lag) & 1) ? -rk : rk;
-    q += ((k + lag + 1) & 1) ? -qk : qk;
+    const i64 sign_r = ((k + lag) & 1) ? -1 : 1;
+    for (int pol = 0; pol < 2; pol++) {
+      r_pol[pol] += sign_r * rk[pol];
+      q_pol[pol] -= sign_r * qk[pol];
+    }
   }
+  r = r_pol[0] + r_pol[1];
+  q = q_pol[0] + q_pol[1];
   det_block = c;
   det_r = r;
   det_q = q;
 
   // polarization tone matrix parts, on the unlagged pairs with the straddling one as j = -1
+  std::array<i64, 8> parts{};
   auto lane = [&](int j, int l) -> i64 { return j < 0 ? history_[hist - 1][l] : (j < ni ? b.v[j][l] : 0); };
   for (int j = -1; j < ni; j++) {
     const i64 xr = lane(j, 0), xi = lane(j, 1), yr = lane(j, 2), yi = lane(j, 3);
     const i64 xr1 = lane(j + 1, 0), xi1 = lane(j + 1, 1), yr1 = lane(j + 1, 2), yi1 = lane(j + 1, 3);
     const i64 sign = (j & 1) ? -1 : 1;
     if (j >= 0) {
-      parts_[0] += sign * (xr * xr + xi * xi);
-      parts_[1] += sign * (yr * yr + yi * yi);
-      parts_[2] += sign * (xr * yr + xi * yi);
-      parts_[3] += sign * (xi * yr - xr * yi);
+      parts[0] += sign * (xr * xr + xi * xi);
+      parts[1] += sign * (yr * yr + yi * yi);
+      parts[2] += sign * (xr * yr + xi * yi);
+      parts[3] += sign * (xi * yr - xr * yi);
     }
     if (j <= 2 * p_) {
-      parts_[4] += sign * (xr * xr1 + xi * xi1);
-      parts_[5] += sign * (yr * yr1 + yi * yi1);
-      parts_[6] += sign * ((xr * yr1 + xi * yi1) + (xr1 * yr + xi1 * yi));
-      parts_[7] += sign * ((xi * yr1 - xr * yi1) + (xi1 * yr - xr1 * yi));
+      parts[4] += sign * (xr * xr1 + xi * xi1);
+      parts[5] += sign * (yr * yr1 + yi * yi1);
+      parts[6] += sign * ((xr * yr1 + xi * yi1) + (xr1 * yr + xi1 * yi));
+      parts[7] += sign * ((xi * yr1 - xr * yi1) + (xi1 * yr - xr1 * yi));
     }
   }
+
+  // campus takes the power parts from its own lagged detector products
+  if (campus_) {
+    parts[0] = r_pol[0];
+    parts[1] = r_pol[1];
+    parts[4] = q_pol[0];
+    parts[5] = q_pol[1];
+  }
+  det_parts = parts;
+  for (int k = 0; k < 8; k++) parts_[k] += parts[k];
 
   for (int k = 0; k < 2 * b.n; k++) history_.push_back(b.v[k]);
   history_.erase(history_.begin(), history_.end() - kLagDepth);

@@ -759,6 +759,79 @@ bool test_tr_campus_detector() {
   return true;
 }
 
+// power parts RXX, RYY, QXX and QYY of every campus block against the lagged products of the emitted
+// stream split by polarization, on random samples at a fixed dispersion setting
+bool tr_campus_parts_stream(int p, int cd_target) {
+  Tr tr(p, true);
+  const int lag = std::min((std::abs(cd_target) * 62 + 2048) >> 12, 15);
+  const long cycles = 1500;
+  std::mt19937 rng(p * 31 + lag);
+  std::uniform_int_distribution<int> level(-400, 400);
+  std::vector<int> symbols;
+  std::vector<std::array<int, 4>> stream;
+  std::map<long, std::array<i64, 8>> parts;
+  for (long c = 0; c < cycles; c++) {
+    tr.present();
+    if (tr.out.valid)
+      for (int k = 0; k < 2 * (p + 1); k++)
+        stream.push_back({tr.out.lane[0][k] >> 2, tr.out.lane[1][k] >> 2, tr.out.lane[2][k] >> 2,
+                          tr.out.lane[3][k] >> 2});
+    SampleWord s;
+    s.valid = true;
+    for (auto &l : s.lane) {
+      l.resize(2 * p);
+      for (int &x : l) x = level(rng);
+    }
+    TrIn in;
+    in.in = &s;
+    in.enable = c > 20;
+    in.cd_target = cd_target;
+    tr.clock(in);
+    symbols.push_back(tr.last_symbols);
+    if (tr.det_block == c - 7) parts[c - 7] = tr.det_parts;
+  }
+  EXPECT(tr.lag == lag);
+
+  auto u = [&](long i, int l) -> i64 { return i < 0 ? 0 : stream[static_cast<size_t>(i)][l]; };
+  long position = 0, checked = 0;
+  for (long c = 0; c < cycles - 8; c++) {
+    const int n2 = 2 * symbols[c];
+    if (position + n2 > static_cast<long>(stream.size())) break;
+    i64 expected[8] = {};
+    for (int k = 0; k < n2; k++) {
+      const long i = position + k;
+      const i64 sign = ((k + lag) & 1) ? -1 : 1;
+      for (int l = 0; l < 4; l++) {
+        const i64 mr = lag == 0 ? u(i, l) : u(i - lag, l) - u(i - lag - 2, l);
+        const i64 mq = lag == 0 ? u(i - 1, l) : u(i - lag - 1, l) - u(i - lag + 1, l);
+        expected[l / 2] += sign * u(i, l) * mr;
+        expected[4 + l / 2] -= sign * u(i, l) * mq;
+      }
+    }
+    position += n2;
+    auto it = parts.find(c);
+    EXPECT(it != parts.end());
+    for (int k : {0, 1, 4, 5})
+      if (it->second[k] != expected[k]) {
+        char buf[160];
+        std::snprintf(buf, sizeof buf, "p %d lag %d block %ld part %d: model %lld, stream %lld", p, lag, c, k,
+                      static_cast<long long>(it->second[k]), static_cast<long long>(expected[k]));
+        detail = buf;
+        return false;
+      }
+    checked++;
+  }
+  EXPECT(checked > cycles - 40);
+  return true;
+}
+
+bool test_tr_campus_parts() {
+  for (int p : {8, 64})
+    for (int cd_target : {0, -529, 1000})
+      if (!tr_campus_parts_stream(p, cd_target)) return false;
+  return true;
+}
+
 void fft(std::vector<std::complex<double>> &a, bool inverse) {
   const size_t n = a.size();
   for (size_t i = 1, j = 0; i < n; i++) {
@@ -2432,6 +2505,7 @@ int main() {
   run("tr_gear_shift", test_tr_gear_shift);
   run("tr_campus_lag", test_tr_campus_lag);
   run("tr_campus_detector_stream", test_tr_campus_detector);
+  run("tr_campus_determinant_parts", test_tr_campus_parts);
   run("tr_campus_tone_1000", test_tr_campus_tone);
   run("tr_determinant_stream", test_tr_determinant);
   run("tr_dgd_lock", test_tr_dgd_lock);
