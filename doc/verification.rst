@@ -847,9 +847,13 @@ Campus results
 ~~~~~~~~~~~~~~
 
 Measured at P = 8 with the seeds of ``tests/cases/top.txt`` and the campus lists, one process per test.
-The rows of the register, dispersion and DGD tests and of ``top_campus_latency``,
-``top_campus_mod_switch`` and ``top_campus_taps_step`` come from the build with the lagged clock
-tone and the determinant detector. The other rows are from the build before them.
+The rows of ``top_campus_model_<unit>``, ``top_campus_regmap``, ``top_campus_dgd``,
+``top_campus_dgd_2p5``, ``top_campus_cd_p500``, ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
+and ``top_campus_cd_16qam_p1000`` come from the build in which the campus determinant takes its
+power parts from the campus detector. The rows of ``top_campus_registers``, the other dispersion
+tests, ``top_campus_latency``, ``top_campus_mod_switch`` and ``top_campus_taps_step`` come from the
+build before it, with the lagged clock tone and the determinant detector. The other rows are from
+the build before them.
 
 .. list-table::
    :header-rows: 1
@@ -885,10 +889,9 @@ tone and the determinant detector. The other rows are from the build before them
      - PASS
      - first frame after 182,576 symbols, no tap shift needed, 13 frames equal to the model
    * - ``top_campus_dgd_2p5``
-     - FAIL
-     - timing recovery never locks. Its output departs from the closed-loop model at datapath
-       cycle 2,913, where the model has switched to the determinant detector and locks, as the
-       metro build does in ``top_dgd_2p5``
+     - PASS
+     - first frame after 212,632 symbols, two tap shifts, BER 5.3e-5 (10 errors in 187,488 bits),
+       13 frames equal to the model
    * - ``top_campus_imp_*``, ``top_campus_foe_*``, ``top_campus_ambiguity_*``
      - 29 PASS
      - the list of ``accuracy.txt`` without the four dispersion tests beyond +-1,000 ps/nm

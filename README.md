@@ -139,9 +139,6 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   and fails, as does `top_p64_awgn_16qam` (0.40 dB). Campus DP-16QAM misses too (0.280 dB,
   `VARIANT=campus make target1`), and the 16-frame campus runs `top_campus_awgn_qpsk` (0.27 dB)
   and `top_campus_awgn_16qam` (0.48 dB) fail.
-- `top_campus_dgd_2p5`: the campus build does not lock with 2.5 symbols of differential group
-  delay. Its timing output departs from the closed-loop model, which switches to the determinant
-  detector as the metro build does.
 - `top_diverge`: every unit and every LLR beat match their models through the two rollbacks and
   the relock, but frames 47 to 50 of the record, which leave the port after the transient while
   the grid is still published, match no transmitted frame (BER 0.35 to 0.42), and the test asks
