@@ -174,7 +174,6 @@ void Tr::detect(const NcoBlock &b, i64 c) {
     return k >= m ? b.v[k - m][l] : history_[hist + k - m][l];
   };
   const int lag = lag_;
-  i64 r = 0, q = 0;
   std::array<i64, 2> r_pol{}, q_pol{};
   for (int k = 0; k < ni; k++) {
     std::array<i64, 2> rk{}, qk{};
@@ -191,8 +190,8 @@ void Tr::detect(const NcoBlock &b, i64 c) {
       q_pol[pol] -= sign_r * qk[pol];
     }
   }
-  r = r_pol[0] + r_pol[1];
-  q = q_pol[0] + q_pol[1];
+  const i64 r = r_pol[0] + r_pol[1];
+  const i64 q = q_pol[0] + q_pol[1];
   det_block = c;
   det_r = r;
   det_q = q;
