@@ -140,9 +140,6 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   and fails, as does `top_p64_awgn_16qam` (0.25 dB). Campus DP-16QAM misses too (0.280 dB,
   `VARIANT=campus make target1`), and the 16-frame campus runs `top_campus_awgn_qpsk` (0.27 dB)
   and `top_campus_awgn_16qam` (0.48 dB) fail.
-- `top_campus_dgd_2p5`: the campus build does not lock with 2.5 symbols of differential group
-  delay. Its timing output departs from the closed-loop model, which switches to the determinant
-  detector as the metro build does.
 - Acquisition at P = 64 misses the 2^18 symbols of target 4 with DP-QPSK at 7.33 dB in two of
   four seeds (284,288 symbols with seed 3 in `top_p64_acquisition`, 271,040 with seed 7). The
   error power of the adaptation varies enough between its 128-block periods there to hold the
