@@ -147,6 +147,10 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   236,096 symbols. The campus figure of 491,776 symbols
   (`top_campus_p64_acquisition`) was measured before the error-power period became a fixed number
   of symbols.
+- The campus determinant takes its power parts from the lagged campus products and its cross parts
+  from unlagged samples, so it is matched to dispersion only at lag 0. No top-level run combines a
+  campus lag above 0 with a channel that switches timing to the determinant, so the lagged parts
+  are checked against the model only by the model's own self-check and the unit test.
 - Timing recovery pull-in at P = 64 exceeds 2^14 symbols in about 2 % of runs (`tr_p64`), because
   the 17-cycle loop delay leaves no room for wider acquisition gains.
 - Timing at P = 64 is not complete. `make synth` has not run `sbr_cdc`, `sbr_eqa`, campus `sbr_fs`
