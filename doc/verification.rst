@@ -1897,6 +1897,12 @@ P = 64 lint. Near a load average of 20 every core is already busy, so running si
 little there. The metro P = 64 lint itself was not timed again, because its one run was killed at
 7.5 GB for lack of memory on the shared machine.
 
+A whole run of ``.ci/run`` on a clean clone of the release, with the compiler cache of earlier
+runs and with a P = 64 harness run and a synthesis beside it, took 1,673 s: lint 1,332 s, test
+1,066 s, elaboration 253 s, proofs 60 s, coverage report 14 s and mutants 593 s. The lint chain
+was again the longest, and the mutants took longer than the 191 s of the earlier run. That run had
+no other work beside it, so the two are not compared here.
+
 Coverage
 --------
 

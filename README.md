@@ -119,7 +119,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Campus dispersion 0, +-500 and +-1,000 ps/nm | first frame after 138,648 to 182,872 symbols (limit 2^18), every LLR beat equal to the model | `make test` (`top_campus_cd_p500`, `top_campus_cd_p1000`), `make test-campus` |
 | Top level at P = 64, metro and campus | nine units and the LLR chain equal to the model; DP-QPSK 0.12 to 0.15 dB from theory; timing, adaptation and carrier-phase loops held for 2^19 symbols at +-200 ppm; acquisition misses (listed) | `make test-p64` |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
-| Line and branch coverage of the P = 8 unit tests, and the cover points of the test plan | every unit at 95.1 % of lines or more and 95.4 % of branches or more (goal 90 %); 20 of 25 cover points hit, the rest listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`); `make coverage` adds the top-level tests |
+| Line and branch coverage of the P = 8 unit tests, and the cover points of the test plan | every unit at 95.1 % of lines or more and 94.9 % of branches or more (goal 90 %); 24 of 25 cover points hit, the last listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`); `make coverage` adds the top-level tests |
 | Formal proofs (abc pdr, unbounded) | elastic buffer conserves symbols in order with bounded fill and delay; register port answers every request once; one commit in flight, each applied once | `make formal` |
 | Mutants, 30 one-line faults over all eleven units | 24 killed by their unit tests, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`) | `make mutants`, `make mutant-proofs` |
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
@@ -127,7 +127,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Elaboration at P = 64 | campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB), its units not yet run | `make elab-full` |
 | Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps, reset check and unit test pass on the routed netlist. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`, a datapath piece): 11,693 cells, setup 194.3 ps, hold 24.0 ps, no gate-level check. All with every net routed and no routing or antenna violation | `make pnr`, `make gate` (`doc/implementation.rst`) |
 | Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro), `sbr_dmap`, `sbr_ctl`, `sbr_foe`, `sbr_cdg`, `sbr_tr` (before its determinant detector and campus tone), `sbr_fs` (metro) and `sbr_fe`; every unit at P = 8 except `sbr_cpr`, which has not been timed (see known issues) | `make synth` (`doc/implementation.rst`) |
-| CI on a clean clone | 166 passed, 0 failed, 6 known failures; lint, elaboration, proofs and mutants clean; coverage report passes with its 5 unreached cover points listed; 979 s with the compiler cache of an earlier run (a run on an earlier commit of this release, with an empty cache and the machine busy with a layout, took 2,158 s) | `.ci/run` |
+| CI on a clean clone | 185 passed, 0 failed, 2 known failures (`tr_p64`, `top_awgn_16qam`); lint, elaboration, proofs and mutants clean; coverage report passes with its one unreached cover point listed; 1,673 s with the compiler cache of earlier runs while a P = 64 harness run and a synthesis ran beside it | `.ci/run` |
 
 ## Known issues
 
@@ -151,6 +151,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   from unlagged samples, so it is matched to dispersion only at lag 0. No top-level run combines a
   campus lag above 0 with a channel that switches timing to the determinant, so the lagged parts
   are checked against the model only by the model's own self-check and the unit test.
+- `top_p64_awgn_qpsk` measures 0.207 dB over 8 frames at P = 64 (limit 0.2 dB, seed 3), where the
+  same seed gave 0.187 dB with the RTL before the determinant detector, the campus clock tone and
+  the shorter slip-detector chain. Which change moved it has not been found.
 - Timing recovery pull-in at P = 64 exceeds 2^14 symbols in about 2 % of runs (`tr_p64`), because
   the 17-cycle loop delay leaves no room for wider acquisition gains.
 - Timing at P = 64 is not complete. `make synth` has not run `sbr_cdc`, `sbr_eqa`, campus `sbr_fs`
@@ -169,10 +172,10 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - Divergence is detected from the error power only. A tap-energy test was built and removed again,
   because with one source on both inputs it rolled back every period and starved the singularity
   detector.
-- `.ci/run` takes about 16 minutes with a warm compiler cache and about 36 minutes with an empty
-  one on a busy machine, over the half hour that CI with coverage, proofs and mutants aims at
-  when the cache is empty. The slowest pieces are the coverage build of `cdc_p8` and the lint of
-  the metro P = 64 build.
+- `.ci/run` took 28 minutes with a warm compiler cache on a busy machine (and 36 minutes with an
+  empty cache in an earlier release), near or over the half hour that CI with coverage, proofs
+  and mutants aims at, and far over the ten minutes aimed at for lint, test and elaboration. The
+  lint of the metro P = 64 build followed by the rest of lint is the longest chain.
 - The coarse frequency estimator returns about +2.13 GHz on all-zero input. The sequencer starts it
   only after data flows.
 - The only datapath piece laid out is one demapper lane. No gate-level check runs on it, because it
