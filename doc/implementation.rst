@@ -218,6 +218,15 @@ from register to register and 118.6 ps with the port budgets. The worst path of 
 in the CORDIC ``sbr_tr_cordic_v1`` at P = 64 (328.8 ps) and in the loop filter at P = 8. The
 P = 64 run took 46 minutes with at most 3.6 GB, and the P = 8 run 6 minutes.
 
+With the determinant detector and the campus clock tone, ``sbr_tr`` was timed again at P = 8 only
+(``SBR_UNITS=tr bash syn/synth.sh metro_p8 campus_p8``). Metro has 386,483 cells and 27,922
+flip-flops (300,755 and 24,625 before) and keeps 256.2 ps, campus has 424,948 cells and 28,527
+flip-flops and keeps 243.2 ps, with 67.2 ps of hold in both. The worst paths are in the loop filter
+(metro) and from register to register in ``sbr_tr_lag`` (campus). ``sbr_tr_det`` (365.7 ps metro,
+406.7 ps campus from register to register), ``sbr_tr_ted`` and ``sbr_tr_lag`` fail on their own
+only through the port budgets (at worst -74.9 ps) and pass in the unit. The unit has not been
+timed at P = 64 with these changes.
+
 Two classes fail on their own only through a port budget and pass in the parent, where the port
 is driven by a register: ``sbr_tr_nco`` at P = 64 (-24.2 ps from ``freq``, 501.2 ps in ``sbr_tr``)
 and ``sbr_dmap_lane`` at P = 8 (-269.1 ps from ``gain_y``, 248 ps in ``sbr_dmap``, before the lane

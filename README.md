@@ -126,7 +126,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
 | Elaboration at P = 64 | campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB), its units not yet run | `make elab-full` |
 | Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps, reset check and unit test pass on the routed netlist. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`, a datapath piece): 11,693 cells, setup 194.3 ps, hold 24.0 ps, no gate-level check. All with every net routed and no routing or antenna violation | `make pnr`, `make gate` (`doc/implementation.rst`) |
-| Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro), `sbr_dmap`, `sbr_ctl`, `sbr_foe`, `sbr_cdg`, `sbr_tr` (before its determinant detector and campus tone), `sbr_fs` (metro) and `sbr_fe`; every unit at P = 8 except `sbr_cpr`, which has not been timed (see known issues) | `make synth` (`doc/implementation.rst`) |
+| Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro), `sbr_dmap`, `sbr_ctl`, `sbr_foe`, `sbr_cdg`, `sbr_tr` (before its determinant detector and campus tone; with them it meets at P = 8), `sbr_fs` (metro) and `sbr_fe`; every unit at P = 8 except `sbr_cpr`, which has not been timed (see known issues) | `make synth` (`doc/implementation.rst`) |
 | CI on a clean clone | 185 passed, 0 failed, 2 known failures (`tr_p64`, `top_awgn_16qam`); lint, elaboration, proofs and mutants clean; coverage report passes with its one unreached cover point listed; 1,673 s with the compiler cache of earlier runs while a P = 64 harness run and a synthesis ran beside it | `.ci/run` |
 
 ## Known issues
@@ -160,8 +160,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   and campus `sbr_eq` at P = 64. `sbr_cpr` synthesized at
   P = 64 before the last change of its slip class (7.6 million cells, 43 minutes) but has not been
   timed. On its own the slip class now fails by 142.5 ps with port budgets (846.1 ps register to
-  register), and its slack in the unit is not known. `sbr_tr` was timed before its determinant
-  detector and campus clock tone were added, which are not timed.
+  register), and its slack in the unit is not known. `sbr_tr` with its determinant detector and
+  campus clock tone is timed at P = 8 only (256.2 ps metro, 243.2 ps campus).
 - One cover point is not reached in CI: a commit held over an outage of half the frame-number
   range at the top level (`cover_commit_outage_late`). `top_commit_outage_jump` in `make test`
   reaches the same late apply with a 16-frame outage and a jump of the transmitter's frame
