@@ -117,7 +117,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Dispersion swept from -5,000 to +5,000 ps/nm and back under traffic, channel following each step | 200 steps each way, one swap per step, grid held, no error or slip | `make sweep` |
 | Target 4, acquisition from reset at 0, +-2,500 and +-5,000 ps/nm (DP-QPSK and DP-16QAM) and with the blind scan at three dispersions, and relock | worst 179,056 symbols with known dispersion (limit 2^18), 1,273,920 with the scan (limit 2^21) | `make target4` |
 | Campus dispersion 0, +-500 and +-1,000 ps/nm | first frame after 138,648 to 182,872 symbols (limit 2^18), every LLR beat equal to the model | `make test` (`top_campus_cd_p500`, `top_campus_cd_p1000`), `make test-campus` |
-| Top level at P = 64, metro and campus | nine units and the LLR chain equal to the model; DP-QPSK 0.12 to 0.15 dB from theory; timing, adaptation and carrier-phase loops held for 2^19 symbols at +-200 ppm; acquisition misses (listed) | `make test-p64` |
+| Top level at P = 64, metro and campus | metro with this release's RTL: 37 passed and 3 known failures (`make test-p64` metro part), ten units and the LLR chain equal to the model at 0 and +-200 ppm, DP-QPSK +-200 ppm runs pass, DP-QPSK at 7.33 dB 0.207 dB from theory (listed), timing, adaptation and carrier-phase loops held for 2^19 symbols at +-200 ppm with 2 GHz and 200 kHz, acquisition misses with two of four seeds (listed). Campus at P = 64 was last run before this release's changes | `make test-p64` |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
 | Line and branch coverage of the P = 8 unit tests, and the cover points of the test plan | every unit at 95.1 % of lines or more and 94.9 % of branches or more (goal 90 %); 24 of 25 cover points hit, the last listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`); `make coverage` adds the top-level tests |
 | Formal proofs (abc pdr, unbounded) | elastic buffer conserves symbols in order with bounded fill and delay; register port answers every request once; one commit in flight, each applied once | `make formal` |
