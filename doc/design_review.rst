@@ -75,7 +75,7 @@ Architecture review
      - serious
      - Loop delays are given in cycles and symbols for each P. Targets 2 and 4 and loop stability
        also run on a P = 64 build.
-     - Loop delays are stated per P in the unit documents. ``cpr_p64``, ``ctl_p64`` and ``tr_p64`` run in CI. ``tr_p64`` fails its pull-in limit at P = 64 and is listed. ``make test-p64`` runs the metro and campus builds at P = 64 against the model: the timing, adaptation and carrier-phase loops lock and hold 2^19 symbols at +-200 ppm (``top_p64_loops_*``). Acquisition at P = 64 takes 0.49 to 0.60 million symbols against the 2^18 of target 4 and is listed. Target 2 at P = 64 is not yet run.
+     - Loop delays are stated per P in the unit documents. ``cpr_p64``, ``ctl_p64`` and ``tr_p64`` run in CI. ``tr_p64`` fails its pull-in limit at P = 64 and is listed. ``make test-p64`` runs the metro and campus builds at P = 64 against the model: the timing, adaptation and carrier-phase loops lock and hold 2^19 symbols at +-200 ppm (``top_p64_loops_*``). Acquisition at P = 64 now takes 225,536 to 236,096 symbols in most metro runs and misses the 2^18 of target 4 with two of four DP-QPSK seeds at 7.33 dB (284,288 at most), which is listed. Target 2 at P = 64 is not yet run.
    * - A9
      - A layout piece of one lane does not fit under 40,000 cells, and an FFT has no lane slice.
      - serious
@@ -90,7 +90,7 @@ Architecture review
      - serious
      - A multiply stage holds no wide add. Each parent is timed against timing models of its
        children.
-     - Multiply stages hold no wide add by design rule. ``make synth`` times each parent against the timing models of its children (``doc/implementation.rst``), at P = 64 so far for ``sbr_fe``, ``sbr_cdg``, ``sbr_tr``, ``sbr_foe``, ``sbr_fs`` (metro), ``sbr_eq`` (metro), ``sbr_dmap`` and ``sbr_ctl``.
+     - Multiply stages hold no wide add by design rule. ``make synth`` times each parent against the timing models of its children (``doc/implementation.rst``), at P = 64 so far for ``sbr_fe``, ``sbr_cdg``, ``sbr_tr`` (before its determinant detector and campus tone), ``sbr_foe``, ``sbr_fs`` (metro), ``sbr_eq`` (metro), ``sbr_dmap`` and ``sbr_ctl``.
    * - A11
      - A fourth-power estimate over 2^13 16QAM symbols has about 64 MHz rms error, and 6% of
        acquisitions start outside the carrier-phase capture range.
