@@ -157,7 +157,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - Timing recovery pull-in at P = 64 exceeds 2^14 symbols in about 2 % of runs (`tr_p64`), because
   the 17-cycle loop delay leaves no room for wider acquisition gains.
 - Timing at P = 64 is not complete. `make synth` has not run `sbr_cdc`, `sbr_eqa`, campus `sbr_fs`
-  and campus `sbr_eq` at P = 64. `sbr_cpr` synthesized at
+  and campus `sbr_eq` at P = 64. The error-power stage of `sbr_eqa` now adds 32 squares in one
+  cycle at P = 64, a path that has not been timed. `sbr_cpr` synthesized at
   P = 64 before the last change of its slip class (7.6 million cells, 43 minutes) but has not been
   timed. On its own the slip class now fails by 142.5 ps with port budgets (846.1 ps register to
   register), and its slack in the unit is not known. `sbr_tr` with its determinant detector and
