@@ -2393,6 +2393,22 @@ bool link(int p, int variant, int mode) {
   return run_link(o);
 }
 
+// beat c of the transmitted symbols, w symbols wide
+SymBeat tx_beat(const Tx &tx, long c, int w) {
+  SymBeat b;
+  b.resize(w);
+  b.valid = true;
+  b.index = static_cast<uint32_t>(c * w);
+  for (int m = 0; m < w; m++) {
+    const auto &v = tx.sym[c * w + m];
+    b.xi[m] = v[0];
+    b.xq[m] = v[1];
+    b.yi[m] = v[2];
+    b.yq[m] = v[3];
+  }
+  return b;
+}
+
 // a restart withdraws the grid at the next frame start, and the grid of the relock that follows
 // stays published, because the wait for a withdrawal ends with it
 bool test_fs_relock_after_withdrawal() {
@@ -2414,17 +2430,7 @@ bool test_fs_relock_after_withdrawal() {
     if (was_valid && !fs.grid.valid) falls++;
     if (fs.grid.load && c > off_until) relock_load = c;
     was_valid = fs.grid.valid;
-    SymBeat b;
-    b.resize(w);
-    b.valid = true;
-    b.index = static_cast<uint32_t>(c * w);
-    for (int m = 0; m < w; m++) {
-      const auto &v = tx.sym[c * w + m];
-      b.xi[m] = v[0];
-      b.xq[m] = v[1];
-      b.yi[m] = v[2];
-      b.yq[m] = v[3];
-    }
+    SymBeat b = tx_beat(tx, c, w);
     FsIn in;
     in.cpr = &b;
     in.enable = c < off_from || c >= off_until;
@@ -2456,17 +2462,7 @@ bool test_fs_loss_seen_in_tracker_states() {
     if (fall < 0) lost += fs.evt_lost;
     if (was_valid && !fs.grid.valid && fall < 0) fall = c;
     was_valid = fs.grid.valid;
-    SymBeat b;
-    b.resize(w);
-    b.valid = true;
-    b.index = static_cast<uint32_t>(c * w);
-    for (int m = 0; m < w; m++) {
-      const auto &v = tx.sym[c * w + m];
-      b.xi[m] = v[0];
-      b.xq[m] = v[1];
-      b.yi[m] = v[2];
-      b.yq[m] = v[3];
-    }
+    SymBeat b = tx_beat(tx, c, w);
     FsIn in;
     in.cpr = &b;
     in.enable = true;
