@@ -431,23 +431,43 @@ never closes a period. The first period of DD errors therefore ends ``NP`` DD bl
 switch, and the decision-directed gain is set from it.
 
 In CMA and RDE nearly every beat is a used block, so a period lasts about 1,024 cycles at
-``P`` = 8 and 128 cycles at ``P`` = 64. The convergence flag can rise four periods after the
-start of an adaptation (36,864 symbols at ``P`` = 8 and 33,280 at ``P`` = 64), and the stable
-and rise limits below see the same spread of the estimate at every ``P``.
+``P`` = 8 and 128 cycles at ``P`` = 64. The convergence flag can rise at the end of the fourth
+period after the start of an adaptation, about 4,120 cycles after it at ``P`` = 8 and 540 cycles
+at ``P`` = 64.
 
-With ``r`` the cycle in which the closing block's stored input is read,
-``eqa_sts_err_power`` shows the new value from cycle ``r + 5`` and the period ends in cycle
-``q = r + 6``, the cycle in which it is judged. The convergence flag decided in cycle ``q`` shows
-from cycle ``q + 1``. A flush in cycles ``r`` to ``r + 4`` drops the closing block before it
-reaches the error power. A flush in cycle ``r + 5`` drops it from the taps only: the new
+The squares are added in groups of eight. Where a block has more than eight of them (``P`` = 32
+and 64) the group sums are added in one more registered stage, so the error power takes
+``LP`` more cycles, with ``LP`` = 0 for ``P`` = 8 and 16 and ``LP`` = 1 for ``P`` = 32 and 64.
+With ``r`` the cycle in which the closing block's stored input is read, ``eqa_sts_err_power``
+shows the new value from cycle ``r + 5 + LP`` and the period ends in cycle ``q = r + 6 + LP``,
+the cycle in which it is judged. The convergence flag decided in cycle ``q`` shows from cycle
+``q + 1``. A flush in cycles ``r`` to ``r + 4 + LP`` drops the closing block before it reaches the
+error power. A flush in cycle ``r + 5 + LP`` drops it from the taps only: the new
 ``eqa_sts_err_power`` stays, but the period is not judged.
 
 At the end of each period, with ``a`` the new value and ``b`` the value it replaced, the period is
-stable when ``|a - b| <= b >> 3`` and ``a <= 16384``, and it is a rise when
-``a > b + (b >> 1)``. A stable count (saturating at 3) counts consecutive stable periods, and
-every period that is not stable clears it. ``eqa_sts_converged`` is set at the end of the third
-of three consecutive stable periods and cleared at the end of a rise. Periods that are neither
-leave the flag as it is. The first period after reset, ``seq_eqa_init``, a rollback or a
+stable when ``|a - b| <= b >> 2`` and ``a`` is at most the limit of the closing block's
+modulation (the modulation stored with its input beat): 20,480 for QPSK and 12,288 for 16QAM. It
+is a rise when ``a > b + (b >> 1)``. A stable count (saturating at 3) counts consecutive stable
+periods, and every period that is not stable clears it. ``eqa_sts_converged`` is set at the end
+of the third of three consecutive stable periods and cleared at the end of a rise. Periods that
+are neither leave the flag as it is.
+
+The tolerance follows from the spread of the estimate. A period sums 1,024 error symbols of both
+polarizations, and the CMA error of QPSK at an Es/N0 of 7.3 dB (its BER 1e-2 point) has a
+relative standard deviation of about 3.1 per symbol, so a period estimate varies by about 7%
+and the difference of two periods by about 10%. A quarter of ``b`` is 2.5 times that, and this
+does not change with ``P``. At ``P`` = 64 the acquisition step also lets the CMA loop ring with
+about one period per ring, which moves the estimate by 10 to 20% from one period to the next
+while the mean error power is already near its final value. Such periods count as stable. A
+period in which the power still falls by more than a quarter does not.
+
+The limits lie above the converged CMA error power at the BER 1e-2 point of each modulation
+(about 14,500 for QPSK at 7.3 dB and 6,000 for 16QAM at 13.9 dB) with room for the spread. For
+16QAM the limit is also below the CMA error power of two equal sources mixed on one output
+(13,600 or more at any Es/N0), so a state that has not separated the polarizations is never
+stable. For QPSK no limit can separate the two, because the mixed power at high Es/N0 (about
+8,300) lies below the converged power at 7.3 dB. The first period after reset, ``seq_eqa_init``, a rollback or a
 singularity has no ``b``: it is never stable and never a rise. Reset clears the flag, the power,
 the stable count and the period. A flush clears the flag, the stable count and the period sum
 and count, and ``eqa_sts_err_power`` keeps its value. HOLD leaves everything as it is.

@@ -14,6 +14,7 @@ constexpr i64 kCentre = 256 * 16384 + 8192;
 Eqa::Eqa(int p, int ntaps) : p_(p), w_(p + 1), ntaps_(ntaps) {
   ne_ = p / 8 + 1;
   lv_ = ceil_log2(ne_);
+  lp_ = p > 16 ? 1 : 0;
   mu_reset_ = 6 + ceil_log2(p / 8);
   reset();
 }
@@ -149,7 +150,7 @@ void Eqa::apply(const Update &u) {
     for (int f = 0; f < 4; f++) taps[t][f] = Cplx{acc_[t][f].re >> 14, acc_[t][f].im >> 14};
 }
 
-// a used block reaches the error power in cycle r + 4 and the 8192 / P-th closes the period
+// a used block reaches the error power in cycle r + 4 + lp_ and the 8192 / P-th closes the period
 void Eqa::add_power(const Power &v) {
   // the first DD block after blind ones opens a new period
   const int kind = v.dd ? 3 : 1;
@@ -169,6 +170,7 @@ void Eqa::add_power(const Power &v) {
   j.b = power_;
   j.have_prev = have_prev_;
   j.all_dd = period_all_dd_;
+  j.qam = v.qam;
   judgements_[cyc_ + 2] = j;
   power_ = static_cast<int>(a);
   have_prev_ = true;
@@ -181,7 +183,8 @@ void Eqa::judge(const Judgement &j, bool init) {
   if (j.have_prev) {
     i64 d = j.a - j.b;
     if (d < 0) d = -d;
-    if (d <= (j.b >> 3) && j.a <= 16384) {
+    const i64 limit = j.qam ? 12288 : 20480;
+    if (d <= (j.b >> 2) && j.a <= limit) {
       stable_run_ = stable_run_ < 3 ? stable_run_ + 1 : 3;
     } else {
       stable_run_ = 0;
@@ -414,7 +417,7 @@ void Eqa::clock(const EqaIn &in) {
           i64 a = c[j][o].re >> 4, b = c[j][o].im >> 4;
           q += a * a + b * b;
         }
-      powers_[t + 4] = Power{q >> 6, r.kind == 3};
+      powers_[t + 4 + lp_] = Power{q >> 6, r.kind == 3, ie.mod != 0};
       i64 due = t + 9 + lv_;
       if (!updates_.count(due)) updates_[due] = u;
     }
@@ -511,7 +514,7 @@ void Eqa::clock(const EqaIn &in) {
           taps[tp][f] = Cplx{0, 0};
         }
 
-  // error power of the block read four cycles ago
+  // error power of the block read 4 + lp_ cycles ago
   auto pw = powers_.find(t);
   if (pw != powers_.end()) {
     add_power(pw->second);

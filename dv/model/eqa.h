@@ -80,10 +80,12 @@ class Eqa {
     i64 b = 0;
     bool have_prev = false;
     bool all_dd = false;
+    bool qam = false;  // modulation of the closing block
   };
   struct Power {
     i64 v = 0;
     bool dd = false;
+    bool qam = false;
   };
   void apply(const Update &u);
   void add_power(const Power &v);
@@ -93,6 +95,7 @@ class Eqa {
   void flush();
 
   int p_, w_, ntaps_, ne_, lv_;
+  int lp_;  // extra error-power stage where the squares are added in more than one group
   i64 cyc_ = 0;
   SampleWindow win_;
   int in_ctr_ = 0, out_ctr_ = 0, fb_ctr_ = 0;
@@ -112,7 +115,7 @@ class Eqa {
   std::map<i64, Read> reads_;
   std::map<i64, Update> updates_;
   std::map<i64, bool> ackq_;
-  std::map<i64, Power> powers_;        // cycle r + 4 -> contribution of the block read in r
+  std::map<i64, Power> powers_;        // cycle r + 4 + lp_ -> contribution of the block read in r
   std::map<i64, Judgement> judgements_;  // cycle q -> period end
   int div_thresh_prev_ = 0x4000;
   i64 period_sum_ = 0;

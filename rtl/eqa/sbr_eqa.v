@@ -488,6 +488,7 @@ module sbr_eqa #(
   reg sel_dd_q;
   reg sel_cma_q;
   reg [MUW-1:0] mu_q;
+  reg qam_q;
 
   assign x_rd_en   = dd_f1 | cma_e5;
   assign x_rd_addr = dd_f1 ? addr_f1 : addr_e5;
@@ -519,6 +520,7 @@ module sbr_eqa #(
   wire [MUW-1:0] mu_track_qam = use_floor ? mu_track_floor : mu_track_less[MUW-1:0];
 
   always @(posedge clk) begin
+    qam_q <= qam_entry;
     if (dd_f1 & track_f1) begin
       mu_q <= qam_entry ? mu_track_qam : mu_track_entry;
     end else begin
@@ -617,6 +619,7 @@ module sbr_eqa #(
       .div_thresh(ctl_eqa_div_thresh),
       .block_valid(block_valid),
       .block_dd(sel_dd_q),
+      .block_qam(qam_q),
       .errors(block_err[ERRW*(P/8)-1:0]),
       .err_power(eqa_sts_err_power),
       .converged(eqa_sts_converged),

@@ -11,6 +11,7 @@ module sbr_eqa_stat #(
     input [15:0] div_thresh,
     input block_valid,
     input block_dd,
+    input block_qam,
     // slots 0 to P/8 - 1, each X error re, im, Y error re, im
     input [(P/8)*64-1:0] errors,
 
@@ -29,63 +30,119 @@ module sbr_eqa_stat #(
   localparam CW = 16;
   localparam QW = 12;
   localparam SQW = 2 * QW;
+  localparam GROUP = 8;
+  localparam NG = (NQ + GROUP - 1) / GROUP;
+  localparam GSW = SQW + $clog2((NQ < GROUP) ? NQ : GROUP);
   localparam PW = SQW + 2 + $clog2(NS);
   localparam SUMW = 29;
   localparam PERIOD_LOG2 = 10 - $clog2(NS);
   localparam POWER_SHIFT = 5;
-  localparam [16:0] CONV_LIMIT = 17'd16384;
+  localparam [16:0] LIMIT_QPSK = 17'd20480;
+  localparam [16:0] LIMIT_QAM = 17'd12288;
   localparam STABLE_NEEDED = 3;
 
   // squares of the errors scaled by 1/16
   reg valid_q1;
   reg dd_q1;
+  reg qam_q1;
   reg [SQW-1:0] sq_q1[0:NQ-1];
 
   integer i;
   always @(posedge clk) begin
-    dd_q1 <= block_dd;
+    dd_q1  <= block_dd;
+    qam_q1 <= block_qam;
     for (i = 0; i < NQ; i = i + 1) begin
       sq_q1[i] <= $signed(errors[CW*i+4+:QW]) * $signed(errors[CW*i+4+:QW]);
     end
   end
 
-  // sum over the slots
+  // groups of up to eight squares
   reg valid_q2;
   reg dd_q2;
-  reg [PW-1:0] power_q2;
-  reg [PW-1:0] partial[0:NQ-1];
+  reg qam_q2;
+  reg [GSW-1:0] group_q2[0:NG-1];
+  reg [GSW-1:0] group_sum[0:NG-1];
+  integer g;
   integer k;
-  integer stride;
 
-  // balanced tree, partial[0] ends up with the sum
   always @(*) begin
-    for (k = 0; k < NQ; k = k + 1) begin
-      partial[k] = {{(PW - SQW) {1'b0}}, sq_q1[k]};
-    end
-    for (stride = 1; stride < NQ; stride = stride * 2) begin
-      for (k = 0; k + stride < NQ; k = k + 2 * stride) begin
-        partial[k] = partial[k] + partial[k+stride];
+    for (g = 0; g < NG; g = g + 1) begin
+      group_sum[g] = {GSW{1'b0}};
+      for (k = GROUP * g; k < GROUP * (g + 1) && k < NQ; k = k + 1) begin
+        group_sum[g] = group_sum[g] + {{(GSW - SQW) {1'b0}}, sq_q1[k]};
       end
     end
   end
 
   always @(posedge clk) begin
-    dd_q2 <= dd_q1;
-    power_q2 <= partial[0];
+    dd_q2  <= dd_q1;
+    qam_q2 <= qam_q1;
+    for (g = 0; g < NG; g = g + 1) begin
+      group_q2[g] <= group_sum[g];
+    end
   end
+
+  // block power, one stage later where the groups are added
+  wire power_valid;
+  wire power_dd;
+  wire power_qam;
+  wire [PW-1:0] power;
+
+  generate
+    if (NG == 1) begin : g_one_group
+      assign power_valid = valid_q2;
+      assign power_dd = dd_q2;
+      assign power_qam = qam_q2;
+      assign power = {{(PW - GSW) {1'b0}}, group_q2[0]};
+    end else begin : g_groups
+      reg valid_q3;
+      reg dd_q3;
+      reg qam_q3;
+      reg [PW-1:0] power_q3;
+      reg [PW-1:0] total;
+      integer n;
+
+      always @(*) begin
+        total = {PW{1'b0}};
+        for (n = 0; n < NG; n = n + 1) begin
+          total = total + {{(PW - GSW) {1'b0}}, group_q2[n]};
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_q3 <= 1'b0;
+        end else begin
+          valid_q3 <= valid_q2 & ~init;
+        end
+      end
+
+      always @(posedge clk) begin
+        dd_q3 <= dd_q2;
+        qam_q3 <= qam_q2;
+        power_q3 <= total;
+      end
+
+      assign power_valid = valid_q3;
+      assign power_dd = dd_q3;
+      assign power_qam = qam_q3;
+      assign power = power_q3;
+    end
+  endgenerate
 
   // period accumulation
   reg [SUMW-1:0] acc;
   reg [PERIOD_LOG2-1:0] count;
-  reg done_q3;
-  reg [SUMW-1:0] total_q3;
+  reg done_a;
+  reg [SUMW-1:0] total_a;
   reg all_dd;
-  reg all_dd_q3;
+  reg all_dd_a;
+  reg qam_a;
   reg last_dd;
-  wire dd_start = dd_q2 & ~last_dd;
-  wire [SUMW-1:0] contribution = {{(SUMW - PW + 6) {1'b0}}, power_q2[PW-1:6]};
+  wire dd_start = power_dd & ~last_dd;
+  wire [SUMW-1:0] contribution = {{(SUMW - PW + 6) {1'b0}}, power[PW-1:6]};
   wire [SUMW-1:0] acc_next = acc + contribution;
-  wire [5:0] unused_power = power_q2[5:0];
+  wire [5:0] unused_power = power[5:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,123 +150,129 @@ module sbr_eqa_stat #(
       valid_q2 <= 1'b0;
       acc <= {SUMW{1'b0}};
       count <= {PERIOD_LOG2{1'b0}};
-      done_q3 <= 1'b0;
-      total_q3 <= {SUMW{1'b0}};
+      done_a <= 1'b0;
+      total_a <= {SUMW{1'b0}};
       all_dd <= 1'b1;
-      all_dd_q3 <= 1'b0;
+      all_dd_a <= 1'b0;
+      qam_a <= 1'b0;
       last_dd <= 1'b1;
     end else if (init) begin
       valid_q1 <= 1'b0;
       valid_q2 <= 1'b0;
       acc <= {SUMW{1'b0}};
       count <= {PERIOD_LOG2{1'b0}};
-      done_q3 <= 1'b0;
+      done_a <= 1'b0;
       all_dd <= 1'b1;
       last_dd <= 1'b1;
     end else begin
       valid_q1 <= block_valid;
       valid_q2 <= valid_q1;
-      done_q3  <= valid_q2 && ~dd_start && (count == {PERIOD_LOG2{1'b1}});
-      if (valid_q2) begin
-        last_dd <= dd_q2;
+      done_a   <= power_valid && ~dd_start && (count == {PERIOD_LOG2{1'b1}});
+      if (power_valid) begin
+        last_dd <= power_dd;
       end
 
       // the first decision-directed block after blind ones opens a new period, so that the
       // gain comes from a full period of DD errors as early as possible
-      if (valid_q2 && dd_start) begin
+      if (power_valid && dd_start) begin
         count <= {{(PERIOD_LOG2 - 1) {1'b0}}, 1'b1};
         acc <= contribution;
         all_dd <= 1'b1;
-      end else if (valid_q2) begin
+      end else if (power_valid) begin
         count <= count + 1'b1;
         if (count == {PERIOD_LOG2{1'b1}}) begin
-          total_q3 <= acc_next;
+          total_a <= acc_next;
           acc <= {SUMW{1'b0}};
-          all_dd_q3 <= all_dd & dd_q2;
+          all_dd_a <= all_dd & power_dd;
+          qam_a <= power_qam;
           all_dd <= 1'b1;
         end else begin
           acc <= acc_next;
-          all_dd <= all_dd & dd_q2;
+          all_dd <= all_dd & power_dd;
         end
       end
     end
   end
 
   // period result
-  wire [SUMW-1:0] mean = total_q3 >> POWER_SHIFT;
+  wire [SUMW-1:0] mean = total_a >> POWER_SHIFT;
   wire mean_over = |mean[SUMW-1:16];
-  reg done_q4;
+  reg done_b;
   reg have_prev;
-  reg have_prev_q4;
-  reg all_dd_q4;
-  reg all_dd_q5;
-  reg [16:0] now_q4;
-  reg [16:0] prev_q4;
+  reg have_prev_b;
+  reg all_dd_b;
+  reg all_dd_c;
+  reg qam_b;
+  reg [16:0] now_b;
+  reg [16:0] prev_b;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_power <= 16'd0;
-      done_q4 <= 1'b0;
+      done_b <= 1'b0;
       have_prev <= 1'b0;
-      have_prev_q4 <= 1'b0;
-      now_q4 <= 17'd0;
-      prev_q4 <= 17'd0;
+      have_prev_b <= 1'b0;
+      now_b <= 17'd0;
+      prev_b <= 17'd0;
     end else if (init) begin
-      done_q4   <= 1'b0;
+      done_b <= 1'b0;
       have_prev <= 1'b0;
     end else begin
-      done_q4 <= done_q3;
-      if (done_q3) begin
+      done_b <= done_a;
+      if (done_a) begin
         err_power <= mean_over ? 16'hffff : mean[15:0];
-        now_q4 <= {1'b0, mean_over ? 16'hffff : mean[15:0]};
-        prev_q4 <= {1'b0, err_power};
-        have_prev_q4 <= have_prev;
+        now_b <= {1'b0, mean_over ? 16'hffff : mean[15:0]};
+        prev_b <= {1'b0, err_power};
+        have_prev_b <= have_prev;
         have_prev <= 1'b1;
       end
     end
   end
 
   // distance from the previous period
-  reg done_q5;
-  reg have_prev_q5;
-  reg [16:0] now_q5;
-  reg [16:0] deviation_q5;
-  reg [16:0] tolerance_q5;
-  reg [17:0] rise_limit_q5;
-  reg over_q5;
+  reg done_c;
+  reg have_prev_c;
+  reg [16:0] deviation_c;
+  reg [16:0] tolerance_c;
+  reg [17:0] rise_limit_c;
+  reg [17:0] now_c;
+  reg under_c;
+  reg over_c;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_q5 <= 1'b0;
+      done_c <= 1'b0;
     end else if (init) begin
-      done_q5 <= 1'b0;
+      done_c <= 1'b0;
     end else begin
-      done_q5 <= done_q4;
+      done_c <= done_b;
     end
   end
 
   always @(posedge clk) begin
-    all_dd_q4 <= all_dd_q3;
-    all_dd_q5 <= all_dd_q4;
-    have_prev_q5 <= have_prev_q4;
-    now_q5 <= now_q4;
-    deviation_q5 <= (now_q4 > prev_q4) ? now_q4 - prev_q4 : prev_q4 - now_q4;
-    tolerance_q5 <= {3'd0, prev_q4[16:3]};
-    rise_limit_q5 <= {1'b0, prev_q4} + {2'd0, prev_q4[16:1]};
-    over_q5 <= now_q4 > {1'b0, div_thresh};
+    qam_b <= qam_a;
+    all_dd_b <= all_dd_a;
+    all_dd_c <= all_dd_b;
+    have_prev_c <= have_prev_b;
+    now_c <= {1'b0, now_b};
+    deviation_c <= (now_b > prev_b) ? now_b - prev_b : prev_b - now_b;
+    tolerance_c <= {2'd0, prev_b[16:2]};
+    rise_limit_c <= {1'b0, prev_b} + {2'd0, prev_b[16:1]};
+    under_c <= now_b <= (qam_b ? LIMIT_QAM : LIMIT_QPSK);
+    over_c <= now_b > {1'b0, div_thresh};
   end
 
   // convergence flag
-  wire stable = have_prev_q5 && (deviation_q5 <= tolerance_q5) && (now_q5 <= CONV_LIMIT);
-  wire rise = have_prev_q5 && ({1'b0, now_q5} > rise_limit_q5);
+  wire stable = have_prev_c && (deviation_c <= tolerance_c) && under_c;
+  wire rise = have_prev_c && (now_c > rise_limit_c);
   reg [1:0] stable_count;
   wire set_flag = stable && (stable_count == STABLE_NEEDED - 1);
   wire converged_next = ~rise & (set_flag | converged);
 
-  assign period_end  = done_q5;
-  assign period_good = converged_next & ~over_q5;
-  assign period_bad  = over_q5;
-  assign period_dd   = all_dd_q5;
+  assign period_end  = done_c;
+  assign period_good = converged_next & ~over_c;
+  assign period_bad  = over_c;
+  assign period_dd   = all_dd_c;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,7 +281,7 @@ module sbr_eqa_stat #(
     end else if (init) begin
       stable_count <= 2'd0;
       converged <= 1'b0;
-    end else if (done_q5) begin
+    end else if (done_c) begin
       if (stable) begin
         if (stable_count == STABLE_NEEDED - 1) begin
           converged <= 1'b1;

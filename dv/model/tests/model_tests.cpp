@@ -1735,9 +1735,11 @@ bool test_eqa_power_period(int p) {
   int64_t first_sum = 0;
   for (int k = 0; k < blocks; k++) first_sum += sums[k];
   auto closing = [&](int k) { return 15L + long(blocks) * k - 1; };
-  EXPECT(first_power == closing(1) + 10);
+  // the squares are added in groups of eight and the groups one cycle later above P = 16
+  const long extra = p > 16 ? 1 : 0;
+  EXPECT(first_power == closing(1) + 10 + extra);
   EXPECT(power == std::min<int64_t>(65535, first_sum >> 5));
-  EXPECT(first_conv == closing(4) + 12);
+  EXPECT(first_conv == closing(4) + 12 + extra);
   return true;
 }
 
