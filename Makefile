@@ -56,7 +56,11 @@ target3:
 	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh target3
 
 target4:
-	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh target4
+	status=0; \
+	for group in target4 target4_p64 target4_campus_p64; do \
+	  BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh $$group || status=1; \
+	done; \
+	exit $$status
 
 outage:
 	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh outage

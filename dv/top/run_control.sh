@@ -6,23 +6,32 @@ cd "$root" || exit 2
 group=${1:-target3}
 P=${P:-8}
 variant=${VARIANT:-metro}
+# the P = 64 acquisition groups share the harness builds of run_p64.sh
+case $group in
+  target4_p64) P=64 variant=metro ;;
+  target4_campus_p64) P=64 variant=campus ;;
+esac
+[ "$P" = 64 ] && export OPT_FAST=${OPT_FAST:--O0}
 build=${BUILD_DIR:-$root/build}/dv/top_${variant}_p${P}
 
 list=tests/cases/$group.txt
 case $group in
-  control | target3 | target4 | sweep) ;;
+  control | target3 | target4 | target4_p64 | target4_campus_p64 | sweep) ;;
   outage)
     # 32,800 frames of 4096 / P cycles each take about two hours of processor time at P = 8
     : "${TEST_TIMEOUT:=28800}" ;;
   *)
-    echo "unknown group $group (control, target3, target4, sweep, outage)"
+    echo "unknown group $group (control, target3, target4, target4_p64, target4_campus_p64, sweep, outage)"
     exit 2 ;;
 esac
 
 if [ -n "${HARNESS_STATUS:-}" ]; then
   harness_ok=$HARNESS_STATUS
 else
-  bash dv/top/run_top.sh --build-only
+  # BUILD_WRAP runs the build under a job slot where the machine needs one (P = 64 builds take
+  # several GB)
+  mkdir -p "$build"
+  P=$P VARIANT=$variant ${BUILD_WRAP:-} bash dv/top/run_top.sh --build-only
   harness_ok=$?
 fi
 if [ "$harness_ok" -ne 0 ]; then
@@ -55,11 +64,42 @@ done < <(grep -Ev '^[[:space:]]*(#|$)' "$list")
 wait
 [ -s "$results" ] || echo "FAIL $group (no tests in $list)" | tee -a "$results"
 echo "INFO $group wall time $((SECONDS - begin)) s"
-if [ "$group" = target4 ]; then
-  worst() {
-    cat "$build"/"$1"*.log | awk '/^RESULT acquisition_symbols/ { if ($3 > w) w = $3 } END { print w + 0 }'
-  }
-  echo "INFO worst acquisition with known dispersion $(worst top_acq_m) symbols (limit 262144)"
-  echo "INFO worst acquisition with the blind scan $(worst top_acq_scan) symbols (limit 2097152)"
-fi
+case $group in
+  target4*)
+    # worst count of each point, a point being the test name without its seed suffix
+    grep -Ev '^[[:space:]]*(#|$)' "$list" | while read -r name options; do
+      count=$(awk '/^RESULT acquisition_symbols/ { print $3 }' "$build/$name.log" 2>/dev/null | tail -1)
+      echo "${name%_s[0-9]*} ${count:-none} $options"
+    done | awk '
+      /\+test=acquisition/ {
+        point = $1
+        if (!(point in worst)) {
+          order[++n] = point
+          worst[point] = 0
+          runs[point] = 0
+          scan[point] = ($0 ~ /\+scan=1/)
+        }
+        runs[point]++
+        if ($2 == "none") {
+          missing[point]++
+        } else if ($2 + 0 > worst[point]) {
+          worst[point] = $2 + 0
+        }
+      }
+      END {
+        for (i = 1; i <= n; i++) {
+          p = order[i]
+          limit = scan[p] ? 2097152 : 262144
+          note = missing[p] ? sprintf(", %d runs without a count", missing[p]) : ""
+          printf "INFO worst acquisition %s %d symbols over %d runs (limit %d)%s\n", p, worst[p], runs[p], limit, note
+          kind = scan[p] ? "with the blind scan" : "with known dispersion"
+          if (!(kind in all) || worst[p] > all[kind]) all[kind] = worst[p]
+        }
+        if ("with known dispersion" in all)
+          printf "INFO worst acquisition with known dispersion %d symbols (limit 262144)\n", all["with known dispersion"]
+        if ("with the blind scan" in all)
+          printf "INFO worst acquisition with the blind scan %d symbols (limit 2097152)\n", all["with the blind scan"]
+      }'
+    ;;
+esac
 ! grep -q '^FAIL' "$results"

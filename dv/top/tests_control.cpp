@@ -961,9 +961,11 @@ void acquisition(const Options &opt) {
   Bench &b = *t.bench;
   b.reset(8);
 
-  // software loads the setting in one step when no traffic has to follow it
+  // software loads the setting in one step when no traffic has to follow it; campus has no
+  // compensator, and its CD_TARGET sets the lag of the timing tone instead
+  const bool campus = SBR_VARIANT != 0;
   const int step_max = static_cast<int>(opt.num("step_max", 0));
-  t.write_ok(reg::kCdStep, (256u << 16) | static_cast<uint16_t>(step_max));
+  if (!campus) t.write_ok(reg::kCdStep, (256u << 16) | static_cast<uint16_t>(step_max));
 
   uint64_t start = 0;
   if (scan) {
@@ -1002,6 +1004,8 @@ void acquisition(const Options &opt) {
     REQUIRE(std::abs(best - cd) <= step, "scan estimate %d ps/nm for a true %d ps/nm, step %d", best, cd, step);
     REQUIRE(current == best, "MON_CD.CURRENT %d after the scan chose %d", current, best);
     REQUIRE(t.read(reg::kIrqStatus) & kIrqScanDone, "IRQ_STATUS.SCAN_DONE not set after the scan");
+  } else if (campus) {
+    REQUIRE(current == 0, "MON_CD.CURRENT %d in campus", current);
   } else {
     REQUIRE(current == cd, "MON_CD.CURRENT %d after loading %d", current, cd);
   }
