@@ -89,6 +89,9 @@ comments. A test is added by adding its line to the list of its group.
    * - ``p64.txt``, ``p64_metro.txt``
      - Tests of the P = 64 builds under ``top_p64_`` names, and those of the metro build only
      - ``run_p64.sh``, which renames them ``top_campus_p64_`` for campus
+   * - ``target4_p64.txt``, ``target4_campus_p64.txt``
+     - Acquisition tests of the metro and campus builds at P = 64, eight seeds per point
+     - ``run_control.sh target4_p64`` and ``run_control.sh target4_campus_p64``
 
 Channel model
 -------------
@@ -531,6 +534,13 @@ before the first change and after the last one.
      - Blind scan (CTRL.SCAN_EN) over the reset range at D = -3,700, 1,200 and 4,900 ps/nm
      - First frame start within 2^21 symbols, MON_CD.SCAN_BEST within one SCAN_STEP of D,
        IRQ_STATUS.SCAN_DONE set
+   * - ``top_p64_acq_m<mod>_cd<D>_s<n>``, ``top_p64_acq_scan_cd<D>_s<n>``
+     - As ``top_acq_*`` on the metro build at P = 64, seeds 1 to 8 of each point
+     - As ``top_acq_*``
+   * - ``top_campus_p64_acq_m0_cd<D>_s<n>``
+     - DP-QPSK at 12 dB on the campus build at P = 64, CD_TARGET = D (0, +-1,000 ps/nm) as the
+       lag of the timing tone and the same dispersion in the channel, seeds 1 to 8 of each point
+     - First frame start within 2^18 symbols, MON_CD reads 0
    * - ``top_monitors``
      - DP-QPSK at 16 dB with 1 GHz offset, 100 ppm and 1,000 ps/nm
      - ACQ_LOCKED and CMT_DONE with W1C, MON_SNR within 0.5 dB of the value computed from
