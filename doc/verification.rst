@@ -646,17 +646,17 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
      - 113 frames, no bit error in 1,749,888 bits, no slip
    * - ``top_acq_m*_cd*``
      - pass
-     - worst 179,056 symbols
+     - worst 144,808 symbols (DP-16QAM at 0 ps/nm)
    * - ``top_acq_scan_cd*``
      - pass
-     - worst 1,273,920 symbols
+     - worst 1,257,536 symbols (-3,700 ps/nm)
    * - ``top_relock``
      - pass
-     - relock in 188,176 symbols from SETTLE
+     - relock in 151,160 symbols from SETTLE
    * - ``top_reset_traffic``, ``top_soft_reset``, ``top_commit_corners``, ``top_monitors``,
        ``top_interrupts``
      - pass
-     - relock after ``rst_n`` in 154,192 symbols and after the soft resets in 139,256, MON_TR
+     - relock after ``rst_n`` in 154,288 symbols and after the soft resets in 139,240, MON_TR
        101.8 ppm for 100 ppm, MON_FOE 999.9 MHz for 1 GHz, the SNR monitor 0.94 dB below the
        channel at 16 dB
    * - ``top_monitors_neg``
@@ -1626,7 +1626,7 @@ the step:
      - 207 cycles (13,248 symbols), MON_TR 199.7 ppm
      - 185 cycles (11,840 symbols), MON_TR -196.0 ppm
    * - Adaptation, ``eqa_sts_converged``
-     - Not before four periods of 128 blocks, about 520 cycles
+     - Not before four periods of 128 blocks, about 540 cycles
      - 792 cycles (50,688 symbols)
      - 792 cycles (50,688 symbols)
    * - Coarse frequency, ``foe_sts_coarse_done``
