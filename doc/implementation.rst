@@ -353,6 +353,11 @@ wall-clock times under load.
      - 1,010
      - 394.8
      - 67.2
+   * - ``sbr_eqa`` (metro)
+     - 2,313,695
+     - 240,093
+     - 347.6
+     - 36.4
 
 The ``sbr_eq`` run took 26 minutes, the ``sbr_foe`` run 4 minutes, the ``sbr_cdg`` run 24 s and
 each ``sbr_ctl`` run 3 minutes. The worst paths of ``sbr_foe`` and ``sbr_cdg`` start at unit inputs
@@ -362,6 +367,15 @@ path runs in the unit top from ``grid_start`` to the ``fs_sts_check_fail`` count
 ``sbr_eq`` is on the tap bus from the tap registers in the unit top to the 130 filters, where each
 tap bit drives 66 loads (540.7 ps). The filter class ``sbr_eq_fir`` keeps 53.8 ps on its own with the
 port budgets and 626.0 ps from register to register.
+
+The error power of ``sbr_eqa`` adds the squares of 32 error components per block at P = 64.
+``sbr_eqa_stat`` now adds them in groups of eight in one registered stage and the four group sums
+in the next, one cycle more than at P = 8 and 16, where a single group remains (the adaptation
+unit document gives the latency). The ``sbr_eqa`` run took 22 minutes. Its worst path is in the
+unit top (347.6 ps), and the gradient class ``sbr_eqa_grad`` (1,973,340 cells with its 540
+complex multipliers and 120 adder trees) keeps 873.1 ps. On its own with the port budgets
+``sbr_eqa_stat`` keeps 135.8 ps (582.6 ps from register to register). The class alone was also
+timed with ``SBR_TOP=sbr_eqa_stat`` before the unit run and gave the same setup slack.
 
 ``sbr_cpr`` had not finished synthesis at any size. Its phase search ``sbr_cpr_bps`` was one class
 with every test phase of both search stages, 2,048 multipliers of 10 x 9 bits and 1,024 squarers in
@@ -445,7 +459,7 @@ Not run
   the slip detector finished in 43 minutes with at most 3.8 GB, and Yosys counted 7,593,282
   cells, but its timing did not finish. Two later runs with the current RTL were stopped in
   elaboration because the shared machine ran short of memory.
-- ``sbr_eqa`` at P = 64 (metro and campus), ``sbr_eq`` campus at P = 64 and campus ``sbr_fs``
+- ``sbr_eqa`` campus (31 taps) at P = 64, ``sbr_eq`` campus at P = 64 and campus ``sbr_fs``
   (31 taps) at P = 64.
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
