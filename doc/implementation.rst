@@ -371,11 +371,13 @@ port budgets and 626.0 ps from register to register.
 The error power of ``sbr_eqa`` adds the squares of 32 error components per block at P = 64.
 ``sbr_eqa_stat`` now adds them in groups of eight in one registered stage and the four group sums
 in the next, one cycle more than at P = 8 and 16, where a single group remains (the adaptation
-unit document gives the latency). The ``sbr_eqa`` run took 22 minutes. Its worst path is in the
-unit top (347.6 ps), and the gradient class ``sbr_eqa_grad`` (1,973,340 cells with its 540
+unit document gives the latency). The ``sbr_eqa`` run took 22 minutes. Its worst path runs in the
+unit top from the block select ``sel_dd_q`` through the error multiplexer into the squares of
+``sbr_eqa_stat`` (347.6 ps), and the gradient class ``sbr_eqa_grad`` (1,973,340 cells with its 540
 complex multipliers and 120 adder trees) keeps 873.1 ps. On its own with the port budgets
-``sbr_eqa_stat`` keeps 135.8 ps (582.6 ps from register to register). The class alone was also
-timed with ``SBR_TOP=sbr_eqa_stat`` before the unit run and gave the same setup slack.
+``sbr_eqa_stat`` keeps 135.8 ps (582.6 ps from register to register). Timed alone with
+``SBR_TOP=sbr_eqa_stat`` before the unit run, the class gave the same 135.8 ps with the port
+budgets.
 
 ``sbr_cpr`` had not finished synthesis at any size. Its phase search ``sbr_cpr_bps`` was one class
 with every test phase of both search stages, 2,048 multipliers of 10 x 9 bits and 1,024 squarers in
