@@ -89,6 +89,9 @@ comments. A test is added by adding its line to the list of its group.
    * - ``p64.txt``, ``p64_metro.txt``
      - Tests of the P = 64 builds under ``top_p64_`` names, and those of the metro build only
      - ``run_p64.sh``, which renames them ``top_campus_p64_`` for campus
+   * - ``target4_p64.txt``, ``target4_campus_p64.txt``
+     - Acquisition tests of the metro and campus builds at P = 64, eight seeds per point
+     - ``run_control.sh target4_p64`` and ``run_control.sh target4_campus_p64``
 
 Channel model
 -------------
@@ -531,6 +534,13 @@ before the first change and after the last one.
      - Blind scan (CTRL.SCAN_EN) over the reset range at D = -3,700, 1,200 and 4,900 ps/nm
      - First frame start within 2^21 symbols, MON_CD.SCAN_BEST within one SCAN_STEP of D,
        IRQ_STATUS.SCAN_DONE set
+   * - ``top_p64_acq_m<mod>_cd<D>_s<n>``, ``top_p64_acq_scan_cd<D>_s<n>``
+     - As ``top_acq_*`` on the metro build at P = 64, seeds 1 to 8 of each point
+     - As ``top_acq_*``
+   * - ``top_campus_p64_acq_m0_cd<D>_s<n>``
+     - DP-QPSK at 12 dB on the campus build at P = 64, CD_TARGET = D (0, +-1,000 ps/nm) as the
+       lag of the timing tone and the same dispersion in the channel, seeds 1 to 8 of each point
+     - First frame start within 2^18 symbols, MON_CD reads 0
    * - ``top_monitors``
      - DP-QPSK at 16 dB with 1 GHz offset, 100 ppm and 1,000 ps/nm
      - ACQ_LOCKED and CMT_DONE with W1C, MON_SNR within 0.5 dB of the value computed from
@@ -636,17 +646,17 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
      - 113 frames, no bit error in 1,749,888 bits, no slip
    * - ``top_acq_m*_cd*``
      - pass
-     - worst 179,056 symbols
+     - worst 144,808 symbols (DP-16QAM at 0 ps/nm)
    * - ``top_acq_scan_cd*``
      - pass
-     - worst 1,273,920 symbols
+     - worst 1,257,536 symbols (-3,700 ps/nm)
    * - ``top_relock``
      - pass
-     - relock in 188,176 symbols from SETTLE
+     - relock in 151,160 symbols from SETTLE
    * - ``top_reset_traffic``, ``top_soft_reset``, ``top_commit_corners``, ``top_monitors``,
        ``top_interrupts``
      - pass
-     - relock after ``rst_n`` in 154,192 symbols and after the soft resets in 139,256, MON_TR
+     - relock after ``rst_n`` in 154,288 symbols and after the soft resets in 139,240, MON_TR
        101.8 ppm for 100 ppm, MON_FOE 999.9 MHz for 1 GHz, the SNR monitor 0.94 dB below the
        channel at 16 dB
    * - ``top_monitors_neg``
@@ -1616,7 +1626,7 @@ the step:
      - 207 cycles (13,248 symbols), MON_TR 199.7 ppm
      - 185 cycles (11,840 symbols), MON_TR -196.0 ppm
    * - Adaptation, ``eqa_sts_converged``
-     - Not before four periods of 128 blocks, about 520 cycles
+     - Not before four periods of 128 blocks, about 540 cycles
      - 792 cycles (50,688 symbols)
      - 792 cycles (50,688 symbols)
    * - Coarse frequency, ``foe_sts_coarse_done``
