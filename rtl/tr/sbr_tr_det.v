@@ -7,12 +7,13 @@ module sbr_tr_det #(
     input rst_n,
 
     // interpolants, as seen by the summed tone
-    input in_valid,
-    input [1:0] in_count,
     input [`SBR_SW*(2*P+2)-1:0] in_xi,
     input [`SBR_SW*(2*P+2)-1:0] in_xq,
     input [`SBR_SW*(2*P+2)-1:0] in_yi,
     input [`SBR_SW*(2*P+2)-1:0] in_yq,
+
+    // last interpolant of the previous block, 8 bits per component
+    input [4*8-1:0] in_last,
 
     // power and lag products of the summed tone, odd lanes negated
     input [17*4*(2*P+2)-1:0] in_rprod,
@@ -57,26 +58,10 @@ module sbr_tr_det #(
 
   wire [4*SW*NI-1:0] comps = {in_yq, in_yi, in_xq, in_xi};
 
-  // last interpolant of the previous block
-  reg [4*DW-1:0] last;
+  wire [4*DW-1:0] last = in_last;
 
   genvar c;
   genvar j;
-  generate
-    for (c = 0; c < 4; c = c + 1) begin : g_last
-      wire [DW-1:0] last_low = comps[SW*(NI*c+2*P-3)+SW-DW+:DW];
-      wire [DW-1:0] last_nom = comps[SW*(NI*c+2*P-1)+SW-DW+:DW];
-      wire [DW-1:0] last_high = comps[SW*(NI*c+2*P+1)+SW-DW+:DW];
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          last[DW*c+:DW] <= {DW{1'b0}};
-        end else if (in_valid) begin
-          last[DW*c+:DW] <= (in_count == 2'd0) ? last_low : (in_count == 2'd1) ? last_nom : last_high;
-        end
-      end
-    end
-  endgenerate
 
   // cross products, odd lanes negated through x
   reg [TW*NT_R-1:0] rxy_re_s8;

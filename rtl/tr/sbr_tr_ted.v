@@ -71,9 +71,8 @@ module sbr_tr_ted #(
   genvar c;
   genvar j;
   generate
-    // campus forms its products in sbr_tr_lag
-    for (c = 0; c < (CAMPUS ? 0 : 4); c = c + 1) begin : g_comp
-      // last interpolant of the previous block pairs with lane 0
+    // last interpolant of the previous block, shared with the determinant
+    for (c = 0; c < 4; c = c + 1) begin : g_last
       wire [DW-1:0] last_low = comps[SW*(NI*c+2*P-3)+SW-DW+:DW];
       wire [DW-1:0] last_nom = comps[SW*(NI*c+2*P-1)+SW-DW+:DW];
       wire [DW-1:0] last_high = comps[SW*(NI*c+2*P+1)+SW-DW+:DW];
@@ -85,7 +84,11 @@ module sbr_tr_ted #(
           last[DW*c+:DW] <= (in_count == 2'd0) ? last_low : (in_count == 2'd1) ? last_nom : last_high;
         end
       end
+    end
 
+    // campus forms its products in sbr_tr_lag
+    for (c = 0; c < (CAMPUS ? 0 : 4); c = c + 1) begin : g_comp
+      // the last interpolant pairs with lane 0
       wire signed [  DW:0] last_neg = -$signed({last[DW*c+DW-1], last[DW*c+:DW]});
       wire signed [DW-1:0] first = comps[SW*(NI*c)+SW-DW+:DW];
       wire signed [  DW:0] first_ext = {first[DW-1], first};
@@ -353,12 +356,11 @@ module sbr_tr_ted #(
   ) u_det (
       .clk       (clk),
       .rst_n     (rst_n),
-      .in_valid  (in_valid),
-      .in_count  (in_count),
       .in_xi     (in_xi),
       .in_xq     (in_xq),
       .in_yi     (in_yi),
       .in_yq     (in_yq),
+      .in_last   (last),
       .in_rprod  (rterm_s8),
       .in_qprod  (qterm_s8),
       .sum_valid (valid_last),
