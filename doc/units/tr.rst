@@ -394,7 +394,9 @@ states of polarization each (16 runs per P), the same model locks after
 12,104 to 24,392 symbols at P = 8 with a jitter of 0.008 to 0.011 symbol rms,
 and after 16,192 to 63,936 symbols at P = 64 with 0.012 to 0.017. At P = 64 the
 lock bit fell once after its first rise in 3 of the 16 runs, in determinant
-mode, before the loop settled.
+mode, before the loop settled. These runs were made before X was limited to half a turn
+and before the lock rule of P = 64 (see Loop filter and Lock indicator), and
+they have not been repeated.
 
 The mode and the errors travel separately. The loop CORDIC takes, in every
 cycle, the sum tone when the mode bit is 0 and the determinant when it is 1,
@@ -408,7 +410,7 @@ Loop filter
 -----------
 
 The loop filter keeps an unwrapped phase error X (signed, 2^-16 turn, range
-[-65536, 65536]), an integrator I and an output u (both signed 24-bit in units
+[-32768, 32768]), an integrator I and an output u (both signed 24-bit in units
 of 2^-32 input sample per interpolant), the lock bit and the error sum A of the
 lock indicator. All except A are 0 after reset. It runs once per loop block, in
 two steps.
@@ -419,13 +421,22 @@ eD in determinant mode) and records the mode:
 ::
 
    if lock:  X = e
-   else:     X = sat(X + d, -65536, 65536),  d = (e - X) mod 2^16 read as signed 16-bit
+   else:     X = sat(X + d, -32768, 32768),  d = (e - X) mod 2^16 read as signed 16-bit
 
-While the loop is not locked, X follows the tone through whole turns, so a
-frequency offset during pull-in drives the integrator steadily instead of
-through a sawtooth. Without it, a start half a symbol off at P = 64 can make
-the loop run away to a false frequency. Once locked, X is the wrapped error and
-a noise burst cannot move the timing by a whole symbol. The lock indicator is
+While the loop is not locked, X follows the tone across the wrap at half a turn
+and then holds at the limit until the error comes back to the same sign. A
+frequency offset during pull-in therefore drives the integrator steadily
+instead of through a sawtooth. Without it, a start half a symbol off at P = 64
+can make the loop run away to a false frequency. Once locked, X is the wrapped
+error and a noise burst cannot move the timing by a whole symbol.
+
+X is limited to half a turn because the integrator ramps in proportion to X
+and the loop only sees the result one loop delay later. With a limit of one
+turn, a single noisy error near half a turn followed by a small one added a
+whole turn to X. At P = 64 the integrator then ran 60 to 70 ppm past the offset
+within the loop delay, the loop slipped a symbol, and the lock bit rose as the
+phase passed zero and fell again while the integrator came back. Such an
+outlier now moves X to the limit for a loop block or two at most. The lock indicator is
 updated in the same step (see Lock indicator).
 
 The second step, one cycle later, is the proportional-integral update with
@@ -588,10 +599,14 @@ fixed thresholds. Each first step forms the magnitude
 so that A is about 16 times the mean of ``|e|`` over the last 16 loop blocks
 (1,024 symbols). A never exceeds 2^19 - 1 and is 262,144 after reset and while
 ``seq_tr_en`` is low, which is 16 times the mean magnitude of an error spread
-evenly over the turn. ``tr_sts_lock`` rises with the error whose new A is below
-98,304 (a mean of 6,144, 0.094 turn) and falls with the error whose new A is
-196,608 or more (a mean of 12,288, 0.1875 turn). Otherwise it keeps its value.
-The step uses the lock bit from before the error for the choice of X.
+evenly over the turn. ``tr_sts_lock`` falls with the error whose new A is
+196,608 or more (a mean of 12,288, 0.1875 turn). It rises with the error whose
+new A is below 98,304 (a mean of 6,144, 0.094 turn) at P up to 32. At P = 64 it
+rises with the fourth error in a row whose new A is below 98,304. The count of
+such errors is cleared by reset, by ``seq_tr_en`` low and by every error whose
+new A is 98,304 or more, and it keeps counting while the lock bit is set.
+Otherwise the lock bit keeps its value. The step uses the lock bit from before
+the error for the choice of X.
 
 The thresholds follow from the tone phase error of a loop block, measured with
 the reference model on DP-QPSK with the loop locked (and with noise alone for
@@ -635,6 +650,14 @@ With the tracking gains alone, at +-200 ppm the integrator was within 21 ppm
 (P = 8 and 16) and 40 ppm (P = 64) of the offset when the lock bit rose. After a start half a symbol off at 0 ppm
 it can still be up to about 80 ppm away, and the loop then settles without a
 cycle slip.
+
+At P = 64 the loop delay of 17 loop blocks lets the phase swing through zero
+during pull-in while the integrator is still 50 to 70 ppm away, for example
+after a start a quarter symbol off at 0 ppm. A then dips below 98,304 for a
+single loop block, and the errors of the overshoot that follows raise it past
+196,608. In the unit model this made the lock bit rise and fall once in about
+1% of the runs at 7.3 dB. The four-error rule filters the dip and delays the
+first lock by three loop blocks (192 symbols) in an ordinary pull-in.
 
 Loop timing
 -----------
@@ -758,7 +781,7 @@ Latency and pipeline
 Reset
 -----
 
-``rst_n`` clears the NCO phase, the loop filter, the lock bit, the detector
+``rst_n`` clears the NCO phase, the loop filter, the lock bit and its count, the detector
 mode and its counter, the tone accumulators, the elastic buffer fill, the pipeline valid flags and the index
 counter, and sets A to 262,144. Beats restart at index 0 with the samples of input block 0 (the first
 cycle after reset). The first beat is output in cycle 11, because the buffer
@@ -805,7 +828,10 @@ compared with the model. A last phase resets
 the unit 24 times at 7.3 dB, for start phases of 0, 1/4, 1/2 and 3/4 symbol,
 offsets of +200, -200 and 0 ppm and two noise seeds. Every run must lock
 within 2^14 symbols and keep lock for the following 2^12 symbols, and the
-slowest lock is reported.
+slowest lock is reported. The option ``+pullin_seeds=<n>`` runs n noise seeds
+(12n resets) instead. ``make test-tr-p64-long`` runs ``tr_p64`` with nine seeds
+(108 resets). It is not part of ``make test``, because the P = 64 simulation of
+the 108 resets takes about 25 minutes.
 
 The unit tests carry no DGD, and the detector stays in sum mode in every
 phase. Determinant mode is exercised at the top level, where

@@ -24,6 +24,7 @@ void Tr::reset() {
   X_ = I_ = u_ = 0;
   lock_ = false;
   err_sum_ = kErrSumIdle;
+  below_ = 0;
   step1_.clear();
   step1_det_.clear();
   step2_.clear();
@@ -294,6 +295,7 @@ void Tr::clock(const TrIn &in) {
     X_ = I_ = u_ = 0;
     lock_ = false;
     err_sum_ = kErrSumIdle;
+    below_ = 0;
     arrivals.erase(t);
     step2_.erase(t);
   } else {
@@ -330,12 +332,14 @@ void Tr::clock(const TrIn &in) {
         X_ = e;
       } else {
         i64 d = sext(e - X_, 16);
-        X_ = clamp(X_ + d, -65536, 65536);
+        X_ = clamp(X_ + d, -32768, 32768);
       }
       // lock indicator: running mean of the error magnitude
       i64 mag = e >= 0 ? e : -1 - e;
       err_sum_ = err_sum_ - (err_sum_ >> 4) + mag;
-      if (err_sum_ < kLockRise) {
+      below_ = err_sum_ < kLockRise ? std::min(below_ + 1, 4) : 0;
+      // at P = 64 the lock bit waits for four small sums in a row
+      if (below_ >= (p_ <= 32 ? 1 : 4)) {
         lock_ = true;
       } else if (err_sum_ >= kLockFall) {
         lock_ = false;

@@ -82,6 +82,7 @@ class Tr {
   static constexpr i64 kLockFall = 196608;
   bool lock_ = false;
   i64 err_sum_ = kErrSumIdle;
+  int below_ = 0;  // consecutive first steps with A below the rise threshold
   int t_ = 15;
   std::map<i64, int> step1_;      // sum errors by arrival cycle
   std::map<i64, int> step1_det_;  // determinant errors by arrival cycle

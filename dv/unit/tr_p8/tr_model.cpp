@@ -69,6 +69,7 @@ struct Model {
   // loop filter
   i64 integ, u, ext;
   int lock;
+  int below;                      // consecutive first steps with a small error sum
   int kp_used, ki_used;           // gains chosen in the previous cycle
   i64 err_sum;                    // leaky sum of the error magnitude
   std::map<i64, int> pending;     // cycle -> phase error
@@ -103,6 +104,7 @@ struct Model {
     lock = 0;
     kp_used = ki_used = 0;
     err_sum = sum_start;
+    below = 0;
     pending.clear();
     pending_pi.clear();
     rblk = qblk = rsub = qsub = 0;
@@ -132,6 +134,7 @@ struct Model {
       integ = u = ext = 0;
       lock = 0;
       err_sum = sum_start;
+      below = 0;
     } else {
       if (ib != pending_pi.end()) {
         i64 g = ext * 256;
@@ -147,11 +150,12 @@ struct Model {
           ext = e;
         } else {
           i64 d = (i64)(int16_t)(uint16_t)((e - ext) & 0xffff);
-          ext = sat(ext + d, -65536, 65536);
+          ext = sat(ext + d, -32768, 32768);
         }
         i64 mag = e >= 0 ? e : -1 - e;
         err_sum = err_sum - err_sum / 16 + mag;
-        if (!lock && err_sum < lock_on) lock = 1;
+        below = err_sum < lock_on ? (below < 4 ? below + 1 : 4) : 0;
+        if (!lock && below >= (P <= 32 ? 1 : 4)) lock = 1;
         else if (lock && err_sum >= lock_off) lock = 0;
         pending_pi[t + 1] = 1;
       }
