@@ -3,7 +3,7 @@ ELAB_BUILDS := metro_p8 campus_p8
 BUILD_DIR ?= build
 export TMPDIR := /tmp
 
-.PHONY: all lint test test-campus test-p64 elab elab-full mutants mutant-proofs synth pnr gate clean control \
+.PHONY: all lint test test-campus test-p64 test-tr-p64-long elab elab-full mutants mutant-proofs synth pnr gate clean control \
   target1 target2 target3 target4 sweep outage coverage coverage-report formal
 
 all: lint test elab
@@ -29,6 +29,9 @@ test-campus:
 
 test-p64:
 	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_p64.sh metro campus
+
+test-tr-p64-long:
+	BUILD_DIR=$(BUILD_DIR) UNIT_PLUSARGS=+pullin_seeds=9 bash dv/scripts/run_unit.sh tr_p64
 
 elab:
 	bash syn/elab.sh $(ELAB_BUILDS)

@@ -26,7 +26,8 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   echo "FAIL $name (build, see $build/build.log)"
   exit 1
 fi
-if ! "$build/Vtb" +verilator+rand+reset+2 +verilator+seed+"$seed" $coverage_run >"$log" 2>&1; then
+# UNIT_PLUSARGS passes run options, for example the long pull-in mode of tr_p64
+if ! "$build/Vtb" +verilator+rand+reset+2 +verilator+seed+"$seed" $coverage_run ${UNIT_PLUSARGS:-} >"$log" 2>&1; then
   echo "FAIL $name (run, see $log)"
   exit 1
 fi

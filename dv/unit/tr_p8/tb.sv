@@ -360,11 +360,15 @@ module tb;
       int slowest;
       int late;
       int dropped;
+      int seeds;
       real offsets[3] = '{200.0, -200.0, 0.0};
       slowest = 0;
       late = 0;
       dropped = 0;
-      for (int seed = 0; seed < 2; seed++) begin
+      // two noise seeds per case in ci, more with +pullin_seeds=n
+      seeds = 2;
+      void'($value$plusargs("pullin_seeds=%d", seeds));
+      for (int seed = 0; seed < seeds; seed++) begin
         for (int o = 0; o < 3; o++) begin
           for (int quarter = 0; quarter < 4; quarter++) begin
             // restart the sample count, so that the start phase is the one named
@@ -382,8 +386,8 @@ module tb;
           end
         end
       end
-      $display("pull-in: slowest lock %0d symbols, %0d of 24 over 2^14 symbols, %0d lost lock", slowest * P, late,
-               dropped);
+      $display("pull-in: slowest lock %0d symbols, %0d of %0d over 2^14 symbols, %0d lost lock", slowest * P, late,
+               12 * seeds, dropped);
       if (late != 0) $fatal(1, "pull-in: no lock within 2^14 symbols");
       if (dropped != 0) $fatal(1, "pull-in: lock dropped");
     end
