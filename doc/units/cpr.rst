@@ -98,7 +98,7 @@ components are reduced to u = y >>> 2 (10-bit, arithmetic shift).
 Phase search
 ------------
 
-A test phase t (16-bit) rotates a symbol with 9-bit constants
+A coarse test phase t (16-bit) rotates a symbol with 9-bit constants
 c = round(255 cos(2 pi t / 2^16)) and s = round(255 sin(2 pi t / 2^16))::
 
     rI = (uI * c + uQ * s + 64) >>> 7
@@ -110,89 +110,59 @@ which is close to half the symbol rotated by -t. The error of a component r is
 symbols (22 bits, no overflow).
 
 The coarse stage tries t = 1024 (2c - 7) for c = 0 to 7 (odd multiples of pi/32 in the range
-+-7 pi/32) and keeps the c with the smallest metric, the lowest c on a tie. The fine stage tries
-t = 128 (2n - 63) with n = 8c + j, j = 0 to 7, around the coarse winner and keeps the j with the
-smallest metric, the lowest j on a tie. The window estimate is the index n (0 to 63), which stands
-for the phase theta(n) = 128 (2n - 63), an odd multiple of 128 between -8,064 and 8,064.
++-7 pi/32) and keeps the c with the smallest metric, the lowest c on a tie.
 
-.. list-table:: Search constants (c, s) for t > 0, amplitude 255
+The fine stage does not rotate the symbols again. It takes the rotated components (rI, rQ) of the
+coarse winner and turns them by the offsets d = 128 (2j - 7) for j = 0 to 7, with constants
+a = round(256 cos(2 pi d / 2^16)) and b = round(256 sin(2 pi d / 2^16))::
+
+    fI = (rI * a + rQ * b + 128) >>> 8
+    fQ = (rQ * a - rI * b + 128) >>> 8
+
+The errors and the metric of (fI, fQ) are formed as in the coarse stage, and the stage keeps the j
+with the smallest metric, the lowest j on a tie. The window estimate is the index n = 8c + j
+(0 to 63), which stands for the phase theta(n) = 128 (2n - 63), an odd multiple of 128 between
+-8,064 and 8,064.
+
+.. list-table:: Search constants, coarse (amplitude 255) and fine (amplitude 256)
    :header-rows: 1
 
-   * - t / 128
-     - (c, s)
-     - t / 128
-     - (c, s)
-     - t / 128
-     - (c, s)
-     - t / 128
-     - (c, s)
-   * - 1
-     - (255, 3)
-     - 17
-     - (249, 53)
-     - 33
-     - (234, 100)
-     - 49
-     - (210, 144)
-   * - 3
-     - (255, 9)
-     - 19
-     - (248, 59)
-     - 35
-     - (232, 106)
-     - 51
-     - (207, 149)
-   * - 5
-     - (255, 16)
-     - 21
-     - (247, 65)
-     - 37
-     - (229, 112)
-     - 53
-     - (203, 154)
-   * - 7
-     - (254, 22)
-     - 23
-     - (245, 71)
-     - 39
-     - (226, 117)
-     - 55
-     - (199, 159)
-   * - 9
-     - (253, 28)
-     - 25
-     - (243, 77)
-     - 41
-     - (223, 123)
-     - 57
-     - (195, 164)
-   * - 11
-     - (253, 34)
-     - 27
-     - (241, 83)
-     - 43
-     - (220, 128)
-     - 59
-     - (191, 169)
-   * - 13
-     - (252, 41)
-     - 29
-     - (239, 89)
-     - 45
-     - (217, 134)
-     - 61
-     - (187, 174)
-   * - 15
-     - (251, 47)
-     - 31
-     - (237, 95)
-     - 47
-     - (214, 139)
-     - 63
-     - (183, 178)
-
-The coarse phases use the entries 8 (254, 25), 24 (244, 74), 40 (225, 120) and 56 (197, 162)
-of the same formula. A negative t uses (c, -s) of -t.
+   * - Stage
+     - Index
+     - Test phase or offset / 128
+     - (c, s) or (a, b)
+   * - Coarse
+     - c = 0, 7
+     - -56, 56
+     - (197, -162), (197, 162)
+   * - Coarse
+     - c = 1, 6
+     - -40, 40
+     - (225, -120), (225, 120)
+   * - Coarse
+     - c = 2, 5
+     - -24, 24
+     - (244, -74), (244, 74)
+   * - Coarse
+     - c = 3, 4
+     - -8, 8
+     - (254, -25), (254, 25)
+   * - Fine
+     - j = 0, 7
+     - -7, 7
+     - (255, -22), (255, 22)
+   * - Fine
+     - j = 1, 6
+     - -5, 5
+     - (256, -16), (256, 16)
+   * - Fine
+     - j = 2, 5
+     - -3, 3
+     - (256, -9), (256, 9)
+   * - Fine
+     - j = 3, 4
+     - -1, 1
+     - (256, -3), (256, 3)
 
 Unwrap
 ------

@@ -21,14 +21,35 @@ i64 comp_err(i64 r, int mod) {
   return e > 255 ? 255 : e;
 }
 
-i64 metric(const std::array<Cplx, 32> &sym, const std::array<int, 32> &mod, int t) {
+struct Rotated {
+  std::array<i64, 32> i, q;
+};
+
+Rotated coarse_rotate(const std::array<Cplx, 32> &sym, int t) {
   i64 c = Cpr::search_cos(t), s = Cpr::search_sin(t);
-  i64 sum = 0;
+  Rotated r;
   for (int k = 0; k < 32; k++) {
     i64 ui = sym[k].re >> 2, uq = sym[k].im >> 2;
-    i64 ri = (ui * c + uq * s + 64) >> 7;
-    i64 rq = (uq * c - ui * s + 64) >> 7;
-    i64 ei = comp_err(ri, mod[k]), eq = comp_err(rq, mod[k]);
+    r.i[k] = (ui * c + uq * s + 64) >> 7;
+    r.q[k] = (uq * c - ui * s + 64) >> 7;
+  }
+  return r;
+}
+
+Rotated fine_rotate(const Rotated &in, int j) {
+  i64 c = Cpr::fine_cos(j), s = Cpr::fine_sin(j);
+  Rotated r;
+  for (int k = 0; k < 32; k++) {
+    r.i[k] = (in.i[k] * c + in.q[k] * s + 128) >> 8;
+    r.q[k] = (in.q[k] * c - in.i[k] * s + 128) >> 8;
+  }
+  return r;
+}
+
+i64 metric(const Rotated &r, const std::array<int, 32> &mod) {
+  i64 sum = 0;
+  for (int k = 0; k < 32; k++) {
+    i64 ei = comp_err(r.i[k], mod[k]), eq = comp_err(r.q[k], mod[k]);
     sum += ei * ei + eq * eq;
   }
   return sum;
@@ -44,6 +65,12 @@ int level_decision(i64 v, int mod) {
 
 int Cpr::search_cos(int t) { return static_cast<int>(std::lround(255.0 * std::cos(2.0 * M_PI * t / 65536.0))); }
 int Cpr::search_sin(int t) { return static_cast<int>(std::lround(255.0 * std::sin(2.0 * M_PI * t / 65536.0))); }
+int Cpr::fine_cos(int j) {
+  return static_cast<int>(std::lround(256.0 * std::cos(2.0 * M_PI * 128.0 * (2 * j - 7) / 65536.0)));
+}
+int Cpr::fine_sin(int j) {
+  return static_cast<int>(std::lround(256.0 * std::sin(2.0 * M_PI * 128.0 * (2 * j - 7) / 65536.0)));
+}
 int Cpr::rot_cos(int n) {
   return static_cast<int>(std::lround(2047.0 * std::cos(2.0 * M_PI * 128.0 * (2 * n - 63) / 65536.0)));
 }
@@ -54,8 +81,10 @@ int Cpr::rot_sin(int n) {
 int Cpr::search(const std::array<Cplx, 32> &sym, const std::array<int, 32> &mod) {
   int best_c = 0;
   i64 best = -1;
+  Rotated coarse[8];
   for (int c = 0; c < 8; c++) {
-    i64 m = metric(sym, mod, 1024 * (2 * c - 7));
+    coarse[c] = coarse_rotate(sym, 1024 * (2 * c - 7));
+    i64 m = metric(coarse[c], mod);
     if (best < 0 || m < best) {
       best = m;
       best_c = c;
@@ -64,8 +93,7 @@ int Cpr::search(const std::array<Cplx, 32> &sym, const std::array<int, 32> &mod)
   int best_j = 0;
   best = -1;
   for (int j = 0; j < 8; j++) {
-    int n = 8 * best_c + j;
-    i64 m = metric(sym, mod, 128 * (2 * n - 63));
+    i64 m = metric(fine_rotate(coarse[best_c], j), mod);
     if (best < 0 || m < best) {
       best = m;
       best_j = j;

@@ -25,6 +25,9 @@ class Cpr {
   static int search(const std::array<Cplx, 32> &sym, const std::array<int, 32> &mod);
   static int search_cos(int t);
   static int search_sin(int t);
+  // fine offset 128 (2j - 7) from the coarse phase, amplitude 256
+  static int fine_cos(int j);
+  static int fine_sin(int j);
   static int rot_cos(int n);  // 2047 cos(theta(n))
   static int rot_sin(int n);
 

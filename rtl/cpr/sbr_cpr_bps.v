@@ -15,90 +15,69 @@ module sbr_cpr_bps (
 );
 
   localparam N = 32;
-  localparam UW = 10;
+  localparam HW = 12;
   localparam KW = 9;
   localparam MW = 8;
   localparam DW = 2 * MW + 1;
   localparam SW = DW + 5;
   localparam PH = 8;
-  localparam FINE_DELAY = 5;
   localparam MOD_DELAY = 6;
 
   // search constants
-  function [2*KW-1:0] fine_const;
-    input [5:0] n;
-    reg [4:0] idx;
-    reg [KW-1:0] c;
-    reg [KW-1:0] s;
-    begin
-      idx = n[5] ? n[4:0] : ~n[4:0];
-      case (idx)
-        5'd0: begin c = 9'd255; s = 9'd3; end
-        5'd1: begin c = 9'd255; s = 9'd9; end
-        5'd2: begin c = 9'd255; s = 9'd16; end
-        5'd3: begin c = 9'd254; s = 9'd22; end
-        5'd4: begin c = 9'd253; s = 9'd28; end
-        5'd5: begin c = 9'd253; s = 9'd34; end
-        5'd6: begin c = 9'd252; s = 9'd41; end
-        5'd7: begin c = 9'd251; s = 9'd47; end
-        5'd8: begin c = 9'd249; s = 9'd53; end
-        5'd9: begin c = 9'd248; s = 9'd59; end
-        5'd10: begin c = 9'd247; s = 9'd65; end
-        5'd11: begin c = 9'd245; s = 9'd71; end
-        5'd12: begin c = 9'd243; s = 9'd77; end
-        5'd13: begin c = 9'd241; s = 9'd83; end
-        5'd14: begin c = 9'd239; s = 9'd89; end
-        5'd15: begin c = 9'd237; s = 9'd95; end
-        5'd16: begin c = 9'd234; s = 9'd100; end
-        5'd17: begin c = 9'd232; s = 9'd106; end
-        5'd18: begin c = 9'd229; s = 9'd112; end
-        5'd19: begin c = 9'd226; s = 9'd117; end
-        5'd20: begin c = 9'd223; s = 9'd123; end
-        5'd21: begin c = 9'd220; s = 9'd128; end
-        5'd22: begin c = 9'd217; s = 9'd134; end
-        5'd23: begin c = 9'd214; s = 9'd139; end
-        5'd24: begin c = 9'd210; s = 9'd144; end
-        5'd25: begin c = 9'd207; s = 9'd149; end
-        5'd26: begin c = 9'd203; s = 9'd154; end
-        5'd27: begin c = 9'd199; s = 9'd159; end
-        5'd28: begin c = 9'd195; s = 9'd164; end
-        5'd29: begin c = 9'd191; s = 9'd169; end
-        5'd30: begin c = 9'd187; s = 9'd174; end
-        default: begin c = 9'd183; s = 9'd178; end
-      endcase
-      fine_const = {c, n[5] ? s : -s};
-    end
-  endfunction
-
   function [2*KW-1:0] coarse_const;
     input [2:0] k;
     reg [KW-1:0] c;
     reg [KW-1:0] s;
     begin
       case (k[2] ? k[1:0] : ~k[1:0])
-        2'd0: begin c = 9'd254; s = 9'd25; end
-        2'd1: begin c = 9'd244; s = 9'd74; end
-        2'd2: begin c = 9'd225; s = 9'd120; end
-        default: begin c = 9'd197; s = 9'd162; end
+        2'd0: begin
+          c = 9'd254;
+          s = 9'd25;
+        end
+        2'd1: begin
+          c = 9'd244;
+          s = 9'd74;
+        end
+        2'd2: begin
+          c = 9'd225;
+          s = 9'd120;
+        end
+        default: begin
+          c = 9'd197;
+          s = 9'd162;
+        end
       endcase
       coarse_const = {c, k[2] ? s : -s};
     end
   endfunction
 
-  // window held for the fine stage, coarse phases k in 0..7, fine phases 8 * c + j
-  reg [N*UW-1:0] win_i_d[1:FINE_DELAY + 1];
-  reg [N*UW-1:0] win_q_d[1:FINE_DELAY + 1];
+  // fine offsets of 128 (2j - 7) from the coarse phase, amplitude 256
+  function integer fine_cos;
+    input [2:0] j;
+    begin
+      fine_cos = (j == 3'd0 || j == 3'd7) ? 255 : 256;
+    end
+  endfunction
+
+  function integer fine_sin;
+    input [2:0] j;
+    integer mag;
+    begin
+      case (j[2] ? j[1:0] : ~j[1:0])
+        2'd0: mag = 3;
+        2'd1: mag = 9;
+        2'd2: mag = 16;
+        default: mag = 22;
+      endcase
+      fine_sin = j[2] ? mag : -mag;
+    end
+  endfunction
+
   reg [N-1:0] mod_d[2:MOD_DELAY + 1];
   reg valid_d[1:11];
   integer d;
 
   always @(posedge clk) begin
-    win_i_d[1] <= in_i;
-    win_q_d[1] <= in_q;
-    for (d = 2; d <= FINE_DELAY + 1; d = d + 1) begin
-      win_i_d[d] <= win_i_d[d-1];
-      win_q_d[d] <= win_q_d[d-1];
-    end
     mod_d[2] <= in_mod_s1;
     for (d = 3; d <= MOD_DELAY + 1; d = d + 1) begin
       mod_d[d] <= mod_d[d-1];
@@ -118,56 +97,86 @@ module sbr_cpr_bps (
     end
   end
 
-  // coarse winner, registered in cycle 6
-  reg [2:0] coarse_best_s6;
-  reg [2:0] coarse_best_d[7:11];
-
-  // fine phases around the coarse winner
-  reg signed [KW-1:0] fine_cos[0:PH-1];
-  reg signed [KW-1:0] fine_sin[0:PH-1];
-  reg [2*KW-1:0] k_pair;
-  integer ph;
-
-  always @(*) begin
-    for (ph = 0; ph < PH; ph = ph + 1) begin
-      k_pair = fine_const({coarse_best_s6, ph[2:0]});
-      fine_cos[ph] = k_pair[2*KW-1:KW];
-      fine_sin[ph] = k_pair[KW-1:0];
-    end
-  end
-
-  // one metric per test phase, coarse in cycles 0 to 5 and fine in cycles 6 to 11
-  wire [PH*SW-1:0] coarse_metric_s5;
-  wire [PH*SW-1:0] fine_metric_s11;
+  // coarse phases k in 0..7, metrics in cycle 5
+  wire [PH*N*HW-1:0] coarse_rot_i_s1;
+  wire [PH*N*HW-1:0] coarse_rot_q_s1;
+  wire [  PH*SW-1:0] coarse_metric_s5;
 
   genvar g;
   generate
-    for (g = 0; g < PH; g = g + 1) begin : g_phase
+    for (g = 0; g < PH; g = g + 1) begin : g_coarse
       localparam [2:0] PHASE = g;
 
       sbr_cpr_bps_phase #(
-          .FIXED  (1),
-          .K_FIXED(coarse_const(PHASE))
+          .K(coarse_const(PHASE))
       ) u_coarse (
           .clk(clk),
           .in_i(in_i),
           .in_q(in_q),
-          .k_cos({KW{1'b0}}),
-          .k_sin({KW{1'b0}}),
           .in_mod_s1(in_mod_s1),
+          .rot_i_s1(coarse_rot_i_s1[g*N*HW+:N*HW]),
+          .rot_q_s1(coarse_rot_q_s1[g*N*HW+:N*HW]),
           .metric_s5(coarse_metric_s5[g*SW+:SW])
       );
+    end
+  endgenerate
 
-      sbr_cpr_bps_phase #(
-          .FIXED(0)
+  // rotated windows held until the coarse winner is known
+  reg [PH*N*HW-1:0] coarse_rot_i_d[2:6];
+  reg [PH*N*HW-1:0] coarse_rot_q_d[2:6];
+
+  always @(posedge clk) begin
+    coarse_rot_i_d[2] <= coarse_rot_i_s1;
+    coarse_rot_q_d[2] <= coarse_rot_q_s1;
+    for (d = 3; d <= 6; d = d + 1) begin
+      coarse_rot_i_d[d] <= coarse_rot_i_d[d-1];
+      coarse_rot_q_d[d] <= coarse_rot_q_d[d-1];
+    end
+  end
+
+  // coarse winner, registered in cycle 6
+  reg [2:0] coarse_best_s6;
+  reg [2:0] coarse_best_d[7:11];
+
+  // winner's rotated window
+  reg [N*HW-1:0] pick_i;
+  reg [N*HW-1:0] pick_q;
+  reg [N*HW-1:0] best_i_s7;
+  reg [N*HW-1:0] best_q_s7;
+  integer ph;
+
+  always @(*) begin
+    pick_i = {N * HW{1'b0}};
+    pick_q = {N * HW{1'b0}};
+    for (ph = 0; ph < PH; ph = ph + 1) begin
+      if (coarse_best_s6 == ph[2:0]) begin
+        pick_i = pick_i | coarse_rot_i_d[6][ph*N*HW+:N*HW];
+        pick_q = pick_q | coarse_rot_q_d[6][ph*N*HW+:N*HW];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    best_i_s7 <= pick_i;
+    best_q_s7 <= pick_q;
+  end
+
+  // fine phases 8 * c + j around the winner, metrics in cycle 11
+  wire [PH*SW-1:0] fine_metric_s11;
+
+  generate
+    for (g = 0; g < PH; g = g + 1) begin : g_fine
+      localparam [2:0] OFFSET = g;
+
+      sbr_cpr_bps_fine #(
+          .COS(fine_cos(OFFSET)),
+          .SIN(fine_sin(OFFSET))
       ) u_fine (
           .clk(clk),
-          .in_i(win_i_d[FINE_DELAY+1]),
-          .in_q(win_q_d[FINE_DELAY+1]),
-          .k_cos(fine_cos[g]),
-          .k_sin(fine_sin[g]),
-          .in_mod_s1(mod_d[MOD_DELAY+1]),
-          .metric_s5(fine_metric_s11[g*SW+:SW])
+          .in_i(best_i_s7),
+          .in_q(best_q_s7),
+          .in_mod(mod_d[MOD_DELAY+1]),
+          .out_metric(fine_metric_s11[g*SW+:SW])
       );
     end
   endgenerate
@@ -179,10 +188,10 @@ module sbr_cpr_bps (
     integer i;
     begin
       argmin = 3'd0;
-      best = values[SW-1:0];
+      best   = values[SW-1:0];
       for (i = 1; i < PH; i = i + 1) begin
         if (values[i*SW+:SW] < best) begin
-          best = values[i*SW+:SW];
+          best   = values[i*SW+:SW];
           argmin = i[2:0];
         end
       end
@@ -193,7 +202,7 @@ module sbr_cpr_bps (
   reg valid_s12;
 
   always @(posedge clk) begin
-    coarse_best_s6 <= argmin(coarse_metric_s5);
+    coarse_best_s6   <= argmin(coarse_metric_s5);
     coarse_best_d[7] <= coarse_best_s6;
     for (d = 8; d <= 11; d = d + 1) begin
       coarse_best_d[d] <= coarse_best_d[d-1];

@@ -102,6 +102,10 @@ bool test_search_tables() {
   EXPECT(Cpr::search_cos(128 * 63) == 183 && Cpr::search_sin(128 * 63) == 178);
   EXPECT(Cpr::search_cos(1024) == 254 && Cpr::search_sin(1024) == 25);
   EXPECT(Cpr::search_cos(7168) == 197 && Cpr::search_sin(7168) == 162);
+  EXPECT(Cpr::fine_cos(0) == 255 && Cpr::fine_sin(0) == -22);
+  EXPECT(Cpr::fine_cos(2) == 256 && Cpr::fine_sin(2) == -9);
+  EXPECT(Cpr::fine_cos(5) == 256 && Cpr::fine_sin(5) == 9);
+  EXPECT(Cpr::fine_cos(6) == 256 && Cpr::fine_sin(6) == 16);
   EXPECT(Cpr::rot_cos(32) == 2047 && Cpr::rot_sin(32) == 25);
   EXPECT(Cpr::rot_cos(63) == 1465 && Cpr::rot_sin(63) == 1430);
   EXPECT(Cpr::rot_cos(54) == 1743 && Cpr::rot_sin(54) == 1074);

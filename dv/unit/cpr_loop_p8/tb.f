@@ -4,7 +4,9 @@ rtl/foe/sbr_foe_cordic.v
 rtl/foe/sbr_foe_est.v
 rtl/foe/sbr_foe.v
 rtl/cpr/sbr_cpr_gather.v
+rtl/cpr/sbr_cpr_bps_metric.v
 rtl/cpr/sbr_cpr_bps_phase.v
+rtl/cpr/sbr_cpr_bps_fine.v
 rtl/cpr/sbr_cpr_bps.v
 rtl/cpr/sbr_cpr_cmt.v
 rtl/cpr/sbr_cpr_pilot.v

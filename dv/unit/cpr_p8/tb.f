@@ -1,6 +1,8 @@
 -f rtl/common.f
 rtl/cpr/sbr_cpr_gather.v
+rtl/cpr/sbr_cpr_bps_metric.v
 rtl/cpr/sbr_cpr_bps_phase.v
+rtl/cpr/sbr_cpr_bps_fine.v
 rtl/cpr/sbr_cpr_bps.v
 rtl/cpr/sbr_cpr_cmt.v
 rtl/cpr/sbr_cpr_pilot.v

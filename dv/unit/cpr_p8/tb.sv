@@ -182,16 +182,35 @@ module tb;
     return (e > 255) ? 255 : e;
   endfunction
 
-  function automatic longint metric(input int ui[32], input int uq[32], input bit md[32], input int t);
+  function automatic void coarse_rotate(input int ui[32], input int uq[32], input int t, output longint ri[32],
+                                        output longint rq[32]);
     int c, s;
-    longint ri, rq, sum, ei, eq;
     search_const(t, c, s);
+    for (int k = 0; k < nwin; k++) begin
+      ri[k] = (ui[k] * c + uq[k] * s + 64) >>> 7;
+      rq[k] = (uq[k] * c - ui[k] * s + 64) >>> 7;
+    end
+  endfunction
+
+  function automatic void fine_rotate(input longint ci[32], input longint cq[32], input int j, output longint ri[32],
+                                      output longint rq[32]);
+    longint c, s;
+    real delta;
+    delta = 2.0 * PI * 128.0 * (2 * j - 7) / 65536.0;
+    c = round_real(256.0 * $cos(delta));
+    s = round_real(256.0 * $sin(delta));
+    for (int k = 0; k < nwin; k++) begin
+      ri[k] = (ci[k] * c + cq[k] * s + 128) >>> 8;
+      rq[k] = (cq[k] * c - ci[k] * s + 128) >>> 8;
+    end
+  endfunction
+
+  function automatic longint metric(input longint ri[32], input longint rq[32], input bit md[32]);
+    longint sum, ei, eq;
     sum = 0;
     for (int k = 0; k < nwin; k++) begin
-      ri = (ui[k] * c + uq[k] * s + 64) >>> 7;
-      rq = (uq[k] * c - ui[k] * s + 64) >>> 7;
-      ei = comp_err(ri, md[k]);
-      eq = comp_err(rq, md[k]);
+      ei = comp_err(ri[k], md[k]);
+      eq = comp_err(rq[k], md[k]);
       sum += ei * ei + eq * eq;
     end
     return sum;
@@ -199,11 +218,13 @@ module tb;
 
   function automatic int search(input int ui[32], input int uq[32], input bit md[32]);
     longint best, mt;
+    longint ci[8][32], cq[8][32], fi[32], fq[32];
     int cbest, jbest;
     best = -1;
     cbest = 0;
     for (int c = 0; c < nph; c++) begin
-      mt = metric(ui, uq, md, 1024 * (2 * c - 7));
+      coarse_rotate(ui, uq, 1024 * (2 * c - 7), ci[c], cq[c]);
+      mt = metric(ci[c], cq[c], md);
       if (best < 0 || mt < best) begin
         best = mt;
         cbest = c;
@@ -212,7 +233,8 @@ module tb;
     best = -1;
     jbest = 0;
     for (int j = 0; j < nph; j++) begin
-      mt = metric(ui, uq, md, theta(8 * cbest + j));
+      fine_rotate(ci[cbest], cq[cbest], j, fi, fq);
+      mt = metric(fi, fq, md);
       if (best < 0 || mt < best) begin
         best = mt;
         jbest = j;

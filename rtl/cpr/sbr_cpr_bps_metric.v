@@ -1,0 +1,74 @@
+module sbr_cpr_bps_metric (
+    input clk,
+
+    // rotated window and modulation per symbol, cycle 0
+    input [32*13-1:0] in_i,
+    input [32*13-1:0] in_q,
+    input [31:0] in_mod,
+
+    // window metric, registered in cycle 4
+    output [21:0] out_metric
+);
+
+  localparam N = 32;
+  localparam RW = 13;
+  localparam MW = 8;
+  localparam DW = 2 * MW + 1;
+  localparam TW = DW + 3;
+  localparam SW = DW + 5;
+
+  // rotated component to clipped distance from the nearest level
+  function [MW-1:0] level_error;
+    input signed [RW-1:0] r;
+    input qam;
+    reg [RW-1:0] mag;
+    reg [RW-1:0] lvl;
+    reg [RW-1:0] diff;
+    begin
+      mag = r[RW-1] ? -r : r;
+      if (!qam) begin
+        lvl = 13'd181;
+      end else if (mag >= 13'd162) begin
+        lvl = 13'd243;
+      end else begin
+        lvl = 13'd81;
+      end
+      diff = (mag >= lvl) ? mag - lvl : lvl - mag;
+      level_error = (diff > 13'd255) ? 8'd255 : diff[MW-1:0];
+    end
+  endfunction
+
+  integer sym;
+  integer q;
+
+  // distance to the nearest level
+  reg [MW-1:0] err_i[0:N-1];
+  reg [MW-1:0] err_q[0:N-1];
+
+  always @(posedge clk) begin
+    for (sym = 0; sym < N; sym = sym + 1) begin
+      err_i[sym] <= level_error(in_i[sym*RW+:RW], in_mod[sym]);
+      err_q[sym] <= level_error(in_q[sym*RW+:RW], in_mod[sym]);
+    end
+  end
+
+  // squared distance and window sum in two steps
+  reg [TW-1:0] distance[0:N-1];
+  reg [TW-1:0] part[0:3];
+  reg [SW-1:0] total;
+
+  always @(posedge clk) begin
+    for (sym = 0; sym < N; sym = sym + 1) begin
+      distance[sym] <= {{(TW - MW) {1'b0}}, err_i[sym]} * {{(TW - MW) {1'b0}}, err_i[sym]} +
+          {{(TW - MW) {1'b0}}, err_q[sym]} * {{(TW - MW) {1'b0}}, err_q[sym]};
+    end
+    for (q = 0; q < 4; q = q + 1) begin
+      part[q] <= distance[8*q] + distance[8*q+1] + distance[8*q+2] + distance[8*q+3] +
+          distance[8*q+4] + distance[8*q+5] + distance[8*q+6] + distance[8*q+7];
+    end
+    total <= {2'b00, part[0]} + {2'b00, part[1]} + {2'b00, part[2]} + {2'b00, part[3]};
+  end
+
+  assign out_metric = total;
+
+endmodule
