@@ -346,7 +346,7 @@ frame number f is one. The Y output is treated the same way with the polarizatio
 
 The quadrant of a point is 0 for (I >= 0, Q >= 0), 1 for (I < 0, Q >= 0), 2 for (I < 0, Q < 0)
 and 3 for (I >= 0, Q < 0). For each pilot whose derotation used a valid entry the unit computes, in
-cycle 18::
+cycle 19::
 
     o = (quadrant(v) - quadrant(expected) - (Qc_now - Qc_read)) mod 4
 
@@ -362,9 +362,11 @@ a run offset:
 When a run starts, the unit notes the window of its first pilot, s = ((index of the pilot) >> 5)
 mod 256. When the run reaches N = max(``ctl_cpr_slip_n``, 3), a slip is declared: Qc = Qc + o, the
 run is cleared, ``cpr_sts_slip_count`` is incremented (saturating at 65,535) and ``cpr_evt_slip``
-pulses in cycle 19. The corrected Qc shows from cycle 19, so later beats include it.
+pulses in cycle 20. The corrected Qc shows from cycle 20, so later beats include it.
 At most one slip per polarization can be declared in a cycle. A pilot is compared only when
-``seq_cpr_en`` is high in its cycle 18, and every cycle with ``seq_cpr_en`` low clears the runs.
+``seq_cpr_en`` is high in its cycle 19, and every cycle with ``seq_cpr_en`` low clears the runs.
+The quadrants of the derotated pilots are taken in cycle 18 and compared one cycle later, because
+the pilot lanes are selected from the whole beat.
 
 A slip moves the phase of whole windows, because every window is derotated with the estimate of
 the window before it. The symbols from window s on that were derotated before the declaration are
@@ -376,9 +378,9 @@ whose generation is 1 or 2 ahead of the beat's (mod 4) and for which (w - s) mod
 symbol is multiplied by j^-sum (exact, by exchanging and negating components) and shows on
 ``cpr_*`` in cycle 20 + H. Records declared in cycle 18 + H or earlier are seen.
 
-A beat presented up to H cycles before the beat that holds the deciding pilot is therefore still
+A beat presented up to H - 1 cycles before the beat that holds the deciding pilot is therefore still
 corrected. A run of N pilots covers at most 32N - 1 symbols from the start of window s, which is 223
-symbols for N = 7, about 28 cycles at P = 8 and 4 cycles at P = 64, inside H (36 and 8). Only the
+symbols for N = 7, about 28 cycles at P = 8 and 4 cycles at P = 64, inside H - 1 (35 and 7). Only the
 last two slips of a polarization are kept, so when three slips of a polarization are declared while
 a beat waits, the first record is gone and the third is three generations ahead, and only the
 second is undone on that beat.

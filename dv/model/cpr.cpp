@@ -258,10 +258,10 @@ void Cpr::clock(const CprIn &in) {
     }
   }
 
-  // pilot checks of the beat presented 18 cycles ago
+  // pilot checks of the beat presented 19 cycles ago
   {
     bool slip = false;
-    auto it = beats_.find(t - 18);
+    auto it = beats_.find(t - 19);
     if (!in.enable) {
       run_[0] = run_[1] = 0;
     } else if (it != beats_.end()) {

@@ -248,8 +248,8 @@ module sbr_cpr #(
   end
 
   // unwrap, history and window reports
-  reg [1:0] qc_x;
-  reg [1:0] qc_y;
+  wire [1:0] qc_x;
+  wire [1:0] qc_y;
   wire [8*9-1:0] hist_x_flat;
   wire [8*9-1:0] hist_y_flat;
   wire report_q;
@@ -506,7 +506,9 @@ module sbr_cpr #(
       .index_low(index_d[DEC_LAT-1][12:0]),
       .lane_neg_i(neg_xi),
       .lane_neg_q(neg_xq),
-      .qc_now(qc_x),
+      .load(grid_load),
+      .load_quad(grid_quad_x),
+      .qc(qc_x),
       .corr(corr_x),
       .declared(declared_x),
       .start_window(start_x)
@@ -527,13 +529,15 @@ module sbr_cpr #(
       .index_low(index_d[DEC_LAT-1][12:0]),
       .lane_neg_i(neg_yi),
       .lane_neg_q(neg_yq),
-      .qc_now(qc_y),
+      .load(grid_load),
+      .load_quad(grid_quad_y),
+      .qc(qc_y),
       .corr(corr_y),
       .declared(declared_y),
       .start_window(start_y)
   );
 
-  // quadrant corrections: grid loads and slips
+  // slip count and event
   reg [CNTW-1:0] slip_count;
   reg slip_evt;
   wire [1:0] declared_sum = {1'b0, declared_x} + {1'b0, declared_y};
@@ -541,18 +545,9 @@ module sbr_cpr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qc_x <= 2'd0;
-      qc_y <= 2'd0;
       slip_count <= {CNTW{1'b0}};
       slip_evt <= 1'b0;
     end else begin
-      if (!seq_cpr_en) begin
-        qc_x <= 2'd0;
-        qc_y <= 2'd0;
-      end else begin
-        qc_x <= qc_x + corr_x + (grid_load ? grid_quad_x : 2'd0);
-        qc_y <= qc_y + corr_y + (grid_load ? grid_quad_y : 2'd0);
-      end
       slip_count <= count_sum[CNTW] ? COUNT_MAX : count_sum[CNTW-1:0];
       slip_evt <= (declared_sum != 2'd0);
     end

@@ -15,12 +15,18 @@ module sbr_cpr_slip #(
     input [1:0] qc_read,
     input [12:0] index_low,
 
-    // derotated beat and current quadrant, cycle 18
+    // derotated beat, cycle 18
     input [P:0] lane_neg_i,
     input [P:0] lane_neg_q,
-    input [1:0] qc_now,
 
-    // declared correction of this cycle and the first window of its run
+    // quadrant load from the frame grid
+    input load,
+    input [1:0] load_quad,
+
+    // quadrant correction Qc, registered
+    output [1:0] qc,
+
+    // declared correction of cycle 19 and the first window of its run
     output [1:0] corr,
     output declared,
     output [7:0] start_window
@@ -30,9 +36,17 @@ module sbr_cpr_slip #(
   localparam NS = (W + 31) / 32;
 
   // slot selects, cycle 18
-  reg [NS-1:0] pilot_s18;
-  reg [NS*8-1:0] window_s18;
+  reg  [  NS-1:0] pilot_s18;
+  reg  [NS*8-1:0] window_s18;
+
+  // pilot quadrants less their expected quadrants, cycle 19
+  reg  [  NS-1:0] pilot_s19;
+  reg  [NS*8-1:0] window_s19;
+  reg  [NS*2-1:0] relative_s19;
   wire [NS*2-1:0] base;
+
+  // Qc is kept here and not in the parent, so that the run logic starts from registers only
+  reg  [     1:0] qc_now;
 
   // The pilots of a beat are 32 symbols apart, so slot r always lies in lanes 32r to 32r + 31
   // and only the low five bits of its lane select.
@@ -55,8 +69,10 @@ module sbr_cpr_slip #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           pilot_s18[r] <= 1'b0;
+          pilot_s19[r] <= 1'b0;
         end else begin
           pilot_s18[r] <= slot_valid[r] && |(lane_est[32*r+:LANES] & select_c);
+          pilot_s19[r] <= pilot_s18[r];
         end
       end
 
@@ -66,10 +82,17 @@ module sbr_cpr_slip #(
         window_s18[r*8+:8] <= lane_pos[12:5];
       end
 
-      // quadrant of the pilot less its expected quadrant and the corrections since its read
+      // the signs are taken from the whole beat, so they are registered before the run logic
       wire neg_i = |(lane_neg_i[32*r+:LANES] & select_s18);
       wire neg_q = |(lane_neg_q[32*r+:LANES] & select_s18);
-      assign base[r*2+:2] = {neg_q, neg_i ^ neg_q} - expect_s18 - qc_now;
+
+      always @(posedge clk) begin
+        relative_s19[r*2+:2] <= {neg_q, neg_i ^ neg_q} - expect_s18;
+        window_s19[r*8+:8]   <= window_s18[r*8+:8];
+      end
+
+      // offset after the corrections made since the pilot's read
+      assign base[r*2+:2] = relative_s19[r*2+:2] - qc_now;
     end
   endgenerate
 
@@ -100,7 +123,7 @@ module sbr_cpr_slip #(
     declared_c = 1'b0;
     start_c = 8'd0;
     for (k = 0; k < NS; k = k + 1) begin
-      if (enable && pilot_s18[k]) begin
+      if (pilot_s19[k]) begin
         if (base[k*2+:2] == 2'd0) begin
           find_run = 3'd0;
         end else if (find_run != 3'd0 && base[k*2+:2] == find_offset) begin
@@ -108,7 +131,7 @@ module sbr_cpr_slip #(
         end else begin
           find_run = 3'd1;
           find_offset = base[k*2+:2];
-          find_window = window_s18[k*8+:8];
+          find_window = window_s19[k*8+:8];
         end
         if (find_run >= limit && !declared_c) begin
           corr_c = base[k*2+:2];
@@ -118,6 +141,11 @@ module sbr_cpr_slip #(
       end
     end
   end
+
+  // the enable from the port gates the result only
+  wire [1:0] corr_en = enable ? corr_c : 2'd0;
+  wire declared_en = enable && declared_c;
+  wire [7:0] start_en = enable ? start_c : 8'd0;
 
   reg [2:0] run_c;
   reg [1:0] run_offset_c;
@@ -132,7 +160,7 @@ module sbr_cpr_slip #(
     applied = 2'd0;
     for (k = 0; k < NS; k = k + 1) begin
       offset = base[k*2+:2] - applied;
-      if (enable && pilot_s18[k]) begin
+      if (enable && pilot_s19[k]) begin
         if (offset == 2'd0) begin
           run_c = 3'd0;
         end else if (run_c != 3'd0 && offset == run_offset_c) begin
@@ -140,10 +168,10 @@ module sbr_cpr_slip #(
         end else begin
           run_c = 3'd1;
           run_offset_c = offset;
-          run_window_c = window_s18[k*8+:8];
+          run_window_c = window_s19[k*8+:8];
         end
         if (run_c >= limit) begin
-          run_c = 3'd0;
+          run_c   = 3'd0;
           applied = offset;
         end
       end
@@ -165,8 +193,19 @@ module sbr_cpr_slip #(
     end
   end
 
-  assign corr = corr_c;
-  assign declared = declared_c;
-  assign start_window = start_c;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qc_now <= 2'd0;
+    end else if (!enable) begin
+      qc_now <= 2'd0;
+    end else begin
+      qc_now <= qc_now + corr_en + (load ? load_quad : 2'd0);
+    end
+  end
+
+  assign qc = qc_now;
+  assign corr = corr_en;
+  assign declared = declared_en;
+  assign start_window = start_en;
 
 endmodule

@@ -11,6 +11,7 @@ module tb;
   localparam real PI = 3.14159265358979323846;
   localparam READ_LAT = 13;
   localparam DEC_LAT = 18;
+  localparam SLIP_LAT = 19;
   localparam FB_LAT = 19;
   localparam HOLD = 256 / P + 4;
   localparam OUT_LAT = 20 + HOLD;
@@ -356,6 +357,7 @@ module tb;
   longint sw_index;
 
   beat_t beats[$];
+  beat_t pilots[$];
   window_t windows[$];
   longint cycle = 0;
   bit model_on = 0;
@@ -377,6 +379,7 @@ module tb;
     act_mod = 0; pend_valid = 0; pend_mod = 0; pend_frame = 0;
     sw_ready = 0; sw_index = 0;
     beats.delete();
+    pilots.delete();
     windows.delete();
   endtask
 
@@ -417,7 +420,7 @@ module tb;
     beats[bi] = b;
   endtask
 
-  // pilot comparison, cycle 18
+  // pilot comparison, cycle 19
   task automatic do_slip(beat_t b);
     int o, qcur;
     for (int p = 0; p < npol; p++) begin
@@ -625,10 +628,15 @@ module tb;
     foreach (beats[i]) if (beats[i].t_in + READ_LAT == cycle) do_read(i);
 
     // pilots of this cycle
+    while (pilots.size() > 0 && pilots[0].t_in + SLIP_LAT == cycle) begin
+      do_slip(pilots.pop_front());
+    end
+
+    // derotated beats of this cycle
     while (beats.size() > 0 && beats[0].t_in + DEC_LAT == cycle) begin
       beat_t b;
       b = beats.pop_front();
-      do_slip(b);
+      pilots.push_back(b);
       o.cycle = b.t_in + FB_LAT;
       o.index = b.index;
       o.gen = b.gen;
