@@ -394,7 +394,20 @@ symbols apart. Only the signs of the derotated pilots and Qc_now are still taken
 run needs at least three pilots, so no pilot before a slip sees a correction of the same cycle.
 The declared slip is therefore found from the uncorrected offsets, and only the next run state
 takes the corrected offsets of the pilots after it. Latency and results of the unit are unchanged.
-The class alone was timed with
+
+After that change the class still failed the port budgets at P = 64 by 142.5 ps, from the
+sign inputs ``lane_neg_i`` and ``lane_neg_q`` through the lane select of each pilot slot, the run
+logic and the limit compare to ``start_window``, ``corr`` and ``declared``. The pilot signs are
+taken from the whole derotated beat in cycle 18, and the runs were judged from them in the same
+cycle. The quadrant of every slot less its expected quadrant and Qc_read is now registered, and
+the runs are judged in cycle 19, so a slip is declared one cycle later than before. The event and
+the corrected Qc show from cycle 20, a beat up to H - 1 cycles before the deciding one is still
+corrected in the hold buffer, and the unit specification and the reference model follow. With
+Qc_now still taken from a port, the class failed by 277.3 ps from ``qc_now`` through the run
+logic, and by 5.3 ps with the runs formed for all four values of Qc_now and picked at the end,
+because abc does not see the input budget and moved the pick back into the logic. Qc is therefore
+kept in the detector itself, which also takes the quadrant loads of the frame grid, and the enable
+gates only the results, so the run logic starts from registers. The class alone was timed with
 
 .. code-block:: sh
 
@@ -412,26 +425,34 @@ and with ``metro_p8``.
      - Setup slack with port budgets
      - Setup slack, register to register
      - Hold slack
-   * - ``sbr_cpr_slip``
+   * - ``sbr_cpr_slip``, judged in cycle 18
      - 64
      - 742
      - 111
      - -142.5
      - 846.1
      - 109.4
-   * - ``sbr_cpr_slip``
+   * - ``sbr_cpr_slip``, judged in cycle 18
      - 8
      - 184
      - 33
      - 283.6
      - 1,382.6
      - 79.3
-
-At P = 64 the remaining failure is from the sign inputs ``lane_neg_i`` and ``lane_neg_q`` to
-``start_window``, ``corr`` and ``declared``, with both port budgets on one path. In the unit the
-signs come from the registered outputs of the pilot rotators and the outputs go to the slip
-records, the generation counters and the Qc registers. Because the unit has not been timed, the
-slack of this path in the unit is not known.
+   * - ``sbr_cpr_slip``, judged in cycle 19
+     - 64
+     - 835
+     - 146
+     - 433.1
+     - 804.0
+     - 67.2
+   * - ``sbr_cpr_slip``, judged in cycle 19
+     - 8
+     - 216
+     - 46
+     - 580.4
+     - 1,484.9
+     - 67.2
 
 Not run
 ~~~~~~~
