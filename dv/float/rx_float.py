@@ -167,20 +167,24 @@ def timing(x, y, block=1024, smooth=9):
 # equalizer, frequency and carrier phase in one block loop
 
 
-def bps(u, mod):
-    """Two-stage blind phase search over one window; returns the index n (0..63)."""
+def bps(ux, uy, mod, offset):
+    """Two-stage blind phase search over one window of both polarizations, Y paired with the
+    test phase offset coarse steps on. Returns the shared index n (0..63), the Y index, the
+    quadrant carry of Y and the coarse winner of each polarization alone."""
     points = constellation(mod)
 
-    def metric(theta):
-        r = u[None, :] * np.exp(-1j * theta)[:, None]
+    def metric(u, theta):
+        r = u[None, :] * np.exp(-1j * np.asarray(theta))[:, None]
         d = np.abs(r[:, :, None] - points[None, None, :]) ** 2
         return d.min(axis=2).sum(axis=1)
 
-    coarse = np.arange(8)
-    c = int(np.argmin(metric((2 * coarse - 7) * np.pi / 32)))
-    n = 8 * c + np.arange(8)
-    j = int(np.argmin(metric((2 * n - 63) * np.pi / 256)))
-    return 8 * c + j
+    coarse = (2 * np.arange(8) - 7) * np.pi / 32
+    mx, my = metric(ux, coarse), metric(uy, coarse)
+    c = int(np.argmin(mx + np.roll(my, -offset)))
+    cy = c + offset
+    fine = np.arange(8)
+    j = int(np.argmin(metric(ux, theta_of(8 * c + fine)) + metric(uy, theta_of(8 * (cy % 8) + fine))))
+    return 8 * c + j, 8 * (cy % 8) + j, cy // 8, int(np.argmin(mx)), int(np.argmin(my))
 
 
 def theta_of(n):
@@ -214,8 +218,9 @@ def receive(zx, zy, mod, ntaps=15, block=64, cma_symbols=1 << 16, foe_symbols=1 
     freq = 0.0
     base_phase = 0.0
     foe_acc = 0.0 + 0.0j
-    qu = [0, 0]
-    n_prev = [None, None]
+    qu = 0
+    n_prev = None
+    offset = offset_acc = offset_count = 0
     prev_phase = None
 
     for start in range(0, nsym - block + 1, block):
@@ -251,26 +256,34 @@ def receive(zx, zy, mod, ntaps=15, block=64, cma_symbols=1 << 16, foe_symbols=1 
             ex = np.zeros(block, dtype=complex)
             ey = np.zeros(block, dtype=complex)
             phases = np.zeros((2, block))
-            for p, o in enumerate((ox, oy)):
-                u = o * rot
-                for w0 in range(0, block, WINDOW):
-                    n = bps(u[w0 : w0 + WINDOW], mod)
-                    if n_prev[p] is not None:
-                        if n - n_prev[p] > 32:
-                            qu[p] -= 1
-                        elif n - n_prev[p] < -32:
-                            qu[p] += 1
-                    n_prev[p] = n
-                    phases[p, w0 : w0 + WINDOW] = theta_of(n) + qu[p] * np.pi / 2
+            ux, uy = ox * rot, oy * rot
+            for w0 in range(0, block, WINDOW):
+                w = slice(w0, w0 + WINDOW)
+                n, n_y, carry, cx, cy = bps(ux[w], uy[w], mod, offset)
+                if n_prev is not None:
+                    if n - n_prev > 32:
+                        qu -= 1
+                    elif n - n_prev < -32:
+                        qu += 1
+                n_prev = n
+                phases[0, w] = theta_of(n) + qu * np.pi / 2
+                phases[1, w] = theta_of(n_y) + (qu + carry) * np.pi / 2
+                # slow offset of Y: rounded mean coarse residual of 64 windows
+                offset_acc += (cy - cx - offset + 4) % 8 - 4
+                offset_count += 1
+                if offset_count == 64:
+                    offset = (offset + (offset_acc + 32) // 64) % 8
+                    offset_acc = offset_count = 0
+            for p, (o, u) in enumerate(((ox, ux), (oy, uy))):
                 v = u * np.exp(-1j * phases[p])
                 d = slicer(v, mod) * np.exp(1j * phases[p]) / rot
                 (ex if p == 0 else ey)[:] = o - d
                 out[p, sl] = v
             # fine frequency from the phase step of the last window
-            step = phases[:, -1]
+            step = phases[0, -1]
             if prev_phase is not None:
                 delta = np.angle(np.exp(4j * (step - prev_phase))) / 4.0
-                freq += fine_gain * float(np.mean(delta)) / block
+                freq += fine_gain * float(delta) / block
             prev_phase = step
             mu = mu_dd
         cx, cy = np.conj(ax), np.conj(ay)
