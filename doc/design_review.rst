@@ -173,3 +173,68 @@ Second review
      - While the grid is lost the control unit counts elapsed frames from the core clock, marks an
        overdue commit and applies it late on relock.
      - ``ctl_p8``, ``ctl_p64`` (overdue commit after an outage applied late on relock)
+
+Shared carrier phase
+--------------------
+
+The carrier-phase unit later moved from one phase search per polarization to one search over the
+summed metrics of both polarizations, with a tracked offset of Y in coarse steps. The failing
+cases below were worked through against that change. The review of the change by reviewers
+outside it has not yet been held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Frame sync finds a different quadrant on each output. A shared quadrant would turn both
+       outputs by the same amount and leave one of them wrong.
+     - serious
+     - Only the estimate and the unwrap counter are shared. Each polarization keeps its own
+       correction counter, which the grid loads with its own quadrant, and its own history entry.
+     - ``cpr_p8`` (grid quadrants (0, 2) and (1, 1), swapped and conjugated link), ``top_ambiguity_*``
+       (all 16 link transforms through the whole receiver)
+   * - C2
+     - A quarter turn on one output alone (the equalizer output turns, or a slip on one
+       polarization) is invisible to the shared search, because each metric repeats every quarter
+       turn, and must not move the other output.
+     - serious
+     - Pilot runs, slip declaration, the correction counter and the retroactive correction in the
+       hold buffer stay per polarization.
+     - ``cpr_p8`` (quarter turns on X and then on Y, a half turn on Y), ``top_slip`` (X turned on a
+       pilot, Y turned just before one, every LLR equal to the model)
+   * - C3
+     - A step of the shared unwrap counter turns both outputs at once.
+     - minor
+     - Each polarization finds the turn from its own pilots and corrects it, so one event counts
+       two slips.
+     - ``cpr_p8`` (the 4 MHz residual steps the shared counter, no symbol error). A false step of
+       the counter at the operating points has not been provoked by a directed test.
+   * - C4
+     - The two equalizer outputs leave the blind modulus stage with an arbitrary phase difference.
+       Summed without correction, the metrics of X and Y disagree and the decision-directed stage
+       starts with one output turned by up to pi/4.
+     - serious
+     - Y is searched K coarse steps (pi/16) further on than X. K moves every 64 windows by the
+       rounded mean difference of the coarse winners of the two polarizations, and the
+       decision-directed equalizer then turns Y onto the phase in use, so K settles.
+     - ``cpr_p8`` (2.3 rad between the polarizations, no symbol error on either after the
+       quadrant load), ``top_model_chain_qpsk``, ``top_model_chain_16qam``
+   * - C5
+     - After a polarization singularity the Y filters are rebuilt from the X taps and the Y output
+       takes a new phase difference to X.
+     - serious
+     - K follows the new difference within 64 windows (2,048 symbols). A resulting quarter turn on Y
+       alone is corrected by the pilots of Y as in C2.
+     - ``top_sing_shared`` (one source on both inputs during CMA, every LLR equal to the model)
+   * - C6
+     - A move of K turns the Y phase by pi/16 between two windows. Reported to fine frequency
+       tracking, it would read as carrier motion.
+     - minor
+     - Both phase reports carry the shared estimate, which K does not change.
+     - ``cpr_p8`` (every report against the model), ``cpr_loop_p8``

@@ -1,9 +1,12 @@
 Carrier phase recovery (sbr_cpr)
 ================================
 
-The unit estimates the carrier phase of each polarization by a two-stage blind phase search over
-32-symbol windows, unwraps the estimates across windows with a quadrant counter, and removes the
-phase from the symbols. Each window is derotated with the estimate of the window before it, so the
+The unit estimates the carrier phase by a two-stage blind phase search over 32-symbol windows,
+unwraps the estimates across windows with a quadrant counter, and removes the phase from the
+symbols. Both polarizations carry the phase of one laser, so the search adds the metrics of the X
+and Y windows and finds one phase for both, which halves the estimation noise. The fixed phase
+difference between the two equalizer outputs is taken out by a slowly tracked offset of Y in
+coarse steps, and the decision-directed equalizer removes the remainder. Each window is derotated with the estimate of the window before it, so the
 latency does not depend on how the beats fall into windows. For the equalizer adaptation it returns,
 for every symbol, the nearest constellation point rotated back into the equalizer output frame.
 Once the frame grid is known, pilots reveal quadrant errors (cycle slips), which are corrected
@@ -47,7 +50,7 @@ Ports
      - Decisions in the equalizer output frame
    * - ``cpr_phase_valid``, ``cpr_phase_x``, ``cpr_phase_y``
      - 1, 16, 16
-     - Window phase reports for fine frequency tracking
+     - Window phase reports for fine frequency tracking (both carry the shared estimate)
    * - ``cpr_sts_lock``
      - 1
      - Phase lock
@@ -109,11 +112,28 @@ which is close to half the symbol rotated by -t. The error of a component r is
 ``abs(r) >= 162`` and L = 81 otherwise. The symbol distance is eI^2 + eQ^2, and the window metric is the sum over the 32
 symbols (22 bits, no overflow).
 
-The coarse stage tries t = 1024 (2c - 7) for c = 0 to 7 (odd multiples of pi/32 in the range
-+-7 pi/32) and keeps the c with the smallest metric, the lowest c on a tie. The fine stage tries
-t = 128 (2n - 63) with n = 8c + j, j = 0 to 7, around the coarse winner and keeps the j with the
-smallest metric, the lowest j on a tie. The window estimate is the index n (0 to 63), which stands
-for the phase theta(n) = 128 (2n - 63), an odd multiple of 128 between -8,064 and 8,064.
+Let Mx(t) and My(t) be the metrics of the X and Y windows at test phase t, and K (3 bits) the
+offset of Y (see Polarization offset) that the unit holds in the cycle in which the beat that
+completes the window is presented. The coarse phases are tc(c) = 1024 (2c - 7) for c = 0 to 7
+(odd multiples of pi/32 in the range +-7 pi/32). The coarse stage forms the joint metric
+
+    J(c) = Mx(tc(c)) + My(tc((c + K) mod 8))
+
+(23 bits) and keeps the c with the smallest J, the lowest c on a tie. Y is thus searched K coarse
+steps (K pi/16) further on than X. With cy = (c + K) mod 8 and the carry k = 1 if c + K >= 8 and
+0 otherwise, the fine stage tries j = 0 to 7 with
+
+    J(j) = Mx(theta(8c + j)) + My(theta(8cy + j))
+
+and keeps the j with the smallest J, the lowest j on a tie. The shared estimate is n = 8c + j and
+the Y estimate is n_y = 8cy + j, each an index from 0 to 63 that stands for the phase
+theta(n) = 128 (2n - 63), an odd multiple of 128 between -8,064 and 8,064. When the carry is set,
+the Y test phases lie a quarter turn below the X phases plus K pi/16, so Y takes one quarter more
+(see Unwrap), and the Y phase is theta(n) + 2048 K in every case.
+
+The search also keeps the coarse winner of each polarization alone, cx for the smallest
+Mx(tc(c)) and cy0 for the smallest My(tc(c)), each the lowest c on a tie. They do not take part in
+the estimate and serve only the offset.
 
 .. list-table:: Search constants (c, s) for t > 0, amplitude 255
    :header-rows: 1
@@ -197,8 +217,9 @@ of the same formula. A negative t uses (c, -s) of -t.
 Unwrap
 ------
 
-Each polarization keeps a quadrant counter Qu (2 bits) and the previous estimate n_prev. Windows
-are unwrapped in index order. For a window with estimate n, and a previous estimate on record::
+The unit keeps one quadrant counter Qu (2 bits) and the previous shared estimate n_prev.
+Windows are unwrapped in index order. For a window with estimate n, and a previous estimate on
+record::
 
     d = n - n_prev
     Qu = Qu - 1   if d > 32        (the estimate moved by more than pi/4)
@@ -206,28 +227,54 @@ are unwrapped in index order. For a window with estimate n, and a previous estim
 
 A window without a previous estimate (the first after reset or after ``seq_cpr_en`` rose) leaves Qu
 unchanged. The unit also keeps a correction counter Qc (2 bits) per polarization, which quadrant
-loads and slip corrections change. The total phase of window w is::
-
-    Phi(w) = theta(n) + 16384 (Qu(w) + Qc)    (mod 2^16)
-
-where Qu(w) is the counter after window w and Qc is the value at the time Phi is used (see below).
+loads and slip corrections change. The quadrant counter is shared, but the corrections are not,
+because frame sync finds a separate quadrant for each output and a slip can turn one output alone.
 
 The estimates are held in a history of 8 entries per polarization, addressed by w mod 8, each holding
-a valid flag, n and Qu(w). The history is written in cycle 12 after the beat that completes the
-window, and ``seq_cpr_en`` is sampled for that window in the same cycle. It is reset to invalid.
-A completed window without an estimate (a partial first window) writes an invalid entry and
-leaves Qu and n_prev as they are, and it is neither judged for lock nor reported. A window
-completed while ``seq_cpr_en`` is low also writes an invalid entry. In every cycle in which
-``seq_cpr_en`` is low, Qu and Qc are set to 0 and the previous estimates are forgotten, and a
-quadrant load or a slip correction falling in such a cycle is lost.
+a valid flag, an index and a quadrant. For window w the X entry holds (n, Qu(w)) and the Y entry
+(n_y, Qu(w) + k), where Qu(w) is the counter after window w and k the carry of the search. The
+total phase of a polarization in window w is::
+
+    Phi(w) = theta(index) + 16384 (quadrant + Qc)    (mod 2^16)
+
+with the entry of that polarization and Qc taken at the time Phi is used (see below).
+
+The history is written in cycle 12 after the beat that completes the window, and ``seq_cpr_en`` is
+sampled for that window in the same cycle. It is reset to invalid.
+A completed window without an estimate (a partial first window) writes invalid entries and
+leaves Qu, n_prev and the offset as they are, and it is neither judged for lock nor reported. A window
+completed while ``seq_cpr_en`` is low also writes invalid entries. In every cycle in which
+``seq_cpr_en`` is low, Qu, Qc and the offset state are set to 0 and the previous estimate is
+forgotten, and a quadrant load or a slip correction falling in such a cycle is lost.
+
+Polarization offset
+-------------------
+
+The equalizer leaves its two outputs with a phase difference that the blind modulus algorithm
+does not control, and the singularity recovery sets a new one. The offset K follows that
+difference in coarse steps. Each window that writes valid entries adds its residual
+
+    e = ((cy0 - cx - K + 4) mod 8) - 4        (-4 to 3)
+
+to a 10-bit signed accumulator A and counts the window. At the 64th window the unit sets
+K = (K + ((A + 32) >>> 6)) mod 8, which moves K by the mean residual rounded half up, and clears A
+and the count. The residual uses the K of the cycle in which it is added, so windows in flight
+when K moves are measured against the new value. The update happens in cycle 12 with the
+history write, and windows of the same beat are taken in index order. A window completed by a
+beat presented in cycle 13 or later after the update is searched with the new K.
+
+Once the decision-directed equalizer runs, it turns the Y output onto the phase that the unit
+uses for Y, so the residual settles near zero and K stays fixed. A change of K moves the Y phase
+by pi/16 in one window, which the equalizer follows within its adaptation time.
 
 Derotation
 ----------
 
-Symbol i of window w is derotated with the entry of window w - 1, read in cycle 13 after its own
-beat, with Qc taken in that same cycle. For a valid entry the phase is Phi = theta(n) + 16384
-(Qu + Qc), otherwise Phi = 0. The rotation factor (C, S) is exact in the quadrant: with
-(K_c, K_s) = (round(2047 cos), round(2047 sin)) of theta(n) and q = Qu + Qc::
+Symbol i of window w is derotated with the entry of its polarization for window w - 1, read in
+cycle 13 after its own beat, with Qc taken in that same cycle. For a valid entry with index n and
+quadrant Q the phase is Phi = theta(n) + 16384 (Q + Qc), otherwise Phi = 0. The rotation factor
+(C, S) is exact in the quadrant: with (K_c, K_s) = (round(2047 cos), round(2047 sin)) of theta(n)
+and q = Q + Qc::
 
     q = 0: (C, S) = (K_c, K_s)       q = 1: (C, S) = (-K_s, K_c)
     q = 2: (C, S) = (-K_c, -K_s)     q = 3: (C, S) = (K_s, -K_c)
@@ -332,22 +379,22 @@ multiply would give, but it is formed from precomputed level products to save la
 Window phase reports
 --------------------
 
-In cycle 13 after the beat that completes window w, the unit reports the unwrapped estimate
-theta(n) + 16384 Qu(w) (mod 2^16) of both polarizations with ``cpr_phase_valid``. The report leaves
-out Qc, because quadrant loads and slip corrections are not carrier motion, so a difference of two
-reports is the phase change between them. Only windows with w mod R = 0 are
-reported (R = 1 at P = 8 and 16, R = 2 at P = 32, R = 4 at P = 64), and only when both estimates
-are valid and ``seq_cpr_en`` is high, so that there is at most one report per cycle and reports
-are 32R symbols apart.
+In cycle 13 after the beat that completes window w, the unit reports the unwrapped shared
+estimate theta(n) + 16384 Qu(w) (mod 2^16) on both ``cpr_phase_x`` and ``cpr_phase_y`` with
+``cpr_phase_valid``. The report leaves out Qc and the offset, because quadrant loads, slip
+corrections and offset moves are not carrier motion, so a difference of two reports is the phase
+change between them. Only windows with w mod R = 0 are reported (R = 1 at P = 8 and 16, R = 2 at
+P = 32, R = 4 at P = 64), and only when the window has an estimate and ``seq_cpr_en`` is high, so
+that there is at most one report per cycle and reports are 32R symbols apart.
 
 Lock
 ----
 
-A window with estimates and previous estimates on both polarizations is judged. Any other window,
-such as the first estimated window after reset or after ``seq_cpr_en`` rose, is neither good nor
-bad and leaves both counts as they are. A judged window is good
-when the unwrapped step lies within +-8 (+-pi/16) on both polarizations, where the unwrapped step is
-d - 64 if the window decremented Qu, d + 64 if it incremented Qu, and d otherwise. The unit counts
+A window with an estimate and a previous estimate is judged. Any other window, such as the first
+estimated window after reset or after ``seq_cpr_en`` rose, is neither good nor bad and leaves both
+counts as they are. A judged window is good when the unwrapped step of the shared estimate lies
+within +-8 (+-pi/16), where the unwrapped step is d - 64 if the window decremented Qu, d + 64 if it
+incremented Qu, and d otherwise. The unit counts
 consecutive good windows and consecutive bad windows. ``cpr_sts_lock`` rises after 16 consecutive
 good windows and falls after 8 consecutive bad windows. It is cleared by reset and while
 ``seq_cpr_en`` is low, and it changes in cycle 13 after the beat that completes the deciding window.
@@ -454,8 +501,9 @@ Verification
 The unit tests ``cpr_p8`` and ``cpr_p64`` run the same testbench at P = 8 and P = 64. A behavioural
 model written from this section predicts every ``cpr_*``, ``cpr_fb_*`` and window report bit-exactly,
 as well as lock, slip count, slip event and commit acknowledge in every cycle. The stimulus is a
-framed DP-QPSK and DP-16QAM stream with the pilots and frame-number coding of the frame format, Wiener
-phase noise, AWGN, random valid gaps and random ``foe_phase``. It covers blind operation before the
+framed DP-QPSK and DP-16QAM stream with the pilots and frame-number coding of the frame format, one
+Wiener phase walk for both polarizations on top of a fixed phase difference of 2.3 rad between
+them, AWGN, random valid gaps and random ``foe_phase``. It covers blind operation before the
 grid, a quadrant load from the grid, a swapped and conjugated link, quarter-turn and half-turn
 slips on either polarization at a window boundary (with N = 3 and N = 5), a 4 MHz residual offset
 that steps the quadrant counter, a scheduled switch to 16QAM, ``seq_cpr_en`` low and a reset in

@@ -51,27 +51,46 @@ int Cpr::rot_sin(int n) {
   return static_cast<int>(std::lround(2047.0 * std::sin(2.0 * M_PI * 128.0 * (2 * n - 63) / 65536.0)));
 }
 
-int Cpr::search(const std::array<Cplx, 32> &sym, const std::array<int, 32> &mod) {
+Cpr::Estimate Cpr::search(const std::array<Cplx, 32> &x, const std::array<Cplx, 32> &y,
+                          const std::array<int, 32> &mod, int k) {
+  Estimate est;
+  i64 mx[8], my[8];
+  for (int c = 0; c < 8; c++) {
+    mx[c] = metric(x, mod, 1024 * (2 * c - 7));
+    my[c] = metric(y, mod, 1024 * (2 * c - 7));
+  }
+
+  // own coarse winners, for the offset
+  for (int c = 1; c < 8; c++) {
+    if (mx[c] < mx[est.coarse_x]) est.coarse_x = c;
+    if (my[c] < my[est.coarse_y]) est.coarse_y = c;
+  }
+
   int best_c = 0;
   i64 best = -1;
   for (int c = 0; c < 8; c++) {
-    i64 m = metric(sym, mod, 1024 * (2 * c - 7));
+    i64 m = mx[c] + my[(c + k) & 7];
     if (best < 0 || m < best) {
       best = m;
       best_c = c;
     }
   }
+  int cy = best_c + k;
+  est.carry = cy >= 8 ? 1 : 0;
+  cy &= 7;
+
   int best_j = 0;
   best = -1;
   for (int j = 0; j < 8; j++) {
-    int n = 8 * best_c + j;
-    i64 m = metric(sym, mod, 128 * (2 * n - 63));
+    i64 m = metric(x, mod, 128 * (2 * (8 * best_c + j) - 63)) + metric(y, mod, 128 * (2 * (8 * cy + j) - 63));
     if (best < 0 || m < best) {
       best = m;
       best_j = j;
     }
   }
-  return 8 * best_c + best_j;
+  est.n = 8 * best_c + best_j;
+  est.n_y = 8 * cy + best_j;
+  return est;
 }
 
 Cpr::Cpr(int p) : p_(p), w_(p + 1) {
@@ -89,10 +108,12 @@ void Cpr::reset() {
   slip_evt_.clear();
   for (auto &h : hist_)
     for (auto &e : h) e = Entry();
+  qu_ = 0;
+  have_prev_ = false;
+  n_prev_ = 0;
+  offset_ = offset_acc_ = offset_count_ = 0;
   for (int q = 0; q < 2; q++) {
-    qu_[q] = qc_[q] = 0;
-    have_prev_[q] = false;
-    n_prev_[q] = 0;
+    qc_[q] = 0;
     run_[q] = run_off_[q] = 0;
   }
   good_ = bad_ = 0;
@@ -166,6 +187,7 @@ void Cpr::present() {
 
 void Cpr::clock(const CprIn &in) {
   const i64 t = cyc_;
+  const int offset_now = offset_;
 
   // hold buffer: undo slips declared after the beat's history read
   {
@@ -275,39 +297,27 @@ void Cpr::clock(const CprIn &in) {
     auto it = done_.find(t - 12);
     if (it != done_.end()) {
       for (const Done &d : it->second) {
-        Entry ent[2];
-        if (!in.enable) {
-          for (int q = 0; q < 2; q++) {
-            hist_[q][d.w & 7] = Entry();
-            qu_[q] = qc_[q] = 0;
-            have_prev_[q] = false;
-            n_prev_[q] = 0;
-          }
-          continue;
-        }
-        bool judged = true, good = true;
-        for (int q = 0; q < 2; q++) {
-          if (!d.valid) {
-            hist_[q][d.w & 7] = Entry();
-            judged = false;
-            continue;
-          }
+        hist_[0][d.w & 7] = Entry();
+        hist_[1][d.w & 7] = Entry();
+        if (!in.enable || !d.valid) continue;
+
+        // shared unwrap
+        const Estimate &est = d.est;
+        bool judged = have_prev_, good = true;
+        if (have_prev_) {
+          int diff = est.n - n_prev_;
           int step = 0;
-          if (have_prev_[q]) {
-            int diff = d.n[q] - n_prev_[q];
-            if (diff > 32) step = -1;
-            if (diff < -32) step = 1;
-            qu_[q] = (qu_[q] + step) & 3;
-            int dp = diff + 64 * step;
-            if (dp < -8 || dp > 8) good = false;
-          } else {
-            judged = false;
-          }
-          have_prev_[q] = true;
-          n_prev_[q] = d.n[q];
-          ent[q] = Entry{true, d.n[q], qu_[q]};
-          hist_[q][d.w & 7] = ent[q];
+          if (diff > 32) step = -1;
+          if (diff < -32) step = 1;
+          qu_ = (qu_ + step) & 3;
+          int dp = diff + 64 * step;
+          good = dp >= -8 && dp <= 8;
         }
+        have_prev_ = true;
+        n_prev_ = est.n;
+        hist_[0][d.w & 7] = Entry{true, est.n, qu_};
+        hist_[1][d.w & 7] = Entry{true, est.n_y, (qu_ + est.carry) & 3};
+
         if (judged) {
           if (good) {
             bad_ = 0;
@@ -319,10 +329,18 @@ void Cpr::clock(const CprIn &in) {
             if (bad_ >= 8) lock_ = false;
           }
         }
-        if (d.valid && (d.w % r_) == 0 && in.enable) {
-          int px = static_cast<int>((128 * (2 * ent[0].n - 63) + 16384 * ent[0].qu) & 0xffff);
-          int py = static_cast<int>((128 * (2 * ent[1].n - 63) + 16384 * ent[1].qu) & 0xffff);
-          reports_[t + 1] = {px, py};
+
+        // offset of Y, moved by the rounded mean residual of 64 windows
+        offset_acc_ += ((est.coarse_y - est.coarse_x - offset_ + 4) & 7) - 4;
+        if (++offset_count_ == 64) {
+          offset_ = (offset_ + ((offset_acc_ + 32) >> 6)) & 7;
+          offset_acc_ = 0;
+          offset_count_ = 0;
+        }
+
+        if ((d.w % r_) == 0) {
+          int ph = static_cast<int>((128 * (2 * est.n - 63) + 16384 * qu_) & 0xffff);
+          reports_[t + 1] = {ph, ph};
         }
       }
       done_.erase(it);
@@ -331,11 +349,11 @@ void Cpr::clock(const CprIn &in) {
   if (!in.enable) {
     lock_ = false;
     good_ = bad_ = 0;
-    for (int q = 0; q < 2; q++) {
-      qu_[q] = qc_[q] = 0;
-      have_prev_[q] = false;
-      n_prev_[q] = 0;
-    }
+    qu_ = 0;
+    have_prev_ = false;
+    n_prev_ = 0;
+    offset_ = offset_acc_ = offset_count_ = 0;
+    qc_[0] = qc_[1] = 0;
   }
 
   // quadrant load, lost while the unit is disabled
@@ -388,8 +406,7 @@ void Cpr::clock(const CprIn &in) {
         Done d;
         d.w = w;
         d.valid = win.count == 32;
-        d.n[0] = d.valid ? search(win.sym[0], win.mod) : 0;
-        d.n[1] = d.valid ? search(win.sym[1], win.mod) : 0;
+        if (d.valid) d.est = search(win.sym[0], win.sym[1], win.mod, offset_now);
         done_[t].push_back(d);
         windows_.erase(w);
       }

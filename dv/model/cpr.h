@@ -21,8 +21,16 @@ class Cpr {
   void present();
   void clock(const CprIn &in);
 
-  // blind phase search of one window (32 symbols, 12-bit components), returns n in 0..63
-  static int search(const std::array<Cplx, 32> &sym, const std::array<int, 32> &mod);
+  // joint phase search of one window on both polarizations, Y offset by k coarse steps
+  struct Estimate {
+    int n = 0;
+    int n_y = 0;
+    int carry = 0;
+    int coarse_x = 0;
+    int coarse_y = 0;
+  };
+  static Estimate search(const std::array<Cplx, 32> &x, const std::array<Cplx, 32> &y,
+                         const std::array<int, 32> &mod, int k);
   static int search_cos(int t);
   static int search_sin(int t);
   static int rot_cos(int n);  // 2047 cos(theta(n))
@@ -64,7 +72,7 @@ class Cpr {
   struct Done {
     i64 w;
     bool valid;
-    int n[2];
+    Estimate est;
   };
   struct Entry {
     bool valid = false;
@@ -80,9 +88,10 @@ class Cpr {
   std::map<i64, std::pair<int, int>> reports_;
   std::map<i64, bool> slip_evt_;
   Entry hist_[2][8];
-  int qu_[2] = {0, 0}, qc_[2] = {0, 0};
-  bool have_prev_[2] = {false, false};
-  int n_prev_[2] = {0, 0};
+  int qu_ = 0, qc_[2] = {0, 0};
+  bool have_prev_ = false;
+  int n_prev_ = 0;
+  int offset_ = 0, offset_acc_ = 0, offset_count_ = 0;
   int good_ = 0, bad_ = 0;
   bool lock_ = false;
   int run_[2] = {0, 0}, run_off_[2] = {0, 0};

@@ -170,10 +170,13 @@ module sbr_cpr #(
 
   // phase search
 
-  wire [E-1:0] est_valid_x;
-  wire [E-1:0] est_valid_y;
-  wire [E*6-1:0] est_n_x;
+  wire [2:0] offset_y;
+  wire [E-1:0] est_valid;
+  wire [E*6-1:0] est_n;
   wire [E*6-1:0] est_n_y;
+  wire [E-1:0] est_carry;
+  wire [E*3-1:0] est_coarse_x;
+  wire [E*3-1:0] est_coarse_y;
 
   genvar e;
   genvar o;
@@ -190,26 +193,22 @@ module sbr_cpr #(
         assign y_q[o*UW+:UW] = win_data[(e*WIN+o)*GW+3*UW+:UW];
       end
 
-      sbr_cpr_bps u_bps_x (
+      sbr_cpr_bps u_bps (
           .clk(clk),
           .rst_n(rst_n),
           .in_valid(win_done[e] && win_full[e]),
-          .in_i(x_i),
-          .in_q(x_q),
+          .in_xi(x_i),
+          .in_xq(x_q),
+          .in_yi(y_i),
+          .in_yq(y_q),
+          .in_offset(offset_y),
           .in_mod_s1(win_mod_s1[e*WIN+:WIN]),
-          .out_valid(est_valid_x[e]),
-          .out_index(est_n_x[e*6+:6])
-      );
-
-      sbr_cpr_bps u_bps_y (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid(win_done[e] && win_full[e]),
-          .in_i(y_i),
-          .in_q(y_q),
-          .in_mod_s1(win_mod_s1[e*WIN+:WIN]),
-          .out_valid(est_valid_y[e]),
-          .out_index(est_n_y[e*6+:6])
+          .out_valid(est_valid[e]),
+          .out_index(est_n[e*6+:6]),
+          .out_index_y(est_n_y[e*6+:6]),
+          .out_carry(est_carry[e]),
+          .out_coarse_x(est_coarse_x[e*3+:3]),
+          .out_coarse_y(est_coarse_y[e*3+:3])
       );
     end
   endgenerate
@@ -265,12 +264,15 @@ module sbr_cpr #(
       .enable(seq_cpr_en),
       .done(done_d[EST_LAT]),
       .slot(slot_d[EST_LAT]),
-      .est_valid_x(est_valid_x),
-      .est_valid_y(est_valid_y),
-      .est_n_x(est_n_x),
+      .est_valid(est_valid),
+      .est_n(est_n),
       .est_n_y(est_n_y),
+      .est_carry(est_carry),
+      .est_coarse_x(est_coarse_x),
+      .est_coarse_y(est_coarse_y),
       .hist_x_flat(hist_x_flat),
       .hist_y_flat(hist_y_flat),
+      .offset(offset_y),
       .report_valid(report_q),
       .report_x(report_x_q),
       .report_y(report_y_q),

@@ -12,7 +12,8 @@ module sbr_cpr_bps_phase #(
     // modulation per symbol, one cycle later
     input [31:0] in_mod_s1,
 
-    // window metric, registered in cycle 5
+    // window metric in four partial sums, registered in cycle 4, and whole in cycle 5
+    output [4*20-1:0] part_s4,
     output [21:0] metric_s5
 );
 
@@ -118,6 +119,7 @@ module sbr_cpr_bps_phase #(
     total <= {2'b00, part[0]} + {2'b00, part[1]} + {2'b00, part[2]} + {2'b00, part[3]};
   end
 
+  assign part_s4 = {part[3], part[2], part[1], part[0]};
   assign metric_s5 = total;
 
 endmodule

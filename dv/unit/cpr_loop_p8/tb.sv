@@ -160,14 +160,16 @@ module tb;
   bit tx_neg_q[2][longint];
 
   task automatic make_beat();
-    real si, sq, ri, rq;
+    real si, sq, ri, rq, walk;
     for (int m = 0; m < nlanes; m++) begin
+      // one laser, so both polarizations take the same phase walk
+      walk = 2.0 * PI * offset_hz / BAUD + wiener * $dist_normal(seed, 0, 1000) / 1000.0;
       for (int p = 0; p < 2; p++) begin
         si = $urandom_range(0, 1) ? 362.0 : -362.0;
         sq = $urandom_range(0, 1) ? 362.0 : -362.0;
         tx_neg_i[p][sym_index+m] = si < 0;
         tx_neg_q[p][sym_index+m] = sq < 0;
-        phase[p] += 2.0 * PI * offset_hz / BAUD + wiener * $dist_normal(seed, 0, 1000) / 1000.0;
+        phase[p] += walk;
         ri = si * $cos(phase[p]) - sq * $sin(phase[p]) + noise * $dist_normal(seed, 0, 1000) / 1000.0;
         rq = si * $sin(phase[p]) + sq * $cos(phase[p]) + noise * $dist_normal(seed, 0, 1000) / 1000.0;
         if (p == 0) begin

@@ -197,28 +197,52 @@ module tb;
     return sum;
   endfunction
 
-  function automatic int search(input int ui[32], input int uq[32], input bit md[32]);
+  typedef struct {
+    int n;
+    int n_y;
+    int carry;
+    int cx;
+    int cy;
+  } estimate_t;
+
+  // joint search of both polarizations, Y paired with the test phase k coarse steps on
+  function automatic estimate_t search(input int u[2][2][32], input bit md[32], input int k);
     longint best, mt;
-    int cbest, jbest;
+    longint mc[2][8];
+    int cbest, jbest, cy;
+    estimate_t est;
+    for (int c = 0; c < nph; c++)
+      for (int p = 0; p < npol; p++) mc[p][c] = metric(u[p][0], u[p][1], md, 1024 * (2 * c - 7));
+    est.cx = 0;
+    est.cy = 0;
+    for (int c = 1; c < nph; c++) begin
+      if (mc[0][c] < mc[0][est.cx]) est.cx = c;
+      if (mc[1][c] < mc[1][est.cy]) est.cy = c;
+    end
     best = -1;
     cbest = 0;
     for (int c = 0; c < nph; c++) begin
-      mt = metric(ui, uq, md, 1024 * (2 * c - 7));
+      mt = mc[0][c] + mc[1][(c+k)&7];
       if (best < 0 || mt < best) begin
         best = mt;
         cbest = c;
       end
     end
+    cy = cbest + k;
+    est.carry = (cy >= 8);
+    cy = cy & 7;
     best = -1;
     jbest = 0;
     for (int j = 0; j < nph; j++) begin
-      mt = metric(ui, uq, md, theta(8 * cbest + j));
+      mt = metric(u[0][0], u[0][1], md, theta(8 * cbest + j)) + metric(u[1][0], u[1][1], md, theta(8 * cy + j));
       if (best < 0 || mt < best) begin
         best = mt;
         jbest = j;
       end
     end
-    return 8 * cbest + jbest;
+    est.n = 8 * cbest + jbest;
+    est.n_y = 8 * cy + jbest;
+    return est;
   endfunction
 
   function automatic void rot_factor(int n, int q, bit valid, output longint c, output longint s);
@@ -305,13 +329,14 @@ module tb;
     longint cycle;
     int slot;
     bit full;
-    int n[2];
+    estimate_t est;
     bit report;
   } window_t;
 
   entry_t hist[2][8];
-  int qu[2], prev_n[2], qc[2];
-  bit have[2];
+  int qu, prev_n, qc[2];
+  bit have;
+  int offset, offset_acc, offset_count, offset_now;
   int good_run, bad_run;
   bit m_lock;
   int run_len[2], run_off[2], run_win[2];
@@ -344,11 +369,13 @@ module tb;
   task automatic model_reset();
     for (int p = 0; p < 2; p++) begin
       for (int s = 0; s < 8; s++) hist[p][s] = '{0, 0, 0};
-      qu[p] = 0; prev_n[p] = 0; qc[p] = 0; have[p] = 0;
+      qc[p] = 0;
       run_len[p] = 0; run_off[p] = 0; run_win[p] = 0;
       gen[p] = 0;
       slips[p].delete();
     end
+    qu = 0; prev_n = 0; have = 0;
+    offset = 0; offset_acc = 0; offset_count = 0;
     good_run = 0; bad_run = 0; m_lock = 0;
     m_slip_count = 0; m_evt = 0; m_ack = 0; m_report = 0;
     open_w = -1; open_started = 0;
@@ -431,30 +458,27 @@ module tb;
 
   // unwrap, history and reports, cycle 12
   task automatic do_unwrap(window_t w);
-    int d[2], dd[2];
+    int d, dd;
     bit judged, good;
     entry_t en[2];
     en[0] = '{0, 0, 0};
     en[1] = '{0, 0, 0};
-    if (seq_cpr_en) begin
-      judged = w.full && have[0] && have[1];
-      good = 1;
-      for (int p = 0; p < npol; p++) begin
-        if (!w.full) continue;
-        d[p] = w.n[p] - prev_n[p];
-        dd[p] = d[p];
-        if (have[p] && d[p] > 32) begin
-          qu[p] = (qu[p] + 3) & 3;
-          dd[p] = d[p] - 64;
-        end else if (have[p] && d[p] < -32) begin
-          qu[p] = (qu[p] + 1) & 3;
-          dd[p] = d[p] + 64;
-        end
-        if (dd[p] > 8 || dd[p] < -8) good = 0;
-        prev_n[p] = w.n[p];
-        have[p] = 1;
-        en[p] = '{1, w.n[p], qu[p]};
+    if (seq_cpr_en && w.full) begin
+      judged = have;
+      d = w.est.n - prev_n;
+      dd = d;
+      if (have && d > 32) begin
+        qu = (qu + 3) & 3;
+        dd = d - 64;
+      end else if (have && d < -32) begin
+        qu = (qu + 1) & 3;
+        dd = d + 64;
       end
+      good = (dd <= 8 && dd >= -8);
+      prev_n = w.est.n;
+      have = 1;
+      en[0] = '{1, w.est.n, qu};
+      en[1] = '{1, w.est.n_y, (qu + w.est.carry) & 3};
       if (judged && good) begin
         bad_run = 0;
         if (good_run != 16) good_run++;
@@ -464,9 +488,17 @@ module tb;
         if (bad_run != 8) bad_run++;
         if (bad_run == 8) m_lock = 0;
       end
-      if (w.full && w.report) begin
+      offset_acc += ((w.est.cy - w.est.cx - offset + 4) & 7) - 4;
+      offset_count++;
+      if (offset_count == 64) begin
+        offset = (offset + ((offset_acc + 32) >>> 6)) & 7;
+        offset_acc = 0;
+        offset_count = 0;
+      end
+      if (w.report) begin
         m_report = 1;
-        for (int p = 0; p < npol; p++) m_report_ph[p] = (theta(w.n[p]) + 16384 * qu[p]) & 16'hffff;
+        m_report_ph[0] = (theta(w.est.n) + 16384 * qu) & 16'hffff;
+        m_report_ph[1] = m_report_ph[0];
       end
     end
     writes.push_back(en[0]);
@@ -538,7 +570,7 @@ module tb;
         w.full = open_started;
         w.report = (((idx >> 5) & ((1 << REPORT_LOG2) - 1)) == 0);
         if (open_started) begin
-          for (int p = 0; p < npol; p++) w.n[p] = search(win_u[p][0], win_u[p][1], win_md);
+          w.est = search(win_u, win_md, offset_now);
         end
         windows.push_back(w);
         open_started = 0;
@@ -593,6 +625,7 @@ module tb;
 
     corr[0] = 0;
     corr[1] = 0;
+    offset_now = offset;
     gen_next = gen;
     declared = 0;
     m_report = 0;
@@ -627,8 +660,10 @@ module tb;
     end
     if (!seq_cpr_en) begin
       for (int p = 0; p < 2; p++) begin
-        qu[p] = 0; have[p] = 0; run_len[p] = 0; run_off[p] = 0;
+        run_len[p] = 0; run_off[p] = 0;
       end
+      qu = 0; have = 0;
+      offset = 0; offset_acc = 0; offset_count = 0;
       good_run = 0; bad_run = 0; m_lock = 0;
     end
 
@@ -814,11 +849,13 @@ module tb;
   endfunction
 
   task automatic make_beat();
-    real si[2], sq[2], ri, rq, ci, cq, ang;
+    real si[2], sq[2], ri, rq, ci, cq, ang, walk;
     bit qam;
     int lp;
     for (int m = 0; m < nlanes; m++) begin
       tx_symbol(sym_index + m, si, sq, qam);
+      // one laser, so both polarizations take the same phase walk
+      walk = ch_step + ch_wiener * $dist_normal(seed, 0, 1000) / 1000.0;
       tx_qam[sym_index+m] = qam;
       for (int p = 0; p < npol; p++) begin
         // what the unit should output on lane p after swap and conjugation
@@ -827,7 +864,7 @@ module tb;
         tx_q[p][sym_index+m] = round_real(ch_conj ? -sq[lp] : sq[lp]);
         ci = si[lp];
         cq = ch_conj ? -sq[lp] : sq[lp];
-        ch_phase[p] += ch_step + ch_wiener * $dist_normal(seed, 0, 1000) / 1000.0;
+        ch_phase[p] += walk;
         if (sym_index + m == jump_index[p]) ch_phase[p] += jump_size[p];
         ang = ch_phase[p];
         ri = ci * $cos(ang) - cq * $sin(ang) + ch_noise * $dist_normal(seed, 0, 1000) / 1000.0;
