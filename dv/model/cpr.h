@@ -33,6 +33,9 @@ class Cpr {
                          const std::array<int, 32> &mod, int k);
   static int search_cos(int t);
   static int search_sin(int t);
+  // fine offset 128 (2j - 7) from the coarse phase, amplitude 256
+  static int fine_cos(int j);
+  static int fine_sin(int j);
   static int rot_cos(int n);  // 2047 cos(theta(n))
   static int rot_sin(int n);
 

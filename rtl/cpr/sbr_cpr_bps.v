@@ -23,7 +23,7 @@ module sbr_cpr_bps (
 );
 
   localparam N = 32;
-  localparam UW = 10;
+  localparam HW = 12;
   localparam KW = 9;
   localparam MW = 8;
   localparam DW = 2 * MW + 1;
@@ -31,96 +31,72 @@ module sbr_cpr_bps (
   localparam SW = DW + 5;
   localparam JW = SW + 1;
   localparam PH = 8;
-  localparam FINE_DELAY = 5;
   localparam MOD_DELAY = 6;
+  localparam OFFSET_DELAY = 6;
 
   // search constants
-  function [2*KW-1:0] fine_const;
-    input [5:0] n;
-    reg [4:0] idx;
-    reg [KW-1:0] c;
-    reg [KW-1:0] s;
-    begin
-      idx = n[5] ? n[4:0] : ~n[4:0];
-      case (idx)
-        5'd0: begin c = 9'd255; s = 9'd3; end
-        5'd1: begin c = 9'd255; s = 9'd9; end
-        5'd2: begin c = 9'd255; s = 9'd16; end
-        5'd3: begin c = 9'd254; s = 9'd22; end
-        5'd4: begin c = 9'd253; s = 9'd28; end
-        5'd5: begin c = 9'd253; s = 9'd34; end
-        5'd6: begin c = 9'd252; s = 9'd41; end
-        5'd7: begin c = 9'd251; s = 9'd47; end
-        5'd8: begin c = 9'd249; s = 9'd53; end
-        5'd9: begin c = 9'd248; s = 9'd59; end
-        5'd10: begin c = 9'd247; s = 9'd65; end
-        5'd11: begin c = 9'd245; s = 9'd71; end
-        5'd12: begin c = 9'd243; s = 9'd77; end
-        5'd13: begin c = 9'd241; s = 9'd83; end
-        5'd14: begin c = 9'd239; s = 9'd89; end
-        5'd15: begin c = 9'd237; s = 9'd95; end
-        5'd16: begin c = 9'd234; s = 9'd100; end
-        5'd17: begin c = 9'd232; s = 9'd106; end
-        5'd18: begin c = 9'd229; s = 9'd112; end
-        5'd19: begin c = 9'd226; s = 9'd117; end
-        5'd20: begin c = 9'd223; s = 9'd123; end
-        5'd21: begin c = 9'd220; s = 9'd128; end
-        5'd22: begin c = 9'd217; s = 9'd134; end
-        5'd23: begin c = 9'd214; s = 9'd139; end
-        5'd24: begin c = 9'd210; s = 9'd144; end
-        5'd25: begin c = 9'd207; s = 9'd149; end
-        5'd26: begin c = 9'd203; s = 9'd154; end
-        5'd27: begin c = 9'd199; s = 9'd159; end
-        5'd28: begin c = 9'd195; s = 9'd164; end
-        5'd29: begin c = 9'd191; s = 9'd169; end
-        5'd30: begin c = 9'd187; s = 9'd174; end
-        default: begin c = 9'd183; s = 9'd178; end
-      endcase
-      fine_const = {c, n[5] ? s : -s};
-    end
-  endfunction
-
   function [2*KW-1:0] coarse_const;
     input [2:0] k;
     reg [KW-1:0] c;
     reg [KW-1:0] s;
     begin
       case (k[2] ? k[1:0] : ~k[1:0])
-        2'd0: begin c = 9'd254; s = 9'd25; end
-        2'd1: begin c = 9'd244; s = 9'd74; end
-        2'd2: begin c = 9'd225; s = 9'd120; end
-        default: begin c = 9'd197; s = 9'd162; end
+        2'd0: begin
+          c = 9'd254;
+          s = 9'd25;
+        end
+        2'd1: begin
+          c = 9'd244;
+          s = 9'd74;
+        end
+        2'd2: begin
+          c = 9'd225;
+          s = 9'd120;
+        end
+        default: begin
+          c = 9'd197;
+          s = 9'd162;
+        end
       endcase
       coarse_const = {c, k[2] ? s : -s};
     end
   endfunction
 
-  // windows held for the fine stage, offset carried with its window
-  reg [N*UW-1:0] win_xi_d[1:FINE_DELAY + 1];
-  reg [N*UW-1:0] win_xq_d[1:FINE_DELAY + 1];
-  reg [N*UW-1:0] win_yi_d[1:FINE_DELAY + 1];
-  reg [N*UW-1:0] win_yq_d[1:FINE_DELAY + 1];
+  // fine offsets of 128 (2j - 7) from the coarse phase, amplitude 256
+  function integer fine_cos;
+    input [2:0] j;
+    begin
+      fine_cos = (j == 3'd0 || j == 3'd7) ? 255 : 256;
+    end
+  endfunction
+
+  function integer fine_sin;
+    input [2:0] j;
+    integer mag;
+    begin
+      case (j[2] ? j[1:0] : ~j[1:0])
+        2'd0: mag = 3;
+        2'd1: mag = 9;
+        2'd2: mag = 16;
+        default: mag = 22;
+      endcase
+      fine_sin = j[2] ? mag : -mag;
+    end
+  endfunction
+
   reg [N-1:0] mod_d[2:MOD_DELAY + 1];
-  reg [2:0] offset_d[1:FINE_DELAY + 1];
+  reg [2:0] offset_d[1:OFFSET_DELAY];
   reg valid_d[1:11];
   integer d;
 
   always @(posedge clk) begin
-    win_xi_d[1] <= in_xi;
-    win_xq_d[1] <= in_xq;
-    win_yi_d[1] <= in_yi;
-    win_yq_d[1] <= in_yq;
-    offset_d[1] <= in_offset;
-    for (d = 2; d <= FINE_DELAY + 1; d = d + 1) begin
-      win_xi_d[d] <= win_xi_d[d-1];
-      win_xq_d[d] <= win_xq_d[d-1];
-      win_yi_d[d] <= win_yi_d[d-1];
-      win_yq_d[d] <= win_yq_d[d-1];
-      offset_d[d] <= offset_d[d-1];
-    end
     mod_d[2] <= in_mod_s1;
     for (d = 3; d <= MOD_DELAY + 1; d = d + 1) begin
       mod_d[d] <= mod_d[d-1];
+    end
+    offset_d[1] <= in_offset;
+    for (d = 2; d <= OFFSET_DELAY; d = d + 1) begin
+      offset_d[d] <= offset_d[d-1];
     end
   end
 
@@ -137,108 +113,69 @@ module sbr_cpr_bps (
     end
   end
 
-  // coarse winners, registered in cycle 6
-  reg [2:0] coarse_best_s6;
-  reg [2:0] coarse_x_s6;
-  reg [2:0] coarse_y_s6;
-
-  // fine phases around the coarse winner, Y shifted by the offset
-  wire [3:0] coarse_sum_y = {1'b0, coarse_best_s6} + {1'b0, offset_d[FINE_DELAY+1]};
-  wire [2:0] coarse_best_y = coarse_sum_y[2:0];
-  reg signed [KW-1:0] fine_cos_x[0:PH-1];
-  reg signed [KW-1:0] fine_sin_x[0:PH-1];
-  reg signed [KW-1:0] fine_cos_y[0:PH-1];
-  reg signed [KW-1:0] fine_sin_y[0:PH-1];
-  reg [2*KW-1:0] k_pair_x;
-  reg [2*KW-1:0] k_pair_y;
-  integer ph;
-
-  always @(*) begin
-    for (ph = 0; ph < PH; ph = ph + 1) begin
-      k_pair_x = fine_const({coarse_best_s6, ph[2:0]});
-      k_pair_y = fine_const({coarse_best_y, ph[2:0]});
-      fine_cos_x[ph] = k_pair_x[2*KW-1:KW];
-      fine_sin_x[ph] = k_pair_x[KW-1:0];
-      fine_cos_y[ph] = k_pair_y[2*KW-1:KW];
-      fine_sin_y[ph] = k_pair_y[KW-1:0];
-    end
-  end
-
-  // one metric per polarization and test phase, coarse in cycles 0 to 5 and fine in cycles 6 to 11
+  // coarse phases k in 0..7 of each polarization, partial sums in cycle 4, metrics in cycle 5
+  wire [PH*N*HW-1:0] coarse_rot_xi_s1;
+  wire [PH*N*HW-1:0] coarse_rot_xq_s1;
+  wire [PH*N*HW-1:0] coarse_rot_yi_s1;
+  wire [PH*N*HW-1:0] coarse_rot_yq_s1;
   wire [PH*4*TW-1:0] coarse_part_x_s4;
   wire [PH*4*TW-1:0] coarse_part_y_s4;
   wire [PH*SW-1:0] coarse_metric_x_s5;
   wire [PH*SW-1:0] coarse_metric_y_s5;
-  wire [PH*4*TW-1:0] fine_part_x_s10;
-  wire [PH*4*TW-1:0] fine_part_y_s10;
-  wire [PH*SW-1:0] fine_total_x_unused;
-  wire [PH*SW-1:0] fine_total_y_unused;
 
   genvar g;
   generate
-    for (g = 0; g < PH; g = g + 1) begin : g_phase
+    for (g = 0; g < PH; g = g + 1) begin : g_coarse
       localparam [2:0] PHASE = g;
 
       sbr_cpr_bps_phase #(
-          .FIXED  (1),
-          .K_FIXED(coarse_const(PHASE))
+          .K(coarse_const(PHASE))
       ) u_coarse_x (
           .clk(clk),
           .in_i(in_xi),
           .in_q(in_xq),
-          .k_cos({KW{1'b0}}),
-          .k_sin({KW{1'b0}}),
           .in_mod_s1(in_mod_s1),
+          .rot_i_s1(coarse_rot_xi_s1[g*N*HW+:N*HW]),
+          .rot_q_s1(coarse_rot_xq_s1[g*N*HW+:N*HW]),
           .part_s4(coarse_part_x_s4[g*4*TW+:4*TW]),
           .metric_s5(coarse_metric_x_s5[g*SW+:SW])
       );
 
       sbr_cpr_bps_phase #(
-          .FIXED  (1),
-          .K_FIXED(coarse_const(PHASE))
+          .K(coarse_const(PHASE))
       ) u_coarse_y (
           .clk(clk),
           .in_i(in_yi),
           .in_q(in_yq),
-          .k_cos({KW{1'b0}}),
-          .k_sin({KW{1'b0}}),
           .in_mod_s1(in_mod_s1),
+          .rot_i_s1(coarse_rot_yi_s1[g*N*HW+:N*HW]),
+          .rot_q_s1(coarse_rot_yq_s1[g*N*HW+:N*HW]),
           .part_s4(coarse_part_y_s4[g*4*TW+:4*TW]),
           .metric_s5(coarse_metric_y_s5[g*SW+:SW])
-      );
-
-      sbr_cpr_bps_phase #(
-          .FIXED(0)
-      ) u_fine_x (
-          .clk(clk),
-          .in_i(win_xi_d[FINE_DELAY+1]),
-          .in_q(win_xq_d[FINE_DELAY+1]),
-          .k_cos(fine_cos_x[g]),
-          .k_sin(fine_sin_x[g]),
-          .in_mod_s1(mod_d[MOD_DELAY+1]),
-          .part_s4(fine_part_x_s10[g*4*TW+:4*TW]),
-          .metric_s5(fine_total_x_unused[g*SW+:SW])
-      );
-
-      sbr_cpr_bps_phase #(
-          .FIXED(0)
-      ) u_fine_y (
-          .clk(clk),
-          .in_i(win_yi_d[FINE_DELAY+1]),
-          .in_q(win_yq_d[FINE_DELAY+1]),
-          .k_cos(fine_cos_y[g]),
-          .k_sin(fine_sin_y[g]),
-          .in_mod_s1(mod_d[MOD_DELAY+1]),
-          .part_s4(fine_part_y_s10[g*4*TW+:4*TW]),
-          .metric_s5(fine_total_y_unused[g*SW+:SW])
       );
     end
   endgenerate
 
-  wire unused_fine_totals = &{1'b0, fine_total_x_unused, fine_total_y_unused};
+  // rotated windows held until the coarse winner is known
+  reg [PH*N*HW-1:0] coarse_rot_xi_d[2:6];
+  reg [PH*N*HW-1:0] coarse_rot_xq_d[2:6];
+  reg [PH*N*HW-1:0] coarse_rot_yi_d[2:6];
+  reg [PH*N*HW-1:0] coarse_rot_yq_d[2:6];
 
-  // joint metrics: the eight partial sums of both polarizations in one adder, Y coarse sums
-  // taken from the test phase that the offset pairs with each X phase
+  always @(posedge clk) begin
+    coarse_rot_xi_d[2] <= coarse_rot_xi_s1;
+    coarse_rot_xq_d[2] <= coarse_rot_xq_s1;
+    coarse_rot_yi_d[2] <= coarse_rot_yi_s1;
+    coarse_rot_yq_d[2] <= coarse_rot_yq_s1;
+    for (d = 3; d <= 6; d = d + 1) begin
+      coarse_rot_xi_d[d] <= coarse_rot_xi_d[d-1];
+      coarse_rot_xq_d[d] <= coarse_rot_xq_d[d-1];
+      coarse_rot_yi_d[d] <= coarse_rot_yi_d[d-1];
+      coarse_rot_yq_d[d] <= coarse_rot_yq_d[d-1];
+    end
+  end
+
+  // joint metrics: the eight partial sums of both polarizations in one adder
   function [JW-1:0] joint_sum;
     input [4*TW-1:0] part_x;
     input [4*TW-1:0] part_y;
@@ -251,10 +188,9 @@ module sbr_cpr_bps (
     end
   endfunction
 
+  // each X coarse phase is paired with the Y phase the offset names
   reg [PH*JW-1:0] coarse_joint_c;
-  reg [PH*JW-1:0] fine_joint_c;
   reg [PH*JW-1:0] coarse_joint_s5;
-  reg [PH*JW-1:0] fine_joint_s11;
   reg [2:0] pair;
   integer c;
 
@@ -263,14 +199,11 @@ module sbr_cpr_bps (
       pair = c[2:0] + offset_d[4];
       coarse_joint_c[c*JW+:JW] =
           joint_sum(coarse_part_x_s4[c*4*TW+:4*TW], coarse_part_y_s4[pair*4*TW+:4*TW]);
-      fine_joint_c[c*JW+:JW] =
-          joint_sum(fine_part_x_s10[c*4*TW+:4*TW], fine_part_y_s10[c*4*TW+:4*TW]);
     end
   end
 
   always @(posedge clk) begin
     coarse_joint_s5 <= coarse_joint_c;
-    fine_joint_s11 <= fine_joint_c;
   end
 
   // smallest metric, lowest index on a tie
@@ -280,10 +213,10 @@ module sbr_cpr_bps (
     integer i;
     begin
       argmin = 3'd0;
-      best = values[JW-1:0];
+      best   = values[JW-1:0];
       for (i = 1; i < PH; i = i + 1) begin
         if (values[i*JW+:JW] < best) begin
-          best = values[i*JW+:JW];
+          best   = values[i*JW+:JW];
           argmin = i[2:0];
         end
       end
@@ -300,27 +233,125 @@ module sbr_cpr_bps (
     end
   endfunction
 
+  // coarse winners, registered in cycle 6
+  reg [2:0] coarse_best_s6;
+  reg [2:0] coarse_x_s6;
+  reg [2:0] coarse_y_s6;
+
+  always @(posedge clk) begin
+    coarse_best_s6 <= argmin(coarse_joint_s5);
+    coarse_x_s6 <= argmin(widen(coarse_metric_x_s5));
+    coarse_y_s6 <= argmin(widen(coarse_metric_y_s5));
+  end
+
+  // winners' rotated windows, Y taken at the paired phase
+  wire [3:0] coarse_sum_y = {1'b0, coarse_best_s6} + {1'b0, offset_d[OFFSET_DELAY]};
+  wire [2:0] coarse_best_y = coarse_sum_y[2:0];
+  reg [N*HW-1:0] pick_xi;
+  reg [N*HW-1:0] pick_xq;
+  reg [N*HW-1:0] pick_yi;
+  reg [N*HW-1:0] pick_yq;
+  reg [N*HW-1:0] best_xi_s7;
+  reg [N*HW-1:0] best_xq_s7;
+  reg [N*HW-1:0] best_yi_s7;
+  reg [N*HW-1:0] best_yq_s7;
+  integer ph;
+
+  always @(*) begin
+    pick_xi = {N * HW{1'b0}};
+    pick_xq = {N * HW{1'b0}};
+    pick_yi = {N * HW{1'b0}};
+    pick_yq = {N * HW{1'b0}};
+    for (ph = 0; ph < PH; ph = ph + 1) begin
+      if (coarse_best_s6 == ph[2:0]) begin
+        pick_xi = pick_xi | coarse_rot_xi_d[6][ph*N*HW+:N*HW];
+        pick_xq = pick_xq | coarse_rot_xq_d[6][ph*N*HW+:N*HW];
+      end
+      if (coarse_best_y == ph[2:0]) begin
+        pick_yi = pick_yi | coarse_rot_yi_d[6][ph*N*HW+:N*HW];
+        pick_yq = pick_yq | coarse_rot_yq_d[6][ph*N*HW+:N*HW];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    best_xi_s7 <= pick_xi;
+    best_xq_s7 <= pick_xq;
+    best_yi_s7 <= pick_yi;
+    best_yq_s7 <= pick_yq;
+  end
+
+  // fine phases 8 * c + j around the winners, partial sums in cycle 10
+  wire [PH*4*TW-1:0] fine_part_x_s10;
+  wire [PH*4*TW-1:0] fine_part_y_s10;
+  wire [PH*SW-1:0] fine_total_x_unused;
+  wire [PH*SW-1:0] fine_total_y_unused;
+
+  generate
+    for (g = 0; g < PH; g = g + 1) begin : g_fine
+      localparam [2:0] OFFSET = g;
+
+      sbr_cpr_bps_fine #(
+          .COS(fine_cos(OFFSET)),
+          .SIN(fine_sin(OFFSET))
+      ) u_fine_x (
+          .clk(clk),
+          .in_i(best_xi_s7),
+          .in_q(best_xq_s7),
+          .in_mod(mod_d[MOD_DELAY+1]),
+          .out_part(fine_part_x_s10[g*4*TW+:4*TW]),
+          .out_metric(fine_total_x_unused[g*SW+:SW])
+      );
+
+      sbr_cpr_bps_fine #(
+          .COS(fine_cos(OFFSET)),
+          .SIN(fine_sin(OFFSET))
+      ) u_fine_y (
+          .clk(clk),
+          .in_i(best_yi_s7),
+          .in_q(best_yq_s7),
+          .in_mod(mod_d[MOD_DELAY+1]),
+          .out_part(fine_part_y_s10[g*4*TW+:4*TW]),
+          .out_metric(fine_total_y_unused[g*SW+:SW])
+      );
+    end
+  endgenerate
+
+  wire unused_fine_totals = &{1'b0, fine_total_x_unused, fine_total_y_unused};
+
+  reg [PH*JW-1:0] fine_joint_c;
+  reg [PH*JW-1:0] fine_joint_s11;
+
+  always @(*) begin
+    for (c = 0; c < PH; c = c + 1) begin
+      fine_joint_c[c*JW+:JW] =
+          joint_sum(fine_part_x_s10[c*4*TW+:4*TW], fine_part_y_s10[c*4*TW+:4*TW]);
+    end
+  end
+
+  always @(posedge clk) begin
+    fine_joint_s11 <= fine_joint_c;
+  end
+
+  // estimate
   reg [2:0] coarse_best_d[7:11];
   reg [2:0] coarse_best_y_d[7:11];
   reg carry_d[7:11];
   reg [2:0] coarse_x_d[7:11];
   reg [2:0] coarse_y_d[7:11];
+  reg [2:0] fine_best;
   reg [5:0] index_s12;
   reg [5:0] index_y_s12;
   reg carry_s12;
   reg [2:0] coarse_x_s12;
   reg [2:0] coarse_y_s12;
   reg valid_s12;
-  reg [2:0] fine_best;
 
   always @(*) begin
     fine_best = argmin(fine_joint_s11);
   end
 
   always @(posedge clk) begin
-    coarse_best_s6 <= argmin(coarse_joint_s5);
-    coarse_x_s6 <= argmin(widen(coarse_metric_x_s5));
-    coarse_y_s6 <= argmin(widen(coarse_metric_y_s5));
     coarse_best_d[7] <= coarse_best_s6;
     coarse_best_y_d[7] <= coarse_best_y;
     carry_d[7] <= coarse_sum_y[3];

@@ -182,16 +182,35 @@ module tb;
     return (e > 255) ? 255 : e;
   endfunction
 
-  function automatic longint metric(input int ui[32], input int uq[32], input bit md[32], input int t);
+  function automatic void coarse_rotate(input int ui[32], input int uq[32], input int t, output longint ri[32],
+                                        output longint rq[32]);
     int c, s;
-    longint ri, rq, sum, ei, eq;
     search_const(t, c, s);
+    for (int k = 0; k < nwin; k++) begin
+      ri[k] = (ui[k] * c + uq[k] * s + 64) >>> 7;
+      rq[k] = (uq[k] * c - ui[k] * s + 64) >>> 7;
+    end
+  endfunction
+
+  function automatic void fine_rotate(input longint ci[32], input longint cq[32], input int j, output longint ri[32],
+                                      output longint rq[32]);
+    longint c, s;
+    real delta;
+    delta = 2.0 * PI * 128.0 * (2 * j - 7) / 65536.0;
+    c = round_real(256.0 * $cos(delta));
+    s = round_real(256.0 * $sin(delta));
+    for (int k = 0; k < nwin; k++) begin
+      ri[k] = (ci[k] * c + cq[k] * s + 128) >>> 8;
+      rq[k] = (cq[k] * c - ci[k] * s + 128) >>> 8;
+    end
+  endfunction
+
+  function automatic longint metric(input longint ri[32], input longint rq[32], input bit md[32]);
+    longint sum, ei, eq;
     sum = 0;
     for (int k = 0; k < nwin; k++) begin
-      ri = (ui[k] * c + uq[k] * s + 64) >>> 7;
-      rq = (uq[k] * c - ui[k] * s + 64) >>> 7;
-      ei = comp_err(ri, md[k]);
-      eq = comp_err(rq, md[k]);
+      ei = comp_err(ri[k], md[k]);
+      eq = comp_err(rq[k], md[k]);
       sum += ei * ei + eq * eq;
     end
     return sum;
@@ -209,10 +228,15 @@ module tb;
   function automatic estimate_t search(input int u[2][2][32], input bit md[32], input int k);
     longint best, mt;
     longint mc[2][8];
+    longint ci[2][8][32], cq[2][8][32], fi[32], fq[32];
     int cbest, jbest, cy;
     estimate_t est;
-    for (int c = 0; c < nph; c++)
-      for (int p = 0; p < npol; p++) mc[p][c] = metric(u[p][0], u[p][1], md, 1024 * (2 * c - 7));
+    for (int c = 0; c < nph; c++) begin
+      for (int p = 0; p < npol; p++) begin
+        coarse_rotate(u[p][0], u[p][1], 1024 * (2 * c - 7), ci[p][c], cq[p][c]);
+        mc[p][c] = metric(ci[p][c], cq[p][c], md);
+      end
+    end
     est.cx = 0;
     est.cy = 0;
     for (int c = 1; c < nph; c++) begin
@@ -234,7 +258,10 @@ module tb;
     best = -1;
     jbest = 0;
     for (int j = 0; j < nph; j++) begin
-      mt = metric(u[0][0], u[0][1], md, theta(8 * cbest + j)) + metric(u[1][0], u[1][1], md, theta(8 * cy + j));
+      fine_rotate(ci[0][cbest], cq[0][cbest], j, fi, fq);
+      mt = metric(fi, fq, md);
+      fine_rotate(ci[1][cy], cq[1][cy], j, fi, fq);
+      mt += metric(fi, fq, md);
       if (best < 0 || mt < best) begin
         best = mt;
         jbest = j;
