@@ -1115,8 +1115,9 @@ two-sample clock tone (per 512 symbols, smoothed over nine blocks and unwrapped)
 sinc interpolator, a 15-tap T/2 butterfly adapted by block CMA (2^16 symbols), then RDE for 16QAM
 (2^15 symbols) and decision-directed LMS, the differential fourth-power frequency estimate over
 2^16 symbols with fine tracking from the phase steps, the two-stage blind phase search (8 coarse
-and 8 fine test phases over 32-symbol windows) with quadrant unwrap, training correlation for
-swap, conjugation and quadrant, the frame-number read, pilot-aided slip correction from the first
+and 8 fine test phases over 32-symbol windows) on the summed metrics of both polarizations,
+with the coarse offset of Y tracked as in the carrier-phase unit and one quadrant unwrap,
+training correlation for swap, conjugation and quadrant, the frame-number read, pilot-aided slip correction from the first
 pilot of a run of three, and a scale correction ahead of the decisions. Each window is derotated
 with its own estimate, and slips are corrected retroactively. BER is counted from 2^16 symbols
 after the start of decision-directed adaptation.
