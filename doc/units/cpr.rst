@@ -115,11 +115,12 @@ symbols (22 bits, no overflow).
 Let Mx(t) and My(t) be the metrics of the X and Y windows at coarse phase t, and K (3 bits) the
 offset of Y (see Polarization offset) that the unit holds in the cycle in which the beat that
 completes the window is presented. The coarse phases are tc(c) = 1024 (2c - 7) for c = 0 to 7
-(odd multiples of pi/32 in the range +-7 pi/32). The coarse stage forms the joint metric
+(odd multiples of pi/32 in the range +-7 pi/32). The coarse stage forms the joint metric J(c)
+(23 bits)::
 
     J(c) = Mx(tc(c)) + My(tc((c + K) mod 8))
 
-(23 bits) and keeps the c with the smallest J, the lowest c on a tie. Y is thus searched K coarse
+and keeps the c with the smallest J, the lowest c on a tie. Y is thus searched K coarse
 steps (K pi/16) further on than X. Let cy = (c + K) mod 8 and the carry k = 1 if c + K >= 8 and
 0 otherwise.
 
@@ -220,16 +221,17 @@ Polarization offset
 
 The equalizer leaves its two outputs with a phase difference that the blind modulus algorithm
 does not control, and the singularity recovery sets a new one. The offset K follows that
-difference in coarse steps. Each window that writes valid entries adds its residual
+difference in coarse steps. Each window that writes valid entries adds its residual e (-4 to 3)
+to a 10-bit signed accumulator A and counts the window::
 
-    e = ((cy0 - cx - K + 4) mod 8) - 4        (-4 to 3)
+    e = ((cy0 - cx - K + 4) mod 8) - 4
 
-to a 10-bit signed accumulator A and counts the window. At the 64th window the unit sets
-K = (K + ((A + 32) >>> 6)) mod 8, which moves K by the mean residual rounded half up, and clears A
-and the count. The residual uses the K of the cycle in which it is added, so windows in flight
-when K moves are measured against the new value. The update happens in cycle 12 with the
-history write, and windows of the same beat are taken in index order. A window completed by a
-beat presented in cycle 13 or later after the update is searched with the new K.
+At the 64th window the unit sets K = (K + ((A + 32) >>> 6)) mod 8, which moves K by the mean
+residual rounded half up, and clears A and the count. The residual uses the K in force when it is
+added, including an update made by an earlier window of the same beat, so windows in flight when K
+moves are measured against the new value. The update happens in cycle 12 after the beat that
+completes the 64th window, with the history write, and windows of the same beat are taken in index
+order. Windows completed by beats presented from cycle 13 on are searched with the new K.
 
 Once the decision-directed equalizer runs, it turns the Y output onto the phase that the unit
 uses for Y, so the residual settles near zero and K stays fixed. A change of K moves the Y phase
