@@ -477,6 +477,7 @@ them, AWGN, random valid gaps and random ``foe_phase``. It covers blind operatio
 grid, a quadrant load from the grid, a swapped and conjugated link, quarter-turn and half-turn
 slips on either polarization at a window boundary (with N = 3 and N = 5), a 4 MHz residual offset
 that steps the quadrant counter, a scheduled switch to 16QAM, ``seq_cpr_en`` low and a reset in
-mid-traffic. Both tests pass. At Es/N0 of about 20 dB (QPSK) and 29 dB (16QAM) the output had no
+mid-traffic. ``cpr_p8`` passes with the joint search. ``cpr_p64`` was not run after the joint
+search was introduced. At Es/N0 of about 20 dB (QPSK) and 29 dB (16QAM) the output had no
 symbol error after the quadrant load, including across every slip. The test ``cpr_loop_p8`` runs
 this unit in closed loop with the frequency offset unit (see its section).
