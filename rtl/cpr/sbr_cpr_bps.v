@@ -2,16 +2,24 @@ module sbr_cpr_bps (
     input clk,
     input rst_n,
 
-    // window symbols, combinational in cycle 0
+    // window symbols of both polarizations, combinational in cycle 0
     input in_valid,
-    input [32*10-1:0] in_i,
-    input [32*10-1:0] in_q,
+    input [32*10-1:0] in_xi,
+    input [32*10-1:0] in_xq,
+    input [32*10-1:0] in_yi,
+    input [32*10-1:0] in_yq,
+    // offset of Y in coarse steps, cycle 0
+    input [2:0] in_offset,
     // modulation per symbol, one cycle later
     input [31:0] in_mod_s1,
 
-    // estimate n, registered, 12 cycles after the window
+    // shared estimate n, Y index and quadrant carry, own coarse winners, 12 cycles after the window
     output out_valid,
-    output [5:0] out_index
+    output [5:0] out_index,
+    output [5:0] out_index_y,
+    output out_carry,
+    output [2:0] out_coarse_x,
+    output [2:0] out_coarse_y
 );
 
   localparam N = 32;
@@ -19,9 +27,12 @@ module sbr_cpr_bps (
   localparam KW = 9;
   localparam MW = 8;
   localparam DW = 2 * MW + 1;
+  localparam TW = DW + 3;
   localparam SW = DW + 5;
+  localparam JW = SW + 1;
   localparam PH = 8;
   localparam MOD_DELAY = 6;
+  localparam OFFSET_DELAY = 6;
 
   // search constants
   function [2*KW-1:0] coarse_const;
@@ -74,6 +85,7 @@ module sbr_cpr_bps (
   endfunction
 
   reg [N-1:0] mod_d[2:MOD_DELAY + 1];
+  reg [2:0] offset_d[1:OFFSET_DELAY];
   reg valid_d[1:11];
   integer d;
 
@@ -81,6 +93,10 @@ module sbr_cpr_bps (
     mod_d[2] <= in_mod_s1;
     for (d = 3; d <= MOD_DELAY + 1; d = d + 1) begin
       mod_d[d] <= mod_d[d-1];
+    end
+    offset_d[1] <= in_offset;
+    for (d = 2; d <= OFFSET_DELAY; d = d + 1) begin
+      offset_d[d] <= offset_d[d-1];
     end
   end
 
@@ -97,10 +113,15 @@ module sbr_cpr_bps (
     end
   end
 
-  // coarse phases k in 0..7, metrics in cycle 5
-  wire [PH*N*HW-1:0] coarse_rot_i_s1;
-  wire [PH*N*HW-1:0] coarse_rot_q_s1;
-  wire [  PH*SW-1:0] coarse_metric_s5;
+  // coarse phases k in 0..7 of each polarization, partial sums in cycle 4, metrics in cycle 5
+  wire [PH*N*HW-1:0] coarse_rot_xi_s1;
+  wire [PH*N*HW-1:0] coarse_rot_xq_s1;
+  wire [PH*N*HW-1:0] coarse_rot_yi_s1;
+  wire [PH*N*HW-1:0] coarse_rot_yq_s1;
+  wire [PH*4*TW-1:0] coarse_part_x_s4;
+  wire [PH*4*TW-1:0] coarse_part_y_s4;
+  wire [PH*SW-1:0] coarse_metric_x_s5;
+  wire [PH*SW-1:0] coarse_metric_y_s5;
 
   genvar g;
   generate
@@ -109,60 +130,162 @@ module sbr_cpr_bps (
 
       sbr_cpr_bps_phase #(
           .K(coarse_const(PHASE))
-      ) u_coarse (
+      ) u_coarse_x (
           .clk(clk),
-          .in_i(in_i),
-          .in_q(in_q),
+          .in_i(in_xi),
+          .in_q(in_xq),
           .in_mod_s1(in_mod_s1),
-          .rot_i_s1(coarse_rot_i_s1[g*N*HW+:N*HW]),
-          .rot_q_s1(coarse_rot_q_s1[g*N*HW+:N*HW]),
-          .metric_s5(coarse_metric_s5[g*SW+:SW])
+          .rot_i_s1(coarse_rot_xi_s1[g*N*HW+:N*HW]),
+          .rot_q_s1(coarse_rot_xq_s1[g*N*HW+:N*HW]),
+          .part_s4(coarse_part_x_s4[g*4*TW+:4*TW]),
+          .metric_s5(coarse_metric_x_s5[g*SW+:SW])
+      );
+
+      sbr_cpr_bps_phase #(
+          .K(coarse_const(PHASE))
+      ) u_coarse_y (
+          .clk(clk),
+          .in_i(in_yi),
+          .in_q(in_yq),
+          .in_mod_s1(in_mod_s1),
+          .rot_i_s1(coarse_rot_yi_s1[g*N*HW+:N*HW]),
+          .rot_q_s1(coarse_rot_yq_s1[g*N*HW+:N*HW]),
+          .part_s4(coarse_part_y_s4[g*4*TW+:4*TW]),
+          .metric_s5(coarse_metric_y_s5[g*SW+:SW])
       );
     end
   endgenerate
 
   // rotated windows held until the coarse winner is known
-  reg [PH*N*HW-1:0] coarse_rot_i_d[2:6];
-  reg [PH*N*HW-1:0] coarse_rot_q_d[2:6];
+  reg [PH*N*HW-1:0] coarse_rot_xi_d[2:6];
+  reg [PH*N*HW-1:0] coarse_rot_xq_d[2:6];
+  reg [PH*N*HW-1:0] coarse_rot_yi_d[2:6];
+  reg [PH*N*HW-1:0] coarse_rot_yq_d[2:6];
 
   always @(posedge clk) begin
-    coarse_rot_i_d[2] <= coarse_rot_i_s1;
-    coarse_rot_q_d[2] <= coarse_rot_q_s1;
+    coarse_rot_xi_d[2] <= coarse_rot_xi_s1;
+    coarse_rot_xq_d[2] <= coarse_rot_xq_s1;
+    coarse_rot_yi_d[2] <= coarse_rot_yi_s1;
+    coarse_rot_yq_d[2] <= coarse_rot_yq_s1;
     for (d = 3; d <= 6; d = d + 1) begin
-      coarse_rot_i_d[d] <= coarse_rot_i_d[d-1];
-      coarse_rot_q_d[d] <= coarse_rot_q_d[d-1];
+      coarse_rot_xi_d[d] <= coarse_rot_xi_d[d-1];
+      coarse_rot_xq_d[d] <= coarse_rot_xq_d[d-1];
+      coarse_rot_yi_d[d] <= coarse_rot_yi_d[d-1];
+      coarse_rot_yq_d[d] <= coarse_rot_yq_d[d-1];
     end
   end
 
-  // coarse winner, registered in cycle 6
-  reg [2:0] coarse_best_s6;
-  reg [2:0] coarse_best_d[7:11];
+  // joint metrics: the eight partial sums of both polarizations in one adder
+  function [JW-1:0] joint_sum;
+    input [4*TW-1:0] part_x;
+    input [4*TW-1:0] part_y;
+    integer q;
+    begin
+      joint_sum = {JW{1'b0}};
+      for (q = 0; q < 4; q = q + 1) begin
+        joint_sum = joint_sum + {3'b000, part_x[q*TW+:TW]} + {3'b000, part_y[q*TW+:TW]};
+      end
+    end
+  endfunction
 
-  // winner's rotated window
-  reg [N*HW-1:0] pick_i;
-  reg [N*HW-1:0] pick_q;
-  reg [N*HW-1:0] best_i_s7;
-  reg [N*HW-1:0] best_q_s7;
+  // each X coarse phase is paired with the Y phase the offset names
+  reg [PH*JW-1:0] coarse_joint_c;
+  reg [PH*JW-1:0] coarse_joint_s5;
+  reg [2:0] pair;
+  integer c;
+
+  always @(*) begin
+    for (c = 0; c < PH; c = c + 1) begin
+      pair = c[2:0] + offset_d[4];
+      coarse_joint_c[c*JW+:JW] =
+          joint_sum(coarse_part_x_s4[c*4*TW+:4*TW], coarse_part_y_s4[pair*4*TW+:4*TW]);
+    end
+  end
+
+  always @(posedge clk) begin
+    coarse_joint_s5 <= coarse_joint_c;
+  end
+
+  // smallest metric, lowest index on a tie
+  function [2:0] argmin;
+    input [PH*JW-1:0] values;
+    reg [JW-1:0] best;
+    integer i;
+    begin
+      argmin = 3'd0;
+      best   = values[JW-1:0];
+      for (i = 1; i < PH; i = i + 1) begin
+        if (values[i*JW+:JW] < best) begin
+          best   = values[i*JW+:JW];
+          argmin = i[2:0];
+        end
+      end
+    end
+  endfunction
+
+  function [PH*JW-1:0] widen;
+    input [PH*SW-1:0] values;
+    integer i;
+    begin
+      for (i = 0; i < PH; i = i + 1) begin
+        widen[i*JW+:JW] = {1'b0, values[i*SW+:SW]};
+      end
+    end
+  endfunction
+
+  // coarse winners, registered in cycle 6
+  reg [2:0] coarse_best_s6;
+  reg [2:0] coarse_x_s6;
+  reg [2:0] coarse_y_s6;
+
+  always @(posedge clk) begin
+    coarse_best_s6 <= argmin(coarse_joint_s5);
+    coarse_x_s6 <= argmin(widen(coarse_metric_x_s5));
+    coarse_y_s6 <= argmin(widen(coarse_metric_y_s5));
+  end
+
+  // winners' rotated windows, Y taken at the paired phase
+  wire [3:0] coarse_sum_y = {1'b0, coarse_best_s6} + {1'b0, offset_d[OFFSET_DELAY]};
+  wire [2:0] coarse_best_y = coarse_sum_y[2:0];
+  reg [N*HW-1:0] pick_xi;
+  reg [N*HW-1:0] pick_xq;
+  reg [N*HW-1:0] pick_yi;
+  reg [N*HW-1:0] pick_yq;
+  reg [N*HW-1:0] best_xi_s7;
+  reg [N*HW-1:0] best_xq_s7;
+  reg [N*HW-1:0] best_yi_s7;
+  reg [N*HW-1:0] best_yq_s7;
   integer ph;
 
   always @(*) begin
-    pick_i = {N * HW{1'b0}};
-    pick_q = {N * HW{1'b0}};
+    pick_xi = {N * HW{1'b0}};
+    pick_xq = {N * HW{1'b0}};
+    pick_yi = {N * HW{1'b0}};
+    pick_yq = {N * HW{1'b0}};
     for (ph = 0; ph < PH; ph = ph + 1) begin
       if (coarse_best_s6 == ph[2:0]) begin
-        pick_i = pick_i | coarse_rot_i_d[6][ph*N*HW+:N*HW];
-        pick_q = pick_q | coarse_rot_q_d[6][ph*N*HW+:N*HW];
+        pick_xi = pick_xi | coarse_rot_xi_d[6][ph*N*HW+:N*HW];
+        pick_xq = pick_xq | coarse_rot_xq_d[6][ph*N*HW+:N*HW];
+      end
+      if (coarse_best_y == ph[2:0]) begin
+        pick_yi = pick_yi | coarse_rot_yi_d[6][ph*N*HW+:N*HW];
+        pick_yq = pick_yq | coarse_rot_yq_d[6][ph*N*HW+:N*HW];
       end
     end
   end
 
   always @(posedge clk) begin
-    best_i_s7 <= pick_i;
-    best_q_s7 <= pick_q;
+    best_xi_s7 <= pick_xi;
+    best_xq_s7 <= pick_xq;
+    best_yi_s7 <= pick_yi;
+    best_yq_s7 <= pick_yq;
   end
 
-  // fine phases 8 * c + j around the winner, metrics in cycle 11
-  wire [PH*SW-1:0] fine_metric_s11;
+  // fine phases 8 * c + j around the winners, partial sums in cycle 10
+  wire [PH*4*TW-1:0] fine_part_x_s10;
+  wire [PH*4*TW-1:0] fine_part_y_s10;
+  wire [PH*SW-1:0] fine_total_x_unused;
+  wire [PH*SW-1:0] fine_total_y_unused;
 
   generate
     for (g = 0; g < PH; g = g + 1) begin : g_fine
@@ -171,43 +294,81 @@ module sbr_cpr_bps (
       sbr_cpr_bps_fine #(
           .COS(fine_cos(OFFSET)),
           .SIN(fine_sin(OFFSET))
-      ) u_fine (
+      ) u_fine_x (
           .clk(clk),
-          .in_i(best_i_s7),
-          .in_q(best_q_s7),
+          .in_i(best_xi_s7),
+          .in_q(best_xq_s7),
           .in_mod(mod_d[MOD_DELAY+1]),
-          .out_metric(fine_metric_s11[g*SW+:SW])
+          .out_part(fine_part_x_s10[g*4*TW+:4*TW]),
+          .out_metric(fine_total_x_unused[g*SW+:SW])
+      );
+
+      sbr_cpr_bps_fine #(
+          .COS(fine_cos(OFFSET)),
+          .SIN(fine_sin(OFFSET))
+      ) u_fine_y (
+          .clk(clk),
+          .in_i(best_yi_s7),
+          .in_q(best_yq_s7),
+          .in_mod(mod_d[MOD_DELAY+1]),
+          .out_part(fine_part_y_s10[g*4*TW+:4*TW]),
+          .out_metric(fine_total_y_unused[g*SW+:SW])
       );
     end
   endgenerate
 
-  // smallest metric, lowest index on a tie
-  function [2:0] argmin;
-    input [PH*SW-1:0] values;
-    reg [SW-1:0] best;
-    integer i;
-    begin
-      argmin = 3'd0;
-      best   = values[SW-1:0];
-      for (i = 1; i < PH; i = i + 1) begin
-        if (values[i*SW+:SW] < best) begin
-          best   = values[i*SW+:SW];
-          argmin = i[2:0];
-        end
-      end
-    end
-  endfunction
+  wire unused_fine_totals = &{1'b0, fine_total_x_unused, fine_total_y_unused};
 
-  reg [5:0] index_s12;
-  reg valid_s12;
+  reg [PH*JW-1:0] fine_joint_c;
+  reg [PH*JW-1:0] fine_joint_s11;
+
+  always @(*) begin
+    for (c = 0; c < PH; c = c + 1) begin
+      fine_joint_c[c*JW+:JW] =
+          joint_sum(fine_part_x_s10[c*4*TW+:4*TW], fine_part_y_s10[c*4*TW+:4*TW]);
+    end
+  end
 
   always @(posedge clk) begin
-    coarse_best_s6   <= argmin(coarse_metric_s5);
+    fine_joint_s11 <= fine_joint_c;
+  end
+
+  // estimate
+  reg [2:0] coarse_best_d[7:11];
+  reg [2:0] coarse_best_y_d[7:11];
+  reg carry_d[7:11];
+  reg [2:0] coarse_x_d[7:11];
+  reg [2:0] coarse_y_d[7:11];
+  reg [2:0] fine_best;
+  reg [5:0] index_s12;
+  reg [5:0] index_y_s12;
+  reg carry_s12;
+  reg [2:0] coarse_x_s12;
+  reg [2:0] coarse_y_s12;
+  reg valid_s12;
+
+  always @(*) begin
+    fine_best = argmin(fine_joint_s11);
+  end
+
+  always @(posedge clk) begin
     coarse_best_d[7] <= coarse_best_s6;
+    coarse_best_y_d[7] <= coarse_best_y;
+    carry_d[7] <= coarse_sum_y[3];
+    coarse_x_d[7] <= coarse_x_s6;
+    coarse_y_d[7] <= coarse_y_s6;
     for (d = 8; d <= 11; d = d + 1) begin
       coarse_best_d[d] <= coarse_best_d[d-1];
+      coarse_best_y_d[d] <= coarse_best_y_d[d-1];
+      carry_d[d] <= carry_d[d-1];
+      coarse_x_d[d] <= coarse_x_d[d-1];
+      coarse_y_d[d] <= coarse_y_d[d-1];
     end
-    index_s12 <= {coarse_best_d[11], argmin(fine_metric_s11)};
+    index_s12 <= {coarse_best_d[11], fine_best};
+    index_y_s12 <= {coarse_best_y_d[11], fine_best};
+    carry_s12 <= carry_d[11];
+    coarse_x_s12 <= coarse_x_d[11];
+    coarse_y_s12 <= coarse_y_d[11];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -220,5 +381,9 @@ module sbr_cpr_bps (
 
   assign out_valid = valid_s12;
   assign out_index = index_s12;
+  assign out_index_y = index_y_s12;
+  assign out_carry = carry_s12;
+  assign out_coarse_x = coarse_x_s12;
+  assign out_coarse_y = coarse_y_s12;
 
 endmodule

@@ -9,7 +9,8 @@ module sbr_cpr_bps_fine #(
     input [32*12-1:0] in_q,
     input [31:0] in_mod,
 
-    // window metric, registered in cycle 4
+    // window metric in four partial sums, registered in cycle 3, and whole in cycle 4
+    output [4*20-1:0] out_part,
     output [21:0] out_metric
 );
 
@@ -77,6 +78,7 @@ module sbr_cpr_bps_fine #(
       .in_i(rot_i),
       .in_q(rot_q),
       .in_mod(in_mod),
+      .out_part(out_part),
       .out_metric(out_metric)
   );
 

@@ -6,7 +6,8 @@ module sbr_cpr_bps_metric (
     input [32*13-1:0] in_q,
     input [31:0] in_mod,
 
-    // window metric, registered in cycle 4
+    // window metric in four partial sums, registered in cycle 3, and whole in cycle 4
+    output [4*20-1:0] out_part,
     output [21:0] out_metric
 );
 
@@ -69,6 +70,7 @@ module sbr_cpr_bps_metric (
     total <= {2'b00, part[0]} + {2'b00, part[1]} + {2'b00, part[2]} + {2'b00, part[3]};
   end
 
+  assign out_part = {part[3], part[2], part[1], part[0]};
   assign out_metric = total;
 
 endmodule

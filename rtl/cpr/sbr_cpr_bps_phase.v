@@ -12,7 +12,8 @@ module sbr_cpr_bps_phase #(
     // rotated window for the fine stage, combinational in cycle 1
     output [32*12-1:0] rot_i_s1,
     output [32*12-1:0] rot_q_s1,
-    // window metric, registered in cycle 5
+    // window metric in four partial sums, registered in cycle 4, and whole in cycle 5
+    output [4*20-1:0] part_s4,
     output [21:0] metric_s5
 );
 
@@ -77,6 +78,7 @@ module sbr_cpr_bps_phase #(
       .in_i(rot_i),
       .in_q(rot_q),
       .in_mod(in_mod_s1),
+      .out_part(part_s4),
       .out_metric(metric_s5)
   );
 
