@@ -294,7 +294,9 @@ to be known in each of the next eight cycles (``dv/gate/reset_<unit>.sv``). For 
 then reads ID, writes and reads back FE_SKEW_INT and reads an unmapped address through the
 AXI4-Lite port. The second runs the unit's own testbench (``dv/unit/<unit>_p8``) on the netlist
 where that testbench uses the ports only, and reports NOT RUN otherwise. The unit test of ``sbr_cdg`` took
-about 25 minutes of simulation on the netlist.
+about 25 minutes of simulation on the netlist and passed. That testbench has since been removed,
+because the generator is now tested at the top level only, so the second check of ``sbr_cdg`` now
+reports NOT RUN and only the reset check runs on its netlist.
 
 Units at P = 64
 ~~~~~~~~~~~~~~~

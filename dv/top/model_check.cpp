@@ -1,5 +1,6 @@
 #include "model_check.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace sbr {
@@ -134,6 +135,10 @@ void ModelCheck::select(std::initializer_list<const char *> names) {
     for (const char *n : names) keep = keep || u.name == n;
     u.active = keep;
   }
+}
+
+void ModelCheck::select(const std::vector<std::string> &names) {
+  for (auto &u : units_) u.active = std::find(names.begin(), names.end(), u.name) != names.end();
 }
 
 bool ModelCheck::need(Unit &u, std::initializer_list<const char *> names) {

@@ -66,6 +66,7 @@ class ModelCheck {
   const Unit *unit(const std::string &name) const;
   // the listed units are compared and the others are left out
   void select(std::initializer_list<const char *> names);
+  void select(const std::vector<std::string> &names);
   const sbr_model::Tr *tr_model() const { return tr_.get(); }
   int eqa_mode_delay = 0;
 

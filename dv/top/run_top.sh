@@ -14,7 +14,7 @@ cxx="g++ -std=c++17 -O2 -Wall -Wextra -Idv/top"
 cases() {
   grep -hEv '^[[:space:]]*(#|$)' "$@"
 }
-for list in tests/cases/top.txt tests/cases/accuracy.txt; do
+for list in tests/cases/top.txt tests/cases/accuracy.txt tests/cases/units.txt; do
   [ -f "$list" ] || { echo "FAIL top_lists (no $list)"; exit 1; }
 done
 model_units="fe tr eq eqa foe cpr fs dmap"
@@ -25,11 +25,26 @@ channel_src="dv/top/channel/channel.cpp dv/top/channel/frame.cpp dv/top/channel/
 checks=$(ls dv/top/channel/check/check_*.cpp | xargs -n1 basename | sed 's/\.cpp$//')
 
 # a caller that built the harness already passes the build status in HARNESS_STATUS
+# With COVERAGE_DIR set the harness is instrumented. Only the units of dv/coverage/top_units.txt,
+# which have no testbench of their own, are instrumented unless COVERAGE_TOP=1.
 coverage_build=""
-[ -n "${COVERAGE_DIR:-}" ] && coverage_build="--coverage-line --coverage-user"
+if [ -n "${COVERAGE_DIR:-}" ]; then
+  coverage_build="--coverage-line --coverage-user"
+  if [ "${COVERAGE_TOP:-0}" != 1 ]; then
+    {
+      echo '`verilator_config'
+      for d in rtl/*/; do
+        unit=$(basename "$d")
+        grep -qx "$unit" dv/coverage/top_units.txt || echo "coverage_off -file \"*rtl/$unit/*\""
+      done
+    } >"$build/coverage_units.vlt"
+    coverage_build="$coverage_build $build/coverage_units.vlt"
+  fi
+fi
 if [ -n "${HARNESS_STATUS:-}" ]; then
   harness_ok=$HARNESS_STATUS
 else
+  [ "${1:-}" = --one ] && checks=""
   (
     for f in $channel_src; do
       $cxx -c -o "$build/channel/$(basename "$f" .cpp).o" "$f" || exit 1
@@ -55,7 +70,7 @@ else
     -CFLAGS "-std=c++17 -DSBR_P=$P -DSBR_VARIANT=$variant_num -I$root/dv/top -I$root/dv/model" \
     dv/top/tb_top.cpp dv/top/bench.cpp dv/top/llr_sink.cpp dv/top/ber.cpp dv/top/model_check.cpp \
     dv/top/test_dgd.cpp dv/top/tests_control.cpp dv/top/accounting.cpp dv/top/tests_accuracy.cpp dv/top/tests_campus.cpp \
-    dv/top/tests_corner.cpp dv/top/tests_loops.cpp \
+    dv/top/tests_corner.cpp dv/top/tests_loops.cpp dv/top/tests_units.cpp \
     dv/model/*.cpp $channel_src \
     >"$build/build.log" 2>&1
   harness_ok=$?
@@ -63,6 +78,24 @@ else
 fi
 # long runs (make target1 to target4) build here and run their own tests
 [ "${1:-}" = --build-only ] && exit $harness_ok
+
+# one test of any list by name, for the mutants
+if [ "${1:-}" = --one ]; then
+  name=$2
+  [ $harness_ok -eq 0 ] || { echo "FAIL $name (harness build, see $build/build.log)"; exit 1; }
+  line=$(grep -hE "^$name( |$)" tests/cases/*.txt | head -1)
+  [ -n "$line" ] || { echo "FAIL $name (in no list of tests/cases)"; exit 1; }
+  extra=""
+  grep -qE "^$name( |$)" tests/cases/accuracy.txt && extra=+esn0=12
+  seed=$(printf '%s\n' $line | sed -n 's/^+seed=//p')
+  # shellcheck disable=SC2086
+  timeout "${TEST_TIMEOUT:-2400}" "$build/obj/sbr_tb" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" $extra \
+    ${line#"$name"} +name="$name" </dev/null >"$build/$name.log" 2>&1
+  result=$(grep -E "^(PASS|FAIL) $name( |$)" "$build/$name.log" | tail -1)
+  echo "${result:-FAIL $name (no result, see $build/$name.log)}"
+  [ "${result%% *}" = PASS ]
+  exit
+fi
 
 for c in $checks; do
   name=${c#check_}
@@ -79,7 +112,7 @@ folded="top_smoke $(printf 'top_model_%s ' $model_units)top_model_chain"
 plain=$(cases tests/cases/top.txt | awk '$1 !~ /^top_(smoke_[ab]|model|model_chain_qpsk|model_chain_16qam)$/ { print $1 }')
 if [ $harness_ok -ne 0 ]; then
   for t in $folded $plain; do echo "FAIL $t (harness build, see $build/build.log)"; done
-  cases tests/cases/accuracy.txt | while read -r t _; do
+  cases tests/cases/accuracy.txt tests/cases/units.txt | while read -r t _; do
     echo "FAIL $t (harness build, see $build/build.log)"
   done
   exit 1
@@ -159,6 +192,15 @@ while read -r name options; do
   # shellcheck disable=SC2086
   run "$name" +esn0=12 $options &
 done < <(cases tests/cases/accuracy.txt)
+
+# the unit cases, at most TOP_JOBS at once; the metro units are left out of campus
+while read -r name options; do
+  [ "$variant" = campus ] && case $name in top_cdg_*) continue ;; esac
+  accuracy_tests="$accuracy_tests $name"
+  while [ "$(jobs -rp | wc -l)" -ge "${TOP_JOBS:-4}" ]; do wait -n; done
+  # shellcheck disable=SC2086
+  run "$name" $options &
+done < <(cases tests/cases/units.txt)
 wait
 for t in $accuracy_tests; do
   line=$(result "$t")

@@ -17,8 +17,11 @@ if [ ! -f "$netlist" ]; then
 fi
 
 # the netlist has no parameters, so the unit test's parameter override is dropped
-sed -e "s/sbr_${unit} #(/sbr_${unit}/" -e '/^ *\.P(P)$/d' -e 's/^  ) dut (/  dut (/' \
-  "$root/dv/unit/${unit}_p8/tb.sv" >"$out/tb_unit.sv"
+unit_tb=$root/dv/unit/${unit}_p8/tb.sv
+if [ -f "$unit_tb" ]; then
+  sed -e "s/sbr_${unit} #(/sbr_${unit}/" -e '/^ *\.P(P)$/d' -e 's/^  ) dut (/  dut (/' \
+    "$unit_tb" >"$out/tb_unit.sv"
+fi
 
 status=0
 for test in reset unit; do
@@ -26,6 +29,11 @@ for test in reset unit; do
     tb=$root/dv/gate/reset_$unit.sv
   else
     tb=$out/tb_unit.sv
+    # units without a testbench of their own are tested at the top level only
+    if [ ! -f "$unit_tb" ]; then
+      echo "NOT RUN gate_${unit}_unit (the unit has no testbench of its own)"
+      continue
+    fi
     # hierarchical names do not survive synthesis
     if grep -q "dut\." "$tb"; then
       echo "NOT RUN gate_${unit}_unit (the unit testbench reads internal signals of the design)"

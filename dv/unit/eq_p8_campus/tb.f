@@ -1,13 +1,0 @@
--f rtl/common.f
-rtl/eq/sbr_eq_tree.v
-rtl/eq/sbr_eq_commit.v
-rtl/eq/sbr_eq_fir.v
-rtl/eq/sbr_eq.v
-dv/checkers/sbr_eq_chk.sv
-dv/unit/eq_p8/tb.sv
--GP=8
--GSEED=11
--GNCYCLES=4000
--GNTAPS=31
--fno-inline
--CFLAGS -O0
