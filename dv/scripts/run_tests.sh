@@ -2,9 +2,11 @@
 # Run every unit test (dv/unit/*/tb.f) and every top-level test, then print the tally.
 # A failing test listed in dv/tests/known_failures.txt is reported as a known failure
 # with its reason and does not fail the run; it stays listed in the README's known issues.
-# COVERAGE=1 builds the unit tests with line, branch and cover-point coverage and keeps one
-# coverage file per test for make coverage-report. COVERAGE_TOP=1 also instruments the top-level
-# harness, which triples its build time, so CI leaves it out and make coverage sets it.
+# COVERAGE=1 builds the unit tests and the metro top-level harness with line, branch and
+# cover-point coverage and keeps one coverage file per test for make coverage-report. The harness
+# instruments only the units without a testbench of their own (dv/coverage/top_units.txt), which
+# costs little build time. COVERAGE_TOP=1 instruments the whole harness, which triples its build
+# time, so CI leaves it out and make coverage sets it.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 2
@@ -22,14 +24,11 @@ if [ "${COVERAGE:-0}" = 1 ]; then
   rm -rf "$COVERAGE_DIR"
   mkdir -p "$COVERAGE_DIR"
 fi
-top_env=""
-[ "${COVERAGE_TOP:-0}" = 1 ] || top_env="-u COVERAGE_DIR"
 
 # harness and model builds beside the unit tests
 harness_pid=""
 if [ -x dv/top/run_top.sh ]; then
-  # shellcheck disable=SC2086
-  env $top_env bash dv/top/run_top.sh --build-only >"$results/harness.out" 2>&1 &
+  bash dv/top/run_top.sh --build-only >"$results/harness.out" 2>&1 &
   harness_pid=$!
 fi
 model_pid=""
@@ -59,14 +58,12 @@ if [ -x dv/top/run_campus.sh ]; then
 fi
 
 if [ -n "$harness_pid" ]; then
-  # shellcheck disable=SC2086
-  env $top_env bash dv/top/run_top.sh >"$results/top.out" 2>&1 &
+  bash dv/top/run_top.sh >"$results/top.out" 2>&1 &
   top_pid=$!
   # resets, commits, monitors and interrupts, and the reconfiguration of target 3
   group_pids=""
   for group in control target3; do
-    # shellcheck disable=SC2086
-    CONTROL_JOBS=${CONTROL_JOBS:-2} env $top_env bash dv/top/run_control.sh "$group" 2>&1 |
+    CONTROL_JOBS=${CONTROL_JOBS:-2} bash dv/top/run_control.sh "$group" 2>&1 |
       grep -E '^(PASS|FAIL) ' >"$results/$group.out" &
     group_pids="$group_pids $!"
   done
