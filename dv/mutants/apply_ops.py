@@ -22,17 +22,18 @@ OPERATORS = [
     (" ? ", " ? ~"),
 ]
 
+# the units without a testbench of their own take a top-level test of tests/cases
 UNIT_TEST = {
-    "fe": "fe_p8",
+    "fe": "top_fe_settings",
     "cdc": "cdc_p8",
-    "cdg": "cdg_p8",
+    "cdg": "top_cdg_sets",
     "tr": "tr_p8",
-    "eq": "eq_p8",
+    "eq": "top_eq_taps_scheduled",
     "eqa": "eqa_p8",
-    "foe": "foe_p8",
+    "foe": "top_foe_offset_p1g",
     "cpr": "cpr_p8",
-    "fs": "fs_p8",
-    "dmap": "dmap_p8",
+    "fs": "top_fs_quad_x0_y1",
+    "dmap": "top_dmap_llr_qpsk_top",
     "ctl": "ctl_p8",
 }
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Apply each mutant of the table to a copy of the tree and run its test there.
-# Only rows of the units listed in dv/mutants/units.txt run. A mutant is killed when
+# Only rows of the units listed in dv/mutants/units.txt run. The test is a unit test of
+# dv/unit or a top-level test of tests/cases. A mutant is killed when
 # its test fails; a build error or a wall-clock time-out is reported and is no kill.
 # A survivor is resolved only by a proof listed in dv/mutants/equivalent.tsv (run by
 # make mutant-proofs) or by one of at most two waivers in dv/mutants/waivers.tsv.
@@ -22,7 +23,7 @@ run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy=$work/$id
   mkdir -p "$copy"
-  cp -r "$root/rtl" "$root/dv" "$copy/"
+  cp -r "$root/rtl" "$root/dv" "$root/tests" "$copy/"
   if ! python3 "$root/dv/mutants/patch_line.py" "$copy/$file" "$line" "$old" "$new"; then
     echo "$id LINE-GONE $file:$line"
     return
@@ -34,12 +35,25 @@ run_one() {
     coverage_dir=$copy/coverage
     mkdir -p "$coverage_dir"
   fi
-  BUILD_DIR=$copy/build COVERAGE_DIR=$coverage_dir timeout 1500 bash "$copy/dv/scripts/run_unit.sh" "$test" \
-    >"$copy/out.txt" 2>&1
-  local rc=$?
+  local rc
+  if [ -f "$copy/dv/unit/$test/tb.f" ]; then
+    BUILD_DIR=$copy/build COVERAGE_DIR=$coverage_dir timeout 1500 bash "$copy/dv/scripts/run_unit.sh" "$test" \
+      >"$copy/out.txt" 2>&1
+    rc=$?
+  else
+    # A top-level test runs on a mutated copy of the harness. The objects of the harness that the
+    # tests built are copied in first, so that only what the mutant changes is compiled, and with
+    # COVERAGE=1 the copy is instrumented as the tests build it.
+    local harness=$build/dv/top_metro_p8/obj
+    mkdir -p "$copy/build/dv/top_metro_p8"
+    [ -d "$harness" ] && cp -a "$harness" "$copy/build/dv/top_metro_p8/"
+    BUILD_DIR=$copy/build COVERAGE_DIR=$coverage_dir COVERAGE_TOP=0 timeout "${MUTANT_TIMEOUT:-3000}" \
+      bash "$copy/dv/top/run_top.sh" --one "$test" >"$copy/out.txt" 2>&1
+    rc=$?
+  fi
   if [ $rc -eq 124 ]; then
     echo "$id TIMEOUT $test"
-  elif grep -q '(build' "$copy/out.txt"; then
+  elif grep -q '(build\|(harness build' "$copy/out.txt"; then
     echo "$id NO-BUILD $test"
   elif grep -q '^FAIL' "$copy/out.txt"; then
     echo "$id KILLED $test"
@@ -49,7 +63,8 @@ run_one() {
   rm -rf "$copy"
 }
 export -f run_one
-export root work
+build=${BUILD_DIR:-$root/build}
+export root work build
 
 tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test; do
   unit=$(echo "$file" | cut -d/ -f2)
