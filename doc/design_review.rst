@@ -27,14 +27,14 @@ Architecture review
      - Frame sync publishes swap, conjugation and quadrant with the grid. The carrier-phase unit
        owns the quadrant and compares pilots mapped through swap and conjugation. Frame sync applies
        swap and conjugation only.
-     - ``fs_p8``, ``fs_p16`` (every swap, conjugation and quadrant case, with the carrier-phase rule applied), ``cpr_p8`` (quadrant load, swapped and conjugated link), ``top_ambiguity_*`` (all 16 link transforms through the whole receiver)
+     - ``top_fs_quad_*`` (X and Y quadrants apart), ``cpr_p8`` (quadrant load, swapped and conjugated link), ``top_ambiguity_*`` (all 16 link transforms through the whole receiver)
    * - A2
      - A modulation switch could not be tied to a frame because frames carried no number and the
        receiver's count restarted at relock.
      - serious
      - Pilots carry the 16-bit transmitter frame number with a CRC-8. Commits name transmitter frame
        numbers and survive relock.
-     - ``ctl_p8`` (commits held across grid loss and re-sent), ``fs_p8`` (frame-number read and check), ``top_mod_switch`` (21 switches at scheduled frames), ``top_commit_corners`` (commit overdue across an outage, applied late on relock)
+     - ``ctl_p8`` (commits held across grid loss and re-sent), ``top_fs_pilot_flip`` (frame-number read and check), ``top_mod_switch`` (21 switches at scheduled frames), ``top_commit_corners`` (commit overdue across an outage, applied late on relock)
    * - A3
      - Frame numbers taken from the 32-bit symbol index wrap after 2^20 frames while the status count
        does not, so a commit could hang or apply early.
@@ -62,7 +62,7 @@ Architecture review
      - serious
      - Setting changes are stepped with a bounded step and a minimum spacing, one swap per step. A
        swap invalidates older snapshots.
-     - ``cdg_p8`` (bounded steps and spacing), ``eqa_p8`` (a snapshot taken before a swap is not used for a rollback after it), ``top_cd_change``, ``top_cd_sweep`` and ``top_cd_sweep_down`` (stepped changes under traffic over the full range), ``top_long_cycle_swap`` (a 65-symbol block at the swap)
+     - ``top_cdg_steps`` (bounded steps and spacing, against the model), ``eqa_p8`` (a snapshot taken before a swap is not used for a rollback after it), ``top_cd_change``, ``top_cd_sweep`` and ``top_cd_sweep_down`` (stepped changes under traffic over the full range), ``top_long_cycle_swap`` (a 65-symbol block at the swap)
    * - A7
      - Two commits sharing one pending set switch the demapper early and corrupt about 20,000 symbols
        per polarization.
@@ -96,7 +96,7 @@ Architecture review
        acquisitions start outside the carrier-phase capture range.
      - moderate
      - The coarse step gets 2^16 symbols, within both acquisition limits.
-     - ``foe_p8`` (16QAM coarse estimate over 2^16 symbols, error under 50 MHz)
+     - ``top_foe_offset_16qam`` and ``top_foe_offset_16qam_m2p5g`` (16QAM coarse estimate over 2^16 symbols, error under 50 MHz)
    * - A12
      - The 4,096-bit RAM rule would have put the elastic buffer and the dispersion banks, which are
        accessed many words a cycle, behind one-word RAMs.
@@ -108,13 +108,13 @@ Architecture review
      - The output rate ignored the partly filled last beat of each frame.
      - moderate
      - The port rate is 0.969 beats per cycle at P = 64.
-     - ``dmap_p8`` (last beat of each frame partly filled, slot count and TLAST)
+     - the LLR sink of every top-level run and ``top_dmap_*`` (last beat of each frame partly filled, slot count and TLAST)
    * - A14
      - An LLR sign invariant over every port field fires on the zero fields of QPSK slots and on
        empty slots.
      - moderate
      - The invariant covers used LLRs in filled slots. Unused fields and empty slots are zero.
-     - ``dmap_p8`` with the bound checker ``sbr_dmap_chk`` (used LLRs only)
+     - ``top_dmap_llr_*`` with the bound checker ``sbr_dmap_chk`` (used LLRs only)
 
 Second review
 -------------
@@ -151,7 +151,7 @@ Second review
      - Frame sync finds the training on each polarization separately and, for a skew of up to
        (NTAPS - 1) / 4 symbols, asks the adaptation unit to shift the taps of the lagging output
        before the grid is published. Larger skews are reported only.
-     - ``fs_p8`` (skew request, large skew reported only), ``eqa_shift_p8`` (shifted tap set and
+     - ``top_fs_skew_large`` (large skew reported only), ``eqa_shift_p8`` (shifted tap set and
        snapshot invalidation), ``top_dgd`` (1.23 symbols of DGD locks after one shift), ``top_dgd_3``
        (3 symbols, the largest shift of the 15-tap equalizer). ``top_dgd_0p5`` and ``top_dgd_2p5``,
        where the summed clock tone vanishes, lock through the determinant detector of timing

@@ -7,8 +7,9 @@ references stand behind it. A bit-accurate C++ model of every unit, written from
 documents, is run on the design's own unit-boundary buses, so that a mismatch names the unit, and
 as a whole receiver on the design's ADC samples. A float64 NumPy receiver of the same chain sets
 the accuracy that the fixed-point design is measured against. The theoretical BER of Gray-mapped
-QPSK and 16QAM is the third. Unit testbenches are described with their units and are not repeated
-here.
+QPSK and 16QAM is the third. Timing recovery, the adaptation, carrier phase, the dispersion
+compensator and control also have testbenches of their own, which are described with their units.
+The other six units are tested at the top level only (see Unit cases at the top level).
 
 Environment
 -----------
@@ -348,7 +349,7 @@ impairments together, and one impairment alone must stay inside that sum of 0.7 
 (5.0 x 10^5 bits) theory gives about 17 errors and the limit about 60, so the statistical error of a
 run (about 0.1 dB) does not decide the result. The dispersion is loaded in a single step because no
 traffic is carried while the sequencer is in CD. The coarse offset limit of 10 MHz is that of the
-offset unit test (50 MHz for 16QAM), the tracked limit of 2 MHz is the jitter that the offset unit
+offset cases of the test plan (50 MHz for 16QAM), the tracked limit of 2 MHz is the jitter that the offset unit
 document gives for a 200 kHz linewidth at the fastest stable tracking gain, and the 25 ppm timing
 limit is that of the timing unit test.
 
@@ -439,6 +440,223 @@ Results at ``P`` = 8 with the seeds of ``tests/cases/accuracy.txt``, two runs at
      - 28 and 27 data symbols turned back ahead of the two steps (21 and 20 with seed 2), no
        other error, no slip for the turned pilots
      - 52 s
+
+Unit cases at the top level
+---------------------------
+
+The front end, the offset estimator, the coefficient generator, the demapper, the equalizer and
+frame sync have no testbench of their own. Their directed cases run on the top-level harness from
+``tests/cases/units.txt``, after ``accuracy.txt`` and ``TOP_JOBS`` at a time, and two campus cases
+of the equalizer are in ``tests/cases/campus_short.txt``. Each case runs the reference model of
+the units named in ``+units`` on the design's own input bus of that unit and compares every output
+beat and status field in every cycle, as ``top_model`` does. A case fails on the first mismatch,
+or when a named unit produced no beat to compare. Most cases also check a result that the
+specification states, listed in the last column below.
+
+``+test=unit_model`` takes the options below besides those of the channel (``+seed``, ``+mod``,
+``+esn0``, ``+cd``, ``+freq``, ``+ppm``, ``+dgd_ps``, ``+swap``, ``+conj`` and ``+quadrant``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Effect
+   * - ``+units=a,b``
+     - Units compared with their models
+   * - ``+lane_delay``, ``+dc``, ``+iq_gain``, ``+iq_phase``
+     - Integer delay in samples and DC offset in codes of each ADC lane (XI, XQ, YI, YQ), and gain
+       and phase of Q against I for each polarization, applied to the quantized codes
+   * - ``+y_quarters=q``
+     - Y turned by ``j^q`` on every transmitted symbol
+   * - ``+pilot_flip=f:k``
+     - Pilot ``k`` of transmitted frame ``f`` turned by half a turn on both polarizations
+   * - ``+first_frame``, ``+switch_at=f``
+     - Number of the first transmitted frame, and a modulation change of the transmitter from
+       frame ``f`` of the record on
+   * - ``+write=addr:value,...``, ``+later=cycle:addr:value,...``
+     - Register writes after reset, and writes at a cycle counted from ACQ_START
+   * - ``+cd_target``, ``+ntaps``, ``+scan``, ``+acquire=0``
+     - CD_TARGET apart from the channel, a tap count by immediate commit, SCAN_EN with ACQ_START,
+       no ACQ_START
+   * - ``+commit_at=f``, ``+commit_ntaps``
+     - A frame commit of SHADOW for frame ``f`` of the record, sent when the first LLR frame has
+       left the port (also sent for ``+switch_at``)
+   * - ``+restart_state=s``, ``+restart_after=n``
+     - ACQ_START again ``n`` cycles after STATUS first shows state ``s``
+   * - ``+drop_percent``
+     - Random ``adc_valid`` drops
+   * - ``+cycles``, ``+frames``
+     - Length of the run, and frames that must be received in sequence with the right modulation
+
+The checks of stated results are switched on by ``+dc_limit``, ``+iq_limit`` and
+``+ratio_limit`` (front-end output statistics over the last ``+measure`` cycles), ``+cdg_float``
+(distance of every written coefficient from the float law, with the setting read at the start of
+its fill), ``+llr`` (``top``, ``floor``), ``+grid`` (swap, conjugation and both quadrants at the
+first ``grid_load``), ``+check_fail`` (failed frame-number checks), ``+skew_beyond`` (skew
+reported in FS_STATUS.POL_SKEW and no grid), ``+foe_limit_mhz`` (coarse estimate read from MON_FOE
+at the first STATUS.FOE_DONE) and ``+mon_cd`` (MON_CD.CURRENT at the end).
+``+test=fe_impulse`` and ``+test=fe_overrange`` feed ADC records built in the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Stated result checked besides the model
+   * - ``top_fe_impulse_a``, ``top_fe_impulse_b``
+     - One 100-code impulse on every lane, FE_CFG = 0, integer delays 0, 17, 40, 63 and fractional
+       codes 0, 5, 16, 31 (and 9, 0, 33, 2 with 20, 0, 1, 17)
+     - The peak of each lane lies ``d + (f > 16)`` samples after that of the lane without delay
+   * - ``top_fe_lane_skew``
+     - DP-QPSK with ADC lanes delayed by 5, 0, 12 and 3 samples, FE_SKEW_INT set to 7, 12, 0 and 9
+     - Three frames received in sequence
+   * - ``top_fe_iq_dc``
+     - DP-QPSK with Q gains 0.75 and 1.25, phase errors 0.21 and -0.14 rad and DC offsets of 15,
+       -10, 5.5 and -20 codes, reset FE_CFG
+     - Three frames in sequence, and over the last 4,000 cycles a lane mean within 2 output
+       LSBs, an I/Q correlation within 0.03 and a Q/I power ratio within 5 % of 1
+   * - ``top_fe_settings``
+     - DP-QPSK without ACQ_START, 10 % ``adc_valid`` drops, FE_SKEW_INT, FE_SKEW_FRAC and FE_CFG
+       changed seven times under traffic, SOFT_RST at cycle 3,500
+     - Model only
+   * - ``top_fe_overrange``
+     - Noise of 20 codes rms with 1 % of the codes at -128 or 127 and 5 % ``adc_valid`` drops, then
+       5,200 cycles of codes at -128 and 127, then CTRL.CNT_CLEAR
+     - CNT_OVR_X and CNT_OVR_Y equal the overrange codes that entered with ``adc_valid``, then
+       65,535 on every lane, then 0
+   * - ``top_foe_offset_0``, ``_p1g``, ``_m1g``, ``_p2p5g``, ``_m2p5g``
+     - DP-QPSK at 12 dB, offsets 0, +-1 and +-2.5 GHz, reset FOE_CFG
+     - Coarse estimate within 10 MHz
+   * - ``top_foe_offset_16qam``, ``top_foe_offset_16qam_m2p5g``
+     - DP-16QAM at 18 dB, +1.3 and -2.5 GHz
+     - Coarse estimate within 50 MHz
+   * - ``top_foe_log2n10``
+     - DP-QPSK at 30 dB, +2.5 GHz, FOE_CFG.LOG2N = 10
+     - Coarse estimate within 10 MHz
+   * - ``top_foe_fine_shift3``, ``top_foe_fine_shift1``
+     - +0.9 and -0.95 GHz, FOE_CFG.FINE_SHIFT 3 and 1 (LOG2N 12 and 13)
+     - Model only
+   * - ``top_foe_restart``
+     - -1.7 GHz, ACQ_START again 300 cycles after FOE is first seen
+     - Model only
+   * - ``top_cdg_sets``
+     - Dispersion loads in one step (CD_STEP.STEP_MAX = 0) of 1,000, -1,000, +-5,000, +-1, 777,
+       -3,333, 4,999, 32,767, -32,768, 12,345 and 0 ps/nm, 2,500 cycles apart
+     - Every written coefficient within 7.5 of the float law, MON_CD 0 at the end
+   * - ``top_cdg_steps``
+     - Stepped loads to 2,000, -2,150 and 3,001 ps/nm with STEP_MAX and STEP_GAP of 300 and 1,500
+       and of 1,000 and 600, then a load of 2,500 in steps of 500 replaced by -400 during stepping
+     - MON_CD -400 at the end
+   * - ``top_cdg_scan``, ``top_cdg_scan_down``, ``top_cdg_scan_short``
+     - Blind scans from -4,000 to 4,000 by 500 (dwell 300), from 3,000 to -3,100 by -1,000 (dwell
+       90) and from 700 to 0 by 100 (dwell 20), with 1,500, -2,100 and 500 ps/nm on the channel
+     - Model only
+   * - ``top_cdg_soft_reset``, ``top_cdg_scan_reset``
+     - SOFT_RST during a fill and during a scan, then ACQ_START without the scan
+     - MON_CD equal to CD_TARGET at the end
+   * - ``top_dmap_llr_qpsk_top``, ``top_dmap_llr_16qam_top``
+     - DP-QPSK at 25 dB and DP-16QAM at 26 dB, two frames (frame sync compared too)
+     - Used LLR fields never 0 or beyond +-31, and some at +-31
+   * - ``top_dmap_llr_qpsk_floor``, ``top_dmap_llr_16qam_floor``
+     - DP-QPSK at 8 dB and DP-16QAM at 14 dB, two frames
+     - As above, and some at +-1
+   * - ``top_dmap_mod_commit``
+     - Transmitter numbering from 0xFFC0 and a change to DP-16QAM at frame 72 of the record
+       (0x0008), committed by frame number after the first frame
+     - Frames in sequence with the modulation of the transmitter, DP-16QAM frames after the change
+   * - ``top_eq_taps_0``, ``_3``, ``_4``, ``_9``, ``_40``
+     - Tap counts by immediate commit (adaptation compared too)
+     - Model only
+   * - ``top_eq_taps_11_link``
+     - 11 taps
+     - Three frames in sequence
+   * - ``top_eq_taps_scheduled``
+     - A frame commit of 7 taps for frame 72 of the record
+     - CMT_APPLIED names that frame
+   * - ``top_campus_eq_taps_31``, ``top_campus_eq_taps_21``
+     - Campus build, 31 and 21 taps
+     - Model only
+   * - ``top_fs_quad_x0_y1``, ``top_fs_quad_x2_y1``, ``top_fs_quad_x1_y3``
+     - Link quadrant 0, 2 and 1 with Y turned by a further 1, 3 and 2 quarter turns
+     - ``grid_quad_x`` and ``grid_quad_y`` at ``grid_load`` equal to the two turns, two frames in
+       sequence
+   * - ``top_fs_pilot_flip``
+     - Pilot 5 (a frame-number pilot) of frame 72 of the record turned by half a turn
+     - Exactly one failed frame-number check
+   * - ``top_fs_skew_large``
+     - 4 symbols (130.2 ps) of differential group delay, more than the tap shift can take
+     - Skew beyond +-3 in FS_STATUS.POL_SKEW and no grid
+   * - ``top_fs_disable``
+     - ACQ_STOP at cycle 40,000 and ACQ_START 500 cycles later (demapper compared too)
+     - Model only
+
+The cases below of the former unit testbenches were dropped, because the ports of ``sbr_top``
+cannot produce them. The P = 16 runs of ``fe``, ``eq`` and ``fs`` were dropped as well, because
+no P = 16 build of the harness exists. At P = 64 ``top_p64_model`` compares every unit (``make
+test-p64``, outside CI).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Case
+     - Reason
+   * - Offset
+     - A coarse estimate on a noiseless input within 0.5 MHz
+     - The unit input comes through timing recovery and the equalizer, which leave residual noise
+       and ISI, so ``top_foe_log2n10`` keeps the 10 MHz limit
+   * - Generator
+     - A load in the first cycle after reset
+     - ``seq_cd_load`` comes from the sequencer, which reaches state CD several cycles after a
+       reset
+   * - Demapper
+     - A late commit, a grid withdrawn at a chosen symbol, a grid that names an earlier frame
+     - Commits go through the control unit's lead rules, and the grid comes from the received
+       pilots. The late commit is tested with the control unit (``top_commit_corners``), and grid
+       loss in ``top_diverge`` and the ``adc_valid`` drop tests without a chosen position
+   * - Equalizer
+     - Back-to-back random tap loads, full-scale taps and samples, an index wrap, a beat in the
+       first cycle after reset
+     - Taps come from the adaptation at its own period and samples from timing recovery, and the
+       symbol index starts at 0 after reset and wraps only after 2^32 symbols
+   * - Frame sync
+     - A wrong frame number, garbled trainings around a loss of lock, the timing of the alignment
+       request against a stand-in adaptation
+     - The transmitter numbers frames in sequence and its trainings are fixed. Loss of lock and
+       relock run in ``top_diverge`` and the ``adc_valid`` drop tests, and alignment with the real
+       adaptation in ``top_dgd*``
+
+Every case of ``units.txt`` but one passed in one run on the ``COVERAGE=1`` harness of ``make
+test`` at ``P`` = 8. ``top_fe_iq_dc`` failed on a fault of the test, because its run ended on the
+frame count before the measuring window, and the fixed test has not been run yet. The stated
+results were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``top_fe_impulse_a``, ``top_fe_impulse_b``
+     - Peaks at +0, +17, +40 and +64 samples, and at +10, +0, +33 and +3
+   * - ``top_fe_overrange``
+     - 220, 249, 243 and 263 overrange codes counted as they entered, then 65,535 and 0
+   * - ``top_fe_lane_skew``, ``top_eq_taps_11_link``
+     - Three frames each, 4 bit errors each in 46,872 bits
+   * - ``top_cdg_sets``
+     - 13 fills (3,328 coefficients), largest distance to the float law 6.63
+   * - ``top_dmap_llr_*``
+     - Fields at +-31 and at +-1: 48,533 and 0 (DP-QPSK, 25 dB), 26,605 and 248 (DP-QPSK, 8 dB),
+       46,806 and 0 (DP-16QAM, 26 dB), 20,100 and 2,084 (DP-16QAM, 14 dB)
+   * - ``top_dmap_mod_commit``
+     - Commit for frame 0x0008 across the wrap of the numbering, 14 DP-16QAM frames after it
+   * - ``top_eq_taps_scheduled``
+     - CMT_APPLIED 0x129D9 (frame 0x29D9)
+   * - ``top_fs_quad_*``
+     - Quadrants 0 and 1, 2 and 1, 1 and 3, as applied
+   * - ``top_fs_pilot_flip``, ``top_fs_skew_large``
+     - One failed check, and POL_SKEW -4 with no grid
+
+The coarse offsets measured by ``top_foe_offset_*`` are listed in the offset unit document.
 
 Control and reconfiguration tests
 ---------------------------------
@@ -1462,7 +1680,7 @@ average of 25 to 38 on eight cores, so a quiet machine is faster.
      - 13 to 27 s each
 
 The coarse estimate at zero offset was between -6.8 and +6.9 MHz in these runs, against 0.28 MHz
-in the offset unit test at 20 dB with 2^12 symbols.
+in the former offset unit test at 20 dB with 2^12 symbols.
 
 Full parallelism
 ----------------
@@ -1780,7 +1998,9 @@ status of both lint runs and the wall time from the start of the first to the en
 
 ``make test`` starts the harness build (two compile jobs) and the model self-check build at once
 and runs the unit tests beside them, ``(JOBS - 2) / 2`` at a time with two compile jobs each
-(``UNIT_JOBS`` and ``BUILD_JOBS`` override this). Once the harness is built, ``run_top.sh`` and the
+(``UNIT_JOBS`` and ``BUILD_JOBS`` override this). With ``COVERAGE=1`` the harness is instrumented
+in the six units without a testbench of their own (see Coverage), so no second harness build is
+needed for their figures. Once the harness is built, ``run_top.sh`` and the
 ``control`` and ``target3`` groups run side by side from that one build, which the groups receive
 through ``HARNESS_STATUS`` instead of building again. A failed model self-check build is reported
 as ``FAIL model_tests``.
@@ -1792,6 +2012,13 @@ changed, and every unit test and mutant shares one compiled copy of the Verilato
 that a mutation does not touch. CI runs the mutants with ``COVERAGE=1``, which builds each mutant
 with the coverage instrumentation that the P = 8 unit tests have in CI. The generated C++ of an
 untouched module is then the same as in the unit test build, so it comes from the cache.
+
+A mutant whose test is a top-level test is built as a mutated copy of the metro harness.
+``run_mutants.sh`` copies the harness objects that the test piece left in
+``build/dv/top_metro_p8/obj`` into the copy and runs ``run_top.sh --one <test>`` there, which
+builds the harness with the instrumentation of the test piece and runs the one test from its list
+in ``tests/cases``. Verilator translates the whole design again for every mutant, and the C++
+that the mutant does not change comes from the objects or from the cache.
 
 Linting the P = 64 builds unit by unit, with each unit inside a wrapper that gives it the
 parameters of its instance and ``sbr_top`` against port-only copies of the units, would cut the
@@ -1909,10 +2136,15 @@ Coverage
 ``make coverage`` runs the test suite with ``COVERAGE=1 COVERAGE_TOP=1`` and then ``make
 coverage-report``. ``COVERAGE=1`` instruments the P = 8 unit tests with ``--coverage-line`` and
 ``--coverage-user`` (the P = 16 and P = 64 tests repeat them, and an instrumented ``cdc_p16`` needs
-over 6 GB to compile), so the tests run once for both results, and ``COVERAGE_TOP=1`` instruments
-the top-level harness as well. CI sets ``COVERAGE=1`` only, because the instrumented harness build
-takes about three times as long, so the figures of CI come from the unit tests. Every unit
-test writes ``build/coverage/data/unit_<test>.dat``. The harness writes one file for each design it
+over 6 GB to compile), so the tests run once for both results. It also instruments the metro
+top-level harness, but only in the units listed in ``dv/coverage/top_units.txt``: the front end,
+the offset estimator, the coefficient generator, the demapper, the equalizer and frame sync, which
+have no testbench of their own. ``run_top.sh`` switches coverage off for every other folder of
+``rtl/`` with a Verilator configuration file that it writes into the build folder. With
+``COVERAGE_TOP=1`` the whole harness is instrumented. CI sets ``COVERAGE=1`` only, so the figures
+of CI come from the unit tests for the units that have them and from every metro top-level test
+for the six others. The campus build is not instrumented. Every unit test writes
+``build/coverage/data/unit_<test>.dat``. The harness writes one file for each design it
 builds during a test (``<test>.<n>.dat``), from the ``Bench`` destructor, because the counters are
 freed with the design. ``verilator_coverage`` merges the files into ``build/coverage/merged.dat``.
 
@@ -1931,12 +2163,16 @@ only at elaboration, so those bodies are excluded (``seed_table`` and ``gains_of
 and ``fs_bits_of`` of frame sync, ``clog2`` of the offset estimator, and the twiddle, exponent, stage
 and age functions of the dispersion compensator). Nothing else is excluded.
 
-The figures below come from the eleven unit tests at P = 8 (``cdc_p8``, ``cdg_p8``, ``cpr_p8``,
-``ctl_p8``, ``dmap_p8``, ``eq_p8``, ``eqa_p8``, ``fe_p8``, ``foe_p8``, ``fs_p8`` and ``tr_p8``), run
-two at a time with ``COVERAGE_DIR`` set. The other unit tests and the top-level tests add to them in
-a full run. ``sbr_top`` holds wiring only and gives no points, so a folder without an ``always``
-block is not reported. An instrumented harness run of ``top_registers`` wrote its file as
-described and added no figure below 90 %.
+The figures of ``cdc``, ``common``, ``cpr``, ``ctl``, ``eqa`` and ``tr`` below come from the unit
+tests at P = 8 of the former release, run two at a time with ``COVERAGE_DIR`` set, when the six
+testbenches that have since been removed were still part of them. They were not measured again
+after the removal, and ``common`` in particular was then also reached through those six
+testbenches. The figures of ``cdg``, ``dmap``, ``eq``, ``fe``, ``foe`` and ``fs`` come from the 42
+cases of ``tests/cases/units.txt`` alone, run on the ``COVERAGE=1`` harness, and the other
+top-level tests add to them in CI. The existing exclusions of those units (constant functions) all
+matched points of the harness. ``sbr_top`` holds wiring only and gives no points, so a folder
+without an ``always`` block is not reported. The checkers of the harness are instrumented as well,
+so its runs also count toward the cover points of source ``point``.
 
 .. list-table::
    :header-rows: 1
@@ -1960,8 +2196,8 @@ described and added no figure below 90 %.
      - 356 of 356 (100 %)
      - 123 of 126 (97.6 %)
    * - ``dmap``
-     - 145 of 145 (100 %)
-     - 138 of 142 (97.2 %)
+     - 146 of 146 (100 %)
+     - 141 of 142 (99.3 %)
    * - ``eq``
      - 96 of 96 (100 %)
      - 40 of 40 (100 %)
@@ -1969,14 +2205,14 @@ described and added no figure below 90 %.
      - 301 of 303 (99.3 %)
      - 116 of 120 (96.7 %)
    * - ``fe``
-     - 174 of 183 (95.1 %)
+     - 183 of 183 (100 %)
      - 32 of 32 (100 %)
    * - ``foe``
      - 150 of 150 (100 %)
-     - 42 of 44 (95.5 %)
+     - 43 of 44 (97.7 %)
    * - ``fs``
-     - 242 of 242 (100 %)
-     - 132 of 138 (95.7 %)
+     - 236 of 242 (97.5 %)
+     - 135 of 138 (97.8 %)
    * - ``tr``
      - 169 of 169 (100 %)
      - 124 of 130 (95.4 %)
@@ -1984,8 +2220,14 @@ described and added no figure below 90 %.
 Instrumented, a unit test took 1 % (``eq_p8``) to 42 % (``cdg_p8``) more processor time, most of
 it in the build. ``eqa_p8`` went from 387 s to 410 s and ``cpr_p8`` from 109 s to 131 s. ``cdc_p8``
 is the exception at 1,181 s against 170 s, 421 s of it system time. The cause has not been
-looked into. The instrumented harness build took 1,556 s against 531 s and its run of
-``top_registers`` 17.5 s. For that reason CI instruments the unit tests only.
+looked into. The whole harness instrumented took 1,556 s to build against 531 s plain. With only
+the six units instrumented, the harness built in 1,461 s from an empty compiler cache against
+1,428 s for the plain harness started at the same moment beside it (``bash dv/top/run_top.sh
+--build-only`` with and without ``COVERAGE_DIR``, two compile jobs each, on the shared machine at
+a load average of 40 to 45). A rebuild after a change of the test C++ took 292 s with the cache
+filled, of which 268 s were Verilator (96 s of processor time). How much the counters of the six
+units slow the runs was not measured, because the plain build of that comparison was later lost
+to the memory pressure of the machine.
 
 The cover points of the test plan are listed in ``dv/coverage/cover_points.tsv`` and reported as
 ``cover_<name>``. A point of source ``point`` is a ``cover property`` of a bound checker, counted in

@@ -263,10 +263,13 @@ The latency from ``eq_*`` to ``foe_*`` is 7 cycles and is part of the adaptation
 Verification
 ------------
 
-The unit test ``foe_p8`` checks the output beats, ``foe_phase``, ``foe_sts_freq`` and
-``foe_sts_coarse_done`` in every cycle against a behavioural model written from this section, with
-random valid gaps and a reset in mid-traffic. It also compares each coarse estimate with the true
-offset. Measured errors (fixed seeds, dual-polarization input at about 20 dB Es/N0):
+The unit has no testbench of its own. The top-level cases ``top_foe_offset_*``,
+``top_foe_log2n10``, ``top_foe_fine_shift*`` and ``top_foe_restart`` (``tests/cases/units.txt``)
+compare the output beats, ``foe_phase``, ``foe_sts_freq`` and ``foe_sts_coarse_done`` in every
+cycle with the reference model, run on the unit's own input bus, and read the coarse estimate from
+MON_FOE at the first STATUS.FOE_DONE. The errors below were measured by those cases (``make
+test``) on the DP-QPSK channel at 12 dB and DP-16QAM at 18 dB, with the estimate taken after
+timing recovery and the equalizer.
 
 .. list-table::
    :header-rows: 1
@@ -278,48 +281,49 @@ offset. Measured errors (fixed seeds, dual-polarization input at about 20 dB Es/
      - Error
    * - 0
      - QPSK
-     - 2^12
+     - 2^16
      - 10 MHz
-     - 0.28 MHz
+     - -2.04 MHz
    * - +1 GHz
      - QPSK
-     - 2^12
+     - 2^16
      - 10 MHz
-     - 3.1 MHz
+     - +6.87 MHz
    * - -1 GHz
      - QPSK
-     - 2^12
+     - 2^16
      - 10 MHz
-     - 1.6 MHz
+     - -3.68 MHz
    * - +2.5 GHz
      - QPSK
-     - 2^12
+     - 2^16
      - 10 MHz
-     - 2.0 MHz
+     - -1.10 MHz
    * - -2.5 GHz
      - QPSK
-     - 2^12
+     - 2^16
      - 10 MHz
-     - 2.0 MHz
+     - +2.31 MHz
    * - +2.5 GHz
-     - QPSK, no noise
+     - QPSK, 30 dB
      - 2^10
-     - 0.5 MHz
-     - 0.36 MHz
+     - 10 MHz
+     - +1.82 MHz
    * - +1.3 GHz
      - 16QAM
      - 2^16
      - 50 MHz
-     - 17 MHz
+     - +11.34 MHz
    * - -2.5 GHz
      - 16QAM
      - 2^16
      - 50 MHz
-     - 27 MHz
+     - -18.93 MHz
 
 The 16QAM error is dominated by the self-noise of the fourth power and is left to fine tracking.
-In closed loop with a stand-in carrier phase unit that reports the residual phase, fine tracking
-took a 24 MHz coarse error below 0.3 MHz within 400 reports at a shift of 3.
+The former unit testbench also ran a noiseless input (0.36 MHz at +2.5 GHz over 2^10 symbols, limit
+0.5 MHz), which the top level cannot reproduce because timing recovery and the equalizer leave
+residual noise ahead of the unit.
 
 The test ``cpr_loop_p8`` closes the loop with the carrier phase unit: DP-QPSK at about 20 dB
 Es/N0 with 200 kHz combined linewidth, coarse estimate over 2^12 symbols, then fine tracking at a
