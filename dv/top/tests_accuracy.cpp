@@ -134,9 +134,11 @@ void apply_options(const Options &o, ChannelConfig &cfg, Link &link) {
   cfg.link_quadrant = static_cast<int>(o.num("quadrant", 0)) & 3;
 }
 
-std::string start_acquisition(Bench &b, Modulation mod) {
-  if (mod == kQpsk) return b.write(reg::kCtrl, reg::kCtrlAcqStart) == reg::kRespOkay ? "" : "CTRL write refused";
-  if (b.write(reg::kShadow, reg::shadow(1, kNtaps, reg::mu_acq_reset(kP))) != reg::kRespOkay) return "SHADOW write refused";
+std::string start_acquisition(Bench &b, Modulation mod, int mu_track = reg::kMuTrackReset) {
+  if (mod == kQpsk && mu_track == reg::kMuTrackReset)
+    return b.write(reg::kCtrl, reg::kCtrlAcqStart) == reg::kRespOkay ? "" : "CTRL write refused";
+  if (b.write(reg::kShadow, reg::shadow(mod == kQpsk ? 0 : 1, kNtaps, reg::mu_acq_reset(kP), mu_track)) != reg::kRespOkay)
+    return "SHADOW write refused";
   if (b.write(reg::kCommit, reg::kCommitImm) != reg::kRespOkay) return "immediate commit refused";
   return "";
 }
@@ -183,8 +185,54 @@ Observed run_link(const Link &link, const Options &o, int argc, char **argv) {
   bool tracking = false;
   const size_t max_symbols = 1 << 15;
 
+  // equalizer input and output, carrier-phase output and decisions in TRACK, for the stage analysis
+  struct Tap {
+    uint8_t kind;
+    int lanes;
+    int width;
+    Probe valid, index, parts[4];
+  };
+  const char *parts[4] = {"xi", "xq", "yi", "yq"};
+  std::vector<std::unique_ptr<Tap>> taps;
+  const std::pair<const char *, int> tapped[4] = {{"tr", 2}, {"eq", 1}, {"cpr", 1}, {"cpr_fb", 1}};
+  FILE *streams = nullptr;
+  uint64_t stream_beats = 0;
+  const uint64_t max_stream_beats = static_cast<uint64_t>(o.num("dump_beats", 1 << 17));
+  if (o.has("dump_streams")) {
+    streams = std::fopen(o.get("dump_streams", "").c_str(), "wb");
+    if (!streams) {
+      seen.failure = "stream dump not opened";
+      return seen;
+    }
+    for (int k = 0; k < 4; ++k) {
+      const std::string bus = tapped[k].first;
+      auto t = std::make_unique<Tap>();
+      t->kind = static_cast<uint8_t>(k);
+      t->lanes = tapped[k].second * (kP + 1);
+      t->width = k == 0 ? 10 : 12;
+      t->valid = Probe(context.get(), bus + "_valid");
+      t->index = Probe(context.get(), bus + "_index");
+      for (int i = 0; i < 4; ++i) t->parts[i] = Probe(context.get(), bus + "_" + parts[i]);
+      taps.push_back(std::move(t));
+    }
+  }
+
   b.on_sample = [&] {
     if (b.in_reset()) return;
+    if (streams && tracking && stream_beats < max_stream_beats) {
+      for (const auto &t : taps) {
+        if (!t->valid.ok() || !t->valid.value()) continue;
+        const uint32_t index = static_cast<uint32_t>(t->index.value());
+        std::fputc(t->kind, streams);
+        std::fwrite(&index, 4, 1, streams);
+        for (int i = 0; i < 4; ++i)
+          for (int lane = 0; lane < t->lanes; ++lane) {
+            const int16_t v = static_cast<int16_t>(t->parts[i].field(lane, t->width));
+            std::fwrite(&v, 2, 1, streams);
+          }
+        stream_beats += t->kind == 1;
+      }
+    }
     if (tracking && cpr_valid.ok() && cpr_valid.value() && cpr_symbols[0].size() < max_symbols) {
       for (int lane = 0; lane < kP + 1; ++lane)
         for (int pol = 0; pol < 2; ++pol)
@@ -218,7 +266,7 @@ Observed run_link(const Link &link, const Options &o, int argc, char **argv) {
     }
   }
   seen.fs_status_idle = b.read(kFsStatus);
-  seen.failure = start_acquisition(b, mod);
+  seen.failure = start_acquisition(b, mod, static_cast<int>(o.num("mu_track", reg::kMuTrackReset)));
   if (!seen.failure.empty()) return seen;
   const uint64_t start = b.cycle();
   std::printf("INFO es/n0 %.2f dB, theory BER %.3e\n", link.channel.esn0_db, theory_ber(mod, link.channel.esn0_db));
@@ -250,6 +298,7 @@ Observed run_link(const Link &link, const Options &o, int argc, char **argv) {
     if (b.cycle() - start > total) break;
   }
 
+  if (streams) std::fclose(streams);
   seen.status = b.read(reg::kStatus);
   seen.fs_status = b.read(kFsStatus);
   seen.seq_info = b.read(reg::kSeqInfo);
