@@ -195,7 +195,7 @@ def windows(z, ntaps):
 
 
 def receive(zx, zy, mod, ntaps=15, block=64, cma_symbols=1 << 16, foe_symbols=1 << 16, rde_symbols=1 << 15,
-            mu_cma=0.03, mu_dd=0.003, fine_gain=1 / 16):
+            mu_cma=0.03, mu_dd=0.003, fine_gain=1 / 16, dd_gain=True, equalized=False):
     wx = windows(zx, ntaps)
     wy = windows(zy, ntaps)
     nsym = min(len(wx), len(wy))
@@ -209,6 +209,7 @@ def receive(zx, zy, mod, ntaps=15, block=64, cma_symbols=1 << 16, foe_symbols=1 
     radii = np.array([0.2, 1.0, 1.8])
 
     out = np.zeros((2, nsym), dtype=complex)
+    eq_out = np.zeros((2, nsym), dtype=complex)
     dd_start = cma_symbols + foe_symbols + (rde_symbols if mod == 1 else 0)
     dd_start -= dd_start % WINDOW
     freq = 0.0
@@ -217,12 +218,14 @@ def receive(zx, zy, mod, ntaps=15, block=64, cma_symbols=1 << 16, foe_symbols=1 
     qu = [0, 0]
     n_prev = [None, None]
     prev_phase = None
+    gain, error_power, error_count = 1.0, 0.0, 0
 
     for start in range(0, nsym - block + 1, block):
         sl = slice(start, start + block)
         ax, ay = wx[sl], wy[sl]
         ox = ax @ g[0] + ay @ g[1]
         oy = ax @ g[2] + ay @ g[3]
+        eq_out[0, sl], eq_out[1, sl] = ox, oy
         if start < cma_symbols + foe_symbols and not (start >= dd_start):
             if cma_symbols <= start:
                 # differential fourth power on the equalized stream
@@ -264,7 +267,7 @@ def receive(zx, zy, mod, ntaps=15, block=64, cma_symbols=1 << 16, foe_symbols=1 
                     phases[p, w0 : w0 + WINDOW] = theta_of(n) + qu[p] * np.pi / 2
                 v = u * np.exp(-1j * phases[p])
                 d = slicer(v, mod) * np.exp(1j * phases[p]) / rot
-                (ex if p == 0 else ey)[:] = o - d
+                (ex if p == 0 else ey)[:] = gain * o - d
                 out[p, sl] = v
             # fine frequency from the phase step of the last window
             step = phases[:, -1]
@@ -273,11 +276,21 @@ def receive(zx, zy, mod, ntaps=15, block=64, cma_symbols=1 << 16, foe_symbols=1 
                 freq += fine_gain * float(np.mean(delta)) / block
             prev_phase = step
             mu = mu_dd
+
+            # the output is scaled by 1 - J ahead of the error, which leaves the taps without the gain bias
+            if dd_gain:
+                error_power += float(np.sum(np.abs(ex) ** 2) + np.sum(np.abs(ey) ** 2))
+                error_count += 2 * block
+                if error_count >= 16384:
+                    gain = max(0.5, 1.0 - error_power / error_count)
+                    error_power, error_count = 0.0, 0
         cx, cy = np.conj(ax), np.conj(ay)
         g[0] -= mu * ex @ cx
         g[1] -= mu * ex @ cy
         g[2] -= mu * ey @ cx
         g[3] -= mu * ey @ cy
+    if equalized:
+        return out, eq_out, dd_start
     return out, dd_start
 
 
