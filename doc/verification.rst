@@ -1113,11 +1113,13 @@ Float receiver
 over the record, frequency-domain dispersion compensation, feedforward timing from the same
 two-sample clock tone (per 512 symbols, smoothed over nine blocks and unwrapped) with a windowed
 sinc interpolator, a 15-tap T/2 butterfly adapted by block CMA (2^16 symbols), then RDE for 16QAM
-(2^15 symbols) and decision-directed LMS, the differential fourth-power frequency estimate over
-2^16 symbols with fine tracking from the phase steps, the two-stage blind phase search (8 coarse
-and 8 fine test phases over 32-symbol windows) with quadrant unwrap, training correlation for
-swap, conjugation and quadrant, the frame-number read, pilot-aided slip correction from the first
-pilot of a run of three, and a scale correction ahead of the decisions. Each window is derotated
+(2^15 symbols) and decision-directed LMS on the output scaled by one minus the error power of the
+last 8,192 symbols (the decision-directed gain of the adaptation unit), the differential
+fourth-power frequency estimate over 2^16 symbols with fine tracking from the phase steps, the
+two-stage blind phase search (8 coarse and 8 fine test phases over 32-symbol windows) with
+quadrant unwrap, training correlation for swap, conjugation and quadrant, the frame-number read,
+pilot-aided slip correction from the first pilot of a run of three, and a scale correction ahead
+of the decisions. Each window is derotated
 with its own estimate, and slips are corrected retroactively. BER is counted from 2^16 symbols
 after the start of decision-directed adaptation.
 
@@ -1299,8 +1301,130 @@ this release (no decision-directed gain correction, spike start, one step size).
      - 1.86e-2, 1.05 dB
      - 1.25e-2, 0.35 dB
 
-The equalizer output stays about 0.3 dB below the best equalizer of its own input at step sizes
-from 6 to 10, so the remaining loss is not misadjustment. Carrier phase costs about 0.1 dB more.
+These SNR figures fit one gain over the whole run. That fit also counts the slow common phase
+of the equalizer output, which drifts by 0.1 to 0.13 rad over 2^19 symbols and which carrier
+phase removes, so it overstates the equalizer loss. The stage breakdown below fits one gain per
+512 symbols.
+
+Stage breakdown
+~~~~~~~~~~~~~~~
+
+``stages.py`` (in ``dv/float``) scores every stage of a receiver against the transmitted symbols
+on the same channel record. The reference is an ideal receiver: the ideally timed ADC samples
+after the float front end and dispersion compensation, the best 2x2 T/2 equalizer of the
+variant's tap count fitted by least squares with the transmitted symbols known, and known carrier
+phase. The stages then replace it one at a time and cumulatively:
+
+* timing: the same least-squares equalizer on the float timing output, or on the RTL equalizer
+  input (``tr_*``, which also carries the fixed-point front end and dispersion compensator),
+* equalizer: the adaptive equalizer output, with the phase and gain of each 512-symbol chunk
+  fitted from the transmitted symbols,
+* carrier phase: the carrier-phase output, with the gain of each chunk fitted and its phase only
+  rounded to a quadrant, so that the phase error of the search stays in,
+* decisions: the receiver's own BER (the float ``measure`` step, the RTL LLR signs).
+
+Each stage's BER over the data symbols gives a point penalty against theory at that Es/N0, and
+the share of a stage is the change in penalty that it adds. ``stages.py run`` simulates the five
+target 1 points with ``+dump_streams`` (equalizer input and output, carrier-phase output and
+decisions in TRACK) and ``+record``, and ``stages.py PREFIX ...`` scores records written before.
+
+DP-16QAM at 13.903 dB, metro, ``P`` = 8, from ``stages.py PREFIX`` on the record and stream dump
+of one run (``+test=link +mod=1 +esn0=13.903 +seed=4 +frames=96 +record=PREFIX
++dump_streams=PREFIX.streams``), as the share of the point penalty in dB:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Float receiver
+     - RTL
+   * - Ideal receiver (15-tap least squares, known phase)
+     - 0.016
+     - 0.016
+   * - Timing
+     - 0.004
+     - 0.033
+   * - Equalizer
+     - 0.011
+     - 0.057
+   * - Carrier phase
+     - 0.124
+     - 0.141
+   * - Decisions
+     - 0.003
+     - 0.019
+   * - Total against theory
+     - 0.159
+     - 0.267
+
+The first four rows are scored over the same 256,370 data symbols per polarization. The last
+row counts the float receiver over its own frames of the record (from 2^16 symbols after its
+decision-directed start) and the RTL over the 96 frames of the LLR port. Carrier phase has the
+largest share in both receivers, and the RTL adds 0.03 dB in the front end, dispersion
+compensator and timing, 0.05 dB in the equalizer and 0.02 dB each in carrier phase and decisions.
+The five target 1 points (``stages.py run``) were simulated but not scored in the time available,
+and DP-QPSK was not scored.
+
+Equalizer floor
+~~~~~~~~~~~~~~~
+
+The equalizer loss was taken apart on the streams of one ``+test=link`` run (DP-16QAM, 13.903 dB,
+seed 4, 96 frames, ``+dump_streams``), with ``+mu_track`` setting MU_TRACK in the commit that
+starts the acquisition. SNRs are fitted per 512 symbols and given for X and Y.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tracking step (MU_TRACK)
+     - Least squares of ``tr_*``
+     - Equalizer output
+     - Carrier-phase output
+     - Point penalty
+   * - 6 (8)
+     - 13.84 / 13.85 dB
+     - 13.65 / 13.66 dB
+     - not scored
+     - not recorded (the run ended before its result line)
+   * - 8 (10, the reset value)
+     - 13.84 / 13.85 dB
+     - 13.77 / 13.78 dB
+     - 13.63 / 13.64 dB
+     - 0.267 dB
+   * - 10 (12)
+     - 13.84 / 13.85 dB
+     - 13.77 / 13.78 dB
+     - not scored
+     - 0.262 dB
+
+The equalizer output stays 0.07 dB below the least-squares equalizer of its own input at steps 8
+and 10, and carrier phase costs 0.13 dB more. The candidates named for a floor were checked as
+follows.
+
+* Alignment. The equalizer output equals the filter of ``tr_*`` at the window positions of the
+  equalizer specification to within -34 dB (the rest is tap motion during the run), and the
+  excess over least squares is the same on every lane (0.063 to 0.079 dB) and every index
+  residue modulo 8. The decisions of ``cpr_fb_*`` fit the output of the same tag.
+* Decision errors. A least-squares equalizer fitted to the RTL decisions of the error symbols
+  (4 % of them wrong) is 0.005 dB below one fitted to the transmitted symbols. In float, the fixed
+  point of decision-directed adaptation with gain-corrected decisions and the blind phase search
+  is 0.0002 dB from least squares at 13.9 dB. A data-aided update on training and pilots would
+  therefore gain nothing measurable, and it was not built.
+* Fixed point. The adaptation was replayed in float64 on the dumped ``tr_*`` stream with integer
+  errors, gradients, roundings, gain, 10-bit taps, the 51-cycle loop delay and one error in eight
+  symbols. At step 8 it reaches 13.81 / 13.82 dB with the transmitted symbols and 13.79 /
+  13.80 dB with the RTL decisions. Unquantized taps gain 0.02 dB, and one error in four symbols at
+  step 9 (the same tracking time) gains 0.018 dB. The 0.025 dB between the replay and the RTL was
+  not traced.
+* Gain path. The error power reads 622 (3.8 % against a least-squares error of 4.15 %, because
+  wrong decisions shorten the error), which leaves the output gain 0.4 % low. The gain does not
+  enter an SNR fitted with its own gain, and the carrier-phase output sits at 510 to 514 of 512.
+
+The float receiver adapted without the decision-directed gain, so its decisions and its phase
+search saw a constellation about 4 % small. With the gain it gains 0.03 dB at 13.9 dB (point
+penalty 0.183 dB before and 0.154 dB after, ``rx_float.py`` on a ``chgen`` record of 1.3 million
+symbols, seed 4). The RTL had no fault to fix in the error, gradient, decision or tap-update
+path. The largest share is carrier phase, and the equalizer share comes from misadjustment,
+10-bit taps and the untraced part above.
 
 Target 2 (``make target2``, seed 4, DP-16QAM with 5,000 ps/nm loaded, 200 kHz, 2 GHz, 200 ppm
 and 50 krad/s on the RTL, AWGN only on the float receiver):

@@ -235,19 +235,20 @@ def report(points):
     for mod in sorted({m for m, _, _ in points}):
         rows = sorted((e, t) for m, e, t in points if m == mod)
         ref = theory.esn0_at(mod, 1e-2)
-        print(f"{('DP-QPSK', 'DP-16QAM')[mod]}, theory Es/N0 at BER 1e-2 {ref:.3f} dB")
+        print(f"{('DP-QPSK', 'DP-16QAM')[mod]}, theory Es/N0 at BER 1e-2 {ref:.3f} dB, points {[e for e, _ in rows]}")
         for side in ("float", "rtl"):
             if side not in rows[0][1]:
                 continue
             before = 0.0
             for stage in STAGES:
                 ber = [t[side][stage][0] / t[side][stage][1] if t[side].get(stage) else None for _, t in rows]
-                per_point = "  ".join("-" if b is None else f"{b:.3e}" for b in ber)
-                x = theory.curve_esn0_at([e for e, _ in rows], ber, 1e-2) if None not in ber else None
+                point = "  ".join("-" if b is None else f"{b:.3e} ({theory.penalty_db(mod, e, b):+.3f})"
+                                  for b, (e, _) in zip(ber, rows))
+                x = theory.curve_esn0_at([e for e, _ in rows], ber, 1e-2) if None not in ber and len(ber) > 1 else None
                 if x is None:
-                    print(f"  {side:5s} {stage:13s} {per_point}  no crossing")
+                    print(f"  {side:5s} {stage:13s} {point}")
                     continue
-                print(f"  {side:5s} {stage:13s} {per_point}  penalty {x - ref:+.3f} dB  share {x - ref - before:+.3f} dB")
+                print(f"  {side:5s} {stage:13s} {point}  penalty {x - ref:+.3f} dB  share {x - ref - before:+.3f} dB")
                 before = x - ref
 
 
