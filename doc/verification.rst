@@ -1328,42 +1328,61 @@ the share of a stage is the change in penalty that it adds. ``stages.py run`` si
 target 1 points with ``+dump_streams`` (equalizer input and output, carrier-phase output and
 decisions in TRACK) and ``+record``, and ``stages.py PREFIX ...`` scores records written before.
 
-DP-16QAM at 13.903 dB, metro, ``P`` = 8, from ``stages.py PREFIX`` on the record and stream dump
-of one run (``+test=link +mod=1 +esn0=13.903 +seed=4 +frames=96 +record=PREFIX
-+dump_streams=PREFIX.streams``), as the share of the point penalty in dB:
+``stages.py`` on the target 1 records of the metro build at ``P`` = 8 (256 frames, seeds 3 and 4,
+written by ``stages.py run``) gives the shares below. The DP-16QAM shares are read at BER 1e-2
+from the five points. DP-QPSK was scored at its middle point (7.333 dB) only, as point penalties.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Float receiver
-     - RTL
+     - DP-16QAM float
+     - DP-16QAM RTL
+     - DP-QPSK float
+     - DP-QPSK RTL
    * - Ideal receiver (15-tap least squares, known phase)
-     - 0.016
-     - 0.016
+     - 0.022 dB
+     - 0.022 dB
+     - 0.010 dB
+     - 0.010 dB
    * - Timing
-     - 0.004
-     - 0.033
+     - 0.003 dB
+     - 0.037 dB
+     - 0.000 dB
+     - 0.020 dB
    * - Equalizer
-     - 0.011
-     - 0.057
+     - 0.009 dB
+     - 0.054 dB
+     - 0.007 dB
+     - 0.019 dB
    * - Carrier phase
-     - 0.124
-     - 0.141
+     - 0.116 dB
+     - 0.122 dB
+     - 0.121 dB
+     - 0.130 dB
    * - Decisions
-     - 0.003
-     - 0.019
+     - -0.001 dB
+     - 0.011 dB
+     - 0.001 dB
+     - -0.001 dB
    * - Total against theory
-     - 0.159
-     - 0.267
+     - 0.149 dB
+     - 0.245 dB
+     - 0.139 dB
+     - 0.178 dB
 
-The first four rows are scored over the same 256,370 data symbols per polarization. The last
-row counts the float receiver over its own frames of the record (from 2^16 symbols after its
-decision-directed start) and the RTL over the 96 frames of the LLR port. Carrier phase has the
-largest share in both receivers, and the RTL adds 0.03 dB in the front end, dispersion
-compensator and timing, 0.05 dB in the equalizer and 0.02 dB each in carrier phase and decisions.
-The five target 1 points (``stages.py run``) were simulated but not scored in the time available,
-and DP-QPSK was not scored.
+The first four rows are scored over the same data symbols on both sides. The last row is the
+receiver's own BER, counted by the float receiver over its own frames of the record and by the
+RTL over the 256 frames of the LLR port, so the RTL total equals the ``make target1`` result.
+Carrier phase has the largest share in both receivers. The RTL adds about 0.035 dB in the front
+end, dispersion compensator and timing, and 0.045 dB in the equalizer.
+
+The float receiver in this table includes the decision-directed gain (see Equalizer floor). Its
+DP-16QAM result moves from 14.080 dB to 14.052 dB at BER 1e-2 on these records, so the RTL is
+0.096 dB from it (limit 0.1 dB), and target 2 on the same AWGN records stands at 0.336 dB
+(14.388 dB, limit 0.5 dB). These two figures are computed from the float BERs of ``stages.py``
+and the RTL results above. ``make target1`` and ``make target2`` were not run again with this
+float receiver, and its DP-QPSK curve and the campus curves were not measured.
 
 Equalizer floor
 ~~~~~~~~~~~~~~~
@@ -1420,11 +1439,13 @@ follows.
   enter an SNR fitted with its own gain, and the carrier-phase output sits at 510 to 514 of 512.
 
 The float receiver adapted without the decision-directed gain, so its decisions and its phase
-search saw a constellation about 4 % small. With the gain it gains 0.03 dB at 13.9 dB (point
-penalty 0.183 dB before and 0.154 dB after, ``rx_float.py`` on a ``chgen`` record of 1.3 million
-symbols, seed 4). The RTL had no fault to fix in the error, gradient, decision or tap-update
-path. The largest share is carrier phase, and the equalizer share comes from misadjustment,
-10-bit taps and the untraced part above.
+search saw a constellation about 4 % small. With the gain its DP-16QAM point penalty at 13.9 dB
+falls from 0.183 dB to 0.154 dB (``rx_float.py`` of this release and of the one before, on a
+``chgen`` record of 1.3 million symbols, seed 4), and its penalty at BER 1e-2 on the target 1
+records from 0.177 dB to 0.149 dB. No fault was found in the error, gradient, decision or
+tap-update path of the RTL, so the RTL is unchanged. Its equalizer share comes from
+misadjustment, the 10-bit taps and the untraced part above, and the largest share of both
+receivers is carrier phase.
 
 Target 2 (``make target2``, seed 4, DP-16QAM with 5,000 ps/nm loaded, 200 kHz, 2 GHz, 200 ppm
 and 50 krad/s on the RTL, AWGN only on the float receiver):
