@@ -1424,7 +1424,7 @@ follows.
   excess over least squares is the same on every lane (0.063 to 0.079 dB) and every index
   residue modulo 8. The decisions of ``cpr_fb_*`` fit the output of the same tag.
 * Decision errors. A least-squares equalizer fitted to the RTL decisions of the error symbols
-  (4 % of them wrong) is 0.005 dB below one fitted to the transmitted symbols. In float, the fixed
+  (about 5 % of them wrong) is 0.005 dB below one fitted to the transmitted symbols. In float, the fixed
   point of decision-directed adaptation with gain-corrected decisions and the blind phase search
   is 0.0002 dB from least squares at 13.9 dB. A data-aided update on training and pilots would
   therefore gain nothing measurable, and it was not built.
@@ -1434,8 +1434,8 @@ follows.
   13.80 dB with the RTL decisions. Unquantized taps gain 0.02 dB, and one error in four symbols at
   step 9 (the same tracking time) gains 0.018 dB. The 0.025 dB between the replay and the RTL was
   not traced.
-* Gain path. The error power reads 622 (3.8 % against a least-squares error of 4.15 %, because
-  wrong decisions shorten the error), which leaves the output gain 0.4 % low. The gain does not
+* Gain path. In the replay the error power settles at 622 (3.8 % against a least-squares error
+  of 4.15 %, because wrong decisions shorten the error), which leaves the output gain 0.4 % low. The gain does not
   enter an SNR fitted with its own gain, and the carrier-phase output sits at 510 to 514 of 512.
 
 The float receiver adapted without the decision-directed gain, so its decisions and its phase
