@@ -1377,12 +1377,14 @@ RTL over the 256 frames of the LLR port, so the RTL total equals the ``make targ
 Carrier phase has the largest share in both receivers. The RTL adds about 0.035 dB in the front
 end, dispersion compensator and timing, and 0.045 dB in the equalizer.
 
-The float receiver in this table includes the decision-directed gain (see Equalizer floor). Its
-DP-16QAM result moves from 14.080 dB to 14.052 dB at BER 1e-2 on these records, so the RTL is
-0.096 dB from it (limit 0.1 dB), and target 2 on the same AWGN records stands at 0.336 dB
-(14.388 dB, limit 0.5 dB). These two figures are computed from the float BERs of ``stages.py``
-and the RTL results above. ``make target1`` and ``make target2`` were not run again with this
-float receiver, and its DP-QPSK curve and the campus curves were not measured.
+The float receiver in this table includes the decision-directed gain (see Equalizer floor). With
+it the DP-16QAM half of ``make target1`` (``targets.py target1 --mods 1``, 31 minutes at three
+jobs) measures the float receiver at 14.051 dB and the unchanged RTL at 14.148 dB at BER 1e-2,
+which is 0.245 dB from theory and 0.097 dB from the float receiver (limits 0.2 dB and 0.1 dB).
+Target 2 uses the same AWGN records for its float curve, so against it the RTL result of
+14.388 dB stands at 0.337 dB (limit 0.5 dB). That figure is computed, because ``make target2``
+was not run again. The DP-QPSK half of ``make target1`` and the campus curves were not measured
+with this float receiver.
 
 Equalizer floor
 ~~~~~~~~~~~~~~~
