@@ -626,10 +626,10 @@ test-p64``, outside CI).
        relock run in ``top_diverge`` and the ``adc_valid`` drop tests, and alignment with the real
        adaptation in ``top_dgd*``
 
-Every case of ``units.txt`` but one passed in one run on the ``COVERAGE=1`` harness of ``make
-test`` at ``P`` = 8. ``top_fe_iq_dc`` failed on a fault of the test, because its run ended on the
-frame count before the measuring window, and the fixed test has not been run yet. The stated
-results were:
+Every case of ``units.txt`` passed on the ``COVERAGE=1`` harness of ``make test`` at ``P`` = 8,
+all but one in a single run. ``top_fe_iq_dc`` first failed on a fault of the test, because its run ended on
+the frame count before the measuring window, and passed once that was fixed. The stated results
+were as below. The two campus cases of ``campus_short.txt`` have not been run yet.
 
 .. list-table::
    :header-rows: 1
@@ -642,6 +642,9 @@ results were:
      - 220, 249, 243 and 263 overrange codes counted as they entered, then 65,535 and 0
    * - ``top_fe_lane_skew``, ``top_eq_taps_11_link``
      - Three frames each, 4 bit errors each in 46,872 bits
+   * - ``top_fe_iq_dc``
+     - Lane means 0.15, 0.30, -0.12 and 0.55 output LSBs, correlations 0.0037 and 0.0012, power
+       ratios 0.996 and 1.007
    * - ``top_cdg_sets``
      - 13 fills (3,328 coefficients), largest distance to the float law 6.63
    * - ``top_dmap_llr_*``
@@ -2130,6 +2133,23 @@ runs and with a P = 64 harness run and a synthesis beside it, took 1,673 s: lint
 was again the longest, and the mutants took longer than the 191 s of the earlier run. That run had
 no other work beside it, so the two are not compared here.
 
+The move of six units to the top level changed the test and mutant pieces, and these were measured
+piece by piece on the shared machine at a load average of 35 to 68 on 8 cores, not as a whole CI
+run. Ten unit tests left the test piece, and the 42 cases of ``units.txt`` joined it. Run six at
+a time on the ``COVERAGE=1`` harness, the cases took 27 minutes in all and 6,896 s of summed wall
+time (6 s for ``top_fe_impulse_a`` to 776 s for ``top_fs_disable``), at a load where wall time is
+several times the processor time. The harness build itself costs nothing extra, because CI builds
+one harness with the six units instrumented (1,461 s against 1,428 s plain, see Coverage).
+
+A top-level mutant costs a full Verilator run of the design and the C++ that the mutation changes.
+At two compile jobs Verilator gathers the generated C++ into two translation units for speed and
+two for size (``Vsbr_top_vm_classes_*``), and a mutation in any unit changes at least one of the
+large ones, so that unit is compiled again whole. Three mutants built side by side at a load average near
+45 were still compiling that unit after 35 minutes. The fifteen mutants of the six units have not
+all been run against their top-level tests for that reason, and the results of those that were
+run are given in the README's known issues. Disabling the grouping of the generated C++, so that
+only the files that a mutation changes are compiled again, has not been tried.
+
 Coverage
 --------
 
@@ -2137,9 +2157,10 @@ Coverage
 coverage-report``. ``COVERAGE=1`` instruments the P = 8 unit tests with ``--coverage-line`` and
 ``--coverage-user`` (the P = 16 and P = 64 tests repeat them, and an instrumented ``cdc_p16`` needs
 over 6 GB to compile), so the tests run once for both results. It also instruments the metro
-top-level harness, but only in the units listed in ``dv/coverage/top_units.txt``: the front end,
+top-level harness, but only in the folders listed in ``dv/coverage/top_units.txt``: the front end,
 the offset estimator, the coefficient generator, the demapper, the equalizer and frame sync, which
-have no testbench of their own. ``run_top.sh`` switches coverage off for every other folder of
+have no testbench of their own, and the shared primitives of ``rtl/common``, which the removed
+testbenches of those units used to reach. ``run_top.sh`` switches coverage off for every other folder of
 ``rtl/`` with a Verilator configuration file that it writes into the build folder. With
 ``COVERAGE_TOP=1`` the whole harness is instrumented. CI sets ``COVERAGE=1`` only, so the figures
 of CI come from the unit tests for the units that have them and from every metro top-level test
@@ -2163,11 +2184,10 @@ only at elaboration, so those bodies are excluded (``seed_table`` and ``gains_of
 and ``fs_bits_of`` of frame sync, ``clog2`` of the offset estimator, and the twiddle, exponent, stage
 and age functions of the dispersion compensator). Nothing else is excluded.
 
-The figures of ``cdc``, ``common``, ``cpr``, ``ctl``, ``eqa`` and ``tr`` below come from the unit
-tests at P = 8 of the former release, run two at a time with ``COVERAGE_DIR`` set, when the six
-testbenches that have since been removed were still part of them. They were not measured again
-after the removal, and ``common`` in particular was then also reached through those six
-testbenches. The figures of ``cdg``, ``dmap``, ``eq``, ``fe``, ``foe`` and ``fs`` come from the 42
+The figures of ``cdc``, ``cpr``, ``ctl``, ``eqa`` and ``tr`` below come from the unit tests at
+P = 8 of the former release, run two at a time with ``COVERAGE_DIR`` set, and were not measured
+again. The ``common`` figure comes from two cases of ``units.txt`` (``top_fe_iq_dc`` and
+``top_cdg_scan_short``) on a harness with ``rtl/common`` instrumented as well. The figures of ``cdg``, ``dmap``, ``eq``, ``fe``, ``foe`` and ``fs`` come from the 42
 cases of ``tests/cases/units.txt`` alone, run on the ``COVERAGE=1`` harness, and the other
 top-level tests add to them in CI. The existing exclusions of those units (constant functions) all
 matched points of the harness. ``sbr_top`` holds wiring only and gives no points, so a folder
@@ -2187,8 +2207,8 @@ so its runs also count toward the cover points of source ``point``.
      - 41 of 43 (95.3 %)
      - 43 of 44 (97.7 %)
    * - ``common``
-     - 308 of 309 (99.7 %)
-     - 4 of 4 (100 %)
+     - 305 of 310 (98.4 %)
+     - 6 of 6 (100 %)
    * - ``cpr``
      - 460 of 471 (97.7 %)
      - 109 of 118 (92.4 %)
@@ -2225,7 +2245,10 @@ the six units instrumented, the harness built in 1,461 s from an empty compiler 
 1,428 s for the plain harness started at the same moment beside it (``bash dv/top/run_top.sh
 --build-only`` with and without ``COVERAGE_DIR``, two compile jobs each, on the shared machine at
 a load average of 40 to 45). A rebuild after a change of the test C++ took 292 s with the cache
-filled, of which 268 s were Verilator (96 s of processor time). How much the counters of the six
+filled, of which 268 s were Verilator (96 s of processor time). ``rtl/common`` was added to the
+instrumented folders after these builds, and the build with it (5,206 s at a load average of 40
+to 68 with memory short, the two large translation units compiled again) was not timed under
+comparable conditions. How much the counters of the six
 units slow the runs was not measured, because the plain build of that comparison was later lost
 to the memory pressure of the machine.
 
