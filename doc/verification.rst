@@ -2144,10 +2144,12 @@ one harness with the six units instrumented (1,461 s against 1,428 s plain, see 
 A top-level mutant costs a full Verilator run of the design and the C++ that the mutation changes.
 At two compile jobs Verilator gathers the generated C++ into two translation units for speed and
 two for size (``Vsbr_top_vm_classes_*``), and a mutation in any unit changes at least one of the
-large ones, so that unit is compiled again whole. Three mutants built side by side at a load average near
-45 were still compiling that unit after 35 minutes. The fifteen mutants of the six units have not
-all been run against their top-level tests for that reason, and the results of those that were
-run are given in the README's known issues. Disabling the grouping of the generated C++, so that
+large ones, so that unit is compiled again whole. Three mutants run side by side at a load average near 45
+(``run_mutants.sh`` with ``COVERAGE=1``, one row each) took 40 to 41 minutes of wall time and 466
+to 496 s of processor time each, and all three were killed: ``m12`` by ``top_fs_quad_x0_y1``,
+``m16`` by ``top_fe_overrange`` and ``m20`` by ``top_cdg_scan``. At that cost the fifteen
+top-level mutants need about two hours of processor time, which does not fit the half hour that CI
+aims at. The other twelve have not been run. Disabling the grouping of the generated C++, so that
 only the files that a mutation changes are compiled again, has not been tried.
 
 Coverage
