@@ -12,6 +12,10 @@ rtl/tr/sbr_tr_lf.v
 rtl/tr/sbr_tr_eb.v
 rtl/tr/sbr_tr.v
 dv/checkers/sbr_tr_chk.sv
-dv/unit/tr_p8/tr_model.cpp
+dv/model/common.cpp
+dv/model/tr.cpp
+dv/unit/dpi/tr_dpi.cpp
+dv/unit/tr_p8/tr_source.cpp
+-CFLAGS -std=c++17
 dv/unit/tr_p8/tb.sv
 -GP=8

@@ -8,17 +8,20 @@ module tb;
   localparam int NS = 2 * P;
   localparam int LOCK_CYCLES = 16384 / P;
 
-  import "DPI-C" function void tr_model_reset(input int p);
-  import "DPI-C" function void tr_model_set_input(input int lane, input int k, input int value);
-  import "DPI-C" function void tr_model_step(input int valid, input int seq_en, input int kp, input int ki);
-  import "DPI-C" function int tr_model_beat_valid();
-  import "DPI-C" function int tr_model_beat_index();
-  import "DPI-C" function int tr_model_beat_sample(input int lane, input int k);
-  import "DPI-C" function int tr_model_tone_valid();
-  import "DPI-C" function int tr_model_tone_mag();
-  import "DPI-C" function int tr_model_lock();
-  import "DPI-C" function int tr_model_freq();
-  import "DPI-C" function int tr_model_phase();
+  import "DPI-C" function void tr_dpi_new(input int p, input int campus);
+  import "DPI-C" function void tr_dpi_reset();
+  import "DPI-C" function void tr_dpi_present();
+  import "DPI-C" function int tr_dpi_valid();
+  import "DPI-C" function int tr_dpi_index();
+  import "DPI-C" function int tr_dpi_sample(input int lane, input int k);
+  import "DPI-C" function int tr_dpi_tone_valid();
+  import "DPI-C" function int tr_dpi_tone_mag();
+  import "DPI-C" function int tr_dpi_lock();
+  import "DPI-C" function int tr_dpi_freq();
+  import "DPI-C" function longint tr_dpi_phase();
+  import "DPI-C" function void tr_dpi_input(input int lane, input int k, input int value);
+  import "DPI-C" function void tr_dpi_clock(input int valid, input int enable, input int kp, input int ki,
+                                            input int cd_target);
   import "DPI-C" function void tr_source_init(input real ppm, input real start, input int seed, input real amp,
                                               input real noise);
   import "DPI-C" function void tr_source_init_snr(input real ppm, input real start, input int seed, input real esn0_db);
@@ -93,28 +96,27 @@ module tb;
   endtask
 
   task automatic check_outputs();
-    int mv;
-    mv = tr_model_beat_valid();
-    if (int'(tr_valid) != mv) fail("tr_valid", mv, tr_valid);
-    if (mv != 0) begin
-      if (tr_index != 32'(tr_model_beat_index())) fail("tr_index", tr_model_beat_index(), tr_index);
+    tr_dpi_present();
+    if (int'(tr_valid) != tr_dpi_valid()) fail("tr_valid", tr_dpi_valid(), tr_valid);
+    if (tr_valid) begin
+      if (tr_index != 32'(tr_dpi_index())) fail("tr_index", tr_dpi_index(), tr_index);
       for (int l = 0; l < 4; l++) begin
         for (int k = 0; k < 2 * W; k++) begin
           int seen;
           seen = int'($signed(tr_lane[l][SW*k+:SW]));
-          if (seen != tr_model_beat_sample(l, k)) begin
+          if (seen != tr_dpi_sample(l, k)) begin
             $display("beat index %0d lane %0d sample %0d", tr_index, l, k);
-            fail("beat sample", tr_model_beat_sample(l, k), seen);
+            fail("beat sample", tr_dpi_sample(l, k), seen);
           end
         end
       end
       beats++;
     end
-    if (int'(tr_tone_valid) != tr_model_tone_valid()) fail("tr_tone_valid", tr_model_tone_valid(), tr_tone_valid);
-    if (tr_tone_valid && int'(tr_tone_mag) != tr_model_tone_mag()) fail("tr_tone_mag", tr_model_tone_mag(), tr_tone_mag);
+    if (int'(tr_tone_valid) != tr_dpi_tone_valid()) fail("tr_tone_valid", tr_dpi_tone_valid(), tr_tone_valid);
+    if (tr_tone_valid && int'(tr_tone_mag) != tr_dpi_tone_mag()) fail("tr_tone_mag", tr_dpi_tone_mag(), tr_tone_mag);
     if (tr_tone_valid) tones++;
-    if (int'(tr_sts_lock) != tr_model_lock()) fail("tr_sts_lock", tr_model_lock(), tr_sts_lock);
-    if (int'($signed(tr_sts_freq)) != tr_model_freq()) fail("tr_sts_freq", tr_model_freq(), $signed(tr_sts_freq));
+    if (int'(tr_sts_lock) != tr_dpi_lock()) fail("tr_sts_lock", tr_dpi_lock(), tr_sts_lock);
+    if (int'($signed(tr_sts_freq)) != tr_dpi_freq()) fail("tr_sts_freq", tr_dpi_freq(), $signed(tr_sts_freq));
     if (tr_sts_lock && lock_cycle < 0) begin
       lock_cycle = cycle;
       lock_freq  = int'($signed(tr_sts_freq));
@@ -135,11 +137,11 @@ module tb;
         int v;
         v = tr_source_sample(source_n + k, l);
         tr_in_lane[l][SW*k+:SW] = v[SW-1:0];
-        tr_model_set_input(l, k, v);
+        tr_dpi_input(l, k, v);
       end
     end
     source_n += NS;
-    tr_model_step(valid, int'(seq_tr_en), int'(ctl_tr_kp), int'(ctl_tr_ki));
+    tr_dpi_clock(valid, int'(seq_tr_en), int'(ctl_tr_kp), int'(ctl_tr_ki), 0);
     cycle++;
   endtask
 
@@ -154,7 +156,7 @@ module tb;
       source_n += NS;
     end
     rst_n = 1'b1;
-    tr_model_reset(P);
+    tr_dpi_reset();
     cycle = 0;
     lock_cycle = -1;
     lock_drops = 0;
@@ -168,11 +170,11 @@ module tb;
         int v;
         v = tr_source_sample(source_n + k, l);
         tr_in_lane[l][SW*k+:SW] = v[SW-1:0];
-        tr_model_set_input(l, k, v);
+        tr_dpi_input(l, k, v);
       end
     end
     source_n += NS;
-    tr_model_step(1, int'(seq_tr_en), int'(ctl_tr_kp), int'(ctl_tr_ki));
+    tr_dpi_clock(1, int'(seq_tr_en), int'(ctl_tr_kp), int'(ctl_tr_ki), 0);
     cycle++;
   endtask
 
@@ -224,7 +226,7 @@ module tb;
       if (cycle > total / 2) begin
         real position;
         real instant;
-        position = real'(NS) * real'(cycle) + real'(tr_model_phase()) / 16777216.0;
+        position = real'(NS) * real'(cycle) + real'(tr_dpi_phase()) / 16777216.0;
         instant = START + (real'(first_sample) + position) * 0.5 * (1.0 + ppm * 1.0e-6);
         instant = instant - $floor(instant);
         offsets.push_back(instant);
@@ -248,7 +250,7 @@ module tb;
   initial begin
     for (int l = 0; l < 4; l++) tr_in_lane[l] = '0;
     run_cycles = LOCK_CYCLES + 512;
-    tr_model_reset(P);
+    tr_dpi_new(P, 0);
 
     // +200 ppm, default gains
     tr_source_init(200.0, 0.3, 11, 120.0, 8.0);
