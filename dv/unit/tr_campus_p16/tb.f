@@ -16,6 +16,9 @@ dv/top/channel/channel.cpp
 dv/top/channel/frame.cpp
 dv/top/channel/fft.cpp
 dv/unit/tr_campus_p8/campus_source.cpp
+dv/model/common.cpp
+dv/model/tr.cpp
+dv/unit/dpi/tr_dpi.cpp
 dv/unit/tr_campus_p8/tb.sv
 -GP=16
 -CFLAGS -std=c++17

@@ -62,97 +62,6 @@ module tb;
       .tr_sts_freq  (tr_sts_freq)
   );
 
-  // lag register as specified
-  int lag_abs;
-  int lag_ref;
-
-  function automatic int lag_of(input int magnitude);
-    int l;
-    l = (magnitude * 62 + 2048) >>> 12;
-    return (l > 15) ? 15 : l;
-  endfunction
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lag_abs <= 0;
-      lag_ref <= 0;
-    end else begin
-      lag_abs <= (int'($signed(ctl_cd_target)) < 0) ? -int'($signed(ctl_cd_target)) : int'($signed(ctl_cd_target));
-      if (!seq_tr_en) lag_ref <= lag_of(lag_abs);
-    end
-  end
-
-  // block sums of the lagged detector, compared with the final sum of the detector tree
-  int history[4][DEPTH];
-  longint expect_r[$];
-  longint expect_q[$];
-  longint blocks_checked = 0;
-  int lag_seen[16];
-
-  function automatic int detector_value(input int comp, input int lane);
-    logic [SW-1:0] y;
-    y = dut.interp[SW*(NI*comp+lane)+:SW];
-    return int'($signed(y[SW-1:2]));
-  endfunction
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < 4; c++) for (int i = 0; i < DEPTH; i++) history[c][i] = 0;
-      expect_r.delete();
-      expect_q.delete();
-    end else begin
-      if (dut.u_ted.valid_last) begin
-        longint seen_r;
-        longint seen_q;
-        seen_r = longint'(dut.u_ted.rtot);
-        seen_q = longint'(dut.u_ted.qtot);
-        if (expect_r.size() == 0) $fatal(1, "detector sum without a block");
-        if (seen_r != expect_r[0] || seen_q != expect_q[0])
-          $fatal(1, "detector sums: expected %0d %0d seen %0d %0d", expect_r[0], expect_q[0], seen_r, seen_q);
-        void'(expect_r.pop_front());
-        void'(expect_q.pop_front());
-        blocks_checked++;
-      end
-      if (dut.interp_valid) begin
-        int count;
-        int stream[4][DEPTH+NI+1];
-        longint r;
-        longint q;
-        count = 2 * (P - 1 + int'(dut.interp_count));
-        for (int c = 0; c < 4; c++) begin
-          for (int i = 0; i < DEPTH; i++) stream[c][i] = history[c][i];
-          for (int k = 0; k < NI; k++) stream[c][DEPTH+k] = (k < count) ? detector_value(c, k) : 0;
-          stream[c][DEPTH+NI] = 0;
-        end
-        r = 0;
-        q = 0;
-        for (int k = 0; k < NI; k++) begin
-          for (int c = 0; c < 4; c++) begin
-            longint pr;
-            longint pq;
-            int mate_r;
-            int mate_q;
-            if (lag_ref == 0) begin
-              mate_r = stream[c][DEPTH+k];
-              mate_q = stream[c][DEPTH+k-1];
-            end else begin
-              mate_r = stream[c][DEPTH+k-lag_ref] - stream[c][DEPTH+k-lag_ref-2];
-              mate_q = stream[c][DEPTH+k-lag_ref-1] - stream[c][DEPTH+k-lag_ref+1];
-            end
-            pr = longint'(stream[c][DEPTH+k]) * mate_r;
-            pq = longint'(stream[c][DEPTH+k]) * mate_q;
-            r += ((k + lag_ref) % 2 == 0) ? pr : -pr;
-            q += ((k + lag_ref) % 2 == 1) ? pq : -pq;
-          end
-        end
-        expect_r.push_back(r);
-        expect_q.push_back(q);
-        lag_seen[lag_ref]++;
-        for (int c = 0; c < 4; c++) for (int i = 0; i < DEPTH; i++) history[c][i] = stream[c][count+i];
-      end
-    end
-  end
-
   // symbols per block as seen inside the design
   int block_hist[3];
   int locked_hist[3];
@@ -171,6 +80,86 @@ module tb;
   int tone_count = 0;
   bit tone_always = 0;
 
+  import "DPI-C" function void tr_dpi_new(input int p, input int campus);
+  import "DPI-C" function void tr_dpi_reset();
+  import "DPI-C" function void tr_dpi_present();
+  import "DPI-C" function int tr_dpi_valid();
+  import "DPI-C" function int tr_dpi_index();
+  import "DPI-C" function int tr_dpi_sample(input int lane, input int k);
+  import "DPI-C" function int tr_dpi_tone_valid();
+  import "DPI-C" function int tr_dpi_tone_mag();
+  import "DPI-C" function int tr_dpi_lock();
+  import "DPI-C" function int tr_dpi_freq();
+  import "DPI-C" function int tr_dpi_lag();
+  import "DPI-C" function longint tr_dpi_detector_block();
+  import "DPI-C" function longint tr_dpi_detector_r();
+  import "DPI-C" function longint tr_dpi_detector_q();
+  import "DPI-C" function void tr_dpi_input(input int lane, input int k, input int value);
+  import "DPI-C" function void tr_dpi_clock(input int valid, input int enable, input int kp, input int ki,
+                                            input int cd_target);
+
+  // detector sums of the design and of the model, paired in block order
+  longint seen_r[$];
+  longint seen_q[$];
+  longint expect_r[$];
+  longint expect_q[$];
+  longint model_block = -1;
+  longint blocks_checked = 0;
+  longint beats_checked = 0;
+  int lag_seen[16];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_ted.valid_last) begin
+      seen_r.push_back(longint'(dut.u_ted.rtot));
+      seen_q.push_back(longint'(dut.u_ted.qtot));
+    end
+  end
+
+  task automatic fail(input string what, input longint expected, input longint seen);
+    $display("MISMATCH cycle %0d: %s expected %0d seen %0d", cycle, what, expected, seen);
+    $fatal(1, "tr campus test failed");
+  endtask
+
+  task automatic check_outputs();
+    tr_dpi_present();
+    if (int'(tr_valid) != tr_dpi_valid()) fail("tr_valid", tr_dpi_valid(), tr_valid);
+    if (tr_valid) begin
+      if (tr_index != 32'(tr_dpi_index())) fail("tr_index", tr_dpi_index(), tr_index);
+      for (int l = 0; l < 4; l++)
+        for (int k = 0; k < 2 * W; k++)
+          if (int'($signed(tr_lane[l][SW*k+:SW])) != tr_dpi_sample(l, k))
+            fail($sformatf("lane %0d sample %0d", l, k), tr_dpi_sample(l, k), $signed(tr_lane[l][SW*k+:SW]));
+      beats_checked++;
+    end
+    if (int'(tr_tone_valid) != tr_dpi_tone_valid()) fail("tr_tone_valid", tr_dpi_tone_valid(), tr_tone_valid);
+    if (tr_tone_valid && int'(tr_tone_mag) != tr_dpi_tone_mag()) fail("tr_tone_mag", tr_dpi_tone_mag(), tr_tone_mag);
+    if (int'(tr_sts_lock) != tr_dpi_lock()) fail("tr_sts_lock", tr_dpi_lock(), tr_sts_lock);
+    if (int'($signed(tr_sts_freq)) != tr_dpi_freq()) fail("tr_sts_freq", tr_dpi_freq(), $signed(tr_sts_freq));
+    while (seen_r.size() > 0 && expect_r.size() > 0) begin
+      if (seen_r[0] != expect_r[0] || seen_q[0] != expect_q[0])
+        $fatal(1, "detector sums: expected %0d %0d seen %0d %0d", expect_r[0], expect_q[0], seen_r[0], seen_q[0]);
+      void'(seen_r.pop_front());
+      void'(seen_q.pop_front());
+      void'(expect_r.pop_front());
+      void'(expect_q.pop_front());
+      blocks_checked++;
+    end
+    if (seen_r.size() > 4 || expect_r.size() > 4) $fatal(1, "detector sums out of step");
+  endtask
+
+  // the inputs still hold the values of the last rising edge
+  task automatic clock_model();
+    for (int k = 0; k < NS; k++)
+      for (int l = 0; l < 4; l++) tr_dpi_input(l, k, int'($signed(tr_in_lane[l][SW*k+:SW])));
+    tr_dpi_clock(int'(tr_in_valid), int'(seq_tr_en), int'(ctl_tr_kp), int'(ctl_tr_ki), int'($signed(ctl_cd_target)));
+    if (tr_dpi_detector_block() != model_block) begin
+      model_block = tr_dpi_detector_block();
+      expect_r.push_back(tr_dpi_detector_r());
+      expect_q.push_back(tr_dpi_detector_q());
+      lag_seen[tr_dpi_lag()]++;
+    end
+  endtask
+
   task automatic drive_block();
     for (int k = 0; k < NS; k++) begin
       for (int l = 0; l < 4; l++) begin
@@ -184,6 +173,8 @@ module tb;
 
   task automatic tick();
     @(negedge clk);
+    clock_model();
+    check_outputs();
     if (tr_sts_lock && lock_cycle < 0) lock_cycle = cycle;
     if (!tr_sts_lock && lock_cycle >= 0) lock_drops++;
     if (tr_tone_valid && (lock_cycle >= 0 || tone_always)) begin
@@ -214,6 +205,13 @@ module tb;
     rst_n = 1'b1;
     source_n = 0;
     cycle = 0;
+    tr_dpi_reset();
+    model_block = -1;
+    seen_r.delete();
+    seen_q.delete();
+    expect_r.delete();
+    expect_q.delete();
+    check_outputs();
     tr_in_valid = 1'b1;
     drive_block();
     repeat (4) tick();
@@ -247,6 +245,7 @@ module tb;
 
   initial begin
     for (int l = 0; l < 4; l++) tr_in_lane[l] = '0;
+    tr_dpi_new(P, 1);
 
     // dispersion across the campus range, frame format at 12 dB
     run_case("0 ps/nm +200 ppm", 0.0, 200.0, 1, 12.0);
@@ -262,15 +261,15 @@ module tb;
     // a setting written while the loop runs waits for the next acquisition
     begin
       int running_lag;
-      running_lag = lag_ref;
+      running_lag = tr_dpi_lag();
       ctl_cd_target = 16'd0;
       repeat (HOLD_CYCLES) tick();
-      if (lag_ref != running_lag || dut.u_ted.g_campus.u_lag.lag != 4'(running_lag))
+      if (tr_dpi_lag() != running_lag || dut.u_ted.g_campus.u_lag.lag != 4'(running_lag))
         $fatal(1, "lag changed while running");
       if (lock_drops != 0 || !tr_sts_lock) $fatal(1, "lock dropped after a setting write");
       seq_tr_en = 1'b0;
       repeat (4) tick();
-      if (lag_ref != 0 || dut.u_ted.g_campus.u_lag.lag != 4'd0) $fatal(1, "lag not loaded with the loop off");
+      if (tr_dpi_lag() != 0 || dut.u_ted.g_campus.u_lag.lag != 4'd0) $fatal(1, "lag not loaded with the loop off");
       $display("setting write while running: lag kept at %0d, loaded at the next acquisition", running_lag);
     end
 
@@ -290,7 +289,7 @@ module tb;
     for (int l = 0; l < 16; l++) if (lag_seen[l] != 0) $display("lag %0d: %0d blocks", l, lag_seen[l]);
     if (blocks_checked == 0 || lag_seen[0] == 0 || lag_seen[8] == 0 || lag_seen[15] == 0)
       $fatal(1, "detector check incomplete");
-    $display("detector sums checked on %0d blocks", blocks_checked);
+    $display("detector sums checked on %0d blocks, beats checked %0d", blocks_checked, beats_checked);
     $display("TEST PASSED");
     $finish;
   end
