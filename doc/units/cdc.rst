@@ -471,8 +471,8 @@ rules of the generator given above.
 Unit tests
 ----------
 
-The testbenches ``cdc_p8`` and ``cdc_p16`` run the unit at ``P`` = 8 and 16 against a C++ model of
-the fixed-point transform above and compare every output sample, ``cdc_valid``, ``cdc_bank``,
+The testbenches ``cdc_p8`` and ``cdc_p16`` run the unit at ``P`` = 8 and 16 against the ``Cdc``
+class of the reference model, stepped through DPI-C, and compare every output sample, ``cdc_valid``, ``cdc_bank``,
 ``cdc_active_bank`` and ``cdc_swap_ack`` in every cycle, bit for bit. They cover random blocks at
 full and quarter scale, random coefficient sets in both banks, swap requests at every block phase
 (including the last cycle before a boundary), a write and a request in the first cycle after reset
@@ -480,16 +480,16 @@ and in the acknowledge cycle, a gap in ``fe_valid``, and reset in mid-traffic wi
 flight. After every reset they check that ``cdc_valid`` stays low until the first swap and that it
 rises in the cycle given under Valid. The cases include a reset with both banks full followed by a
 long run without a swap, and a request in the first cycle after reset, where the input and not the
-swap sets the rise. Blocks that read a bank never written since power-up are checked for
-valid and tag only.
+swap sets the rise. Because the banks have no reset, both are written completely before the
+first swap, so every valid block reads a known bank.
 
 The dispersion cases feed a periodic band-limited signal (bins up to 0.3 ``fs``, rms 100 LSB per
 component, no noise) through a fibre response ``exp(-j*pi*lambda^2*D*f^2/c)`` (1,550 nm, 61.44
 GS/s) and compare the output with the undispersed signal. Two coefficient sets are loaded. The
 full-band set is ``round(2047*exp(+j*pi*lambda^2*D*f_k^2/c))`` with ``f_k = k*fs/256`` for ``k`` <
 128 and ``(k - 256)*fs/256`` above, and its cases pass above 25 dB. The generator set is the
-band-limited set that ``sbr_cdg`` writes for ``D``, computed bit for bit from the Coefficients
-section of its document, and its cases pass above 30 dB.
+band-limited set that ``sbr_cdg`` writes for ``D``, taken from ``Cdg::phase_of`` and the sine
+table of the reference model, and its cases pass above 30 dB.
 
 .. list-table::
    :header-rows: 1

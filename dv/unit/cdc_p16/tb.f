@@ -14,5 +14,10 @@ rtl/cdc/sbr_cdc_binmul.v
 rtl/cdc/sbr_cdc_unload.v
 rtl/cdc/sbr_cdc.v
 dv/checkers/sbr_cdc_chk.sv
-dv/unit/cdc_p8/cdc_model.cpp
+dv/model/common.cpp
+dv/model/cdc.cpp
+dv/model/cdg.cpp
+dv/unit/dpi/cdc_dpi.cpp
+dv/unit/cdc_p8/cdc_signal.cpp
+-CFLAGS -std=c++17
 dv/unit/cdc_p8/tb.sv

@@ -62,21 +62,13 @@ module tb;
       .cdc_bank(cdc_bank)
   );
 
-  // model state
-  int bank_re[2][256], bank_im[2][256];
-  bit bank_set[2][256];
-  bit known[MAXB];
-  int act, pend;
+  // stimulus record
+  int s_re[2][MAXC*WORD], s_im[2][MAXC*WORD];
+  int o_re[2][MAXC*WORD], o_im[2][MAXC*WORD];
+  int coef_re[256], coef_im[256];
   int cyc;
   bit in_reset;
-  int s_re[2][MAXC*WORD], s_im[2][MAXC*WORD];
-  bit vin[MAXC];
-  bit ack_due[MAXC + 64];
-  int tag[MAXB];
-  bit loaded[MAXB];
-  int snap_re[MAXB][256], snap_im[MAXB][256];
-  bit done[MAXB];
-  int o_re[2][MAXC*WORD], o_im[2][MAXC*WORD];
+  bit prev_active;
 
   // first swap, acknowledge and valid word since reset
   int first_swap, first_ack, first_valid;
@@ -86,25 +78,30 @@ module tb;
   int rises_after_swap, rises_after_input, unloaded_words;
   int swaps_at_phase [T];
   int checked_words;
-  int checked_blocks;
   bit measure;
   real meas_sig, meas_err;
   bit ideal_on;
   real ideal_sig, ideal_err;
+  int ideal_blocks;
 
   // stimulus sources
   int source;  // 0 random full scale, 1 random quarter scale, 2 periodic test signal
   int drop_from, drop_to;
   bit inject_error;
 
-  import "DPI-C" function void cdc_model_block(
-    input  int xr[256],
-    input  int xi[256],
-    input  int qr[256],
-    input  int qi[256],
-    output int yr[256],
-    output int yi[256]
-  );
+  import "DPI-C" function void cdc_dpi_new(input int p);
+  import "DPI-C" function void cdc_dpi_reset();
+  import "DPI-C" function void cdc_dpi_present();
+  import "DPI-C" function int cdc_dpi_valid();
+  import "DPI-C" function int cdc_dpi_sample(input int lane, input int k);
+  import "DPI-C" function int cdc_dpi_active_bank();
+  import "DPI-C" function int cdc_dpi_swap_ack();
+  import "DPI-C" function int cdc_dpi_bank();
+  import "DPI-C" function void cdc_dpi_input(input int lane, input int k, input int value);
+  import "DPI-C" function void cdc_dpi_clock(input int valid, input int wr_en, input int wr_addr, input int wr_re,
+                                             input int wr_im, input int swap_req);
+  import "DPI-C" function void cdc_dpi_generator(input int setting, input int k, output int re, output int im);
+
   import "DPI-C" function void cdc_ideal_block(
     input int  xr [256],
     input int  xi [256],
@@ -130,24 +127,8 @@ module tb;
     input int imag
   );
 
-  import "DPI-C" function void cdc_generator_bank(
-    input  int d,
-    output int re[256],
-    output int im[256]
-  );
-
-  int gen_re[256], gen_im[256];
-
   function automatic int rnd_real(real v);
     return int'($floor(v + 0.5));
-  endfunction
-
-  function automatic bit block_input_valid(int b);
-    int first = T * b - (T + 1) / 2;
-    int last = T * b + 191 / WORD;
-    if (first < 0) return 0;
-    for (int c = first; c <= last; c++) if (!vin[c]) return 0;
-    return 1;
   endfunction
 
   // the rise of cdc_valid after reset, from the Valid tables
@@ -179,27 +160,24 @@ module tb;
            ));
   endtask
 
-  task automatic compute_block(int b);
+  // float filter of one block, once its last word is out, with the coefficients last loaded
+  task automatic ideal_block(int b);
     int xr[256], xi[256], yr[256], yi[256];
-    int qr[256], qi[256];
-    for (int k = 0; k < 256; k++) begin
-      qr[k] = snap_re[b][k];
-      qi[k] = snap_im[b][k];
-    end
+    if (b < 1) return;
     for (int pol = 0; pol < 2; pol++) begin
       for (int n = 0; n < 256; n++) begin
         xr[n] = s_re[pol][128*b-64+n];
         xi[n] = s_im[pol][128*b-64+n];
+        yr[n] = 0;
+        yi[n] = 0;
       end
-      cdc_model_block(xr, xi, qr, qi, yr, yi);
       for (int m = 64; m < 192; m++) begin
-        o_re[pol][128*b+m-64] = yr[m];
-        o_im[pol][128*b+m-64] = yi[m];
+        yr[m] = o_re[pol][128*b+m-64];
+        yi[m] = o_im[pol][128*b+m-64];
       end
-      if (ideal_on) cdc_ideal_block(xr, xi, qr, qi, yr, yi, ideal_sig, ideal_err);
+      cdc_ideal_block(xr, xi, coef_re, coef_im, yr, yi, ideal_sig, ideal_err);
     end
-    done[b] = 1;
-    checked_blocks++;
+    ideal_blocks++;
   endtask
 
   function automatic int field(input [2*P*SW-1:0] bus, int j);
@@ -212,62 +190,45 @@ module tb;
   endtask
 
   task automatic check_outputs();
-    int ci, b, u, exp_valid;
+    int ci;
     if (in_reset) begin
       if (cdc_valid !== 1'b0) fail("cdc_valid high during reset");
       return;
     end
-    if (cdc_active_bank !== act[0])
-      fail($sformatf("cdc_active_bank %0b, expected %0d", cdc_active_bank, act));
-    if (cdc_swap_ack !== ack_due[cyc])
-      fail($sformatf("cdc_swap_ack %0b, expected %0b", cdc_swap_ack, ack_due[cyc]));
-    if (ack_due[cyc] && first_ack < 0) first_ack = cyc;
-    exp_valid = 0;
-    if (cyc >= LAT) begin
-      ci = cyc - LAT;
-      b = ci / T;
-      u = ci % T;
-      exp_valid = block_input_valid(b);
-      if (exp_valid && !loaded[b]) begin
-        unloaded_words++;
-        exp_valid = 0;
-      end
+    cdc_dpi_present();
+    if (cdc_active_bank !== 1'(cdc_dpi_active_bank()))
+      fail($sformatf("cdc_active_bank %0b, expected %0d", cdc_active_bank, cdc_dpi_active_bank()));
+    if (cdc_swap_ack !== 1'(cdc_dpi_swap_ack()))
+      fail($sformatf("cdc_swap_ack %0b, expected %0d", cdc_swap_ack, cdc_dpi_swap_ack()));
+    if (cdc_active_bank != prev_active && first_swap < 0) first_swap = cyc - 1;
+    prev_active = cdc_active_bank;
+    if (cdc_swap_ack && first_ack < 0) first_ack = cyc;
+    if (cdc_valid !== 1'(cdc_dpi_valid())) fail($sformatf("cdc_valid %0b, expected %0d", cdc_valid, cdc_dpi_valid()));
+    if (!cdc_valid) begin
+      if (cyc >= T + LAT && !epoch_gap && first_swap < 0) unloaded_words++;
+      return;
     end
-    if (cdc_valid !== exp_valid[0])
-      fail($sformatf("cdc_valid %0b, expected %0d", cdc_valid, exp_valid));
-    if (!exp_valid) return;
     if (first_valid < 0) check_rise();
-    if (!done[b]) compute_block(b);
-    if (cdc_bank !== tag[b][0])
-      fail($sformatf("block %0d cdc_bank %0b, expected %0d", b, cdc_bank, tag[b]));
-    if (!known[b]) return;
+    if (cdc_bank !== 1'(cdc_dpi_bank())) fail($sformatf("cdc_bank %0b, expected %0d", cdc_bank, cdc_dpi_bank()));
+    ci = cyc - LAT;
     for (int j = 0; j < WORD; j++) begin
       int i = WORD * ci + j;
-      int gx_re = field(cdc_xi, j), gx_im = field(cdc_xq, j);
-      int gy_re = field(cdc_yi, j), gy_im = field(cdc_yq, j);
-      if (gx_re != o_re[0][i] || gx_im != o_im[0][i] || gy_re != o_re[1][i] || gy_im != o_im[1][i]) begin
+      int seen[4];
+      int expected[4];
+      seen[0] = field(cdc_xi, j);
+      seen[1] = field(cdc_xq, j);
+      seen[2] = field(cdc_yi, j);
+      seen[3] = field(cdc_yq, j);
+      for (int l = 0; l < 4; l++) expected[l] = cdc_dpi_sample(l, j);
+      if (seen[0] != expected[0] || seen[1] != expected[1] || seen[2] != expected[2] || seen[3] != expected[3])
         fail($sformatf(
-             {
-               "block %0d word %0d sample %0d: input X (%0d,%0d) Y (%0d,%0d), ",
-               "expected X (%0d,%0d) Y (%0d,%0d), seen X (%0d,%0d) Y (%0d,%0d)"
-             },
-             b,
-             u,
-             j,
-             s_re[0][i],
-             s_im[0][i],
-             s_re[1][i],
-             s_im[1][i],
-             o_re[0][i],
-             o_im[0][i],
-             o_re[1][i],
-             o_im[1][i],
-             gx_re,
-             gx_im,
-             gy_re,
-             gy_im
+             "word %0d sample %0d: expected X (%0d,%0d) Y (%0d,%0d), seen X (%0d,%0d) Y (%0d,%0d)",
+             ci, j, expected[0], expected[1], expected[2], expected[3], seen[0], seen[1], seen[2], seen[3]
              ));
-      end
+      o_re[0][i] = seen[0];
+      o_im[0][i] = seen[1];
+      o_re[1][i] = seen[2];
+      o_im[1][i] = seen[3];
       if (measure) begin
         for (int pol = 0; pol < 2; pol++) begin
           real rr = cdc_reference(pol, i, 0), ri = cdc_reference(pol, i, 1);
@@ -277,6 +238,7 @@ module tb;
         end
       end
     end
+    if (ideal_on && ci % T == T - 1) ideal_block(ci / T);
     checked_words++;
   endtask
 
@@ -288,54 +250,29 @@ module tb;
     endcase
   endfunction
 
-  // one cycle: check outputs, drive inputs, update the model, advance
+  // one cycle: check outputs, drive inputs, clock the model, advance
   task automatic step();
     check_outputs();
     if (!in_reset) begin
-      if (cyc >= MAXC - 1) $fatal(1, "test too long for the model arrays");
+      if (cyc >= MAXC - 1) $fatal(1, "test too long for the stimulus arrays");
       fe_valid = !(cyc >= drop_from && cyc < drop_to);
-      vin[cyc] = fe_valid;
       if (!fe_valid) epoch_gap = 1;
       for (int j = 0; j < WORD; j++) begin
         int i = WORD * cyc + j;
         for (int pol = 0; pol < 2; pol++) begin
           s_re[pol][i] = sample_for(pol, i, 0);
           s_im[pol][i] = sample_for(pol, i, 1);
+          cdc_dpi_input(2 * pol, j, s_re[pol][i]);
+          cdc_dpi_input(2 * pol + 1, j, s_im[pol][i]);
         end
         fe_xi[SW*j+:SW] = s_re[0][i][SW-1:0];
         fe_xq[SW*j+:SW] = s_im[0][i][SW-1:0];
         fe_yi[SW*j+:SW] = s_re[1][i][SW-1:0];
         fe_yq[SW*j+:SW] = s_im[1][i][SW-1:0];
       end
-      begin
-        int ph = ((cyc - LEAD) % T + T) % T;
-        if (ph == 0) begin
-          int b = (cyc - LEAD) / T;
-          tag[b] = act;
-          loaded[b] = (first_swap >= 0);
-          done[b] = 0;
-          known[b] = 1;
-          for (int k = 0; k < 256; k++) begin
-            snap_re[b][k] = bank_re[act][k];
-            snap_im[b][k] = bank_im[act][k];
-            if (!bank_set[act][k]) known[b] = 0;
-          end
-        end
-        if (cdg_wr_en) begin
-          bank_re[1-act][cdg_wr_addr]  = $signed(cdg_wr_re);
-          bank_im[1-act][cdg_wr_addr]  = $signed(cdg_wr_im);
-          bank_set[1-act][cdg_wr_addr] = 1;
-        end
-        if (ph == T - 1 && (pend || cdg_swap_req)) begin
-          act  = 1 - act;
-          pend = 0;
-          if (first_swap < 0) first_swap = cyc;
-          ack_due[cyc+ACK_AFTER] = 1;
-        end else if (cdg_swap_req) begin
-          pend = 1;
-        end
-        if (cdg_swap_req) swaps_at_phase[ph]++;
-      end
+      if (cdg_swap_req) swaps_at_phase[((cyc-LEAD)%T+T)%T]++;
+      cdc_dpi_clock(int'(fe_valid), int'(cdg_wr_en), int'(cdg_wr_addr), int'($signed(cdg_wr_re)),
+                    int'($signed(cdg_wr_im)), int'(cdg_swap_req));
     end else begin
       fe_valid = $urandom_range(1);
       fe_xi = {
@@ -357,18 +294,15 @@ module tb;
   endtask
 
   task automatic begin_epoch();
-    cyc  = 0;
-    act  = 0;
-    pend = 0;
-    for (int i = 0; i < MAXC + 64; i++) ack_due[i] = 0;
-    for (int i = 0; i < MAXC; i++) vin[i] = 0;
-    for (int b = 0; b < MAXB; b++) loaded[b] = 0;
+    cyc = 0;
+    prev_active = 0;
     first_swap = -1;
     first_ack = -1;
     first_valid = -1;
     epoch_gap = 0;
     drop_from = -1;
     drop_to = -1;
+    cdc_dpi_reset();
   endtask
 
   task automatic do_reset(int len);
@@ -403,10 +337,7 @@ module tb;
         re = rnd_real(2047.0 * $cos(ph));
         im = rnd_real(2047.0 * $sin(ph));
       end
-      4: begin
-        re = gen_re[k];
-        im = gen_im[k];
-      end
+      4: cdc_dpi_generator(int'(dval), k, re, im);
       default: begin
         re = $urandom_range(4095) - 2048;
         im = $urandom_range(4095) - 2048;
@@ -418,6 +349,8 @@ module tb;
     for (int k = 0; k < 256; k++) begin
       int re, im;
       coef_value(kind, dval, k, re, im);
+      coef_re[k] = re;
+      coef_im[k] = im;
       cdg_wr_en   = 1;
       cdg_wr_addr = k[7:0];
       cdg_wr_re   = re[CW-1:0];
@@ -455,12 +388,7 @@ module tb;
     real snr, raw;
     raw = cdc_make_signal(dval, 77 + P);
     source = 2;
-    if (generator) begin
-      cdc_generator_bank(int'(dval), gen_re, gen_im);
-      load_bank(4, dval);
-    end else begin
-      load_bank(2, dval);
-    end
+    load_bank(generator ? 4 : 2, dval);
     swap_at($urandom_range(T - 1));
     run(LAT + 2 * T);
     meas_sig = 0.0;
@@ -498,12 +426,9 @@ module tb;
     rises_after_swap = 0;
     rises_after_input = 0;
     unloaded_words = 0;
-    checked_blocks = 0;
+    ideal_blocks = 0;
+    cdc_dpi_new(P);
     for (int i = 0; i < T; i++) swaps_at_phase[i] = 0;
-    for (int k = 0; k < 256; k++) begin
-      bank_set[0][k] = 0;
-      bank_set[1][k] = 0;
-    end
     @(negedge clk);
     do_reset(4);
 
@@ -604,7 +529,7 @@ module tb;
     $display("output words held invalid before the first swap: %0d", unloaded_words);
     if (rises_after_swap < 3 || rises_after_input < 1 || unloaded_words == 0)
       fail("valid after reset not covered");
-    $display("checked %0d output words from %0d blocks", checked_words, checked_blocks);
+    $display("checked %0d output words, %0d blocks against the float filter", checked_words, ideal_blocks);
     $display("TEST PASSED");
     $finish;
   end
