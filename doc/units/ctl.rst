@@ -482,7 +482,11 @@ Verification
 The unit tests drive the AXI4-Lite port from a behavioural master with
 random valid and ready timing, and model the beat tags, the frame grid, the
 four acknowledging units and the unit status seen by the sequencer. The
-register table in the testbench is written from the register map.
+register table (offset, access type, reset value and writable bits of every
+register for the build) and the SNR conversion come from the ``Ctl`` class of
+the reference model through DPI-C. That class has no cycle behaviour, so the
+commit, sequencer, monitor and interrupt cases check expectations written from
+this document in the testbench.
 
 .. list-table::
    :header-rows: 1

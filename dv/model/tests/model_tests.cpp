@@ -11,6 +11,7 @@
 #include "../cdc.h"
 #include "../cdg.h"
 #include "../cpr.h"
+#include "../ctl.h"
 #include "../dmap.h"
 #include "../eq.h"
 #include "../eqa.h"
@@ -2483,8 +2484,40 @@ bool test_fs_loss_seen_in_tracker_states() {
 
 }  // namespace
 
+// SNR monitor within 0.5 dB of 10 log10(2^15 / N), and the build-dependent reset values
+bool test_ctl_map() {
+  EXPECT(Ctl::snr_of(0) == 0x7fff);
+  for (int n = 1; n < 65536; n++) {
+    const double exact = 10.0 * std::log10(32768.0 / n);
+    EXPECT(std::fabs(Ctl::snr_of(n) / 16.0 - exact) <= 0.5);
+  }
+  for (int variant = 0; variant < 2; variant++)
+    for (int p : {8, 16, 64}) {
+      const auto map = Ctl::register_map(p, variant);
+      auto find = [&](uint32_t offset) -> const Register * {
+        for (const auto &r : map)
+          if (r.offset == offset) return &r;
+        return nullptr;
+      };
+      EXPECT(map.size() == 43);
+      EXPECT(find(0x000)->reset == 0x53420100u);
+      EXPECT(find(0x004)->reset == (static_cast<uint32_t>(p) | (variant << 8) | ((variant ? 31u : 15u) << 16)));
+      EXPECT(find(0x080)->reset == find(0x090)->reset);
+      EXPECT(((find(0x080)->reset >> 16) & 15) == static_cast<uint32_t>(6 + ceil_log2(p / 8)));
+      EXPECT(find(0x144)->reset == 0x7fff7fffu);
+      EXPECT(find(0x084)->access == Access::kCmt && find(0x180)->access == Access::kW1c);
+      const bool campus = variant != 0;
+      EXPECT((find(0x024)->write_mask == 0) == campus);
+      EXPECT((find(0x02c)->reset == 0) == campus);
+      EXPECT(((find(0x184)->write_mask >> 11) & 1) != campus);
+      EXPECT(((find(0x008)->write_mask >> 9) & 1) != campus);
+    }
+  return true;
+}
+
 int main() {
   run("frame_crc", test_frame_crc);
+  run("ctl_register_map", test_ctl_map);
   run("frame_sequences", test_sequences);
   run("sine_table", test_sine_table);
   run("cpr_constant_tables", test_search_tables);

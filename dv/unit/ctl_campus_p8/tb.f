@@ -8,5 +8,9 @@ rtl/ctl/sbr_ctl_snr.v
 rtl/ctl/sbr_ctl_mon.v
 rtl/ctl/sbr_ctl.v
 dv/checkers/sbr_ctl_chk.sv
+dv/model/common.cpp
+dv/model/ctl.cpp
+dv/unit/dpi/ctl_dpi.cpp
+-CFLAGS -std=c++17
 -GVARIANT=1
 dv/unit/ctl_p8/tb.sv

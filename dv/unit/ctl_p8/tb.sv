@@ -82,7 +82,6 @@ module tb;
 
   // campus dispersion step and scan fields read zero and ignore writes, CD_TARGET stays live
   localparam IRQ_MASK = METRO ? 32'h0000_3fff : 32'h0000_37ff;
-  localparam CTRL_MASK = METRO ? 32'h0000_0300 : 32'h0000_0100;
   localparam CD_SCAN_MASK = METRO ? 32'hffff_ffff : 32'h0000_0000;
 
   // a plain RW register for the port tests, CD_TARGET in metro
@@ -100,7 +99,7 @@ module tb;
   localparam S_RDE = 8;
   localparam S_TRACK = 9;
 
-  // access types
+  // access types, numbered as in the model
   localparam T_RW = 0;
   localparam T_RO = 1;
   localparam T_W1C = 2;
@@ -680,7 +679,7 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------
-  // register table written from the register map
+  // register table of the reference model
 
   typedef struct {
     logic [11:0] addr;
@@ -704,64 +703,28 @@ module tb;
     };
   endfunction
 
-  function automatic logic [31:0] build_value();
-    build_value = {10'd0, 6'(NTAPS), 7'd0, 1'(VARIANT), 8'(P)};
-  endfunction
-
-  task automatic add_reg(input [11:0] addr, input int kind, input [31:0] reset, input [31:0] wmask);
-    reg_entry_t e;
-    e.addr  = addr;
-    e.kind  = kind;
-    e.reset = reset;
-    e.wmask = wmask;
-    regs.push_back(e);
-  endtask
+  import "DPI-C" function int ctl_dpi_registers(input int p, input int variant);
+  import "DPI-C" function void ctl_dpi_register(input int i, output int offset, output int access, output int reset,
+                                                output int write_mask);
+  import "DPI-C" function int ctl_dpi_snr(input int nvar);
 
   task automatic build_table();
+    int count;
     regs.delete();
-    add_reg(A_ID, T_RO, 32'h5342_0100, 0);
-    add_reg(A_BUILD, T_RO, build_value(), 0);
-    add_reg(A_CTRL, T_RW, 0, CTRL_MASK);
-    add_reg(A_FE_SKEW_INT, T_RW, 0, 32'h3f3f_3f3f);
-    add_reg(A_FE_SKEW_FRAC, T_RW, 0, 32'h1f1f_1f1f);
-    add_reg(A_FE_CFG, T_RW, 32'h0000_021a, 32'h0000_0f1f);
-    add_reg(A_LOS_CFG, T_RW, 256, 32'h0000_ffff);
-    add_reg(A_CD_TARGET, T_RW, 0, 32'h0000_ffff);
-    add_reg(A_CD_STEP, T_RW, {16'd256, 16'd50} & CD_SCAN_MASK, CD_SCAN_MASK);
-    add_reg(A_SCAN_RANGE, T_RW, {16'h1388, 16'hec78} & CD_SCAN_MASK, CD_SCAN_MASK);
-    add_reg(A_SCAN_STEP, T_RW, {16'(16384 / P), 16'd170} & CD_SCAN_MASK, CD_SCAN_MASK);
-    add_reg(A_TR_CFG, T_RW, 32'h0000_0903, 32'h0000_0f0f);
-    add_reg(A_EQA_CFG, T_RW, {16'd16, 16'h8000}, 32'hffff_ffff);
-    add_reg(A_FOE_CFG, T_RW, 32'h0000_0610, 32'h0000_0f1f);
-    add_reg(A_CPR_FS_CFG, T_RW, 32'h0000_4303, 32'h0000_ff07);
-    add_reg(A_SEQ_TO0, T_RW, {16'd256 & CD_SCAN_MASK[31:16], 16'd4}, {CD_SCAN_MASK[31:16], 16'hffff});
-    add_reg(A_SEQ_TO1, T_RW, {16'd32, 16'd2048 & CD_SCAN_MASK[15:0]}, {16'hffff, CD_SCAN_MASK[15:0]});
-    add_reg(A_SEQ_TO2, T_RW, {16'd128, 16'd128}, 32'hffff_ffff);
-    add_reg(A_SEQ_TO3, T_RW, {16'd64, 16'd64}, 32'hffff_ffff);
-    add_reg(A_SEQ_TO4, T_RW, {16'd4, 16'd0}, 32'hffff_ffff);
-    add_reg(A_SHADOW, T_RW, {8'd0, 4'(MU_TRACK_R), 4'(MU_ACQ_R), 2'd0, 6'(NTAPS), 8'd0}, 32'h00ff_3f01);
-    add_reg(A_COMMIT, T_CMT, 0, 32'h0001_ffff);
-    add_reg(A_CMT_STATUS, T_RO, 0, 0);
-    add_reg(A_CMT_APPLIED, T_RO, 0, 0);
-    add_reg(A_ACTIVE, T_RO, {8'd0, 4'(MU_TRACK_R), 4'(MU_ACQ_R), 2'd0, 6'(NTAPS), 8'd0}, 0);
-    add_reg(A_STATUS, T_RO, 0, 0);
-    add_reg(A_FRAME, T_RO, 0, 0);
-    add_reg(A_SEQ_INFO, T_RO, 0, 0);
-    add_reg(A_FS_STATUS, T_RO, 0, 0);
-    add_reg(A_CNT_OVR_X, T_RO, 0, 0);
-    add_reg(A_CNT_OVR_Y, T_RO, 0, 0);
-    add_reg(A_CNT_NODATA, T_RO, 0, 0);
-    add_reg(A_CNT_EQA, T_RO, 0, 0);
-    add_reg(A_CNT_CPR_FS, T_RO, 0, 0);
-    add_reg(A_CNT_SWAP, T_RO, 0, 0);
-    add_reg(A_MON_NVAR, T_RO, 0, 0);
-    add_reg(A_MON_SNR, T_RO, 32'h7fff_7fff, 0);
-    add_reg(A_MON_CD, T_RO, 0, 0);
-    add_reg(A_MON_FOE, T_RO, 0, 0);
-    add_reg(A_MON_TR, T_RO, 0, 0);
-    add_reg(A_MON_EQA, T_RO, 0, 0);
-    add_reg(A_IRQ_STATUS, T_W1C, 0, IRQ_MASK);
-    add_reg(A_IRQ_ENABLE, T_RW, 0, IRQ_MASK);
+    count = ctl_dpi_registers(P, VARIANT);
+    for (int i = 0; i < count; i++) begin
+      int offset;
+      int access;
+      int reset;
+      int write_mask;
+      reg_entry_t e;
+      ctl_dpi_register(i, offset, access, reset, write_mask);
+      e.addr  = 12'(offset);
+      e.kind  = access;
+      e.reset = reset;
+      e.wmask = write_mask;
+      regs.push_back(e);
+    end
   endtask
 
   function automatic logic is_mapped(input [11:0] addr);
@@ -1207,15 +1170,7 @@ module tb;
   // counters and monitors
 
   function automatic logic [15:0] snr_model(input logic [15:0] n);
-    int e;
-    int m;
-    int x;
-    if (n == 0) return 16'h7fff;
-    e = 0;
-    for (int i = 0; i < 16; i++) if (n[i]) e = i;
-    m = ((int'(n) * 16) >> e) - 16;
-    x = 16 * 15 - (16 * e + m);
-    return 16'((x * 771 + 128) >>> 8);
+    return 16'(ctl_dpi_snr(int'(n)));
   endfunction
 
   task automatic test_counters();
