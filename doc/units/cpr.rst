@@ -451,9 +451,9 @@ new windows complete, so after about eight windows the output is the input scale
 Verification
 ------------
 
-The unit tests ``cpr_p8`` and ``cpr_p64`` run the same testbench at P = 8 and P = 64. A behavioural
-model written from this section predicts every ``cpr_*``, ``cpr_fb_*`` and window report bit-exactly,
-as well as lock, slip count, slip event and commit acknowledge in every cycle. The stimulus is a
+The unit tests ``cpr_p8`` and ``cpr_p64`` run the same testbench at P = 8 and P = 64. The ``Cpr``
+class of the reference model, stepped through DPI-C, gives every ``cpr_*``, ``cpr_fb_*`` and window
+report bit-exactly, as well as lock, slip count, slip event and commit acknowledge in every cycle. The stimulus is a
 framed DP-QPSK and DP-16QAM stream with the pilots and frame-number coding of the frame format, Wiener
 phase noise, AWGN, random valid gaps and random ``foe_phase``. It covers blind operation before the
 grid, a quadrant load from the grid, a swapped and conjugated link, quarter-turn and half-turn
@@ -461,4 +461,5 @@ slips on either polarization at a window boundary (with N = 3 and N = 5), a 4 MH
 that steps the quadrant counter, a scheduled switch to 16QAM, ``seq_cpr_en`` low and a reset in
 mid-traffic. Both tests pass. At Es/N0 of about 20 dB (QPSK) and 29 dB (16QAM) the output had no
 symbol error after the quadrant load, including across every slip. The test ``cpr_loop_p8`` runs
-this unit in closed loop with the frequency offset unit (see its section).
+this unit in closed loop with the frequency offset unit (see its section) and compares it with the
+same class in every cycle.

@@ -7,19 +7,11 @@ module tb;
   localparam W = P + 1;
   localparam YW = `SBR_YW;
   localparam PHW = `SBR_PHW;
-  localparam REPORT_LOG2 = (P >= 64) ? 2 : ((P >= 32) ? 1 : 0);
   localparam real PI = 3.14159265358979323846;
-  localparam READ_LAT = 13;
-  localparam DEC_LAT = 18;
-  localparam FB_LAT = 19;
   localparam HOLD = 256 / P + 4;
   localparam OUT_LAT = 20 + HOLD;
-  localparam EST_LAT = 12;
 
-  // loop bounds kept in variables so that the simulator does not unroll the model
   int nlanes = W;
-  int nwin = 32;
-  int nph = 8;
   int npol = 2;
 
   reg clk = 1'b0;
@@ -116,7 +108,6 @@ module tb;
       .cpr_evt_slip(cpr_evt_slip)
   );
 
-  // reference arithmetic
   function automatic int round_real(real v);
     return (v >= 0.0) ? $rtoi(v + 0.5) : -$rtoi(-v + 0.5);
   endfunction
@@ -128,114 +119,11 @@ module tb;
     return m;
   endfunction
 
-  function automatic void cmul(input longint ar, input longint ai, input longint br, input longint bi,
-                               input int shift, input int ow, output longint pr, output longint pi);
-    longint re, im, lim;
-    re = ar * br - ai * bi;
-    im = ar * bi + ai * br;
-    re = (re + (64'sd1 <<< (shift - 1))) >>> shift;
-    im = (im + (64'sd1 <<< (shift - 1))) >>> shift;
-    lim = (64'sd1 <<< (ow - 1)) - 1;
-    pr = (re > lim) ? lim : ((re < -lim) ? -lim : re);
-    pi = (im > lim) ? lim : ((im < -lim) ? -lim : im);
-  endfunction
-
-  // shared table: 10-bit index, centre of the step, amplitude 2047
-  function automatic void table_cs(input longint phase16, output longint c, output longint s);
-    real ang;
-    ang = ((phase16 >> 6) + 0.5) * 2.0 * PI / 1024.0;
-    c = round_real(2047.0 * $cos(ang));
-    s = round_real(2047.0 * $sin(ang));
-  endfunction
-
-  function automatic int theta(int n);
-    return 128 * (2 * n - 63);
-  endfunction
-
   function automatic int quadrant(bit neg_i, bit neg_q);
     if (!neg_i && !neg_q) return 0;
     if (neg_i && !neg_q) return 1;
     if (neg_i && neg_q) return 2;
     return 3;
-  endfunction
-
-  // phase search, written from the specification
-  int sc_cos[int];
-  int sc_sin[int];
-
-  function automatic void search_const(int t, output int c, output int s);
-    if (!sc_cos.exists(t)) begin
-      sc_cos[t] = round_real(255.0 * $cos(2.0 * PI * t / 65536.0));
-      sc_sin[t] = round_real(255.0 * $sin(2.0 * PI * t / 65536.0));
-    end
-    c = sc_cos[t];
-    s = sc_sin[t];
-  endfunction
-
-  function automatic int comp_err(longint r, bit qam);
-    longint a, l, e;
-    a = (r < 0) ? -r : r;
-    if (!qam) l = 181;
-    else if (a >= 162) l = 243;
-    else l = 81;
-    e = (a > l) ? a - l : l - a;
-    return (e > 255) ? 255 : e;
-  endfunction
-
-  function automatic longint metric(input int ui[32], input int uq[32], input bit md[32], input int t);
-    int c, s;
-    longint ri, rq, sum, ei, eq;
-    search_const(t, c, s);
-    sum = 0;
-    for (int k = 0; k < nwin; k++) begin
-      ri = (ui[k] * c + uq[k] * s + 64) >>> 7;
-      rq = (uq[k] * c - ui[k] * s + 64) >>> 7;
-      ei = comp_err(ri, md[k]);
-      eq = comp_err(rq, md[k]);
-      sum += ei * ei + eq * eq;
-    end
-    return sum;
-  endfunction
-
-  function automatic int search(input int ui[32], input int uq[32], input bit md[32]);
-    longint best, mt;
-    int cbest, jbest;
-    best = -1;
-    cbest = 0;
-    for (int c = 0; c < nph; c++) begin
-      mt = metric(ui, uq, md, 1024 * (2 * c - 7));
-      if (best < 0 || mt < best) begin
-        best = mt;
-        cbest = c;
-      end
-    end
-    best = -1;
-    jbest = 0;
-    for (int j = 0; j < nph; j++) begin
-      mt = metric(ui, uq, md, theta(8 * cbest + j));
-      if (best < 0 || mt < best) begin
-        best = mt;
-        jbest = j;
-      end
-    end
-    return 8 * cbest + jbest;
-  endfunction
-
-  function automatic void rot_factor(int n, int q, bit valid, output longint c, output longint s);
-    longint kc, ks;
-    if (!valid) begin
-      c = 2047;
-      s = 0;
-      return;
-    end
-    kc = round_real(2047.0 * $cos(2.0 * PI * theta(n) / 65536.0));
-    ks = round_real(2047.0 * $sin(2.0 * PI * theta(n) / 65536.0));
-    case (q & 3)
-      0: begin c = kc; s = ks; end
-      1: begin c = -ks; s = kc; end
-      2: begin c = -kc; s = -ks; end
-      default: begin c = ks; s = -kc; end
-    endcase
   endfunction
 
   // pilot sequences from the frame format
@@ -268,487 +156,64 @@ module tb;
     return (crc >> (23 - k)) & 1;
   endfunction
 
-  // reference model state
-  typedef struct {
-    bit v;
-    int n;
-    int qu;
-  } entry_t;
-
-  typedef struct {
-    longint t_in;
-    longint index;
-    longint yi[2][W];
-    longint yq[2][W];
-    longint ph[W];
-    bit md[W];
-    bit pilot[W];
-    int exp_quad[2][W];
-    // filled at the history read
-    longint vi[2][W];
-    longint vq[2][W];
-    longint fbi[2][W];
-    longint fbq[2][W];
-    bit est[2][W];
-    int qc_read[2];
-    int gen[2];
-  } beat_t;
-
-  typedef struct {
-    int count;
-    longint decl_cycle;
-    int start_w;
-    int off;
-  } slip_t;
-
-  typedef struct {
-    longint cycle;
-    int slot;
-    bit full;
-    int n[2];
-    bit report;
-  } window_t;
-
-  entry_t hist[2][8];
-  int qu[2], prev_n[2], qc[2];
-  bit have[2];
-  int good_run, bad_run;
-  bit m_lock;
-  int run_len[2], run_off[2], run_win[2];
-  int gen[2];
-  slip_t slips[2][$];
-  longint m_slip_count;
-  bit m_evt;
-  bit m_ack;
-  bit m_report;
-  int m_report_ph[2];
-  // open window
-  longint open_w;
-  bit open_started;
-  int win_u[2][2][32];
-  bit win_md[32];
-  // commit
-  bit act_mod, pend_valid, pend_mod;
-  int pend_frame;
-  bit sw_ready;
-  longint sw_index;
-
-  beat_t beats[$];
-  window_t windows[$];
-  longint cycle = 0;
-  bit model_on = 0;
   int errors = 0;
-  int beats_checked = 0;
-  int reports_checked = 0;
-
-  task automatic model_reset();
-    for (int p = 0; p < 2; p++) begin
-      for (int s = 0; s < 8; s++) hist[p][s] = '{0, 0, 0};
-      qu[p] = 0; prev_n[p] = 0; qc[p] = 0; have[p] = 0;
-      run_len[p] = 0; run_off[p] = 0; run_win[p] = 0;
-      gen[p] = 0;
-      slips[p].delete();
-    end
-    good_run = 0; bad_run = 0; m_lock = 0;
-    m_slip_count = 0; m_evt = 0; m_ack = 0; m_report = 0;
-    open_w = -1; open_started = 0;
-    act_mod = 0; pend_valid = 0; pend_mod = 0; pend_frame = 0;
-    sw_ready = 0; sw_index = 0;
-    beats.delete();
-    windows.delete();
-  endtask
 
   function automatic longint lane(input [W*YW-1:0] bus, int m);
     return sext(bus[m*YW+:YW], YW);
   endfunction
 
-  // history read and derotation, cycle 13
-  task automatic do_read(int bi);
-    beat_t b;
-    int slot, q;
-    entry_t en;
-    longint c, s, phi, cb, sb, di, dq, lv, vi, vq;
-    b = beats[bi];
-    for (int p = 0; p < npol; p++) begin
-      b.qc_read[p] = qc[p];
-      b.gen[p] = gen[p];
-      for (int m = 0; m < nlanes; m++) begin
-        slot = (((b.index + m) >> 5) - 1) & 7;
-        en = hist[p][slot];
-        q = (en.qu + qc[p]) & 3;
-        rot_factor(en.n, q, en.v, c, s);
-        phi = en.v ? ((theta(en.n) + 16384 * q) & 16'hffff) : 0;
-        cmul(b.yi[p][m], b.yq[p][m], c, -s, 11, 12, vi, vq);
-        b.vi[p][m] = vi;
-        b.vq[p][m] = vq;
-        b.est[p][m] = en.v;
-        // decision and rotation back
-        table_cs((phi + b.ph[m]) & 16'hffff, cb, sb);
-        lv = (!b.md[m]) ? 362 : (((vi < 0 ? -vi : vi) >= 324) ? 486 : 162);
-        di = (vi < 0) ? -lv : lv;
-        lv = (!b.md[m]) ? 362 : (((vq < 0 ? -vq : vq) >= 324) ? 486 : 162);
-        dq = (vq < 0) ? -lv : lv;
-        b.fbi[p][m] = (di * cb - dq * sb + 1024) >>> 11;
-        b.fbq[p][m] = (di * sb + dq * cb + 1024) >>> 11;
-      end
-    end
-    beats[bi] = b;
-  endtask
-
-  // pilot comparison, cycle 18
-  task automatic do_slip(beat_t b);
-    int o, qcur;
-    for (int p = 0; p < npol; p++) begin
-      qcur = qc[p];
-      for (int m = 0; m < nlanes; m++) begin
-        if (!(b.pilot[m] && b.est[p][m] && seq_cpr_en)) continue;
-        o = (quadrant(b.vi[p][m] < 0, b.vq[p][m] < 0) - b.exp_quad[p][m] - (qcur - b.qc_read[p])) & 3;
-        if (o == 0) begin
-          run_len[p] = 0;
-        end else if (run_len[p] != 0 && o == run_off[p]) begin
-          run_len[p]++;
-        end else begin
-          run_len[p] = 1;
-          run_off[p] = o;
-          run_win[p] = ((b.index + m) >> 5) & 255;
-        end
-        if (run_len[p] >= ((ctl_cpr_slip_n < 3) ? 3 : ctl_cpr_slip_n)) begin
-          slip_t sl;
-          run_len[p] = 0;
-          qcur = (qcur + o) & 3;
-          corr[p] = (corr[p] + o) & 3;
-          declared++;
-          gen_next[p] = gen[p] + 1;
-          sl.count = gen[p] + 1;
-          sl.decl_cycle = cycle;
-          sl.start_w = run_win[p];
-          sl.off = o;
-          slips[p].push_back(sl);
-        end
-      end
-    end
-  endtask
-
-  // unwrap, history and reports, cycle 12
-  task automatic do_unwrap(window_t w);
-    int d[2], dd[2];
-    bit judged, good;
-    entry_t en[2];
-    en[0] = '{0, 0, 0};
-    en[1] = '{0, 0, 0};
-    if (seq_cpr_en) begin
-      judged = w.full && have[0] && have[1];
-      good = 1;
-      for (int p = 0; p < npol; p++) begin
-        if (!w.full) continue;
-        d[p] = w.n[p] - prev_n[p];
-        dd[p] = d[p];
-        if (have[p] && d[p] > 32) begin
-          qu[p] = (qu[p] + 3) & 3;
-          dd[p] = d[p] - 64;
-        end else if (have[p] && d[p] < -32) begin
-          qu[p] = (qu[p] + 1) & 3;
-          dd[p] = d[p] + 64;
-        end
-        if (dd[p] > 8 || dd[p] < -8) good = 0;
-        prev_n[p] = w.n[p];
-        have[p] = 1;
-        en[p] = '{1, w.n[p], qu[p]};
-      end
-      if (judged && good) begin
-        bad_run = 0;
-        if (good_run != 16) good_run++;
-        if (good_run == 16) m_lock = 1;
-      end else if (judged) begin
-        good_run = 0;
-        if (bad_run != 8) bad_run++;
-        if (bad_run == 8) m_lock = 0;
-      end
-      if (w.full && w.report) begin
-        m_report = 1;
-        for (int p = 0; p < npol; p++) m_report_ph[p] = (theta(w.n[p]) + 16384 * qu[p]) & 16'hffff;
-      end
-    end
-    writes.push_back(en[0]);
-    writes.push_back(en[1]);
-    wslot.push_back(w.slot);
-  endtask
-
-  // input beat, cycle 0
-  task automatic do_input();
-    beat_t b;
-    window_t w;
-    longint idx, off, sym_dist;
-    int pos, k, f, srcp, b0, b1, flip, ngi, ngq;
-    bit armed, switching;
-    b.t_in = cycle;
-    b.index = foe_index;
-    armed = pend_valid && sw_ready;
-    switching = 0;
-    for (int m = 0; m < nlanes; m++) begin
-      b.yi[0][m] = lane(foe_xi, m);
-      b.yq[0][m] = lane(foe_xq, m);
-      b.yi[1][m] = lane(foe_yi, m);
-      b.yq[1][m] = lane(foe_yq, m);
-      b.ph[m] = foe_phase[m*PHW+:PHW];
-      // modulation per lane
-      sym_dist = sext(foe_index + m - sw_index, 32);
-      b.md[m] = act_mod;
-      if (armed && sym_dist >= 0) begin
-        b.md[m] = pend_mod;
-        switching = 1;
-      end
-      // pilots
-      b.pilot[m] = 0;
-      if (grid_valid) begin
-        off = (foe_index + m - grid_start) & 32'hffffffff;
-        pos = off & 12'hfff;
-        if (pos >= 64 && pos % 32 == 0) begin
-          b.pilot[m] = 1;
-          k = (pos - 64) / 32;
-          f = (grid_frame + (off >> 12)) & 16'hffff;
-          flip = (k < 24) ? codeword_bit(f, k) : 0;
-          for (int p = 0; p < npol; p++) begin
-            srcp = grid_swap ? 1 - p : p;
-            b0 = pilot_seq[srcp][2*k];
-            b1 = pilot_seq[srcp][2*k+1];
-            ngi = b0 ^ flip;
-            ngq = b1 ^ flip ^ grid_conj;
-            b.exp_quad[p][m] = quadrant(ngi, ngq);
-          end
-        end
-      end
-      // window collection
-      idx = (foe_index + m) & 32'hffffffff;
-      if ((idx & 31) == 0) begin
-        open_w = idx >> 5;
-        open_started = 1;
-      end else if ((idx >> 5) != open_w) begin
-        open_w = idx >> 5;
-        open_started = 0;
-      end
-      for (int p = 0; p < npol; p++) begin
-        win_u[p][0][idx&31] = sext(b.yi[p][m] >>> 2, 10);
-        win_u[p][1][idx&31] = sext(b.yq[p][m] >>> 2, 10);
-      end
-      win_md[idx&31] = b.md[m];
-      if ((idx & 31) == 31) begin
-        w.cycle = cycle + EST_LAT;
-        w.slot = (idx >> 5) & 7;
-        w.full = open_started;
-        w.report = (((idx >> 5) & ((1 << REPORT_LOG2) - 1)) == 0);
-        if (open_started) begin
-          for (int p = 0; p < npol; p++) w.n[p] = search(win_u[p][0], win_u[p][1], win_md);
-        end
-        windows.push_back(w);
-        open_started = 0;
-      end
-    end
-    beats.push_back(b);
-    // commit state
-    m_ack = switching && !cmt_now;
-    if (cmt_now) begin
-      act_mod = cmt_mod;
-      pend_valid = 0;
-    end else if (cmt_valid) begin
-      if (switching) act_mod = pend_mod;
-      pend_valid = 1;
-      pend_mod = cmt_mod;
-      pend_frame = cmt_frame;
-    end else if (switching) begin
-      act_mod = pend_mod;
-      pend_valid = 0;
-    end
-  endtask
-
-  // expected outputs
-  typedef struct {
-    longint cycle;
-    longint index;
-    int gen[2];
-    longint vi[2][W];
-    longint vq[2][W];
-    longint fbi[2][W];
-    longint fbq[2][W];
-  } out_t;
-  out_t outq[$];
-  out_t fbq[$];
-  bit exp_report;
-  int exp_report_ph[2];
-  bit exp_lock;
-  longint exp_count;
-  bit exp_evt;
-  bit exp_ack;
-
-  int corr[2];
-  int gen_next[2];
-  int declared;
-  entry_t writes[$];
-  int wslot[$];
-
-  task automatic model_step();
-    out_t o;
-    bit old_ready;
-    longint new_index;
-
-    corr[0] = 0;
-    corr[1] = 0;
-    gen_next = gen;
-    declared = 0;
-    m_report = 0;
-    writes.delete();
-    wslot.delete();
-
-    // reads of this cycle
-    foreach (beats[i]) if (beats[i].t_in + READ_LAT == cycle) do_read(i);
-
-    // pilots of this cycle
-    while (beats.size() > 0 && beats[0].t_in + DEC_LAT == cycle) begin
-      beat_t b;
-      b = beats.pop_front();
-      do_slip(b);
-      o.cycle = b.t_in + FB_LAT;
-      o.index = b.index;
-      o.gen = b.gen;
-      o.vi = b.vi;
-      o.vq = b.vq;
-      o.fbi = b.fbi;
-      o.fbq = b.fbq;
-      fbq.push_back(o);
-      o.cycle = b.t_in + OUT_LAT;
-      outq.push_back(o);
-    end
-
-    // windows of this cycle
-    while (windows.size() > 0 && windows[0].cycle == cycle) begin
-      window_t w;
-      w = windows.pop_front();
-      do_unwrap(w);
-    end
-    if (!seq_cpr_en) begin
-      for (int p = 0; p < 2; p++) begin
-        qu[p] = 0; have[p] = 0; run_len[p] = 0; run_off[p] = 0;
-      end
-      good_run = 0; bad_run = 0; m_lock = 0;
-    end
-
-    // new beat
-    m_ack = 0;
-    old_ready = pend_valid && grid_valid && !grid_load && !cmt_valid && !cmt_now;
-    new_index = (grid_start + (sext((pend_frame - grid_frame) & 16'hffff, 16) << 12)) & 32'hffffffff;
-    if (foe_valid) do_input();
-    else begin
-      if (cmt_now) begin
-        act_mod = cmt_mod; pend_valid = 0;
-      end else if (cmt_valid) begin
-        pend_valid = 1; pend_mod = cmt_mod; pend_frame = cmt_frame;
-      end
-    end
-    sw_ready = old_ready;
-    sw_index = new_index;
-
-    // corrections
-    for (int p = 0; p < 2; p++) begin
-      if (!seq_cpr_en) qc[p] = 0;
-      else qc[p] = (qc[p] + corr[p] + (grid_load ? (p == 0 ? grid_quad_x : grid_quad_y) : 0)) & 3;
-    end
-    gen = gen_next;
-    m_slip_count += declared;
-    if (m_slip_count > 65535) m_slip_count = 65535;
-    m_evt = (declared != 0);
-    for (int i = 0; i < wslot.size(); i++) begin
-      hist[0][wslot[i]] = writes[2*i];
-      hist[1][wslot[i]] = writes[2*i+1];
-    end
-
-    exp_report = m_report;
-    exp_report_ph = m_report_ph;
-    exp_lock = m_lock;
-    exp_count = m_slip_count;
-    exp_evt = m_evt;
-    exp_ack = m_ack;
-  endtask
-
   task automatic fail(string what);
-    $display("FAIL cycle %0d: %s", cycle, what);
+    $display("FAIL at %0t: %s", $time, what);
     errors++;
     if (errors > 10) $fatal(1, "too many mismatches");
   endtask
 
-  task automatic check_outputs();
-    out_t o;
-    longint sv;
-    if (cpr_sts_lock !== exp_lock) fail($sformatf("lock expected %0d seen %0d", exp_lock, cpr_sts_lock));
-    if (cpr_sts_slip_count != exp_count[15:0])
-      fail($sformatf("slip count expected %0d seen %0d", exp_count, cpr_sts_slip_count));
-    if (cpr_evt_slip !== exp_evt) fail($sformatf("slip event expected %0d seen %0d", exp_evt, cpr_evt_slip));
-    if (cpr_cmt_ack !== exp_ack) fail($sformatf("commit ack expected %0d seen %0d", exp_ack, cpr_cmt_ack));
-    if (cpr_phase_valid !== exp_report) begin
-      fail($sformatf("phase report valid expected %0d seen %0d", exp_report, cpr_phase_valid));
-    end else if (exp_report) begin
-      reports_checked++;
-      if (cpr_phase_x != exp_report_ph[0][15:0] || cpr_phase_y != exp_report_ph[1][15:0])
-        fail($sformatf("phase report expected (%0d,%0d) seen (%0d,%0d)", exp_report_ph[0],
-                       exp_report_ph[1], cpr_phase_x, cpr_phase_y));
-    end
-    if (fbq.size() > 0 && fbq[0].cycle == cycle) begin
-      o = fbq.pop_front();
-      if (!cpr_fb_valid || cpr_fb_index !== o.index[31:0])
-        fail($sformatf("decision beat %0d: valid %0d index %0d", o.index, cpr_fb_valid, cpr_fb_index));
-      for (int m = 0; m < nlanes; m++) begin
-        if (lane(cpr_fb_xi, m) != o.fbi[0][m] || lane(cpr_fb_xq, m) != o.fbq[0][m] ||
-            lane(cpr_fb_yi, m) != o.fbi[1][m] || lane(cpr_fb_yq, m) != o.fbq[1][m])
-          fail($sformatf("index %0d lane %0d decision expected x (%0d,%0d) y (%0d,%0d) seen x (%0d,%0d) y (%0d,%0d)",
-                         o.index, m, o.fbi[0][m], o.fbq[0][m], o.fbi[1][m], o.fbq[1][m],
-                         lane(cpr_fb_xi, m), lane(cpr_fb_xq, m), lane(cpr_fb_yi, m), lane(cpr_fb_yq, m)));
-      end
-    end else if (cpr_fb_valid) begin
-      fail("unexpected decision beat");
-    end
-    if (outq.size() > 0 && outq[0].cycle == cycle) begin
-      o = outq.pop_front();
-      if (!cpr_valid || cpr_index !== o.index[31:0])
-        fail($sformatf("beat %0d: valid %0d index %0d", o.index, cpr_valid, cpr_index));
-      for (int m = 0; m < nlanes; m++) begin
-        longint ei[2], eq[2], t;
-        int u, age, w;
-        w = ((o.index + m) >> 5) & 255;
-        for (int p = 0; p < npol; p++) begin
-          // slips declared after this beat read its phase, visible at the hold output
-          u = 0;
-          for (int r = slips[p].size() - 1, kept = 0; r >= 0 && kept < 2; r--) begin
-            if (slips[p][r].decl_cycle > cycle - 2) continue;
-            kept++;
-            age = (slips[p][r].count - o.gen[p]) & 3;
-            if ((age == 1 || age == 2) && (((w - slips[p][r].start_w) & 255) < 128)) u += slips[p][r].off;
-          end
-          ei[p] = o.vi[p][m];
-          eq[p] = o.vq[p][m];
-          for (int k = 0; k < (u & 3); k++) begin
-            t = ei[p];
-            ei[p] = eq[p];
-            eq[p] = -t;
-          end
-        end
-        if (lane(cpr_xi, m) != ei[0] || lane(cpr_xq, m) != eq[0] ||
-            lane(cpr_yi, m) != ei[1] || lane(cpr_yq, m) != eq[1])
-          fail($sformatf("index %0d lane %0d output expected x (%0d,%0d) y (%0d,%0d) seen x (%0d,%0d) y (%0d,%0d)",
-                         o.index, m, ei[0], eq[0], ei[1], eq[1], lane(cpr_xi, m),
-                         lane(cpr_xq, m), lane(cpr_yi, m), lane(cpr_yq, m)));
-      end
-      beats_checked++;
-    end else if (cpr_valid) begin
-      fail("unexpected output beat");
-    end
-  endtask
-
-  always @(posedge clk) begin
-    if (rst_n && model_on) begin
-      check_outputs();
-      model_step();
-      cycle++;
-    end
-  end
+  cpr_model_check #(
+      .P(P)
+  ) u_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .foe_valid(foe_valid),
+      .foe_index(foe_index),
+      .foe_xi(foe_xi),
+      .foe_xq(foe_xq),
+      .foe_yi(foe_yi),
+      .foe_yq(foe_yq),
+      .foe_phase(foe_phase),
+      .grid_valid(grid_valid),
+      .grid_load(grid_load),
+      .grid_start(grid_start),
+      .grid_frame(grid_frame),
+      .grid_swap(grid_swap),
+      .grid_conj(grid_conj),
+      .grid_quad_x(grid_quad_x),
+      .grid_quad_y(grid_quad_y),
+      .cmt_valid(cmt_valid),
+      .cmt_now(cmt_now),
+      .cmt_frame(cmt_frame),
+      .cmt_mod(cmt_mod),
+      .seq_cpr_en(seq_cpr_en),
+      .ctl_cpr_slip_n(ctl_cpr_slip_n),
+      .cpr_cmt_ack(cpr_cmt_ack),
+      .cpr_valid(cpr_valid),
+      .cpr_index(cpr_index),
+      .cpr_xi(cpr_xi),
+      .cpr_xq(cpr_xq),
+      .cpr_yi(cpr_yi),
+      .cpr_yq(cpr_yq),
+      .cpr_fb_valid(cpr_fb_valid),
+      .cpr_fb_index(cpr_fb_index),
+      .cpr_fb_xi(cpr_fb_xi),
+      .cpr_fb_xq(cpr_fb_xq),
+      .cpr_fb_yi(cpr_fb_yi),
+      .cpr_fb_yq(cpr_fb_yq),
+      .cpr_phase_valid(cpr_phase_valid),
+      .cpr_phase_x(cpr_phase_x),
+      .cpr_phase_y(cpr_phase_y),
+      .cpr_sts_lock(cpr_sts_lock),
+      .cpr_sts_slip_count(cpr_sts_slip_count),
+      .cpr_evt_slip(cpr_evt_slip)
+  );
 
   // transmitter and channel
   int seed = 11;
@@ -859,7 +324,7 @@ module tb;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && model_on && err_on && cpr_valid) begin
+    if (rst_n && err_on && cpr_valid) begin
       for (int m = 0; m < nlanes; m++) begin
         longint i;
         i = cpr_index + m;
@@ -933,16 +398,9 @@ module tb;
   task automatic do_reset(int hold);
     @(negedge clk);
     rst_n = 1'b0;
-    model_on = 0;
     foe_valid = 1'b0;
     repeat (hold) @(negedge clk);
-    model_reset();
-    outq.delete();
-    fbq.delete();
-    exp_report = 0; exp_lock = 0; exp_count = 0; exp_evt = 0; exp_ack = 0;
-    cycle = 0;
     rst_n = 1'b1;
-    model_on = 1;
   endtask
 
   task automatic publish_grid();
@@ -992,7 +450,6 @@ module tb;
     ch_conj = 0;
     jump_index[0] = -1;
     jump_index[1] = -1;
-    model_reset();
     do_reset(3);
     cmt_now = 1'b1;
     cmt_mod = 1'b0;
@@ -1070,8 +527,9 @@ module tb;
     if (cpr_sts_slip_count != 1) fail($sformatf("slips counted %0d, expected 1", cpr_sts_slip_count));
 
     run_traffic(40);
-    $display("beats checked %0d, reports checked %0d, errors %0d", beats_checked, reports_checked, errors);
-    if (errors != 0) $fatal(1, "cpr test failed");
+    $display("beats checked %0d, reports checked %0d, errors %0d", u_check.beats_checked, u_check.reports_checked,
+             errors + u_check.errors);
+    if (errors != 0 || u_check.errors != 0) $fatal(1, "cpr test failed");
     $display("TEST PASSED");
     $finish;
   end
