@@ -15,6 +15,11 @@ rtl/cpr/sbr_cpr_derot.v
 rtl/cpr/sbr_cpr.v
 dv/checkers/sbr_foe_chk.sv
 dv/checkers/sbr_cpr_chk.sv
+dv/model/common.cpp
+dv/model/cpr.cpp
+dv/unit/dpi/cpr_dpi.cpp
+-CFLAGS -std=c++17
+dv/unit/dpi/cpr_model_check.sv
 dv/unit/cpr_loop_p8/tb.sv
 -GP=8
 --unroll-count 4

@@ -133,6 +133,53 @@ module tb;
       .cpr_evt_slip(cpr_evt_slip)
   );
 
+  cpr_model_check #(
+      .P(P)
+  ) u_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .foe_valid(foe_valid),
+      .foe_index(foe_index),
+      .foe_xi(foe_xi),
+      .foe_xq(foe_xq),
+      .foe_yi(foe_yi),
+      .foe_yq(foe_yq),
+      .foe_phase(foe_phase),
+      .grid_valid(1'b0),
+      .grid_load(1'b0),
+      .grid_start(32'd0),
+      .grid_frame(16'd0),
+      .grid_swap(1'b0),
+      .grid_conj(1'b0),
+      .grid_quad_x(2'd0),
+      .grid_quad_y(2'd0),
+      .cmt_valid(1'b0),
+      .cmt_now(1'b0),
+      .cmt_frame(16'd0),
+      .cmt_mod(1'b0),
+      .seq_cpr_en(seq_cpr_en),
+      .ctl_cpr_slip_n(3'd3),
+      .cpr_cmt_ack(cpr_cmt_ack),
+      .cpr_valid(cpr_valid),
+      .cpr_index(cpr_index),
+      .cpr_xi(cpr_xi),
+      .cpr_xq(cpr_xq),
+      .cpr_yi(cpr_yi),
+      .cpr_yq(cpr_yq),
+      .cpr_fb_valid(cpr_fb_valid),
+      .cpr_fb_index(cpr_fb_index),
+      .cpr_fb_xi(cpr_fb_xi),
+      .cpr_fb_xq(cpr_fb_xq),
+      .cpr_fb_yi(cpr_fb_yi),
+      .cpr_fb_yq(cpr_fb_yq),
+      .cpr_phase_valid(cpr_phase_valid),
+      .cpr_phase_x(cpr_phase_x),
+      .cpr_phase_y(cpr_phase_y),
+      .cpr_sts_lock(cpr_sts_lock),
+      .cpr_sts_slip_count(cpr_sts_slip_count),
+      .cpr_evt_slip(cpr_evt_slip)
+  );
+
   function automatic int round_real(real v);
     return (v >= 0.0) ? $rtoi(v + 0.5) : -$rtoi(-v + 0.5);
   endfunction
@@ -284,6 +331,8 @@ module tb;
     seq_cpr_en = 1'b1;
     loop_case(2.0e9);
     loop_case(-2.5e9);
+    $display("carrier phase beats checked against the model: %0d", u_check.beats_checked);
+    if (u_check.errors != 0) $fatal(1, "carrier phase output differs from the model");
     $display("TEST PASSED");
     $finish;
   end
