@@ -781,8 +781,8 @@ The unit tests drive root-raised-cosine QPSK (roll-off 0.2, both
 polarizations, about 24 dB SNR per sample) sampled at two samples per symbol
 with a sampling offset, and compare in every cycle ``tr_valid``, every beat
 (index and all samples), ``tr_tone_valid`` and ``tr_tone_mag``,
-``tr_sts_lock`` and ``tr_sts_freq`` against a C++ model written from this
-section. Each test runs twelve phases, and every phase except the second starts
+``tr_sts_lock`` and ``tr_sts_freq`` against the ``Tr`` class of the reference
+model, stepped through DPI-C. Each test runs twelve phases, and every phase except the second starts
 with a reset in mid-traffic. The first five are +200 ppm, the loop held by
 ``seq_tr_en`` for 100 cycles and released, -200 ppm, 0 ppm with kp = 2 and
 ki = 8 followed by 2% of input cycles with ``tr_in_valid`` low, and +150 ppm
@@ -859,10 +859,11 @@ to the stability limit at P = 64.
 ``tr_campus_p8`` builds the campus unit at P = 8 and drives it with framed DP-QPSK from the
 top-level channel model (roll-off 0.2, 8-bit ADC at a lane rms of 32 codes) with dispersion and
 a clock offset. Each case starts with a reset while ``seq_tr_en`` is low and ``ctl_cd_target``
-holds the channel dispersion, and releases the loop four cycles later. In every cycle the final
-sum of the detector tree (``R_c`` and ``Q_c`` of each block, three cycles after the detector
-input) is compared with sums computed in the testbench from the interpolants and a lag register
-built from this section. Each case must lock within 2^14 symbols, keep lock for 2^12 more
+holds the channel dispersion, and releases the loop four cycles later. The ``Tr`` class of the
+reference model in its campus form runs in step with the unit, and every beat, tone, lock bit
+and frequency word is compared with it in every cycle. The final sum of the detector tree
+(``R_c`` and ``Q_c`` of each block, three cycles after the detector input) is compared in block
+order with the sums of the class. Each case must lock within 2^14 symbols, keep lock for 2^12 more
 symbols and read the offset from ``tr_sts_freq`` within 25 ppm, with the block kinds checked as
 in ``tr_p8``. A further phase writes 0 to ``ctl_cd_target`` while the loop runs at 15, checks
 that the lag stays and lock holds, and that the lag is 0 four cycles after ``seq_tr_en`` falls.
@@ -936,10 +937,11 @@ mean of ``tr_tone_mag`` while locked, and over the whole run in the last row.
      -
      - 4,994
 
-The test passes and compares the detector sums of 9,468 blocks (3,046 at L = 0, 1,786 at
-L = 8 and 4,660 at L = 15). It runs one seed per case, so the lock times are single runs and
-not a distribution. ``tr_campus_p16`` runs the same testbench at P = 16. It passes, compares
-4,776 blocks, and locks after 2,656 to 6,240 symbols with the offset read within 12.2 ppm. The
+The test passes. It compares 8,415 beats and the detector sums of 9,461 blocks, and the class
+formed 3,045 blocks at L = 0, 1,784 at L = 8 and 4,656 at L = 15. It runs one seed per case, so
+the lock times are single runs and not a distribution. ``tr_campus_p16`` runs the same testbench
+at P = 16. It passes, compares 4,495 beats and the sums of 4,769 blocks, and locks after 2,656 to
+6,240 symbols with the offset read within 12.2 ppm. The
 campus detector at P = 64 has been linted but not simulated at unit level.
 
 Campus clock tone
