@@ -57,6 +57,11 @@ void Eqa::reset() {
   scale_entry_ = -1;
   last_used_ = 0;
   last_shift = 0;
+  period_ends = 0;
+  period_power = 0;
+  period_good = false;
+  snapshots = 0;
+  snapshot_period = 0;
   snap_at_ = rollback_at_ = no_snap_until_ = -1;
   sts_rollback_count = 0;
   evt_diverge = false;
@@ -191,6 +196,9 @@ void Eqa::judge(const Judgement &j, bool init) {
   } else {
     stable_run_ = 0;
   }
+  period_ends++;
+  period_power = static_cast<int>(j.a);
+  period_good = conv_ && j.a <= div_thresh_prev_;
   if (conv_ && j.a <= div_thresh_prev_ && !swap_hold_) snap_at_ = cyc_ + 1;
   if (j.a > div_thresh_prev_ && snap_valid_ && !init) rollback_at_ = cyc_ + 1;
   swap_hold_ = false;
@@ -481,6 +489,8 @@ void Eqa::clock(const EqaIn &in) {
     if (!stale && t > no_snap_until_) {
       snap_ = acc_;
       snap_valid_ = true;
+      snapshots++;
+      snapshot_period = period_ends;
     }
     snap_at_ = -1;
   }

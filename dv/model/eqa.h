@@ -50,6 +50,12 @@ class Eqa {
   i64 skipped_blocks = 0;
   int dd_gain = 16384;  // G after the last cycle
   int last_shift = 0;   // step shift of the latest used block
+  long period_ends = 0;     // error power periods judged since reset
+  int period_power = 0;     // error power of the latest judged period
+  bool period_good = false;  // that period was converged and at most the threshold
+  long snapshots = 0;        // snapshots taken since reset
+  long snapshot_period = 0;  // period_ends when the latest snapshot was taken
+  int period_blocks() const { return period_count_; }  // used blocks in the open period
 
  private:
   struct InEntry {

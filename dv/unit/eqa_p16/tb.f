@@ -15,6 +15,11 @@ rtl/eqa/sbr_eqa_shift.v
 rtl/eqa/sbr_eqa.v
 dv/checkers/sbr_eq_chk.sv
 dv/checkers/sbr_eqa_chk.sv
+dv/model/common.cpp
+dv/model/eqa.cpp
+dv/unit/dpi/eqa_dpi.cpp
+-CFLAGS -std=c++17
+dv/unit/dpi/eqa_model_check.sv
 dv/unit/eqa_p8/tb.sv
 -GP=16
 -GSEED=5

@@ -10,7 +10,6 @@ module tb;
 
   localparam W = P + 1;
   localparam NS = 2 * W;
-  localparam H = NTAPS - 2;
   localparam C = (NTAPS - 1) / 2;
   localparam D = (NTAPS - 3) / 4;
   localparam NE = P / 8 + 1;
@@ -238,25 +237,15 @@ module tb;
     if (sing_count != 16'd0) $fatal(1, "TEST FAILED: singularity declared on a separable channel");
   endtask
 
-  // snapshot and rollback reference, with period ends counted from the loads of used blocks
-  localparam HIST = 16;
+  import "DPI-C" function int eqa_dpi_gain(input int h);
+  import "DPI-C" function int eqa_dpi_period_ends(input int h);
+  import "DPI-C" function int eqa_dpi_period_power(input int h);
+  import "DPI-C" function int eqa_dpi_period_good(input int h);
+  import "DPI-C" function int eqa_dpi_period_blocks(input int h);
+  import "DPI-C" function int eqa_dpi_snapshots(input int h);
+  import "DPI-C" function int eqa_dpi_snapshot_period(input int h);
+
   localparam PERIOD = 8192 / P;
-  logic [TAPSW-1:0] hist_taps[HIST];
-  int hist_power[HIST];
-  bit hist_conv[HIST];
-  longint ack_cycles[$];
-  longint init_cycles[$];
-  longint flush_cycle = -1000;
-  longint last_end = -1000;
-  longint snap_cycle = -1;
-  logic [TAPSW-1:0] snap_taps;
-  int period_loads = 0;
-  int periods = 0;
-  int snap_period = -1;
-  bit last_good = 0;
-  bit last_taken = 0;
-  int last_power = 0;
-  int n_snaps = 0;
   int n_diverge = 0;
   int rollback_checked = 0;
   logic diverge_q = 1'b0;
@@ -264,74 +253,25 @@ module tb;
   int sing_checked = 0;
   logic sing_seen_q = 1'b0;
 
-  function automatic bit acked(input longint first, input longint last);
-    foreach (ack_cycles[i]) if (ack_cycles[i] >= first && ack_cycles[i] <= last) return 1;
-    return 0;
+  // period ends and snapshots of the closed loop, as the model counts them
+  function automatic int periods();
+    return eqa_dpi_period_ends(u_loop_check.handle);
   endfunction
 
-  function automatic bit inited(input longint first, input longint last);
-    foreach (init_cycles[i]) if (init_cycles[i] >= first && init_cycles[i] <= last) return 1;
-    return 0;
-  endfunction
-
-  // verdict on the period that ended in cycle q, 1 when it must roll back
-  function automatic bit judge(input longint q);
-    bit valid, blocked, hold;
-    last_power = hist_power[q%HIST];
-    valid = snap_cycle >= 0 && snap_cycle < q && !acked(snap_cycle, q - 1) && !inited(snap_cycle, q - 1);
-    last_good = hist_conv[(q+1)%HIST] && last_power <= int'(div_thresh);
-    blocked = acked(q, q + 1) || inited(q, q + 1);
-    hold = acked(last_end, q - 1);
-    last_taken = last_good && !blocked && !hold;
-    periods++;
-    last_end = q;
-    if (last_taken) begin
-      snap_cycle = q + 1;
-      snap_taps = hist_taps[(q+1)%HIST];
-      snap_period = periods;
-      n_snaps++;
-    end
-    return last_power > int'(div_thresh) && valid && !inited(q, q);
+  function automatic int n_snaps();
+    return eqa_dpi_snapshots(u_loop_check.handle);
   endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
-      hist_taps[cyc%HIST] = taps;
-      hist_power[cyc%HIST] = int'(err_power);
-      hist_conv[cyc%HIST] = converged;
-      if (swap_ack) ack_cycles.push_back(cyc);
-      if (init) init_cycles.push_back(cyc);
       if (diverge_q) begin
-        if (!taps_load || taps != snap_taps) begin
-          $display("rollback: load %0d, taps differ from the snapshot of period %0d", taps_load, snap_period);
-          $fatal(1, "TEST FAILED");
-        end
+        if (!taps_load) $fatal(1, "TEST FAILED: no load after a rollback");
         rollback_checked++;
       end
-      if (taps_load && cyc != flush_cycle + 1) begin
-        period_loads++;
-        if (period_loads == PERIOD) begin
-          period_loads = 0;
-          if (judge(cyc - 3 - LV)) begin
-            $display("no rollback after the period ending in cycle %0d, error power %0d", cyc - 3 - LV, last_power);
-            $fatal(1, "TEST FAILED");
-          end
-        end
-      end
-
-      // the closing block and up to 1 + LV blocks before it are still in flight
       if (evt_diverge) begin
         // the sequencer's reaction: hold adaptation until the step is fixed
         mode <= 2'd0;
         n_diverge++;
-        if (period_loads < PERIOD - 2 - LV || !judge(cyc - 1)) begin
-          $display("rollback in cycle %0d without a divergent period, %0d blocks in the period", cyc, period_loads);
-          $fatal(1, "TEST FAILED");
-        end
-      end
-      if (init || evt_diverge || evt_sing) begin
-        flush_cycle = cyc;
-        period_loads = 0;
       end
     end
     diverge_q <= rst_n && evt_diverge;
@@ -372,7 +312,7 @@ module tb;
     mode <= 2'd1;
     measure(LOOP_CYCLES, "cma");
     // a far too large step diverges, the last snapshot comes back
-    if (n_snaps == 0) $fatal(1, "TEST FAILED: no snapshot while converged");
+    if (n_snaps() == 0) $fatal(1, "TEST FAILED: no snapshot while converged");
     set_mu(0);
     for (int c = 0; c < 160 && n_diverge == 0; c++) traffic(50);
     if (n_diverge != 1) $fatal(1, "TEST FAILED: no divergence detected");
@@ -405,21 +345,23 @@ module tb;
     swap_ack <= 1'b0;
   endtask
 
+  // a snapshot is taken in the cycle after the period end
   task automatic wait_periods(input int n, input string what);
     int target;
-    target = periods + n;
-    for (int c = 0; c < 4000 * n && periods < target; c++) traffic(1);
-    if (periods < target) $fatal(1, "TEST FAILED: %s, %0d period ends missing", what, target - periods);
+    target = periods() + n;
+    for (int c = 0; c < 4000 * n && periods() < target; c++) traffic(1);
+    if (periods() < target) $fatal(1, "TEST FAILED: %s, %0d period ends missing", what, target - periods());
+    traffic(2);
   endtask
 
   task automatic converge_again(input string what);
     int snaps;
-    snaps = n_snaps;
+    snaps = n_snaps();
     set_mu(LOOP_MU);
     pulse_init();
     mode <= 2'd1;
-    for (int c = 0; c < 600 && n_snaps == snaps; c++) traffic(50);
-    if (n_snaps == snaps) $fatal(1, "TEST FAILED: no snapshot %s", what);
+    for (int c = 0; c < 600 && n_snaps() == snaps; c++) traffic(50);
+    if (n_snaps() == snaps) $fatal(1, "TEST FAILED: no snapshot %s", what);
   endtask
 
   // a snapshot taken before a bank swap is never restored after it
@@ -431,30 +373,35 @@ module tb;
 
     // the first period end after the swap is good but takes no snapshot, so nothing is
     // restored when the next periods diverge
-    // a period end just before the swap is counted a few cycles later
     pulse_swap();
     traffic(8);
+    snaps = n_snaps();
     wait_periods(1, "after the first swap");
-    if (!last_good) $fatal(1, "TEST FAILED: period after the swap not good, error power %0d", last_power);
-    if (last_taken) $fatal(1, "TEST FAILED: reference took a snapshot in the period after a swap");
-    first = periods;
+    if (!eqa_dpi_period_good(u_loop_check.handle))
+      $fatal(1, "TEST FAILED: period after the swap not good, error power %0d",
+             eqa_dpi_period_power(u_loop_check.handle));
+    if (n_snaps() != snaps) $fatal(1, "TEST FAILED: snapshot in the period after a swap");
+    first = periods();
     rollbacks = n_diverge;
     set_mu(0);
     wait_periods(2, "while diverging after the swap");
-    if (last_power <= int'(div_thresh)) $fatal(1, "TEST FAILED: no divergence after the swap");
+    if (eqa_dpi_period_power(u_loop_check.handle) <= int'(div_thresh))
+      $fatal(1, "TEST FAILED: no divergence after the swap");
     if (n_diverge != rollbacks) $fatal(1, "TEST FAILED: rollback to a snapshot from before the bank swap");
-    $display("swap hold: no rollback over %0d periods, error power %0d", periods - first, last_power);
+    $display("swap hold: no rollback over %0d periods, error power %0d", periods() - first,
+             eqa_dpi_period_power(u_loop_check.handle));
 
     // the second period end after a swap takes the snapshot that a divergence restores
     next_sym = 0;
     converge_again("before the second swap");
     pulse_swap();
     traffic(8);
-    snaps = n_snaps;
-    first = periods;
+    snaps = n_snaps();
+    first = periods();
     wait_periods(2, "after the second swap");
-    if (n_snaps != snaps + 1 || snap_period != first + 2)
-      $fatal(1, "TEST FAILED: snapshot of period %0d after the swap, expected the second", snap_period - first);
+    if (n_snaps() != snaps + 1 || eqa_dpi_snapshot_period(u_loop_check.handle) != first + 2)
+      $fatal(1, "TEST FAILED: snapshot of period %0d after the swap, expected the second",
+             eqa_dpi_snapshot_period(u_loop_check.handle) - first);
     rollbacks = n_diverge;
     set_mu(0);
     for (int c = 0; c < 160 && n_diverge == rollbacks; c++) traffic(50);
@@ -462,7 +409,8 @@ module tb;
     if (n_diverge != rollbacks + 1 || rollback_checked != n_diverge)
       $fatal(1, "TEST FAILED: %0d rollbacks after the second swap, %0d checked", n_diverge - rollbacks,
              rollback_checked);
-    $display("swap hold: rollback to the snapshot of period %0d after the swap", snap_period - first);
+    $display("swap hold: rollback to the snapshot of period %0d after the swap",
+             eqa_dpi_snapshot_period(u_loop_check.handle) - first);
     set_mu(LOOP_MU);
     mode <= 2'd0;
   endtask
@@ -499,6 +447,8 @@ module tb;
   wire ex_conv;
   wire [15:0] ex_rb, ex_sc;
   wire ex_dv, ex_sg;
+  wire ex_align_ack;
+  wire [31:0] ex_align_index;
 
   sbr_eqa #(
       .P(P),
@@ -550,21 +500,71 @@ module tb;
       .eqa_evt_sing(ex_sg),
       .fs_align_req(1'b0),
       .fs_align_skew(4'd0),
-      .eqa_align_ack(),
-      .eqa_align_index()
+      .eqa_align_ack(ex_align_ack),
+      .eqa_align_index(ex_align_index)
   );
 
-  // model from the specification
-  int m_hist[4][H];
-  int m_acc[4][NTAPS][2];
-  int m_mask[NTAPS];
-  int m_x[NE][2][NTAPS][2];
-  int m_exists[NE];
-  int m_gain;
-  int m_period_n;
-  longint m_period_sum;
-  int m_period_dd;
-  int m_last_dd;
+  eqa_model_check #(
+      .P(P),
+      .NTAPS(NTAPS)
+  ) u_exact_check (
+      .clk(clk),
+      .rst_n(ex_rst_n),
+      .tr_valid(ex_tr_valid),
+      .tr_index(ex_tr_index),
+      .tr_xi(ex_tr_s[0]),
+      .tr_xq(ex_tr_s[1]),
+      .tr_yi(ex_tr_s[2]),
+      .tr_yq(ex_tr_s[3]),
+      .eq_valid(ex_eq_valid),
+      .eq_index(ex_eq_index),
+      .eq_xi(ex_eq_s[0]),
+      .eq_xq(ex_eq_s[1]),
+      .eq_yi(ex_eq_s[2]),
+      .eq_yq(ex_eq_s[3]),
+      .cpr_fb_valid(ex_fb_valid),
+      .cpr_fb_index(ex_fb_index),
+      .cpr_fb_xi(ex_fb_s[0]),
+      .cpr_fb_xq(ex_fb_s[1]),
+      .cpr_fb_yi(ex_fb_s[2]),
+      .cpr_fb_yq(ex_fb_s[3]),
+      .cdc_swap_ack(1'b0),
+      .seq_eqa_mode(ex_mode),
+      .seq_eqa_init(ex_init),
+      .seq_eqa_track(ex_track),
+      .ctl_eqa_div_thresh(16'h4000),
+      .grid_valid(ex_grid_valid),
+      .grid_start(ex_grid_start),
+      .grid_frame(ex_grid_frame),
+      .cmt_valid(ex_cmt_valid),
+      .cmt_now(ex_cmt_now),
+      .cmt_frame(ex_cmt_frame),
+      .cmt_ntaps(ex_cmt_ntaps),
+      .cmt_mu(ex_cmt_mu),
+      .cmt_mu_track(ex_cmt_mu_track),
+      .cmt_mod(ex_cmt_mod),
+      .fs_align_req(1'b0),
+      .fs_align_skew(4'd0),
+      .eqa_cmt_ack(ex_ack),
+      .eqa_taps(ex_taps),
+      .eqa_taps_load(ex_load),
+      .eqa_sts_err_power(ex_power),
+      .eqa_sts_converged(ex_conv),
+      .eqa_sts_rollback_count(ex_rb),
+      .eqa_sts_sing_count(ex_sc),
+      .eqa_evt_diverge(ex_dv),
+      .eqa_evt_sing(ex_sg),
+      .eqa_align_ack(ex_align_ack),
+      .eqa_align_index(ex_align_index)
+  );
+
+  function automatic int ex_gain();
+    return eqa_dpi_gain(u_exact_check.handle);
+  endfunction
+
+  function automatic int ex_period_blocks();
+    return eqa_dpi_period_blocks(u_exact_check.handle);
+  endfunction
 
   longint ex_eq_cycle, ex_fb_cycle, ex_load_cycle;
   int ex_loads = 0;
@@ -578,179 +578,6 @@ module tb;
     end
   end
 
-  function automatic void model_reset();
-    for (int l = 0; l < 4; l++) for (int k = 0; k < H; k++) m_hist[l][k] = 0;
-    for (int f = 0; f < 4; f++)
-    for (int t = 0; t < NTAPS; t++) begin
-      m_acc[f][t][0] = 8192;
-      m_acc[f][t][1] = 8192;
-    end
-    m_acc[0][C][0] = 256 * 16384 + 8192;
-    m_acc[3][C][0] = 256 * 16384 + 8192;
-    for (int t = 0; t < NTAPS; t++) m_mask[t] = 1;
-    m_gain = 16384;
-    m_period_n = 0;
-    m_period_sum = 0;
-    m_period_dd = 1;
-    m_last_dd = 1;
-  endfunction
-
-  // root-raised-cosine pulse, roll-off 0.2, time in symbols
-  function automatic real rrc(input real t);
-    real b;
-    b = 0.2;
-    if (t == 0.0) return 1.0 - b + 4.0 * b / PI;
-    return ($sin(PI * t * (1.0 - b)) + 4.0 * b * t * $cos(PI * t * (1.0 + b))) /
-        (PI * t * (1.0 - 16.0 * b * b * t * t));
-  endfunction
-
-  // matched-filter start on the real parts of xx and yy
-  function automatic void model_init();
-    real total;
-    total = 0.0;
-    for (int t = 0; t < NTAPS; t++) total += rrc(real'(t - C) / 2.0);
-    for (int f = 0; f < 4; f++)
-    for (int t = 0; t < NTAPS; t++) begin
-      m_acc[f][t][0] = 8192;
-      m_acc[f][t][1] = 8192;
-    end
-    for (int t = 0; t < NTAPS; t++) begin
-      int h;
-      real v;
-      v = 256.0 * rrc(real'(t - C) / 2.0) / total;
-      h = (v >= 0.0) ? int'($floor(v + 0.5)) : -int'($floor(-v + 0.5));
-      m_acc[0][t][0] = h * 16384 + 8192;
-      m_acc[3][t][0] = h * 16384 + 8192;
-    end
-    m_gain = 16384;
-    m_period_n = 0;
-    m_period_sum = 0;
-    m_period_dd = 1;
-    m_last_dd = 1;
-  endfunction
-
-  function automatic void model_mask(input int n);
-    for (int t = 0; t < NTAPS; t++) m_mask[t] = ((t > C ? t - C : C - t) <= n / 2);
-  endfunction
-
-  function automatic void model_input(input int index, input int s[4][NS]);
-    int win[4][H+NS];
-    int m0;
-    for (int l = 0; l < 4; l++) begin
-      for (int k = 0; k < H; k++) win[l][k] = m_hist[l][k];
-      for (int k = 0; k < NS; k++) win[l][H+k] = s[l][k];
-      for (int k = 0; k < H; k++) m_hist[l][k] = win[l][NS+k];
-    end
-    m0 = (8 - (index & 7)) & 7;
-    for (int j = 0; j < NE; j++) begin
-      int m;
-      m = m0 + 8 * j;
-      m_exists[j] = m < W;
-      for (int i = 0; i < 2; i++)
-      for (int t = 0; t < NTAPS; t++) begin
-        m_x[j][i][t][0] = m_exists[j] ? win[2*i][2*m+NTAPS-1-t] : 0;
-        m_x[j][i][t][1] = m_exists[j] ? win[2*i+1][2*m+NTAPS-1-t] : 0;
-      end
-    end
-  endfunction
-
-  function automatic int sat16(input longint v);
-    if (v > 32767) return 32767;
-    if (v < -32767) return -32767;
-    return int'(v);
-  endfunction
-
-  function automatic void cma_error(input int yr, input int yi, input int rde, input int qam,
-                                    output int cr, output int ci);
-    longint p, r, e;
-    p = yr * yr + yi * yi;
-    if (!qam) r = 262144;
-    else if (!rde) r = 346030;
-    else if (p < 157287) r = 52429;
-    else if (p < 367002) r = 262144;
-    else r = 471859;
-    e = (p - r + 256) >>> 9;
-    cr = sat16((e * yr + 64) >>> 7);
-    ci = sat16((e * (-yi) + 64) >>> 7);
-  endfunction
-
-  function automatic void model_update(input int c[NE][2][2], input int mu);
-    for (int f = 0; f < 4; f++)
-    for (int t = 0; t < NTAPS; t++) begin
-      longint u[2], d[2], a;
-      int o, i;
-      o = f / 2;
-      i = f % 2;
-      u[0] = 0;
-      u[1] = 0;
-      for (int j = 0; j < NE; j++) begin
-        u[0] += longint'(c[j][o][0]) * m_x[j][i][t][0] - longint'(c[j][o][1]) * m_x[j][i][t][1];
-        u[1] += longint'(c[j][o][0]) * m_x[j][i][t][1] + longint'(c[j][o][1]) * m_x[j][i][t][0];
-      end
-      for (int k = 0; k < 2; k++) begin
-        d[k] = (u[k] + (mu > 0 ? (longint'(1) << (mu - 1)) : 0)) >>> mu;
-        if (d[k] > (1 << 24) - 1) d[k] = (1 << 24) - 1;
-        if (d[k] < -(1 << 24)) d[k] = -(1 << 24);
-        a = k == 0 ? m_acc[f][t][k] - d[k] : m_acc[f][t][k] + d[k];
-        if (a > 8388607) a = 8388607;
-        if (a < -8372224) a = -8372224;
-        m_acc[f][t][k] = m_mask[t] ? int'(a) : 8192;
-      end
-    end
-  endfunction
-
-  function automatic void model_apply_mask();
-    for (int f = 0; f < 4; f++)
-    for (int t = 0; t < NTAPS; t++) if (!m_mask[t]) begin
-      m_acc[f][t][0] = 8192;
-      m_acc[f][t][1] = 8192;
-    end
-  endfunction
-
-  // error power period and the decision-directed gain
-  task automatic model_period(input int c[NE][2][2], input int dd);
-    int z;
-    int power;
-    z = 0;
-    for (int j = 0; j < P / 8; j++)
-    for (int o = 0; o < 2; o++) for (int k = 0; k < 2; k++) z += (c[j][o][k] >>> 4) * (c[j][o][k] >>> 4);
-    // a DD block after a blind one opens a new period
-    if (dd && !m_last_dd) begin
-      m_period_n = 0;
-      m_period_sum = 0;
-      m_period_dd = 1;
-    end
-    m_last_dd = dd;
-    m_period_sum += z >> 6;
-    m_period_dd = m_period_dd & dd;
-    m_period_n++;
-    if (m_period_n == PERIOD) begin
-      power = (m_period_sum >> 5) > 65535 ? 65535 : int'(m_period_sum >> 5);
-      if (int'(ex_power) != power) begin
-        $display("error power %0d, expected %0d", ex_power, power);
-        $fatal(1, "TEST FAILED");
-      end
-      if (m_period_dd) m_gain = power >= 8192 ? 8192 : 16384 - power;
-      m_period_n = 0;
-      m_period_sum = 0;
-      m_period_dd = 1;
-    end
-  endtask
-
-  task automatic check_taps(input string what);
-    for (int f = 0; f < 4; f++)
-    for (int t = 0; t < NTAPS; t++)
-    for (int k = 0; k < 2; k++) begin
-      int seen, expv;
-      seen = int'($signed(ex_taps[10*(2*(f*NTAPS+t)+k)+:10]));
-      expv = m_acc[f][t][k] >>> 14;
-      if (seen != expv) begin
-        $display("%s: tap f%0d t%0d part %0d expected %0d seen %0d", what, f, t, k, expv, seen);
-        $fatal(1, "TEST FAILED");
-      end
-    end
-  endtask
-
   int ex_index;
 
 
@@ -762,10 +589,8 @@ module tb;
   task automatic exact_block(input int blk_mode, input int mu, input int ntaps, input int qam,
                              input int amp, input int yamp, input int bad_tag, input int now = 1,
                              input int track = 0, input int mu_track = 10);
-    int s[4][NS];
-    int y[4][W], d[4][W];
-    int c[NE][2][2];
-    int m0, loads_before, shift;
+    int value;
+    int loads_before;
     longint expect_cycle;
     if (now) begin
       ex_cmt_now <= 1'b1;
@@ -778,70 +603,42 @@ module tb;
     ex_track <= track[0];
     @(posedge clk);
     ex_cmt_now <= 1'b0;
-    model_mask(ntaps);
     @(posedge clk);
+
     // input beat
     for (int l = 0; l < 4; l++)
     for (int k = 0; k < NS; k++) begin
-      s[l][k] = rnd_sym(amp);
-      if (s[l][k] > 511) s[l][k] = 511;
-      ex_tr_s[l][10*k+:10] <= 10'(s[l][k]);
+      value = rnd_sym(amp);
+      if (value > 511) value = 511;
+      ex_tr_s[l][10*k+:10] <= 10'(value);
     end
     ex_tr_valid <= 1'b1;
     ex_tr_index <= 32'(ex_index);
     @(posedge clk);
     ex_tr_valid <= 1'b0;
-    model_apply_mask();
-    model_input(ex_index, s);
     repeat (16) @(posedge clk);
+
     // output beat
     for (int l = 0; l < 4; l++)
-    for (int m = 0; m < W; m++) begin
-      y[l][m] = rnd_sym(yamp);
-      ex_eq_s[l][12*m+:12] <= 12'(y[l][m]);
-    end
+    for (int m = 0; m < W; m++) ex_eq_s[l][12*m+:12] <= 12'(rnd_sym(yamp));
     ex_eq_valid <= 1'b1;
     ex_eq_index <= 32'(ex_index);
     @(posedge clk);
     ex_eq_valid <= 1'b0;
-    m0 = (8 - (ex_index & 7)) & 7;
-    for (int j = 0; j < NE; j++) begin
-      for (int o = 0; o < 2; o++) begin
-        c[j][o][0] = 0;
-        c[j][o][1] = 0;
-      end
-    end
     loads_before = ex_loads;
+
     // every output beat has its decision beat, as in the receiver
     repeat (20) @(posedge clk);
     for (int l = 0; l < 4; l++)
-    for (int m = 0; m < W; m++) begin
-      d[l][m] = rnd_sym(yamp);
-      ex_fb_s[l][12*m+:12] <= 12'(d[l][m]);
-    end
+    for (int m = 0; m < W; m++) ex_fb_s[l][12*m+:12] <= 12'(rnd_sym(yamp));
     ex_fb_valid <= 1'b1;
     ex_fb_index <= 32'(ex_index + bad_tag);
     @(posedge clk);
     ex_fb_valid <= 1'b0;
-    if (blk_mode == 3) begin
-      // the stored output carries the gain of the output beat
-      for (int j = 0; j < NE; j++) if (m_exists[j]) begin
-        for (int o = 0; o < 2; o++) begin
-          int yg_re, yg_im;
-          yg_re = (y[2*o][m0+8*j] * m_gain + 8192) >>> 14;
-          yg_im = (y[2*o+1][m0+8*j] * m_gain + 8192) >>> 14;
-          c[j][o][0] = 4 * (yg_re - d[2*o][m0+8*j]);
-          c[j][o][1] = 4 * (d[2*o+1][m0+8*j] - yg_im);
-        end
-      end
-    end else begin
-      for (int j = 0; j < NE; j++) if (m_exists[j]) begin
-        for (int o = 0; o < 2; o++)
-          cma_error(y[2*o][m0+8*j], y[2*o+1][m0+8*j], blk_mode == 2, qam, c[j][o][0], c[j][o][1]);
-      end
-    end
     repeat ((blk_mode == 3 ? 12 : 1) + LV) @(posedge clk);
     ex_index += W;
+
+    // load count and latency
     if (blk_mode == 0 || bad_tag != 0) begin
       if (ex_loads != loads_before) $fatal(1, "TEST FAILED: load without a used block");
       return;
@@ -850,19 +647,6 @@ module tb;
     expect_cycle = (blk_mode == 3) ? ex_fb_cycle + 10 + LV : ex_eq_cycle + 14 + LV;
     if (ex_load_cycle != expect_cycle)
       $fatal(1, "TEST FAILED: load in cycle %0d, expected %0d", ex_load_cycle, expect_cycle);
-    // tracking step only for decision-directed blocks after the gear shift, 16QAM two shifts lower
-    shift = mu;
-    if (blk_mode == 3 && track != 0) begin
-      shift = mu_track;
-      if (qam != 0) begin
-        int floor_shift;
-        floor_shift = mu < mu_track ? mu : mu_track;
-        shift = mu_track - 2 > floor_shift ? mu_track - 2 : floor_shift;
-      end
-    end
-    model_update(c, shift);
-    model_period(c, blk_mode == 3);
-    check_taps($sformatf("block mode %0d mu %0d shift %0d ntaps %0d", blk_mode, mu, shift, ntaps));
   endtask
 
   task automatic run_exact();
@@ -876,7 +660,6 @@ module tb;
     // traffic, then a reset in the middle of a block
     ex_rst_n <= 1'b1;
     ex_index = 1000;
-    model_reset();
     exact_block(1, 3, NTAPS, 0, 300, 700, 0);
     ex_tr_valid <= 1'b1;
     ex_tr_index <= 32'(ex_index);
@@ -885,7 +668,6 @@ module tb;
     ex_tr_valid <= 1'b0;
     repeat (3) @(posedge clk);
     ex_rst_n <= 1'b1;
-    model_reset();
     ex_index = 32'hffff_ffd3;
     // directed and random blocks in every mode
     exact_block(1, 0, NTAPS, 0, 200, 600, 0);
@@ -934,9 +716,6 @@ module tb;
     @(posedge clk);
     ex_init <= 1'b0;
     repeat (3) @(posedge clk);
-    model_init();
-    model_apply_mask();
-    check_taps("init");
     exact_block(1, 2, NTAPS, 0, 511, 1500, 0);
     $display("exact: %0d blocks checked", nblk + 18);
   endtask
@@ -952,11 +731,9 @@ module tb;
     @(posedge clk);
     ex_init <= 1'b0;
     repeat (3) @(posedge clk);
-    model_init();
-    model_apply_mask();
     for (int b = 0; b < PERIOD; b++) exact_block(3, 12, NTAPS, 0, 300, 30 + (b % 7) * 10, 0, 1, b % 2, 13);
-    if (m_gain == 16384) $fatal(1, "TEST FAILED: gain not set by the period");
-    $display("exact: gain %0d after a decision-directed period, error power %0d", m_gain, ex_power);
+    if (ex_gain() == 16384) $fatal(1, "TEST FAILED: gain not set by the period");
+    $display("exact: gain %0d after a decision-directed period, error power %0d", ex_gain(), ex_power);
     exact_block(3, 6, NTAPS, 1, 300, 1500, 0);
     exact_block(3, 6, NTAPS, 1, 300, 1500, 0, 1, 1, 7);
     exact_block(3, 6, NTAPS, 1, 300, 1500, 0, 1, 1, 10);
@@ -965,16 +742,17 @@ module tb;
     begin
       int gain_before, nloop;
       nloop = 0;
-      while (m_period_n != PERIOD - 1) begin
+      while (ex_period_blocks() != PERIOD - 1) begin
         exact_block(3, 12, NTAPS, 0, 300, 40 + (nloop % 5) * 10, 0);
         nloop++;
       end
-      gain_before = m_gain;
+      gain_before = ex_gain();
       exact_block(1, 12, NTAPS, 0, 300, 40, 0);
-      if (m_period_n != 0 || m_gain != gain_before) $fatal(1, "TEST FAILED: period not closed as expected");
+      if (ex_period_blocks() != 0 || ex_gain() != gain_before)
+        $fatal(1, "TEST FAILED: period not closed as expected");
       // the DD block after it opens a new period
       exact_block(3, 6, NTAPS, 1, 300, 1500, 0);
-      if (m_period_n != 1) $fatal(1, "TEST FAILED: DD block after a blind one did not open a period");
+      if (ex_period_blocks() != 1) $fatal(1, "TEST FAILED: DD block after a blind one did not open a period");
       nblk += nloop;
     end
     $display("exact: %0d gain blocks checked", nblk + PERIOD + 5);
@@ -991,6 +769,8 @@ module tb;
     run_loop();
     run_exact_gain();
     run_swap_hold();
+    $display("tap loads checked against the model: loop %0d, exact %0d", u_loop_check.loads_checked,
+             u_exact_check.loads_checked);
     $display("TEST PASSED");
     $finish;
   end

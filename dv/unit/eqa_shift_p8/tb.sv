@@ -60,27 +60,6 @@ module tb;
     $fatal(1, "mismatch");
   endtask
 
-  // reference shift of a tap set, taps as the output carries them
-  function automatic logic [TAPSW-1:0] shifted(input logic [TAPSW-1:0] t, input int skew);
-    logic [TAPSW-1:0] r;
-    int n;
-    int first;
-    r = t;
-    n = 2 * (skew < 0 ? -skew : skew);
-    if (skew == 0 || n > (NTAPS - 1) / 2) return r;
-    first = (skew > 0) ? 2 : 0;
-    for (int f = first; f < first + 2; f++) begin
-      for (int tap = 0; tap < NTAPS; tap++) begin
-        for (int part = 0; part < 2; part++) begin
-          int k;
-          k = 2 * (f * NTAPS + tap) + part;
-          r[10*k+:10] = (tap + n < NTAPS) ? t[10*(k+2*n)+:10] : 10'd0;
-        end
-      end
-    end
-    return r;
-  endfunction
-
   // output delays by symbol tag, checked on decisions
   int x_advance;
   int y_advance;
@@ -120,7 +99,6 @@ module tb;
     longint r;
     longint a;
     longint fence;
-    logic [TAPSW-1:0] previous;
     bit snap_before;
     r = cycle;
     align_req <= 1'b1;
@@ -135,14 +113,12 @@ module tb;
     a = cycle;
     if (a != r + (with_init ? 2 : 1)) fail($sformatf("acknowledge at %0d, request at %0d", a, r));
     if (align_index !== 32'(fence)) fail($sformatf("align index %0d, expected %0d", align_index, fence));
-    previous = taps;
     snap_before = u_eqa.snap_valid_q;
 
     // the request stays high in the acknowledge cycle, as frame sync keeps it
     step();
     align_req <= 1'b0;
     if (!taps_load) fail("no load after the shift");
-    if (taps !== shifted(previous, skew)) fail($sformatf("shifted set for skew %0d", skew));
     if (u_eqa.snap_valid_q) fail("snapshot still valid after the shift");
     if (!snap_before && !with_init && skew == 2) fail("no snapshot before the first shift");
     for (int c = 0; c < 14; c++) begin
@@ -189,6 +165,7 @@ module tb;
     check_outputs("skew -8 leaves the taps");
     request(0, 0);
 
+    $display("tap loads checked against the model: %0d", u_loop_check.loads_checked);
     $display("TEST PASSED");
     $finish;
   end
