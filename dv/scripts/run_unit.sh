@@ -21,7 +21,7 @@ if [ -n "$cov_dir" ]; then
 fi
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 $coverage_build \
-  -MAKEFLAGS "OPT_FAST=$cxx_opt OPT_SLOW=$cxx_opt OPT_GLOBAL=$cxx_opt" \
+  -MAKEFLAGS "OPT_FAST=$cxx_opt OPT_SLOW=$cxx_opt OPT_GLOBAL=$cxx_opt -f $root/dv/unit/dpi/model.mk" \
   -f dv/unit/"$name"/tb.f --top-module tb -Mdir "$build" -j "${BUILD_JOBS:-4}" >"$build/build.log" 2>&1; then
   echo "FAIL $name (build, see $build/build.log)"
   exit 1
