@@ -4,7 +4,6 @@ module tb;
   parameter P = 8;
 
   localparam int T = 64 / P;
-  localparam int L = 4 * P;
   localparam int WORD = 2 * P;
   localparam int SW = 10;
   localparam int CW = 12;
@@ -12,12 +11,10 @@ module tb;
   // values from the specification tables
   localparam int LAT = (P == 8) ? 108 : (P == 16) ? 97 : (P == 32) ? 91 : 89;
   localparam int LEAD = (P == 8) ? 5 : (P == 16) ? 3 : 2;
-  localparam int ACK_AFTER = T + 40;
   localparam int SWAP_TO_VALID = (P == 8) ? 104 : (P == 16) ? 95 : (P == 32) ? 90 : 88;
   localparam int ACK_TO_VALID = (P == 8) ? 56 : (P == 16) ? 51 : (P == 32) ? 48 : 47;
 
   localparam int MAXC = 24000;
-  localparam int MAXB = MAXC / T + 4;
 
   localparam real PI = 3.14159265358979323846;
   localparam real LAMBDA = 1550.0e-9;
