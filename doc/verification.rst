@@ -7,8 +7,8 @@ references stand behind it. A bit-accurate C++ model of every unit, written from
 documents, is run on the design's own unit-boundary buses, so that a mismatch names the unit, and
 as a whole receiver on the design's ADC samples. A float64 NumPy receiver of the same chain sets
 the accuracy that the fixed-point design is measured against. The theoretical BER of Gray-mapped
-QPSK and 16QAM is the third. Unit testbenches are described with their units and are not repeated
-here.
+QPSK and 16QAM is the third. The cases of each unit testbench are described with its unit, and
+their common structure under Unit testbenches below.
 
 Environment
 -----------
@@ -1009,9 +1009,10 @@ Reference model
 The reference model in ``dv/model/`` is written from the unit documents and is the one model
 behind every comparison. Each unit is a class of its own (``Fe``, ``Cdc``, ``Cdg``, ``Tr``, ``Eq``,
 ``Eqa``, ``Foe``, ``Cpr``, ``Fs``, ``Dmap``), so a change of a unit document is followed in that
-class alone. A unit class has two calls per clock cycle. ``present()`` sets the outputs that the
-unit drives during the cycle from its state, and ``clock(in)`` takes the input bus of the same
-cycle and advances the state to the next edge. Cycle 0 is the first cycle after the datapath
+class alone. ``Ctl`` holds only the register map and the SNR conversion of the control unit. A
+unit class has two calls per clock cycle. ``present()`` sets the outputs that the unit drives
+during the cycle from its state, and ``clock(in)`` takes the input bus of the same cycle and
+advances the state to the next edge. Cycle 0 is the first cycle after the datapath
 reset. The classes share the primitives of ``common.h`` (rounding, saturation, the complex
 multiply, the sine table and the frame format). Both uses below build the same sources.
 
@@ -1028,11 +1029,14 @@ multiply, the sine table and the frame format). Both uses below build the same s
    * - Model check (``top_model_<unit>``)
      - The design's own input bus of the unit, read from the public wires every cycle
      - Against the design's output bus of the unit
+   * - Unit testbenches (``dv/unit/``)
+     - The input ports of the unit as the testbench drives them, every cycle
+     - Against every output port of the unit
 
-``dv/model/run_model_tests.sh`` builds the model with its 61 self-checks and runs them. They check
-single rules of the documents (tables, the deskew taps, the coefficient phase law, the timing loop
-gains, the search tables, the correlator, the adaptation gain, start set and tap shift, bus
-packing, commit timing) and closed-loop links at ``P`` = 8 to 64 in both variants, in which the
+``dv/model/run_model_tests.sh`` builds the model with its 66 self-checks and runs them. They check
+single rules of the documents (tables, the register map and SNR conversion, the deskew taps, the
+coefficient phase law, the timing loop gains, the search tables, the correlator, the adaptation
+gain, start set and tap shift, bus packing, commit timing) and closed-loop links at ``P`` = 8 to 64 in both variants, in which the
 frames leaving the demapper must carry the transmitted bits. The timing detectors are checked
 against sums formed again from the emitted interpolant stream: the campus lag against a
 floating-point rounding of every 16-bit setting, the lagged sums of every block with the lag
@@ -1105,6 +1109,52 @@ with the design's in every cycle as well, but only to name the unit, so a differ
 reaches the LLR port does not fail the test. On the first LLR mismatch the test reports the
 datapath cycle, the beat count, the slot and the boundary (in stream order, with the grid and the
 tap loads) that differed first. ``+frames``, ``+cycles``, ``+mod`` and ``+seed`` set the run.
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+Unit testbenches are kept for the units with the hardest mechanisms. Each folder of ``dv/unit/``
+holds a ``tb.f`` file list, and the first build of a unit also holds its ``tb.sv``, which the other
+builds list with other parameters. A testbench contains the stimulus, the reset and gap cases,
+the figures it measures (lock time, symbol errors, SNR against a float filter), its protocol and
+latency checks and the bound checker of ``dv/checkers/``. It contains no model of its unit.
+Expected values come from the unit class of ``dv/model/`` through DPI-C. In every cycle the
+testbench calls ``present()``, compares every output port with the class and then calls
+``clock()`` with the input ports of the same cycle, and a cycle that finds the unit in reset resets
+the class. The C wrappers in ``dv/unit/dpi/`` only copy port values into the input records of the
+class and read its outputs back, so a change of a class reaches the testbenches unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Class
+     - Wrapper and comparison
+   * - ``tr_p8``, ``tr_p16``, ``tr_p64``
+     - ``Tr``
+     - ``tr_dpi.cpp``, compared in ``tb.sv``
+   * - ``tr_campus_p8``, ``tr_campus_p16``
+     - ``Tr`` (campus)
+     - ``tr_dpi.cpp``, compared in ``tb.sv``, with the detector sums ``R_c`` and ``Q_c`` of every
+       block against the tree output of the design
+   * - ``cdc_p8``, ``cdc_p16``
+     - ``Cdc``, and ``Cdg::phase_of`` for the generator coefficients
+     - ``cdc_dpi.cpp``, compared in ``tb.sv``
+   * - ``eqa_p8``, ``eqa_p16``, ``eqa_shift_p8``
+     - ``Eqa``
+     - ``eqa_dpi.cpp``, one ``eqa_model_check`` module per adaptation instance
+   * - ``cpr_p8``, ``cpr_p64``, ``cpr_loop_p8``
+     - ``Cpr``
+     - ``cpr_dpi.cpp``, one ``cpr_model_check`` module
+   * - ``ctl_p8``, ``ctl_p64``, ``ctl_campus_p8``
+     - ``Ctl`` (register map and SNR conversion)
+     - ``ctl_dpi.cpp``, read once per build and on every SNR check
+
+The control unit has no cycle model, so the commit, sequencer, monitor and interrupt cases of its
+three tests check expectations written in the testbench from the control unit document. Sources
+that are not models of a unit stay with their testbench: the timing signal source
+(``tr_source.cpp``), the framed channel of the campus timing test (``campus_source.cpp``) and the
+dispersed test signal with its float filter (``cdc_signal.cpp``).
 
 Float receiver
 --------------
