@@ -1033,7 +1033,7 @@ multiply, the sine table and the frame format). Both uses below build the same s
      - The input ports of the unit as the testbench drives them, every cycle
      - Against every output port of the unit
 
-``dv/model/run_model_tests.sh`` builds the model with its 66 self-checks and runs them. They check
+``dv/model/run_model_tests.sh`` builds the model with its 67 self-checks and runs them. They check
 single rules of the documents (tables, the register map and SNR conversion, the deskew taps, the
 coefficient phase law, the timing loop gains, the search tables, the correlator, the adaptation
 gain, start set and tap shift, bus packing, commit timing) and closed-loop links at ``P`` = 8 to 64 in both variants, in which the
