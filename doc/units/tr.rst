@@ -473,8 +473,10 @@ stability figures below).
 The recommended gains are ``ctl_tr_kp = 3`` and ``ctl_tr_ki = 9``, a
 proportional gain of 2^5 and an integral gain of 2^-1 in units of 2^-32 per
 2^-16 turn per loop block (damping about 0.7). During acquisition at P up to
-32 they become kp = 2 and ki = 7. The figures below come from the unit model
-built with ``TR_MODEL_MAIN``, on root-raised-cosine DP-QPSK (roll-off 0.2)
+32 they become kp = 2 and ki = 7. The figures below come from a pull-in and
+jitter study on the testbench copy of the timing model, which has since been
+replaced by the ``Tr`` class of the reference model, and they have not been
+repeated with the class. The study ran root-raised-cosine DP-QPSK (roll-off 0.2)
 with an 8-bit ADC at a lane rms of 32 codes, over start phases of 0, 1/4, 1/2
 and 3/4 symbol and offsets of +200, -200 and 0 ppm, with eight noise seeds per
 case at 7.3 dB (96 runs per P) and two at 25 dB (24 runs). Es/N0 is per

@@ -315,7 +315,7 @@ module tb;
   endtask
 
   // coefficient set kinds: 0 identity, 1 random phases, 2 dispersion, 3 random values,
-  // 4 the generator's set loaded by cdc_generator_bank
+  // 4 the generator's set, from the reference model
   task automatic coef_value(int kind, real dval, int k, output int re, output int im);
     real f, ph;
     case (kind)
