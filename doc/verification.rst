@@ -1156,6 +1156,48 @@ that are not models of a unit stay with their testbench: the timing signal sourc
 (``tr_source.cpp``), the framed channel of the campus timing test (``campus_source.cpp``) and the
 dispersed test signal with its float filter (``cdc_signal.cpp``).
 
+The model objects are compiled at ``-O2`` (``dv/unit/dpi/model.mk``) while the generated C++ of
+the design stays at ``-O0``. The table gives the simulation processor time that Verilator reports
+for one run of ``dv/scripts/run_unit.sh``, with the models of the former testbenches and with the
+reference model. The runs were made on a machine at a load average of 35 to 60 on 8 cores, where
+two runs of the former ``tr_p8`` gave 28.1 s and 26.0 s, so differences of that size are noise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Former testbench (s)
+     - Reference model (s)
+   * - ``tr_p8``
+     - 26.0
+     - 22.9
+   * - ``tr_p16``
+     - 27.5
+     - 23.2
+   * - ``tr_campus_p8``
+     - 11.9
+     - 16.8
+   * - ``cpr_p8``
+     - 102.0
+     - 74.0
+   * - ``cpr_loop_p8``
+     - 73.9
+     - 53.0
+   * - ``eqa_p8``
+     - 142.1
+     - 112.1
+   * - ``eqa_shift_p8``
+     - 6.6
+     - 7.7
+   * - ``ctl_p8``
+     - 2.3
+     - 2.1
+
+``tr_campus_p8`` compares every beat with the class, which the former testbench did not, and
+``cpr_loop_p8`` had no model before. The other tests were timed with the reference model only
+(``cdc_p8`` 12.7 s and ``cdc_p16`` 18.7 s with the model at ``-O0``, ``eqa_p16`` 132.0 s,
+``cpr_p64`` 40.0 s, ``ctl_p64`` 36.8 s).
+
 Float receiver
 --------------
 
