@@ -470,16 +470,17 @@ new windows complete, so after about eight windows the output is the input scale
 Verification
 ------------
 
-The unit tests ``cpr_p8`` and ``cpr_p64`` run the same testbench at P = 8 and P = 64. A behavioural
-model written from this section predicts every ``cpr_*``, ``cpr_fb_*`` and window report bit-exactly,
-as well as lock, slip count, slip event and commit acknowledge in every cycle. The stimulus is a
-framed DP-QPSK and DP-16QAM stream with the pilots and frame-number coding of the frame format, one
-Wiener phase walk for both polarizations on top of a fixed phase difference of 2.3 rad between
-them, AWGN, random valid gaps and random ``foe_phase``. It covers blind operation before the
+The unit tests ``cpr_p8`` and ``cpr_p64`` run the same testbench at P = 8 and P = 64. The ``Cpr``
+class of the reference model, stepped through DPI-C, gives every ``cpr_*``, ``cpr_fb_*`` and window
+report bit-exactly, as well as lock, slip count, slip event and commit acknowledge in every cycle.
+The stimulus is a framed DP-QPSK and DP-16QAM stream with the pilots and frame-number coding of the
+frame format, one Wiener phase walk for both polarizations on top of a fixed phase difference of
+2.3 rad between them, AWGN, random valid gaps and random ``foe_phase``. It covers blind operation before the
 grid, a quadrant load from the grid, a swapped and conjugated link, quarter-turn and half-turn
 slips on either polarization at a window boundary (with N = 3 and N = 5), a 4 MHz residual offset
 that steps the quadrant counter, a scheduled switch to 16QAM, ``seq_cpr_en`` low and a reset in
 mid-traffic. ``cpr_p8`` passes with the joint search. ``cpr_p64`` was not run after the joint
 search was introduced. At Es/N0 of about 20 dB (QPSK) and 29 dB (16QAM) the output had no
 symbol error after the quadrant load, including across every slip. The test ``cpr_loop_p8`` runs
-this unit in closed loop with the frequency offset unit (see its section).
+this unit in closed loop with the frequency offset unit (see its section) and compares it with the
+same class in every cycle.
