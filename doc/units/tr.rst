@@ -485,10 +485,11 @@ The recommended gains are ``ctl_tr_kp = 3`` and ``ctl_tr_ki = 9``, a
 proportional gain of 2^5 and an integral gain of 2^-1 in units of 2^-32 per
 2^-16 turn per loop block (damping about 0.7). During acquisition at P up to
 32 they become kp = 2 and ki = 7. The figures below come from the unit model
-built with ``TR_MODEL_MAIN``, on root-raised-cosine DP-QPSK (roll-off 0.2)
-with an 8-bit ADC at a lane rms of 32 codes, over start phases of 0, 1/4, 1/2
-and 3/4 symbol and offsets of +200, -200 and 0 ppm, with eight noise seeds per
-case at 7.3 dB (96 runs per P) and two at 25 dB (24 runs). Es/N0 is per
+of the testbench built with ``TR_MODEL_MAIN`` (a run takes P, offset, start,
+seed, Es/N0 and cycles), on root-raised-cosine DP-QPSK (roll-off 0.2) with an
+8-bit ADC at a lane rms of 32 codes, over start phases of 0, 1/4, 1/2 and 3/4
+symbol and offsets of +200, -200 and 0 ppm, with noise seeds 1 to 8 per case
+at 7.3 dB (96 runs per P) and 1 and 2 at 25 dB (24 runs). Es/N0 is per
 polarization. Lock is counted in symbols from reset to the rise of
 ``tr_sts_lock``. Jitter is the rms of the on-time sampling instant about its
 mean over the second half of a run of 2^17 symbols, averaged over the runs.
@@ -502,73 +503,86 @@ mean over the second half of a run of 2^17 symbols, averaged over the runs.
      - 90th percentile
      - slowest
      - runs over 2^14 symbols
+     - runs that lost lock
      - jitter (symbol rms)
    * - 8
      - 25
-     - 4,016
-     - 5,680
+     - 3,184
+     - 5,232
      - 5,808
      - 0
-     - 0.0028
+     - 0
+     - 0.0029
    * - 16
      - 25
-     - 3,648
+     - 3,296
      - 5,280
      - 5,664
+     - 0
      - 0
      - 0.0030
    * - 64
      - 25
-     - 8,512
-     - 10,176
-     - 10,240
+     - 8,704
+     - 10,624
+     - 11,456
+     - 0
      - 0
      - 0.0031
    * - 8
      - 7.3
-     - 3,952
-     - 5,616
-     - 11,312
+     - 4,016
+     - 5,808
+     - 7,856
      - 0
-     - 0.0119
+     - 0
+     - 0.0117
    * - 16
      - 7.3
-     - 4,256
-     - 6,048
-     - 16,928
-     - 1
-     - 0.0119
+     - 4,128
+     - 5,920
+     - 8,736
+     - 0
+     - 0
+     - 0.0121
    * - 32
      - 7.3
-     - 4,960
-     - 6,016
-     - 16,832
-     - 1
-     - 0.0133
+     - 4,672
+     - 6,080
+     - 9,280
+     - 0
+     - 0
+     - 0.0132
    * - 64
      - 7.3
-     - 8,960
-     - 10,368
-     - 19,200
-     - 2
-     - 0.0160
+     - 9,152
+     - 11,840
+     - 21,824
+     - 1
+     - 1
+     - 0.0163
 
-With the tracking gains alone (no acquisition gains) the same runs at 7.3 dB
-lock with a median of 8,240 symbols at P = 8 (slowest 14,384), 8,448 at
-P = 16 (slowest 21,024, 4 runs over 2^14) and 8,256 at P = 32 (slowest
-20,352, 2 runs over), and the jitter is 0.0119, 0.0120 and 0.0133 symbol
-rms. The acquisition gains leave the jitter unchanged, because the locked loop
-runs on the tracking gains. The slow runs start half a symbol (or 3/4 symbol at 0 ppm)
-off, where the tone sits at the unstable point of the detector and noise
-decides the direction of the first slip. At P = 64 the pull-in exceeds the
-2^14 symbols of the acquisition budget in about 2% of runs at 7.3 dB, and
-2 of the 96 runs lost lock once after locking. Faster pull-in at P = 64 needs
-a shorter loop delay or a loop that compensates for it.
+The acquisition gains halve the median lock at P up to 32 and leave the
+jitter unchanged, because the locked loop runs on the tracking gains. The slow
+runs start half a symbol (or 3/4 symbol at 0 ppm) off, where the tone sits at
+the unstable point of the detector and noise decides the direction of the
+first slip. At P = 64 the loop runs on the tracking gains throughout, so its
+median lock is about twice that of P = 8, and about 1% of the runs at 7.3 dB
+still exceed the 2^14 symbols of the acquisition budget. The run that lost
+lock (-200 ppm, start 1/4, seed 7) set the lock bit after 3,776 symbols with
+the integrator 150 ppm short of the offset, because the phase error stayed
+small for about 20 loop blocks on the way. Faster pull-in at P = 64 needs a
+shorter loop delay or a loop that compensates for it. A predictor that
+subtracts the phase steps of the last 16 loop blocks from the error was tried
+in the unit model with the acquisition gains at P = 64 and did not lower the
+number of slow runs, because the integrator then overshoots by about 50%
+after a start off by a quarter symbol or more.
 
-At 5 dB (36 runs per P) the median lock is 5,168 symbols at P = 8, 5,984 at
-P = 16 and 9,728 at P = 64, with 1, 3 and 8 runs over 2^14 symbols, and at
-P = 64 six runs lost lock once through a cycle slip, so 5 dB is outside the
-operating range of these gains.
+Before X was limited to half a turn, the tracking gains alone gave a median
+lock of 8,240 symbols at P = 8, 8,448 at P = 16 and 8,256 at P = 32 at 7.3 dB,
+and 5 dB (36 runs per P) was outside the operating range of these gains, with
+8 runs over 2^14 symbols and six runs that lost lock through a cycle slip at
+P = 64. Neither was measured again.
 
 kp = 2 (ki = 9) pulls in faster at P = 8 but drops lock at P = 64, where the
 loop delay is 17 loop blocks, and raises the jitter at 7.3 dB. ki = 10 and
@@ -830,8 +844,8 @@ offsets of +200, -200 and 0 ppm and two noise seeds. Every run must lock
 within 2^14 symbols and keep lock for the following 2^12 symbols, and the
 slowest lock is reported. The option ``+pullin_seeds=<n>`` runs n noise seeds
 (12n resets) instead. ``make test-tr-p64-long`` runs ``tr_p64`` with nine seeds
-(108 resets). It is not part of ``make test``, because the P = 64 simulation of
-the 108 resets takes about 25 minutes.
+(108 resets). It is not part of ``make test``, because its simulation takes
+about 12 minutes on the shared machine against 8 minutes for the CI run.
 
 The unit tests carry no DGD, and the detector stays in sum mode in every
 phase. Determinant mode is exercised at the top level, where
@@ -866,21 +880,27 @@ filter uses ``ctl_tr_kp`` and ``ctl_tr_ki`` unchanged while the lock bit is set.
    * - ``tr_p16``
      - 16
      - 3,184 / 2,912 / 5,232 / 2,288 / 3,568
-     - 8,816 / 3,440 / 3,440
+     - 3,696 / 3,440 / 3,440
      - 0.0104 / 0.0104 / 0.0079
-     - 8,368
+     - 7,984
      - passes
    * - ``tr_p64``
      - 64
-     - 6,848 / 7,296 / 8,704 / 8,512 / 8,704
-     - 9,408 / 9,472 / 11,904
-     - 0.0176 / 0.0158 / 0.0119
-     - 16,512 (1 run over 2^14, 1 run lost lock)
-     - fails (pull-in)
+     - 7,296 / 7,488 / 8,896 / 8,704 / 8,896
+     - 9,728 / 9,664 / 9,536
+     - 0.0178 / 0.0159 / 0.0119
+     - 11,776
+     - passes
 
 ``tr_p64`` builds the same testbench without C++ optimization, which keeps
 its build to about three minutes. Its 0 ppm phase uses kp = 2, which is close
 to the stability limit at P = 64.
+
+``make test-tr-p64-long`` passes. Its 108 resets lock after a median of 9,280
+symbols (90th percentile 11,584, slowest 16,000), none over 2^14 symbols and
+none with a loss of lock. The slowest run is within 384 symbols of the limit,
+so the acquisition margin at P = 64 is small. The unit model gives about 1% of
+runs over 2^14 symbols on other seeds (Loop filter).
 
 ``tr_campus_p8`` builds the campus unit at P = 8 and drives it with framed DP-QPSK from the
 top-level channel model (roll-off 0.2, 8-bit ADC at a lane rms of 32 codes) with dispersion and
