@@ -227,6 +227,35 @@ flip-flops and keeps 243.2 ps, with 67.2 ps of hold in both. The worst paths are
 only through the port budgets (at worst -74.9 ps) and pass in the unit. The unit has not been
 timed at P = 64 with these changes.
 
+The loop filter was timed again at P = 64 on its own after the unwrapped error was narrowed to
+half a turn and the lock count was added
+(``SBR_UNITS=tr SBR_TOP=sbr_tr_lf SBR_SYN_DIR=build/syn_classes bash syn/synth.sh metro_p64``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - P
+     - Cells
+     - Flip-flops
+     - Setup slack with port budgets
+     - Setup slack, register to register
+     - Hold slack
+   * - ``sbr_tr_lf``
+     - 64
+     - 1,104
+     - 89
+     - 293.8
+     - 342.3
+     - 79.2
+
+The same run of ``sbr_tr_det``, which now takes the last interpolant of the previous block from
+``sbr_tr_ted``, was stopped in technology mapping when the shared machine ran out of memory, and
+so was a run of the whole metro unit at P = 64 with the RTL before these changes. The whole unit at
+P = 64 (``SBR_UNITS=tr SBR_SYN_DIR=build/syn /work/tools/heavy bash syn/synth.sh metro_p64`` and
+``campus_p64``) has not been timed with this RTL, so its P = 64 slack with the determinant
+detector and the campus clock tone is not known.
+
 Two classes fail on their own only through a port budget and pass in the parent, where the port
 is driven by a register: ``sbr_tr_nco`` at P = 64 (-24.2 ps from ``freq``, 501.2 ps in ``sbr_tr``)
 and ``sbr_dmap_lane`` at P = 8 (-269.1 ps from ``gain_y``, 248 ps in ``sbr_dmap``, before the lane

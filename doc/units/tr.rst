@@ -980,7 +980,7 @@ mean of ``tr_tone_mag`` while locked, and over the whole run in the last row.
      - 0
      - no lock in 2^14 symbols
      -
-     - 4,994
+     - 5,547
 
 The test passes and compares the detector sums of 9,468 blocks (3,046 at L = 0, 1,786 at
 L = 8 and 4,660 at L = 15). It runs one seed per case, so the lock times are single runs and
