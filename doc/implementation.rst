@@ -254,7 +254,8 @@ The same run of ``sbr_tr_det``, which now takes the last interpolant of the prev
 so was a run of the whole metro unit at P = 64 with the RTL before these changes. The whole unit at
 P = 64 (``SBR_UNITS=tr SBR_SYN_DIR=build/syn /work/tools/heavy bash syn/synth.sh metro_p64`` and
 ``campus_p64``) has not been timed with this RTL, so its P = 64 slack with the determinant
-detector and the campus clock tone is not known.
+detector and the campus clock tone is not known. The metro run waited over an hour for a
+heavy-job slot and was withdrawn, and the campus run was stopped in synthesis after 39 minutes.
 
 Two classes fail on their own only through a port budget and pass in the parent, where the port
 is driven by a register: ``sbr_tr_nco`` at P = 64 (-24.2 ps from ``freq``, 501.2 ps in ``sbr_tr``)
