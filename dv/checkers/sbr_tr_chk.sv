@@ -5,8 +5,12 @@ module sbr_tr_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic signed [15:0] freq,
     input logic nco_valid,
     input logic [1:0] nco_count,
+    input logic [2*(2*P+2)-1:0] nco_offset,
+    input logic [10*(2*P+2)-1:0] nco_mu,
+    input logic [2*P+1:0] lane_on,
     input logic interp_valid,
     input logic [1:0] interp_count,
     input logic [`SBR_SW*(2*P+2)-1:0] interp_xi,
@@ -124,6 +128,64 @@ module sbr_tr_chk #(
   c_symbol_followed :
   cover property (@(posedge clk) disable iff (!rst_n) arrive);
 
+  // reference symbol instants: the first instant of each block relative to its first sample, in
+  // 2^-24 samples, stepped by 2 + 2f 2^-24 with the frequency word of the cycle before
+  localparam int NI = 2 * P + 2;
+  localparam longint BLOCK = longint'(2 * P) <<< 24;
+  longint instant;
+  longint spacing;
+  int block_symbols;
+  int expected_symbols;
+  int run_age;
+  logic signed [15:0] freq_s1;
+  logic [12*NI-1:0] expected_position;
+
+  always_comb begin
+    spacing = (longint'(1) <<< 25) + 2 * longint'(freq_s1);
+    block_symbols = 0;
+    for (int m = 0; m <= P + 1; m++) if (instant + m * spacing < BLOCK) block_symbols++;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_age <= 0;
+      freq_s1 <= '0;
+      instant <= 0;
+      expected_symbols <= 0;
+      expected_position <= '0;
+    end else begin
+      if (run_age < 2) run_age <= run_age + 1;
+      freq_s1 <= freq;
+      if (run_age == 2) instant <= instant + block_symbols * spacing - BLOCK;
+      expected_symbols <= block_symbols;
+      for (int j = 0; j < NI; j++) expected_position[12*j+:12] <= 12'((instant + j * longint'(freq_s1)) >>> 14);
+    end
+  end
+
+  // every symbol instant of a block is emitted in that block, at its own position
+  a_symbol_interval :
+  assert property (@(posedge clk) disable iff (!rst_n) nco_valid |-> symbols(nco_count) == expected_symbols)
+  else $error("tr: block of %0d symbols where the instants give %0d", symbols(nco_count), expected_symbols);
+
+  a_symbol_position :
+  assert property (@(posedge clk) disable iff (!rst_n) nco_valid |-> position_match(nco_offset, nco_mu, expected_position));
+
+  // interpolant lanes 0 .. 2n - 1 carry the block's symbols
+  a_lane_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_valid |-> $past(lane_on) == lane_mask(interp_count));
+
+  function automatic bit position_match(input logic [2*NI-1:0] offset, input logic [10*NI-1:0] mu,
+                                        input logic [12*NI-1:0] expected);
+    for (int j = 0; j < NI; j++) if ({offset[2*j+:2], mu[10*j+:10]} != expected[12*j+:12]) return 0;
+    return 1;
+  endfunction
+
+  function automatic logic [NI-1:0] lane_mask(input logic [1:0] code);
+    logic [NI-1:0] mask = '0;
+    for (int j = 0; j < 2 * symbols(code); j++) mask[j] = 1'b1;
+    return mask;
+  endfunction
+
   // blocks of each size into the buffer
   c_block_short :
   cover property (@(posedge clk) disable iff (!rst_n) interp_valid && interp_count == 2'd0);
@@ -161,8 +223,12 @@ bind sbr_tr sbr_tr_chk #(
 ) u_sbr_tr_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .freq          (freq),
     .nco_valid     (nco_valid),
     .nco_count     (nco_count),
+    .nco_offset    (nco_offset),
+    .nco_mu        (nco_mu),
+    .lane_on       (lane_on_s6),
     .interp_valid  (interp_valid),
     .interp_count  (interp_count),
     .interp_xi     (u_eb.in_xi),

@@ -25,9 +25,11 @@ for spec in dv/formal/*.sby; do
     rc=$?
     seconds=$((SECONDS - begin))
     done_line=$(grep -o 'DONE ([A-Z]*' "$work/${name}_$task.log" | tail -1 | sed 's/DONE (//')
+    engine=$(sed -n "s/^$task: \(abc\|smtbmc\) /\1 /p" "$spec")
+    depth=$(sed -n "s/^$task: depth //p" "$spec")
     case $task in
-      prove) kind="unbounded, abc pdr" ;;
-      cover) kind="depth $(sed -n 's/^cover: depth //p' "$spec"), smtbmc yices" ;;
+      prove) kind="unbounded, $engine${depth:+, induction depth $depth}" ;;
+      cover) kind="depth $depth, $engine" ;;
     esac
     if [ $rc -eq 124 ]; then
       echo "FAIL formal_${name}_$task (no result within $limit s, see $work/${name}_$task.log)"
