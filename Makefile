@@ -72,7 +72,7 @@ pnr:
 	  WORK_HOME=$(abspath $(BUILD_DIR))/syn/pnr NUM_CORES=$$(nproc) finish
 
 gate:
-	BUILD_DIR=$(abspath $(BUILD_DIR)) bash syn/pnr/gate.sh $(or $(SBR_UNIT),ctl)
+	BUILD_DIR=$(abspath $(BUILD_DIR)) bash syn/pnr/gate.sh $(or $(patsubst sbr_%,%,$(SBR_TOP)),$(SBR_UNIT),ctl)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -32,3 +32,6 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# worst slack per corner into reports/.../6_corners.rpt
+export POST_FINAL_REPORT_TCL = $(SBR_ROOT)/syn/pnr/corners.tcl

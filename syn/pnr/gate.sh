@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Gate-level checks of a routed unit in Icarus: reset from unknown state and a port test, then
-# the unit test where it uses the ports only.
+# Gate-level checks of a routed unit or piece in Icarus: reset from unknown state and a port test,
+# then the piece's own test (dv/gate/test_<piece>.sv) or the unit test where it uses the ports only.
 # Usage: syn/pnr/gate.sh UNIT [NETLIST]
 set -u
 unit=${1:-ctl}
@@ -17,8 +17,14 @@ if [ ! -f "$netlist" ]; then
 fi
 
 # the netlist has no parameters, so the unit test's parameter override is dropped
-sed -e "s/sbr_${unit} #(/sbr_${unit}/" -e '/^ *\.P(P)$/d' -e 's/^  ) dut (/  dut (/' \
-  "$root/dv/unit/${unit}_p8/tb.sv" >"$out/tb_unit.sv"
+if [ -f "$root/dv/gate/test_$unit.sv" ]; then
+  cp "$root/dv/gate/test_$unit.sv" "$out/tb_unit.sv"
+elif [ -f "$root/dv/unit/${unit}_p8/tb.sv" ]; then
+  sed -e "s/sbr_${unit} #(/sbr_${unit}/" -e '/^ *\.P(P)$/d' -e 's/^  ) dut (/  dut (/' \
+    "$root/dv/unit/${unit}_p8/tb.sv" >"$out/tb_unit.sv"
+else
+  rm -f "$out/tb_unit.sv"
+fi
 
 status=0
 for test in reset unit; do
@@ -26,6 +32,10 @@ for test in reset unit; do
     tb=$root/dv/gate/reset_$unit.sv
   else
     tb=$out/tb_unit.sv
+    if [ ! -f "$tb" ]; then
+      echo "NOT RUN gate_${unit}_unit (no testbench of its own)"
+      continue
+    fi
     # hierarchical names do not survive synthesis
     if grep -q "dut\." "$tb"; then
       echo "NOT RUN gate_${unit}_unit (the unit testbench reads internal signals of the design)"
