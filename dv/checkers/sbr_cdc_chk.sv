@@ -14,7 +14,8 @@ module sbr_cdc_chk #(
     input cdg_wr_en,
     input cdg_swap_req,
     input cdc_swap_ack,
-    input cdc_valid
+    input cdc_valid,
+    input cdc_bank
 );
 
   localparam T = 64 / P;
@@ -144,6 +145,25 @@ module sbr_cdc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) outstanding && !cdc_swap_ack |-> !cdg_swap_req)
   else $error("cdc: swap request before the previous acknowledge");
 
+  // each output word carries the tag its block was fed with, LAT - K cycles before
+  localparam OUT_TAG_DELAY = OUT_DELAY + 1;
+  reg [OUT_TAG_DELAY-1:0] out_tag_line;
+  integer out_age;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_tag_line <= '0;
+      out_age <= 0;
+    end else begin
+      out_tag_line <= {out_tag_line[OUT_TAG_DELAY-2:0], active_bank};
+      if (out_age < OUT_TAG_DELAY) out_age <= out_age + 1;
+    end
+  end
+
+  a_out_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) out_age == OUT_TAG_DELAY |-> cdc_bank == out_tag_line[OUT_TAG_DELAY-1])
+  else $error("cdc: output word carries bank %0d, its block was fed with %0d", cdc_bank, out_tag_line[OUT_TAG_DELAY-1]);
+
   c_swap_same_cycle_boundary :
   cover property (@(posedge clk) disable iff (!rst_n) cdg_swap_req && block_last);
 
@@ -165,5 +185,6 @@ bind sbr_cdc sbr_cdc_chk #(
     .cdg_wr_en(cdg_wr_en),
     .cdg_swap_req(cdg_swap_req),
     .cdc_swap_ack(cdc_swap_ack),
-    .cdc_valid(cdc_valid)
+    .cdc_valid(cdc_valid),
+    .cdc_bank(cdc_bank)
 );
