@@ -1,14 +1,28 @@
-# worst slack of the routed design at each corner, with the parasitics of the final report
+# worst slack of the routed design at each corner, with the parasitics of the final report, and
+# whether every net is routed; a failing command leaves its section out for report.py to flag
 set report $::env(REPORTS_DIR)/6_corners.rpt
 set file [open $report w]
 close $file
 
-foreach corner [sta::corners] {
-  set name [$corner name]
+foreach name $::env(CORNERS) {
   foreach check {max min} {
-    set file [open $report a]
-    puts $file "corner $name $check"
-    close $file
-    report_worst_slack -$check -corner $name -digits 2 >> $report
+    if { [catch {
+      set paths [find_timing_paths -path_delay $check -corner $name -sort_by_slack]
+      set slack [sta::format_time [[lindex $paths 0] slack] 2]
+    } message] } {
+      puts "corners.tcl: $message"
+    } else {
+      set file [open $report a]
+      puts $file "corner $name $check worst slack $slack"
+      close $file
+    }
   }
+}
+
+if { [catch { set routed [design_is_routed] } message] } {
+  puts "corners.tcl: $message"
+} else {
+  set file [open $report a]
+  puts $file "routed $routed"
+  close $file
 }
