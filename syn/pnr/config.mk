@@ -3,6 +3,7 @@
 #   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk WORK_HOME=build/syn/pnr NUM_CORES=2
 # SBR_UNIT names the unit folder; SBR_TOP and SBR_PARAMS select a module of that folder as the
 # top, for example SBR_UNIT=dmap SBR_TOP=sbr_dmap_lane SBR_PARAMS= for one demapper lane.
+# syn/pnr/pieces holds tops that join two modules of a unit as the unit connects them.
 SBR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 SBR_UNIT ?= ctl
 
@@ -17,7 +18,8 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export VERILOG_FILES = $(sort $(wildcard $(SBR_ROOT)/rtl/common/*.v)) \
-  $(sort $(wildcard $(SBR_ROOT)/rtl/$(SBR_UNIT)/*.v))
+  $(sort $(wildcard $(SBR_ROOT)/rtl/$(SBR_UNIT)/*.v)) \
+  $(wildcard $(SBR_ROOT)/syn/pnr/pieces/sbr_$(SBR_UNIT)_*.v)
 export VERILOG_INCLUDE_DIRS = $(SBR_ROOT)/rtl/include $(SBR_ROOT)/rtl/common
 export VERILOG_TOP_PARAMS = $(SBR_PARAMS)
 export SDC_FILE = $(SBR_ROOT)/syn/sbr.sdc
