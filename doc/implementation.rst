@@ -343,6 +343,11 @@ wall-clock times under load.
      - 77,900
      - 255.1
      - 67.2
+   * - ``sbr_fs`` (campus)
+     - 1,628,805
+     - 77,899
+     - 326.9
+     - 67.2
    * - ``sbr_ctl`` (metro)
      - 7,078
      - 1,158
@@ -358,7 +363,10 @@ The ``sbr_eq`` run took 26 minutes, the ``sbr_foe`` run 4 minutes, the ``sbr_cdg
 each ``sbr_ctl`` run 3 minutes. The worst paths of ``sbr_foe`` and ``sbr_cdg`` start at unit inputs
 (``ctl_foe_fine_shift`` and ``tr_tone_mag``) and are timed with the input budget. From register to
 register their tops keep 719.2 ps and 693.6 ps. The ``sbr_fs`` run took 5 minutes, and its worst
-path runs in the unit top from ``grid_start`` to the ``fs_sts_check_fail`` counter. The worst setup slack of
+path runs in the unit top from ``grid_start`` to the ``fs_sts_check_fail`` counter. The campus
+``sbr_fs`` run took 37 minutes on the loaded machine. Its worst path is inside the frame-number
+reader ``sbr_fs_frnum``, from ``number_r4`` to ``codeword`` (326.9 ps), and the unit top keeps
+429.4 ps. The worst setup slack of
 ``sbr_eq`` is on the tap bus from the tap registers in the unit top to the 130 filters, where each
 tap bit drives 66 loads (540.7 ps). The filter class ``sbr_eq_fir`` keeps 53.8 ps on its own with the
 port budgets and 626.0 ps from register to register.
@@ -445,8 +453,7 @@ Not run
   the slip detector finished in 43 minutes with at most 3.8 GB, and Yosys counted 7,593,282
   cells, but its timing did not finish. Two later runs with the current RTL were stopped in
   elaboration because the shared machine ran short of memory.
-- ``sbr_eqa`` at P = 64 (metro and campus), ``sbr_eq`` campus at P = 64 and campus ``sbr_fs``
-  (31 taps) at P = 64.
+- ``sbr_eqa`` at P = 64 (metro and campus) and ``sbr_eq`` campus at P = 64.
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
 - The unit checks of ``make elab-full`` for ``metro_p64`` and ``campus_p64``. The check of the
