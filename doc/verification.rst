@@ -1999,9 +1999,11 @@ Formal proofs
 -------------
 
 ``make formal`` (``dv/formal/run_formal.sh``) runs each ``.sby`` file of ``dv/formal`` through
-SymbiYosys with two tasks. The ``prove`` task uses abc pdr, so a pass is an unbounded proof. The
-``cover`` task (smtbmc with yices, 12 steps) must reach the covers of the same wrapper, which shows
-that the assumptions leave the assertions something to check. Each wrapper drives the inputs of
+SymbiYosys with two tasks. The ``prove`` task uses abc pdr, or k-induction with smtbmc and yices
+where the file gives an induction depth, so a pass is an unbounded proof. The one bounded proof is
+``dmap_lane`` (see below). The ``cover`` task (smtbmc with yices, at the depth given in the file)
+must reach the covers of the same wrapper, which shows that the assumptions leave the assertions
+something to check. Each wrapper drives the inputs of
 its unit freely, resets it once in the first cycle and holds the assumptions in the table. A
 failed assertion, an unreached cover, a time-out (``FORMAL_TIMEOUT``, 1,800 s per task) or a
 missing tool fails the target. Every property is also a concurrent assertion in the bound checker
@@ -2040,6 +2042,45 @@ of its unit, so it is checked in every simulation that contains the unit.
        frame commit that is applied was requested, is applied once and carries the requested
        settings. The active settings change only with the done event. The commit bus never
        carries a frame commit and an immediate one in the same cycle.
+   * - ``tr_interp``
+     - ``rtl/tr/sbr_tr_nco.v`` and ``sbr_tr_mupow.v`` at P = 2 (blocks of 1 to 3 symbols),
+       k-induction depth 8
+     - The frequency word changes freely in every cycle within -2^14 to 2^14 - 1, the range that
+       the loop filter clamp allows.
+     - A reference time line starts at 0 and advances the first symbol instant of each block by
+       the symbols it emits times the spacing 2 + 2f 2^-24 samples, less the block of 2P samples.
+       Every block emits exactly the symbols whose instants fall inside it, which are P - 1 to
+       P + 1. Every interpolant has the sample offset (-1 to 2) and the 10 fraction bits of its
+       own instant, so the symbols leave in order and evenly spaced. One block leaves the mask
+       stage in every cycle from the fifth after the NCO starts, with the same count, and the
+       mask enables exactly lanes 0 to 2n - 1. The reference instant equals the NCO phase
+       register, which makes the induction close.
+   * - ``cdc_bank``
+     - ``rtl/cdc/sbr_cdc.v`` and ``sbr_cdc_bank.v`` at P = 8 (T = 8), with empty modules in place
+       of the feed, the transforms, the bin multiplier and the unload, k-induction depth 4
+     - The generator neither writes nor requests a swap from a request until its
+       acknowledge, as the bank section of the specification requires. Writes, addresses and
+       ``fe_valid`` are free.
+     - ``cdc_active_bank`` toggles exactly at the block boundary that closes a cycle with a request
+       pending or arriving, and ``cdc_swap_ack`` follows T + 40 cycles after each toggle. A block
+       picked by the solver keeps one bank through its T feed cycles, its T coefficient reads
+       (T + 39 cycles after each feed cycle) select that bank and phases 0 to T - 1 in turn, its
+       bank is not written before its last read, and its T output words carry that bank on
+       ``cdc_bank``. Both polarizations take their coefficients from the one bank register, so a
+       swap reaches them at the same boundary.
+   * - ``dmap_lane``
+     - ``rtl/dmap/sbr_dmap_lane.v`` at full width (12-bit symbols), one task for the sign bit and
+       one for the level bit of each of the four components, k-induction depth 5
+     - The gains of both polarizations hold for the run, and the 16QAM offset is 162 G as the gain
+       block forms it, which holds for G up to 414,252 (the estimate gives at most 331,755). The
+       component under proof takes every value and may switch between QPSK and 16QAM from symbol
+       to symbol. The other three components are held at zero, because they share no logic with
+       it. The sign tasks take every 20-bit gain. The level tasks take gains below 4,096, because
+       yices does not decide ``|v| G`` against 324 G with 20 free gain bits within minutes. From
+       G = 1,160 on the largest symbols still saturate the level LLR.
+     - Every used LLR is non-zero and its sign is the hard decision: negative for b0 and b1 when
+       the component is negative, and for b2 and b3 when its magnitude is at most 324. QPSK slots
+       carry zeros in b2 and b3, and an unused slot is all zeros.
 
 All three prove without a bound. On the development machine ``tr_eb`` took 55 s of processor time
 and the two control proofs about one second each. The concurrent forms are ``a_held_bound``,
@@ -2048,9 +2089,15 @@ checker, which follows one symbol in about 64 blocks chosen at random, and ``a_o
 ``a_b_matched``, ``a_r_matched``, ``a_b_prompt``, ``a_r_prompt``, ``a_applied_once`` and
 ``a_pending_tracks`` of the control checker.
 
-The bank tags of the dispersion compensator and the SLVERR answer to a second commit in the
-register file are not proved. Both units are being changed in this release. The second commit is
-checked in simulation by ``a_one_commit`` and the cover point ``commit_refused``.
+The concurrent forms of the three later proofs are ``a_symbol_interval``, ``a_symbol_position``
+and ``a_lane_mask`` of the timing checker, ``a_tag_steady``, ``a_read_one_bank``,
+``a_write_idle``, ``a_swap_toggles``, ``a_swap_at_boundary``, ``a_ack_timing`` and ``a_out_bank``
+of the compensator checker, and ``a_llr_sign`` of the demapper checker, which checks every lane
+of every beat with the gains of the run. The timing checker runs in ``tr_p64``, so blocks of 63 to
+65 symbols are checked there. The same proof at P = 64 did not finish within 10 minutes.
+
+The SLVERR answer to a second commit in the register file is not proved. It is checked in
+simulation by ``a_one_commit`` and the cover point ``commit_refused``.
 
 Not yet done
 ------------

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run every proof of dv/formal (each .sby file, its prove and cover tasks) and print one
+# Run every proof of dv/formal (each .sby file, all its prove and cover tasks) and print one
 # PASS or FAIL line per task. An undecided proof, a time-out or a missing tool is a failure.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -19,15 +19,18 @@ done
 status=0
 for spec in dv/formal/*.sby; do
   name=$(basename "$spec" .sby)
-  for task in prove cover; do
+  # every task of the file, each named after its group (prove or cover)
+  tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/{s/ .*//;p}}' "$spec")
+  for task in $tasks; do
+    group=${task%%_*}
     begin=$SECONDS
     timeout "$limit" sby -f -d "$work/${name}_$task" "$spec" "$task" >"$work/${name}_$task.log" 2>&1
     rc=$?
     seconds=$((SECONDS - begin))
     done_line=$(grep -o 'DONE ([A-Z]*' "$work/${name}_$task.log" | tail -1 | sed 's/DONE (//')
-    engine=$(sed -n "s/^$task: \(abc\|smtbmc\) /\1 /p" "$spec")
-    depth=$(sed -n "s/^$task: depth //p" "$spec")
-    case $task in
+    engine=$(sed -n "s/^$group: \(abc\|smtbmc\) /\1 /p" "$spec")
+    depth=$(sed -n "s/^$group: depth //p" "$spec")
+    case $group in
       prove) kind="unbounded, $engine${depth:+, induction depth $depth}" ;;
       cover) kind="depth $depth, $engine" ;;
     esac
