@@ -2082,8 +2082,11 @@ of its unit, so it is checked in every simulation that contains the unit.
        the component is negative, and for b2 and b3 when its magnitude is at most 324. QPSK slots
        carry zeros in b2 and b3, and an unused slot is all zeros.
 
-All three prove without a bound. On the development machine ``tr_eb`` took 55 s of processor time
-and the two control proofs about one second each. The concurrent forms are ``a_held_bound``,
+Every proof is unbounded. On the development machine ``tr_eb`` took 55 s of processor time
+and the two control proofs about one second each. In the last ``make formal`` run on the shared
+machine every task passed, ``tr_eb`` in 88 s, ``tr_interp`` in 11 s, ``cdc_bank`` in 7 s and each
+``dmap_lane`` task in 6 to 12 s of wall-clock time. Under heavier load the same tasks took up to
+81 s each. The concurrent forms are ``a_held_bound``,
 ``a_symbol_order`` and ``a_symbol_progress`` beside the existing count checks of the timing
 checker, which follows one symbol in about 64 blocks chosen at random, and ``a_open_bound``,
 ``a_b_matched``, ``a_r_matched``, ``a_b_prompt``, ``a_r_prompt``, ``a_applied_once`` and
