@@ -237,64 +237,71 @@ slack of ``sbr_fe`` inside a class is in ``sbr_fe_gs`` (485.3 ps at P = 64, 122,
 the unit), and with the port budgets ``sbr_fe_gs`` and ``sbr_fe_lane`` keep 26.3 ps and 40.4 ps at
 P = 64 on their own. The P = 64 row was measured again with the RTL of this revision.
 
-``make pnr`` has run to completion for two units at P = 8 (metro), ``sbr_cdg``
-(``make pnr SBR_UNIT=cdg``) and ``sbr_ctl``, and for one datapath piece, a demapper lane
-(``make pnr SBR_UNIT=dmap SBR_TOP=sbr_dmap_lane SBR_PARAMS=``), which turns one symbol of each
-polarization into its LLRs with the gain multiplies and the 16QAM distance arithmetic. A P = 8
-demapper has 8 such lanes and a P = 64 one 65. The ``sbr_ctl`` run was made on the control unit with
-its ambiguity fields and campus register rule, before the settle time was made tolerant of single
-no-data cycles (a change of the sequencer and monitor only).
+Layout
+~~~~~~
+
+A unit with fewer than 40,000 cells at P = 8 is laid out whole. A larger unit is laid out as one
+piece that carries the unit's own logic and has fewer than about 25,000 cells, so that a run
+takes one to two hours on the shared machine. A piece is a module of the unit folder
+(``SBR_TOP`` and ``SBR_PARAMS``) or a top in ``syn/pnr/pieces`` that joins modules of the unit as
+the unit connects them. ``syn/pnr/report.py <top>...`` prints the figures of finished runs from
+the flow's reports and fails on a missing report or section, a DRC violation, an open net or a
+negative slack. The slack at each corner comes from ``syn/pnr/corners.tcl``, which the flow runs
+after extraction and which writes ``6_corners.rpt``. Cells are counted after routing without fill
+cells, and slack is in ps.
 
 .. list-table::
    :header-rows: 1
 
-   * - Item
-     - ``sbr_cdg``
-     - ``sbr_ctl``
-     - ``sbr_dmap_lane``
-   * - Instances after routing (standard cells, fill cells excluded)
-     - 7,952, of which 468 flip-flops
-     - 9,635, of which 1,164 flip-flops
-     - 11,693, of which 596 flip-flops
-   * - Standard-cell area
-     - 914 um^2 in a 2,192 um^2 core
-     - 1,169 um^2 in a 2,500 um^2 core
-     - 1,418 um^2 in a 3,445 um^2 core
-   * - Detailed routing
-     - every net routed, 0 violations after the last iteration
-     - every net routed, 0 violations after the last iteration
-     - every net routed, 0 violations after the last iteration
-   * - Worst setup slack, slow corner
-     - 505.8 ps
-     - 688.5 ps
-     - 194.3 ps
-   * - Worst hold slack
-     - 15.4 ps (slow corner), 30.7 ps at the fast corner
-     - 18.9 ps (slow corner), 29.9 ps at the fast corner
-     - 24.0 ps (slow corner), 36.6 ps at the fast corner
-   * - Antenna
-     - no net or pin violation
-     - no net or pin violation
-     - the antenna reports list no violation
-   * - Run time
-     - 1 h 9 min in detailed routing, about 1 h 24 min in all
-     - 25 min in detailed routing, about 1 h in all
-     - 55 min in detailed routing, 1 h 32 min in all, beside eight simulation builds
-   * - Gate-level checks (``make gate``)
-     - both pass on the routed netlist
-     - the reset and register-port check passes; the unit test reads internal signals of the
-       design and does not run on a netlist
-     - not run. The lane has no reset and no unit testbench of its own (``dmap_p8`` tests the
-       whole unit)
+   * - Piece (``make pnr`` arguments)
+     - Reason for the choice
+     - Cells (flip-flops)
+     - Setup slack, slow corner
+     - Hold slack, slow and fast corner
+     - Gate-level checks (``make gate``)
+   * - ``sbr_cdg`` (``SBR_UNIT=cdg``)
+     - The whole unit (4,435 cells in synthesis).
+     - 7,952 (468)
+     - 505.8
+     - 15.4, 30.7
+     - Both pass.
+   * - ``sbr_ctl`` (default)
+     - The whole unit (6,794 cells in synthesis).
+     - 9,635 (1,164)
+     - 688.5
+     - 18.9, 29.9
+     - The reset and register-port check passes. The unit test reads internal signals of the
+       design and does not run on a netlist.
+   * - ``sbr_dmap_lane`` (``SBR_UNIT=dmap SBR_TOP=sbr_dmap_lane SBR_PARAMS=``)
+     - The demapper has 124,900 cells at P = 8. The lane turns one symbol of each polarization
+       into its LLRs with the gain multiplies and the 16QAM distance arithmetic, and the unit
+       has 8 lanes at P = 8 and 65 at P = 64.
+     - 11,693 (596)
+     - 194.3
+     - 24.0, 36.6
+     - Not run. The lane has no reset and no test of its own (``dmap_p8`` tests the whole unit).
+FS_LANE_ROW
+TR_LOOP_ROW
 
-``make gate`` (``syn/pnr/gate.sh``) runs two checks on the routed netlist of the unit in Icarus with
-the platform's regular-threshold cell models. The first starts every register unknown, holds the
-inputs at their idle values, releases ``rst_n`` after four cycles and requires every control output
-to be known in each of the next eight cycles (``dv/gate/reset_<unit>.sv``). For ``sbr_ctl`` it
-then reads ID, writes and reads back FE_SKEW_INT and reads an unmapped address through the
-AXI4-Lite port. The second runs the unit's own testbench (``dv/unit/<unit>_p8``) on the netlist
-where that testbench uses the ports only, and reports NOT RUN otherwise. The unit test of ``sbr_cdg`` took
-about 25 minutes of simulation on the netlist.
+Every net of the finished runs is routed with no violation left after the last iteration of the
+detailed router, and their antenna reports list no violation. The ``sbr_cdg`` run spent 1 h 9 min
+in detailed routing and about 1 h 24 min in all, the ``sbr_ctl`` run 25 min and about 1 h, and the
+``sbr_dmap_lane`` run 55 min and 1 h 32 min beside eight simulation builds. The ``sbr_ctl`` run
+was made on the control unit with its ambiguity fields and campus register rule, before the
+settle time was made tolerant of single no-data cycles (a change of the sequencer and monitor
+only).
+
+``make gate`` (``syn/pnr/gate.sh``) runs two checks on the routed netlist of a unit or piece in
+Icarus with the platform's regular-threshold cell models, and takes the piece from ``SBR_TOP`` as
+``make pnr`` does. The first starts every register unknown, holds the inputs at their idle values,
+releases ``rst_n`` after four cycles and requires every control output to be known in each of the
+next eight cycles (``dv/gate/reset_<piece>.sv``). A piece without a reset (``sbr_fs_lane``) gets
+idle inputs from the start, and its outputs must be known once the pipeline has flushed. For
+``sbr_ctl`` the first check then reads ID, writes and reads back FE_SKEW_INT and reads an unmapped
+address through the AXI4-Lite port. The second runs the piece's own test
+(``dv/gate/test_<piece>.sv``) or, for a whole unit, the unit's testbench (``dv/unit/<unit>_p8``)
+where that testbench uses the ports only, and reports NOT RUN otherwise. The unit test of
+``sbr_cdg`` took about 25 minutes of simulation on the netlist.
 
 Units at P = 64
 ~~~~~~~~~~~~~~~

@@ -2046,7 +2046,9 @@ of its unit, so it is checked in every simulation that contains the unit.
      - ``rtl/tr/sbr_tr_nco.v`` and ``sbr_tr_mupow.v`` at P = 2 (blocks of 1 to 3 symbols),
        k-induction depth 8
      - The frequency word changes freely in every cycle within -2^14 to 2^14 - 1, the range that
-       the loop filter clamp allows.
+       the loop filter clamp allows. ``tr_in_valid`` reaches neither module, because a gap only
+       zeroes the samples at the unit input, so gaps cannot change what is proved. The Farrow
+       arithmetic is left out.
      - A reference time line starts at 0 and advances the first symbol instant of each block by
        the symbols it emits times the spacing 2 + 2f 2^-24 samples, less the block of 2P samples.
        Every block emits exactly the symbols whose instants fall inside it, which are P - 1 to
