@@ -280,8 +280,28 @@ cells, and slack is in ps.
      - 194.3
      - 24.0, 36.6
      - Not run. The lane has no reset and no test of its own (``dmap_p8`` tests the whole unit).
-FS_LANE_ROW
-TR_LOOP_ROW
+   * - ``sbr_fs_lane`` (``SBR_UNIT=fs SBR_TOP=sbr_fs_lane SBR_PARAMS=``)
+     - The frame synchronizer has 231,177 cells at P = 8. The lane is the training correlator of
+       one candidate start, with its sign-tap adder tree, the four pair metrics and the decision,
+       and the unit has 130 lanes at P = 64. It has 11,836 cells in ``syn/synth.sh``.
+     - Not finished
+     - Not finished
+     - Not finished
+     - Written and run on the RTL: ``reset_fs_lane`` and ``test_fs_lane``, which compares the
+       decisions for both trainings, plain and conjugated, in every quadrant, for training with
+       symbol errors near the threshold and for random windows with a model of the correlator
+       section.
+   * - ``sbr_tr_loop`` (``SBR_UNIT=tr SBR_TOP=sbr_tr_loop SBR_PARAMS="P 8"``)
+     - Timing recovery has 386,483 cells at P = 8. The loop filter, with its gain shifts and
+       saturating integrator, and the NCO phase accumulator form the feedback path of the unit,
+       and the loop filter holds the worst path of the unit at P = 8. The two have 4,415 cells in
+       synthesis.
+     - Not started
+     - Not started
+     - Not started
+     - Written and run on the RTL: ``reset_tr_loop`` and ``test_tr_loop``, which runs the loop
+       filter against a model of the loop filter and lock indicator sections through pull-in, loss
+       of lock, a clear and relock, and checks the NCO block sizes against the sign of the spacing.
 
 Every net of the finished runs is routed with no violation left after the last iteration of the
 detailed router, and their antenna reports list no violation. The ``sbr_cdg`` run spent 1 h 9 min
