@@ -480,7 +480,9 @@ Not run
   the slip detector finished in 43 minutes with at most 3.8 GB, and Yosys counted 7,593,282
   cells, but its timing did not finish. Two later runs with the current RTL were stopped in
   elaboration because the shared machine ran short of memory.
-- ``sbr_eqa`` at P = 64 (metro and campus) and ``sbr_eq`` campus at P = 64.
+- ``sbr_eqa`` at P = 64 (metro and campus) and ``sbr_eq`` campus at P = 64. A campus
+  ``sbr_eq`` run at P = 64 did not get one of the two memory-heavy slots of the shared machine in
+  time, and ``sbr_cdc`` was not run transform by transform for the same reason.
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
 - The unit checks of ``make elab-full`` for ``metro_p64`` and ``campus_p64``. The check of the
