@@ -26,15 +26,15 @@ module sbr_dmap_lane_prop #(
   wire [19:0] gain_x = LEVEL ? {8'd0, gain_x_free[GAIN_BITS-1:0]} : gain_x_free;
   wire [19:0] gain_y = LEVEL ? {8'd0, gain_y_free[GAIN_BITS-1:0]} : gain_y_free;
 
-  // the component under proof takes its input, the other three share no logic with it and
-  // are held at zero to keep the solver on one product
+  // only the component under proof takes its input. The other three share no logic with it
+  // and are held at zero to keep the solver on one product.
   wire [`SBR_YW-1:0] xi_in = (COMP == 0) ? xi : {`SBR_YW{1'b0}};
   wire [`SBR_YW-1:0] xq_in = (COMP == 1) ? xq : {`SBR_YW{1'b0}};
   wire [`SBR_YW-1:0] yi_in = (COMP == 2) ? yi : {`SBR_YW{1'b0}};
   wire [`SBR_YW-1:0] yq_in = (COMP == 3) ? yq : {`SBR_YW{1'b0}};
 
-  // gains of one frame, held for the whole run; the lane's own gain register is unknown in
-  // the first cycle, so its symbol is not checked
+  // gains of one frame, held for the run. The lane's own gain register is unknown in the first
+  // cycle, so that symbol is not checked.
   reg [2:0] age = 3'd0;
   reg [19:0] gain_x_held;
   reg [19:0] gain_y_held;

@@ -1,5 +1,5 @@
-# worst slack of the routed design at each corner, with the parasitics of the final report, and
-# whether every net is routed; a failing command leaves its section out for report.py to flag
+# worst slack of the routed design at each corner and whether every net is routed. A failing
+# command leaves its line out, and report.py fails on the missing section.
 set report $::env(REPORTS_DIR)/6_corners.rpt
 set file [open $report w]
 close $file
