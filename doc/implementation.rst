@@ -284,9 +284,9 @@ cells, and slack is in ps.
      - The frame synchronizer has 231,177 cells at P = 8. The lane is the training correlator of
        one candidate start, with its sign-tap adder tree, the four pair metrics and the decision,
        and the unit has 130 lanes at P = 64. It has 11,836 cells in ``syn/synth.sh``.
-     - Not finished
-     - Not finished
-     - Not finished
+     - 14,628 after clock tree synthesis (481)
+     - 476.6 after global routing
+     - 52.0 after global routing, worst of both corners
      - Written and run on the RTL: ``reset_fs_lane`` and ``test_fs_lane``, which compares the
        decisions for both trainings, plain and conjugated, in every quadrant, for training with
        symbol errors near the threshold and for random windows with a model of the correlator
@@ -303,7 +303,10 @@ cells, and slack is in ps.
        filter against a model of the loop filter and lock indicator sections through pull-in, loss
        of lock, a clear and relock, and checks the NCO block sizes against the sign of the spacing.
 
-Every net of the finished runs is routed with no violation left after the last iteration of the
+Detailed routing of ``sbr_fs_lane`` was still running when this table was written, so its
+figures are those of global routing with estimated parasitics, 1,836 um^2 of cells in a
+4,494 um^2 core. ``sbr_tr_loop`` waits for it in the layout queue. Every net of the finished runs
+is routed with no violation left after the last iteration of the
 detailed router, and their antenna reports list no violation. The ``sbr_cdg`` run spent 1 h 9 min
 in detailed routing and about 1 h 24 min in all, the ``sbr_ctl`` run 25 min and about 1 h, and the
 ``sbr_dmap_lane`` run 55 min and 1 h 32 min beside eight simulation builds. The ``sbr_ctl`` run
