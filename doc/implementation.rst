@@ -287,10 +287,10 @@ cells, and slack is in ps.
      - 14,628 after clock tree synthesis (481)
      - 476.6 after global routing
      - 52.0 after global routing, worst of both corners
-     - Written and run on the RTL: ``reset_fs_lane`` and ``test_fs_lane``, which compares the
-       decisions for both trainings, plain and conjugated, in every quadrant, for training with
-       symbol errors near the threshold and for random windows with a model of the correlator
-       section.
+     - Not run on a netlist yet. ``reset_fs_lane`` and ``test_fs_lane`` pass on the RTL in
+       Icarus. The test compares the decisions for both trainings, plain and conjugated, in
+       every quadrant, for training with symbol errors near the threshold and for random windows
+       with a model of the correlator section.
    * - ``sbr_tr_loop`` (``SBR_UNIT=tr SBR_TOP=sbr_tr_loop SBR_PARAMS="P 8"``)
      - Timing recovery has 386,483 cells at P = 8. The loop filter, with its gain shifts and
        saturating integrator, and the NCO phase accumulator form the feedback path of the unit,
@@ -299,15 +299,16 @@ cells, and slack is in ps.
      - Not started
      - Not started
      - Not started
-     - Written and run on the RTL: ``reset_tr_loop`` and ``test_tr_loop``, which runs the loop
-       filter against a model of the loop filter and lock indicator sections through pull-in, loss
-       of lock, a clear and relock, and checks the NCO block sizes against the sign of the spacing.
+     - Not run on a netlist. ``reset_tr_loop`` and ``test_tr_loop`` pass on the RTL in Icarus.
+       The test runs the loop filter against a model of the loop filter and lock indicator
+       sections through pull-in, loss of lock, a clear and relock, and checks the NCO block sizes
+       against the sign of the spacing.
 
 Detailed routing of ``sbr_fs_lane`` was still running when this table was written, so its
-figures are those of global routing with estimated parasitics, 1,836 um^2 of cells in a
-4,494 um^2 core. ``sbr_tr_loop`` waits for it in the layout queue. Every net of the finished runs
-is routed with no violation left after the last iteration of the
-detailed router, and their antenna reports list no violation. The ``sbr_cdg`` run spent 1 h 9 min
+figures are those of global routing with estimated parasitics, with 1,836 um^2 of cells in a
+4,494 um^2 core. ``sbr_tr_loop`` has not been laid out yet. Every net of the finished runs is
+routed with no violation left after the last iteration of the detailed router, and their
+antenna reports list no violation. The ``sbr_cdg`` run spent 1 h 9 min
 in detailed routing and about 1 h 24 min in all, the ``sbr_ctl`` run 25 min and about 1 h, and the
 ``sbr_dmap_lane`` run 55 min and 1 h 32 min beside eight simulation builds. The ``sbr_ctl`` run
 was made on the control unit with its ambiguity fields and campus register rule, before the
