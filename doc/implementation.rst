@@ -286,7 +286,7 @@ cells, and slack is in ps.
        and the unit has 130 lanes at P = 64. It has 11,836 cells in ``syn/synth.sh``.
      - 14,628 after clock tree synthesis (481)
      - 476.6 after global routing
-     - 52.0 after global routing, worst of both corners
+     - 81.3, 52.0 after global routing
      - Not run on a netlist yet. ``reset_fs_lane`` and ``test_fs_lane`` pass on the RTL in
        Icarus. The test compares the decisions for both trainings, plain and conjugated, in
        every quadrant, for training with symbol errors near the threshold and for random windows

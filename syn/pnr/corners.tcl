@@ -4,7 +4,14 @@ set report $::env(REPORTS_DIR)/6_corners.rpt
 set file [open $report w]
 close $file
 
-foreach name $::env(CORNERS) {
+set names {}
+if { [info exists ::env(CORNERS)] } {
+  set names $::env(CORNERS)
+} else {
+  puts "corners.tcl: CORNERS is not set"
+}
+
+foreach name $names {
   foreach check {max min} {
     if { [catch {
       set paths [find_timing_paths -path_delay $check -corner $name -sort_by_slack]
