@@ -2000,8 +2000,8 @@ Formal proofs
 
 ``make formal`` (``dv/formal/run_formal.sh``) runs each ``.sby`` file of ``dv/formal`` through
 SymbiYosys with two tasks. The ``prove`` task uses abc pdr, or k-induction with smtbmc and yices
-where the file gives an induction depth, so a pass is an unbounded proof. The one bounded proof is
-``dmap_lane`` (see below). The ``cover`` task (smtbmc with yices, at the depth given in the file)
+where the file gives an induction depth, so a pass is an unbounded proof. A file with several
+proof tasks (``dmap_lane``) runs each of them. The ``cover`` task (smtbmc with yices, at the depth given in the file)
 must reach the covers of the same wrapper, which shows that the assumptions leave the assertions
 something to check. Each wrapper drives the inputs of
 its unit freely, resets it once in the first cycle and holds the assumptions in the table. A
