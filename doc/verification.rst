@@ -1998,15 +1998,15 @@ does.
 Formal proofs
 -------------
 
-``make formal`` (``dv/formal/run_formal.sh``) runs each ``.sby`` file of ``dv/formal`` through
-SymbiYosys with two tasks. The ``prove`` task uses abc pdr, or k-induction with smtbmc and yices
-where the file gives an induction depth, so a pass is an unbounded proof. A file with several
-proof tasks (``dmap_lane``) runs each of them. The ``cover`` task (smtbmc with yices, at the depth given in the file)
-must reach the covers of the same wrapper, which shows that the assumptions leave the assertions
-something to check. Each wrapper drives the inputs of
-its unit freely, resets it once in the first cycle and holds the assumptions in the table. A
-failed assertion, an unreached cover, a time-out (``FORMAL_TIMEOUT``, 1,800 s per task) or a
-missing tool fails the target. Every property is also a concurrent assertion in the bound checker
+``make formal`` (``dv/formal/run_formal.sh``) runs every task of each ``.sby`` file of
+``dv/formal`` through SymbiYosys, one or more ``prove`` tasks and a ``cover`` task. A ``prove``
+task uses abc pdr, or k-induction with smtbmc and yices where the file gives an induction depth,
+so a pass is an unbounded proof. The ``cover`` task (smtbmc with yices, at the depth given in the
+file) must reach the covers of the same wrapper, which shows that the assumptions leave the
+assertions something to check. Each wrapper drives the inputs of its unit freely, resets it once
+in the first cycle and holds the assumptions in the table. A failed assertion, an unreached
+cover, a time-out (``FORMAL_TIMEOUT``, 1,800 s per task) or a missing tool fails the target.
+Every property is also a concurrent assertion in the bound checker
 of its unit, so it is checked in every simulation that contains the unit.
 
 .. list-table::
