@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Gate-level checks of a routed unit in Icarus: reset from unknown state and a port test, then
-# the unit test where it uses the ports only.
+# Gate-level checks of a routed unit or piece in Icarus: reset from unknown state and a port test,
+# then the piece's own test (dv/gate/test_<piece>.sv) or the unit test where it uses the ports only.
 # Usage: syn/pnr/gate.sh UNIT [NETLIST]
 set -u
 unit=${1:-ctl}
@@ -17,10 +17,13 @@ if [ ! -f "$netlist" ]; then
 fi
 
 # the netlist has no parameters, so the unit test's parameter override is dropped
-unit_tb=$root/dv/unit/${unit}_p8/tb.sv
-if [ -f "$unit_tb" ]; then
+if [ -f "$root/dv/gate/test_$unit.sv" ]; then
+  cp "$root/dv/gate/test_$unit.sv" "$out/tb_unit.sv"
+elif [ -f "$root/dv/unit/${unit}_p8/tb.sv" ]; then
   sed -e "s/sbr_${unit} #(/sbr_${unit}/" -e '/^ *\.P(P)$/d' -e 's/^  ) dut (/  dut (/' \
-    "$unit_tb" >"$out/tb_unit.sv"
+    "$root/dv/unit/${unit}_p8/tb.sv" >"$out/tb_unit.sv"
+else
+  rm -f "$out/tb_unit.sv"
 fi
 
 status=0
@@ -29,9 +32,8 @@ for test in reset unit; do
     tb=$root/dv/gate/reset_$unit.sv
   else
     tb=$out/tb_unit.sv
-    # units without a testbench of their own are tested at the top level only
-    if [ ! -f "$unit_tb" ]; then
-      echo "NOT RUN gate_${unit}_unit (the unit has no testbench of its own)"
+    if [ ! -f "$tb" ]; then
+      echo "NOT RUN gate_${unit}_unit (no testbench of its own)"
       continue
     fi
     # hierarchical names do not survive synthesis
