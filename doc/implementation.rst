@@ -374,6 +374,113 @@ each of its 128 window slots with a lane index computed from the beat offset, wh
 to a shifter across the whole 2,600-bit beat. Each slot is now an and-or select over the 32
 offsets, each with a constant lane. The unit is bit-exact with the earlier RTL.
 
+The fine stage of the phase search no longer rotates the window itself. Its eight test phases
+are the same offsets of 128 (2j - 7) around whichever coarse phase wins, so each coarse phase
+class (``sbr_cpr_bps_phase``) hands on its rotated window, 12 bits per component, and
+``sbr_cpr_bps`` holds the eight windows for five cycles until the coarse winner is registered in
+cycle 6. The winner's window is then selected and registered, and eight fine classes
+(``sbr_cpr_bps_fine``) turn it by their offsets with amplitude-256 constants, which are sums of
+at most three shifted copies. The level errors, squares and window sum of both stages are one
+class, ``sbr_cpr_bps_metric``. Each search engine thus loses its 1,024 general multipliers of
+10 x 9 bits. Its hold adds 31,488 flip-flops, and the product registers of the fine phases and the
+delayed input window (23,296 flip-flops) are gone. The fine rotation rounds a second time,
+which the unit specification and the reference model follow, and the search keeps its latency of
+12 cycles. A unit has two engines at P = 8 and six at P = 64, and the engine has no ``P``
+parameter, so its class is the same at both sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build or class
+     - Cells before
+     - Cells after
+     - Flip-flops before
+     - Flip-flops after
+   * - ``sbr_cpr``, P = 64
+     - 7,593,282
+     - not measured
+     - not recorded
+     - not measured
+   * - ``sbr_cpr``, P = 8
+     - not measured
+     - not measured
+     - not measured
+     - not measured
+   * - One fine test phase with its metric, P = 8
+     - 84,892
+     - 41,207
+     - 3,590
+     - 1,158
+
+The P = 64 figure before the change is the Yosys count of an earlier synthesis of the unit (see
+Not run). The unit at P = 8, unchanged
+(``SBR_UNITS=cpr SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p8``) and with the engine alone
+(``SBR_TOP=sbr_cpr_bps``), and the changed unit at P = 8 were each stopped by the out-of-memory
+killer of the shared machine during synthesis, with 3.4 GB, 3.0 GB and 2.0 GB in use.
+The fine test phase was therefore synthesized and timed on its own, before the change as
+``sbr_cpr_bps_phase`` with its general multipliers (``SBR_TOP=sbr_cpr_bps_phase``, default
+parameters) and after it as ``sbr_cpr_bps_fine`` with the constants of j = 0, (255, -22), set as
+its default parameters in a copy of the RTL (``SBR_TOP=sbr_cpr_bps_fine``), both with
+``metro_p8``. An engine holds eight such phases. The hold, the winner select and the coarse
+phases are not in these figures. The area reported by Yosys fell from 10,600 to 5,070 um^2.
+On its own with the port budgets, the new fine class fails by 329.7 ps, from the rotated window
+``in_q`` through the shift-add rotation (about 940 ps) to the error registers of
+``sbr_cpr_bps_metric``, whose input needs 840 ps before the clock. In the engine this input is
+driven by the registered winner window, which fans out to the eight fine classes. That path is
+timed only in ``sbr_cpr_bps``, which has not been timed with the current RTL.
+
+The P-dependent classes of the unit were timed one by one at P = 64 with the current RTL, each
+with ``SBR_TOP=<class>`` and ``metro_p64`` as for the slip detector below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Cells
+     - Flip-flops
+     - Setup slack with port budgets
+     - Setup slack, register to register
+     - Hold slack
+   * - ``sbr_cpr_hold``
+     - 24,445
+     - 3,216
+     - 853.4
+     - 853.4
+     - 48.7
+   * - ``sbr_cpr_derot`` (with ``sbr_cmul`` and ``sbr_sincos``)
+     - 6,363
+     - 516
+     - 358.8
+     - 807.6
+     - 73.8
+   * - ``sbr_cpr_unwrap``
+     - 1,906
+     - 190
+     - 526.0
+     - 1,105.2
+     - 113.0
+   * - ``sbr_cpr_pilot``
+     - 1,224
+     - 145
+     - 440.6
+     - 1,170.9
+     - 67.2
+   * - ``sbr_cpr_cmt``
+     - 1,003
+     - 118
+     - 9.6
+     - 545.1
+     - 89.4
+   * - ``sbr_cpr_gather`` (40-bit lanes)
+     - 67,070
+     - 1,241
+     - 279.1
+     - 1,898.0
+     - 103.9
+
+The slip detector at P = 64 is in the next table. ``sbr_cpr_bps`` has no ``P`` parameter, and
+the unit top with its delay lines and history reads is timed only in a run of the whole unit.
+
 ``sbr_dmap`` at P = 64 failed by 36.0 ps with the earlier RTL (837,180 cells). The path started at
 the gain registers ``gain_x_d2`` and ``gain_y_d2`` in the unit top, each bit of which drove the
 multipliers of all 65 lanes (501.5 ps to the lane inputs), and ended after the 12 x 21 multiply in
@@ -461,11 +568,11 @@ Not run
   25,644 instances, 236 of them constant twiddle multipliers and 245 rotators. Synthesis was
   stopped after 33 minutes in the coarse passes, before technology mapping. Timing takes 20 to
   50 s a class on the shared machine, so the 514 classes one after the other take several hours.
-- ``sbr_cpr`` as a whole at P = 64, which leaves its slack in the parent unknown. Its elaboration
-  takes 3 minutes and 0.7 GB and gives 23 classes. Synthesis of the unit before the change of
-  the slip detector finished in 43 minutes with at most 3.8 GB, and Yosys counted 7,593,282
-  cells, but its timing did not finish. Two later runs with the current RTL were stopped in
-  elaboration because the shared machine ran short of memory.
+- ``sbr_cpr`` as a whole at P = 64, which leaves the slack of its top and of the paths between its
+  classes unknown. Synthesis of the unit before the restructured fine stage finished in 43 minutes
+  with at most 3.8 GB, and Yosys counted 7,593,282 cells, but its timing did not finish. A run of
+  the current RTL waited 97 minutes for one of the two slots that the shared machine gives to jobs
+  over 4 GB and was withdrawn before it started.
 - ``sbr_eqa`` at P = 64 (metro and campus), ``sbr_eq`` campus at P = 64 and campus ``sbr_fs``
   (31 taps) at P = 64.
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
