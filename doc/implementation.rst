@@ -378,12 +378,13 @@ The fine stage of the phase search no longer rotates the window itself. Its eigh
 are the same offsets of 128 (2j - 7) around whichever coarse phase wins, so each coarse phase
 class (``sbr_cpr_bps_phase``) hands on its rotated window, 12 bits per component, and
 ``sbr_cpr_bps`` holds the eight windows for five cycles until the coarse winner is registered in
-cycle 6. The winner's window is then selected and registered, and eight fine classes
+cycle 6. The winner's window is selected in the same cycle, and eight fine classes
 (``sbr_cpr_bps_fine``) turn it by their offsets with amplitude-256 constants, which are sums of
-at most three shifted copies. The level errors, squares and window sum of both stages are one
-class, ``sbr_cpr_bps_metric``. Each search engine thus loses its 1,024 general multipliers of
-10 x 9 bits. Its hold adds 31,488 flip-flops, and the product registers of the fine phases and the
-delayed input window (23,296 flip-flops) are gone. The fine rotation rounds a second time,
+at most three shifted copies, and register the result. The level errors, squares and window sum
+of both stages are one class, ``sbr_cpr_bps_metric``. Each search engine thus loses its 1,024
+general multipliers of 10 x 9 bits. The hold and the registered fine rotations add 37,376
+flip-flops, and the product registers of the fine phases and the delayed input window (23,296
+flip-flops) are gone. The fine rotation rounds a second time,
 which the unit specification and the reference model follow, and the search keeps its latency of
 12 cycles. A unit has two engines at P = 8 and six at P = 64, and the engine has no ``P``
 parameter, so its class is the same at both sizes.
@@ -408,9 +409,9 @@ parameter, so its class is the same at both sizes.
      - not measured
    * - One fine test phase with its metric, P = 8
      - 84,892
-     - 41,207
+     - 41,973
      - 3,590
-     - 1,158
+     - 1,990
 
 The P = 64 figure before the change is the Yosys count of an earlier synthesis of the unit (see
 Not run). The unit at P = 8, unchanged
@@ -422,12 +423,12 @@ The fine test phase was therefore synthesized and timed on its own, before the c
 parameters) and after it as ``sbr_cpr_bps_fine`` with the constants of j = 0, (255, -22), set as
 its default parameters in a copy of the RTL (``SBR_TOP=sbr_cpr_bps_fine``), both with
 ``metro_p8``. An engine holds eight such phases. The hold, the winner select and the coarse
-phases are not in these figures. The area reported by Yosys fell from 10,600 to 5,070 um^2.
-On its own with the port budgets, the new fine class fails by 329.7 ps, from the rotated window
-``in_q`` through the shift-add rotation (about 940 ps) to the error registers of
-``sbr_cpr_bps_metric``, whose input needs 840 ps before the clock. In the engine this input is
-driven by the registered winner window, which fans out to the eight fine classes. That path is
-timed only in ``sbr_cpr_bps``, which has not been timed with the current RTL.
+phases are not in these figures. On its own with the port budgets, the fine class keeps 202.7 ps
+before the change and 457.5 ps after it, and 622.0 ps and 922.1 ps from register to register.
+A first version registered the winner's window and formed the rotation and the level error in the
+next cycle. It failed the port budgets by 329.7 ps, because the shift-add rotation takes about
+940 ps and the error registers of ``sbr_cpr_bps_metric`` need their input 840 ps before the
+clock. The rotation now follows the winner select in cycle 6 and is registered in the fine class.
 
 The P-dependent classes of the unit were timed one by one at P = 64 with the current RTL, each
 with ``SBR_TOP=<class>`` and ``metro_p64`` as for the slip detector below.

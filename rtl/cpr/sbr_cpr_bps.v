@@ -141,8 +141,6 @@ module sbr_cpr_bps (
   // winner's rotated window
   reg [N*HW-1:0] pick_i;
   reg [N*HW-1:0] pick_q;
-  reg [N*HW-1:0] best_i_s7;
-  reg [N*HW-1:0] best_q_s7;
   integer ph;
 
   always @(*) begin
@@ -154,11 +152,6 @@ module sbr_cpr_bps (
         pick_q = pick_q | coarse_rot_q_d[6][ph*N*HW+:N*HW];
       end
     end
-  end
-
-  always @(posedge clk) begin
-    best_i_s7 <= pick_i;
-    best_q_s7 <= pick_q;
   end
 
   // fine phases 8 * c + j around the winner, metrics in cycle 11
@@ -173,9 +166,9 @@ module sbr_cpr_bps (
           .SIN(fine_sin(OFFSET))
       ) u_fine (
           .clk(clk),
-          .in_i(best_i_s7),
-          .in_q(best_q_s7),
-          .in_mod(mod_d[MOD_DELAY+1]),
+          .in_i(pick_i),
+          .in_q(pick_q),
+          .in_mod_s1(mod_d[MOD_DELAY+1]),
           .out_metric(fine_metric_s11[g*SW+:SW])
       );
     end

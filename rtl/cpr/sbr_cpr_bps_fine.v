@@ -7,9 +7,10 @@ module sbr_cpr_bps_fine #(
     // rotated window of the coarse winner, cycle 0
     input [32*12-1:0] in_i,
     input [32*12-1:0] in_q,
-    input [31:0] in_mod,
+    // modulation per symbol, one cycle later
+    input [31:0] in_mod_s1,
 
-    // window metric, registered in cycle 4
+    // window metric, registered in cycle 5
     output [21:0] out_metric
 );
 
@@ -71,12 +72,21 @@ module sbr_cpr_bps_fine #(
     end
   end
 
+  // the rotation and the level error do not fit one cycle together
+  reg [N*RW-1:0] rot_i_s1;
+  reg [N*RW-1:0] rot_q_s1;
+
+  always @(posedge clk) begin
+    rot_i_s1 <= rot_i;
+    rot_q_s1 <= rot_q;
+  end
+
   // distance, squares and window sum
   sbr_cpr_bps_metric u_metric (
       .clk(clk),
-      .in_i(rot_i),
-      .in_q(rot_q),
-      .in_mod(in_mod),
+      .in_i(rot_i_s1),
+      .in_q(rot_q_s1),
+      .in_mod(in_mod_s1),
       .out_metric(out_metric)
   );
 
