@@ -251,10 +251,6 @@ module sbr_cpr_bps (
   reg [N*HW-1:0] pick_xq;
   reg [N*HW-1:0] pick_yi;
   reg [N*HW-1:0] pick_yq;
-  reg [N*HW-1:0] best_xi_s7;
-  reg [N*HW-1:0] best_xq_s7;
-  reg [N*HW-1:0] best_yi_s7;
-  reg [N*HW-1:0] best_yq_s7;
   integer ph;
 
   always @(*) begin
@@ -274,13 +270,6 @@ module sbr_cpr_bps (
     end
   end
 
-  always @(posedge clk) begin
-    best_xi_s7 <= pick_xi;
-    best_xq_s7 <= pick_xq;
-    best_yi_s7 <= pick_yi;
-    best_yq_s7 <= pick_yq;
-  end
-
   // fine phases 8 * c + j around the winners, partial sums in cycle 10
   wire [PH*4*TW-1:0] fine_part_x_s10;
   wire [PH*4*TW-1:0] fine_part_y_s10;
@@ -296,9 +285,9 @@ module sbr_cpr_bps (
           .SIN(fine_sin(OFFSET))
       ) u_fine_x (
           .clk(clk),
-          .in_i(best_xi_s7),
-          .in_q(best_xq_s7),
-          .in_mod(mod_d[MOD_DELAY+1]),
+          .in_i(pick_xi),
+          .in_q(pick_xq),
+          .in_mod_s1(mod_d[MOD_DELAY+1]),
           .out_part(fine_part_x_s10[g*4*TW+:4*TW]),
           .out_metric(fine_total_x_unused[g*SW+:SW])
       );
@@ -308,9 +297,9 @@ module sbr_cpr_bps (
           .SIN(fine_sin(OFFSET))
       ) u_fine_y (
           .clk(clk),
-          .in_i(best_yi_s7),
-          .in_q(best_yq_s7),
-          .in_mod(mod_d[MOD_DELAY+1]),
+          .in_i(pick_yi),
+          .in_q(pick_yq),
+          .in_mod_s1(mod_d[MOD_DELAY+1]),
           .out_part(fine_part_y_s10[g*4*TW+:4*TW]),
           .out_metric(fine_total_y_unused[g*SW+:SW])
       );
