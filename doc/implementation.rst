@@ -430,6 +430,13 @@ next cycle. It failed the port budgets by 329.7 ps, because the shift-add rotati
 940 ps and the error registers of ``sbr_cpr_bps_metric`` need their input 840 ps before the
 clock. The rotation now follows the winner select in cycle 6 and is registered in the fine class.
 
+The engine alone (``SBR_TOP=sbr_cpr_bps``, ``metro_p8``, the same class at P = 64) has 733,244
+cells and 72,900 flip-flops. Its classes meet timing, but its top fails by 862.0 ps from register
+to register, from the coarse metric registers through the argmin to ``coarse_best_s6``. The
+argmin compares the eight 22-bit metrics one after the other, seven compares and selects in one
+cycle, and the fine argmin before ``index_s12`` has the same form. This decision logic was not
+changed here and had not been timed before.
+
 The P-dependent classes of the unit were timed one by one at P = 64 with the current RTL, each
 with ``SBR_TOP=<class>`` and ``metro_p64`` as for the slip detector below.
 
