@@ -404,9 +404,9 @@ parameter, so its class is the same at both sizes.
      - not measured
    * - ``sbr_cpr``, P = 8
      - not measured
+     - 1,611,538
      - not measured
-     - not measured
-     - not measured
+     - 165,929
    * - One fine test phase with its metric, P = 8
      - 84,892
      - 41,973
@@ -417,7 +417,9 @@ The P = 64 figure before the change is the Yosys count of an earlier synthesis o
 Not run). The unit at P = 8, unchanged
 (``SBR_UNITS=cpr SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p8``) and with the engine alone
 (``SBR_TOP=sbr_cpr_bps``), and the changed unit at P = 8 were each stopped by the out-of-memory
-killer of the shared machine during synthesis, with 3.4 GB, 3.0 GB and 2.0 GB in use.
+killer of the shared machine during synthesis, with 3.4 GB, 3.0 GB and 2.0 GB in use. A later
+run of the unit with the current RTL finished (setup -924.1 ps, hold 43.1 ps), and its failures
+are the argmin paths of the engine described below.
 The fine test phase was therefore synthesized and timed on its own, before the change as
 ``sbr_cpr_bps_phase`` with its general multipliers (``SBR_TOP=sbr_cpr_bps_phase``, default
 parameters) and after it as ``sbr_cpr_bps_fine`` with the constants of j = 0, (255, -22), set as
