@@ -493,9 +493,9 @@ parameter, so its class is the same at both sizes.
      - not measured
    * - ``sbr_cpr``, P = 8
      - not measured
+     - 1,611,538
      - not measured
-     - not measured
-     - not measured
+     - 165,929
    * - One fine test phase with its metric, P = 8
      - 84,892
      - 41,973
@@ -506,7 +506,9 @@ The P = 64 figure before the change is the Yosys count of an earlier synthesis o
 Not run). The unit at P = 8, unchanged
 (``SBR_UNITS=cpr SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p8``) and with the engine alone
 (``SBR_TOP=sbr_cpr_bps``), and the changed unit at P = 8 were each stopped by the out-of-memory
-killer of the shared machine during synthesis, with 3.4 GB, 3.0 GB and 2.0 GB in use.
+killer of the shared machine during synthesis, with 3.4 GB, 3.0 GB and 2.0 GB in use. A later
+run of the unit with the current RTL finished (setup -924.1 ps, hold 43.1 ps), and its failures
+are the argmin paths of the engine described below.
 The fine test phase was therefore synthesized and timed on its own, before the change as
 ``sbr_cpr_bps_phase`` with its general multipliers (``SBR_TOP=sbr_cpr_bps_phase``, default
 parameters) and after it as ``sbr_cpr_bps_fine`` with the constants of j = 0, (255, -22), set as
@@ -518,6 +520,13 @@ A first version registered the winner's window and formed the rotation and the l
 next cycle. It failed the port budgets by 329.7 ps, because the shift-add rotation takes about
 940 ps and the error registers of ``sbr_cpr_bps_metric`` need their input 840 ps before the
 clock. The rotation now follows the winner select in cycle 6 and is registered in the fine class.
+
+The engine alone (``SBR_TOP=sbr_cpr_bps``, ``metro_p8``, the same class at P = 64) has 733,244
+cells and 72,900 flip-flops. Its classes meet timing, but its top fails by 862.0 ps from register
+to register, from the coarse metric registers through the argmin to ``coarse_best_s6``. The
+argmin compares the eight 22-bit metrics one after the other, seven compares and selects in one
+cycle, and the fine argmin before ``index_s12`` has the same form. This decision logic was not
+changed here and had not been timed before.
 
 The P-dependent classes of the unit were timed one by one at P = 64 with the current RTL, each
 with ``SBR_TOP=<class>`` and ``metro_p64`` as for the slip detector below.
