@@ -207,19 +207,34 @@ module sbr_cpr_bps (
   end
 
   // smallest metric, lowest index on a tie
+  // A compare tree that keeps the left operand on a tie picks the same index as a scan from
+  // index 0 and puts three compares in the cycle instead of seven.
   function [2:0] argmin;
     input [PH*JW-1:0] values;
-    reg [JW-1:0] best;
-    integer i;
+    reg [4*JW-1:0] win_1;
+    reg [3:0] sel_1;
+    reg [2*JW-1:0] win_2;
+    reg [3:0] index_2;
+    reg sel_3;
+    integer k;
     begin
-      argmin = 3'd0;
-      best   = values[JW-1:0];
-      for (i = 1; i < PH; i = i + 1) begin
-        if (values[i*JW+:JW] < best) begin
-          best   = values[i*JW+:JW];
-          argmin = i[2:0];
+      for (k = 0; k < 4; k = k + 1) begin
+        sel_1[k] = values[(2*k+1)*JW+:JW] < values[2*k*JW+:JW];
+        win_1[k*JW+:JW] = sel_1[k] ? values[(2*k+1)*JW+:JW] : values[2*k*JW+:JW];
+      end
+
+      for (k = 0; k < 2; k = k + 1) begin
+        if (win_1[(2*k+1)*JW+:JW] < win_1[2*k*JW+:JW]) begin
+          win_2[k*JW+:JW] = win_1[(2*k+1)*JW+:JW];
+          index_2[k*2+:2] = {1'b1, sel_1[2*k+1]};
+        end else begin
+          win_2[k*JW+:JW] = win_1[2*k*JW+:JW];
+          index_2[k*2+:2] = {1'b0, sel_1[2*k]};
         end
       end
+
+      sel_3  = win_2[JW+:JW] < win_2[0+:JW];
+      argmin = sel_3 ? {1'b1, index_2[3:2]} : {1'b0, index_2[1:0]};
     end
   endfunction
 
