@@ -478,6 +478,15 @@ that period still adapted to the old bank for most of its length, so the first s
 swap comes from a period that began after the acknowledge. Reset clears this hold, and
 ``seq_eqa_init`` leaves it. Reset clears the count and makes the snapshot invalid.
 
+Divergence is judged from the error power alone. A test on the tap energy (a rollback when the
+energy grew more than 6 dB over the snapshot) was built and removed again. When both inputs carry
+one source, the input has a null direction and the taps drift along it without raising the error
+power. The energy test then rolled back every period, and because every rollback is a flush that
+restarts the singularity window, the window never completed and the singularity was never
+declared. Taps that drift along a direction of little input power therefore roll back only once
+the error power rises. ``top_divergence`` and ``top_divergence_window1`` force such a rise and
+check the rollback.
+
 Polarization singularity
 ------------------------
 
