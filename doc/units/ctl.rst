@@ -439,6 +439,76 @@ signal reference of 2^15:
 
 The result is within 0.5 dB of 10 log10(2^15 / N).
 
+Over every N from 1 to 65535 the result lies between 0.021 dB below and 0.476 dB above
+10 log10(2^15 / N), and it is never lower by more than the 1/32 dB of the final rounding.
+
+Monitor accuracy
+~~~~~~~~~~~~~~~~
+
+The noise variance behind MON_NVAR and MON_SNR is the mean squared distance to the nearest
+constellation point over the 3,906 data symbols of one frame (see the demapper). One reading of
+one polarization therefore has a relative standard deviation of 1.6% (0.07 dB), and the tolerance
+allows four standard deviations. The nearest-point decision leaves out the part of the noise that
+crosses a decision boundary, so the SNR reads high by a bias that depends on the modulation and
+the SNR (DP-QPSK +0.15 dB at 7.3 dB, +0.01 dB at 10 dB and below 0.005 dB from 12 dB, DP-16QAM
++0.03 dB at 16.5 dB and below 0.01 dB from 18 dB). The truncations of the estimate cost less than
+0.01 dB. The receiver's own noise (ADC quantization, equalizer noise enhancement, residual phase
+error) lowers the reading, and 0.2 dB is allowed for it, the implementation loss that the pre-FEC
+BER target allows. MON_SNR adds the conversion error above.
+
+MON_FOE is the frequency word after fine tracking. At the reset shift of 6 an update is
+``floor(4 e / 64)``, so the word stops moving while the residual is 0 to 63 LSB (0 to 115 kHz)
+and it reads low by 55 kHz on average. Its noise comes from the phase of the 32-symbol windows
+of the carrier phase unit, which is 0.064 rad rms for DP-QPSK at 7.3 dB when the two stages are
+taken as an exhaustive search over the 64 fine test phases of a quadrant. Through the loop and its delay of 6 reports this gives 109 kHz rms on the
+word (55 kHz at 12 dB, 35 kHz for DP-16QAM at 16.5 dB), so four standard deviations and half the
+dead band stay within 0.5 MHz. The true offset is the carrier turn per received symbol, that is
+the channel offset divided by ``1 + ppm x 10^-6`` when the transmitter clock is off by ``ppm``.
+
+MON_TR is the timing loop integrator. With the reset gains (KP = 3, KI = 9), 128 interpolants per
+loop block and the tone error of 5,720 rms per loop block at 7.3 dB, the integrator has a
+standard deviation of 2.9 ppm, and the tolerance allows four standard deviations. The loop delay
+is taken as 3 loop blocks. The tone error of DP-16QAM is not tabled and is taken as no larger than
+that of DP-QPSK at 7.3 dB over the DP-16QAM range.
+
+MON_CD.CURRENT is the dispersion setting of the compensator, not an estimate, so it must equal
+the last value loaded. The accuracy of MON_CD.SCAN_BEST depends on the scan range and step and is
+not stated here. MON_EQA is an internal error power with no channel counterpart.
+
+The spreads and biases above come from ``dv/float/monitor_tolerance.py``, a float64 calculation
+of the estimators as specified. Every tolerance holds in TRACK from the fourth frame after TRACK
+is reached, on an AWGN channel with dispersion, frequency and sampling offset but no laser
+linewidth, for one reading of one polarization.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 32 20
+
+   * - Monitor
+     - Range
+     - Tolerance
+     - Condition
+   * - MON_NVAR, read as 10 log10(2^15 / N)
+     - DP-QPSK 7.3 to 16 dB, DP-16QAM 16.5 to 22 dB
+     - Es/N0 plus the bias, then -0.29 - 0.2 dB to +0.27 dB
+     - one frame
+   * - MON_SNR
+     - as MON_NVAR
+     - Es/N0 plus the bias, then -0.52 dB to +0.75 dB
+     - one frame, equal to the conversion of MON_NVAR
+   * - MON_FOE
+     - -2.5 to +2.5 GHz
+     - true offset - 55 kHz, +-0.5 MHz
+     - fine shift 6, Es/N0 as MON_NVAR
+   * - MON_TR
+     - -200 to +200 ppm
+     - +-12 ppm
+     - KP = 3, KI = 9, Es/N0 as MON_NVAR
+   * - MON_CD.CURRENT
+     - the dispersion range of the variant
+     - exact
+     - after the last step of a load
+
 Interrupts
 ----------
 
