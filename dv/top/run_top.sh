@@ -55,7 +55,7 @@ else
     -CFLAGS "-std=c++17 -DSBR_P=$P -DSBR_VARIANT=$variant_num -I$root/dv/top -I$root/dv/model" \
     dv/top/tb_top.cpp dv/top/bench.cpp dv/top/llr_sink.cpp dv/top/ber.cpp dv/top/model_check.cpp \
     dv/top/test_dgd.cpp dv/top/tests_control.cpp dv/top/accounting.cpp dv/top/tests_accuracy.cpp dv/top/tests_campus.cpp \
-    dv/top/tests_corner.cpp dv/top/tests_loops.cpp \
+    dv/top/tests_corner.cpp dv/top/tests_loops.cpp dv/top/tests_monitors.cpp \
     dv/model/*.cpp $channel_src \
     >"$build/build.log" 2>&1
   harness_ok=$?

@@ -18,6 +18,7 @@
 #include "tests_campus.h"
 #include "tests_loops.h"
 #include "tests_corner.h"
+#include "tests_monitors.h"
 #include "verilated.h"
 
 #include "build.h"
@@ -562,6 +563,7 @@ int main(int argc, char **argv) {
   if (is_control_test(test)) return run_control_test(test, name, argc, argv);
   if (is_accuracy_test(test)) return run_accuracy_test(test, name, argc, argv);
   if (is_corner_test(test)) return run_corner_test(test, name, argc, argv);
+  if (is_monitor_test(test)) return run_monitor_test(test, name, argc, argv);
   if (test == "dgd") return dgd_test(argc, argv, name);
   if (test == "dispersion") return dispersion_test(argc, argv, name);
   if (test == "latency") return latency_test(argc, argv, name);
