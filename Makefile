@@ -4,7 +4,7 @@ BUILD_DIR ?= build
 export TMPDIR := /tmp
 
 .PHONY: all lint test test-campus test-p64 elab elab-full mutants mutant-proofs synth pnr gate clean control \
-  target1 target2 target3 target4 sweep outage coverage coverage-report formal
+  target1 target2 target3 target4 sweep slips outage coverage coverage-report formal
 
 all: lint test elab
 
@@ -63,6 +63,9 @@ outage:
 
 sweep:
 	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh sweep
+
+slips:
+	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh slips
 
 synth:
 	SBR_SYN_DIR=$(BUILD_DIR)/syn bash syn/synth.sh metro_p64 campus_p64

@@ -10,12 +10,12 @@ build=${BUILD_DIR:-$root/build}/dv/top_${variant}_p${P}
 
 list=tests/cases/$group.txt
 case $group in
-  control | target3 | target4 | sweep) ;;
+  control | target3 | target4 | sweep | slips) ;;
   outage)
     # 32,800 frames of 4096 / P cycles each take about two hours of processor time at P = 8
     : "${TEST_TIMEOUT:=28800}" ;;
   *)
-    echo "unknown group $group (control, target3, target4, sweep, outage)"
+    echo "unknown group $group (control, target3, target4, sweep, slips, outage)"
     exit 2 ;;
 esac
 
@@ -61,5 +61,19 @@ if [ "$group" = target4 ]; then
   }
   echo "INFO worst acquisition with known dispersion $(worst top_acq_m) symbols (limit 262144)"
   echo "INFO worst acquisition with the blind scan $(worst top_acq_scan) symbols (limit 2097152)"
+fi
+if [ "$group" = slips ]; then
+  total() {
+    cat "$build"/top_slips_*.log | awk -v key="$1" '$1 == "RESULT" && $2 == key { s += $3 } END { print s + 0 }'
+  }
+  frames=$(total slip_frames)
+  slips=$(total slip_count)
+  echo "INFO false slips $slips in $frames frames (DP-QPSK at 7.3 dB, counted on both polarizations)"
+  # zero events in N frames bound the rate by -ln(0.05) / N at 95% confidence
+  if [ "$slips" -eq 0 ] && [ "$frames" -gt 0 ]; then
+    awk -v n="$frames" 'BEGIN { printf "INFO false-slip rate below %.2e per frame at 95%% confidence\n", -log(0.05) / n }'
+  elif [ "$frames" -gt 0 ]; then
+    awk -v n="$frames" -v k="$slips" 'BEGIN { printf "INFO false-slip rate %.2e per frame\n", k / n }'
+  fi
 fi
 ! grep -q '^FAIL' "$results"
