@@ -63,6 +63,8 @@ std::vector<int> Receiver::unpack(const uint32_t *words, int width, int count) {
 std::vector<uint32_t> Receiver::pack_taps(const TapSet &taps) { return sbr_model::pack_taps(taps); }
 
 long Receiver::eqa_used_blocks() const { return static_cast<long>(u_->eqa.used_blocks); }
+long Receiver::tr_det_steps() const { return u_->tr.det_steps; }
+int Receiver::tr_lag() const { return u_->tr.lag; }
 long Receiver::eqa_skipped_blocks() const { return static_cast<long>(u_->eqa.skipped_blocks); }
 
 

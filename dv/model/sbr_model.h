@@ -165,6 +165,9 @@ class Receiver {
   // adaptation blocks used and skipped (tag mismatch) since construction
   long eqa_used_blocks() const;
   long eqa_skipped_blocks() const;
+  // loop steps steered by the determinant detector since reset, and the campus lag in use
+  long tr_det_steps() const;
+  int tr_lag() const;
 
   // m_axis_tdata as 32-bit words, bit 48s + k of slot s
   static std::vector<uint32_t> pack_tdata(const LlrBeat &beat, int p);

@@ -124,6 +124,7 @@ class ChainCheck {
   uint64_t beats() const { return beats_; }
   uint64_t frames() const { return frames_; }
   const sbr_model::Outputs &model() const { return rx_.out(); }
+  const sbr_model::Receiver &receiver() const { return rx_; }
   // datapath cycle in which a unit boundary first differed from the model, -1 if never
   int64_t first_difference(const std::string &boundary) const;
 

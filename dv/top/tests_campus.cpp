@@ -160,6 +160,14 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
   ChannelConfig cfg = qpsk_channel(seed, esn0, mod);
   cfg.cd_on = cd != 0;
   cfg.cd_ps_nm = cd;
+  const double dgd_ps = opt.num("dgd_ps", 0);
+  if (dgd_ps > 0) {
+    cfg.dgd_on = true;
+    cfg.dgd_ps = dgd_ps;
+    cfg.unitary_on = true;
+  }
+  // +determinant=1 requires the chain model to have steered timing from the determinant at a lag above 0
+  const bool need_determinant = opt.num("determinant", 0) != 0;
   Channel ch(cfg);
   const auto stream = ch.run((total + 200) * kP);
   BerMeter meter(stream.frames, 1);
@@ -208,6 +216,15 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
     if (chain->frames() < static_cast<uint64_t>(frames))
       return report(name, format("model chain compared %llu of %d frames", static_cast<unsigned long long>(chain->frames()),
                                  frames));
+  }
+  if (need_determinant) {
+    if (!chain) return report(name, "+determinant=1 needs +chain=1");
+    const long det_steps = chain->receiver().tr_det_steps();
+    const int lag = chain->receiver().tr_lag();
+    std::printf("INFO dgd %.1f ps, timing lag %d, %ld loop steps on the determinant in the model\n", dgd_ps, lag,
+                det_steps);
+    if (lag <= 0) return report(name, format("timing lag %d, a lag above 0 was wanted", lag));
+    if (det_steps == 0) return report(name, "timing never steered by the determinant");
   }
   const uint32_t status = b.read(reg::kStatus);
   const uint32_t slips = b.read(reg::kCntCprFs) & 0xffff;
