@@ -96,7 +96,7 @@ def timing_frequency(sigma_tone, rng, ppm=100.0, interpolants=128, delay=3, bloc
 def main():
     rng = np.random.default_rng(1)
     print("noise variance, one frame of one polarization")
-    for qam16, points in ((False, (7.3, 10.0, 12.0, 16.0)), (True, (16.5, 18.0, 20.0, 22.0))):
+    for qam16, points in ((False, (7.3, 10.0, 12.0, 16.0)), (True, (13.9, 15.0, 16.5, 18.0, 20.0, 22.0))):
         for esn0 in points:
             bias, spread = noise_variance(qam16, esn0, rng)
             print(f"  {'16QAM' if qam16 else 'QPSK '} {esn0:5.1f} dB  bias {bias:+.3f} dB  "
@@ -104,7 +104,7 @@ def main():
     low, high = conversion_error()
     print(f"MON_SNR conversion error over N = 1 .. 65535: {low:+.3f} to {high:+.3f} dB")
     print("fine frequency word")
-    for qam16, esn0 in ((False, 7.3), (False, 12.0), (True, 16.5), (True, 20.0)):
+    for qam16, esn0 in ((False, 7.3), (False, 12.0), (True, 13.9), (True, 20.0)):
         sigma = phase_search_spread(qam16, esn0, rng)
         mean, spread = fine_frequency(sigma, rng)
         print(f"  {'16QAM' if qam16 else 'QPSK '} {esn0:5.1f} dB  window phase {sigma:.4f} rad  "
