@@ -1117,7 +1117,7 @@ void monitors(const Options &opt) {
     const double from_nvar = 10.0 * std::log10(32768.0 / n);
     REQUIRE(std::fabs(reported / 16.0 - from_nvar) <= 0.5, "MON_SNR %.2f dB for MON_NVAR %u (%.2f dB)",
             reported / 16.0, n, from_nvar);
-    // the estimate includes the receiver's own penalty, and no tolerance against the channel is specified
+    // accuracy against the channel is checked by the monitor_accuracy runs
     info("pol %c: MON_NVAR %u, MON_SNR %.2f dB, channel %.2f dB", pol ? 'Y' : 'X', n, reported / 16.0, esn0);
   }
 

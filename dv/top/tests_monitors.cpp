@@ -116,6 +116,8 @@ class Link {
     bench->watchdog = cycles + 20000;
     stream = Channel(cfg).run((cycles + 400) * kP);
     account = std::make_unique<SymbolAccount>(stream.frames);
+    // bit errors are expected at the operating points, so only lost, repeated or shifted frames fail
+    account->max_frame_errors = 1 << 20;
     bench->sink().on_frame = [this](const RxFrame &f) { account->frame(f); };
     bench->feed(&stream);
   }
