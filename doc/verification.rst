@@ -443,10 +443,11 @@ Results at ``P`` = 8 with the seeds of ``tests/cases/accuracy.txt``, two runs at
 Control and reconfiguration tests
 ---------------------------------
 
-These tests run from ``dv/top/run_control.sh`` in five groups, each with its own make target
+These tests run from ``dv/top/run_control.sh`` in six groups, each with its own make target
 (``make control`` for the resets, commits, monitors and interrupts, ``make target3``,
 ``make target4`` for acquisition and relock, ``make sweep`` for the full-range dispersion
-sweeps and ``make outage`` for the commit held over 32,800 frames). They share the symbol accounting of
+sweeps, ``make slips`` for the false-slip count and ``make outage`` for the commit held over
+32,800 frames). They share the symbol accounting of
 ``dv/top/accounting.cpp``. It matches each received frame to the transmitted frame that follows the
 previous one, so a lost or repeated frame fails at once. Within a frame it compares the hard
 decision (LLR sign) of every data symbol with the transmitted bits and checks the modulation bit of
@@ -713,6 +714,55 @@ the ``control`` and ``target3`` groups. The two dispersion sweeps run about 200,
 157 and 169 s on a quiet machine and 236 s on a loaded one, above the budget of a test in
 ``make test``, so they form their own group (``make sweep``).
 
+Monitor accuracy
+~~~~~~~~~~~~~~~~
+
+The ``top_monitor_*`` tests in ``make control`` check the monitors against the tolerance table
+of the control unit specification. Each acquires on a channel with dispersion, frequency and
+sampling offset, leaves out the first three frames after TRACK and then reads the monitors once
+per frame over four frames. The expected SNR is the channel's Es/N0 plus the decision bias, which
+the test computes from the nearest-point estimator by numerical integration, and the expected
+frequency word is the channel offset per received symbol. A miss is reported on a ``MISS`` line
+with the stimulus, the expected range and the value seen, and every reading is checked before the
+test fails. The five tests take about 10 s each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_monitor_qpsk_7p3`` (1 GHz, 100 ppm, 1,000 ps/nm)
+     - PASS
+     - SNR from MON_NVAR 7.04 to 7.37 dB for 6.99 to 7.72 dB, MON_SNR 7.31 to 7.69 dB, MON_FOE
+       999.758 to 1,000.021 MHz for 999.845 MHz, MON_TR 98.4 to 101.0 ppm
+   * - ``top_monitor_qpsk_12`` (-2 GHz, -150 ppm, -1,500 ps/nm)
+     - FAIL
+     - SNR from MON_NVAR 11.50 to 11.75 dB for 11.53 to 12.29 dB (one of eight readings below),
+       MON_SNR 11.69 to 11.88 dB, MON_FOE -2,000.358 to -2,000.182 MHz for -2,000.355 MHz, MON_TR
+       -150.9 to -148.3 ppm
+   * - ``top_monitor_qpsk_16`` (2.4 GHz, 200 ppm, 2,500 ps/nm)
+     - PASS
+     - SNR from MON_NVAR 15.54 to 15.73 dB for 15.53 to 16.29 dB, MON_SNR 15.81 to 16.00 dB,
+       MON_FOE 2,399.491 to 2,399.520 MHz for 2,399.465 MHz, MON_TR 198.5 to 200.3 ppm
+   * - ``top_monitor_16qam_14`` (500 MHz, 50 ppm, -500 ps/nm)
+     - PASS
+     - SNR from MON_NVAR 13.96 to 14.15 dB for 13.82 to 14.52 dB, MON_SNR 14.31 to 14.50 dB,
+       MON_FOE 499.883 to 500.001 MHz for 499.920 MHz, MON_TR 45.9 to 50.6 ppm
+   * - ``top_monitor_16qam_20`` (-1 GHz, -200 ppm, 1,500 ps/nm)
+     - FAIL
+     - SNR from MON_NVAR 18.90 to 19.48 dB for 19.53 to 20.29 dB (all eight readings below),
+       MON_SNR 19.19 to 19.75 dB (one below 19.50 dB), MON_FOE -1,000.243 to -1,000.155 MHz for
+       -1,000.255 MHz, MON_TR -201.0 to -199.2 ppm
+
+MON_CD.CURRENT equals the loaded dispersion in every reading, and MON_SNR equals the conversion
+of MON_NVAR in every reading. The frequency and timing monitors meet their tolerances at every
+point. The SNR misses come from the receiver's own noise, which grows with the SNR. It lowers the
+reading by 0.25 to 0.5 dB for DP-QPSK at 12 and 16 dB and by 0.5 to 1.1 dB for DP-16QAM at 20 dB,
+against the 0.2 dB allowed, while at the two operating points (DP-QPSK 7.3 dB, DP-16QAM 14 dB)
+the readings fall inside the tolerance. Both failing tests stay in ``make control`` and are listed
+as known failures.
+
 Campus build
 ------------
 
@@ -931,6 +981,21 @@ the build before them.
    * - ``top_campus_taps_step``
      - PASS
      - 62 tap-count, 8 MU_ACQ and 5 MU_TRACK commits, 230 frames in sequence, 0 bit errors, 0 slips
+   * - ``top_campus_cd_dgd_p1000``
+     - PASS
+     - 1,000 ps/nm and 81.4 ps of differential group delay at 12 dB, lag 15, 2,748 loop steps on the
+       determinant in the model, 5 frames and 2,555 beats equal to the model, BER 3.2e-4, 0 slips
+   * - ``top_campus_cd_dgd_m1000``
+     - FAIL
+     - -1,000 ps/nm and 81.4 ps, timing never locks (four TR time-outs in 278,144 symbols, MON_TR
+       0x003edf37), no LLR beat to compare
+
+The two runs with differential group delay take the seeds of ``tests/cases/campus_full.txt``
+and come from the build of this release. They require the closed-loop model to report a lag above
+0 and at least one loop step steered by the determinant. Run by hand with the same options,
+seeds 30, 31 and 32 at -1,000 ps/nm and seed 29 at +1,000 ps/nm did not acquire either (three
+stopped in TR without timing lock and one in FS), so a lag of 15 with 2.5 symbols of differential
+group delay acquired in one run of five.
 
 Target 1 on the campus build is run by ``VARIANT=campus make target1``. The float receiver then
 takes the campus configuration (``rx_float.py --variant campus``), a 31-tap equalizer without
