@@ -451,18 +451,20 @@ one polarization therefore has a relative standard deviation of 1.6% (0.07 dB), 
 allows four standard deviations. The nearest-point decision leaves out the part of the noise that
 crosses a decision boundary, so the SNR reads high by a bias that depends on the modulation and
 the SNR (DP-QPSK +0.15 dB at 7.3 dB, +0.01 dB at 10 dB and below 0.005 dB from 12 dB, DP-16QAM
-+0.27 dB at 13.9 dB, +0.13 dB at 15 dB, +0.03 dB at 16.5 dB and below 0.01 dB from 18 dB). The truncations of the estimate cost less than
-0.01 dB. The receiver's own noise (ADC quantization, equalizer noise enhancement, residual phase
-error) lowers the reading, and 0.2 dB is allowed for it, the implementation loss that the pre-FEC
-BER target allows. MON_SNR adds the conversion error above.
++0.27 dB at 13.9 dB, +0.13 dB at 15 dB, +0.03 dB at 16.5 dB and below 0.01 dB from 18 dB). The
+truncations of the estimate cost less than 0.01 dB. Four standard deviations move one reading by
+up to 0.27 dB down or 0.29 dB up. The receiver's own noise (ADC quantization, equalizer noise
+enhancement, residual phase error) lowers the reading, and 0.2 dB is allowed for it, the
+implementation loss that the pre-FEC BER target allows. MON_SNR adds the conversion error above,
+taken as -0.03 to +0.48 dB.
 
 MON_FOE is the frequency word after fine tracking. At the reset shift of 6 an update is
 ``floor(4 e / 64)``, so the word stops moving while the residual is 0 to 63 LSB (0 to 115 kHz)
 and it reads low by 55 kHz on average. Its noise comes from the phase of the 32-symbol windows
 of the carrier phase unit, which is 0.064 rad rms for DP-QPSK at 7.3 dB when the two stages are
-taken as an exhaustive search over the 64 fine test phases of a quadrant. Through the loop and its delay of 6 reports this gives 109 kHz rms on the
-word (55 kHz at 12 dB, 59 kHz for DP-16QAM at 13.9 dB), so four standard deviations and half the
-dead band stay within 0.5 MHz. The true offset is the carrier turn per received symbol, that is
+taken as an exhaustive search over the 64 fine test phases of a quadrant. Through the loop and
+its delay of 6 reports this gives 109 kHz rms on the word (55 kHz at 12 dB, 59 kHz for DP-16QAM
+at 13.9 dB), so four standard deviations and half the dead band stay within 0.5 MHz. The true offset is the carrier turn per received symbol, that is
 the channel offset divided by ``1 + ppm x 10^-6`` when the transmitter clock is off by ``ppm``.
 
 MON_TR is the timing loop integrator. With the reset gains (KP = 3, KI = 9), 128 interpolants per
@@ -490,11 +492,11 @@ linewidth, for one reading of one polarization.
      - Condition
    * - MON_NVAR, read as 10 log10(2^15 / N)
      - DP-QPSK 7.3 to 16 dB, DP-16QAM 13.9 to 22 dB
-     - Es/N0 plus the bias, then -0.29 - 0.2 dB to +0.27 dB
+     - Es/N0 plus the bias, -0.47 dB to +0.29 dB
      - one frame
    * - MON_SNR
      - as MON_NVAR
-     - Es/N0 plus the bias, then -0.52 dB to +0.75 dB
+     - Es/N0 plus the bias, -0.50 dB to +0.77 dB
      - one frame, equal to the conversion of MON_NVAR
    * - MON_FOE
      - -2.5 to +2.5 GHz
