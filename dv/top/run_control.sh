@@ -69,11 +69,15 @@ if [ "$group" = slips ]; then
   frames=$(total slip_frames)
   slips=$(total slip_count)
   echo "INFO false slips $slips in $frames frames (DP-QPSK at 7.3 dB, counted on both polarizations)"
-  # zero events in N frames bound the rate by -ln(0.05) / N at 95% confidence
-  if [ "$slips" -eq 0 ] && [ "$frames" -gt 0 ]; then
-    awk -v n="$frames" 'BEGIN { printf "INFO false-slip rate below %.2e per frame at 95%% confidence\n", -log(0.05) / n }'
-  elif [ "$frames" -gt 0 ]; then
-    awk -v n="$frames" -v k="$slips" 'BEGIN { printf "INFO false-slip rate %.2e per frame\n", k / n }'
-  fi
+  # one-sided 95% Poisson bound: the mean whose probability of k or fewer counts is 0.05
+  [ "$frames" -gt 0 ] && awk -v n="$frames" -v k="$slips" 'BEGIN {
+    lo = 0; hi = k + 50
+    for (step = 0; step < 100; step++) {
+      m = (lo + hi) / 2; term = exp(-m); cdf = term
+      for (i = 1; i <= k; i++) { term *= m / i; cdf += term }
+      if (cdf > 0.05) lo = m; else hi = m
+    }
+    printf "INFO false-slip rate %.2e per frame, below %.2e at 95%% confidence\n", k / n, hi / n
+  }'
 fi
 ! grep -q '^FAIL' "$results"
