@@ -55,7 +55,7 @@ Architecture review
      - serious
      - A slip needs at least three consecutive agreeing pilots. The correction is applied
        retroactively after the point where decisions leave for adaptation.
-     - ``cpr_p8``, ``cpr_p64`` (slips confirmed after 3 and 5 pilots and corrected retroactively), ``top_slip`` (quarter turns on and just before a pilot corrected once each, one and two turned pilots in DP-QPSK not corrected, every LLR equal to the model). The false-slip rate at the QPSK operating point is not yet measured.
+     - ``cpr_p8``, ``cpr_p64`` (slips confirmed after 3 and 5 pilots and corrected retroactively), ``top_slip`` (quarter turns on and just before a pilot corrected once each, one and two turned pilots in DP-QPSK not corrected, every LLR equal to the model). ``make slips`` (DP-QPSK at 7.3 dB, BER 1.15e-2, P = 8, four runs of 1,200 frames) counted 6 slips in 4,800 frames on both polarizations, 1.25e-3 per frame (6.3e-4 per frame and polarization), below 2.5e-3 per frame at 95% confidence, with every frame in sequence.
    * - A6
      - A dispersion change made in one bank swap leaves strong ISI, can exceed the equalizer span and
        can slip the timing loop. Rollback then restores taps matched to the old bank.

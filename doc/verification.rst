@@ -714,6 +714,34 @@ the ``control`` and ``target3`` groups. The two dispersion sweeps run about 200,
 157 and 169 s on a quiet machine and 236 s on a loaded one, above the budget of a test in
 ``make test``, so they form their own group (``make sweep``).
 
+False slips
+~~~~~~~~~~~
+
+``make slips`` runs the four ``top_slips_*`` tests of ``tests/cases/slips.txt``. Each acquires
+DP-QPSK at Es/N0 7.3 dB on an AWGN channel without other impairments, leaves out the first three
+frames after TRACK and then counts CNT_CPR_FS.SLIP over 1,200 frames. The channel has no phase
+slip, so every count is a slip that the receiver made or declared on its own. The counter counts
+each polarization, so one slip of both polarizations counts twice. The target sums the counts and
+gives the one-sided 95% Poisson bound. The four runs took 195 to 226 s each and 428 s of wall
+time at two jobs, too long for ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_slips_1`` to ``top_slips_4``
+     - PASS
+     - 0, 0, 4 and 2 slips in 1,200 frames each, BER 1.147e-2 to 1.152e-2, every frame in
+       sequence and TRACK held
+   * - total
+     - 
+     - 6 slips in 4,800 frames, 1.25e-3 per frame, below 2.47e-3 per frame at 95% confidence
+
+The runs do not tell a slip of the phase estimate that was corrected from one that the pilots
+declared falsely. The BER of the two runs with slips is within the spread of the two without.
+
 Monitor accuracy
 ~~~~~~~~~~~~~~~~
 
