@@ -736,7 +736,7 @@ time at two jobs, too long for ``make test``.
      - 0, 0, 4 and 2 slips in 1,200 frames each, BER 1.147e-2 to 1.152e-2, every frame in
        sequence and TRACK held
    * - total
-     - 
+     -
      - 6 slips in 4,800 frames, 1.25e-3 per frame, below 2.47e-3 per frame at 95% confidence
 
 The runs do not tell a slip of the phase estimate that was corrected from one that the pilots
