@@ -4,7 +4,7 @@ BUILD_DIR ?= build
 export TMPDIR := /tmp
 
 .PHONY: all lint test test-campus test-p64 elab elab-full mutants mutant-proofs synth pnr gate clean control \
-  target1 target2 target3 target4 sweep slips outage coverage coverage-report formal
+  target1 target2 target3 target4 sweep slips outage monitor-tolerance coverage coverage-report formal
 
 all: lint test elab
 
@@ -48,6 +48,9 @@ target1:
 
 target2:
 	BUILD_DIR=$(abspath $(BUILD_DIR)) python3 dv/float/targets.py target2
+
+monitor-tolerance:
+	python3 dv/float/monitor_tolerance.py
 
 control:
 	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh control

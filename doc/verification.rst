@@ -1018,8 +1018,8 @@ the build before them.
      - -1,000 ps/nm and 81.4 ps, timing never locks (four TR time-outs in 278,144 symbols, MON_TR
        0x003edf37), no LLR beat to compare
 
-The two runs with differential group delay take the seeds of ``tests/cases/campus_full.txt``
-and come from the build of this release. They require the closed-loop model to report a lag above
+The two runs with differential group delay (``make test-campus``) take the seeds of
+``tests/cases/campus_full.txt`` and come from the build of this release. They require the closed-loop model to report a lag above
 0 and at least one loop step steered by the determinant. Run by hand with the same options,
 seeds 30, 31 and 32 at -1,000 ps/nm and seed 29 at +1,000 ps/nm did not acquire either (three
 stopped in TR without timing lock and one in FS), so a lag of 15 with 2.5 symbols of differential

@@ -477,8 +477,8 @@ MON_CD.CURRENT is the dispersion setting of the compensator, not an estimate, so
 the last value loaded. The accuracy of MON_CD.SCAN_BEST depends on the scan range and step and is
 not stated here. MON_EQA is an internal error power with no channel counterpart.
 
-The spreads and biases above come from ``dv/float/monitor_tolerance.py``, a float64 calculation
-of the estimators as specified. Every tolerance holds in TRACK from the fourth frame after TRACK
+The spreads and biases above come from ``make monitor-tolerance``
+(``dv/float/monitor_tolerance.py``), a float64 calculation of the estimators as specified. Every tolerance holds in TRACK from the fourth frame after TRACK
 is reached, on an AWGN channel with dispersion, frequency and sampling offset but no laser
 linewidth, for one reading of one polarization.
 

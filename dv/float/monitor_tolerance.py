@@ -1,6 +1,6 @@
 """Spread and bias of the control unit monitors, computed from their stated estimators in float64.
 
-Run: python3 dv/float/monitor_tolerance.py
+Run: make monitor-tolerance
 """
 
 import numpy as np
