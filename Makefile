@@ -4,7 +4,7 @@ BUILD_DIR ?= build
 export TMPDIR := /tmp
 
 .PHONY: all lint test test-campus test-p64 test-tr-p64-long elab elab-full mutants mutant-proofs synth pnr gate clean control \
-  target1 target2 target3 target4 sweep outage coverage coverage-report formal
+  target1 target2 target3 target4 sweep slips outage monitor-tolerance coverage coverage-report formal
 
 all: lint test elab
 
@@ -52,6 +52,9 @@ target1:
 target2:
 	BUILD_DIR=$(abspath $(BUILD_DIR)) python3 dv/float/targets.py target2
 
+monitor-tolerance:
+	python3 dv/float/monitor_tolerance.py
+
 control:
 	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh control
 
@@ -70,6 +73,9 @@ outage:
 
 sweep:
 	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh sweep
+
+slips:
+	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh slips
 
 synth:
 	SBR_SYN_DIR=$(BUILD_DIR)/syn bash syn/synth.sh metro_p64 campus_p64

@@ -16,12 +16,12 @@ build=${BUILD_DIR:-$root/build}/dv/top_${variant}_p${P}
 
 list=tests/cases/$group.txt
 case $group in
-  control | target3 | target4 | target4_p64 | target4_campus_p64 | sweep) ;;
+  control | target3 | target4 | target4_p64 | target4_campus_p64 | sweep | slips) ;;
   outage)
     # 32,800 frames of 4096 / P cycles each take about two hours of processor time at P = 8
     : "${TEST_TIMEOUT:=28800}" ;;
   *)
-    echo "unknown group $group (control, target3, target4, target4_p64, target4_campus_p64, sweep, outage)"
+    echo "unknown group $group (control, target3, target4, target4_p64, target4_campus_p64, sweep, slips, outage)"
     exit 2 ;;
 esac
 
@@ -102,4 +102,22 @@ case $group in
       }'
     ;;
 esac
+if [ "$group" = slips ]; then
+  total() {
+    cat "$build"/top_slips_*.log | awk -v key="$1" '$1 == "RESULT" && $2 == key { s += $3 } END { print s + 0 }'
+  }
+  frames=$(total slip_frames)
+  slips=$(total slip_count)
+  echo "INFO false slips $slips in $frames frames (DP-QPSK at 7.3 dB, counted on both polarizations)"
+  # one-sided 95% Poisson bound: the mean whose probability of k or fewer counts is 0.05
+  [ "$frames" -gt 0 ] && awk -v n="$frames" -v k="$slips" 'BEGIN {
+    lo = 0; hi = k + 50
+    for (step = 0; step < 100; step++) {
+      m = (lo + hi) / 2; term = exp(-m); cdf = term
+      for (i = 1; i <= k; i++) { term *= m / i; cdf += term }
+      if (cdf > 0.05) lo = m; else hi = m
+    }
+    printf "INFO false-slip rate %.2e per frame, below %.2e at 95%% confidence\n", k / n, hi / n
+  }'
+fi
 ! grep -q '^FAIL' "$results"
