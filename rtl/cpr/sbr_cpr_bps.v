@@ -176,7 +176,7 @@ module sbr_cpr_bps (
   end
 
   // joint metrics: the eight partial sums of both polarizations in one adder
-  function [JW-1:0] joint_sum;
+  function automatic [JW-1:0] joint_sum;
     input [4*TW-1:0] part_x;
     input [4*TW-1:0] part_y;
     integer q;
@@ -209,7 +209,7 @@ module sbr_cpr_bps (
   // smallest metric, lowest index on a tie
   // A compare tree that keeps the left operand on a tie picks the same index as a scan from
   // index 0 and puts three compares in the cycle instead of seven.
-  function [2:0] argmin;
+  function automatic [2:0] argmin;
     input [PH*JW-1:0] values;
     reg [4*JW-1:0] win_1;
     reg [3:0] sel_1;
@@ -238,7 +238,7 @@ module sbr_cpr_bps (
     end
   endfunction
 
-  function [PH*JW-1:0] widen;
+  function automatic [PH*JW-1:0] widen;
     input [PH*SW-1:0] values;
     integer i;
     begin

@@ -61,18 +61,22 @@ and `design_review.rst`. Software includes `sw/sbr_regs.h`.
 ## Building and testing
 
 The flow image provides Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Icarus
-Verilog, the OpenROAD flow, g++ and Python 3 with NumPy. `.ci/run` installs SciPy and ccache if
-they are missing.
+Verilog, the OpenROAD flow, g++ and Python 3 with NumPy. `.ci/run` installs ccache, NumPy and
+SciPy if they are missing, from Debian's packages first and with pip for an interpreter that is
+not the system one.
 
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the four shipped builds; waivers with reasons in `syn/lint_waivers.vlt` |
 | `make test` | Every unit test, the top-level tests of `dv/top/run_top.sh`, the `control` and `target3` groups, a short campus group and the reference model self-checks, printing one PASS or FAIL line each and a tally; `COVERAGE=1` builds with coverage |
 | `make coverage` | `make test` with coverage, then the report: line and branch coverage per unit against 90 %, exclusions with reasons in `dv/coverage/exclusions.tsv`, and the cover points of `dv/coverage/cover_points.tsv` |
-| `make formal` | SymbiYosys proofs of `dv/formal` (elastic buffer, register port, commit) |
+| `make formal` | SymbiYosys proofs of `dv/formal`: the three correctness properties (interpolator and elastic buffer conserve symbols, no compensator block mixes banks, LLR sign and hard decision agree), the register port and the commit |
 | `make elab` | Yosys reads the P = 8 builds flat, side by side, and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make mutants` | Runs the 30 mutants of `dv/mutants/mutants.tsv` against their tests. `COVERAGE=1` builds them with the coverage instrumentation of the unit tests, as CI does, to reuse their compiled objects |
-| `make control`, `make target3`, `make target4`, `make sweep` | One group of control tests each: resets, commits, monitors, interrupts, divergence and valid drops; reconfiguration under traffic (target 3); acquisition and relock (target 4); dispersion swept over the full range under traffic |
+| `make mutants` | Runs the 30 mutants of `dv/mutants/mutants.tsv` against their tests, a unit test or, for the six units without a testbench, a top-level test on a mutated copy of the harness. `COVERAGE=1` builds them with the coverage instrumentation of the tests, as CI does, to reuse their compiled objects |
+| `make control`, `make target3`, `make target4`, `make sweep` | One group of control tests each: resets, commits, monitors against their stated accuracy, interrupts, divergence and valid drops; reconfiguration under traffic (target 3); acquisition and relock (target 4, with two P = 64 groups, `target4_p64` and `target4_campus_p64`, that need P = 64 harness builds and stay outside CI); dispersion swept over the full range under traffic |
+| `make slips` | False slips of DP-QPSK at 7.3 dB over 4,800 frames with a 95 % bound (outside CI, about 7 minutes) |
+| `make monitor-tolerance` | The float64 derivation of the monitor tolerances of the control document |
+| `make test-tr-p64-long` | `tr_p64` with 108 pull-in resets (outside CI, about 12 minutes) |
 | `make outage` | A commit held over a 32,800-frame outage at the top level and applied late on relock (outside CI, about two hours of processor time) |
 | `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records; `VARIANT=campus make target1` for campus (outside CI, about 20 minutes each) |
 | `make test-campus` | The top-level tests on the campus build (outside CI, about 15 minutes) |
