@@ -103,34 +103,37 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 
 | Check | Result | Measured by |
 | --- | --- | --- |
-| Unit tests (26 under `dv/unit`, bit-exact against models in the testbenches) | all pass except `tr_p64` (timing pull-in at P = 64, listed below) | `make test` |
+| Unit tests (16 under `dv/unit`, for timing recovery, adaptation, carrier phase, the dispersion compensator and control) | all pass; every output is compared in every cycle with the classes of `dv/model` through DPI-C, except that the control tests take only the register map and the SNR conversion from the model (listed below) | `make test` |
+| Unit cases of the front end, frequency estimator, coefficient generator, demapper, equalizer and frame sync at the top level (42 in `tests/cases/units.txt`) | all pass, each against the reference model at the unit boundaries and a stated result | `make test` |
 | Channel model self-checks | all pass | `make test` (`dv/top/run_top.sh`) |
 | Top-level unit-boundary comparison against the reference model | all ten units match bit-exactly on a DP-QPSK run to tracking | `make test` (`top_model_*`) |
 | Every LLR beat against the closed-loop reference model | equal for four frames of DP-QPSK and of DP-16QAM | `make test` (`top_model_chain`) |
 | Reference model self-checks (closed loop at P = 8 to 64, metro and campus) | all pass | `make test` (`dv/model/run_model_tests.sh`) |
-| Register map, resets, commits, monitors and interrupts through the AXI4-Lite port | every interrupt source raised by a real event, seen on `irq` and cleared by a write of one; monitors against the channel's offset, sampling offset and dispersion of both signs | `make test` (`make control`) |
+| Register map, resets, commits, monitors and interrupts through the AXI4-Lite port | every interrupt source raised by a real event, seen on `irq` and cleared by a write of one; MON_FOE, MON_TR and MON_CD within their stated accuracy at five points; MON_SNR within it at the DP-QPSK and DP-16QAM operating points and below it at DP-QPSK 12 dB and DP-16QAM 20 dB (listed) | `make test` (`make control`, `top_monitor_*`) |
 | Each impairment alone (dispersion 0, +-2,500, +-5,000 ps/nm, 200 kHz, +-2 GHz, +-200 ppm, 50 krad/s), offsets at and past +-2.5 GHz, all 16 swap, conjugation and quadrant transforms of the link (read back from FS_STATUS) | all pass | `make test` (`top_imp_*`, `top_foe_*`, `top_ambiguity_*`) |
 | Polarization singularity during CMA (one source on both inputs), cycle slips on and just before a pilot, single turned pilots in DP-QPSK | detected, counted, raised, corrected once each; turned pilots not corrected; every LLR equal to the model | `make test` (`top_sing_shared`, `top_slip`) |
 | Differential group delay of 0.5, 1.23, 2.5 and 3 symbols | timing locked (on the determinant detector at 0.5 and 2.5 symbols), skew found, tap shift, frames in sequence, every LLR equal to the model | `make test` (`top_dgd_0p5`, `top_dgd`, `top_dgd_2p5`, `top_dgd_3`) |
 | Forced divergence, random `adc_valid` drops in tracking and from reset through acquisition, a P + 1 symbol block at a bank swap | rollback and restart as specified; acquisition within 2^18 symbols with 1 % drops, symbols conserved and LLRs equal to the model; four coincidences confirmed by a probe with no mixed block | `make test` (`top_divergence*`, `top_adc_drops*`, `top_long_cycle_swap*`) |
-| Target 1, DP-QPSK, 2^20 symbols per point | 0.164 dB from theory (target 0.2 dB), 0.025 dB from the float receiver (target 0.1 dB) | `make target1` |
-| Target 1, DP-16QAM, 2^20 symbols per point | 0.245 dB from theory (target 0.2 dB, missed), 0.068 dB from the float receiver (target 0.1 dB) | `make target1` |
-| Target 1, campus | DP-QPSK 0.175 dB from theory and 0.052 dB from the float receiver (met); DP-16QAM 0.280 dB and 0.114 dB (missed) | `VARIANT=campus make target1` |
-| Target 2, DP-16QAM with all impairments, 2^20 symbols per point | 0.308 dB from the float receiver's AWGN result (target 0.5 dB) | `make target2` |
+| Target 1, DP-QPSK, 2^20 symbols per point | 0.111 dB from theory (target 0.2 dB), 0.030 dB from the float receiver (target 0.1 dB) | `make target1` |
+| Target 1, DP-16QAM, 2^20 symbols per point | 0.199 dB from theory (target 0.2 dB), 0.106 dB from the float receiver (target 0.1 dB, missed); the float receiver is 0.093 dB from theory | `make target1` |
+| Stage breakdown of the DP-16QAM loss at BER 1e-2, before the joint phase search | carrier phase 0.122 dB (RTL) and 0.116 dB (float), RTL timing 0.037 dB, RTL equalizer 0.054 dB (`doc/verification.rst`) | `python3 dv/float/stages.py run` |
+| Target 1, campus | measured before the joint phase search: DP-QPSK 0.175 dB from theory and 0.052 dB from the float receiver (met); DP-16QAM 0.280 dB and 0.114 dB (missed) | `VARIANT=campus make target1` |
+| Target 2, DP-16QAM with all impairments, 2^20 symbols per point | 0.342 dB from the float receiver's AWGN result (target 0.5 dB), measured with the joint phase search before the float receiver took the decision-directed gain | `make target2` |
 | Target 3, reconfiguration under traffic | 21 modulation switches, tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip; the same for campus switches and tap-count and step commits | `make target3`, `make test` (`top_campus_mod_switch`, `top_campus_taps_step`) |
 | Dispersion swept from -5,000 to +5,000 ps/nm and back under traffic, channel following each step | 200 steps each way, one swap per step, grid held, no error or slip | `make sweep` |
-| Target 4, acquisition from reset at 0, +-2,500 and +-5,000 ps/nm (DP-QPSK and DP-16QAM) and with the blind scan at three dispersions, and relock | worst 179,056 symbols with known dispersion (limit 2^18), 1,273,920 with the scan (limit 2^21) | `make target4` |
+| Target 4, acquisition from reset at 0, +-2,500 and +-5,000 ps/nm (DP-QPSK and DP-16QAM) and with the blind scan at three dispersions, and relock | worst 144,808 symbols with known dispersion (limit 2^18), 1,257,536 with the scan (limit 2^21), relock 151,160 | `make target4` |
+| False slips, DP-QPSK at 7.3 dB | 6 in 4,800 frames, 1.25e-3 per frame, below 2.47e-3 at 95 % confidence, every frame in sequence | `make slips` |
 | Campus dispersion 0, +-500 and +-1,000 ps/nm | first frame after 138,648 to 182,872 symbols (limit 2^18), every LLR beat equal to the model | `make test` (`top_campus_cd_p500`, `top_campus_cd_p1000`), `make test-campus` |
-| Top level at P = 64, metro and campus | metro with this release's RTL: 37 passed and 3 known failures (`make test-p64` metro part), ten units and the LLR chain equal to the model at 0 and +-200 ppm, DP-QPSK +-200 ppm runs pass, DP-QPSK at 7.33 dB 0.207 dB from theory (listed), timing, adaptation and carrier-phase loops held for 2^19 symbols at +-200 ppm with 2 GHz and 200 kHz, acquisition misses with two of four seeds (listed). Campus at P = 64 was last run before this release's changes | `make test-p64` |
+| Top level at P = 64, metro and campus | measured with the RTL before this release's convergence test, timing-loop and carrier-phase changes: 37 passed and 3 known failures (`make test-p64` metro part), ten units and the LLR chain equal to the model at 0 and +-200 ppm, loops held for 2^19 symbols at +-200 ppm with 2 GHz and 200 kHz, acquisition misses with two of four seeds. Not run with this release's RTL (listed) | `make test-p64` |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
-| Line and branch coverage of the P = 8 unit tests, and the cover points of the test plan | every unit at 95.1 % of lines or more and 94.9 % of branches or more (goal 90 %); 24 of 25 cover points hit, the last listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`); `make coverage` adds the top-level tests |
-| Formal proofs (abc pdr, unbounded) | elastic buffer conserves symbols in order with bounded fill and delay; register port answers every request once; one commit in flight, each applied once | `make formal` |
-| Mutants, 30 one-line faults over all eleven units | 24 killed by their unit tests, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`) | `make mutants`, `make mutant-proofs` |
+| Line and branch coverage and the cover points of the test plan | every unit at 92.3 % of lines or more and 93.3 % of branches or more (goal 90 %), the units with a testbench from their P = 8 unit tests and the other six and `rtl/common` from the metro top-level harness; 24 of 25 cover points hit, the last listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`) |
+| Formal proofs | the interpolator emits one symbol per NCO symbol interval in order (P = 2, unbounded) and the elastic buffer conserves symbols in order with bounded fill and delay (abc pdr, unbounded); no compensator block mixes coefficient banks and a swap takes effect at one block boundary for both polarizations (P = 8, transform replaced by its tag path, unbounded); every used LLR of the demapper lane has the sign of the hard decision and is never zero, for both modulations (unbounded, level bits with gains below 4,096); register port answers every request once; one commit in flight, each applied once. The same properties run as concurrent assertions in the Verilator tests | `make formal` |
+| Mutants, 30 one-line faults over all eleven units | see the CI row; 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`). Mutants of the six units without a testbench run against top-level tests | `make mutants`, `make mutant-proofs` |
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
 | Elaboration at P = 64 | campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB), its units not yet run | `make elab-full` |
-| Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps, reset check and unit test pass on the routed netlist. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`, a datapath piece): 11,693 cells, setup 194.3 ps, hold 24.0 ps, no gate-level check. All with every net routed and no routing or antenna violation | `make pnr`, `make gate` (`doc/implementation.rst`) |
-| Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro), `sbr_dmap`, `sbr_ctl`, `sbr_foe`, `sbr_cdg`, `sbr_tr` (before its determinant detector and campus tone; with them it meets at P = 8), `sbr_fs` (metro) and `sbr_fe`; every unit at P = 8 except `sbr_cpr`, which has not been timed (see known issues) | `make synth` (`doc/implementation.rst`) |
+| Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps, reset check passes on the routed netlist (its unit test passed there before the unit testbench was removed). `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps, no gate-level check. All with every net routed and no routing or antenna violation. One frame-sync lane (`sbr_fs_lane`) reached global routing only (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
+| Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_dmap`, `sbr_ctl`, `sbr_foe`, `sbr_cdg`, `sbr_tr` (before its determinant detector and campus tone), `sbr_fs` (metro, and campus with 326.9 ps) and `sbr_fe`; the slip detector and each P-dependent class of `sbr_cpr` alone at P = 64; every unit at P = 8 except `sbr_cpr` (see known issues) | `make synth` (`doc/implementation.rst`) |
 | CI on a clean clone | 185 passed, 0 failed, 2 known failures (`tr_p64`, `top_awgn_16qam`); lint, elaboration, proofs and mutants clean; coverage report passes with its one unreached cover point listed; 1,673 s with the compiler cache of earlier runs while a P = 64 harness run and a synthesis ran beside it | `.ci/run` |
 
 ## Known issues
@@ -138,51 +141,64 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 Each line is a missed target, a failing test that stays in the suite, or a feature not built yet.
 Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test` as known failures.
 
-- Target 1 misses on DP-16QAM: 0.245 dB from theory against 0.2 dB (`make target1`); the float
-  receiver itself is 0.18 dB from theory. The 16QAM tracking step that brought target 2 inside its
-  limit costs about 0.01 dB here (0.233 dB before). `top_awgn_16qam` (16 frames) measures 0.32 dB
-  and fails, as does `top_p64_awgn_16qam` (0.25 dB). Campus DP-16QAM misses too (0.280 dB,
-  `VARIANT=campus make target1`), and the 16-frame campus runs `top_campus_awgn_qpsk` (0.27 dB)
-  and `top_campus_awgn_16qam` (0.48 dB) fail.
-- Acquisition at P = 64 misses the 2^18 symbols of target 4 with DP-QPSK at 7.33 dB in two of
-  four seeds (284,288 symbols with seed 3 in `top_p64_acquisition`, 271,040 with seed 7). The
-  error power of the adaptation varies enough between its 128-block periods there to hold the
-  convergence flag for ten or eleven periods. The other metro runs acquire within 225,536 to
-  236,096 symbols. The campus figure of 491,776 symbols
-  (`top_campus_p64_acquisition`) was measured before the error-power period became a fixed number
-  of symbols.
-- The campus determinant takes its power parts from the lagged campus products and its cross parts
-  from unlagged samples, so it is matched to dispersion only at lag 0. No top-level run combines a
-  campus lag above 0 with a channel that switches timing to the determinant, so the lagged parts
-  are checked against the model only by the model's own self-check and the unit test.
-- `top_p64_awgn_qpsk` measures 0.207 dB over 8 frames at P = 64 (limit 0.2 dB, seed 3), where the
-  same seed gave 0.187 dB with the RTL before the determinant detector, the campus clock tone and
-  the shorter slip-detector chain. Which change moved it has not been found.
-- Timing recovery pull-in at P = 64 exceeds 2^14 symbols in about 2 % of runs (`tr_p64`), because
-  the 17-cycle loop delay leaves no room for wider acquisition gains.
-- Timing at P = 64 is not complete. `make synth` has not run `sbr_cdc`, `sbr_eqa`, campus `sbr_fs`
-  and campus `sbr_eq` at P = 64. The error-power stage of `sbr_eqa` now adds 32 squares in one
-  cycle at P = 64, a path that has not been timed. `sbr_cpr` synthesized at
-  P = 64 before the last change of its slip class (7.6 million cells, 43 minutes) but has not been
-  timed. On its own the slip class now fails by 142.5 ps with port budgets (846.1 ps register to
-  register), and its slack in the unit is not known. `sbr_tr` with its determinant detector and
-  campus clock tone is timed at P = 8 only (256.2 ps metro, 243.2 ps campus).
+- Target 1 misses on DP-16QAM against the float receiver: 0.106 dB against 0.1 dB, while it meets
+  the limit against theory by 0.001 dB (0.199 dB, `make target1`). The 16-frame run
+  `top_awgn_16qam` measures 0.25 dB and fails. Campus target 1 and the 16-frame campus runs
+  `top_campus_awgn_qpsk` (0.27 dB) and `top_campus_awgn_16qam` (0.48 dB) were measured before the
+  joint phase search and miss. `top_p64_awgn_16qam` (0.25 dB) and `top_p64_awgn_qpsk` (0.207 dB)
+  were measured before it too, and `make target1` has not run at P = 64.
+- The float receiver with the joint phase search failed on one DP-16QAM record of its own at
+  13.4 dB (seed 4, BER 0.28); the records of `make target1` show no such failure. The cause was not
+  found.
+- Nothing at P = 64 has run with this release's RTL at the top level. The metro P = 64 harness
+  build was stopped by a shortage of memory on the shared machine, so `make target4` at P = 64
+  (groups `target4_p64` and `target4_campus_p64`) and `make test-p64` have not run with the new
+  convergence test. Before it, acquisition at P = 64 missed 2^18 symbols with two of four DP-QPSK
+  seeds (284,288 and 271,040) and the campus build took 491,776. With the reference model in
+  closed loop, the new test shortens the worst CMA time at P = 64 from 1,441 to 1,051 cycles at
+  7.33 dB. The tolerance and limits of the convergence test in the adaptation document rest on
+  model runs that are not part of a make target.
+- Timing recovery at P = 64 and 7.3 dB: `tr_p64` (24 pull-ins) and `make test-tr-p64-long` (108)
+  lock within 2^14 symbols, the slowest after 16,000. A sweep of the testbench model over 96 runs
+  had one pull-in over 2^14 and one run whose lock bit rose early and fell again. That sweep ran on
+  the testbench copy of the model, which has since been removed, and was not repeated with the
+  reference model. The pull-in figures in the timing document come from the same copy.
+- Timing at 480 MHz is not complete. `sbr_cpr` fails at P = 8 by 924.1 ps in the argmin of the
+  phase search, which compared eight metrics one after another; the argmin is now a compare tree,
+  which has not been timed, and the top of the unit fails its port budgets by 273.4 ps at P = 8,
+  a path not yet analysed. `sbr_cpr` has not been synthesized as a whole at P = 64, nor `sbr_cdc`,
+  campus `sbr_eq` and `sbr_tr` with its determinant detector and campus clock tone. The new sums
+  of the joint phase search (eight partial metrics with the offset select, and the 3-bit add on
+  the Y winner) are untimed. `make elab-full` has not run the metro P = 64 units.
+- The SNR monitor reads below its stated accuracy above the operating points
+  (`top_monitor_qpsk_12`, `top_monitor_16qam_20`): the receiver's own noise lowers it by 0.25 to
+  0.5 dB for DP-QPSK at 12 and 16 dB and by 0.5 to 1.1 dB for DP-16QAM at 20 dB, against 0.2 dB
+  allowed. MON_CD.SCAN_BEST has no stated accuracy and is not checked against the channel.
+- Campus with a clock-tone lag of 15 and 2.5 symbols of differential group delay acquires in one
+  run of five (`top_campus_cd_dgd_m1000` fails, `top_campus_cd_dgd_p1000` passes; both under
+  `make test-campus`). In the failing runs timing never locks or acquisition stops in frame sync.
+- The false-slip rate at the DP-QPSK operating point is not zero: 6 slips in 4,800 frames
+  (`make slips`). The run cannot tell a corrected slip of the phase estimate from a false
+  declaration by the pilots.
+- The control unit has no cycle model in `dv/model`. Its unit tests take the register map and the
+  SNR conversion from the model and still write the expected commit, sequencer, monitor and
+  interrupt behaviour in the testbench.
+- The interpolator proof runs at P = 2 (blocks of 1 to 3 symbols), because it did not finish at
+  P = 64 in ten minutes. Blocks of 63 to 65 symbols are checked by the concurrent assertions in
+  `tr_p64` only. The demapper proofs of the level bits hold for gains below 4,096; the sign bits
+  are proved for every gain.
+- Layout covers `sbr_ctl`, `sbr_cdg` and one demapper lane. The detailed routing of one frame-sync
+  lane was stopped by a shortage of memory and can be resumed from global routing. No piece of
+  the front end, compensator, timing recovery, equalizer, adaptation, frequency estimator or
+  carrier phase has been laid out. The `sbr_cdg` netlist now runs the reset check only, because
+  the generator's unit testbench was removed.
 - One cover point is not reached in CI: a commit held over an outage of half the frame-number
   range at the top level (`cover_commit_outage_late`). `top_commit_outage_jump` in `make test`
   reaches the same late apply with a 16-frame outage and a jump of the transmitter's frame
   numbers, and the real 32,800-frame outage (`top_commit_long_outage`, `make outage`, about two
   hours) has not been run in full.
-- The SNR monitor has no stated tolerance, so it is logged against the channel (15.81 dB for a
-  16 dB channel) and not checked.
-- Divergence is detected from the error power only. A tap-energy test was built and removed again,
-  because with one source on both inputs it rolled back every period and starved the singularity
-  detector.
-- `.ci/run` took 28 minutes with a warm compiler cache on a busy machine (and 36 minutes with an
-  empty cache in an earlier release), near or over the half hour that CI with coverage, proofs
-  and mutants aims at, and far over the ten minutes aimed at for lint, test and elaboration. The
-  lint of the metro P = 64 build followed by the rest of lint is the longest chain.
+- `.ci/run` takes longer than the half hour aimed at. Its tests took 1,495 s on this release's
+  RTL beside lint, elaboration and the proofs, and the mutants of the six units without a
+  testbench each rebuild the top-level harness.
 - The coarse frequency estimator returns about +2.13 GHz on all-zero input. The sequencer starts it
   only after data flows.
-- The only datapath piece laid out is one demapper lane. No gate-level check runs on it, because it
-  has no reset and no testbench of its own. The unit testbench of `sbr_ctl` reads internal
-  signals, so only the reset and register-port check runs on its routed netlist.
