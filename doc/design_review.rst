@@ -178,9 +178,10 @@ Shared carrier phase
 --------------------
 
 The carrier-phase unit later moved from one phase search per polarization to one search over the
-summed metrics of both polarizations, with a tracked offset of Y in coarse steps. The failing
-cases below were worked through against that change. The review of the change by reviewers
-outside it has not yet been held.
+summed metrics of both polarizations, with a tracked offset of Y in coarse steps. Rows C1 to C6
+were worked through by the designers of the change. Rows R1 to R6 come from a review by a reviewer
+outside the change, who read only the requirements and the carrier-phase document. None of the
+R rows has been fixed in this release, and each of them is also a known issue in the README.
 
 .. list-table::
    :header-rows: 1
@@ -238,3 +239,50 @@ outside it has not yet been held.
      - minor
      - Both phase reports carry the shared estimate, which K does not change.
      - ``cpr_p8`` (every report against the model), ``cpr_loop_p8``
+   * - R1
+     - K is held modulo 8, so a move of K across the 7/0 boundary moves the Y phase by a quarter
+       turn less or more than the pi/16 step. With the Y and X outputs about 7.5 coarse steps apart
+       after the grid has loaded the quadrants, drift of the difference under CMA or RDE flips K
+       between 7 and 0, and each flip turns Y by a quarter turn until a pilot run declares a slip.
+       The symbols before the run's first window stay wrong and each flip counts a slip.
+     - serious
+     - Not fixed yet. The proposed fix holds the offset as 5 bits per full turn, searches with its
+       low 3 bits and writes the Y history entry with the carry of the full offset, so the Y
+       phase is the estimate plus the whole offset in every case.
+     - Not yet covered. The unit stimulus keeps the difference fixed after the grid.
+   * - R2
+     - The shared estimate lies between the X and Y minima, so a mismatch of the difference and K
+       leaves each output off by up to half a coarse step, and a move of K moves the shared
+       estimate and both reports by about half its change with no carrier motion (pi/32 per step,
+       pi/8 when K is learnt again after a singularity).
+     - moderate
+     - Not fixed yet. The proposed fix tracks the offset in fine steps with a rotation of Y by
+       the remainder, and drops the report of the first window searched with a new K.
+     - Not yet covered
+   * - R3
+     - Under the shared estimate a wrong step of the unwrap counter turns both outputs in the same
+       window, so both pilot runs declare in the same cycle. The document does not say whether
+       the slip count then rises by one or by two.
+     - moderate
+     - Not fixed yet. The count is to be stated (two, saturating) in the document and the model.
+     - Not yet covered
+   * - R4
+     - The reset list of the unit does not name K, its accumulator and the count of windows, so
+       the state after a reset of the unit in mid-traffic is not specified.
+     - moderate
+     - Not fixed yet. The reset values are to be listed with the other state.
+     - Not yet covered
+   * - R5
+     - The statement that a slip run of N = 7 is corrected within the hold buffer assumes no
+       valid gaps. With one invalid cycle in four at P = 8 a run spans about 37 cycles against
+       35, and the first beat of the slip window leaves the buffer uncorrected.
+     - moderate
+     - Not fixed yet. The coverage is to be stated in cycles with the largest gap count it
+       allows for each N. The unit tests use N = 3 and 5, which fit.
+     - Not yet covered
+   * - R6
+     - A swap or conjugation of the link in mid-traffic changes the X and Y difference at once,
+       so K is learnt again and the faults of R1 and R2 follow.
+     - serious
+     - Covered by the fixes of R1 and R2 once made.
+     - Not yet covered

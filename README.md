@@ -147,6 +147,13 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   `top_campus_awgn_qpsk` (0.27 dB) and `top_campus_awgn_16qam` (0.48 dB) were measured before the
   joint phase search and miss. `top_p64_awgn_16qam` (0.25 dB) and `top_p64_awgn_qpsk` (0.207 dB)
   were measured before it too, and `make target1` has not run at P = 64.
+- A review of the joint phase search (`doc/design_review.rst`, rows R1 to R6) found two serious
+  faults that are not fixed: the Y offset K is held modulo 8, so a move of K between 7 and 0 after
+  the grid turns Y by a quarter turn until a pilot run declares a slip, with the symbols before
+  that run left wrong, and a swap or conjugation of the link in traffic leads to the same fault.
+  It also found four moderate ones (estimate and reports move with K, the slip count of two
+  declarations in one cycle, the reset values of the offset state, and the hold-buffer coverage
+  of long slip runs with valid gaps). No test covers them yet.
 - The float receiver with the joint phase search failed on one DP-16QAM record of its own at
   13.4 dB (seed 4, BER 0.28); the records of `make target1` show no such failure. The cause was not
   found.
