@@ -325,20 +325,20 @@ cells, and slack is in ps.
      - Timing recovery has 386,483 cells at P = 8. The loop filter, with its gain shifts and
        saturating integrator, and the NCO phase accumulator form the feedback path of the unit,
        and the loop filter holds the worst path of the unit at P = 8. The two have 4,415 cells in
-       synthesis.
-     - Not finished
-     - Not finished
-     - Not finished
-     - Not run on a netlist. ``reset_tr_loop`` and ``test_tr_loop`` pass on the RTL in Icarus.
-       The test runs the loop filter against a model of the loop filter and lock indicator
+       synthesis. The run was made on the loop filter before the half-turn limit of the
+       unwrapped error and the P = 64 lock rule were added.
+     - 5,365 (497)
+     - 424.6
+     - 18.4, 30.7
+     - ``reset_tr_loop`` and ``test_tr_loop`` pass on the routed netlist. The test runs the loop filter against a model of the loop filter and lock indicator
        sections through pull-in, loss of lock, a clear and relock, and checks the NCO block sizes
        against the sign of the spacing.
 
 Detailed routing of ``sbr_fs_lane`` was stopped after 17 minutes by the out-of-memory killer of
 the shared machine at a peak of 3.5 GB, so its figures are those of global routing with estimated
 parasitics, with 1,836 um^2 of cells in a 4,494 um^2 core. The same ``make pnr`` command resumes
-the run from global routing. The ``sbr_tr_loop`` run had not reached routing when this table was
-written. Every net of the finished runs is
+the run from global routing. The ``sbr_tr_loop`` run routed every net with no violation left after 19 minutes of detailed
+routing, and ``python3 syn/pnr/report.py sbr_tr_loop`` reads its figures. Every net of the finished runs is
 routed with no violation left after the last iteration of the detailed router, and their
 antenna reports list no violation. The ``sbr_cdg`` run spent 1 h 9 min
 in detailed routing and about 1 h 24 min in all, the ``sbr_ctl`` run 25 min and about 1 h, and the

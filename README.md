@@ -132,7 +132,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
 | Elaboration at P = 64 | campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB), its units not yet run | `make elab-full` |
-| Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps, reset check passes on the routed netlist (its unit test passed there before the unit testbench was removed). `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps, no gate-level check. All with every net routed and no routing or antenna violation. One frame-sync lane (`sbr_fs_lane`) reached global routing only (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
+| Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps, reset check passes on the routed netlist (its unit test passed there before the unit testbench was removed). `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps, no gate-level check. All with every net routed and no routing or antenna violation. The timing-loop piece (`sbr_tr_loop`, loop filter and NCO, laid out before this release's loop-filter change): 5,365 cells, setup 424.6 ps, hold 18.4 ps, reset check and its own test pass on the routed netlist. One frame-sync lane (`sbr_fs_lane`) reached global routing only (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
 | Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_dmap`, `sbr_ctl`, `sbr_foe`, `sbr_cdg`, `sbr_tr` (before its determinant detector and campus tone), `sbr_fs` (metro, and campus with 326.9 ps) and `sbr_fe`; the slip detector and each P-dependent class of `sbr_cpr` alone at P = 64; every unit at P = 8 except `sbr_cpr` (see known issues) | `make synth` (`doc/implementation.rst`) |
 | CI on a clean clone | 185 passed, 0 failed, 2 known failures (`tr_p64`, `top_awgn_16qam`); lint, elaboration, proofs and mutants clean; coverage report passes with its one unreached cover point listed; 1,673 s with the compiler cache of earlier runs while a P = 64 harness run and a synthesis ran beside it | `.ci/run` |
 
@@ -194,10 +194,11 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   P = 64 in ten minutes. Blocks of 63 to 65 symbols are checked by the concurrent assertions in
   `tr_p64` only. The demapper proofs of the level bits hold for gains below 4,096; the sign bits
   are proved for every gain.
-- Layout covers `sbr_ctl`, `sbr_cdg` and one demapper lane. The detailed routing of one frame-sync
+- Layout covers `sbr_ctl`, `sbr_cdg`, one demapper lane and the timing loop of timing recovery,
+  the last one before this release's loop-filter change. The detailed routing of one frame-sync
   lane was stopped by a shortage of memory and can be resumed from global routing. No piece of
-  the front end, compensator, timing recovery, equalizer, adaptation, frequency estimator or
-  carrier phase has been laid out. The `sbr_cdg` netlist now runs the reset check only, because
+  the front end, compensator, equalizer, adaptation, frequency estimator or carrier phase has been
+  laid out. The `sbr_cdg` netlist now runs the reset check only, because
   the generator's unit testbench was removed.
 - One cover point is not reached in CI: a commit held over an outage of half the frame-number
   range at the top level (`cover_commit_outage_late`). `top_commit_outage_jump` in `make test`
