@@ -128,13 +128,13 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
 | Line and branch coverage and the cover points of the test plan | every unit at 92.3 % of lines or more and 93.3 % of branches or more (goal 90 %), the units with a testbench from their P = 8 unit tests and the other six and `rtl/common` from the metro top-level harness; 24 of 25 cover points hit, the last listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`) |
 | Formal proofs | the interpolator emits one symbol per NCO symbol interval in order (P = 2, unbounded) and the elastic buffer conserves symbols in order with bounded fill and delay (abc pdr, unbounded); no compensator block mixes coefficient banks and a swap takes effect at one block boundary for both polarizations (P = 8, transform replaced by its tag path, unbounded); every used LLR of the demapper lane has the sign of the hard decision and is never zero, for both modulations (unbounded, level bits with gains below 4,096); register port answers every request once; one commit in flight, each applied once. The same properties run as concurrent assertions in the Verilator tests | `make formal` |
-| Mutants, 30 one-line faults over all eleven units | see the CI row; 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`). Mutants of the six units without a testbench run against top-level tests | `make mutants`, `make mutant-proofs` |
+| Mutants, 30 one-line faults over all eleven units | 23 killed, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 2 waived (`dv/mutants/waivers.tsv`, m10 listed below). Mutants of the six units without a testbench run against top-level tests, each on a rebuilt harness | `make mutants`, `make mutant-proofs` |
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
 | Elaboration at P = 64 | campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB), its units not yet run | `make elab-full` |
 | Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps, reset check passes on the routed netlist (its unit test passed there before the unit testbench was removed). `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps, no gate-level check. All with every net routed and no routing or antenna violation. The timing-loop piece (`sbr_tr_loop`, loop filter and NCO, laid out before this release's loop-filter change): 5,365 cells, setup 424.6 ps, hold 18.4 ps, reset check and its own test pass on the routed netlist. One frame-sync lane (`sbr_fs_lane`) reached global routing only (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
 | Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_dmap`, `sbr_ctl`, `sbr_foe`, `sbr_cdg`, `sbr_tr` (before its determinant detector and campus tone), `sbr_fs` (metro, and campus with 326.9 ps) and `sbr_fe`; the slip detector and each P-dependent class of `sbr_cpr` alone at P = 64; every unit at P = 8 except `sbr_cpr` (see known issues) | `make synth` (`doc/implementation.rst`) |
-| CI on a clean clone | 185 passed, 0 failed, 2 known failures (`tr_p64`, `top_awgn_16qam`); lint, elaboration, proofs and mutants clean; coverage report passes with its one unreached cover point listed; 1,673 s with the compiler cache of earlier runs while a P = 64 harness run and a synthesis ran beside it | `.ci/run` |
+| CI on a clean clone | on a merge commit of this release before the monitor tests, the waiver of m10 and the fix of the static phase-search functions: lint, formal and coverage passed and the tests gave 221 passed, 0 failed, 1 known failure (`top_awgn_16qam`), while elaboration failed on those functions and m10 survived (both settled in later commits); 3,092 s in all beside other runs, of which 1,589 s of mutants. A full run of the final commit was started and had not finished when these results were written | `.ci/run` |
 
 ## Known issues
 
@@ -187,6 +187,10 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - The false-slip rate at the DP-QPSK operating point is not zero: 6 slips in 4,800 frames
   (`make slips`). The run cannot tell a corrected slip of the phase estimate from a false
   declaration by the pilots.
+- Mutant m10 (the reset value of the first valid stage of the demapper's noise-variance sum)
+  survives every top-level test it was run against since the demapper's unit testbench was
+  removed, and is waived (`dv/mutants/waivers.tsv`, the second of the two waivers allowed) without
+  a proof of equivalence. A top-level test that reaches it is still to be written.
 - The control unit has no cycle model in `dv/model`. Its unit tests take the register map and the
   SNR conversion from the model and still write the expected commit, sequencer, monitor and
   interrupt behaviour in the testbench.
@@ -205,8 +209,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   reaches the same late apply with a 16-frame outage and a jump of the transmitter's frame
   numbers, and the real 32,800-frame outage (`top_commit_long_outage`, `make outage`, about two
   hours) has not been run in full.
-- `.ci/run` takes longer than the half hour aimed at. Its tests took 1,495 s on this release's
-  RTL beside lint, elaboration and the proofs, and the mutants of the six units without a
-  testbench each rebuild the top-level harness.
+- `.ci/run` takes longer than the half hour aimed at: 3,092 s on a merge commit of this release,
+  of which 1,491 s of tests beside lint, elaboration and the proofs and 1,589 s of mutants, whose
+  fifteen top-level mutants each rebuild the top-level harness.
 - The coarse frequency estimator returns about +2.13 GHz on all-zero input. The sequencer starts it
   only after data flows.
