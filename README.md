@@ -34,7 +34,8 @@ one 480 MHz core clock in ASAP7 and is parameterized by the number of symbols pe
   adaptation (RDE selectable), a matched-filter start, an acquisition and a tracking step (two
   shifts faster for DP-16QAM), gain correction of the decision-directed error, rollback,
   singularity recovery and a tap shift that aligns the two polarizations.
-- Fourth-power coarse frequency estimate with fine tracking, two-stage blind phase search with unwrap
+- Fourth-power coarse frequency estimate with fine tracking, two-stage blind phase search over the
+  summed metrics of both polarizations with unwrap
   and pilot-aided slip correction, training-based frame sync with frame-number read, and a max-log
   demapper with noise-variance scaling.
 - Control: AXI4-Lite registers, frame-scheduled commits of modulation, tap count and step sizes,
