@@ -75,7 +75,7 @@ Architecture review
      - serious
      - Loop delays are given in cycles and symbols for each P. Targets 2 and 4 and loop stability
        also run on a P = 64 build.
-     - Loop delays are stated per P in the unit documents. ``cpr_p64``, ``ctl_p64`` and ``tr_p64`` run in CI. ``tr_p64`` fails its pull-in limit at P = 64 and is listed. ``make test-p64`` runs the metro and campus builds at P = 64 against the model: the timing, adaptation and carrier-phase loops lock and hold 2^19 symbols at +-200 ppm (``top_p64_loops_*``). Acquisition at P = 64 now takes 225,536 to 236,096 symbols in most metro runs and misses the 2^18 of target 4 with two of four DP-QPSK seeds at 7.33 dB (284,288 at most), which is listed. Target 2 at P = 64 is not yet run.
+     - Loop delays are stated per P in the unit documents. ``cpr_p64``, ``ctl_p64`` and ``tr_p64`` run in CI. ``tr_p64`` fails its pull-in limit at P = 64 and is listed. ``make test-p64`` runs the metro and campus builds at P = 64 against the model: the timing, adaptation and carrier-phase loops lock and hold 2^19 symbols at +-200 ppm (``top_p64_loops_*``). Acquisition at P = 64 took 225,536 to 236,096 symbols in most metro runs and missed the 2^18 of target 4 with two of four DP-QPSK seeds at 7.33 dB (284,288 at most), because the convergence test of the adaptation was tighter than the spread of its error power. The test now allows a quarter of the previous period and a limit per modulation, and ``make target4`` gained P = 64 groups with eight seeds per point, which have not been run yet (listed). Target 2 at P = 64 is not yet run.
    * - A9
      - A layout piece of one lane does not fit under 40,000 cells, and an FFT has no lane slice.
      - serious
