@@ -1610,6 +1610,13 @@ immediate commit instead of ACQ_START showed no such swings and needed eight per
 frame after 251,072 and 246,144 symbols), which is two periods more than the good seeds need at the
 step of 9. The reset step was therefore left at 9.
 
+The convergence test of the adaptation unit was then widened to a quarter of the previous period,
+with a limit of 20,480 for QPSK and 12,288 for 16QAM (section Error power and convergence of the
+adaptation unit document). Every figure in this section was measured before that change. The
+P = 64 groups of ``make target4`` (``target4_p64`` and ``target4_campus_p64``) have not run yet,
+because the one attempt to build the metro harness at P = 64 for them was killed by the shared
+machine running out of memory after about an hour.
+
 Loop figures of ``top_p64_loops_p200`` (seed 31, DP-QPSK at 12 dB, +200 ppm, +2 GHz, 200 kHz) and
 ``top_p64_loops_m200`` (seed 32, -200 ppm, -2 GHz), each counted from the enable or start pulse of
 the step:
