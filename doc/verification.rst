@@ -446,9 +446,10 @@ Results at ``P`` = 8 with the seeds of ``tests/cases/accuracy.txt``, two runs at
 Control and reconfiguration tests
 ---------------------------------
 
-These tests run from ``dv/top/run_control.sh`` in five groups, each with its own make target
+These tests run from ``dv/top/run_control.sh`` in seven groups under five make targets
 (``make control`` for the resets, commits, monitors and interrupts, ``make target3``,
-``make target4`` for acquisition and relock, ``make sweep`` for the full-range dispersion
+``make target4`` for acquisition and relock at P = 8 in group ``target4`` and for acquisition on
+the metro and campus builds at P = 64 in ``target4_p64`` and ``target4_campus_p64``, ``make sweep`` for the full-range dispersion
 sweeps and ``make outage`` for the commit held over 32,800 frames). They share the symbol accounting of
 ``dv/top/accounting.cpp``. It matches each received frame to the transmitted frame that follows the
 previous one, so a lost or repeated frame fails at once. Within a frame it compares the hard
