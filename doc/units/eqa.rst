@@ -453,21 +453,20 @@ periods, and every period that is not stable clears it. ``eqa_sts_converged`` is
 of the third of three consecutive stable periods and cleared at the end of a rise. Periods that
 are neither leave the flag as it is.
 
-The tolerance follows from the spread of the estimate. A period sums 1,024 error symbols of both
-polarizations, and the CMA error of QPSK at an Es/N0 of 7.3 dB (its BER 1e-2 point) has a
-relative standard deviation of about 3.1 per symbol, so a period estimate varies by about 7%
-and the difference of two periods by about 10%. A quarter of ``b`` is 2.5 times that, and this
-does not change with ``P``. At ``P`` = 64 the acquisition step also lets the CMA loop ring with
-about one period per ring, which moves the estimate by 10 to 20% from one period to the next
-while the mean error power is already near its final value. Such periods count as stable. A
-period in which the power still falls by more than a quarter does not.
+The tolerance follows from the spread of the estimate. At ``P`` = 64 the error power of
+consecutive periods moves by 10 to 20% while its mean is already near its final value (see the
+P = 64 results of the verification document), partly because the acquisition step lets the CMA
+loop ring with about one period per ring. A quarter of ``b`` accepts such periods, while a period
+in which the power still falls or rises by more than a quarter is not stable. A period always
+holds 1,024 error symbols, so the sample spread of the estimate is the same at every ``P``.
 
-The limits lie above the converged CMA error power at the BER 1e-2 point of each modulation
-(about 14,500 for QPSK at 7.3 dB and 6,000 for 16QAM at 13.9 dB) with room for the spread. For
-16QAM the limit is also below the CMA error power of two equal sources mixed on one output
-(13,600 or more at any Es/N0), so a state that has not separated the polarizations is never
-stable. For QPSK no limit can separate the two, because the mixed power at high Es/N0 (about
-8,300) lies below the converged power at 7.3 dB. The first period after reset, ``seq_eqa_init``, a rollback or a
+The limits keep a period that is still far from convergence, such as the first one after the
+matched-filter start, from counting as stable. In closed-loop runs of the reference model with
+the harness channel at ``P`` = 64 (four to eight seeds per point, run outside the make targets) the
+converged CMA error power was about 2,300 to 3,100 for DP-QPSK at an Es/N0 of 7.3 dB and 5,000
+to 7,000 for DP-16QAM at 13.9 dB, the BER 1e-2 points of the two modulations.
+
+The first period after reset, ``seq_eqa_init``, a rollback or a
 singularity has no ``b``: it is never stable and never a rise. Reset clears the flag, the power,
 the stable count and the period. A flush clears the flag, the stable count and the period sum
 and count, and ``eqa_sts_err_power`` keeps its value. HOLD leaves everything as it is.
