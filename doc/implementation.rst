@@ -358,6 +358,11 @@ wall-clock times under load.
      - 240,093
      - 347.6
      - 36.4
+   * - ``sbr_eqa`` (campus)
+     - 4,624,190
+     - 476,805
+     - 219.5
+     - 36.4
 
 The ``sbr_eq`` run took 26 minutes, the ``sbr_foe`` run 4 minutes, the ``sbr_cdg`` run 24 s and
 each ``sbr_ctl`` run 3 minutes. The worst paths of ``sbr_foe`` and ``sbr_cdg`` start at unit inputs
@@ -377,7 +382,9 @@ unit top from the block select ``sel_dd_q`` through the error multiplexer into t
 complex multipliers and 120 adder trees) keeps 873.1 ps. On its own with the port budgets
 ``sbr_eqa_stat`` keeps 135.8 ps (582.6 ps from register to register). Timed alone with
 ``SBR_TOP=sbr_eqa_stat`` before the unit run, the class gave the same 135.8 ps with the port
-budgets.
+budgets. The campus run (31 taps) took 76 minutes and has its worst path on the same route
+(219.5 ps). Its tap class ``sbr_eqa_taps`` keeps 48.1 ps on its own with the port budgets and
+746.3 ps from register to register.
 
 ``sbr_cpr`` had not finished synthesis at any size. Its phase search ``sbr_cpr_bps`` was one class
 with every test phase of both search stages, 2,048 multipliers of 10 x 9 bits and 1,024 squarers in
@@ -461,8 +468,7 @@ Not run
   the slip detector finished in 43 minutes with at most 3.8 GB, and Yosys counted 7,593,282
   cells, but its timing did not finish. Two later runs with the current RTL were stopped in
   elaboration because the shared machine ran short of memory.
-- ``sbr_eqa`` campus (31 taps) at P = 64, ``sbr_eq`` campus at P = 64 and campus ``sbr_fs``
-  (31 taps) at P = 64.
+- ``sbr_eq`` campus at P = 64 and campus ``sbr_fs`` (31 taps) at P = 64.
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
 - The unit checks of ``make elab-full`` for ``metro_p64`` and ``campus_p64``. The check of the
