@@ -428,6 +428,11 @@ wall-clock times under load.
      - 240,093
      - 347.6
      - 36.4
+   * - ``sbr_eqa`` (campus)
+     - 4,624,190
+     - 476,805
+     - 219.5
+     - 36.4
 
 The ``sbr_eq`` run took 26 minutes, the ``sbr_foe`` run 4 minutes, the ``sbr_cdg`` run 24 s and
 each ``sbr_ctl`` run 3 minutes. The worst paths of ``sbr_foe`` and ``sbr_cdg`` start at unit inputs
@@ -450,7 +455,9 @@ unit top from the block select ``sel_dd_q`` through the error multiplexer into t
 complex multipliers and 120 adder trees) keeps 873.1 ps. On its own with the port budgets
 ``sbr_eqa_stat`` keeps 135.8 ps (582.6 ps from register to register). Timed alone with
 ``SBR_TOP=sbr_eqa_stat`` before the unit run, the class gave the same 135.8 ps with the port
-budgets.
+budgets. The campus run (31 taps) took 76 minutes and has its worst path on the same route
+(219.5 ps). Its tap class ``sbr_eqa_taps`` keeps 48.1 ps on its own with the port budgets and
+746.3 ps from register to register.
 
 ``sbr_cpr`` had not finished synthesis at any size. Its phase search ``sbr_cpr_bps`` was one class
 with every test phase of both search stages, 2,048 multipliers of 10 x 9 bits and 1,024 squarers in

@@ -668,11 +668,12 @@ The coarse offsets measured by ``top_foe_offset_*`` are listed in the offset uni
 Control and reconfiguration tests
 ---------------------------------
 
-These tests run from ``dv/top/run_control.sh`` in six groups, each with its own make target
+These tests run from ``dv/top/run_control.sh`` in eight groups under six make targets
 (``make control`` for the resets, commits, monitors and interrupts, ``make target3``,
-``make target4`` for acquisition and relock, ``make sweep`` for the full-range dispersion
-sweeps, ``make slips`` for the false-slip count and ``make outage`` for the commit held over
-32,800 frames). They share the symbol accounting of
+``make target4`` for acquisition and relock at P = 8 in group ``target4`` and for acquisition on
+the metro and campus builds at P = 64 in ``target4_p64`` and ``target4_campus_p64``, ``make sweep``
+for the full-range dispersion sweeps, ``make slips`` for the false-slip count and ``make outage``
+for the commit held over 32,800 frames). They share the symbol accounting of
 ``dv/top/accounting.cpp``. It matches each received frame to the transmitted frame that follows the
 previous one, so a lost or repeated frame fails at once. Within a frame it compares the hard
 decision (LLR sign) of every data symbol with the transmitted bits and checks the modulation bit of
@@ -2164,6 +2165,13 @@ period is about as long as one ring of that loop. Seeds 3 and 7 run with SHADOW.
 immediate commit instead of ACQ_START showed no such swings and needed eight periods each (first
 frame after 251,072 and 246,144 symbols), which is two periods more than the good seeds need at the
 step of 9. The reset step was therefore left at 9.
+
+The convergence test of the adaptation unit was then widened to a quarter of the previous period,
+with a limit of 20,480 for QPSK and 12,288 for 16QAM (section Error power and convergence of the
+adaptation unit document). Every figure in this section was measured before that change. The
+P = 64 groups of ``make target4`` (``target4_p64`` and ``target4_campus_p64``) have not run yet,
+because the one attempt to build the metro harness at P = 64 for them was killed by the shared
+machine running out of memory after about an hour.
 
 Loop figures of ``top_p64_loops_p200`` (seed 31, DP-QPSK at 12 dB, +200 ppm, +2 GHz, 200 kHz) and
 ``top_p64_loops_m200`` (seed 32, -200 ppm, -2 GHz), each counted from the enable or start pulse of
