@@ -2521,9 +2521,161 @@ bool test_ctl_map() {
   return true;
 }
 
+// drives the register port of the control cycle model
+struct CtlBench {
+  CtlUnit unit;
+  CtlIn in;
+  int cycles = 0;
+
+  CtlBench(int p, int variant) : unit(p, variant) {}
+  void tick() {
+    unit.clock(in);
+    cycles++;
+  }
+  // address and data complete at one edge; returns the cycle of that edge
+  int write(uint32_t addr, uint32_t data) {
+    in.awaddr = addr;
+    in.awvalid = true;
+    in.wdata = data;
+    in.wstrb = 0xf;
+    in.wvalid = true;
+    tick();
+    const int edge = cycles;
+    in.awvalid = in.wvalid = false;
+    while (!unit.out().bvalid) tick();
+    in.bready = true;
+    tick();
+    in.bready = false;
+    return edge;
+  }
+  // runs a sequencer start and returns once SETTLE is entered after its gap
+  void start_settle() {
+    write(0x008, 2);
+    while (unit.state() != CtlUnit::kSettle || unit.in_gap()) tick();
+  }
+  // fe_nodata per cycle from the first cycle of SETTLE; returns the index of its last cycle
+  int settle(const std::vector<bool> &pattern) {
+    int k = 0;
+    while (unit.state() == CtlUnit::kSettle && k < 100000) {
+      in.fe_nodata = k < static_cast<int>(pattern.size()) && pattern[k];
+      tick();
+      k++;
+    }
+    in.fe_nodata = false;
+    return k - 1;
+  }
+};
+
+std::vector<bool> runs(std::initializer_list<std::pair<bool, int>> parts) {
+  std::vector<bool> v;
+  for (const auto &part : parts) v.insert(v.end(), part.second, part.first);
+  return v;
+}
+
+// port timing, soft reset and the polarization-skew interrupt as the control document times them
+bool test_ctl_cycle_port() {
+  CtlBench b(8, 0);
+  EXPECT(!b.unit.out().awready && !b.unit.out().dp_rst_n);
+  b.tick();
+  EXPECT(b.unit.out().awready && b.unit.out().wready && b.unit.out().arready);
+  EXPECT(b.unit.out().dp_rst_n && b.unit.out().cmt_now);
+  b.tick();
+  EXPECT(!b.unit.out().cmt_now);
+
+  // a write with AW and W at edge n takes effect and answers at edge n + 1
+  b.in.awaddr = 0x020;
+  b.in.awvalid = true;
+  b.in.wdata = 0x1234;
+  b.in.wstrb = 0xf;
+  b.in.wvalid = true;
+  b.tick();
+  b.in.awvalid = b.in.wvalid = false;
+  EXPECT(!b.unit.out().bvalid && b.unit.out().cd_target == 0);
+  b.tick();
+  EXPECT(b.unit.out().bvalid && b.unit.out().bresp == 0 && b.unit.out().cd_target == 0x1234);
+  b.in.bready = true;
+  b.tick();
+  b.in.bready = false;
+
+  // soft reset: 16 cycles low from the end of the write cycle, cmt_now in the first cycle high
+  const int edge = b.write(0x008, 1);
+  int low = 0, first_high = 0;
+  for (int i = 0; i < 40; i++) {
+    if (!b.unit.out().dp_rst_n) low++;
+    if (b.unit.out().cmt_now) first_high = b.cycles;
+    b.tick();
+  }
+  // the write executes in the cycle after the edge, and write() returns one cycle into the reset
+  EXPECT(low == 16 - 1);
+  EXPECT(first_high == edge + 1 + 16);
+  EXPECT((b.unit.irq_status() >> 12) & 1);
+
+  // skew: the bit reads set two cycles after the first non-zero value
+  b.write(0x180, 0xffffffffu);
+  b.in.pol_skew = 5;
+  b.tick();
+  EXPECT(((b.unit.irq_status() >> 13) & 1) == 0);
+  b.tick();
+  EXPECT((b.unit.irq_status() >> 13) & 1);
+  return true;
+}
+
+// the worked examples of the settle time and the step timing
+bool test_ctl_cycle_sequencer() {
+  struct Case {
+    int los;
+    bool gap_nodata;
+    std::vector<bool> pattern;
+    int last;
+  };
+  const std::vector<Case> cases = {
+      {100, false, runs({{false, 200}, {true, 99}}), 299},
+      {100, false, runs({{false, 200}, {true, 100}}), 299 + 257},
+      {100, false, runs({{false, 200}, {true, 1000}}), 1199 + 257},
+      {100, true, runs({{true, 95}}), 256},
+      {100, true, runs({{true, 96}}), 95 + 257},
+      {0, false, runs({{false, 200}, {true, 1000}}), 1200},
+      {0, true, runs({{true, 10}}), 256},
+  };
+  for (const Case &c : cases) {
+    CtlBench b(8, 0);
+    b.tick();
+    b.write(0x040, (4u << 16) | 1u);
+    b.write(0x01c, static_cast<uint32_t>(c.los));
+    b.write(0x008, 2);
+    // the start pulse and the gap
+    while (b.unit.state() != CtlUnit::kSettle || !b.unit.in_gap()) b.tick();
+    b.in.fe_nodata = c.gap_nodata;
+    while (b.unit.in_gap()) b.tick();
+    EXPECT(b.settle(c.pattern) == c.last);
+    EXPECT(b.unit.state() == CtlUnit::kCd && !b.unit.in_gap());
+  }
+
+  // a step whose condition holds on entry lasts exactly 17 cycles, RDE lasts RDE_DWELL x 256 + 1
+  CtlBench b(8, 0);
+  b.tick();
+  b.write(0x080, 0x00a60f01u);  // 16QAM
+  b.write(0x084, 1u << 16);     // immediate
+  b.write(0x050, (4u << 16) | 2u);
+  b.write(0x008, 2);
+  b.in.tr_lock = b.in.converged = b.in.coarse_done = b.in.cpr_lock = b.in.fs_lock = b.in.frnum_ok = true;
+  std::vector<int> length(10, 0);
+  for (int i = 0; i < 2000 && b.unit.state() != CtlUnit::kTrack; i++) {
+    if (!b.unit.in_gap()) length[b.unit.state()]++;
+    b.tick();
+  }
+  EXPECT(b.unit.state() == CtlUnit::kTrack);
+  EXPECT(length[CtlUnit::kTr] == 17 && length[CtlUnit::kCpr] == 17 && length[CtlUnit::kFs] == 17);
+  EXPECT(length[CtlUnit::kRde] == 2 * 256 + 1);
+  EXPECT((b.unit.irq_status() >> 3) & 1);
+  return true;
+}
+
 int main() {
   run("frame_crc", test_frame_crc);
   run("ctl_register_map", test_ctl_map);
+  run("ctl_cycle_port", test_ctl_cycle_port);
+  run("ctl_cycle_sequencer", test_ctl_cycle_sequencer);
   run("frame_sequences", test_sequences);
   run("sine_table", test_sine_table);
   run("cpr_constant_tables", test_search_tables);
