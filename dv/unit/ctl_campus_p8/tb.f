@@ -10,6 +10,7 @@ rtl/ctl/sbr_ctl.v
 dv/checkers/sbr_ctl_chk.sv
 dv/model/common.cpp
 dv/model/ctl.cpp
+dv/model/ctl_unit.cpp
 dv/unit/dpi/ctl_dpi.cpp
 -CFLAGS -std=c++17
 -GVARIANT=1

@@ -7,17 +7,9 @@ module tb;
   parameter LONG_OUTAGE = 0;
   parameter RANDOM_COMMITS = 25;
 
-  // step sizes after reset
-  localparam MU_ACQ_R = 6 + $clog2(P / 8);
-  localparam MU_TRACK_R = 10;
-
   localparam NTAPS = (VARIANT == 0) ? 15 : 31;
   localparam W = P + 1;
-  localparam LEAD = 2;
   localparam FRAME0 = 16'hfff0;
-
-  localparam RESP_OKAY = 2'b00;
-  localparam RESP_SLVERR = 2'b10;
 
   // register offsets and fields, from the register map
   localparam A_ID = 12'h000;
@@ -80,9 +72,8 @@ module tb;
   localparam I_POL_SKEW = 13;
   localparam METRO = (VARIANT == 0);
 
-  // campus dispersion step and scan fields read zero and ignore writes, CD_TARGET stays live
+  // interrupt sources of the build
   localparam IRQ_MASK = METRO ? 32'h0000_3fff : 32'h0000_37ff;
-  localparam CD_SCAN_MASK = METRO ? 32'hffff_ffff : 32'h0000_0000;
 
   // a plain RW register for the port tests, CD_TARGET in metro
   localparam A_SCRATCH = METRO ? A_CD_TARGET : A_FE_SKEW_INT;
@@ -321,20 +312,189 @@ module tb;
       .dmap_cmt_ack(ack[3])
   );
 
-  int errors = 0;
+  import "DPI-C" function int ctl_dpi_state();
+  import "DPI-C" function int ctl_dpi_gap();
+  import "DPI-C" function int ctl_dpi_timer();
 
   task automatic fail(input string what);
     $display("MISMATCH at edge %0d: %s", edge_n, what);
+    $display("model state %0d, gap %0d, step timer %0d", ctl_dpi_state(), ctl_dpi_gap(), ctl_dpi_timer());
     $fatal(1, "test failed");
   endtask
 
-  task automatic expect_eq(input string what, input longint seen, input longint expected);
+  task automatic expect_eq(input string what, input logic [31:0] seen, input logic [31:0] expected);
     if (seen != expected) begin
       fail($sformatf("%s: expected 0x%0h, seen 0x%0h", what, expected, seen));
     end
   endtask
 
-  // ---------------------------------------------------------------------
+  // cycle model of the unit
+  import "DPI-C" function void ctl_dpi_new(input int p, input int variant);
+  import "DPI-C" function void ctl_dpi_reset();
+  import "DPI-C" function void ctl_dpi_axi(input int awaddr, input int awvalid, input int wdata, input int wstrb,
+                                           input int wvalid, input int bready, input int araddr, input int arvalid,
+                                           input int rready);
+  import "DPI-C" function void ctl_dpi_front(input int nodata, input int ovr_xi, input int ovr_xq, input int ovr_yi,
+                                             input int ovr_yq, input int cd_current, input int cd_busy,
+                                             input int scan_busy, input int scan_done, input int scan_best,
+                                             input int swap_ack);
+  import "DPI-C" function void ctl_dpi_loops(input int tr_valid, input int tr_index, input int tr_lock,
+                                             input int tr_freq, input int err_power, input int converged,
+                                             input int rollback_count, input int sing_count, input int evt_diverge,
+                                             input int evt_sing, input int foe_freq, input int coarse_done,
+                                             input int cpr_lock, input int slip_count, input int evt_slip);
+  import "DPI-C" function void ctl_dpi_frame_sync(input int fs_lock, input int frnum_ok, input int check_fail,
+                                                  input int evt_lost, input int pol_skew, input int grid_valid,
+                                                  input int grid_start, input int grid_frame, input int grid_swap,
+                                                  input int grid_conj, input int grid_quad_x, input int grid_quad_y,
+                                                  input int nvar_x, input int nvar_y, input int acks);
+  import "DPI-C" function void ctl_dpi_clock();
+  import "DPI-C" function void ctl_dpi_port(output int awready, output int wready, output int bvalid,
+                                            output int bresp, output int arready, output int rvalid,
+                                            output int rdata, output int rresp, output int irq,
+                                            output int dp_rst_n);
+  import "DPI-C" function void ctl_dpi_config(output int skew_int, output int skew_frac, output int dc_shift,
+                                              output int gs_en, output int gs_shift, output int ovr_clear,
+                                              output int cd_target, output int cd_step_max,
+                                              output int cd_step_gap, output int scan_start,
+                                              output int scan_stop, output int scan_step, output int scan_dwell,
+                                              output int tr_kp, output int tr_ki, output int div_thresh,
+                                              output int log2n, output int fine_shift, output int slip_n,
+                                              output int lock_n, output int unlock_n);
+  import "DPI-C" function void ctl_dpi_sequencer(output int cd_load, output int scan_go, output int tr_en,
+                                                 output int eqa_mode, output int eqa_init, output int eqa_track,
+                                                 output int foe_go, output int foe_fine_en, output int cpr_en,
+                                                 output int fs_en);
+  import "DPI-C" function void ctl_dpi_commit(output int valid, output int now, output int frame, output int mod,
+                                              output int ntaps, output int mu, output int mu_track);
+  import "DPI-C" function int ctl_dpi_pending();
+  import "DPI-C" function int ctl_dpi_sent();
+  import "DPI-C" function int ctl_dpi_frame_known();
+  import "DPI-C" function int ctl_dpi_irq_status();
+  import "DPI-C" function longint ctl_dpi_restart_events();
+
+  // every output against the model in every cycle
+  longint checked_cycles = 0;
+
+  task automatic check_port();
+    int awready_m, wready_m, bvalid_m, bresp_m, arready_m, rvalid_m, rdata_m, rresp_m, irq_m, dp_rst_n_m;
+    ctl_dpi_port(awready_m, wready_m, bvalid_m, bresp_m, arready_m, rvalid_m, rdata_m, rresp_m, irq_m, dp_rst_n_m);
+    expect_eq("awready", awready, awready_m);
+    expect_eq("wready", wready, wready_m);
+    expect_eq("arready", arready, arready_m);
+    expect_eq("bvalid", bvalid, bvalid_m);
+    if (bvalid) expect_eq($sformatf("bresp of the write to 0x%03h", awaddr_seen), bresp, bresp_m);
+    expect_eq("rvalid", rvalid, rvalid_m);
+    if (rvalid) begin
+      expect_eq($sformatf("rresp of the read of 0x%03h", araddr_seen), rresp, rresp_m);
+      expect_eq($sformatf("rdata of the read of 0x%03h", araddr_seen), rdata, rdata_m);
+    end
+    expect_eq("irq", irq, irq_m);
+    expect_eq("dp_rst_n", dp_rst_n, dp_rst_n_m);
+  endtask
+
+  task automatic check_config();
+    int skew_int_m, skew_frac_m, dc_shift_m, gs_en_m, gs_shift_m, ovr_clear_m, cd_target_m, cd_step_max_m;
+    int cd_step_gap_m, scan_start_m, scan_stop_m, scan_step_m, scan_dwell_m, kp_m, ki_m, div_thresh_m;
+    int log2n_m, fine_shift_m, slip_n_m, lock_n_m, unlock_n_m;
+    ctl_dpi_config(skew_int_m, skew_frac_m, dc_shift_m, gs_en_m, gs_shift_m, ovr_clear_m, cd_target_m,
+                   cd_step_max_m, cd_step_gap_m, scan_start_m, scan_stop_m, scan_step_m, scan_dwell_m, kp_m, ki_m,
+                   div_thresh_m, log2n_m, fine_shift_m, slip_n_m, lock_n_m, unlock_n_m);
+    expect_eq("ctl_fe_skew_int", ctl_fe_skew_int, skew_int_m);
+    expect_eq("ctl_fe_skew_frac", ctl_fe_skew_frac, skew_frac_m);
+    expect_eq("ctl_fe_dc_shift", ctl_fe_dc_shift, dc_shift_m);
+    expect_eq("ctl_fe_gs_en", ctl_fe_gs_en, gs_en_m);
+    expect_eq("ctl_fe_gs_shift", ctl_fe_gs_shift, gs_shift_m);
+    expect_eq("ctl_fe_ovr_clear", ctl_fe_ovr_clear, ovr_clear_m);
+    expect_eq("ctl_cd_target", ctl_cd_target, cd_target_m);
+    expect_eq("ctl_cd_step_max", ctl_cd_step_max, cd_step_max_m);
+    expect_eq("ctl_cd_step_gap", ctl_cd_step_gap, cd_step_gap_m);
+    expect_eq("ctl_scan_start", ctl_scan_start, scan_start_m);
+    expect_eq("ctl_scan_stop", ctl_scan_stop, scan_stop_m);
+    expect_eq("ctl_scan_step", ctl_scan_step, scan_step_m);
+    expect_eq("ctl_scan_dwell", ctl_scan_dwell, scan_dwell_m);
+    expect_eq("ctl_tr_kp", ctl_tr_kp, kp_m);
+    expect_eq("ctl_tr_ki", ctl_tr_ki, ki_m);
+    expect_eq("ctl_eqa_div_thresh", ctl_eqa_div_thresh, div_thresh_m);
+    expect_eq("ctl_foe_log2n", ctl_foe_log2n, log2n_m);
+    expect_eq("ctl_foe_fine_shift", ctl_foe_fine_shift, fine_shift_m);
+    expect_eq("ctl_cpr_slip_n", ctl_cpr_slip_n, slip_n_m);
+    expect_eq("ctl_fs_lock_n", ctl_fs_lock_n, lock_n_m);
+    expect_eq("ctl_fs_unlock_n", ctl_fs_unlock_n, unlock_n_m);
+  endtask
+
+  task automatic check_sequencer();
+    int cd_load_m, scan_go_m, tr_en_m, mode_m, init_m, track_m, foe_go_m, fine_en_m, cpr_en_m, fs_en_m;
+    ctl_dpi_sequencer(cd_load_m, scan_go_m, tr_en_m, mode_m, init_m, track_m, foe_go_m, fine_en_m, cpr_en_m,
+                      fs_en_m);
+    expect_eq("seq_cd_load", seq_cd_load, cd_load_m);
+    expect_eq("seq_scan_go", seq_scan_go, scan_go_m);
+    expect_eq("seq_tr_en", seq_tr_en, tr_en_m);
+    expect_eq("seq_eqa_mode", seq_eqa_mode, mode_m);
+    expect_eq("seq_eqa_init", seq_eqa_init, init_m);
+    expect_eq("seq_eqa_track", seq_eqa_track, track_m);
+    expect_eq("seq_foe_go", seq_foe_go, foe_go_m);
+    expect_eq("seq_foe_fine_en", seq_foe_fine_en, fine_en_m);
+    expect_eq("seq_cpr_en", seq_cpr_en, cpr_en_m);
+    expect_eq("seq_fs_en", seq_fs_en, fs_en_m);
+  endtask
+
+  // the commit values count only in the cycle of a pulse
+  task automatic check_commit();
+    int valid_m, now_m, frame_m, mod_m, ntaps_m, mu_m, mu_track_m;
+    ctl_dpi_commit(valid_m, now_m, frame_m, mod_m, ntaps_m, mu_m, mu_track_m);
+    expect_eq("cmt_valid", cmt_valid, valid_m);
+    expect_eq("cmt_now", cmt_now, now_m);
+    if (cmt_valid) expect_eq("cmt_frame", cmt_frame, frame_m);
+    if (cmt_valid || cmt_now) begin
+      expect_eq("cmt_mod", cmt_mod, mod_m);
+      expect_eq("cmt_ntaps", cmt_ntaps, ntaps_m);
+      expect_eq("cmt_mu", cmt_mu, mu_m);
+      expect_eq("cmt_mu_track", cmt_mu_track, mu_track_m);
+    end
+  endtask
+
+  // the address of the access being answered, for the messages
+  logic [11:0] awaddr_seen = 0;
+  logic [11:0] araddr_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) ctl_dpi_reset();
+    check_port();
+    check_config();
+    check_sequencer();
+    check_commit();
+    checked_cycles <= checked_cycles + 1;
+    if (rst_n) begin
+      if (awvalid && awready) awaddr_seen <= awaddr;
+      if (arvalid && arready) araddr_seen <= araddr;
+      ctl_dpi_axi(int'(awaddr), int'(awvalid), int'(wdata), int'(wstrb), int'(wvalid), int'(bready),
+                  int'(araddr), int'(arvalid), int'(rready));
+      ctl_dpi_front(int'(fe_nodata), int'(fe_sts_ovr_count[15:0]), int'(fe_sts_ovr_count[31:16]),
+                    int'(fe_sts_ovr_count[47:32]), int'(fe_sts_ovr_count[63:48]), int'(cdg_sts_cd_current),
+                    int'(cdg_sts_busy), int'(cdg_sts_scan_busy), int'(cdg_sts_scan_done),
+                    int'(cdg_sts_scan_best), int'(cdc_swap_ack));
+      ctl_dpi_loops(int'(tr_valid), int'(tr_index), int'(tr_sts_lock), int'(tr_sts_freq),
+                    int'(eqa_sts_err_power), int'(eqa_sts_converged), int'(eqa_sts_rollback_count),
+                    int'(eqa_sts_sing_count), int'(eqa_evt_diverge), int'(eqa_evt_sing), int'(foe_sts_freq),
+                    int'(foe_sts_coarse_done), int'(cpr_sts_lock), int'(cpr_sts_slip_count),
+                    int'(cpr_evt_slip));
+      ctl_dpi_frame_sync(int'(fs_sts_lock), int'(fs_sts_frnum_ok), int'(fs_sts_check_fail), int'(fs_evt_lost),
+                         int'(fs_sts_pol_skew), int'(grid_valid), int'(grid_start), int'(grid_frame),
+                         int'(grid_swap), int'(grid_conj), int'(grid_quad_x), int'(grid_quad_y),
+                         int'(dmap_sts_nvar_x), int'(dmap_sts_nvar_y), int'(ack));
+      ctl_dpi_clock();
+    end
+  end
+
+  function automatic int model_state();
+    return ctl_dpi_state();
+  endfunction
+
+  function automatic logic model_in_gap();
+    return ctl_dpi_gap() != 0;
+  endfunction
+
   // transmitter, timing recovery and frame grid model
 
   longint tx_abs = 0;  // symbols sent since time zero
@@ -401,17 +561,12 @@ module tb;
     while (!(pos_of(last_abs) >= 1024 && pos_of(last_abs) < 2048)) @(negedge clk);
   endtask
 
-  // ---------------------------------------------------------------------
-  // units that take the commit bus
 
+  // units that take the commit bus and acknowledge when their frame starts
   logic unit_pend[4];
   logic [15:0] unit_pframe[4];
-  logic [15:0] unit_switch[4];
   int now_count;
-  logic [23:0] last_now_values;
   int valid_count;
-  logic [15:0] last_cmt_frame;
-  logic [23:0] last_cmt_values;
 
   always @(negedge clk) begin
     int hp;
@@ -433,31 +588,21 @@ module tb;
             if (16'(frame_of(la) - unit_pframe[u]) < 16'h8000) begin
               ack[u] = 1;
               unit_pend[u] = 0;
-              unit_switch[u] = frame_of(la);
             end
           end
         end
       end
     end
-    if (cmt_now) begin
-      now_count++;
-      last_now_values = {cmt_mu_track, cmt_mu, 2'd0, cmt_ntaps, 7'd0, cmt_mod};
-    end
-    if (cmt_valid) begin
-      valid_count++;
-      last_cmt_frame  = cmt_frame;
-      last_cmt_values = {cmt_mu_track, cmt_mu, 2'd0, cmt_ntaps, 7'd0, cmt_mod};
-    end
+    if (cmt_now) now_count++;
+    if (cmt_valid) valid_count++;
   end
 
-  // ---------------------------------------------------------------------
   // unit status model driven by the sequencer outputs
 
   int   tr_delay = 40;
   int   cma_delay = 60;
   int   foe_delay = 30;
   int   cpr_delay = 25;
-  int   rde_dwell = 0;
   int   fs_delay = 50;
   int   cd_busy_len = 20;
   int   scan_len = 100;
@@ -473,34 +618,17 @@ module tb;
   int   fs_cnt = 0;
   int   cd_cnt = 0;
   int   scan_cnt = -1;
-  int   pulse_cd_load = 0;
-  int   pulse_scan_go = 0;
-  int   pulse_eqa_init = 0;
-  int   pulse_foe_go = 0;
-
-  int   busy_first_edge = -1;
-  int   busy_last_edge = -1;
-  int   cd_direct_cycles = 0;
 
   always @(negedge clk) begin
-    if (seq_cd_load) begin
-      pulse_cd_load++;
-      cd_cnt = cd_busy_len;
-    end
-    if (cd_cnt > 0 && !cdg_sts_busy) busy_first_edge = edge_n;
-    if (cd_cnt > 0) busy_last_edge = edge_n;
+    if (seq_cd_load) cd_cnt = cd_busy_len;
     cdg_sts_busy = cd_cnt > 0;
     if (cd_cnt > 0) cd_cnt--;
-    if (seq_scan_go) begin
-      pulse_scan_go++;
-      scan_cnt = scan_len;
-    end
+    if (seq_scan_go) scan_cnt = scan_len;
     cdg_sts_scan_done = scan_cnt == 0;
     if (scan_cnt >= 0) scan_cnt--;
     tr_cnt = seq_tr_en ? tr_cnt + 1 : 0;
     tr_sts_lock = !hold_tr && tr_cnt > tr_delay;
     if (seq_eqa_init) begin
-      pulse_eqa_init++;
       cma_cnt = 0;
     end else if (seq_eqa_mode == 0) begin
       cma_cnt = -1;
@@ -509,7 +637,6 @@ module tb;
     end
     eqa_sts_converged = !hold_cma && cma_cnt > cma_delay;
     if (seq_foe_go) begin
-      pulse_foe_go++;
       foe_cnt = 0;
     end else if (!seq_tr_en) begin
       foe_cnt = -1;
@@ -524,15 +651,10 @@ module tb;
     fs_sts_frnum_ok = fs_sts_lock && fs_cnt > fs_delay + 5;
   end
 
-  // loads made in CD see no step limit
-  always @(negedge clk) begin
-    if (rst_n && VARIANT == 0 && dut.u_seq.state_q == S_CD) begin
-      cd_direct_cycles++;
-      if (ctl_cd_step_max != 0) fail($sformatf("step limit %0d in state CD", ctl_cd_step_max));
-    end
-  end
+  // state CD must be reached in metro for the step-limit comparison to mean anything
+  int cd_cycles = 0;
+  always @(negedge clk) if (rst_n && model_state() == S_CD) cd_cycles++;
 
-  // ---------------------------------------------------------------------
   // axi4-lite master with random valid and ready timing
 
   int aw_edge;
@@ -605,14 +727,9 @@ module tb;
     take_b(resp);
   endtask
 
-  task automatic axi_write(input [11:0] addr, input [31:0] data, input [1:0] expected);
+  task automatic axi_write(input [11:0] addr, input [31:0] data);
     logic [1:0] resp;
     axi_write_strb(addr, data, 4'hf, resp);
-    if (resp != expected) begin
-      fail($sformatf(
-           "write 0x%03h data 0x%08h: response expected %0d, seen %0d", addr, data, expected, resp
-           ));
-    end
   endtask
 
   task automatic drive_ar(input [11:0] addr);
@@ -654,33 +771,17 @@ module tb;
     take_r(data, resp);
   endtask
 
-  task automatic axi_read(input [11:0] addr, output [31:0] data);
-    logic [1:0] resp;
-    axi_read_resp(addr, data, resp);
-    if (resp != RESP_OKAY) fail($sformatf("read 0x%03h: SLVERR", addr));
-  endtask
-
-  task automatic expect_reg(input [11:0] addr, input [31:0] mask, input [31:0] expected);
+  task automatic read_reg(input [11:0] addr);
     logic [31:0] data;
-    axi_read(addr, data);
-    if ((data & mask) != (expected & mask)) begin
-      fail($sformatf(
-           "read 0x%03h mask 0x%08h: expected 0x%08h, seen 0x%08h",
-           addr,
-           mask,
-           expected & mask,
-           data & mask
-           ));
-    end
+    logic [ 1:0] resp;
+    axi_read_resp(addr, data, resp);
   endtask
 
   task automatic idle(input int n);
     repeat (n) @(negedge clk);
   endtask
 
-  // ---------------------------------------------------------------------
   // register table of the reference model
-
   typedef struct {
     logic [11:0] addr;
     int kind;
@@ -694,19 +795,9 @@ module tb;
     scratch = value & SCRATCH_MASK;
   endfunction
 
-  // the scratch register as seen on the unit outputs
-  function automatic logic [31:0] scratch_out();
-    if (METRO) return {16'd0, ctl_cd_target};
-    return {
-      2'd0, ctl_fe_skew_int[23:18], 2'd0, ctl_fe_skew_int[17:12],
-      2'd0, ctl_fe_skew_int[11:6], 2'd0, ctl_fe_skew_int[5:0]
-    };
-  endfunction
-
   import "DPI-C" function int ctl_dpi_registers(input int p, input int variant);
   import "DPI-C" function void ctl_dpi_register(input int i, output int offset, output int access, output int reset,
                                                 output int write_mask);
-  import "DPI-C" function int ctl_dpi_snr(input int nvar);
 
   task automatic build_table();
     int count;
@@ -732,15 +823,10 @@ module tb;
     foreach (regs[i]) if (regs[i].addr == {addr[11:2], 2'b00}) is_mapped = 1;
   endfunction
 
-  function automatic logic [31:0] lane_mask(input [3:0] strb);
-    lane_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
-  endfunction
 
-  // ---------------------------------------------------------------------
-  // reset and port timing
-
-  task automatic check_reset_values();
-    foreach (regs[i]) expect_reg(regs[i].addr, 32'hffff_ffff, regs[i].reset);
+  // reset and the first access after it
+  task automatic read_all();
+    foreach (regs[i]) read_reg(regs[i].addr);
   endtask
 
   task automatic apply_reset(input int hold);
@@ -750,21 +836,14 @@ module tb;
     arvalid = 0;
     bready  = 0;
     rready  = 0;
-    repeat (hold) begin
-      @(negedge clk);
-      if (awready || wready || arready || bvalid || rvalid || dp_rst_n) begin
-        fail("port or datapath active in reset");
-      end
-    end
+    idle(hold);
   endtask
 
-  // releases reset and checks the first accepting edge of each channel
+  // releases reset and completes a transfer on one channel at the first edge that can take it
   task automatic release_reset_and_probe(input int channel);
-    int e0;
     logic [31:0] data;
     logic [1:0] resp;
     rst_n = 1;
-    e0 = edge_n + 1;
     if (channel == 0) begin
       araddr  = A_ID;
       arvalid = 1;
@@ -776,114 +855,66 @@ module tb;
       wstrb  = 4'hf;
       wvalid = 1;
     end
-    @(negedge clk);
-    expect_eq("edge 0 passed", edge_n, e0);
-    if (!dp_rst_n) fail("dp_rst_n not high after edge 0");
-    if (!cmt_now) fail("cmt_now not high in the first cycle of dp_rst_n");
-    expect_eq("cmt_now mod", cmt_mod, 0);
-    expect_eq("cmt_now ntaps", cmt_ntaps, NTAPS);
-    expect_eq("cmt_now mu", cmt_mu, MU_ACQ_R);
-    expect_eq("cmt_now mu_track", cmt_mu_track, MU_TRACK_R);
+    idle(2);
     if (channel == 0) begin
-      if (!arready) fail("arready low after edge 0");
-      @(negedge clk);
-      expect_eq("first AR edge", edge_n, e0 + 1);
       arvalid = 0;
       take_r(data, resp);
-      expect_eq("ID after reset", data, 32'h5342_0100);
     end else if (channel == 1) begin
-      if (!awready) fail("awready low after edge 0");
-      @(negedge clk);
-      expect_eq("first AW edge", edge_n, e0 + 1);
       awvalid = 0;
       drive_w(32'h0000_1234, 4'hf);
       take_b(resp);
-      expect_eq("first write response", resp, RESP_OKAY);
-      expect_reg(A_SCRATCH, 32'hffff_ffff, 32'h1234);
-      axi_write(A_SCRATCH, 0, RESP_OKAY);
+      read_reg(A_SCRATCH);
+      axi_write(A_SCRATCH, 0);
     end else begin
-      if (!wready) fail("wready low after edge 0");
-      @(negedge clk);
-      expect_eq("first W edge", edge_n, e0 + 1);
       wvalid = 0;
       drive_aw(A_SCRATCH);
       take_b(resp);
-      expect_eq("first write response", resp, RESP_OKAY);
-      expect_reg(A_SCRATCH, 32'hffff_ffff, 32'h1234);
-      axi_write(A_SCRATCH, 0, RESP_OKAY);
+      read_reg(A_SCRATCH);
+      axi_write(A_SCRATCH, 0);
     end
   endtask
 
-  // ---------------------------------------------------------------------
-  // register tests
-
   task automatic test_registers();
     logic [31:0] data;
-    logic [31:0] expected;
-    logic [31:0] prior;
     logic [31:0] value;
     logic [ 3:0] strb;
     logic [ 1:0] resp;
     logic [11:0] addr;
 
     $display("registers: reset values");
-    check_reset_values();
+    read_all();
 
     $display("registers: random writes with byte strobes");
     repeat (6) begin
       foreach (regs[i]) begin
         if (regs[i].kind != T_RW) continue;
-        axi_read(regs[i].addr, prior);
         value = $urandom;
         if (regs[i].addr == A_CTRL) value[3:0] = 0;
         strb = 4'($urandom);
         axi_write_strb(regs[i].addr, value, strb, resp);
-        expect_eq("RW response", resp, RESP_OKAY);
-        expected = (prior & ~(lane_mask(strb) & regs[i].wmask)) |
-            (value & lane_mask(strb) & regs[i].wmask);
-        expect_reg(regs[i].addr, 32'hffff_ffff, expected);
+        read_reg(regs[i].addr);
       end
     end
 
     $display("registers: outputs follow the fields");
-    axi_write(A_FE_SKEW_INT, 32'h2a15_0b31, RESP_OKAY);
-    axi_write(A_FE_SKEW_FRAC, 32'h1305_1a0c, RESP_OKAY);
-    axi_write(A_FE_CFG, 32'h0000_0c07, RESP_OKAY);
-    axi_write(A_CD_TARGET, 32'h0000_f830, RESP_OKAY);
-    axi_write(A_CD_STEP, 32'h0123_0045, RESP_OKAY);
-    axi_write(A_SCAN_RANGE, 32'h0bb8_f448, RESP_OKAY);
-    axi_write(A_SCAN_STEP, 32'h0400_0064, RESP_OKAY);
-    axi_write(A_TR_CFG, 32'h0000_0b05, RESP_OKAY);
-    axi_write(A_EQA_CFG, 32'h0010_7abc, RESP_OKAY);
-    axi_write(A_FOE_CFG, 32'h0000_0911, RESP_OKAY);
-    axi_write(A_CPR_FS_CFG, 32'h0000_5204, RESP_OKAY);
-    expect_eq("skew int", ctl_fe_skew_int, {6'h2a, 6'h15, 6'h0b, 6'h31});
-    expect_eq("skew frac", ctl_fe_skew_frac, {5'h13, 5'h05, 5'h1a, 5'h0c});
-    expect_eq("dc shift", ctl_fe_dc_shift, 7);
-    expect_eq("gs en", ctl_fe_gs_en, 0);
-    expect_eq("gs shift", ctl_fe_gs_shift, 12);
-    expect_eq("cd target", ctl_cd_target, 16'hf830);
-    expect_eq("cd step", ctl_cd_step_max, 16'h0045 & CD_SCAN_MASK[15:0]);
-    expect_eq("cd gap", ctl_cd_step_gap, 16'h0123 & CD_SCAN_MASK[15:0]);
-    expect_eq("scan start", ctl_scan_start, 16'hf448 & CD_SCAN_MASK[15:0]);
-    expect_eq("scan stop", ctl_scan_stop, 16'h0bb8 & CD_SCAN_MASK[15:0]);
-    expect_eq("scan step", ctl_scan_step, 16'h0064 & CD_SCAN_MASK[15:0]);
-    expect_eq("scan dwell", ctl_scan_dwell, 16'h0400 & CD_SCAN_MASK[15:0]);
-    expect_eq("kp", ctl_tr_kp, 5);
-    expect_eq("ki", ctl_tr_ki, 11);
-    expect_eq("div thresh", ctl_eqa_div_thresh, 16'h7abc);
-    expect_eq("log2n", ctl_foe_log2n, 17);
-    expect_eq("fine shift", ctl_foe_fine_shift, 9);
-    expect_eq("slip n", ctl_cpr_slip_n, 4);
-    expect_eq("lock n", ctl_fs_lock_n, 2);
-    expect_eq("unlock n", ctl_fs_unlock_n, 5);
+    axi_write(A_FE_SKEW_INT, 32'h2a15_0b31);
+    axi_write(A_FE_SKEW_FRAC, 32'h1305_1a0c);
+    axi_write(A_FE_CFG, 32'h0000_0c07);
+    axi_write(A_CD_TARGET, 32'h0000_f830);
+    axi_write(A_CD_STEP, 32'h0123_0045);
+    axi_write(A_SCAN_RANGE, 32'h0bb8_f448);
+    axi_write(A_SCAN_STEP, 32'h0400_0064);
+    axi_write(A_TR_CFG, 32'h0000_0b05);
+    axi_write(A_EQA_CFG, 32'h0010_7abc);
+    axi_write(A_FOE_CFG, 32'h0000_0911);
+    axi_write(A_CPR_FS_CFG, 32'h0000_5204);
+    idle(2);
 
     $display("registers: read-only writes");
     foreach (regs[i]) begin
       if (regs[i].kind != T_RO) continue;
-      axi_read(regs[i].addr, prior);
-      axi_write(regs[i].addr, $urandom, RESP_SLVERR);
-      expect_reg(regs[i].addr, 32'hffff_ffff, prior);
+      axi_write(regs[i].addr, $urandom);
+      read_reg(regs[i].addr);
     end
 
     $display("registers: unmapped addresses");
@@ -891,35 +922,20 @@ module tb;
       addr = 12'($urandom);
       if (is_mapped(addr)) continue;
       axi_read_resp(addr, data, resp);
-      expect_eq("unmapped read response", resp, RESP_SLVERR);
-      expect_eq("unmapped read data", data, 0);
-      axi_write(addr, $urandom, RESP_SLVERR);
+      axi_write(addr, $urandom);
     end
-    check_reset_values_ro();
+    read_all();
   endtask
 
-  // the read-only part of the map must not have moved after the unmapped writes
-  task automatic check_reset_values_ro();
-    foreach (regs[i]) begin
-      if (regs[i].kind == T_RO && regs[i].addr != A_ACTIVE && regs[i].addr != A_STATUS &&
-          regs[i].addr != A_FRAME) begin
-        expect_reg(regs[i].addr, 32'hffff_ffff, regs[i].reset);
-      end
-    end
-  endtask
-
-  // read and write meeting on one register
+  // read and write meeting on one register, in or around one cycle
   task automatic test_meet();
-    logic [31:0] old_value;
     logic [31:0] new_value;
     logic [31:0] data;
     logic [1:0] resp;
     int write_exec;
-    int read_exec;
     int same = 0;
     $display("registers: read and write on one register");
     repeat (120) begin
-      axi_read(A_SCRATCH, old_value);
       new_value = $urandom & SCRATCH_MASK;
       max_delay = 2;
       fork
@@ -937,78 +953,69 @@ module tb;
       join
       max_delay  = 3;
       write_exec = (aw_edge > w_edge) ? aw_edge : w_edge;
-      read_exec  = ar_edge;
-      if (read_exec == write_exec) same++;
-      if (read_exec <= write_exec) begin
-        expect_eq("read in or ahead of the write cycle", data, old_value);
-      end else begin
-        expect_eq("read after the write", data, new_value);
-      end
+      if (ar_edge == write_exec) same++;
     end
     if (same == 0) fail("read and write never met in one cycle");
   endtask
 
-  // ---------------------------------------------------------------------
-  // interrupts
-
-  task automatic test_irq();
-    logic [31:0] data;
-    $display("interrupts: set, enable and W1C");
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
-    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 0);
-    axi_write(A_IRQ_ENABLE, 32'h0000_0200, RESP_OKAY);
-    axi_write(A_CTRL, 32'h0000_0000, RESP_OKAY);
-    @(negedge clk);
-    eqa_evt_sing = 1;
-    @(negedge clk);
-    eqa_evt_sing = 0;
-    idle(3);
-    if (irq) fail("irq high with IRQ_EN clear");
-    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 32'h0000_0200);
-    axi_write(A_CTRL, 32'h0000_0100, RESP_OKAY);
-    idle(2);
-    if (!irq) fail("irq low with an enabled status bit");
-    cpr_evt_slip = 1;
-    @(negedge clk);
-    cpr_evt_slip = 0;
-    idle(2);
-    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 32'h0000_0600);
-    axi_write(A_IRQ_STATUS, 32'h0000_0200, RESP_OKAY);
-    idle(2);
-    if (irq) fail("irq high after clearing the enabled bit");
-    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 32'h0000_0400);
-    axi_write(A_IRQ_ENABLE, 32'h0000_0400, RESP_OKAY);
-    idle(2);
-    if (!irq) fail("irq low after enabling a set bit");
-    axi_write_strb(A_IRQ_STATUS, 32'h0000_0400, 4'b1101, data[1:0]);
-    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 32'h0000_0400);
-    axi_write(A_IRQ_STATUS, 32'h0000_0400, RESP_OKAY);
-    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 0);
-
-    // an event in the clearing cycle wins
-    $display("interrupts: event in the clearing cycle");
-    eqa_evt_diverge = 1;
-    @(negedge clk);
-    eqa_evt_diverge = 0;
-    idle(2);
-    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 32'h0000_0100);
-    awaddr  = A_IRQ_STATUS;
+  // a write whose address and data complete at the next edge, with no delay
+  task automatic write_now(input [11:0] addr, input [31:0] data);
+    awaddr  = addr;
     awvalid = 1;
-    wdata   = 32'h0000_0100;
+    wdata   = data;
     wstrb   = 4'hf;
     wvalid  = 1;
     if (!awready || !wready) fail("write channel not ready");
     @(negedge clk);
     awvalid = 0;
-    wvalid = 0;
+    wvalid  = 0;
+  endtask
+
+  task automatic test_irq();
+    logic [1:0] resp;
+    $display("interrupts: set, enable and W1C");
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
+    read_reg(A_IRQ_STATUS);
+    axi_write(A_IRQ_ENABLE, 32'h0000_0200);
+    axi_write(A_CTRL, 32'h0000_0000);
+    @(negedge clk);
+    eqa_evt_sing = 1;
+    @(negedge clk);
+    eqa_evt_sing = 0;
+    idle(3);
+    read_reg(A_IRQ_STATUS);
+    axi_write(A_CTRL, 32'h0000_0100);
+    idle(2);
+    cpr_evt_slip = 1;
+    @(negedge clk);
+    cpr_evt_slip = 0;
+    idle(2);
+    read_reg(A_IRQ_STATUS);
+    axi_write(A_IRQ_STATUS, 32'h0000_0200);
+    idle(2);
+    read_reg(A_IRQ_STATUS);
+    axi_write(A_IRQ_ENABLE, 32'h0000_0400);
+    idle(2);
+    axi_write_strb(A_IRQ_STATUS, 32'h0000_0400, 4'b1101, resp);
+    read_reg(A_IRQ_STATUS);
+    axi_write(A_IRQ_STATUS, 32'h0000_0400);
+    read_reg(A_IRQ_STATUS);
+
+    $display("interrupts: event in the clearing cycle");
     eqa_evt_diverge = 1;
     @(negedge clk);
     eqa_evt_diverge = 0;
-    take_b(data[1:0]);
-    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 32'h0000_0100);
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
-    axi_write(A_IRQ_ENABLE, 0, RESP_OKAY);
-    axi_write(A_CTRL, 0, RESP_OKAY);
+    idle(2);
+    read_reg(A_IRQ_STATUS);
+    write_now(A_IRQ_STATUS, 32'h0000_0100);
+    eqa_evt_diverge = 1;
+    @(negedge clk);
+    eqa_evt_diverge = 0;
+    take_b(resp);
+    read_reg(A_IRQ_STATUS);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
+    axi_write(A_IRQ_ENABLE, 0);
+    axi_write(A_CTRL, 0);
   endtask
 
   // polarization skew from frame sync
@@ -1019,103 +1026,78 @@ module tb;
 
   task automatic test_pol_skew();
     logic [11:0] values[$] = '{12'h001, 12'hfff, 12'h7ff, 12'h800, 12'h123, 12'hedc};
-    logic [11:0] value;
-    int bit_cycle;
+    logic [1:0] resp;
     $display("interrupts: polarization skew");
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
-    axi_write(A_IRQ_ENABLE, 32'(1 << I_POL_SKEW), RESP_OKAY);
-    axi_write(A_CTRL, 32'h0000_0100, RESP_OKAY);
-    expect_reg(A_FS_STATUS, 32'hffff_ffff, 0);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
+    axi_write(A_IRQ_ENABLE, 32'(1 << I_POL_SKEW));
+    axi_write(A_CTRL, 32'h0000_0100);
+    read_reg(A_FS_STATUS);
 
-    // status bit two cycles after the first non-zero cycle, irq one cycle later
+    // the status bit and irq follow the first non-zero value
     skew_to(12'h005);
-    bit_cycle = 0;
-    while (!dut.u_regs.irq_status_q[I_POL_SKEW]) begin
-      if (irq) fail("irq ahead of the POL_SKEW status bit");
-      @(negedge clk);
-      bit_cycle++;
-      if (bit_cycle > 10) fail("POL_SKEW not set");
-    end
-    expect_eq("cycles from skew to POL_SKEW", bit_cycle, 2);
-    if (irq) fail("irq in the cycle the POL_SKEW bit is set");
-    @(negedge clk);
-    if (!irq) fail("irq low with POL_SKEW set and enabled");
-    expect_reg(A_FS_STATUS, 32'hffff_ffff, 32'h0000_0005);
-    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 32'(1 << I_POL_SKEW));
+    idle(4);
+    read_reg(A_FS_STATUS);
+    read_reg(A_IRQ_STATUS);
 
-    // a held or changed non-zero skew does not set it again
-    axi_write(A_IRQ_STATUS, 32'(1 << I_POL_SKEW), RESP_OKAY);
+    // a held or changed non-zero skew
+    axi_write(A_IRQ_STATUS, 32'(1 << I_POL_SKEW));
     idle(2);
-    if (irq) fail("irq high after clearing POL_SKEW");
     skew_to(12'hffb);
     idle(5);
-    expect_reg(A_FS_STATUS, 32'hffff_ffff, 32'h0000_0ffb);
-    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 0);
+    read_reg(A_FS_STATUS);
+    read_reg(A_IRQ_STATUS);
 
     // zero for one cycle, then non-zero again
     skew_to(12'h000);
     skew_to(12'h0c0);
     idle(3);
-    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 32'(1 << I_POL_SKEW));
-    axi_write(A_IRQ_STATUS, 32'(1 << I_POL_SKEW), RESP_OKAY);
+    read_reg(A_IRQ_STATUS);
+    axi_write(A_IRQ_STATUS, 32'(1 << I_POL_SKEW));
 
-    // readback of the sign and range, and no event while it goes to zero
+    // sign and range, and the way back to zero
     foreach (values[k]) begin
-      value = values[k];
       skew_to(12'h000);
       idle(3);
-      expect_reg(A_FS_STATUS, 32'hffff_ffff, 0);
-      expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 0);
-      skew_to(value);
+      read_reg(A_FS_STATUS);
+      read_reg(A_IRQ_STATUS);
+      skew_to(values[k]);
       idle(3);
-      expect_reg(A_FS_STATUS, 32'hffff_ffff, {20'd0, value});
-      if ($signed(value) != $signed(fs_sts_pol_skew)) fail("skew model");
-      expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 32'(1 << I_POL_SKEW));
-      if (!irq) fail("irq low after a skew");
-      axi_write(A_IRQ_STATUS, 32'(1 << I_POL_SKEW), RESP_OKAY);
+      read_reg(A_FS_STATUS);
+      read_reg(A_IRQ_STATUS);
+      axi_write(A_IRQ_STATUS, 32'(1 << I_POL_SKEW));
     end
     repeat (40) begin
-      value = 12'($urandom);
-      skew_to(value);
+      skew_to(12'($urandom));
       idle($urandom_range(0, 3));
-      expect_reg(A_FS_STATUS, 32'hffff_ffff, {20'd0, value});
+      read_reg(A_FS_STATUS);
     end
 
-    // disabled: status still set, irq stays low
+    // disabled
     skew_to(12'h000);
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
-    axi_write(A_IRQ_ENABLE, 32'(IRQ_MASK & ~(1 << I_POL_SKEW)), RESP_OKAY);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
+    axi_write(A_IRQ_ENABLE, 32'(IRQ_MASK & ~(1 << I_POL_SKEW)));
     skew_to(12'h010);
     idle(4);
-    if (irq) fail("irq high with POL_SKEW disabled");
-    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 32'(1 << I_POL_SKEW));
+    read_reg(A_IRQ_STATUS);
 
-    // an event in the clearing cycle wins
+    // an event in the clearing cycle
     skew_to(12'h000);
     idle(2);
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
     skew_to(12'h020);
-    awaddr  = A_IRQ_STATUS;
-    awvalid = 1;
-    wdata   = 32'(1 << I_POL_SKEW);
-    wstrb   = 4'hf;
-    wvalid  = 1;
-    if (!awready || !wready) fail("write channel not ready");
-    @(negedge clk);
-    awvalid = 0;
-    wvalid  = 0;
-    take_b(value[1:0]);
-    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 32'(1 << I_POL_SKEW));
+    write_now(A_IRQ_STATUS, 32'(1 << I_POL_SKEW));
+    take_b(resp);
+    read_reg(A_IRQ_STATUS);
 
     skew_to(12'h000);
     idle(2);
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
-    axi_write(A_IRQ_ENABLE, 0, RESP_OKAY);
-    axi_write(A_CTRL, 0, RESP_OKAY);
-    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, 0);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
+    axi_write(A_IRQ_ENABLE, 0);
+    axi_write(A_CTRL, 0);
+    read_reg(A_IRQ_STATUS);
   endtask
 
-  // ambiguity state, zero while no grid is published
+  // ambiguity state, with and without a grid
   task automatic test_ambiguity();
     logic [5:0] state;
     $display("status: ambiguity state");
@@ -1125,88 +1107,73 @@ module tb;
     grid_quad_x = 3;
     grid_quad_y = 3;
     idle(1);
-    expect_reg(A_FS_STATUS, 32'hffff_ffff, 0);
+    read_reg(A_FS_STATUS);
     grid_valid = 1;
     for (int k = 0; k < 64; k++) begin
       state = 6'(k ^ 6'h2a);
       {grid_quad_y, grid_quad_x, grid_conj, grid_swap} = state;
       idle(1);
-      expect_reg(A_FS_STATUS, 32'hffff_ffff, {
-                 8'd0, state[5:4], state[3:2], 2'd0, state[1], state[0], 16'd0});
+      read_reg(A_FS_STATUS);
     end
     fs_sts_pol_skew = 12'h9a5;
     idle(1);
-    expect_reg(A_FS_STATUS, 32'hffff_ffff, {8'd0, state[5:4], state[3:2], 2'd0, state[1:0], 16'h09a5});
+    read_reg(A_FS_STATUS);
     grid_valid = 0;
     idle(1);
-    expect_reg(A_FS_STATUS, 32'hffff_ffff, 32'h0000_09a5);
+    read_reg(A_FS_STATUS);
     fs_sts_pol_skew = 0;
     grid_swap = 0;
     grid_conj = 0;
     grid_quad_x = 0;
     grid_quad_y = 0;
     idle(3);
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
   endtask
 
-  // dispersion and scan status, zero in campus whatever the inputs
+  // dispersion and scan status
   task automatic test_cd_status();
     $display("status: dispersion and scan fields");
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
     cdg_sts_scan_busy = 1;
     cd_cnt = 40;
     idle(3);
-    expect_reg(A_STATUS, 32'h0001_8000, METRO ? 32'h0001_8000 : 0);
+    read_reg(A_STATUS);
     cdg_sts_scan_busy = 0;
     while (cdg_sts_busy) @(negedge clk);
     scan_cnt = 2;
     idle(6);
-    expect_reg(A_STATUS, 32'h0003_8000, 0);
-    expect_reg(A_IRQ_STATUS, 32'hffff_ffff, METRO ? 32'(1 << I_SCAN_DONE) : 0);
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    read_reg(A_STATUS);
+    read_reg(A_IRQ_STATUS);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
   endtask
 
-  // ---------------------------------------------------------------------
   // counters and monitors
-
-  function automatic logic [15:0] snr_model(input logic [15:0] n);
-    return 16'(ctl_dpi_snr(int'(n)));
-  endfunction
-
   task automatic test_counters();
-    logic [31:0] data;
-    real exact;
     $display("counters and monitors");
     fe_sts_ovr_count = {16'h0004, 16'h0003, 16'h0002, 16'h0001};
     eqa_sts_rollback_count = 16'h0011;
     eqa_sts_sing_count = 16'h0022;
     cpr_sts_slip_count = 16'h0033;
     fs_sts_check_fail = 16'h0044;
-    expect_reg(A_CNT_OVR_X, 32'hffff_ffff, 32'h0002_0001);
-    expect_reg(A_CNT_OVR_Y, 32'hffff_ffff, 32'h0004_0003);
-    expect_reg(A_CNT_EQA, 32'hffff_ffff, 32'h0022_0011);
-    expect_reg(A_CNT_CPR_FS, 32'hffff_ffff, 32'h0044_0033);
+    read_reg(A_CNT_OVR_X);
+    read_reg(A_CNT_OVR_Y);
+    read_reg(A_CNT_EQA);
+    read_reg(A_CNT_CPR_FS);
     fe_nodata = 1;
     idle(37);
     fe_nodata = 0;
-    expect_reg(A_CNT_NODATA, 32'hffff_ffff, 37);
+    read_reg(A_CNT_NODATA);
     repeat (5) begin
       cdc_swap_ack = 1;
       @(negedge clk);
       cdc_swap_ack = 0;
       idle(2);
     end
-    expect_reg(A_CNT_SWAP, 32'hffff_ffff, METRO ? 5 : 0);
-    fork
-      axi_write(A_CTRL, 32'h0000_0008, RESP_OKAY);
-      begin
-        while (!ctl_fe_ovr_clear) @(negedge clk);
-        @(negedge clk);
-        if (ctl_fe_ovr_clear) fail("ovr clear longer than one cycle");
-      end
-    join
-    expect_reg(A_CNT_NODATA, 32'hffff_ffff, 0);
-    expect_reg(A_CNT_SWAP, 32'hffff_ffff, 0);
+    read_reg(A_CNT_SWAP);
+    axi_write(A_CTRL, 32'h0000_0008);
+    idle(2);
+    read_reg(A_CNT_NODATA);
+    read_reg(A_CNT_SWAP);
     fe_sts_ovr_count = 0;
     eqa_sts_rollback_count = 0;
     eqa_sts_sing_count = 0;
@@ -1219,329 +1186,245 @@ module tb;
     tr_sts_freq = 24'h01_2345;
     eqa_sts_err_power = 16'h0abc;
     idle(2);
-    expect_reg(A_MON_CD, 32'hffff_ffff, 32'h0190_fc18 & CD_SCAN_MASK);
-    expect_reg(A_MON_FOE, 32'hffff_ffff, 32'hff80_1234);
-    expect_reg(A_MON_TR, 32'hffff_ffff, 32'h0001_2345);
-    expect_reg(A_MON_EQA, 32'hffff_ffff, 32'h0000_0abc);
+    read_reg(A_MON_CD);
+    read_reg(A_MON_FOE);
+    read_reg(A_MON_TR);
+    read_reg(A_MON_EQA);
     cdg_sts_cd_current = 0;
     cdg_sts_scan_best = 0;
     foe_sts_freq = 0;
     tr_sts_freq = 0;
     eqa_sts_err_power = 0;
 
+    // every exponent, zero and random values, read with random lags
     for (int t = 0; t < 300; t++) begin
       if (t < 16) dmap_sts_nvar_x = 16'(1 << t);
       else dmap_sts_nvar_x = 16'($urandom);
       if (t % 7 == 0) dmap_sts_nvar_x = 0;
       dmap_sts_nvar_y = 16'($urandom >> $urandom_range(0, 15));
-      idle(5);
-      expect_reg(A_MON_NVAR, 32'hffff_ffff, {dmap_sts_nvar_y, dmap_sts_nvar_x});
-      expect_reg(A_MON_SNR, 32'hffff_ffff, {snr_model(dmap_sts_nvar_y), snr_model(dmap_sts_nvar_x)
-                 });
-      if (dmap_sts_nvar_x != 0) begin
-        exact = 16.0 * 10.0 * $log10(32768.0 / real'(dmap_sts_nvar_x));
-        if (exact - real'($signed(
-                snr_model(dmap_sts_nvar_x)
-            )) > 8.0 || real'($signed(
-                snr_model(dmap_sts_nvar_x)
-            )) - exact > 8.0) begin
-          fail($sformatf("SNR model off by more than 0.5 dB for %0d", dmap_sts_nvar_x));
-        end
-      end
+      idle($urandom_range(0, 5));
+      read_reg(A_MON_NVAR);
+      idle($urandom_range(0, 3));
+      read_reg(A_MON_SNR);
     end
     dmap_sts_nvar_x = 0;
     dmap_sts_nvar_y = 0;
   endtask
 
-  // ---------------------------------------------------------------------
   // commits
-
-  logic [31:0] shadow_value;
-  logic [31:0] active_value;
-
   task automatic set_shadow(input logic mod, input int ntaps, input int mu, input int mu_track = -1);
     int track;
     track = (mu_track < 0) ? (5 * mu + 3) % 16 : mu_track;
-    shadow_value = {8'd0, 4'(track), 4'(mu), 2'd0, 6'(ntaps), 7'd0, mod};
-    axi_write(A_SHADOW, shadow_value, RESP_OKAY);
+    axi_write(A_SHADOW, {8'd0, 4'(track), 4'(mu), 2'd0, 6'(ntaps), 7'd0, mod});
   endtask
 
   int count_before;
-  logic [31:0] commit_value;
 
-  task automatic commit(input logic imm, input logic [15:0] frame, input logic [1:0] resp);
+  task automatic commit(input logic imm, input logic [15:0] frame);
     count_before = valid_count;
-    if (resp == RESP_OKAY) commit_value = shadow_value;
-    axi_write(A_COMMIT, {15'd0, imm, frame}, resp);
+    axi_write(A_COMMIT, {15'd0, imm, frame});
   endtask
 
-  task automatic wait_cmt_valid(input int limit, output logic [15:0] frame);
+  task automatic wait_cmt_valid(input int limit);
     int n = 0;
     while (valid_count == count_before) begin
       @(negedge clk);
       n++;
       if (n > limit) begin
-        fail($sformatf(
-             "no cmt_valid: pending %0d sent %0d known %0d grid %0d",
-             dut.cs_pending,
-             dut.cs_sent,
-             dut.frm_known,
-             grid_valid
-             ));
+        fail($sformatf("stimulus: no cmt_valid within %0d cycles, model pending %0d sent %0d known %0d",
+                       limit, ctl_dpi_pending(), ctl_dpi_sent(), ctl_dpi_frame_known()));
       end
     end
-    if (valid_count != count_before + 1) fail("more than one cmt_valid");
     count_before = valid_count;
-    frame = last_cmt_frame;
-    expect_eq("cmt values", last_cmt_values, commit_value[23:0]);
   endtask
 
-  task automatic wait_complete(input logic [15:0] frame);
+  task automatic wait_complete();
     int n = 0;
-    logic [31:0] data;
-    forever begin
-      axi_read(A_CMT_STATUS, data);
-      if (!data[16]) break;
+    while (ctl_dpi_pending() != 0) begin
+      read_reg(A_CMT_STATUS);
       idle(50);
       n++;
-      if (n > 2000) fail("commit never completed");
+      if (n > 2000) fail("stimulus: the commit never completed");
     end
-    for (int u = 0; u < 4; u++) expect_eq("unit switch frame", unit_switch[u], frame);
-    expect_reg(A_CMT_APPLIED, 32'hffff_ffff, {14'd0, 1'b0, 1'b1, frame});
-    expect_reg(A_ACTIVE, 32'hffff_ffff, commit_value);
-    active_value = commit_value;
+    read_reg(A_CMT_STATUS);
+    read_reg(A_CMT_APPLIED);
+    read_reg(A_ACTIVE);
   endtask
 
-  // commit on time, late cases, second commit refused
+  // reads one register back to back for a number of cycles
+  task automatic poll(input [11:0] addr, input int cycles);
+    int deadline;
+    deadline = edge_n + cycles;
+    while (edge_n < deadline) read_reg(addr);
+  endtask
+
+  // on time, late by every rule, and a second commit refused
   task automatic test_commit_basic();
-    logic [15:0] cur;
     logic [15:0] f;
-    logic [15:0] seen;
-    logic [31:0] data;
     int offsets[$] = '{5, 2, 1, 0, -1, -100, 32768, 40000, 3};
     $display("commit: grid up");
     tr_run = 1;
     idle(100);
     grid_on();
-    idle(20);
-    expect_reg(A_FRAME, 32'h0003_ffff, {14'd0, 2'b01, cur_frame()});
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    poll(A_FRAME, 20);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
 
     foreach (offsets[k]) begin
       set_shadow(k % 2, 7 + k, 3 + k);
       wait_mid_frame();
-      cur = cur_frame();
-      f   = 16'(cur + offsets[k]);
+      f = 16'(cur_frame() + offsets[k]);
       $display("commit: frame offset %0d", offsets[k]);
-      commit(1'b0, f, RESP_OKAY);
-      wait_cmt_valid(20, seen);
-      if (16'(f - cur) >= 16'h8000 || 16'(f - cur) < LEAD) begin
-        expect_eq("late frame", seen, 16'(cur + LEAD));
-        expect_reg(A_CMT_STATUS, 32'h0007_ffff, {13'd0, 3'b111, seen});
-        expect_reg(A_IRQ_STATUS, 32'h0000_0002, 32'h0000_0002);
-      end else begin
-        expect_eq("on-time frame", seen, f);
-        expect_reg(A_CMT_STATUS, 32'h0007_ffff, {13'd0, 3'b011, f});
-        expect_reg(A_IRQ_STATUS, 32'h0000_0002, 0);
-      end
-      commit(1'b0, 16'(f + 1), RESP_SLVERR);
-      commit(1'b1, 16'(f + 1), RESP_SLVERR);
-      expect_reg(A_COMMIT, 32'hffff_ffff, {15'd0, 1'b0, f});
+      commit(1'b0, f);
+      wait_cmt_valid(20);
+      read_reg(A_CMT_STATUS);
+      read_reg(A_IRQ_STATUS);
+      commit(1'b0, 16'(f + 1));
+      commit(1'b1, 16'(f + 1));
+      read_reg(A_COMMIT);
       set_shadow(1, 3, 1);
       set_shadow(k % 2, 7 + k, 3 + k);
-      wait_complete(seen);
-      expect_reg(A_IRQ_STATUS, 32'h0000_0001, 32'h0000_0001);
-      axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+      wait_complete();
+      read_reg(A_IRQ_STATUS);
+      axi_write(A_IRQ_STATUS, 32'hffff_ffff);
     end
   endtask
 
   // a commit whose frame passes during a grid outage
   task automatic test_commit_overdue();
-    logic [15:0] cur;
     logic [15:0] f;
-    logic [15:0] seen;
-    logic [31:0] data;
     $display("commit: overdue during an outage");
     set_shadow(1, 9, 5);
     wait_mid_frame();
-    cur = cur_frame();
-    f   = 16'(cur + 4);
-    commit(1'b0, f, RESP_OKAY);
-    wait_cmt_valid(20, seen);
-    expect_eq("sent frame", seen, f);
+    f = 16'(cur_frame() + 4);
+    commit(1'b0, f);
+    wait_cmt_valid(20);
     idle(10);
     grid_valid = 0;
-    idle(40);
-    expect_reg(A_CMT_STATUS, 32'h000f_0000, 32'h0001_0000);
-    while (16'(cur_frame() - f) != 0) @(negedge clk);
-    // the count is nominal, allow a beat of slack either side
-    idle(4);
-    expect_reg(A_CMT_STATUS, 32'h0008_0000, 32'h0008_0000);
-    expect_reg(A_IRQ_STATUS, 32'h0000_0004, 32'h0000_0004);
+    poll(A_FRAME, 40);
+    read_reg(A_CMT_STATUS);
+    while (16'(cur_frame() - f) != 0) read_reg(A_CMT_STATUS);
+    poll(A_CMT_STATUS, 20);
+    read_reg(A_IRQ_STATUS);
     idle(3 * 4096 / P);
     wait_mid_frame();
-    axi_read(A_FRAME, data);
-    expect_eq("frame counted in the outage", data[17:16], 2'b11);
-    if (16'(data[15:0] - cur_frame()) > 1 && 16'(cur_frame() - data[15:0]) > 1) begin
-      fail($sformatf("counted frame %0h, model %0h", data[15:0], cur_frame()));
-    end
+    read_reg(A_FRAME);
     grid_on();
-    wait_cmt_valid(40, seen);
-    expect_eq("overdue sent late", seen, 16'(cur_frame() + LEAD));
-    expect_reg(A_CMT_STATUS, 32'h000f_0000, 32'h000f_0000);
-    wait_complete(seen);
-    expect_reg(A_IRQ_STATUS, 32'h0000_0003, 32'h0000_0003);
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    wait_cmt_valid(40);
+    read_reg(A_CMT_STATUS);
+    wait_complete();
+    read_reg(A_IRQ_STATUS);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
   endtask
 
-  // outage without passing the frame: resent on time
+  // an outage that ends before the frame: resent
   task automatic test_commit_outage_short();
-    logic [15:0] cur;
-    logic [15:0] f;
-    logic [15:0] seen;
-    $display("commit: short outage, resent on time");
+    $display("commit: short outage, resent");
     set_shadow(0, 13, 7);
     wait_mid_frame();
-    cur = cur_frame();
-    f   = 16'(cur + 8);
-    commit(1'b0, f, RESP_OKAY);
-    wait_cmt_valid(20, seen);
+    commit(1'b0, 16'(cur_frame() + 8));
+    wait_cmt_valid(20);
     grid_valid = 0;
     idle(2 * 4096 / P);
     wait_mid_frame();
     grid_on();
-    wait_cmt_valid(40, seen);
-    expect_eq("resent frame", seen, f);
-    expect_reg(A_CMT_STATUS, 32'h000f_0000, 32'h0003_0000);
-    wait_complete(f);
+    wait_cmt_valid(40);
+    read_reg(A_CMT_STATUS);
+    wait_complete();
   endtask
 
-  // pending commit across a soft reset, and commits during the reset
+  // a pending commit across a soft reset, and commits during one
   task automatic test_commit_soft_reset();
-    logic [15:0] cur;
-    logic [15:0] f;
-    logic [15:0] seen;
     logic [31:0] data;
     logic [1:0] resp;
-    int nows;
     $display("commit: resend after a soft reset");
     set_shadow(1, 5, 2);
     wait_mid_frame();
-    cur = cur_frame();
-    f   = 16'(cur + 12);
-    commit(1'b0, f, RESP_OKAY);
-    wait_cmt_valid(20, seen);
+    commit(1'b0, 16'(cur_frame() + 12));
+    wait_cmt_valid(20);
     fork
-      axi_write(A_CTRL, 32'h0000_0001, RESP_OKAY);
+      axi_write(A_CTRL, 32'h0000_0001);
       begin
         while (dp_rst_n) @(negedge clk);
         grid_valid = 0;
-        nows = now_count;
         while (!dp_rst_n) @(negedge clk);
-        if (!cmt_now) fail("no cmt_now in the first cycle after the soft reset");
-        expect_eq("cmt_now values", {cmt_mu_track, cmt_mu, 2'd0, cmt_ntaps, 7'd0, cmt_mod},
-                  active_value[23:0]);
-        expect_eq("cmt_now only at the end of the reset", now_count, nows);
-        // access completing in the first cycle after the reset
+
+        // a read completing in the first cycle after the reset
         araddr  = A_CMT_STATUS;
         arvalid = 1;
-        if (!arready) fail("arready low in the first cycle after the soft reset");
         @(negedge clk);
         arvalid = 0;
         take_r(data, resp);
-        expect_eq("pending survives the soft reset", data[17:16], 2'b01);
       end
     join
-    expect_reg(A_IRQ_STATUS, 32'h0000_1000, 32'h0000_1000);
+    read_reg(A_IRQ_STATUS);
     idle(200);
     wait_mid_frame();
     grid_on();
-    wait_cmt_valid(40, seen);
-    if (16'(f - cur_frame()) >= LEAD && 16'(f - cur_frame()) < 16'h8000) begin
-      expect_eq("resent after soft reset", seen, f);
-    end else begin
-      expect_eq("resent late after soft reset", seen, 16'(cur_frame() + LEAD));
-    end
-    wait_complete(seen);
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    wait_cmt_valid(40);
+    wait_complete();
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
 
     $display("commit: written during a soft reset");
     max_delay = 0;
     fork
-      axi_write(A_CTRL, 32'h0000_0001, RESP_OKAY);
+      axi_write(A_CTRL, 32'h0000_0001);
       begin
         while (dp_rst_n) @(negedge clk);
         grid_valid = 0;
       end
     join
     set_shadow(0, 11, 9);
-    nows = now_count;
-    commit(1'b1, 16'h0000, RESP_OKAY);
-    if (dp_rst_n) fail("soft reset ended ahead of the immediate commit");
+    commit(1'b1, 16'h0000);
+    if (dp_rst_n) fail("stimulus: the soft reset ended ahead of the immediate commit");
     while (!dp_rst_n) @(negedge clk);
     max_delay = 3;
-    expect_eq("no cmt_now in reset", now_count, nows);
-    if (!cmt_now) fail("no cmt_now at the end of the soft reset");
-    expect_eq("immediate values at reset end", {cmt_mu, 2'd0, cmt_ntaps, 7'd0, cmt_mod},
-              commit_value[19:0]);
-    active_value = commit_value;
-    expect_reg(A_ACTIVE, 32'hffff_ffff, commit_value);
-    expect_reg(A_CMT_APPLIED, 32'h0003_0000, 32'h0003_0000);
+    read_reg(A_ACTIVE);
+    read_reg(A_CMT_APPLIED);
   endtask
 
-  // immediate commits
+  // immediate commits with and without a grid
   task automatic test_commit_immediate();
-    logic [15:0] cur;
-    logic [15:0] seen;
-    logic [31:0] data;
-    int nows;
     int valids;
     $display("commit: immediate");
     wait_mid_frame();
     grid_on();
     idle(20);
     set_shadow(1, 15, 4);
-    commit(1'b1, 16'h1234, RESP_SLVERR);
+    commit(1'b1, 16'h1234);
+
     // a pending commit that the immediate one replaces
     wait_mid_frame();
-    cur = cur_frame();
-    commit(1'b0, 16'(cur + 100), RESP_OKAY);
-    wait_cmt_valid(20, seen);
+    commit(1'b0, 16'(cur_frame() + 100));
+    wait_cmt_valid(20);
     grid_valid = 0;
     idle(10);
-    axi_write(A_CTRL, 32'h0000_0002, RESP_OKAY);
+    axi_write(A_CTRL, 32'h0000_0002);
     idle(10);
     set_shadow(1, 3, 12);
-    nows = now_count;
-    commit(1'b1, 16'h0042, RESP_OKAY);
+    commit(1'b1, 16'h0042);
     idle(2);
-    expect_eq("one cmt_now", now_count, nows + 1);
-    expect_eq("immediate values", last_now_values, commit_value[23:0]);
-    expect_reg(A_CMT_STATUS, 32'h00ff_0000, 0);
-    expect_reg(A_CMT_APPLIED, 32'h0003_0000, 32'h0003_0000);
-    expect_reg(A_ACTIVE, 32'hffff_ffff, commit_value);
-    active_value = commit_value;
-    expect_reg(A_SEQ_INFO, 32'h0000_0f0f, 32'h0000_0102);
-    expect_reg(A_IRQ_STATUS, 32'h0000_0011, 32'h0000_0011);
-    axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
-    expect_reg(A_STATUS, 32'h0000_000f, S_IDLE);
+    read_reg(A_CMT_STATUS);
+    read_reg(A_CMT_APPLIED);
+    read_reg(A_ACTIVE);
+    read_reg(A_SEQ_INFO);
+    read_reg(A_IRQ_STATUS);
+    axi_write(A_CTRL, 32'h0000_0004);
+    read_reg(A_STATUS);
     idle(50);
     valids = valid_count;
     wait_mid_frame();
     grid_on();
     idle(100);
-    expect_eq("dropped commit not sent", valid_count, valids);
-    expect_reg(A_CMT_STATUS, 32'h0003_0000, 0);
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    if (valid_count != valids) fail("stimulus: the dropped commit was sent");
+    read_reg(A_CMT_STATUS);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
   endtask
 
-  // a second request waits behind a response that is not taken
+  // requests queued behind a response that is not taken
   task automatic test_pipelined();
     logic [ 1:0] resp;
     logic [31:0] data;
-    logic [31:0] prev;
     $display("axi: requests queued behind a waiting response");
-    prev = scratch_out();
     fork
       drive_aw(12'hffc);
       drive_w(32'h0000_0001, 4'hf);
@@ -1551,90 +1434,64 @@ module tb;
       drive_w(32'h0000_0bad, 4'hf);
     join
     idle(3);
-    if (awready || wready) fail("third write accepted while one waits");
-    if (!bvalid || bresp != RESP_SLVERR) fail("first write response lost");
-    expect_eq("queued write not executed", scratch_out(), prev);
     take_b(resp);
-    expect_eq("first response", resp, RESP_SLVERR);
     take_b(resp);
-    expect_eq("second response", resp, RESP_OKAY);
-    expect_eq("queued write executed", scratch_out(), scratch(32'h0000_0bad));
     drive_ar(12'hffc);
     drive_ar(A_SCRATCH);
     idle(3);
-    if (arready) fail("third read accepted while one waits");
     take_r(data, resp);
-    expect_eq("first read response", resp, RESP_SLVERR);
-    expect_eq("first read data", data, 0);
     take_r(data, resp);
-    expect_eq("second read response", resp, RESP_OKAY);
-    expect_eq("second read data", data, scratch(32'h0000_0bad));
   endtask
 
   // an outage longer than half the frame-number space
   task automatic test_commit_long_outage();
-    logic [15:0] cur;
     logic [15:0] f;
-    logic [15:0] seen;
     $display("commit: outage of 40000 frames");
     set_shadow(1, 7, 6);
     wait_mid_frame();
-    cur = cur_frame();
-    f   = 16'(cur + 10);
-    commit(1'b0, f, RESP_OKAY);
-    wait_cmt_valid(20, seen);
-    expect_eq("sent on time", seen, f);
+    f = 16'(cur_frame() + 10);
+    commit(1'b0, f);
+    wait_cmt_valid(20);
     grid_valid = 0;
-    idle(40000 * 4096 / P);
+    repeat (40) begin
+      idle(1000 * 4096 / P);
+      read_reg(A_CMT_STATUS);
+      read_reg(A_FRAME);
+    end
     wait_mid_frame();
-    if (16'(f - cur_frame()) >= 16'h8000) fail("outage too short to wrap the comparison");
-    expect_reg(A_CMT_STATUS, 32'h000f_0000, 32'h0009_0000);
+    if (16'(f - cur_frame()) >= 16'h8000) fail("stimulus: the outage is too short to wrap the comparison");
+    read_reg(A_CMT_STATUS);
     grid_on();
-    wait_cmt_valid(40, seen);
-    expect_eq("overdue after a long outage", seen, 16'(cur_frame() + LEAD));
-    wait_complete(seen);
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    wait_cmt_valid(40);
+    wait_complete();
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
   endtask
 
   // random commits with random outages and soft resets
   task automatic test_commit_random();
-    logic [15:0] cur;
-    logic [15:0] f;
-    logic [15:0] seen;
-    logic [15:0] eff;
-    int offset;
     int action;
-    int frames;
     $display("commit: %0d random commits", RANDOM_COMMITS);
     wait_mid_frame();
     grid_on();
     idle(20);
     repeat (RANDOM_COMMITS) begin
       set_shadow(1'($urandom), $urandom_range(1, NTAPS), $urandom_range(0, 15));
-      offset = $urandom_range(0, 15) - 3;
       action = $urandom_range(0, 3);
       wait_mid_frame();
-      cur = cur_frame();
-      f   = 16'(cur + offset);
-      commit(1'b0, f, RESP_OKAY);
-      wait_cmt_valid(20, seen);
-      eff = (16'(f - cur) >= 16'h8000 || 16'(f - cur) < LEAD) ? 16'(cur + LEAD) : f;
-      expect_eq("random commit frame", seen, eff);
+      commit(1'b0, 16'(cur_frame() + $urandom_range(0, 15) - 3));
+      wait_cmt_valid(20);
+      read_reg(A_CMT_STATUS);
       if (action == 1) begin
-        frames = $urandom_range(0, 8);
         idle($urandom_range(0, 4096 / P));
         grid_valid = 0;
-        idle(frames * 4096 / P + $urandom_range(0, 4096 / P));
+        idle($urandom_range(0, 8) * 4096 / P + $urandom_range(0, 4096 / P));
         wait_mid_frame();
-        cur = cur_frame();
         grid_on();
-        wait_cmt_valid(40, seen);
-        if (16'(cur - eff) < 16'h8000 || 16'(eff - cur) < LEAD) eff = 16'(cur + LEAD);
-        expect_eq("random resend frame", seen, eff);
+        wait_cmt_valid(40);
       end else if (action == 2) begin
         idle($urandom_range(0, 4096 / P));
         fork
-          axi_write(A_CTRL, 32'h0000_0001, RESP_OKAY);
+          axi_write(A_CTRL, 32'h0000_0001);
           begin
             while (dp_rst_n) @(negedge clk);
             grid_valid = 0;
@@ -1642,178 +1499,64 @@ module tb;
         join
         idle($urandom_range(0, 2000));
         wait_mid_frame();
-        cur = cur_frame();
         grid_on();
-        wait_cmt_valid(40, seen);
-        if (16'(cur - eff) < 16'h8000 || 16'(eff - cur) < LEAD) eff = 16'(cur + LEAD);
-        expect_eq("random resend after soft reset", seen, eff);
+        wait_cmt_valid(40);
       end
-      wait_complete(eff);
+      wait_complete();
     end
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
   endtask
 
-  // ---------------------------------------------------------------------
   // sequencer
-
-  task automatic set_times(input int settle, input int cd, input int scan, input int tr,
-                           input int cma, input int foe, input int cpr, input int fs,
-                           input int rde);
-    axi_write(A_SEQ_TO0, {16'(cd), 16'(settle)}, RESP_OKAY);
-    axi_write(A_SEQ_TO1, {16'(tr), 16'(scan)}, RESP_OKAY);
-    axi_write(A_SEQ_TO2, {16'(foe), 16'(cma)}, RESP_OKAY);
-    axi_write(A_SEQ_TO3, {16'(fs), 16'(cpr)}, RESP_OKAY);
-    axi_write(A_SEQ_TO4, {16'd4, 16'(rde)}, RESP_OKAY);
-    rde_dwell = rde;
+  task automatic set_times(input int settle, input int cd, input int scan, input int tr, input int cma,
+                           input int foe, input int cpr, input int fs, input int rde);
+    axi_write(A_SEQ_TO0, {16'(cd), 16'(settle)});
+    axi_write(A_SEQ_TO1, {16'(tr), 16'(scan)});
+    axi_write(A_SEQ_TO2, {16'(foe), 16'(cma)});
+    axi_write(A_SEQ_TO3, {16'(fs), 16'(cpr)});
+    axi_write(A_SEQ_TO4, {16'd4, 16'(rde)});
   endtask
 
-  function automatic int rank_mode(input int rank);
-    if (rank == S_RDE) return 2;
-    if (rank >= S_FS) return 3;
-    if (rank >= S_CMA) return 1;
-    return 0;
-  endfunction
-
-  task automatic check_levels(input int rank);
-    if (seq_tr_en != (rank >= S_TR)) fail($sformatf("seq_tr_en at rank %0d", rank));
-    if (seq_cpr_en != (rank >= S_CPR)) fail($sformatf("seq_cpr_en at rank %0d", rank));
-    if (seq_foe_fine_en != (rank >= S_CPR)) fail($sformatf("fine_en at rank %0d", rank));
-    if (seq_fs_en != (rank >= S_FS)) fail($sformatf("seq_fs_en at rank %0d", rank));
-    if (seq_eqa_mode != rank_mode(rank)) fail($sformatf("eqa mode at rank %0d", rank));
-    if (seq_eqa_track && rank != S_TRACK) fail($sformatf("tracking step at rank %0d", rank));
-  endtask
-
-  // restart log: every restart gap, with the outputs checked in each of its cycles
-  typedef struct {
-    int   state;
-    int   start;
-    int   length;
-    logic dp_low;
-  } restart_t;
-
-  restart_t restarts[$];
-  restart_t gap_now;
-  int gap_len = 0;
-
-  always @(negedge clk) begin
-    if (!rst_n) begin
-      gap_len = 0;
-    end else begin
-      if (dut.u_seq.gap_q == 4 && gap_len != 0) begin
-        restarts.push_back(gap_now);
-        gap_len = 0;
-      end
-      if (dut.u_seq.gap_q != 0) begin
-        if (gap_len == 0) begin
-          gap_now.state  = int'(dut.u_seq.state_q);
-          gap_now.start  = edge_n;
-          gap_now.dp_low = 0;
-        end
-        gap_len++;
-        gap_now.length = gap_len;
-        if (!dp_rst_n) gap_now.dp_low = 1;
-        check_levels(int'(dut.u_seq.state_q) - 1);
-      end else if (gap_len != 0) begin
-        restarts.push_back(gap_now);
-        gap_len = 0;
-      end
-    end
-  end
-
+  // waits for a state of the model outside a restart gap, reading STATUS meanwhile
   task automatic wait_state(input int state, input int limit);
-    logic [31:0] data;
-    int n = 0;
-    forever begin
-      axi_read(A_STATUS, data);
-      if (data[3:0] == state) break;
-      n++;
-      if (n > limit) fail($sformatf("state %0d not reached, at %0d", state, data[3:0]));
-    end
-  endtask
-
-  // walks acquisition from a start write, checking the order and levels
-  task automatic run_acquisition(input logic qam, input logic scan);
-    int expected  [$];
-    int prev = -1;
-    int n = 0;
-    int st;
-    int entered;
-    expected = '{S_SETTLE};
-    if (VARIANT == 0) expected.push_back(S_CD);
-    expected.push_back(S_TR);
-    expected.push_back(S_CMA);
-    expected.push_back(S_FOE);
-    expected.push_back(S_CPR);
-    expected.push_back(S_FS);
-    if (qam && rde_dwell != 0) expected.push_back(S_RDE);
-    expected.push_back(S_TRACK);
-    pulse_cd_load  = 0;
-    pulse_scan_go  = 0;
-    pulse_eqa_init = 0;
-    pulse_foe_go   = 0;
-    restarts.delete();
-    axi_write(A_CTRL, scan ? 32'h0000_0202 : 32'h0000_0002, RESP_OKAY);
-    expect_restart(1, -1, S_SETTLE, 20);
-    // restart gap with everything off
-    st = dut.u_seq.state_q;
-    expect_eq("state after start", st, S_SETTLE);
-    check_levels(S_IDLE);
-    foreach (expected[k]) begin
-      entered = edge_n;
-      while (dut.u_seq.state_q != expected[k] || dut.u_seq.gap_q != 0) begin
-        st = dut.u_seq.state_q;
-        if (k > 0 && st != expected[k-1]) begin
-          fail($sformatf("state %0d between %0d and %0d", st, expected[k-1], expected[k]));
-        end
-        if (dut.u_seq.gap_q != 0) check_levels(st - 1);
-        else check_levels(st);
-        @(negedge clk);
-        n++;
-        if (n > 400000) fail($sformatf("acquisition stuck ahead of state %0d", expected[k]));
-      end
-      check_levels(expected[k]);
-      if (k > 0 && edge_n - entered < 17) begin
-        fail($sformatf("state %0d left inside the minimum dwell", expected[k-1]));
-      end
-      // with the condition true on entry a step lasts exactly 17 cycles
-      if (k > 0 && expected[k-1] == S_CPR && cpr_delay == 0) begin
-        expect_eq("CPR step with lock on entry", edge_n - entered, 17);
-      end
-      if (k > 0 && expected[k-1] == S_RDE) begin
-        expect_eq("RDE dwell", edge_n - entered, rde_dwell * 256 + 1);
+    int deadline;
+    deadline = edge_n + limit;
+    while (model_state() != state || model_in_gap()) begin
+      read_reg(A_STATUS);
+      if (edge_n > deadline) begin
+        fail($sformatf("stimulus: state %0d not reached within %0d cycles, model at %0d", state, limit,
+                       model_state()));
       end
     end
-    idle(2);
-    expect_eq("cd load pulses", pulse_cd_load, (VARIANT == 0 && !scan) ? 1 : 0);
-    expect_eq("scan pulses", pulse_scan_go, (VARIANT == 0 && scan) ? 1 : 0);
-    expect_eq("eqa init pulses", pulse_eqa_init, 1);
-    expect_eq("foe go pulses", pulse_foe_go, 1);
-    expect_reg(A_IRQ_STATUS, 32'h0000_0008, 32'h0000_0008);
-    expect_reg(A_STATUS, 32'h0000_000f, S_TRACK);
+    read_reg(A_STATUS);
   endtask
 
-  // checks the next logged restart against the fault table
-  int last_restart_start;
-  int last_restart_end;
+  longint restarts_seen = 0;
 
-  task automatic expect_restart(input int cause, input int from, input int to, input int limit);
+  task automatic sync_restarts();
+    restarts_seen = ctl_dpi_restart_events();
+  endtask
+
+  // waits for the next restart of the model and reads its record
+  task automatic wait_restart(input int limit);
     int n = 0;
-    restart_t r;
-    logic [31:0] data;
-    while (restarts.size() == 0) begin
+    while (ctl_dpi_restart_events() <= restarts_seen) begin
       @(negedge clk);
       n++;
-      if (n > limit) fail($sformatf("no restart to %0d (cause %0d)", to, cause));
+      if (n > limit) fail($sformatf("stimulus: no restart within %0d cycles", limit));
     end
-    r = restarts.pop_front();
-    expect_eq("restart target", r.state, to);
-    if (!r.dp_low && r.length != 4) fail($sformatf("restart gap of %0d cycles", r.length));
-    last_restart_start = r.start;
-    last_restart_end   = r.start + r.length;
-    axi_read(A_SEQ_INFO, data);
-    expect_eq("restart cause", data[3:0], cause);
-    if (from >= 0) expect_eq("restart from", data[7:4], from);
-    expect_eq("restart to", data[11:8], to);
+    restarts_seen++;
+    read_reg(A_SEQ_INFO);
+  endtask
+
+  task automatic run_acquisition(input logic scan);
+    sync_restarts();
+    axi_write(A_CTRL, scan ? 32'h0000_0202 : 32'h0000_0002);
+    wait_restart(20);
+    wait_state(S_TRACK, 400000);
+    idle(2);
+    read_reg(A_IRQ_STATUS);
+    read_reg(A_SEQ_INFO);
   endtask
 
   task automatic pulse_diverge();
@@ -1822,94 +1565,73 @@ module tb;
     eqa_evt_diverge = 0;
   endtask
 
-  // cycles from the first cycle of TRACK to the first with the tracking step
-  task automatic gear_delay(output int cycles);
-    int c0;
-    while (dut.u_seq.state_q != S_TRACK || dut.u_seq.gap_q != 0) @(negedge clk);
-    c0 = edge_n;
-    while (!seq_eqa_track) begin
-      @(negedge clk);
-      if (edge_n - c0 > 20000) fail("no tracking step in TRACK");
-    end
-    cycles = edge_n - c0;
-  endtask
-
-  task automatic test_gear();
-    int d;
-    $display("sequencer: step-size gear");
-    axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
-    axi_write(A_SEQ_TO4, {16'd2, 16'd0}, RESP_OKAY);
-    rde_dwell = 0;
-    axi_write(A_CTRL, 32'h0000_0002, RESP_OKAY);
-    gear_delay(d);
-    expect_eq("gear after TRACK_DWELL 2", d, 2 * 256 + 1);
-    // a restart drops the gear together with the state
+  task automatic pulse_lost();
     fs_evt_lost = 1;
     @(negedge clk);
     fs_evt_lost = 0;
-    if (seq_eqa_track) fail("tracking step kept through a restart");
-    // below the minimum dwell, and held back while the error power is not stable
-    axi_write(A_SEQ_TO4, 32'd0, RESP_OKAY);
-    gear_delay(d);
-    expect_eq("gear at TRACK_DWELL 0", d, 17);
-    axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
-    repeat (2) @(negedge clk);
-    if (seq_eqa_track) fail("tracking step kept after a stop");
+  endtask
+
+  task automatic wait_gear(input int limit);
+    int n = 0;
+    while (model_state() != S_TRACK || model_in_gap()) @(negedge clk);
+    while (!seq_eqa_track) begin
+      @(negedge clk);
+      n++;
+      if (n > limit) fail("stimulus: no tracking step in TRACK");
+    end
+  endtask
+
+  task automatic test_gear();
+    $display("sequencer: step-size gear");
+    axi_write(A_CTRL, 32'h0000_0004);
+    axi_write(A_SEQ_TO4, {16'd2, 16'd0});
+    axi_write(A_CTRL, 32'h0000_0002);
+    wait_gear(20000);
+    pulse_lost();
+    idle(2);
+
+    // below the minimum dwell, and held back while the adaptation has not converged
+    axi_write(A_SEQ_TO4, 32'd0);
+    wait_gear(20000);
+    axi_write(A_CTRL, 32'h0000_0004);
+    idle(2);
     hold_cma = 1;
-    axi_write(A_CTRL, 32'h0000_0002, RESP_OKAY);
-    while (dut.u_seq.state_q != S_CMA) @(negedge clk);
+    axi_write(A_CTRL, 32'h0000_0002);
+    while (model_state() != S_CMA) @(negedge clk);
     hold_cma = 0;
-    while (dut.u_seq.state_q != S_TRACK || dut.u_seq.gap_q != 0) @(negedge clk);
+    while (model_state() != S_TRACK || model_in_gap()) @(negedge clk);
     hold_cma = 1;
     idle(600);
-    if (seq_eqa_track) fail("tracking step without convergence");
     hold_cma = 0;
-    repeat (2) @(negedge clk);
-    if (!seq_eqa_track) fail("no tracking step after convergence");
-    axi_write(A_SEQ_TO4, {16'd4, 16'd0}, RESP_OKAY);
-  endtask
-
-  // a target written in TRACK: one load, the step limit passed on, the gear back after the load
-  task automatic test_cd_retarget();
-    int loads;
-    int n;
-    $display("sequencer: dispersion target written in TRACK");
-    axi_write(A_CD_STEP, {16'd256, 16'd50}, RESP_OKAY);
-    axi_write(A_SEQ_TO4, {16'd2, 16'd0}, RESP_OKAY);
-    axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
-    loads = pulse_cd_load;
-    axi_write(A_CD_TARGET, 32'd300, RESP_OKAY);
     idle(2);
-    expect_eq("load pulses in IDLE", pulse_cd_load - loads, 0);
-    axi_write(A_CTRL, 32'h0000_0002, RESP_OKAY);
-    wait_state(S_TRACK, 8000);
-    n = 0;
-    while (!seq_eqa_track) begin
-      @(negedge clk);
-      if (++n > 2000) fail("no tracking step before the dispersion load");
-    end
-    expect_eq("step limit in TRACK", ctl_cd_step_max, 50);
-    loads = pulse_cd_load;
-    cd_busy_len = 300;
-    axi_write(A_CD_TARGET, 32'hffff_ff38, RESP_OKAY);
-    while (cd_cnt > 0) begin
-      @(negedge clk);
-      if (edge_n > busy_first_edge && seq_eqa_track) fail("tracking step during a dispersion load");
-    end
-    expect_eq("load pulses in TRACK", pulse_cd_load - loads, 1);
-    while (!seq_eqa_track) begin
-      @(negedge clk);
-      if (edge_n - busy_last_edge > 2000) fail("no tracking step after the dispersion load");
-    end
-    expect_eq("gear after the load", edge_n - busy_last_edge, 2 * 256 + 2);
-    cd_busy_len = 20;
-    axi_write(A_SEQ_TO4, {16'd4, 16'd0}, RESP_OKAY);
-    axi_write(A_CD_TARGET, 32'd0, RESP_OKAY);
-    while (cd_cnt > 0) @(negedge clk);
-    if (cd_direct_cycles == 0) fail("state CD never checked for the step limit");
+    axi_write(A_SEQ_TO4, {16'd4, 16'd0});
   endtask
 
-  // settle time: fe_nodata per cycle from the first cycle after the restart gap
+  // a target written in IDLE and in TRACK
+  task automatic test_cd_retarget();
+    $display("sequencer: dispersion target written in TRACK");
+    axi_write(A_CD_STEP, {16'd256, 16'd50});
+    axi_write(A_SEQ_TO4, {16'd2, 16'd0});
+    axi_write(A_CTRL, 32'h0000_0004);
+    axi_write(A_CD_TARGET, 32'd300);
+    idle(2);
+    axi_write(A_CTRL, 32'h0000_0002);
+    wait_state(S_TRACK, 64000);
+    wait_gear(2000);
+    cd_busy_len = 300;
+    axi_write(A_CD_TARGET, 32'hffff_ff38);
+    idle(2);
+    while (cd_cnt > 0) @(negedge clk);
+    wait_gear(2000);
+    cd_busy_len = 20;
+    axi_write(A_SEQ_TO4, {16'd4, 16'd0});
+    axi_write(A_CD_TARGET, 32'd0);
+    idle(2);
+    while (cd_cnt > 0) @(negedge clk);
+    if (cd_cycles == 0) fail("stimulus: state CD never reached");
+  endtask
+
+  // fe_nodata per cycle of SETTLE, from its first cycle after the restart gap
   bit settle_pattern[$];
 
   task automatic pattern_add(input bit value, input int cycles);
@@ -1933,363 +1655,250 @@ module tb;
     end
   endtask
 
-  // a start from any state with fe_nodata at gap_nodata in the gap and then from the pattern;
-  // last is the final cycle of SETTLE, counted from its first cycle after the gap
-  task automatic settle_case(input string name, input int settle, input int los,
-                             input bit gap_nodata, output int last);
-    int timer = 0;
-    int run = 0;
+  // a start with fe_nodata at gap_nodata during the gap and then from the pattern
+  task automatic settle_case(input string name, input int settle, input int los, input bit gap_nodata);
     int k = 0;
-    bit nodata;
-    int next_state = (VARIANT == 0) ? S_CD : S_TR;
-    axi_write(A_SEQ_TO0, {16'd4, 16'(settle)}, RESP_OKAY);
-    axi_write(A_LOS_CFG, los, RESP_OKAY);
+    $display("sequencer: settle, %s", name);
+    axi_write(A_SEQ_TO0, {16'd4, 16'(settle)});
+    axi_write(A_LOS_CFG, los);
     fe_nodata = 0;
     idle(2);
-    restarts.delete();
+    sync_restarts();
     fork
-      axi_write(A_CTRL, 32'h0000_0002, RESP_OKAY);
+      axi_write(A_CTRL, 32'h0000_0002);
       begin
-        while (dut.u_seq.state_q != S_SETTLE || dut.u_seq.gap_q == 0) @(negedge clk);
-
-        // restart gap
-        while (dut.u_seq.gap_q != 0) begin
+        while (model_state() != S_SETTLE || !model_in_gap()) @(negedge clk);
+        while (model_in_gap()) begin
           fe_nodata = gap_nodata;
-          run = gap_nodata ? run + 1 : 0;
           @(negedge clk);
         end
-
-        // one model step per cycle of SETTLE
-        forever begin
-          if (dut.u_seq.state_q != S_SETTLE) begin
-            fail($sformatf("%s: SETTLE left after %0d cycles", name, k));
-          end
-          nodata = (k < settle_pattern.size()) ? settle_pattern[k] : 1'b0;
-          fe_nodata = nodata;
-          run = nodata ? run + 1 : 0;
-          if (!nodata && timer >= 16 && timer >= settle * 256) break;
-          if (nodata && los != 0 && run >= los) timer = 0;
-          else timer++;
+        while (model_state() == S_SETTLE) begin
+          fe_nodata = (k < settle_pattern.size()) ? settle_pattern[k] : 1'b0;
           k++;
-          if (k > 200000) fail($sformatf("%s: model never left SETTLE", name));
+          if (k > 200000) fail($sformatf("stimulus: %s never left SETTLE", name));
           @(negedge clk);
         end
-        @(negedge clk);
         fe_nodata = 0;
-        if (dut.u_seq.state_q != next_state || dut.u_seq.gap_q != 0) begin
-          fail($sformatf("%s: SETTLE not left at the end of cycle %0d", name, k));
-        end
       end
     join
-    expect_restart(1, -1, S_SETTLE, 10);
+    wait_restart(10);
     settle_pattern.delete();
-    last = k;
   endtask
 
   task automatic test_settle();
-    int last;
-    $display("sequencer: settle time with drops and outages");
-
     pattern_add(0, 200);
     pattern_add(1, 99);
-    settle_case("run one short of LOS_CFG", 1, 100, 0, last);
-    expect_eq("settle with a run of 99", last, 299);
+    settle_case("run one short of LOS_CFG", 1, 100, 0);
 
     pattern_add(0, 200);
     pattern_add(1, 100);
-    settle_case("run of LOS_CFG", 1, 100, 0, last);
-    expect_eq("settle with a run of 100", last, 299 + 257);
+    settle_case("run of LOS_CFG", 1, 100, 0);
 
     pattern_add(0, 200);
     pattern_add(1, 1000);
-    settle_case("outage", 1, 100, 0, last);
-    expect_eq("settle after an outage", last, 1199 + 257);
+    settle_case("outage", 1, 100, 0);
 
     pattern_add(1, 95);
-    settle_case("run from the gap one short", 1, 100, 1, last);
-    expect_eq("settle with a run of 4 + 95", last, 256);
+    settle_case("run from the gap one short", 1, 100, 1);
 
     pattern_add(1, 96);
-    settle_case("run from the gap", 1, 100, 1, last);
-    expect_eq("settle with a run of 4 + 96", last, 95 + 257);
+    settle_case("run from the gap", 1, 100, 1);
 
     pattern_add(0, 200);
     pattern_add(1, 1000);
-    settle_case("outage without loss of signal", 1, 0, 0, last);
-    expect_eq("settle at LOS_CFG 0", last, 1200);
+    settle_case("outage without loss of signal", 1, 0, 0);
 
     pattern_add(1, 10);
-    settle_case("drops at the start without loss of signal", 1, 0, 1, last);
-    expect_eq("settle at LOS_CFG 0 with early drops", last, 256);
+    settle_case("drops at the start without loss of signal", 1, 0, 1);
 
     // reset settle time and run length with 1 % single drops
     pattern_add(0, 1);
     pattern_drops(3000, 1, 1);
-    settle_case("1 % single drops", 4, 256, 0, last);
-    if (last < 1024 || last > 1100) fail($sformatf("settle of %0d cycles with 1 %% drops", last));
+    settle_case("1 % single drops", 4, 256, 0);
 
     pattern_add(0, 1);
     pattern_drops(3000, 3, 99);
-    settle_case("bursts shorter than LOS_CFG", 1, 100, 0, last);
-    if (last < 256 || last > 400) fail($sformatf("settle of %0d cycles with short bursts", last));
+    settle_case("bursts shorter than LOS_CFG", 1, 100, 0);
 
-    axi_write(A_SEQ_TO0, {16'd4, 16'd1}, RESP_OKAY);
-    axi_write(A_LOS_CFG, 100, RESP_OKAY);
-    wait_state(S_TRACK, 4000);
+    axi_write(A_SEQ_TO0, {16'd4, 16'd1});
+    axi_write(A_LOS_CFG, 100);
+    wait_state(S_TRACK, 32000);
   endtask
 
   task automatic test_sequencer();
-    logic [31:0] data;
-    int t0;
-    int t1;
     $display("sequencer: QPSK acquisition");
     grid_valid = 0;
     set_shadow(0, NTAPS, 8);
-    commit(1'b1, 16'd0, RESP_OKAY);
-    axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
-    restarts.delete();
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    commit(1'b1, 16'd0);
+    axi_write(A_CTRL, 32'h0000_0004);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
     set_times(1, 4, 8, 2, 2, 2, 2, 4, 2);
     cpr_delay = 0;
-    run_acquisition(0, 0);
+    run_acquisition(0);
     cpr_delay = 25;
-    expect_reg(A_SEQ_INFO, 32'h0000_0fff, {20'd0, 4'(S_SETTLE), 4'(S_IDLE), 4'd1});
 
     $display("sequencer: loss of frame lock");
+    sync_restarts();
     @(negedge clk);
-    fs_evt_lost = 1;
-    @(negedge clk);
-    fs_evt_lost = 0;
-    expect_restart(5, S_TRACK, S_FOE, 10);
-    wait_state(S_TRACK, 2000);
+    pulse_lost();
+    wait_restart(10);
+    wait_state(S_TRACK, 16000);
 
     $display("sequencer: divergence cured and not cured");
-    axi_write(A_EQA_CFG, {16'd1, 16'h4000}, RESP_OKAY);
+    axi_write(A_EQA_CFG, {16'd1, 16'h4000});
+    sync_restarts();
     pulse_diverge();
     idle(255);
     pulse_diverge();
     idle(20);
-    expect_eq("no restart for pulses 256 cycles apart", restarts.size(), 0);
-    expect_reg(A_STATUS, 32'h0000_000f, S_TRACK);
+    read_reg(A_STATUS);
     idle(300);
     pulse_diverge();
     idle(254);
     pulse_diverge();
-    expect_restart(6, S_TRACK, S_CMA, 10);
-    axi_write(A_EQA_CFG, {16'd16, 16'h4000}, RESP_OKAY);
-    wait_state(S_TRACK, 2000);
+    wait_restart(10);
+    axi_write(A_EQA_CFG, {16'd16, 16'h4000});
+    wait_state(S_TRACK, 16000);
 
     $display("sequencer: time-out in CMA");
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
+    sync_restarts();
     hold_cma = 1;
-    eqa_evt_diverge = 1;
-    @(negedge clk);
-    eqa_evt_diverge = 0;
+    pulse_diverge();
     idle(30);
-    eqa_evt_diverge = 1;
-    @(negedge clk);
-    eqa_evt_diverge = 0;
-    expect_restart(6, S_TRACK, S_CMA, 10);
-    t0 = last_restart_end;
-    expect_restart(4, S_CMA, S_TR, 2 * 256 + 20);
-    t1 = last_restart_start;
-    // timer 0 in the first cycle after the gap, time-out at the end of the cycle with 512
-    expect_eq("CMA time-out cycles", t1 - t0, 2 * 256 + 1);
-    expect_reg(A_IRQ_STATUS, 32'h0000_0030, 32'h0000_0030);
+    pulse_diverge();
+    wait_restart(10);
+    wait_restart(2 * 256 + 20);
+    read_reg(A_IRQ_STATUS);
     hold_cma = 0;
-    wait_state(S_TRACK, 4000);
+    wait_state(S_TRACK, 32000);
 
     $display("sequencer: time-outs in FOE, CPR and FS");
+    sync_restarts();
     hold_foe = 1;
-    eqa_evt_diverge = 1;
-    @(negedge clk);
-    eqa_evt_diverge = 0;
+    pulse_diverge();
     idle(5);
-    eqa_evt_diverge = 1;
-    @(negedge clk);
-    eqa_evt_diverge = 0;
-    expect_restart(6, S_TRACK, S_CMA, 10);
-    expect_restart(4, S_FOE, S_CMA, 3000);
+    pulse_diverge();
+    wait_restart(10);
+    wait_restart(3000);
     hold_foe = 0;
     hold_cpr = 1;
-    expect_restart(4, S_CPR, S_FOE, 3000);
+    wait_restart(3000);
     hold_cpr = 0;
-    hold_fs  = 1;
-    // loss of frame lock before lock is not a fault in FS
-    while (dut.u_seq.state_q != S_FS) @(negedge clk);
+    hold_fs = 1;
+
+    // loss of frame lock ahead of lock is no fault in FS
+    while (model_state() != S_FS) @(negedge clk);
     idle(20);
-    fs_evt_lost = 1;
-    @(negedge clk);
-    fs_evt_lost = 0;
-    expect_restart(4, S_FS, S_CMA, 5000);
+    pulse_lost();
+    wait_restart(5000);
     hold_fs = 0;
-    wait_state(S_TRACK, 4000);
+    wait_state(S_TRACK, 32000);
 
     if (VARIANT == 0) begin
       $display("sequencer: time-out in CD and TR");
       cd_busy_len = 100000;
-      axi_write(A_CTRL, 32'h0000_0002, RESP_OKAY);
-      expect_restart(1, S_TRACK, S_SETTLE, 10);
-      expect_restart(4, S_CD, S_SETTLE, 4 * 256 + 600);
+      sync_restarts();
+      axi_write(A_CTRL, 32'h0000_0002);
+      wait_restart(10);
+      wait_restart(4 * 256 + 600);
       cd_busy_len = 20;
     end
+    sync_restarts();
     hold_tr = 1;
-    axi_write(A_CTRL, 32'h0000_0002, RESP_OKAY);
-    expect_restart(1, -1, S_SETTLE, 10);
-    expect_restart(4, S_TR, S_SETTLE, 3000);
+    axi_write(A_CTRL, 32'h0000_0002);
+    wait_restart(10);
+    wait_restart(3000);
     hold_tr = 0;
-    wait_state(S_TRACK, 4000);
+    wait_state(S_TRACK, 32000);
 
     $display("sequencer: loss of signal");
-    axi_write(A_LOS_CFG, 100, RESP_OKAY);
+    axi_write(A_LOS_CFG, 100);
+    sync_restarts();
     fe_nodata = 1;
     idle(98);
-    if (dut.u_seq.state_q != S_TRACK) fail("restart ahead of the loss-of-signal run");
-    expect_restart(7, S_TRACK, S_SETTLE, 10);
-    expect_reg(A_STATUS, 32'h000c_0000, 32'h000c_0000);
+    read_reg(A_STATUS);
+    wait_restart(10);
+    read_reg(A_STATUS);
     idle(600);
     fe_nodata = 0;
     idle(5);
     fe_nodata = 1;
     idle(150);
-    expect_eq("no restart for loss of signal in SETTLE", restarts.size(), 0);
-    expect_reg(A_STATUS, 32'h0000_000f, S_SETTLE);
-    t0 = edge_n;
+    read_reg(A_STATUS);
     fe_nodata = 0;
-    while (dut.u_seq.state_q == S_SETTLE) @(negedge clk);
-    if (edge_n - t0 < 256 || edge_n - t0 > 260) fail($sformatf("settle %0d", edge_n - t0));
-    expect_reg(A_STATUS, 32'h0008_0000, 0);
-    wait_state(S_TRACK, 4000);
-    expect_reg(A_IRQ_STATUS, 32'h0000_0080, 32'h0000_0080);
+    while (model_state() == S_SETTLE) read_reg(A_STATUS);
+    read_reg(A_STATUS);
+    wait_state(S_TRACK, 32000);
+    read_reg(A_IRQ_STATUS);
 
     test_settle();
 
     $display("sequencer: stop");
-    axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
-    expect_eq("state after stop", dut.u_seq.state_q, S_IDLE);
-    check_levels(S_IDLE);
-    idle(100);
-    expect_eq("state stays idle", dut.u_seq.state_q, S_IDLE);
+    axi_write(A_CTRL, 32'h0000_0004);
+    poll(A_STATUS, 100);
 
     $display("sequencer: 16QAM with RDE, %s", VARIANT == 0 ? "blind scan" : "campus");
     set_shadow(1, NTAPS, 8);
     grid_valid = 0;
-    commit(1'b1, 16'd0, RESP_OKAY);
-    axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
-    run_acquisition(1, 1);
-    if (VARIANT == 0) expect_reg(A_IRQ_STATUS, 32'h0000_0800, 32'h0000_0800);
+    commit(1'b1, 16'd0);
+    axi_write(A_CTRL, 32'h0000_0004);
+    run_acquisition(1);
 
     $display("sequencer: 16QAM skipping RDE at dwell 0");
-    axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
-    axi_write(A_SEQ_TO4, 32'd0, RESP_OKAY);
-    rde_dwell = 0;
-    run_acquisition(1, 0);
+    axi_write(A_CTRL, 32'h0000_0004);
+    axi_write(A_SEQ_TO4, 32'd0);
+    run_acquisition(0);
 
     test_gear();
     if (VARIANT == 0) test_cd_retarget();
 
     $display("sequencer: soft reset while running");
-    axi_write(A_CTRL, 32'h0000_0001, RESP_OKAY);
-    expect_restart(3, S_TRACK, S_SETTLE, 40);
-    wait_state(S_TRACK, 8000);
-    axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
+    sync_restarts();
+    axi_write(A_CTRL, 32'h0000_0001);
+    wait_restart(40);
+    wait_state(S_TRACK, 64000);
+    axi_write(A_CTRL, 32'h0000_0004);
     set_shadow(0, NTAPS, 8);
-    commit(1'b1, 16'd0, RESP_OKAY);
-    axi_write(A_CTRL, 32'h0000_0004, RESP_OKAY);
-    active_value = shadow_value;
+    commit(1'b1, 16'd0);
+    axi_write(A_CTRL, 32'h0000_0004);
   endtask
 
-  // ---------------------------------------------------------------------
-  // soft reset timing and the reset in mid-transfer
-
+  // soft reset length, retrigger and the port around it
   task automatic test_soft_reset_timing();
-    int low;
-    int first_edge;
-    int second_edge;
-    logic [31:0] data;
     logic [1:0] resp;
     $display("soft reset: length, retrigger and port");
-    fork
-      begin
-        fork
-          drive_aw(A_CTRL);
-          drive_w(32'h0000_0001, 4'h1);
-        join
-        first_edge = (aw_edge > w_edge) ? aw_edge : w_edge;
-        take_b(resp);
-        expect_eq("soft reset response", resp, RESP_OKAY);
-      end
-      begin
-        while (dp_rst_n) @(negedge clk);
-        low = 0;
-        while (!dp_rst_n) begin
-          low++;
-          @(negedge clk);
-        end
-      end
-    join
-    expect_eq("soft reset cycles", low, 16);
-    expect_eq("soft reset start", edge_n - low, first_edge + 1);
+    axi_write_strb(A_CTRL, 32'h0000_0001, 4'h1, resp);
+    while (!dp_rst_n) @(negedge clk);
+    idle(2);
 
     // the port stays open and a second write restarts the count
     max_delay = 1;
-    fork
-      begin
-        fork
-          drive_aw(A_CTRL);
-          drive_w(32'h0000_0001, 4'h1);
-        join
-        first_edge = (aw_edge > w_edge) ? aw_edge : w_edge;
-        take_b(resp);
-        expect_reg(A_STATUS, 32'h0010_0000, 32'h0010_0000);
-        fork
-          drive_aw(A_CTRL);
-          drive_w(32'h0000_0001, 4'h1);
-        join
-        second_edge = (aw_edge > w_edge) ? aw_edge : w_edge;
-        take_b(resp);
-        axi_write(A_SCRATCH, scratch(32'h0000_0777), RESP_OKAY);
-        expect_reg(A_SCRATCH, 32'hffff_ffff, scratch(32'h0000_0777));
-        if (dp_rst_n) fail("register traffic not inside the soft reset");
-      end
-      begin
-        while (dp_rst_n) @(negedge clk);
-        low = 0;
-        while (!dp_rst_n) begin
-          low++;
-          @(negedge clk);
-        end
-      end
-    join
+    axi_write_strb(A_CTRL, 32'h0000_0001, 4'h1, resp);
+    read_reg(A_STATUS);
+    axi_write_strb(A_CTRL, 32'h0000_0001, 4'h1, resp);
+    axi_write(A_SCRATCH, scratch(32'h0000_0777));
+    read_reg(A_SCRATCH);
+    if (dp_rst_n) fail("stimulus: the register traffic was not inside the soft reset");
+    while (!dp_rst_n) read_reg(A_STATUS);
     max_delay = 3;
-    if (second_edge + 1 >= first_edge + 17) fail("second soft reset write came too late");
-    expect_eq("retriggered soft reset cycles", low, second_edge - first_edge + 16);
-    expect_reg(A_STATUS, 32'h0010_0000, 0);
+    read_reg(A_STATUS);
 
-    // write completing in the first cycle after the reset
+    // a write completing in the first cycle after the reset
     max_delay = 0;
     fork
-      axi_write(A_CTRL, 32'h0000_0001, RESP_OKAY);
+      axi_write(A_CTRL, 32'h0000_0001);
       begin
         while (dp_rst_n) @(negedge clk);
         while (!dp_rst_n) @(negedge clk);
-        awaddr  = A_SCRATCH;
-        awvalid = 1;
-        wdata   = scratch(32'h0000_0abc);
-        wstrb   = 4'hf;
-        wvalid  = 1;
-        if (!awready || !wready) fail("write not ready in the first cycle after the soft reset");
-        @(negedge clk);
-        awvalid = 0;
-        wvalid  = 0;
+        write_now(A_SCRATCH, scratch(32'h0000_0abc));
         take_b(resp);
-        expect_eq("first write after soft reset", resp, RESP_OKAY);
       end
     join
     max_delay = 3;
-    expect_reg(A_SCRATCH, 32'hffff_ffff, scratch(32'h0000_0abc));
-    expect_reg(A_IRQ_STATUS, 32'h0000_1000, 32'h0000_1000);
-    axi_write(A_IRQ_STATUS, 32'hffff_ffff, RESP_OKAY);
+    read_reg(A_SCRATCH);
+    read_reg(A_IRQ_STATUS);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
   endtask
 
   task automatic test_reset_mid_transfer(input int channel);
@@ -2314,13 +1923,11 @@ module tb;
     tr_run = 0;
     release_reset_and_probe(channel);
     build_table();
-    check_reset_values();
+    read_all();
   endtask
 
-  // ---------------------------------------------------------------------
-
   initial begin
-    logic [31:0] data;
+    ctl_dpi_new(P, VARIANT);
     #2;
     rst_n = 0;
     build_table();
@@ -2339,7 +1946,6 @@ module tb;
     test_counters();
     test_soft_reset_timing();
 
-    active_value = {8'd0, 4'(MU_TRACK_R), 4'(MU_ACQ_R), 2'd0, 6'(NTAPS), 8'd0};
     test_commit_basic();
     test_commit_outage_short();
     test_commit_overdue();
@@ -2354,6 +1960,7 @@ module tb;
     test_reset_mid_transfer(1);
     test_reset_mid_transfer(2);
 
+    $display("%0d cycles compared with the model", checked_cycles);
     $display("TEST PASSED");
     $finish;
   end
