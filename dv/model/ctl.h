@@ -198,6 +198,10 @@ class CtlUnit {
 
   // soft reset and commit bus
   int dp_count_ = 0;
+  bool dp_done_ = false;  // first cycle after a soft reset
+  // interrupt bits of the commit and the sequencer, one cycle after their cause
+  uint32_t commit_events_ = 0;
+  uint32_t sequencer_events_ = 0;
   bool cmt_valid_ = false;
   bool cmt_now_ = false;
   uint32_t cmt_frame_ = 0;
@@ -256,6 +260,7 @@ class CtlUnit {
   uint32_t skew_last_ = 0;
   bool skew_event_ = false;
   bool scan_done_last_ = false;
+  bool scan_event_ = false;
   uint32_t irq_status_ = 0;
   bool irq_ = false;
 

@@ -106,6 +106,9 @@ void CtlUnit::reset() {
   aw_addr_ = w_data_ = w_strb_ = ar_addr_ = bresp_ = rdata_ = rresp_ = 0;
   soft_pulse_ = start_pulse_ = stop_pulse_ = clear_pulse_ = imm_pulse_ = cd_write_pulse_ = false;
   dp_count_ = 0;
+  dp_done_ = false;
+  commit_events_ = 0;
+  sequencer_events_ = 0;
   cmt_valid_ = cmt_now_ = false;
   cmt_frame_ = 0;
   active_ = regs_[kActive >> 2];
@@ -136,6 +139,7 @@ void CtlUnit::reset() {
   skew_last_ = 0;
   skew_event_ = false;
   scan_done_last_ = false;
+  scan_event_ = false;
   irq_status_ = 0;
   irq_ = false;
   update_outputs();
@@ -330,6 +334,7 @@ void CtlUnit::clock(const CtlIn &in) {
   }
 
   // commit: acknowledgements, send, acceptance
+  uint32_t commit_events = 0;
   const uint32_t pend_next_values = commit_accept ? reg(kShadow) & 0xffffffu : pending_values_;
   uint32_t active_next = active_;
   uint32_t applied_next = applied_;
@@ -352,7 +357,7 @@ void CtlUnit::clock(const CtlIn &in) {
       acks_next = 0;
       applied_next = (1u << 16) | effective_;
       active_next = pending_values_;
-      events |= 1u << kIrqCmtDone;
+      commit_events |= 1u << kIrqCmtDone;
     }
   }
   if (!in.grid_valid || !dp_high) {
@@ -365,7 +370,7 @@ void CtlUnit::clock(const CtlIn &in) {
     if (late) {
       effective_next = (frame_ + kCommitLead) & 0xffffu;
       late_next = true;
-      events |= 1u << kIrqCmtLate;
+      commit_events |= 1u << kIrqCmtLate;
     }
     cmt_valid_next = true;
     cmt_frame_next = effective_next;
@@ -377,7 +382,7 @@ void CtlUnit::clock(const CtlIn &in) {
     const uint32_t lead = (effective_ - frame_) & 0xffffu;
     if (lead == 0 || (lead & 0x8000u)) {
       overdue_next = true;
-      events |= 1u << kIrqCmtOverdue;
+      commit_events |= 1u << kIrqCmtOverdue;
     }
   }
   if (commit_accept) {
@@ -392,7 +397,7 @@ void CtlUnit::clock(const CtlIn &in) {
     effective_next = effective_;
     active_next = reg(kShadow) & 0xffffffu;
     applied_next = (1u << 17) | (1u << 16);
-    events |= 1u << kIrqCmtDone;
+    commit_events |= 1u << kIrqCmtDone;
   }
   if (now_next) cmt_values_next = active_;
 
@@ -436,6 +441,7 @@ void CtlUnit::clock(const CtlIn &in) {
   const uint32_t limit = timeout_of(state_);
   const bool done = step_done(in);
   const bool timed_out = gap_ == 0 && limit != 0 && timer_ == limit * kTimeUnit && !done;
+  uint32_t sequencer_events = 0;
   int restart_to = -1;
   uint32_t restart_cause = 0;
   if (start_pulse_) {
@@ -478,8 +484,8 @@ void CtlUnit::clock(const CtlIn &in) {
     cause_ = restart_cause;
     restarts_next = saturate_add(restarts_, 0xffffu);
     restart_events_++;
-    events |= 1u << kIrqAcqRestart;
-    if (restart_cause == kCauseTimeout) events |= 1u << kIrqAcqTimeout;
+    sequencer_events |= 1u << kIrqAcqRestart;
+    if (restart_cause == kCauseTimeout) sequencer_events |= 1u << kIrqAcqTimeout;
     state_next = restart_to;
     gap_next = kRestartGap;
     timer_next = 0;
@@ -488,7 +494,7 @@ void CtlUnit::clock(const CtlIn &in) {
     state_next = next_state();
     timer_next = 0;
     gear_next = false;
-    if (state_next == kTrack) events |= 1u << kIrqAcqLocked;
+    if (state_next == kTrack) sequencer_events |= 1u << kIrqAcqLocked;
   } else if (gap_ != 0) {
     // the last cycle of the gap waits for the end of a soft reset
     if (gap_ > 1) {
@@ -542,8 +548,9 @@ void CtlUnit::clock(const CtlIn &in) {
   if (in.evt_diverge) events |= 1u << kIrqDiverge;
   if (in.evt_sing) events |= 1u << kIrqSing;
   if (in.evt_slip) events |= 1u << kIrqSlip;
-  if (metro() && in.scan_done && !scan_done_last_) events |= 1u << kIrqScanDone;
-  if (dp_count_ == 1 && !soft_write) events |= 1u << kIrqDpRstDone;
+  if (scan_event_) events |= 1u << kIrqScanDone;
+  if (dp_done_) events |= 1u << kIrqDpRstDone;
+  events |= commit_events_ | sequencer_events_;
   if (skew_event_) events |= 1u << kIrqPolSkew;
   const uint32_t irq_mask = map_[kIrqStatus >> 2].write_mask;
   const uint32_t irq_status_next = ((irq_status_ & ~irq_clear) | events) & irq_mask;
@@ -595,6 +602,9 @@ void CtlUnit::clock(const CtlIn &in) {
   cmt_now_ = now_next;
   cmt_frame_ = cmt_frame_next;
   cmt_values_ = cmt_values_next;
+  dp_done_ = dp_count_ == 1 && !soft_write;
+  commit_events_ = commit_events;
+  sequencer_events_ = sequencer_events;
   dp_count_ = soft_write ? kDpRstCycles : std::max(0, dp_count_ - 1);
   soft_pulse_ = soft_write;
   start_pulse_ = start_write;
@@ -633,6 +643,7 @@ void CtlUnit::clock(const CtlIn &in) {
   mon_eqa_ = in.err_power & 0xffffu;
   skew_event_ = (in.pol_skew & 0xfffu) != 0 && skew_last_ == 0;
   skew_last_ = in.pol_skew & 0xfffu;
+  scan_event_ = metro() && in.scan_done && !scan_done_last_;
   scan_done_last_ = in.scan_done;
   irq_status_ = irq_status_next;
   regs_ = regs_next;

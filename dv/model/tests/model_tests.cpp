@@ -2667,6 +2667,9 @@ bool test_ctl_cycle_sequencer() {
   EXPECT(b.unit.state() == CtlUnit::kTrack);
   EXPECT(length[CtlUnit::kTr] == 17 && length[CtlUnit::kCpr] == 17 && length[CtlUnit::kFs] == 17);
   EXPECT(length[CtlUnit::kRde] == 2 * 256 + 1);
+  // ACQ_LOCKED reads set from the second cycle of TRACK
+  EXPECT(((b.unit.irq_status() >> 3) & 1) == 0);
+  b.tick();
   EXPECT((b.unit.irq_status() >> 3) & 1);
   return true;
 }

@@ -315,10 +315,12 @@ module tb;
   import "DPI-C" function int ctl_dpi_state();
   import "DPI-C" function int ctl_dpi_gap();
   import "DPI-C" function int ctl_dpi_timer();
+  import "DPI-C" function int ctl_dpi_irq_status();
 
   task automatic fail(input string what);
     $display("MISMATCH at edge %0d: %s", edge_n, what);
-    $display("model state %0d, gap %0d, step timer %0d", ctl_dpi_state(), ctl_dpi_gap(), ctl_dpi_timer());
+    $display("model state %0d, gap %0d, step timer %0d, IRQ_STATUS 0x%0h", ctl_dpi_state(),
+             ctl_dpi_gap(), ctl_dpi_timer(), ctl_dpi_irq_status());
     $fatal(1, "test failed");
   endtask
 
@@ -329,56 +331,148 @@ module tb;
   endtask
 
   // cycle model of the unit
-  import "DPI-C" function void ctl_dpi_new(input int p, input int variant);
+  import "DPI-C" function void ctl_dpi_new(
+    input int p,
+    input int variant
+  );
   import "DPI-C" function void ctl_dpi_reset();
-  import "DPI-C" function void ctl_dpi_axi(input int awaddr, input int awvalid, input int wdata, input int wstrb,
-                                           input int wvalid, input int bready, input int araddr, input int arvalid,
-                                           input int rready);
-  import "DPI-C" function void ctl_dpi_front(input int nodata, input int ovr_xi, input int ovr_xq, input int ovr_yi,
-                                             input int ovr_yq, input int cd_current, input int cd_busy,
-                                             input int scan_busy, input int scan_done, input int scan_best,
-                                             input int swap_ack);
-  import "DPI-C" function void ctl_dpi_loops(input int tr_valid, input int tr_index, input int tr_lock,
-                                             input int tr_freq, input int err_power, input int converged,
-                                             input int rollback_count, input int sing_count, input int evt_diverge,
-                                             input int evt_sing, input int foe_freq, input int coarse_done,
-                                             input int cpr_lock, input int slip_count, input int evt_slip);
-  import "DPI-C" function void ctl_dpi_frame_sync(input int fs_lock, input int frnum_ok, input int check_fail,
-                                                  input int evt_lost, input int pol_skew, input int grid_valid,
-                                                  input int grid_start, input int grid_frame, input int grid_swap,
-                                                  input int grid_conj, input int grid_quad_x, input int grid_quad_y,
-                                                  input int nvar_x, input int nvar_y, input int acks);
+  import "DPI-C" function void ctl_dpi_axi(
+    input int awaddr,
+    input int awvalid,
+    input int wdata,
+    input int wstrb,
+    input int wvalid,
+    input int bready,
+    input int araddr,
+    input int arvalid,
+    input int rready
+  );
+  import "DPI-C" function void ctl_dpi_front(
+    input int nodata,
+    input int ovr_xi,
+    input int ovr_xq,
+    input int ovr_yi,
+    input int ovr_yq,
+    input int cd_current,
+    input int cd_busy,
+    input int scan_busy,
+    input int scan_done,
+    input int scan_best,
+    input int swap_ack
+  );
+  import "DPI-C" function void ctl_dpi_loops(
+    input int tr_valid,
+    input int tr_index,
+    input int tr_lock,
+    input int tr_freq,
+    input int err_power,
+    input int converged,
+    input int rollback_count,
+    input int sing_count,
+    input int evt_diverge,
+    input int evt_sing,
+    input int foe_freq,
+    input int coarse_done,
+    input int cpr_lock,
+    input int slip_count,
+    input int evt_slip
+  );
+  import "DPI-C" function void ctl_dpi_frame_sync(
+    input int fs_lock,
+    input int frnum_ok,
+    input int check_fail,
+    input int evt_lost,
+    input int pol_skew,
+    input int grid_valid,
+    input int grid_start,
+    input int grid_frame,
+    input int grid_swap,
+    input int grid_conj,
+    input int grid_quad_x,
+    input int grid_quad_y,
+    input int nvar_x,
+    input int nvar_y,
+    input int acks
+  );
   import "DPI-C" function void ctl_dpi_clock();
-  import "DPI-C" function void ctl_dpi_port(output int awready, output int wready, output int bvalid,
-                                            output int bresp, output int arready, output int rvalid,
-                                            output int rdata, output int rresp, output int irq,
-                                            output int dp_rst_n);
-  import "DPI-C" function void ctl_dpi_config(output int skew_int, output int skew_frac, output int dc_shift,
-                                              output int gs_en, output int gs_shift, output int ovr_clear,
-                                              output int cd_target, output int cd_step_max,
-                                              output int cd_step_gap, output int scan_start,
-                                              output int scan_stop, output int scan_step, output int scan_dwell,
-                                              output int tr_kp, output int tr_ki, output int div_thresh,
-                                              output int log2n, output int fine_shift, output int slip_n,
-                                              output int lock_n, output int unlock_n);
-  import "DPI-C" function void ctl_dpi_sequencer(output int cd_load, output int scan_go, output int tr_en,
-                                                 output int eqa_mode, output int eqa_init, output int eqa_track,
-                                                 output int foe_go, output int foe_fine_en, output int cpr_en,
-                                                 output int fs_en);
-  import "DPI-C" function void ctl_dpi_commit(output int valid, output int now, output int frame, output int mod,
-                                              output int ntaps, output int mu, output int mu_track);
+  import "DPI-C" function void ctl_dpi_port(
+    output int awready,
+    output int wready,
+    output int bvalid,
+    output int bresp,
+    output int arready,
+    output int rvalid,
+    output int rdata,
+    output int rresp,
+    output int irq,
+    output int dp_rst_n
+  );
+  import "DPI-C" function void ctl_dpi_config(
+    output int skew_int,
+    output int skew_frac,
+    output int dc_shift,
+    output int gs_en,
+    output int gs_shift,
+    output int ovr_clear,
+    output int cd_target,
+    output int cd_step_max,
+    output int cd_step_gap,
+    output int scan_start,
+    output int scan_stop,
+    output int scan_step,
+    output int scan_dwell,
+    output int tr_kp,
+    output int tr_ki,
+    output int div_thresh,
+    output int log2n,
+    output int fine_shift,
+    output int slip_n,
+    output int lock_n,
+    output int unlock_n
+  );
+  import "DPI-C" function void ctl_dpi_sequencer(
+    output int cd_load,
+    output int scan_go,
+    output int tr_en,
+    output int eqa_mode,
+    output int eqa_init,
+    output int eqa_track,
+    output int foe_go,
+    output int foe_fine_en,
+    output int cpr_en,
+    output int fs_en
+  );
+  import "DPI-C" function void ctl_dpi_commit(
+    output int valid,
+    output int now,
+    output int frame,
+    output int mod,
+    output int ntaps,
+    output int mu,
+    output int mu_track
+  );
   import "DPI-C" function int ctl_dpi_pending();
   import "DPI-C" function int ctl_dpi_sent();
   import "DPI-C" function int ctl_dpi_frame_known();
-  import "DPI-C" function int ctl_dpi_irq_status();
   import "DPI-C" function longint ctl_dpi_restart_events();
 
   // every output against the model in every cycle
   longint checked_cycles = 0;
 
   task automatic check_port();
-    int awready_m, wready_m, bvalid_m, bresp_m, arready_m, rvalid_m, rdata_m, rresp_m, irq_m, dp_rst_n_m;
-    ctl_dpi_port(awready_m, wready_m, bvalid_m, bresp_m, arready_m, rvalid_m, rdata_m, rresp_m, irq_m, dp_rst_n_m);
+    int
+        awready_m,
+        wready_m,
+        bvalid_m,
+        bresp_m,
+        arready_m,
+        rvalid_m,
+        rdata_m,
+        rresp_m,
+        irq_m,
+        dp_rst_n_m;
+    ctl_dpi_port(awready_m, wready_m, bvalid_m, bresp_m, arready_m, rvalid_m, rdata_m, rresp_m,
+                 irq_m, dp_rst_n_m);
     expect_eq("awready", awready, awready_m);
     expect_eq("wready", wready, wready_m);
     expect_eq("arready", arready, arready_m);
@@ -394,12 +488,29 @@ module tb;
   endtask
 
   task automatic check_config();
-    int skew_int_m, skew_frac_m, dc_shift_m, gs_en_m, gs_shift_m, ovr_clear_m, cd_target_m, cd_step_max_m;
-    int cd_step_gap_m, scan_start_m, scan_stop_m, scan_step_m, scan_dwell_m, kp_m, ki_m, div_thresh_m;
+    int
+        skew_int_m,
+        skew_frac_m,
+        dc_shift_m,
+        gs_en_m,
+        gs_shift_m,
+        ovr_clear_m,
+        cd_target_m,
+        cd_step_max_m;
+    int
+        cd_step_gap_m,
+        scan_start_m,
+        scan_stop_m,
+        scan_step_m,
+        scan_dwell_m,
+        kp_m,
+        ki_m,
+        div_thresh_m;
     int log2n_m, fine_shift_m, slip_n_m, lock_n_m, unlock_n_m;
-    ctl_dpi_config(skew_int_m, skew_frac_m, dc_shift_m, gs_en_m, gs_shift_m, ovr_clear_m, cd_target_m,
-                   cd_step_max_m, cd_step_gap_m, scan_start_m, scan_stop_m, scan_step_m, scan_dwell_m, kp_m, ki_m,
-                   div_thresh_m, log2n_m, fine_shift_m, slip_n_m, lock_n_m, unlock_n_m);
+    ctl_dpi_config(skew_int_m, skew_frac_m, dc_shift_m, gs_en_m, gs_shift_m, ovr_clear_m,
+                   cd_target_m, cd_step_max_m, cd_step_gap_m, scan_start_m, scan_stop_m,
+                   scan_step_m, scan_dwell_m, kp_m, ki_m, div_thresh_m, log2n_m, fine_shift_m,
+                   slip_n_m, lock_n_m, unlock_n_m);
     expect_eq("ctl_fe_skew_int", ctl_fe_skew_int, skew_int_m);
     expect_eq("ctl_fe_skew_frac", ctl_fe_skew_frac, skew_frac_m);
     expect_eq("ctl_fe_dc_shift", ctl_fe_dc_shift, dc_shift_m);
@@ -424,9 +535,19 @@ module tb;
   endtask
 
   task automatic check_sequencer();
-    int cd_load_m, scan_go_m, tr_en_m, mode_m, init_m, track_m, foe_go_m, fine_en_m, cpr_en_m, fs_en_m;
-    ctl_dpi_sequencer(cd_load_m, scan_go_m, tr_en_m, mode_m, init_m, track_m, foe_go_m, fine_en_m, cpr_en_m,
-                      fs_en_m);
+    int
+        cd_load_m,
+        scan_go_m,
+        tr_en_m,
+        mode_m,
+        init_m,
+        track_m,
+        foe_go_m,
+        fine_en_m,
+        cpr_en_m,
+        fs_en_m;
+    ctl_dpi_sequencer(cd_load_m, scan_go_m, tr_en_m, mode_m, init_m, track_m, foe_go_m, fine_en_m,
+                      cpr_en_m, fs_en_m);
     expect_eq("seq_cd_load", seq_cd_load, cd_load_m);
     expect_eq("seq_scan_go", seq_scan_go, scan_go_m);
     expect_eq("seq_tr_en", seq_tr_en, tr_en_m);
@@ -471,18 +592,19 @@ module tb;
       ctl_dpi_axi(int'(awaddr), int'(awvalid), int'(wdata), int'(wstrb), int'(wvalid), int'(bready),
                   int'(araddr), int'(arvalid), int'(rready));
       ctl_dpi_front(int'(fe_nodata), int'(fe_sts_ovr_count[15:0]), int'(fe_sts_ovr_count[31:16]),
-                    int'(fe_sts_ovr_count[47:32]), int'(fe_sts_ovr_count[63:48]), int'(cdg_sts_cd_current),
-                    int'(cdg_sts_busy), int'(cdg_sts_scan_busy), int'(cdg_sts_scan_done),
-                    int'(cdg_sts_scan_best), int'(cdc_swap_ack));
+                    int'(fe_sts_ovr_count[47:32]), int'(fe_sts_ovr_count[63:48]),
+                    int'(cdg_sts_cd_current), int'(cdg_sts_busy), int'(cdg_sts_scan_busy),
+                    int'(cdg_sts_scan_done), int'(cdg_sts_scan_best), int'(cdc_swap_ack));
       ctl_dpi_loops(int'(tr_valid), int'(tr_index), int'(tr_sts_lock), int'(tr_sts_freq),
                     int'(eqa_sts_err_power), int'(eqa_sts_converged), int'(eqa_sts_rollback_count),
-                    int'(eqa_sts_sing_count), int'(eqa_evt_diverge), int'(eqa_evt_sing), int'(foe_sts_freq),
-                    int'(foe_sts_coarse_done), int'(cpr_sts_lock), int'(cpr_sts_slip_count),
-                    int'(cpr_evt_slip));
-      ctl_dpi_frame_sync(int'(fs_sts_lock), int'(fs_sts_frnum_ok), int'(fs_sts_check_fail), int'(fs_evt_lost),
-                         int'(fs_sts_pol_skew), int'(grid_valid), int'(grid_start), int'(grid_frame),
-                         int'(grid_swap), int'(grid_conj), int'(grid_quad_x), int'(grid_quad_y),
-                         int'(dmap_sts_nvar_x), int'(dmap_sts_nvar_y), int'(ack));
+                    int'(eqa_sts_sing_count), int'(eqa_evt_diverge), int'(eqa_evt_sing),
+                    int'(foe_sts_freq), int'(foe_sts_coarse_done), int'(cpr_sts_lock),
+                    int'(cpr_sts_slip_count), int'(cpr_evt_slip));
+      ctl_dpi_frame_sync(int'(fs_sts_lock), int'(fs_sts_frnum_ok), int'(fs_sts_check_fail),
+                         int'(fs_evt_lost), int'(fs_sts_pol_skew), int'(grid_valid),
+                         int'(grid_start), int'(grid_frame), int'(grid_swap), int'(grid_conj),
+                         int'(grid_quad_x), int'(grid_quad_y), int'(dmap_sts_nvar_x),
+                         int'(dmap_sts_nvar_y), int'(ack));
       ctl_dpi_clock();
     end
   end
@@ -795,9 +917,17 @@ module tb;
     scratch = value & SCRATCH_MASK;
   endfunction
 
-  import "DPI-C" function int ctl_dpi_registers(input int p, input int variant);
-  import "DPI-C" function void ctl_dpi_register(input int i, output int offset, output int access, output int reset,
-                                                output int write_mask);
+  import "DPI-C" function int ctl_dpi_registers(
+    input int p,
+    input int variant
+  );
+  import "DPI-C" function void ctl_dpi_register(
+    input  int i,
+    output int offset,
+    output int access,
+    output int reset,
+    output int write_mask
+  );
 
   task automatic build_table();
     int count;
@@ -824,6 +954,9 @@ module tb;
   endfunction
 
 
+  // every interrupt enabled from the soft reset test on, so irq times the first event after each clear
+  logic [31:0] irq_on = 0;
+
   // reset and the first access after it
   task automatic read_all();
     foreach (regs[i]) read_reg(regs[i].addr);
@@ -842,7 +975,7 @@ module tb;
   // releases reset and completes a transfer on one channel at the first edge that can take it
   task automatic release_reset_and_probe(input int channel);
     logic [31:0] data;
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     rst_n = 1;
     if (channel == 0) begin
       araddr  = A_ID;
@@ -1013,6 +1146,27 @@ module tb;
     eqa_evt_diverge = 0;
     take_b(resp);
     read_reg(A_IRQ_STATUS);
+
+    // irq is compared in every cycle, so it times each event exactly
+    $display("interrupts: timing of the unit events");
+    axi_write(A_IRQ_ENABLE, IRQ_MASK);
+    for (int k = 0; k < 5; k++) begin
+      axi_write(A_IRQ_STATUS, 32'hffff_ffff);
+      idle($urandom_range(0, 3));
+      case (k)
+        0: eqa_evt_diverge = 1;
+        1: eqa_evt_sing = 1;
+        2: cpr_evt_slip = 1;
+        3: fs_evt_lost = 1;
+        default: scan_cnt = 2;
+      endcase
+      @(negedge clk);
+      eqa_evt_diverge = 0;
+      eqa_evt_sing = 0;
+      cpr_evt_slip = 0;
+      fs_evt_lost = 0;
+      poll(A_IRQ_STATUS, 8);
+    end
     axi_write(A_IRQ_STATUS, 32'hffff_ffff);
     axi_write(A_IRQ_ENABLE, 0);
     axi_write(A_CTRL, 0);
@@ -1026,7 +1180,7 @@ module tb;
 
   task automatic test_pol_skew();
     logic [11:0] values[$] = '{12'h001, 12'hfff, 12'h7ff, 12'h800, 12'h123, 12'hedc};
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     $display("interrupts: polarization skew");
     axi_write(A_IRQ_STATUS, 32'hffff_ffff);
     axi_write(A_IRQ_ENABLE, 32'(1 << I_POL_SKEW));
@@ -1126,7 +1280,8 @@ module tb;
     grid_conj = 0;
     grid_quad_x = 0;
     grid_quad_y = 0;
-    idle(3);
+    idle(600);
+    poll(A_FRAME, 20);
     axi_write(A_IRQ_STATUS, 32'hffff_ffff);
   endtask
 
@@ -1170,7 +1325,7 @@ module tb;
       idle(2);
     end
     read_reg(A_CNT_SWAP);
-    axi_write(A_CTRL, 32'h0000_0008);
+    axi_write(A_CTRL, irq_on | 32'h0000_0008);
     idle(2);
     read_reg(A_CNT_NODATA);
     read_reg(A_CNT_SWAP);
@@ -1212,7 +1367,8 @@ module tb;
   endtask
 
   // commits
-  task automatic set_shadow(input logic mod, input int ntaps, input int mu, input int mu_track = -1);
+  task automatic set_shadow(input logic mod, input int ntaps, input int mu,
+                            input int mu_track = -1);
     int track;
     track = (mu_track < 0) ? (5 * mu + 3) % 16 : mu_track;
     axi_write(A_SHADOW, {8'd0, 4'(track), 4'(mu), 2'd0, 6'(ntaps), 7'd0, mod});
@@ -1231,8 +1387,13 @@ module tb;
       @(negedge clk);
       n++;
       if (n > limit) begin
-        fail($sformatf("stimulus: no cmt_valid within %0d cycles, model pending %0d sent %0d known %0d",
-                       limit, ctl_dpi_pending(), ctl_dpi_sent(), ctl_dpi_frame_known()));
+        fail($sformatf(
+             "stimulus: no cmt_valid within %0d cycles, model pending %0d sent %0d known %0d",
+             limit,
+             ctl_dpi_pending(),
+             ctl_dpi_sent(),
+             ctl_dpi_frame_known()
+             ));
       end
     end
     count_before = valid_count;
@@ -1298,6 +1459,7 @@ module tb;
     f = 16'(cur_frame() + 4);
     commit(1'b0, f);
     wait_cmt_valid(20);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
     idle(10);
     grid_valid = 0;
     poll(A_FRAME, 40);
@@ -1335,14 +1497,14 @@ module tb;
   // a pending commit across a soft reset, and commits during one
   task automatic test_commit_soft_reset();
     logic [31:0] data;
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     $display("commit: resend after a soft reset");
     set_shadow(1, 5, 2);
     wait_mid_frame();
     commit(1'b0, 16'(cur_frame() + 12));
     wait_cmt_valid(20);
     fork
-      axi_write(A_CTRL, 32'h0000_0001);
+      axi_write(A_CTRL, irq_on | 32'h0000_0001);
       begin
         while (dp_rst_n) @(negedge clk);
         grid_valid = 0;
@@ -1367,7 +1529,7 @@ module tb;
     $display("commit: written during a soft reset");
     max_delay = 0;
     fork
-      axi_write(A_CTRL, 32'h0000_0001);
+      axi_write(A_CTRL, irq_on | 32'h0000_0001);
       begin
         while (dp_rst_n) @(negedge clk);
         grid_valid = 0;
@@ -1398,8 +1560,9 @@ module tb;
     wait_cmt_valid(20);
     grid_valid = 0;
     idle(10);
-    axi_write(A_CTRL, 32'h0000_0002);
+    axi_write(A_CTRL, irq_on | 32'h0000_0002);
     idle(10);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
     set_shadow(1, 3, 12);
     commit(1'b1, 16'h0042);
     idle(2);
@@ -1408,7 +1571,7 @@ module tb;
     read_reg(A_ACTIVE);
     read_reg(A_SEQ_INFO);
     read_reg(A_IRQ_STATUS);
-    axi_write(A_CTRL, 32'h0000_0004);
+    axi_write(A_CTRL, irq_on | 32'h0000_0004);
     read_reg(A_STATUS);
     idle(50);
     valids = valid_count;
@@ -1459,7 +1622,8 @@ module tb;
       read_reg(A_FRAME);
     end
     wait_mid_frame();
-    if (16'(f - cur_frame()) >= 16'h8000) fail("stimulus: the outage is too short to wrap the comparison");
+    if (16'(f - cur_frame()) >= 16'h8000)
+      fail("stimulus: the outage is too short to wrap the comparison");
     read_reg(A_CMT_STATUS);
     grid_on();
     wait_cmt_valid(40);
@@ -1491,7 +1655,7 @@ module tb;
       end else if (action == 2) begin
         idle($urandom_range(0, 4096 / P));
         fork
-          axi_write(A_CTRL, 32'h0000_0001);
+          axi_write(A_CTRL, irq_on | 32'h0000_0001);
           begin
             while (dp_rst_n) @(negedge clk);
             grid_valid = 0;
@@ -1508,8 +1672,9 @@ module tb;
   endtask
 
   // sequencer
-  task automatic set_times(input int settle, input int cd, input int scan, input int tr, input int cma,
-                           input int foe, input int cpr, input int fs, input int rde);
+  task automatic set_times(input int settle, input int cd, input int scan, input int tr,
+                           input int cma, input int foe, input int cpr, input int fs,
+                           input int rde);
     axi_write(A_SEQ_TO0, {16'(cd), 16'(settle)});
     axi_write(A_SEQ_TO1, {16'(tr), 16'(scan)});
     axi_write(A_SEQ_TO2, {16'(foe), 16'(cma)});
@@ -1524,8 +1689,12 @@ module tb;
     while (model_state() != state || model_in_gap()) begin
       read_reg(A_STATUS);
       if (edge_n > deadline) begin
-        fail($sformatf("stimulus: state %0d not reached within %0d cycles, model at %0d", state, limit,
-                       model_state()));
+        fail($sformatf(
+             "stimulus: state %0d not reached within %0d cycles, model at %0d",
+             state,
+             limit,
+             model_state()
+             ));
       end
     end
     read_reg(A_STATUS);
@@ -1551,8 +1720,9 @@ module tb;
 
   task automatic run_acquisition(input logic scan);
     sync_restarts();
-    axi_write(A_CTRL, scan ? 32'h0000_0202 : 32'h0000_0002);
+    axi_write(A_CTRL, irq_on | (scan ? 32'h0000_0202 : 32'h0000_0002));
     wait_restart(20);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
     wait_state(S_TRACK, 400000);
     idle(2);
     read_reg(A_IRQ_STATUS);
@@ -1583,9 +1753,9 @@ module tb;
 
   task automatic test_gear();
     $display("sequencer: step-size gear");
-    axi_write(A_CTRL, 32'h0000_0004);
+    axi_write(A_CTRL, irq_on | 32'h0000_0004);
     axi_write(A_SEQ_TO4, {16'd2, 16'd0});
-    axi_write(A_CTRL, 32'h0000_0002);
+    axi_write(A_CTRL, irq_on | 32'h0000_0002);
     wait_gear(20000);
     pulse_lost();
     idle(2);
@@ -1593,10 +1763,10 @@ module tb;
     // below the minimum dwell, and held back while the adaptation has not converged
     axi_write(A_SEQ_TO4, 32'd0);
     wait_gear(20000);
-    axi_write(A_CTRL, 32'h0000_0004);
+    axi_write(A_CTRL, irq_on | 32'h0000_0004);
     idle(2);
     hold_cma = 1;
-    axi_write(A_CTRL, 32'h0000_0002);
+    axi_write(A_CTRL, irq_on | 32'h0000_0002);
     while (model_state() != S_CMA) @(negedge clk);
     hold_cma = 0;
     while (model_state() != S_TRACK || model_in_gap()) @(negedge clk);
@@ -1612,10 +1782,10 @@ module tb;
     $display("sequencer: dispersion target written in TRACK");
     axi_write(A_CD_STEP, {16'd256, 16'd50});
     axi_write(A_SEQ_TO4, {16'd2, 16'd0});
-    axi_write(A_CTRL, 32'h0000_0004);
+    axi_write(A_CTRL, irq_on | 32'h0000_0004);
     axi_write(A_CD_TARGET, 32'd300);
     idle(2);
-    axi_write(A_CTRL, 32'h0000_0002);
+    axi_write(A_CTRL, irq_on | 32'h0000_0002);
     wait_state(S_TRACK, 64000);
     wait_gear(2000);
     cd_busy_len = 300;
@@ -1656,7 +1826,8 @@ module tb;
   endtask
 
   // a start with fe_nodata at gap_nodata during the gap and then from the pattern
-  task automatic settle_case(input string name, input int settle, input int los, input bit gap_nodata);
+  task automatic settle_case(input string name, input int settle, input int los,
+                             input bit gap_nodata);
     int k = 0;
     $display("sequencer: settle, %s", name);
     axi_write(A_SEQ_TO0, {16'd4, 16'(settle)});
@@ -1665,7 +1836,7 @@ module tb;
     idle(2);
     sync_restarts();
     fork
-      axi_write(A_CTRL, 32'h0000_0002);
+      axi_write(A_CTRL, irq_on | 32'h0000_0002);
       begin
         while (model_state() != S_SETTLE || !model_in_gap()) @(negedge clk);
         while (model_in_gap()) begin
@@ -1730,7 +1901,7 @@ module tb;
     grid_valid = 0;
     set_shadow(0, NTAPS, 8);
     commit(1'b1, 16'd0);
-    axi_write(A_CTRL, 32'h0000_0004);
+    axi_write(A_CTRL, irq_on | 32'h0000_0004);
     axi_write(A_IRQ_STATUS, 32'hffff_ffff);
     set_times(1, 4, 8, 2, 2, 2, 2, 4, 2);
     cpr_delay = 0;
@@ -1768,6 +1939,7 @@ module tb;
     idle(30);
     pulse_diverge();
     wait_restart(10);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
     wait_restart(2 * 256 + 20);
     read_reg(A_IRQ_STATUS);
     hold_cma = 0;
@@ -1785,7 +1957,7 @@ module tb;
     hold_cpr = 1;
     wait_restart(3000);
     hold_cpr = 0;
-    hold_fs = 1;
+    hold_fs  = 1;
 
     // loss of frame lock ahead of lock is no fault in FS
     while (model_state() != S_FS) @(negedge clk);
@@ -1799,14 +1971,14 @@ module tb;
       $display("sequencer: time-out in CD and TR");
       cd_busy_len = 100000;
       sync_restarts();
-      axi_write(A_CTRL, 32'h0000_0002);
+      axi_write(A_CTRL, irq_on | 32'h0000_0002);
       wait_restart(10);
       wait_restart(4 * 256 + 600);
       cd_busy_len = 20;
     end
     sync_restarts();
     hold_tr = 1;
-    axi_write(A_CTRL, 32'h0000_0002);
+    axi_write(A_CTRL, irq_on | 32'h0000_0002);
     wait_restart(10);
     wait_restart(3000);
     hold_tr = 0;
@@ -1815,6 +1987,7 @@ module tb;
     $display("sequencer: loss of signal");
     axi_write(A_LOS_CFG, 100);
     sync_restarts();
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
     fe_nodata = 1;
     idle(98);
     read_reg(A_STATUS);
@@ -1835,18 +2008,18 @@ module tb;
     test_settle();
 
     $display("sequencer: stop");
-    axi_write(A_CTRL, 32'h0000_0004);
+    axi_write(A_CTRL, irq_on | 32'h0000_0004);
     poll(A_STATUS, 100);
 
     $display("sequencer: 16QAM with RDE, %s", VARIANT == 0 ? "blind scan" : "campus");
     set_shadow(1, NTAPS, 8);
     grid_valid = 0;
     commit(1'b1, 16'd0);
-    axi_write(A_CTRL, 32'h0000_0004);
+    axi_write(A_CTRL, irq_on | 32'h0000_0004);
     run_acquisition(1);
 
     $display("sequencer: 16QAM skipping RDE at dwell 0");
-    axi_write(A_CTRL, 32'h0000_0004);
+    axi_write(A_CTRL, irq_on | 32'h0000_0004);
     axi_write(A_SEQ_TO4, 32'd0);
     run_acquisition(0);
 
@@ -1855,19 +2028,22 @@ module tb;
 
     $display("sequencer: soft reset while running");
     sync_restarts();
-    axi_write(A_CTRL, 32'h0000_0001);
+    axi_write(A_CTRL, irq_on | 32'h0000_0001);
     wait_restart(40);
     wait_state(S_TRACK, 64000);
-    axi_write(A_CTRL, 32'h0000_0004);
+    axi_write(A_CTRL, irq_on | 32'h0000_0004);
     set_shadow(0, NTAPS, 8);
     commit(1'b1, 16'd0);
-    axi_write(A_CTRL, 32'h0000_0004);
+    axi_write(A_CTRL, irq_on | 32'h0000_0004);
   endtask
 
   // soft reset length, retrigger and the port around it
   task automatic test_soft_reset_timing();
     logic [1:0] resp;
     $display("soft reset: length, retrigger and port");
+    irq_on = 32'h0000_0100;
+    axi_write(A_IRQ_ENABLE, IRQ_MASK);
+    axi_write(A_CTRL, irq_on);
     axi_write_strb(A_CTRL, 32'h0000_0001, 4'h1, resp);
     while (!dp_rst_n) @(negedge clk);
     idle(2);
@@ -1887,7 +2063,7 @@ module tb;
     // a write completing in the first cycle after the reset
     max_delay = 0;
     fork
-      axi_write(A_CTRL, 32'h0000_0001);
+      axi_write(A_CTRL, irq_on | 32'h0000_0001);
       begin
         while (dp_rst_n) @(negedge clk);
         while (!dp_rst_n) @(negedge clk);
