@@ -1335,7 +1335,8 @@ Reference model
 The reference model in ``dv/model/`` is written from the unit documents and is the one model
 behind every comparison. Each unit is a class of its own (``Fe``, ``Cdc``, ``Cdg``, ``Tr``, ``Eq``,
 ``Eqa``, ``Foe``, ``Cpr``, ``Fs``, ``Dmap``), so a change of a unit document is followed in that
-class alone. ``Ctl`` holds only the register map and the SNR conversion of the control unit. A
+class alone. ``Ctl`` holds the register map and the SNR conversion of the control unit, and
+``CtlUnit`` is its cycle model (see Control unit model below). A
 unit class has two calls per clock cycle. ``present()`` sets the outputs that the unit drives
 during the cycle from its state, and ``clock(in)`` takes the input bus of the same cycle and
 advances the state to the next edge. Cycle 0 is the first cycle after the datapath
@@ -1414,7 +1415,7 @@ calls ``clock()`` with the design's input bus of the unit.
    * - ``sbr_dmap``
      - every LLR beat with TUSER and TLAST, both noise variances
    * - ``sbr_ctl``
-     - not modelled
+     - not compared at the top level (``CtlUnit`` runs in the unit tests only)
 
 A tone-magnitude mismatch of timing recovery is reported and the beats are still compared. Any
 other mismatch ends the comparison of that unit and is reported with the cycle, the field, the
@@ -1427,8 +1428,8 @@ each shift. ``+cd_ps_nm=d`` adds a dispersion of ``d`` ps/nm to the channel and 
 CD_TARGET before acquisition, so that the generator writes coefficients of a nonzero setting.
 ``+ntaps=n`` commits an active tap count of ``n`` at once before a QPSK acquisition.
 
-``top_model_chain`` runs the closed-loop receiver on the ADC samples of the design. The control
-unit is not modelled, so its configuration and sequencer outputs (``dp_rst_n``, ``ctl_*``,
+``top_model_chain`` runs the closed-loop receiver on the ADC samples of the design. The closed
+loop does not run the control unit model, so its configuration and sequencer outputs (``dp_rst_n``, ``ctl_*``,
 ``seq_*`` and the commit bus) are read from the design in every cycle into ``Controls``. Every
 cycle with a beat on either side is compared. The unit-boundary buses of the model are compared
 with the design's in every cycle as well, but only to name the unit, so a difference that never
@@ -1473,12 +1474,10 @@ class and read its outputs back, so a change of a class reaches the testbenches 
      - ``Cpr``
      - ``cpr_dpi.cpp``, one ``cpr_model_check`` module
    * - ``ctl_p8``, ``ctl_p64``, ``ctl_campus_p8``
-     - ``Ctl`` (register map and SNR conversion)
-     - ``ctl_dpi.cpp``, read once per build and on every SNR check
+     - ``CtlUnit``, and ``Ctl`` for the register table that the stimulus walks
+     - ``ctl_dpi.cpp``, compared in ``tb.sv``
 
-The control unit has no cycle model, so the commit, sequencer, monitor and interrupt cases of its
-three tests check expectations written in the testbench from the control unit document. Sources
-that are not models of a unit stay with their testbench: the timing signal source
+Sources that are not models of a unit stay with their testbench: the timing signal source
 (``tr_source.cpp``), the framed channel of the campus timing test (``campus_source.cpp``) and the
 dispersed test signal with its float filter (``cdc_signal.cpp``).
 
@@ -1517,12 +1516,123 @@ two runs of the former ``tr_p8`` gave 28.1 s and 26.0 s, so differences of that 
      - 7.7
    * - ``ctl_p8``
      - 2.3
-     - 2.1
+     - 2.9
 
 ``tr_campus_p8`` compares every beat with the class, which the former testbench did not, and
 ``cpr_loop_p8`` had no model before. The other tests were timed with the reference model only
 (``cdc_p8`` 12.7 s and ``cdc_p16`` 18.7 s with the model at ``-O0``, ``eqa_p16`` 132.0 s,
-``cpr_p64`` 40.0 s, ``ctl_p64`` 36.8 s).
+``cpr_p64`` 40.0 s). The ``ctl`` figures are those with ``CtlUnit``, measured at a load average
+of 36 (``ctl_p8`` 2.9 s, ``ctl_campus_p8`` 2.5 s, ``ctl_p64`` 57.8 s for 2,615,737 compared
+cycles, against 36.8 s for ``ctl_p64`` with the former testbench). The build and run of
+``ctl_p64`` peaked at 364 MB.
+
+Control unit model
+~~~~~~~~~~~~~~~~~~
+
+``CtlUnit`` (``dv/model/ctl_unit.cpp``) models ``sbr_ctl`` cycle by cycle from the control unit
+document and the register map: the AXI4-Lite slave with its holding registers, the register file
+with its access types and byte lanes, the write-one pulses, the datapath soft reset, the pending
+and active settings with the send, late, overdue and acknowledgement rules, the current frame
+from the beat tags and its count without a grid, the sequencer with its gap, step timer,
+time-outs, fault table, settle timer, loss of signal, divergence window and step-size gear, the
+counters, the monitor delays with the SNR conversion, and the interrupt sources. ``reset()`` is
+``rst_n`` low and ``clock()`` is one rising edge with ``rst_n`` high. Its outputs are functions of
+its state, except that the read data of a read executing in a cycle is taken from the inputs of
+that cycle.
+
+In every cycle the three control tests compare every output port of the unit with the model:
+the readies, responses and read data of the register port, ``irq``, ``dp_rst_n``, every
+configuration output, the sequencer levels and pulses, and the commit bus (``cmt_frame`` with
+``cmt_valid``, the settings with ``cmt_valid`` or ``cmt_now``). Register reads are compared
+through their read data, so every read of the stimulus checks the register, and the state of
+the sequencer is checked through STATUS, which the waits of the stimulus read while they run.
+The testbench keeps the AXI4-Lite master with random handshake timing, the beat tags and frame
+grid of a transmitter, the four acknowledging units, the unit status that answers the sequencer
+outputs, and the bound checker. It computes no expected value. Its waits use the state of the
+model (sequencer state, restart count, pending commit), and a wait that runs past its limit fails
+the test as a stimulus fault. The model self-checks (``dv/model/run_model_tests.sh``) run the
+worked examples of the control unit document on ``CtlUnit``: the settle times with runs one short
+of and equal to LOS_CFG, outages and LOS_CFG = 0, a step of 17 cycles with its condition on entry,
+an RDE dwell of 2 lasting 513 cycles, the write and soft-reset timing of the port and the two
+cycles from a non-zero skew to IRQ_STATUS.POL_SKEW.
+
+The control unit document leaves some timing open. The model takes the readings below. The three
+tests pass with them, and the last column says how far their stimulus reaches each case. ``irq``
+is compared in every cycle and every interrupt is enabled from the soft reset case on, so the
+first event after each clearing write is timed to the cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Question
+     - Reading of the model
+     - Reached
+   * - When do the write-one actions and an accepted immediate commit act on the sequencer?
+     - In the cycle after the write cycle, the cycle of the W1P pulse. The pending, active and
+       applied settings of an immediate commit change at the end of the write cycle.
+     - Every start, stop, soft reset and immediate commit
+   * - In which cycle do unit events act as faults?
+     - ``fs_evt_lost`` and ``eqa_evt_diverge`` act in the cycle of the pulse, so the state
+       changes at its end. Loss of signal acts in the cycle after it is declared, as the document
+       gives.
+     - Loss of frame lock, the divergence window and loss of signal cases
+   * - In which cycle is an interrupt bit set?
+     - A unit event (``eqa_evt_diverge``, ``eqa_evt_sing``, ``cpr_evt_slip``, ``fs_evt_lost``) at
+       the end of its pulse cycle. SCAN_DONE one cycle after the cycle in which
+       ``cdg_sts_scan_done`` rises, as POL_SKEW. CMT_DONE, CMT_LATE and CMT_OVERDUE one cycle after
+       the cycle of their cause (the last acknowledgement, the late send, the overdue compare, the
+       immediate write). ACQ_RESTART, ACQ_TIMEOUT and ACQ_LOCKED one cycle after the cycle in
+       which the sequencer takes the restart or the step into TRACK. LOS in the cycle in which
+       the sequencer takes it, as the document gives, so it reads set one cycle ahead of the
+       ACQ_RESTART of the same loss. DP_RST_DONE at the end of the
+       first cycle with ``dp_rst_n`` high after a soft reset.
+     - Each source is the first event after a clear at least once
+   * - What ends the restart gap during a soft reset?
+     - The gap counts its 4 cycles and then holds its last cycle until a cycle in which
+       ``dp_rst_n`` is high, which is the last cycle of the gap.
+     - One soft reset in TRACK
+   * - When does the scan condition of CD hold?
+     - ``cdg_sts_scan_done`` at a timer value of 2 or more sets a flag at the end of that cycle,
+       and the step completes in a later cycle in which the flag is set and the timer is at least
+       16.
+     - Both scan acquisitions
+   * - In which cycle is a commit sent?
+     - The conditions (pending, not sent, frame known, ``grid_valid``, ``dp_rst_n``, no
+       ``cmt_now`` in the next cycle) and the late rule against the current frame C are evaluated
+       in the cycle before ``cmt_valid``, which is a register output.
+     - Every commit, not with ``grid_valid`` or ``dp_rst_n`` falling in the sending cycle
+   * - What does CMT_STATUS read after a commit completes?
+     - PENDING, SENT, ACKS and OVERDUE read 0, FRAME keeps E and LATE keeps its value.
+     - Every commit
+   * - What is FRAME.KNOWN?
+     - The register map calls it "a grid has been seen since reset", and the control unit document
+       uses "known" for a frame computed under the present grid. FRAME.KNOWN is the first and is
+       set by the first computed frame. The commit send uses the second.
+     - A grid without beats before the first beat, with FRAME read after it
+   * - How does the count without a grid start and stop?
+     - It advances in every cycle in which ``grid_valid`` is low once a frame has been computed,
+       from the first such cycle. A frame increment still due when the grid returns is dropped.
+     - Every outage; the grid always returns mid-frame, so the dropped increment is not reached
+   * - Which inputs does a read take in its own cycle?
+     - The unit-status fields of STATUS and the unit counters (CNT_OVR_X, CNT_OVR_Y, CNT_EQA,
+       CNT_CPR_FS), besides FS_STATUS, which the document gives.
+     - STATUS during acquisition, where the lock inputs change under the reads; the counters
+       with their inputs held
+   * - Does the divergence window record pulses outside FOE to TRACK?
+     - Every ``eqa_evt_diverge`` pulse is recorded in every state, and a restart in the cycle of a
+       pulse leaves no record.
+     - Pulses in IDLE and TRACK only
+   * - Campus
+     - ``cdg_sts_busy`` does not take the gear back, a CD_TARGET write issues no load and
+       SCAN_DONE is never set.
+     - Busy and scan inputs driven in IDLE only
+   * - Step timer
+     - The timer saturates at 2^24 - 1 cycles, above the longest time-out (65,535 x 256).
+     - Not reached
+   * - A write to CD_TARGET with WSTRB zero
+     - It is an accepted write, so it issues a load in TR or later.
+     - Not reached
 
 Float receiver
 --------------
@@ -2538,9 +2648,11 @@ only at elaboration, so those bodies are excluded (``seed_table`` and ``gains_of
 and ``fs_bits_of`` of frame sync, ``clog2`` of the offset estimator, and the twiddle, exponent, stage
 and age functions of the dispersion compensator). Nothing else is excluded.
 
-The figures of ``cdc``, ``cpr``, ``ctl``, ``eqa`` and ``tr`` below come from the unit tests at
+The figures of ``cdc``, ``cpr``, ``eqa`` and ``tr`` below come from the unit tests at
 P = 8 of the former release, run two at a time with ``COVERAGE_DIR`` set, and were not measured
-again. The ``common`` figure comes from two cases of ``units.txt`` (``top_fe_iq_dc`` and
+again. The ``ctl`` figure comes from ``ctl_p8`` and ``ctl_campus_p8`` of this release, compared with
+``CtlUnit``, run one after the other with ``COVERAGE_DIR`` set and read with
+``dv/coverage/report.py``. The ``common`` figure comes from two cases of ``units.txt`` (``top_fe_iq_dc`` and
 ``top_cdg_scan_short``) on a harness with ``rtl/common`` instrumented as well. The figures of ``cdg``, ``dmap``, ``eq``, ``fe``, ``foe`` and ``fs`` come from the 42
 cases of ``tests/cases/units.txt`` alone, run on the ``COVERAGE=1`` harness, and the other
 top-level tests add to them in CI. The existing exclusions of those units (constant functions) all
@@ -2567,8 +2679,8 @@ so its runs also count toward the cover points of source ``point``.
      - 460 of 471 (97.7 %)
      - 109 of 118 (92.4 %)
    * - ``ctl``
-     - 356 of 356 (100 %)
-     - 123 of 126 (97.6 %)
+     - 359 of 359 (100 %)
+     - 124 of 126 (98.4 %)
    * - ``dmap``
      - 146 of 146 (100 %)
      - 141 of 142 (99.3 %)

@@ -552,13 +552,14 @@ Verification
 ------------
 
 The unit tests drive the AXI4-Lite port from a behavioural master with
-random valid and ready timing, and model the beat tags, the frame grid, the
-four acknowledging units and the unit status seen by the sequencer. The
-register table (offset, access type, reset value and writable bits of every
-register for the build) and the SNR conversion come from the ``Ctl`` class of
-the reference model through DPI-C. That class has no cycle behaviour, so the
-commit, sequencer, monitor and interrupt cases check expectations written from
-this document in the testbench.
+random valid and ready timing, and drive the beat tags, the frame grid, the
+four acknowledging units and the unit status seen by the sequencer. Every
+output of the unit is compared in every cycle with ``CtlUnit``, the cycle
+model of this unit in the reference model, through DPI-C. Read data is
+compared in the cycles in which RVALID is high, the commit frame with
+``cmt_valid`` and the commit settings with ``cmt_valid`` or ``cmt_now``. The
+register table that the stimulus walks (offset, access type, reset value and
+writable bits of every register for the build) comes from the ``Ctl`` class.
 
 .. list-table::
    :header-rows: 1
@@ -570,7 +571,9 @@ this document in the testbench.
      - metro, P = 8. Reset values and access types of every field, byte
        strobes, read-only and unmapped addresses, field-to-port mapping,
        read and write meeting on one register, requests queued behind a
-       waiting response, interrupts and W1C, polarization skew readback
+       waiting response, interrupts and W1C, the cycle in which each unit
+       event and the scan end set their bit (every interrupt enabled, so
+       ``irq`` shows it), polarization skew readback
        and its interrupt timing and re-arming, the ambiguity state with
        and without a grid, the dispersion and scan status fields,
        counters and SNR, soft reset
@@ -586,10 +589,11 @@ this document in the testbench.
        dwell of 2 (513 cycles) and the blind scan, 16QAM with RDE_DWELL = 0
        (no RDE state), the step-size gear (its delay at TRACK_DWELL 2 and 0,
        its hold without convergence and its end at a restart and a stop),
-       a CD_TARGET write in IDLE (no load) and in TRACK (one load, the step
-       limit passed on, the gear low during the load and back 514 cycles
-       after it at TRACK_DWELL 2), a step limit of 0 in every cycle of
-       state CD, and ``rst_n`` in mid-transfer on each channel.
+       a CD_TARGET write in IDLE and in TRACK at TRACK_DWELL 2 (the load,
+       the step limit and the gear around the load), state CD with the step
+       limit compared in each of its cycles, and ``rst_n`` in mid-transfer
+       on each channel. From the soft reset case on, every interrupt is
+       enabled.
    * - ``ctl_p64``
      - metro, P = 64, the same content plus a 40,000-frame outage that
        wraps the serial frame comparison.
