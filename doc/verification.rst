@@ -1600,8 +1600,11 @@ first event after each clearing write is timed to the cycle.
    * - In which cycle is a commit sent?
      - The conditions (pending, not sent, frame known, ``grid_valid``, ``dp_rst_n``, no
        ``cmt_now`` in the next cycle) and the late rule against the current frame C are evaluated
-       in the cycle before ``cmt_valid``, which is a register output.
-     - Every commit, not with ``grid_valid`` or ``dp_rst_n`` falling in the sending cycle
+       in the cycle before ``cmt_valid``. Because ``cmt_valid`` is never high while ``grid_valid``
+       is low, the model holds it low in a cycle in which ``grid_valid`` has fallen, and SENT
+       clears at the end of that cycle, so the commit is sent again.
+     - Every commit. ``ctl_grid_drop_p8`` drops the grid in the cycle of ``cmt_valid``, and the
+       design fails it (see below). A soft reset that starts in the sending cycle is not reached
    * - What does CMT_STATUS read after a commit completes?
      - PENDING, SENT, ACKS and OVERDUE read 0, FRAME keeps E and LATE keeps its value.
      - Every commit
@@ -1633,6 +1636,13 @@ first event after each clearing write is timed to the cycle.
    * - A write to CD_TARGET with WSTRB zero
      - It is an accepted write, so it issues a load in TR or later.
      - Not reached
+
+``ctl_grid_drop_p8`` runs the testbench of ``ctl_p8`` with ``GRID_DROP`` set, which raises the
+grid, writes a commit and drops ``grid_valid`` at the falling edge inside the cycle in which
+``cmt_valid`` is high, then raises the grid again and waits for the commit to complete. The
+design keeps ``cmt_valid`` high in that cycle, against the Commit section of the control unit
+document, and the bound checker stops the test (``a_cmt_grid``). The test is listed in
+``dv/tests/known_failures.txt``.
 
 Float receiver
 --------------

@@ -597,6 +597,10 @@ writable bits of every register for the build) comes from the ``Ctl`` class.
    * - ``ctl_p64``
      - metro, P = 64, the same content plus a 40,000-frame outage that
        wraps the serial frame comparison.
+   * - ``ctl_grid_drop_p8``
+     - metro, P = 8, the ``ctl_p8`` testbench with ``GRID_DROP`` set: four
+       commits whose grid falls in the cycle of ``cmt_valid``, each sent
+       again when the grid returns.
    * - ``ctl_campus_p8``
      - campus, P = 8, the same content without the dispersion step and
        the dispersion loads. The dispersion and scan fields other than

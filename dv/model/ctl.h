@@ -135,7 +135,9 @@ class CtlUnit {
   CtlUnit(int p, int variant);
   void reset();
   void clock(const CtlIn &in);
-  // outputs in the cycle after the last clock(); rdata and FS_STATUS need the inputs of the cycle
+  // outputs in the cycle after the last clock(); present() applies the inputs of that cycle,
+  // which hold cmt_valid low while grid_valid is low
+  void present(const CtlIn &in);
   const CtlOut &out() const { return out_; }
   // register contents as a read executing in this cycle with these inputs would return them
   uint32_t read(uint32_t addr, const CtlIn &in) const;

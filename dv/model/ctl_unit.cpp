@@ -651,6 +651,8 @@ void CtlUnit::clock(const CtlIn &in) {
   update_outputs();
 }
 
+void CtlUnit::present(const CtlIn &in) { out_.cmt_valid = cmt_valid_ && in.grid_valid; }
+
 void CtlUnit::update_outputs() {
   CtlOut &o = out_;
   o.awready = ports_open_ && !aw_held_;

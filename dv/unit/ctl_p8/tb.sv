@@ -6,6 +6,8 @@ module tb;
   parameter VARIANT = 0;
   parameter LONG_OUTAGE = 0;
   parameter RANDOM_COMMITS = 25;
+  // runs only the cases of a grid lost in the cycle of cmt_valid
+  parameter GRID_DROP = 0;
 
   localparam NTAPS = (VARIANT == 0) ? 15 : 31;
   localparam W = P + 1;
@@ -394,6 +396,7 @@ module tb;
     input int nvar_y,
     input int acks
   );
+  import "DPI-C" function void ctl_dpi_present();
   import "DPI-C" function void ctl_dpi_clock();
   import "DPI-C" function void ctl_dpi_port(
     output int awready,
@@ -580,33 +583,31 @@ module tb;
   logic [11:0] araddr_seen = 0;
 
   always @(posedge clk) begin
+    if (awvalid && awready) awaddr_seen <= awaddr;
+    if (arvalid && arready) araddr_seen <= araddr;
+    ctl_dpi_axi(int'(awaddr), int'(awvalid), int'(wdata), int'(wstrb), int'(wvalid), int'(bready),
+                int'(araddr), int'(arvalid), int'(rready));
+    ctl_dpi_front(int'(fe_nodata), int'(fe_sts_ovr_count[15:0]), int'(fe_sts_ovr_count[31:16]),
+                  int'(fe_sts_ovr_count[47:32]), int'(fe_sts_ovr_count[63:48]),
+                  int'(cdg_sts_cd_current), int'(cdg_sts_busy), int'(cdg_sts_scan_busy),
+                  int'(cdg_sts_scan_done), int'(cdg_sts_scan_best), int'(cdc_swap_ack));
+    ctl_dpi_loops(int'(tr_valid), int'(tr_index), int'(tr_sts_lock), int'(tr_sts_freq),
+                  int'(eqa_sts_err_power), int'(eqa_sts_converged), int'(eqa_sts_rollback_count),
+                  int'(eqa_sts_sing_count), int'(eqa_evt_diverge), int'(eqa_evt_sing),
+                  int'(foe_sts_freq), int'(foe_sts_coarse_done), int'(cpr_sts_lock),
+                  int'(cpr_sts_slip_count), int'(cpr_evt_slip));
+    ctl_dpi_frame_sync(int'(fs_sts_lock), int'(fs_sts_frnum_ok), int'(fs_sts_check_fail),
+                       int'(fs_evt_lost), int'(fs_sts_pol_skew), int'(grid_valid), int'(grid_start),
+                       int'(grid_frame), int'(grid_swap), int'(grid_conj), int'(grid_quad_x),
+                       int'(grid_quad_y), int'(dmap_sts_nvar_x), int'(dmap_sts_nvar_y), int'(ack));
     if (!rst_n) ctl_dpi_reset();
+    ctl_dpi_present();
     check_port();
     check_config();
     check_sequencer();
     check_commit();
     checked_cycles <= checked_cycles + 1;
-    if (rst_n) begin
-      if (awvalid && awready) awaddr_seen <= awaddr;
-      if (arvalid && arready) araddr_seen <= araddr;
-      ctl_dpi_axi(int'(awaddr), int'(awvalid), int'(wdata), int'(wstrb), int'(wvalid), int'(bready),
-                  int'(araddr), int'(arvalid), int'(rready));
-      ctl_dpi_front(int'(fe_nodata), int'(fe_sts_ovr_count[15:0]), int'(fe_sts_ovr_count[31:16]),
-                    int'(fe_sts_ovr_count[47:32]), int'(fe_sts_ovr_count[63:48]),
-                    int'(cdg_sts_cd_current), int'(cdg_sts_busy), int'(cdg_sts_scan_busy),
-                    int'(cdg_sts_scan_done), int'(cdg_sts_scan_best), int'(cdc_swap_ack));
-      ctl_dpi_loops(int'(tr_valid), int'(tr_index), int'(tr_sts_lock), int'(tr_sts_freq),
-                    int'(eqa_sts_err_power), int'(eqa_sts_converged), int'(eqa_sts_rollback_count),
-                    int'(eqa_sts_sing_count), int'(eqa_evt_diverge), int'(eqa_evt_sing),
-                    int'(foe_sts_freq), int'(foe_sts_coarse_done), int'(cpr_sts_lock),
-                    int'(cpr_sts_slip_count), int'(cpr_evt_slip));
-      ctl_dpi_frame_sync(int'(fs_sts_lock), int'(fs_sts_frnum_ok), int'(fs_sts_check_fail),
-                         int'(fs_evt_lost), int'(fs_sts_pol_skew), int'(grid_valid),
-                         int'(grid_start), int'(grid_frame), int'(grid_swap), int'(grid_conj),
-                         int'(grid_quad_x), int'(grid_quad_y), int'(dmap_sts_nvar_x),
-                         int'(dmap_sts_nvar_y), int'(ack));
-      ctl_dpi_clock();
-    end
+    if (rst_n) ctl_dpi_clock();
   end
 
   function automatic int model_state();
@@ -1606,6 +1607,36 @@ module tb;
     take_r(data, resp);
   endtask
 
+  // the grid falls in the cycle in which cmt_valid is high, then the commit is resent
+  task automatic test_commit_grid_drop();
+    int n;
+    $display("commit: grid lost in the sending cycle");
+    tr_run = 1;
+    idle(100);
+    repeat (4) begin
+      set_shadow(1'($urandom), $urandom_range(1, NTAPS), $urandom_range(0, 15));
+      wait_mid_frame();
+      grid_on();
+      idle(20);
+      commit(1'b0, 16'(cur_frame() + $urandom_range(2, 6)));
+      n = 0;
+      while (!cmt_valid) begin
+        @(negedge clk);
+        n++;
+        if (n > 40) fail("stimulus: no cmt_valid");
+      end
+      grid_valid = 0;
+      idle(20);
+      read_reg(A_CMT_STATUS);
+      wait_mid_frame();
+      grid_on();
+      wait_cmt_valid(40);
+      wait_complete();
+      grid_valid = 0;
+      idle(100);
+    end
+  endtask
+
   // an outage longer than half the frame-number space
   task automatic test_commit_long_outage();
     logic [15:0] f;
@@ -2109,6 +2140,13 @@ module tb;
     build_table();
     apply_reset(5);
     release_reset_and_probe(0);
+
+    if (GRID_DROP) begin
+      test_commit_grid_drop();
+      $display("%0d cycles compared with the model", checked_cycles);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     test_registers();
     apply_reset(3);

@@ -26,8 +26,6 @@ void ctl_dpi_register(int i, int *offset, int *access, int *reset, int *write_ma
   *write_mask = static_cast<int>(r.write_mask);
 }
 
-int ctl_dpi_snr(int nvar) { return sbr_model::Ctl::snr_of(nvar); }
-
 // cycle model
 void ctl_dpi_new(int p, int variant) {
   unit = std::make_unique<sbr_model::CtlUnit>(p, variant);
@@ -101,6 +99,8 @@ void ctl_dpi_frame_sync(int fs_lock, int frnum_ok, int check_fail, int evt_lost,
   in.nvar_y = static_cast<uint32_t>(nvar_y);
   in.acks = static_cast<uint32_t>(acks);
 }
+
+void ctl_dpi_present() { unit->present(in); }
 
 void ctl_dpi_clock() { unit->clock(in); }
 
