@@ -1601,10 +1601,10 @@ first event after each clearing write is timed to the cycle.
      - The conditions (pending, not sent, frame known, ``grid_valid``, ``dp_rst_n``, no
        ``cmt_now`` in the next cycle) and the late rule against the current frame C are evaluated
        in the cycle before ``cmt_valid``. Because ``cmt_valid`` is never high while ``grid_valid``
-       is low, the model holds it low in a cycle in which ``grid_valid`` has fallen, and SENT
-       clears at the end of that cycle, so the commit is sent again.
-     - Every commit. ``ctl_grid_drop_p8`` drops the grid in the cycle of ``cmt_valid``, and the
-       design fails it (see below). A soft reset that starts in the sending cycle is not reached
+       is low and comes only with ``dp_rst_n`` high, the model holds it low in a cycle in which
+       either is low, and SENT clears at the end of that cycle, so the commit is sent again.
+     - Every commit. ``ctl_grid_drop_p8`` drops the grid in the cycle of ``cmt_valid`` and
+       ``ctl_reset_send_p8`` starts a soft reset in it, and the design fails both (see below)
    * - What does CMT_STATUS read after a commit completes?
      - PENDING, SENT, ACKS and OVERDUE read 0, FRAME keeps E and LATE keeps its value.
      - Every commit
@@ -1639,10 +1639,14 @@ first event after each clearing write is timed to the cycle.
 
 ``ctl_grid_drop_p8`` runs the testbench of ``ctl_p8`` with ``GRID_DROP`` set, which raises the
 grid, writes a commit and drops ``grid_valid`` at the falling edge inside the cycle in which
-``cmt_valid`` is high, then raises the grid again and waits for the commit to complete. The
-design keeps ``cmt_valid`` high in that cycle, against the Commit section of the control unit
-document, and the bound checker stops the test (``a_cmt_grid``). The test is listed in
-``dv/tests/known_failures.txt``.
+``cmt_valid`` is high, then raises the grid again and waits for the commit to complete.
+``ctl_reset_send_p8`` (``SEND_RESET``) holds a commit pending without a grid, raises the grid and
+writes SOFT_RST 0 to 7 cycles later, so that in one of the eight rounds the soft reset starts in
+the cycle of ``cmt_valid``, and drops the grid one cycle after ``dp_rst_n``. In both the design
+drives ``cmt_valid`` high in that cycle, against the Commit section of the control unit document
+and the rule of its checker, and the bound checker stops the test (``a_cmt_grid``). Run without
+the checker, the comparison with the model reports ``cmt_valid`` expected 0 and seen 1 (edge 155
+and edge 4237 of the two runs). Both tests are listed in ``dv/tests/known_failures.txt``.
 
 Float receiver
 --------------

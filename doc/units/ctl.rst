@@ -601,6 +601,10 @@ writable bits of every register for the build) comes from the ``Ctl`` class.
      - metro, P = 8, the ``ctl_p8`` testbench with ``GRID_DROP`` set: four
        commits whose grid falls in the cycle of ``cmt_valid``, each sent
        again when the grid returns.
+   * - ``ctl_reset_send_p8``
+     - metro, P = 8, the ``ctl_p8`` testbench with ``SEND_RESET`` set: a
+       soft reset written 0 to 7 cycles after the grid returns to a
+       pending commit, so that one starts in the cycle of ``cmt_valid``.
    * - ``ctl_campus_p8``
      - campus, P = 8, the same content without the dispersion step and
        the dispersion loads. The dispersion and scan fields other than

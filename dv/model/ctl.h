@@ -136,7 +136,7 @@ class CtlUnit {
   void reset();
   void clock(const CtlIn &in);
   // outputs in the cycle after the last clock(); present() applies the inputs of that cycle,
-  // which hold cmt_valid low while grid_valid is low
+  // and cmt_valid stays low while grid_valid or dp_rst_n is low
   void present(const CtlIn &in);
   const CtlOut &out() const { return out_; }
   // register contents as a read executing in this cycle with these inputs would return them

@@ -651,7 +651,7 @@ void CtlUnit::clock(const CtlIn &in) {
   update_outputs();
 }
 
-void CtlUnit::present(const CtlIn &in) { out_.cmt_valid = cmt_valid_ && in.grid_valid; }
+void CtlUnit::present(const CtlIn &in) { out_.cmt_valid = cmt_valid_ && in.grid_valid && out_.dp_rst_n; }
 
 void CtlUnit::update_outputs() {
   CtlOut &o = out_;

@@ -8,6 +8,8 @@ module tb;
   parameter RANDOM_COMMITS = 25;
   // runs only the cases of a grid lost in the cycle of cmt_valid
   parameter GRID_DROP = 0;
+  // runs only the cases of a soft reset that starts next to the sending cycle
+  parameter SEND_RESET = 0;
 
   localparam NTAPS = (VARIANT == 0) ? 15 : 31;
   localparam W = P + 1;
@@ -1637,6 +1639,42 @@ module tb;
     end
   endtask
 
+  // a soft reset written at every offset from the return of the grid, so that one of them starts
+  // in the cycle of cmt_valid; the grid falls one cycle after dp_rst_n
+  task automatic test_commit_reset_send();
+    $display("commit: soft reset next to the sending cycle");
+    tr_run = 1;
+    idle(100);
+    for (int k = 0; k < 8; k++) begin
+      set_shadow(1'($urandom), $urandom_range(1, NTAPS), $urandom_range(0, 15));
+      wait_mid_frame();
+      grid_valid = 0;
+      commit(1'b0, 16'(cur_frame() + 8));
+      wait_mid_frame();
+      grid_on();
+      idle(k);
+      write_now(A_CTRL, irq_on | 32'h0000_0001);
+      fork
+        begin
+          logic [1:0] resp;
+          take_b(resp);
+        end
+        begin
+          while (dp_rst_n) @(negedge clk);
+          @(negedge clk);
+          grid_valid = 0;
+        end
+      join
+      while (!dp_rst_n) @(negedge clk);
+      idle(20);
+      read_reg(A_CMT_STATUS);
+      wait_mid_frame();
+      grid_on();
+      wait_cmt_valid(40);
+      wait_complete();
+    end
+  endtask
+
   // an outage longer than half the frame-number space
   task automatic test_commit_long_outage();
     logic [15:0] f;
@@ -2141,6 +2179,12 @@ module tb;
     apply_reset(5);
     release_reset_and_probe(0);
 
+    if (SEND_RESET) begin
+      test_commit_reset_send();
+      $display("%0d cycles compared with the model", checked_cycles);
+      $display("TEST PASSED");
+      $finish;
+    end
     if (GRID_DROP) begin
       test_commit_grid_drop();
       $display("%0d cycles compared with the model", checked_cycles);
