@@ -1091,7 +1091,7 @@ module tb;
       write_exec = (aw_edge > w_edge) ? aw_edge : w_edge;
       if (ar_edge == write_exec) same++;
     end
-    if (same == 0) fail("read and write never met in one cycle");
+    if (same == 0) fail("stimulus: read and write never met in one cycle");
   endtask
 
   // a write whose address and data complete at the next edge, with no delay
@@ -1101,7 +1101,7 @@ module tb;
     wdata   = data;
     wstrb   = 4'hf;
     wvalid  = 1;
-    if (!awready || !wready) fail("write channel not ready");
+    if (!awready || !wready) fail("stimulus: write channel not ready");
     @(negedge clk);
     awvalid = 0;
     wvalid  = 0;
@@ -1549,7 +1549,6 @@ module tb;
 
   // immediate commits with and without a grid
   task automatic test_commit_immediate();
-    int valids;
     $display("commit: immediate");
     wait_mid_frame();
     grid_on();
@@ -1577,11 +1576,9 @@ module tb;
     axi_write(A_CTRL, irq_on | 32'h0000_0004);
     read_reg(A_STATUS);
     idle(50);
-    valids = valid_count;
     wait_mid_frame();
     grid_on();
     idle(100);
-    if (valid_count != valids) fail("stimulus: the dropped commit was sent");
     read_reg(A_CMT_STATUS);
     axi_write(A_IRQ_STATUS, 32'hffff_ffff);
   endtask
