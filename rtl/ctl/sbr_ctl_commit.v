@@ -232,7 +232,9 @@ module sbr_ctl_commit #(
     end
   end
 
-  assign cmt_valid = cmt_valid_q;
+  // a send registered in the cycle the grid or the datapath goes away is withdrawn, and the
+  // lost branch above clears SENT, so the commit is sent again
+  assign cmt_valid = cmt_valid_q & grid_valid & dp_rst_n;
   assign cmt_now = cmt_now_q;
   assign cmt_frame = cmt_frame_q;
   assign cmt_mod = cmt_mod_q;
