@@ -180,8 +180,7 @@ Shared carrier phase
 The carrier-phase unit later moved from one phase search per polarization to one search over the
 summed metrics of both polarizations, with a tracked offset of Y in coarse steps. Rows C1 to C6
 were worked through by the designers of the change. Rows R1 to R6 come from a review by a reviewer
-outside the change, who read only the requirements and the carrier-phase document. None of the
-R rows has been fixed in this release, and each of them is also a known issue in the README.
+outside the change, who read only the requirements and the carrier-phase document.
 
 .. list-table::
    :header-rows: 1
@@ -246,10 +245,12 @@ R rows has been fixed in this release, and each of them is also a known issue in
        between 7 and 0, and each flip turns Y by a quarter turn until a pilot run declares a slip.
        The symbols before the run's first window stay wrong and each flip counts a slip.
      - serious
-     - Not fixed yet. The proposed fix holds the offset as 5 bits per full turn, searches with its
-       low 3 bits and writes the Y history entry with the carry of the full offset, so the Y
-       phase is the estimate plus the whole offset in every case.
-     - Not yet covered. The unit stimulus keeps the difference fixed after the grid.
+     - K is held as 5 bits, 32 coarse steps per turn. The search uses its low 3 bits, and the Y
+       history entry takes the top two bits of the 5-bit sum c + K as its extra quadrant, so the Y
+       phase is the shared estimate plus 2048 K in every case.
+     - ``cpr_p8`` (difference drifting from 6.9 to 8.9 coarse steps after the grid, K moving from
+       7 to 8, no symbol error, no slip, every output equal to the model). The case counts one
+       false slip with K held modulo 8.
    * - R2
      - The shared estimate lies between the X and Y minima, so a mismatch of the difference and K
        leaves each output off by up to half a coarse step, and a move of K moves the shared
@@ -284,5 +285,8 @@ R rows has been fixed in this release, and each of them is also a known issue in
      - A swap or conjugation of the link in mid-traffic changes the X and Y difference at once,
        so K is learnt again and the faults of R1 and R2 follow.
      - serious
-     - Covered by the fixes of R1 and R2 once made.
-     - Not yet covered
+     - The fix of R1 keeps a move of K after the grid free of quarter turns. The error of R2 during
+       the relearning is not fixed.
+     - ``cpr_p8`` (a swap and then a conjugation of the link in mid-traffic, K learnt again,
+       the grid loaded again and the difference then drifting across the 7/0 boundary, no symbol
+       error, no slip). Each case counts one false slip with K held modulo 8.

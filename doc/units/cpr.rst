@@ -112,17 +112,20 @@ which is close to half the symbol rotated by -t. The error of a component r is
 ``abs(r) >= 162`` and L = 81 otherwise. The symbol distance is eI^2 + eQ^2, and the window metric is the sum over the 32
 symbols (22 bits, no overflow).
 
-Let Mx(t) and My(t) be the metrics of the X and Y windows at coarse phase t, and K (3 bits) the
-offset of Y (see Polarization offset) that the unit holds in the cycle in which the beat that
-completes the window is presented. The coarse phases are tc(c) = 1024 (2c - 7) for c = 0 to 7
+Let Mx(t) and My(t) be the metrics of the X and Y windows at coarse phase t, and K (5 bits, 32
+coarse steps per turn) the offset of Y (see Polarization offset) that the unit holds in the cycle
+in which the beat that completes the window is presented. The coarse phases are
+tc(c) = 1024 (2c - 7) for c = 0 to 7
 (odd multiples of pi/32 in the range +-7 pi/32). The coarse stage forms the joint metric J(c)
 (23 bits)::
 
     J(c) = Mx(tc(c)) + My(tc((c + K) mod 8))
 
 and keeps the c with the smallest J, the lowest c on a tie. Y is thus searched K coarse
-steps (K pi/16) further on than X. Let cy = (c + K) mod 8 and the carry k = 1 if c + K >= 8 and
-0 otherwise.
+steps (K pi/16) further on than X. Only the low three bits of K take part in the search, because
+the metrics repeat every quarter turn. Let cy = (c + K) mod 8 and the quadrant of Y
+k = floor((c + K) / 8) mod 4, which are the low three bits and the top two bits of the 5-bit sum
+c + K.
 
 The search also keeps the coarse winner of each polarization alone, cx for the smallest
 Mx(tc(c)) and cy0 for the smallest My(tc(c)), each the lowest c on a tie. They do not take part in
@@ -139,9 +142,8 @@ The errors and the metric of (fI, fQ) are formed as in the coarse stage for each
 The stage adds the X and Y metrics of each j and keeps the j with the smallest sum, the lowest j on
 a tie. The shared estimate is the index n = 8c + j and the Y estimate is n_y = 8cy + j, each from
 0 to 63, which stands for the phase theta(n) = 128 (2n - 63), an odd multiple of 128 between
--8,064 and 8,064. When the carry is set, the Y phase theta(n_y) lies a quarter turn below
-theta(n) + 2048 K, so Y takes one quarter more (see Unwrap), and the Y phase is theta(n) + 2048 K
-in every case.
+-8,064 and 8,064. The Y phase theta(n_y) lies k quarter turns below theta(n) + 2048 K, so Y takes
+k quarter turns more (see Unwrap), and the Y phase is theta(n) + 2048 K (mod 2^16) in every case.
 
 .. list-table:: Search constants, coarse (amplitude 255) and fine (amplitude 256)
    :header-rows: 1
@@ -201,8 +203,8 @@ because frame sync finds a separate quadrant for each output and a slip can turn
 
 The estimates are held in a history of 8 entries per polarization, addressed by w mod 8, each holding
 a valid flag, an index and a quadrant. For window w the X entry holds (n, Qu(w)) and the Y entry
-(n_y, Qu(w) + k), where Qu(w) is the counter after window w and k the carry of the search. The
-total phase of a polarization in window w is::
+(n_y, Qu(w) + k), where Qu(w) is the counter after window w and k the quadrant of Y from the
+search. The total phase of a polarization in window w is::
 
     Phi(w) = theta(index) + 16384 (quadrant + Qc)    (mod 2^16)
 
@@ -226,12 +228,16 @@ to a 10-bit signed accumulator A and counts the window::
 
     e = ((cy0 - cx - K + 4) mod 8) - 4
 
-At the 64th window the unit sets K = (K + ((A + 32) >>> 6)) mod 8, which moves K by the mean
+At the 64th window the unit sets K = (K + ((A + 32) >>> 6)) mod 32, which moves K by the mean
 residual rounded half up, and clears A and the count. The residual uses the K in force when it is
 added, including an update made by an earlier window of the same beat, so windows in flight when K
 moves are measured against the new value. The update happens in cycle 12 after the beat that
 completes the 64th window, with the history write, and windows of the same beat are taken in index
 order. Windows completed by beats presented from cycle 13 on are searched with the new K.
+
+K is held over a whole turn, so that a move between 7 and 8 (or between 31 and 0) turns Y by
+pi/16 like any other move. Held modulo 8, such a move would also turn Y by a quarter turn, which
+after the quadrant load of the frame grid reads as a slip on Y.
 
 Once the decision-directed equalizer runs, it turns the Y output onto the phase that the unit
 uses for Y, so the residual settles near zero and K stays fixed. A change of K moves the Y phase
@@ -479,7 +485,11 @@ frame format, one Wiener phase walk for both polarizations on top of a fixed pha
 grid, a quadrant load from the grid, a swapped and conjugated link, quarter-turn and half-turn
 slips on either polarization at a window boundary (with N = 3 and N = 5), a 4 MHz residual offset
 that steps the quadrant counter, a scheduled switch to 16QAM, ``seq_cpr_en`` low and a reset in
-mid-traffic. ``cpr_p8`` passes with the joint search. ``cpr_p64`` was not run after the joint
+mid-traffic. Three cases then drift the phase difference of Y to X by two coarse steps over 8,192
+symbols after a quadrant load, so that K moves between 7 and 8, and require no symbol error and no
+slip: first from 6.9 steps, then after a swap of the link in mid-traffic and after a conjugation
+in mid-traffic. For each of these the grid is withdrawn, K is learnt again over 700 cycles and
+the grid is loaded with the quadrants seen on the output. ``cpr_p8`` passes with the joint search. ``cpr_p64`` was not run after the joint
 search was introduced. At Es/N0 of about 20 dB (QPSK) and 29 dB (16QAM) the output had no
 symbol error after the quadrant load, including across every slip. The test ``cpr_loop_p8`` runs
 this unit in closed loop with the frequency offset unit (see its section) and compares it with the

@@ -169,8 +169,9 @@ def timing(x, y, block=1024, smooth=9):
 
 def bps(ux, uy, mod, offset):
     """Two-stage blind phase search over one window of both polarizations, Y paired with the
-    test phase offset coarse steps on. Returns the shared index n (0..63), the Y index, the
-    quadrant carry of Y and the coarse winner of each polarization alone."""
+    test phase offset coarse steps on (32 steps per turn). Returns the shared index n (0..63),
+    the Y index, the quarter turns of Y beyond its index and the coarse winner of each
+    polarization alone."""
     points = constellation(mod)
 
     def metric(u, theta):
@@ -262,7 +263,7 @@ def receive(zx, zy, mod, ntaps=15, block=64, cma_symbols=1 << 16, foe_symbols=1 
             ux, uy = ox * rot, oy * rot
             for w0 in range(0, block, WINDOW):
                 w = slice(w0, w0 + WINDOW)
-                n, n_y, carry, cx, cy = bps(ux[w], uy[w], mod, offset)
+                n, n_y, quad_y, cx, cy = bps(ux[w], uy[w], mod, offset)
                 if n_prev is not None:
                     if n - n_prev > 32:
                         qu -= 1
@@ -270,12 +271,12 @@ def receive(zx, zy, mod, ntaps=15, block=64, cma_symbols=1 << 16, foe_symbols=1 
                         qu += 1
                 n_prev = n
                 phases[0, w] = theta_of(n) + qu * np.pi / 2
-                phases[1, w] = theta_of(n_y) + (qu + carry) * np.pi / 2
+                phases[1, w] = theta_of(n_y) + (qu + quad_y) * np.pi / 2
                 # slow offset of Y: rounded mean coarse residual of 64 windows
                 offset_acc += (cy - cx - offset + 4) % 8 - 4
                 offset_count += 1
                 if offset_count == 64:
-                    offset = (offset + (offset_acc + 32) // 64) % 8
+                    offset = (offset + (offset_acc + 32) // 64) % 32
                     offset_acc = offset_count = 0
             for p, (o, u) in enumerate(((ox, ux), (oy, uy))):
                 v = u * np.exp(-1j * phases[p])

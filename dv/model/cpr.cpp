@@ -105,8 +105,8 @@ Cpr::Estimate Cpr::search(const std::array<Cplx, 32> &x, const std::array<Cplx, 
       best_c = c;
     }
   }
-  int cy = best_c + k;
-  est.carry = cy >= 8 ? 1 : 0;
+  int cy = best_c + (k & 31);
+  est.quad_y = (cy >> 3) & 3;
   cy &= 7;
 
   int best_j = 0;
@@ -346,7 +346,7 @@ void Cpr::clock(const CprIn &in) {
         have_prev_ = true;
         n_prev_ = est.n;
         hist_[0][d.w & 7] = Entry{true, est.n, qu_};
-        hist_[1][d.w & 7] = Entry{true, est.n_y, (qu_ + est.carry) & 3};
+        hist_[1][d.w & 7] = Entry{true, est.n_y, (qu_ + est.quad_y) & 3};
 
         if (judged) {
           if (good) {
@@ -363,7 +363,7 @@ void Cpr::clock(const CprIn &in) {
         // offset of Y, moved by the rounded mean residual of 64 windows
         offset_acc_ += ((est.coarse_y - est.coarse_x - offset_ + 4) & 7) - 4;
         if (++offset_count_ == 64) {
-          offset_ = (offset_ + ((offset_acc_ + 32) >> 6)) & 7;
+          offset_ = (offset_ + ((offset_acc_ + 32) >> 6)) & 31;
           offset_acc_ = 0;
           offset_count_ = 0;
         }

@@ -21,11 +21,12 @@ class Cpr {
   void present();
   void clock(const CprIn &in);
 
-  // joint phase search of one window on both polarizations, Y offset by k coarse steps
+  // joint phase search of one window on both polarizations, Y offset by k coarse steps (k of 32
+  // per turn, searched with its low 3 bits)
   struct Estimate {
     int n = 0;
     int n_y = 0;
-    int carry = 0;
+    int quad_y = 0;  // quarter turns of c + k
     int coarse_x = 0;
     int coarse_y = 0;
   };

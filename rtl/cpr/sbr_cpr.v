@@ -170,11 +170,11 @@ module sbr_cpr #(
 
   // phase search
 
-  wire [2:0] offset_y;
+  wire [4:0] offset_y;
   wire [E-1:0] est_valid;
   wire [E*6-1:0] est_n;
   wire [E*6-1:0] est_n_y;
-  wire [E-1:0] est_carry;
+  wire [E*2-1:0] est_quad_y;
   wire [E*3-1:0] est_coarse_x;
   wire [E*3-1:0] est_coarse_y;
 
@@ -206,7 +206,7 @@ module sbr_cpr #(
           .out_valid(est_valid[e]),
           .out_index(est_n[e*6+:6]),
           .out_index_y(est_n_y[e*6+:6]),
-          .out_carry(est_carry[e]),
+          .out_quad_y(est_quad_y[e*2+:2]),
           .out_coarse_x(est_coarse_x[e*3+:3]),
           .out_coarse_y(est_coarse_y[e*3+:3])
       );
@@ -267,7 +267,7 @@ module sbr_cpr #(
       .est_valid(est_valid),
       .est_n(est_n),
       .est_n_y(est_n_y),
-      .est_carry(est_carry),
+      .est_quad_y(est_quad_y),
       .est_coarse_x(est_coarse_x),
       .est_coarse_y(est_coarse_y),
       .hist_x_flat(hist_x_flat),

@@ -8,16 +8,16 @@ module sbr_cpr_bps (
     input [32*10-1:0] in_xq,
     input [32*10-1:0] in_yi,
     input [32*10-1:0] in_yq,
-    // offset of Y in coarse steps, cycle 0
-    input [2:0] in_offset,
+    // offset of Y in coarse steps, 32 per turn, cycle 0
+    input [4:0] in_offset,
     // modulation per symbol, one cycle later
     input [31:0] in_mod_s1,
 
-    // shared estimate n, Y index and quadrant carry, own coarse winners, 12 cycles after the window
+    // shared estimate n, Y index and quadrant, own coarse winners, 12 cycles after the window
     output out_valid,
     output [5:0] out_index,
     output [5:0] out_index_y,
-    output out_carry,
+    output [1:0] out_quad_y,
     output [2:0] out_coarse_x,
     output [2:0] out_coarse_y
 );
@@ -85,7 +85,7 @@ module sbr_cpr_bps (
   endfunction
 
   reg [N-1:0] mod_d[2:MOD_DELAY + 1];
-  reg [2:0] offset_d[1:OFFSET_DELAY];
+  reg [4:0] offset_d[1:OFFSET_DELAY];
   reg valid_d[1:11];
   integer d;
 
@@ -196,7 +196,7 @@ module sbr_cpr_bps (
 
   always @(*) begin
     for (c = 0; c < PH; c = c + 1) begin
-      pair = c[2:0] + offset_d[4];
+      pair = c[2:0] + offset_d[4][2:0];
       coarse_joint_c[c*JW+:JW] =
           joint_sum(coarse_part_x_s4[c*4*TW+:4*TW], coarse_part_y_s4[pair*4*TW+:4*TW]);
     end
@@ -259,8 +259,8 @@ module sbr_cpr_bps (
     coarse_y_s6 <= argmin(widen(coarse_metric_y_s5));
   end
 
-  // winners' rotated windows, Y taken at the paired phase
-  wire [3:0] coarse_sum_y = {1'b0, coarse_best_s6} + {1'b0, offset_d[OFFSET_DELAY]};
+  // winners' rotated windows, Y taken at the paired phase, and the quarter turns of the whole sum
+  wire [4:0] coarse_sum_y = {2'b00, coarse_best_s6} + offset_d[OFFSET_DELAY];
   wire [2:0] coarse_best_y = coarse_sum_y[2:0];
   reg [N*HW-1:0] pick_xi;
   reg [N*HW-1:0] pick_xq;
@@ -340,13 +340,13 @@ module sbr_cpr_bps (
   // estimate
   reg [2:0] coarse_best_d[7:11];
   reg [2:0] coarse_best_y_d[7:11];
-  reg carry_d[7:11];
+  reg [1:0] quad_y_d[7:11];
   reg [2:0] coarse_x_d[7:11];
   reg [2:0] coarse_y_d[7:11];
   reg [2:0] fine_best;
   reg [5:0] index_s12;
   reg [5:0] index_y_s12;
-  reg carry_s12;
+  reg [1:0] quad_y_s12;
   reg [2:0] coarse_x_s12;
   reg [2:0] coarse_y_s12;
   reg valid_s12;
@@ -358,19 +358,19 @@ module sbr_cpr_bps (
   always @(posedge clk) begin
     coarse_best_d[7] <= coarse_best_s6;
     coarse_best_y_d[7] <= coarse_best_y;
-    carry_d[7] <= coarse_sum_y[3];
+    quad_y_d[7] <= coarse_sum_y[4:3];
     coarse_x_d[7] <= coarse_x_s6;
     coarse_y_d[7] <= coarse_y_s6;
     for (d = 8; d <= 11; d = d + 1) begin
       coarse_best_d[d] <= coarse_best_d[d-1];
       coarse_best_y_d[d] <= coarse_best_y_d[d-1];
-      carry_d[d] <= carry_d[d-1];
+      quad_y_d[d] <= quad_y_d[d-1];
       coarse_x_d[d] <= coarse_x_d[d-1];
       coarse_y_d[d] <= coarse_y_d[d-1];
     end
     index_s12 <= {coarse_best_d[11], fine_best};
     index_y_s12 <= {coarse_best_y_d[11], fine_best};
-    carry_s12 <= carry_d[11];
+    quad_y_s12 <= quad_y_d[11];
     coarse_x_s12 <= coarse_x_d[11];
     coarse_y_s12 <= coarse_y_d[11];
   end
@@ -386,7 +386,7 @@ module sbr_cpr_bps (
   assign out_valid = valid_s12;
   assign out_index = index_s12;
   assign out_index_y = index_y_s12;
-  assign out_carry = carry_s12;
+  assign out_quad_y = quad_y_s12;
   assign out_coarse_x = coarse_x_s12;
   assign out_coarse_y = coarse_y_s12;
 

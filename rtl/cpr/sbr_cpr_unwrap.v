@@ -14,7 +14,7 @@ module sbr_cpr_unwrap #(
     input [P/32:0] est_valid,
     input [(P/32+1)*6-1:0] est_n,
     input [(P/32+1)*6-1:0] est_n_y,
-    input [P/32:0] est_carry,
+    input [(P/32+1)*2-1:0] est_quad_y,
     input [(P/32+1)*3-1:0] est_coarse_x,
     input [(P/32+1)*3-1:0] est_coarse_y,
 
@@ -22,8 +22,8 @@ module sbr_cpr_unwrap #(
     output [8*9-1:0] hist_x_flat,
     output [8*9-1:0] hist_y_flat,
 
-    // offset of Y for the next windows, in coarse steps
-    output [2:0] offset,
+    // offset of Y for the next windows, in coarse steps, 32 per turn
+    output [4:0] offset,
 
     output report_valid,
     output [`SBR_PHW-1:0] report_x,
@@ -59,7 +59,7 @@ module sbr_cpr_unwrap #(
   reg [4:0] good_run;
   reg [3:0] bad_run;
   reg lock;
-  reg [2:0] offset_q;
+  reg [4:0] offset_q;
   reg [AW-1:0] offset_acc;
   reg [5:0] offset_count;
 
@@ -69,7 +69,7 @@ module sbr_cpr_unwrap #(
   reg [4:0] good_run_c;
   reg [3:0] bad_run_c;
   reg lock_c;
-  reg [2:0] offset_c;
+  reg [4:0] offset_c;
   reg [AW-1:0] offset_acc_c;
   reg [5:0] offset_count_c;
   reg [AW-1:0] offset_mean;
@@ -121,7 +121,7 @@ module sbr_cpr_unwrap #(
         prev_n_c = n_e;
         have_c = 1'b1;
         entry_x_c[k*9+:9] = {1'b1, n_e, qu_c};
-        entry_y_c[k*9+:9] = {1'b1, est_n_y[k*6+:6], qu_c + {1'b0, est_carry[k]}};
+        entry_y_c[k*9+:9] = {1'b1, est_n_y[k*6+:6], qu_c + est_quad_y[k*2+:2]};
 
         // lock on the step after unwrapping
         step = step + ((turn != 2'd0) ? 7'd64 : 7'd0);
@@ -145,11 +145,11 @@ module sbr_cpr_unwrap #(
         end
 
         // Y offset moves by the rounded mean residual of every 64 windows
-        residual = est_coarse_y[k*3+:3] - est_coarse_x[k*3+:3] - offset_c;
+        residual = est_coarse_y[k*3+:3] - est_coarse_x[k*3+:3] - offset_c[2:0];
         offset_acc_c = offset_acc_c + {{(AW - 3) {residual[2]}}, residual};
         if (offset_count_c == 6'd63) begin
           offset_mean = offset_acc_c + ROUND_HALF;
-          offset_c = offset_c + offset_mean[8:6];
+          offset_c = offset_c + {{2{offset_mean[8]}}, offset_mean[8:6]};
           offset_acc_c = {AW{1'b0}};
         end
         offset_count_c = offset_count_c + 6'd1;
@@ -167,7 +167,7 @@ module sbr_cpr_unwrap #(
       good_run_c = 5'd0;
       bad_run_c = 4'd0;
       lock_c = 1'b0;
-      offset_c = 3'd0;
+      offset_c = 5'd0;
       offset_acc_c = {AW{1'b0}};
       offset_count_c = 6'd0;
     end
@@ -186,7 +186,7 @@ module sbr_cpr_unwrap #(
       good_run <= 5'd0;
       bad_run <= 4'd0;
       lock <= 1'b0;
-      offset_q <= 3'd0;
+      offset_q <= 5'd0;
       offset_acc <= {AW{1'b0}};
       offset_count <= 6'd0;
       report_q <= 1'b0;

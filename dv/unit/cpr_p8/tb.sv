@@ -223,6 +223,7 @@ module tb;
   int qam_from_frame;  // frames at or after this number are 16QAM
   real ch_phase[2];
   real ch_step;  // rad per symbol
+  real ch_drift;  // rad per symbol on Y alone
   real ch_wiener;  // rad rms per symbol
   real ch_noise;
   bit ch_swap;
@@ -295,6 +296,7 @@ module tb;
         ci = si[lp];
         cq = ch_conj ? -sq[lp] : sq[lp];
         ch_phase[p] += walk;
+        if (p == 1) ch_phase[p] += ch_drift;
         if (sym_index + m == jump_index[p]) ch_phase[p] += jump_size[p];
         ang = ch_phase[p];
         ri = ci * $cos(ang) - cq * $sin(ang) + ch_noise * $dist_normal(seed, 0, 1000) / 1000.0;
@@ -361,6 +363,17 @@ module tb;
     end
   end
 
+  // moves of the Y offset across a multiple of a quarter turn, seen as its low bits passing 7 and 0
+  int offset_wraps;
+  reg [2:0] offset_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && err_on && dut.offset_y[2:0] != offset_seen &&
+        ((dut.offset_y[2:0] == 3'd0 && offset_seen == 3'd7) || (dut.offset_y[2:0] == 3'd7 && offset_seen == 3'd0)))
+      offset_wraps++;
+    offset_seen <= dut.offset_y[2:0];
+  end
+
   // sequences
   task automatic tick();
     @(posedge clk);
@@ -423,6 +436,27 @@ module tb;
     tick();
   endtask
 
+  // the frame is lost while the offset learns a new polarization difference, then found again
+  task automatic relearn();
+    grid_valid = 1'b0;
+    run_traffic(700);
+    publish_grid();
+    settle();
+  endtask
+
+  // the difference drifts by two coarse steps, so the offset moves across 7.5 and a multiple of
+  // a quarter turn with the grid loaded, with no symbol error and no slip
+  task automatic drift_across(string name);
+    int slips;
+    slips = cpr_sts_slip_count;
+    offset_wraps = 0;
+    ch_drift = 2.0 * (PI / 16.0) / 8192.0;
+    measure(name, 1000, 0.0);
+    ch_drift = 0.0;
+    if (offset_wraps == 0) fail($sformatf("%s: the offset did not pass between 7 and 0", name));
+    if (cpr_sts_slip_count != slips) fail($sformatf("%s: %0d slips counted", name, cpr_sts_slip_count - slips));
+  endtask
+
   task automatic measure(string name, int cycles, real max_ser);
     real ser;
     err_count[0] = 0;
@@ -446,6 +480,7 @@ module tb;
     ch_phase[0] = 0.3;
     ch_phase[1] = -2.0;
     ch_step = 0.0;
+    ch_drift = 0.0;
     ch_wiener = 0.004;
     ch_noise = 36.0;
     ch_swap = 0;
@@ -527,6 +562,30 @@ module tb;
     jump_size[1] = PI;
     measure("QPSK across a half-turn slip", 1000, 0.0);
     if (cpr_sts_slip_count != 1) fail($sformatf("slips counted %0d, expected 1", cpr_sts_slip_count));
+
+    // Y set 6.9 coarse steps on from X, then a slow drift across the offset 7/0 boundary
+    ch_phase[1] = ch_phase[0] + 6.9 * PI / 16.0;
+    relearn();
+    drift_across("QPSK with the difference drifting across the offset boundary");
+
+    // the link swapped in traffic turns the difference to about -8.9 steps, 7.1 modulo 8, and the
+    // drift then crosses the boundary again
+    begin
+      real swap_phase;
+      ch_swap = !ch_swap;
+      swap_phase = ch_phase[0];
+      ch_phase[0] = ch_phase[1];
+      ch_phase[1] = swap_phase;
+    end
+    relearn();
+    drift_across("QPSK after a swap in traffic");
+
+    // the same for a conjugation of the link
+    ch_conj = !ch_conj;
+    ch_phase[0] = -ch_phase[0];
+    ch_phase[1] = -ch_phase[1];
+    relearn();
+    drift_across("QPSK after a conjugation in traffic");
 
     run_traffic(40);
     $display("beats checked %0d, reports checked %0d, errors %0d", u_check.beats_checked, u_check.reports_checked,
