@@ -265,22 +265,29 @@ outside the change, who read only the requirements and the carrier-phase documen
        window, so both pilot runs declare in the same cycle. The document does not say whether
        the slip count then rises by one or by two.
      - moderate
-     - Not fixed yet. The count is to be stated (two, saturating) in the document and the model.
-     - Not yet covered
+     - The unit document states a count of two, saturating at 65,535, and one event cycle. The
+       RTL and the reference model already counted two.
+     - ``cpr_p8`` (both outputs turned in the same window, two slips and one event cycle). The
+       saturation of the count is not tested.
    * - R4
      - The reset list of the unit does not name K, its accumulator and the count of windows, so
        the state after a reset of the unit in mid-traffic is not specified.
      - moderate
-     - Not fixed yet. The reset values are to be listed with the other state.
-     - Not yet covered
+     - The unit document lists the state after reset in a table: K, A and the window count are 0,
+       as the RTL and the reference model already did.
+     - ``cpr_p8`` (reset in mid-traffic with K and the window count non-zero, offset state read as
+       zero after it, every output equal to the model, no symbol error after the grid is loaded
+       again)
    * - R5
      - The statement that a slip run of N = 7 is corrected within the hold buffer assumes no
        valid gaps. With one invalid cycle in four at P = 8 a run spans about 37 cycles against
        35, and the first beat of the slip window leaves the buffer uncorrected.
      - moderate
-     - Not fixed yet. The coverage is to be stated in cycles with the largest gap count it
-       allows for each N. The unit tests use N = 3 and 5, which fit.
-     - Not yet covered
+     - The unit document states the coverage as H - 1 cycles from the first beat of window s to the
+       beat of the deciding pilot and gives the largest number of invalid cycles for each N and P
+       (10 for N = 7 at P = 8, 3 at P = 64).
+     - ``cpr_p8`` (N = 7 with the deciding beat H - 1 cycles after the first beat of the window, no
+       symbol error, and H cycles after it, exactly the turned symbols of that beat left)
    * - R6
      - A swap or conjugation of the link in mid-traffic changes the X and Y difference at once,
        so K is learnt again and the faults of R1 and R2 follow.

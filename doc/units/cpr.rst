@@ -416,7 +416,9 @@ When a run starts, the unit notes the window of its first pilot, s = ((index of 
 mod 256. When the run reaches N = max(``ctl_cpr_slip_n``, 3), a slip is declared: Qc = Qc + o, the
 run is cleared, ``cpr_sts_slip_count`` is incremented (saturating at 65,535) and ``cpr_evt_slip``
 pulses in cycle 20. The corrected Qc shows from cycle 20, so later beats include it.
-At most one slip per polarization can be declared in a cycle. A pilot is compared only when
+At most one slip per polarization can be declared in a cycle. When both polarizations declare in
+the same cycle, as after a wrong step of the shared quadrant counter, the count rises by two
+(saturating at 65,535) and ``cpr_evt_slip`` pulses once. A pilot is compared only when
 ``seq_cpr_en`` is high in its cycle 19, and every cycle with ``seq_cpr_en`` low clears the runs.
 The quadrants of the derotated pilots are taken in cycle 18 and compared one cycle later, because
 the pilot lanes are selected from the whole beat.
@@ -432,11 +434,51 @@ symbol is multiplied by j^-sum (exact, by exchanging and negating components) an
 ``cpr_*`` in cycle 20 + H. Records declared in cycle 18 + H or earlier are seen.
 
 A beat presented up to H - 1 cycles before the beat that holds the deciding pilot is therefore still
-corrected. A run of N pilots covers at most 32N - 1 symbols from the start of window s, which is 223
-symbols for N = 7, about 28 cycles at P = 8 and 4 cycles at P = 64, inside H - 1 (35 and 7). Only the
-last two slips of a polarization are kept, so when three slips of a polarization are declared while
-a beat waits, the first record is gone and the third is three generations ahead, and only the
-second is undone on that beat.
+corrected, and a beat presented H cycles or more before it leaves the buffer uncorrected. A run of N
+pilots ends at most 32N - 1 symbols after the first symbol of window s. These symbols fill at most
+V = floor((32N + P - 1) / (P + 1)) beats after the beat that holds that first symbol, so the slip
+is undone on the whole of window s when at most H - 1 - V invalid cycles fall between the two
+beats. The table gives that count. A run with more invalid cycles leaves the first beats of
+window s turned on the ``cpr_*`` stream.
+
+.. list-table:: Largest number of invalid cycles between the first beat of window s and the beat
+   of the deciding pilot
+   :header-rows: 1
+
+   * - N
+     - P = 8 (H - 1 = 35)
+     - P = 16 (19)
+     - P = 32 (11)
+     - P = 64 (7)
+   * - 3
+     - 24
+     - 13
+     - 8
+     - 5
+   * - 4
+     - 20
+     - 11
+     - 7
+     - 5
+   * - 5
+     - 17
+     - 9
+     - 6
+     - 4
+   * - 6
+     - 13
+     - 7
+     - 5
+     - 4
+   * - 7
+     - 10
+     - 5
+     - 4
+     - 3
+
+Only the last two slips of a polarization are kept, so when three slips of a polarization are
+declared while a beat waits, the first record is gone and the third is three generations ahead,
+and only the second is undone on that beat.
 
 The decisions for adaptation are not corrected and need not be, since they are rotated back by the
 same phase that was used to make them.
@@ -463,9 +505,41 @@ the acknowledge.
 Reset and enable
 ----------------
 
-Reset clears the history, the counters, the slip records, the window fill flag, the commit state
-and all valid flags. The window buffer, the hold buffer and the delay line data have no reset and
-hold unknown values after it. A window that uses window buffer contents from before the reset is
+Reset sets the state of the unit to the values in the table. The window buffer, the hold buffer
+and the delay line data have no reset and hold unknown values after it.
+
+.. list-table:: State after reset
+   :header-rows: 1
+
+   * - State
+     - Value
+   * - History entries of both polarizations
+     - invalid
+   * - Quadrant counter Qu, previous estimate
+     - 0, none on record
+   * - Correction counters Qc of X and Y
+     - 0
+   * - Offset K, its accumulator A and its window count
+     - 0, 0, 0
+   * - Good and bad window counts, ``cpr_sts_lock``
+     - 0, 0, low
+   * - Pilot runs and run offsets of X and Y
+     - 0
+   * - Slip generations G and slip records
+     - 0, invalid
+   * - ``cpr_sts_slip_count``, ``cpr_evt_slip``
+     - 0, low
+   * - Window fill flags
+     - empty
+   * - Active modulation, pending change, ``cpr_cmt_ack``
+     - QPSK, none, low
+   * - Valid flags of the pipeline, the hold buffer and ``cpr_phase_valid``
+     - low
+
+A reset in mid-traffic therefore starts the search with K = 0 and learns the offset again from
+the first 64 windows that write valid entries.
+
+A window that uses window buffer contents from before the reset is
 a partial window, which gets no estimate, and hold buffer and delay line data leave the unit only
 with their reset valid flags. The index and symbol outputs of the ``cpr_*`` and ``cpr_fb_*``
 streams are therefore unknown until their first valid beat after reset, and every other output is
@@ -489,7 +563,15 @@ mid-traffic. Three cases then drift the phase difference of Y to X by two coarse
 symbols after a quadrant load, so that K moves between 7 and 8, and require no symbol error and no
 slip: first from 6.9 steps, then after a swap of the link in mid-traffic and after a conjugation
 in mid-traffic. For each of these the grid is withdrawn, K is learnt again over 700 cycles and
-the grid is loaded with the quadrants seen on the output. ``cpr_p8`` passes with the joint search. ``cpr_p64`` was not run after the joint
+the grid is loaded with the quadrants seen on the output. Further cases turn both outputs by a
+quarter turn in the same window (two slips declared in one cycle, a count of two and one event
+cycle), run N = 7 slips with the invalid cycles placed so that the beat of the deciding pilot
+comes H - 1 cycles after the first beat of window s (no symbol error) and H cycles after it
+(exactly the symbols of window s in that first beat stay turned), and reset the unit in
+mid-traffic with K and the window count away from zero, after which K, A and the count must read
+zero. The saturation of the slip count is not reached by any test.
+
+``cpr_p8`` passes with the joint search. ``cpr_p64`` was not run after the joint
 search was introduced. At Es/N0 of about 20 dB (QPSK) and 29 dB (16QAM) the output had no
 symbol error after the quadrant load, including across every slip. The test ``cpr_loop_p8`` runs
 this unit in closed loop with the frequency offset unit (see its section) and compares it with the

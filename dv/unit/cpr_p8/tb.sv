@@ -374,6 +374,13 @@ module tb;
     offset_seen <= dut.offset_y[2:0];
   end
 
+  // cycles with a slip event
+  int evt_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && err_on && cpr_evt_slip) evt_cycles++;
+  end
+
   // sequences
   task automatic tick();
     @(posedge clk);
@@ -455,6 +462,54 @@ module tb;
     ch_drift = 0.0;
     if (offset_wraps == 0) fail($sformatf("%s: the offset did not pass between 7 and 0", name));
     if (cpr_sts_slip_count != slips) fail($sformatf("%s: %0d slips counted", name, cpr_sts_slip_count - slips));
+  endtask
+
+  // a quarter turn on X from the start of a window, with the N = 7 run decided span cycles after
+  // the beat holding the first symbol of that window
+  task automatic slip_with_span(string name, int span, int max_span);
+    longint start, pilot_at, first;
+    int pos, beats, late, slips;
+    start = ((sym_index >> 5) + 12) << 5;
+    pos = (start + 8 - frame_origin) & 12'hfff;
+    while (pos < 64 || pos > 4096 - 7 * 32) begin
+      start += 32;
+      pos = (start + 8 - frame_origin) & 12'hfff;
+    end
+    pilot_at = start + 8 + 6 * 32;
+    jump_index[0] = start;
+    jump_size[0] = PI / 2.0;
+    slips = cpr_sts_slip_count;
+    err_count[0] = 0;
+    err_count[1] = 0;
+    err_total = 0;
+    err_on = 1;
+    while (sym_index + W <= start) begin
+      if ($urandom_range(0, 999) >= gap_prob_k) begin
+        make_beat();
+        foe_valid = 1'b1;
+      end
+      tick();
+    end
+    first = sym_index;
+    make_beat();
+    foe_valid = 1'b1;
+    tick();
+    beats = (pilot_at - first) / W;
+    repeat (span - beats) tick();
+    repeat (beats) begin
+      make_beat();
+      foe_valid = 1'b1;
+      tick();
+    end
+    run_traffic(200);
+    err_on = 0;
+    // beyond the limit the symbols of the first beat from the window start stay turned
+    late = (span > max_span) ? first + W - start : 0;
+    $display("%s: span %0d cycles (limit %0d), symbol errors x %0d y %0d, slips %0d", name, span, max_span,
+             err_count[0], err_count[1], cpr_sts_slip_count);
+    if (err_count[0] != late || err_count[1] != 0)
+      fail($sformatf("%s: symbol errors x %0d y %0d, expected %0d and 0", name, err_count[0], err_count[1], late));
+    if (cpr_sts_slip_count != slips + 1) fail($sformatf("%s: %0d slips counted", name, cpr_sts_slip_count - slips));
   endtask
 
   task automatic measure(string name, int cycles, real max_ser);
@@ -586,6 +641,45 @@ module tb;
     ch_phase[1] = -ch_phase[1];
     relearn();
     drift_across("QPSK after a conjugation in traffic");
+
+    // both outputs turned in the same window, as by a wrong step of the shared unwrap counter: two
+    // declarations in one cycle count two slips and raise one event
+    begin
+      int slips;
+      slips = cpr_sts_slip_count;
+      evt_cycles = 0;
+      jump_index[0] = ((sym_index >> 5) + 30) << 5;
+      jump_index[1] = jump_index[0];
+      jump_size[0] = PI / 2.0;
+      jump_size[1] = PI / 2.0;
+      measure("QPSK with both outputs turned at once", 800, 0.0);
+      if (cpr_sts_slip_count != slips + 2 || evt_cycles != 1)
+        fail($sformatf("joint turn: %0d slips in %0d event cycles, expected 2 in 1", cpr_sts_slip_count - slips,
+                       evt_cycles));
+    end
+
+    // N = 7 with the valid gaps at the hold-buffer limit and one cycle beyond it
+    ctl_cpr_slip_n = 3'd7;
+    slip_with_span("QPSK N = 7 run at the hold limit", HOLD - 1, HOLD - 1);
+    slip_with_span("QPSK N = 7 run beyond the hold limit", HOLD, HOLD - 1);
+    ctl_cpr_slip_n = 3'd5;
+
+    // reset in mid-traffic with the offset state away from zero
+    $display("before reset: offset %0d, accumulator %0d, windows %0d", dut.u_unwrap.offset_q,
+             $signed(dut.u_unwrap.offset_acc), dut.u_unwrap.offset_count);
+    if (dut.u_unwrap.offset_q == 0 || dut.u_unwrap.offset_count == 0) fail("offset state at zero before the reset");
+    run_traffic(5);
+    do_reset(2);
+    grid_valid = 1'b0;
+    if (dut.u_unwrap.offset_q != 0 || dut.u_unwrap.offset_acc != 0 || dut.u_unwrap.offset_count != 0)
+      fail("offset state not cleared by reset");
+    make_beat();
+    foe_valid = 1'b1;
+    tick();
+    run_traffic(700);
+    publish_grid();
+    settle();
+    measure("QPSK after a reset in traffic", 600, 0.0);
 
     run_traffic(40);
     $display("beats checked %0d, reports checked %0d, errors %0d", u_check.beats_checked, u_check.reports_checked,
