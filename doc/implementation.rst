@@ -535,6 +535,71 @@ argmin compares the eight 22-bit metrics one after the other, seven compares and
 cycle, and the fine argmin before ``index_s12`` has the same form. This decision logic was not
 changed here and had not been timed before.
 
+The argmin is now a compare tree that keeps the left operand on a tie, and the top of the unit
+failed its port budgets by 273.4 ps at P = 8. The unit at P = 8 is too large to time whole on the
+shared machine at will, so its top was timed with reduced engines that keep the real collection,
+the real coarse phase class with the constants of c = 0 in all sixteen coarse places, one fine
+class in all sixteen fine places, and a register in place of the level errors, squares and sums
+(``SBR_UNITS=cpr SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p8`` on a copy of the RTL with
+those changes). The worst path of that top (-132.5 ps) starts at the beat offset
+``foe_index[4:0]``, an input port with the 30 % budget, runs through the window select of
+``sbr_cpr_gather`` (659.5 ps) and ends in the coarse phase classes, which multiplied the window by
+their constants in cycle 0 and needed it 914.3 ps before the clock edge. The same run timed the
+argmin trees of the engine: 563.4 ps to ``coarse_best_s6`` and 584.0 ps to ``index_s12`` from
+register to register.
+
+Each coarse phase class now registers the window it receives and forms the rotation, products and
+sum, in cycle 1 ahead of the level error, so cycle 0 holds only the collection select. A class
+keeps 640 flip-flops of window in place of 2,432 of products. The level error in
+``sbr_cpr_bps_metric`` no longer forms the magnitude with a carry chain of its own: a negative
+component enters as its complement with the missing one as a carry, the level is chosen from a
+compare on the complement, and the distance is formed both ways round in parallel, so the error
+has one carry chain. It was proved equal to the former expression for all 2^14 inputs with a
+Yosys SAT miter, run once outside the make targets. Latency and results of the unit are unchanged,
+and ``cpr_p8`` still matches the reference model in every output.
+The classes were timed alone with ``SBR_TOP=sbr_cpr_bps_phase`` and the constants of c = 0 set
+as the default parameter in a copy of the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Cells
+     - Flip-flops
+     - Setup slack with port budgets
+     - Setup slack, register to register
+     - Hold slack
+   * - ``sbr_cpr_bps_phase`` (c = 0) with its metric, products registered
+     - 55,398
+     - 3,462
+     - 433.1
+     - 433.1
+     - 92.2
+   * - The same, window registered, former level error
+     - 50,545
+     - 1,798
+     - 58.5
+     - 58.5
+     - 90.1
+   * - The same, window registered, level error with one carry chain
+     - 49,501
+     - 1,798
+     - 109.2
+     - 109.2
+     - 90.1
+   * - ``sbr_cpr_bps_metric``, former level error
+     - 27,134
+     - 1,158
+     - 388.7
+     - 818.5
+     - 111.1
+   * - ``sbr_cpr_bps_metric``, level error with one carry chain
+     - 25,965
+     - 1,158
+     - 619.7
+     - 822.4
+     - 105.9
+
 The P-dependent classes of the unit were timed one by one at P = 64 with the current RTL, each
 with ``SBR_TOP=<class>`` and ``metro_p64`` as for the slip detector below.
 

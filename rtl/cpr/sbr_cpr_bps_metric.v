@@ -18,24 +18,49 @@ module sbr_cpr_bps_metric (
   localparam TW = DW + 3;
   localparam SW = DW + 5;
 
-  // rotated component to clipped distance from the nearest level
-  function [MW-1:0] level_error;
-    input signed [RW-1:0] r;
-    input qam;
-    reg [RW-1:0] mag;
-    reg [RW-1:0] lvl;
-    reg [RW-1:0] diff;
+  localparam [RW:0] LEVEL_QPSK = 14'd181;
+  localparam [RW:0] LEVEL_INNER = 14'd81;
+  localparam [RW:0] LEVEL_OUTER = 14'd243;
+  localparam [RW-1:0] INNER_LIMIT = 13'd162;
+
+  // distance of neg + x from a level, both ways round in parallel, so one carry chain deep
+  function [RW:0] level_distance;
+    input [RW-1:0] x;
+    input neg;
+    input [RW:0] level;
+    reg [RW:0] up;
+    reg [RW:0] down;
     begin
-      mag = r[RW-1] ? -r : r;
+      up = {1'b0, x} + ~level + {{RW{1'b0}}, 1'b1} + {{RW{1'b0}}, neg};
+      down = level + ~{1'b0, x} + {{RW{1'b0}}, !neg};
+      level_distance = up[RW] ? down : up;
+    end
+  endfunction
+
+  // rotated component to clipped distance from the nearest level
+  // A negative component enters as its complement with the missing one as a carry, which
+  // keeps the magnitude off the critical path.
+  function [MW-1:0] level_error;
+    input [RW-1:0] r;
+    input qam;
+    reg neg;
+    reg [RW-1:0] x;
+    reg outer;
+    reg [RW:0] level;
+    reg [RW:0] diff;
+    begin
+      neg = r[RW-1];
+      x = neg ? ~r : r;
+      outer = neg ? (x >= INNER_LIMIT - 13'd1) : (x >= INNER_LIMIT);
       if (!qam) begin
-        lvl = 13'd181;
-      end else if (mag >= 13'd162) begin
-        lvl = 13'd243;
+        level = LEVEL_QPSK;
+      end else if (outer) begin
+        level = LEVEL_OUTER;
       end else begin
-        lvl = 13'd81;
+        level = LEVEL_INNER;
       end
-      diff = (mag >= lvl) ? mag - lvl : lvl - mag;
-      level_error = (diff > 13'd255) ? 8'd255 : diff[MW-1:0];
+      diff = level_distance(x, neg, level);
+      level_error = (diff[RW:MW] != 0) ? {MW{1'b1}} : diff[MW-1:0];
     end
   endfunction
 

@@ -31,18 +31,28 @@ module sbr_cpr_bps_phase #(
 
   integer sym;
 
+  // the window arrives late in cycle 0 through the collection select, so it is registered
+  // here and the whole rotation follows in cycle 1, ahead of the level error
+  reg [N*UW-1:0] in_i_s1;
+  reg [N*UW-1:0] in_q_s1;
+
+  always @(posedge clk) begin
+    in_i_s1 <= in_i;
+    in_q_s1 <= in_q;
+  end
+
   // rotate
   reg signed [PW-1:0] p_ic[0:N-1];
   reg signed [PW-1:0] p_qs[0:N-1];
   reg signed [PW-1:0] p_qc[0:N-1];
   reg signed [PW-1:0] p_is[0:N-1];
 
-  always @(posedge clk) begin
+  always @(*) begin
     for (sym = 0; sym < N; sym = sym + 1) begin
-      p_ic[sym] <= $signed(in_i[sym*UW+:UW]) * COS_K;
-      p_qs[sym] <= $signed(in_q[sym*UW+:UW]) * SIN_K;
-      p_qc[sym] <= $signed(in_q[sym*UW+:UW]) * COS_K;
-      p_is[sym] <= $signed(in_i[sym*UW+:UW]) * SIN_K;
+      p_ic[sym] = $signed(in_i_s1[sym*UW+:UW]) * COS_K;
+      p_qs[sym] = $signed(in_q_s1[sym*UW+:UW]) * SIN_K;
+      p_qc[sym] = $signed(in_q_s1[sym*UW+:UW]) * COS_K;
+      p_is[sym] = $signed(in_i_s1[sym*UW+:UW]) * SIN_K;
     end
   end
 
