@@ -257,9 +257,13 @@ outside the change, who read only the requirements and the carrier-phase documen
        estimate and both reports by about half its change with no carrier motion (pi/32 per step,
        pi/8 when K is learnt again after a singularity).
      - moderate
-     - Not fixed yet. The proposed fix tracks the offset in fine steps with a rotation of Y by
-       the remainder, and drops the report of the first window searched with a new K.
-     - Not yet covered
+     - Not fixed. The proposed fix needs K in fine steps (256 per turn), a Y fine stage that also
+       evaluates the coarse window after cy so that Y can be searched at n plus a fine remainder
+       (eight more fine test phases per engine), a residual from the fine winners of each
+       polarization alone, and a flag that drops the report of the first window searched with a
+       new K, in the document, the reference model, the float receiver and the RTL. The area and
+       timing of the extra fine phases have not been estimated.
+     - Not covered
    * - R3
      - Under the shared estimate a wrong step of the unwrap counter turns both outputs in the same
        window, so both pilot runs declare in the same cycle. The document does not say whether
@@ -292,8 +296,8 @@ outside the change, who read only the requirements and the carrier-phase documen
      - A swap or conjugation of the link in mid-traffic changes the X and Y difference at once,
        so K is learnt again and the faults of R1 and R2 follow.
      - serious
-     - The fix of R1 keeps a move of K after the grid free of quarter turns. The error of R2 during
-       the relearning is not fixed.
+     - The fix of R1 keeps a move of K after the grid free of quarter turns. The error of R2 while
+       K is learnt again is not fixed.
      - ``cpr_p8`` (a swap and then a conjugation of the link in mid-traffic, K learnt again,
        the grid loaded again and the difference then drifting across the 7/0 boundary, no symbol
        error, no slip). Each case counts one false slip with K held modulo 8.
