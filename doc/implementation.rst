@@ -536,69 +536,78 @@ cycle, and the fine argmin before ``index_s12`` has the same form. This decision
 changed here and had not been timed before.
 
 The argmin is now a compare tree that keeps the left operand on a tie, and the top of the unit
-failed its port budgets by 273.4 ps at P = 8. The unit at P = 8 is too large to time whole on the
-shared machine at will, so its top was timed with reduced engines that keep the real collection,
-the real coarse phase class with the constants of c = 0 in all sixteen coarse places, one fine
-class in all sixteen fine places, and a register in place of the level errors, squares and sums
-(``SBR_UNITS=cpr SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p8`` on a copy of the RTL with
-those changes). The worst path of that top (-132.5 ps) starts at the beat offset
-``foe_index[4:0]``, an input port with the 30 % budget, runs through the window select of
-``sbr_cpr_gather`` (659.5 ps) and ends in the coarse phase classes, which multiplied the window by
-their constants in cycle 0 and needed it 914.3 ps before the clock edge. The same run timed the
-argmin trees of the engine: 563.4 ps to ``coarse_best_s6`` and 584.0 ps to ``index_s12`` from
-register to register.
+failed its port budgets by 273.4 ps at P = 8. A run of the whole unit at P = 8 with that RTL
+(``SBR_UNITS=cpr SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p8``, 1,627,515 cells, 166,165
+flip-flops, 58 minutes and 2.2 GB on the shared machine) gave -272.8 ps. The path starts at the
+beat offset ``foe_index[4:0]``, an input port with the 30 % budget, runs through the window select
+of ``sbr_cpr_gather`` (580.4 ps) and ends in the coarse phase classes of the first engine, which
+multiplied the window by their constants in cycle 0 and needed it 1,133.8 ps before the clock
+edge. Timed from the netlists of that run, the argmin trees of the engine top keep 578.3 ps to
+``coarse_best_s6``, 487.6 ps to ``coarse_x_s6`` and 599.5 ps to ``index_s12`` from register to
+register, and the worst path of the engine top is the joint coarse sum (124.6 ps).
 
-Each coarse phase class now registers the window it receives and forms the rotation, products and
-sum, in cycle 1 ahead of the level error, so cycle 0 holds only the collection select. A class
-keeps 640 flip-flops of window in place of 2,432 of products. The level error in
+Each coarse phase class now registers the window it receives and forms the rotation in cycle 1
+ahead of the level error, so cycle 0 holds only the collection select. A class keeps 640
+flip-flops of window in place of 2,432 of products. Two changes pay for the longer cycle 1. The
+rotation of each component is written as one sum of the shifted copies given by the non-adjacent
+form of the constants and the rounding constant, so synthesis builds one carry-save tree with one
+carry chain, where the two products and their sum had three. The level error in
 ``sbr_cpr_bps_metric`` no longer forms the magnitude with a carry chain of its own: a negative
 component enters as its complement with the missing one as a carry, the level is chosen from a
-compare on the complement, and the distance is formed both ways round in parallel, so the error
-has one carry chain. It was proved equal to the former expression for all 2^14 inputs with a
-Yosys SAT miter, run once outside the make targets. Latency and results of the unit are unchanged,
-and ``cpr_p8`` still matches the reference model in every output.
-The classes were timed alone with ``SBR_TOP=sbr_cpr_bps_phase`` and the constants of c = 0 set
-as the default parameter in a copy of the RTL.
+compare on the complement, and the distance is formed both ways round in parallel. The new level
+error was proved equal to the former one for all 2^14 inputs with a Yosys SAT miter, run once
+outside the make targets. The rotation was not proved, and rests on the unit tests. Latency and
+results of the unit are unchanged, and ``cpr_p8`` still matches the reference model in every
+output. The top-level tests ``top_model``, ``top_model_chain_qpsk``, ``top_model_chain_16qam``,
+``top_slip`` and the sixteen ``top_ambiguity_*`` passed with the window registered, before the
+rotation was written as one sum.
 
-.. list-table::
+The classes were timed alone with ``SBR_TOP=sbr_cpr_bps_phase`` and the constants of one coarse
+phase set as the default parameter in a copy of the RTL. The table gives the slack from register to
+register, which in these classes is also the slack with port budgets. The unit top was then timed
+with the window registered but before the rotation was rewritten, with engines reduced to the
+real collection, one coarse class (c = 0) in all sixteen coarse places, one fine class in all
+sixteen fine places and a register in place of the level errors, squares and sums. It met its port
+budgets with 106.3 ps, and its worst path ran from ``foe_index[0]`` into the commit unit
+``sbr_cpr_cmt``. The whole unit has not been synthesized with the final RTL.
+
+.. list-table:: Coarse phase class with its metric, setup slack in ps
    :header-rows: 1
 
-   * - Class
-     - Cells
-     - Flip-flops
-     - Setup slack with port budgets
-     - Setup slack, register to register
-     - Hold slack
-   * - ``sbr_cpr_bps_phase`` (c = 0) with its metric, products registered
-     - 55,398
-     - 3,462
+   * - Form
+     - c = 0
+     - c = 1
+     - c = 2
+     - c = 3
+     - c = 7
+   * - Products registered in cycle 0 (before)
      - 433.1
-     - 433.1
-     - 92.2
-   * - The same, window registered, former level error
-     - 50,545
-     - 1,798
+     - not run
+     - not run
+     - not run
+     - not run
+   * - Window registered, products, former level error
      - 58.5
-     - 58.5
-     - 90.1
-   * - The same, window registered, level error with one carry chain
-     - 49,501
-     - 1,798
+     - not run
+     - not run
+     - not run
+     - not run
+   * - Window registered, products, one-chain level error
      - 109.2
-     - 109.2
-     - 90.1
-   * - ``sbr_cpr_bps_metric``, former level error
-     - 27,134
-     - 1,158
-     - 388.7
-     - 818.5
-     - 111.1
-   * - ``sbr_cpr_bps_metric``, level error with one carry chain
-     - 25,965
-     - 1,158
-     - 619.7
-     - 822.4
-     - 105.9
+     - 250.6
+     - -13.8
+     - 202.5
+     - 125.0
+   * - Window registered, one sum, one-chain level error (final)
+     - 132.8
+     - 288.0
+     - 179.4
+     - 362.2
+     - 131.9
+
+In the whole-unit run before the change, the eight coarse classes kept 396.3 to 492.0 ps from
+register to register. The class with the constants of c = 0 has 55,398 cells before the change
+and 43,331 after it, and the metric class has 27,134 cells before it and 26,048 after it.
 
 The P-dependent classes of the unit were timed one by one at P = 64 with the current RTL, each
 with ``SBR_TOP=<class>`` and ``metro_p64`` as for the slip detector below.

@@ -29,6 +29,59 @@ module sbr_cpr_bps_phase #(
   localparam signed [KW-1:0] COS_K = K[2*KW-1:KW];
   localparam signed [KW-1:0] SIN_K = K[KW-1:0];
 
+  // digits of +1 and -1 in the non-adjacent form of the magnitude of k
+  function [KW:0] digits;
+    input signed [KW-1:0] k;
+    input positive;
+    integer v;
+    integer b;
+    begin
+      digits = {(KW + 1) {1'b0}};
+      v = {{(32 - KW) {k[KW-1]}}, k};
+      v = (v < 0) ? -v : v;
+      for (b = 0; b <= KW; b = b + 1) begin
+        if (v % 4 == 1) begin
+          digits[b] = positive;
+          v = v - 1;
+        end else if (v % 4 == 3) begin
+          digits[b] = !positive;
+          v = v + 1;
+        end
+        v = v / 2;
+      end
+    end
+  endfunction
+
+  localparam [KW:0] COS_PLUS = digits(COS_K, COS_K >= 0);
+  localparam [KW:0] COS_MINUS = digits(COS_K, COS_K < 0);
+  localparam [KW:0] SIN_PLUS = digits(SIN_K, SIN_K >= 0);
+  localparam [KW:0] SIN_MINUS = digits(SIN_K, SIN_K < 0);
+
+  // the shifted copies of both products and the rounding constant are one sum, so synthesis
+  // builds a single carry-save tree with one carry chain
+  function signed [PW+1:0] rotate;
+    input signed [UW-1:0] a;
+    input signed [UW-1:0] b;
+    input [KW:0] a_plus;
+    input [KW:0] a_minus;
+    input [KW:0] b_plus;
+    input [KW:0] b_minus;
+    reg signed [PW+1:0] wide_a;
+    reg signed [PW+1:0] wide_b;
+    integer d;
+    begin
+      wide_a = {{(PW + 2 - UW) {a[UW-1]}}, a};
+      wide_b = {{(PW + 2 - UW) {b[UW-1]}}, b};
+      rotate = ROUND;
+      for (d = 0; d <= KW; d = d + 1) begin
+        if (a_plus[d]) rotate = rotate + (wide_a <<< d);
+        if (a_minus[d]) rotate = rotate - (wide_a <<< d);
+        if (b_plus[d]) rotate = rotate + (wide_b <<< d);
+        if (b_minus[d]) rotate = rotate - (wide_b <<< d);
+      end
+    end
+  endfunction
+
   integer sym;
 
   // the window arrives late in cycle 0 through the collection select, so it is registered
@@ -41,21 +94,7 @@ module sbr_cpr_bps_phase #(
     in_q_s1 <= in_q;
   end
 
-  // rotate
-  reg signed [PW-1:0] p_ic[0:N-1];
-  reg signed [PW-1:0] p_qs[0:N-1];
-  reg signed [PW-1:0] p_qc[0:N-1];
-  reg signed [PW-1:0] p_is[0:N-1];
-
-  always @(*) begin
-    for (sym = 0; sym < N; sym = sym + 1) begin
-      p_ic[sym] = $signed(in_i_s1[sym*UW+:UW]) * COS_K;
-      p_qs[sym] = $signed(in_q_s1[sym*UW+:UW]) * SIN_K;
-      p_qc[sym] = $signed(in_q_s1[sym*UW+:UW]) * COS_K;
-      p_is[sym] = $signed(in_i_s1[sym*UW+:UW]) * SIN_K;
-    end
-  end
-
+  // rotate: rI = uI c + uQ s and rQ = uQ c - uI s, rounded
   reg signed [PW+1:0] sum_i[0:N-1];
   reg signed [PW+1:0] sum_q[0:N-1];
   reg [N*RW-1:0] rot_i;
@@ -63,10 +102,10 @@ module sbr_cpr_bps_phase #(
 
   always @(*) begin
     for (sym = 0; sym < N; sym = sym + 1) begin
-      sum_i[sym] = $signed({{2{p_ic[sym][PW-1]}}, p_ic[sym]} + {{2{p_qs[sym][PW-1]}}, p_qs[sym]} +
-                           ROUND) >>> 7;
-      sum_q[sym] = $signed({{2{p_qc[sym][PW-1]}}, p_qc[sym]} - {{2{p_is[sym][PW-1]}}, p_is[sym]} +
-                           ROUND) >>> 7;
+      sum_i[sym] = rotate(in_i_s1[sym*UW+:UW], in_q_s1[sym*UW+:UW], COS_PLUS, COS_MINUS, SIN_PLUS,
+                          SIN_MINUS) >>> 7;
+      sum_q[sym] = rotate(in_q_s1[sym*UW+:UW], in_i_s1[sym*UW+:UW], COS_PLUS, COS_MINUS, SIN_MINUS,
+                          SIN_PLUS) >>> 7;
       rot_i[sym*RW+:RW] = sum_i[sym][RW-1:0];
       rot_q[sym*RW+:RW] = sum_q[sym][RW-1:0];
     end
