@@ -557,8 +557,8 @@ component enters as its complement with the missing one as a carry, the level is
 compare on the complement, and the distance is formed both ways round in parallel. The new level
 error was proved equal to the former one for all 2^14 inputs with a Yosys SAT miter, run once
 outside the make targets. The rotation was not proved, and rests on the unit tests. Latency and
-results of the unit are unchanged, and ``cpr_p8`` still matches the reference model in every
-output. The top-level tests ``top_model``, ``top_model_chain_qpsk``, ``top_model_chain_16qam``,
+results of the unit are unchanged, and ``cpr_p8``, ``cpr_p64`` and ``cpr_loop_p8`` still match the
+reference model in every output. The top-level tests ``top_model``, ``top_model_chain_qpsk``, ``top_model_chain_16qam``,
 ``top_slip`` and the sixteen ``top_ambiguity_*`` passed with the window registered, before the
 rotation was written as one sum.
 

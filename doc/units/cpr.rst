@@ -571,8 +571,8 @@ comes H - 1 cycles after the first beat of window s (no symbol error) and H cycl
 mid-traffic with K and the window count away from zero, after which K, A and the count must read
 zero. The saturation of the slip count is not reached by any test.
 
-``cpr_p8`` passes with the joint search. ``cpr_p64`` was not run after the joint
-search was introduced. At Es/N0 of about 20 dB (QPSK) and 29 dB (16QAM) the output had no
+``cpr_p8``, ``cpr_p64`` and ``cpr_loop_p8`` pass with the offset held over a whole turn. At
+Es/N0 of about 20 dB (QPSK) and 29 dB (16QAM) the output had no
 symbol error after the quadrant load, including across every slip. The test ``cpr_loop_p8`` runs
 this unit in closed loop with the frequency offset unit (see its section) and compares it with the
 same class in every cycle.
