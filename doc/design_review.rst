@@ -180,8 +180,7 @@ Shared carrier phase
 The carrier-phase unit later moved from one phase search per polarization to one search over the
 summed metrics of both polarizations, with a tracked offset of Y in coarse steps. Rows C1 to C6
 were worked through by the designers of the change. Rows R1 to R6 come from a review by a reviewer
-outside the change, who read only the requirements and the carrier-phase document. None of the
-R rows has been fixed in this release, and each of them is also a known issue in the README.
+outside the change, who read only the requirements and the carrier-phase document.
 
 .. list-table::
    :header-rows: 1
@@ -246,43 +245,59 @@ R rows has been fixed in this release, and each of them is also a known issue in
        between 7 and 0, and each flip turns Y by a quarter turn until a pilot run declares a slip.
        The symbols before the run's first window stay wrong and each flip counts a slip.
      - serious
-     - Not fixed yet. The proposed fix holds the offset as 5 bits per full turn, searches with its
-       low 3 bits and writes the Y history entry with the carry of the full offset, so the Y
-       phase is the estimate plus the whole offset in every case.
-     - Not yet covered. The unit stimulus keeps the difference fixed after the grid.
+     - K is held as 5 bits, 32 coarse steps per turn. The search uses its low 3 bits, and the Y
+       history entry takes the top two bits of the 5-bit sum c + K as its extra quadrant, so the Y
+       phase is the shared estimate plus 2048 K in every case.
+     - ``cpr_p8`` (difference drifting from 6.9 to 8.9 coarse steps after the grid, K moving from
+       7 to 8, no symbol error, no slip, every output equal to the model). The case counts one
+       false slip with K held modulo 8.
    * - R2
      - The shared estimate lies between the X and Y minima, so a mismatch of the difference and K
        leaves each output off by up to half a coarse step, and a move of K moves the shared
        estimate and both reports by about half its change with no carrier motion (pi/32 per step,
        pi/8 when K is learnt again after a singularity).
      - moderate
-     - Not fixed yet. The proposed fix tracks the offset in fine steps with a rotation of Y by
-       the remainder, and drops the report of the first window searched with a new K.
-     - Not yet covered
+     - Not fixed. The proposed fix needs K in fine steps (256 per turn), a Y fine stage that also
+       evaluates the coarse window after cy so that Y can be searched at n plus a fine remainder
+       (eight more fine test phases per engine), a residual from the fine winners of each
+       polarization alone, and a flag that drops the report of the first window searched with a
+       new K, in the document, the reference model, the float receiver and the RTL. The area and
+       timing of the extra fine phases have not been estimated.
+     - Not covered
    * - R3
      - Under the shared estimate a wrong step of the unwrap counter turns both outputs in the same
        window, so both pilot runs declare in the same cycle. The document does not say whether
        the slip count then rises by one or by two.
      - moderate
-     - Not fixed yet. The count is to be stated (two, saturating) in the document and the model.
-     - Not yet covered
+     - The unit document states a count of two, saturating at 65,535, and one event cycle. The
+       RTL and the reference model already counted two.
+     - ``cpr_p8`` (both outputs turned in the same window, two slips and one event cycle). The
+       saturation of the count is not tested.
    * - R4
      - The reset list of the unit does not name K, its accumulator and the count of windows, so
        the state after a reset of the unit in mid-traffic is not specified.
      - moderate
-     - Not fixed yet. The reset values are to be listed with the other state.
-     - Not yet covered
+     - The unit document lists the state after reset in a table: K, A and the window count are 0,
+       as the RTL and the reference model already did.
+     - ``cpr_p8`` (reset in mid-traffic with K and the window count non-zero, offset state read as
+       zero after it, every output equal to the model, no symbol error after the grid is loaded
+       again)
    * - R5
      - The statement that a slip run of N = 7 is corrected within the hold buffer assumes no
        valid gaps. With one invalid cycle in four at P = 8 a run spans about 37 cycles against
        35, and the first beat of the slip window leaves the buffer uncorrected.
      - moderate
-     - Not fixed yet. The coverage is to be stated in cycles with the largest gap count it
-       allows for each N. The unit tests use N = 3 and 5, which fit.
-     - Not yet covered
+     - The unit document states the coverage as H - 1 cycles from the first beat of window s to the
+       beat of the deciding pilot and gives the largest number of invalid cycles for each N and P
+       (10 for N = 7 at P = 8, 3 at P = 64).
+     - ``cpr_p8`` (N = 7 with the deciding beat H - 1 cycles after the first beat of the window, no
+       symbol error, and H cycles after it, exactly the turned symbols of that beat left)
    * - R6
      - A swap or conjugation of the link in mid-traffic changes the X and Y difference at once,
        so K is learnt again and the faults of R1 and R2 follow.
      - serious
-     - Covered by the fixes of R1 and R2 once made.
-     - Not yet covered
+     - The fix of R1 keeps a move of K after the grid free of quarter turns. The error of R2 while
+       K is learnt again is not fixed.
+     - ``cpr_p8`` (a swap and then a conjugation of the link in mid-traffic, K learnt again,
+       the grid loaded again and the difference then drifting across the 7/0 boundary, no symbol
+       error, no slip). Each case counts one false slip with K held modulo 8.

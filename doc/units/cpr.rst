@@ -112,17 +112,20 @@ which is close to half the symbol rotated by -t. The error of a component r is
 ``abs(r) >= 162`` and L = 81 otherwise. The symbol distance is eI^2 + eQ^2, and the window metric is the sum over the 32
 symbols (22 bits, no overflow).
 
-Let Mx(t) and My(t) be the metrics of the X and Y windows at coarse phase t, and K (3 bits) the
-offset of Y (see Polarization offset) that the unit holds in the cycle in which the beat that
-completes the window is presented. The coarse phases are tc(c) = 1024 (2c - 7) for c = 0 to 7
+Let Mx(t) and My(t) be the metrics of the X and Y windows at coarse phase t, and K (5 bits, 32
+coarse steps per turn) the offset of Y (see Polarization offset) that the unit holds in the cycle
+in which the beat that completes the window is presented. The coarse phases are
+tc(c) = 1024 (2c - 7) for c = 0 to 7
 (odd multiples of pi/32 in the range +-7 pi/32). The coarse stage forms the joint metric J(c)
 (23 bits)::
 
     J(c) = Mx(tc(c)) + My(tc((c + K) mod 8))
 
 and keeps the c with the smallest J, the lowest c on a tie. Y is thus searched K coarse
-steps (K pi/16) further on than X. Let cy = (c + K) mod 8 and the carry k = 1 if c + K >= 8 and
-0 otherwise.
+steps (K pi/16) further on than X. Only the low three bits of K take part in the search, because
+the metrics repeat every quarter turn. Let cy = (c + K) mod 8 and the quadrant of Y
+k = floor((c + K) / 8) mod 4, which are the low three bits and the top two bits of the 5-bit sum
+c + K.
 
 The search also keeps the coarse winner of each polarization alone, cx for the smallest
 Mx(tc(c)) and cy0 for the smallest My(tc(c)), each the lowest c on a tie. They do not take part in
@@ -139,9 +142,8 @@ The errors and the metric of (fI, fQ) are formed as in the coarse stage for each
 The stage adds the X and Y metrics of each j and keeps the j with the smallest sum, the lowest j on
 a tie. The shared estimate is the index n = 8c + j and the Y estimate is n_y = 8cy + j, each from
 0 to 63, which stands for the phase theta(n) = 128 (2n - 63), an odd multiple of 128 between
--8,064 and 8,064. When the carry is set, the Y phase theta(n_y) lies a quarter turn below
-theta(n) + 2048 K, so Y takes one quarter more (see Unwrap), and the Y phase is theta(n) + 2048 K
-in every case.
+-8,064 and 8,064. The Y phase theta(n_y) lies k quarter turns below theta(n) + 2048 K, so Y takes
+k quarter turns more (see Unwrap), and the Y phase is theta(n) + 2048 K (mod 2^16) in every case.
 
 .. list-table:: Search constants, coarse (amplitude 255) and fine (amplitude 256)
    :header-rows: 1
@@ -201,8 +203,8 @@ because frame sync finds a separate quadrant for each output and a slip can turn
 
 The estimates are held in a history of 8 entries per polarization, addressed by w mod 8, each holding
 a valid flag, an index and a quadrant. For window w the X entry holds (n, Qu(w)) and the Y entry
-(n_y, Qu(w) + k), where Qu(w) is the counter after window w and k the carry of the search. The
-total phase of a polarization in window w is::
+(n_y, Qu(w) + k), where Qu(w) is the counter after window w and k the quadrant of Y from the
+search. The total phase of a polarization in window w is::
 
     Phi(w) = theta(index) + 16384 (quadrant + Qc)    (mod 2^16)
 
@@ -226,12 +228,16 @@ to a 10-bit signed accumulator A and counts the window::
 
     e = ((cy0 - cx - K + 4) mod 8) - 4
 
-At the 64th window the unit sets K = (K + ((A + 32) >>> 6)) mod 8, which moves K by the mean
+At the 64th window the unit sets K = (K + ((A + 32) >>> 6)) mod 32, which moves K by the mean
 residual rounded half up, and clears A and the count. The residual uses the K in force when it is
 added, including an update made by an earlier window of the same beat, so windows in flight when K
 moves are measured against the new value. The update happens in cycle 12 after the beat that
 completes the 64th window, with the history write, and windows of the same beat are taken in index
 order. Windows completed by beats presented from cycle 13 on are searched with the new K.
+
+K is held over a whole turn, so that a move between 7 and 8 (or between 31 and 0) turns Y by
+pi/16 like any other move. Held modulo 8, such a move would also turn Y by a quarter turn, which
+after the quadrant load of the frame grid reads as a slip on Y.
 
 Once the decision-directed equalizer runs, it turns the Y output onto the phase that the unit
 uses for Y, so the residual settles near zero and K stays fixed. A change of K moves the Y phase
@@ -410,7 +416,9 @@ When a run starts, the unit notes the window of its first pilot, s = ((index of 
 mod 256. When the run reaches N = max(``ctl_cpr_slip_n``, 3), a slip is declared: Qc = Qc + o, the
 run is cleared, ``cpr_sts_slip_count`` is incremented (saturating at 65,535) and ``cpr_evt_slip``
 pulses in cycle 20. The corrected Qc shows from cycle 20, so later beats include it.
-At most one slip per polarization can be declared in a cycle. A pilot is compared only when
+At most one slip per polarization can be declared in a cycle. When both polarizations declare in
+the same cycle, as after a wrong step of the shared quadrant counter, the count rises by two
+(saturating at 65,535) and ``cpr_evt_slip`` pulses once. A pilot is compared only when
 ``seq_cpr_en`` is high in its cycle 19, and every cycle with ``seq_cpr_en`` low clears the runs.
 The quadrants of the derotated pilots are taken in cycle 18 and compared one cycle later, because
 the pilot lanes are selected from the whole beat.
@@ -426,11 +434,51 @@ symbol is multiplied by j^-sum (exact, by exchanging and negating components) an
 ``cpr_*`` in cycle 20 + H. Records declared in cycle 18 + H or earlier are seen.
 
 A beat presented up to H - 1 cycles before the beat that holds the deciding pilot is therefore still
-corrected. A run of N pilots covers at most 32N - 1 symbols from the start of window s, which is 223
-symbols for N = 7, about 28 cycles at P = 8 and 4 cycles at P = 64, inside H - 1 (35 and 7). Only the
-last two slips of a polarization are kept, so when three slips of a polarization are declared while
-a beat waits, the first record is gone and the third is three generations ahead, and only the
-second is undone on that beat.
+corrected, and a beat presented H cycles or more before it leaves the buffer uncorrected. A run of N
+pilots ends at most 32N - 1 symbols after the first symbol of window s. These symbols fill at most
+V = floor((32N + P - 1) / (P + 1)) beats after the beat that holds that first symbol, so the slip
+is undone on the whole of window s when at most H - 1 - V invalid cycles fall between the two
+beats. The table gives that count. A run with more invalid cycles leaves the first beats of
+window s turned on the ``cpr_*`` stream.
+
+.. list-table:: Largest number of invalid cycles between the first beat of window s and the beat
+   of the deciding pilot
+   :header-rows: 1
+
+   * - N
+     - P = 8 (H - 1 = 35)
+     - P = 16 (19)
+     - P = 32 (11)
+     - P = 64 (7)
+   * - 3
+     - 24
+     - 13
+     - 8
+     - 5
+   * - 4
+     - 20
+     - 11
+     - 7
+     - 5
+   * - 5
+     - 17
+     - 9
+     - 6
+     - 4
+   * - 6
+     - 13
+     - 7
+     - 5
+     - 4
+   * - 7
+     - 10
+     - 5
+     - 4
+     - 3
+
+Only the last two slips of a polarization are kept, so when three slips of a polarization are
+declared while a beat waits, the first record is gone and the third is three generations ahead,
+and only the second is undone on that beat.
 
 The decisions for adaptation are not corrected and need not be, since they are rotated back by the
 same phase that was used to make them.
@@ -457,9 +505,41 @@ the acknowledge.
 Reset and enable
 ----------------
 
-Reset clears the history, the counters, the slip records, the window fill flag, the commit state
-and all valid flags. The window buffer, the hold buffer and the delay line data have no reset and
-hold unknown values after it. A window that uses window buffer contents from before the reset is
+Reset sets the state of the unit to the values in the table. The window buffer, the hold buffer
+and the delay line data have no reset and hold unknown values after it.
+
+.. list-table:: State after reset
+   :header-rows: 1
+
+   * - State
+     - Value
+   * - History entries of both polarizations
+     - invalid
+   * - Quadrant counter Qu, previous estimate
+     - 0, none on record
+   * - Correction counters Qc of X and Y
+     - 0
+   * - Offset K, its accumulator A and its window count
+     - 0, 0, 0
+   * - Good and bad window counts, ``cpr_sts_lock``
+     - 0, 0, low
+   * - Pilot runs and run offsets of X and Y
+     - 0
+   * - Slip generations G and slip records
+     - 0, invalid
+   * - ``cpr_sts_slip_count``, ``cpr_evt_slip``
+     - 0, low
+   * - Window fill flags
+     - empty
+   * - Active modulation, pending change, ``cpr_cmt_ack``
+     - QPSK, none, low
+   * - Valid flags of the pipeline, the hold buffer and ``cpr_phase_valid``
+     - low
+
+A reset in mid-traffic therefore starts the search with K = 0 and learns the offset again from
+the first 64 windows that write valid entries.
+
+A window that uses window buffer contents from before the reset is
 a partial window, which gets no estimate, and hold buffer and delay line data leave the unit only
 with their reset valid flags. The index and symbol outputs of the ``cpr_*`` and ``cpr_fb_*``
 streams are therefore unknown until their first valid beat after reset, and every other output is
@@ -479,8 +559,20 @@ frame format, one Wiener phase walk for both polarizations on top of a fixed pha
 grid, a quadrant load from the grid, a swapped and conjugated link, quarter-turn and half-turn
 slips on either polarization at a window boundary (with N = 3 and N = 5), a 4 MHz residual offset
 that steps the quadrant counter, a scheduled switch to 16QAM, ``seq_cpr_en`` low and a reset in
-mid-traffic. ``cpr_p8`` passes with the joint search. ``cpr_p64`` was not run after the joint
-search was introduced. At Es/N0 of about 20 dB (QPSK) and 29 dB (16QAM) the output had no
+mid-traffic. Three cases then drift the phase difference of Y to X by two coarse steps over 8,192
+symbols after a quadrant load, so that K moves between 7 and 8, and require no symbol error and no
+slip: first from 6.9 steps, then after a swap of the link in mid-traffic and after a conjugation
+in mid-traffic. For each of these the grid is withdrawn, K is learnt again over 700 cycles and
+the grid is loaded with the quadrants seen on the output. Further cases turn both outputs by a
+quarter turn in the same window (two slips declared in one cycle, a count of two and one event
+cycle), run N = 7 slips with the invalid cycles placed so that the beat of the deciding pilot
+comes H - 1 cycles after the first beat of window s (no symbol error) and H cycles after it
+(exactly the symbols of window s in that first beat stay turned), and reset the unit in
+mid-traffic with K and the window count away from zero, after which K, A and the count must read
+zero. The saturation of the slip count is not reached by any test.
+
+``cpr_p8``, ``cpr_p64`` and ``cpr_loop_p8`` pass with the offset held over a whole turn. At
+Es/N0 of about 20 dB (QPSK) and 29 dB (16QAM) the output had no
 symbol error after the quadrant load, including across every slip. The test ``cpr_loop_p8`` runs
 this unit in closed loop with the frequency offset unit (see its section) and compares it with the
 same class in every cycle.
