@@ -110,6 +110,10 @@ i64 Tr::sample(int lane, i64 idx) const {
 // error, trace and mode vote of the determinant detector at the end of loop block c
 void Tr::determinant(i64 c) {
   std::array<i64, 8> v = parts_;
+  if (campus_) {
+    v[2] >>= 1;
+    v[3] >>= 1;
+  }
   v[6] >>= 1;
   v[7] >>= 1;
   parts_.fill(0);
@@ -218,12 +222,27 @@ void Tr::detect(const NcoBlock &b, i64 c) {
     }
   }
 
-  // campus takes the power parts from its own lagged detector products
+  // campus takes every part from its lagged products, the cross parts doubled as the sum of both
+  // orders of the pair, so that the matrix stays hermitian at any lag
   if (campus_) {
     parts[0] = r_pol[0];
     parts[1] = r_pol[1];
     parts[4] = q_pol[0];
     parts[5] = q_pol[1];
+    parts[2] = parts[3] = parts[6] = parts[7] = 0;
+    for (int k = 0; k < ni; k++) {
+      const i64 xr = b.v[k][0], xi = b.v[k][1], yr = b.v[k][2], yi = b.v[k][3];
+      i64 mr[4], mq[4];
+      for (int l = 0; l < 4; l++) {
+        mr[l] = lag == 0 ? partner(k, 0, l) : partner(k, lag, l) - partner(k, lag + 2, l);
+        mq[l] = lag == 0 ? partner(k, 1, l) : partner(k, lag + 1, l) - partner(k, lag - 1, l);
+      }
+      const i64 sign_r = ((k + lag) & 1) ? -1 : 1;
+      parts[2] += sign_r * (xr * mr[2] + xi * mr[3] + mr[0] * yr + mr[1] * yi);
+      parts[3] += sign_r * (xi * mr[2] - xr * mr[3] + mr[1] * yr - mr[0] * yi);
+      parts[6] -= sign_r * (xr * mq[2] + xi * mq[3] + mq[0] * yr + mq[1] * yi);
+      parts[7] -= sign_r * (xi * mq[2] - xr * mq[3] + mq[1] * yr - mq[0] * yi);
+    }
   }
   det_parts = parts;
   for (int k = 0; k < 8; k++) parts_[k] += parts[k];

@@ -1,7 +1,8 @@
 `include "sbr_defs.vh"
 
 module sbr_tr_det #(
-    parameter P = 8
+    parameter P = 8,
+    parameter VARIANT = 0
 ) (
     input clk,
     input rst_n,
@@ -18,6 +19,10 @@ module sbr_tr_det #(
     // power and lag products of the summed tone, odd lanes negated
     input [17*4*(2*P+2)-1:0] in_rprod,
     input [17*4*(2*P+2)-1:0] in_qprod,
+
+    // lagged cross products of the campus detector
+    input [17*8*(2*P+2)-1:0] in_rcross,
+    input [17*8*(2*P+2)-1:0] in_qcross,
 
     // loop block framing of the summed tone
     input sum_valid,
@@ -51,10 +56,12 @@ module sbr_tr_det #(
   localparam VW = CW + 4;
   localparam WINW = 5;
 
+  localparam CAMPUS = (VARIANT != 0);
+
   // sum channels: rxx ryy rxy.re rxy.im qxx qyy qxy.re qxy.im
   localparam NT_AUTO = 2 * NI;
-  localparam NT_R = NI;
-  localparam NT_Q = NI + 1;
+  localparam NT_R = CAMPUS ? 4 * NI : NI;
+  localparam NT_Q = CAMPUS ? 4 * NI : NI + 1;
 
   wire [4*SW*NI-1:0] comps = {in_yq, in_yi, in_xq, in_xi};
 
@@ -64,71 +71,98 @@ module sbr_tr_det #(
   genvar j;
 
   // cross products, odd lanes negated through x
-  reg [TW*NT_R-1:0] rxy_re_s8;
-  reg [TW*NT_R-1:0] rxy_im_s8;
-  reg [TW*NT_Q-1:0] qxy_re_s8;
-  reg [TW*NT_Q-1:0] qxy_im_s8;
-
-  wire signed [DW-1:0] prev_xi = last[0+:DW];
-  wire signed [DW-1:0] prev_xq = last[DW+:DW];
-  wire signed [DW-1:0] prev_yi = last[2*DW+:DW];
-  wire signed [DW-1:0] prev_yq = last[3*DW+:DW];
-  wire signed [DW-1:0] first_yi = comps[SW*(NI*2)+SW-DW+:DW];
-  wire signed [DW-1:0] first_yq = comps[SW*(NI*3)+SW-DW+:DW];
-
-  // -x_-1 conj(y_0), the pair that straddles the blocks
-  wire signed [TW-1:0] edge_re = -(prev_xi * first_yi) - (prev_xq * first_yq);
-  wire signed [TW-1:0] edge_im = (prev_xi * first_yq) - (prev_xq * first_yi);
-
-  always @(posedge clk) begin
-    qxy_re_s8[TW*NI+:TW] <= edge_re;
-    qxy_im_s8[TW*NI+:TW] <= edge_im;
-  end
+  wire [TW*NT_R-1:0] rxy_re_terms;
+  wire [TW*NT_R-1:0] rxy_im_terms;
+  wire [TW*NT_Q-1:0] qxy_re_terms;
+  wire [TW*NT_Q-1:0] qxy_im_terms;
 
   generate
-    for (j = 0; j < NI; j = j + 1) begin : g_lane
-      wire signed [DW-1:0] xi = comps[SW*j+SW-DW+:DW];
-      wire signed [DW-1:0] xq = comps[SW*(NI+j)+SW-DW+:DW];
-      wire signed [DW-1:0] yi = comps[SW*(2*NI+j)+SW-DW+:DW];
-      wire signed [DW-1:0] yq = comps[SW*(3*NI+j)+SW-DW+:DW];
-      wire unused_lsb = &{1'b0, comps[SW*j+:SW-DW], comps[SW*(NI+j)+:SW-DW],
-                          comps[SW*(2*NI+j)+:SW-DW], comps[SW*(3*NI+j)+:SW-DW]};
-      wire signed [DW:0] xi_ext = {xi[DW-1], xi};
-      wire signed [DW:0] xq_ext = {xq[DW-1], xq};
-      wire signed [DW:0] xi_s = (j % 2 == 1) ? -xi_ext : xi_ext;
-      wire signed [DW:0] xq_s = (j % 2 == 1) ? -xq_ext : xq_ext;
+    if (CAMPUS) begin : g_cross_lagged
+      wire unused_plain = &{1'b0, comps, last};
 
-      // y_(j+1) - y_(j-1), zero past the last lane
-      wire signed [DW-1:0] yi_next;
-      wire signed [DW-1:0] yq_next;
-      wire signed [DW-1:0] yi_prev;
-      wire signed [DW-1:0] yq_prev;
+      for (j = 0; j < 4 * NI; j = j + 1) begin : g_term
+        wire [PW-1:0] rre = in_rcross[PW*j+:PW];
+        wire [PW-1:0] rim = in_rcross[PW*(4*NI+j)+:PW];
+        wire [PW-1:0] qre = in_qcross[PW*j+:PW];
+        wire [PW-1:0] qim = in_qcross[PW*(4*NI+j)+:PW];
 
-      if (j < NI - 1) begin : g_next
-        assign yi_next = comps[SW*(2*NI+j+1)+SW-DW+:DW];
-        assign yq_next = comps[SW*(3*NI+j+1)+SW-DW+:DW];
-      end else begin : g_next_none
-        assign yi_next = {DW{1'b0}};
-        assign yq_next = {DW{1'b0}};
+        assign rxy_re_terms[TW*j+:TW] = {rre[PW-1], rre};
+        assign rxy_im_terms[TW*j+:TW] = {rim[PW-1], rim};
+        assign qxy_re_terms[TW*j+:TW] = {qre[PW-1], qre};
+        assign qxy_im_terms[TW*j+:TW] = {qim[PW-1], qim};
       end
+    end else begin : g_cross_plain
+      wire unused_lagged = &{1'b0, in_rcross, in_qcross};
+      reg [TW*NT_R-1:0] rxy_re_s8;
+      reg [TW*NT_R-1:0] rxy_im_s8;
+      reg [TW*NT_Q-1:0] qxy_re_s8;
+      reg [TW*NT_Q-1:0] qxy_im_s8;
 
-      if (j > 0) begin : g_prev
-        assign yi_prev = comps[SW*(2*NI+j-1)+SW-DW+:DW];
-        assign yq_prev = comps[SW*(3*NI+j-1)+SW-DW+:DW];
-      end else begin : g_prev_last
-        assign yi_prev = prev_yi;
-        assign yq_prev = prev_yq;
-      end
+      wire signed [DW-1:0] prev_xi = last[0+:DW];
+      wire signed [DW-1:0] prev_xq = last[DW+:DW];
+      wire signed [DW-1:0] prev_yi = last[2*DW+:DW];
+      wire signed [DW-1:0] prev_yq = last[3*DW+:DW];
+      wire signed [DW-1:0] first_yi = comps[SW*(NI*2)+SW-DW+:DW];
+      wire signed [DW-1:0] first_yq = comps[SW*(NI*3)+SW-DW+:DW];
 
-      wire signed [DW:0] wi = {yi_next[DW-1], yi_next} - {yi_prev[DW-1], yi_prev};
-      wire signed [DW:0] wq = {yq_next[DW-1], yq_next} - {yq_prev[DW-1], yq_prev};
+      // -x_-1 conj(y_0), the pair that straddles the blocks
+      wire signed [TW-1:0] edge_re = -(prev_xi * first_yi) - (prev_xq * first_yq);
+      wire signed [TW-1:0] edge_im = (prev_xi * first_yq) - (prev_xq * first_yi);
 
       always @(posedge clk) begin
-        rxy_re_s8[TW*j+:TW] <= xi_s * yi + xq_s * yq;
-        rxy_im_s8[TW*j+:TW] <= xq_s * yi - xi_s * yq;
-        qxy_re_s8[TW*j+:TW] <= xi_s * wi + xq_s * wq;
-        qxy_im_s8[TW*j+:TW] <= xq_s * wi - xi_s * wq;
+        qxy_re_s8[TW*NI+:TW] <= edge_re;
+        qxy_im_s8[TW*NI+:TW] <= edge_im;
       end
+
+      for (j = 0; j < NI; j = j + 1) begin : g_lane
+        wire signed [DW-1:0] xi = comps[SW*j+SW-DW+:DW];
+        wire signed [DW-1:0] xq = comps[SW*(NI+j)+SW-DW+:DW];
+        wire signed [DW-1:0] yi = comps[SW*(2*NI+j)+SW-DW+:DW];
+        wire signed [DW-1:0] yq = comps[SW*(3*NI+j)+SW-DW+:DW];
+        wire unused_lsb = &{1'b0, comps[SW*j+:SW-DW], comps[SW*(NI+j)+:SW-DW],
+                            comps[SW*(2*NI+j)+:SW-DW], comps[SW*(3*NI+j)+:SW-DW]};
+        wire signed [DW:0] xi_ext = {xi[DW-1], xi};
+        wire signed [DW:0] xq_ext = {xq[DW-1], xq};
+        wire signed [DW:0] xi_s = (j % 2 == 1) ? -xi_ext : xi_ext;
+        wire signed [DW:0] xq_s = (j % 2 == 1) ? -xq_ext : xq_ext;
+
+        // y_(j+1) - y_(j-1), zero past the last lane
+        wire signed [DW-1:0] yi_next;
+        wire signed [DW-1:0] yq_next;
+        wire signed [DW-1:0] yi_prev;
+        wire signed [DW-1:0] yq_prev;
+
+        if (j < NI - 1) begin : g_next
+          assign yi_next = comps[SW*(2*NI+j+1)+SW-DW+:DW];
+          assign yq_next = comps[SW*(3*NI+j+1)+SW-DW+:DW];
+        end else begin : g_next_none
+          assign yi_next = {DW{1'b0}};
+          assign yq_next = {DW{1'b0}};
+        end
+
+        if (j > 0) begin : g_prev
+          assign yi_prev = comps[SW*(2*NI+j-1)+SW-DW+:DW];
+          assign yq_prev = comps[SW*(3*NI+j-1)+SW-DW+:DW];
+        end else begin : g_prev_last
+          assign yi_prev = prev_yi;
+          assign yq_prev = prev_yq;
+        end
+
+        wire signed [DW:0] wi = {yi_next[DW-1], yi_next} - {yi_prev[DW-1], yi_prev};
+        wire signed [DW:0] wq = {yq_next[DW-1], yq_next} - {yq_prev[DW-1], yq_prev};
+
+        always @(posedge clk) begin
+          rxy_re_s8[TW*j+:TW] <= xi_s * yi + xq_s * yq;
+          rxy_im_s8[TW*j+:TW] <= xq_s * yi - xi_s * yq;
+          qxy_re_s8[TW*j+:TW] <= xi_s * wi + xq_s * wq;
+          qxy_im_s8[TW*j+:TW] <= xq_s * wi - xi_s * wq;
+        end
+      end
+
+      assign rxy_re_terms = rxy_re_s8;
+      assign rxy_im_terms = rxy_im_s8;
+      assign qxy_re_terms = qxy_re_s8;
+      assign qxy_im_terms = qxy_im_s8;
     end
   endgenerate
 
@@ -200,7 +234,7 @@ module sbr_tr_det #(
   ) u_rxy_re (
       .clk      (clk),
       .rst_n    (rst_n),
-      .terms    (rxy_re_s8),
+      .terms    (rxy_re_terms),
       .sum_valid(sum_valid),
       .sum_first(sum_first),
       .acc      (acc[2*AW+:AW])
@@ -214,7 +248,7 @@ module sbr_tr_det #(
   ) u_rxy_im (
       .clk      (clk),
       .rst_n    (rst_n),
-      .terms    (rxy_im_s8),
+      .terms    (rxy_im_terms),
       .sum_valid(sum_valid),
       .sum_first(sum_first),
       .acc      (acc[3*AW+:AW])
@@ -256,7 +290,7 @@ module sbr_tr_det #(
   ) u_qxy_re (
       .clk      (clk),
       .rst_n    (rst_n),
-      .terms    (qxy_re_s8),
+      .terms    (qxy_re_terms),
       .sum_valid(sum_valid),
       .sum_first(sum_first),
       .acc      (acc[6*AW+:AW])
@@ -270,16 +304,23 @@ module sbr_tr_det #(
   ) u_qxy_im (
       .clk      (clk),
       .rst_n    (rst_n),
-      .terms    (qxy_im_s8),
+      .terms    (qxy_im_terms),
       .sum_valid(sum_valid),
       .sum_first(sum_first),
       .acc      (acc[7*AW+:AW])
   );
 
-  // common shift into 11 bits, the cross lag sums at half scale
+  // common shift into 11 bits, the cross lag sums at half scale, and in campus the cross power
+  // sums too, because they add both orders of each pair
+  wire signed [AW-1:0] rxy_re_acc = acc[2*AW+:AW];
+  wire signed [AW-1:0] rxy_im_acc = acc[3*AW+:AW];
   wire signed [AW-1:0] qxy_re_acc = acc[6*AW+:AW];
   wire signed [AW-1:0] qxy_im_acc = acc[7*AW+:AW];
-  wire [AW*NV-1:0] values = {qxy_im_acc >>> 1, qxy_re_acc >>> 1, acc[0+:6*AW]};
+  wire signed [AW-1:0] rxy_re_value = CAMPUS ? rxy_re_acc >>> 1 : rxy_re_acc;
+  wire signed [AW-1:0] rxy_im_value = CAMPUS ? rxy_im_acc >>> 1 : rxy_im_acc;
+  wire [AW*NV-1:0] values = {
+    qxy_im_acc >>> 1, qxy_re_acc >>> 1, acc[4*AW+:2*AW], rxy_im_value, rxy_re_value, acc[0+:2*AW]
+  };
 
   wire [SMAX:0] fits;
   genvar s;
@@ -365,14 +406,14 @@ module sbr_tr_det #(
 
   generate
     for (i = 0; i < 4; i = i + 1) begin : g_term
-      assign auto_term[i] = {{(DTW - 2 * NW) {auto_s2[i][2*NW-1]}}, auto_s2[i]};
+      assign auto_term[i]  = {{(DTW - 2 * NW) {auto_s2[i][2*NW-1]}}, auto_s2[i]};
       assign cross_term[i] = {{(DTW - 2 * XW) {cross_s2[i][2*XW-1]}}, cross_s2[i]};
     end
   endgenerate
 
   always @(posedge clk) begin
-    det_re_s3 <= auto_term[0] - auto_term[1] - cross_term[0] + cross_term[1];
-    det_im_s3 <= auto_term[2] + auto_term[3] - cross_term[2] - cross_term[3];
+    det_re_s3   <= auto_term[0] - auto_term[1] - cross_term[0] + cross_term[1];
+    det_im_s3   <= auto_term[2] + auto_term[3] - cross_term[2] - cross_term[3];
     trace_re_s3 <= trace_re_s2;
     trace_im_s3 <= trace_im_s2;
   end
@@ -404,16 +445,16 @@ module sbr_tr_det #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      det_prev_re <= {UW{1'b0}};
-      det_prev_im <= {UW{1'b0}};
+      det_prev_re   <= {UW{1'b0}};
+      det_prev_im   <= {UW{1'b0}};
       trace_prev_re <= {XW{1'b0}};
       trace_prev_im <= {XW{1'b0}};
       turn_valid_s4 <= 1'b0;
     end else begin
       turn_valid_s4 <= valid_s3;
       if (valid_s3) begin
-        det_prev_re <= det_u_re;
-        det_prev_im <= det_u_im;
+        det_prev_re   <= det_u_re;
+        det_prev_im   <= det_u_im;
         trace_prev_re <= trace_re_s3;
         trace_prev_im <= trace_im_s3;
       end
@@ -421,8 +462,8 @@ module sbr_tr_det #(
   end
 
   always @(posedge clk) begin
-    det_turn_re_s4 <= det_u_re * det_prev_re + det_u_im * det_prev_im;
-    det_turn_im_s4 <= det_u_im * det_prev_re - det_u_re * det_prev_im;
+    det_turn_re_s4   <= det_u_re * det_prev_re + det_u_im * det_prev_im;
+    det_turn_im_s4   <= det_u_im * det_prev_re - det_u_re * det_prev_im;
     trace_turn_re_s4 <= trace_re_s3 * trace_prev_re + trace_im_s3 * trace_prev_im;
     trace_turn_im_s4 <= trace_im_s3 * trace_prev_re - trace_re_s3 * trace_prev_im;
   end
@@ -435,8 +476,12 @@ module sbr_tr_det #(
 
   wire signed [CW-1:0] det_turn_re_ext = {{(CW - PRW) {det_turn_re_s4[PRW-1]}}, det_turn_re_s4};
   wire signed [CW-1:0] det_turn_im_ext = {{(CW - PRW) {det_turn_im_s4[PRW-1]}}, det_turn_im_s4};
-  wire signed [CW-1:0] trace_turn_re_ext = {{(CW - PRW) {trace_turn_re_s4[PRW-1]}}, trace_turn_re_s4};
-  wire signed [CW-1:0] trace_turn_im_ext = {{(CW - PRW) {trace_turn_im_s4[PRW-1]}}, trace_turn_im_s4};
+  wire signed [CW-1:0] trace_turn_re_ext = {
+    {(CW - PRW) {trace_turn_re_s4[PRW-1]}}, trace_turn_re_s4
+  };
+  wire signed [CW-1:0] trace_turn_im_ext = {
+    {(CW - PRW) {trace_turn_im_s4[PRW-1]}}, trace_turn_im_s4
+  };
   wire [CW-1:0] det_turn_mag = {{(CW - PRW) {1'b0}}, det_turn_mag_re} + {{(CW - PRW) {1'b0}}, det_turn_mag_im};
   wire [CW-1:0] trace_turn_mag = {{(CW - PRW) {1'b0}}, trace_turn_mag_re} + {{(CW - PRW) {1'b0}}, trace_turn_mag_im};
 

@@ -20,7 +20,11 @@ module sbr_tr_lag #(
 
     // lagged power and quadrature products, laid out as in sbr_tr_ted
     output [17*4*(2*P+2)-1:0] rprod,
-    output [17*4*(2*P+2)-1:0] qprod
+    output [17*4*(2*P+2)-1:0] qprod,
+
+    // lagged cross products of x and y in both orders, four real and four imaginary terms per lane
+    output [17*8*(2*P+2)-1:0] rcross,
+    output [17*8*(2*P+2)-1:0] qcross
 );
 
   localparam SW = `SBR_SW;
@@ -69,6 +73,10 @@ module sbr_tr_lag #(
   reg [4*DW*DEPTH-1:0] line;
   reg [PW*4*NI-1:0] rprod_s8;
   reg [PW*4*NI-1:0] qprod_s8;
+  wire [(DW+1)*4*NI-1:0] plus_all;
+  wire [(DW+1)*4*NI-1:0] minus_all;
+  wire [(DW+1)*4*NI-1:0] mate_r_all;
+  wire [(DW+1)*4*NI-1:0] mate_q_all;
 
   genvar c;
   genvar k;
@@ -113,6 +121,11 @@ module sbr_tr_lag #(
         wire signed [PW-1:0] rp = v_plus * mate_r;
         wire signed [PW-1:0] qp = v_minus * mate_q;
 
+        assign plus_all[(DW+1)*(NI*c+k)+:DW+1]   = v_plus;
+        assign minus_all[(DW+1)*(NI*c+k)+:DW+1]  = v_minus;
+        assign mate_r_all[(DW+1)*(NI*c+k)+:DW+1] = mate_r;
+        assign mate_q_all[(DW+1)*(NI*c+k)+:DW+1] = mate_q;
+
         // the quadrature pair reaching back into the block before takes the edge slot
         localparam QSLOT = (k == 0) ? (NI - 1) * 4 + c : (NI - 1) * c + k - 1;
 
@@ -124,7 +137,55 @@ module sbr_tr_lag #(
     end
   endgenerate
 
-  assign rprod = rprod_s8;
-  assign qprod = qprod_s8;
+  // cross products, x against the y mate and the x mate against y
+  reg [PW*8*NI-1:0] rcross_s8;
+  reg [PW*8*NI-1:0] qcross_s8;
+
+  generate
+    for (k = 0; k < NI; k = k + 1) begin : g_cross
+      wire signed [DW:0] plus_xi = plus_all[(DW+1)*k+:DW+1];
+      wire signed [DW:0] plus_xq = plus_all[(DW+1)*(NI+k)+:DW+1];
+      wire signed [DW:0] plus_yi = plus_all[(DW+1)*(2*NI+k)+:DW+1];
+      wire signed [DW:0] plus_yq = plus_all[(DW+1)*(3*NI+k)+:DW+1];
+      wire signed [DW:0] minus_xi = minus_all[(DW+1)*k+:DW+1];
+      wire signed [DW:0] minus_xq = minus_all[(DW+1)*(NI+k)+:DW+1];
+      wire signed [DW:0] minus_yi = minus_all[(DW+1)*(2*NI+k)+:DW+1];
+      wire signed [DW:0] minus_yq = minus_all[(DW+1)*(3*NI+k)+:DW+1];
+      wire signed [DW:0] mr_xi = mate_r_all[(DW+1)*k+:DW+1];
+      wire signed [DW:0] mr_xq = mate_r_all[(DW+1)*(NI+k)+:DW+1];
+      wire signed [DW:0] mr_yi = mate_r_all[(DW+1)*(2*NI+k)+:DW+1];
+      wire signed [DW:0] mr_yq = mate_r_all[(DW+1)*(3*NI+k)+:DW+1];
+      wire signed [DW:0] mq_xi = mate_q_all[(DW+1)*k+:DW+1];
+      wire signed [DW:0] mq_xq = mate_q_all[(DW+1)*(NI+k)+:DW+1];
+      wire signed [DW:0] mq_yi = mate_q_all[(DW+1)*(2*NI+k)+:DW+1];
+      wire signed [DW:0] mq_yq = mate_q_all[(DW+1)*(3*NI+k)+:DW+1];
+
+      // each product is registered alone, because an add after the shift, difference and
+      // multiply does not fit the cycle
+      always @(posedge clk) begin
+        rcross_s8[PW*(4*k)+:PW] <= plus_xi * mr_yi;
+        rcross_s8[PW*(4*k+1)+:PW] <= plus_xq * mr_yq;
+        rcross_s8[PW*(4*k+2)+:PW] <= mr_xi * plus_yi;
+        rcross_s8[PW*(4*k+3)+:PW] <= mr_xq * plus_yq;
+        rcross_s8[PW*(4*NI+4*k)+:PW] <= plus_xq * mr_yi;
+        rcross_s8[PW*(4*NI+4*k+1)+:PW] <= minus_xi * mr_yq;
+        rcross_s8[PW*(4*NI+4*k+2)+:PW] <= mr_xq * plus_yi;
+        rcross_s8[PW*(4*NI+4*k+3)+:PW] <= mr_xi * minus_yq;
+        qcross_s8[PW*(4*k)+:PW] <= minus_xi * mq_yi;
+        qcross_s8[PW*(4*k+1)+:PW] <= minus_xq * mq_yq;
+        qcross_s8[PW*(4*k+2)+:PW] <= mq_xi * minus_yi;
+        qcross_s8[PW*(4*k+3)+:PW] <= mq_xq * minus_yq;
+        qcross_s8[PW*(4*NI+4*k)+:PW] <= minus_xq * mq_yi;
+        qcross_s8[PW*(4*NI+4*k+1)+:PW] <= plus_xi * mq_yq;
+        qcross_s8[PW*(4*NI+4*k+2)+:PW] <= mq_xq * minus_yi;
+        qcross_s8[PW*(4*NI+4*k+3)+:PW] <= mq_xi * plus_yq;
+      end
+    end
+  endgenerate
+
+  assign rprod  = rprod_s8;
+  assign qprod  = qprod_s8;
+  assign rcross = rcross_s8;
+  assign qcross = qcross_s8;
 
 endmodule

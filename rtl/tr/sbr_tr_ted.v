@@ -123,8 +123,10 @@ module sbr_tr_ted #(
   endgenerate
 
   // campus pairs samples a dispersion-matched lag apart
-  wire [PW*NR-1:0] rterm_s8;
-  wire [PW*NQ-1:0] qterm_s8;
+  wire [  PW*NR-1:0] rterm_s8;
+  wire [  PW*NQ-1:0] qterm_s8;
+  wire [PW*8*NI-1:0] rcross_s8;
+  wire [PW*8*NI-1:0] qcross_s8;
 
   generate
     if (CAMPUS) begin : g_campus
@@ -142,13 +144,17 @@ module sbr_tr_ted #(
           .in_yi        (in_yi),
           .in_yq        (in_yq),
           .rprod        (rterm_s8),
-          .qprod        (qterm_s8)
+          .qprod        (qterm_s8),
+          .rcross       (rcross_s8),
+          .qcross       (qcross_s8)
       );
     end else begin : g_metro
       wire unused_lag = &{1'b0, ctl_cd_target, seq_tr_en};
 
-      assign rterm_s8 = rprod_s8;
-      assign qterm_s8 = qprod_s8;
+      assign rterm_s8  = rprod_s8;
+      assign qterm_s8  = qprod_s8;
+      assign rcross_s8 = {(PW * 8 * NI) {1'b0}};
+      assign qcross_s8 = {(PW * 8 * NI) {1'b0}};
     end
   endgenerate
 
@@ -201,7 +207,7 @@ module sbr_tr_ted #(
   // a third level at large P keeps the final add within the clock period
   wire [LW*NRL-1:0] rsum_last;
   wire [LW*NQL-1:0] qsum_last;
-  reg [2+DEEP:0] valid_pipe;
+  reg  [  2+DEEP:0] valid_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -352,7 +358,8 @@ module sbr_tr_ted #(
   wire det_mode;
 
   sbr_tr_det #(
-      .P(P)
+      .P      (P),
+      .VARIANT(VARIANT)
   ) u_det (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -363,6 +370,8 @@ module sbr_tr_ted #(
       .in_last   (last),
       .in_rprod  (rterm_s8),
       .in_qprod  (qterm_s8),
+      .in_rcross (rcross_s8),
+      .in_qcross (qcross_s8),
       .sum_valid (valid_last),
       .sum_first (block_count == {CNTW{1'b0}}),
       .block_done(block_done),
