@@ -274,20 +274,37 @@ conjugate, NCO block c yields eight real sums:
    QYY_c = sum over j = -1 .. 2P of s_j * Re(y_j * conj(y_(j+1)))
    QXY_c = sum over j = -1 .. 2P of s_j * (x_j * conj(y_(j+1)) + x_(j+1) * conj(y_j))   (complex)
 
-``RXX_c + RYY_c = R_c`` and ``QXX_c + QYY_c = Q_c``. The campus build takes RXX, RYY, QXX and
-QYY from the products of its own detector (Campus clock tone), split by polarization in the same
-way, so that ``RXX_c + RYY_c`` and ``QXX_c + QYY_c`` are the campus R_c and Q_c. With the lag at 0
-they are the sums above, and with a lag above 0 the X part of R_c is
-``sum over k = 0 .. 2P+1 of (-1)^(k+L) * (vxi_k*mrxi_k + vxq_k*mrxq_k)`` and the others follow
-in the same way. RXY and QXY pair unlagged samples in both builds, so the campus determinant is
-matched to dispersion only at lag 0. The unit forms QXY as
+``RXX_c + RYY_c = R_c`` and ``QXX_c + QYY_c = Q_c``. The metro unit forms QXY as
 ``-x_-1 * conj(y_0) + sum over j = 0 .. 2P+1 of s_j * x_j * conj(y_(j+1) - y_(j-1))``
-with ``y_(2P+2) = 0``, which is the same value with half the multipliers. The
-loop block sums RXX, RYY, RXY, QXX, QYY and QXY are the sums over the NB
-blocks of the loop block, each part 28-bit signed and exact.
+with ``y_(2P+2) = 0``, which is the same value with half the multipliers.
+
+The campus build forms every part from the lagged mates of its own detector (Campus clock tone).
+With ``mrx_k = mrxi_k + i*mrxq_k`` and ``mry_k``, ``mqx_k`` and ``mqy_k`` likewise, and with
+``r_k = (-1)^(k+L)``:
+
+::
+
+   RXX_c = sum over k = 0 .. 2P+1 of r_k * Re(x_k * conj(mrx_k))
+   RYY_c = sum over k = 0 .. 2P+1 of r_k * Re(y_k * conj(mry_k))
+   QXX_c = sum over k = 0 .. 2P+1 of -r_k * Re(x_k * conj(mqx_k))
+   QYY_c = sum over k = 0 .. 2P+1 of -r_k * Re(y_k * conj(mqy_k))
+   RXY_c = sum over k = 0 .. 2P+1 of r_k * (x_k * conj(mry_k) + mrx_k * conj(y_k))     (complex)
+   QXY_c = sum over k = 0 .. 2P+1 of -r_k * (x_k * conj(mqy_k) + mqx_k * conj(y_k))    (complex)
+
+so that ``RXX_c + RYY_c`` and ``QXX_c + QYY_c`` are the campus R_c and Q_c. The cross parts
+add both orders of each pair, which keeps the power and the lag matrices hermitian at every lag,
+so the determinant is the product of the lagged tones of the two principal states. With cross
+parts on unlagged pairs instead, their tone vanishes near 1,000 ps/nm like the summed tone, and
+the determinant reduces to ``Txx * Tyy``, which vanishes with the summed tone when the principal
+states lie near 45 degrees. At L = 0 the campus RXY is twice the metro RXY and the campus QXY
+equals the metro QXY.
+
+The loop block sums RXX, RYY, RXY, QXX, QYY and QXY are the sums over the NB blocks of the loop
+block, each part 28-bit signed and exact.
 
 The eight values ``V_0`` to ``V_7`` are, in this order, RXX, RYY, ``RXY.re``,
-``RXY.im``, QXX, QYY, ``QXY.re >>> 1`` and ``QXY.im >>> 1``. The shift s is
+``RXY.im``, QXX, QYY, ``QXY.re >>> 1`` and ``QXY.im >>> 1``, with ``RXY.re >>> 1`` and
+``RXY.im >>> 1`` in place of ``RXY.re`` and ``RXY.im`` in campus. The shift s is
 the smallest value in 0 to 17 such that every ``V_k >>> s`` lies in
 [-1024, 1023], and ``n_k = V_k >>> s``. The tone matrix entries are
 ``Txx = n_0 + i*n_4``, ``Tyy = n_1 + i*n_5``, ``Txy = RXY + i*QXY/2`` and
@@ -1060,7 +1077,11 @@ flip-flops). It is zero after reset and advances once per NCO block by the 2n_c 
 block. At P = 8 a block of 14 samples keeps the three latest samples of the block before in the
 line. The samples ``u_(j-L)`` for j = -2 to 2P + 2 are taken from the line and the block lanes
 through one barrel shift by L, and the mates of every lane are differences of two of them. The
-shift, the difference and the products fit in the product stage, so no cycle is added.
+shift, the difference and the products fit in the product stage, so no cycle is added. The
+cross parts of the determinant take 16 products per lane from the same mates, eight for RXY and
+eight for QXY. Each is registered on its own and enters the determinant sum tree as one term,
+because an add behind the shift, the difference and the multiply does not fit the stage. At
+P = 64 these are 2,080 products and 35,360 flip-flops.
 
 The lock point moves with the dispersion by a fraction of a symbol, because the lagged tone
 refers to the middle of each sample pair and carries the constant dispersion phase of the band

@@ -1152,6 +1152,42 @@ bool test_tr_dgd_lock() {
   return true;
 }
 
+// campus at the lag of +-1,000 ps/nm locks on the determinant where differential group delay of 2.5
+// symbols cancels the summed tone, with the principal states at 45 degrees, where the determinant
+// of lagged power parts alone vanishes too
+bool test_tr_campus_dgd_lock() {
+  const int p = 8, cycles = 8192;
+  for (int cd : {1000, -1000})
+    for (double axis : {M_PI / 4, M_PI / 8}) {
+      const auto x = shaped_qpsk(2 * p * cycles, cd, 0.25, 17, 2.5, axis);
+      Tr tr(p, true);
+      long lock = -1, lost = 0;
+      for (int c = 0; c < cycles; c++) {
+        tr.present();
+        if (tr.sts_lock && lock < 0) lock = c;
+        if (!tr.sts_lock && lock >= 0) lost++;
+        SampleWord s;
+        s.valid = true;
+        for (int l = 0; l < 4; l++) {
+          s.lane[l].resize(2 * p);
+          for (int j = 0; j < 2 * p; j++) s.lane[l][j] = x[2 * p * c + j][l];
+        }
+        TrIn in;
+        in.in = &s;
+        in.enable = c > 20;
+        in.cd_target = cd & 0xffff;
+        tr.clock(in);
+      }
+      if (getenv("MODEL_DEBUG"))
+        std::printf("cd %d axis %.3f: lag %d, lock at cycle %ld, %ld unlocked cycles after it, mode %d, %ld determinant steps\n",
+                    cd, axis, tr.lag, lock, lost, static_cast<int>(tr.det_mode), tr.det_steps);
+      EXPECT(tr.lag == 15);
+      EXPECT(lock >= 0 && lock < 32768 / p && lost == 0);
+      EXPECT(tr.det_mode && tr.det_steps > 0);
+    }
+  return true;
+}
+
 // the centre spike passes the on-time samples with a gain of 4 and a delay of D symbols
 bool test_eq_spike() {
   for (int ntaps : {15, 31}) {
@@ -2544,6 +2580,7 @@ int main() {
   run("tr_campus_tone_1000", test_tr_campus_tone);
   run("tr_determinant_stream", test_tr_determinant);
   run("tr_dgd_lock", test_tr_dgd_lock);
+  run("tr_campus_dgd_lock", test_tr_campus_dgd_lock);
   run("eq_spike", test_eq_spike);
   run("eqa_errors", test_eqa_errors);
   run("eqa_singularity", test_eqa_singularity);
