@@ -38,6 +38,7 @@ void Tr::reset() {
   det_steps = 0;
   last_ed = 0;
   last_d_re = last_d_im = 0;
+  det_count = 0;
   rb_ = qb_ = rs_ = qs_ = 0;
   tone_out_.clear();
   buf_.clear();
@@ -136,6 +137,7 @@ void Tr::determinant(i64 c) {
   last_ed = e;
   last_d_re = d_re;
   last_d_im = d_im;
+  det_count++;
 
   // turn of the determinant and of the trace from the loop block before
   auto mag = [](i64 w) { return w >= 0 ? w : -1 - w; };

@@ -41,6 +41,7 @@ class Tr {
   long det_steps = 0;     // first steps taken on a determinant error since reset
   int last_ed = 0;        // determinant error of the latest loop block
   i64 last_d_re = 0, last_d_im = 0;
+  long det_count = 0;  // loop blocks through the determinant since reset
   i64 det_block = -1;  // latest nco block through the detector, with its sums R_c and Q_c
   i64 det_r = 0;
   i64 det_q = 0;

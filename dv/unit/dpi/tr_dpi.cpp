@@ -33,6 +33,9 @@ int tr_dpi_lag() { return unit->lag; }
 long long tr_dpi_detector_block() { return unit->det_block; }
 long long tr_dpi_detector_r() { return unit->det_r; }
 long long tr_dpi_detector_q() { return unit->det_q; }
+long long tr_dpi_det_count() { return unit->det_count; }
+long long tr_dpi_det_re() { return unit->last_d_re; }
+long long tr_dpi_det_im() { return unit->last_d_im; }
 
 void tr_dpi_input(int lane, int k, int value) { input.lane[lane][k] = value; }
 

@@ -94,6 +94,9 @@ module tb;
   import "DPI-C" function longint tr_dpi_detector_block();
   import "DPI-C" function longint tr_dpi_detector_r();
   import "DPI-C" function longint tr_dpi_detector_q();
+  import "DPI-C" function longint tr_dpi_det_count();
+  import "DPI-C" function longint tr_dpi_det_re();
+  import "DPI-C" function longint tr_dpi_det_im();
   import "DPI-C" function void tr_dpi_input(input int lane, input int k, input int value);
   import "DPI-C" function void tr_dpi_clock(input int valid, input int enable, input int kp, input int ki,
                                             input int cd_target);
@@ -105,6 +108,12 @@ module tb;
   longint expect_q[$];
   longint model_block = -1;
   longint blocks_checked = 0;
+
+  // determinant of every loop block, paired in order
+  longint seen_det[$];
+  longint expect_det[$];
+  longint model_dets = 0;
+  longint dets_checked = 0;
   longint beats_checked = 0;
   int lag_seen[16];
 
@@ -112,6 +121,10 @@ module tb;
     if (rst_n && dut.u_ted.valid_last) begin
       seen_r.push_back(longint'(dut.u_ted.rtot));
       seen_q.push_back(longint'(dut.u_ted.qtot));
+    end
+    if (rst_n && dut.u_ted.u_det.valid_s3) begin
+      seen_det.push_back(longint'(dut.u_ted.u_det.det_re_s3));
+      seen_det.push_back(longint'(dut.u_ted.u_det.det_im_s3));
     end
   end
 
@@ -145,6 +158,15 @@ module tb;
       blocks_checked++;
     end
     if (seen_r.size() > 4 || expect_r.size() > 4) $fatal(1, "detector sums out of step");
+    while (seen_det.size() > 0 && expect_det.size() > 0) begin
+      if (seen_det[0] != expect_det[0])
+        $fatal(1, "determinant of loop block %0d: expected %0d seen %0d", dets_checked / 2, expect_det[0],
+               seen_det[0]);
+      void'(seen_det.pop_front());
+      void'(expect_det.pop_front());
+      dets_checked++;
+    end
+    if (seen_det.size() > 8 || expect_det.size() > 8) $fatal(1, "determinants out of step");
   endtask
 
   // the inputs still hold the values of the last rising edge
@@ -157,6 +179,11 @@ module tb;
       expect_r.push_back(tr_dpi_detector_r());
       expect_q.push_back(tr_dpi_detector_q());
       lag_seen[tr_dpi_lag()]++;
+    end
+    if (tr_dpi_det_count() != model_dets) begin
+      model_dets = tr_dpi_det_count();
+      expect_det.push_back(tr_dpi_det_re());
+      expect_det.push_back(tr_dpi_det_im());
     end
   endtask
 
@@ -211,6 +238,9 @@ module tb;
     seen_q.delete();
     expect_r.delete();
     expect_q.delete();
+    model_dets = 0;
+    seen_det.delete();
+    expect_det.delete();
     check_outputs();
     tr_in_valid = 1'b1;
     drive_block();
@@ -287,9 +317,10 @@ module tb;
              (tone_count > 0) ? real'(tone_sum) / tone_count : 0.0, tone_count);
 
     for (int l = 0; l < 16; l++) if (lag_seen[l] != 0) $display("lag %0d: %0d blocks", l, lag_seen[l]);
-    if (blocks_checked == 0 || lag_seen[0] == 0 || lag_seen[8] == 0 || lag_seen[15] == 0)
+    if (blocks_checked == 0 || dets_checked == 0 || lag_seen[0] == 0 || lag_seen[8] == 0 || lag_seen[15] == 0)
       $fatal(1, "detector check incomplete");
-    $display("detector sums checked on %0d blocks, beats checked %0d", blocks_checked, beats_checked);
+    $display("detector sums checked on %0d blocks, determinants on %0d loop blocks, beats checked %0d",
+             blocks_checked, dets_checked / 2, beats_checked);
     $display("TEST PASSED");
     $finish;
   end
