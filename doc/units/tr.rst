@@ -928,7 +928,8 @@ holds the channel dispersion, and releases the loop four cycles later. The ``Tr`
 reference model in its campus form runs in step with the unit, and every beat, tone, lock bit
 and frequency word is compared with it in every cycle. The final sum of the detector tree
 (``R_c`` and ``Q_c`` of each block, three cycles after the detector input) is compared in block
-order with the sums of the class. Each case must lock within 2^14 symbols, keep lock for 2^12 more
+order with the sums of the class, and D_re and D_im of every loop block in loop block order with
+the determinant of the class. Each case must lock within 2^14 symbols, keep lock for 2^12 more
 symbols and read the offset from ``tr_sts_freq`` within 25 ppm, with the block kinds checked as
 in ``tr_p8``. A further phase writes 0 to ``ctl_cd_target`` while the loop runs at 15, checks
 that the lag stays and lock holds, and that the lag is 0 four cycles after ``seq_tr_en`` falls.
@@ -1002,7 +1003,8 @@ mean of ``tr_tone_mag`` while locked, and over the whole run in the last row.
      -
      - 5,547
 
-The test passes. It compares 8,415 beats and the detector sums of 9,461 blocks, and the class
+The test passes. It compares 8,415 beats, the detector sums of 9,461 blocks and the determinants
+of 1,177 loop blocks, and the class
 formed 3,045 blocks at L = 0, 1,784 at L = 8 and 4,656 at L = 15. It runs one seed per case, so
 the lock times are single runs and not a distribution. ``tr_campus_p16`` runs the same testbench
 at P = 16. It passes, compares 4,495 beats and the sums of 4,769 blocks, and locks after 2,656 to
