@@ -358,9 +358,9 @@ void Tr::clock(const TrIn &in) {
       // lock indicator: running mean of the error magnitude
       i64 mag = e >= 0 ? e : -1 - e;
       err_sum_ = err_sum_ - (err_sum_ >> 4) + mag;
-      below_ = err_sum_ < kLockRise ? std::min(below_ + 1, 4) : 0;
-      // at P = 64 the lock bit waits for four small sums in a row
-      if (below_ >= (p_ <= 32 ? 1 : 4)) {
+      below_ = err_sum_ < kLockRise ? std::min(below_ + 1, 8) : 0;
+      // at P = 64 the lock bit waits for eight small sums in a row
+      if (below_ >= (p_ <= 32 ? 1 : 8)) {
         lock_ = true;
       } else if (err_sum_ >= kLockFall) {
         lock_ = false;

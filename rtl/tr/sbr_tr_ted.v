@@ -151,10 +151,14 @@ module sbr_tr_ted #(
     end else begin : g_metro
       wire unused_lag = &{1'b0, ctl_cd_target, seq_tr_en};
 
-      assign rterm_s8  = rprod_s8;
-      assign qterm_s8  = qprod_s8;
-      assign rcross_s8 = {(PW * 8 * NI) {1'b0}};
-      assign qcross_s8 = {(PW * 8 * NI) {1'b0}};
+      assign rterm_s8 = rprod_s8;
+      assign qterm_s8 = qprod_s8;
+
+      // cross products only for the lagged determinant
+      for (j = 0; j < NI; j = j + 1) begin : g_no_cross
+        assign rcross_s8[PW*8*j+:PW*8] = {(PW * 8) {1'b0}};
+        assign qcross_s8[PW*8*j+:PW*8] = {(PW * 8) {1'b0}};
+      end
     end
   endgenerate
 
