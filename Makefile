@@ -3,7 +3,7 @@ ELAB_BUILDS := metro_p8 campus_p8
 BUILD_DIR ?= build
 export TMPDIR := /tmp
 
-.PHONY: all lint test test-campus test-p64 test-tr-p64-long elab elab-full mutants mutant-proofs synth pnr gate clean control \
+.PHONY: all lint test test-campus test-p64 test-tr-p64-long tr-pullin-sweep elab elab-full mutants mutant-proofs synth pnr gate clean control \
   target1 target2 target3 target4 sweep slips outage monitor-tolerance coverage coverage-report formal
 
 all: lint test elab
@@ -32,6 +32,9 @@ test-p64:
 
 test-tr-p64-long:
 	BUILD_DIR=$(BUILD_DIR) UNIT_PLUSARGS=+pullin_seeds=9 bash dv/scripts/run_unit.sh tr_p64
+
+tr-pullin-sweep:
+	BUILD_DIR=$(BUILD_DIR) bash dv/scripts/tr_pullin_sweep.sh
 
 elab:
 	bash syn/elab.sh $(ELAB_BUILDS)
