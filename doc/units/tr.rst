@@ -501,107 +501,46 @@ stability figures below).
 The recommended gains are ``ctl_tr_kp = 3`` and ``ctl_tr_ki = 9``, a
 proportional gain of 2^5 and an integral gain of 2^-1 in units of 2^-32 per
 2^-16 turn per loop block (damping about 0.7). During acquisition at P up to
-32 they become kp = 2 and ki = 7. The figures below come from a pull-in and
-jitter study on the testbench copy of the timing model, with the half-turn
-limit and the P = 64 lock rule. That copy has since been replaced by the ``Tr``
-class of the reference model, and the study has not been repeated with the
-class. The study ran root-raised-cosine DP-QPSK (roll-off 0.2)
-with an 8-bit ADC at a lane rms of 32 codes, over start phases of 0, 1/4, 1/2
-and 3/4 symbol and offsets of +200, -200 and 0 ppm, with eight noise seeds per
-case at 7.3 dB (96 runs per P) and two at 25 dB (24 runs). Es/N0 is per
-polarization. Lock is counted in symbols from reset to the rise of
-``tr_sts_lock``. Jitter is the rms of the on-time sampling instant about its
-mean over the second half of a run of 2^17 symbols, averaged over the runs.
+32 they become kp = 2 and ki = 7.
+
+Pull-in is measured by ``make tr-pullin-sweep`` on the ``Tr`` class of the reference model, driven
+by the source of the unit tests: root-raised-cosine DP-QPSK (roll-off 0.2), an 8-bit ADC at a lane
+rms of 32 codes and an Es/N0 of 7.3 dB per polarization. Each of the 120 seed indices of
+``tests/cases/tr_pullin_seeds.txt`` runs the twelve cases of the last phase of ``tr_p64`` (offsets of
++200, -200 and 0 ppm, start phases of 0, 1/4, 1/2 and 3/4 symbol) with the same noise seeds, so
+indices 0 to 8 are the runs of ``make test-tr-p64-long``. Lock is counted in symbols from reset to
+the rise of ``tr_sts_lock``, and every run is held for 2^16 symbols after it. The sweep fails on a
+run that loses lock or does not lock within 2^15 symbols. ``TR_PULLIN_P`` selects another P.
 
 .. list-table::
    :header-rows: 1
 
    * - P
-     - Es/N0 (dB)
+     - runs
      - median lock
      - 90th percentile
+     - 99th percentile
      - slowest
      - runs over 2^14 symbols
      - runs that lost lock
-     - jitter (symbol rms)
-   * - 8
-     - 25
-     - 3,184
-     - 5,232
-     - 5,808
-     - 0
-     - 0
-     - 0.0029
-   * - 16
-     - 25
-     - 3,296
-     - 5,280
-     - 5,664
-     - 0
-     - 0
-     - 0.0030
    * - 64
-     - 25
-     - 8,704
-     - 10,624
-     - 11,456
+     - 1,440
+     - 9,472
+     - 11,648
+     - 16,064
+     - 24,704
+     - 12
      - 0
-     - 0
-     - 0.0031
-   * - 8
-     - 7.3
-     - 4,016
-     - 5,808
-     - 7,856
-     - 0
-     - 0
-     - 0.0117
-   * - 16
-     - 7.3
-     - 4,128
-     - 5,920
-     - 8,736
-     - 0
-     - 0
-     - 0.0121
-   * - 32
-     - 7.3
-     - 4,672
-     - 6,080
-     - 9,280
-     - 0
-     - 0
-     - 0.0132
-   * - 64
-     - 7.3
-     - 9,152
-     - 11,840
-     - 21,824
-     - 1
-     - 1
-     - 0.0163
 
-The acquisition gains halve the median lock at P up to 32 and leave the
-jitter unchanged, because the locked loop runs on the tracking gains. The slow
-runs start half a symbol (or 3/4 symbol at 0 ppm) off, where the tone sits at
-the unstable point of the detector and noise decides the direction of the
-first slip. At P = 64 the loop runs on the tracking gains throughout, so its
-median lock is about twice that of P = 8, and about 1% of the runs at 7.3 dB
-still exceed the 2^14 symbols of the acquisition budget. The run that lost
-lock (-200 ppm, start 1/4, seed 7) set the lock bit after 3,776 symbols with
-the integrator 150 ppm short of the offset, because the phase error stayed
-small for about 20 loop blocks on the way. Faster pull-in at P = 64 needs a
-shorter loop delay or a loop that compensates for it. A predictor that
-subtracts the phase steps of the last 16 loop blocks from the error was tried
-in the unit model with the acquisition gains at P = 64 and did not lower the
-number of slow runs, because the integrator then overshoots by about 50%
-after a start off by a quarter symbol or more.
-
-Before X was limited to half a turn, the tracking gains alone gave a median
-lock of 8,240 symbols at P = 8, 8,448 at P = 16 and 8,256 at P = 32 at 7.3 dB,
-and 5 dB (36 runs per P) was outside the operating range of these gains, with
-8 runs over 2^14 symbols and six runs that lost lock through a cycle slip at
-P = 64. Neither was measured again.
+The slow runs start half a symbol or 3/4 symbol off at +-200 ppm, where the tone sits near the
+unstable point of the detector and noise decides the direction of the first slip. At P = 64 the
+loop runs on the tracking gains throughout, and 12 of the 1,440 runs (0.8 %) exceed the 2^14
+symbols of the acquisition budget, one of them (index 6, -200 ppm, start 3/4, 20,864 symbols)
+among the runs of ``make test-tr-p64-long``. Faster pull-in at P = 64 needs a shorter loop delay
+or a loop that compensates for it. A predictor that subtracts the phase steps of the last 16 loop
+blocks from the error was tried in an earlier copy of the timing model with the acquisition gains
+at P = 64 and did not lower the number of slow runs, because the integrator then overshoots by
+about 50% after a start off by a quarter symbol or more.
 
 kp = 2 (ki = 9) pulls in faster at P = 8 but drops lock at P = 64, where the
 loop delay is 17 loop blocks, and raises the jitter at 7.3 dB. ki = 10 and
@@ -635,7 +574,7 @@ so that A is about 16 times the mean of ``|e|`` over the last 16 loop blocks
 evenly over the turn. ``tr_sts_lock`` falls with the error whose new A is
 196,608 or more (a mean of 12,288, 0.1875 turn). It rises with the error whose
 new A is below 98,304 (a mean of 6,144, 0.094 turn) at P up to 32. At P = 64 it
-rises with the fourth error in a row whose new A is below 98,304. The count of
+rises with the eighth error in a row whose new A is below 98,304. The count of
 such errors is cleared by reset, by ``seq_tr_en`` low and by every error whose
 new A is 98,304 or more, and it keeps counting while the lock bit is set.
 Otherwise the lock bit keeps its value. The step uses the lock bit from before
@@ -679,18 +618,19 @@ are for P = 8. A rule that counts consecutive small errors would rarely fire at
 
 While the loop pulls in, the lock bit can rise before the integrator has
 settled, because a slowly turning tone also gives small errors for a while.
-With the tracking gains alone, at +-200 ppm the integrator was within 21 ppm
-(P = 8 and 16) and 40 ppm (P = 64) of the offset when the lock bit rose. After a start half a symbol off at 0 ppm
-it can still be up to about 80 ppm away, and the loop then settles without a
-cycle slip.
+In the 960 runs at +-200 ppm of ``make tr-pullin-sweep`` at P = 64 the integrator was within
+16 ppm of the offset at the rise of the lock bit in half of the runs and within 43.2 ppm in all.
+In the 480 runs at 0 ppm it was up to 76.6 ppm away, and every run then settled without a loss of
+lock.
 
 At P = 64 the loop delay of 17 loop blocks lets the phase swing through zero
 during pull-in while the integrator is still 50 to 70 ppm away, for example
-after a start a quarter symbol off at 0 ppm. A then dips below 98,304 for a
-single loop block, and the errors of the overshoot that follows raise it past
-196,608. In the unit model this made the lock bit rise and fall once in about
-1% of the runs at 7.3 dB. The four-error rule filters the dip and delays the
-first lock by three loop blocks (192 symbols) in an ordinary pull-in.
+after a start a quarter or 3/4 symbol off at 0 ppm. A then dips below 98,304 for as long as the
+phase passes zero, and the errors of the overshoot that follows raise it past 196,608. With a rise
+on the fourth error in a row, the lock bit rose and fell again in one run of the sweep (index 61,
+0 ppm, start 3/4), where the phase passed zero with the integrator 61 ppm off and A stayed below
+98,304 for six loop blocks. The eight-error rule filters that dip and delays the first lock by seven
+loop blocks (448 symbols) against a single error.
 
 Loop timing
 -----------
@@ -868,7 +808,12 @@ about 12 minutes on the shared machine against 8 minutes for the CI run.
 
 The unit tests carry no DGD, and the detector stays in sum mode in every
 phase. Determinant mode is exercised at the top level, where
-``top_dgd_0p5`` and ``top_dgd_2p5`` lock only through it.
+``top_dgd_0p5`` and ``top_dgd_2p5`` lock only through it. In campus, ``top_campus_cd_dgd_m1000``,
+``top_campus_cd_dgd_p1000`` and their variants with other seeds (``make test-campus``) add
+2.5 symbols of DGD with a random state of polarization to DP-QPSK at 12 dB and +-1,000 ps/nm
+(L = 15), and require the closed-loop model to have steered timing by the determinant. Timing
+locked on the determinant in all seven runs (seeds 28 to 32). Four of them acquired with every
+LLR beat equal to the model, and three stopped in frame sync after CMA.
 
 The bound checker ``sbr_tr_chk`` asserts that every block holds P - 1 to
 P + 1 symbols, that every NCO symbol reaches the elastic buffer, that the fill

@@ -20,7 +20,7 @@ struct Run {
   double start = 0;
   int seed = 0;
   long lock = -1;  // symbols from reset to the rise of the lock bit
-  int drops = 0;   // falls of the lock bit after its first rise
+  int drops = 0;   // cycles without lock after its first rise
   double freq_at_lock = 0;
   double freq_end = 0;
 };
@@ -108,7 +108,7 @@ int main(int argc, char **argv) {
     for (int o = 0; o < 3; o++)
       for (int quarter = 0; quarter < 4; quarter++) {
         const Run r = pull_in(p, offsets[o], 0.25 * quarter, 40 + 12 * seed + 4 * o + quarter, esn0, hold);
-        std::printf("seed %d %+.0f ppm start %.2f: lock %ld symbols, %d drops, %.1f ppm at lock, %.1f ppm at end\n",
+        std::printf("seed %d %+.0f ppm start %.2f: lock %ld symbols, %d cycles unlocked after it, %.1f ppm at lock, %.1f ppm at end\n",
                     seed, r.ppm, r.start, r.lock, r.drops, r.freq_at_lock, r.freq_end);
         runs.push_back(r);
       }
