@@ -51,8 +51,9 @@ Run pull_in(int p, double ppm, double start, int seed, double esn0, long hold_sy
     }
     if (!tr.sts_lock && r.lock >= 0) r.drops++;
     if (r.lock < 0 && cycle > limit) break;
-    for (int l = 0; l < 4; l++)
-      for (int k = 0; k < 2 * p; k++) s.lane[l][k] = tr_source_sample(n + k, l);
+    // the source draws its noise in call order, so the order is that of the testbench
+    for (int k = 0; k < 2 * p; k++)
+      for (int l = 0; l < 4; l++) s.lane[l][k] = tr_source_sample(n + k, l);
     n += 2 * p;
     sbr_model::TrIn in;
     in.in = &s;
