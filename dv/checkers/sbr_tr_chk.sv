@@ -33,7 +33,7 @@ module sbr_tr_chk #(
   localparam int DEPTH = 2 * W - 1;
   localparam int NCO_TO_EB = 4;
   localparam int LOCK_ON = 98304;
-  localparam int LOCK_OFF = 196608;
+  localparam int LOCK_OFF = (P <= 32) ? 196608 : 229376;
   localparam int SUM_START = 262144;
 
   // running symbol counts

@@ -358,11 +358,11 @@ void Tr::clock(const TrIn &in) {
       // lock indicator: running mean of the error magnitude
       i64 mag = e >= 0 ? e : -1 - e;
       err_sum_ = err_sum_ - (err_sum_ >> 4) + mag;
-      below_ = err_sum_ < kLockRise ? std::min(below_ + 1, 8) : 0;
-      // at P = 64 the lock bit waits for eight small sums in a row
-      if (below_ >= (p_ <= 32 ? 1 : 8)) {
+      below_ = err_sum_ < kLockRise ? std::min(below_ + 1, 4) : 0;
+      // at P = 64 the lock bit waits for four small sums in a row, and falls at a higher sum
+      if (below_ >= (p_ <= 32 ? 1 : 4)) {
         lock_ = true;
-      } else if (err_sum_ >= kLockFall) {
+      } else if (err_sum_ >= (p_ <= 32 ? kLockFall : kLockFallLong)) {
         lock_ = false;
       }
     }

@@ -81,6 +81,7 @@ class Tr {
   static constexpr i64 kErrSumIdle = 262144;
   static constexpr i64 kLockRise = 98304;
   static constexpr i64 kLockFall = 196608;
+  static constexpr i64 kLockFallLong = 229376;  // at P = 64
   bool lock_ = false;
   i64 err_sum_ = kErrSumIdle;
   int below_ = 0;  // consecutive first steps with A below the rise threshold

@@ -32,9 +32,10 @@ module sbr_tr_lf #(
   localparam SUM_SHIFT = 4;
   localparam [ESUMW-1:0] SUM_START = 19'd262144;
   localparam [ESUMW-1:0] LOCK_ON = 19'd98304;
-  localparam [ESUMW-1:0] LOCK_OFF = 19'd196608;
+  // higher at P = 64, where the overshoot after an early lock can pass 196,608 without a slip
+  localparam [ESUMW-1:0] LOCK_OFF = (P <= 32) ? 19'd196608 : 19'd229376;
   localparam GEAR = (P <= 32) ? 1 : 0;
-  localparam [2:0] RISE_WAIT = (P <= 32) ? 3'd0 : 3'd7;
+  localparam [1:0] RISE_WAIT = (P <= 32) ? 2'd0 : 2'd3;
   localparam [`SBR_SHIFT_W-1:0] ACQ_KP_STEP = 4'd1;
   localparam [`SBR_SHIFT_W-1:0] ACQ_KI_STEP = 4'd2;
 
@@ -43,7 +44,7 @@ module sbr_tr_lf #(
   reg ext_valid;
   reg ext_half;
   reg [ESUMW-1:0] err_sum;
-  reg [2:0] below_count;
+  reg [1:0] below_count;
   reg lock_r;
 
   wire [15:0] wrap_diff = err - ext[15:0];
@@ -56,10 +57,10 @@ module sbr_tr_lf #(
   wire [ESUMW-1:0] err_mag_ext = {{(ESUMW - 15) {1'b0}}, err_mag};
   wire [ESUMW-1:0] err_sum_next = err_sum - (err_sum >> SUM_SHIFT) + err_mag_ext;
 
-  // with the long loop delay the phase can pass zero slowly during pull-in while the
-  // integrator is still far off, so the lock bit waits for eight small sums in a row there
+  // with the long loop delay the error swings through zero during pull-in, so
+  // the lock bit waits for four small sums in a row there
   wire below = err_sum_next < LOCK_ON;
-  wire rise = below && ((RISE_WAIT == 3'd0) || (below_count == RISE_WAIT));
+  wire rise = below && ((RISE_WAIT == 2'd0) || (below_count == RISE_WAIT));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,14 +68,14 @@ module sbr_tr_lf #(
       ext_valid <= 1'b0;
       ext_half <= 1'b0;
       err_sum <= SUM_START;
-      below_count <= 3'd0;
+      below_count <= 2'd0;
       lock_r <= 1'b0;
     end else if (!enable) begin
       ext <= {EW{1'b0}};
       ext_valid <= 1'b0;
       ext_half <= 1'b0;
       err_sum <= SUM_START;
-      below_count <= 3'd0;
+      below_count <= 2'd0;
       lock_r <= 1'b0;
     end else begin
       ext_valid <= err_valid;
@@ -82,7 +83,7 @@ module sbr_tr_lf #(
         ext_half <= err_half;
         ext <= lock_r ? {{(EW - 16) {err[15]}}, err} : ext_sat[EW-1:0];
         err_sum <= err_sum_next;
-        below_count <= !below ? 3'd0 : (below_count == 3'd7) ? 3'd7 : below_count + 3'd1;
+        below_count <= !below ? 2'd0 : (below_count == 2'd3) ? 2'd3 : below_count + 2'd1;
         if (!lock_r && rise) begin
           lock_r <= 1'b1;
         end else if (lock_r && err_sum_next >= LOCK_OFF) begin
