@@ -10,7 +10,7 @@ if ! g++ -std=c++17 -O2 -Wall -Wextra -o "$build/pullin_sweep" dv/unit/tr_p64/pu
   echo "FAIL tr_pullin_sweep (build, see $build/build.log)"
   exit 1
 fi
-"$build/pullin_sweep" tests/cases/tr_pullin_seeds.txt "${TR_PULLIN_P:-64}" 7.3 65536 >"$build/run.log" 2>&1
+"$build/pullin_sweep" tests/cases/tr_pullin_seeds.txt "${TR_PULLIN_P:-64}" 7.3 65536 "${JOBS:-2}" >"$build/run.log" 2>&1
 status=$?
 tail -2 "$build/run.log"
 exit $status

@@ -6,6 +6,9 @@
 #include <string>
 #include <vector>
 
+#include <sys/wait.h>
+#include <unistd.h>
+
 #include "../../model/tr.h"
 
 extern "C" {
@@ -70,12 +73,13 @@ Run pull_in(int p, double ppm, double start, int seed, double esn0, long hold_sy
 
 int main(int argc, char **argv) {
   if (argc < 2) {
-    std::fprintf(stderr, "usage: %s SEED_LIST [P] [ES/N0] [HOLD_SYMBOLS]\n", argv[0]);
+    std::fprintf(stderr, "usage: %s SEED_LIST [P] [ES/N0] [HOLD_SYMBOLS] [JOBS]\n", argv[0]);
     return 2;
   }
   const int p = argc > 2 ? std::atoi(argv[2]) : 64;
   const double esn0 = argc > 3 ? std::atof(argv[3]) : 7.3;
   const long hold = argc > 4 ? std::atol(argv[4]) : 65536;
+  const int jobs = std::max(1, argc > 5 ? std::atoi(argv[5]) : 1);
   std::vector<int> seeds;
   FILE *list = std::fopen(argv[1], "r");
   if (!list) {
@@ -104,15 +108,61 @@ int main(int argc, char **argv) {
   // each seed runs the twelve offsets and quarter-symbol starts of tr_p64, with its noise seeds, so
   // that seeds 0 to 8 repeat make test-tr-p64-long
   const double offsets[3] = {200.0, -200.0, 0.0};
-  std::vector<Run> runs;
-  for (int seed : seeds)
-    for (int o = 0; o < 3; o++)
-      for (int quarter = 0; quarter < 4; quarter++) {
+  const size_t total = seeds.size() * 12;
+  std::vector<Run> runs(total);
+
+  // the source is one object per process, so the runs are shared among worker processes
+  std::vector<FILE *> results;
+  for (int worker = 0; worker < jobs; worker++) {
+    int fds[2];
+    if (pipe(fds) != 0) {
+      std::printf("FAIL tr_pullin_sweep (no pipe)\n");
+      return 1;
+    }
+    const pid_t pid = fork();
+    if (pid < 0) {
+      std::printf("FAIL tr_pullin_sweep (no worker process)\n");
+      return 1;
+    }
+    if (pid == 0) {
+      close(fds[0]);
+      FILE *out = fdopen(fds[1], "w");
+      for (size_t i = static_cast<size_t>(worker); i < total; i += static_cast<size_t>(jobs)) {
+        const int seed = seeds[i / 12], o = static_cast<int>(i % 12) / 4, quarter = static_cast<int>(i % 4);
         const Run r = pull_in(p, offsets[o], 0.25 * quarter, 40 + 12 * seed + 4 * o + quarter, esn0, hold);
-        std::printf("seed %d %+.0f ppm start %.2f: lock %ld symbols, %d cycles unlocked after it, %.1f ppm at lock, %.1f ppm at end\n",
-                    seed, r.ppm, r.start, r.lock, r.drops, r.freq_at_lock, r.freq_end);
-        runs.push_back(r);
+        std::fprintf(out, "%zu %ld %d %.1f %.1f\n", i, r.lock, r.drops, r.freq_at_lock, r.freq_end);
       }
+      std::fclose(out);
+      _exit(0);
+    }
+    close(fds[1]);
+    results.push_back(fdopen(fds[0], "r"));
+  }
+  size_t received = 0;
+  for (FILE *in : results) {
+    size_t i;
+    Run r;
+    while (std::fscanf(in, "%zu %ld %d %lf %lf", &i, &r.lock, &r.drops, &r.freq_at_lock, &r.freq_end) == 5 &&
+           i < total) {
+      r.seed = seeds[i / 12];
+      r.ppm = offsets[(i % 12) / 4];
+      r.start = 0.25 * static_cast<double>(i % 4);
+      runs[i] = r;
+      received++;
+    }
+    std::fclose(in);
+  }
+  int status = 0;
+  while (wait(&status) > 0) {
+  }
+  if (received != total) {
+    std::printf("FAIL tr_pullin_sweep (%zu of %zu runs reported)\n", received, total);
+    return 1;
+  }
+  for (const Run &r : runs)
+    std::printf("seed %d %+.0f ppm start %.2f: lock %ld symbols, %d cycles unlocked after it, %.1f ppm at lock, "
+                "%.1f ppm at end\n",
+                r.seed, r.ppm, r.start, r.lock, r.drops, r.freq_at_lock, r.freq_end);
 
   std::vector<long> locks;
   int late = 0, dropped = 0, missing = 0;
