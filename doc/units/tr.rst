@@ -510,7 +510,8 @@ rms of 32 codes and an Es/N0 of 7.3 dB per polarization. Each of the 120 seed in
 +200, -200 and 0 ppm, start phases of 0, 1/4, 1/2 and 3/4 symbol) with the same noise seeds, so
 indices 0 to 8 are the runs of ``make test-tr-p64-long``. Lock is counted in symbols from reset to
 the rise of ``tr_sts_lock``, and every run is held for 2^16 symbols after it. The sweep fails on a
-run that loses lock or does not lock within 2^15 symbols. ``TR_PULLIN_P`` selects another P.
+run that loses lock or does not lock within 2^15 symbols. ``TR_PULLIN_P`` selects another P, and
+``JOBS`` the number of worker processes.
 
 .. list-table::
    :header-rows: 1
@@ -523,24 +524,33 @@ run that loses lock or does not lock within 2^15 symbols. ``TR_PULLIN_P`` select
      - slowest
      - runs over 2^14 symbols
      - runs that lost lock
+   * - 8
+     - 1,440
+     - 3,960
+     - 5,816
+     - 7,864
+     - 10,936
+     - 0
+     - 2
    * - 64
      - 1,440
-     - 9,472
-     - 11,648
-     - 16,064
-     - 24,704
-     - 12
-     - 0
+     - 9,152
+     - 11,392
+     - 15,104
+     - 19,456
+     - 6
+     - 3
 
-The slow runs start half a symbol or 3/4 symbol off at +-200 ppm, where the tone sits near the
-unstable point of the detector and noise decides the direction of the first slip. At P = 64 the
-loop runs on the tracking gains throughout, and 12 of the 1,440 runs (0.8 %) exceed the 2^14
-symbols of the acquisition budget, one of them (index 6, -200 ppm, start 3/4, 20,864 symbols)
-among the runs of ``make test-tr-p64-long``. Faster pull-in at P = 64 needs a shorter loop delay
-or a loop that compensates for it. A predictor that subtracts the phase steps of the last 16 loop
-blocks from the error was tried in an earlier copy of the timing model with the acquisition gains
-at P = 64 and did not lower the number of slow runs, because the integrator then overshoots by
-about 50% after a start off by a quarter symbol or more.
+The sweep fails at both P, because of the runs that lost lock (see Lock indicator). The slow runs
+start a quarter, half or 3/4 symbol off at +-200 ppm, where the tone sits near the unstable point
+of the detector and noise decides the direction of the first slip. At P = 64 the loop runs on the
+tracking gains throughout, and 6 of the 1,440 runs (0.4 %) exceed the 2^14 symbols of the
+acquisition budget. None of them is among the runs of ``make test-tr-p64-long``, whose slowest
+lock is 16,000 symbols. Faster pull-in at P = 64 needs a shorter loop delay or a loop that
+compensates for it. A predictor that subtracts the phase steps of the last 16 loop blocks from the
+error was tried in an earlier copy of the timing model with the acquisition gains at P = 64 and
+did not lower the number of slow runs, because the integrator then overshoots by about 50% after
+a start off by a quarter symbol or more.
 
 kp = 2 (ki = 9) pulls in faster at P = 8 but drops lock at P = 64, where the
 loop delay is 17 loop blocks, and raises the jitter at 7.3 dB. ki = 10 and
@@ -571,10 +581,11 @@ fixed thresholds. Each first step forms the magnitude
 so that A is about 16 times the mean of ``|e|`` over the last 16 loop blocks
 (1,024 symbols). A never exceeds 2^19 - 1 and is 262,144 after reset and while
 ``seq_tr_en`` is low, which is 16 times the mean magnitude of an error spread
-evenly over the turn. ``tr_sts_lock`` falls with the error whose new A is
-196,608 or more (a mean of 12,288, 0.1875 turn). It rises with the error whose
-new A is below 98,304 (a mean of 6,144, 0.094 turn) at P up to 32. At P = 64 it
-rises with the eighth error in a row whose new A is below 98,304. The count of
+evenly over the turn. At P up to 32 ``tr_sts_lock`` falls with the error whose new A is
+196,608 or more (a mean of 12,288, 0.1875 turn), and it rises with the error whose
+new A is below 98,304 (a mean of 6,144, 0.094 turn). At P = 64 it falls with the error whose new
+A is 229,376 or more (a mean of 14,336, 0.219 turn), and it
+rises with the fourth error in a row whose new A is below 98,304. The count of
 such errors is cleared by reset, by ``seq_tr_en`` low and by every error whose
 new A is 98,304 or more, and it keeps counting while the lock bit is set.
 Otherwise the lock bit keeps its value. The step uses the lock bit from before
@@ -616,21 +627,78 @@ The error statistics at P = 8 and P = 64 agree within 2%, and the A columns
 are for P = 8. A rule that counts consecutive small errors would rarely fire at
 7.3 dB, where only 69% of the errors are inside 1/16 turn.
 
-While the loop pulls in, the lock bit can rise before the integrator has
-settled, because a slowly turning tone also gives small errors for a while.
-In the 960 runs at +-200 ppm of ``make tr-pullin-sweep`` at P = 64 the integrator was within
-16 ppm of the offset at the rise of the lock bit in half of the runs and within 43.2 ppm in all.
-In the 480 runs at 0 ppm it was up to 76.6 ppm away, and every run then settled without a loss of
-lock.
+While the loop pulls in, the lock bit can rise before the integrator has settled, because a phase
+that passes zero slowly also gives small errors for a while. In the 960 runs at +-200 ppm of
+``make tr-pullin-sweep`` the integrator was within 16.3 ppm of the offset at the rise of the lock
+bit in half of the runs at P = 64 (11.2 ppm at P = 8) and within 30.1 ppm in 99% of them
+(75.3 ppm at P = 8). At 0 ppm it was up to 59.3 ppm away at P = 64 and 139.8 ppm at P = 8.
 
-At P = 64 the loop delay of 17 loop blocks lets the phase swing through zero
-during pull-in while the integrator is still 50 to 70 ppm away, for example
-after a start a quarter or 3/4 symbol off at 0 ppm. A then dips below 98,304 for as long as the
-phase passes zero, and the errors of the overshoot that follows raise it past 196,608. With a rise
-on the fourth error in a row, the lock bit rose and fell again in one run of the sweep (index 61,
-0 ppm, start 3/4), where the phase passed zero with the integrator 61 ppm off and A stayed below
-98,304 for six loop blocks. The eight-error rule filters that dip and delays the first lock by seven
-loop blocks (448 symbols) against a single error.
+Such an early rise is followed by a fall in a few runs, which is a fault that is not fixed. The
+five runs that lost lock in the sweep are listed below. In each, the phase passed zero while the
+integrator was far from the offset, A stayed below 98,304 long enough for the rise, and the
+overshoot or slip that followed raised A to the fall threshold. Every run then locked again and
+held the offset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - seed index
+     - offset (ppm)
+     - start (symbol)
+     - lock (symbols)
+     - integrator at lock (ppm)
+     - cycles without lock after it
+   * - 8
+     - 56
+     - 0
+     - 1/2
+     - 2,808
+     - +139.8
+     - 320
+   * - 8
+     - 73
+     - 0
+     - 1/2
+     - 3,000
+     - -128.5
+     - 232
+   * - 64
+     - 85
+     - -200
+     - 1/4
+     - 3,456
+     - -63.6
+     - 81
+   * - 64
+     - 96
+     - -200
+     - 1/4
+     - 3,520
+     - -50.9
+     - 80
+   * - 64
+     - 105
+     - +200
+     - 1/2
+     - 11,584
+     - +271.8
+     - 65
+
+The error sum alone cannot tell such a pass from lock, because the integrator hardly moves while
+the errors are small. A rule that also needs a settled frequency (for example a bound on the
+change of the unwrapped phase error over the window of A) has not been designed.
+
+At P = 64 the lock bit rises with the fourth error in a row whose new A is below 98,304, which
+filters a dip of up to three loop blocks and delays the first lock by three loop blocks (192
+symbols) in an ordinary pull-in. Its fall threshold is higher than at P up to 32, so that the
+overshoot after a mild early rise does not clear it. In a sweep that drew the source samples of a
+block in another order than the testbench, one run (0 ppm, start 3/4) rose with the integrator
+61 ppm off and A then peaked at 198,825 while the loop settled without a slip, and it lost lock
+with the threshold of 196,608. Noise alone, whose A averages 262,144, still clears the lock bit
+within about 30 loop blocks. A rise after eight errors in a row instead delayed a run of
+``make test-tr-p64-long`` (-200 ppm, start 1/4, seed index 2) from 14,720 to 16,896 symbols, past
+2^14, and was not kept.
 
 Loop timing
 -----------
@@ -820,7 +888,7 @@ P + 1 symbols, that every NCO symbol reaches the elastic buffer, that the fill
 equals the symbols written less those emitted, that the buffer neither
 overflows nor underflows, that a beat follows every output decision, that
 ``tr_index`` advances by exactly W per beat, that the lock bit rises only with A
-below 98,304 and falls only with A of 196,608 or more, that A is 262,144
+below 98,304 and falls only with A of 196,608 or more (229,376 at P = 64), that A is 262,144
 with the lock bit low after a cycle with ``seq_tr_en`` low, and that the loop
 filter uses ``ctl_tr_kp`` and ``ctl_tr_ki`` unchanged while the lock bit is set.
 
@@ -863,8 +931,8 @@ to the stability limit at P = 64.
 ``make test-tr-p64-long`` passes. Its 108 resets lock after a median of 9,280
 symbols (90th percentile 11,584, slowest 16,000), none over 2^14 symbols and
 none with a loss of lock. The slowest run is within 384 symbols of the limit,
-so the acquisition margin at P = 64 is small. The unit model gives about 1% of
-runs over 2^14 symbols on other seeds (Loop filter).
+so the acquisition margin at P = 64 is small. On other seeds ``make tr-pullin-sweep`` gives
+0.4 % of runs over 2^14 symbols and some losses of lock (Loop filter).
 
 ``tr_campus_p8`` builds the campus unit at P = 8 and drives it with framed DP-QPSK from the
 top-level channel model (roll-off 0.2, 8-bit ADC at a lane rms of 32 codes) with dispersion and
@@ -952,8 +1020,8 @@ The test passes. It compares 8,415 beats, the detector sums of 9,461 blocks and 
 of 1,177 loop blocks, and the class
 formed 3,045 blocks at L = 0, 1,784 at L = 8 and 4,656 at L = 15. It runs one seed per case, so
 the lock times are single runs and not a distribution. ``tr_campus_p16`` runs the same testbench
-at P = 16. It passes, compares 4,495 beats and the sums of 4,769 blocks, and locks after 2,656 to
-6,240 symbols with the offset read within 12.2 ppm. The
+at P = 16. It passes, compares 4,494 beats, the sums of 4,769 blocks and the determinants of
+1,182 loop blocks, and locks after 2,656 to 6,240 symbols with the offset read within 12.2 ppm. The
 campus detector at P = 64 has been linted but not simulated at unit level.
 
 Campus clock tone
