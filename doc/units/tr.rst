@@ -274,20 +274,37 @@ conjugate, NCO block c yields eight real sums:
    QYY_c = sum over j = -1 .. 2P of s_j * Re(y_j * conj(y_(j+1)))
    QXY_c = sum over j = -1 .. 2P of s_j * (x_j * conj(y_(j+1)) + x_(j+1) * conj(y_j))   (complex)
 
-``RXX_c + RYY_c = R_c`` and ``QXX_c + QYY_c = Q_c``. The campus build takes RXX, RYY, QXX and
-QYY from the products of its own detector (Campus clock tone), split by polarization in the same
-way, so that ``RXX_c + RYY_c`` and ``QXX_c + QYY_c`` are the campus R_c and Q_c. With the lag at 0
-they are the sums above, and with a lag above 0 the X part of R_c is
-``sum over k = 0 .. 2P+1 of (-1)^(k+L) * (vxi_k*mrxi_k + vxq_k*mrxq_k)`` and the others follow
-in the same way. RXY and QXY pair unlagged samples in both builds, so the campus determinant is
-matched to dispersion only at lag 0. The unit forms QXY as
+``RXX_c + RYY_c = R_c`` and ``QXX_c + QYY_c = Q_c``. The metro unit forms QXY as
 ``-x_-1 * conj(y_0) + sum over j = 0 .. 2P+1 of s_j * x_j * conj(y_(j+1) - y_(j-1))``
-with ``y_(2P+2) = 0``, which is the same value with half the multipliers. The
-loop block sums RXX, RYY, RXY, QXX, QYY and QXY are the sums over the NB
-blocks of the loop block, each part 28-bit signed and exact.
+with ``y_(2P+2) = 0``, which is the same value with half the multipliers.
+
+The campus build forms every part from the lagged mates of its own detector (Campus clock tone).
+With ``mrx_k = mrxi_k + i*mrxq_k`` and ``mry_k``, ``mqx_k`` and ``mqy_k`` likewise, and with
+``r_k = (-1)^(k+L)``:
+
+::
+
+   RXX_c = sum over k = 0 .. 2P+1 of r_k * Re(x_k * conj(mrx_k))
+   RYY_c = sum over k = 0 .. 2P+1 of r_k * Re(y_k * conj(mry_k))
+   QXX_c = sum over k = 0 .. 2P+1 of -r_k * Re(x_k * conj(mqx_k))
+   QYY_c = sum over k = 0 .. 2P+1 of -r_k * Re(y_k * conj(mqy_k))
+   RXY_c = sum over k = 0 .. 2P+1 of r_k * (x_k * conj(mry_k) + mrx_k * conj(y_k))     (complex)
+   QXY_c = sum over k = 0 .. 2P+1 of -r_k * (x_k * conj(mqy_k) + mqx_k * conj(y_k))    (complex)
+
+so that ``RXX_c + RYY_c`` and ``QXX_c + QYY_c`` are the campus R_c and Q_c. The cross parts
+add both orders of each pair, which keeps the power and the lag matrices hermitian at every lag,
+so the determinant is the product of the lagged tones of the two principal states. With cross
+parts on unlagged pairs instead, their tone vanishes near 1,000 ps/nm like the summed tone, and
+the determinant reduces to ``Txx * Tyy``, which vanishes with the summed tone when the principal
+states lie near 45 degrees. At L = 0 the campus RXY is twice the metro RXY and the campus QXY
+equals the metro QXY.
+
+The loop block sums RXX, RYY, RXY, QXX, QYY and QXY are the sums over the NB blocks of the loop
+block, each part 28-bit signed and exact.
 
 The eight values ``V_0`` to ``V_7`` are, in this order, RXX, RYY, ``RXY.re``,
-``RXY.im``, QXX, QYY, ``QXY.re >>> 1`` and ``QXY.im >>> 1``. The shift s is
+``RXY.im``, QXX, QYY, ``QXY.re >>> 1`` and ``QXY.im >>> 1``, with ``RXY.re >>> 1`` and
+``RXY.im >>> 1`` in place of ``RXY.re`` and ``RXY.im`` in campus. The shift s is
 the smallest value in 0 to 17 such that every ``V_k >>> s`` lies in
 [-1024, 1023], and ``n_k = V_k >>> s``. The tone matrix entries are
 ``Txx = n_0 + i*n_4``, ``Tyy = n_1 + i*n_5``, ``Txy = RXY + i*QXY/2`` and
@@ -484,107 +501,56 @@ stability figures below).
 The recommended gains are ``ctl_tr_kp = 3`` and ``ctl_tr_ki = 9``, a
 proportional gain of 2^5 and an integral gain of 2^-1 in units of 2^-32 per
 2^-16 turn per loop block (damping about 0.7). During acquisition at P up to
-32 they become kp = 2 and ki = 7. The figures below come from a pull-in and
-jitter study on the testbench copy of the timing model, with the half-turn
-limit and the P = 64 lock rule. That copy has since been replaced by the ``Tr``
-class of the reference model, and the study has not been repeated with the
-class. The study ran root-raised-cosine DP-QPSK (roll-off 0.2)
-with an 8-bit ADC at a lane rms of 32 codes, over start phases of 0, 1/4, 1/2
-and 3/4 symbol and offsets of +200, -200 and 0 ppm, with eight noise seeds per
-case at 7.3 dB (96 runs per P) and two at 25 dB (24 runs). Es/N0 is per
-polarization. Lock is counted in symbols from reset to the rise of
-``tr_sts_lock``. Jitter is the rms of the on-time sampling instant about its
-mean over the second half of a run of 2^17 symbols, averaged over the runs.
+32 they become kp = 2 and ki = 7.
+
+Pull-in is measured by ``make tr-pullin-sweep`` on the ``Tr`` class of the reference model, driven
+by the source of the unit tests: root-raised-cosine DP-QPSK (roll-off 0.2), an 8-bit ADC at a lane
+rms of 32 codes and an Es/N0 of 7.3 dB per polarization. Each of the 120 seed indices of
+``tests/cases/tr_pullin_seeds.txt`` runs the twelve cases of the last phase of ``tr_p64`` (offsets of
++200, -200 and 0 ppm, start phases of 0, 1/4, 1/2 and 3/4 symbol) with the same noise seeds, so
+indices 0 to 8 are the runs of ``make test-tr-p64-long``. Lock is counted in symbols from reset to
+the rise of ``tr_sts_lock``, and every run is held for 2^16 symbols after it. The sweep fails on a
+run that loses lock or does not lock within 2^15 symbols. ``TR_PULLIN_P`` selects another P, and
+``JOBS`` the number of worker processes.
 
 .. list-table::
    :header-rows: 1
 
    * - P
-     - Es/N0 (dB)
+     - runs
      - median lock
      - 90th percentile
+     - 99th percentile
      - slowest
      - runs over 2^14 symbols
      - runs that lost lock
-     - jitter (symbol rms)
    * - 8
-     - 25
-     - 3,184
-     - 5,232
-     - 5,808
+     - 1,440
+     - 3,960
+     - 5,816
+     - 7,864
+     - 10,936
      - 0
-     - 0
-     - 0.0029
-   * - 16
-     - 25
-     - 3,296
-     - 5,280
-     - 5,664
-     - 0
-     - 0
-     - 0.0030
+     - 2
    * - 64
-     - 25
-     - 8,704
-     - 10,624
-     - 11,456
-     - 0
-     - 0
-     - 0.0031
-   * - 8
-     - 7.3
-     - 4,016
-     - 5,808
-     - 7,856
-     - 0
-     - 0
-     - 0.0117
-   * - 16
-     - 7.3
-     - 4,128
-     - 5,920
-     - 8,736
-     - 0
-     - 0
-     - 0.0121
-   * - 32
-     - 7.3
-     - 4,672
-     - 6,080
-     - 9,280
-     - 0
-     - 0
-     - 0.0132
-   * - 64
-     - 7.3
+     - 1,440
      - 9,152
-     - 11,840
-     - 21,824
-     - 1
-     - 1
-     - 0.0163
+     - 11,392
+     - 15,104
+     - 19,456
+     - 6
+     - 3
 
-The acquisition gains halve the median lock at P up to 32 and leave the
-jitter unchanged, because the locked loop runs on the tracking gains. The slow
-runs start half a symbol (or 3/4 symbol at 0 ppm) off, where the tone sits at
-the unstable point of the detector and noise decides the direction of the
-first slip. At P = 64 the loop runs on the tracking gains throughout, so its
-median lock is about twice that of P = 8, and about 1% of the runs at 7.3 dB
-still exceed the 2^14 symbols of the acquisition budget. The run that lost
-lock (-200 ppm, start 1/4, seed 7) set the lock bit after 3,776 symbols with
-the integrator 150 ppm short of the offset, because the phase error stayed
-small for about 20 loop blocks on the way. Faster pull-in at P = 64 needs a
-shorter loop delay or a loop that compensates for it. A predictor that
-subtracts the phase steps of the last 16 loop blocks from the error was tried
-in the unit model with the acquisition gains at P = 64 and did not lower the
-number of slow runs, because the integrator then overshoots by about 50%
-after a start off by a quarter symbol or more.
-
-Before X was limited to half a turn, the tracking gains alone gave a median
-lock of 8,240 symbols at P = 8, 8,448 at P = 16 and 8,256 at P = 32 at 7.3 dB,
-and 5 dB (36 runs per P) was outside the operating range of these gains, with
-8 runs over 2^14 symbols and six runs that lost lock through a cycle slip at
-P = 64. Neither was measured again.
+The sweep fails at both P, because of the runs that lost lock (see Lock indicator). The slow runs
+start a quarter, half or 3/4 symbol off at +-200 ppm, where the tone sits near the unstable point
+of the detector and noise decides the direction of the first slip. At P = 64 the loop runs on the
+tracking gains throughout, and 6 of the 1,440 runs (0.4 %) exceed the 2^14 symbols of the
+acquisition budget. None of them is among the runs of ``make test-tr-p64-long``, whose slowest
+lock is 16,000 symbols. Faster pull-in at P = 64 needs a shorter loop delay or a loop that
+compensates for it. A predictor that subtracts the phase steps of the last 16 loop blocks from the
+error was tried in an earlier copy of the timing model with the acquisition gains at P = 64 and
+did not lower the number of slow runs, because the integrator then overshoots by about 50% after
+a start off by a quarter symbol or more.
 
 kp = 2 (ki = 9) pulls in faster at P = 8 but drops lock at P = 64, where the
 loop delay is 17 loop blocks, and raises the jitter at 7.3 dB. ki = 10 and
@@ -615,9 +581,10 @@ fixed thresholds. Each first step forms the magnitude
 so that A is about 16 times the mean of ``|e|`` over the last 16 loop blocks
 (1,024 symbols). A never exceeds 2^19 - 1 and is 262,144 after reset and while
 ``seq_tr_en`` is low, which is 16 times the mean magnitude of an error spread
-evenly over the turn. ``tr_sts_lock`` falls with the error whose new A is
-196,608 or more (a mean of 12,288, 0.1875 turn). It rises with the error whose
-new A is below 98,304 (a mean of 6,144, 0.094 turn) at P up to 32. At P = 64 it
+evenly over the turn. At P up to 32 ``tr_sts_lock`` falls with the error whose new A is
+196,608 or more (a mean of 12,288, 0.1875 turn), and it rises with the error whose
+new A is below 98,304 (a mean of 6,144, 0.094 turn). At P = 64 it falls with the error whose new
+A is 229,376 or more (a mean of 14,336, 0.219 turn), and it
 rises with the fourth error in a row whose new A is below 98,304. The count of
 such errors is cleared by reset, by ``seq_tr_en`` low and by every error whose
 new A is 98,304 or more, and it keeps counting while the lock bit is set.
@@ -660,20 +627,78 @@ The error statistics at P = 8 and P = 64 agree within 2%, and the A columns
 are for P = 8. A rule that counts consecutive small errors would rarely fire at
 7.3 dB, where only 69% of the errors are inside 1/16 turn.
 
-While the loop pulls in, the lock bit can rise before the integrator has
-settled, because a slowly turning tone also gives small errors for a while.
-With the tracking gains alone, at +-200 ppm the integrator was within 21 ppm
-(P = 8 and 16) and 40 ppm (P = 64) of the offset when the lock bit rose. After a start half a symbol off at 0 ppm
-it can still be up to about 80 ppm away, and the loop then settles without a
-cycle slip.
+While the loop pulls in, the lock bit can rise before the integrator has settled, because a phase
+that passes zero slowly also gives small errors for a while. In the 960 runs at +-200 ppm of
+``make tr-pullin-sweep`` the integrator was within 16.3 ppm of the offset at the rise of the lock
+bit in half of the runs at P = 64 (11.2 ppm at P = 8) and within 30.1 ppm in 99% of them
+(75.3 ppm at P = 8). At 0 ppm it was up to 59.3 ppm away at P = 64 and 139.8 ppm at P = 8.
 
-At P = 64 the loop delay of 17 loop blocks lets the phase swing through zero
-during pull-in while the integrator is still 50 to 70 ppm away, for example
-after a start a quarter symbol off at 0 ppm. A then dips below 98,304 for a
-single loop block, and the errors of the overshoot that follows raise it past
-196,608. In the unit model this made the lock bit rise and fall once in about
-1% of the runs at 7.3 dB. The four-error rule filters the dip and delays the
-first lock by three loop blocks (192 symbols) in an ordinary pull-in.
+Such an early rise is followed by a fall in a few runs, which is a fault that is not fixed. The
+five runs that lost lock in the sweep are listed below. In each, the phase passed zero while the
+integrator was far from the offset, A stayed below 98,304 long enough for the rise, and the
+overshoot or slip that followed raised A to the fall threshold. Every run then locked again and
+held the offset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - seed index
+     - offset (ppm)
+     - start (symbol)
+     - lock (symbols)
+     - integrator at lock (ppm)
+     - cycles without lock after it
+   * - 8
+     - 56
+     - 0
+     - 1/2
+     - 2,808
+     - +139.8
+     - 320
+   * - 8
+     - 73
+     - 0
+     - 1/2
+     - 3,000
+     - -128.5
+     - 232
+   * - 64
+     - 85
+     - -200
+     - 1/4
+     - 3,456
+     - -63.6
+     - 81
+   * - 64
+     - 96
+     - -200
+     - 1/4
+     - 3,520
+     - -50.9
+     - 80
+   * - 64
+     - 105
+     - +200
+     - 1/2
+     - 11,584
+     - +271.8
+     - 65
+
+The error sum alone cannot tell such a pass from lock, because the integrator hardly moves while
+the errors are small. A rule that also needs a settled frequency (for example a bound on the
+change of the unwrapped phase error over the window of A) has not been designed.
+
+At P = 64 the lock bit rises with the fourth error in a row whose new A is below 98,304, which
+filters a dip of up to three loop blocks and delays the first lock by three loop blocks (192
+symbols) in an ordinary pull-in. Its fall threshold is higher than at P up to 32, so that the
+overshoot after a mild early rise does not clear it. In a sweep that drew the source samples of a
+block in another order than the testbench, one run (0 ppm, start 3/4) rose with the integrator
+61 ppm off and A then peaked at 198,825 while the loop settled without a slip, and it lost lock
+with the threshold of 196,608. Noise alone, whose A averages 262,144, still clears the lock bit
+within about 30 loop blocks. A rise after eight errors in a row instead delayed a run of
+``make test-tr-p64-long`` (-200 ppm, start 1/4, seed index 2) from 14,720 to 16,896 symbols, past
+2^14, and was not kept.
 
 Loop timing
 -----------
@@ -851,14 +876,19 @@ about 12 minutes on the shared machine against 8 minutes for the CI run.
 
 The unit tests carry no DGD, and the detector stays in sum mode in every
 phase. Determinant mode is exercised at the top level, where
-``top_dgd_0p5`` and ``top_dgd_2p5`` lock only through it.
+``top_dgd_0p5`` and ``top_dgd_2p5`` lock only through it. In campus, ``top_campus_cd_dgd_m1000``,
+``top_campus_cd_dgd_p1000`` and their variants with other seeds (``make test-campus``) add
+2.5 symbols of DGD with a random state of polarization to DP-QPSK at 12 dB and +-1,000 ps/nm
+(L = 15), and require the closed-loop model to have steered timing by the determinant. Timing
+locked on the determinant in all seven runs (seeds 28 to 32). Four of them acquired with every
+LLR beat equal to the model, and three stopped in frame sync after CMA.
 
 The bound checker ``sbr_tr_chk`` asserts that every block holds P - 1 to
 P + 1 symbols, that every NCO symbol reaches the elastic buffer, that the fill
 equals the symbols written less those emitted, that the buffer neither
 overflows nor underflows, that a beat follows every output decision, that
 ``tr_index`` advances by exactly W per beat, that the lock bit rises only with A
-below 98,304 and falls only with A of 196,608 or more, that A is 262,144
+below 98,304 and falls only with A of 196,608 or more (229,376 at P = 64), that A is 262,144
 with the lock bit low after a cycle with ``seq_tr_en`` low, and that the loop
 filter uses ``ctl_tr_kp`` and ``ctl_tr_ki`` unchanged while the lock bit is set.
 
@@ -901,8 +931,8 @@ to the stability limit at P = 64.
 ``make test-tr-p64-long`` passes. Its 108 resets lock after a median of 9,280
 symbols (90th percentile 11,584, slowest 16,000), none over 2^14 symbols and
 none with a loss of lock. The slowest run is within 384 symbols of the limit,
-so the acquisition margin at P = 64 is small. The unit model gives about 1% of
-runs over 2^14 symbols on other seeds (Loop filter).
+so the acquisition margin at P = 64 is small. On other seeds ``make tr-pullin-sweep`` gives
+0.4 % of runs over 2^14 symbols and some losses of lock (Loop filter).
 
 ``tr_campus_p8`` builds the campus unit at P = 8 and drives it with framed DP-QPSK from the
 top-level channel model (roll-off 0.2, 8-bit ADC at a lane rms of 32 codes) with dispersion and
@@ -911,7 +941,8 @@ holds the channel dispersion, and releases the loop four cycles later. The ``Tr`
 reference model in its campus form runs in step with the unit, and every beat, tone, lock bit
 and frequency word is compared with it in every cycle. The final sum of the detector tree
 (``R_c`` and ``Q_c`` of each block, three cycles after the detector input) is compared in block
-order with the sums of the class. Each case must lock within 2^14 symbols, keep lock for 2^12 more
+order with the sums of the class, and D_re and D_im of every loop block in loop block order with
+the determinant of the class. Each case must lock within 2^14 symbols, keep lock for 2^12 more
 symbols and read the offset from ``tr_sts_freq`` within 25 ppm, with the block kinds checked as
 in ``tr_p8``. A further phase writes 0 to ``ctl_cd_target`` while the loop runs at 15, checks
 that the lag stays and lock holds, and that the lag is 0 four cycles after ``seq_tr_en`` falls.
@@ -985,11 +1016,12 @@ mean of ``tr_tone_mag`` while locked, and over the whole run in the last row.
      -
      - 5,547
 
-The test passes. It compares 8,415 beats and the detector sums of 9,461 blocks, and the class
+The test passes. It compares 8,415 beats, the detector sums of 9,461 blocks and the determinants
+of 1,177 loop blocks, and the class
 formed 3,045 blocks at L = 0, 1,784 at L = 8 and 4,656 at L = 15. It runs one seed per case, so
 the lock times are single runs and not a distribution. ``tr_campus_p16`` runs the same testbench
-at P = 16. It passes, compares 4,495 beats and the sums of 4,769 blocks, and locks after 2,656 to
-6,240 symbols with the offset read within 12.2 ppm. The
+at P = 16. It passes, compares 4,494 beats, the sums of 4,769 blocks and the determinants of
+1,182 loop blocks, and locks after 2,656 to 6,240 symbols with the offset read within 12.2 ppm. The
 campus detector at P = 64 has been linted but not simulated at unit level.
 
 Campus clock tone
@@ -1060,7 +1092,11 @@ flip-flops). It is zero after reset and advances once per NCO block by the 2n_c 
 block. At P = 8 a block of 14 samples keeps the three latest samples of the block before in the
 line. The samples ``u_(j-L)`` for j = -2 to 2P + 2 are taken from the line and the block lanes
 through one barrel shift by L, and the mates of every lane are differences of two of them. The
-shift, the difference and the products fit in the product stage, so no cycle is added.
+shift, the difference and the products fit in the product stage, so no cycle is added. The
+cross parts of the determinant take 16 products per lane from the same mates, eight for RXY and
+eight for QXY. Each is registered on its own and enters the determinant sum tree as one term,
+because an add behind the shift, the difference and the multiply does not fit the stage. At
+P = 64 these are 2,080 products and 35,360 flip-flops.
 
 The lock point moves with the dispersion by a fraction of a symbol, because the lagged tone
 refers to the middle of each sample pair and carries the constant dispersion phase of the band

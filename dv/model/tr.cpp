@@ -38,6 +38,7 @@ void Tr::reset() {
   det_steps = 0;
   last_ed = 0;
   last_d_re = last_d_im = 0;
+  det_count = 0;
   rb_ = qb_ = rs_ = qs_ = 0;
   tone_out_.clear();
   buf_.clear();
@@ -110,6 +111,10 @@ i64 Tr::sample(int lane, i64 idx) const {
 // error, trace and mode vote of the determinant detector at the end of loop block c
 void Tr::determinant(i64 c) {
   std::array<i64, 8> v = parts_;
+  if (campus_) {
+    v[2] >>= 1;
+    v[3] >>= 1;
+  }
   v[6] >>= 1;
   v[7] >>= 1;
   parts_.fill(0);
@@ -132,6 +137,7 @@ void Tr::determinant(i64 c) {
   last_ed = e;
   last_d_re = d_re;
   last_d_im = d_im;
+  det_count++;
 
   // turn of the determinant and of the trace from the loop block before
   auto mag = [](i64 w) { return w >= 0 ? w : -1 - w; };
@@ -218,12 +224,27 @@ void Tr::detect(const NcoBlock &b, i64 c) {
     }
   }
 
-  // campus takes the power parts from its own lagged detector products
+  // campus takes every part from its lagged products, the cross parts doubled as the sum of both
+  // orders of the pair, so that the matrix stays hermitian at any lag
   if (campus_) {
     parts[0] = r_pol[0];
     parts[1] = r_pol[1];
     parts[4] = q_pol[0];
     parts[5] = q_pol[1];
+    parts[2] = parts[3] = parts[6] = parts[7] = 0;
+    for (int k = 0; k < ni; k++) {
+      const i64 xr = b.v[k][0], xi = b.v[k][1], yr = b.v[k][2], yi = b.v[k][3];
+      i64 mr[4], mq[4];
+      for (int l = 0; l < 4; l++) {
+        mr[l] = lag == 0 ? partner(k, 0, l) : partner(k, lag, l) - partner(k, lag + 2, l);
+        mq[l] = lag == 0 ? partner(k, 1, l) : partner(k, lag + 1, l) - partner(k, lag - 1, l);
+      }
+      const i64 sign_r = ((k + lag) & 1) ? -1 : 1;
+      parts[2] += sign_r * (xr * mr[2] + xi * mr[3] + mr[0] * yr + mr[1] * yi);
+      parts[3] += sign_r * (xi * mr[2] - xr * mr[3] + mr[1] * yr - mr[0] * yi);
+      parts[6] -= sign_r * (xr * mq[2] + xi * mq[3] + mq[0] * yr + mq[1] * yi);
+      parts[7] -= sign_r * (xi * mq[2] - xr * mq[3] + mq[1] * yr - mq[0] * yi);
+    }
   }
   det_parts = parts;
   for (int k = 0; k < 8; k++) parts_[k] += parts[k];
@@ -338,10 +359,10 @@ void Tr::clock(const TrIn &in) {
       i64 mag = e >= 0 ? e : -1 - e;
       err_sum_ = err_sum_ - (err_sum_ >> 4) + mag;
       below_ = err_sum_ < kLockRise ? std::min(below_ + 1, 4) : 0;
-      // at P = 64 the lock bit waits for four small sums in a row
+      // at P = 64 the lock bit waits for four small sums in a row, and falls at a higher sum
       if (below_ >= (p_ <= 32 ? 1 : 4)) {
         lock_ = true;
-      } else if (err_sum_ >= kLockFall) {
+      } else if (err_sum_ >= (p_ <= 32 ? kLockFall : kLockFallLong)) {
         lock_ = false;
       }
     }

@@ -41,6 +41,7 @@ class Tr {
   long det_steps = 0;     // first steps taken on a determinant error since reset
   int last_ed = 0;        // determinant error of the latest loop block
   i64 last_d_re = 0, last_d_im = 0;
+  long det_count = 0;  // loop blocks through the determinant since reset
   i64 det_block = -1;  // latest nco block through the detector, with its sums R_c and Q_c
   i64 det_r = 0;
   i64 det_q = 0;
@@ -80,6 +81,7 @@ class Tr {
   static constexpr i64 kErrSumIdle = 262144;
   static constexpr i64 kLockRise = 98304;
   static constexpr i64 kLockFall = 196608;
+  static constexpr i64 kLockFallLong = 229376;  // at P = 64
   bool lock_ = false;
   i64 err_sum_ = kErrSumIdle;
   int below_ = 0;  // consecutive first steps with A below the rise threshold

@@ -32,7 +32,8 @@ module sbr_tr_lf #(
   localparam SUM_SHIFT = 4;
   localparam [ESUMW-1:0] SUM_START = 19'd262144;
   localparam [ESUMW-1:0] LOCK_ON = 19'd98304;
-  localparam [ESUMW-1:0] LOCK_OFF = 19'd196608;
+  // higher at P = 64, where the overshoot after an early lock can pass 196,608 without a slip
+  localparam [ESUMW-1:0] LOCK_OFF = (P <= 32) ? 19'd196608 : 19'd229376;
   localparam GEAR = (P <= 32) ? 1 : 0;
   localparam [1:0] RISE_WAIT = (P <= 32) ? 2'd0 : 2'd3;
   localparam [`SBR_SHIFT_W-1:0] ACQ_KP_STEP = 4'd1;
