@@ -1530,17 +1530,31 @@ Float receiver
 ``rx_float.py`` reads a channel record and runs the chain in float64: DC removal and Gram-Schmidt
 over the record, frequency-domain dispersion compensation, feedforward timing from the same
 two-sample clock tone (per 512 symbols, smoothed over nine blocks and unwrapped) with a windowed
-sinc interpolator, a 15-tap T/2 butterfly adapted by block CMA (2^16 symbols), then RDE for 16QAM
-(2^15 symbols) and decision-directed LMS on the output scaled by one minus the error power of the
+sinc interpolator, a 15-tap T/2 butterfly adapted by block CMA (2^16 symbols plus the 2^16 of the
+frequency estimate and the 2^14 of carrier acquisition), then RDE for 16QAM (2^15 symbols) and
+decision-directed LMS on the output scaled by one minus the error power of the
 last 8,192 symbols (the decision-directed gain of the adaptation unit), the differential
 fourth-power frequency estimate over 2^16 symbols with fine tracking from the phase steps, the
 two-stage blind phase search (8 coarse and 8 fine test phases over 32-symbol windows) on the
 summed metrics of both polarizations, with the coarse offset of Y tracked as in the carrier-phase
-unit and one quadrant unwrap, training correlation for swap, conjugation and quadrant, the
+unit but held without a modulo, so that a step of it past a multiple of 8 carries a quadrant into
+Y, and one quadrant unwrap, training correlation for swap, conjugation and quadrant, the
 frame-number read, pilot-aided slip correction from the first pilot of a run of three, and a
 scale correction ahead of the decisions. Each window is derotated
 with its own estimate, and slips are corrected retroactively. BER is counted from 2^16 symbols
 after the start of decision-directed adaptation.
+
+The carrier loops start 2^14 symbols ahead of decision-directed adaptation, while the equalizer
+still adapts by CMA, as the sequencer of the control unit starts carrier phase in its CPR state.
+Without that stage the receiver failed on one DP-16QAM record (``chgen`` with 2^19 symbols, seed 4,
+13.4 dB, BER 0.143 before the decision-directed gain was added). There the coarse estimate was
+1.6e-3 rad per symbol off. Decision-directed LMS began on windows whose phase estimates were
+random, the fine loop wandered to 5.6e-3 rad per symbol, and the Y offset, fed with the same
+random coarse winners, walked the long way round from 7 to 0 before the carrier locked after about
+30,000 symbols. The X output stayed at BER 0.27. With the acquisition stage the fine loop settles
+within 2,048 symbols, the offset holds at 0 and the record gives 1.466e-2 without the gain and
+1.456e-2 with it (66 frames). The version before this change gave 1.458e-2 with the gain, with the
+same walk of the offset, so the fault was still there but not reached.
 
 Measured penalties at BER 1e-2 (2^19 symbols per point, two points per curve, seed 1):
 

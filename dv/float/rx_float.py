@@ -198,8 +198,8 @@ def windows(z, ntaps):
     return w[: len(z) // 2]
 
 
-def receive(zx, zy, mod, ntaps=15, block=64, cma_symbols=1 << 16, foe_symbols=1 << 16, rde_symbols=1 << 15,
-            mu_cma=0.03, mu_dd=0.003, fine_gain=1 / 16, dd_gain=True, equalized=False):
+def receive(zx, zy, mod, ntaps=15, block=64, cma_symbols=1 << 16, foe_symbols=1 << 16, cpr_symbols=1 << 14,
+            rde_symbols=1 << 15, mu_cma=0.03, mu_dd=0.003, fine_gain=1 / 16, dd_gain=True, equalized=False):
     wx = windows(zx, ntaps)
     wy = windows(zy, ntaps)
     nsym = min(len(wx), len(wy))
@@ -214,7 +214,9 @@ def receive(zx, zy, mod, ntaps=15, block=64, cma_symbols=1 << 16, foe_symbols=1 
 
     out = np.zeros((2, nsym), dtype=complex)
     eq_out = np.zeros((2, nsym), dtype=complex)
-    dd_start = cma_symbols + foe_symbols + (rde_symbols if mod == 1 else 0)
+    cpr_start = cma_symbols + foe_symbols
+    blind_end = cpr_start + cpr_symbols
+    dd_start = blind_end + (rde_symbols if mod == 1 else 0)
     dd_start -= dd_start % WINDOW
     freq = 0.0
     base_phase = 0.0
@@ -231,18 +233,58 @@ def receive(zx, zy, mod, ntaps=15, block=64, cma_symbols=1 << 16, foe_symbols=1 
         ox = ax @ g[0] + ay @ g[1]
         oy = ax @ g[2] + ay @ g[3]
         eq_out[0, sl], eq_out[1, sl] = ox, oy
-        if start < cma_symbols + foe_symbols and not (start >= dd_start):
-            if cma_symbols <= start:
-                # differential fourth power on the equalized stream
-                for o in (ox, oy):
-                    d = o[1:] * np.conj(o[:-1])
-                    foe_acc += np.sum(d**4)
-                if start + block >= cma_symbols + foe_symbols:
-                    freq = np.angle(foe_acc) / 4.0  # rad per symbol
+        out[0, sl], out[1, sl] = ox, oy
+        if cma_symbols <= start < cpr_start:
+            # differential fourth power on the equalized stream
+            for o in (ox, oy):
+                d = o[1:] * np.conj(o[:-1])
+                foe_acc += np.sum(d**4)
+            if start + block >= cpr_start:
+                freq = np.angle(foe_acc) / 4.0  # rad per symbol
+
+        # the carrier loops acquire ahead of DD, while the equalizer still adapts blind, so that a
+        # coarse frequency error is pulled in before decisions can rotate the taps
+        if start >= cpr_start:
+            k = np.arange(block)
+            rot = np.exp(-1j * (base_phase + freq * k))
+            base_phase = (base_phase + freq * block) % (2 * np.pi)
+            phases = np.zeros((2, block))
+            ux, uy = ox * rot, oy * rot
+            for w0 in range(0, block, WINDOW):
+                w = slice(w0, w0 + WINDOW)
+                n, n_y, carry, cx, cy = bps(ux[w], uy[w], mod, offset % 8)
+                if n_prev is not None:
+                    if n - n_prev > 32:
+                        qu -= 1
+                    elif n - n_prev < -32:
+                        qu += 1
+                n_prev = n
+                phases[0, w] = theta_of(n) + qu * np.pi / 2
+                # the offset is kept unwrapped, so that a step of it across a multiple of 8 carries a
+                # quadrant into Y instead of turning Y by a quarter turn
+                phases[1, w] = theta_of(n_y) + (qu + carry + offset // 8) * np.pi / 2
+                # slow offset of Y: rounded mean coarse residual of 64 windows
+                offset_acc += (cy - cx - offset + 4) % 8 - 4
+                offset_count += 1
+                if offset_count == 64:
+                    offset += (offset_acc + 32) // 64
+                    offset_acc = offset_count = 0
+            decided = []
+            for p, (o, u) in enumerate(((ox, ux), (oy, uy))):
+                v = u * np.exp(-1j * phases[p])
+                decided.append(slicer(v, mod) * np.exp(1j * phases[p]) / rot)
+                out[p, sl] = v
+            # fine frequency from the phase step of the last window
+            step = phases[0, -1]
+            if prev_phase is not None:
+                delta = np.angle(np.exp(4j * (step - prev_phase))) / 4.0
+                freq += fine_gain * float(delta) / block
+            prev_phase = step
+
+        if start < blind_end:
             ex = ox * (np.abs(ox) ** 2 - r2_cma)
             ey = oy * (np.abs(oy) ** 2 - r2_cma)
             mu = mu_cma
-            out[0, sl], out[1, sl] = ox, oy
         elif start < dd_start:
             def rde(o):
                 p = np.abs(o) ** 2
@@ -251,43 +293,9 @@ def receive(zx, zy, mod, ntaps=15, block=64, cma_symbols=1 << 16, foe_symbols=1 
 
             ex, ey = rde(ox), rde(oy)
             mu = mu_cma
-            out[0, sl], out[1, sl] = ox, oy
         else:
-            k = np.arange(block)
-            rot = np.exp(-1j * (base_phase + freq * k))
-            base_phase = (base_phase + freq * block) % (2 * np.pi)
-            ex = np.zeros(block, dtype=complex)
-            ey = np.zeros(block, dtype=complex)
-            phases = np.zeros((2, block))
-            ux, uy = ox * rot, oy * rot
-            for w0 in range(0, block, WINDOW):
-                w = slice(w0, w0 + WINDOW)
-                n, n_y, carry, cx, cy = bps(ux[w], uy[w], mod, offset)
-                if n_prev is not None:
-                    if n - n_prev > 32:
-                        qu -= 1
-                    elif n - n_prev < -32:
-                        qu += 1
-                n_prev = n
-                phases[0, w] = theta_of(n) + qu * np.pi / 2
-                phases[1, w] = theta_of(n_y) + (qu + carry) * np.pi / 2
-                # slow offset of Y: rounded mean coarse residual of 64 windows
-                offset_acc += (cy - cx - offset + 4) % 8 - 4
-                offset_count += 1
-                if offset_count == 64:
-                    offset = (offset + (offset_acc + 32) // 64) % 8
-                    offset_acc = offset_count = 0
-            for p, (o, u) in enumerate(((ox, ux), (oy, uy))):
-                v = u * np.exp(-1j * phases[p])
-                d = slicer(v, mod) * np.exp(1j * phases[p]) / rot
-                (ex if p == 0 else ey)[:] = gain * o - d
-                out[p, sl] = v
-            # fine frequency from the phase step of the last window
-            step = phases[0, -1]
-            if prev_phase is not None:
-                delta = np.angle(np.exp(4j * (step - prev_phase))) / 4.0
-                freq += fine_gain * float(delta) / block
-            prev_phase = step
+            ex = gain * ox - decided[0]
+            ey = gain * oy - decided[1]
             mu = mu_dd
 
             # the output is scaled by 1 - J ahead of the error, which leaves the taps without the gain bias
