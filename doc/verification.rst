@@ -1260,7 +1260,11 @@ group delay acquired in one run of five.
 
 Target 1 on the campus build is run by ``VARIANT=campus make target1``. The float receiver then
 takes the campus configuration (``rx_float.py --variant campus``), a 31-tap equalizer without
-dispersion compensation. The run took 22 minutes at two jobs.
+dispersion compensation. The run below used the RTL with the joint phase search and the front
+end before its Gram-Schmidt step change, and took 50 minutes at two jobs on a loaded machine.
+The float receiver gained its carrier acquisition stage (see Float receiver) while the run was in
+progress, so the DP-16QAM points and at least the last three DP-QPSK points ran with the new
+version and the first DP-QPSK points may have run with the old one.
 
 .. list-table::
    :header-rows: 1
@@ -1271,63 +1275,68 @@ dispersion compensation. The run took 22 minutes at two jobs.
      - RTL against theory
      - RTL against float
    * - 6.833 dB (QPSK)
-     - 1.591e-2
-     - 1.540e-2
-     - 0.197 dB
-     - 0.052 dB
+     - 1.528e-2
+     - 1.470e-2
+     - 0.133 dB
+     - 0.061 dB
    * - 7.083 dB
-     - 1.343e-2
-     - 1.305e-2
-     - 0.182 dB
-     - 0.045 dB
+     - 1.299e-2
+     - 1.247e-2
+     - 0.131 dB
+     - 0.062 dB
    * - 7.333 dB
-     - 1.139e-2
-     - 1.095e-2
-     - 0.185 dB
-     - 0.056 dB
+     - 1.090e-2
+     - 1.049e-2
+     - 0.122 dB
+     - 0.055 dB
    * - 7.583 dB
-     - 9.464e-3
-     - 9.106e-3
-     - 0.173 dB
-     - 0.053 dB
+     - 9.117e-3
+     - 8.773e-3
+     - 0.122 dB
+     - 0.052 dB
    * - 7.833 dB
-     - 7.793e-3
-     - 7.544e-3
-     - 0.162 dB
-     - 0.042 dB
-   * - 13.403 dB (16QAM)
-     - 1.630e-2
-     - 1.537e-2
-     - 0.309 dB
-     - 0.104 dB
-   * - 13.653 dB
-     - 1.416e-2
-     - 1.320e-2
-     - 0.312 dB
-     - 0.119 dB
-   * - 13.903 dB
-     - 1.211e-2
-     - 1.120e-2
-     - 0.302 dB
-     - 0.126 dB
-   * - 14.153 dB
-     - 1.020e-2
-     - 9.436e-3
-     - 0.281 dB
+     - 7.535e-3
+     - 7.225e-3
      - 0.118 dB
+     - 0.054 dB
+   * - 13.403 dB (16QAM)
+     - 1.585e-2
+     - 1.437e-2
+     - 0.260 dB
+     - 0.172 dB
+   * - 13.653 dB
+     - 1.374e-2
+     - 1.234e-2
+     - 0.261 dB
+     - 0.179 dB
+   * - 13.903 dB
+     - 1.179e-2
+     - 1.053e-2
+     - 0.258 dB
+     - 0.179 dB
+   * - 14.153 dB
+     - 1.004e-2
+     - 8.891e-3
+     - 0.256 dB
+     - 0.182 dB
    * - 14.403 dB
-     - 8.619e-3
-     - 7.902e-3
-     - 0.279 dB
-     - 0.125 dB
+     - 8.858e-3
+     - 7.490e-3
+     - 0.319 dB
+     - 0.241 dB
 
-At BER 1e-2 campus DP-QPSK is 0.175 dB from theory and 0.052 dB from the float receiver, which
-meets target 1 (``target1_campus_qpsk`` passes). Campus DP-16QAM is 0.280 dB from theory and
-0.114 dB from the float receiver, which misses both limits (``target1_campus_16qam`` fails). The
-campus float receiver is itself 0.165 dB (DP-16QAM) and 0.123 dB (DP-QPSK) from theory. On the
-channel of ``top_campus_awgn_16qam`` (``+test=model_chain +mod=1 +seed=4 +esn0=13.90 +frames=6``)
-the first 6 frames on the LLR port equal the closed-loop model, so the loss follows from the unit
-documents and not from a departure of the design.
+At BER 1e-2 campus DP-QPSK is 0.120 dB from theory and 0.054 dB from the float receiver, which
+meets target 1 (``target1_campus_qpsk`` passes). Campus DP-16QAM is 0.258 dB from theory and
+0.182 dB from the float receiver, which misses both limits (``target1_campus_16qam`` fails). The
+campus float receiver is itself 0.076 dB (DP-16QAM) and 0.067 dB (DP-QPSK) from theory. The
+14.403 dB point lies 0.06 dB above the other four on the RTL side. The stage run of the same
+seed and point gave the same BER, and its cause was not traced. Before the joint phase search
+the same target gave 0.175 dB and 0.052 dB for DP-QPSK and 0.280 dB and 0.114 dB for DP-16QAM,
+against a float receiver 0.123 dB and 0.165 dB from theory.
+
+On the channel of ``top_campus_awgn_16qam`` (``+test=model_chain +mod=1 +seed=4 +esn0=13.90
++frames=6``) the first 6 frames on the LLR port equal the closed-loop model, so the loss follows
+from the unit documents and not from a departure of the design.
 
 Reference model
 ---------------
