@@ -343,7 +343,7 @@ cycles:
    stage 14: Eg = sum of tg_j over the block
    stage 15: Dg = floor(Eg * 2^(K - s))
 
-Here ``K = 16 - log2(2P)`` (12, 11, 10 and 9 for ``P`` = 8, 16, 32 and 64) and ``s`` is the
+Here ``K = 8`` at every ``P`` and ``s`` is the
 registered ``ctl_fe_gs_shift`` during the cycle at whose end the ``D`` register is written, cycle
 ``n + 12`` for ``Dc`` and cycle ``n + 14`` for ``Dg`` of block ``n`` (the port values of cycles
 ``n + 11`` and ``n + 13``). ``Dc`` and ``Dg`` are zero for blocks from before the latest reset. With
@@ -391,9 +391,19 @@ holds them there.
      - 64
      - 128
 
-The loop gain per cycle is about ``E|I| * 2^(-14 - s)``, with ``E|I|`` in stage-5 units. At a
-typical input level of 32 codes rms (``E|I|`` near 400) ``s`` = 0 gives a gain of 0.025 and a time
-constant of 40 cycles. Inputs near full scale need ``s`` of 2 or more to keep the loop stable.
+The loop gain per sample is about ``E|I| * 2^(-22 - s)``, with ``E|I|`` in stage-5 units, and the
+gain per cycle is ``2P`` times that. At a typical input level of 32 codes rms (``E|I|`` near 400)
+and the reset ``s`` of 2 the time constant is about 42,000 samples (21,000 symbols) at every
+``P``, which is 2,600 cycles at ``P`` = 8 and 330 cycles at ``P`` = 64. Near full scale the loop
+needs a gain per cycle no larger than that of ``s`` = 1 at ``P`` = 64, which is the smallest
+stable setting of the former per-cycle scaling.
+
+The step is the same per sample at every ``P`` because the sums of a block are noisy. With a gain
+per cycle that did not depend on ``P`` (``K = 16 - log2(2P)``) and ``s`` = 2, an integer replay of
+the X loop in Python on the ADC lanes of a harness channel record (DP-16QAM, 13.9 dB, ``P`` = 8,
+deskew and DC removal left out) moved ``g`` by 1.4 % rms and ``c`` by 2.4 % rms, which put an
+error 31 dB below the Q power on the output, about 0.04 dB at the DP-16QAM BER 1e-2 point. With
+the fixed ``K`` of 8 the replay gives 0.3 % rms on both and an error 47 dB below the Q power.
 
 Overrange counters
 ------------------

@@ -31,7 +31,10 @@ module sbr_fe_gs #(
   localparam TW = XW + 1;
   localparam EW = TW + LOGN;
   localparam AW = 32;
-  localparam K = 16 - LOGN;
+  // the step scale does not follow the block length, so the loop gain per sample is the same
+  // at every P. A gain per cycle would let the noise of a 16-sample block move the Q gain by
+  // over 1 % rms at P = 8.
+  localparam K = 8;
   localparam signed [PRODW-1:0] ROUND_PROD = 2 ** 13;
   localparam signed [RW-1:0] SAT_MAX = 2 ** (XW - 1) - 1;
   localparam signed [RW-1:0] SAT_MIN = -(2 ** (XW - 1));
