@@ -1828,6 +1828,66 @@ Target 2 uses the same AWGN records for its float curve, so against it the RTL r
 was not run again. The DP-QPSK half of ``make target1`` and the campus curves were not measured
 with this float receiver.
 
+With the joint phase search, ``stages.py run --mods 1`` gives the DP-16QAM shares below on the
+metro and the campus build at ``P`` = 8 (``VARIANT=campus`` for campus), both with the front end
+before its Gram-Schmidt step change. The metro float receiver is the version with carrier
+acquisition ahead of DD, and the campus float receiver the version before it. Three of the five
+campus runs ended in a crash of the harness at exit (``munmap_chunk(): invalid pointer``) after
+their stream dumps were complete, so their RTL decisions are the BER of the ``VARIANT=campus make
+target1`` run of the same seed and point, which gave the same BER as the stage run at the two
+points where both finished.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Metro float
+     - Metro RTL
+     - Campus float
+     - Campus RTL
+   * - Ideal receiver (least squares of the variant's tap count, known phase)
+     - 0.022 dB
+     - 0.022 dB
+     - 0.007 dB
+     - 0.007 dB
+   * - Timing
+     - 0.003 dB
+     - 0.037 dB
+     - 0.001 dB
+     - 0.032 dB
+   * - Equalizer
+     - 0.008 dB
+     - 0.053 dB
+     - 0.013 dB
+     - 0.129 dB
+   * - Carrier phase
+     - 0.061 dB
+     - 0.078 dB
+     - 0.059 dB
+     - 0.076 dB
+   * - Decisions
+     - -0.001 dB
+     - 0.009 dB
+     - -0.002 dB
+     - 0.015 dB
+   * - Total against theory
+     - 0.093 dB
+     - 0.199 dB
+     - 0.077 dB
+     - 0.258 dB
+
+The joint search cut the carrier-phase share from 0.12 dB to about 0.06 dB in the float receiver
+and to 0.08 dB in the RTL. The RTL timing share is the same on both builds, so it does not come
+from the dispersion compensator, which campus does not have. It was traced to the Gram-Schmidt
+loop of the front end, whose step noise moved the Q gain by 1.4 % rms at ``P`` = 8 (the front-end
+document gives the replay). On the campus build the RTL equalizer output has a mean squared error
+3.1 to 3.2 % above that of the 31-tap least-squares equalizer of its own input (13.903 dB, every
+512-symbol chunk fitted with its own gain), against 1.3 % for the 15-tap metro equalizer on the record of the same seed.
+The excess grows with the tap count, as the misadjustment of the adaptation does at a fixed step
+(the adaptation document, Stability and misadjustment), while the float receiver divides its step
+by the tap count. A static least-squares fit of the same input with taps rounded to the 10-bit
+grid costs 0.012 dB of that share, and to a grid four times finer 0.002 dB.
+
 Equalizer floor
 ~~~~~~~~~~~~~~~
 
