@@ -1627,7 +1627,8 @@ penalty is used instead. ``JOBS`` (2) points run at once. ``make target2`` runs 
 same five points with all target 2 impairments on the RTL and compares with the float receiver
 on the AWGN-only records of the same seeds.
 
-Target 1 (``make target1``, seeds 3 and 4):
+Target 1 (``make target1``, seeds 3 and 4), with the joint phase search, the float receiver with
+carrier acquisition ahead of DD and the front end with its fixed Gram-Schmidt step:
 
 .. list-table::
    :header-rows: 1
@@ -1638,55 +1639,55 @@ Target 1 (``make target1``, seeds 3 and 4):
      - RTL against theory
      - RTL against float
    * - 6.833 dB (QPSK)
-     - 1.588e-2
-     - 1.549e-2
-     - 0.194 dB
-     - 0.040 dB
+     - 1.515e-2
+     - 1.481e-2
+     - 0.119 dB
+     - 0.036 dB
    * - 7.083 dB
-     - 1.347e-2
-     - 1.310e-2
-     - 0.185 dB
-     - 0.043 dB
+     - 1.286e-2
+     - 1.259e-2
+     - 0.116 dB
+     - 0.032 dB
    * - 7.333 dB
-     - 1.134e-2
-     - 1.104e-2
-     - 0.178 dB
-     - 0.038 dB
+     - 1.079e-2
+     - 1.062e-2
+     - 0.107 dB
+     - 0.023 dB
    * - 7.583 dB
-     - 9.368e-3
-     - 9.243e-3
-     - 0.159 dB
-     - 0.018 dB
+     - 9.030e-3
+     - 8.846e-3
+     - 0.109 dB
+     - 0.028 dB
    * - 7.833 dB
-     - 7.731e-3
-     - 7.624e-3
-     - 0.152 dB
-     - 0.018 dB
+     - 7.442e-3
+     - 7.335e-3
+     - 0.102 dB
+     - 0.019 dB
    * - 13.403 dB (16QAM)
-     - 1.598e-2
-     - 1.554e-2
-     - 0.274 dB
-     - 0.049 dB
+     - 1.502e-2
+     - 1.511e-2
+     - 0.165 dB
+     - -0.010 dB
    * - 13.653 dB
-     - 1.371e-2
-     - 1.330e-2
-     - 0.258 dB
-     - 0.052 dB
+     - 1.300e-2
+     - 1.244e-2
+     - 0.168 dB
+     - 0.073 dB
    * - 13.903 dB
-     - 1.178e-2
-     - 1.128e-2
-     - 0.258 dB
-     - 0.070 dB
+     - 1.113e-2
+     - 1.065e-2
+     - 0.166 dB
+     - 0.069 dB
    * - 14.153 dB
-     - 9.966e-3
-     - 9.516e-3
-     - 0.245 dB
-     - 0.070 dB
+     - 9.509e-3
+     - 8.996e-3
+     - 0.174 dB
+     - 0.083 dB
    * - 14.403 dB
-     - 8.434e-3
-     - 7.968e-3
-     - 0.247 dB
-     - 0.082 dB
+     - 7.954e-3
+     - 7.697e-3
+     - 0.163 dB
+     - 0.046 dB
 
 .. list-table::
    :header-rows: 1
@@ -1698,22 +1699,29 @@ Target 1 (``make target1``, seeds 3 and 4):
      - Against float (0.1 dB)
      - Result
    * - DP-QPSK
-     - 7.497 dB
-     - 7.472 dB
-     - 0.164 dB
-     - 0.025 dB
+     - 7.440 dB
+     - 7.415 dB
+     - 0.106 dB
+     - 0.024 dB
      - Pass
    * - DP-16QAM
-     - 14.148 dB
-     - 14.080 dB
-     - 0.245 dB
-     - 0.068 dB
-     - Fail against theory
+     - 14.073 dB
+     - 13.996 dB
+     - 0.170 dB
+     - 0.077 dB
+     - Pass
 
-The ten points took 10.5 minutes with four at once. The 16QAM rows were measured again after
-16QAM moved to a tracking step of 8 (25 minutes with two at once), which cost 0.012 dB against
-the 0.233 dB of the step of 10. The float receiver is itself 0.18 dB from theory on 16QAM at
-BER 1e-2, so the RTL has little room left against the 0.2 dB target.
+The ten points took 35 minutes at two jobs on a loaded machine. The float receiver is 0.082 dB
+(DP-QPSK) and 0.093 dB (DP-16QAM) from theory. Its DP-16QAM point at 13.403 dB lies 0.08 dB above
+its other points. Both crossings are interpolated between the 13.903 and 14.153 dB points, so that
+point does not enter them. With the front end before its step change the same run gave DP-QPSK 0.111 dB from theory
+and 0.030 dB from the float receiver, and DP-16QAM 0.199 dB and 0.106 dB, which missed the limit
+against the float receiver. The 16-frame ``top_awgn_16qam`` now measures BER 1.137e-2, 0.200 dB
+(limit 0.2 dB), and passes, and ``top_awgn_qpsk`` measures 0.119 dB. The campus build was not
+measured over 2^20 symbols with the new front end.
+
+Before the joint phase search the same target gave DP-QPSK 0.164 dB and 0.025 dB and DP-16QAM
+0.245 dB and 0.068 dB against a float receiver 0.18 dB from theory on DP-16QAM.
 
 The 16QAM loss was traced stage by stage on the unit-boundary buses of a ``+test=awgn_16qam`` run
 (13.90 dB, seed 4, 16 frames). The SNR of each stage is fitted against the transmitted data
