@@ -1896,6 +1896,13 @@ The excess grows with the tap count, as the misadjustment of the adaptation does
 by the tap count. A static least-squares fit of the same input with taps rounded to the 10-bit
 grid costs 0.012 dB of that share, and to a grid four times finer 0.002 dB.
 
+After the Gram-Schmidt step change, ``stages.py`` on one metro run at 13.903 dB (seed 4, written
+with the same options as ``stages.py run``) gives RTL point penalties of 0.039 dB after timing,
+0.092 dB after the equalizer, 0.157 dB after carrier phase and 0.166 dB for the decisions,
+against 0.060, 0.112, 0.197 and 0.207 dB before it. The timing stage is now 0.013 dB above the
+float receiver (0.026 dB) instead of 0.034 dB. The other four points and campus were not scored
+again.
+
 Equalizer floor
 ~~~~~~~~~~~~~~~
 
