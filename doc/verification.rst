@@ -1334,6 +1334,12 @@ seed and point gave the same BER, and its cause was not traced. Before the joint
 the same target gave 0.175 dB and 0.052 dB for DP-QPSK and 0.280 dB and 0.114 dB for DP-16QAM,
 against a float receiver 0.123 dB and 0.165 dB from theory.
 
+With the fixed Gram-Schmidt step of the front end, the 16-frame runs on the campus build give
+``top_campus_awgn_qpsk`` BER 1.184e-2 (0.243 dB) and ``top_campus_awgn_16qam`` BER 1.223e-2
+(0.318 dB), both above the 0.2 dB limit, and ``top_campus_model_chain_qpsk`` and
+``top_campus_model_chain_16qam`` equal the model on every LLR beat. ``VARIANT=campus make
+target1`` was not run again with that front end.
+
 On the channel of ``top_campus_awgn_16qam`` (``+test=model_chain +mod=1 +seed=4 +esn0=13.90
 +frames=6``) the first 6 frames on the LLR port equal the closed-loop model, so the loss follows
 from the unit documents and not from a departure of the design.
