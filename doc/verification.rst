@@ -1260,7 +1260,11 @@ group delay acquired in one run of five.
 
 Target 1 on the campus build is run by ``VARIANT=campus make target1``. The float receiver then
 takes the campus configuration (``rx_float.py --variant campus``), a 31-tap equalizer without
-dispersion compensation. The run took 22 minutes at two jobs.
+dispersion compensation. The run below used the RTL with the joint phase search and the front
+end before its Gram-Schmidt step change, and took 50 minutes at two jobs on a loaded machine.
+The float receiver gained its carrier acquisition stage (see Float receiver) while the run was in
+progress, so the DP-16QAM points and at least the last three DP-QPSK points ran with the new
+version and the first DP-QPSK points may have run with the old one.
 
 .. list-table::
    :header-rows: 1
@@ -1271,63 +1275,74 @@ dispersion compensation. The run took 22 minutes at two jobs.
      - RTL against theory
      - RTL against float
    * - 6.833 dB (QPSK)
-     - 1.591e-2
-     - 1.540e-2
-     - 0.197 dB
-     - 0.052 dB
+     - 1.528e-2
+     - 1.470e-2
+     - 0.133 dB
+     - 0.061 dB
    * - 7.083 dB
-     - 1.343e-2
-     - 1.305e-2
-     - 0.182 dB
-     - 0.045 dB
+     - 1.299e-2
+     - 1.247e-2
+     - 0.131 dB
+     - 0.062 dB
    * - 7.333 dB
-     - 1.139e-2
-     - 1.095e-2
-     - 0.185 dB
-     - 0.056 dB
+     - 1.090e-2
+     - 1.049e-2
+     - 0.122 dB
+     - 0.055 dB
    * - 7.583 dB
-     - 9.464e-3
-     - 9.106e-3
-     - 0.173 dB
-     - 0.053 dB
+     - 9.117e-3
+     - 8.773e-3
+     - 0.122 dB
+     - 0.052 dB
    * - 7.833 dB
-     - 7.793e-3
-     - 7.544e-3
-     - 0.162 dB
-     - 0.042 dB
-   * - 13.403 dB (16QAM)
-     - 1.630e-2
-     - 1.537e-2
-     - 0.309 dB
-     - 0.104 dB
-   * - 13.653 dB
-     - 1.416e-2
-     - 1.320e-2
-     - 0.312 dB
-     - 0.119 dB
-   * - 13.903 dB
-     - 1.211e-2
-     - 1.120e-2
-     - 0.302 dB
-     - 0.126 dB
-   * - 14.153 dB
-     - 1.020e-2
-     - 9.436e-3
-     - 0.281 dB
+     - 7.535e-3
+     - 7.225e-3
      - 0.118 dB
+     - 0.054 dB
+   * - 13.403 dB (16QAM)
+     - 1.585e-2
+     - 1.437e-2
+     - 0.260 dB
+     - 0.172 dB
+   * - 13.653 dB
+     - 1.374e-2
+     - 1.234e-2
+     - 0.261 dB
+     - 0.179 dB
+   * - 13.903 dB
+     - 1.179e-2
+     - 1.053e-2
+     - 0.258 dB
+     - 0.179 dB
+   * - 14.153 dB
+     - 1.004e-2
+     - 8.891e-3
+     - 0.256 dB
+     - 0.182 dB
    * - 14.403 dB
-     - 8.619e-3
-     - 7.902e-3
-     - 0.279 dB
-     - 0.125 dB
+     - 8.858e-3
+     - 7.490e-3
+     - 0.319 dB
+     - 0.241 dB
 
-At BER 1e-2 campus DP-QPSK is 0.175 dB from theory and 0.052 dB from the float receiver, which
-meets target 1 (``target1_campus_qpsk`` passes). Campus DP-16QAM is 0.280 dB from theory and
-0.114 dB from the float receiver, which misses both limits (``target1_campus_16qam`` fails). The
-campus float receiver is itself 0.165 dB (DP-16QAM) and 0.123 dB (DP-QPSK) from theory. On the
-channel of ``top_campus_awgn_16qam`` (``+test=model_chain +mod=1 +seed=4 +esn0=13.90 +frames=6``)
-the first 6 frames on the LLR port equal the closed-loop model, so the loss follows from the unit
-documents and not from a departure of the design.
+At BER 1e-2 campus DP-QPSK is 0.120 dB from theory and 0.054 dB from the float receiver, which
+meets target 1 (``target1_campus_qpsk`` passes). Campus DP-16QAM is 0.258 dB from theory and
+0.182 dB from the float receiver, which misses both limits (``target1_campus_16qam`` fails). The
+campus float receiver is itself 0.076 dB (DP-16QAM) and 0.067 dB (DP-QPSK) from theory. The
+14.403 dB point lies 0.06 dB above the other four on the RTL side. The stage run of the same
+seed and point gave the same BER, and its cause was not traced. Before the joint phase search
+the same target gave 0.175 dB and 0.052 dB for DP-QPSK and 0.280 dB and 0.114 dB for DP-16QAM,
+against a float receiver 0.123 dB and 0.165 dB from theory.
+
+With the fixed Gram-Schmidt step of the front end, the 16-frame runs on the campus build give
+``top_campus_awgn_qpsk`` BER 1.184e-2 (0.243 dB) and ``top_campus_awgn_16qam`` BER 1.223e-2
+(0.318 dB), both above the 0.2 dB limit, and ``top_campus_model_chain_qpsk`` and
+``top_campus_model_chain_16qam`` equal the model on every LLR beat. ``VARIANT=campus make
+target1`` was not run again with that front end.
+
+On the channel of ``top_campus_awgn_16qam`` (``+test=model_chain +mod=1 +seed=4 +esn0=13.90
++frames=6``) the first 6 frames on the LLR port equal the closed-loop model, so the loss follows
+from the unit documents and not from a departure of the design.
 
 Reference model
 ---------------
@@ -1654,17 +1669,31 @@ Float receiver
 ``rx_float.py`` reads a channel record and runs the chain in float64: DC removal and Gram-Schmidt
 over the record, frequency-domain dispersion compensation, feedforward timing from the same
 two-sample clock tone (per 512 symbols, smoothed over nine blocks and unwrapped) with a windowed
-sinc interpolator, a 15-tap T/2 butterfly adapted by block CMA (2^16 symbols), then RDE for 16QAM
-(2^15 symbols) and decision-directed LMS on the output scaled by one minus the error power of the
+sinc interpolator, a 15-tap T/2 butterfly adapted by block CMA (2^16 symbols plus the 2^16 of the
+frequency estimate and the 2^14 of carrier acquisition), then RDE for 16QAM (2^15 symbols) and
+decision-directed LMS on the output scaled by one minus the error power of the
 last 8,192 symbols (the decision-directed gain of the adaptation unit), the differential
 fourth-power frequency estimate over 2^16 symbols with fine tracking from the phase steps, the
 two-stage blind phase search (8 coarse and 8 fine test phases over 32-symbol windows) on the
 summed metrics of both polarizations, with the coarse offset of Y tracked as in the carrier-phase
-unit and one quadrant unwrap, training correlation for swap, conjugation and quadrant, the
+unit but held without a modulo, so that a step of it past a multiple of 8 carries a quadrant into
+Y, and one quadrant unwrap, training correlation for swap, conjugation and quadrant, the
 frame-number read, pilot-aided slip correction from the first pilot of a run of three, and a
 scale correction ahead of the decisions. Each window is derotated
 with its own estimate, and slips are corrected retroactively. BER is counted from 2^16 symbols
 after the start of decision-directed adaptation.
+
+The carrier loops start 2^14 symbols ahead of decision-directed adaptation, while the equalizer
+still adapts by CMA, as the sequencer of the control unit starts carrier phase in its CPR state.
+Without that stage the receiver failed on one DP-16QAM record (``chgen`` with 2^19 symbols, seed 4,
+13.4 dB, BER 0.143 before the decision-directed gain was added). There the coarse estimate was
+1.6e-3 rad per symbol off. Decision-directed LMS began on windows whose phase estimates were
+random, the fine loop wandered to 5.6e-3 rad per symbol, and the Y offset, fed with the same
+random coarse winners, walked the long way round from 7 to 0 before the carrier locked after about
+30,000 symbols. The X output stayed at BER 0.27. With the acquisition stage the fine loop settles
+within 2,048 symbols, the offset holds at 0 and the record gives 1.466e-2 without the gain and
+1.456e-2 with it (66 frames). The version before this change gave 1.458e-2 with the gain, with the
+same walk of the offset, so the fault was still there but not reached.
 
 Measured penalties at BER 1e-2 (2^19 symbols per point, two points per curve, seed 1):
 
@@ -1728,7 +1757,8 @@ penalty is used instead. ``JOBS`` (2) points run at once. ``make target2`` runs 
 same five points with all target 2 impairments on the RTL and compares with the float receiver
 on the AWGN-only records of the same seeds.
 
-Target 1 (``make target1``, seeds 3 and 4):
+Target 1 (``make target1``, seeds 3 and 4), with the joint phase search, the float receiver with
+carrier acquisition ahead of DD and the front end with its fixed Gram-Schmidt step:
 
 .. list-table::
    :header-rows: 1
@@ -1739,55 +1769,55 @@ Target 1 (``make target1``, seeds 3 and 4):
      - RTL against theory
      - RTL against float
    * - 6.833 dB (QPSK)
-     - 1.588e-2
-     - 1.549e-2
-     - 0.194 dB
-     - 0.040 dB
+     - 1.515e-2
+     - 1.481e-2
+     - 0.119 dB
+     - 0.036 dB
    * - 7.083 dB
-     - 1.347e-2
-     - 1.310e-2
-     - 0.185 dB
-     - 0.043 dB
+     - 1.286e-2
+     - 1.259e-2
+     - 0.116 dB
+     - 0.032 dB
    * - 7.333 dB
-     - 1.134e-2
-     - 1.104e-2
-     - 0.178 dB
-     - 0.038 dB
+     - 1.079e-2
+     - 1.062e-2
+     - 0.107 dB
+     - 0.023 dB
    * - 7.583 dB
-     - 9.368e-3
-     - 9.243e-3
-     - 0.159 dB
-     - 0.018 dB
+     - 9.030e-3
+     - 8.846e-3
+     - 0.109 dB
+     - 0.028 dB
    * - 7.833 dB
-     - 7.731e-3
-     - 7.624e-3
-     - 0.152 dB
-     - 0.018 dB
+     - 7.442e-3
+     - 7.335e-3
+     - 0.102 dB
+     - 0.019 dB
    * - 13.403 dB (16QAM)
-     - 1.598e-2
-     - 1.554e-2
-     - 0.274 dB
-     - 0.049 dB
+     - 1.502e-2
+     - 1.511e-2
+     - 0.165 dB
+     - -0.010 dB
    * - 13.653 dB
-     - 1.371e-2
-     - 1.330e-2
-     - 0.258 dB
-     - 0.052 dB
+     - 1.300e-2
+     - 1.244e-2
+     - 0.168 dB
+     - 0.073 dB
    * - 13.903 dB
-     - 1.178e-2
-     - 1.128e-2
-     - 0.258 dB
-     - 0.070 dB
+     - 1.113e-2
+     - 1.065e-2
+     - 0.166 dB
+     - 0.069 dB
    * - 14.153 dB
-     - 9.966e-3
-     - 9.516e-3
-     - 0.245 dB
-     - 0.070 dB
+     - 9.509e-3
+     - 8.996e-3
+     - 0.174 dB
+     - 0.083 dB
    * - 14.403 dB
-     - 8.434e-3
-     - 7.968e-3
-     - 0.247 dB
-     - 0.082 dB
+     - 7.954e-3
+     - 7.697e-3
+     - 0.163 dB
+     - 0.046 dB
 
 .. list-table::
    :header-rows: 1
@@ -1799,22 +1829,29 @@ Target 1 (``make target1``, seeds 3 and 4):
      - Against float (0.1 dB)
      - Result
    * - DP-QPSK
-     - 7.497 dB
-     - 7.472 dB
-     - 0.164 dB
-     - 0.025 dB
+     - 7.440 dB
+     - 7.415 dB
+     - 0.106 dB
+     - 0.024 dB
      - Pass
    * - DP-16QAM
-     - 14.148 dB
-     - 14.080 dB
-     - 0.245 dB
-     - 0.068 dB
-     - Fail against theory
+     - 14.073 dB
+     - 13.996 dB
+     - 0.170 dB
+     - 0.077 dB
+     - Pass
 
-The ten points took 10.5 minutes with four at once. The 16QAM rows were measured again after
-16QAM moved to a tracking step of 8 (25 minutes with two at once), which cost 0.012 dB against
-the 0.233 dB of the step of 10. The float receiver is itself 0.18 dB from theory on 16QAM at
-BER 1e-2, so the RTL has little room left against the 0.2 dB target.
+The ten points took 35 minutes at two jobs on a loaded machine. The float receiver is 0.082 dB
+(DP-QPSK) and 0.093 dB (DP-16QAM) from theory. Its DP-16QAM point at 13.403 dB lies 0.08 dB above
+its other points. Both crossings are interpolated between the 13.903 and 14.153 dB points, so that
+point does not enter them. With the front end before its step change the same run gave DP-QPSK 0.111 dB from theory
+and 0.030 dB from the float receiver, and DP-16QAM 0.199 dB and 0.106 dB, which missed the limit
+against the float receiver. The 16-frame ``top_awgn_16qam`` now measures BER 1.137e-2, 0.200 dB
+(limit 0.2 dB), and passes, and ``top_awgn_qpsk`` measures 0.119 dB. The campus build was not
+measured over 2^20 symbols with the new front end.
+
+Before the joint phase search the same target gave DP-QPSK 0.164 dB and 0.025 dB and DP-16QAM
+0.245 dB and 0.068 dB against a float receiver 0.18 dB from theory on DP-16QAM.
 
 The 16QAM loss was traced stage by stage on the unit-boundary buses of a ``+test=awgn_16qam`` run
 (13.90 dB, seed 4, 16 frames). The SNR of each stage is fitted against the transmitted data
@@ -1928,6 +1965,73 @@ Target 2 uses the same AWGN records for its float curve, so against it the RTL r
 14.388 dB stands at 0.337 dB (limit 0.5 dB). That figure is computed, because ``make target2``
 was not run again. The DP-QPSK half of ``make target1`` and the campus curves were not measured
 with this float receiver.
+
+With the joint phase search, ``stages.py run --mods 1`` gives the DP-16QAM shares below on the
+metro and the campus build at ``P`` = 8 (``VARIANT=campus`` for campus), both with the front end
+before its Gram-Schmidt step change. The metro float receiver is the version with carrier
+acquisition ahead of DD, and the campus float receiver the version before it. Three of the five
+campus runs ended in a crash of the harness at exit (``munmap_chunk(): invalid pointer``) after
+their stream dumps were complete, so their RTL decisions are the BER of the ``VARIANT=campus make
+target1`` run of the same seed and point, which gave the same BER as the stage run at the two
+points where both finished.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Metro float
+     - Metro RTL
+     - Campus float
+     - Campus RTL
+   * - Ideal receiver (least squares of the variant's tap count, known phase)
+     - 0.022 dB
+     - 0.022 dB
+     - 0.007 dB
+     - 0.007 dB
+   * - Timing
+     - 0.003 dB
+     - 0.037 dB
+     - 0.001 dB
+     - 0.032 dB
+   * - Equalizer
+     - 0.008 dB
+     - 0.053 dB
+     - 0.013 dB
+     - 0.129 dB
+   * - Carrier phase
+     - 0.061 dB
+     - 0.078 dB
+     - 0.059 dB
+     - 0.076 dB
+   * - Decisions
+     - -0.001 dB
+     - 0.009 dB
+     - -0.002 dB
+     - 0.015 dB
+   * - Total against theory
+     - 0.093 dB
+     - 0.199 dB
+     - 0.077 dB
+     - 0.258 dB
+
+The joint search cut the carrier-phase share from 0.12 dB to about 0.06 dB in the float receiver
+and to 0.08 dB in the RTL. The RTL timing share is the same on both builds, so it does not come
+from the dispersion compensator, which campus does not have. It was traced to the Gram-Schmidt
+loop of the front end, whose step noise moved the Q gain by 1.4 % rms at ``P`` = 8 (the front-end
+document gives the replay). On the campus build the RTL equalizer output has a mean squared error
+3.1 to 3.2 % above that of the 31-tap least-squares equalizer of its own input (13.903 dB, every
+512-symbol chunk fitted with its own gain), against 1.3 % for the 15-tap metro equalizer on the record of the same seed.
+The excess grows with the tap count, as the misadjustment of the adaptation does at a fixed step
+(the adaptation document, Stability and misadjustment), while the float receiver divides its step
+by the tap count. A static least-squares fit of the same input with taps rounded to the 10-bit
+grid costs 0.012 dB of that share, and to a grid four times finer 0.002 dB.
+
+After the Gram-Schmidt step change, ``stages.py`` on one metro run at 13.903 dB (seed 4, written
+with the same options as ``stages.py run``) gives RTL point penalties of 0.039 dB after timing,
+0.092 dB after the equalizer, 0.157 dB after carrier phase and 0.166 dB for the decisions,
+against 0.060, 0.112, 0.197 and 0.207 dB before it. The timing stage is now 0.013 dB above the
+float receiver (0.026 dB) instead of 0.034 dB. The other four points and campus were not scored
+again.
 
 Equalizer floor
 ~~~~~~~~~~~~~~~
