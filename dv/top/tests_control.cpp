@@ -984,13 +984,16 @@ void acquisition(const Options &opt) {
   std::string path;
   while (b.sink().frames() == 0 && !b.sink().in_frame()) {
     const uint64_t symbols = (b.cycle() - start) * kP;
-    REQUIRE(symbols <= limit_symbols, "no LLR frame within %llu symbols (state %s, visited %s)",
-            static_cast<unsigned long long>(limit_symbols), reg::state_name(state), path.c_str());
-    t.run(128);
+    REQUIRE(symbols <= limit_symbols, "no LLR frame within %llu symbols (state %s, visited %s, SEQ_INFO 0x%08x)",
+            static_cast<unsigned long long>(limit_symbols), reg::state_name(state), path.c_str(),
+            t.read(reg::kSeqInfo));
+    // each state is logged with the symbol count at which it was first seen, to within one poll
+    t.run(std::max(1, 1024 / kP));
     const uint32_t s = t.state();
     if (s != state) {
       state = s;
-      path += std::string(path.empty() ? "" : " ") + reg::state_name(s);
+      path += format("%s%s@%llu", path.empty() ? "" : " ", reg::state_name(s),
+                     static_cast<unsigned long long>((b.cycle() - start) * kP));
     }
   }
   const uint64_t symbols = (b.sink().first_sof_cycle() - start) * kP;
