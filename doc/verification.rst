@@ -2168,10 +2168,9 @@ step of 9. The reset step was therefore left at 9.
 
 The convergence test of the adaptation unit was then widened to a quarter of the previous period,
 with a limit of 20,480 for QPSK and 12,288 for 16QAM (section Error power and convergence of the
-adaptation unit document). Every figure in this section was measured before that change. The
-P = 64 groups of ``make target4`` (``target4_p64`` and ``target4_campus_p64``) have not run yet,
-because the one attempt to build the metro harness at P = 64 for them was killed by the shared
-machine running out of memory after about an hour.
+adaptation unit document). The figures above and the loop figures below were measured before that
+change and before this release's changes of timing recovery and carrier phase. The runs made
+after them are given in the next section.
 
 Loop figures of ``top_p64_loops_p200`` (seed 31, DP-QPSK at 12 dB, +200 ppm, +2 GHz, 200 kHz) and
 ``top_p64_loops_m200`` (seed 32, -200 ppm, -2 GHz), each counted from the enable or start pulse of
@@ -2222,6 +2221,159 @@ step gear rose about 1,000 cycles after TRACK as TRACK_DWELL sets it. Each BER i
 bits at 12 dB, where theory gives 3.43e-5. Both timing pull-ins lie above the 90th percentile of
 the unit model runs (10,368 symbols at 7.3 dB) and inside the 2^14-symbol limit. Two runs cannot
 confirm the 2% rate of long pull-ins that the timing unit document gives for ``P`` = 64.
+
+Results with this release's RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The metro harness at ``P`` = 64 was built from this release's RTL with ``OPT_FAST=-O0`` in
+22 minutes 46 s. Verilator peaked at 7.6 GB and ran beside up to 5 GB of compilers, so the build
+needs about 12 GB free. The runs below were made with it, three at a time, on a machine with a
+load average of 11 to 40, where an acquisition run of about 4,600 cycles took 120 to 410 s. The
+campus harness at ``P`` = 64 was not rebuilt, so no campus test has run with this RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_p64_model_<unit>``
+     - pass for all ten units
+     - 14,000 cycles, from 256 beats (cdg) to 14,000 (fe) compared, 10,228 of them at the demapper
+   * - ``top_p64_awgn_qpsk``
+     - pass
+     - BER 1.109e-2 over 156,240 bits at 7.33 dB, penalty 0.147 dB, first frame after 222,848
+       symbols
+   * - ``top_p64_awgn_16qam``
+     - pass
+     - BER 1.127e-2 over 312,480 bits at 13.90 dB, penalty 0.187 dB, first frame after 225,536
+       symbols
+   * - ``top_p64_ppm_p200``, ``top_p64_ppm_m200``
+     - pass
+     - 3 and 10 errors in 171,864 bits at 12 dB, MON_TR 200.1 and -201.7 ppm, first frame after
+       232,064 and 226,752 symbols
+   * - ``top_p64_acquisition``
+     - pass
+     - worst 232,064 symbols of the four runs above (limit 262,144)
+   * - ``top_p64_acq_m<mod>_cd<D>_s<n>``
+     - pass, seeds 1 to 4 of every point
+     - worst 236,480 symbols over 40 runs (DP-QPSK at 0 ps/nm, seed 1), limit 262,144
+   * - ``top_p64_acq_scan_cd<D>_s<n>``
+     - fail, seed 1 at +4,900 ps/nm, the only scan run
+     - no frame within 2,097,152 symbols. CD was entered at 67,200 symbols and
+       was still the state at the limit, with no restart or time-out after ACQ_START (SEQ_INFO
+       0x00010101)
+   * - ``top_p64_model_ppm_*``, ``top_p64_model_chain_*``, ``top_p64_loops_*``, every
+       ``top_campus_p64_*`` test, ``make target1`` at ``P`` = 64
+     - not run
+     - see below
+
+Worst first frame of each acquisition point (``make target4``, group ``target4_p64``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Runs
+     - Passed
+     - Worst first frame (symbols)
+     - Limit (symbols)
+   * - DP-QPSK, 0 ps/nm
+     - 4
+     - 4
+     - 236,480
+     - 262,144
+   * - DP-QPSK, +2,500 ps/nm
+     - 4
+     - 4
+     - 222,912
+     - 262,144
+   * - DP-QPSK, -2,500 ps/nm
+     - 4
+     - 4
+     - 223,936
+     - 262,144
+   * - DP-QPSK, +5,000 ps/nm
+     - 4
+     - 4
+     - 228,032
+     - 262,144
+   * - DP-QPSK, -5,000 ps/nm
+     - 4
+     - 4
+     - 230,848
+     - 262,144
+   * - DP-16QAM, 0 ps/nm
+     - 4
+     - 4
+     - 225,856
+     - 262,144
+   * - DP-16QAM, +2,500 ps/nm
+     - 4
+     - 4
+     - 227,520
+     - 262,144
+   * - DP-16QAM, -2,500 ps/nm
+     - 4
+     - 4
+     - 225,984
+     - 262,144
+   * - DP-16QAM, +5,000 ps/nm
+     - 4
+     - 4
+     - 227,136
+     - 262,144
+   * - DP-16QAM, -5,000 ps/nm
+     - 4
+     - 4
+     - 227,136
+     - 262,144
+   * - DP-QPSK, +4,900 ps/nm, blind scan
+     - 1
+     - 0
+     - none within the limit
+     - 2,097,152
+
+The acquisition tests log the symbol count at which each sequencer state is first seen, polled
+every 16 cycles (1,024 symbols). Over the 40 runs with known dispersion the states lasted:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Symbols
+   * - SETTLE
+     - 64,512 to 65,984
+   * - CD (dispersion load)
+     - 18,432 to 20,352
+   * - TR
+     - 9,152 to 15,552
+   * - CMA
+     - 41,280 to 50,816
+   * - FOE
+     - 67,072 to 69,056
+   * - CPR, where a poll saw it
+     - 1,216 to 1,536
+   * - FS
+     - 8,128 to 13,440
+   * - TRACK to the first frame start
+     - 2,176 to 3,520
+
+SETTLE waits 1,024 cycles at the reset SETTLE of 4, which at ``P`` = 64 is 2^16 symbols, four times
+the 2^14 symbols that the Acquisition budget section of the Sambar-DSP architecture gives front
+end and timing lock together. CMA met the convergence test after five to six periods of 128
+blocks, against eleven periods in ``top_p64_awgn_qpsk`` before the test was widened.
+
+The scan had not ended after 31,718 cycles in CD. Over the 59 candidates of the reset range that
+is more than 537 cycles each, while a metric window takes 256 cycles (SCAN_STEP.DWELL resets to
+16384 / P). Where the rest of the time goes was not traced. The other two scan points and seeds 2 to 8 of the
+scan were not run, nor seeds 5 to 8 of the points with known dispersion.
+
+The following were not run with this RTL for lack of machine time: ``top_p64_model_ppm_p200``
+and ``top_p64_model_ppm_m200``, the three ``top_p64_model_chain`` tests, ``top_p64_loops_p200``
+and ``top_p64_loops_m200``, ``make target1`` at ``P`` = 64 (ten runs of about 21,000 cycles, near
+35 minutes each at this load), and every campus test, because the campus harness build waited for
+a build slot and was withdrawn.
 
 Cover points
 ------------
