@@ -2069,8 +2069,9 @@ every acquisition step that counts beats spans eight times more symbols. Variant
        -2 GHz), ACQ_START, then 2^19 symbols in TRACK
      - See below
 
-The acquisition time is checked separately from the BER because it exceeds its budget at ``P`` = 64
-(see the results below), and a BER test that failed on it would measure nothing.
+The acquisition time is checked separately from the BER because it exceeded its budget at ``P`` = 64
+before this release (see the results below), and a BER test that failed on it would measure
+nothing.
 
 Loop test
 ~~~~~~~~~
