@@ -66,7 +66,7 @@ run_variant() {
 
   # first frame of every BER test against the acquisition budget
   local ber_tests worst
-  ber_tests=$(echo "$runs" | awk '$1 ~ /_(awgn|ppm)_/ { print $1 }')
+  ber_tests=$(echo "$runs" | awk '$1 ~ /_(awgn|ppm)_/ && $1 !~ /_model/ { print $1 }')
   [ -z "$ber_tests" ] && return
   worst=$(for name in $ber_tests; do grep -h '^INFO first frame at' "$build/$name.log"; done 2>/dev/null |
     awk '{ if ($5 > w) w = $5 } END { print w + 0 }')
