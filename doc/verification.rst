@@ -2244,6 +2244,9 @@ campus harness at ``P`` = 64 was not rebuilt, so no campus test has run with thi
    * - ``top_p64_model_chain_qpsk``, ``top_p64_model_chain_16qam``
      - pass
      - 509 and 532 beats and 8 frames each equal to the model by cycles 4,019 and 4,023
+   * - ``top_p64_model_chain_ppm_p200``
+     - pass
+     - 385 beats and 6 frames equal to the model by cycle 4,019
    * - ``top_p64_awgn_qpsk``
      - pass
      - BER 1.109e-2 over 156,240 bits at 7.33 dB, penalty 0.147 dB, first frame after 222,848
@@ -2260,14 +2263,14 @@ campus harness at ``P`` = 64 was not rebuilt, so no campus test has run with thi
      - pass
      - worst 232,064 symbols of the four runs above (limit 262,144)
    * - ``top_p64_acq_m<mod>_cd<D>_s<n>``
-     - pass, seeds 1 to 4 of every point and 8 runs of seed 5
-     - worst 236,480 symbols over 48 runs (DP-QPSK at 0 ps/nm, seed 1), limit 262,144
+     - pass, seeds 1 to 5 of every point and 2 runs of seed 6
+     - worst 236,480 symbols over 52 runs (DP-QPSK at 0 ps/nm, seed 1), limit 262,144
    * - ``top_p64_acq_scan_cd<D>_s<n>``
      - fail, seed 1 at +4,900 ps/nm, the only scan run
      - no frame within 2,097,152 symbols. CD was entered at 67,200 symbols and
        was still the state at the limit, with no restart or time-out after ACQ_START (SEQ_INFO
        0x00010101)
-   * - ``top_p64_model_ppm_*``, ``top_p64_model_chain_ppm_p200``, ``top_p64_loops_*``, every
+   * - ``top_p64_model_ppm_*``, ``top_p64_loops_*``, every
        ``top_campus_p64_*`` test, ``make target1`` at ``P`` = 64
      - not run
      - see below
@@ -2283,13 +2286,13 @@ Worst first frame of each acquisition point (``make target4``, group ``target4_p
      - Worst first frame (symbols)
      - Limit (symbols)
    * - DP-QPSK, 0 ps/nm
-     - 5
-     - 5
+     - 6
+     - 6
      - 236,480
      - 262,144
    * - DP-QPSK, +2,500 ps/nm
-     - 5
-     - 5
+     - 6
+     - 6
      - 222,912
      - 262,144
    * - DP-QPSK, -2,500 ps/nm
@@ -2323,13 +2326,13 @@ Worst first frame of each acquisition point (``make target4``, group ``target4_p
      - 227,520
      - 262,144
    * - DP-16QAM, +5,000 ps/nm
-     - 4
-     - 4
+     - 5
+     - 5
      - 227,136
      - 262,144
    * - DP-16QAM, -5,000 ps/nm
-     - 4
-     - 4
+     - 5
+     - 5
      - 227,136
      - 262,144
    * - DP-QPSK, +4,900 ps/nm, blind scan
@@ -2339,7 +2342,7 @@ Worst first frame of each acquisition point (``make target4``, group ``target4_p
      - 2,097,152
 
 The acquisition tests log the symbol count at which each sequencer state is first seen, polled
-every 16 cycles (1,024 symbols). Over the 48 runs with known dispersion the states lasted:
+every 16 cycles (1,024 symbols). Over the 52 runs with known dispersion the states lasted:
 
 .. list-table::
    :header-rows: 1
@@ -2370,14 +2373,14 @@ blocks, against eleven periods in ``top_p64_awgn_qpsk`` before the test was wide
 
 The scan had not ended after 31,718 cycles in CD. Over the 59 candidates of the reset range that
 is more than 537 cycles each, while a metric window takes 256 cycles (SCAN_STEP.DWELL resets to
-16384 / P). Where the rest of the time goes was not traced. The other two scan points and seeds 2 to 8 of the
-scan were not run, nor the other seeds up to 8 of the points with known dispersion.
+16384 / P). Where the rest of the time goes was not traced. The other two scan points, seeds 2 to
+8 of the scan and the remaining seeds up to 8 of the points with known dispersion were not run.
 
 The following were not run with this RTL for lack of machine time: ``top_p64_model_ppm_p200``
-and ``top_p64_model_ppm_m200``, ``top_p64_model_chain_ppm_p200``, ``top_p64_loops_p200``
-and ``top_p64_loops_m200``, ``make target1`` at ``P`` = 64 (ten runs of about 21,000 cycles, near
-35 minutes each at this load), and every campus test, because the campus harness build waited for
-a build slot and was withdrawn.
+and ``top_p64_model_ppm_m200``, ``top_p64_loops_p200`` and ``top_p64_loops_m200``,
+``make target1`` at ``P`` = 64 (ten runs of about 21,000 cycles, near 35 minutes each at this
+load), and every campus test, because the campus harness build waited for a build slot and was
+withdrawn.
 
 Cover points
 ------------
