@@ -67,7 +67,7 @@ module tb;
       else begin
         d = (e - x_model) & 16'hffff;
         if (d >= 32768) d = d - 65536;
-        x_model = sat(x_model + d, -65536, 65536);
+        x_model = sat(x_model + d, -32768, 32768);
       end
       m = e >= 0 ? e : -1 - e;
       a_model = a_model - a_model / 16 + m;
