@@ -2,6 +2,7 @@
 """Usage: syn/pnr/report.py TOP [TOP ...]  (for example sbr_fs_lane sbr_ctl)
 
 A missing report or section fails, and so does a DRC violation, an open net or a negative slack.
+The run time is the sum of the flow steps' wall-clock times and the memory the largest peak of a step.
 """
 import json
 import os
@@ -36,6 +37,32 @@ def metric(path, key):
     return data[key]
 
 
+def effort(logs):
+    """Wall-clock time summed over the flow steps and the largest peak memory of any step."""
+    if not os.path.isdir(logs):
+        raise Missing(f"no log folder {logs}")
+    seconds = 0.0
+    peak = 0
+    steps = 0
+    for name in sorted(os.listdir(logs)):
+        if not name.endswith(".log") or name.endswith(".tmp.log"):
+            continue
+        path = os.path.join(logs, name)
+        match = re.search(r"^Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB",
+                          read(path), re.MULTILINE)
+        if not match:
+            raise Missing(f"no elapsed time in {path}")
+        value = 0.0
+        for part in match.group(1).split(":"):
+            value = value * 60 + float(part)
+        seconds += value
+        peak = max(peak, int(match.group(2)))
+        steps += 1
+    if not steps:
+        raise Missing(f"no step logs in {logs}")
+    return seconds, peak
+
+
 def summarize(work, top):
     logs = os.path.join(work, "logs", "asap7", f"{top}_p8", "base")
     reports = os.path.join(work, "reports", "asap7", f"{top}_p8", "base")
@@ -63,6 +90,7 @@ def summarize(work, top):
             value = find(rf"^corner {corner} {check} worst slack (-?[\d.]+)$", text,
                          f"{corner} {name} slack", path)
             row[f"{name}_{corner}"] = float(value)
+    row["seconds"], row["peak_kb"] = effort(logs)
     return row
 
 
@@ -76,7 +104,7 @@ def main():
 
     status = 0
     print(f"{'top':24} {'synth':>7} {'routed':>7} {'flops':>6} {'drc':>4} {'nets':>5} "
-          f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8}")
+          f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} {'min':>5} {'GB':>5}")
     for top in tops:
         try:
             row = summarize(work, top)
@@ -88,7 +116,8 @@ def main():
         print(f"{top:24} {row['synth_cells']:7d} {row['cells']:7d} {row['flops']:6d} "
               f"{row['drc']:4d} {'all' if row['routed'] else 'open':>5} "
               f"{row['setup_WC']:9.2f} {row['hold_WC']:8.2f} "
-              f"{row['setup_BC']:9.2f} {row['hold_BC']:8.2f}")
+              f"{row['setup_BC']:9.2f} {row['hold_BC']:8.2f} "
+              f"{row['seconds'] / 60:5.0f} {row['peak_kb'] / 1048576:5.1f}")
         if row["drc"] or not row["routed"] or min(slacks) < 0:
             print(f"FAIL {top} (DRC violations, open nets or negative slack)")
             status = 1
