@@ -270,15 +270,21 @@ P = 64 on their own. The P = 64 row was measured again with the RTL of this revi
 Layout
 ~~~~~~
 
-A unit with fewer than 40,000 cells at P = 8 is laid out whole. A larger unit is laid out as one
-piece that carries the unit's own logic and has fewer than about 25,000 cells, so that a run
-takes one to two hours on the shared machine. A piece is a module of the unit folder
-(``SBR_TOP`` and ``SBR_PARAMS``) or a top in ``syn/pnr/pieces`` that joins modules of the unit as
-the unit connects them. ``syn/pnr/report.py <top>...`` prints the figures of finished runs from
-the flow's reports and fails on a missing report or section, a DRC violation, an open net or a
-negative slack. The slack at each corner comes from ``syn/pnr/corners.tcl``, which the flow runs
-after extraction and which writes ``6_corners.rpt``. Cells are counted after routing without fill
-cells, and slack is in ps.
+A unit with fewer than 40,000 cells at P = 8 is laid out whole. A larger unit is laid out as the
+largest piece under 40,000 cells that carries the unit's own logic, for example one lane, one
+transform group or one test phase. A piece is a module of the unit folder (``SBR_TOP`` and
+``SBR_PARAMS``) or a top in ``syn/pnr/pieces`` that joins modules of the unit as the unit
+connects them or instantiates a module with the unit's parameters. Where a smaller piece was
+taken, the reason column says why. The cell counts behind each choice come from ``syn/synth.sh``
+with ``SBR_TOP`` (the module's default parameters at P = 8) or, for a top in ``syn/pnr/pieces``,
+from the synthesis step of the layout flow.
+
+``syn/pnr/report.py <top>...`` prints the figures of finished runs from the flow's reports and
+fails on a missing report or section, a DRC violation, an open net or a negative slack. The slack
+at each corner comes from ``syn/pnr/corners.tcl``, which the flow runs after extraction and which
+writes ``6_corners.rpt``. Cells are counted after routing without fill cells, and slack is in ps.
+The run time is the sum of the wall-clock times of the flow steps and the memory is the largest
+peak of any step, both read from the step logs by the same script.
 
 .. list-table::
    :header-rows: 1
@@ -289,12 +295,15 @@ cells, and slack is in ps.
      - Setup slack, slow corner
      - Hold slack, slow and fast corner
      - Gate-level checks (``make gate``)
+     - Run time, peak memory
    * - ``sbr_cdg`` (``SBR_UNIT=cdg``)
      - The whole unit (4,435 cells in synthesis).
      - 7,952 (468)
      - 505.8
      - 15.4, 30.7
-     - Both pass.
+     - The reset check and the former unit test passed on the netlist of that run. The unit's own
+       test ``test_cdg`` passes on the RTL and has not run on a netlist (see below).
+     - About 1 h 24 min, memory not recorded
    * - ``sbr_ctl`` (default)
      - The whole unit (6,794 cells in synthesis).
      - 9,635 (1,164)
@@ -302,6 +311,7 @@ cells, and slack is in ps.
      - 18.9, 29.9
      - The reset and register-port check passes. The unit test reads internal signals of the
        design and does not run on a netlist.
+     - About 1 h, memory not recorded
    * - ``sbr_dmap_lane`` (``SBR_UNIT=dmap SBR_TOP=sbr_dmap_lane SBR_PARAMS=``)
      - The demapper has 124,900 cells at P = 8. The lane turns one symbol of each polarization
        into its LLRs with the gain multiplies and the 16QAM distance arithmetic, and the unit
@@ -309,57 +319,170 @@ cells, and slack is in ps.
      - 11,693 (596)
      - 194.3
      - 24.0, 36.6
-     - Not run. The lane has no reset and no test of its own (``dmap_p8`` tests the whole unit).
+     - ``reset_dmap_lane`` and ``test_dmap_lane`` pass on the RTL and have not run on a netlist
+       (see below).
+     - 1 h 32 min, memory not recorded
    * - ``sbr_fs_lane`` (``SBR_UNIT=fs SBR_TOP=sbr_fs_lane SBR_PARAMS=``)
      - The frame synchronizer has 231,177 cells at P = 8. The lane is the training correlator of
        one candidate start, with its sign-tap adder tree, the four pair metrics and the decision,
        and the unit has 130 lanes at P = 64. It has 11,836 cells in ``syn/synth.sh``.
-     - 14,628 after clock tree synthesis (481)
-     - 476.6 after global routing
-     - 81.3, 52.0 after global routing
-     - Not run on a netlist yet. ``reset_fs_lane`` and ``test_fs_lane`` pass on the RTL in
-       Icarus. The test compares the decisions for both trainings, plain and conjugated, in
-       every quadrant, for training with symbol errors near the threshold and for random windows
-       with a model of the correlator section.
+     - Not finished (see below)
+     - Not finished
+     - Not finished
+     - ``reset_fs_lane`` and ``test_fs_lane`` pass on the RTL.
+     - Not finished
    * - ``sbr_tr_loop`` (``SBR_UNIT=tr SBR_TOP=sbr_tr_loop SBR_PARAMS="P 8"``)
      - Timing recovery has 386,483 cells at P = 8. The loop filter, with its gain shifts and
        saturating integrator, and the NCO phase accumulator form the feedback path of the unit,
        and the loop filter holds the worst path of the unit at P = 8. The two have 4,415 cells in
-       synthesis. The run was made on the loop filter before the half-turn limit of the
-       unwrapped error and the P = 64 lock rule were added.
-     - 5,365 (497)
-     - 424.6
-     - 18.4, 30.7
-     - ``reset_tr_loop`` and ``test_tr_loop`` pass on the routed netlist. The test runs the loop filter against a model of the loop filter and lock indicator
-       sections through pull-in, loss of lock, a clear and relock, and checks the NCO block sizes
-       against the sign of the spacing.
+       synthesis.
+     - Not finished (see below)
+     - Not finished
+     - Not finished
+     - ``reset_tr_loop`` and ``test_tr_loop`` pass on the RTL.
+     - Not finished
 
-Detailed routing of ``sbr_fs_lane`` was stopped after 17 minutes by the out-of-memory killer of
-the shared machine at a peak of 3.5 GB, so its figures are those of global routing with estimated
-parasitics, with 1,836 um^2 of cells in a 4,494 um^2 core. The same ``make pnr`` command resumes
-the run from global routing. The ``sbr_tr_loop`` run routed every net with no violation left after 19 minutes of detailed
-routing, and ``python3 syn/pnr/report.py sbr_tr_loop`` reads its figures. Every net of the finished runs is
-routed with no violation left after the last iteration of the detailed router, and their
-antenna reports list no violation. The ``sbr_cdg`` run spent 1 h 9 min
-in detailed routing and about 1 h 24 min in all, the ``sbr_ctl`` run 25 min and about 1 h, and the
-``sbr_dmap_lane`` run 55 min and 1 h 32 min beside eight simulation builds. The ``sbr_ctl`` run
-was made on the control unit with its ambiguity fields and campus register rule, before the
-settle time was made tolerant of single no-data cycles (a change of the sequencer and monitor
-only).
+The earlier runs of ``sbr_cdg``, ``sbr_ctl`` and ``sbr_dmap_lane`` routed every net with no
+violation left after the last iteration of the detailed router, and their antenna reports listed
+no violation. The ``sbr_ctl`` run was made on the control unit with its ambiguity fields and
+campus register rule, before the settle time was made tolerant of single no-data cycles (a change
+of the sequencer and monitor only). ``sbr_fs_lane`` was run again from the start, because the
+earlier run, stopped in detailed routing by the out-of-memory killer, had left no work folder in
+this working copy, and ``sbr_tr_loop`` was run again on the loop filter with the half-turn limit
+of the unwrapped error and the P = 64 lock rule. Both runs were in detailed routing when these
+figures were written, on a shared machine at a load average of about 35 on 8 cores.
+
+The pieces below are chosen and their checks pass on the RTL in Icarus, but they have not been
+laid out. The cell counts of ``sbr_fe_lane`` and ``sbr_cpr_bps_metric`` come from
+``syn/synth.sh`` with ``SBR_TOP``, and the others from the synthesis step of the layout flow, the
+first step of ``make pnr``, run alone as
+``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk WORK_HOME=build/syn/pnr SBR_UNIT=<unit> SBR_TOP=<top> SBR_PARAMS= synth``.
+That step counts more cells than ``syn/synth.sh`` (9,742 against 6,989 for ``sbr_eqa_sing``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece (``make pnr`` arguments)
+     - Reason for the choice
+     - Cells in synthesis
+     - Checks on the RTL
+   * - ``sbr_fe_lane`` (``SBR_UNIT=fe SBR_TOP=sbr_fe_lane SBR_PARAMS="P 8"``)
+     - The front end has 232,890 cells at P = 8. The lane holds the deskew history and
+       interpolator, the mean removal and the overrange counter of one ADC lane, and the unit
+       has four lanes beside two Gram-Schmidt stages (``sbr_fe_gs``, 39,162 cells). The lane is
+       the largest piece under the limit that holds one lane's own logic.
+     - 38,387
+     - ``reset_fe_lane`` and ``test_fe_lane`` pass.
+   * - ``sbr_cpr_bps_metric`` (``SBR_UNIT=cpr SBR_TOP=sbr_cpr_bps_metric SBR_PARAMS=``)
+     - Carrier phase has 1,611,538 cells at P = 8. A test phase of the search with its rotation
+       has 41,973 cells and is over the limit. The window metric of one test phase (64 level
+       errors and squares and the sums over 32 symbols) is the largest module under it, and an
+       engine holds 32 of them.
+     - 27,224
+     - ``reset_cpr_bps_metric`` and ``test_cpr_bps_metric`` pass.
+   * - ``sbr_eq_group`` (``SBR_UNIT=eq SBR_TOP=sbr_eq_group SBR_PARAMS=``)
+     - The equalizer has 1,038,134 cells at P = 8, and one filter of 15 taps (``sbr_eq_fir``)
+       has 56,273. The piece is ``sbr_eq_fir`` with 8 taps, which keeps both product groups of
+       eight, the total, the rounding and the saturation of the filter.
+     - Not measured
+     - ``reset_eq_group`` and ``test_eq_group`` pass.
+   * - ``sbr_cdc_group`` (``SBR_UNIT=cdc SBR_TOP=sbr_cdc_group SBR_PARAMS=``)
+     - The compensator has 4,022,599 cells at P = 8, and a parallel stage or a whole transform
+       is far over the limit. The piece is lane 5 of forward stages 0 to 2, the first radix-2^3
+       group at P = 8, chained as ``sbr_cdc_xform`` chains them: three delay-feedback
+       butterflies with a quarter turn, the 11,585 factor and a general twiddle from the table.
+       One lane of one stage (``sbr_cdc_sdf``) has about 1,000 cells.
+     - 13,701
+     - ``reset_cdc_group`` and ``test_cdc_group`` pass.
+   * - ``sbr_eqa_sing`` (``SBR_UNIT=eqa SBR_TOP=sbr_eqa_sing SBR_PARAMS=``)
+     - The adaptation has 553,357 cells at P = 8. The gradient (120 complex multipliers for 15
+       taps) and the tap accumulators (``sbr_eqa_taps``, 81,132 cells) are over the limit. A
+       gradient or tap class cut by its ``NTAPS`` parameter would give a larger piece and was not
+       prepared. The singularity detector, with eight products, four window sums over 1,024 beats
+       and the correlation test, is the largest other module (6,989 cells in ``syn/synth.sh``).
+     - 9,742
+     - ``reset_eqa_sing`` and ``test_eqa_sing`` pass.
+   * - ``sbr_foe_angle`` (``SBR_UNIT=foe SBR_TOP=sbr_foe_angle SBR_PARAMS=``)
+     - ``sbr_foe_est`` has 229,696 cells at P = 8. Its fourth-power lanes and its accumulator are
+       written inline in ``sbr_foe_est`` and cannot stand alone without a change of the RTL. The
+       piece is the 16-step vectoring cordic of the coarse estimate with the estimator's widths
+       (27-bit x and y, 28-bit z).
+     - 11,544
+     - ``reset_foe_angle`` and ``test_foe_angle`` pass.
 
 ``make gate`` (``syn/pnr/gate.sh``) runs two checks on the routed netlist of a unit or piece in
 Icarus with the platform's regular-threshold cell models, and takes the piece from ``SBR_TOP`` as
 ``make pnr`` does. The first starts every register unknown, holds the inputs at their idle values,
 releases ``rst_n`` after four cycles and requires every control output to be known in each of the
-next eight cycles (``dv/gate/reset_<piece>.sv``). A piece without a reset (``sbr_fs_lane``) gets
-idle inputs from the start, and its outputs must be known once the pipeline has flushed. For
-``sbr_ctl`` the first check then reads ID, writes and reads back FE_SKEW_INT and reads an unmapped
-address through the AXI4-Lite port. The second runs the piece's own test
+next eight cycles (``dv/gate/reset_<piece>.sv``). A piece without a reset (``sbr_fs_lane``,
+``sbr_dmap_lane``, ``sbr_cpr_bps_metric``, ``sbr_eq_group``) gets idle inputs from the start, and
+its outputs must be known once the pipeline has flushed. The compensator group has no control
+output, so its data outputs must be known and zero once zeros have passed its 22-cycle pipeline.
+For ``sbr_ctl`` the first check then reads ID, writes and reads back FE_SKEW_INT and reads an
+unmapped address through the AXI4-Lite port. The second runs the piece's own test
 (``dv/gate/test_<piece>.sv``) or, for a whole unit, the unit's testbench (``dv/unit/<unit>_p8``)
-where that testbench uses the ports only, and reports NOT RUN otherwise. The unit test of
-``sbr_cdg`` took about 25 minutes of simulation on the netlist and passed. That testbench has
-since been removed, because the generator is now tested at the top level only, so the second
-check of ``sbr_cdg`` now reports NOT RUN and only the reset check runs on its netlist.
+where that testbench uses the ports only, and reports NOT RUN otherwise. Every test of a piece
+compares each output with a model written from the unit's document, as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and expected behaviour
+   * - ``test_cdg``
+     - A fill at 0 and one at 4,200 ps/nm, a load to -800 ps/nm in steps of at most 1,500 ps/nm
+       with a gap of 300 cycles, and a scan from -400 to 1,000 ps/nm in steps of 400 with a tone
+       that peaks at 400 ps/nm. Each of the 11 fills is compared bin by bin with the phase
+       recurrence and the sine table of the generator document, and the test checks the write
+       order, the first write in cycle 6 of a step, the request one cycle after the fill or
+       exactly at the end of the gap, the setting shown after each acknowledge and the scan
+       result.
+   * - ``test_dmap_lane``
+     - 3,000 symbols with the modulation changing every few symbols, new gains on every symbol
+       one cycle ahead, unused symbols, components near the levels, anywhere and at the decision
+       edges. The slot and both distances are compared with the LLR and noise-variance rules of
+       the demapper document, with saturated and unsaturated LLRs.
+   * - ``test_fs_lane``
+     - Both trainings, plain and conjugated, in every quadrant, training with symbol errors near
+       the threshold and random windows, against a model of the correlator section.
+   * - ``test_tr_loop``
+     - The loop filter against a model of the loop filter and lock indicator sections through
+       pull-in, loss of lock, a clear and relock, with the unwrapped error held to half a turn,
+       and the NCO block sizes against the sign of the spacing.
+   * - ``test_fe_lane``
+     - 6,400 blocks with the skew and the mean-removal shift changing every 20 to 80 cycles
+       (including shift 0), dropped blocks and overrange bursts. From block 1,500 on, 4,600
+       blocks at the ADC extremes saturate the counter, and clears come before and after. Every
+       sample is compared with the deskew and mean-removal rules and the counter with the
+       overrange rule of the front-end document.
+   * - ``test_cpr_bps_metric``
+     - 402 windows of QPSK, 16QAM and mixed symbols near the levels, anywhere in range and at
+       the 16QAM level boundary, including windows at the largest component. The four partial
+       sums and the metric are compared with the level-error rule of the carrier-phase document.
+   * - ``test_eq_group``
+     - 2,000 beats of samples and taps at the extremes, anywhere, or near a converged filter,
+       compared with the filtering rule of the equalizer document, with saturated outputs.
+   * - ``test_cdc_group``
+     - 300 blocks of random and full-scale samples. Every point leaving stage 2 is compared with
+       the fixed-point forward transform of the compensator document, 22 cycles after its input.
+   * - ``test_eqa_sing``
+     - 15 windows of 1,024 beats with gaps, with one source on both outputs, two independent
+       sources and mixes at and near the 0.707 threshold, a flush inside a window and one that
+       discards a verdict. The verdict of each window is compared with the correlation rule of
+       the adaptation document in its cycle.
+   * - ``test_foe_angle``
+     - The zero input, the axes, the corners of the 27-bit word and 2,000 vectors up to the
+       range of the estimator's sums with gaps in the valid pattern. Each angle is compared with
+       the cordic steps of the frequency-estimator document, and angles of inputs of magnitude
+       2^15 or more are also within the last step angle plus one LSB of truncation per step of
+       ``atan2``.
+
+The unit test of ``sbr_cdg`` took about 25 minutes of simulation on the netlist of its run and
+passed. That testbench has since been removed, because the generator is now tested at the top
+level only, and ``test_cdg`` replaces it for the gate-level check. The netlists of the
+``sbr_cdg``, ``sbr_ctl`` and ``sbr_dmap_lane`` runs are not part of this working copy, so
+``test_cdg``, ``reset_dmap_lane`` and ``test_dmap_lane`` have run on the RTL only, and they need
+a new ``make pnr`` of these pieces before ``make gate``.
 
 Units at P = 64
 ~~~~~~~~~~~~~~~
