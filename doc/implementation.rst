@@ -274,10 +274,8 @@ A unit with fewer than 40,000 cells at P = 8 is laid out whole. A larger unit is
 largest piece under 40,000 cells that carries the unit's own logic, for example one lane, one
 transform group or one test phase. A piece is a module of the unit folder (``SBR_TOP`` and
 ``SBR_PARAMS``) or a top in ``syn/pnr/pieces`` that joins modules of the unit as the unit
-connects them or instantiates a module with the unit's parameters. Where a smaller piece was
-taken, the reason column says why. The cell counts behind each choice come from ``syn/synth.sh``
-with ``SBR_TOP`` (the module's default parameters at P = 8) or, for a top in ``syn/pnr/pieces``,
-from the synthesis step of the layout flow.
+connects them or instantiates one module with the unit's parameters or at a reduced size. Where
+a smaller piece was taken, the reason column says why.
 
 ``syn/pnr/report.py <top>...`` prints the figures of finished runs from the flow's reports and
 fails on a missing report or section, a DRC violation, an open net or a negative slack. The slack
@@ -334,13 +332,13 @@ peak of any step, both read from the step logs by the same script.
    * - ``sbr_tr_loop`` (``SBR_UNIT=tr SBR_TOP=sbr_tr_loop SBR_PARAMS="P 8"``)
      - Timing recovery has 386,483 cells at P = 8. The loop filter, with its gain shifts and
        saturating integrator, and the NCO phase accumulator form the feedback path of the unit,
-       and the loop filter holds the worst path of the unit at P = 8. The two have 4,415 cells in
-       synthesis.
-     - Not finished (see below)
-     - Not finished
-     - Not finished
-     - ``reset_tr_loop`` and ``test_tr_loop`` pass on the RTL.
-     - Not finished
+       and the loop filter holds the worst path of the unit at P = 8. The two have 4,740 cells in
+       the synthesis step of the flow.
+     - 5,437 (496)
+     - 570.6
+     - 12.8, 30.7
+     - ``reset_tr_loop`` and ``test_tr_loop`` pass on the routed netlist.
+     - 1 h 49 min, 3.7 GB
 
 The earlier runs of ``sbr_cdg``, ``sbr_ctl`` and ``sbr_dmap_lane`` routed every net with no
 violation left after the last iteration of the detailed router, and their antenna reports listed
@@ -349,8 +347,12 @@ campus register rule, before the settle time was made tolerant of single no-data
 of the sequencer and monitor only). ``sbr_fs_lane`` was run again from the start, because the
 earlier run, stopped in detailed routing by the out-of-memory killer, had left no work folder in
 this working copy, and ``sbr_tr_loop`` was run again on the loop filter with the half-turn limit
-of the unwrapped error and the P = 64 lock rule. Both runs were in detailed routing when these
-figures were written, on a shared machine at a load average of about 35 on 8 cores.
+of the unwrapped error and the P = 64 lock rule. The ``sbr_tr_loop`` run routed every net with
+no DRC or antenna violation left after four iterations of the detailed router (1,107, 104, 61
+and 0 violations), which took 1 h 19 min of the run on a shared machine at a load average of
+about 35 on 8 cores. Its setup slack at the slow corner went from 424.6 ps in the earlier run to
+570.6 ps and its hold slack from 18.4 ps to 12.8 ps. The ``sbr_fs_lane`` run was in detailed
+routing when these figures were written.
 
 The pieces below are chosen and their checks pass on the RTL in Icarus, but they have not been
 laid out. The cell counts of ``sbr_fe_lane`` and ``sbr_cpr_bps_metric`` come from
@@ -366,11 +368,13 @@ That step counts more cells than ``syn/synth.sh`` (9,742 against 6,989 for ``sbr
      - Reason for the choice
      - Cells in synthesis
      - Checks on the RTL
-   * - ``sbr_fe_lane`` (``SBR_UNIT=fe SBR_TOP=sbr_fe_lane SBR_PARAMS="P 8"``)
+   * - ``sbr_fe_lane`` (``SBR_UNIT=fe SBR_TOP=sbr_fe_lane SBR_PARAMS=``)
      - The front end has 232,890 cells at P = 8. The lane holds the deskew history and
        interpolator, the mean removal and the overrange counter of one ADC lane, and the unit
        has four lanes beside two Gram-Schmidt stages (``sbr_fe_gs``, 39,162 cells). The lane is
-       the largest piece under the limit that holds one lane's own logic.
+       the largest piece under the limit that holds one lane's own logic. In synthesis it keeps
+       8.4 ps with the port budgets, which the unit top meets from registers, and 632.9 ps from
+       register to register.
      - 38,387
      - ``reset_fe_lane`` and ``test_fe_lane`` pass.
    * - ``sbr_cpr_bps_metric`` (``SBR_UNIT=cpr SBR_TOP=sbr_cpr_bps_metric SBR_PARAMS=``)
