@@ -354,8 +354,8 @@ about 35 on 8 cores. Its setup slack at the slow corner went from 424.6 ps in th
 570.6 ps and its hold slack from 18.4 ps to 12.8 ps. The ``sbr_fs_lane`` run was in detailed
 routing when these figures were written.
 
-The pieces below are chosen and their checks pass on the RTL in Icarus, but they have not been
-laid out. The cell counts of ``sbr_fe_lane`` and ``sbr_cpr_bps_metric`` come from
+The pieces below are chosen and their checks pass on the RTL in Icarus
+(``bash syn/pnr/gate.sh <piece> rtl``), but they have not been laid out. The cell counts of ``sbr_fe_lane`` and ``sbr_cpr_bps_metric`` come from
 ``syn/synth.sh`` with ``SBR_TOP``, and the others from the synthesis step of the layout flow, the
 first step of ``make pnr``, run alone as
 ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk WORK_HOME=build/syn/pnr SBR_UNIT=<unit> SBR_TOP=<top> SBR_PARAMS= synth``.
@@ -425,8 +425,10 @@ output, so its data outputs must be known and zero once zeros have passed its 22
 For ``sbr_ctl`` the first check then reads ID, writes and reads back FE_SKEW_INT and reads an
 unmapped address through the AXI4-Lite port. The second runs the piece's own test
 (``dv/gate/test_<piece>.sv``) or, for a whole unit, the unit's testbench (``dv/unit/<unit>_p8``)
-where that testbench uses the ports only, and reports NOT RUN otherwise. Every test of a piece
-compares each output with a model written from the unit's document, as listed below.
+where that testbench uses the ports only, and reports NOT RUN otherwise. Given ``rtl`` as its
+second argument, ``syn/pnr/gate.sh`` runs the same checks on the RTL of the unit folder and of
+``syn/pnr/pieces``, and every check of every piece in the tables passes there. Every test of a
+piece compares each output with a model written from the unit's document, as listed below.
 
 .. list-table::
    :header-rows: 1
