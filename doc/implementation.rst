@@ -355,9 +355,9 @@ about 35 on 8 cores. Its setup slack at the slow corner went from 424.6 ps in th
 routing when these figures were written.
 
 The pieces below are chosen and their checks pass on the RTL in Icarus
-(``bash syn/pnr/gate.sh <piece> rtl``), but they have not been laid out. The cell counts of ``sbr_fe_lane`` and ``sbr_cpr_bps_metric`` come from
-``syn/synth.sh`` with ``SBR_TOP``, and the others from the synthesis step of the layout flow, the
-first step of ``make pnr``, run alone as
+(``bash syn/pnr/gate.sh <piece> rtl``), but they have not been laid out. The cell counts of
+``sbr_fe_lane`` and ``sbr_cpr_bps_metric`` come from ``syn/synth.sh`` with ``SBR_TOP``, and the
+others from the synthesis step of the layout flow, the first step of ``make pnr``, run alone as
 ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk WORK_HOME=build/syn/pnr SBR_UNIT=<unit> SBR_TOP=<top> SBR_PARAMS= synth``.
 That step counts more cells than ``syn/synth.sh`` (9,742 against 6,989 for ``sbr_eqa_sing``).
 
@@ -373,8 +373,7 @@ That step counts more cells than ``syn/synth.sh`` (9,742 against 6,989 for ``sbr
        interpolator, the mean removal and the overrange counter of one ADC lane, and the unit
        has four lanes beside two Gram-Schmidt stages (``sbr_fe_gs``, 39,162 cells). The lane is
        the largest piece under the limit that holds one lane's own logic. In synthesis it keeps
-       8.4 ps with the port budgets, which the unit top meets from registers, and 632.9 ps from
-       register to register.
+       8.4 ps with the port budgets and 632.9 ps from register to register.
      - 38,387
      - ``reset_fe_lane`` and ``test_fe_lane`` pass.
    * - ``sbr_cpr_bps_metric`` (``SBR_UNIT=cpr SBR_TOP=sbr_cpr_bps_metric SBR_PARAMS=``)
@@ -403,7 +402,8 @@ That step counts more cells than ``syn/synth.sh`` (9,742 against 6,989 for ``sbr
        taps) and the tap accumulators (``sbr_eqa_taps``, 81,132 cells) are over the limit. A
        gradient or tap class cut by its ``NTAPS`` parameter would give a larger piece and was not
        prepared. The singularity detector, with eight products, four window sums over 1,024 beats
-       and the correlation test, is the largest other module (6,989 cells in ``syn/synth.sh``).
+       and the correlation test, stands alone (6,989 cells in ``syn/synth.sh``) and is larger than
+       the error-power (3,510) and CMA error (3,445) classes.
      - 9,742
      - ``reset_eqa_sing`` and ``test_eqa_sing`` pass.
    * - ``sbr_foe_angle`` (``SBR_UNIT=foe SBR_TOP=sbr_foe_angle SBR_PARAMS=``)
