@@ -427,8 +427,9 @@ unmapped address through the AXI4-Lite port. The second runs the piece's own tes
 (``dv/gate/test_<piece>.sv``) or, for a whole unit, the unit's testbench (``dv/unit/<unit>_p8``)
 where that testbench uses the ports only, and reports NOT RUN otherwise. Given ``rtl`` as its
 second argument, ``syn/pnr/gate.sh`` runs the same checks on the RTL of the unit folder and of
-``syn/pnr/pieces``, and every check of every piece in the tables passes there. Every test of a
-piece compares each output with a model written from the unit's document, as listed below.
+``syn/pnr/pieces``. There the reset check and the own test of every piece in the tables pass,
+and for ``sbr_ctl`` the reset and register-port check. Every test of a piece compares each output
+with a model written from the unit's document, as listed below.
 
 .. list-table::
    :header-rows: 1
