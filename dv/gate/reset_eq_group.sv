@@ -2,7 +2,7 @@
 
 module tb;
 
-  localparam NTAPS = 8;
+  localparam NTAPS = 4;
 
   reg clk = 1'b0;
   always #1 clk = ~clk;

@@ -2,7 +2,7 @@
 
 module tb;
 
-  localparam NTAPS = 8;
+  localparam NTAPS = 4;
   localparam DELAY = 3;
   localparam BEATS = 2000;
 

@@ -1,7 +1,7 @@
 `include "sbr_defs.vh"
 
 module sbr_eq_group #(
-    parameter NTAPS = 8
+    parameter NTAPS = 4
 ) (
     input clk,
 
@@ -17,7 +17,7 @@ module sbr_eq_group #(
     output [`SBR_YW-1:0] out_im
 );
 
-  // one equalizer filter cut to two groups of eight products
+  // one equalizer filter cut to one group of eight products
   sbr_eq_fir #(
       .NTAPS(NTAPS)
   ) u_fir (
