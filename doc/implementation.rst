@@ -323,12 +323,13 @@ peak of any step, both read from the step logs by the same script.
    * - ``sbr_fs_lane`` (``SBR_UNIT=fs SBR_TOP=sbr_fs_lane SBR_PARAMS=``)
      - The frame synchronizer has 231,177 cells at P = 8. The lane is the training correlator of
        one candidate start, with its sign-tap adder tree, the four pair metrics and the decision,
-       and the unit has 130 lanes at P = 64. It has 11,836 cells in ``syn/synth.sh``.
-     - Not finished (see below)
-     - Not finished
-     - Not finished
-     - ``reset_fs_lane`` and ``test_fs_lane`` pass on the RTL.
-     - Not finished
+       and the unit has 130 lanes at P = 64. It has 11,836 cells in ``syn/synth.sh`` and 13,940
+       in the synthesis step of the flow.
+     - 14,628 (481)
+     - 495.3
+     - 83.8, 51.2
+     - ``reset_fs_lane`` and ``test_fs_lane`` pass on the routed netlist.
+     - 2 h 11 min, 6.2 GB
    * - ``sbr_tr_loop`` (``SBR_UNIT=tr SBR_TOP=sbr_tr_loop SBR_PARAMS="P 8"``)
      - Timing recovery has 386,483 cells at P = 8. The loop filter, with its gain shifts and
        saturating integrator, and the NCO phase accumulator form the feedback path of the unit,
@@ -347,12 +348,14 @@ campus register rule, before the settle time was made tolerant of single no-data
 of the sequencer and monitor only). ``sbr_fs_lane`` was run again from the start, because the
 earlier run, stopped in detailed routing by the out-of-memory killer, had left no work folder in
 this working copy, and ``sbr_tr_loop`` was run again on the loop filter with the half-turn limit
-of the unwrapped error and the P = 64 lock rule. The ``sbr_tr_loop`` run routed every net with
-no DRC or antenna violation left after four iterations of the detailed router (1,107, 104, 61
-and 0 violations), which took 1 h 19 min of the run on a shared machine at a load average of
-about 35 on 8 cores. Its setup slack at the slow corner went from 424.6 ps in the earlier run to
-570.6 ps and its hold slack from 18.4 ps to 12.8 ps. The ``sbr_fs_lane`` run was in detailed
-routing when these figures were written.
+of the unwrapped error and the P = 64 lock rule. The two ran side by side on a shared machine at a
+load average of about 35 on 8 cores. Both routed every net with no DRC or antenna violation left.
+The detailed router of ``sbr_tr_loop`` needed four iterations (1,107, 104, 61 and 0 violations)
+and 1 h 19 min, and that of ``sbr_fs_lane`` six iterations (1,952, 138, 64, 2, 2 and 0) and
+1 h 29 min with a peak of 6.2 GB. The setup slack of ``sbr_tr_loop`` at the slow corner went from
+424.6 ps in the earlier run to 570.6 ps and its hold slack from 18.4 ps to 12.8 ps. The figures of
+``sbr_fs_lane`` after global routing in the earlier run (476.6 ps setup, 81.3 ps and 52.0 ps hold)
+are close to those after detailed routing.
 
 The pieces below are chosen and their checks pass on the RTL in Icarus
 (``bash syn/pnr/gate.sh <piece> rtl``), but they have not been laid out. The cell counts of
