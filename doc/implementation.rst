@@ -388,8 +388,9 @@ That step counts more cells than ``syn/synth.sh`` (9,742 against 6,989 for ``sbr
      - ``reset_cpr_bps_metric`` and ``test_cpr_bps_metric`` pass.
    * - ``sbr_eq_group`` (``SBR_UNIT=eq SBR_TOP=sbr_eq_group SBR_PARAMS=``)
      - The equalizer has 1,038,134 cells at P = 8, and one filter of 15 taps (``sbr_eq_fir``)
-       has 56,273. The piece is ``sbr_eq_fir`` with 8 taps, which keeps both product groups of
-       eight, the total, the rounding and the saturation of the filter.
+       has 56,273. The piece is ``sbr_eq_fir`` with 4 taps, one group of eight complex products
+       with the rounding and the saturation of the filter. With 8 taps (two groups and their
+       total) the synthesis step of the flow counted 51,674 cells, over the limit.
      - Not measured
      - ``reset_eq_group`` and ``test_eq_group`` pass.
    * - ``sbr_cdc_group`` (``SBR_UNIT=cdc SBR_TOP=sbr_cdc_group SBR_PARAMS=``)
