@@ -391,7 +391,7 @@ That step counts more cells than ``syn/synth.sh`` (9,742 against 6,989 for ``sbr
        has 56,273. The piece is ``sbr_eq_fir`` with 4 taps, one group of eight complex products
        with the rounding and the saturation of the filter. With 8 taps (two groups and their
        total) the synthesis step of the flow counted 51,674 cells, over the limit.
-     - Not measured
+     - 25,971
      - ``reset_eq_group`` and ``test_eq_group`` pass.
    * - ``sbr_cdc_group`` (``SBR_UNIT=cdc SBR_TOP=sbr_cdc_group SBR_PARAMS=``)
      - The compensator has 4,022,599 cells at P = 8, and a parallel stage or a whole transform
