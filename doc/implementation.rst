@@ -357,6 +357,10 @@ and 1 h 19 min, and that of ``sbr_fs_lane`` six iterations (1,952, 138, 64, 2, 2
 ``sbr_fs_lane`` after global routing in the earlier run (476.6 ps setup, 81.3 ps and 52.0 ps hold)
 are close to those after detailed routing.
 
+Runs of ``sbr_eqa_sing`` and ``sbr_foe_angle`` were started with the ``make pnr`` arguments of
+their rows below and were in detailed routing and placement when these figures were written. They
+have no figures yet.
+
 The pieces below are chosen and their checks pass on the RTL in Icarus
 (``bash syn/pnr/gate.sh <piece> rtl``), but they have not been laid out. The cell counts of
 ``sbr_fe_lane`` and ``sbr_cpr_bps_metric`` come from ``syn/synth.sh`` with ``SBR_TOP``, and the
