@@ -1,11 +1,15 @@
 #!/usr/bin/env bash
 # usage: syn/synth.sh BUILD... (metro_p64, campus_p8, ...), SBR_UNITS="tr fe" limits the units
-# and SBR_TOP=sbr_cpr_slip takes one module of the single unit named as the top
+# and SBR_TOP=sbr_cpr_slip takes one module of the single unit named as the top.
+# SBR_JOBS=4 synthesizes and times up to four classes at once, and SBR_STEPS=synth or
+# SBR_STEPS=time runs only the netlists or only the timing of a unit
 set -u
 cd "$(dirname "$0")/.." || exit 2
 export TMPDIR=/tmp
 out=${SBR_SYN_DIR:-build/syn}
 period=2083
+jobs=${SBR_JOBS:-1}
+steps=${SBR_STEPS:-synth time}
 mkdir -p "$out/lib"
 
 # slow corner, regular threshold
@@ -33,12 +37,13 @@ units_campus="fe tr eq eqa foe cpr fs dmap ctl"
 # one class per distinct module body: instances of the same module with the same
 # parameters and children share one netlist and one timing model
 dedup() {
-  python3 - "$1" "$2" "$3" <<'PY'
+  python3 - "$1" "$2" "$3" "$4" <<'PY'
 import hashlib
+import os
 import re
 import sys
 
-source, target, listing = sys.argv[1:4]
+source, target, listing, folder = sys.argv[1:5]
 modules = {}
 names = []
 header = []
@@ -118,6 +123,22 @@ with open(target, "w") as rtlil, open(listing, "w") as table:
             "%s %d %s\n"
             % (entry["name"].lstrip("\\"), entry["count"], " ".join("%s:%d" % kv for kv in counts.items()))
         )
+
+# one file per class, each child declared by its ports only
+ports = re.compile(r"  wire .*\b(input|output|inout) ")
+by_name = {entry["name"]: entry for entry in order}
+os.makedirs(folder, exist_ok=True)
+for entry in order:
+    with open(os.path.join(folder, entry["name"].lstrip("\\") + ".il"), "w") as rtlil:
+        rtlil.writelines(header)
+        for child in sorted(set(entry["children"])):
+            rtlil.write("attribute \\blackbox 1\nmodule %s\n" % child)
+            rtlil.writelines(line for line in by_name[child]["text"] if ports.match(line))
+            rtlil.write("end\n")
+        rtlil.writelines(a for a in modules[entry["source"]]["attr"] if "\\top" not in a)
+        rtlil.write("module %s\n" % entry["name"])
+        rtlil.writelines(entry["text"])
+        rtlil.write("end\n")
 PY
 }
 
@@ -200,14 +221,44 @@ run_unit() {
   fi
   local start=$SECONDS
   if [ ! -f "$work/netlist.done" ]; then
+    case " $steps " in
+      *" synth "*) ;;
+      *)
+        echo "$key: no netlist to time (run SBR_STEPS=synth first)"
+        return 1
+        ;;
+    esac
     rm -rf "$work"
     mkdir -p "$work"
     synth_unit || return 1
+    echo "$key: netlists written in $((SECONDS - start)) s"
   fi
+  case " $steps " in
+    *" time "*) ;;
+    *) return 0 ;;
+  esac
   time_unit || return 1
   summarize
   echo "$key: done in $((SECONDS - start)) s"
   touch "$work/done"
+}
+
+# run a function on every word of standard input, at most $jobs at once; a failed call
+# leaves its message in $work/failed
+pool() {
+  local function=$1 item
+  rm -f "$work/failed"
+  while read -r item; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n
+    done
+    "$function" "$item" &
+  done
+  wait
+  if [ -s "$work/failed" ]; then
+    cat "$work/failed"
+    return 1
+  fi
 }
 
 synth_unit() {
@@ -220,14 +271,32 @@ synth_unit() {
     echo "$key: elaboration FAILED (see $work/elab.log)"
     return 1
   fi
-  dedup "$work/elab.il" "$work/classes.il" "$work/classes.txt"
+  dedup "$work/elab.il" "$work/classes.il" "$work/classes.txt" "$work/classes" || return 1
+  rm -f "$work/elab.il"
 
-  # each class once, its children and the RAM wrappers kept as black boxes
-  if ! yosys -q -l "$work/synth.log" -p "
-    read_rtlil $work/classes.il
-    hierarchy -top $top
-    blackbox sbr_ram_*
-    synth -top $top -booth -noabc
+  # each class on its own, its children as black boxes
+  cut -d' ' -f1 "$work/classes.txt" | pool synth_class || return 1
+  touch "$work/netlist.done"
+}
+
+synth_class() {
+  local class=$1
+  case $class in
+    sbr_ram_*)
+      if ! yosys -q -l "$work/$class.synth.log" -p "
+        read_rtlil $work/classes/$class.il
+        blackbox $class
+        write_verilog -noattr -blackboxes $work/$class.v
+      " >/dev/null 2>&1; then
+        echo "$key: black box of $class FAILED (see $work/$class.synth.log)" >>"$work/failed"
+      fi
+      return 0
+      ;;
+  esac
+  if ! yosys -q -l "$work/$class.synth.log" -p "
+    read_rtlil $work/classes/$class.il
+    hierarchy -top $class
+    synth -top $class -booth -noabc
     rename -wire -suffix _reg t:\$_*DFF*
     dfflibmap -liberty $seq_lib $dont_use
     abc -D $period -constr $out/lib/abc.constr $abc_libs $dont_use
@@ -236,57 +305,60 @@ synth_unit() {
     hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
     insbuf -buf BUFx2_ASAP7_75t_R A Y
     opt_clean -purge
-    tee -q -o $work/stat.txt stat $abc_libs
-    write_verilog -noattr -noexpr -nohex -nodec $work/netlist.v
-    write_verilog -noattr -blackboxes $work/blackboxes.v
+    tee -q -o $work/$class.stat stat $abc_libs
+    write_verilog -noattr -noexpr -nohex -nodec $work/$class.v
   " >/dev/null 2>&1; then
-    echo "$key: synthesis FAILED (see $work/synth.log)"
-    return 1
+    echo "$key: synthesis of $class FAILED (see $work/$class.synth.log)" >>"$work/failed"
   fi
-
-  # one file per class
-  awk -v dir="$work" '
-    /^module / {
-      name = $2
-      sub(/\(.*/, "", name)
-      file = dir "/" name ".v"
-    }
-    file {
-      print > file
-    }
-    /^endmodule/ {
-      close(file)
-      file = ""
-    }' "$work/netlist.v" "$work/blackboxes.v"
-  touch "$work/netlist.done"
 }
 
 time_unit() {
-  # time bottom-up, each class against the models of its children
-  local class count rest child children
-  while read -r class count rest; do
-    # a class timed by an earlier, interrupted run is kept
-    if [ -f "$work/$class.result" ]; then
-      continue
-    fi
-    children=""
-    for child in $rest; do
-      children="$children ${child%%:*}"
-    done
-    case $class in
-      sbr_ram_*)
-        ram_model "$class" "$work/$class.v" "$work/$class.lib"
-        echo "$class 0 0 - - -" >"$work/$class.result"
-        continue
-        ;;
-    esac
-    if ! SBR_MODULE=$class SBR_WORK=$work SBR_LIBDIR=$out/lib SBR_CHILDREN="$children" SBR_SDC=syn/sbr.sdc \
-      sta -no_init -no_splash -exit syn/sbr_sta.tcl >"$work/$class.sta.log" 2>&1 ||
-      [ ! -f "$work/$class.result" ]; then
-      echo "$key: timing of $class FAILED (see $work/$class.sta.log)"
-      return 1
-    fi
-  done <"$work/classes.txt"
+  # time bottom-up, each class against the models of its children, one level of the
+  # hierarchy after the other
+  local level depth
+  depth=$(awk '
+    {
+      level[$1] = 0
+      for (i = 3; i <= NF; i++) {
+        split($i, child, ":")
+        if (level[child[1]] + 1 > level[$1]) {
+          level[$1] = level[child[1]] + 1
+        }
+      }
+      print level[$1], $1 > (work "/levels.txt")
+      if (level[$1] > depth) {
+        depth = level[$1]
+      }
+    }
+    END {
+      print depth + 0
+    }' work="$work" "$work/classes.txt")
+  for ((level = 0; level <= depth; level++)); do
+    awk -v level="$level" '$1 == level {print $2}' "$work/levels.txt" | pool time_class || return 1
+  done
+}
+
+time_class() {
+  local class=$1 child children=""
+  # a class timed by an earlier, interrupted run is kept
+  if [ -f "$work/$class.result" ]; then
+    return 0
+  fi
+  for child in $(awk -v class="$class" '$1 == class {for (i = 3; i <= NF; i++) print $i}' "$work/classes.txt"); do
+    children="$children ${child%%:*}"
+  done
+  case $class in
+    sbr_ram_*)
+      ram_model "$class" "$work/$class.v" "$work/$class.lib"
+      echo "$class 0 0 - - -" >"$work/$class.result"
+      return 0
+      ;;
+  esac
+  if ! SBR_MODULE=$class SBR_WORK=$work SBR_LIBDIR=$out/lib SBR_CHILDREN="$children" SBR_SDC=syn/sbr.sdc \
+    sta -no_init -no_splash -exit syn/sbr_sta.tcl >"$work/$class.sta.log" 2>&1 ||
+    [ ! -f "$work/$class.result" ]; then
+    echo "$key: timing of $class FAILED (see $work/$class.sta.log)" >>"$work/failed"
+  fi
 }
 
 summarize() {
