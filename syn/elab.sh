@@ -4,7 +4,8 @@
 # so loops through module ports are seen. The P = 64 builds are checked without
 # flattening and one unit at a time, the top with every unit as a black box, because
 # reading a whole P = 64 build takes over 13 GB. Their structure differs from P = 8
-# only in generate counts.
+# only in generate counts. SBR_UNITS="fe top" limits the P = 64 checks to the named
+# units and the top.
 set -u
 cd "$(dirname "$0")/.." || exit 2
 export TMPDIR=/tmp
@@ -40,7 +41,7 @@ check() {
 elab_build() {
   local build=$1
   local flist=rtl/sbr_$build.f
-  local status=0 units unit ntaps blackboxes
+  local status=0 units unit ntaps blackboxes selected
   case $build in
     *_p64)
       case $build in
@@ -49,11 +50,16 @@ elab_build() {
       esac
       ntaps=$(sed -n 's/^-GVARIANT=1$/31/p' "$flist")
       blackboxes=""
+      selected=" ${SBR_UNITS:-$units top} "
       for unit in $units; do
         blackboxes="$blackboxes --blackboxed-module sbr_$unit"
-        check "$build sbr_$unit" "sbr_$unit" "" -G NTAPS="${ntaps:-15}" || status=1
+        case $selected in
+          *" $unit "*) check "$build sbr_$unit" "sbr_$unit" "" -G NTAPS="${ntaps:-15}" || status=1 ;;
+        esac
       done
-      check "$build sbr_top" sbr_top "" $blackboxes || status=1
+      case $selected in
+        *" top "*) check "$build sbr_top" sbr_top "" $blackboxes || status=1 ;;
+      esac
       ;;
     *)
       check "$build" sbr_top flatten || status=1
