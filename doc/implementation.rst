@@ -21,12 +21,13 @@ timed on its own. For each unit the script does the following:
 #. Instances with the same module, parameters and children are merged into one class, so each
    distinct module is synthesized and timed exactly once. A module with several parameter sets gets
    one class per set (``sbr_tr_sum``, ``sbr_tr_sum_v1``, ...).
-#. Yosys synthesizes every class with its children as instances (``synth -booth -noabc``), maps
-   flip-flops with ``dfflibmap`` and logic with ``abc -D 2083`` against the regular-threshold slow
-   libraries, with a ``BUFx2`` driver and a 3.9 fF load on the boundary of each class. With these
-   constraints abc buffers and sizes the high fan-out nets of the logic inside each class. The
-   cells that the layout flow leaves out (``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*``) are left out here
-   too. The RAM wrappers stay black boxes.
+#. Yosys synthesizes every class in a run of its own, with its children declared by their ports
+   as black boxes (``synth -booth -noabc``), maps flip-flops with ``dfflibmap`` and logic with
+   ``abc -D 2083`` against the regular-threshold slow libraries, with a ``BUFx2`` driver and a
+   3.9 fF load on the boundary of the class. With these constraints abc buffers and sizes the high
+   fan-out nets of the logic inside each class. The cells that the layout flow leaves out
+   (``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*``) are left out here too. The RAM wrappers stay black
+   boxes.
 #. Leaf classes first, OpenSTA reads each class netlist with the timing model of each child and
    times the class without wire load. It then writes the class's own timing model
    (``write_timing_model``), which the parent reads. Paths through unregistered child ports are
@@ -49,6 +50,17 @@ negative setup or hold slack.
 
 A unit that finished is skipped by later runs (``build/syn/<key>/done``), and a netlist that was
 written is reused (``netlist.done``). Remove the unit's folder to run it again.
+
+``SBR_JOBS=<n>`` synthesizes up to n classes at once and times up to n classes of one level of the
+hierarchy at once, a level being timed only when every level below it has its models.
+``SBR_STEPS=synth`` stops after the netlists, and ``SBR_STEPS=time`` times the netlists of an earlier
+run. The elaboration and the synthesis of a large unit at P = 64 need several GB, while OpenSTA
+needs well under 1 GB for a class, so the two steps can be scheduled apart on a shared machine.
+Because abc depends on the order of the netlist it is given, a class synthesized on its own can
+differ by about 1 % in cells and by some ps in slack from the same class in a run of the whole
+unit. With the RTL of this revision, ``sbr_ctl`` at P = 8 has 7,125 cells and 401.1 ps class by
+class against 7,132 cells and 420.8 ps in one run, and ``sbr_cdg`` 4,856 cells and 169.1 ps against
+4,873 cells and 183.8 ps.
 
 Constraints
 -----------
