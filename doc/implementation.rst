@@ -400,6 +400,11 @@ wall-clock times under load.
      - 234,760
      - 314.3
      - 67.2
+   * - ``sbr_eq`` (campus)
+     - 15,224,799
+     - 436,145
+     - 55.2
+     - 67.2
    * - ``sbr_dmap``
      - 839,839
      - 85,398
@@ -457,6 +462,21 @@ reader ``sbr_fs_frnum``, from ``number_r4`` to ``codeword`` (326.9 ps), and the 
 ``sbr_eq`` is on the tap bus from the tap registers in the unit top to the 130 filters, where each
 tap bit drives 66 loads (540.7 ps). The filter class ``sbr_eq_fir`` keeps 53.8 ps on its own with the
 port budgets and 626.0 ps from register to register.
+
+The campus ``sbr_eq`` (31 taps) was synthesized class by class, in the memory-heavy slot of the
+shared machine and with the timing outside it:
+
+.. code-block:: sh
+
+   SBR_UNITS=eq SBR_JOBS=2 SBR_STEPS=synth SBR_SYN_DIR=build/syn bash syn/synth.sh campus_p64
+   SBR_UNITS=eq SBR_JOBS=4 SBR_STEPS=time SBR_SYN_DIR=build/syn bash syn/synth.sh campus_p64
+
+The netlists took 3 min 42 s with at most 0.7 GB in one process, and the timing 3 min 46 s with at
+most 1.3 GB (OpenSTA on the unit top). The unit meets timing with 55.2 ps, from the sample history
+registers ``hist_xq`` and ``hist_yq`` in the unit top to the product registers of ``sbr_eq_fir``.
+Each history sample feeds the filters of several lanes. The filter class (130 instances of
+115,974 cells) keeps 549.9 ps from register to register and 58.1 ps on its own with the port
+budgets.
 
 The error power of ``sbr_eqa`` adds the squares of 32 error components per block at P = 64.
 ``sbr_eqa_stat`` now adds them in groups of eight in one registered stage and the four group sums
