@@ -474,7 +474,9 @@ shared machine and with the timing outside it:
 The netlists took 3 min 42 s with at most 0.7 GB in one process, and the timing 3 min 46 s with at
 most 1.3 GB (OpenSTA on the unit top). The unit meets timing with 55.2 ps, from the sample history
 registers ``hist_xq`` and ``hist_yq`` in the unit top to the product registers of ``sbr_eq_fir``.
-Each history sample feeds the filters of several lanes. The filter class (130 instances of
+Almost all of that path (585 ps) is one inverter of the smallest drive on a net with 47 filter
+inputs. abc does not see the loads of child instances, so it leaves such nets unbuffered, and the
+layout flow buffers them. The filter class (130 instances of
 115,974 cells) keeps 549.9 ps from register to register and 58.1 ps on its own with the port
 budgets.
 
