@@ -705,20 +705,28 @@ Not run
 ~~~~~~~
 
 - ``sbr_cdc`` at P = 64. Its elaboration takes 8 GB and about 9 minutes and gives 514 classes in
-  25,644 instances, 236 of them constant twiddle multipliers and 245 rotators. Synthesis was
-  stopped after 33 minutes in the coarse passes, before technology mapping. Timing takes 20 to
-  50 s a class on the shared machine, so the 514 classes one after the other take several hours.
+  25,644 instances, 236 of them constant twiddle multipliers and 245 rotators. A run of all classes
+  in one Yosys process was stopped after 33 minutes in the coarse passes, before technology
+  mapping. The class-by-class synthesis and the parallel timing of ``syn/synth.sh`` are meant for
+  this unit (``SBR_UNITS=cdc SBR_JOBS=4 SBR_STEPS=synth``, then ``SBR_STEPS=time``), with the
+  elaboration and the synthesis in the memory-heavy slot and the timing outside it. That run was
+  queued behind ``sbr_tr`` and ``sbr_cpr`` and withdrawn before it started, so ``sbr_cdc`` has no
+  P = 64 figure.
 - ``sbr_cpr`` as a whole at P = 64, which leaves the slack of its top and of the paths between its
   classes unknown. Synthesis of the unit before the restructured fine stage finished in 43 minutes
-  with at most 3.8 GB, and Yosys counted 7,593,282 cells, but its timing did not finish. A run of
-  the current RTL waited 97 minutes for one of the two slots that the shared machine gives to jobs
-  over 4 GB and was withdrawn before it started.
-- ``sbr_eq`` campus at P = 64. A campus ``sbr_eq`` run at P = 64 did not get one of the two
-  memory-heavy slots of the shared machine in time, and ``sbr_cdc`` was not run transform by
-  transform for the same reason.
+  with at most 3.8 GB, and Yosys counted 7,593,282 cells, but its timing did not finish. Runs of
+  the current RTL at P = 64 and at P = 8 were queued for the memory-heavy slot and withdrawn before
+  they started.
+- ``sbr_tr`` campus at P = 64 with the determinant detector and the campus clock tone. The run was
+  withdrawn before it got the memory-heavy slot, because the metro run took 34 minutes for the
+  netlists and the campus run would not have finished in the time left.
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
-- The unit checks of ``make elab-full`` for ``metro_p64`` and ``campus_p64``. The check of the
-  ``metro_p64`` top with every unit as a black box ran clean in 318 s with 6.1 GB.
+- The unit checks of ``make elab-full`` for ``metro_p64`` and ``campus_p64``, and the check of the
+  ``campus_p64`` top with every unit as a black box. The check of the ``metro_p64`` top with every
+  unit as a black box ran clean in 318 s with 6.1 GB. ``SBR_UNITS`` of ``syn/elab.sh`` limits a
+  P = 64 check to the named units (``top`` for the top), so that each unit can be run as a job of
+  its own. The unit checks were queued after ``sbr_cdc`` and withdrawn before they
+  started.
 - Timing with wire load or parasitics in ``make synth``. The layout flow is the only check with
   placement, clock tree and routing.
