@@ -269,6 +269,85 @@ P = 64 (``SBR_UNITS=tr SBR_SYN_DIR=build/syn /work/tools/heavy bash syn/synth.sh
 detector and the campus clock tone is not known. The metro run waited over an hour for a
 heavy-job slot and was withdrawn, and the campus run was stopped in synthesis after 39 minutes.
 
+The metro unit with the determinant detector was then synthesized class by class at P = 64, with
+the netlists in the memory-heavy slot of the shared machine and the timing outside it:
+
+.. code-block:: sh
+
+   SBR_UNITS=tr SBR_JOBS=3 SBR_STEPS=synth SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+   SBR_UNITS=tr SBR_JOBS=4 SBR_STEPS=time SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+
+The netlists of its 25 classes took 34 minutes, with at most 2.2 GB in one process and 6.2 GB
+summed over the three class syntheses that ran at once. The interpolator ``sbr_tr_farrow``
+(356,229 cells, four instances), the detector ``sbr_tr_det`` (382,599 cells) and ``sbr_tr_ted``
+(276,015 cells) took most of that time. The timing of ``sbr_tr_det``, ``sbr_tr_ted`` and the unit
+top had not finished when these results were written, so the unit has no P = 64 slack yet. The
+classes that were timed all meet setup and hold on their own with the port budgets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class (metro, P = 64)
+     - Cells
+     - Flip-flops
+     - Setup slack with port budgets
+     - Setup slack, register to register
+     - Hold slack
+   * - ``sbr_tr_farrow``
+     - 356,229
+     - 24,847
+     - 63.7
+     - 697.5
+     - 73.8
+   * - ``sbr_tr_eb``
+     - 201,327
+     - 25,934
+     - 1,018.2
+     - 1,223.2
+     - 78.1
+   * - ``sbr_tr_mupow``
+     - 108,027
+     - 6,774
+     - 369.5
+     - 862.6
+     - 67.2
+   * - ``sbr_tr_nco``
+     - 21,366
+     - 2,789
+     - 312.4
+     - 844.3
+     - 67.2
+   * - ``sbr_tr_cordic``
+     - 1,549
+     - 151
+     - 567.1
+     - 567.1
+     - 67.2
+   * - ``sbr_tr_cordic_v1``
+     - 2,299
+     - 217
+     - 364.4
+     - 364.4
+     - 67.2
+   * - ``sbr_tr_lf``
+     - 1,104
+     - 89
+     - 293.8
+     - 342.3
+     - 79.2
+   * - ``sbr_tr_det_acc`` (with its three sums)
+     - 18,342
+     - 889
+     - 189.7
+     - 578.9
+     - 74.8
+
+The lowest of these is in ``sbr_tr_farrow``, from its input ``mu2`` to the product registers of
+lane 103 (63.7 ps with the 625 ps input budget), while the class keeps 697.5 ps from register to
+register. The sum classes (``sbr_tr_sum`` to ``sbr_tr_sum_v9``) register their results and have
+no path from register to register, and the lowest of them, ``sbr_tr_sum_v1`` in the detector,
+keeps 55.2 ps from its ``terms`` input.
+
 Two classes fail on their own only through a port budget and pass in the parent, where the port
 is driven by a register: ``sbr_tr_nco`` at P = 64 (-24.2 ps from ``freq``, 501.2 ps in ``sbr_tr``)
 and ``sbr_dmap_lane`` at P = 8 (-269.1 ps from ``gain_y``, 248 ps in ``sbr_dmap``, before the lane
