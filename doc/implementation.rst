@@ -280,9 +280,10 @@ the netlists in the memory-heavy slot of the shared machine and the timing outsi
 The netlists of its 25 classes took 34 minutes, with at most 2.2 GB in one process and 6.2 GB
 summed over the three class syntheses that ran at once. The interpolator ``sbr_tr_farrow``
 (356,229 cells, four instances), the detector ``sbr_tr_det`` (382,599 cells) and ``sbr_tr_ted``
-(276,015 cells) took most of that time. The timing of ``sbr_tr_det``, ``sbr_tr_ted`` and the unit
-top had not finished when these results were written, so the unit has no P = 64 slack yet. The
-classes that were timed all meet setup and hold on their own with the port budgets.
+(276,015 cells) took most of that time. The timing of ``sbr_tr_ted`` and the unit top had not
+finished when these results were written, so the unit has no P = 64 slack yet. Every class that
+was timed meets hold, and every one but ``sbr_tr_det`` meets setup on its own with the port
+budgets.
 
 .. list-table::
    :header-rows: 1
@@ -335,6 +336,12 @@ classes that were timed all meet setup and hold on their own with the port budge
      - 293.8
      - 342.3
      - 79.2
+   * - ``sbr_tr_det`` (with its eight accumulators)
+     - 493,209
+     - 15,600
+     - -55.4
+     - 394.0
+     - 67.2
    * - ``sbr_tr_det_acc`` (with its three sums)
      - 18,342
      - 889
@@ -342,7 +349,14 @@ classes that were timed all meet setup and hold on their own with the port budge
      - 578.9
      - 74.8
 
-The lowest of these is in ``sbr_tr_farrow``, from its input ``mu2`` to the product registers of
+``sbr_tr_det`` fails on its own only through the input budget, by 55.4 ps from ``in_yq[543]``
+to ``qxy_re_s8[969]``. The path has 33 cells after the input buffer: the difference of the
+neighbouring Y samples (``wi``, ``wq``) and the two products and their sum of the Q term, 1,494 ps
+after the 625 ps budget. In ``sbr_tr_ted`` the input comes from the unit's interpolator outputs,
+so the path is timed again there with their real arrival. That timing had not finished, and the
+path is left to the owner of the timing recovery unit if it fails in the parent.
+
+The lowest of the other classes is in ``sbr_tr_farrow``, from its input ``mu2`` to the product registers of
 lane 103 (63.7 ps with the 625 ps input budget), while the class keeps 697.5 ps from register to
 register. The sum classes (``sbr_tr_sum`` to ``sbr_tr_sum_v9``) register their results and have
 no path from register to register, and the lowest of them, ``sbr_tr_sum_v1`` in the detector,
