@@ -352,9 +352,9 @@ budgets.
 ``sbr_tr_det`` fails on its own only through the input budget, by 55.4 ps from ``in_yq[543]``
 to ``qxy_re_s8[969]``. The path has 33 cells after the input buffer: the difference of the
 neighbouring Y samples (``wi``, ``wq``) and the two products and their sum of the Q term, 1,494 ps
-after the 625 ps budget. In ``sbr_tr_ted`` the input comes from the unit's interpolator outputs,
-so the path is timed again there with their real arrival. That timing had not finished, and the
-path is left to the owner of the timing recovery unit if it fails in the parent.
+after the 625 ps budget. The port is driven through ``sbr_tr_ted`` by the output registers of the
+interpolator (``y_s7`` of ``sbr_tr_farrow``), so the path is timed again in ``sbr_tr`` with their
+real arrival. That timing had not finished.
 
 The lowest of the other classes is in ``sbr_tr_farrow``, from its input ``mu2`` to the product registers of
 lane 103 (63.7 ps with the 625 ps input budget), while the class keeps 697.5 ps from register to
