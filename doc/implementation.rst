@@ -264,7 +264,7 @@ half a turn and the lock count was added
 The same run of ``sbr_tr_det``, which now takes the last interpolant of the previous block from
 ``sbr_tr_ted``, was stopped in technology mapping when the shared machine ran out of memory, and
 so was a run of the whole metro unit at P = 64 with the RTL before these changes. The whole unit at
-P = 64 (``SBR_UNITS=tr SBR_SYN_DIR=build/syn /work/tools/heavy bash syn/synth.sh metro_p64`` and
+P = 64 (``SBR_UNITS=tr SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64`` and
 ``campus_p64``) has not been timed with this RTL, so its P = 64 slack with the determinant
 detector and the campus clock tone is not known. The metro run waited over an hour for a
 heavy-job slot and was withdrawn, and the campus run was stopped in synthesis after 39 minutes.
