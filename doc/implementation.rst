@@ -280,10 +280,11 @@ the netlists in the memory-heavy slot of the shared machine and the timing outsi
 The netlists of its 25 classes took 34 minutes, with at most 2.2 GB in one process and 6.2 GB
 summed over the three class syntheses that ran at once. The interpolator ``sbr_tr_farrow``
 (356,229 cells, four instances), the detector ``sbr_tr_det`` (382,599 cells) and ``sbr_tr_ted``
-(276,015 cells) took most of that time. The timing of ``sbr_tr_ted`` and the unit top had not
-finished when these results were written, so the unit has no P = 64 slack yet. Every class that
-was timed meets hold, and every one but ``sbr_tr_det`` meets setup on its own with the port
-budgets.
+(276,015 cells) took most of that time. The timing took 42 minutes with at most 1.5 GB
+(OpenSTA on ``sbr_tr_det``). The unit has 2,624,607 cells and 186,886 flip-flops and meets timing
+with 342.3 ps, in the loop filter ``sbr_tr_lf`` from register to register, and 67.2 ps of hold. The
+unit top keeps 448.1 ps. Every class meets hold, and every one but ``sbr_tr_det`` and
+``sbr_tr_ted`` meets setup on its own with the port budgets.
 
 .. list-table::
    :header-rows: 1
@@ -354,7 +355,8 @@ to ``qxy_re_s8[969]``. The path has 33 cells after the input buffer: the differe
 neighbouring Y samples (``wi``, ``wq``) and the two products and their sum of the Q term, 1,494 ps
 after the 625 ps budget. The port is driven through ``sbr_tr_ted`` by the output registers of the
 interpolator (``y_s7`` of ``sbr_tr_farrow``), so the path is timed again in ``sbr_tr`` with their
-real arrival. That timing had not finished.
+real arrival, and it passes there. ``sbr_tr_ted`` (276,008 cells of its own) fails on its own by
+67.3 ps on the same path through its port ``in_yq`` and keeps 431.5 ps from register to register.
 
 The lowest of the other classes is in ``sbr_tr_farrow``, from its input ``mu2`` to the product registers of
 lane 103 (63.7 ps with the 625 ps input budget), while the class keeps 697.5 ps from register to
@@ -492,6 +494,11 @@ wall-clock times under load.
      - 7,399,033
      - 234,760
      - 314.3
+     - 67.2
+   * - ``sbr_tr`` (metro)
+     - 2,624,607
+     - 186,886
+     - 342.3
      - 67.2
    * - ``sbr_eq`` (campus)
      - 15,224,799
