@@ -236,8 +236,8 @@ flip-flops (300,755 and 24,625 before) and keeps 256.2 ps, campus has 424,948 ce
 flip-flops and keeps 243.2 ps, with 67.2 ps of hold in both. The worst paths are in the loop filter
 (metro) and from register to register in ``sbr_tr_lag`` (campus). ``sbr_tr_det`` (365.7 ps metro,
 406.7 ps campus from register to register), ``sbr_tr_ted`` and ``sbr_tr_lag`` fail on their own
-only through the port budgets (at worst -74.9 ps) and pass in the unit. The unit has not been
-timed at P = 64 with these changes.
+only through the port budgets (at worst -74.9 ps) and pass in the unit. The metro figures at
+P = 64 follow below, and campus has not been timed at P = 64 with these changes.
 
 The loop filter was timed again at P = 64 on its own after the unwrapped error was narrowed to
 half a turn and the lock count was added
