@@ -21,12 +21,13 @@ timed on its own. For each unit the script does the following:
 #. Instances with the same module, parameters and children are merged into one class, so each
    distinct module is synthesized and timed exactly once. A module with several parameter sets gets
    one class per set (``sbr_tr_sum``, ``sbr_tr_sum_v1``, ...).
-#. Yosys synthesizes every class with its children as instances (``synth -booth -noabc``), maps
-   flip-flops with ``dfflibmap`` and logic with ``abc -D 2083`` against the regular-threshold slow
-   libraries, with a ``BUFx2`` driver and a 3.9 fF load on the boundary of each class. With these
-   constraints abc buffers and sizes the high fan-out nets of the logic inside each class. The
-   cells that the layout flow leaves out (``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*``) are left out here
-   too. The RAM wrappers stay black boxes.
+#. Yosys synthesizes every class in a run of its own, with its children declared by their ports
+   as black boxes (``synth -booth -noabc``), maps flip-flops with ``dfflibmap`` and logic with
+   ``abc -D 2083`` against the regular-threshold slow libraries, with a ``BUFx2`` driver and a
+   3.9 fF load on the boundary of the class. With these constraints abc buffers and sizes the high
+   fan-out nets of the logic inside each class. The cells that the layout flow leaves out
+   (``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*``) are left out here too. The RAM wrappers stay black
+   boxes.
 #. Leaf classes first, OpenSTA reads each class netlist with the timing model of each child and
    times the class without wire load. It then writes the class's own timing model
    (``write_timing_model``), which the parent reads. Paths through unregistered child ports are
@@ -49,6 +50,17 @@ negative setup or hold slack.
 
 A unit that finished is skipped by later runs (``build/syn/<key>/done``), and a netlist that was
 written is reused (``netlist.done``). Remove the unit's folder to run it again.
+
+``SBR_JOBS=<n>`` synthesizes up to n classes at once and times up to n classes of one level of the
+hierarchy at once, a level being timed only when every level below it has its models.
+``SBR_STEPS=synth`` stops after the netlists, and ``SBR_STEPS=time`` times the netlists of an earlier
+run. The elaboration and the synthesis of a large unit at P = 64 need several GB, while OpenSTA
+needs well under 1 GB for a class, so the two steps can be scheduled apart on a shared machine.
+Because abc depends on the order of the netlist it is given, a class synthesized on its own can
+differ by about 1 % in cells and by some ps in slack from the same class in a run of the whole
+unit. With the RTL of this revision, ``sbr_ctl`` at P = 8 has 7,125 cells and 401.1 ps class by
+class against 7,132 cells and 420.8 ps in one run, and ``sbr_cdg`` 4,856 cells and 169.1 ps against
+4,873 cells and 183.8 ps.
 
 Constraints
 -----------
@@ -224,8 +236,8 @@ flip-flops (300,755 and 24,625 before) and keeps 256.2 ps, campus has 424,948 ce
 flip-flops and keeps 243.2 ps, with 67.2 ps of hold in both. The worst paths are in the loop filter
 (metro) and from register to register in ``sbr_tr_lag`` (campus). ``sbr_tr_det`` (365.7 ps metro,
 406.7 ps campus from register to register), ``sbr_tr_ted`` and ``sbr_tr_lag`` fail on their own
-only through the port budgets (at worst -74.9 ps) and pass in the unit. The unit has not been
-timed at P = 64 with these changes.
+only through the port budgets (at worst -74.9 ps) and pass in the unit. The metro figures at
+P = 64 follow below, and campus has not been timed at P = 64 with these changes.
 
 The loop filter was timed again at P = 64 on its own after the unwrapped error was narrowed to
 half a turn and the lock count was added
@@ -252,10 +264,105 @@ half a turn and the lock count was added
 The same run of ``sbr_tr_det``, which now takes the last interpolant of the previous block from
 ``sbr_tr_ted``, was stopped in technology mapping when the shared machine ran out of memory, and
 so was a run of the whole metro unit at P = 64 with the RTL before these changes. The whole unit at
-P = 64 (``SBR_UNITS=tr SBR_SYN_DIR=build/syn /work/tools/heavy bash syn/synth.sh metro_p64`` and
+P = 64 (``SBR_UNITS=tr SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64`` and
 ``campus_p64``) has not been timed with this RTL, so its P = 64 slack with the determinant
 detector and the campus clock tone is not known. The metro run waited over an hour for a
 heavy-job slot and was withdrawn, and the campus run was stopped in synthesis after 39 minutes.
+
+The metro unit with the determinant detector was then synthesized class by class at P = 64, with
+the netlists in the memory-heavy slot of the shared machine and the timing outside it:
+
+.. code-block:: sh
+
+   SBR_UNITS=tr SBR_JOBS=3 SBR_STEPS=synth SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+   SBR_UNITS=tr SBR_JOBS=4 SBR_STEPS=time SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+
+The netlists of its 25 classes took 34 minutes, with at most 2.2 GB in one process and 6.2 GB
+summed over the three class syntheses that ran at once. The interpolator ``sbr_tr_farrow``
+(356,229 cells, four instances), the detector ``sbr_tr_det`` (382,599 cells) and ``sbr_tr_ted``
+(276,015 cells) took most of that time. The timing took 42 minutes with at most 1.5 GB
+(OpenSTA on ``sbr_tr_det``). The unit has 2,624,607 cells and 186,886 flip-flops and meets timing
+with 342.3 ps, in the loop filter ``sbr_tr_lf`` from register to register, and 67.2 ps of hold. The
+unit top keeps 448.1 ps. Every class meets hold, and every one but ``sbr_tr_det`` and
+``sbr_tr_ted`` meets setup on its own with the port budgets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class (metro, P = 64)
+     - Cells
+     - Flip-flops
+     - Setup slack with port budgets
+     - Setup slack, register to register
+     - Hold slack
+   * - ``sbr_tr_farrow``
+     - 356,229
+     - 24,847
+     - 63.7
+     - 697.5
+     - 73.8
+   * - ``sbr_tr_eb``
+     - 201,327
+     - 25,934
+     - 1,018.2
+     - 1,223.2
+     - 78.1
+   * - ``sbr_tr_mupow``
+     - 108,027
+     - 6,774
+     - 369.5
+     - 862.6
+     - 67.2
+   * - ``sbr_tr_nco``
+     - 21,366
+     - 2,789
+     - 312.4
+     - 844.3
+     - 67.2
+   * - ``sbr_tr_cordic``
+     - 1,549
+     - 151
+     - 567.1
+     - 567.1
+     - 67.2
+   * - ``sbr_tr_cordic_v1``
+     - 2,299
+     - 217
+     - 364.4
+     - 364.4
+     - 67.2
+   * - ``sbr_tr_lf``
+     - 1,104
+     - 89
+     - 293.8
+     - 342.3
+     - 79.2
+   * - ``sbr_tr_det`` (with its eight accumulators)
+     - 493,209
+     - 15,600
+     - -55.4
+     - 394.0
+     - 67.2
+   * - ``sbr_tr_det_acc`` (with its three sums)
+     - 18,342
+     - 889
+     - 189.7
+     - 578.9
+     - 74.8
+
+``sbr_tr_det`` fails on its own only through the input budget, by 55.4 ps from ``in_yq[543]``
+to ``qxy_re_s8[969]``. The path has 33 cells after the input buffer: the difference of the
+neighbouring Y samples (``wi``, ``wq``) and the two products and their sum of the Q term, 1,494 ps
+after the 625 ps budget. The port is driven through ``sbr_tr_ted`` by the output registers of the
+interpolator (``y_s7`` of ``sbr_tr_farrow``), so the path is timed again in ``sbr_tr`` with their
+real arrival, and it passes there. ``sbr_tr_ted`` (276,008 cells of its own) fails on its own by
+67.3 ps on the same path through its port ``in_yq`` and keeps 431.5 ps from register to register.
+
+The lowest of the other classes is in ``sbr_tr_farrow``, from its input ``mu2`` to the product registers of
+lane 103 (63.7 ps with the 625 ps input budget), while the class keeps 697.5 ps from register to
+register. The sum classes (``sbr_tr_sum`` to ``sbr_tr_sum_v9``) register their results and have
+no path from register to register, and the lowest of them, ``sbr_tr_sum_v1`` in the detector,
+keeps 55.2 ps from its ``terms`` input.
 
 Two classes fail on their own only through a port budget and pass in the parent, where the port
 is driven by a register: ``sbr_tr_nco`` at P = 64 (-24.2 ps from ``freq``, 501.2 ps in ``sbr_tr``)
@@ -526,6 +633,16 @@ wall-clock times under load.
      - 234,760
      - 314.3
      - 67.2
+   * - ``sbr_tr`` (metro)
+     - 2,624,607
+     - 186,886
+     - 342.3
+     - 67.2
+   * - ``sbr_eq`` (campus)
+     - 15,224,799
+     - 436,145
+     - 55.2
+     - 67.2
    * - ``sbr_dmap``
      - 839,839
      - 85,398
@@ -583,6 +700,23 @@ reader ``sbr_fs_frnum``, from ``number_r4`` to ``codeword`` (326.9 ps), and the 
 ``sbr_eq`` is on the tap bus from the tap registers in the unit top to the 130 filters, where each
 tap bit drives 66 loads (540.7 ps). The filter class ``sbr_eq_fir`` keeps 53.8 ps on its own with the
 port budgets and 626.0 ps from register to register.
+
+The campus ``sbr_eq`` (31 taps) was synthesized class by class, in the memory-heavy slot of the
+shared machine and with the timing outside it:
+
+.. code-block:: sh
+
+   SBR_UNITS=eq SBR_JOBS=2 SBR_STEPS=synth SBR_SYN_DIR=build/syn bash syn/synth.sh campus_p64
+   SBR_UNITS=eq SBR_JOBS=4 SBR_STEPS=time SBR_SYN_DIR=build/syn bash syn/synth.sh campus_p64
+
+The netlists took 3 min 42 s with at most 0.7 GB in one process, and the timing 3 min 46 s with at
+most 1.3 GB (OpenSTA on the unit top). The unit meets timing with 55.2 ps, from the sample history
+registers ``hist_xq`` and ``hist_yq`` in the unit top to the product registers of ``sbr_eq_fir``.
+Almost all of that path (585 ps) is one inverter of the smallest drive on a net with 47 filter
+inputs. abc does not see the loads of child instances, so it leaves such nets unbuffered, and the
+layout flow buffers them. The filter class (130 instances of
+115,974 cells) keeps 549.9 ps from register to register and 58.1 ps on its own with the port
+budgets.
 
 The error power of ``sbr_eqa`` adds the squares of 32 error components per block at P = 64.
 ``sbr_eqa_stat`` now adds them in groups of eight in one registered stage and the four group sums
@@ -883,20 +1017,28 @@ Not run
 ~~~~~~~
 
 - ``sbr_cdc`` at P = 64. Its elaboration takes 8 GB and about 9 minutes and gives 514 classes in
-  25,644 instances, 236 of them constant twiddle multipliers and 245 rotators. Synthesis was
-  stopped after 33 minutes in the coarse passes, before technology mapping. Timing takes 20 to
-  50 s a class on the shared machine, so the 514 classes one after the other take several hours.
+  25,644 instances, 236 of them constant twiddle multipliers and 245 rotators. A run of all classes
+  in one Yosys process was stopped after 33 minutes in the coarse passes, before technology
+  mapping. The class-by-class synthesis and the parallel timing of ``syn/synth.sh`` are meant for
+  this unit (``SBR_UNITS=cdc SBR_JOBS=4 SBR_STEPS=synth``, then ``SBR_STEPS=time``), with the
+  elaboration and the synthesis in the memory-heavy slot and the timing outside it. That run was
+  queued behind ``sbr_tr`` and ``sbr_cpr`` and withdrawn before it started, so ``sbr_cdc`` has no
+  P = 64 figure.
 - ``sbr_cpr`` as a whole at P = 64, which leaves the slack of its top and of the paths between its
   classes unknown. Synthesis of the unit before the restructured fine stage finished in 43 minutes
-  with at most 3.8 GB, and Yosys counted 7,593,282 cells, but its timing did not finish. A run of
-  the current RTL waited 97 minutes for one of the two slots that the shared machine gives to jobs
-  over 4 GB and was withdrawn before it started.
-- ``sbr_eq`` campus at P = 64. A campus ``sbr_eq`` run at P = 64 did not get one of the two
-  memory-heavy slots of the shared machine in time, and ``sbr_cdc`` was not run transform by
-  transform for the same reason.
+  with at most 3.8 GB, and Yosys counted 7,593,282 cells, but its timing did not finish. Runs of
+  the current RTL at P = 64 and at P = 8 were queued for the memory-heavy slot and withdrawn before
+  they started.
+- ``sbr_tr`` campus at P = 64 with the determinant detector and the campus clock tone. The run was
+  withdrawn before it got the memory-heavy slot, because the metro run took 34 minutes for the
+  netlists and the campus run would not have finished in the time left.
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
-- The unit checks of ``make elab-full`` for ``metro_p64`` and ``campus_p64``. The check of the
-  ``metro_p64`` top with every unit as a black box ran clean in 318 s with 6.1 GB.
+- The unit checks of ``make elab-full`` for ``metro_p64`` and ``campus_p64``, and the check of the
+  ``campus_p64`` top with every unit as a black box. The check of the ``metro_p64`` top with every
+  unit as a black box ran clean in 318 s with 6.1 GB. ``SBR_UNITS`` of ``syn/elab.sh`` limits a
+  P = 64 check to the named units (``top`` for the top), so that each unit can be run as a job of
+  its own. The unit checks were queued after ``sbr_cdc`` and withdrawn before they
+  started.
 - Timing with wire load or parasitics in ``make synth``. The layout flow is the only check with
   placement, clock tree and routing.
