@@ -85,7 +85,7 @@ not the system one.
 | `make test-p64` | Model, error-rate and loop tests on the metro and campus builds at P = 64 (outside CI: about 45 minutes of builds and over an hour of runs) |
 | `make elab-full` | The elaboration check on all four shipped builds, the P = 64 ones unit by unit with the top checked against black-box units (outside CI) |
 | `make synth` | Bottom-up synthesis and OpenSTA timing of the P = 64 builds, unit by unit (hours; outside CI) |
-| `make pnr`, `make gate` | The stock OpenROAD flow on one unit at P = 8 (`SBR_UNIT`, `sbr_ctl` by default; `SBR_TOP` and `SBR_PARAMS` pick one module of the unit), then the reset and unit test of the routed netlist in Icarus (outside CI, 1.5 to 2 hours) |
+| `make pnr`, `make gate` | The stock OpenROAD flow on one unit at P = 8 (`SBR_UNIT`, `sbr_ctl` by default; `SBR_TOP` and `SBR_PARAMS` pick one module of the unit), then the reset check and own test of the routed netlist in Icarus (outside CI, 1.5 to 2 hours); `bash syn/pnr/gate.sh <piece> rtl` runs the same checks on the RTL |
 
 `.ci/run` runs `make lint`, `make elab` and `make formal` beside `make test` with coverage, then
 the coverage report and `make mutants`. The lint of the metro P = 64 build takes about 7.5 GB, so
@@ -128,16 +128,17 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Commit held over a 32,800-frame outage | applied late at frame 45,386, 32,831 frames on, relock in 155,136 symbols (before the last change of the commit output) | `make outage` |
 | False slips, DP-QPSK at 7.3 dB | 6 in 4,800 frames, 1.25e-3 per frame, below 2.47e-3 at 95 % confidence, every frame in sequence | `make slips` |
 | Campus dispersion 0, +-500 and +-1,000 ps/nm | first frame after 138,648 to 182,872 symbols (limit 2^18), every LLR beat equal to the model | `make test` (`top_campus_cd_p500`, `top_campus_cd_p1000`), `make test-campus` |
-| Top level at P = 64, metro and campus | measured with the RTL before this release's convergence test, timing-loop and carrier-phase changes: 37 passed and 3 known failures (`make test-p64` metro part), ten units and the LLR chain equal to the model at 0 and +-200 ppm, loops held for 2^19 symbols at +-200 ppm with 2 GHz and 200 kHz, acquisition misses with two of four seeds. Not run with this release's RTL (listed) | `make test-p64` |
+| Top level at P = 64, metro | on the RTL before this release's carrier-phase, front-end and timing changes: ten units equal to the model over 14,000 cycles, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.147 dB and DP-16QAM 0.187 dB over 8 frames, +-200 ppm pass, worst first frame 232,064 symbols (`top_p64_acquisition`). The loop tests, the model +-200 ppm runs and the campus build did not run (listed). The harness build takes 23 minutes and 7.6 GB | `make test-p64` (metro part) |
+| Target 4 at P = 64, metro | on the same RTL: 52 known-dispersion runs (seeds 1 to 5 of every point and two of seed 6) within 2^18, worst 236,480 symbols; the one scan run (+4,900 ps/nm) gave no frame within 2^21 (listed) | `make target4` (group `target4_p64`) |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
 | Line and branch coverage and the cover points of the test plan | every unit at 92.3 % of lines or more and 93.3 % of branches or more (goal 90 %), the units with a testbench from their P = 8 unit tests and the other six and `rtl/common` from the metro top-level harness; 24 of 25 cover points hit, the last listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`) |
 | Formal proofs | the interpolator emits one symbol per NCO symbol interval in order (P = 2, unbounded) and the elastic buffer conserves symbols in order with bounded fill and delay (abc pdr, unbounded); no compensator block mixes coefficient banks and a swap takes effect at one block boundary for both polarizations (P = 8, transform replaced by its tag path, unbounded); every used LLR of the demapper lane has the sign of the hard decision and is never zero, for both modulations (unbounded, level bits with gains below 4,096); register port answers every request once; one commit in flight, each applied once. The same properties run as concurrent assertions in the Verilator tests | `make formal` |
 | Mutants, 30 one-line faults over all eleven units | 23 killed, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 2 waived (`dv/mutants/waivers.tsv`, m10 listed below). Mutants of the six units without a testbench run against top-level tests, each on a rebuilt harness | `make mutants`, `make mutant-proofs` |
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
-| Elaboration at P = 64 | campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB), its units not yet run | `make elab-full` |
-| Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps, reset check passes on the routed netlist (its unit test passed there before the unit testbench was removed). `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps, no gate-level check. All with every net routed and no routing or antenna violation. The timing-loop piece (`sbr_tr_loop`, loop filter and NCO, laid out before this release's loop-filter change): 5,365 cells, setup 424.6 ps, hold 18.4 ps, reset check and its own test pass on the routed netlist. One frame-sync lane (`sbr_fs_lane`) reached global routing only (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
-| Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_dmap`, `sbr_ctl`, `sbr_foe`, `sbr_cdg`, `sbr_tr` (before its determinant detector and campus tone), `sbr_fs` (metro, and campus with 326.9 ps) and `sbr_fe`; the slip detector and each P-dependent class of `sbr_cpr` alone at P = 64; every unit at P = 8 except `sbr_cpr` (see known issues) | `make synth` (`doc/implementation.rst`) |
+| Elaboration at P = 64 | campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB); the unit checks of both builds not run (`SBR_UNITS` now selects units) | `make elab-full` |
+| Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps. The timing-loop piece (`sbr_tr_loop`): 5,437 cells, setup 570.6 ps, hold 12.8 ps (slow) and 30.7 ps (fast), both gate-level checks pass on the routed netlist. One frame-sync lane (`sbr_fs_lane`): 14,628 cells, setup 495.3 ps, hold 83.8 ps (slow) and 51.2 ps (fast), both gate-level checks pass. All with every net routed and no routing or antenna violation. The pieces of the other six units are chosen and not laid out (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
+| Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro 314.3 ps, campus 55.2 ps), `sbr_tr` metro with the determinant detector (342.3 ps), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_dmap`, `sbr_ctl`, `sbr_foe`, `sbr_cdg`, `sbr_fs` (metro, and campus with 326.9 ps) and `sbr_fe`; the slip detector and each P-dependent class of `sbr_cpr` alone at P = 64; every unit at P = 8 except `sbr_cpr`. Campus `sbr_tr`, `sbr_cpr` and `sbr_cdc` are not run at P = 64 (listed). `SBR_JOBS` and `SBR_STEPS` split a run into class syntheses and parallel timing | `make synth` (`doc/implementation.rst`) |
 | CI on a clean clone | on a merge commit of this release before the monitor tests, the waiver of m10 and the fix of the static phase-search functions: lint, formal and coverage passed and the tests gave 221 passed, 0 failed, 1 known failure (`top_awgn_16qam`), while elaboration failed on those functions and m10 survived (both settled in later commits); 3,092 s in all beside other runs, of which 1,589 s of mutants. A full run of the final commit was started and had not finished when these results were written | `.ci/run` |
 
 ## Known issues
@@ -160,27 +161,32 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   reports by about half its change. No test measures it. The saturation of the slip count is not
   reached by any test.
 
-- Nothing at P = 64 has run with this release's RTL at the top level. The metro P = 64 harness
-  build was stopped by a shortage of memory on the shared machine, so `make target4` at P = 64
-  (groups `target4_p64` and `target4_campus_p64`) and `make test-p64` have not run with the new
-  convergence test. Before it, acquisition at P = 64 missed 2^18 symbols with two of four DP-QPSK
-  seeds (284,288 and 271,040) and the campus build took 491,776. With the reference model in
-  closed loop, the new test shortens the worst CMA time at P = 64 from 1,441 to 1,051 cycles at
-  7.33 dB. The tolerance and limits of the convergence test in the adaptation document rest on
-  model runs that are not part of a make target.
+- At P = 64 only the metro build has run at the top level with this release's adaptation and
+  convergence test, and on the RTL before this release's carrier-phase, front-end and timing
+  changes. The blind scan at P = 64 fails: `top_p64_acq_scan_cd4900_s1` stays in state CD past 2^21
+  symbols (over 31,718 cycles for 59 candidates with 256-cycle windows), and it is the only scan
+  run made; the scans at -3,700 and +1,200 ps/nm and seeds 6 to 8 of the known-dispersion points
+  did not run. The campus P = 64 harness was not rebuilt, so `target4_campus_p64` and the campus
+  part of `make test-p64` have not run with this RTL (`top_campus_p64_acquisition` stays listed).
+  At P = 64 the reset settle time (SETTLE, 1,024 cycles) takes 2^16 symbols against 2^14 in the
+  acquisition plan; the worst known-dispersion acquisition keeps 25,664 symbols of margin.
+
 - The lock bit of timing recovery can rise while the phase passes zero with the integrator far
   from the offset, and then fall: `make tr-pullin-sweep` (the reference model over 1,440 pull-ins
   per P at 7.3 dB) finds 3 losses of lock at P = 64 and 2 at P = 8, and fails. At P = 64, 6 of
   its pull-ins take over 2^14 symbols (slowest 19,456). The fall threshold at P = 64 was raised,
   which is a partial measure; a lock rule with a frequency condition is not designed.
   `tr_p64` (24 pull-ins) and `make test-tr-p64-long` (108, slowest 16,000) pass.
-- Timing at 480 MHz is not complete. `sbr_cpr` fails at P = 8 by 924.1 ps in the argmin of the
-  phase search, which compared eight metrics one after another; the argmin is now a compare tree,
-  which has not been timed, and the top of the unit fails its port budgets by 273.4 ps at P = 8,
-  a path not yet analysed. `sbr_cpr` has not been synthesized as a whole at P = 64, nor `sbr_cdc`,
-  campus `sbr_eq` and `sbr_tr` with its determinant detector and campus clock tone. The new sums
-  of the joint phase search (eight partial metrics with the offset select, and the 3-bit add on
-  the Y winner) are untimed. `make elab-full` has not run the metro P = 64 units.
+- Timing at 480 MHz is not complete. `sbr_cpr` has not been synthesized whole at P = 64, nor at
+  P = 8 with this release's RTL: the last whole P = 8 run, before the window register of the coarse
+  phases, failed at the top by 272.8 ps (`foe_index` through the window select into the coarse
+  multiplies). Each coarse class now registers its window and meets alone (131.9 ps or more), the
+  argmin trees meet (487.6 ps or more) and the unit top with reduced engines met its port budgets
+  (106.3 ps) before the last rewrite of the rotations. `sbr_cdc` and campus `sbr_tr` (with the
+  lagged cross products) have not been synthesized at P = 64. `sbr_tr_det` and `sbr_tr_ted` fail
+  alone by 55.4 ps and 67.3 ps through their input budget from `in_yq` and pass inside `sbr_tr`.
+  `make elab-full` has not run the unit checks of `metro_p64` and `campus_p64`.
+
 - The SNR monitor reads below its stated accuracy above the operating points
   (`top_monitor_qpsk_12`, `top_monitor_16qam_20`): the receiver's own noise lowers it by 0.25 to
   0.5 dB for DP-QPSK at 12 and 16 dB and by 0.5 to 1.1 dB for DP-16QAM at 20 dB, against 0.2 dB
@@ -211,12 +217,18 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   P = 64 in ten minutes. Blocks of 63 to 65 symbols are checked by the concurrent assertions in
   `tr_p64` only. The demapper proofs of the level bits hold for gains below 4,096; the sign bits
   are proved for every gain.
-- Layout covers `sbr_ctl`, `sbr_cdg`, one demapper lane and the timing loop of timing recovery,
-  the last one before this release's loop-filter change. The detailed routing of one frame-sync
-  lane was stopped by a shortage of memory and can be resumed from global routing. No piece of
-  the front end, compensator, equalizer, adaptation, frequency estimator or carrier phase has been
-  laid out. The `sbr_cdg` netlist now runs the reset check only, because
-  the generator's unit testbench was removed.
+- Layout covers `sbr_ctl`, `sbr_cdg`, one demapper lane, the timing-loop piece and one frame-sync
+  lane. The pieces of the front end (`sbr_fe_lane`), compensator (`sbr_cdc_group`), equalizer
+  (`sbr_eq_group`), adaptation (`sbr_eqa_sing`), frequency estimator (`sbr_foe_angle`) and carrier
+  phase (`sbr_cpr_bps_metric`) are chosen and their reset checks and tests pass on the RTL
+  (`bash syn/pnr/gate.sh <piece> rtl`), but none of them has been laid out to the end.
+  `test_cdg`, `reset_dmap_lane` and `test_dmap_lane` have run on the RTL only, because the
+  earlier netlists of those runs are not kept. The fourth-power lanes and the accumulator of
+  `sbr_foe_est` are written inline and cannot be laid out alone, so the frequency estimator's
+  piece is its CORDIC. `sbr_fe_lane` keeps 8.4 ps of setup slack with its port budgets in
+  synthesis. The `sbr_ctl` layout predates the masking of `cmt_valid`, and the front-end piece
+  was chosen before the Gram-Schmidt step change.
+
 - One cover point is not reached in CI: a commit held over an outage of half the frame-number
   range (`cover_commit_outage_late`). It is reached by `top_commit_long_outage` under `make outage`,
   which passed once in full (6,383 s) on this release's RTL before the last change of the commit
