@@ -452,7 +452,8 @@ The earlier runs of ``sbr_cdg``, ``sbr_ctl`` and ``sbr_dmap_lane`` routed every 
 violation left after the last iteration of the detailed router, and their antenna reports listed
 no violation. The ``sbr_ctl`` run was made on the control unit with its ambiguity fields and
 campus register rule, before the settle time was made tolerant of single no-data cycles (a change
-of the sequencer and monitor only). ``sbr_fs_lane`` was run again from the start, because the
+of the sequencer and monitor only) and before ``cmt_valid`` was masked with ``grid_valid`` and
+``dp_rst_n`` (one gate at the output of the commit block). ``sbr_fs_lane`` was run again from the start, because the
 earlier run, stopped in detailed routing by the out-of-memory killer, had left no work folder in
 this working copy, and ``sbr_tr_loop`` was run again on the loop filter with the half-turn limit
 of the unwrapped error and the P = 64 lock rule. The two ran side by side on a shared machine at a
