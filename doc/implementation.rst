@@ -164,6 +164,11 @@ unit.
      - 297,121
      - 376.1
      - 67.2
+   * - ``sbr_cpr``
+     - 8
+     - 1,425,064
+     - 35.6
+     - 43.1
    * - ``sbr_fs``
      - 8
      - 231,177
@@ -773,9 +778,9 @@ parameter, so its class is the same at both sizes.
      - not measured
    * - ``sbr_cpr``, P = 8
      - not measured
-     - 1,611,538
+     - 1,425,064
      - not measured
-     - 165,929
+     - 142,869
    * - One fine test phase with its metric, P = 8
      - 84,892
      - 41,973
@@ -842,7 +847,13 @@ with the window registered but before the rotation was rewritten, with engines r
 real collection, one coarse class (c = 0) in all sixteen coarse places, one fine class in all
 sixteen fine places and a register in place of the level errors, squares and sums. It met its port
 budgets with 106.3 ps, and its worst path ran from ``foe_index[0]`` into the commit unit
-``sbr_cpr_cmt``. The whole unit has not been synthesized with the final RTL.
+``sbr_cpr_cmt``.
+
+The whole unit with the final RTL (``SBR_UNITS=cpr SBR_JOBS=3 SBR_SYN_DIR=build/syn bash
+syn/synth.sh metro_p8``, 11.6 minutes, 0.7 GB) meets timing at P = 8 with 1,425,064 cells and
+142,869 flip-flops. Its worst path is in a coarse phase class (``sbr_cpr_bps_phase``, c = 0,
+35.6 ps), the unit top keeps 137.6 ps with its port budgets, the engine top 277.3 ps, the window
+collection 286.2 ps and the commit unit 153.3 ps, and the worst hold slack is 43.1 ps.
 
 .. list-table:: Coarse phase class with its metric, setup slack in ps
    :header-rows: 1
