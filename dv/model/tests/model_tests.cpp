@@ -176,9 +176,10 @@ bool test_fe_adaptation() {
   in.gs_shift = 2;
   double sii = 0, sqq = 0, siq = 0, si = 0, sq = 0;
   long n = 0;
-  for (long c = 0; c < 6000; c++) {
+  // the loop gain is set per sample, about 2,600 cycles a time constant at P = 8 and s = 2
+  for (long c = 0; c < 40000; c++) {
     fe.present();
-    if (c > 4000 && fe.out.valid)
+    if (c > 30000 && fe.out.valid)
       for (int j = 0; j < 2 * p; j++) {
         double i = fe.out.lane[0][j], q = fe.out.lane[1][j];
         sii += i * i;
