@@ -2601,8 +2601,14 @@ blocks, against eleven periods in ``top_p64_awgn_qpsk`` before the test was wide
 
 The scan had not ended after 31,718 cycles in CD. Over the 59 candidates of the reset range that
 is more than 537 cycles each, while a metric window takes 256 cycles (SCAN_STEP.DWELL resets to
-16384 / P). Where the rest of the time goes was not traced. The other two scan points, seeds 2 to
-8 of the scan and the remaining seeds up to 8 of the points with known dispersion were not run.
+16384 / P). The generator model of that RTL, run with the swap timing of the compensator, gives 561
+cycles per candidate (257 for the window and judgement, 263 for the fill that followed the
+judgement, 41 from request to acknowledge) and 2,137,792 symbols for the scan alone. The generator
+now fills the next candidate while the window is measured, and the model check
+``cdg_scan_budget`` gives 304 cycles per candidate and 1,183,808 symbols for the scan (see the
+generator document, Scan). The P = 64 harness has not run with that change. The other two scan
+points, seeds 2 to 8 of the scan and the remaining seeds up to 8 of the points with known
+dispersion were not run.
 
 The following were not run with this RTL for lack of machine time: ``top_p64_model_ppm_p200``
 and ``top_p64_model_ppm_m200``, ``top_p64_loops_p200`` and ``top_p64_loops_m200``,

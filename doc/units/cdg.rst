@@ -220,21 +220,69 @@ the first candidate's step, ``cdg_sts_scan_busy`` and ``cdg_sts_busy`` are high,
 ``cdg_sts_scan_done`` falls, and the candidate is set to ``ctl_scan_start``. For each candidate the
 generator fills the idle bank with it in a single step (the step size is not applied), requests the
 swap under the same gap rule and waits for the acknowledge. The metric window then opens in the
-cycle after the acknowledge and lasts ``ctl_scan_dwell`` cycles. The candidate is judged in the
-cycle after the window and the next one is planned in the cycle after that. The metric is the sum
-of ``tr_tone_mag`` over the cycles of the window in which ``tr_tone_valid`` is high (32 bits,
-saturating). A candidate becomes the best one when its metric is greater than that of every earlier
-candidate, so the first candidate always counts and ties keep the earlier one. A new best candidate
-is shown on ``cdg_sts_scan_best`` from the cycle after its judgement, so until the first candidate
-is judged the output still holds the result of the previous scan (0 after reset). The first
-candidate is always tried, even when it lies beyond ``ctl_scan_stop``.
+cycle after the acknowledge and lasts ``ctl_scan_dwell`` cycles, and the candidate is judged in the
+cycle after the window. The metric is the sum of ``tr_tone_mag`` over the cycles of the window in
+which ``tr_tone_valid`` is high (32 bits, saturating). A candidate becomes the best one when its
+metric is greater than that of every earlier candidate, so the first candidate always counts and
+ties keep the earlier one. A new best candidate is shown on ``cdg_sts_scan_best`` from the cycle
+after its judgement, so until the first candidate is judged the output still holds the result of
+the previous scan (0 after reset). The first candidate is always tried, even when it lies beyond
+``ctl_scan_stop``.
 
-The next candidate is the current one plus ``ctl_scan_step`` (17-bit signed arithmetic). The scan
-ends when that value lies beyond ``ctl_scan_stop`` in the direction of the step (above it for a
-positive step, below it for a negative one) or when the step is zero. All scan registers are read
-once, at ``seq_scan_go``. At the end the best candidate, which ``cdg_sts_scan_best`` already
-shows, is loaded in a single step, and ``cdg_sts_scan_done`` rises and both busy flags fall in the
-cycle after that last acknowledge.
+The next candidate is the current one plus ``ctl_scan_step`` (17-bit signed arithmetic). It is
+planned in the cycle after the acknowledge of the current one, so its fill of the idle bank runs
+while the current window is measured. Its swap request also waits for the judgement: the request
+cycle ``t + 1`` of the step table needs, besides the gap, that the current candidate was judged
+before cycle ``t``. A request therefore follows the previous acknowledge by max(263,
+``ctl_scan_dwell`` + 3) cycles. The scan ends when the next value lies beyond ``ctl_scan_stop`` in
+the direction of the step (above it for a positive step, below it for a negative one) or when the
+step is zero. All scan registers are read once, at ``seq_scan_go``. After the last window the best
+candidate, which ``cdg_sts_scan_best`` already shows, is planned in the cycle after the judgement
+and loaded in a single step, and ``cdg_sts_scan_done`` rises and both busy flags fall in the cycle
+after that last acknowledge.
+
+The table gives the scan with the reset registers (59 candidates from -5,000 to 4,860 ps/nm, a
+window of 2^14 symbols, a gap of 256 cycles) against the compensator's swap timing, as the model
+check ``cdg_scan_budget`` of ``make test`` measures it (the figures are printed with ``MODEL_DEBUG``
+set).
+The cycles of a candidate run from one acknowledge to the next. Fill is the plan, the product and
+the 256 writes up to the request, and swap is the wait from the request to the acknowledge. The
+scan runs from ``seq_scan_go`` to ``cdg_sts_scan_done``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - Fill
+     - Window and judgement
+     - Swap
+     - Cycles per candidate
+     - Scan (cycles)
+     - Scan (symbols)
+   * - 8
+     - 263, inside the window
+     - 2,049
+     - 53
+     - 2,104
+     - 124,706
+     - 997,648
+   * - 64
+     - 263, the window inside it
+     - 257
+     - 41
+     - 304
+     - 18,497
+     - 1,183,808
+
+With the fill placed after the judgement, a candidate takes 2,360 cycles at P = 8 and 561 at P =
+64 (257 window, 263 fill, 41 swap), and the scan 1,116,432 and 2,137,792 symbols. At P = 64 the
+scan alone then exceeds the 2^21 symbols of the acquisition budget.
+
+No settle time is allowed for after the acknowledge, although the compensator's output and the
+clock tone follow a swap by their pipeline latencies (89 cycles at P = 64 and 108 at P = 8 in the
+compensator alone, against windows of 256 and 2,048 cycles). The start of each window can
+therefore still carry the tone of the previous candidate. How far this moves the choice at P = 64
+was not measured.
 
 Reset
 -----

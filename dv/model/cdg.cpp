@@ -29,6 +29,8 @@ void Cdg::reset() {
   req_sent_ = false;
   scan_ = false;
   final_load_ = false;
+  window_ = false;
+  dwell_left_ = 0;
   have_best_ = false;
   best_ = 0;
   metric_ = best_metric_ = 0;
@@ -80,6 +82,28 @@ void Cdg::clock(const CdgIn &in) {
   bool plan_now = false;
   int16_t step_max = static_cast<int16_t>(in.cd_step_max);
 
+  // metric window, which runs alongside the fill of the next candidate
+  const bool window_busy = window_;
+  bool judged = false;
+  if (window_) {
+    if (dwell_left_ > 0) {
+      if (in.tone_valid) {
+        uint64_t m = static_cast<uint64_t>(metric_) + static_cast<uint32_t>(in.tone_mag & 0xffff);
+        metric_ = m > 0xffffffffull ? 0xffffffffu : static_cast<uint32_t>(m);
+      }
+      dwell_left_--;
+    } else {
+      if (!have_best_ || metric_ > best_metric_) {
+        have_best_ = true;
+        best_metric_ = metric_;
+        best_ = sts_cd_current;
+        sts_scan_best = best_;
+      }
+      window_ = false;
+      judged = true;
+    }
+  }
+
   switch (st_) {
     case kIdle:
       if (in.cd_load) {
@@ -107,7 +131,7 @@ void Cdg::clock(const CdgIn &in) {
       if (!scan_ && in.cd_load) target_ = static_cast<int16_t>(in.cd_target);
       if (req_sent_) {
         st_ = kWaitAck;
-      } else if (rel_ >= 261 && (gap_ok_ || c - last_ack_ >= (in.cd_step_gap & 0xffff))) {
+      } else if (rel_ >= 261 && !window_busy && (gap_ok_ || c - last_ack_ >= (in.cd_step_gap & 0xffff))) {
         req_sent_ = true;  // request shows in the next cycle
       }
       rel_++;
@@ -117,10 +141,18 @@ void Cdg::clock(const CdgIn &in) {
       if (in.swap_ack) {
         sts_cd_current = next_;
         if (scan_ && !final_load_) {
-          st_ = kDwell;
+          window_ = true;
           dwell_left_ = scan_dwell_;
           metric_ = 0;
-          if (dwell_left_ == 0) st_ = kJudge;
+          int nxt = cand_ + scan_step_;
+          bool done = scan_step_ == 0 || (scan_step_ > 0 ? nxt > scan_stop_ : nxt < scan_stop_);
+          if (done) {
+            final_load_ = true;
+            st_ = kDwell;
+          } else {
+            cand_ = nxt;
+            st_ = kPlan;
+          }
         } else if (scan_) {
           sts_scan_best = best_;
           sts_scan_done = true;
@@ -138,29 +170,7 @@ void Cdg::clock(const CdgIn &in) {
       }
       break;
     case kDwell:
-      if (in.tone_valid) {
-        uint64_t m = static_cast<uint64_t>(metric_) + static_cast<uint32_t>(in.tone_mag & 0xffff);
-        metric_ = m > 0xffffffffull ? 0xffffffffu : static_cast<uint32_t>(m);
-      }
-      if (--dwell_left_ == 0) st_ = kJudge;
-      break;
-    case kJudge:
-      if (!have_best_ || metric_ > best_metric_) {
-        have_best_ = true;
-        best_metric_ = metric_;
-        best_ = cand_;
-        sts_scan_best = best_;
-      }
-      {
-        int nxt = cand_ + scan_step_;
-        bool done = scan_step_ == 0 || (scan_step_ > 0 ? nxt > scan_stop_ : nxt < scan_stop_);
-        if (done) {
-          final_load_ = true;
-        } else {
-          cand_ = nxt;
-        }
-      }
-      st_ = kPlan;
+      if (judged) st_ = kPlan;
       break;
   }
 

@@ -42,7 +42,7 @@ class Cdg {
   int sts_scan_best = 0;
 
  private:
-  enum State { kIdle, kStep, kWaitAck, kDwell, kJudge, kPlan };
+  enum State { kIdle, kStep, kWaitAck, kDwell, kPlan };
   void plan_step(int step_max);
 
   State st_ = kIdle;
@@ -58,6 +58,7 @@ class Cdg {
   int scan_stop_ = 0, scan_step_ = 0, scan_dwell_ = 0;
   int cand_ = 0;
   bool final_load_ = false;
+  bool window_ = false;  // metric window open or awaiting its judgement
   i64 dwell_left_ = 0;
   uint32_t metric_ = 0, best_metric_ = 0;
   bool have_best_ = false;

@@ -80,6 +80,7 @@ module sbr_cdg #(
   reg scan_final;
   reg scan_first;
   reg scan_done;
+  reg window_open;
   reg signed [DW-1:0] scan_cand;
   reg signed [DW-1:0] scan_stop;
   reg signed [DW-1:0] scan_step;
@@ -158,6 +159,7 @@ module sbr_cdg #(
       scan_final <= 1'b0;
       scan_first <= 1'b0;
       scan_done <= 1'b0;
+      window_open <= 1'b0;
       scan_cand <= {DW{1'b0}};
       scan_stop <= {DW{1'b0}};
       scan_step <= {DW{1'b0}};
@@ -179,6 +181,23 @@ module sbr_cdg #(
 
       if (seq_cd_load && !scanning) begin
         target <= $signed(ctl_cd_target);
+      end
+
+      // metric window, measured while the next candidate is filled
+      if (window_open) begin
+        if (dwell_left != 16'd0) begin
+          dwell_left <= dwell_left - 1'b1;
+          if (tr_tone_valid) begin
+            metric <= metric_sum[MW] ? {MW{1'b1}} : metric_sum[MW-1:0];
+          end
+        end else begin
+          window_open <= 1'b0;
+          scan_first  <= 1'b0;
+          if (better) begin
+            best <= current;
+            best_metric <= metric;
+          end
+        end
       end
 
       case (state)
@@ -235,7 +254,7 @@ module sbr_cdg #(
         // table latency, then the gap
         ST_WAIT: begin
           count <= 9'd1;
-          if (count != 9'd0 && since_ack >= ctl_cd_step_gap) begin
+          if (count != 9'd0 && !window_open && since_ack >= ctl_cd_step_gap) begin
             swap_req_q <= 1'b1;
             state <= ST_ACK;
           end
@@ -249,9 +268,16 @@ module sbr_cdg #(
               scan_done <= 1'b1;
               state <= ST_IDLE;
             end else if (scanning) begin
+              window_open <= 1'b1;
               dwell_left <= scan_dwell;
               metric <= {MW{1'b0}};
-              state <= ST_DWELL;
+              if (scan_last) begin
+                scan_final <= 1'b1;
+                state <= ST_DWELL;
+              end else begin
+                scan_cand <= $signed(cand_next[DW-1:0]);
+                state <= ST_PLAN;
+              end
             end else if (next == target_now) begin
               state <= ST_IDLE;
             end else begin
@@ -260,23 +286,9 @@ module sbr_cdg #(
           end
         end
 
+        // the best candidate is known once the last window is judged
         ST_DWELL: begin
-          if (dwell_left != 16'd0) begin
-            dwell_left <= dwell_left - 1'b1;
-            if (tr_tone_valid) begin
-              metric <= metric_sum[MW] ? {MW{1'b1}} : metric_sum[MW-1:0];
-            end
-          end else begin
-            scan_first <= 1'b0;
-            if (better) begin
-              best <= scan_cand;
-              best_metric <= metric;
-            end
-            if (scan_last) begin
-              scan_final <= 1'b1;
-            end else begin
-              scan_cand <= $signed(cand_next[DW-1:0]);
-            end
+          if (dwell_left == 16'd0) begin
             state <= ST_PLAN;
           end
         end

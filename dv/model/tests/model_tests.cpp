@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <complex>
 #include <cstdlib>
@@ -348,6 +349,58 @@ bool test_cdg_scan() {
   EXPECT(applied == expect);
   EXPECT(writes == 256 * 7);
   EXPECT(g.sts_scan_done && !g.sts_busy && !g.sts_scan_busy && g.sts_scan_best == 350);
+  return true;
+}
+
+// reset scan registers at P = 8 and 64 against the compensator's swap timing (toggle at the block
+// boundary, acknowledge T + 40 cycles later): the next fill runs inside the window, so a request
+// follows its acknowledge after max(263, dwell + 3) cycles
+bool test_cdg_scan_budget() {
+  for (int p : {8, 64}) {
+    const long t = 64 / p;
+    const long k = p == 8 ? 5 : (p == 16 ? 3 : 2);
+    Cdg g;
+    CdgIn in;
+    in.cd_step_gap = 256;
+    in.scan_start = -5000;
+    in.scan_stop = 5000;
+    in.scan_step = 170;
+    in.scan_dwell = 16384 / p;
+    const long lead = std::max(263L, static_cast<long>(in.scan_dwell) + 3);
+    bool pending = false;
+    long ack_at = -1, last_ack = -1, go = 10, done = -1;
+    long first_req = -1, swaps = 0, wait_sum = 0;
+    for (long c = 0; c < 400000 && done < 0; c++) {
+      g.present();
+      if (g.swap_req) {
+        // the final load waits for the last judgement
+        if (swaps > 0 && swaps < 59) EXPECT(c - last_ack == lead);
+        if (swaps == 59) EXPECT(c - last_ack == in.scan_dwell + 264);
+        if (first_req < 0) first_req = c;
+        pending = true;
+      }
+      if (pending && ((c - k) % t + t) % t == t - 1) {
+        pending = false;
+        ack_at = c + t + 40;
+      }
+      in.scan_go = c == go;
+      in.swap_ack = c == ack_at;
+      in.tone_valid = true;
+      in.tone_mag = 1000;
+      g.clock(in);
+      if (in.swap_ack) {
+        if (swaps > 0 && swaps < 59) wait_sum += c - last_ack - lead;
+        last_ack = c;
+        swaps++;
+      }
+      if (g.sts_scan_done) done = c;
+    }
+    EXPECT(done > 0 && swaps == 60);
+    const long total = done - go;
+    if (getenv("MODEL_DEBUG"))
+      std::printf("p %d fill %ld window %d request after ack %ld swap wait %.1f scan %ld cycles %ld symbols\n", p,
+                  first_req - go, in.scan_dwell + 1, lead, wait_sum / 58.0, total, total * p);
+  }
   return true;
 }
 
@@ -2723,6 +2776,7 @@ int main() {
   run("fe_dc_and_orthogonalization", test_fe_adaptation);
   run("cdg_zero_and_step_timing", test_cdg_zero_and_timing);
   run("cdg_scan", test_cdg_scan);
+  run("cdg_scan_budget", test_cdg_scan_budget);
   run("cdc_impulse_d0", test_cdc_impulse);
   run("cdc_unit_latency", test_cdc_unit_latency);
   run("tr_nominal", test_tr_nominal);
