@@ -873,7 +873,11 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
      - worst 144,808 symbols (DP-16QAM at 0 ps/nm)
    * - ``top_acq_scan_cd*``
      - pass
-     - worst 1,257,536 symbols (-3,700 ps/nm)
+     - worst 1,140,096 symbols (1,200 ps/nm), -3,700 ps/nm in 1,138,752 and 4,900 ps/nm in
+       1,137,360, with the estimates -3,640, 1,120 and 4,860 ps/nm. These three runs were made
+       alone with the harness of ``make target4`` after the generator began to fill the next
+       candidate during the window. Before that change the worst was 1,257,536 symbols
+       (-3,700 ps/nm)
    * - ``top_relock``
      - pass
      - relock in 151,160 symbols from SETTLE
