@@ -281,8 +281,10 @@ scan alone then exceeds the 2^21 symbols of the acquisition budget.
 No settle time is allowed for after the acknowledge, although the compensator's output and the
 clock tone follow a swap by their pipeline latencies (89 cycles at P = 64 and 108 at P = 8 in the
 compensator alone, against windows of 256 and 2,048 cycles). The start of each window can
-therefore still carry the tone of the previous candidate. How far this moves the choice at P = 64
-was not measured.
+therefore still carry the tone of the previous candidate. The model check ``scan_closed_loop_p64``
+of ``make test`` scans eight candidates 170 ps/nm apart around -3,700, 1,200 and 4,900 ps/nm at P
+= 64 on a noiseless channel, and the nearest candidate is chosen each time (-3,720, 1,180 and
+4,880 ps/nm). The choice at P = 64 with noise was not measured.
 
 Reset
 -----

@@ -2763,6 +2763,57 @@ bool test_ctl_cycle_sequencer() {
   return true;
 }
 
+// blind scan at P = 64 in the closed loop, noiseless shaped pulses: eight candidates around the
+// channel's dispersion with the reset window and gap, the choice within one step
+bool test_scan_closed_loop_p64() {
+  const int p = 64;
+  for (int cd : {-3700, 1200, 4900}) {
+    Receiver rx(p, 0);
+    Tx tx;
+    tx.p = p;
+    tx.frame0 = 0xfffd;
+    tx.shaped = true;
+    const long cycles = 10 * 400;
+    tx.make_frames(static_cast<int>(cycles * p / kFrameLen) + 2);
+    tx.cd = cd;
+    tx.render(2 * p * cycles);
+    Controls &c = rx.ctl;
+    c.ctl_fe_dc_shift = 0;
+    c.ctl_fe_gs_en = false;
+    c.ctl_cd_step_max = 0;
+    c.ctl_cd_step_gap = 256;
+    c.ctl_scan_start = cd - 700;
+    c.ctl_scan_stop = cd + 500;
+    c.ctl_scan_step = 170;
+    c.ctl_scan_dwell = 16384 / p;
+    bool done = false;
+    for (long cyc = 0; cyc < cycles && !done; cyc++) {
+      std::array<std::vector<int>, 4> adc;
+      for (int l = 0; l < 4; l++) {
+        adc[l].resize(2 * p);
+        for (int j = 0; j < 2 * p; j++) adc[l][j] = tx.sample(2L * p * cyc + j, l);
+      }
+      c.clear_pulses();
+      c.dp_rst_n = cyc >= 2;
+      if (cyc == 2) {
+        c.cmt_now = true;
+        c.cmt_ntaps = rx.ntaps();
+        c.cmt_mu = 6 + ceil_log2(p / 8);
+        c.cmt_mu_track = 10;
+        c.cmt_mod = 0;
+      }
+      c.seq_scan_go = cyc == 3;
+      rx.step(adc, true);
+      done = rx.out().cdg_sts_scan_done;
+    }
+    const int best = rx.out().cdg_sts_scan_best;
+    if (getenv("MODEL_DEBUG")) std::printf("p %d dispersion %d scan best %d\n", p, cd, best);
+    EXPECT(done);
+    EXPECT(std::abs(best - cd) <= 170);
+  }
+  return true;
+}
+
 int main() {
   run("frame_crc", test_frame_crc);
   run("ctl_register_map", test_ctl_map);
@@ -2972,6 +3023,7 @@ int main() {
     o.frames = 24;
     return run_link(o);
   });
+  run("scan_closed_loop_p64", test_scan_closed_loop_p64);
   run("link_ambiguity_swap_conj_quadrant", [] {
     LinkOptions o;
     o.swap = true;
