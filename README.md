@@ -111,7 +111,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Top-level unit-boundary comparison against the reference model | all ten units match bit-exactly on a DP-QPSK run to tracking | `make test` (`top_model_*`) |
 | Every LLR beat against the closed-loop reference model | equal for four frames of DP-QPSK and of DP-16QAM | `make test` (`top_model_chain`) |
 | Reference model self-checks (closed loop at P = 8 to 64, metro and campus) | all pass | `make test` (`dv/model/run_model_tests.sh`) |
-| Register map, resets, commits, monitors and interrupts through the AXI4-Lite port | every interrupt source raised by a real event, seen on `irq` and cleared by a write of one; MON_FOE, MON_TR and MON_CD within their stated accuracy at five points; MON_SNR within it at the DP-QPSK and DP-16QAM operating points and below it at DP-QPSK 12 dB and DP-16QAM 20 dB (listed) | `make test` (`make control`, `top_monitor_*`) |
+| Register map, resets, commits, monitors and interrupts through the AXI4-Lite port | every interrupt source raised by a real event, seen on `irq` and cleared by a write of one; MON_FOE, MON_TR and MON_CD within their stated accuracy at five points; MON_SNR within it at the DP-QPSK and DP-16QAM operating points and at DP-QPSK 12 dB, and below it at DP-16QAM 20 dB (listed) | `make test` (`make control`, `top_monitor_*`) |
 | Each impairment alone (dispersion 0, +-2,500, +-5,000 ps/nm, 200 kHz, +-2 GHz, +-200 ppm, 50 krad/s), offsets at and past +-2.5 GHz, all 16 swap, conjugation and quadrant transforms of the link (read back from FS_STATUS) | all pass | `make test` (`top_imp_*`, `top_foe_*`, `top_ambiguity_*`) |
 | Polarization singularity during CMA (one source on both inputs), cycle slips on and just before a pilot, single turned pilots in DP-QPSK | detected, counted, raised, corrected once each; turned pilots not corrected; every LLR equal to the model | `make test` (`top_sing_shared`, `top_slip`) |
 | Differential group delay of 0.5, 1.23, 2.5 and 3 symbols | timing locked (on the determinant detector at 0.5 and 2.5 symbols), skew found, tap shift, frames in sequence, every LLR equal to the model | `make test` (`top_dgd_0p5`, `top_dgd`, `top_dgd_2p5`, `top_dgd_3`) |
@@ -123,7 +123,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Target 2, DP-16QAM with all impairments, 2^20 symbols per point | 0.342 dB from the float receiver's AWGN result (target 0.5 dB), measured with the joint phase search before the float receiver took the decision-directed gain | `make target2` |
 | Target 3, reconfiguration under traffic | 21 modulation switches, tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip; the same for campus switches and tap-count and step commits | `make target3`, `make test` (`top_campus_mod_switch`, `top_campus_taps_step`) |
 | Dispersion swept from -5,000 to +5,000 ps/nm and back under traffic, channel following each step | 200 steps each way, one swap per step, grid held, no error or slip | `make sweep` |
-| Target 4, acquisition from reset at 0, +-2,500 and +-5,000 ps/nm (DP-QPSK and DP-16QAM) and with the blind scan at three dispersions, and relock | worst 144,808 symbols with known dispersion (limit 2^18), 1,257,536 with the scan (limit 2^21), relock 151,160 | `make target4` |
+| Target 4, acquisition from reset at 0, +-2,500 and +-5,000 ps/nm (DP-QPSK and DP-16QAM) and with the blind scan at three dispersions, and relock | worst 144,808 symbols with known dispersion (limit 2^18) and relock 151,160 (`make target4` on this release before the overlapped scan fill); with the scan 1,140,096 (limit 2^21, the three scan runs after that change, each run alone with `dv/top/run_top.sh --one`) | `make target4` |
 | Timing pull-in from reset at 7.3 dB, reference model, 1,440 runs per size | P = 64: median 9,152 symbols, slowest 19,456, 6 over 2^14, 3 losses of lock after pull-in; P = 8: median 3,960, slowest 10,936, 2 losses of lock (listed) | `make tr-pullin-sweep` |
 | Commit held over a 32,800-frame outage | applied late at frame 45,386, 32,831 frames on, relock in 155,136 symbols (before the last change of the commit output) | `make outage` |
 | False slips, DP-QPSK at 7.3 dB | 6 in 4,800 frames, 1.25e-3 per frame, below 2.47e-3 at 95 % confidence, every frame in sequence | `make slips` |
@@ -162,15 +162,20 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   reached by any test.
 
 - At P = 64 only the metro build has run at the top level with this release's adaptation and
-  convergence test, and on the RTL before this release's carrier-phase, front-end and timing
-  changes. The blind scan at P = 64 fails: `top_p64_acq_scan_cd4900_s1` stays in state CD past 2^21
-  symbols (over 31,718 cycles for 59 candidates with 256-cycle windows), and it is the only scan
-  run made; the scans at -3,700 and +1,200 ps/nm and seeds 6 to 8 of the known-dispersion points
-  did not run. The campus P = 64 harness was not rebuilt, so `target4_campus_p64` and the campus
-  part of `make test-p64` have not run with this RTL (`top_campus_p64_acquisition` stays listed).
-  At P = 64 the reset settle time (SETTLE, 1,024 cycles) takes 2^16 symbols against 2^14 in the
-  acquisition plan; the worst known-dispersion acquisition keeps 25,664 symbols of margin.
-
+  convergence test, and on the RTL before this release's carrier-phase, front-end, timing and
+  scan changes. The blind scan failed there: `top_p64_acq_scan_cd4900_s1` stayed in state CD past
+  2^21 symbols, because each candidate's coefficient fill of 263 cycles followed its 256-cycle
+  window. The fill now overlaps the previous window, which takes the scan from 2,137,792 to
+  1,183,808 symbols at P = 64 in the reference model (about 1.4 million symbols to the first frame
+  estimated), but the P = 64 case has not been run again, and the scans at -3,700 and +1,200 ps/nm
+  and seeds 6 to 8 of the known-dispersion points have never run at P = 64. The metric window
+  opens in the cycle after the swap acknowledge while the compensator output follows the swap by
+  89 cycles at P = 64, so the first third of each window still carries the previous candidate;
+  without noise the choice stays within one step, with noise it was not measured. The campus
+  P = 64 harness was not rebuilt, so `target4_campus_p64` and the campus part of `make test-p64`
+  have not run with this RTL (`top_campus_p64_acquisition` stays listed). At P = 64 the reset
+  settle time (SETTLE, 1,024 cycles) takes 2^16 symbols against 2^14 in the acquisition plan; the
+  worst known-dispersion acquisition keeps 25,664 symbols of margin.
 - The lock bit of timing recovery can rise while the phase passes zero with the integrator far
   from the offset, and then fall: `make tr-pullin-sweep` (the reference model over 1,440 pull-ins
   per P at 7.3 dB) finds 3 losses of lock at P = 64 and 2 at P = 8, and fails. At P = 64, 6 of
@@ -182,10 +187,10 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   only (35.6 ps, `make synth`); at P = 64 only its classes were timed alone. `sbr_tr_det` and
   `sbr_tr_ted` fail alone by 55.4 ps and 67.3 ps through their input budget from `in_yq` and pass
   inside `sbr_tr`. `make elab-full` has not run the unit checks of `metro_p64` and `campus_p64`.
-- The SNR monitor reads below its stated accuracy above the operating points
-  (`top_monitor_qpsk_12`, `top_monitor_16qam_20`): the receiver's own noise lowers it by 0.25 to
-  0.5 dB for DP-QPSK at 12 and 16 dB and by 0.5 to 1.1 dB for DP-16QAM at 20 dB, against 0.2 dB
-  allowed. MON_CD.SCAN_BEST has no stated accuracy and is not checked against the channel.
+- The SNR monitor reads below its stated accuracy at DP-16QAM 20 dB (`top_monitor_16qam_20`): the
+  receiver's own noise lowers MON_NVAR by 0.5 to 1.1 dB there, against 0.2 dB allowed.
+  `top_monitor_qpsk_12` passes since the Gram-Schmidt step change. MON_CD.SCAN_BEST has no stated
+  accuracy and is not checked against the channel.
 - Campus with a clock-tone lag of 15 and 2.5 symbols of differential group delay now locks timing
   on the determinant detector in all seven runs of `make test-campus`, but three of them stop
   after timing: `top_campus_cd_dgd_m1000` and `top_campus_cd_dgd_m1000_s32` reach the frame-sync
