@@ -241,6 +241,20 @@ void Bench::reset(int cycles) {
   in_reset_ = false;
 }
 
+void Bench::reset_pulse() {
+  in_reset_ = true;
+  sink_.reset();
+  top_->rst_n = 0;
+  top_->eval();
+  top_->rst_n = 1;
+  wr_active_ = rd_active_ = false;
+  writes_out_ = reads_out_ = 0;
+  prev_bvalid_ = prev_rvalid_ = false;
+  // the state came from traffic, so assertions and port checks stay on through the pulse
+  tick();
+  in_reset_ = false;
+}
+
 int Bench::write(uint32_t addr, uint32_t data, uint32_t strb) {
   wr_active_ = true;
   aw_done_ = w_done_ = b_done_ = false;

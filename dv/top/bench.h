@@ -25,6 +25,8 @@ class Bench {
   void tick();
   void run(uint64_t cycles);
   void reset(int cycles);
+  // rst_n low and high again between two clock edges
+  void reset_pulse();
 
   // blocking accesses with random handshake timing; resp is OKAY (0) or SLVERR (2)
   uint32_t read(uint32_t addr, int *resp = nullptr);

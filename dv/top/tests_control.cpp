@@ -380,6 +380,109 @@ void reset_traffic(const Options &opt) {
        t.account->numbers[frames_before], static_cast<unsigned long long>((b.cycle() - start) * kP));
 }
 
+// rst_n pulsed between two clock edges while data beats enter the demapper in tracking, then the
+// demapper against its model (LLR beats and noise variance) over the frames after reacquisition
+void reset_pulse_dmap(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const uint64_t frames = static_cast<uint64_t>(opt.num("frames", 4));
+  const uint64_t budget =
+      static_cast<uint64_t>(opt.num("cycles", static_cast<double>(3 * (1 << 18) / kP + (frames + 8) * kFrameCycles)));
+  Traffic t(seed, traffic_config(seed, kQpsk, opt.num("esn0", 12.0)), budget);
+  Bench &b = *t.bench;
+  t.account->max_frame_errors = static_cast<int>(opt.num("max_frame_errors", 40));
+  ModelCheck check(b, kP, kNtaps, SBR_VARIANT == 0);
+  check.select({"dmap"});
+  Probe dp_rst_n(b.context(), "dp_rst_n");
+  Probe fs_valid(b.context(), "fs_valid");
+  Probe fs_index(b.context(), "fs_index");
+  Probe grid_valid(b.context(), "grid_valid");
+  Probe grid_start(b.context(), "grid_start");
+  Probe nvar_x(b.context(), "dmap_sts_nvar_x");
+  Probe nvar_y(b.context(), "dmap_sts_nvar_y");
+  REQUIRE(dp_rst_n.ok() && fs_valid.ok() && fs_index.ok() && grid_valid.ok() && grid_start.ok() && nvar_x.ok() &&
+              nvar_y.ok(),
+          "a public wire of the demapper boundary is missing in sbr_top");
+
+  // consecutive input beats inside the data of a frame, and what follows the pulse
+  int data_run = 0;
+  bool after_pulse = false;
+  int low_cycles = 0;
+  uint64_t busy_in_reset = 0;
+  uint64_t estimates = 0;
+  uint64_t last_nvar = 0;
+  b.on_sample = [&] {
+    check.sample();
+    const uint32_t index = static_cast<uint32_t>(fs_index.value());
+    const uint32_t position = (index - static_cast<uint32_t>(grid_start.value())) & 0xfff;
+    const bool data = fs_valid.value() && grid_valid.value() && position >= 256 && position < 3840;
+    data_run = data ? data_run + 1 : 0;
+    if (!after_pulse) return;
+    Vsbr_top *top = b.top();
+    if (!dp_rst_n.value()) {
+      ++low_cycles;
+      if (top->m_axis_tvalid || top->s_axil_awready || top->s_axil_wready || top->s_axil_arready) ++busy_in_reset;
+    }
+    const uint64_t nvar = nvar_x.value() | nvar_y.value() << 16;
+    if (nvar != last_nvar && nvar_x.value() && nvar_y.value()) ++estimates;
+    last_nvar = nvar;
+  };
+
+  b.reset(8);
+  t.acquire(kQpsk);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "first acquisition");
+  t.wait_frames(3, "frames before the reset");
+  const ModelCheck::Unit *dmap = check.unit("dmap");
+  REQUIRE(dmap->failure.empty(), "demapper before the reset: %s", dmap->failure.c_str());
+  REQUIRE(dmap->beats > 0, "no demapper beat compared before the reset");
+
+  // the pulse at a random point of a frame, once the lane pipeline holds data beats
+  b.run(t.rng.below(kFrameCycles));
+  const uint64_t search = b.cycle();
+  while (data_run < 4) {
+    REQUIRE(b.cycle() - search < 2 * kFrameCycles, "no four data beats in a row at the demapper input");
+    b.tick();
+  }
+  t.check();
+  const uint64_t pulse_cycle = b.cycle();
+  const uint64_t beats_before = dmap->beats;
+  const uint64_t frames_before = t.account->frames();
+  const int last_before = t.account->last_number();
+  t.account->allow_gap();
+  after_pulse = true;
+  b.reset_pulse();
+  b.run(8);
+  t.check();
+
+  // dp_rst_n follows rst_n at once and rises after the first edge of the control unit, the third
+  // edge after the pulse
+  REQUIRE(low_cycles == 3, "dp_rst_n low in %d cycles after a pulse between two edges, expected 3", low_cycles);
+  REQUIRE(busy_in_reset == 0, "a port ready or an LLR beat in %llu cycles of the datapath reset",
+          static_cast<unsigned long long>(busy_in_reset));
+
+  // reacquisition, then frames whose gains come from the first estimates after the reset
+  const uint64_t start = b.cycle();
+  t.acquire(kQpsk);
+  const uint64_t tracked = t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition after the reset");
+  t.wait_frames(frames, "frames after the reset");
+  b.run(64);
+  t.check();
+  REQUIRE(dmap->failure.empty(), "demapper after the reset: %s", dmap->failure.c_str());
+  const uint64_t per_frame = (3906 + kP - 1) / kP;
+  const uint64_t beats_after = dmap->beats - beats_before;
+  REQUIRE(beats_after >= frames * per_frame, "%llu demapper beats compared after the reset, expected %llu",
+          static_cast<unsigned long long>(beats_after), static_cast<unsigned long long>(frames * per_frame));
+  REQUIRE(estimates + 1 >= frames, "%llu noise-variance estimates after the reset for %llu frames",
+          static_cast<unsigned long long>(estimates), static_cast<unsigned long long>(frames));
+  REQUIRE(serial_ge(static_cast<uint16_t>(t.account->numbers[frames_before]), static_cast<uint16_t>(last_before + 1)),
+          "first frame after the reset is %u, the last before it was %d", t.account->numbers[frames_before],
+          last_before);
+  info("pulse at cycle %llu after frame %d, relock in %llu symbols, %llu demapper beats and %llu estimates equal to "
+       "the model after it, last NVAR X %llu Y %llu",
+       static_cast<unsigned long long>(pulse_cycle), last_before,
+       static_cast<unsigned long long>((tracked - start) * kP), static_cast<unsigned long long>(beats_after), static_cast<unsigned long long>(estimates),
+       static_cast<unsigned long long>(nvar_x.value()), static_cast<unsigned long long>(nvar_y.value()));
+}
+
 struct Expectation {
   uint32_t addr;
   uint32_t mask;
@@ -2178,6 +2281,7 @@ void adc_drops_acquisition(const Options &opt) {
 const std::map<std::string, std::function<void(const Options &)>> &tests() {
   static const std::map<std::string, std::function<void(const Options &)>> table = {
       {"reset_traffic", reset_traffic}, {"soft_reset", soft_reset},       {"mod_switch", modulation_switch},
+      {"reset_pulse_dmap", reset_pulse_dmap},
       {"taps_step", taps_and_step},     {"cd_change", dispersion_change}, {"commit_corners", commit_corners},
       {"acquisition", acquisition},     {"relock", relock},               {"monitors", monitors},
       {"interrupts", interrupts},
