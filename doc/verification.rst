@@ -679,9 +679,11 @@ previous one, so a lost or repeated frame fails at once. Within a frame it compa
 decision (LLR sign) of every data symbol with the transmitted bits and checks the modulation bit of
 TUSER. A frame whose errors a shift of one to three symbols explains fails at once, and the failure
 names the first wrong symbol and the shift. At the Es/N0 used here (16 dB or more for QPSK) no other
-bit error is allowed either, except in ``top_mod_switch``. Its 16QAM frames show rare isolated
-errors even at 24 dB, so there the errors of each modulation under switching are compared with a
-reference stretch of the same record without changes. The first frame after a reset or an outage may
+bit error is allowed either, except in ``top_mod_switch`` and ``top_reset_pulse_dmap``. The 16QAM
+frames of ``top_mod_switch`` show rare isolated errors even at 24 dB, so there the errors of each
+modulation under switching are compared with a reference stretch of the same record without
+changes. ``top_reset_pulse_dmap`` runs at 12 dB, where the squared distances of one beat move the
+noise-variance estimate by several steps, and allows 40 bit errors in a frame. The first frame after a reset or an outage may
 be any later frame. The reconfiguration tests also read the slip counter (CNT_CPR_FS.SLIP) in TRACK
 before the first change and after the last one.
 
@@ -707,6 +709,14 @@ before the first change and after the last one.
        beat, a read and a write executing in the first cycle after each soft reset, DP_RST_DONE
        and its W1C, SEQ_INFO cause 3, configuration and SHADOW kept, the pending commit applied
        after relock, frames in sequence
+   * - ``top_reset_pulse_dmap``
+     - DP-QPSK at 12 dB in TRACK. ``rst_n`` falls and rises again between two clock edges at a
+       random point of a frame, once four data beats in a row have entered the demapper, and
+       acquisition is started again
+     - ``dp_rst_n`` low in exactly the three cycles up to the third edge after the pulse, with no
+       ready and no LLR beat in them. Every LLR beat and both noise-variance outputs of the
+       demapper equal to the unit model in every cycle over the first four frames after
+       reacquisition, frames in sequence
    * - ``top_commit_corners``
      - Commits written at positions spread over the frame for the frame two ahead (on time) and
        one ahead (late), a second commit while one is pending, an immediate commit under a grid,
