@@ -678,14 +678,18 @@ for the commit held over 32,800 frames). They share the symbol accounting of
 previous one, so a lost or repeated frame fails at once. Within a frame it compares the hard
 decision (LLR sign) of every data symbol with the transmitted bits and checks the modulation bit of
 TUSER. A frame whose errors a shift of one to three symbols explains fails at once, and the failure
-names the first wrong symbol and the shift. At the Es/N0 used here (16 dB or more for QPSK) no other
-bit error is allowed either, except in ``top_mod_switch`` and ``top_reset_pulse_dmap``. The 16QAM
-frames of ``top_mod_switch`` show rare isolated errors even at 24 dB, so there the errors of each
-modulation under switching are compared with a reference stretch of the same record without
-changes. ``top_reset_pulse_dmap`` runs at 12 dB, where the squared distances of one beat move the
-noise-variance estimate by several steps, and allows 40 bit errors in a frame. The first frame after a reset or an outage may
-be any later frame. The reconfiguration tests also read the slip counter (CNT_CPR_FS.SLIP) in TRACK
-before the first change and after the last one.
+names the first wrong symbol and the shift. Most of these tests run DP-QPSK at 16 dB or more, and no
+other bit error is allowed there. Two tests differ. The 16QAM frames of ``top_mod_switch`` show rare
+isolated errors even at 24 dB, so there the errors of each modulation under switching are compared
+with a reference stretch of the same record without changes. ``top_reset_pulse_dmap`` runs at 12 dB,
+where the squared distances of one beat move the noise-variance estimate by several steps, and
+allows 40 bit errors in a frame. Its pulse spans no rising edge, so ``dp_rst_n`` rises after the
+third edge after it, while the group sums of the noise-variance estimate (registers without reset)
+still hold the distances of the beat that was in the demapper's lane pipeline. Read from the RTL, a
+pulse that is low across one edge or more leaves zero distances at release, which is why the longer
+resets of ``top_reset_traffic`` do not reach mutant ``m10``. The first frame after a reset or an
+outage may be any later frame. The reconfiguration tests also read the slip counter
+(CNT_CPR_FS.SLIP) in TRACK before the first change and after the last one.
 
 .. list-table::
    :header-rows: 1
@@ -893,6 +897,13 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
      - relock after ``rst_n`` in 154,288 symbols and after the soft resets in 139,240, MON_TR
        101.8 ppm for 100 ppm, MON_FOE 999.9 MHz for 1 GHz, the SNR monitor 0.94 dB below the
        channel at 16 dB
+   * - ``top_reset_pulse_dmap``
+     - pass
+     - pulse at cycle 19,663, relock in 140,432 symbols, then 2,065 demapper beats and 4
+       noise-variance estimates of each polarization equal to the model (NVAR near 2,100). Seeds
+       34 and 35, run once outside the list, pass the same way. On a harness with mutant ``m10``
+       the first estimate after the pulse reads 2,177 against 2,171 (seed 33) and 2,174 against
+       2,169 (seed 35)
    * - ``top_monitors_neg``
      - pass
      - MON_FOE -1,500.2 MHz for -1.5 GHz, MON_TR -149.8 ppm for -150 ppm, MON_CD -2,000, the SNR
