@@ -678,12 +678,18 @@ for the commit held over 32,800 frames). They share the symbol accounting of
 previous one, so a lost or repeated frame fails at once. Within a frame it compares the hard
 decision (LLR sign) of every data symbol with the transmitted bits and checks the modulation bit of
 TUSER. A frame whose errors a shift of one to three symbols explains fails at once, and the failure
-names the first wrong symbol and the shift. At the Es/N0 used here (16 dB or more for QPSK) no other
-bit error is allowed either, except in ``top_mod_switch``. Its 16QAM frames show rare isolated
-errors even at 24 dB, so there the errors of each modulation under switching are compared with a
-reference stretch of the same record without changes. The first frame after a reset or an outage may
-be any later frame. The reconfiguration tests also read the slip counter (CNT_CPR_FS.SLIP) in TRACK
-before the first change and after the last one.
+names the first wrong symbol and the shift. Most of these tests run DP-QPSK at 16 dB or more, and no
+other bit error is allowed there. Two tests differ. The 16QAM frames of ``top_mod_switch`` show rare
+isolated errors even at 24 dB, so there the errors of each modulation under switching are compared
+with a reference stretch of the same record without changes. ``top_reset_pulse_dmap`` runs at 12 dB,
+where the squared distances of one beat move the noise-variance estimate by several steps, and
+allows 40 bit errors in a frame. Its pulse spans no rising edge, so ``dp_rst_n`` rises after the
+third edge after it, while the group sums of the noise-variance estimate (registers without reset)
+still hold the distances of the beat that was in the demapper's lane pipeline. Read from the RTL, a
+pulse that is low across one edge or more leaves zero distances at release, which is why the longer
+resets of ``top_reset_traffic`` do not reach mutant ``m10``. The first frame after a reset or an
+outage may be any later frame. The reconfiguration tests also read the slip counter
+(CNT_CPR_FS.SLIP) in TRACK before the first change and after the last one.
 
 .. list-table::
    :header-rows: 1
@@ -707,6 +713,14 @@ before the first change and after the last one.
        beat, a read and a write executing in the first cycle after each soft reset, DP_RST_DONE
        and its W1C, SEQ_INFO cause 3, configuration and SHADOW kept, the pending commit applied
        after relock, frames in sequence
+   * - ``top_reset_pulse_dmap``
+     - DP-QPSK at 12 dB in TRACK. ``rst_n`` falls and rises again between two clock edges at a
+       random point of a frame, once four data beats in a row have entered the demapper, and
+       acquisition is started again
+     - ``dp_rst_n`` low in exactly the three cycles up to the third edge after the pulse, with no
+       ready and no LLR beat in them. Every LLR beat and both noise-variance outputs of the
+       demapper equal to the unit model in every cycle over the first four frames after
+       reacquisition, frames in sequence
    * - ``top_commit_corners``
      - Commits written at positions spread over the frame for the frame two ahead (on time) and
        one ahead (late), a second commit while one is pending, an immediate commit under a grid,
@@ -887,6 +901,13 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
      - relock after ``rst_n`` in 154,288 symbols and after the soft resets in 139,240, MON_TR
        101.8 ppm for 100 ppm, MON_FOE 999.9 MHz for 1 GHz, the SNR monitor 0.94 dB below the
        channel at 16 dB
+   * - ``top_reset_pulse_dmap``
+     - pass
+     - pulse at cycle 19,663, relock in 140,432 symbols, then 2,065 demapper beats and 4
+       noise-variance estimates of each polarization equal to the model (NVAR near 2,100). Seeds
+       34 and 35, run once outside the list, pass the same way. On a harness with mutant ``m10``
+       the first estimate after the pulse reads 2,177 against 2,171 (seed 33) and 2,174 against
+       2,169 (seed 35)
    * - ``top_monitors_neg``
      - pass
      - MON_FOE -1,500.2 MHz for -1.5 GHz, MON_TR -149.8 ppm for -150 ppm, MON_CD -2,000, the SNR
