@@ -949,8 +949,8 @@ Status and counters
      - ``cdc_swap_ack`` pulses, saturating
 
 POL_SKEW is the frame position of input Y minus that of input X, in symbols. It is non-zero
-only while both polarizations are locked at different positions, and frame lock is not reached
-then. A positive value means that the Y training arrives later. Bit 11 is the sign, so software
+only while both polarizations are locked on the two trainings at different positions, and frame
+lock is not reached then. A positive value means that the Y training arrives later. Bit 11 is the sign, so software
 sign-extends it.
 
 SWAP, CONJ, QUAD_X and QUAD_Y show the ambiguity state that frame sync published with the

@@ -105,7 +105,8 @@ Ports
    * - ``fs_align_req``, ``fs_align_skew``
      - in
      - 1, 4
-     - Tap shift request from frame sync and the skew ``d``, two's complement
+     - Tap shift request from frame sync and the skew ``d``, two's complement, or -8 to rebuild
+       the Y filters
    * - ``eqa_align_ack``
      - out
      - 1
@@ -539,6 +540,7 @@ X taps. When ``seq_eqa_init`` is high in cycle ``E + 8``, the event and the coun
 but the accumulators take the matched-filter set. A flush in cycle ``f`` restarts the window, which then
 begins with the first beat presented after cycle ``f``.
 
+
 Alignment
 ---------
 
@@ -554,9 +556,16 @@ zero. For each real and imaginary accumulator of the two filters
 The filters of the other output keep their accumulators. Because tap 0 takes the newest sample,
 the moved output carries every symbol ``|d|`` symbols earlier. The fixed centre-tap delay of the
 equalizer is thus given up for that output alone, which is the purpose of the shift. A request
-with ``d = 0`` or ``|d|`` above ``(NTAPS - 1) / 4`` moves nothing but is otherwise handled like a
-shift. Frame sync requests only skews from 1 to ``(NTAPS - 1) / 4`` in magnitude (3 in metro, 7
-in campus).
+with ``d = 0`` or ``|d|`` from ``(NTAPS - 1) / 4 + 1`` to 7 moves nothing but is otherwise handled
+like a shift. Frame sync requests skews from 1 to ``(NTAPS - 1) / 4`` in magnitude (3 in metro,
+7 in campus) and the code -8.
+
+The code -8 means that frame sync found the same training on both outputs, so that both carry one
+source, usually at two delays that the zero-lag detector of the singularity section cannot see.
+The shift cycle then takes the singularity path instead of the shift: ``eqa_evt_sing`` pulses in
+that cycle, ``eqa_sts_sing_count`` increments at its end and the Y filters are replaced by the
+orthogonal set built from the X taps of that cycle, exactly as for a detected singularity. The X
+filters keep their accumulators. Everything else in the list below applies as for a shift.
 
 The shift is made in cycle ``a`` (the shift cycle) when ``fs_align_req`` is high and
 ``eqa_align_ack`` and ``seq_eqa_init`` are low in cycle ``a - 1``, and neither
@@ -602,4 +611,4 @@ The bound checker ``sbr_eqa_chk`` checks that ``eqa_taps_load`` follows a used b
 ``9 + LV`` cycles later, or an initialization, rollback, singularity or tap shift one cycle
 later, and never comes otherwise, that every tap sent lies within -511 .. 511, that inactive
 taps are zero, that ``eqa_cmt_ack`` is a single-cycle pulse, and that ``eqa_evt_diverge`` and
-``eqa_evt_sing`` mark exactly the rollbacks and singularities.
+``eqa_evt_sing`` mark exactly the rollbacks and singularities (detected or requested with -8).

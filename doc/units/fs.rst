@@ -11,7 +11,9 @@ carrier-phase unit owns the quadrant and loads the published one into its unwrap
 Each input polarization is searched and tracked on its own, so a skew between the polarizations
 is seen as two different frame positions. A small skew is removed by the adaptation unit, which
 shifts the taps of one equalizer output on request, and a larger one is reported instead of
-published (see Alignment of the polarizations).
+published. When both inputs carry the same training, the two equalizer outputs carry one source,
+and frame sync asks the adaptation unit to rebuild the Y filters (see Alignment of the
+polarizations).
 
 Ports
 -----
@@ -82,7 +84,8 @@ Ports
    * - ``fs_align_req``, ``fs_align_skew``
      - out
      - 1, 4
-     - Tap shift request to the adaptation unit and the skew ``d`` to remove, two's complement
+     - Tap shift request to the adaptation unit and the skew ``d`` to remove, two's complement,
+       or -8 when both inputs carry one training
    * - ``eqa_align_ack``
      - in
      - 1
@@ -206,9 +209,9 @@ that frame is good, the grid follows in cycle ``t + 7`` (see Grid), with ``t`` t
 beat holding position 800 of that frame.
 
 ``fs_sts_pol_skew`` is registered in the same way. In cycle ``q + 1`` it is ``pos_Y - pos_X``
-(mod 4096) when both trackers are LOCKED at different positions in cycle ``q``, and 0 otherwise.
-No grid is published then. A positive value means the Y training arrives later than the X
-training.
+(mod 4096) when both trackers are LOCKED at different positions with different ``s`` and equal
+``c`` in cycle ``q``, and 0 otherwise. No grid is published then. A positive value means the Y
+training arrives later than the X training.
 
 Frame-number read
 -----------------
@@ -321,8 +324,9 @@ Alignment of the polarizations
 
 The two equalizer outputs can converge to symbol delays that differ by a whole number of symbols
 (for example with 40 ps of differential group delay, 1.23 symbols), and one frame start cannot
-describe both. Frame sync then sees both trackers LOCKED at positions that differ by the skew
-``d = pos_Y - pos_X``, taken as a 12-bit two's complement number. A positive ``d`` means that
+describe both. Frame sync then sees both trackers LOCKED on different trainings (different ``s``,
+equal ``c``) at positions that differ by the skew ``d = pos_Y - pos_X``, taken as a 12-bit two's
+complement number. A positive ``d`` means that
 equalizer output Y lags output X by ``d`` symbols. For ``1 <= |d| <= (NTAPS - 1) / 4`` (3 in
 metro, 7 in campus) frame sync asks the adaptation unit to advance the lagging output by ``|d|``
 symbols, which moves the taps of both filters of that output by ``2|d|`` half-symbol positions
@@ -332,9 +336,11 @@ again and publishes the grid as usual. A larger skew is only reported on ``fs_st
 The request and its acknowledge follow these rules:
 
 1. ``fs_align_req`` rises in cycle ``q + 1`` when in cycle ``q`` ``grid_valid`` is low,
-   ``seq_fs_en`` is high, both trackers are LOCKED with ``d`` in the range above, no shift is
-   pending and ``eqa_align_ack`` and ``fs_align_req`` are low. ``fs_align_skew`` takes bits 3 to
-   0 of ``d`` in the same cycle. Both hold until the acknowledge.
+   ``seq_fs_en`` is high, no shift is pending, ``eqa_align_ack`` and ``fs_align_req`` are low and
+   either both trackers are LOCKED with the same ``s`` (then ``fs_align_skew`` takes -8) or both
+   are LOCKED with different ``s``, equal ``c`` and ``d`` in the range above (then
+   ``fs_align_skew`` takes bits 3 to 0 of ``d``). ``fs_align_skew`` is set in the same cycle, and
+   both hold until the acknowledge.
 2. The adaptation unit shifts the taps and pulses ``eqa_align_ack`` for one cycle, called cycle
    ``a``, with ``eqa_align_index`` valid in that cycle.
 3. ``fs_align_req`` falls in cycle ``a + 1``.
@@ -354,6 +360,15 @@ The frame-number reader and the grid logic are not changed by a shift. No grid i
 the positions differ, and the first grid after a shift is published by the normal lock and read
 on the aligned stream.
 
+Both trackers LOCKED on the same training means that both equalizer outputs carry one transmitted
+polarization, usually at two delays. The zero-lag correlation of the adaptation unit's singularity
+detector does not see such a pair, and a tap shift would only align the two copies. Frame sync
+therefore requests with the code -8, which lies outside the skew range of both variants, and the
+adaptation unit rebuilds the Y filters orthogonal to the X filters in the shift cycle, as it does
+for a singularity. The acknowledge, the fence and the tracker hold are those of a shift, so both
+polarizations are searched again on the rebuilt stream. The new Y output generally settles at
+another delay, which a later request removes as a skew.
+
 Assertions
 ----------
 
@@ -362,4 +377,4 @@ rises only with ``grid_load`` and stays constant while published, that ``fs_evt_
 the grid falling, and that the grid and tracker states stay legal. For the alignment it checks
 that ``fs_align_req`` stays high with a constant ``fs_align_skew`` until ``eqa_align_ack``, falls
 in the cycle after the acknowledge, and requests only skews from 1 to ``(NTAPS - 1) / 4`` in
-magnitude.
+magnitude or the code -8.

@@ -97,7 +97,8 @@ module sbr_fs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) eqa_align_ack |=> !fs_align_req);
 
   wire signed [3:0] skew_value = fs_align_skew;
-  wire skew_legal = skew_value != 0 && skew_value <= MAX_SKEW && skew_value >= -MAX_SKEW;
+  // -8 asks for the y filters to be rebuilt when both inputs carry one training
+  wire skew_legal = (skew_value != 0 && skew_value <= MAX_SKEW && skew_value >= -MAX_SKEW) || skew_value == -8;
 
   a_skew_range :
   assert property (@(posedge clk) disable iff (!rst_n) fs_align_req |-> skew_legal);

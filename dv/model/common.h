@@ -50,6 +50,10 @@ const std::vector<std::array<int, 2>> &training_bits(int pol);
 const std::vector<std::array<int, 2>> &pilot_bits(int pol);
 std::vector<int> lfsr_outputs(uint16_t seed, int count);
 
+// fs_align_skew code -8, outside the skew range of both variants: the two equalizer outputs
+// carry one source, and the y filters are rebuilt instead of shifted
+constexpr int kAlignOneSource = 8;
+
 // lane-wise streams
 struct SampleWord {
   bool valid = false;

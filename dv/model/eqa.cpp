@@ -71,6 +71,7 @@ void Eqa::reset() {
   sing_at_ = -1;
   shift_next_ = false;
   shift_skew_ = 0;
+  rebuild_ = false;
   next_tag_ = 0;
   align_ack = false;
   align_index = 0;
@@ -234,6 +235,9 @@ void Eqa::present() {
   evt_sing = sing_at_ == cyc_;
   align_ack = shift_next_ && !evt_diverge && !evt_sing;
   align_index = next_tag_;
+  // a request for one source is a singularity taken in the shift cycle
+  rebuild_ = align_ack && shift_skew_ == -kAlignOneSource;
+  evt_sing = evt_sing || rebuild_;
   auto it = updates_.find(cyc_);
   if (it != updates_.end()) {
     apply(it->second);
@@ -440,9 +444,9 @@ void Eqa::clock(const EqaIn &in) {
   }
 
   // singularity: the y filters become orthogonal to the x filters
-  bool sing = sing_at_ == t;
+  bool sing = sing_at_ == t || rebuild_;
   if (sing) {
-    sing_at_ = -1;
+    if (sing_at_ == t) sing_at_ = -1;
     if (sts_sing_count < 65535) sts_sing_count++;
     for (int tp = 0; tp < ntaps_; tp++) {
       const Cplx &hxy = acc_[ntaps_ - 1 - tp][1];

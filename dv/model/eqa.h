@@ -146,6 +146,7 @@ class Eqa {
   i64 sing_at_ = -1;
   bool shift_next_ = false;
   int shift_skew_ = 0;
+  bool rebuild_ = false;
   uint32_t next_tag_ = 0;
   void shift_taps(int d);
   void restart_window() {

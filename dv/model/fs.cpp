@@ -178,15 +178,21 @@ void Fs::clock(const FsIn &in) {
 
   // status registers and the shift request from the tracker states of this cycle
   const bool both_locked = trk_[0].state == kLocked && trk_[1].state == kLocked;
+  // a skew needs the two trainings; one training on both inputs is one source at two delays
+  const bool pair = both_locked && trk_[0].s != trk_[1].s && trk_[0].c == trk_[1].c;
+  const bool one_source = both_locked && trk_[0].s == trk_[1].s;
   const int d = static_cast<int>(sext(trk_[1].pos - trk_[0].pos, 12));
   const int reach = (ntaps_ - 1) / 4;
   lock_reg_ = frame_lock();
-  skew_reg_ = both_locked && d != 0 ? (d & 4095) : 0;
+  skew_reg_ = pair && d != 0 ? (d & 4095) : 0;
   const bool waiting = shift_pending_ || t <= hold_until_;
+  const bool may_request = !req_ && !grid_.valid && in.enable && !waiting;
   if (in.align_ack) {
     req_ = false;
-  } else if (!req_ && !grid_.valid && in.enable && both_locked && d != 0 && d >= -reach && d <= reach &&
-             !waiting) {
+  } else if (may_request && one_source) {
+    req_ = true;
+    req_skew_ = kAlignOneSource;
+  } else if (may_request && pair && d != 0 && d >= -reach && d <= reach) {
     req_ = true;
     req_skew_ = d & 15;
   }

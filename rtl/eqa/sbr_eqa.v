@@ -120,8 +120,10 @@ module sbr_eqa #(
 
   // blocks in flight are dropped by an initialization, a rollback, a singularity or a tap shift
   reg rollback_q;
-  reg sing_q;
+  reg sing_found_q;
   wire align_q;
+  wire align_rebuild;
+  wire sing_q = sing_found_q | align_rebuild;
   wire flush = seq_eqa_init | rollback_q | sing_q | align_q;
 
   // input side: stored samples of the error slots
@@ -592,7 +594,7 @@ module sbr_eqa #(
       .clk(clk),
       .rst_n(rst_n),
       .init(seq_eqa_init),
-      .restore(rollback_q | align_q),
+      .restore(rollback_q | (align_q & ~align_rebuild)),
       .restore_acc(rollback_q ? snapshot : align_acc),
       .orthogonal(sing_q),
       .sum_valid(grad_valid_pipe[GRAD_LAT-1]),
@@ -703,10 +705,10 @@ module sbr_eqa #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sing_q <= 1'b0;
+      sing_found_q <= 1'b0;
       sing_count_q <= {`SBR_CNTW{1'b0}};
     end else begin
-      sing_q <= singular & ~seq_eqa_init & ~rollback;
+      sing_found_q <= singular & ~seq_eqa_init & ~rollback;
       if (sing_q && sing_count_q != {`SBR_CNTW{1'b1}}) begin
         sing_count_q <= sing_count_q + 1'b1;
       end
@@ -716,7 +718,8 @@ module sbr_eqa #(
   assign eqa_sts_sing_count = sing_count_q;
   assign eqa_evt_sing = sing_q;
 
-  // polarization alignment through the restore path
+  // polarization alignment through the restore path, and a request for one source through the
+  // singularity path
   sbr_eqa_shift #(
       .P(P),
       .NTAPS(NTAPS)
@@ -731,6 +734,7 @@ module sbr_eqa #(
       .acc_state(acc_state),
       .shift_acc(align_acc),
       .shift(align_q),
+      .rebuild(align_rebuild),
       .next_index(eqa_align_index)
   );
 

@@ -21,6 +21,7 @@ module sbr_eqa_shift #(
     output [4*NTAPS*2*24-1:0] shift_acc,
 
     output reg shift,
+    output reg rebuild,
     output reg [`SBR_IDXW-1:0] next_index
 );
 
@@ -29,6 +30,7 @@ module sbr_eqa_shift #(
   localparam NACC = 4 * NTAPS * 2;
   localparam MAX_SKEW = (NTAPS - 1) / 4;
   localparam [AW-1:0] ACC_ZERO = 24'd8192;
+  localparam [3:0] ONE_SOURCE = 4'b1000;
 
   // request
   reg [3:0] skew_q;
@@ -36,10 +38,12 @@ module sbr_eqa_shift #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shift <= 1'b0;
+      rebuild <= 1'b0;
       skew_q <= 4'd0;
       next_index <= {`SBR_IDXW{1'b0}};
     end else begin
       shift <= align_req & ~shift & ~blocked;
+      rebuild <= align_req & ~shift & ~blocked & (align_skew == ONE_SOURCE);
       if (align_req & ~shift & ~blocked) skew_q <= align_skew;
       if (tr_valid) next_index <= tr_index + W;
     end

@@ -63,6 +63,7 @@ module sbr_fs #(
   localparam [1:0] GRID_DROP = 2'd2;
   localparam TRACK_LAT = 7;
   localparam [11:0] MAX_SKEW = (NTAPS - 1) / 4;
+  localparam [3:0] ONE_SOURCE = 4'b1000;
 
   function [YW-1:0] negate;
     input [YW-1:0] v;
@@ -283,7 +284,8 @@ module sbr_fs #(
 
   // grid state
   wire both_locked = lock_x && lock_y;
-  wire frame_lock = both_locked && pos_x == pos_y && seq_x != seq_y && conj_x == conj_y;
+  wire pair_locked = both_locked && seq_x != seq_y && conj_x == conj_y;
+  wire frame_lock = pair_locked && pos_x == pos_y;
   wire read_good = read_done && read_stable && read_crc_ok;
   wire read_borrow = read_start[11:0] < grid_start[11:0];
   wire [`SBR_FRW-1:0] read_frames = read_start[27:12] - grid_start[27:12] - {15'd0, read_borrow};
@@ -294,10 +296,13 @@ module sbr_fs #(
   reg drop_lost;
 
   // alignment request
+  // One training on both inputs is one source at two delays, which no shift can separate.
+  // Code -8 then asks for the y filters to be rebuilt orthogonal to the x filters.
   wire [11:0] skew = pos_y - pos_x;
   wire skew_small = skew[11] ? (skew >= 12'd0 - MAX_SKEW) : (skew <= MAX_SKEW);
-  wire align_start = grid_state == GRID_ACQ && seq_fs_en && both_locked && pos_x != pos_y &&
-      skew_small && !align_hold && !eqa_align_ack && !fs_align_req;
+  wire one_source = both_locked && seq_x == seq_y;
+  wire align_idle = grid_state == GRID_ACQ && seq_fs_en && !align_hold && !eqa_align_ack && !fs_align_req;
+  wire skew_found = pair_locked && pos_x != pos_y && skew_small;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,7 +310,10 @@ module sbr_fs #(
       fs_align_skew <= 4'd0;
     end else if (eqa_align_ack) begin
       fs_align_req <= 1'b0;
-    end else if (align_start) begin
+    end else if (align_idle && one_source) begin
+      fs_align_req  <= 1'b1;
+      fs_align_skew <= ONE_SOURCE;
+    end else if (align_idle && skew_found) begin
       fs_align_req  <= 1'b1;
       fs_align_skew <= skew[3:0];
     end
@@ -334,7 +342,7 @@ module sbr_fs #(
       grid_load <= 1'b0;
       fs_evt_lost <= 1'b0;
       fs_sts_lock <= frame_lock;
-      fs_sts_pol_skew <= (both_locked && pos_x != pos_y) ? pos_y - pos_x : 12'd0;
+      fs_sts_pol_skew <= (pair_locked && pos_x != pos_y) ? pos_y - pos_x : 12'd0;
 
       // frame-number check while the grid is published, waiting drop included
       if (grid_state != GRID_ACQ && read_done) begin
