@@ -297,11 +297,22 @@ the state value minus one during a restart gap:
 Output              Value
 =================== ===============================================
 ``seq_tr_en``       R >= 3
-``seq_eqa_mode``    HOLD for R < 4, CMA for 4 to 6, DD for 7 and 9, RDE for 8
+``seq_eqa_mode``    HOLD for R < 4, CMA for 4 to 6, DD for 7 and 9, RDE for 8,
+                    CMA for 7 while the blind flag is set
 ``seq_foe_fine_en`` R >= 6
 ``seq_cpr_en``      R >= 6
 ``seq_fs_en``       R >= 7
 =================== ===============================================
+
+Blind flag. A singularity in FS (``eqa_evt_sing`` in a cycle in which the state is FS outside a
+restart gap) sets the blind flag at the end of that cycle, and every later cycle in which
+``eqa_sts_converged`` is high clears it at its end, unless a new singularity sets it in the
+same cycle. A restart, a completed step and ACQ_STOP clear it in the cycle in which they take
+effect. The singularity rebuilds the Y filters from the X filters, and in campus the rebuilt
+output carries twice the dispersion with the opposite sign (see the adaptation unit). Decisions
+on such an output are mostly wrong and DD does not pull it in within the FS time-out, while CMA
+does within a few error power periods. The flag is only set in FS, because CMA is the mode of
+the earlier states and TRACK keeps DD to hold the published grid.
 
 Step-size gear. ``seq_eqa_track`` is low in every state but TRACK. In
 TRACK it rises in the cycle after the first cycle in which the sequencer is

@@ -540,6 +540,12 @@ X taps. When ``seq_eqa_init`` is high in cycle ``E + 8``, the event and the coun
 but the accumulators take the matched-filter set. A flush in cycle ``f`` restarts the window, which then
 begins with the first beat presented after cycle ``f``.
 
+The orthogonal set is time reversed and conjugated, so it also conjugates the phase response that
+both outputs share. In metro the compensator removes the dispersion ahead of the equalizer, and
+the rebuilt Y output is close to the wanted one. In campus the equalizer removes the dispersion
+itself, and the rebuilt Y filters apply it a second time instead: at 1,000 ps/nm the new Y output
+carries about 2,000 ps/nm, which decision-directed adaptation cannot pull in. The sequencer
+therefore adapts blind after a singularity in state FS (see the control unit).
 
 Alignment
 ---------

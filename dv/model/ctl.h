@@ -242,6 +242,7 @@ class CtlUnit {
   bool div_seen_ = false;
   uint32_t div_age_ = 0;
   bool gear_ = false;
+  bool blind_ = false;  // blind adaptation in FS after a singularity
   bool load_seen_ = false;
   uint32_t load_age_ = 0;
   uint32_t cause_ = 0;

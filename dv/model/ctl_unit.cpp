@@ -129,6 +129,7 @@ void CtlUnit::reset() {
   div_seen_ = false;
   div_age_ = 0;
   gear_ = false;
+  blind_ = false;
   load_seen_ = false;
   load_age_ = 0;
   cause_ = from_ = to_ = restarts_ = 0;
@@ -516,6 +517,10 @@ void CtlUnit::clock(const CtlIn &in) {
     }
   }
   if (cd_busy) gear_next = false;
+  // a singularity in FS adapts blind until the convergence flag rises again
+  const bool blind_next = stop_pulse_ || restart_to >= 0 || done
+                              ? false
+                              : (state_ == kFs && gap_ == 0 && in.evt_sing) || (blind_ && !in.converged);
   const bool scan_seen_next =
       state_next == kCd && state_ == kCd && gap_ == 0 && (scan_seen_ || (in.scan_done && timer_ >= 2));
 
@@ -627,6 +632,7 @@ void CtlUnit::clock(const CtlIn &in) {
   gap_ = gap_next;
   timer_ = timer_next;
   gear_ = gear_next;
+  blind_ = blind_next;
   scan_seen_ = scan_seen_next;
   restarts_ = restarts_next;
   nodata_run_ = run_now;
@@ -697,7 +703,7 @@ void CtlUnit::update_outputs() {
   const bool first = gap_ == 0 && timer_ == 0;
   const bool scan_en = metro() && field(kCtrl, 9, 1);
   o.tr_en = r >= kTr;
-  o.eqa_mode = r < kCma ? 0 : (r <= kCpr ? 1 : (r == kRde ? 2 : 3));
+  o.eqa_mode = r < kCma ? 0 : (r <= kCpr || (r == kFs && blind_) ? 1 : (r == kRde ? 2 : 3));
   o.foe_fine_en = r >= kCpr;
   o.cpr_en = r >= kCpr;
   o.fs_en = r >= kFs;

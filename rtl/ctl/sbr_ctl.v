@@ -481,6 +481,7 @@ module sbr_ctl #(
       .fs_sts_frnum_ok(fs_sts_frnum_ok),
       .fs_evt_lost(fs_evt_lost),
       .eqa_evt_diverge(eqa_evt_diverge),
+      .eqa_evt_sing(eqa_evt_sing),
       .seq_cd_load(seq_cd_load),
       .seq_scan_go(seq_scan_go),
       .seq_tr_en(seq_tr_en),

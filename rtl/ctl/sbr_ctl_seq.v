@@ -33,6 +33,7 @@ module sbr_ctl_seq #(
     input fs_sts_frnum_ok,
     input fs_evt_lost,
     input eqa_evt_diverge,
+    input eqa_evt_sing,
 
     // sequencer outputs
     output seq_cd_load,
@@ -100,6 +101,7 @@ module sbr_ctl_seq #(
   reg evt_restart_q;
   reg evt_timeout_q;
   reg track_q;
+  reg blind_q;
   reg [TW-1:0] quiet_q;
 
   wire [15:0] t_settle = ctl_seq_times[15:0];
@@ -299,6 +301,18 @@ module sbr_ctl_seq #(
     end
   end
 
+  // A singularity in FS rebuilds the y filters, which decisions cannot pull in while they still
+  // carry the error of the rebuild, so adaptation stays blind until it has converged again.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blind_q <= 1'b0;
+    end else if (ctl_acq_stop | restart | step_done) begin
+      blind_q <= 1'b0;
+    end else begin
+      blind_q <= ((state_q == S_FS) & ~in_gap & eqa_evt_sing) | (blind_q & ~eqa_sts_converged);
+    end
+  end
+
   // restart record and events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -340,8 +354,8 @@ module sbr_ctl_seq #(
   assign seq_cpr_en = rank >= S_CPR;
   assign seq_fs_en = rank >= S_FS;
   // decision-directed from frame search on, once the carrier phase is locked
-  assign seq_eqa_mode = (rank == S_RDE) ? EQA_MODE_RDE : (rank >= S_FS) ? EQA_MODE_DD :
-      (rank >= S_CMA) ? EQA_MODE_CMA : EQA_MODE_HOLD;
+  assign seq_eqa_mode = (rank == S_RDE) ? EQA_MODE_RDE : ((rank == S_FS) & blind_q) ? EQA_MODE_CMA :
+      (rank >= S_FS) ? EQA_MODE_DD : (rank >= S_CMA) ? EQA_MODE_CMA : EQA_MODE_HOLD;
   assign seq_state = state_q;
   assign seq_cause = cause_q;
   assign seq_from = from_q;
