@@ -195,9 +195,17 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
   Acquisition acq;
   std::string err = run_to_frames(b, meter, frames, start, acq_cycles, total, acq);
   print_model();
-  if (chain)
+  if (chain) {
     std::printf("INFO model chain: %llu beats and %llu frames equal%s%s\n", static_cast<unsigned long long>(chain->beats()),
                 static_cast<unsigned long long>(chain->frames()), chain->failed() ? ", " : "", chain->failure().c_str());
+    // the unit boundaries name the first unit that departs, also when no LLR beat came
+    std::string differ;
+    for (const char *boundary : {"fe", "tr", "eqa", "eq", "foe", "cpr", "cpr_fb", "fs", "grid"}) {
+      const int64_t cycle = chain->first_difference(boundary);
+      if (cycle >= 0) differ += format(" %s from cycle %lld", boundary, static_cast<long long>(cycle));
+    }
+    std::printf("INFO model chain boundaries:%s\n", differ.empty() ? " all equal" : differ.c_str());
+  }
   if (!err.empty()) {
     const uint32_t status = b.read(reg::kStatus);
     std::printf("INFO STATUS 0x%08x SEQ_INFO 0x%08x FS_STATUS 0x%08x CNT_CPR_FS 0x%08x CNT_EQA 0x%08x IRQ_STATUS 0x%08x\n",
