@@ -112,6 +112,7 @@ module tb;
     end while (!align_ack);
     a = cycle;
     if (a != r + (with_init ? 2 : 1)) fail($sformatf("acknowledge at %0d, request at %0d", a, r));
+    if (evt_sing != (skew == -8)) fail($sformatf("singularity event %0d in the shift cycle of skew %0d", evt_sing, skew));
     if (align_index !== 32'(fence)) fail($sformatf("align index %0d, expected %0d", align_index, fence));
     snap_before = u_eqa.snap_valid_q;
 
@@ -129,6 +130,8 @@ module tb;
     if (skew < 0 && -skew <= (NTAPS - 1) / 4) x_advance -= skew;
     check_from = fence;
   endtask
+
+  int sings;
 
   initial begin
     void'($urandom(7));
@@ -161,9 +164,17 @@ module tb;
 
     // out of range: acknowledged, taps unchanged
     repeat (50) step();
-    request(-8, 0);
-    check_outputs("skew -8 leaves the taps");
+    request(-7, 0);
+    check_outputs("skew -7 leaves the taps");
     request(0, 0);
+
+    // one source: y is rebuilt from the centred x filters, which gives y its centre delay back
+    repeat (50) step();
+    sings = sing_count;
+    request(-8, 0);
+    if (sing_count != sings + 1) fail("singularity count not incremented by the rebuild");
+    y_advance = 0;
+    check_outputs("skew -8 rebuilds y from x");
 
     $display("tap loads checked against the model: %0d", u_loop_check.loads_checked);
     $display("TEST PASSED");
