@@ -1,0 +1,195 @@
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+
+#include "channel/channel.h"
+#include "ctl.h"
+#include "sbr_model.h"
+
+// The receiver model and the control unit model in a closed loop on a harness channel, as
+// dispersion_test drives the campus build: CD_TARGET, then ACQ_START. Prints the state changes,
+// singularities, tap shifts and skews, and the cycle in which TRACK is entered.
+// usage: closed_loop VARIANT CD_PS_NM SEED [DGD_PS] [CYCLES] [QUIET]
+
+using namespace sbr;
+using namespace sbr_model;
+
+namespace {
+
+void wire_controls(const CtlOut &o, Controls &k) {
+  k.dp_rst_n = o.dp_rst_n;
+  k.ctl_fe_skew_int = o.fe_skew_int;
+  k.ctl_fe_skew_frac = o.fe_skew_frac;
+  k.ctl_fe_dc_shift = static_cast<int>(o.fe_dc_shift);
+  k.ctl_fe_gs_en = o.fe_gs_en;
+  k.ctl_fe_gs_shift = static_cast<int>(o.fe_gs_shift);
+  k.ctl_fe_ovr_clear = o.fe_ovr_clear;
+  k.ctl_cd_target = static_cast<int>(sext(o.cd_target, 16));
+  k.ctl_cd_step_max = static_cast<int>(sext(o.cd_step_max, 16));
+  k.ctl_cd_step_gap = static_cast<int>(o.cd_step_gap);
+  k.ctl_scan_start = static_cast<int>(sext(o.scan_start, 16));
+  k.ctl_scan_stop = static_cast<int>(sext(o.scan_stop, 16));
+  k.ctl_scan_step = static_cast<int>(o.scan_step);
+  k.ctl_scan_dwell = static_cast<int>(o.scan_dwell);
+  k.seq_cd_load = o.cd_load;
+  k.seq_scan_go = o.scan_go;
+  k.ctl_tr_kp = static_cast<int>(o.tr_kp);
+  k.ctl_tr_ki = static_cast<int>(o.tr_ki);
+  k.seq_tr_en = o.tr_en;
+  k.seq_eqa_mode = static_cast<int>(o.eqa_mode);
+  k.seq_eqa_init = o.eqa_init;
+  k.seq_eqa_track = o.eqa_track;
+  k.ctl_eqa_div_thresh = static_cast<int>(o.eqa_div_thresh);
+  k.seq_foe_go = o.foe_go;
+  k.seq_foe_fine_en = o.foe_fine_en;
+  k.ctl_foe_log2n = static_cast<int>(o.foe_log2n);
+  k.ctl_foe_fine_shift = static_cast<int>(o.foe_fine_shift);
+  k.seq_cpr_en = o.cpr_en;
+  k.ctl_cpr_slip_n = static_cast<int>(o.cpr_slip_n);
+  k.seq_fs_en = o.fs_en;
+  k.ctl_fs_lock_n = static_cast<int>(o.fs_lock_n);
+  k.ctl_fs_unlock_n = static_cast<int>(o.fs_unlock_n);
+  k.cmt_valid = o.cmt_valid;
+  k.cmt_now = o.cmt_now;
+  k.cmt_frame = static_cast<uint16_t>(o.cmt_frame);
+  k.cmt_mod = static_cast<int>(o.cmt_mod);
+  k.cmt_ntaps = static_cast<int>(o.cmt_ntaps);
+  k.cmt_mu = static_cast<int>(o.cmt_mu);
+  k.cmt_mu_track = static_cast<int>(o.cmt_mu_track);
+}
+
+void wire_status(const Outputs &u, CtlIn &in) {
+  in.fe_nodata = u.fe_nodata;
+  in.cd_current = static_cast<uint32_t>(u.cdg_sts_cd_current) & 0xffffu;
+  in.cd_busy = u.cdg_sts_busy;
+  in.scan_busy = u.cdg_sts_scan_busy;
+  in.scan_done = u.cdg_sts_scan_done;
+  in.scan_best = static_cast<uint32_t>(u.cdg_sts_scan_best) & 0xffffu;
+  in.swap_ack = u.cdc_swap_ack;
+  in.tr_valid = u.tr.valid;
+  in.tr_index = u.tr.index;
+  in.tr_lock = u.tr_sts_lock;
+  in.tr_freq = static_cast<uint32_t>(u.tr_sts_freq) & 0xffffffu;
+  in.err_power = static_cast<uint32_t>(u.eqa_sts_err_power);
+  in.converged = u.eqa_sts_converged;
+  in.rollback_count = static_cast<uint32_t>(u.eqa_sts_rollback_count);
+  in.sing_count = static_cast<uint32_t>(u.eqa_sts_sing_count);
+  in.evt_diverge = u.eqa_evt_diverge;
+  in.evt_sing = u.eqa_evt_sing;
+  in.foe_freq = static_cast<uint32_t>(u.foe_sts_freq) & 0xffffffu;
+  in.coarse_done = u.foe_sts_coarse_done;
+  in.cpr_lock = u.cpr_sts_lock;
+  in.slip_count = static_cast<uint32_t>(u.cpr_sts_slip_count);
+  in.evt_slip = u.cpr_evt_slip;
+  in.fs_lock = u.fs_sts_lock;
+  in.frnum_ok = u.fs_sts_frnum_ok;
+  in.check_fail = static_cast<uint32_t>(u.fs_sts_check_fail);
+  in.evt_lost = u.fs_evt_lost;
+  in.pol_skew = static_cast<uint32_t>(u.fs_sts_pol_skew) & 0xfffu;
+  in.grid_valid = u.grid.valid;
+  in.grid_start = u.grid.start;
+  in.grid_frame = u.grid.frame;
+  in.grid_swap = u.grid.swap;
+  in.grid_conj = u.grid.conj;
+  in.grid_quad_x = static_cast<uint32_t>(u.grid.quad_x);
+  in.grid_quad_y = static_cast<uint32_t>(u.grid.quad_y);
+  in.nvar_x = static_cast<uint32_t>(u.dmap_sts_nvar_x);
+  in.nvar_y = static_cast<uint32_t>(u.dmap_sts_nvar_y);
+  in.acks = (u.eq_cmt_ack ? 1u : 0u) | (u.eqa_cmt_ack ? 2u : 0u) | (u.cpr_cmt_ack ? 4u : 0u) | (u.dmap_cmt_ack ? 8u : 0u);
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  if (argc < 4) {
+    std::fprintf(stderr, "usage: %s VARIANT CD_PS_NM SEED [DGD_PS] [CYCLES] [QUIET]\n", argv[0]);
+    return 2;
+  }
+  const int p = 8;
+  const int variant = std::atoi(argv[1]);
+  const double cd = std::atof(argv[2]);
+  const uint64_t seed = static_cast<uint64_t>(std::atoll(argv[3]));
+  const double dgd = argc > 4 ? std::atof(argv[4]) : 81.4;
+  const long cycles = argc > 5 ? std::atol(argv[5]) : 40000;
+  const bool quiet = argc > 6 && std::atoi(argv[6]) != 0;
+
+  // the channel of dispersion_test; its record length, which the dispersion and noise depend
+  // on, is that of a four-frame run
+  ChannelConfig cfg;
+  cfg.seed = seed;
+  cfg.mod = kQpsk;
+  cfg.first_frame = static_cast<uint16_t>(0x2000 + seed * 53);
+  cfg.start_position = static_cast<int>((seed * 1237) % 4096);
+  cfg.awgn_on = true;
+  cfg.esn0_db = 12.0;
+  cfg.rms_codes = 32.0;
+  cfg.cd_on = cd != 0;
+  cfg.cd_ps_nm = cd;
+  if (dgd > 0) {
+    cfg.dgd_on = true;
+    cfg.dgd_ps = dgd;
+    cfg.unitary_on = true;
+  }
+  const long record = (1 << 18) / p + 2000 + 7 * 4096 / p + 2000 + 200;
+  Channel channel(cfg);
+  const auto stream = channel.run(static_cast<size_t>(std::max(record, cycles + 1)) * p);
+
+  Receiver rx(p, variant);
+  CtlUnit ctl(p, variant);
+  ctl.reset();
+  CtlIn in;
+  const uint32_t writes[2][2] = {{0x020, static_cast<uint32_t>(static_cast<int>(cd)) & 0xffffu}, {0x008, 2}};
+  int write = 0, phase = 0;
+  int state = -1, skew = 0;
+  long track = -1;
+  size_t pos = 0;
+  std::array<std::vector<int>, 4> adc;
+  for (auto &lane : adc) lane.resize(2 * p);
+
+  for (long c = 0; c < cycles && track < 0; ++c) {
+    // register writes, one at a time
+    in.awvalid = in.wvalid = false;
+    in.bready = true;
+    if (write < 2 && phase == 0 && ctl.out().awready) {
+      in.awaddr = writes[write][0];
+      in.wdata = writes[write][1];
+      in.wstrb = 0xf;
+      in.awvalid = in.wvalid = true;
+      phase = 1;
+    }
+    ctl.present(in);
+    wire_controls(ctl.out(), rx.ctl);
+    for (int l = 0; l < 4; ++l)
+      for (int i = 0; i < 2 * p; ++i) adc[l][i] = stream.lanes[l][pos + i];
+    pos += 2 * p;
+    rx.step(adc, true);
+    const Outputs &u = rx.out();
+    wire_status(u, in);
+
+    if (ctl.state() != state) {
+      state = ctl.state();
+      if (!quiet) std::printf("cycle %ld state %d\n", c, state);
+    }
+    if (!quiet && u.eqa_evt_sing) std::printf("cycle %ld singularity\n", c);
+    if (!quiet && u.eqa_align_ack)
+      std::printf("cycle %ld tap shift, skew code %d\n", c, static_cast<int>(sext(u.fs_align_skew, 4)));
+    if (u.fs_sts_pol_skew != skew) {
+      skew = u.fs_sts_pol_skew;
+      if (!quiet) std::printf("cycle %ld skew %d\n", c, static_cast<int>(sext(skew, 12)));
+    }
+    ctl.clock(in);
+
+    if (phase == 1) {
+      phase = 2;
+    } else if (phase == 2 && ctl.out().bvalid) {
+      phase = 3;
+    } else if (phase == 3) {
+      ++write;
+      phase = 0;
+    }
+    if (state == CtlUnit::kTrack) track = c;
+  }
+  std::printf("variant %d cd %.0f seed %llu: TRACK %s%ld\n", variant, cd, static_cast<unsigned long long>(seed),
+              track < 0 ? "not reached by cycle " : "at cycle ", track < 0 ? cycles : track);
+  return 0;
+}
