@@ -1269,19 +1269,59 @@ the build before them.
      - 62 tap-count, 8 MU_ACQ and 5 MU_TRACK commits, 230 frames in sequence, 0 bit errors, 0 slips
    * - ``top_campus_cd_dgd_p1000``
      - PASS
-     - 1,000 ps/nm and 81.4 ps of differential group delay at 12 dB, lag 15, 2,748 loop steps on the
-       determinant in the model, 5 frames and 2,555 beats equal to the model, BER 3.2e-4, 0 slips
+     - +1,000 ps/nm, seed 28, first frame after 195,528 symbols, 3,047 loop steps on the determinant
+       in the model, 2,640 beats and 5 frames equal to the model, BER 9.6e-5, 0 slips
+   * - ``top_campus_cd_dgd_p1000_s29``
+     - PASS
+     - +1,000 ps/nm, seed 29, first frame after 194,312 symbols, 3,176 loop steps, 2,553 beats
+       equal, BER 1.6e-4
+   * - ``top_campus_cd_dgd_p1000_s30``
+     - PASS
+     - +1,000 ps/nm, seed 30, first frame after 156,208 symbols, 2,619 loop steps, 2,598 beats
+       equal, BER 1.4e-4
    * - ``top_campus_cd_dgd_m1000``
      - FAIL
-     - -1,000 ps/nm and 81.4 ps, timing never locks (four TR time-outs in 278,144 symbols, MON_TR
-       0x003edf37), no LLR beat to compare
+     - -1,000 ps/nm, seed 29, FS from cycle 17,282, a singularity and a skew in FS, TRACK at cycle
+       32,678 and first frame after 263,936 symbols (limit 262,144), 4,218 loop steps, 2,692 beats
+       equal, BER 2.1e-4
+   * - ``top_campus_cd_dgd_m1000_s30``
+     - PASS
+     - -1,000 ps/nm, seed 30, first frame after 193,072 symbols, 3,170 loop steps, 2,655 beats
+       equal, BER 4.8e-5
+   * - ``top_campus_cd_dgd_m1000_s31``
+     - PASS
+     - -1,000 ps/nm, seed 31, first frame after 249,152 symbols, 3,960 loop steps, 2,476 beats
+       equal, BER 9.6e-5
+   * - ``top_campus_cd_dgd_m1000_s32``
+     - FAIL
+     - -1,000 ps/nm, seed 32, FS from cycle 19,870, one singularity and no skew, no frame lock
+       within 278,144 symbols, every unit boundary equal to the model
 
-The two runs with differential group delay (``make test-campus``) take the seeds of
-``tests/cases/campus_full.txt`` and come from the build of this release. They require the closed-loop model to report a lag above
-0 and at least one loop step steered by the determinant. Run by hand with the same options,
-seeds 30, 31 and 32 at -1,000 ps/nm and seed 29 at +1,000 ps/nm did not acquire either (three
-stopped in TR without timing lock and one in FS), so a lag of 15 with 2.5 symbols of differential
-group delay acquired in one run of five.
+The seven runs with 81.4 ps (2.5 symbols) of differential group delay at 12 dB and a lag of 15
+(``make test-campus``, each run alone with ``dv/top/run_top.sh --one``) take the seeds of
+``tests/cases/campus_full.txt`` and come from the build of this release. They require the
+closed-loop model to report a lag above 0 and at least one loop step steered by the determinant,
+and the dispersion test prints the unit boundaries that departed from the model, which stayed
+equal in all seven.
+
+Before this release three of them failed after timing lock. In the closed loop of the models
+(``dv/model/run_closed_loop.sh``) the failing runs showed two causes. First, CMA can converge
+both outputs to one transmitted polarization at two delays. The zero-lag correlation of the
+singularity detector does not see such a pair, frame sync found the same training on both
+inputs and requested a tap shift, and the shift aligned the two copies into a singularity.
+Frame sync now requests a shift only for the two trainings and asks for a rebuild of the Y
+filters (skew code -8) when both inputs carry the same one. Second, the rebuild applies the
+dispersion a second time in campus (see the adaptation unit), and DD on the rebuilt output did
+not converge within the FS time-out, so the sequencer now adapts blind after a singularity in FS
+until the error power converges again. The two runs that still fail spend that blind phase too
+long. ``dv/model/run_closed_loop.sh sweep 21 44`` runs the same channel at +-1,000 ps/nm for
+seeds 21 to 44. With the changes 39 of the 48 runs reach TRACK by cycle 32,000 (about 2^18
+symbols), against 29 with the model before them. On the same RTL the metro runs passed again, each
+alone: ``top_dgd`` (one shift, first frame after 154,752 symbols), ``top_dgd_0p5`` (no shift),
+``top_dgd_2p5`` (two shifts), ``top_dgd_3`` (one shift), ``top_sing_shared`` (four singularities,
+all in CMA) and both ``top_model_chain`` runs, as did the campus group of ``make test``
+(``campus_quick.txt`` and ``campus_short.txt``) and the unit tests ``eqa_p8``, ``eqa_shift_p8``,
+``ctl_p8`` and ``ctl_campus_p8``.
 
 Target 1 on the campus build is run by ``VARIANT=campus make target1``. The float receiver then
 takes the campus configuration (``rx_float.py --variant campus``), a 31-tap equalizer without

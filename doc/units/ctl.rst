@@ -309,10 +309,11 @@ restart gap) sets the blind flag at the end of that cycle, and every later cycle
 ``eqa_sts_converged`` is high clears it at its end, unless a new singularity sets it in the
 same cycle. A restart, a completed step and ACQ_STOP clear it in the cycle in which they take
 effect. The singularity rebuilds the Y filters from the X filters, and in campus the rebuilt
-output carries twice the dispersion with the opposite sign (see the adaptation unit). Decisions
-on such an output are mostly wrong and DD does not pull it in within the FS time-out, while CMA
-does within a few error power periods. The flag is only set in FS, because CMA is the mode of
-the earlier states and TRACK keeps DD to hold the published grid.
+output carries the dispersion a second time (see the adaptation unit). Decisions on such an
+output are mostly wrong, and in the closed-loop runs of the reference model DD did not pull it
+in within the FS time-out, while CMA mostly did within several thousand cycles. The flag is only
+set in FS, because CMA is the mode of the earlier states and TRACK keeps DD to hold the published
+grid.
 
 Step-size gear. ``seq_eqa_track`` is low in every state but TRACK. In
 TRACK it rises in the cycle after the first cycle in which the sequencer is

@@ -128,6 +128,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Commit held over a 32,800-frame outage | applied late at frame 45,386, 32,831 frames on, relock in 155,136 symbols (before the last change of the commit output) | `make outage` |
 | False slips, DP-QPSK at 7.3 dB | 6 in 4,800 frames, 1.25e-3 per frame, below 2.47e-3 at 95 % confidence, every frame in sequence | `make slips` |
 | Campus dispersion 0, +-500 and +-1,000 ps/nm | first frame after 138,648 to 182,872 symbols (limit 2^18), every LLR beat equal to the model | `make test` (`top_campus_cd_p500`, `top_campus_cd_p1000`), `make test-campus` |
+| Campus at +-1,000 ps/nm with 2.5 symbols of differential group delay (lag 15), seven seeds | timing locked on the determinant detector in all seven, five acquire within 2^18 symbols (first frame after 156,208 to 249,152 symbols) with every LLR beat equal to the model, two miss (listed) | `make test-campus` (`top_campus_cd_dgd_*`, each run alone with `dv/top/run_top.sh --one`) |
 | Top level at P = 64, metro | on the RTL before this release's carrier-phase, front-end and timing changes: ten units equal to the model over 14,000 cycles, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.147 dB and DP-16QAM 0.187 dB over 8 frames, +-200 ppm pass, worst first frame 232,064 symbols (`top_p64_acquisition`). The loop tests, the model +-200 ppm runs and the campus build did not run (listed). The harness build takes 23 minutes and 7.6 GB | `make test-p64` (metro part) |
 | Target 4 at P = 64, metro | on the same RTL: 52 known-dispersion runs (seeds 1 to 5 of every point and two of seed 6) within 2^18, worst 236,480 symbols; the one scan run (+4,900 ps/nm) gave no frame within 2^21 (listed) | `make target4` (group `target4_p64`) |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
@@ -191,13 +192,17 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   receiver's own noise lowers MON_NVAR by 0.5 to 1.1 dB there, against 0.2 dB allowed.
   `top_monitor_qpsk_12` passes since the Gram-Schmidt step change. MON_CD.SCAN_BEST has no stated
   accuracy and is not checked against the channel.
-- Campus with a clock-tone lag of 15 and 2.5 symbols of differential group delay now locks timing
-  on the determinant detector in all seven runs of `make test-campus`, but three of them stop
-  after timing: `top_campus_cd_dgd_m1000` and `top_campus_cd_dgd_m1000_s32` reach the frame-sync
-  time-out after a polarization-skew interrupt, and `top_campus_cd_dgd_p1000`, which passed before
-  the lagged cross products of the detector, meets a singularity and reaches tracking 260 cycles
-  after the 2^18-symbol limit. The campus detector at P = 64 has been linted but not synthesized
-  or simulated.
+- Campus with a clock-tone lag of 15 and 2.5 symbols of differential group delay locks timing on
+  the determinant detector in all seven runs of `make test-campus`, and five of them deliver every
+  LLR beat equal to the model. Two still miss the 2^18-symbol limit: `top_campus_cd_dgd_m1000`
+  delivers its first frame after 263,936 symbols and `top_campus_cd_dgd_m1000_s32` none. In both
+  a singularity in FS rebuilds the Y filters orthogonal to the X filters, and in campus, where
+  the equalizer removes the dispersion, that set applies the dispersion a second time. Blind
+  adaptation needs several thousand cycles to pull such an output in, too many in these two runs.
+  A rebuild that keeps the dispersion is not designed. In the closed loop of the models
+  (`dv/model/run_closed_loop.sh sweep 21 44`) 39 of 48 runs at +-1,000 ps/nm reach TRACK by
+  cycle 32,000, against 29 before the changes of this release to frame sync and the sequencer.
+  The campus detector at P = 64 has been linted but not synthesized or simulated.
 
 - The false-slip rate at the DP-QPSK operating point is not zero: 6 slips in 4,800 frames
   (`make slips`). The run cannot tell a corrected slip of the phase estimate from a false
