@@ -326,12 +326,11 @@ The two equalizer outputs can converge to symbol delays that differ by a whole n
 (for example with 40 ps of differential group delay, 1.23 symbols), and one frame start cannot
 describe both. Frame sync then sees both trackers LOCKED on different trainings (different ``s``,
 equal ``c``) at positions that differ by the skew ``d = pos_Y - pos_X``, taken as a 12-bit two's
-complement number. A positive ``d`` means that
-equalizer output Y lags output X by ``d`` symbols. For ``1 <= |d| <= (NTAPS - 1) / 4`` (3 in
-metro, 7 in campus) frame sync asks the adaptation unit to advance the lagging output by ``|d|``
-symbols, which moves the taps of both filters of that output by ``2|d|`` half-symbol positions
-(see the Alignment section of the adaptation unit). Frame sync then searches both polarizations
-again and publishes the grid as usual. A larger skew is only reported on ``fs_sts_pol_skew``.
+complement number. A positive ``d`` means that equalizer output Y lags output X by ``d`` symbols.
+For ``1 <= |d| <= (NTAPS - 1) / 4`` (3 in metro, 7 in campus) frame sync asks the adaptation
+unit to advance the lagging output by ``|d|`` symbols, which moves the taps of both filters of
+that output by ``2|d|`` half-symbol positions (see the Alignment section of the adaptation unit).
+Frame sync then searches both polarizations again and publishes the grid as usual. A larger skew is only reported on ``fs_sts_pol_skew``.
 
 The request and its acknowledge follow these rules:
 
