@@ -1305,23 +1305,29 @@ and the dispersion test prints the unit boundaries that departed from the model,
 equal in all seven.
 
 Before this release three of them failed after timing lock. In the closed loop of the models
-(``dv/model/run_closed_loop.sh``) the failing runs showed two causes. First, CMA can converge
-both outputs to one transmitted polarization at two delays. The zero-lag correlation of the
-singularity detector does not see such a pair, frame sync found the same training on both
-inputs and requested a tap shift, and the shift aligned the two copies into a singularity.
-Frame sync now requests a shift only for the two trainings and asks for a rebuild of the Y
-filters (skew code -8) when both inputs carry the same one. Second, the rebuild applies the
-dispersion a second time in campus (see the adaptation unit), and DD on the rebuilt output did
-not converge within the FS time-out, so the sequencer now adapts blind after a singularity in FS
-until the error power converges again. The two runs that still fail spend that blind phase too
-long. ``dv/model/run_closed_loop.sh sweep 21 44`` runs the same channel at +-1,000 ps/nm for
-seeds 21 to 44. With the changes 39 of the 48 runs reach TRACK by cycle 32,000 (about 2^18
-symbols), against 29 with the model before them. On the same RTL the metro runs passed again, each
-alone: ``top_dgd`` (one shift, first frame after 154,752 symbols), ``top_dgd_0p5`` (no shift),
-``top_dgd_2p5`` (two shifts), ``top_dgd_3`` (one shift), ``top_sing_shared`` (four singularities,
-all in CMA) and both ``top_model_chain`` runs, as did the campus group of ``make test``
-(``campus_quick.txt`` and ``campus_short.txt``) and the unit tests ``eqa_p8``, ``eqa_shift_p8``,
-``ctl_p8`` and ``ctl_campus_p8``.
+(``dv/model/run_closed_loop.sh``) the failing runs showed two causes. First, CMA can converge both
+outputs to one transmitted polarization at two delays. The zero-lag correlation of the singularity
+detector does not see such a pair, frame sync found the same training on both inputs and requested a
+tap shift, and the shift aligned the two copies into a singularity. Frame sync now requests a shift
+only for the two trainings and asks for a rebuild of the Y filters (skew code -8) when both inputs
+carry the same one. Second, the rebuild applies the dispersion a second time in campus (see the
+adaptation unit), and DD on the rebuilt output did not converge within the FS time-out, so the
+sequencer now adapts blind after a singularity in FS until the error power converges again. The two
+RTL runs that still fail both show a singularity in FS (IRQ_STATUS.SING), and their events were
+not traced further. ``dv/model/run_closed_loop.sh sweep 21 44``
+runs the same channel at +-1,000 ps/nm for seeds 21 to 44. With the changes 39 of the 48 runs reach
+TRACK by cycle 32,000 (about 2^18 symbols), against 29 with the model before them. Of the nine that
+miss, two end in FS with a skew of 8 symbols, beyond the campus reach of 7, and seven spend the FS
+time-out or most of it pulling in the rebuilt Y output. In one of these (-1,000 ps/nm, seed 28) the
+error power of the blind phase stayed near 3,000, twice its converged value, yet varied little
+enough for the convergence flag to rise, after which DD did not pull the output in. On the same RTL
+the metro runs passed again, each alone: ``top_dgd`` (one shift, first frame after 154,752 symbols),
+``top_dgd_0p5`` (no shift), ``top_dgd_2p5`` (two shifts), ``top_dgd_3`` (one shift),
+``top_sing_shared`` (four singularities, all in CMA) and both ``top_model_chain`` runs, as did the
+campus group of ``make test`` (``campus_quick.txt`` and ``campus_short.txt``), the metro runs
+``top_model`` (all ten units), ``top_fs_skew_large``, ``top_fs_pilot_flip``, ``top_fs_disable``,
+``top_ambiguity_s1c1q3`` and ``top_divergence``, and the unit tests ``eqa_p8``, ``eqa_shift_p8``,
+``ctl_p8``, ``ctl_campus_p8``, ``ctl_grid_drop_p8``, ``ctl_reset_send_p8`` and ``ctl_p64``.
 
 Target 1 on the campus build is run by ``VARIANT=campus make target1``. The float receiver then
 takes the campus configuration (``rx_float.py --variant campus``), a 31-tap equalizer without
