@@ -301,7 +301,8 @@ module sbr_fs #(
   wire [11:0] skew = pos_y - pos_x;
   wire skew_small = skew[11] ? (skew >= 12'd0 - MAX_SKEW) : (skew <= MAX_SKEW);
   wire one_source = both_locked && seq_x == seq_y;
-  wire align_idle = grid_state == GRID_ACQ && seq_fs_en && !align_hold && !eqa_align_ack && !fs_align_req;
+  wire align_idle = grid_state == GRID_ACQ && seq_fs_en && !align_hold && !eqa_align_ack &&
+      !fs_align_req;
   wire skew_found = pair_locked && pos_x != pos_y && skew_small;
 
   always @(posedge clk or negedge rst_n) begin
