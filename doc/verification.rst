@@ -1326,8 +1326,10 @@ the metro runs passed again, each alone: ``top_dgd`` (one shift, first frame aft
 ``top_sing_shared`` (four singularities, all in CMA) and both ``top_model_chain`` runs, as did the
 campus group of ``make test`` (``campus_quick.txt`` and ``campus_short.txt``), the metro runs
 ``top_model`` (all ten units), ``top_fs_skew_large``, ``top_fs_pilot_flip``, ``top_fs_disable``,
-``top_ambiguity_s1c1q3`` and ``top_divergence``, and the unit tests ``eqa_p8``, ``eqa_shift_p8``,
-``ctl_p8``, ``ctl_campus_p8``, ``ctl_grid_drop_p8``, ``ctl_reset_send_p8`` and ``ctl_p64``.
+``top_ambiguity_s1c1q3`` and ``top_divergence``, ``top_campus_dgd``, ``top_campus_dgd_2p5`` and
+``top_campus_sing_shared`` on the campus build, and the unit tests ``eqa_p8``, ``eqa_p16``,
+``eqa_shift_p8``, ``ctl_p8``, ``ctl_campus_p8``, ``ctl_grid_drop_p8``, ``ctl_reset_send_p8`` and
+``ctl_p64``.
 
 Target 1 on the campus build is run by ``VARIANT=campus make target1``. The float receiver then
 takes the campus configuration (``rx_float.py --variant campus``), a 31-tap equalizer without
