@@ -1329,7 +1329,9 @@ campus group of ``make test`` (``campus_quick.txt`` and ``campus_short.txt``), t
 ``top_ambiguity_s1c1q3`` and ``top_divergence``, ``top_campus_dgd``, ``top_campus_dgd_2p5`` and
 ``top_campus_sing_shared`` on the campus build, and the unit tests ``eqa_p8``, ``eqa_p16``,
 ``eqa_shift_p8``, ``ctl_p8``, ``ctl_campus_p8``, ``ctl_grid_drop_p8``, ``ctl_reset_send_p8`` and
-``ctl_p64``.
+``ctl_p64``. ``make lint BUILDS="campus_p8 metro_p8"`` and ``make elab`` were clean on it. The
+rest of ``make test``, coverage, the mutants, the proofs and the P = 64 builds were not run on
+this RTL.
 
 Target 1 on the campus build is run by ``VARIANT=campus make target1``. The float receiver then
 takes the campus configuration (``rx_float.py --variant campus``), a 31-tap equalizer without
