@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Usage: syn/pnr/report.py TOP [TOP ...]  (for example sbr_fs_lane sbr_ctl)
 
-A missing report or section fails, and so does a DRC violation, an open net or a negative slack.
-The run time is the sum of the flow steps' wall-clock times and the memory the largest peak of a step.
+A missing report or section fails, and so does a DRC or antenna violation, an open net or a
+negative setup or hold slack at either corner. The run time is the sum of the flow steps'
+wall-clock times and the memory the largest peak of a step.
 """
 import json
 import os
@@ -81,6 +82,15 @@ def summarize(work, top):
 
     path = os.path.join(logs, "5_2_route.json")
     row["drc"] = int(metric(path, "detailedroute__route__drc_errors"))
+    row["antenna"] = int(metric(path, "detailedroute__antenna__violating__nets"))
+    row["antenna"] += int(metric(path, "detailedroute__antenna__violating__pins"))
+
+    # violations left after each iteration of the detailed router
+    path = os.path.join(logs, "5_2_route.log")
+    row["iterations"] = [int(count) for count in
+                         re.findall(r"Number of violations = (\d+)\.", read(path))]
+    if not row["iterations"]:
+        raise Missing(f"no router iteration in {path}")
 
     path = os.path.join(reports, "6_corners.rpt")
     text = read(path)
@@ -103,8 +113,9 @@ def main():
     work = os.path.join(os.environ.get("BUILD_DIR", os.path.join(root, "build")), "syn", "pnr")
 
     status = 0
-    print(f"{'top':24} {'synth':>7} {'routed':>7} {'flops':>6} {'drc':>4} {'nets':>5} "
-          f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} {'min':>5} {'GB':>5}")
+    print(f"{'top':24} {'synth':>7} {'cells':>7} {'flops':>6} {'drc':>4} {'ant':>4} {'nets':>5} "
+          f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} {'min':>5} {'GB':>5}  "
+          f"router violations")
     for top in tops:
         try:
             row = summarize(work, top)
@@ -114,13 +125,25 @@ def main():
             continue
         slacks = [row[f"{name}_{corner}"] for corner in CORNERS for name in ("setup", "hold")]
         print(f"{top:24} {row['synth_cells']:7d} {row['cells']:7d} {row['flops']:6d} "
-              f"{row['drc']:4d} {'all' if row['routed'] else 'open':>5} "
+              f"{row['drc']:4d} {row['antenna']:4d} {'all' if row['routed'] else 'open':>5} "
               f"{row['setup_WC']:9.2f} {row['hold_WC']:8.2f} "
               f"{row['setup_BC']:9.2f} {row['hold_BC']:8.2f} "
-              f"{row['seconds'] / 60:5.0f} {row['peak_kb'] / 1048576:5.1f}")
-        if row["drc"] or not row["routed"] or min(slacks) < 0:
-            print(f"FAIL {top} (DRC violations, open nets or negative slack)")
+              f"{row['seconds'] / 60:5.0f} {row['peak_kb'] / 1048576:5.1f}  "
+              f"{' '.join(str(count) for count in row['iterations'])}")
+        faults = []
+        if row["drc"]:
+            faults.append(f"{row['drc']} DRC violations")
+        if row["antenna"]:
+            faults.append(f"{row['antenna']} antenna violations")
+        if not row["routed"]:
+            faults.append("open nets")
+        if min(slacks) < 0:
+            faults.append("negative slack")
+        if faults:
+            print(f"FAIL {top} ({', '.join(faults)})")
             status = 1
+        else:
+            print(f"PASS {top}")
     return status
 
 
