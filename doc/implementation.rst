@@ -389,12 +389,14 @@ transform group or one test phase. A piece is a module of the unit folder (``SBR
 connects them or instantiates one module with the unit's parameters or at a reduced size. Where
 a smaller piece was taken, the reason column says why.
 
-``syn/pnr/report.py <top>...`` prints the figures of finished runs from the flow's reports and
-fails on a missing report or section, a DRC violation, an open net or a negative slack. The slack
-at each corner comes from ``syn/pnr/corners.tcl``, which the flow runs after extraction and which
-writes ``6_corners.rpt``. Cells are counted after routing without fill cells, and slack is in ps.
-The run time is the sum of the wall-clock times of the flow steps and the memory is the largest
-peak of any step, both read from the step logs by the same script.
+``syn/pnr/report.py <top>...`` prints the figures of finished runs from the flow's reports, with
+``BUILD_DIR`` set as for ``make pnr``. It fails on a missing report or section, a DRC or antenna
+violation after detailed routing, an open net or a negative setup or hold slack at either corner.
+The slack at each corner comes from ``syn/pnr/corners.tcl``, which the flow runs after extraction
+and which writes ``6_corners.rpt``. Cells are counted after routing without fill cells, and slack
+is in ps. The run time is the sum of the wall-clock times of the flow steps and the memory is the
+largest peak of any step. Both are read from the step logs by the same script, which also lists
+the violations left after each iteration of the detailed router.
 
 .. list-table::
    :header-rows: 1
@@ -402,138 +404,153 @@ peak of any step, both read from the step logs by the same script.
    * - Piece (``make pnr`` arguments)
      - Reason for the choice
      - Cells (flip-flops)
-     - Setup slack, slow corner
+     - Setup slack, slow and fast corner
      - Hold slack, slow and fast corner
      - Gate-level checks (``make gate``)
-     - Run time, peak memory
+     - Run time, peak memory, detailed routing
+   * - ``sbr_cdc_group`` (``SBR_UNIT=cdc SBR_TOP=sbr_cdc_group SBR_PARAMS=``)
+     - The compensator has 4,022,599 cells at P = 8, and a parallel stage or a whole transform
+       is far over the limit. The piece is lane 5 of forward stages 0 to 2, the first radix-2^3
+       group at P = 8, chained as ``sbr_cdc_xform`` chains them: three delay-feedback
+       butterflies with a quarter turn, the 11,585 factor and a general twiddle from the table.
+       One lane of one stage (``sbr_cdc_sdf``) has about 1,000 cells. The synthesis step of the
+       flow counts 13,701 cells.
+     - Not finished (see below)
+     - None
+     - None
+     - ``reset_cdc_group`` and ``test_cdc_group`` pass on the RTL.
+     - None
    * - ``sbr_cdg`` (``SBR_UNIT=cdg``)
      - The whole unit (4,435 cells in synthesis).
      - 7,952 (468)
-     - 505.8
+     - 505.8, not recorded
      - 15.4, 30.7
      - The reset check and the former unit test passed on the netlist of that run. The unit's own
        test ``test_cdg`` passes on the RTL and has not run on a netlist (see below).
-     - About 1 h 24 min, memory not recorded
+     - About 1 h 24 min, memory and iterations not recorded
+   * - ``sbr_cpr_bps_metric`` (``SBR_UNIT=cpr SBR_TOP=sbr_cpr_bps_metric SBR_PARAMS=``)
+     - Carrier phase has 1,611,538 cells at P = 8. A test phase of the search with its rotation
+       has 41,973 cells and is over the limit. The window metric of one test phase (64 level
+       errors and squares and the sums over 32 symbols) is the largest module under it, and an
+       engine holds 32 of them. It has 27,224 cells in ``syn/synth.sh``.
+     - Not laid out (see below)
+     - None
+     - None
+     - ``reset_cpr_bps_metric`` and ``test_cpr_bps_metric`` pass on the RTL.
+     - None
    * - ``sbr_ctl`` (default)
      - The whole unit (6,794 cells in synthesis).
      - 9,635 (1,164)
-     - 688.5
+     - 688.5, not recorded
      - 18.9, 29.9
      - The reset and register-port check passes. The unit test reads internal signals of the
        design and does not run on a netlist.
-     - About 1 h, memory not recorded
+     - About 1 h, memory and iterations not recorded
    * - ``sbr_dmap_lane`` (``SBR_UNIT=dmap SBR_TOP=sbr_dmap_lane SBR_PARAMS=``)
      - The demapper has 124,900 cells at P = 8. The lane turns one symbol of each polarization
        into its LLRs with the gain multiplies and the 16QAM distance arithmetic, and the unit
        has 8 lanes at P = 8 and 65 at P = 64.
      - 11,693 (596)
-     - 194.3
+     - 194.3, not recorded
      - 24.0, 36.6
      - ``reset_dmap_lane`` and ``test_dmap_lane`` pass on the RTL and have not run on a netlist
        (see below).
-     - 1 h 32 min, memory not recorded
+     - 1 h 32 min, memory and iterations not recorded
+   * - ``sbr_eq_group`` (``SBR_UNIT=eq SBR_TOP=sbr_eq_group SBR_PARAMS=``)
+     - The equalizer has 1,038,134 cells at P = 8, and one filter of 15 taps (``sbr_eq_fir``)
+       has 56,273. The piece is ``sbr_eq_fir`` with 4 taps, one group of eight complex products
+       with the rounding and the saturation of the filter. With 8 taps (two groups and their
+       total) the synthesis step of the flow counted 51,674 cells, over the limit, and with 4
+       taps it counts 25,971.
+     - Not laid out (see below)
+     - None
+     - None
+     - ``reset_eq_group`` and ``test_eq_group`` pass on the RTL.
+     - None
+   * - ``sbr_eqa_sing`` (``SBR_UNIT=eqa SBR_TOP=sbr_eqa_sing SBR_PARAMS=``)
+     - The adaptation has 553,357 cells at P = 8. The gradient (120 complex multipliers for 15
+       taps) and the tap accumulators (``sbr_eqa_taps``, 81,132 cells) are over the limit. A
+       gradient or tap class cut by its ``NTAPS`` parameter would give a larger piece and was not
+       prepared. The singularity detector, with eight products, four window sums over 1,024 beats
+       and the correlation test, stands alone (6,989 cells in ``syn/synth.sh`` and 9,742 in the
+       synthesis step of the flow) and is larger than the error-power (3,510) and CMA error
+       (3,445) classes.
+     - 10,175 (543)
+     - 332.8, 950.9
+     - 12.6, 28.9
+     - ``reset_eqa_sing`` and ``test_eqa_sing`` pass on the routed netlist.
+     - 55 min, 4.8 GB, seven iterations (1,521, 124, 56, 3, 1, 1 and 0 violations)
+   * - ``sbr_fe_lane`` (``SBR_UNIT=fe SBR_TOP=sbr_fe_lane SBR_PARAMS=``)
+     - The front end has 232,890 cells at P = 8. The lane holds the deskew history and
+       interpolator, the mean removal and the overrange counter of one ADC lane, and the unit
+       has four lanes beside two Gram-Schmidt stages (``sbr_fe_gs``, 39,162 cells). The lane is
+       the largest piece under the limit that holds one lane's own logic. It has 38,387 cells in
+       ``syn/synth.sh`` and there keeps 8.4 ps with the port budgets and 632.9 ps from register
+       to register.
+     - Not laid out (see below)
+     - None
+     - None
+     - ``reset_fe_lane`` and ``test_fe_lane`` pass on the RTL.
+     - None
+   * - ``sbr_foe_angle`` (``SBR_UNIT=foe SBR_TOP=sbr_foe_angle SBR_PARAMS=``)
+     - ``sbr_foe_est`` has 229,696 cells at P = 8. Its fourth-power lanes and its accumulator are
+       written inline in ``sbr_foe_est`` and cannot stand alone without a change of the RTL. The
+       piece is the 16-step vectoring cordic of the coarse estimate with the estimator's widths
+       (27-bit x and y, 28-bit z). The synthesis step of the flow counts 11,544 cells.
+     - 11,813 (1,205)
+     - 741.2, 1,151.7
+     - 36.5, 30.5
+     - ``reset_foe_angle`` and ``test_foe_angle`` pass on the routed netlist.
+     - 58 min, 5.2 GB, six iterations (2,340, 191, 100, 4, 4 and 0 violations)
    * - ``sbr_fs_lane`` (``SBR_UNIT=fs SBR_TOP=sbr_fs_lane SBR_PARAMS=``)
      - The frame synchronizer has 231,177 cells at P = 8. The lane is the training correlator of
        one candidate start, with its sign-tap adder tree, the four pair metrics and the decision,
        and the unit has 130 lanes at P = 64. It has 11,836 cells in ``syn/synth.sh`` and 13,940
        in the synthesis step of the flow.
      - 14,628 (481)
-     - 495.3
+     - 495.3, not recorded
      - 83.8, 51.2
      - ``reset_fs_lane`` and ``test_fs_lane`` pass on the routed netlist.
-     - 2 h 11 min, 6.2 GB
+     - 2 h 11 min, 6.2 GB, six iterations (1,952, 138, 64, 2, 2 and 0 violations)
    * - ``sbr_tr_loop`` (``SBR_UNIT=tr SBR_TOP=sbr_tr_loop SBR_PARAMS="P 8"``)
      - Timing recovery has 386,483 cells at P = 8. The loop filter, with its gain shifts and
        saturating integrator, and the NCO phase accumulator form the feedback path of the unit,
        and the loop filter holds the worst path of the unit at P = 8. The two have 4,740 cells in
        the synthesis step of the flow.
      - 5,437 (496)
-     - 570.6
+     - 570.6, not recorded
      - 12.8, 30.7
      - ``reset_tr_loop`` and ``test_tr_loop`` pass on the routed netlist.
-     - 1 h 49 min, 3.7 GB
+     - 1 h 49 min, 3.7 GB, four iterations (1,107, 104, 61 and 0 violations)
 
-The earlier runs of ``sbr_cdg``, ``sbr_ctl`` and ``sbr_dmap_lane`` routed every net with no
-violation left after the last iteration of the detailed router, and their antenna reports listed
-no violation. The ``sbr_ctl`` run was made on the control unit with its ambiguity fields and
-campus register rule, before the settle time was made tolerant of single no-data cycles (a change
-of the sequencer and monitor only) and before ``cmt_valid`` was masked with ``grid_valid`` and
-``dp_rst_n`` (one gate at the output of the commit block). ``sbr_fs_lane`` was run again from the start, because the
-earlier run, stopped in detailed routing by the out-of-memory killer, had left no work folder in
-this working copy, and ``sbr_tr_loop`` was run again on the loop filter with the half-turn limit
-of the unwrapped error and the P = 64 lock rule. The two ran side by side on a shared machine at a
-load average of about 35 on 8 cores. Both routed every net with no DRC or antenna violation left.
-The detailed router of ``sbr_tr_loop`` needed four iterations (1,107, 104, 61 and 0 violations)
-and 1 h 19 min, and that of ``sbr_fs_lane`` six iterations (1,952, 138, 64, 2, 2 and 0) and
-1 h 29 min with a peak of 6.2 GB. The setup slack of ``sbr_tr_loop`` at the slow corner went from
-424.6 ps in the earlier run to 570.6 ps and its hold slack from 18.4 ps to 12.8 ps. The figures of
-``sbr_fs_lane`` after global routing in the earlier run (476.6 ps setup, 81.3 ps and 52.0 ps hold)
-are close to those after detailed routing.
+Every finished run in the table routed every net with no DRC violation left after the last
+iteration of the detailed router, and its antenna check listed no violation. The ``sbr_ctl`` run
+was made on the control unit with its ambiguity fields and campus register rule, before the settle
+time was made tolerant of single no-data cycles (a change of the sequencer and monitor only) and
+before ``cmt_valid`` was masked with ``grid_valid`` and ``dp_rst_n`` (one gate at the output of
+the commit block). The setup slack at the fast corner was not kept for the earlier runs.
 
-Runs of ``sbr_eqa_sing`` and ``sbr_foe_angle`` were started with the ``make pnr`` arguments of
-their rows below and were in detailed routing and placement when these figures were written. They
-have no figures yet.
+``sbr_fs_lane`` was run again from the start, because the earlier run, stopped in detailed
+routing by the out-of-memory killer, had left no work folder in this working copy, and
+``sbr_tr_loop`` was run again on the loop filter with the half-turn limit of the unwrapped error
+and the P = 64 lock rule. The two ran side by side on a shared machine at a load average of
+about 35 on 8 cores. The setup slack of ``sbr_tr_loop`` at the slow corner went from 424.6 ps in
+the earlier run to 570.6 ps and its hold slack from 18.4 ps to 12.8 ps. The figures of
+``sbr_fs_lane`` after global routing in the earlier run (476.6 ps setup, 81.3 ps and 52.0 ps
+hold) are close to those after detailed routing.
 
-The pieces below are chosen and their checks pass on the RTL in Icarus
-(``bash syn/pnr/gate.sh <piece> rtl``), but they have not been laid out. The cell counts of
-``sbr_fe_lane`` and ``sbr_cpr_bps_metric`` come from ``syn/synth.sh`` with ``SBR_TOP``, and the
-others from the synthesis step of the layout flow, the first step of ``make pnr``, run alone as
-``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk WORK_HOME=build/syn/pnr SBR_UNIT=<unit> SBR_TOP=<top> SBR_PARAMS= synth``.
-That step counts more cells than ``syn/synth.sh`` (9,742 against 6,989 for ``sbr_eqa_sing``).
+``sbr_eqa_sing``, ``sbr_foe_angle`` and ``sbr_cdc_group`` were laid out with the RTL of this
+working copy, side by side at a load average of 15 to 30 on 8 cores. Their detailed routing took
+42 min (``sbr_eqa_sing``) and 45 min (``sbr_foe_angle``), and ``make gate`` 10 min and 5 min. The
+first run of ``sbr_cdc_group`` was stopped in detailed routing when the machine ran short of
+memory, and the flow was resumed from its global routing result. That run had not finished when
+these figures were written.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Piece (``make pnr`` arguments)
-     - Reason for the choice
-     - Cells in synthesis
-     - Checks on the RTL
-   * - ``sbr_fe_lane`` (``SBR_UNIT=fe SBR_TOP=sbr_fe_lane SBR_PARAMS=``)
-     - The front end has 232,890 cells at P = 8. The lane holds the deskew history and
-       interpolator, the mean removal and the overrange counter of one ADC lane, and the unit
-       has four lanes beside two Gram-Schmidt stages (``sbr_fe_gs``, 39,162 cells). The lane is
-       the largest piece under the limit that holds one lane's own logic. In synthesis it keeps
-       8.4 ps with the port budgets and 632.9 ps from register to register.
-     - 38,387
-     - ``reset_fe_lane`` and ``test_fe_lane`` pass.
-   * - ``sbr_cpr_bps_metric`` (``SBR_UNIT=cpr SBR_TOP=sbr_cpr_bps_metric SBR_PARAMS=``)
-     - Carrier phase has 1,611,538 cells at P = 8. A test phase of the search with its rotation
-       has 41,973 cells and is over the limit. The window metric of one test phase (64 level
-       errors and squares and the sums over 32 symbols) is the largest module under it, and an
-       engine holds 32 of them.
-     - 27,224
-     - ``reset_cpr_bps_metric`` and ``test_cpr_bps_metric`` pass.
-   * - ``sbr_eq_group`` (``SBR_UNIT=eq SBR_TOP=sbr_eq_group SBR_PARAMS=``)
-     - The equalizer has 1,038,134 cells at P = 8, and one filter of 15 taps (``sbr_eq_fir``)
-       has 56,273. The piece is ``sbr_eq_fir`` with 4 taps, one group of eight complex products
-       with the rounding and the saturation of the filter. With 8 taps (two groups and their
-       total) the synthesis step of the flow counted 51,674 cells, over the limit.
-     - 25,971
-     - ``reset_eq_group`` and ``test_eq_group`` pass.
-   * - ``sbr_cdc_group`` (``SBR_UNIT=cdc SBR_TOP=sbr_cdc_group SBR_PARAMS=``)
-     - The compensator has 4,022,599 cells at P = 8, and a parallel stage or a whole transform
-       is far over the limit. The piece is lane 5 of forward stages 0 to 2, the first radix-2^3
-       group at P = 8, chained as ``sbr_cdc_xform`` chains them: three delay-feedback
-       butterflies with a quarter turn, the 11,585 factor and a general twiddle from the table.
-       One lane of one stage (``sbr_cdc_sdf``) has about 1,000 cells.
-     - 13,701
-     - ``reset_cdc_group`` and ``test_cdc_group`` pass.
-   * - ``sbr_eqa_sing`` (``SBR_UNIT=eqa SBR_TOP=sbr_eqa_sing SBR_PARAMS=``)
-     - The adaptation has 553,357 cells at P = 8. The gradient (120 complex multipliers for 15
-       taps) and the tap accumulators (``sbr_eqa_taps``, 81,132 cells) are over the limit. A
-       gradient or tap class cut by its ``NTAPS`` parameter would give a larger piece and was not
-       prepared. The singularity detector, with eight products, four window sums over 1,024 beats
-       and the correlation test, stands alone (6,989 cells in ``syn/synth.sh``) and is larger than
-       the error-power (3,510) and CMA error (3,445) classes.
-     - 9,742
-     - ``reset_eqa_sing`` and ``test_eqa_sing`` pass.
-   * - ``sbr_foe_angle`` (``SBR_UNIT=foe SBR_TOP=sbr_foe_angle SBR_PARAMS=``)
-     - ``sbr_foe_est`` has 229,696 cells at P = 8. Its fourth-power lanes and its accumulator are
-       written inline in ``sbr_foe_est`` and cannot stand alone without a change of the RTL. The
-       piece is the 16-step vectoring cordic of the coarse estimate with the estimator's widths
-       (27-bit x and y, 28-bit z).
-     - 11,544
-     - ``reset_foe_angle`` and ``test_foe_angle`` pass.
+The runs of ``sbr_eq_group`` and ``sbr_cpr_bps_metric`` were stopped in placement and in synthesis
+when the machine ran short of memory, and they were not repeated, so these two pieces have no
+layout figures. No run of ``sbr_fe_lane`` was made. With 38,387 cells in ``syn/synth.sh`` it is
+about three times the size of ``sbr_foe_angle``. These three pieces need a ``make pnr`` and a
+``make gate`` each.
 
 ``make gate`` (``syn/pnr/gate.sh``) runs two checks on the routed netlist of a unit or piece in
 Icarus with the platform's regular-threshold cell models, and takes the piece from ``SBR_TOP`` as
@@ -548,7 +565,7 @@ unmapped address through the AXI4-Lite port. The second runs the piece's own tes
 (``dv/gate/test_<piece>.sv``) or, for a whole unit, the unit's testbench (``dv/unit/<unit>_p8``)
 where that testbench uses the ports only, and reports NOT RUN otherwise. Given ``rtl`` as its
 second argument, ``syn/pnr/gate.sh`` runs the same checks on the RTL of the unit folder and of
-``syn/pnr/pieces``. There the reset check and the own test of every piece in the tables pass,
+``syn/pnr/pieces``. There the reset check and the own test of every piece in the table pass,
 and for ``sbr_ctl`` the reset and register-port check. Every test of a piece compares each output
 with a model written from the unit's document, as listed below.
 
