@@ -415,11 +415,11 @@ the violations left after each iteration of the detailed router.
        butterflies with a quarter turn, the 11,585 factor and a general twiddle from the table.
        One lane of one stage (``sbr_cdc_sdf``) has about 1,000 cells. The synthesis step of the
        flow counts 13,701 cells.
-     - Not finished (see below)
-     - None
-     - None
-     - ``reset_cdc_group`` and ``test_cdc_group`` pass on the RTL.
-     - None
+     - 14,091 (1,079)
+     - 468.4, 1,037.1
+     - 26.3, 27.5
+     - ``reset_cdc_group`` and ``test_cdc_group`` pass on the routed netlist.
+     - 1 h 26 min, 7.1 GB, six iterations (2,554, 191, 82, 2, 2 and 0 violations)
    * - ``sbr_cdg`` (``SBR_UNIT=cdg``)
      - The whole unit (4,435 cells in synthesis).
      - 7,952 (468)
@@ -540,16 +540,17 @@ the earlier run to 570.6 ps and its hold slack from 18.4 ps to 12.8 ps. The figu
 hold) are close to those after detailed routing.
 
 ``sbr_eqa_sing``, ``sbr_foe_angle`` and ``sbr_cdc_group`` were laid out with the RTL of this
-working copy, side by side at a load average of 15 to 30 on 8 cores. Their detailed routing took
-42 min (``sbr_eqa_sing``) and 45 min (``sbr_foe_angle``), and ``make gate`` 10 min and 5 min. The
-first run of ``sbr_cdc_group`` was stopped in detailed routing when the machine ran short of
-memory, and the flow was resumed from its global routing result. That run had not finished when
-these figures were written.
+working copy, side by side at a load average of 15 to 33 on 8 cores. Their detailed routing took
+42 min, 45 min and 1 h 3 min, and ``make gate`` 10 min, 5 min and 1 min. The first run of
+``sbr_cdc_group`` was stopped in detailed routing when the machine ran short of memory, and the
+flow was resumed from its global routing result. The run time of that piece leaves out the stopped
+attempt (about 10 min). Its detailed router peaked at 7.1 GB, more than the 5 GB reserved for each
+layout on the shared machine.
 
 The runs of ``sbr_eq_group`` and ``sbr_cpr_bps_metric`` were stopped in placement and in synthesis
 when the machine ran short of memory, and they were not repeated, so these two pieces have no
 layout figures. No run of ``sbr_fe_lane`` was made. With 38,387 cells in ``syn/synth.sh`` it is
-about three times the size of ``sbr_foe_angle``. These three pieces need a ``make pnr`` and a
+about three times the size of ``sbr_cdc_group``. These three pieces need a ``make pnr`` and a
 ``make gate`` each.
 
 ``make gate`` (``syn/pnr/gate.sh``) runs two checks on the routed netlist of a unit or piece in

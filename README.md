@@ -137,7 +137,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
 | Elaboration at P = 64 | campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB); the unit checks of both builds not run (`SBR_UNITS` now selects units) | `make elab-full` |
-| Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps. The timing-loop piece (`sbr_tr_loop`): 5,437 cells, setup 570.6 ps, hold 12.8 ps (slow) and 30.7 ps (fast). One frame-sync lane (`sbr_fs_lane`): 14,628 cells, setup 495.3 ps, hold 83.8 ps (slow) and 51.2 ps (fast). The singularity detector of the adaptation (`sbr_eqa_sing`): 10,175 cells, setup 332.8 ps (slow) and 950.9 ps (fast), hold 12.6 ps (slow) and 28.9 ps (fast). The cordic of the frequency estimator (`sbr_foe_angle`): 11,813 cells, setup 741.2 ps (slow) and 1,151.7 ps (fast), hold 36.5 ps (slow) and 30.5 ps (fast). All with every net routed and no routing or antenna violation, and both gate-level checks pass on the routed netlists of the last four. The pieces of the compensator, equalizer, carrier phase and front end are not laid out (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
+| Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps. The timing-loop piece (`sbr_tr_loop`): 5,437 cells, setup 570.6 ps, hold 12.8 ps (slow) and 30.7 ps (fast). One frame-sync lane (`sbr_fs_lane`): 14,628 cells, setup 495.3 ps, hold 83.8 ps (slow) and 51.2 ps (fast). The singularity detector of the adaptation (`sbr_eqa_sing`): 10,175 cells, setup 332.8 ps (slow) and 950.9 ps (fast), hold 12.6 ps (slow) and 28.9 ps (fast). The cordic of the frequency estimator (`sbr_foe_angle`): 11,813 cells, setup 741.2 ps (slow) and 1,151.7 ps (fast), hold 36.5 ps (slow) and 30.5 ps (fast). One radix-2^3 group lane of the compensator (`sbr_cdc_group`): 14,091 cells, setup 468.4 ps (slow) and 1,037.1 ps (fast), hold 26.3 ps (slow) and 27.5 ps (fast). All with every net routed and no routing or antenna violation, and both gate-level checks pass on the routed netlists of the last five. The pieces of the equalizer, carrier phase and front end are not laid out (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
 | Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro 314.3 ps, campus 55.2 ps), `sbr_tr` metro with the determinant detector (342.3 ps), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_dmap`, `sbr_ctl`, `sbr_foe`, `sbr_cdg`, `sbr_fs` (metro, and campus with 326.9 ps) and `sbr_fe`; the slip detector and each P-dependent class of `sbr_cpr` alone at P = 64; every unit at P = 8, `sbr_cpr` with 35.6 ps and 1,425,064 cells. Campus `sbr_tr`, `sbr_cpr` and `sbr_cdc` are not run at P = 64 (listed). `SBR_JOBS` and `SBR_STEPS` split a run into class syntheses and parallel timing | `make synth` (`doc/implementation.rst`) |
 | CI on a clean clone | on a merge commit of this release before the monitor tests, the waiver of m10 and the fix of the static phase-search functions: lint, formal and coverage passed and the tests gave 221 passed, 0 failed, 1 known failure (`top_awgn_16qam`), while elaboration failed on those functions and m10 survived (both settled in later commits); 3,092 s in all beside other runs, of which 1,589 s of mutants. A full run of the final commit was started and had not finished when these results were written | `.ci/run` |
 
@@ -218,18 +218,20 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   `tr_p64` only. The demapper proofs of the level bits hold for gains below 4,096; the sign bits
   are proved for every gain.
 - Layout covers `sbr_ctl`, `sbr_cdg`, one demapper lane, the timing-loop piece, one frame-sync
-  lane, the singularity detector of the adaptation (`sbr_eqa_sing`) and the cordic of the
-  frequency estimator (`sbr_foe_angle`). The pieces of the compensator (`sbr_cdc_group`),
-  equalizer (`sbr_eq_group`), carrier phase (`sbr_cpr_bps_metric`) and front end (`sbr_fe_lane`)
-  are chosen and their reset checks and tests pass on the RTL (`bash syn/pnr/gate.sh <piece>
-  rtl`), but they have not been laid out to the end. The `sbr_cdc_group` run had not finished, the
-  `sbr_eq_group` and `sbr_cpr_bps_metric` runs were stopped when the machine ran short of memory,
-  and no `sbr_fe_lane` run was made. `test_cdg`, `reset_dmap_lane` and `test_dmap_lane` have run
-  on the RTL only, because the earlier netlists of those runs are not kept. The fourth-power lanes
-  and the accumulator of `sbr_foe_est` are written inline and cannot be laid out alone, so the
-  frequency estimator's piece is its CORDIC. `sbr_fe_lane` keeps 8.4 ps of setup slack with its
-  port budgets in synthesis. The `sbr_ctl` layout predates the masking of `cmt_valid`, and the
-  front-end piece was chosen before the Gram-Schmidt step change.
+  lane, the singularity detector of the adaptation (`sbr_eqa_sing`), the cordic of the frequency
+  estimator (`sbr_foe_angle`) and one group lane of the compensator (`sbr_cdc_group`). The pieces
+  of the equalizer (`sbr_eq_group`), carrier phase (`sbr_cpr_bps_metric`) and front end
+  (`sbr_fe_lane`) are chosen and their reset checks and tests pass on the RTL (`bash
+  syn/pnr/gate.sh <piece> rtl`), but they have not been laid out. The `sbr_eq_group` and
+  `sbr_cpr_bps_metric` runs were stopped in placement and synthesis when the machine ran short of
+  memory and were not repeated, and no `sbr_fe_lane` run was made. The detailed router of
+  `sbr_cdc_group` peaked at 7.1 GB, above the 5 GB slot taken for a layout. `test_cdg`,
+  `reset_dmap_lane` and `test_dmap_lane` have run on the RTL only, because the earlier netlists of
+  those runs are not kept. The fourth-power lanes and the accumulator of `sbr_foe_est` are written
+  inline and cannot be laid out alone, so the frequency estimator's piece is its CORDIC.
+  `sbr_fe_lane` keeps 8.4 ps of setup slack with its port budgets in synthesis. The `sbr_ctl`
+  layout predates the masking of `cmt_valid`, and the front-end piece was chosen before the
+  Gram-Schmidt step change.
 
 - One cover point is not reached in CI: a commit held over an outage of half the frame-number
   range (`cover_commit_outage_late`). It is reached by `top_commit_long_outage` under `make outage`,
