@@ -2631,15 +2631,60 @@ cycles per candidate (257 for the window and judgement, 263 for the fill that fo
 judgement, 41 from request to acknowledge) and 2,137,792 symbols for the scan alone. The generator
 now fills the next candidate while the window is measured, and the model check
 ``cdg_scan_budget`` gives 304 cycles per candidate and 1,183,808 symbols for the scan (see the
-generator document, Scan). The P = 64 harness has not run with that change. The other two scan
-points, seeds 2 to 8 of the scan and the remaining seeds up to 8 of the points with known
-dispersion were not run.
+generator document, Scan). The runs with that change follow in the next section.
 
 The following were not run with this RTL for lack of machine time: ``top_p64_model_ppm_p200``
 and ``top_p64_model_ppm_m200``, ``top_p64_loops_p200`` and ``top_p64_loops_m200``,
 ``make target1`` at ``P`` = 64 (ten runs of about 21,000 cycles, near 35 minutes each at this
 load), and every campus test, because the campus harness build waited for a build slot and was
 withdrawn.
+
+Results with the overlapped scan fill
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The metro harness at ``P`` = 64 was built again from the RTL with the overlapped scan fill
+(``VARIANT=metro P=64 bash dv/top/run_top.sh --build-only``), this time with the default
+``OPT_FAST=-O1`` of ``run_top.sh``. Verilator took 13 minutes at 7.6 GB. The first compile was
+stopped by the out-of-memory killer, because Verilator holds its 7.6 GB until the compilers end.
+The second build found the generated model unchanged and only compiled it. Its two fast
+translation units (about 212 MB of C++ each) took 32 and 47 minutes at ``-O1`` on a machine with a
+load average of 20 to 26, with up to 3.7 GB per compiler. With this build a scan run of about
+22,000 cycles took 140 to 230 s, and a ``+test=link`` run of 256 frames (about 21,000 cycles)
+8.5 minutes with about a quarter of a processor at a load average near 34. Each run held about
+200 MB.
+
+The blind scan (``target4_p64``, DP-QPSK at 12 dB, reset scan registers), each run alone with
+``P=64 bash dv/top/run_top.sh --one <name>``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - First frame (symbols)
+     - Chosen (ps/nm)
+     - State CD (symbols)
+   * - ``top_p64_acq_scan_cd-3700_s1``
+     - pass
+     - 1,381,248
+     - -3,640
+     - 1,183,744
+   * - ``top_p64_acq_scan_cd1200_s1``
+     - pass
+     - 1,400,384
+     - 1,290
+     - 1,183,744
+   * - ``top_p64_acq_scan_cd4900_s1``
+     - pass
+     - 1,386,624
+     - 4,860
+     - 1,183,360
+
+The time in state CD agrees, to within the 1,024-symbol poll, with the 1,183,808 symbols of the
+model check ``cdg_scan_budget``, and the steps from TR to the first frame took 130,304 to 149,952
+symbols. The worst run keeps 696,768 symbols of the 2^21-symbol limit. The scan chose the nearest
+candidate at -3,700 and 4,900 ps/nm and the second nearest, 90 ps/nm off, at 1,200 ps/nm, which
+is inside the one step that the test allows. Seeds 2 to 8 of the scan points were not run.
 
 Cover points
 ------------
