@@ -2686,6 +2686,95 @@ symbols. The worst run keeps 696,768 symbols of the 2^21-symbol limit. The scan 
 candidate at -3,700 and 4,900 ps/nm and the second nearest, 90 ps/nm off, at 1,200 ps/nm, which
 is inside the one step that the test allows. Seeds 2 to 8 of the scan points were not run.
 
+Target 1 on the same build (``P=64 JOBS=4 python3 dv/float/targets.py target1 --no-build``, seeds 3
+and 4, 256 frames per point) took 1,728 s at four jobs. Every run delivered its first frame
+after 221,696 to 231,424 symbols, inside the 2^18 symbols of the link test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - RTL BER
+     - Float BER
+     - RTL against theory
+     - RTL against float
+   * - 6.833 dB (QPSK)
+     - 1.523e-2
+     - 1.482e-2
+     - 0.127 dB
+     - 0.043 dB
+   * - 7.083 dB
+     - 1.291e-2
+     - 1.260e-2
+     - 0.121 dB
+     - 0.037 dB
+   * - 7.333 dB
+     - 1.088e-2
+     - 1.061e-2
+     - 0.119 dB
+     - 0.036 dB
+   * - 7.583 dB
+     - 9.092e-3
+     - 8.850e-3
+     - 0.118 dB
+     - 0.037 dB
+   * - 7.833 dB
+     - 7.468e-3
+     - 7.300e-3
+     - 0.107 dB
+     - 0.029 dB
+   * - 13.403 dB (16QAM)
+     - 1.486e-2
+     - 1.447e-2
+     - 0.146 dB
+     - 0.046 dB
+   * - 13.653 dB
+     - 1.282e-2
+     - 1.244e-2
+     - 0.145 dB
+     - 0.050 dB
+   * - 13.903 dB
+     - 1.100e-2
+     - 1.063e-2
+     - 0.149 dB
+     - 0.054 dB
+   * - 14.153 dB
+     - 9.283e-3
+     - 9.012e-3
+     - 0.138 dB
+     - 0.044 dB
+   * - 14.403 dB
+     - 7.880e-3
+     - 7.597e-3
+     - 0.149 dB
+     - 0.052 dB
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - RTL at BER 1e-2
+     - Float at BER 1e-2
+     - Against theory (0.2 dB)
+     - Against float (0.1 dB)
+     - Result
+   * - DP-QPSK
+     - 7.451 dB
+     - 7.415 dB
+     - 0.117 dB
+     - 0.036 dB
+     - Pass
+   * - DP-16QAM
+     - 14.044 dB
+     - 13.995 dB
+     - 0.141 dB
+     - 0.048 dB
+     - Pass
+
+The float receiver is 0.082 dB (DP-QPSK) and 0.092 dB (DP-16QAM) from theory on these records, as
+at ``P`` = 8. The 8-frame tests ``top_p64_awgn_qpsk`` and ``top_p64_awgn_16qam`` were not run on
+this build.
+
 Cover points
 ------------
 
