@@ -2775,6 +2775,75 @@ The float receiver is 0.082 dB (DP-QPSK) and 0.092 dB (DP-16QAM) from theory on 
 at ``P`` = 8. The 8-frame tests ``top_p64_awgn_qpsk`` and ``top_p64_awgn_16qam`` were not run on
 this build.
 
+Seeds 6 to 8 of every point with known dispersion (``target4_p64``), one run at a time with
+``P=64 bash dv/top/run_top.sh --one <name>``, all passed. Each took 16 to 87 s. SETTLE lasted
+64,512 to 65,984 symbols, as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Runs
+     - Passed
+     - Worst first frame (symbols)
+     - Limit (symbols)
+   * - DP-QPSK, 0 ps/nm
+     - 3
+     - 3
+     - 222,912
+     - 262,144
+   * - DP-QPSK, +2,500 ps/nm
+     - 3
+     - 3
+     - 228,160
+     - 262,144
+   * - DP-QPSK, -2,500 ps/nm
+     - 3
+     - 3
+     - 227,968
+     - 262,144
+   * - DP-QPSK, +5,000 ps/nm
+     - 3
+     - 3
+     - 226,688
+     - 262,144
+   * - DP-QPSK, -5,000 ps/nm
+     - 3
+     - 3
+     - 228,096
+     - 262,144
+   * - DP-16QAM, 0 ps/nm
+     - 3
+     - 3
+     - 227,712
+     - 262,144
+   * - DP-16QAM, +2,500 ps/nm
+     - 3
+     - 3
+     - 224,704
+     - 262,144
+   * - DP-16QAM, -2,500 ps/nm
+     - 3
+     - 3
+     - 227,264
+     - 262,144
+   * - DP-16QAM, +5,000 ps/nm
+     - 3
+     - 3
+     - 227,328
+     - 262,144
+   * - DP-16QAM, -5,000 ps/nm
+     - 3
+     - 3
+     - 227,264
+     - 262,144
+
+The worst run, DP-QPSK at +2,500 ps/nm with seed 8, keeps 33,984 symbols of margin. Seeds 1 to 5
+were not run again on this build, and neither were the tests of ``make test-p64`` (model, chain,
+8-frame, sampling-offset and loop tests). The campus harness at ``P`` = 64 was not built, because
+the metro build alone took over an hour on the shared machine, so ``target4_campus_p64`` and
+``bash dv/top/run_p64.sh campus`` did not run.
+
 Cover points
 ------------
 
