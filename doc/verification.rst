@@ -2653,7 +2653,7 @@ load average of 20 to 26, with up to 3.7 GB per compiler. With this build a scan
 8.5 minutes with about a quarter of a processor at a load average near 34. Each run held about
 200 MB.
 
-The blind scan (``target4_p64``, DP-QPSK at 12 dB, reset scan registers), each run alone with
+The blind scan (``target4_p64``, DP-QPSK at 12 dB, reset scan registers), each test run with
 ``P=64 bash dv/top/run_top.sh --one <name>``:
 
 .. list-table::
@@ -2679,12 +2679,33 @@ The blind scan (``target4_p64``, DP-QPSK at 12 dB, reset scan registers), each r
      - 1,386,624
      - 4,860
      - 1,183,360
+   * - ``top_p64_acq_scan_cd-3700_s2``
+     - pass
+     - 1,390,912
+     - -3,640
+     - 1,183,232
+   * - ``top_p64_acq_scan_cd1200_s2``
+     - pass
+     - 1,381,184
+     - 1,290
+     - 1,183,424
+   * - ``top_p64_acq_scan_cd4900_s2``
+     - pass
+     - 1,387,648
+     - 4,860
+     - 1,184,384
+   * - ``top_p64_acq_scan_cd-3700_s3``
+     - pass
+     - 1,388,032
+     - -3,640
+     - 1,184,192
 
 The time in state CD agrees, to within the 1,024-symbol poll, with the 1,183,808 symbols of the
 model check ``cdg_scan_budget``, and the steps from TR to the first frame took 130,304 to 149,952
 symbols. The worst run keeps 696,768 symbols of the 2^21-symbol limit. The scan chose the nearest
-candidate at -3,700 and 4,900 ps/nm and the second nearest, 90 ps/nm off, at 1,200 ps/nm, which
-is inside the one step that the test allows. Seeds 2 to 8 of the scan points were not run.
+candidate at -3,700 and 4,900 ps/nm and the second nearest, 90 ps/nm off, at 1,200 ps/nm with
+both seeds, which is inside the one step that the test allows. Seeds 3 to 8 of the scan points
+were not run, except seed 3 at -3,700 ps/nm.
 
 Target 1 on the same build (``P=64 JOBS=4 python3 dv/float/targets.py target1 --no-build``, seeds 3
 and 4, 256 frames per point) took 1,728 s at four jobs. Every run delivered its first frame

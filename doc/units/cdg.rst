@@ -284,9 +284,10 @@ compensator alone, against windows of 256 and 2,048 cycles). The start of each w
 therefore still carry the tone of the previous candidate. The model check ``scan_closed_loop_p64``
 of ``make test`` scans eight candidates 170 ps/nm apart around -3,700, 1,200 and 4,900 ps/nm at P
 = 64 on a noiseless channel, and the nearest candidate is chosen each time (-3,720, 1,180 and
-4,880 ps/nm). At the top level, DP-QPSK at 12 dB with the reset registers (seed 1 of each scan
-point of ``target4_p64``), the scan chose -3,640, 1,290 and 4,860 ps/nm, which is the nearest
-candidate at -3,700 and 4,900 ps/nm and the second nearest, 90 ps/nm off, at 1,200 ps/nm.
+4,880 ps/nm). At the top level, DP-QPSK at 12 dB with the reset registers (seeds 1
+and 2 of each scan point of ``target4_p64``), the scan chose -3,640, 1,290 and 4,860 ps/nm, which
+is the nearest candidate at -3,700 and 4,900 ps/nm and the second nearest, 90 ps/nm off, at 1,200
+ps/nm.
 
 Reset
 -----

@@ -130,7 +130,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | False slips, DP-QPSK at 7.3 dB | 6 in 4,800 frames, 1.25e-3 per frame, below 2.47e-3 at 95 % confidence, every frame in sequence | `make slips` |
 | Campus dispersion 0, +-500 and +-1,000 ps/nm | first frame after 138,648 to 182,872 symbols (limit 2^18), every LLR beat equal to the model | `make test` (`top_campus_cd_p500`, `top_campus_cd_p1000`), `make test-campus` |
 | Top level at P = 64, metro | with this release's RTL only target 1 and target 4 ran (rows below and above). On the RTL before this release's carrier-phase, front-end and timing changes: ten units equal to the model over 14,000 cycles, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.147 dB and DP-16QAM 0.187 dB over 8 frames, +-200 ppm pass, worst first frame 232,064 symbols (`top_p64_acquisition`). The loop tests, the model +-200 ppm runs and the campus build did not run (listed). The harness build needs 7.6 GB for Verilator (13 minutes), which it holds while the model compiles; at `OPT_FAST=-O1` the two compilers took up to 3.7 GB each and 47 minutes at a load average of 20 to 26 | `make test-p64` (metro part) |
-| Target 4 at P = 64, metro | with the overlapped scan fill: the scan seed-1 runs at -3,700, +1,200 and +4,900 ps/nm pass, worst 1,400,384 symbols (limit 2^21), the scan choosing the nearest candidate or its neighbour; seeds 6 to 8 of every known-dispersion point (30 runs) pass, worst 228,160 symbols (limit 2^18). On the RTL before this release's carrier-phase, front-end and timing changes seeds 1 to 5 of every known-dispersion point passed, worst 236,480 symbols. Seeds 2 to 8 of the scan were not run | `P=64 bash dv/top/run_top.sh --one <name>` on the tests of group `target4_p64` (`make target4`) |
+| Target 4 at P = 64, metro | with the overlapped scan fill: seeds 1 and 2 of the scan at -3,700, +1,200 and +4,900 ps/nm and seed 3 at -3,700 ps/nm pass, worst 1,400,384 symbols (limit 2^21), the scan choosing the nearest candidate or, at +1,200 ps/nm, its neighbour; seeds 6 to 8 of every known-dispersion point (30 runs) pass, worst 228,160 symbols (limit 2^18). On the RTL before this release's carrier-phase, front-end and timing changes seeds 1 to 5 of every known-dispersion point passed, worst 236,480 symbols. Seeds 3 to 8 of the other scan runs were not run | `P=64 bash dv/top/run_top.sh --one <name>` on the tests of group `target4_p64` (`make target4`) |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
 | Line and branch coverage and the cover points of the test plan | every unit at 92.3 % of lines or more and 93.3 % of branches or more (goal 90 %), the units with a testbench from their P = 8 unit tests and the other six and `rtl/common` from the metro top-level harness; 24 of 25 cover points hit, the last listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`) |
 | Formal proofs | the interpolator emits one symbol per NCO symbol interval in order (P = 2, unbounded) and the elastic buffer conserves symbols in order with bounded fill and delay (abc pdr, unbounded); no compensator block mixes coefficient banks and a swap takes effect at one block boundary for both polarizations (P = 8, transform replaced by its tag path, unbounded); every used LLR of the demapper lane has the sign of the hard decision and is never zero, for both modulations (unbounded, level bits with gains below 4,096); register port answers every request once; one commit in flight, each applied once. The same properties run as concurrent assertions in the Verilator tests | `make formal` |
@@ -163,19 +163,19 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   reached by any test.
 
 - At P = 64 only the metro build has run at the top level with this release's RTL, and only target
-  1, the three scan seed-1 runs of `target4_p64` and seeds 6 to 8 of its known-dispersion points.
-  The model, chain, 8-frame and loop tests of `make test-p64` ran on the RTL before this release's
-  carrier-phase, front-end and timing changes, and seeds 2 to 8 of the scan have not run. The scan
-  now takes 1,183,744 symbols in state CD, as the reference model gives, and the seed-1 runs reach
-  their first frame within 1,400,384 symbols (limit 2^21). The metric window opens in the cycle
-  after the swap acknowledge while the compensator output follows the swap by 89 cycles at P = 64,
-  so the first third of each window still carries the previous candidate. With noise the scan chose
-  the second nearest candidate at +1,200 ps/nm (1,290 against 1,120 ps/nm), which the test allows.
-  The campus P = 64 harness was not rebuilt, so `target4_campus_p64` and the campus part of `make
-  test-p64` have not run with this RTL (`top_campus_p64_acquisition` stays listed). At P = 64 the
-  reset settle time (SETTLE, 1,024 cycles) takes 2^16 symbols against 2^14 in the acquisition plan;
-  the worst known-dispersion acquisition keeps 33,984 symbols of margin with this release's RTL
-  (seeds 6 to 8) and kept 25,664 before it (seeds 1 to 5).
+  1, seven scan runs of `target4_p64` and seeds 6 to 8 of its known-dispersion points. The model,
+  chain, 8-frame and loop tests of `make test-p64` ran on the RTL before this release's
+  carrier-phase, front-end and timing changes, and 17 of the 24 scan runs have not run. The scan now
+  takes 1,183,232 to 1,184,384 symbols in state CD, as the reference model gives, and the scan runs
+  reach their first frame within 1,400,384 symbols (limit 2^21). The metric window opens in the
+  cycle after the swap acknowledge while the compensator output follows the swap by 89 cycles at P =
+  64, so the first third of each window still carries the previous candidate. With noise the scan
+  chose the second nearest candidate at +1,200 ps/nm (1,290 against 1,120 ps/nm) with both seeds,
+  which the test allows. The campus P = 64 harness was not rebuilt, so `target4_campus_p64` and the
+  campus part of `make test-p64` have not run with this RTL (`top_campus_p64_acquisition` stays
+  listed). At P = 64 the reset settle time (SETTLE, 1,024 cycles) takes 2^16 symbols against 2^14 in
+  the acquisition plan; the worst known-dispersion acquisition keeps 33,984 symbols of margin with
+  this release's RTL (seeds 6 to 8) and kept 25,664 before it (seeds 1 to 5).
 - The lock bit of timing recovery can rise while the phase passes zero with the integrator far
   from the offset, and then fall: `make tr-pullin-sweep` (the reference model over 1,440 pull-ins
   per P at 7.3 dB) finds 3 losses of lock at P = 64 and 2 at P = 8, and fails. At P = 64, 6 of
