@@ -2681,15 +2681,239 @@ cycles per candidate (257 for the window and judgement, 263 for the fill that fo
 judgement, 41 from request to acknowledge) and 2,137,792 symbols for the scan alone. The generator
 now fills the next candidate while the window is measured, and the model check
 ``cdg_scan_budget`` gives 304 cycles per candidate and 1,183,808 symbols for the scan (see the
-generator document, Scan). The P = 64 harness has not run with that change. The other two scan
-points, seeds 2 to 8 of the scan and the remaining seeds up to 8 of the points with known
-dispersion were not run.
+generator document, Scan). The runs with that change follow in the next section.
 
 The following were not run with this RTL for lack of machine time: ``top_p64_model_ppm_p200``
 and ``top_p64_model_ppm_m200``, ``top_p64_loops_p200`` and ``top_p64_loops_m200``,
 ``make target1`` at ``P`` = 64 (ten runs of about 21,000 cycles, near 35 minutes each at this
 load), and every campus test, because the campus harness build waited for a build slot and was
 withdrawn.
+
+Results with the overlapped scan fill
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The metro harness at ``P`` = 64 was built again from the RTL with the overlapped scan fill
+(``VARIANT=metro P=64 bash dv/top/run_top.sh --build-only``), this time with the default
+``OPT_FAST=-O1`` of ``run_top.sh``. Verilator took 13 minutes at 7.6 GB. The first compile was
+stopped by the out-of-memory killer, because Verilator holds its 7.6 GB until the compilers end.
+The second build found the generated model unchanged and only compiled it. Its two fast
+translation units (about 212 MB of C++ each) took 32 and 47 minutes at ``-O1`` on a machine with a
+load average of 20 to 26, with up to 3.7 GB per compiler. With this build a scan run of about
+22,000 cycles took 140 to 230 s, and a ``+test=link`` run of 256 frames (about 21,000 cycles)
+8.5 minutes with about a quarter of a processor at a load average near 34. Each run held about
+200 MB.
+
+The blind scan (``target4_p64``, DP-QPSK at 12 dB, reset scan registers), each test run with
+``P=64 bash dv/top/run_top.sh --one <name>``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - First frame (symbols)
+     - Chosen (ps/nm)
+     - State CD (symbols)
+   * - ``top_p64_acq_scan_cd-3700_s1``
+     - pass
+     - 1,381,248
+     - -3,640
+     - 1,183,744
+   * - ``top_p64_acq_scan_cd1200_s1``
+     - pass
+     - 1,400,384
+     - 1,290
+     - 1,183,744
+   * - ``top_p64_acq_scan_cd4900_s1``
+     - pass
+     - 1,386,624
+     - 4,860
+     - 1,183,360
+   * - ``top_p64_acq_scan_cd-3700_s2``
+     - pass
+     - 1,390,912
+     - -3,640
+     - 1,183,232
+   * - ``top_p64_acq_scan_cd1200_s2``
+     - pass
+     - 1,381,184
+     - 1,290
+     - 1,183,424
+   * - ``top_p64_acq_scan_cd4900_s2``
+     - pass
+     - 1,387,648
+     - 4,860
+     - 1,184,384
+   * - ``top_p64_acq_scan_cd-3700_s3``
+     - pass
+     - 1,388,032
+     - -3,640
+     - 1,184,192
+
+The time in state CD agrees, to within the 1,024-symbol poll, with the 1,183,808 symbols of the
+model check ``cdg_scan_budget``, and the steps from TR to the first frame took 130,304 to 149,952
+symbols. The worst run keeps 696,768 symbols of the 2^21-symbol limit. The scan chose the nearest
+candidate at -3,700 and 4,900 ps/nm and the second nearest, 90 ps/nm off, at 1,200 ps/nm with
+both seeds, which is inside the one step that the test allows. Seeds 3 to 8 of the scan points
+were not run, except seed 3 at -3,700 ps/nm.
+
+Target 1 on the same build (``P=64 JOBS=4 python3 dv/float/targets.py target1 --no-build``, seeds 3
+and 4, 256 frames per point) took 1,728 s at four jobs. Every run delivered its first frame
+after 221,696 to 231,424 symbols, inside the 2^18 symbols of the link test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - RTL BER
+     - Float BER
+     - RTL against theory
+     - RTL against float
+   * - 6.833 dB (QPSK)
+     - 1.523e-2
+     - 1.482e-2
+     - 0.127 dB
+     - 0.043 dB
+   * - 7.083 dB
+     - 1.291e-2
+     - 1.260e-2
+     - 0.121 dB
+     - 0.037 dB
+   * - 7.333 dB
+     - 1.088e-2
+     - 1.061e-2
+     - 0.119 dB
+     - 0.036 dB
+   * - 7.583 dB
+     - 9.092e-3
+     - 8.850e-3
+     - 0.118 dB
+     - 0.037 dB
+   * - 7.833 dB
+     - 7.468e-3
+     - 7.300e-3
+     - 0.107 dB
+     - 0.029 dB
+   * - 13.403 dB (16QAM)
+     - 1.486e-2
+     - 1.447e-2
+     - 0.146 dB
+     - 0.046 dB
+   * - 13.653 dB
+     - 1.282e-2
+     - 1.244e-2
+     - 0.145 dB
+     - 0.050 dB
+   * - 13.903 dB
+     - 1.100e-2
+     - 1.063e-2
+     - 0.149 dB
+     - 0.054 dB
+   * - 14.153 dB
+     - 9.283e-3
+     - 9.012e-3
+     - 0.138 dB
+     - 0.044 dB
+   * - 14.403 dB
+     - 7.880e-3
+     - 7.597e-3
+     - 0.149 dB
+     - 0.052 dB
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - RTL at BER 1e-2
+     - Float at BER 1e-2
+     - Against theory (0.2 dB)
+     - Against float (0.1 dB)
+     - Result
+   * - DP-QPSK
+     - 7.451 dB
+     - 7.415 dB
+     - 0.117 dB
+     - 0.036 dB
+     - Pass
+   * - DP-16QAM
+     - 14.044 dB
+     - 13.995 dB
+     - 0.141 dB
+     - 0.048 dB
+     - Pass
+
+The float receiver is 0.082 dB (DP-QPSK) and 0.092 dB (DP-16QAM) from theory on these records, as
+at ``P`` = 8. The 8-frame tests ``top_p64_awgn_qpsk`` and ``top_p64_awgn_16qam`` were not run on
+this build.
+
+Seeds 6 to 8 of every point with known dispersion (``target4_p64``), one run at a time with
+``P=64 bash dv/top/run_top.sh --one <name>``, all passed. Each took 16 to 87 s. SETTLE lasted
+64,512 to 65,984 symbols, as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Runs
+     - Passed
+     - Worst first frame (symbols)
+     - Limit (symbols)
+   * - DP-QPSK, 0 ps/nm
+     - 3
+     - 3
+     - 222,912
+     - 262,144
+   * - DP-QPSK, +2,500 ps/nm
+     - 3
+     - 3
+     - 228,160
+     - 262,144
+   * - DP-QPSK, -2,500 ps/nm
+     - 3
+     - 3
+     - 227,968
+     - 262,144
+   * - DP-QPSK, +5,000 ps/nm
+     - 3
+     - 3
+     - 226,688
+     - 262,144
+   * - DP-QPSK, -5,000 ps/nm
+     - 3
+     - 3
+     - 228,096
+     - 262,144
+   * - DP-16QAM, 0 ps/nm
+     - 3
+     - 3
+     - 227,712
+     - 262,144
+   * - DP-16QAM, +2,500 ps/nm
+     - 3
+     - 3
+     - 224,704
+     - 262,144
+   * - DP-16QAM, -2,500 ps/nm
+     - 3
+     - 3
+     - 227,264
+     - 262,144
+   * - DP-16QAM, +5,000 ps/nm
+     - 3
+     - 3
+     - 227,328
+     - 262,144
+   * - DP-16QAM, -5,000 ps/nm
+     - 3
+     - 3
+     - 227,264
+     - 262,144
+
+The worst run, DP-QPSK at +2,500 ps/nm with seed 8, keeps 33,984 symbols of margin. Seeds 1 to 5
+were not run again on this build, and neither were the tests of ``make test-p64`` (model, chain,
+8-frame, sampling-offset and loop tests). The campus harness at ``P`` = 64 was not built, because
+the metro build alone took over an hour on the shared machine, so ``target4_campus_p64`` and
+``bash dv/top/run_p64.sh campus`` did not run.
 
 Cover points
 ------------
