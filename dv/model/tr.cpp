@@ -25,6 +25,8 @@ void Tr::reset() {
   lock_ = false;
   err_sum_ = kErrSumIdle;
   below_ = 0;
+  x_mean_ = x_lag_ = 0;
+  since_limit_ = 0;
   step1_.clear();
   step1_det_.clear();
   step2_.clear();
@@ -317,9 +319,15 @@ void Tr::clock(const TrIn &in) {
     lock_ = false;
     err_sum_ = kErrSumIdle;
     below_ = 0;
+    x_mean_ = x_lag_ = 0;
+    since_limit_ = 0;
     arrivals.erase(t);
     step2_.erase(t);
   } else {
+    // the first step sees the frequency condition as it was before this cycle's second step
+    const i64 drift = x_mean_ - x_lag_;
+    const bool steady = drift < kDriftLimit && drift > -kDriftLimit && since_limit_ == kSlipHold;
+
     auto s2 = step2_.find(t);
     if (s2 != step2_.end()) {
       gain_kp = s2->second[0];
@@ -327,6 +335,14 @@ void Tr::clock(const TrIn &in) {
       const bool det = s2->second[2] != 0;
       step2_.erase(s2);
       loop_updates++;
+
+      // frequency condition, on X at the gain of its mode
+      const i64 x = det ? (X_ >> 1) : X_;
+      const i64 mean_before = x_mean_;
+      x_mean_ = x_mean_ - (x_mean_ >> 4) + x;
+      x_lag_ = x_lag_ - (x_lag_ >> 4) + (mean_before >> 4);
+      since_limit_ = (X_ == 32768 || X_ == -32768) ? 0 : std::min(since_limit_ + 1, kSlipHold);
+
       // the determinant counts the timing phase twice, so its gain is halved
       i64 g = X_ * (det ? 128 : 256);
       i64 inc = g >> gain_ki;
@@ -360,7 +376,7 @@ void Tr::clock(const TrIn &in) {
       err_sum_ = err_sum_ - (err_sum_ >> 4) + mag;
       below_ = err_sum_ < kLockRise ? std::min(below_ + 1, 4) : 0;
       // at P = 64 the lock bit waits for four small sums in a row, and falls at a higher sum
-      if (below_ >= (p_ <= 32 ? 1 : 4)) {
+      if (below_ >= (p_ <= 32 ? 1 : 4) && steady) {
         lock_ = true;
       } else if (err_sum_ >= (p_ <= 32 ? kLockFall : kLockFallLong)) {
         lock_ = false;

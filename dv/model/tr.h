@@ -85,6 +85,11 @@ class Tr {
   bool lock_ = false;
   i64 err_sum_ = kErrSumIdle;
   int below_ = 0;  // consecutive first steps with A below the rise threshold
+  // frequency condition: leaky mean of X, its lagged copy, second steps since X was at its limit
+  static constexpr i64 kDriftLimit = 98304;
+  static constexpr int kSlipHold = 48;
+  i64 x_mean_ = 0, x_lag_ = 0;
+  int since_limit_ = 0;
   int t_ = 15;
   std::map<i64, int> step1_;      // sum errors by arrival cycle
   std::map<i64, int> step1_det_;  // determinant errors by arrival cycle

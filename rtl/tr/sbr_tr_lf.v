@@ -36,6 +36,11 @@ module sbr_tr_lf #(
   localparam [ESUMW-1:0] LOCK_OFF = (P <= 32) ? 19'd196608 : 19'd229376;
   localparam GEAR = (P <= 32) ? 1 : 0;
   localparam [1:0] RISE_WAIT = (P <= 32) ? 2'd0 : 2'd3;
+  localparam DW = 21;
+  localparam signed [DW:0] DRIFT_LIMIT = 22'sd98304;
+  localparam [5:0] SLIP_HOLD = 6'd48;
+  localparam signed [EW-1:0] X_HI = 17'sd32768;
+  localparam signed [EW-1:0] X_LO = -17'sd32768;
   localparam [`SBR_SHIFT_W-1:0] ACQ_KP_STEP = 4'd1;
   localparam [`SBR_SHIFT_W-1:0] ACQ_KI_STEP = 4'd2;
 
@@ -59,8 +64,24 @@ module sbr_tr_lf #(
 
   // with the long loop delay the error swings through zero during pull-in, so
   // the lock bit waits for four small sums in a row there
+  // frequency condition. a leaky mean of X and a lagged copy of it differ by
+  // about 256 times the phase drift per loop block. the count of second steps
+  // since X was last at its limit keeps the lock bit down for a loop delay and
+  // two mean lengths after a slip, whose step of the proportional path the
+  // errors do not show until then.
+  reg signed [DW-1:0] x_mean;
+  reg signed [DW-1:0] x_lag;
+  reg [5:0] since_limit;
+
+  wire signed [EW-1:0] x_gained = ext_half ? (ext >>> 1) : ext;
+  wire signed [DW-1:0] x_mean_next = x_mean - (x_mean >>> 4) + {{(DW - EW) {x_gained[EW-1]}}, x_gained};
+  wire signed [DW-1:0] x_lag_next = x_lag - (x_lag >>> 4) + (x_mean >>> 4);
+  wire signed [DW:0] drift = {x_mean[DW-1], x_mean} - {x_lag[DW-1], x_lag};
+  wire at_limit = (ext == X_HI) || (ext == X_LO);
+  wire steady = (drift < DRIFT_LIMIT) && (drift > -DRIFT_LIMIT) && (since_limit == SLIP_HOLD);
+
   wire below = err_sum_next < LOCK_ON;
-  wire rise = below && ((RISE_WAIT == 2'd0) || (below_count == RISE_WAIT));
+  wire rise = below && steady && ((RISE_WAIT == 2'd0) || (below_count == RISE_WAIT));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,6 +111,22 @@ module sbr_tr_lf #(
           lock_r <= 1'b0;
         end
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_mean <= {DW{1'b0}};
+      x_lag <= {DW{1'b0}};
+      since_limit <= 6'd0;
+    end else if (!enable) begin
+      x_mean <= {DW{1'b0}};
+      x_lag <= {DW{1'b0}};
+      since_limit <= 6'd0;
+    end else if (ext_valid) begin
+      x_mean <= x_mean_next;
+      x_lag <= x_lag_next;
+      since_limit <= at_limit ? 6'd0 : (since_limit == SLIP_HOLD) ? SLIP_HOLD : since_limit + 6'd1;
     end
   end
 
