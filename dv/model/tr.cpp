@@ -26,7 +26,7 @@ void Tr::reset() {
   err_sum_ = kErrSumIdle;
   below_ = 0;
   x_mean_ = x_lag_ = 0;
-  since_limit_ = 0;
+  since_limit_ = kSlipHold;
   step1_.clear();
   step1_det_.clear();
   step2_.clear();
@@ -320,7 +320,7 @@ void Tr::clock(const TrIn &in) {
     err_sum_ = kErrSumIdle;
     below_ = 0;
     x_mean_ = x_lag_ = 0;
-    since_limit_ = 0;
+    since_limit_ = kSlipHold;
     arrivals.erase(t);
     step2_.erase(t);
   } else {

@@ -62,24 +62,26 @@ module sbr_tr_lf #(
   wire [ESUMW-1:0] err_mag_ext = {{(ESUMW - 15) {1'b0}}, err_mag};
   wire [ESUMW-1:0] err_sum_next = err_sum - (err_sum >> SUM_SHIFT) + err_mag_ext;
 
-  // with the long loop delay the error swings through zero during pull-in, so
-  // the lock bit waits for four small sums in a row there
   // frequency condition. a leaky mean of X and a lagged copy of it differ by
-  // about 256 times the phase drift per loop block. the count of second steps
-  // since X was last at its limit keeps the lock bit down for a loop delay and
-  // two mean lengths after a slip, whose step of the proportional path the
-  // errors do not show until then.
+  // about 256 times the phase drift per loop block. after X leaves its limit
+  // the errors show the step of the proportional path only one loop delay
+  // later, so the lock bit waits 48 second steps from then.
   reg signed [DW-1:0] x_mean;
   reg signed [DW-1:0] x_lag;
   reg [5:0] since_limit;
 
+  // the sign extension is kept out of the sum, because an unsigned operand
+  // there would make the shifts logical
   wire signed [EW-1:0] x_gained = ext_half ? (ext >>> 1) : ext;
-  wire signed [DW-1:0] x_mean_next = x_mean - (x_mean >>> 4) + {{(DW - EW) {x_gained[EW-1]}}, x_gained};
+  wire signed [DW-1:0] x_add = {{(DW - EW) {x_gained[EW-1]}}, x_gained};
+  wire signed [DW-1:0] x_mean_next = x_mean - (x_mean >>> 4) + x_add;
   wire signed [DW-1:0] x_lag_next = x_lag - (x_lag >>> 4) + (x_mean >>> 4);
   wire signed [DW:0] drift = {x_mean[DW-1], x_mean} - {x_lag[DW-1], x_lag};
   wire at_limit = (ext == X_HI) || (ext == X_LO);
   wire steady = (drift < DRIFT_LIMIT) && (drift > -DRIFT_LIMIT) && (since_limit == SLIP_HOLD);
 
+  // with the long loop delay the error swings through zero during pull-in, so
+  // the lock bit waits for four small sums in a row there
   wire below = err_sum_next < LOCK_ON;
   wire rise = below && steady && ((RISE_WAIT == 2'd0) || (below_count == RISE_WAIT));
 
@@ -118,11 +120,11 @@ module sbr_tr_lf #(
     if (!rst_n) begin
       x_mean <= {DW{1'b0}};
       x_lag <= {DW{1'b0}};
-      since_limit <= 6'd0;
+      since_limit <= SLIP_HOLD;
     end else if (!enable) begin
       x_mean <= {DW{1'b0}};
       x_lag <= {DW{1'b0}};
-      since_limit <= 6'd0;
+      since_limit <= SLIP_HOLD;
     end else if (ext_valid) begin
       x_mean <= x_mean_next;
       x_lag <= x_lag_next;
