@@ -1566,6 +1566,42 @@ of 36 (``ctl_p8`` 2.9 s, ``ctl_campus_p8`` 2.5 s, ``ctl_p64`` 57.8 s for 2,615,7
 cycles, against 36.8 s for ``ctl_p64`` with the former testbench). The build and run of
 ``ctl_p64`` peaked at 364 MB.
 
+Timing pull-in sweep
+~~~~~~~~~~~~~~~~~~~~
+
+``make tr-pullin-sweep`` drives the ``Tr`` class alone with the source of the timing unit tests
+at 7.3 dB, over the 120 seed indices of ``tests/cases/tr_pullin_seeds.txt`` and the twelve offsets
+and start phases of ``tr_p64`` (1,440 runs per P), and holds every run for 2^16 symbols after the
+rise of the lock bit. It fails on a loss of lock after the rise or on a run without lock in 2^15
+symbols, and it counts the runs over the 2^14 symbols of the acquisition plan. The timing unit
+document gives the method and the lock rule. With the frequency condition of the lock indicator:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Median lock (symbols)
+     - Slowest
+     - Over 2^14
+     - Lost lock
+     - Result
+   * - ``make tr-pullin-sweep`` (P = 64)
+     - 9,280
+     - 26,496
+     - 10
+     - 0
+     - passes
+   * - ``TR_PULLIN_P=8 make tr-pullin-sweep``
+     - 4,024
+     - 13,688
+     - 0
+     - 0
+     - passes
+
+Before that condition the sweep failed with three losses of lock at P = 64 and two at P = 8. The
+10 slow runs at P = 64 miss the acquisition plan and are listed in the README. The design and the
+model agree on the rule in ``tr_p8`` and ``tr_p64``, which compare the lock bit in every cycle.
+
 Control unit model
 ~~~~~~~~~~~~~~~~~~
 

@@ -473,7 +473,7 @@ timing phase twice, so its gain is halved to keep the loop bandwidth. X, the
 unwrapping and the lock indicator work on e as it comes, so in determinant mode
 they see the phase of the determinant. In any cycle in
 which ``seq_tr_en`` is low, X, I, u and the lock bit are set to zero and A to
-262,144, and a step falling in that cycle is dropped (a dropped first step
+262,144 (B, C and H as given under Lock indicator), and a step falling in that cycle is dropped (a dropped first step
 also drops its second step). The NCO then runs at the nominal spacing.
 ``tr_sts_freq`` is I. At lock ``-I * 2^-32`` is the offset of the symbol clock
 from the nominal rate of two input samples per symbol (positive when the input
@@ -526,28 +526,37 @@ run that loses lock or does not lock within 2^15 symbols. ``TR_PULLIN_P`` select
      - runs that lost lock
    * - 8
      - 1,440
-     - 3,960
-     - 5,816
-     - 7,864
-     - 10,936
+     - 4,024
+     - 5,944
+     - 8,760
+     - 13,688
      - 0
-     - 2
+     - 0
    * - 64
      - 1,440
-     - 9,152
-     - 11,392
-     - 15,104
-     - 19,456
-     - 6
-     - 3
+     - 9,280
+     - 11,712
+     - 15,936
+     - 26,496
+     - 10
+     - 0
 
-The sweep fails at both P, because of the runs that lost lock (see Lock indicator). The slow runs
+The sweep passes at both P. No run loses lock after the rise, which the frequency condition of the
+lock indicator holds back until the loop has settled (see Lock indicator). Before that condition
+the same sweep gave medians of 3,960 and 9,152 symbols, slowest runs of 10,936 and 19,456, and 6
+runs over 2^14 at P = 64, with two losses of lock at P = 8 and three at P = 64. The slow runs
 start a quarter, half or 3/4 symbol off at +-200 ppm, where the tone sits near the unstable point
 of the detector and noise decides the direction of the first slip. At P = 64 the loop runs on the
-tracking gains throughout, and 6 of the 1,440 runs (0.4 %) exceed the 2^14 symbols of the
-acquisition budget. None of them is among the runs of ``make test-tr-p64-long``, whose slowest
-lock is 16,000 symbols. Faster pull-in at P = 64 needs a shorter loop delay or a loop that
-compensates for it. A predictor that subtracts the phase steps of the last 16 loop blocks from the
+tracking gains throughout, and 10 of the 1,440 runs (0.7 %) exceed the 2^14 symbols of the
+acquisition budget, the slowest (seed index 65, +200 ppm, start 1/2) with 26,496. Seed indices 0
+to 8, the runs of ``make test-tr-p64-long``, lock within 16,128 symbols. Seed index 65 locked
+after 11,264 symbols without the frequency condition. A held rise leaves the loop unlocked, and so
+unwrapping X, where a locked loop would have settled. In a trial with a drift limit of 70,000,
+seed index 48 (+200 ppm, start 3/4) was held back at 10,200 symbols with the integrator 18 ppm
+off, slipped again while unlocked and locked after 32,256 symbols. Faster pull-in at P = 64 needs a
+shorter loop delay or a loop that compensates for it. With the frequency condition in place, a rise
+after the first small A at P = 64 instead of the fourth gave a median of 9,024 and still 10 runs
+over 2^14, and it was not kept. A predictor that subtracts the phase steps of the last 16 loop blocks from the
 error was tried in an earlier copy of the timing model with the acquisition gains at P = 64 and
 did not lower the number of slow runs, because the integrator then overshoots by about 50% after
 a start off by a quarter symbol or more.
@@ -583,13 +592,50 @@ so that A is about 16 times the mean of ``|e|`` over the last 16 loop blocks
 ``seq_tr_en`` is low, which is 16 times the mean magnitude of an error spread
 evenly over the turn. At P up to 32 ``tr_sts_lock`` falls with the error whose new A is
 196,608 or more (a mean of 12,288, 0.1875 turn), and it rises with the error whose
-new A is below 98,304 (a mean of 6,144, 0.094 turn). At P = 64 it falls with the error whose new
-A is 229,376 or more (a mean of 14,336, 0.219 turn), and it
-rises with the fourth error in a row whose new A is below 98,304. The count of
-such errors is cleared by reset, by ``seq_tr_en`` low and by every error whose
+new A is below 98,304 (a mean of 6,144, 0.094 turn) while the loop is steady (see below). At P = 64
+it falls with the error whose new A is 229,376 or more (a mean of 14,336, 0.219 turn), and it
+rises with the fourth error in a row whose new A is below 98,304, again only while the loop is
+steady. The count of such errors is cleared by reset, by ``seq_tr_en`` low and by every error whose
 new A is 98,304 or more, and it keeps counting while the lock bit is set.
 Otherwise the lock bit keeps its value. The step uses the lock bit from before
 the error for the choice of X.
+
+The frequency condition is kept by the second step. It updates two leaky sums B and C of the
+phase error X (as the first step of the same loop block left it) and a count H of second steps
+since X was last at its limit:
+
+::
+
+   x = X                         (sum mode of the first step)
+   x = X >>> 1                   (determinant mode of the first step)
+   C = C - floor(C / 16) + floor(B / 16)
+   B = B - floor(B / 16) + x
+   H = 0                         if X = 32768 or X = -32768
+   H = min(H + 1, 48)            otherwise
+
+C takes B from before the same step. B and C are signed 21-bit and H is 6 bits. After reset and
+in every cycle with ``seq_tr_en`` low, B and C are 0 and H is 48, because the NCO word has not
+stepped before the first second step. The loop is steady when
+``-98,304 < B - C < 98,304`` and H = 48. A first step sees B, C and H as they were before any second
+step of the same cycle, which matters at P = 64, where the second step of one loop block and the
+first step of the next share a cycle. The frequency condition only holds back the rise. The fall
+depends on A alone.
+
+B is 16 times a mean of x over about 16 loop blocks, and C is the same mean taken about 16 loop
+blocks earlier, so a phase error that drifts by s per loop block gives ``B - C`` of about 256 * s.
+The limit is therefore a drift of 384 (2^-16 turn) per loop block, a frequency error of about
+92 ppm, because 1 ppm moves the phase by 4.2 per loop block. In determinant mode x is halved
+for the same reason as the loop gain. In 60 runs per P at 7.3 dB (+200, -200 and 0 ppm, twenty
+noise seeds each, counted from 8,192 symbols after the rise), ``B - C`` had an rms of 14,908 at
+P = 64 and 12,717 at P = 8, and its largest magnitude was 77,086, so the condition does not hold
+back a settled loop.
+
+H covers a slip. While X is held at its limit the proportional path keeps u 2^20 (about 244 ppm)
+away from I. When X leaves the limit, u steps back by up to that much, but the errors of the next
+loop delay still show the timing under the old u, which drifted slowly. A and ``B - C`` can then
+both be small while the integrator is more than 100 ppm from the offset. The 48 loop blocks cover
+the loop delay at P = 64 (17 loop blocks) and twice the length of the means. The same value is
+used at every P.
 
 The thresholds follow from the tone phase error of a loop block, measured with
 the reference model on DP-QPSK with the loop locked (and with noise alone for
@@ -627,17 +673,12 @@ The error statistics at P = 8 and P = 64 agree within 2%, and the A columns
 are for P = 8. A rule that counts consecutive small errors would rarely fire at
 7.3 dB, where only 69% of the errors are inside 1/16 turn.
 
-While the loop pulls in, the lock bit can rise before the integrator has settled, because a phase
-that passes zero slowly also gives small errors for a while. In the 960 runs at +-200 ppm of
-``make tr-pullin-sweep`` the integrator was within 16.3 ppm of the offset at the rise of the lock
-bit in half of the runs at P = 64 (11.2 ppm at P = 8) and within 30.1 ppm in 99% of them
-(75.3 ppm at P = 8). At 0 ppm it was up to 59.3 ppm away at P = 64 and 139.8 ppm at P = 8.
-
-Such an early rise is followed by a fall in a few runs, which is a fault that is not fixed. The
-five runs that lost lock in the sweep are listed below. In each, the phase passed zero while the
-integrator was far from the offset, A stayed below 98,304 long enough for the rise, and the
-overshoot or slip that followed raised A to the fall threshold. Every run then locked again and
-held the offset.
+Without the frequency condition the lock bit could rise before the integrator had settled,
+because a phase that passes zero slowly also gives small errors for a while, and the integrator
+hardly moves while the errors are small. ``make tr-pullin-sweep`` then found five runs that lost
+lock after the rise. In each, the phase passed zero while the integrator was far from the offset,
+A stayed below 98,304 long enough for the rise, and the overshoot or slip that followed raised A to
+the fall threshold:
 
 .. list-table::
    :header-rows: 1
@@ -685,9 +726,14 @@ held the offset.
      - +271.8
      - 65
 
-The error sum alone cannot tell such a pass from lock, because the integrator hardly moves while
-the errors are small. A rule that also needs a settled frequency (for example a bound on the
-change of the unwrapped phase error over the window of A) has not been designed.
+The two runs at P = 8 drifted at 120 to 140 ppm through zero and are held back by ``B - C``. In the
+three runs at P = 64, X had been at its limit until 18 to 22 loop blocks before the rise, and the
+errors of those blocks still showed the slow drift under the proportional step. In trials of the
+model at P = 64, ``B - C`` alone (with limits of 50,000 and 70,000) let all three rise early and lose
+lock, as well as a fourth run (seed index 48, +200 ppm, start 3/4), while H alone removed every loss
+of lock there. A bound on the change of the integrator over a window cannot separate these cases, because
+in seed index 85 the integrator moved by 6 ppm over the 16 loop blocks before the rise, no more
+than it wanders in tracking.
 
 At P = 64 the lock bit rises with the fourth error in a row whose new A is below 98,304, which
 filters a dip of up to three loop blocks and delays the first lock by three loop blocks (192
@@ -824,7 +870,7 @@ Reset
 
 ``rst_n`` clears the NCO phase, the loop filter, the lock bit and its count, the detector
 mode and its counter, the tone accumulators, the elastic buffer fill, the pipeline valid flags and the index
-counter, and sets A to 262,144. Beats restart at index 0 with the samples of input block 0 (the first
+counter, clears B and C, and sets A to 262,144 and H to 48. Beats restart at index 0 with the samples of input block 0 (the first
 cycle after reset). The first beat is output in cycle 11, because the buffer
 holds W symbols only after blocks 0 and 1. The inputs are taken in every cycle
 from cycle 0 on, and the NCO advances in every cycle whether or not
@@ -892,6 +938,12 @@ below 98,304 and falls only with A of 196,608 or more (229,376 at P = 64), that 
 with the lock bit low after a cycle with ``seq_tr_en`` low, and that the loop
 filter uses ``ctl_tr_kp`` and ``ctl_tr_ki`` unchanged while the lock bit is set.
 
+The rows of ``tr_p8`` and ``tr_p64`` are from runs with the frequency condition of the lock
+indicator (``bash dv/scripts/run_unit.sh tr_p8``, ``tr_p64``). It delayed the rise at 7.3 dB and
++200 ppm at P = 8 (from 3,256 to 5,560 symbols) and at -200 ppm at P = 64 (from 9,536 to 11,328),
+and the first phase at P = 64 (from 7,296 to 8,448). The row of ``tr_p16`` is from before the
+change and has not been repeated.
+
 .. list-table::
    :header-rows: 1
 
@@ -905,7 +957,7 @@ filter uses ``ctl_tr_kp`` and ``ctl_tr_ki`` unchanged while the lock bit is set.
    * - ``tr_p8``
      - 8
      - 3,064 / 3,472 / 4,664 / 1,848 / 2,808
-     - 3,704 / 3,256 / 5,880
+     - 3,704 / 5,560 / 5,880
      - 0.0097 / 0.0120 / 0.0076
      - 6,392
      - passes
@@ -918,8 +970,8 @@ filter uses ``ctl_tr_kp`` and ``ctl_tr_ki`` unchanged while the lock bit is set.
      - passes
    * - ``tr_p64``
      - 64
-     - 7,296 / 7,488 / 8,896 / 8,704 / 8,896
-     - 9,728 / 9,664 / 9,536
+     - 8,448 / 7,488 / 8,896 / 8,704 / 8,896
+     - 9,728 / 9,664 / 11,328
      - 0.0178 / 0.0159 / 0.0119
      - 11,776
      - passes
@@ -928,11 +980,12 @@ filter uses ``ctl_tr_kp`` and ``ctl_tr_ki`` unchanged while the lock bit is set.
 its build to about three minutes. Its 0 ppm phase uses kp = 2, which is close
 to the stability limit at P = 64.
 
-``make test-tr-p64-long`` passes. Its 108 resets lock after a median of 9,280
-symbols (90th percentile 11,584, slowest 16,000), none over 2^14 symbols and
-none with a loss of lock. The slowest run is within 384 symbols of the limit,
-so the acquisition margin at P = 64 is small. On other seeds ``make tr-pullin-sweep`` gives
-0.4 % of runs over 2^14 symbols and some losses of lock (Loop filter).
+``make test-tr-p64-long`` passed before the frequency condition of the lock indicator. Its 108
+resets locked after a median of 9,280 symbols (90th percentile 11,584, slowest 16,000), none over
+2^14 symbols and none with a loss of lock. It has not been run since. The same runs in
+``make tr-pullin-sweep`` (seed indices 0 to 8) now lock within 16,128 symbols, 256 symbols inside
+the limit, so the acquisition margin at P = 64 is small. Over all its seeds the sweep gives 0.7 %
+of runs over 2^14 symbols and no loss of lock (Loop filter).
 
 ``tr_campus_p8`` builds the campus unit at P = 8 and drives it with framed DP-QPSK from the
 top-level channel model (roll-off 0.2, 8-bit ADC at a lane rms of 32 codes) with dispersion and

@@ -124,7 +124,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Target 3, reconfiguration under traffic | 21 modulation switches, tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip; the same for campus switches and tap-count and step commits | `make target3`, `make test` (`top_campus_mod_switch`, `top_campus_taps_step`) |
 | Dispersion swept from -5,000 to +5,000 ps/nm and back under traffic, channel following each step | 200 steps each way, one swap per step, grid held, no error or slip | `make sweep` |
 | Target 4, acquisition from reset at 0, +-2,500 and +-5,000 ps/nm (DP-QPSK and DP-16QAM) and with the blind scan at three dispersions, and relock | worst 144,808 symbols with known dispersion (limit 2^18) and relock 151,160 (`make target4` on this release before the overlapped scan fill); with the scan 1,140,096 (limit 2^21, the three scan runs after that change, each run alone with `dv/top/run_top.sh --one`) | `make target4` |
-| Timing pull-in from reset at 7.3 dB, reference model, 1,440 runs per size | P = 64: median 9,152 symbols, slowest 19,456, 6 over 2^14, 3 losses of lock after pull-in; P = 8: median 3,960, slowest 10,936, 2 losses of lock (listed) | `make tr-pullin-sweep` |
+| Timing pull-in from reset at 7.3 dB, reference model, 1,440 runs per size, with the frequency condition of the lock indicator | no loss of lock after pull-in at either size. P = 64: median 9,280 symbols, 99th percentile 15,936, slowest 26,496, 10 over 2^14 (listed); P = 8: median 4,024, slowest 13,688, none over 2^14 | `make tr-pullin-sweep`, `TR_PULLIN_P=8 make tr-pullin-sweep` |
 | Commit held over a 32,800-frame outage | applied late at frame 45,386, 32,831 frames on, relock in 155,136 symbols (before the last change of the commit output) | `make outage` |
 | False slips, DP-QPSK at 7.3 dB | 6 in 4,800 frames, 1.25e-3 per frame, below 2.47e-3 at 95 % confidence, every frame in sequence | `make slips` |
 | Campus dispersion 0, +-500 and +-1,000 ps/nm | first frame after 138,648 to 182,872 symbols (limit 2^18), every LLR beat equal to the model | `make test` (`top_campus_cd_p500`, `top_campus_cd_p1000`), `make test-campus` |
@@ -176,12 +176,13 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   have not run with this RTL (`top_campus_p64_acquisition` stays listed). At P = 64 the reset
   settle time (SETTLE, 1,024 cycles) takes 2^16 symbols against 2^14 in the acquisition plan; the
   worst known-dispersion acquisition keeps 25,664 symbols of margin.
-- The lock bit of timing recovery can rise while the phase passes zero with the integrator far
-  from the offset, and then fall: `make tr-pullin-sweep` (the reference model over 1,440 pull-ins
-  per P at 7.3 dB) finds 3 losses of lock at P = 64 and 2 at P = 8, and fails. At P = 64, 6 of
-  its pull-ins take over 2^14 symbols (slowest 19,456). The fall threshold at P = 64 was raised,
-  which is a partial measure; a lock rule with a frequency condition is not designed.
-  `tr_p64` (24 pull-ins) and `make test-tr-p64-long` (108, slowest 16,000) pass.
+- Timing pull-in at P = 64 misses the 2^14 symbols of the acquisition plan in 10 of the 1,440 runs
+  of `make tr-pullin-sweep` (reference model at 7.3 dB, slowest 26,496 symbols at +200 ppm with a
+  start half a symbol off). The lock bit now rises only when the phase drift is small and X has
+  not been at its limit for 48 loop blocks, and the sweep has no loss of lock at P = 8 or 64. A
+  rise after the first small error sum instead of the fourth did not lower the count of slow runs.
+  The runs of `make test-tr-p64-long` lock within 16,128 symbols in the sweep, but that target has
+  not been run on the RTL since the change.
 - Timing at 480 MHz is not complete. `sbr_cdc` and campus `sbr_tr` (with the lagged cross
   products) have not been synthesized at P = 64, and `sbr_cpr` has been synthesized whole at P = 8
   only (35.6 ps, `make synth`); at P = 64 only its classes were timed alone. `sbr_tr_det` and
