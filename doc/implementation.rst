@@ -265,6 +265,17 @@ half a turn and the lock count was added
      - 293.8
      - 342.3
      - 79.2
+   * - ``sbr_tr_lf`` with the frequency condition of the lock indicator
+     - 64
+     - 1,675
+     - 137
+     - 279.0
+     - 309.9
+     - 79.8
+
+The frequency condition adds two 21-bit leaky sums, a 6-bit count and their comparison (571 cells
+and 48 flip-flops). Its row was measured with the same command in 58 s and 135 MB. The layout of
+``sbr_tr_loop`` and the whole-unit figures below predate it.
 
 The same run of ``sbr_tr_det``, which now takes the last interpolant of the previous block from
 ``sbr_tr_ted``, was stopped in technology mapping when the shared machine ran out of memory, and

@@ -137,8 +137,8 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
 | Elaboration at P = 64 | campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB); the unit checks of both builds not run (`SBR_UNITS` now selects units) | `make elab-full` |
-| Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps. The timing-loop piece (`sbr_tr_loop`): 5,437 cells, setup 570.6 ps, hold 12.8 ps (slow) and 30.7 ps (fast), both gate-level checks pass on the routed netlist. One frame-sync lane (`sbr_fs_lane`): 14,628 cells, setup 495.3 ps, hold 83.8 ps (slow) and 51.2 ps (fast), both gate-level checks pass. All with every net routed and no routing or antenna violation. The pieces of the other six units are chosen and not laid out (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
-| Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro 314.3 ps, campus 55.2 ps), `sbr_tr` metro with the determinant detector (342.3 ps), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_dmap`, `sbr_ctl`, `sbr_foe`, `sbr_cdg`, `sbr_fs` (metro, and campus with 326.9 ps) and `sbr_fe`; the slip detector and each P-dependent class of `sbr_cpr` alone at P = 64; every unit at P = 8, `sbr_cpr` with 35.6 ps and 1,425,064 cells. Campus `sbr_tr`, `sbr_cpr` and `sbr_cdc` are not run at P = 64 (listed). `SBR_JOBS` and `SBR_STEPS` split a run into class syntheses and parallel timing | `make synth` (`doc/implementation.rst`) |
+| Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps. The timing-loop piece (`sbr_tr_loop`, before the frequency condition of the lock indicator): 5,437 cells, setup 570.6 ps, hold 12.8 ps (slow) and 30.7 ps (fast), both gate-level checks pass on the routed netlist. One frame-sync lane (`sbr_fs_lane`): 14,628 cells, setup 495.3 ps, hold 83.8 ps (slow) and 51.2 ps (fast), both gate-level checks pass. All with every net routed and no routing or antenna violation. The pieces of the other six units are chosen and not laid out (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
+| Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro 314.3 ps, campus 55.2 ps), `sbr_tr` metro with the determinant detector (342.3 ps, before the frequency condition of the lock indicator, with which `sbr_tr_lf` alone keeps 279.0 ps), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_dmap`, `sbr_ctl`, `sbr_foe`, `sbr_cdg`, `sbr_fs` (metro, and campus with 326.9 ps) and `sbr_fe`; the slip detector and each P-dependent class of `sbr_cpr` alone at P = 64; every unit at P = 8, `sbr_cpr` with 35.6 ps and 1,425,064 cells. Campus `sbr_tr`, `sbr_cpr` and `sbr_cdc` are not run at P = 64 (listed). `SBR_JOBS` and `SBR_STEPS` split a run into class syntheses and parallel timing | `make synth` (`doc/implementation.rst`) |
 | CI on a clean clone | on a merge commit of this release before the monitor tests, the waiver of m10 and the fix of the static phase-search functions: lint, formal and coverage passed and the tests gave 221 passed, 0 failed, 1 known failure (`top_awgn_16qam`), while elaboration failed on those functions and m10 survived (both settled in later commits); 3,092 s in all beside other runs, of which 1,589 s of mutants. A full run of the final commit was started and had not finished when these results were written | `.ci/run` |
 
 ## Known issues
