@@ -1600,7 +1600,32 @@ document gives the method and the lock rule. With the frequency condition of the
 
 Before that condition the sweep failed with three losses of lock at P = 64 and two at P = 8. The
 10 slow runs at P = 64 miss the acquisition plan and are listed in the README. The design and the
-model agree on the rule in ``tr_p8`` and ``tr_p64``, which compare the lock bit in every cycle.
+model agree on the rule in ``tr_p8`` and ``tr_p64``, which compare the lock bit in every cycle, and
+both pass.
+
+On the P = 8 metro harness with the new rule (``bash dv/top/run_top.sh --one <name>``), the ten
+unit comparisons of ``top_model`` pass (the folded test prints one line per unit and no line of
+its own, so ``--one`` reports no result for it), and so do ``top_model_chain_qpsk``,
+``top_model_chain_16qam`` and ``top_dgd_2p5``. Five lines of ``tests/cases/target4.txt`` pass with
+these first frames (limit 2^18 symbols):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - First frame (symbols)
+   * - ``top_acq_m0_cd-2500``
+     - 140,792
+   * - ``top_acq_m0_cd5000``
+     - 142,120
+   * - ``top_acq_m1_cd0``
+     - 144,808
+   * - ``top_acq_m1_cd-5000``
+     - 142,040
+   * - ``top_relock``
+     - relock in 151,160
+
+``top_acq_m1_cd0`` and ``top_relock`` give the figures recorded for this release before the change.
 
 Control unit model
 ~~~~~~~~~~~~~~~~~~

@@ -54,6 +54,7 @@ void Tr::reset() {
   sts_lock = false;
   sts_freq = 0;
   err_sum = static_cast<int>(kErrSumIdle);
+  drift = 0;
   last_symbols = 0;
   det_block = -1;
   det_r = det_q = 0;
@@ -293,6 +294,7 @@ void Tr::present() {
   sts_lock = lock_;
   sts_freq = static_cast<int32_t>(I_);
   err_sum = static_cast<int>(err_sum_);
+  drift = static_cast<int>(x_mean_ - x_lag_);
 }
 
 void Tr::clock(const TrIn &in) {

@@ -32,6 +32,7 @@ class Tr {
   bool sts_lock = false;
   int32_t sts_freq = 0;
   int err_sum = 0;  // lock indicator sum A after the last cycle
+  int drift = 0;    // frequency condition B - C after the last cycle
   int last_symbols = 0;  // symbols of the latest nco block
   i64 nco_phase = 0;  // phase of the next nco block, 2^-24 sample
   i64 nco_step = 0;   // spacing word f of the latest nco block

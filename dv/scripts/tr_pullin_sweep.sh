@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Pull-in sweep of the timing model at P = 64 and 7.3 dB over the seeds of tests/cases/tr_pullin_seeds.txt.
+# Pull-in sweep of the timing model at 7.3 dB over the seeds of tests/cases/tr_pullin_seeds.txt, at P = 64 unless TR_PULLIN_P is set.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 2
@@ -12,5 +12,5 @@ if ! g++ -std=c++17 -O2 -Wall -Wextra -o "$build/pullin_sweep" dv/unit/tr_p64/pu
 fi
 "$build/pullin_sweep" tests/cases/tr_pullin_seeds.txt "${TR_PULLIN_P:-64}" 7.3 65536 "${JOBS:-2}" >"$build/run.log" 2>&1
 status=$?
-tail -2 "$build/run.log"
+tail -3 "$build/run.log"
 exit $status

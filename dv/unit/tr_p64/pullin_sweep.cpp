@@ -26,6 +26,7 @@ struct Run {
   int drops = 0;   // cycles without lock after its first rise
   double freq_at_lock = 0;
   double freq_end = 0;
+  long drift = 0;  // largest |B - C| from 2^13 symbols after the rise on
 };
 
 double ppm_of(int32_t freq) { return -static_cast<double>(freq) * 1.0e6 / 4294967296.0; }
@@ -53,6 +54,7 @@ Run pull_in(int p, double ppm, double start, int seed, double esn0, long hold_sy
       end = cycle + hold_symbols / p;
     }
     if (!tr.sts_lock && r.lock >= 0) r.drops++;
+    if (r.lock >= 0 && cycle * p >= r.lock + 8192) r.drift = std::max(r.drift, std::labs(tr.drift));
     if (r.lock < 0 && cycle > limit) break;
     // the source draws its noise in call order, so the order is that of the testbench
     for (int k = 0; k < 2 * p; k++)
@@ -130,7 +132,7 @@ int main(int argc, char **argv) {
       for (size_t i = static_cast<size_t>(worker); i < total; i += static_cast<size_t>(jobs)) {
         const int seed = seeds[i / 12], o = static_cast<int>(i % 12) / 4, quarter = static_cast<int>(i % 4);
         const Run r = pull_in(p, offsets[o], 0.25 * quarter, 40 + 12 * seed + 4 * o + quarter, esn0, hold);
-        std::fprintf(out, "%zu %ld %d %.1f %.1f\n", i, r.lock, r.drops, r.freq_at_lock, r.freq_end);
+        std::fprintf(out, "%zu %ld %d %.1f %.1f %ld\n", i, r.lock, r.drops, r.freq_at_lock, r.freq_end, r.drift);
       }
       std::fclose(out);
       _exit(0);
@@ -142,7 +144,7 @@ int main(int argc, char **argv) {
   for (FILE *in : results) {
     size_t i;
     Run r;
-    while (std::fscanf(in, "%zu %ld %d %lf %lf", &i, &r.lock, &r.drops, &r.freq_at_lock, &r.freq_end) == 5 &&
+    while (std::fscanf(in, "%zu %ld %d %lf %lf %ld", &i, &r.lock, &r.drops, &r.freq_at_lock, &r.freq_end, &r.drift) == 6 &&
            i < total) {
       r.seed = seeds[i / 12];
       r.ppm = offsets[(i % 12) / 4];
@@ -166,7 +168,9 @@ int main(int argc, char **argv) {
 
   std::vector<long> locks;
   int late = 0, dropped = 0, missing = 0;
+  long drift = 0;
   for (const Run &r : runs) {
+    drift = std::max(drift, r.drift);
     if (r.lock < 0) {
       missing++;
       continue;
@@ -181,6 +185,7 @@ int main(int argc, char **argv) {
               "%d over 2^14, %d without lock in 2^15, %d lost lock within %ld symbols after it\n",
               p, esn0, seeds.size(), runs.size(), pct(0.5), pct(0.9), pct(0.99), locks.empty() ? -1L : locks.back(),
               late, missing, dropped, hold);
+  std::printf("largest |B - C| of the lock indicator from 2^13 symbols after the rise: %ld (limit 98304)\n", drift);
   // a run over 2^14 symbols misses the pull-in budget and is counted, a loss of lock is a fault
   if (missing || dropped) {
     std::printf("FAIL tr_pullin_sweep\n");
