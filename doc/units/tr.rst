@@ -980,11 +980,11 @@ change and has not been repeated.
 its build to about three minutes. Its 0 ppm phase uses kp = 2, which is close
 to the stability limit at P = 64.
 
-``make test-tr-p64-long`` passed before the frequency condition of the lock indicator. Its 108
-resets locked after a median of 9,280 symbols (90th percentile 11,584, slowest 16,000), none over
-2^14 symbols and none with a loss of lock. It has not been run since. The same runs in
-``make tr-pullin-sweep`` (seed indices 0 to 8) now lock within 16,128 symbols, 256 symbols inside
-the limit, so the acquisition margin at P = 64 is small. Over all its seeds the sweep gives 0.7 %
+``make test-tr-p64-long`` passes with the frequency condition of the lock indicator. Its 108
+resets lock after a median of 9,344 symbols (slowest 16,128, against 9,280 and 16,000 before the
+change), none over 2^14 symbols and none with a loss of lock, the same as seed indices 0 to 8 of
+``make tr-pullin-sweep``. The slowest run is 256 symbols inside the limit, so the acquisition
+margin at P = 64 is small. Over all its seeds the sweep gives 0.7 %
 of runs over 2^14 symbols and no loss of lock (Loop filter).
 
 ``tr_campus_p8`` builds the campus unit at P = 8 and drives it with framed DP-QPSK from the

@@ -181,8 +181,7 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   start half a symbol off). The lock bit now rises only when the phase drift is small and X has
   not been at its limit for 48 loop blocks, and the sweep has no loss of lock at P = 8 or 64. A
   rise after the first small error sum instead of the fourth did not lower the count of slow runs.
-  The runs of `make test-tr-p64-long` lock within 16,128 symbols in the sweep, but that target has
-  not been run on the RTL since the change.
+  `tr_p64` (24 pull-ins) and `make test-tr-p64-long` (108, slowest 16,128) pass.
 - Timing at 480 MHz is not complete. `sbr_cdc` and campus `sbr_tr` (with the lagged cross
   products) have not been synthesized at P = 64, and `sbr_cpr` has been synthesized whole at P = 8
   only (35.6 ps, `make synth`); at P = 64 only its classes were timed alone. `sbr_tr_det` and
