@@ -625,10 +625,10 @@ B is 16 times a mean of x over about 16 loop blocks, and C is the same mean take
 blocks earlier, so a phase error that drifts by s per loop block gives ``B - C`` of about 256 * s.
 The limit is therefore a drift of 384 (2^-16 turn) per loop block, a frequency error of about
 92 ppm, because 1 ppm moves the phase by 4.2 per loop block. In determinant mode x is halved
-for the same reason as the loop gain. In 60 runs per P at 7.3 dB (+200, -200 and 0 ppm, twenty
-noise seeds each, counted from 8,192 symbols after the rise), ``B - C`` had an rms of 14,908 at
-P = 64 and 12,717 at P = 8, and its largest magnitude was 77,086, so the condition does not hold
-back a settled loop.
+for the same reason as the loop gain. Over the 1,440 runs of ``make tr-pullin-sweep`` at P = 64,
+counted from 2^13 symbols after the rise to the end of the hold, the largest magnitude of ``B - C``
+was 77,086, so the condition does not hold back a settled loop. The sweep prints this figure for
+each P.
 
 H covers a slip. While X is held at its limit the proportional path keeps u 2^20 (about 244 ppm)
 away from I. When X leaves the limit, u steps back by up to that much, but the errors of the next
