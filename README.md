@@ -181,7 +181,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   start half a symbol off). The lock bit now rises only when the phase drift is small and X has
   not been at its limit for 48 loop blocks, and the sweep has no loss of lock at P = 8 or 64. A
   rise after the first small error sum instead of the fourth did not lower the count of slow runs.
-  `tr_p64` (24 pull-ins) and `make test-tr-p64-long` (108, slowest 16,128) pass.
+  `tr_p64` (24 pull-ins) and `make test-tr-p64-long` (108, slowest 16,128) pass. Of the top level
+  only `top_model`, the two `top_model_chain` tests, `top_dgd_2p5`, five lines of `target4` and
+  `top_campus_cd_p500` have run with the new rule (`doc/verification.rst`, Timing pull-in sweep).
 - Timing at 480 MHz is not complete. `sbr_cdc` and campus `sbr_tr` (with the lagged cross
   products) have not been synthesized at P = 64, and `sbr_cpr` has been synthesized whole at P = 8
   only (35.6 ps, `make synth`); at P = 64 only its classes were timed alone. `sbr_tr_det` and
