@@ -556,7 +556,8 @@ seed index 48 (+200 ppm, start 3/4) was held back at 10,200 symbols with the int
 off, slipped again while unlocked and locked after 32,256 symbols. Faster pull-in at P = 64 needs a
 shorter loop delay or a loop that compensates for it. With the frequency condition in place, a rise
 after the first small A at P = 64 instead of the fourth gave a median of 9,024 and still 10 runs
-over 2^14, and it was not kept. A predictor that subtracts the phase steps of the last 16 loop blocks from the
+over 2^14, and ki_s = ctl_tr_ki + 1 until lock at P = 64 (the integral gain halved during pull-in)
+gave a median of 13,312 and 150 runs over 2^14. Neither was kept. A predictor that subtracts the phase steps of the last 16 loop blocks from the
 error was tried in an earlier copy of the timing model with the acquisition gains at P = 64 and
 did not lower the number of slow runs, because the integrator then overshoots by about 50% after
 a start off by a quarter symbol or more.

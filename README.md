@@ -178,9 +178,11 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   worst known-dispersion acquisition keeps 25,664 symbols of margin.
 - Timing pull-in at P = 64 misses the 2^14 symbols of the acquisition plan in 10 of the 1,440 runs
   of `make tr-pullin-sweep` (reference model at 7.3 dB, slowest 26,496 symbols at +200 ppm with a
-  start half a symbol off). The lock bit now rises only when the phase drift is small and X has
-  not been at its limit for 48 loop blocks, and the sweep has no loss of lock at P = 8 or 64. A
-  rise after the first small error sum instead of the fourth did not lower the count of slow runs.
+  start half a symbol off). The lock bit now rises only when the phase drift is small and the
+  unwrapped phase error has not been at its limit for 48 loop blocks, and the sweep has no loss of
+  lock at P = 8 or 64. Two changes for faster pull-in were tried in the model and not kept: a rise
+  after the first small error sum instead of the fourth (still 10 runs over 2^14) and a halved
+  integral gain until lock (150 runs over 2^14).
   `tr_p64` (24 pull-ins) and `make test-tr-p64-long` (108, slowest 16,128) pass. Of the top level
   only `top_model`, the two `top_model_chain` tests, `top_dgd_2p5`, five lines of `target4` and
   `top_campus_cd_p500` have run with the new rule (`doc/verification.rst`, Timing pull-in sweep).
