@@ -628,8 +628,8 @@ The limit is therefore a drift of 384 (2^-16 turn) per loop block, a frequency e
 92 ppm, because 1 ppm moves the phase by 4.2 per loop block. In determinant mode x is halved
 for the same reason as the loop gain. Over the 1,440 runs of ``make tr-pullin-sweep`` at P = 64,
 counted from 2^13 symbols after the rise to the end of the hold, the largest magnitude of ``B - C``
-was 77,086, so the condition does not hold back a settled loop. The sweep prints this figure for
-each P.
+was 77,086 (76,183 at P = 8), so the condition does not hold back a settled loop. The sweep prints
+this figure for each P.
 
 H covers a slip. While X is held at its limit the proportional path keeps u 2^20 (about 244 ppm)
 away from I. When X leaves the limit, u steps back by up to that much, but the errors of the next
