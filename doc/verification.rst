@@ -1625,7 +1625,10 @@ these first frames (limit 2^18 symbols):
    * - ``top_relock``
      - relock in 151,160
 
-``top_acq_m1_cd0`` and ``top_relock`` give the figures recorded for this release before the change.
+Every figure equals that of the RTL before the change, so the rule did not move the acquisition
+time in these runs. ``top_acq_m1_cd0`` and ``top_relock`` give the figures recorded for this release,
+and the other three were run again on a harness built from the commit before the change, with the
+same states and cycles of the sequencer.
 On the campus P = 8 harness (``VARIANT=campus``), ``top_campus_cd_p500`` passes with its first
 frame after 149,704 symbols, BER 9.6e-5 and 5 frames equal to the model, also as recorded before.
 The rest of ``make test``, ``make target4`` and ``make test-campus`` was not run with the new rule.

@@ -185,7 +185,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   integral gain until lock (150 runs over 2^14).
   `tr_p64` (24 pull-ins) and `make test-tr-p64-long` (108, slowest 16,128) pass. Of the top level
   only `top_model`, the two `top_model_chain` tests, `top_dgd_2p5`, five lines of `target4` and
-  `top_campus_cd_p500` have run with the new rule (`doc/verification.rst`, Timing pull-in sweep).
+  `top_campus_cd_p500` have run with the new rule (`doc/verification.rst`, Timing pull-in sweep),
+  all passing with the same acquisition times as before it.
 - Timing at 480 MHz is not complete. `sbr_cdc` and campus `sbr_tr` (with the lagged cross
   products) have not been synthesized at P = 64, and `sbr_cpr` has been synthesized whole at P = 8
   only (35.6 ps, `make synth`); at P = 64 only its classes were timed alone. `sbr_tr_det` and
