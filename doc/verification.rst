@@ -1600,8 +1600,8 @@ document gives the method and the lock rule. With the frequency condition of the
 
 Before that condition the sweep failed with three losses of lock at P = 64 and two at P = 8. The
 10 slow runs at P = 64 miss the acquisition plan and are listed in the README. The design and the
-model agree on the rule in ``tr_p8`` and ``tr_p64``, which compare the lock bit in every cycle, and
-both pass.
+model agree on the rule in ``tr_p8``, ``tr_p64`` and ``tr_campus_p8``, which compare the lock bit
+in every cycle, and all three pass. ``tr_p16`` and ``tr_campus_p16`` were not run again.
 
 On the P = 8 metro harness with the new rule (``bash dv/top/run_top.sh --one <name>``), the ten
 unit comparisons of ``top_model`` pass (the folded test prints one line per unit and no line of

@@ -1070,7 +1070,8 @@ mean of ``tr_tone_mag`` while locked, and over the whole run in the last row.
      -
      - 5,547
 
-The test passes. It compares 8,415 beats, the detector sums of 9,461 blocks and the determinants
+The test passes, also with the frequency condition of the lock indicator, which left every lock
+time of the table unchanged. It compares 8,415 beats, the detector sums of 9,461 blocks and the determinants
 of 1,177 loop blocks, and the class
 formed 3,045 blocks at L = 0, 1,784 at L = 8 and 4,656 at L = 15. It runs one seed per case, so
 the lock times are single runs and not a distribution. ``tr_campus_p16`` runs the same testbench
