@@ -1616,6 +1616,73 @@ of 36 (``ctl_p8`` 2.9 s, ``ctl_campus_p8`` 2.5 s, ``ctl_p64`` 57.8 s for 2,615,7
 cycles, against 36.8 s for ``ctl_p64`` with the former testbench). The build and run of
 ``ctl_p64`` peaked at 364 MB.
 
+Timing pull-in sweep
+~~~~~~~~~~~~~~~~~~~~
+
+``make tr-pullin-sweep`` drives the ``Tr`` class alone with the source of the timing unit tests
+at 7.3 dB, over the 120 seed indices of ``tests/cases/tr_pullin_seeds.txt`` and the twelve offsets
+and start phases of ``tr_p64`` (1,440 runs per P), and holds every run for 2^16 symbols after the
+rise of the lock bit. It fails on a loss of lock after the rise or on a run without lock in 2^15
+symbols, and it counts the runs over the 2^14 symbols of the acquisition plan. The timing unit
+document gives the method and the lock rule. With the frequency condition of the lock indicator:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Median lock (symbols)
+     - Slowest
+     - Over 2^14
+     - Lost lock
+     - Result
+   * - ``make tr-pullin-sweep`` (P = 64)
+     - 9,280
+     - 26,496
+     - 10
+     - 0
+     - passes
+   * - ``TR_PULLIN_P=8 make tr-pullin-sweep``
+     - 4,024
+     - 13,688
+     - 0
+     - 0
+     - passes
+
+Before that condition the sweep failed with three losses of lock at P = 64 and two at P = 8. The
+10 slow runs at P = 64 miss the acquisition plan and are listed in the README. The design and the
+model agree on the rule in ``tr_p8``, ``tr_p64`` and ``tr_campus_p8``, which compare the lock bit
+in every cycle, and all three pass. ``tr_p16`` and ``tr_campus_p16`` were not run again.
+
+On the P = 8 metro harness with the new rule (``bash dv/top/run_top.sh --one <name>``), the ten
+unit comparisons of ``top_model`` pass (the folded test prints one line per unit and no line of
+its own, so ``--one`` reports no result for it), and so do ``top_model_chain_qpsk``,
+``top_model_chain_16qam`` and ``top_dgd_2p5``. Five lines of ``tests/cases/target4.txt`` pass with
+these first frames (limit 2^18 symbols):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - First frame (symbols)
+   * - ``top_acq_m0_cd-2500``
+     - 140,792
+   * - ``top_acq_m0_cd5000``
+     - 142,120
+   * - ``top_acq_m1_cd0``
+     - 144,808
+   * - ``top_acq_m1_cd-5000``
+     - 142,040
+   * - ``top_relock``
+     - relock in 151,160
+
+Every figure equals that of the RTL before the change, so the rule did not move the acquisition
+time in these runs. ``top_acq_m1_cd0`` and ``top_relock`` give the figures recorded for this release,
+and the other three were run again on a harness built from the commit before the change, with the
+same states and cycles of the sequencer.
+On the campus P = 8 harness (``VARIANT=campus``), ``top_campus_cd_p500`` passes with its first
+frame after 149,704 symbols, BER 9.6e-5 and 5 frames equal to the model, also as recorded before.
+The rest of ``make test``, ``make target4`` and ``make test-campus`` was not run with the new rule.
+
 Control unit model
 ~~~~~~~~~~~~~~~~~~
 

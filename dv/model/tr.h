@@ -32,6 +32,7 @@ class Tr {
   bool sts_lock = false;
   int32_t sts_freq = 0;
   int err_sum = 0;  // lock indicator sum A after the last cycle
+  int drift = 0;    // frequency condition B - C after the last cycle
   int last_symbols = 0;  // symbols of the latest nco block
   i64 nco_phase = 0;  // phase of the next nco block, 2^-24 sample
   i64 nco_step = 0;   // spacing word f of the latest nco block
@@ -85,6 +86,11 @@ class Tr {
   bool lock_ = false;
   i64 err_sum_ = kErrSumIdle;
   int below_ = 0;  // consecutive first steps with A below the rise threshold
+  // frequency condition: leaky mean of X, its lagged copy, second steps since X was at its limit
+  static constexpr i64 kDriftLimit = 98304;
+  static constexpr int kSlipHold = 48;
+  i64 x_mean_ = 0, x_lag_ = 0;
+  int since_limit_ = 0;
   int t_ = 15;
   std::map<i64, int> step1_;      // sum errors by arrival cycle
   std::map<i64, int> step1_det_;  // determinant errors by arrival cycle

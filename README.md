@@ -126,7 +126,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Target 3, reconfiguration under traffic | 21 modulation switches, tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip; the same for campus switches and tap-count and step commits | `make target3`, `make test` (`top_campus_mod_switch`, `top_campus_taps_step`) |
 | Dispersion swept from -5,000 to +5,000 ps/nm and back under traffic, channel following each step | 200 steps each way, one swap per step, grid held, no error or slip | `make sweep` |
 | Target 4, acquisition from reset at 0, +-2,500 and +-5,000 ps/nm (DP-QPSK and DP-16QAM) and with the blind scan at three dispersions, and relock | worst 144,808 symbols with known dispersion (limit 2^18) and relock 151,160 (`make target4` on this release before the overlapped scan fill); with the scan 1,140,096 (limit 2^21, the three scan runs after that change, each run alone with `dv/top/run_top.sh --one`) | `make target4` |
-| Timing pull-in from reset at 7.3 dB, reference model, 1,440 runs per size | P = 64: median 9,152 symbols, slowest 19,456, 6 over 2^14, 3 losses of lock after pull-in; P = 8: median 3,960, slowest 10,936, 2 losses of lock (listed) | `make tr-pullin-sweep` |
+| Timing pull-in from reset at 7.3 dB, reference model, 1,440 runs per size, with the frequency condition of the lock indicator | no loss of lock after pull-in at either size. P = 64: median 9,280 symbols, 99th percentile 15,936, slowest 26,496, 10 over 2^14 (listed); P = 8: median 4,024, slowest 13,688, none over 2^14 | `make tr-pullin-sweep`, `TR_PULLIN_P=8 make tr-pullin-sweep` |
 | Commit held over a 32,800-frame outage | applied late at frame 45,386, 32,831 frames on, relock in 155,136 symbols (before the last change of the commit output) | `make outage` |
 | False slips, DP-QPSK at 7.3 dB | 6 in 4,800 frames, 1.25e-3 per frame, below 2.47e-3 at 95 % confidence, every frame in sequence | `make slips` |
 | Campus dispersion 0, +-500 and +-1,000 ps/nm | first frame after 138,648 to 182,872 symbols (limit 2^18), every LLR beat equal to the model | `make test` (`top_campus_cd_p500`, `top_campus_cd_p1000`), `make test-campus` |
@@ -140,8 +140,8 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
 | Elaboration at P = 64 | campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB); the unit checks of both builds not run (`SBR_UNITS` now selects units) | `make elab-full` |
-| Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps. The timing-loop piece (`sbr_tr_loop`): 5,437 cells, setup 570.6 ps, hold 12.8 ps (slow) and 30.7 ps (fast). One frame-sync lane (`sbr_fs_lane`): 14,628 cells, setup 495.3 ps, hold 83.8 ps (slow) and 51.2 ps (fast). The singularity detector of the adaptation (`sbr_eqa_sing`): 10,175 cells, setup 332.8 ps (slow) and 950.9 ps (fast), hold 12.6 ps (slow) and 28.9 ps (fast). The cordic of the frequency estimator (`sbr_foe_angle`): 11,813 cells, setup 741.2 ps (slow) and 1,151.7 ps (fast), hold 36.5 ps (slow) and 30.5 ps (fast). One radix-2^3 group lane of the compensator (`sbr_cdc_group`): 14,091 cells, setup 468.4 ps (slow) and 1,037.1 ps (fast), hold 26.3 ps (slow) and 27.5 ps (fast). All with every net routed and no routing or antenna violation, and both gate-level checks pass on the routed netlists of the last five. The pieces of the equalizer, carrier phase and front end are not laid out (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
-| Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro 314.3 ps, campus 55.2 ps), `sbr_tr` metro with the determinant detector (342.3 ps), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_dmap`, `sbr_ctl`, `sbr_foe`, `sbr_cdg`, `sbr_fs` (metro, and campus with 326.9 ps) and `sbr_fe`; the slip detector and each P-dependent class of `sbr_cpr` alone at P = 64; every unit at P = 8, `sbr_cpr` with 35.6 ps and 1,425,064 cells. Campus `sbr_tr`, `sbr_cpr` and `sbr_cdc` are not run at P = 64 (listed). `SBR_JOBS` and `SBR_STEPS` split a run into class syntheses and parallel timing | `make synth` (`doc/implementation.rst`) |
+| Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps. The timing-loop piece (`sbr_tr_loop`, before the frequency condition of the lock indicator): 5,437 cells, setup 570.6 ps, hold 12.8 ps (slow) and 30.7 ps (fast). One frame-sync lane (`sbr_fs_lane`): 14,628 cells, setup 495.3 ps, hold 83.8 ps (slow) and 51.2 ps (fast). The singularity detector of the adaptation (`sbr_eqa_sing`): 10,175 cells, setup 332.8 ps (slow) and 950.9 ps (fast), hold 12.6 ps (slow) and 28.9 ps (fast). The cordic of the frequency estimator (`sbr_foe_angle`): 11,813 cells, setup 741.2 ps (slow) and 1,151.7 ps (fast), hold 36.5 ps (slow) and 30.5 ps (fast). One radix-2^3 group lane of the compensator (`sbr_cdc_group`): 14,091 cells, setup 468.4 ps (slow) and 1,037.1 ps (fast), hold 26.3 ps (slow) and 27.5 ps (fast). All with every net routed and no routing or antenna violation, and both gate-level checks pass on the routed netlists of the last five. The pieces of the equalizer, carrier phase and front end are not laid out (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
+| Synthesis and timing at 480 MHz, slow corner | met at P = 64 by `sbr_eq` (metro 314.3 ps, campus 55.2 ps), `sbr_tr` metro with the determinant detector (342.3 ps, before the frequency condition of the lock indicator, with which `sbr_tr_lf` alone keeps 279.0 ps), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_dmap`, `sbr_ctl`, `sbr_foe`, `sbr_cdg`, `sbr_fs` (metro, and campus with 326.9 ps) and `sbr_fe`; the slip detector and each P-dependent class of `sbr_cpr` alone at P = 64; every unit at P = 8, `sbr_cpr` with 35.6 ps and 1,425,064 cells. Campus `sbr_tr`, `sbr_cpr` and `sbr_cdc` are not run at P = 64 (listed). `SBR_JOBS` and `SBR_STEPS` split a run into class syntheses and parallel timing | `make synth` (`doc/implementation.rst`) |
 | CI on a clean clone | on a merge commit of this release before the monitor tests, the waiver of m10 and the fix of the static phase-search functions: lint, formal and coverage passed and the tests gave 221 passed, 0 failed, 1 known failure (`top_awgn_16qam`), while elaboration failed on those functions and m10 survived (both settled in later commits); 3,092 s in all beside other runs, of which 1,589 s of mutants. A full run of the final commit was started and had not finished when these results were written | `.ci/run` |
 
 ## Known issues
@@ -178,12 +178,17 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   listed). At P = 64 the reset settle time (SETTLE, 1,024 cycles) takes 2^16 symbols against 2^14 in
   the acquisition plan; the worst known-dispersion acquisition keeps 33,984 symbols of margin with
   this release's RTL (seeds 6 to 8) and kept 25,664 before it (seeds 1 to 5).
-- The lock bit of timing recovery can rise while the phase passes zero with the integrator far
-  from the offset, and then fall: `make tr-pullin-sweep` (the reference model over 1,440 pull-ins
-  per P at 7.3 dB) finds 3 losses of lock at P = 64 and 2 at P = 8, and fails. At P = 64, 6 of
-  its pull-ins take over 2^14 symbols (slowest 19,456). The fall threshold at P = 64 was raised,
-  which is a partial measure; a lock rule with a frequency condition is not designed.
-  `tr_p64` (24 pull-ins) and `make test-tr-p64-long` (108, slowest 16,000) pass.
+- Timing pull-in at P = 64 misses the 2^14 symbols of the acquisition plan in 10 of the 1,440 runs
+  of `make tr-pullin-sweep` (reference model at 7.3 dB, slowest 26,496 symbols at +200 ppm with a
+  start half a symbol off). The lock bit now rises only when the phase drift is small and the
+  unwrapped phase error has not been at its limit for 48 loop blocks, and the sweep has no loss of
+  lock at P = 8 or 64. Two changes for faster pull-in were tried in the model and not kept: a rise
+  after the first small error sum instead of the fourth (still 10 runs over 2^14) and a halved
+  integral gain until lock (150 runs over 2^14).
+  `tr_p64` (24 pull-ins) and `make test-tr-p64-long` (108, slowest 16,128) pass. Of the top level
+  only `top_model`, the two `top_model_chain` tests, `top_dgd_2p5`, five lines of `target4` and
+  `top_campus_cd_p500` have run with the new rule (`doc/verification.rst`, Timing pull-in sweep),
+  all passing with the same acquisition times as before it.
 - Timing at 480 MHz is not complete. `sbr_cdc` and campus `sbr_tr` (with the lagged cross
   products) have not been synthesized at P = 64, and `sbr_cpr` has been synthesized whole at P = 8
   only (35.6 ps, `make synth`); at P = 64 only its classes were timed alone. `sbr_tr_det` and
