@@ -298,7 +298,11 @@ Observed run_link(const Link &link, const Options &o, int argc, char **argv) {
     if (b.cycle() - start > total) break;
   }
 
-  if (streams) std::fclose(streams);
+  // the register reads below still run cycles, and the sampler must not write to a closed file
+  if (streams) {
+    std::fclose(streams);
+    streams = nullptr;
+  }
   seen.status = b.read(reg::kStatus);
   seen.fs_status = b.read(kFsStatus);
   seen.seq_info = b.read(reg::kSeqInfo);
