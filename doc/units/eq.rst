@@ -98,18 +98,25 @@ the complex taps, lane ``m`` computes exactly (no rounding of products or partia
 
 and each real and imaginary part of ``SX`` and ``SY`` becomes an output component
 
-``out = sat( (S + 32) >> 6 )``
+``out = sat( (S + 2^(K - 1)) >> K )``
 
-with an arithmetic shift (round half up) and symmetric saturation to -2047 .. +2047. Inactive
-taps (see below) count as zero.
+with the output shift ``K`` = 6 in metro and 7 in campus, an arithmetic shift (round half up)
+and symmetric saturation to -2047 .. +2047. Inactive taps (see below) count as zero.
 
-Taps are 10-bit two's-complement real and imaginary parts with 8 fraction bits: 256 is 1.0, and
-a component ranges from -512 to 511. Together with the output shift of 6 a centre spike of 256
-gives a gain of 4 from sample units to output units, which is 16 output units per ADC code.
-Because the output unit-energy magnitude is 512, the spike start delivers unit energy for an
-input of 22.6 ADC codes RMS per component (90 in sample units). Adaptation reaches magnitude
-512 with the centre tap inside its range for inputs from 12 to 90 ADC codes RMS per
-component (48 to 360 in sample units), where the centre tap settles between about 480 and 64.
+Taps are 10-bit two's-complement real and imaginary parts, and a component ranges from -512 to
+511. In metro 256 is a gain of 4 from sample units to output units, which is 16 output units per
+ADC code. Because the output unit-energy magnitude is 512, a centre spike of 256 delivers unit
+energy for an input of 22.6 ADC codes RMS per component (90 in sample units). Adaptation
+reaches magnitude 512 with the centre tap inside its range for inputs from 12 to 90 ADC codes
+RMS per component (48 to 360 in sample units), where the centre tap settles between about 480
+and 64.
+
+Campus places its taps on a grid twice as fine: the same gain takes twice the metro tap value,
+and the input range becomes 24 to 180 ADC codes RMS per component. The rounding of the taps adds
+noise in proportion to the number of taps, and at the nominal input of 32 ADC codes RMS the
+31-tap set settles with a centre tap of about 100 on the metro grid. A replay of the adaptation
+on a recorded campus input put the cost of that rounding at 0.8 % of the output error power of
+DP-16QAM near BER 1e-2, and the finer grid cuts it to about a quarter.
 
 Tap sets
 --------
@@ -125,7 +132,8 @@ at the first beat that uses a newly loaded set, so consecutive beats carry the s
 when they were filtered with the same loaded set. The counter is 0 after reset.
 
 After reset the tap register holds the centre spike: the real part of the centre tap of xx and
-yy is 256 and every other field is zero.
+yy is 256 in metro and 511 in campus (a gain of 3.99, because 512 is out of range), and every
+other field is zero.
 
 Active tap count
 ----------------
@@ -173,7 +181,7 @@ timing").
    * - 4
      - Complex products, exact
    * - 5
-     - Sums of up to 8 products, the rounding constant 32 added in the first sum
+     - Sums of up to 8 products, the rounding constant ``2^(K - 1)`` added in the first sum
    * - 6
      - Total of the sums, shift and saturation
    * - 7 to 10 + L

@@ -199,14 +199,16 @@ Each input beat stores the acquisition step ``mu`` (``cmt_mu``), the tracking st
 (``cmt_mu_track``) and the modulation that are active for it. A DD block is a tracking block
 when ``seq_eqa_track`` is high in the cycle of its decision beat (cycle ``F`` below). A tracking
 block of a QPSK beat uses ``s = mu_track``, and one of a 16QAM beat uses
-``s = max(mu_track - 2, min(mu, mu_track))``, which is two shifts below ``mu_track`` but never
-below the smaller of the two steps. Every other block, CMA and RDE included, uses ``s = mu``.
-For a block with step shift ``s``:
+``s = max(mu_track - l, min(mu, mu_track))``, with the lead ``l`` = 2 in metro and 1 in campus,
+which is ``l`` shifts below ``mu_track`` but never below the smaller of the two steps. Every
+other block, CMA and RDE included, uses ``s = mu``. For a block with step shift ``s``:
 
 1. ``U = sum over slots j of c_j * x_j[t]``, an exact complex product and sum
    (``U_re = sum(c_re x_re - c_im x_im)``, ``U_im = sum(c_re x_im + c_im x_re)``).
-2. ``D = (U + r) >> s`` per component, with ``r = 2^(s - 1)`` for ``s > 0`` and ``r = 0``
-   for ``s = 0``, then clamped to -2^24 .. 2^24 - 1.
+2. ``D = (U * 2^k + r) >> s`` per component, with ``k`` = 0 in metro and 1 in campus, ``r =
+   2^(s - 1)`` for ``s > 0`` and ``r = 0`` for ``s = 0``, then clamped to -2^24 .. 2^24 - 1. The
+   factor ``2^k`` follows the finer tap grid of campus (the equalizer specification), so that a
+   step shift moves the equalizer gain by the same amount in both builds.
 3. ``A_re = clamp(A_re - D_re)`` and ``A_im = clamp(A_im + D_im)``, clamped to
    -8372224 .. 8388607, so that a tap stays within -511 .. 511.
 
@@ -214,12 +216,13 @@ Taps outside the active tap count (the rule of the equalizer specification) are 
 ``A = 8192`` (tap zero) as the Configuration section describes.
 
 Reset sets every accumulator to 8192 except the real parts of the centre taps of xx and yy,
-which take ``256 * 2^14 + 8192 = 4202496`` (tap 256, the spike that the equalizer also starts
-from). ``seq_eqa_init`` loads the matched-filter set instead: the real part of tap ``t`` of xx
-and of yy takes ``m(|t - (NTAPS - 1)/2|) * 2^14 + 8192``, and every other accumulator, and every
-accumulator of a tap outside the active count, takes 8192. The values ``m`` are the
-root-raised-cosine pulse of the frame format (roll-off 0.2) at half-symbol offsets, scaled to
-a sum of 256 and rounded to integers.
+which take ``256 * 2^14 + 8192 = 4202496`` in metro and ``511 * 2^14 + 8192 = 8380416`` in
+campus (the spike that the equalizer also starts from). ``seq_eqa_init`` loads the
+matched-filter set instead: the real part of tap ``t`` of xx and of yy takes
+``m(|t - (NTAPS - 1)/2|) * 2^14 + 8192``, and every other accumulator, and every accumulator of
+a tap outside the active count, takes 8192. The values ``m`` are the root-raised-cosine pulse of
+the frame format (roll-off 0.2) at half-symbol offsets, scaled to a sum of 256 (512 in campus)
+and rounded to integers.
 
 .. list-table:: Matched-filter start ``m(d)`` by distance ``d`` from the centre tap
    :header-rows: 1
@@ -231,8 +234,8 @@ a sum of 256 and rounded to integers.
      - 139, 83, -7, -24, 6, 11, -5, -5
      -
    * - 31
-     - 134, 80, -7, -24, 6, 11, -5, -5
-     - 3, 2, -2, 0, 1, -1, 0, 1
+     - 269, 160, -13, -47, 12, 22, -10, -10
+     - 7, 3, -4, 0, 2, -2, 0, 2
 
 The spike passes the noise of the whole sampled band, about 3 dB more than the signal band
 holds at two samples per symbol. The taps that remove it lie in directions where the input
@@ -244,8 +247,8 @@ Es/N0 of 13.9 dB, computed for the 15-tap set).
 Stability and misadjustment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With the equalizer scaling (tap 256 is a gain of 1 from input samples scaled to 128 per unit
-to output symbols of 512 per unit) the update is the LMS step
+With the equalizer scaling (tap 256, or 512 in campus, is a gain of 1 from input samples scaled
+to 128 per unit to output symbols of 512 per unit) the update is the LMS step
 ``h_n <- h_n - 2^-(s + 4) e_n conj(x_n)`` per error symbol in normalized units. Let ``R`` be the
 correlation matrix of the ``2 NTAPS`` normalized input samples of one output and ``k`` the
 slope of the error rule near its solution: 1 for DD, ``2 R_n`` for CMA and RDE with the
@@ -310,6 +313,13 @@ The 16QAM tracking step of 8 (from the reset ``mu_track`` of 10) keeps both term
 is about 4.5 times larger, so the lag at 50 krad/s is 1.6% of it (0.07 dB), while a step of 8
 would add 0.5% of misadjustment in a static channel. Neither step goes below the acquisition
 step, which lies inside the bound at every ``P``.
+
+With 31 taps the misadjustment doubles, to 1.5% at a step of 8, so campus 16QAM tracks one shift
+below ``mu_track``, at 9 from the reset value. That halves the misadjustment and lags by
+0.027 rad at 50 krad/s (-31.5 dB, about 2% of the DP-16QAM minimum error power). The directions
+of the input that carry noise only relax at a rate proportional to the noise power, so the
+excess left in them by the acquisition steps decays over several hundred thousand symbols at
+either tracking step.
 
 Block selection and timing
 --------------------------

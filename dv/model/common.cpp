@@ -91,10 +91,12 @@ TapSet spike_taps(int ntaps) {
   for (auto &a : t)
     for (auto &c : a) c = Cplx{0, 0};
   int c = (ntaps - 1) / 2;
-  t[c][0].re = 256;
-  t[c][3].re = 256;
+  t[c][0].re = spike_tap(ntaps);
+  t[c][3].re = spike_tap(ntaps);
   return t;
 }
+
+int spike_tap(int ntaps) { return ntaps > 15 ? 511 : 256; }
 
 bool tap_active(int t, int ntaps, int n) {
   if (n >= ntaps) return true;

@@ -79,6 +79,8 @@ using TapSet = std::vector<std::array<Cplx, 4>>;
 
 // tap sets and the sample window, shared by the equalizer and the adaptation
 TapSet spike_taps(int ntaps);
+// centre tap of the spike: 256, or 511 on the finer grid of 31 taps, where 512 is out of range
+int spike_tap(int ntaps);
 bool tap_active(int t, int ntaps, int active_count);
 std::vector<uint32_t> pack_taps(const TapSet &taps);  // eqa_taps bit vector, 32-bit words
 

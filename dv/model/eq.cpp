@@ -4,6 +4,8 @@ namespace sbr_model {
 
 int eq_latency(int ntaps) { return 10 + ceil_log2(2 * ntaps); }
 
+int eq_out_shift(int ntaps) { return ntaps > 15 ? 7 : 6; }
+
 Eq::Eq(int p, int ntaps) : p_(p), w_(p + 1), ntaps_(ntaps) {
   lat_ = eq_latency(ntaps);
   reset();
@@ -79,6 +81,8 @@ void Eq::clock(const EqIn &in) {
     o.beat.valid = true;
     o.beat.index = b.index;
     o.beat.resize(w_);
+    const int shift = eq_out_shift(ntaps_);
+    const i64 round = i64(1) << (shift - 1);
     for (int m = 0; m < w_; m++) {
       i64 sxr = 0, sxi = 0, syr = 0, syi = 0;
       for (int tp = 0; tp < ntaps_; tp++) {
@@ -91,10 +95,10 @@ void Eq::clock(const EqIn &in) {
         syr += h[2].re * xr - h[2].im * xi + h[3].re * yr - h[3].im * yi;
         syi += h[2].re * xi + h[2].im * xr + h[3].re * yi + h[3].im * yr;
       }
-      o.beat.xi[m] = static_cast<int>(sat_sym((sxr + 32) >> 6, 12));
-      o.beat.xq[m] = static_cast<int>(sat_sym((sxi + 32) >> 6, 12));
-      o.beat.yi[m] = static_cast<int>(sat_sym((syr + 32) >> 6, 12));
-      o.beat.yq[m] = static_cast<int>(sat_sym((syi + 32) >> 6, 12));
+      o.beat.xi[m] = static_cast<int>(sat_sym((sxr + round) >> shift, 12));
+      o.beat.xq[m] = static_cast<int>(sat_sym((sxi + round) >> shift, 12));
+      o.beat.yi[m] = static_cast<int>(sat_sym((syr + round) >> shift, 12));
+      o.beat.yq[m] = static_cast<int>(sat_sym((syi + round) >> shift, 12));
     }
     outq_[t - 1 + lat_] = o;
     held_ = false;

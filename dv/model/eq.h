@@ -6,6 +6,8 @@
 namespace sbr_model {
 
 int eq_latency(int ntaps);
+// output shift: 6, or 7 on the finer tap grid of 31 taps
+int eq_out_shift(int ntaps);
 
 struct EqIn {
   const TrBeat *tr = nullptr;

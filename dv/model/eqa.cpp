@@ -8,7 +8,6 @@ namespace {
 constexpr i64 kAccMin = -8372224;
 constexpr i64 kAccMax = 8388607;
 constexpr i64 kZero = 8192;
-constexpr i64 kCentre = 256 * 16384 + 8192;
 }  // namespace
 
 Eqa::Eqa(int p, int ntaps) : p_(p), w_(p + 1), ntaps_(ntaps) {
@@ -29,8 +28,8 @@ void Eqa::reset() {
   int c = (ntaps_ - 1) / 2;
   for (int t = 0; t < ntaps_; t++)
     for (int f = 0; f < 4; f++) acc_[t][f] = Cplx{kZero, kZero};
-  acc_[c][0].re = kCentre;
-  acc_[c][3].re = kCentre;
+  acc_[c][0].re = i64(spike_tap(ntaps_)) * 16384 + kZero;
+  acc_[c][3].re = acc_[c][0].re;
   active_n_ = ntaps_;
   zero_n_ = ntaps_;
   zero_n_at_.clear();
@@ -103,15 +102,16 @@ Cplx Eqa::blind_error(int mode, int mod, int yi, int yq) {
 
 Cplx Eqa::dd_error(int gi, int gq, int di, int dq) { return Cplx{4 * i64(gi - di), 4 * i64(dq - gq)}; }
 
-int Eqa::step_shift(bool tracking, int mod, int mu, int mu_track) {
+int Eqa::step_shift(bool tracking, int mod, int mu, int mu_track, int ntaps) {
   if (!tracking) return mu;
   if (mod == 0) return mu_track;
-  return std::max(mu_track - 2, std::min(mu, mu_track));
+  const int lead = ntaps > 15 ? 1 : 2;
+  return std::max(mu_track - lead, std::min(mu, mu_track));
 }
 
 int Eqa::matched_tap(int ntaps, int d) {
   static const int k15[8] = {139, 83, -7, -24, 6, 11, -5, -5};
-  static const int k31[16] = {134, 80, -7, -24, 6, 11, -5, -5, 3, 2, -2, 0, 1, -1, 0, 1};
+  static const int k31[16] = {269, 160, -13, -47, 12, 22, -10, -10, 7, 3, -4, 0, 2, -2, 0, 2};
   if (d < 0 || d > (ntaps - 1) / 2) return 0;
   return ntaps == 15 ? k15[d] : k31[d];
 }
@@ -403,9 +403,10 @@ void Eqa::clock(const EqaIn &in) {
         }
       Update u;
       u.delta.assign(ntaps_, {});
-      int shift = step_shift(r.kind == 3 && r.track, ie.mod, ie.mu, ie.mu_track);
+      int shift = step_shift(r.kind == 3 && r.track, ie.mod, ie.mu, ie.mu_track, ntaps_);
       last_shift = shift;
       i64 rr = shift > 0 ? (i64(1) << (shift - 1)) : 0;
+      const int gain = ntaps_ > 15 ? 1 : 0;
       for (int tp = 0; tp < ntaps_; tp++)
         for (int f = 0; f < 4; f++) {
           int o = f >> 1, ip = f & 1;
@@ -417,6 +418,8 @@ void Eqa::clock(const EqaIn &in) {
             uim += cc.re * x.im + cc.im * x.re;
           }
           const i64 lo = -(i64(1) << 24), hi = (i64(1) << 24) - 1;
+          ure *= i64(1) << gain;
+          uim *= i64(1) << gain;
           u.delta[tp][f] = Cplx{clamp((ure + rr) >> shift, lo, hi), clamp((uim + rr) >> shift, lo, hi)};
         }
       i64 q = 0;

@@ -31,7 +31,7 @@ class Eqa {
   static Cplx blind_error(int mode, int mod, int yi, int yq);
   static Cplx dd_error(int gi, int gq, int di, int dq);
   // step shift of a block from the settings stored with its input beat
-  static int step_shift(bool tracking, int mod, int mu, int mu_track);
+  static int step_shift(bool tracking, int mod, int mu, int mu_track, int ntaps);
   // matched-filter start m(d) by distance from the centre tap
   static int matched_tap(int ntaps, int d);
 

@@ -62,7 +62,8 @@ module sbr_eq #(
   localparam FIR_STAGES = 3;
   localparam ALIGN = FIR_LAT - FIR_STAGES;
   localparam OUTW = 4 * W * YW;
-  localparam [TAPW-1:0] TAP_UNIT = 10'd256;
+  // 512 is out of range on the finer grid of 31 taps
+  localparam [TAPW-1:0] TAP_UNIT = (NTAPS > 15) ? 10'd511 : 10'd256;
   localparam FILT_XX = 0;
   localparam FILT_XY = 1;
   localparam FILT_YX = 2;

@@ -31,7 +31,8 @@ module sbr_eq_fir #(
   localparam RE_GW = RE_W + $clog2(GROUP);
   localparam IM_GW = IM_W + $clog2(GROUP);
   localparam SUMW = IM_GW + $clog2(NGROUPS);
-  localparam OUT_SHIFT = 6;
+  // the 31-tap build puts its taps on a grid twice as fine, because tap rounding grows with the tap count
+  localparam OUT_SHIFT = (NTAPS > 15) ? 7 : 6;
   localparam signed [RE_GW-1:0] ROUND_RE = 1 << (OUT_SHIFT - 1);
   localparam signed [IM_GW-1:0] ROUND_IM = 1 << (OUT_SHIFT - 1);
   localparam SCALEDW = SUMW - OUT_SHIFT;

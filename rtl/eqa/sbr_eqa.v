@@ -511,9 +511,10 @@ module sbr_eqa #(
   wire [MUW-1:0] mu_track_entry = cfg_store[x_rd_addr][2*MUW-1:MUW];
   wire qam_entry = cfg_store[x_rd_addr][2*MUW];
 
-  // 16QAM tracks two shifts faster because a polarization rotation costs it more, but never
-  // faster than the smaller of its two steps
-  localparam [MUW:0] QAM_TRACK_LEAD = 2;
+  // 16QAM tracks faster because a polarization rotation costs it more, but never faster than the
+  // smaller of its two steps. With 31 taps the lead is one shift, because the misadjustment
+  // doubles with the tap count.
+  localparam [MUW:0] QAM_TRACK_LEAD = (NTAPS > 15) ? 1 : 2;
   wire [MUW:0] mu_track_less = {1'b0, mu_track_entry} - QAM_TRACK_LEAD;
   wire [MUW-1:0] mu_track_floor = (mu_entry < mu_track_entry) ? mu_entry : mu_track_entry;
   wire use_floor = mu_track_less[MUW] | (mu_track_less[MUW-1:0] < mu_track_floor);

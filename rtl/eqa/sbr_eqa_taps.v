@@ -28,10 +28,12 @@ module sbr_eqa_taps #(
   localparam AW = 24;
   localparam FRAC = 14;
   localparam DW = 25;
-  localparam RW = UW + 1;
+  // the finer tap grid of 31 taps doubles the gradient, which keeps the step of a shift
+  localparam GRAD_GAIN = (NTAPS > 15) ? 1 : 0;
+  localparam RW = UW + 1 + GRAD_GAIN;
   localparam CENTER = (NTAPS - 1) / 2;
   localparam signed [AW-1:0] ACC_ZERO = 24'sd8192;
-  localparam signed [AW-1:0] ACC_UNIT = 24'sd4202496;
+  localparam signed [AW-1:0] ACC_UNIT = (NTAPS > 15) ? 24'sd8380416 : 24'sd4202496;
   localparam signed [AW+1:0] ACC_MAX = 26'sd8388607;
   localparam signed [AW+1:0] ACC_MIN = -26'sd8372224;
   localparam signed [RW-1:0] STEP_MAX = (1 << (DW - 1)) - 1;
@@ -42,7 +44,8 @@ module sbr_eqa_taps #(
   localparam FILT_YY = 3;
 
   // matched-filter start: root-raised-cosine (roll-off 0.2) at two samples per symbol, taps
-  // summing to about 256, so that noise outside the signal band is rejected from the start
+  // summing to about unit gain (256, or 512 on the finer grid of 31 taps), so that noise outside
+  // the signal band is rejected from the start
   function integer matched_tap;
     input integer t;
     integer offset;
@@ -63,22 +66,22 @@ module sbr_eqa_taps #(
         endcase
       end else if (NTAPS == 31) begin
         case (offset)
-          0: matched_tap = 134;
-          1: matched_tap = 80;
-          2: matched_tap = -7;
-          3: matched_tap = -24;
-          4: matched_tap = 6;
-          5: matched_tap = 11;
-          6: matched_tap = -5;
-          7: matched_tap = -5;
-          8: matched_tap = 3;
-          9: matched_tap = 2;
-          10: matched_tap = -2;
+          0: matched_tap = 269;
+          1: matched_tap = 160;
+          2: matched_tap = -13;
+          3: matched_tap = -47;
+          4: matched_tap = 12;
+          5: matched_tap = 22;
+          6: matched_tap = -10;
+          7: matched_tap = -10;
+          8: matched_tap = 7;
+          9: matched_tap = 3;
+          10: matched_tap = -4;
           11: matched_tap = 0;
-          12: matched_tap = 1;
-          13: matched_tap = -1;
+          12: matched_tap = 2;
+          13: matched_tap = -2;
           14: matched_tap = 0;
-          15: matched_tap = 1;
+          15: matched_tap = 2;
           default: matched_tap = 0;
         endcase
       end else begin
@@ -135,6 +138,8 @@ module sbr_eqa_taps #(
       wire signed [  AW-1:0] ortho_acc = {ortho_tap, ACC_ZERO[FRAC-1:0]};
 
       wire signed [  UW-1:0] sum_k = sums[UW*k+:UW];
+      wire signed [  RW-1:0] sum_wide = {{(RW - UW) {sum_k[UW-1]}}, sum_k};
+      wire signed [  RW-1:0] sum_scaled = sum_wide <<< GRAD_GAIN;
       wire signed [  RW-1:0] rounded_r1 = sums_r1[RW*k+:RW];
       wire signed [  RW-1:0] shifted = rounded_r1 >>> mu_r1;
       wire signed [  DW-1:0] step_r2 = steps_r2[DW*k+:DW];
@@ -144,7 +149,7 @@ module sbr_eqa_taps #(
       wire signed [  AW+1:0] acc_next = (IS_IM == 1) ? acc_wide + step_wide : acc_wide - step_wide;
 
       always @(posedge clk) begin
-        sums_r1[RW*k+:RW] <= sum_k + $signed(half);
+        sums_r1[RW*k+:RW] <= sum_scaled + $signed(half);
         if (shifted > STEP_MAX) begin
           steps_r2[DW*k+:DW] <= STEP_MAX[DW-1:0];
         end else if (shifted < STEP_MIN) begin

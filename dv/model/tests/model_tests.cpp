@@ -1242,13 +1242,16 @@ bool test_tr_campus_dgd_lock() {
   return true;
 }
 
-// the centre spike passes the on-time samples with a gain of 4 and a delay of D symbols
+// the centre spike passes the on-time samples with a gain of 4 (511 / 128 on the finer grid of 31
+// taps) and a delay of D symbols
 bool test_eq_spike() {
   for (int ntaps : {15, 31}) {
     int p = 8, w = 9;
     Eq eq(p, ntaps);
     int d = (ntaps - 3) / 4;
     int lat = eq_latency(ntaps);
+    const int shift = eq_out_shift(ntaps);
+    auto gain = [&](int v) { return (spike_tap(ntaps) * v + (1 << (shift - 1))) >> shift; };
     std::map<uint32_t, int> sym;
     std::map<long, uint32_t> sent;
     Grid g;
@@ -1263,10 +1266,10 @@ bool test_eq_spike() {
         EXPECT(sent.count(c - lat) && sent[c - lat] == eq.out.index);
         for (int m = 0; m < w; m++) {
           long s = static_cast<long>(eq.out.index) + m - d;
-          int ref = s >= 0 ? 4 * sym[static_cast<uint32_t>(s)] : 0;
+          int ref = s >= 0 ? gain(sym[static_cast<uint32_t>(s)]) : 0;
           EXPECT(eq.out.xi[m] == ref);
           EXPECT(eq.out.yq[m] == ref);
-          EXPECT(eq.out.xq[m] == (s >= 0 ? 4 * sym[static_cast<uint32_t>(s)] : 0));
+          EXPECT(eq.out.xq[m] == (s >= 0 ? gain(sym[static_cast<uint32_t>(s)]) : 0));
         }
         seen++;
       }
@@ -1381,7 +1384,8 @@ bool test_eqa_matched_start() {
     int c = (ntaps - 1) / 2;
     double sum = 0;
     for (int t = 0; t < ntaps; t++) sum += rrc((t - c) / 2.0);
-    for (int d = 0; d <= c; d++) EXPECT(Eqa::matched_tap(ntaps, d) == std::lround(256 * rrc(d / 2.0) / sum));
+    const double unit = ntaps > 15 ? 512 : 256;
+    for (int d = 0; d <= c; d++) EXPECT(Eqa::matched_tap(ntaps, d) == std::lround(unit * rrc(d / 2.0) / sum));
 
     int p = 8, w = 9;
     Eqa eqa(p, ntaps);
@@ -1511,19 +1515,25 @@ bool test_eqa_dd_gain() {
   return true;
 }
 
-// a 16QAM tracking block steps two shifts below mu_track but not below min(mu, mu_track), and
-// the settings are those stored with the input beat, not those active at the read
+// a 16QAM tracking block steps two shifts below mu_track (one with 31 taps) but not below
+// min(mu, mu_track), and the settings are those stored with the input beat, not those active at
+// the read
 bool test_eqa_tracking_step() {
-  EXPECT(Eqa::step_shift(false, 0, 6, 10) == 6);
-  EXPECT(Eqa::step_shift(false, 1, 6, 10) == 6);
-  EXPECT(Eqa::step_shift(true, 0, 6, 10) == 10);
-  EXPECT(Eqa::step_shift(true, 0, 9, 7) == 7);
-  EXPECT(Eqa::step_shift(true, 1, 6, 10) == 8);
-  EXPECT(Eqa::step_shift(true, 1, 9, 10) == 9);
-  EXPECT(Eqa::step_shift(true, 1, 6, 7) == 6);
-  EXPECT(Eqa::step_shift(true, 1, 12, 10) == 10);
-  EXPECT(Eqa::step_shift(true, 1, 15, 15) == 15);
-  EXPECT(Eqa::step_shift(true, 1, 0, 1) == 0);
+  EXPECT(Eqa::step_shift(false, 0, 6, 10, 15) == 6);
+  EXPECT(Eqa::step_shift(false, 1, 6, 10, 15) == 6);
+  EXPECT(Eqa::step_shift(true, 0, 6, 10, 15) == 10);
+  EXPECT(Eqa::step_shift(true, 0, 9, 7, 15) == 7);
+  EXPECT(Eqa::step_shift(true, 1, 6, 10, 15) == 8);
+  EXPECT(Eqa::step_shift(true, 1, 9, 10, 15) == 9);
+  EXPECT(Eqa::step_shift(true, 1, 6, 7, 15) == 6);
+  EXPECT(Eqa::step_shift(true, 1, 12, 10, 15) == 10);
+  EXPECT(Eqa::step_shift(true, 1, 15, 15, 15) == 15);
+  EXPECT(Eqa::step_shift(true, 1, 0, 1, 15) == 0);
+  EXPECT(Eqa::step_shift(true, 0, 6, 10, 31) == 10);
+  EXPECT(Eqa::step_shift(true, 1, 6, 10, 31) == 9);
+  EXPECT(Eqa::step_shift(true, 1, 9, 10, 31) == 9);
+  EXPECT(Eqa::step_shift(true, 1, 6, 7, 31) == 6);
+  EXPECT(Eqa::step_shift(true, 1, 0, 1, 31) == 0);
 
   // settings changed with cmt_now while DD blocks run
   struct Phase {
