@@ -1216,10 +1216,12 @@ the build before them.
      - 4 frames equal, DP-QPSK by cycle 19,519 and DP-16QAM by cycle 22,023
    * - ``top_campus_awgn_qpsk``
      - FAIL
-     - BER 1.202e-2, 0.265 dB from theory over 16 frames, first frame after 144,512 symbols
+     - BER 1.167e-2, 0.222 dB from theory over 16 frames, first frame after 140,416 symbols
+       (finer campus tap grid)
    * - ``top_campus_awgn_16qam``
      - FAIL
-     - BER 1.349e-2, 0.481 dB from theory over 16 frames, first frame after 147,352 symbols
+     - BER 1.196e-2, 0.282 dB from theory over 16 frames, first frame after 139,152 symbols
+       (finer campus tap grid)
    * - ``top_campus_latency``
      - PASS
      - 114 cycles (912 symbols) in every frame, range 110 to 115
@@ -1285,11 +1287,9 @@ group delay acquired in one run of five.
 
 Target 1 on the campus build is run by ``VARIANT=campus make target1``. The float receiver then
 takes the campus configuration (``rx_float.py --variant campus``), a 31-tap equalizer without
-dispersion compensation. The run below used the RTL with the joint phase search and the front
-end before its Gram-Schmidt step change, and took 50 minutes at two jobs on a loaded machine.
-The float receiver gained its carrier acquisition stage (see Float receiver) while the run was in
-progress, so the DP-16QAM points and at least the last three DP-QPSK points ran with the new
-version and the first DP-QPSK points may have run with the old one.
+dispersion compensation. The run below used the RTL with the finer campus tap grid and the
+campus 16QAM tracking step of 9 (the equalizer and adaptation documents), and took 15 minutes at
+four jobs on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -1300,70 +1300,84 @@ version and the first DP-QPSK points may have run with the old one.
      - RTL against theory
      - RTL against float
    * - 6.833 dB (QPSK)
-     - 1.528e-2
-     - 1.470e-2
-     - 0.133 dB
-     - 0.061 dB
+     - 1.518e-2
+     - 1.471e-2
+     - 0.122 dB
+     - 0.050 dB
    * - 7.083 dB
-     - 1.299e-2
-     - 1.247e-2
-     - 0.131 dB
-     - 0.062 dB
+     - 1.287e-2
+     - 1.248e-2
+     - 0.117 dB
+     - 0.046 dB
    * - 7.333 dB
-     - 1.090e-2
-     - 1.049e-2
-     - 0.122 dB
-     - 0.055 dB
+     - 1.082e-2
+     - 1.050e-2
+     - 0.111 dB
+     - 0.043 dB
    * - 7.583 dB
-     - 9.117e-3
-     - 8.773e-3
-     - 0.122 dB
-     - 0.052 dB
+     - 9.016e-3
+     - 8.775e-3
+     - 0.107 dB
+     - 0.037 dB
    * - 7.833 dB
-     - 7.535e-3
+     - 7.426e-3
      - 7.225e-3
-     - 0.118 dB
-     - 0.054 dB
+     - 0.100 dB
+     - 0.035 dB
    * - 13.403 dB (16QAM)
-     - 1.585e-2
+     - 1.519e-2
      - 1.437e-2
-     - 0.260 dB
-     - 0.172 dB
+     - 0.185 dB
+     - 0.097 dB
    * - 13.653 dB
-     - 1.374e-2
+     - 1.305e-2
      - 1.234e-2
-     - 0.261 dB
-     - 0.179 dB
+     - 0.175 dB
+     - 0.093 dB
    * - 13.903 dB
-     - 1.179e-2
+     - 1.121e-2
      - 1.053e-2
-     - 0.258 dB
-     - 0.179 dB
+     - 0.178 dB
+     - 0.098 dB
    * - 14.153 dB
-     - 1.004e-2
+     - 9.488e-3
      - 8.891e-3
-     - 0.256 dB
-     - 0.182 dB
+     - 0.171 dB
+     - 0.097 dB
    * - 14.403 dB
-     - 8.858e-3
+     - 7.970e-3
      - 7.490e-3
-     - 0.319 dB
-     - 0.241 dB
+     - 0.166 dB
+     - 0.088 dB
 
-At BER 1e-2 campus DP-QPSK is 0.120 dB from theory and 0.054 dB from the float receiver, which
-meets target 1 (``target1_campus_qpsk`` passes). Campus DP-16QAM is 0.258 dB from theory and
-0.182 dB from the float receiver, which misses both limits (``target1_campus_16qam`` fails). The
-campus float receiver is itself 0.076 dB (DP-16QAM) and 0.067 dB (DP-QPSK) from theory. The
-14.403 dB point lies 0.06 dB above the other four on the RTL side. The stage run of the same
-seed and point gave the same BER, and its cause was not traced. Before the joint phase search
-the same target gave 0.175 dB and 0.052 dB for DP-QPSK and 0.280 dB and 0.114 dB for DP-16QAM,
-against a float receiver 0.123 dB and 0.165 dB from theory.
+.. list-table::
+   :header-rows: 1
 
-With the fixed Gram-Schmidt step of the front end, the 16-frame runs on the campus build give
-``top_campus_awgn_qpsk`` BER 1.184e-2 (0.243 dB) and ``top_campus_awgn_16qam`` BER 1.223e-2
-(0.318 dB), both above the 0.2 dB limit, and ``top_campus_model_chain_qpsk`` and
-``top_campus_model_chain_16qam`` equal the model on every LLR beat. ``VARIANT=campus make
-target1`` was not run again with that front end.
+   * - Modulation
+     - RTL at BER 1e-2
+     - Float at BER 1e-2
+     - Against theory (0.2 dB)
+     - Against float (0.1 dB)
+     - Result
+   * - DP-QPSK
+     - 7.441 dB
+     - 7.401 dB
+     - 0.107 dB
+     - 0.040 dB
+     - Pass
+   * - DP-16QAM
+     - 14.074 dB
+     - 13.979 dB
+     - 0.172 dB
+     - 0.095 dB
+     - Pass
+
+The campus float receiver is 0.068 dB (DP-QPSK) and 0.076 dB (DP-16QAM) from theory. The
+DP-16QAM result keeps 0.005 dB of margin against the float receiver. On the same release before
+the tap grid and step change the target gave DP-QPSK 0.116 dB and 0.049 dB and DP-16QAM 0.231 dB
+and 0.154 dB, which missed both DP-16QAM limits (the same records, so the float results are
+equal). Before the Gram-Schmidt step change of the front end it gave DP-16QAM 0.258 dB and
+0.182 dB.
 
 On the channel of ``top_campus_awgn_16qam`` (``+test=model_chain +mod=1 +seed=4 +esn0=13.90
 +frames=6``) the first 6 frames on the LLR port equal the closed-loop model, so the loss follows

@@ -30,10 +30,11 @@ one 480 MHz core clock in ASAP7 and is parameterized by the number of symbols pe
 - Timing recovery: Godard clock-tone detector, second-order loop with wider gains until lock, NCO
   and cubic Farrow interpolator with an elastic buffer that emits `P + 1`-symbol beats tagged with a
   32-bit symbol index.
-- 2x2 T/2-spaced butterfly equalizer (15 taps metro, 31 campus) with block CMA and decision-directed
-  adaptation (RDE selectable), a matched-filter start, an acquisition and a tracking step (two
-  shifts faster for DP-16QAM), gain correction of the decision-directed error, rollback,
-  singularity recovery and a tap shift that aligns the two polarizations.
+- 2x2 T/2-spaced butterfly equalizer (15 taps metro, 31 campus on a tap grid twice as fine) with
+  block CMA and decision-directed adaptation (RDE selectable), a matched-filter start, an
+  acquisition and a tracking step (two shifts faster for DP-16QAM, one in campus), gain
+  correction of the decision-directed error, rollback, singularity recovery and a tap shift that
+  aligns the two polarizations.
 - Fourth-power coarse frequency estimate with fine tracking, two-stage blind phase search over the
   summed metrics of both polarizations with unwrap
   and pilot-aided slip correction, training-based frame sync with frame-number read, and a max-log
@@ -119,7 +120,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Target 1, DP-QPSK, 2^20 symbols per point | 0.106 dB from theory (target 0.2 dB), 0.024 dB from the float receiver (target 0.1 dB) | `make target1` |
 | Target 1, DP-16QAM, 2^20 symbols per point | 0.170 dB from theory (target 0.2 dB), 0.077 dB from the float receiver (target 0.1 dB); the float receiver is 0.093 dB from theory | `make target1` |
 | Stage breakdown of the DP-16QAM loss at BER 1e-2, with the joint phase search and before the Gram-Schmidt step change | metro RTL timing 0.037 dB (float 0.003), equalizer 0.053 dB (float 0.008), carrier phase 0.078 dB (float 0.061); campus RTL equalizer 0.129 dB (float 0.013). After the change the metro RTL timing stage is 0.039 dB at 13.9 dB against 0.060 dB before (`doc/verification.rst`) | `python3 dv/float/stages.py run --mods 1` |
-| Target 1, campus | measured with the joint phase search and before the Gram-Schmidt step change: DP-QPSK 0.120 dB from theory and 0.054 dB from the float receiver (met); DP-16QAM 0.258 dB and 0.182 dB (missed) | `VARIANT=campus make target1` |
+| Target 1, campus, 2^20 symbols per point | DP-QPSK 0.107 dB from theory and 0.040 dB from the float receiver; DP-16QAM 0.172 dB and 0.095 dB (targets 0.2 dB and 0.1 dB), with the finer campus tap grid and the campus 16QAM tracking step of 9. On this release before that change: DP-QPSK 0.116 dB and 0.049 dB, DP-16QAM 0.231 dB and 0.154 dB (missed) | `VARIANT=campus make target1` |
 | Target 2, DP-16QAM with all impairments, 2^20 symbols per point | 0.342 dB from the float receiver's AWGN result (target 0.5 dB), measured with the joint phase search before the float receiver took the decision-directed gain | `make target2` |
 | Target 3, reconfiguration under traffic | 21 modulation switches, tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip; the same for campus switches and tap-count and step commits | `make target3`, `make test` (`top_campus_mod_switch`, `top_campus_taps_step`) |
 | Dispersion swept from -5,000 to +5,000 ps/nm and back under traffic, channel following each step | 200 steps each way, one swap per step, grid held, no error or slip | `make sweep` |
@@ -146,13 +147,13 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 Each line is a missed target, a failing test that stays in the suite, or a feature not built yet.
 Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test` as known failures.
 
-- Campus target 1 misses on DP-16QAM: 0.258 dB from theory and 0.182 dB from the float receiver
-  (`VARIANT=campus make target1`, measured before the Gram-Schmidt step change of the front end,
-  which improved metro DP-16QAM from 0.199 to 0.170 dB; campus was not measured again). The
-  campus RTL equalizer costs 0.129 dB against 0.013 dB in the float receiver, and its output error
-  is 3.1 % above the least-squares equalizer of its own input, against 1.3 % on metro. The
-  16-frame campus runs `top_campus_awgn_qpsk` (0.243 dB) and `top_campus_awgn_16qam` (0.318 dB)
-  fail. `top_awgn_16qam` passes exactly at its limit (0.200 dB over 16 frames).
+- The 16-frame campus runs `top_campus_awgn_qpsk` (0.222 dB) and `top_campus_awgn_16qam`
+  (0.282 dB) fail against their 0.2 dB limit. Their frames follow the first frame, while the
+  equalizer taps still relax from the acquisition steps. Over 2^20 symbols campus meets target 1
+  (`VARIANT=campus make target1`), DP-16QAM with 0.005 dB of margin against the float receiver.
+  Target 2 has not been measured on the campus build, whose 16QAM tracking step of 9 lags a
+  50 krad/s rotation twice as far as the metro step of 8. `top_awgn_16qam` passes exactly at its
+  limit (0.200 dB over 16 frames).
 
 - Of the review of the joint phase search (`doc/design_review.rst`), R1 and R6 are fixed (the Y
   offset is held over a whole turn) and R3 to R5 are stated and tested. R2 is not fixed: the
