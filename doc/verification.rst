@@ -2069,8 +2069,46 @@ After the Gram-Schmidt step change, ``stages.py`` on one metro run at 13.903 dB 
 with the same options as ``stages.py run``) gives RTL point penalties of 0.039 dB after timing,
 0.092 dB after the equalizer, 0.157 dB after carrier phase and 0.166 dB for the decisions,
 against 0.060, 0.112, 0.197 and 0.207 dB before it. The timing stage is now 0.013 dB above the
-float receiver (0.026 dB) instead of 0.034 dB. The other four points and campus were not scored
+float receiver (0.026 dB) instead of 0.034 dB. The other four metro points were not scored
 again.
+
+The campus excess was taken apart on the streams of ``+test=link`` runs of the campus build after
+the Gram-Schmidt step change and before the finer tap grid (DP-16QAM, 13.903 dB, seed 4, 128
+frames, ``+dump_streams``), with ``+mu_track`` 10, 11 and 12, which give 16QAM tracking steps of
+8, 9 and 10. Against the least-squares equalizer of the same input samples and window, the
+output error was 3.8 %, 3.3 % and 3.4 % higher over the run. In every run it fell from 6 to 7 %
+in the first eighth of the run (65,536 symbols) to 2.3 to 3.0 % in the last, and the three runs
+gave BER 1.168e-2, 1.155e-2 and 1.160e-2. A float64 replay of the DD adaptation on the dumped input and decisions
+(one error in eight symbols, the 51-cycle loop delay, the gain and the rounding of errors and
+outputs), started from the least-squares taps, gave the steady-state excess below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tap grid
+     - Step 8
+     - Step 9
+     - Step 10
+   * - 10-bit taps on the metro grid
+     - 3.0 %
+     - 1.9 %
+     - 1.1 %
+   * - Grid twice as fine
+     - 2.3 %
+     - 1.3 %
+     - not run
+   * - Unrounded taps
+     - 1.9 %
+     - 1.0 %
+     - not run
+
+In steady state the campus excess is misadjustment and tap rounding in about equal parts. The
+rest of the RTL excess at steps 9 and 10 is the excess that the acquisition steps leave along the
+noise-only directions of the input, which relaxes over the whole run. The least-squares taps of
+that input have a centre tap of 97, so the rounding step is large against the taps. The campus
+build therefore takes the finer grid and the tracking step of 9 (the equalizer and adaptation
+documents). ``python3 dv/float/eq_replay.py PREFIX`` gives the comparison and the replay on a
+run written with ``+record`` and ``+dump_streams``.
 
 Equalizer floor
 ~~~~~~~~~~~~~~~
