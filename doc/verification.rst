@@ -1880,7 +1880,9 @@ carrier acquisition ahead of DD and the front end with its fixed Gram-Schmidt st
      - 0.077 dB
      - Pass
 
-The ten points took 35 minutes at two jobs on a loaded machine. The float receiver is 0.082 dB
+The ten points took 35 minutes at two jobs on a loaded machine. Run again after the campus tap
+grid and step change, which leaves metro unchanged, the target gave the same BER at every point
+(30 minutes at three jobs). The float receiver is 0.082 dB
 (DP-QPSK) and 0.093 dB (DP-16QAM) from theory. Its DP-16QAM point at 13.403 dB lies 0.08 dB above
 its other points. Both crossings are interpolated between the 13.903 and 14.153 dB points, so that
 point does not enter them. With the front end before its step change the same run gave DP-QPSK 0.111 dB from theory
