@@ -2112,6 +2112,40 @@ build therefore takes the finer grid and the tracking step of 9 (the equalizer a
 documents). ``python3 dv/float/eq_replay.py PREFIX`` gives the comparison and the replay on a
 run written with ``+record`` and ``+dump_streams``.
 
+With that change ``VARIANT=campus stages.py run --mods 1`` gives the campus shares below (the
+same records as ``VARIANT=campus make target1``, whose BER every stage run reproduced). All five
+runs ended without the crash at exit, which came from the stream dump being written after its
+file was closed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Campus float
+     - Campus RTL
+   * - Ideal receiver (31-tap least squares, known phase)
+     - 0.007 dB
+     - 0.007 dB
+   * - Timing
+     - 0.001 dB
+     - 0.014 dB
+   * - Equalizer
+     - 0.013 dB
+     - 0.068 dB
+   * - Carrier phase
+     - 0.057 dB
+     - 0.070 dB
+   * - Decisions
+     - -0.001 dB
+     - 0.013 dB
+   * - Total against theory
+     - 0.077 dB
+     - 0.172 dB
+
+The campus RTL equalizer share fell from 0.129 dB to 0.068 dB and the timing share from 0.032 dB
+to 0.014 dB with the Gram-Schmidt step change. The equalizer is still 0.055 dB above the float
+receiver, most of it the relaxation of the acquisition excess at the start of each record.
+
 Equalizer floor
 ~~~~~~~~~~~~~~~
 

@@ -119,7 +119,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Forced divergence, random `adc_valid` drops in tracking and from reset through acquisition, a P + 1 symbol block at a bank swap | rollback and restart as specified; acquisition within 2^18 symbols with 1 % drops, symbols conserved and LLRs equal to the model; four coincidences confirmed by a probe with no mixed block | `make test` (`top_divergence*`, `top_adc_drops*`, `top_long_cycle_swap*`) |
 | Target 1, DP-QPSK, 2^20 symbols per point | 0.106 dB from theory (target 0.2 dB), 0.024 dB from the float receiver (target 0.1 dB), the same BER at every point after the campus tap grid change | `make target1` |
 | Target 1, DP-16QAM, 2^20 symbols per point | 0.170 dB from theory (target 0.2 dB), 0.077 dB from the float receiver (target 0.1 dB); the float receiver is 0.093 dB from theory | `make target1` |
-| Stage breakdown of the DP-16QAM loss at BER 1e-2, with the joint phase search and before the Gram-Schmidt step change | metro RTL timing 0.037 dB (float 0.003), equalizer 0.053 dB (float 0.008), carrier phase 0.078 dB (float 0.061); campus RTL equalizer 0.129 dB (float 0.013). After the change the metro RTL timing stage is 0.039 dB at 13.9 dB against 0.060 dB before (`doc/verification.rst`) | `python3 dv/float/stages.py run --mods 1` |
+| Stage breakdown of the DP-16QAM loss at BER 1e-2, with the joint phase search and before the Gram-Schmidt step change | metro RTL timing 0.037 dB (float 0.003), equalizer 0.053 dB (float 0.008), carrier phase 0.078 dB (float 0.061); campus RTL equalizer 0.129 dB (float 0.013). After the change the metro RTL timing stage is 0.039 dB at 13.9 dB against 0.060 dB before. With the finer campus tap grid: campus RTL timing 0.014 dB (float 0.001), equalizer 0.068 dB (float 0.013), carrier phase 0.070 dB (float 0.057) (`doc/verification.rst`) | `python3 dv/float/stages.py run --mods 1` |
 | Target 1, campus, 2^20 symbols per point | DP-QPSK 0.107 dB from theory and 0.040 dB from the float receiver; DP-16QAM 0.172 dB and 0.095 dB (targets 0.2 dB and 0.1 dB), with the finer campus tap grid and the campus 16QAM tracking step of 9. On this release before that change: DP-QPSK 0.116 dB and 0.049 dB, DP-16QAM 0.231 dB and 0.154 dB (missed) | `VARIANT=campus make target1` |
 | Target 2, DP-16QAM with all impairments, 2^20 symbols per point | 0.342 dB from the float receiver's AWGN result (target 0.5 dB), measured with the joint phase search before the float receiver took the decision-directed gain | `make target2` |
 | Target 3, reconfiguration under traffic | 21 modulation switches, tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip; the same for campus switches and tap-count and step commits | `make target3`, `make test` (`top_campus_mod_switch`, `top_campus_taps_step`) |
