@@ -2142,9 +2142,10 @@ file was closed.
      - 0.077 dB
      - 0.172 dB
 
-The campus RTL equalizer share fell from 0.129 dB to 0.068 dB and the timing share from 0.032 dB
-to 0.014 dB with the Gram-Schmidt step change. The equalizer is still 0.055 dB above the float
-receiver, most of it the relaxation of the acquisition excess at the start of each record.
+Against the run before the Gram-Schmidt step change, the equalizer share fell from 0.129 dB to
+0.068 dB (tap grid and step) and the timing share from 0.032 dB to 0.014 dB (front end). The RTL
+equalizer stays 0.055 dB above the float receiver through misadjustment, tap rounding and the
+acquisition excess that relaxes at the start of each record.
 
 Equalizer floor
 ~~~~~~~~~~~~~~~
