@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # usage: syn/synth.sh BUILD... (metro_p64, campus_p8, ...), SBR_UNITS="tr fe" limits the units
 # and SBR_TOP=sbr_cpr_slip takes one module of the single unit named as the top.
-# SBR_JOBS=4 synthesizes and times up to four classes at once, and SBR_STEPS=synth or
-# SBR_STEPS=time runs only the netlists or only the timing of a unit
+# SBR_JOBS=4 synthesizes and times up to four classes at once, and SBR_STEPS=elab,
+# SBR_STEPS=synth or SBR_STEPS=time runs only the classes, only the netlists or only the
+# timing of a unit
 set -u
 cd "$(dirname "$0")/.." || exit 2
 export TMPDIR=/tmp
@@ -222,14 +223,22 @@ run_unit() {
   local start=$SECONDS
   if [ ! -f "$work/netlist.done" ]; then
     case " $steps " in
-      *" synth "*) ;;
+      *" synth "* | *" elab "*) ;;
       *)
         echo "$key: no netlist to time (run SBR_STEPS=synth first)"
         return 1
         ;;
     esac
-    rm -rf "$work"
-    mkdir -p "$work"
+    if [ ! -f "$work/classes.done" ]; then
+      rm -rf "$work"
+      mkdir -p "$work"
+      elab_unit || return 1
+      echo "$key: $(wc -l <"$work/classes.txt") classes written in $((SECONDS - start)) s"
+    fi
+    case " $steps " in
+      *" synth "*) ;;
+      *) return 0 ;;
+    esac
     synth_unit || return 1
     echo "$key: netlists written in $((SECONDS - start)) s"
   fi
@@ -261,7 +270,7 @@ pool() {
   fi
 }
 
-synth_unit() {
+elab_unit() {
   # elaborate with the instance parameters kept on every level
   if ! yosys -q -l "$work/elab.log" -p "
     read_slang -f $flist -y rtl/$unit --top $top -G NTAPS=$ntaps --keep-hierarchy
@@ -273,7 +282,10 @@ synth_unit() {
   fi
   dedup "$work/elab.il" "$work/classes.il" "$work/classes.txt" "$work/classes" || return 1
   rm -f "$work/elab.il"
+  touch "$work/classes.done"
+}
 
+synth_unit() {
   # each class on its own, its children as black boxes
   cut -d' ' -f1 "$work/classes.txt" | pool synth_class || return 1
   touch "$work/netlist.done"
@@ -281,6 +293,10 @@ synth_unit() {
 
 synth_class() {
   local class=$1
+  # a class written by an earlier, interrupted run is kept
+  if [ -f "$work/$class.synth.done" ]; then
+    return 0
+  fi
   case $class in
     sbr_ram_*)
       if ! yosys -q -l "$work/$class.synth.log" -p "
@@ -289,7 +305,9 @@ synth_class() {
         write_verilog -noattr -blackboxes $work/$class.v
       " >/dev/null 2>&1; then
         echo "$key: black box of $class FAILED (see $work/$class.synth.log)" >>"$work/failed"
+        return 0
       fi
+      touch "$work/$class.synth.done"
       return 0
       ;;
   esac
@@ -309,7 +327,9 @@ synth_class() {
     write_verilog -noattr -noexpr -nohex -nodec $work/$class.v
   " >/dev/null 2>&1; then
     echo "$key: synthesis of $class FAILED (see $work/$class.synth.log)" >>"$work/failed"
+    return 0
   fi
+  touch "$work/$class.synth.done"
 }
 
 time_unit() {
