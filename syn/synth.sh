@@ -3,7 +3,8 @@
 # and SBR_TOP=sbr_cpr_slip takes one module of the single unit named as the top.
 # SBR_JOBS=4 synthesizes and times up to four classes at once, and SBR_STEPS=elab,
 # SBR_STEPS=synth or SBR_STEPS=time runs only the classes, only the netlists or only the
-# timing of a unit
+# timing of a unit. SBR_CLASSES="sbr_tr_lag ..." synthesizes only the named classes, so
+# that the large ones can be run apart
 set -u
 cd "$(dirname "$0")/.." || exit 2
 export TMPDIR=/tmp
@@ -287,7 +288,18 @@ elab_unit() {
 
 synth_unit() {
   # each class on its own, its children as black boxes
-  cut -d' ' -f1 "$work/classes.txt" | pool synth_class || return 1
+  local class
+  for class in $(cut -d' ' -f1 "$work/classes.txt"); do
+    case " ${SBR_CLASSES:-$class} " in
+      *" $class "*) echo "$class" ;;
+    esac
+  done | pool synth_class || return 1
+  for class in $(cut -d' ' -f1 "$work/classes.txt"); do
+    if [ ! -f "$work/$class.synth.done" ]; then
+      echo "$key: $class not synthesized yet"
+      return 1
+    fi
+  done
   touch "$work/netlist.done"
 }
 
