@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: syn/synth.sh BUILD... (metro_p64, campus_p8, ...), SBR_UNITS="tr fe" limits the units
-# and SBR_TOP=sbr_cpr_slip takes one module of the single unit named as the top.
+# and SBR_TOP=sbr_cpr_slip takes one module of the single unit named as the top, with
+# SBR_PARAMS="INVERSE=1 OUTW=8" setting its parameters.
 # SBR_JOBS=4 synthesizes and times up to four classes at once, and SBR_STEPS=elab,
 # SBR_STEPS=synth or SBR_STEPS=time runs only the classes, only the netlists or only the
 # timing of a unit. SBR_CLASSES="sbr_tr_lag ..." synthesizes only the named classes, so
@@ -216,6 +217,11 @@ run_unit() {
   key=${top#sbr_}_p$p
   grep -q 'parameter NTAPS' "rtl/$unit/$top.v" && key=${key}_n$ntaps
   grep -q 'parameter VARIANT' "rtl/$unit/$top.v" && key=${key}_v$variant
+  local name overrides=""
+  for name in ${SBR_PARAMS:-}; do
+    overrides="$overrides -G $name"
+    key=${key}_$(echo "${name%%=*}${name#*=}" | tr 'A-Z' 'a-z')
+  done
   work=$out/$key
   if [ -f "$work/done" ]; then
     summarize
@@ -274,7 +280,7 @@ pool() {
 elab_unit() {
   # elaborate with the instance parameters kept on every level
   if ! yosys -q -l "$work/elab.log" -p "
-    read_slang -f $flist -y rtl/$unit --top $top -G NTAPS=$ntaps --keep-hierarchy
+    read_slang -f $flist -y rtl/$unit --top $top -G NTAPS=$ntaps$overrides --keep-hierarchy
     hierarchy -top $top
     write_rtlil $work/elab.il
   " >/dev/null 2>&1; then
