@@ -232,7 +232,13 @@ run_unit() {
     case " $steps " in
       *" synth "* | *" elab "*) ;;
       *)
-        echo "$key: no netlist to time (run SBR_STEPS=synth first)"
+        # time the classes written so far, level by level up to the first gap
+        if [ ! -f "$work/classes.done" ]; then
+          echo "$key: no netlist to time (run SBR_STEPS=synth first)"
+          return 1
+        fi
+        time_unit
+        echo "$key: some classes have no netlist yet (run SBR_STEPS=synth)"
         return 1
         ;;
     esac
@@ -385,6 +391,10 @@ time_class() {
   for child in $(awk -v class="$class" '$1 == class {for (i = 3; i <= NF; i++) print $i}' "$work/classes.txt"); do
     children="$children ${child%%:*}"
   done
+  if [ ! -f "$work/netlist.done" ] && [ ! -f "$work/$class.synth.done" ]; then
+    echo "$key: $class has no netlist" >>"$work/failed"
+    return 0
+  fi
   case $class in
     sbr_ram_*)
       ram_model "$class" "$work/$class.v" "$work/$class.lib"
