@@ -242,7 +242,7 @@ flip-flops and keeps 243.2 ps, with 67.2 ps of hold in both. The worst paths are
 (metro) and from register to register in ``sbr_tr_lag`` (campus). ``sbr_tr_det`` (365.7 ps metro,
 406.7 ps campus from register to register), ``sbr_tr_ted`` and ``sbr_tr_lag`` fail on their own
 only through the port budgets (at worst -74.9 ps) and pass in the unit. The metro figures at
-P = 64 follow below, and campus has not been timed at P = 64 with these changes.
+P = 64 follow below, and the campus figures at P = 64 after them.
 
 The loop filter was timed again at P = 64 on its own after the unwrapped error was narrowed to
 half a turn and the lock count was added
@@ -368,6 +368,63 @@ lane 103 (63.7 ps with the 625 ps input budget), while the class keeps 697.5 ps 
 register. The sum classes (``sbr_tr_sum`` to ``sbr_tr_sum_v9``) register their results and have
 no path from register to register, and the lowest of them, ``sbr_tr_sum_v1`` in the detector,
 keeps 55.2 ps from its ``terms`` input.
+
+The campus unit at P = 64, with the clock-tone detector on the lagged cross products of
+``sbr_tr_lag``, was run in the same steps with ``campus_p64``, the classes that need the most
+memory apart from the others:
+
+.. code-block:: sh
+
+   SBR_UNITS=tr SBR_STEPS=elab SBR_SYN_DIR=build/syn bash syn/synth.sh campus_p64
+   SBR_UNITS=tr SBR_JOBS=2 SBR_STEPS=synth SBR_CLASSES="<19 classes>" SBR_SYN_DIR=build/syn \
+     bash syn/synth.sh campus_p64
+   SBR_UNITS=tr SBR_STEPS=synth SBR_CLASSES="sbr_tr_det" SBR_SYN_DIR=build/syn \
+     bash syn/synth.sh campus_p64
+   SBR_UNITS=tr SBR_STEPS=synth SBR_CLASSES="sbr_tr_farrow sbr_tr_lag" SBR_SYN_DIR=build/syn \
+     bash syn/synth.sh campus_p64
+   SBR_UNITS=tr SBR_STEPS=time SBR_SYN_DIR=build/syn bash syn/synth.sh campus_p64
+
+The elaboration took 15 s with 0.41 GB and gave 22 classes. Every class but ``sbr_tr_lag`` was
+synthesized, with at most 1.77 GB in one process (``sbr_tr_farrow``), and the classes of the
+lowest level were timed in 14.6 minutes with at most 1.5 GB (OpenSTA on ``sbr_tr_farrow``).
+``sbr_tr_lag`` holds 53,040 flip-flops and 3,120 products of 9 x 9 bits, 24 for each of the 130
+interpolants. Its synthesis was stopped at 3.2 GB in the coarse passes and, in a second run, at
+6.0 GB in technology mapping after 16 minutes, which were the shares of the shared machine it
+could reserve. Without it, ``sbr_tr_ted`` and the unit top cannot be timed, so campus ``sbr_tr``
+has no unit figure at P = 64. The detector ``sbr_tr_det`` with its accumulators was also run on
+its own (``SBR_UNITS=tr SBR_TOP=sbr_tr_det SBR_JOBS=2 SBR_SYN_DIR=build/syn bash syn/synth.sh
+campus_p64``). Its classes below the top are timed, and OpenSTA on the top had run for over 25
+minutes without a result when these figures were written. The interpolator, the elastic buffer, the NCO, its powers and the two CORDIC
+classes are the same as in metro and give the figures of the metro table. Only the loop filter
+differs from them (1,096 cells against 1,104).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class (campus, P = 64)
+     - Cells
+     - Flip-flops
+     - Setup slack with port budgets
+     - Setup slack, register to register
+     - Hold slack
+   * - ``sbr_tr_lf``
+     - 1,096
+     - 89
+     - 289.5
+     - 333.9
+     - 79.2
+   * - ``sbr_tr_det`` (with its eight accumulators)
+     - 234,898
+     - 11,157
+     - not finished
+     - not finished
+     - not finished
+   * - ``sbr_tr_det_acc_v1`` (cross channels, 520 terms, with its three sums)
+     - 36,465
+     - 1,684
+     - 188.4
+     - 582.2
+     - 74.8
 
 Two classes fail on their own only through a port budget and pass in the parent, where the port
 is driven by a register: ``sbr_tr_nco`` at P = 64 (-24.2 ps from ``freq``, 501.2 ps in ``sbr_tr``)
@@ -615,16 +672,28 @@ a new ``make pnr`` of these pieces before ``make gate``.
 Units at P = 64
 ~~~~~~~~~~~~~~~
 
-Each unit of the shipped P = 64 builds was synthesized and timed on its own with the RTL of this
-working copy, by
+Every unit of the shipped P = 64 builds is synthesized and timed on its own, by
 
 .. code-block:: sh
 
    SBR_UNITS=<unit> SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
 
-and with ``campus_p64`` for the campus rows. Cells and flip-flops count every instance of every
-class in the unit, and slack is in ps. The machine was shared, so the run times below are
-wall-clock times under load.
+and with ``campus_p64`` for the campus rows. A unit whose top has neither ``NTAPS`` nor
+``VARIANT`` (``sbr_fe``, ``sbr_foe``, ``sbr_cpr``, ``sbr_dmap``) is the same in both builds and has
+one row. The larger units were run in steps: ``SBR_STEPS=elab`` writes the classes,
+``SBR_STEPS=synth`` with ``SBR_CLASSES`` synthesizes the named classes, so that the classes that
+need more memory can wait for a larger share of the shared machine while the others run, and
+``SBR_STEPS=time`` times them. The command column gives the variables of each run and, for a run
+in steps, the step that set the memory figure.
+
+Cells and flip-flops count every instance of every class in the unit. The worst setup slack is the
+lower of the unit top's slack with the port budgets and the register-to-register slack of every
+class, and the worst hold slack is 67.2 ps or more in every unit except ``sbr_eqa`` (36.4 ps) and
+``sbr_cpr`` (43.1 ps). The run time is the wall-clock time of all steps on the shared machine at a
+load average of about 20 on 8 cores, and the memory is the largest resident set of one process
+(``/usr/bin/time -v``), with the sum over the processes that ran at once where it is larger.
+Rows marked as earlier runs were measured before this revision of the document and not run
+again, because the memory they need was not free.
 
 .. list-table::
    :header-rows: 1
@@ -632,77 +701,132 @@ wall-clock times under load.
    * - Unit
      - Cells
      - Flip-flops
-     - Worst setup slack
-     - Worst hold slack
-   * - ``sbr_eq`` (metro)
-     - 7,399,033
-     - 234,760
-     - 314.3
-     - 67.2
+     - Worst setup slack (ps)
+     - Run time
+     - Peak memory
+     - Command
+   * - ``sbr_fe``
+     - 1,627,958
+     - 122,014
+     - 485.3
+     - not recorded
+     - not recorded
+     - earlier run, ``SBR_UNITS=fe``
+   * - ``sbr_cdc`` (metro)
+     - not run whole
+     - not run whole
+     - not known
+     - see ``sbr_cdc`` below
+     - 8 GB to elaborate
+     - by pass, see ``sbr_cdc`` below
+   * - ``sbr_cdg`` (metro)
+     - 4,843
+     - 469
+     - 349.4
+     - 17 s
+     - 0.15 GB
+     - ``SBR_UNITS=cdg``
    * - ``sbr_tr`` (metro)
      - 2,624,607
      - 186,886
      - 342.3
-     - 67.2
+     - 76 min
+     - 2.2 GB, 6.2 GB summed
+     - earlier run, ``SBR_JOBS=3 SBR_STEPS=synth``, then ``SBR_JOBS=4 SBR_STEPS=time``
+   * - ``sbr_tr`` (campus)
+     - not complete
+     - not complete
+     - not known
+     - see ``sbr_tr`` above
+     - over 6 GB for ``sbr_tr_lag``
+     - in steps, see ``sbr_tr`` above
+   * - ``sbr_eq`` (metro)
+     - 7,399,033
+     - 234,760
+     - 314.3
+     - 26 min
+     - not recorded
+     - earlier run, ``SBR_UNITS=eq``
    * - ``sbr_eq`` (campus)
      - 15,224,799
      - 436,145
      - 55.2
-     - 67.2
-   * - ``sbr_dmap``
-     - 839,839
-     - 85,398
-     - 290.7
-     - 67.2
-   * - ``sbr_foe``
-     - 2,102,750
-     - 165,599
-     - 349.8
-     - 67.2
-   * - ``sbr_cdg``
-     - 4,873
-     - 468
-     - 183.8
-     - 67.2
-   * - ``sbr_fs`` (metro)
-     - 1,628,611
-     - 77,900
-     - 255.1
-     - 67.2
-   * - ``sbr_fs`` (campus)
-     - 1,628,805
-     - 77,899
-     - 326.9
-     - 67.2
-   * - ``sbr_ctl`` (metro)
-     - 7,078
-     - 1,158
-     - 389.8
-     - 67.2
-   * - ``sbr_ctl`` (campus)
-     - 6,483
-     - 1,010
-     - 394.8
-     - 67.2
+     - 7.5 min
+     - 0.7 GB, 1.3 GB in timing
+     - earlier run, ``SBR_JOBS=2 SBR_STEPS=synth``, then ``SBR_JOBS=4 SBR_STEPS=time``
    * - ``sbr_eqa`` (metro)
      - 2,313,695
      - 240,093
      - 347.6
-     - 36.4
+     - 22 min
+     - not recorded
+     - earlier run, ``SBR_UNITS=eqa``
    * - ``sbr_eqa`` (campus)
      - 4,624,190
      - 476,805
      - 219.5
-     - 36.4
+     - 76 min
+     - not recorded
+     - earlier run, ``SBR_UNITS=eqa``
+   * - ``sbr_foe``
+     - 2,098,383
+     - 165,599
+     - 424.2
+     - 3.6 min
+     - 0.33 GB
+     - ``SBR_UNITS=foe``
+   * - ``sbr_cpr``
+     - 4,837,413
+     - 497,544
+     - -234.8 (fails)
+     - 16.2 min
+     - 0.47 GB, 1.0 GB in timing
+     - in steps, see ``sbr_cpr`` below
+   * - ``sbr_fs`` (metro)
+     - 1,629,067
+     - 77,899
+     - 276.2
+     - 4.4 min
+     - 0.74 GB
+     - ``SBR_UNITS=fs``
+   * - ``sbr_fs`` (campus)
+     - 1,629,073
+     - 77,899
+     - 276.2
+     - 3.9 min
+     - 0.74 GB
+     - ``SBR_UNITS=fs``
+   * - ``sbr_dmap``
+     - 838,622
+     - 85,398
+     - 278.0
+     - 7.7 min
+     - 1.05 GB
+     - ``SBR_UNITS=dmap``
+   * - ``sbr_ctl`` (metro)
+     - 7,067
+     - 1,158
+     - 483.8
+     - 60 s
+     - 0.16 GB
+     - ``SBR_UNITS=ctl``
+   * - ``sbr_ctl`` (campus)
+     - 6,580
+     - 1,026
+     - 483.8
+     - 59 s
+     - 0.16 GB
+     - ``SBR_UNITS=ctl``
 
-The ``sbr_eq`` run took 26 minutes, the ``sbr_foe`` run 4 minutes, the ``sbr_cdg`` run 24 s and
-each ``sbr_ctl`` run 3 minutes. The worst paths of ``sbr_foe`` and ``sbr_cdg`` start at unit inputs
-(``ctl_foe_fine_shift`` and ``tr_tone_mag``) and are timed with the input budget. From register to
-register their tops keep 719.2 ps and 693.6 ps. The ``sbr_fs`` run took 5 minutes, and its worst
-path runs in the unit top from ``grid_start`` to the ``fs_sts_check_fail`` counter. The campus
-``sbr_fs`` run took 37 minutes on the loaded machine. Its worst path is inside the frame-number
-reader ``sbr_fs_frnum``, from ``number_r4`` to ``codeword`` (326.9 ps), and the unit top keeps
-429.4 ps. The worst setup slack of
+In this revision the worst path of ``sbr_foe`` runs from register to register inside the
+fourth-power multiplier class ``sbr_cmul_v1``, from ``b_re_s1`` to ``rr_s2`` (424.2 ps), and the
+unit top keeps 436.8 ps from the input ``ctl_foe_fine_shift`` with its budget. ``sbr_cdg`` has its
+worst path from the input ``tr_tone_mag`` to the metric register (349.4 ps with the input budget,
+533.4 ps from register to register), and ``sbr_ctl`` from the input ``grid_start`` into the frame
+counter (483.8 ps with the budget, 955.0 ps from register to register in metro). Both builds of
+``sbr_fs`` have their worst path inside the frame-number reader ``sbr_fs_frnum``, from
+``number_r4`` to ``codeword`` (276.2 ps), and the unit top keeps 494.9 ps (metro) and 523.3 ps
+(campus). The worst setup slack of
 ``sbr_eq`` is on the tap bus from the tap registers in the unit top to the 130 filters, where each
 tap bit drives 66 loads (540.7 ps). The filter class ``sbr_eq_fir`` keeps 53.8 ps on its own with the
 port budgets and 626.0 ps from register to register.
@@ -736,6 +860,33 @@ complex multipliers and 120 adder trees) keeps 873.1 ps. On its own with the por
 budgets. The campus run (31 taps) took 76 minutes and has its worst path on the same route
 (219.5 ps). Its tap class ``sbr_eqa_taps`` keeps 48.1 ps on its own with the port budgets and
 746.3 ps from register to register.
+
+``sbr_cdc`` at P = 64 was taken by pass, because its elaboration needs 8 GB that the shared
+machine did not have free (see Not run). Each polarization passes through ``sbr_cdc_feed``, the
+forward transform ``sbr_cdc_xform``, the multiply by the coefficients ``sbr_cdc_binmul``, the
+inverse transform (``sbr_cdc_xform`` with ``INVERSE`` 1 and 10-bit outputs) and
+``sbr_cdc_unload``. At P = 64 both polarizations use the same parameters, so each transform is
+one set of classes. The forward transform has the parameters it has in the unit by default, and
+was run as
+
+.. code-block:: sh
+
+   SBR_UNITS=cdc SBR_TOP=sbr_cdc_xform SBR_JOBS=2 SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+
+Its elaboration took 26 s with 1.96 GB and gave 253 classes in 6,153 instances: eight parallel
+stages (``sbr_cdc_par``) of 256 lanes each, with their rotators (``sbr_cdc_rot``) and twiddle
+multipliers (``sbr_cdc_twmul``). The netlists took 11.3 minutes with at most 0.36 GB in one
+process. The timing took 35 minutes with at most 2.0 GB. The forward transform has 2,342,086 cells and
+434,044 flip-flops and meets timing with 411.3 ps, from register to register in a constant
+twiddle multiplier (``sbr_cdc_twmul_v53``, ``a_im_s1`` to ``ii_s2``), and 73.8 ps of hold. Its top
+keeps 498.4 ps with the port budgets and 866.3 ps from register to register, and the parallel
+stages, which have no register of their own, keep 367.0 ps or more from their inputs.
+
+The inverse transform (``SBR_PARAMS="INVERSE=1 OUTW=10"``) gave 256 classes, and its netlists
+took 12.7 minutes. Its timing was stopped after 191 of the 256 classes, the lowest of which,
+twiddle multiplier ``sbr_cdc_twmul_v86``, keeps 417.2 ps, to leave the machine to the runs
+above. ``sbr_cdc_binmul``, ``sbr_cdc_feed``, ``sbr_cdc_unload``, the coefficient banks and the
+unit top were not synthesized at P = 64, so the unit has no P = 64 figure.
 
 ``sbr_cpr`` had not finished synthesis at any size. Its phase search ``sbr_cpr_bps`` was one class
 with every test phase of both search stages, 2,048 multipliers of 10 x 9 bits and 1,024 squarers in
@@ -773,9 +924,9 @@ parameter, so its class is the same at both sizes.
      - Flip-flops after
    * - ``sbr_cpr``, P = 64
      - 7,593,282
-     - not measured
+     - 4,837,413
      - not recorded
-     - not measured
+     - 497,544
    * - ``sbr_cpr``, P = 8
      - not measured
      - 1,425,064
@@ -945,15 +1096,72 @@ with ``SBR_TOP=<class>`` and ``metro_p64`` as for the slip detector below.
 The slip detector at P = 64 is in the next table. ``sbr_cpr_bps`` has no ``P`` parameter, and
 the unit top with its delay lines and history reads is timed only in a run of the whole unit.
 
+The whole unit was then run at P = 64 in steps, the classes under 1 MB of RTLIL first and the
+hold, the unit top and the two window collections after them:
+
+.. code-block:: sh
+
+   SBR_UNITS=cpr SBR_STEPS=elab SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+   SBR_UNITS=cpr SBR_JOBS=2 SBR_STEPS=synth SBR_CLASSES="<25 classes>" SBR_SYN_DIR=build/syn \
+     bash syn/synth.sh metro_p64
+   SBR_UNITS=cpr SBR_STEPS=synth SBR_CLASSES="sbr_cpr_hold sbr_cpr" SBR_SYN_DIR=build/syn \
+     bash syn/synth.sh metro_p64
+   SBR_UNITS=cpr SBR_STEPS=synth SBR_CLASSES="sbr_cpr_gather_v1 sbr_cpr_gather" \
+     SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+   SBR_UNITS=cpr SBR_JOBS=2 SBR_STEPS=time SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+
+The elaboration took 59 s with 0.8 GB and gave 31 classes. The class syntheses took 9.7 minutes
+in all with at most 0.47 GB in one process (``sbr_cpr_gather``) and 0.66 GB summed, and the
+timing 6.5 minutes with at most 1.0 GB. The unit has 4,837,413 cells and 497,544 flip-flops and
+fails timing at P = 64 on the paths below, all of which end in the Y offset registers
+``offset_q`` and ``offset_acc`` of ``sbr_cpr_unwrap``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Timed in
+     - Setup slack (ps)
+   * - ``seq_cpr_en`` (unit input, 625 ps budget)
+     - ``offset_q`` through ``u_unwrap/enable``
+     - ``sbr_cpr``
+     - -234.8
+   * - ``out_coarse_x[1]`` of the first engine (a register of ``sbr_cpr_bps``)
+     - ``offset_q`` through ``u_unwrap/est_coarse_x[1]``
+     - ``sbr_cpr``
+     - -82.7
+   * - ``offset_q[1]``
+     - ``offset_q[4]``
+     - ``sbr_cpr_unwrap``
+     - -102.7
+   * - ``est_coarse_x[1]`` (class input, 625 ps budget)
+     - ``offset_q[4]``
+     - ``sbr_cpr_unwrap`` alone
+     - -605.9
+
+At P = 64 a beat can finish three windows, and ``sbr_cpr_unwrap`` takes them one after the other
+in one cycle. For each window it forms the residual of the coarse estimates less the offset so
+far, adds it to the 10-bit accumulator and, at the 64th window, adds the rounded mean to the 5-bit
+offset that the next window of the same beat uses. The three steps in series take 45 cells and
+2,081 ps after the register from ``offset_q[1]`` to ``offset_q[4]``. At P = 8 a beat finishes one window and
+the unit meets timing. The P = 64 figures of ``sbr_cpr_unwrap`` in the table of P-dependent
+classes above (526.0 ps and 1,105.2 ps, 190 flip-flops) were measured on an earlier revision of
+the class, before the Y offset was held over a whole turn, and the class now has 193 flip-flops.
+Every other class of the unit meets timing. The lowest is the coarse phase class with the
+constants of c = 0 (35.6 ps, as at P = 8), the engine top keeps 277.3 ps, the window collection
+``sbr_cpr_gather`` 279.1 ps with its port budgets and the commit unit ``sbr_cpr_cmt`` 9.6 ps with
+its port budgets and 545.1 ps from register to register.
+
 ``sbr_dmap`` at P = 64 failed by 36.0 ps with the earlier RTL (837,180 cells). The path started at
 the gain registers ``gain_x_d2`` and ``gain_y_d2`` in the unit top, each bit of which drove the
 multipliers of all 65 lanes (501.5 ps to the lane inputs), and ended after the 12 x 21 multiply in
 ``sbr_dmap_lane``. Every lane now registers its own copy of the two gains from the same select, so
 the latency and the results are unchanged and each lane has 40 more flip-flops. Synthesis merges
 duplicate registers inside one module, which is why the copies are in the lane and not in the
-top. The unit now meets timing with 290.7 ps from register to register inside the lane and
-359.8 ps in the top, and the run took 34 minutes. On its own the lane class fails only through the
-port budget, by 170.7 ps from the symbol input ``xq``, which the top drives from a register.
+top. The unit now meets timing with 278.0 ps from register to register inside the lane and
+389.9 ps in the top (the run of the table above). On its own the lane class fails only through
+the port budget, by 141.9 ps from the symbol input ``yi``, which the top drives from a register.
 
 The slip detector ``sbr_cpr_slip`` failed the port budgets at P = 64 by 1,090.1 ps, from
 ``slot_lane`` to ``declared`` through its pilot chain. Each of the three pilot slots selected its
@@ -1025,32 +1233,78 @@ and with ``metro_p8``.
      - 1,484.9
      - 67.2
 
+Elaboration checks at P = 64
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make elab-full`` checks each unit of the P = 64 builds flat on its own and the top with the
+units as black boxes. Each check was run as a job of its own, for example
+
+.. code-block:: sh
+
+   SBR_UNITS=eq bash syn/elab.sh campus_p64
+
+and the checks that needed over 1.5 GB in the memory slot of the shared machine. Every check
+that ran is clean: no latch, combinational loop, undriven or multiply driven net. The table
+gives the wall-clock time (minutes and seconds) and the largest resident set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - ``metro_p64``
+     - ``campus_p64``
+   * - ``sbr_fe``
+     - 0:23, 0.50 GB
+     - 0:26, 0.50 GB
+   * - ``sbr_cdc``
+     - not run
+     - (none)
+   * - ``sbr_cdg``
+     - 0:01, 0.05 GB
+     - (none)
+   * - ``sbr_tr``
+     - 0:38, 0.93 GB
+     - 0:49, 1.13 GB
+   * - ``sbr_eq``
+     - 0:47, 1.42 GB
+     - 1:52, 2.80 GB
+   * - ``sbr_eqa``
+     - 0:27, 0.76 GB
+     - 0:59, 1.55 GB
+   * - ``sbr_foe``
+     - 0:26, 0.56 GB
+     - 0:24, 0.56 GB
+   * - ``sbr_cpr``
+     - not run (stopped at 3.0 GB)
+     - not run (stopped at 3.0 GB)
+   * - ``sbr_fs``
+     - 0:37, 1.04 GB
+     - 0:39, 1.04 GB
+   * - ``sbr_dmap``
+     - 0:42, 0.72 GB
+     - 0:45, 0.71 GB
+   * - ``sbr_ctl``
+     - 0:01, 0.06 GB
+     - 0:01, 0.05 GB
+   * - top, units as black boxes
+     - 318 s, 6.1 GB (earlier run)
+     - not run
+
 Not run
 ~~~~~~~
 
-- ``sbr_cdc`` at P = 64. Its elaboration takes 8 GB and about 9 minutes and gives 514 classes in
-  25,644 instances, 236 of them constant twiddle multipliers and 245 rotators. A run of all classes
-  in one Yosys process was stopped after 33 minutes in the coarse passes, before technology
-  mapping. The class-by-class synthesis and the parallel timing of ``syn/synth.sh`` are meant for
-  this unit (``SBR_UNITS=cdc SBR_JOBS=4 SBR_STEPS=synth``, then ``SBR_STEPS=time``), with the
-  elaboration and the synthesis in the memory-heavy slot and the timing outside it. That run was
-  queued behind ``sbr_tr`` and ``sbr_cpr`` and withdrawn before it started, so ``sbr_cdc`` has no
-  P = 64 figure.
-- ``sbr_cpr`` as a whole at P = 64, which leaves the slack of its top and of the paths between its
-  classes unknown. Synthesis of the unit before the restructured fine stage finished in 43 minutes
-  with at most 3.8 GB, and Yosys counted 7,593,282 cells, but its timing did not finish. Runs of
-  the current RTL at P = 64 and at P = 8 were queued for the memory-heavy slot and withdrawn before
-  they started.
-- ``sbr_tr`` campus at P = 64 with the determinant detector and the campus clock tone. The run was
-  withdrawn before it got the memory-heavy slot, because the metro run took 34 minutes for the
-  netlists and the campus run would not have finished in the time left.
+- ``sbr_cdc`` whole at P = 64. Its elaboration takes 8 GB and about 9 minutes and gives 514
+  classes in 25,644 instances, 236 of them constant twiddle multipliers and 245 rotators. A run
+  of all classes in one Yosys process was stopped after 33 minutes in the coarse passes, before
+  technology mapping. The run in steps (``SBR_UNITS=cdc SBR_STEPS=elab``, then ``SBR_STEPS=synth``
+  and ``SBR_STEPS=time``) waited 50 minutes for 8 GB of the shared machine and was withdrawn, and
+  the unit was taken by pass instead (``sbr_cdc`` below).
+- ``sbr_tr`` campus at P = 64 as a unit. Its class ``sbr_tr_lag`` needs over 6 GB in
+  synthesis, so its parents ``sbr_tr_ted`` and the unit top were not timed (``sbr_tr`` above).
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
-- The unit checks of ``make elab-full`` for ``metro_p64`` and ``campus_p64``, and the check of the
-  ``campus_p64`` top with every unit as a black box. The check of the ``metro_p64`` top with every
-  unit as a black box ran clean in 318 s with 6.1 GB. ``SBR_UNITS`` of ``syn/elab.sh`` limits a
-  P = 64 check to the named units (``top`` for the top), so that each unit can be run as a job of
-  its own. The unit checks were queued after ``sbr_cdc`` and withdrawn before they
-  started.
+- The ``make elab-full`` checks of ``sbr_cpr`` (over 3 GB in both builds, stopped there and queued for 5 GB without getting it) and
+  of ``sbr_cdc``, whose elaboration with the hierarchy kept already takes 8 GB, and the check
+  of the ``campus_p64`` top with every unit as a black box.
 - Timing with wire load or parasitics in ``make synth``. The layout flow is the only check with
   placement, clock tree and routing.
