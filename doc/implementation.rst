@@ -53,8 +53,13 @@ written is reused (``netlist.done``). Remove the unit's folder to run it again.
 
 ``SBR_JOBS=<n>`` synthesizes up to n classes at once and times up to n classes of one level of the
 hierarchy at once, a level being timed only when every level below it has its models.
-``SBR_STEPS=synth`` stops after the netlists, and ``SBR_STEPS=time`` times the netlists of an earlier
-run. The elaboration and the synthesis of a large unit at P = 64 need several GB, while OpenSTA
+``SBR_STEPS=elab`` stops after the classes are written, ``SBR_STEPS=synth`` after the netlists,
+and ``SBR_STEPS=time`` times the netlists of an earlier run. ``SBR_CLASSES`` limits a synthesis
+run to the named classes, and a class whose netlist was written is kept by later runs, so the
+classes that need the most memory can be run apart from the others. A timing run before every
+netlist is written times the levels of the hierarchy up to the first class without a netlist.
+``SBR_PARAMS`` sets parameters of the top taken with ``SBR_TOP`` (``SBR_PARAMS="INVERSE=1
+OUTW=10"``). The elaboration and the synthesis of a large unit at P = 64 need several GB, while OpenSTA
 needs well under 1 GB for a class, so the two steps can be scheduled apart on a shared machine.
 Because abc depends on the order of the netlist it is given, a class synthesized on its own can
 differ by about 1 % in cells and by some ps in slack from the same class in a run of the whole
