@@ -688,17 +688,18 @@ and with ``campus_p64`` for the campus rows. A unit whose top has neither ``NTAP
 one row. The larger units were run in steps: ``SBR_STEPS=elab`` writes the classes,
 ``SBR_STEPS=synth`` with ``SBR_CLASSES`` synthesizes the named classes, so that the classes that
 need more memory can wait for a larger share of the shared machine while the others run, and
-``SBR_STEPS=time`` times them. The command column gives the variables of each run and, for a run
-in steps, the step that set the memory figure.
+``SBR_STEPS=time`` times them. The command column gives the variables of each run, and the runs
+in steps are described below the table.
 
 Cells and flip-flops count every instance of every class in the unit. The worst setup slack is the
 lower of the unit top's slack with the port budgets and the register-to-register slack of every
 class, and the worst hold slack is 67.2 ps or more in every unit except ``sbr_eqa`` (36.4 ps) and
 ``sbr_cpr`` (43.1 ps). The run time is the wall-clock time of all steps on the shared machine at a
-load average of about 20 on 8 cores, and the memory is the largest resident set of one process
+load average of 20 to 33 on 8 cores, and the memory is the largest resident set of one process
 (``/usr/bin/time -v``), with the sum over the processes that ran at once where it is larger.
-Rows marked as earlier runs were measured before this revision of the document and not run
-again, because the memory they need was not free.
+Rows marked as earlier runs were measured before this revision of the document and were not run
+again, because the shared memory was taken by other runs (``sbr_fe`` was started and stopped at
+1.4 GB in the synthesis of ``sbr_fe_gs``).
 
 .. list-table::
    :header-rows: 1
