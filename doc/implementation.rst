@@ -1304,13 +1304,13 @@ Not run
   of all classes in one Yosys process was stopped after 33 minutes in the coarse passes, before
   technology mapping. The run in steps (``SBR_UNITS=cdc SBR_STEPS=elab``, then ``SBR_STEPS=synth``
   and ``SBR_STEPS=time``) waited 50 minutes for 8 GB of the shared machine and was withdrawn, and
-  the unit was taken by pass instead (``sbr_cdc`` below).
+  the unit was taken by pass instead (``sbr_cdc`` above).
 - ``sbr_tr`` campus at P = 64 as a unit. Its class ``sbr_tr_lag`` needs over 6 GB in
   synthesis, so its parents ``sbr_tr_ted`` and the unit top were not timed (``sbr_tr`` above).
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
-- The ``make elab-full`` checks of ``sbr_cpr`` (over 3 GB in both builds, stopped there and queued for 5 GB without getting it) and
-  of ``sbr_cdc``, whose elaboration with the hierarchy kept already takes 8 GB, and the check
-  of the ``campus_p64`` top with every unit as a black box.
+- The ``make elab-full`` checks of ``sbr_cpr``, stopped at 3 GB in both builds and then queued
+  for 5 GB without getting it, of ``sbr_cdc``, whose elaboration with the hierarchy kept already
+  takes 8 GB, and of the ``campus_p64`` top with every unit as a black box.
 - Timing with wire load or parasitics in ``make synth``. The layout flow is the only check with
   placement, clock tree and routing.
