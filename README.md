@@ -204,8 +204,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   after timing: `top_campus_cd_dgd_m1000` and `top_campus_cd_dgd_m1000_s32` reach the frame-sync
   time-out after a polarization-skew interrupt, and `top_campus_cd_dgd_p1000`, which passed before
   the lagged cross products of the detector, meets a singularity and reaches tracking 260 cycles
-  after the 2^18-symbol limit. The campus detector at P = 64 has been linted but not synthesized
-  or simulated.
+  after the 2^18-symbol limit. The campus detector at P = 64 has been linted and elaborated, and
+  synthesized except its lagged products (`sbr_tr_lag`), but not simulated.
 
 - The false-slip rate at the DP-QPSK operating point is not zero: 6 slips in 4,800 frames
   (`make slips`). The run cannot tell a corrected slip of the phase estimate from a false
