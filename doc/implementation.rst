@@ -786,7 +786,7 @@ again, because the shared memory was taken by other runs (``sbr_fe`` was started
      - 497,544
      - -234.8 (fails)
      - 16.2 min
-     - 0.47 GB, 1.0 GB in timing
+     - 1.0 GB (timing)
      - in steps, see ``sbr_cpr`` below
    * - ``sbr_fs`` (metro)
      - 1,629,067
