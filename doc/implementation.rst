@@ -1281,8 +1281,8 @@ gives the wall-clock time (minutes and seconds) and the largest resident set.
      - 0:26, 0.56 GB
      - 0:24, 0.56 GB
    * - ``sbr_cpr``
-     - not run (stopped at 3.0 GB)
-     - not run (stopped at 3.0 GB)
+     - 5:45, 3.98 GB
+     - 4:53, 3.91 GB
    * - ``sbr_fs``
      - 0:37, 1.04 GB
      - 0:39, 1.04 GB
@@ -1309,8 +1309,7 @@ Not run
   synthesis, so its parents ``sbr_tr_ted`` and the unit top were not timed (``sbr_tr`` above).
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
-- The ``make elab-full`` checks of ``sbr_cpr``, stopped at 3 GB in both builds and then queued
-  for 5 GB without getting it, of ``sbr_cdc``, whose elaboration with the hierarchy kept already
+- The ``make elab-full`` checks of ``sbr_cdc``, whose elaboration with the hierarchy kept already
   takes 8 GB, and of the ``campus_p64`` top with every unit as a black box.
 - Timing with wire load or parasitics in ``make synth``. The layout flow is the only check with
   placement, clock tree and routing.

@@ -136,7 +136,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Mutants, 30 one-line faults over all eleven units | 23 killed, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 2 waived (`dv/mutants/waivers.tsv`, m10 listed below). Mutants of the six units without a testbench run against top-level tests, each on a rebuilt harness | `make mutants`, `make mutant-proofs` |
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
-| Elaboration at P = 64 | unit checks clean for every unit of both builds except `sbr_cpr` (stopped at 3 GB for lack of memory) and `sbr_cdc` (not run), the largest, campus `sbr_eq`, in 112 s with 2.8 GB; campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB), campus top not run | `make elab-full` (`SBR_UNITS=<unit>`, `doc/implementation.rst`) |
+| Elaboration at P = 64 | unit checks clean for every unit of both builds except `sbr_cdc` (not run), the largest `sbr_cpr` (5.8 minutes, 4.0 GB) and campus `sbr_eq` (112 s, 2.8 GB); campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB), campus top not run | `make elab-full` (`SBR_UNITS=<unit>`, `doc/implementation.rst`) |
 | Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps. The timing-loop piece (`sbr_tr_loop`): 5,437 cells, setup 570.6 ps, hold 12.8 ps (slow) and 30.7 ps (fast), both gate-level checks pass on the routed netlist. One frame-sync lane (`sbr_fs_lane`): 14,628 cells, setup 495.3 ps, hold 83.8 ps (slow) and 51.2 ps (fast), both gate-level checks pass. All with every net routed and no routing or antenna violation. The pieces of the other six units are chosen and not laid out (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
 | Synthesis and timing at 480 MHz, slow corner | every unit at P = 64 in one table (`doc/implementation.rst`, Units at P = 64). Met by `sbr_fe`, `sbr_cdg`, `sbr_tr` metro (342.3 ps), `sbr_eq` (metro 314.3 ps, campus 55.2 ps), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_foe` (424.2 ps), `sbr_fs` (276.2 ps in both), `sbr_dmap` (278.0 ps) and `sbr_ctl` (483.8 ps). `sbr_cpr` fails by 234.8 ps (4,837,413 cells, listed). `sbr_cdc` is not run whole, and its forward transform alone meets timing with 411.3 ps (2,342,086 cells). Campus `sbr_tr` has every class but `sbr_tr_lag` synthesized (both listed). Every unit at P = 8, `sbr_cpr` with 35.6 ps and 1,425,064 cells. `SBR_JOBS`, `SBR_STEPS` and `SBR_CLASSES` split a run into steps and class syntheses | `make synth` |
 | CI on a clean clone | on a merge commit of this release before the monitor tests, the waiver of m10 and the fix of the static phase-search functions: lint, formal and coverage passed and the tests gave 221 passed, 0 failed, 1 known failure (`top_awgn_16qam`), while elaboration failed on those functions and m10 survived (both settled in later commits); 3,092 s in all beside other runs, of which 1,589 s of mutants. A full run of the final commit was started and had not finished when these results were written | `.ci/run` |
@@ -194,7 +194,7 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   synthesis, which the shared machine did not have free, so `sbr_tr_ted` and the top are not
   timed. `sbr_tr_det` and `sbr_tr_ted` of metro fail alone by 55.4 ps and 67.3 ps
   through their input budget from `in_yq` and pass inside `sbr_tr`. `make elab-full` has not run
-  `sbr_cpr` (stopped at 3 GB), `sbr_cdc` and the campus top.
+  `sbr_cdc` and the campus top.
 - The SNR monitor reads below its stated accuracy at DP-16QAM 20 dB (`top_monitor_16qam_20`): the
   receiver's own noise lowers MON_NVAR by 0.5 to 1.1 dB there, against 0.2 dB allowed.
   `top_monitor_qpsk_12` passes since the Gram-Schmidt step change. MON_CD.SCAN_BEST has no stated
