@@ -1249,7 +1249,7 @@ units as black boxes. Each check was run as a job of its own, for example
 
    SBR_UNITS=eq bash syn/elab.sh campus_p64
 
-and the checks that needed over 1.5 GB in the memory slot of the shared machine. Every check
+with the checks that need over 1.5 GB run in the memory slot of the shared machine. Every check
 that ran is clean: no latch, combinational loop, undriven or multiply driven net. The table
 gives the wall-clock time (minutes and seconds) and the largest resident set.
 
