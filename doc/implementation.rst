@@ -398,8 +398,8 @@ interpolants. Its synthesis was stopped at 3.2 GB in the coarse passes and, in a
 could reserve. Without it, ``sbr_tr_ted`` and the unit top cannot be timed, so campus ``sbr_tr``
 has no unit figure at P = 64. The detector ``sbr_tr_det`` with its accumulators was also run on
 its own (``SBR_UNITS=tr SBR_TOP=sbr_tr_det SBR_JOBS=2 SBR_SYN_DIR=build/syn bash syn/synth.sh
-campus_p64``). Its classes below the top are timed, and OpenSTA on the top had run for over 25
-minutes without a result when these figures were written. The interpolator, the elastic buffer, the NCO, its powers and the two CORDIC
+campus_p64``). Its classes below the top are timed, and OpenSTA on the top was stopped after 38
+minutes without a result. The interpolator, the elastic buffer, the NCO, its powers and the two CORDIC
 classes are the same as in metro and give the figures of the metro table. Only the loop filter
 differs from them (1,096 cells against 1,104).
 
@@ -421,9 +421,9 @@ differs from them (1,096 cells against 1,104).
    * - ``sbr_tr_det`` (with its eight accumulators)
      - 234,898
      - 11,157
-     - not finished
-     - not finished
-     - not finished
+     - not timed
+     - not timed
+     - not timed
    * - ``sbr_tr_det_acc_v1`` (cross channels, 520 terms, with its three sums)
      - 36,465
      - 1,684
