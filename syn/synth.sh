@@ -1,8 +1,11 @@
 #!/usr/bin/env bash
 # usage: syn/synth.sh BUILD... (metro_p64, campus_p8, ...), SBR_UNITS="tr fe" limits the units
-# and SBR_TOP=sbr_cpr_slip takes one module of the single unit named as the top.
-# SBR_JOBS=4 synthesizes and times up to four classes at once, and SBR_STEPS=synth or
-# SBR_STEPS=time runs only the netlists or only the timing of a unit
+# and SBR_TOP=sbr_cpr_slip takes one module of the single unit named as the top, with
+# SBR_PARAMS="INVERSE=1 OUTW=8" setting its parameters.
+# SBR_JOBS=4 synthesizes and times up to four classes at once, and SBR_STEPS=elab,
+# SBR_STEPS=synth or SBR_STEPS=time runs only the classes, only the netlists or only the
+# timing of a unit. SBR_CLASSES="sbr_tr_lag ..." synthesizes only the named classes, so
+# that the large ones can be run apart
 set -u
 cd "$(dirname "$0")/.." || exit 2
 export TMPDIR=/tmp
@@ -214,6 +217,11 @@ run_unit() {
   key=${top#sbr_}_p$p
   grep -q 'parameter NTAPS' "rtl/$unit/$top.v" && key=${key}_n$ntaps
   grep -q 'parameter VARIANT' "rtl/$unit/$top.v" && key=${key}_v$variant
+  local name overrides=""
+  for name in ${SBR_PARAMS:-}; do
+    overrides="$overrides -G $name"
+    key=${key}_$(echo "${name%%=*}${name#*=}" | tr 'A-Z' 'a-z')
+  done
   work=$out/$key
   if [ -f "$work/done" ]; then
     summarize
@@ -222,14 +230,28 @@ run_unit() {
   local start=$SECONDS
   if [ ! -f "$work/netlist.done" ]; then
     case " $steps " in
-      *" synth "*) ;;
+      *" synth "* | *" elab "*) ;;
       *)
-        echo "$key: no netlist to time (run SBR_STEPS=synth first)"
+        # time the classes written so far, level by level up to the first gap
+        if [ ! -f "$work/classes.done" ]; then
+          echo "$key: no netlist to time (run SBR_STEPS=synth first)"
+          return 1
+        fi
+        time_unit
+        echo "$key: some classes have no netlist yet (run SBR_STEPS=synth)"
         return 1
         ;;
     esac
-    rm -rf "$work"
-    mkdir -p "$work"
+    if [ ! -f "$work/classes.done" ]; then
+      rm -rf "$work"
+      mkdir -p "$work"
+      elab_unit || return 1
+      echo "$key: $(wc -l <"$work/classes.txt") classes written in $((SECONDS - start)) s"
+    fi
+    case " $steps " in
+      *" synth "*) ;;
+      *) return 0 ;;
+    esac
     synth_unit || return 1
     echo "$key: netlists written in $((SECONDS - start)) s"
   fi
@@ -261,10 +283,10 @@ pool() {
   fi
 }
 
-synth_unit() {
+elab_unit() {
   # elaborate with the instance parameters kept on every level
   if ! yosys -q -l "$work/elab.log" -p "
-    read_slang -f $flist -y rtl/$unit --top $top -G NTAPS=$ntaps --keep-hierarchy
+    read_slang -f $flist -y rtl/$unit --top $top -G NTAPS=$ntaps$overrides --keep-hierarchy
     hierarchy -top $top
     write_rtlil $work/elab.il
   " >/dev/null 2>&1; then
@@ -273,14 +295,32 @@ synth_unit() {
   fi
   dedup "$work/elab.il" "$work/classes.il" "$work/classes.txt" "$work/classes" || return 1
   rm -f "$work/elab.il"
+  touch "$work/classes.done"
+}
 
+synth_unit() {
   # each class on its own, its children as black boxes
-  cut -d' ' -f1 "$work/classes.txt" | pool synth_class || return 1
+  local class
+  for class in $(cut -d' ' -f1 "$work/classes.txt"); do
+    case " ${SBR_CLASSES:-$class} " in
+      *" $class "*) echo "$class" ;;
+    esac
+  done | pool synth_class || return 1
+  for class in $(cut -d' ' -f1 "$work/classes.txt"); do
+    if [ ! -f "$work/$class.synth.done" ]; then
+      echo "$key: $class not synthesized yet"
+      return 1
+    fi
+  done
   touch "$work/netlist.done"
 }
 
 synth_class() {
   local class=$1
+  # a class written by an earlier, interrupted run is kept
+  if [ -f "$work/$class.synth.done" ]; then
+    return 0
+  fi
   case $class in
     sbr_ram_*)
       if ! yosys -q -l "$work/$class.synth.log" -p "
@@ -289,7 +329,9 @@ synth_class() {
         write_verilog -noattr -blackboxes $work/$class.v
       " >/dev/null 2>&1; then
         echo "$key: black box of $class FAILED (see $work/$class.synth.log)" >>"$work/failed"
+        return 0
       fi
+      touch "$work/$class.synth.done"
       return 0
       ;;
   esac
@@ -309,7 +351,9 @@ synth_class() {
     write_verilog -noattr -noexpr -nohex -nodec $work/$class.v
   " >/dev/null 2>&1; then
     echo "$key: synthesis of $class FAILED (see $work/$class.synth.log)" >>"$work/failed"
+    return 0
   fi
+  touch "$work/$class.synth.done"
 }
 
 time_unit() {
@@ -347,6 +391,10 @@ time_class() {
   for child in $(awk -v class="$class" '$1 == class {for (i = 3; i <= NF; i++) print $i}' "$work/classes.txt"); do
     children="$children ${child%%:*}"
   done
+  if [ ! -f "$work/netlist.done" ] && [ ! -f "$work/$class.synth.done" ]; then
+    echo "$key: $class has no netlist" >>"$work/failed"
+    return 0
+  fi
   case $class in
     sbr_ram_*)
       ram_model "$class" "$work/$class.v" "$work/$class.lib"
