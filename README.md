@@ -95,7 +95,7 @@ the coverage report and `make mutants`. The lint of the metro P = 64 build takes
 own on a shared machine at a load average near 10, that part (`make lint BUILDS=campus_p64` and
 `make elab`) took 200 s side by side against 395 s one after the other. With `COVERAGE=1`, six
 mutants of `sbr_ctl` took 95 s against 126 s (`bash dv/mutants/run_mutants.sh`, `JOBS=2`).
-The whole of `.ci/run` was not timed after these changes. The other targets stay outside CI
+The whole of `.ci/run` took 2,427 s on this release beside a layout run. The other targets stay outside CI
 because of their run time.
 
 The run lists of the top-level groups are in `tests/cases/`, one file per group with one test per
@@ -135,15 +135,15 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Top level at P = 64, metro | with this release's RTL before the frame-sync and sequencer changes for campus differential group delay, only target 1 and target 4 ran (rows below and above). On the RTL before this release's carrier-phase, front-end and timing changes: ten units equal to the model over 14,000 cycles, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.147 dB and DP-16QAM 0.187 dB over 8 frames, +-200 ppm pass, worst first frame 232,064 symbols (`top_p64_acquisition`). The loop tests, the model +-200 ppm runs and the campus build did not run (listed). The harness build needs 7.6 GB for Verilator (13 minutes), which it holds while the model compiles; at `OPT_FAST=-O1` the two compilers took up to 3.7 GB each and 47 minutes at a load average of 20 to 26 | `make test-p64` (metro part) |
 | Target 4 at P = 64, metro | with the overlapped scan fill, before the frame-sync and sequencer changes for campus differential group delay: seeds 1 and 2 of the scan at -3,700, +1,200 and +4,900 ps/nm and seed 3 at -3,700 ps/nm pass, worst 1,400,384 symbols (limit 2^21), the scan choosing the nearest candidate or, at +1,200 ps/nm, its neighbour; seeds 6 to 8 of every known-dispersion point (30 runs) pass, worst 228,160 symbols (limit 2^18). On the RTL before this release's carrier-phase, front-end and timing changes seeds 1 to 5 of every known-dispersion point passed, worst 236,480 symbols. Seeds 3 to 8 of the other scan runs were not run | `P=64 bash dv/top/run_top.sh --one <name>` on the tests of group `target4_p64` (`make target4`) |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
-| Line and branch coverage and the cover points of the test plan | every unit at 92.3 % of lines or more and 93.3 % of branches or more (goal 90 %), the units with a testbench from their P = 8 unit tests and the other six and `rtl/common` from the metro top-level harness; 24 of 25 cover points hit, the last listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`) |
+| Line and branch coverage and the cover points of the test plan | every unit at 90.5 % of lines or more and 91.2 % of branches or more (goal 90 %; the lowest is `sbr_cpr`, all RTL 97.9 % of lines and 96.4 % of branches), the units with a testbench from their P = 8 unit tests and the other six and `rtl/common` from the metro top-level harness; 24 of 25 cover points hit, the last listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`) |
 | Formal proofs | the interpolator emits one symbol per NCO symbol interval in order (P = 2, unbounded) and the elastic buffer conserves symbols in order with bounded fill and delay (abc pdr, unbounded); no compensator block mixes coefficient banks and a swap takes effect at one block boundary for both polarizations (P = 8, transform replaced by its tag path, unbounded); every used LLR of the demapper lane has the sign of the hard decision and is never zero, for both modulations (unbounded, level bits with gains below 4,096); register port answers every request once; one commit in flight, each applied once. The same properties run as concurrent assertions in the Verilator tests | `make formal` |
-| Mutants, 30 one-line faults over all eleven units | 23 killed, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 2 waived (`dv/mutants/waivers.tsv`, m10 listed below). Mutants of the six units without a testbench run against top-level tests, each on a rebuilt harness | `make mutants`, `make mutant-proofs` |
+| Mutants, 30 one-line faults over all eleven units | 24 killed, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`). m10 is killed by `top_reset_pulse_dmap`, a short `rst_n` pulse under traffic at the demapper. Mutants of the six units without a testbench run against top-level tests, each on a rebuilt harness | `make mutants`, `make mutant-proofs` |
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
 | Elaboration at P = 64 | unit checks clean for every unit of both builds except `sbr_cdc` (not run), the largest `sbr_cpr` (5.8 minutes, 4.0 GB) and campus `sbr_eq` (112 s, 2.8 GB); campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB), campus top not run | `make elab-full` (`SBR_UNITS=<unit>`, `doc/implementation.rst`) |
 | Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps. The timing-loop piece (`sbr_tr_loop`, before the frequency condition of the lock indicator): 5,437 cells, setup 570.6 ps, hold 12.8 ps (slow) and 30.7 ps (fast). One frame-sync lane (`sbr_fs_lane`): 14,628 cells, setup 495.3 ps, hold 83.8 ps (slow) and 51.2 ps (fast). The singularity detector of the adaptation (`sbr_eqa_sing`): 10,175 cells, setup 332.8 ps (slow) and 950.9 ps (fast), hold 12.6 ps (slow) and 28.9 ps (fast). The cordic of the frequency estimator (`sbr_foe_angle`): 11,813 cells, setup 741.2 ps (slow) and 1,151.7 ps (fast), hold 36.5 ps (slow) and 30.5 ps (fast). One radix-2^3 group lane of the compensator (`sbr_cdc_group`): 14,091 cells, setup 468.4 ps (slow) and 1,037.1 ps (fast), hold 26.3 ps (slow) and 27.5 ps (fast). All with every net routed and no routing or antenna violation, and both gate-level checks pass on the routed netlists of the last five. The pieces of the equalizer, carrier phase and front end are not laid out (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
 | Synthesis and timing at 480 MHz, slow corner | every unit at P = 64 in one table (`doc/implementation.rst`, Units at P = 64). Met by `sbr_fe`, `sbr_cdg`, `sbr_tr` metro (342.3 ps, before the frequency condition of the lock indicator, with which `sbr_tr_lf` alone keeps 279.0 ps), `sbr_eq` (metro 314.3 ps, campus 55.2 ps), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_foe` (424.2 ps), `sbr_fs` (276.2 ps in both), `sbr_dmap` (278.0 ps) and `sbr_ctl` (483.8 ps). `sbr_cpr` fails by 234.8 ps (4,837,413 cells, listed). `sbr_cdc` is not run whole, and its forward transform alone meets timing with 411.3 ps (2,342,086 cells). Campus `sbr_tr` has every class but `sbr_tr_lag` synthesized (both listed). Every unit at P = 8, `sbr_cpr` with 35.6 ps and 1,425,064 cells. `SBR_JOBS`, `SBR_STEPS` and `SBR_CLASSES` split a run into steps and class syntheses | `make synth` |
-| CI on a clean clone | on a merge commit of this release before the monitor tests, the waiver of m10 and the fix of the static phase-search functions: lint, formal and coverage passed and the tests gave 221 passed, 0 failed, 1 known failure (`top_awgn_16qam`), while elaboration failed on those functions and m10 survived (both settled in later commits); 3,092 s in all beside other runs, of which 1,589 s of mutants. A full run of the final commit was started and had not finished when these results were written | `.ci/run` |
+| CI on a clean clone | on this release's RTL, with an empty home folder and an empty compiler cache, beside one layout run: lint of the four builds, elaboration, formal and coverage pass, the tests give 234 passed, 0 failed and 1 known failure (`top_monitor_16qam_20`), the coverage report 36 passed and 1 known (`cover_commit_outage_late`), and 24 of 30 mutants are killed with none unresolved; 2,427 s in all (tests 1,170 s, lint 1,206 s beside them, mutants after them) | `.ci/run` |
 
 ## Known issues
 
@@ -223,10 +223,6 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - The false-slip rate at the DP-QPSK operating point is not zero: 6 slips in 4,800 frames
   (`make slips`). The run cannot tell a corrected slip of the phase estimate from a false
   declaration by the pilots.
-- Mutant m10 (the reset value of the first valid stage of the demapper's noise-variance sum)
-  survives every top-level test it was run against since the demapper's unit testbench was
-  removed, and is waived (`dv/mutants/waivers.tsv`, the second of the two waivers allowed) without
-  a proof of equivalence. A top-level test that reaches it is still to be written.
 - The control unit document leaves some timing open (when each interrupt bit is set, the scan
   condition of state CD, the send cycle of a commit, the end of the restart gap of a soft reset,
   FRAME.KNOWN, CMT_STATUS after completion). The readings of the model are listed in
@@ -259,8 +255,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   which passed once in full (6,383 s) on this release's RTL before the last change of the commit
   output, and in CI `top_commit_outage_jump` reaches the same late apply with a 16-frame outage.
 
-- `.ci/run` passed in 1,423 s on the previous release, within the half hour aimed at; this
-  release adds two control unit tests and was timed as given in the table above.
+- `.ci/run` took 2,427 s on this release beside one layout run, against the half hour aimed at
+  (1,423 s on the previous release). The tests and the lint of the P = 64 builds take about
+  20 minutes each side by side, and the mutants run after them.
 
 - The coarse frequency estimator returns about +2.13 GHz on all-zero input. The sequencer starts it
   only after data flows.
