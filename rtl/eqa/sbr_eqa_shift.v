@@ -30,10 +30,10 @@ module sbr_eqa_shift #(
   localparam NACC = 4 * NTAPS * 2;
   localparam MAX_SKEW = (NTAPS - 1) / 4;
   localparam [AW-1:0] ACC_ZERO = 24'd8192;
-  localparam [3:0] ONE_SOURCE = 4'b1000;
 
   // request
   reg [3:0] skew_q;
+  wire accept = align_req & ~shift & ~blocked;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -42,9 +42,9 @@ module sbr_eqa_shift #(
       skew_q <= 4'd0;
       next_index <= {`SBR_IDXW{1'b0}};
     end else begin
-      shift <= align_req & ~shift & ~blocked;
-      rebuild <= align_req & ~shift & ~blocked & (align_skew == ONE_SOURCE);
-      if (align_req & ~shift & ~blocked) skew_q <= align_skew;
+      shift <= accept;
+      rebuild <= accept & (align_skew == `SBR_SKEW_ONE_SOURCE);
+      if (accept) skew_q <= align_skew;
       if (tr_valid) next_index <= tr_index + W;
     end
   end

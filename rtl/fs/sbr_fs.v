@@ -63,7 +63,6 @@ module sbr_fs #(
   localparam [1:0] GRID_DROP = 2'd2;
   localparam TRACK_LAT = 7;
   localparam [11:0] MAX_SKEW = (NTAPS - 1) / 4;
-  localparam [3:0] ONE_SOURCE = 4'b1000;
 
   function [YW-1:0] negate;
     input [YW-1:0] v;
@@ -313,7 +312,7 @@ module sbr_fs #(
       fs_align_req <= 1'b0;
     end else if (align_idle && one_source) begin
       fs_align_req  <= 1'b1;
-      fs_align_skew <= ONE_SOURCE;
+      fs_align_skew <= `SBR_SKEW_ONE_SOURCE;
     end else if (align_idle && skew_found) begin
       fs_align_req  <= 1'b1;
       fs_align_skew <= skew[3:0];

@@ -17,6 +17,8 @@
 `define SBR_CNTW 16
 `define SBR_SKEW_INT_W 6
 `define SBR_SKEW_FRAC_W 5
+// tap-shift code that asks for the y filters to be rebuilt, both outputs carrying one source
+`define SBR_SKEW_ONE_SOURCE 4'b1000
 `define SBR_SHIFT_W 4
 `define SBR_CD_W 16
 `define SBR_NTAP_W 6
