@@ -202,7 +202,10 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   synthesis, which the shared machine did not have free, so `sbr_tr_ted` and the top are not
   timed. `sbr_tr_det` and `sbr_tr_ted` of metro fail alone by 55.4 ps and 67.3 ps
   through their input budget from `in_yq` and pass inside `sbr_tr`. `make elab-full` has not run
-  `sbr_cdc` and the campus top.
+  `sbr_cdc` and the campus top. In the campus build the last interpolant is held twice: in the register
+  of `sbr_tr_ted` that feeds the detector's unused `in_last` port, and as the newest entry of the
+  delay line of `sbr_tr_lag`. A flat synthesis removes the first, a class-by-class one keeps it
+  (32 flip-flops).
 - The SNR monitor reads below its stated accuracy at DP-16QAM 20 dB (`top_monitor_16qam_20`): the
   receiver's own noise lowers MON_NVAR by 0.5 to 1.1 dB there, against 0.2 dB allowed.
   `top_monitor_qpsk_12` passes since the Gram-Schmidt step change. MON_CD.SCAN_BEST has no stated
