@@ -24,32 +24,6 @@ LOOP_DELAY = 51
 GAIN_PERIOD = 1024
 
 
-def read_streams(path, p):
-    """Each tapped bus as (index of its first symbol, X, Y); the input bus holds two samples a symbol."""
-    width = p + 1
-    sizes = {0: 8 * width, 1: 4 * width, 2: 4 * width, 3: 4 * width}
-    raw = open(path, "rb").read()
-    beats = {k: ([], []) for k in sizes}
-    at = 0
-    while at < len(raw):
-        kind = raw[at]
-        index = int.from_bytes(raw[at + 1 : at + 5], "little")
-        beats[kind][0].append(index)
-        beats[kind][1].append(np.frombuffer(raw, dtype="<i2", count=sizes[kind], offset=at + 5).reshape(4, -1))
-        at += 5 + 2 * sizes[kind]
-    out = {}
-    for kind, (index, values) in beats.items():
-        index = np.array(index, dtype=np.int64)
-        lanes = values[0].shape[1]
-        per = lanes // width
-        base = index.min()
-        arr = np.zeros((4, (index.max() - base) * per + lanes))
-        for i, v in zip(index, values):
-            arr[:, (i - base) * per : (i - base) * per + lanes] = v
-        out[kind] = (base, arr[0] + 1j * arr[1], arr[2] + 1j * arr[3])
-    return out
-
-
 def error_power(v, s, chunk=512):
     """Mean squared error against s after a complex gain per chunk, relative to the symbol energy."""
     n = len(v) // chunk * chunk
@@ -96,7 +70,7 @@ def main():
 
     _, frames, meta = rx.load(args.prefix)
     tx, _ = stages.transmitted(frames, meta)
-    st = read_streams(args.prefix + ".streams", p)
+    st = stages.read_indexed_streams(args.prefix + ".streams", p)
     in_base, in_x, in_y = st[0]
     eq_base, eq_x, eq_y = st[1]
     fb_base, fb_x, fb_y = st[3]

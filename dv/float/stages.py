@@ -153,7 +153,8 @@ def float_stages(prefix, variant, tx, data, mod, first, last):
 # the RTL, from the harness stream dump
 
 
-def read_streams(path, p):
+def read_indexed_streams(path, p):
+    """Each tapped bus as (index of its first symbol, X, Y); the input bus holds two samples a symbol."""
     width = p + 1
     sizes = {0: 8 * width, 1: 4 * width, 2: 4 * width, 3: 4 * width}
     raw = open(path, "rb").read()
@@ -175,8 +176,12 @@ def read_streams(path, p):
         for i, v in zip(index, values):
             at = (i - base) * lanes // width
             out[:, at : at + lanes] = v
-        streams[kind] = (out[0] + 1j * out[1], out[2] + 1j * out[3])
+        streams[kind] = (base, out[0] + 1j * out[1], out[2] + 1j * out[3])
     return streams
+
+
+def read_streams(path, p):
+    return {kind: bus[1:] for kind, bus in read_indexed_streams(path, p).items()}
 
 
 def rtl_stages(prefix, variant, tx, data, mod, first, last, p):
