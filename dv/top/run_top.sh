@@ -63,16 +63,19 @@ else
   libs=$(for d in rtl/*/; do printf -- '-y %s ' "${d%/}"; done)
   # objects whose dependency files still name the former dv/top/model sources are rebuilt
   grep -l 'dv/top/model/' "$build"/obj/*.d 2>/dev/null | sed 's/\.d$//' | while read -r stale; do rm -f "$stale.d" "$stale.o"; done
-  verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique $coverage_build \
+  # verilate and compile in two steps, so that verilator's memory (7.6 GB at P = 64) is released
+  # before the compiler jobs start
+  {
+  verilator --cc --exe --assert --x-assign unique --x-initial unique $coverage_build \
     -Wno-fatal -Wno-lint -Wno-style -O2 --public-depth 1 \
     -f "$flist" $libs $checkers --top-module sbr_top -Mdir "$build/obj" -o sbr_tb \
-    -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     -CFLAGS "-std=c++17 -DSBR_P=$P -DSBR_VARIANT=$variant_num -I$root/dv/top -I$root/dv/model" \
     dv/top/tb_top.cpp dv/top/bench.cpp dv/top/llr_sink.cpp dv/top/ber.cpp dv/top/model_check.cpp \
     dv/top/test_dgd.cpp dv/top/tests_control.cpp dv/top/accounting.cpp dv/top/tests_accuracy.cpp dv/top/tests_campus.cpp \
     dv/top/tests_corner.cpp dv/top/tests_loops.cpp dv/top/tests_units.cpp dv/top/tests_monitors.cpp \
-    dv/model/*.cpp $channel_src \
-    >"$build/build.log" 2>&1
+    dv/model/*.cpp $channel_src &&
+    make -C "$build/obj" -f Vsbr_top.mk -j 2 OPT_FAST="${OPT_FAST:--O1}" OPT_SLOW=-O0 OPT_GLOBAL=-O1 sbr_tb
+  } >"$build/build.log" 2>&1
   harness_ok=$?
   wait
 fi
