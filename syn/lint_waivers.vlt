@@ -39,4 +39,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sbr_top.v" -match "*'seq_scan_go'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tr/sbr_tr_ted.v" -match "*'comps'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tr/sbr_tr_ted.v" -match "*'rprod_s8'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tr/sbr_tr_ted.v" -match "*'qprod_s8'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tr/sbr_tr_ted.v" -match "*'last'*"

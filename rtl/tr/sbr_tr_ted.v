@@ -66,23 +66,32 @@ module sbr_tr_ted #(
   wire [4*SW*NI-1:0] comps = {in_yq, in_yi, in_xq, in_xi};
   reg [PW*NR-1:0] rprod_s8;
   reg [PW*NQ-1:0] qprod_s8;
-  reg [4*DW-1:0] last;
+  wire [4*DW-1:0] last;
 
   genvar c;
   genvar j;
   generate
-    // last interpolant of the previous block, shared with the determinant
+    // last interpolant of the previous block, shared with the determinant. campus keeps no
+    // copy here, because its delay line in sbr_tr_lag holds the same sample as its newest
+    // entry and its determinant does not read in_last.
     for (c = 0; c < 4; c = c + 1) begin : g_last
-      wire [DW-1:0] last_low = comps[SW*(NI*c+2*P-3)+SW-DW+:DW];
-      wire [DW-1:0] last_nom = comps[SW*(NI*c+2*P-1)+SW-DW+:DW];
-      wire [DW-1:0] last_high = comps[SW*(NI*c+2*P+1)+SW-DW+:DW];
+      if (CAMPUS) begin : g_none
+        assign last[DW*c+:DW] = {DW{1'b0}};
+      end else begin : g_held
+        wire [DW-1:0] last_low = comps[SW*(NI*c+2*P-3)+SW-DW+:DW];
+        wire [DW-1:0] last_nom = comps[SW*(NI*c+2*P-1)+SW-DW+:DW];
+        wire [DW-1:0] last_high = comps[SW*(NI*c+2*P+1)+SW-DW+:DW];
+        reg  [DW-1:0] held;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          last[DW*c+:DW] <= {DW{1'b0}};
-        end else if (in_valid) begin
-          last[DW*c+:DW] <= (in_count == 2'd0) ? last_low : (in_count == 2'd1) ? last_nom : last_high;
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            held <= {DW{1'b0}};
+          end else if (in_valid) begin
+            held <= (in_count == 2'd0) ? last_low : (in_count == 2'd1) ? last_nom : last_high;
+          end
         end
+
+        assign last[DW*c+:DW] = held;
       end
     end
 
