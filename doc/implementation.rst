@@ -385,6 +385,17 @@ register. The sum classes (``sbr_tr_sum`` to ``sbr_tr_sum_v9``) register their r
 no path from register to register, and the lowest of them, ``sbr_tr_sum_v1`` in the detector,
 keeps 55.2 ps from its ``terms`` input.
 
+Each build holds the last interpolant of the previous block in one register. In metro it is kept
+in ``sbr_tr_ted`` (32 flip-flops), which uses it for its own product across the block boundary and
+passes it to the Q cross term of ``sbr_tr_det`` through ``in_last``. In campus the newest entry of
+the delay line of ``sbr_tr_lag`` is the same sample and the lagged determinant does not read
+``in_last``, so ``sbr_tr_ted`` keeps no copy there and drives the port with zero. Earlier RTL kept
+the metro register in the campus ``sbr_tr_ted`` too. A flat synthesis removed it, but the
+class-by-class runs of ``syn/synth.sh`` kept it, because the detector is a black box when
+``sbr_tr_ted`` is synthesized. The unit tests ``tr_p8``, ``tr_p64``, ``tr_campus_p8`` and
+``tr_campus_p16`` pass with every output equal to the model after the change, and ``make lint``
+of the P = 8 builds is clean.
+
 The campus unit at P = 64, with the clock-tone detector on the lagged cross products of
 ``sbr_tr_lag``, was run in the same steps with ``campus_p64``, the classes that need the most
 memory apart from the others:
@@ -1281,6 +1292,9 @@ units as black boxes. Each check was run as a job of its own, for example
 with the checks that need over 1.5 GB run in the memory slot of the shared machine. Every check
 that ran is clean: no latch, combinational loop, undriven or multiply driven net. The table
 gives the wall-clock time (minutes and seconds) and the largest resident set.
+With its units as black boxes the campus top (``SBR_UNITS=top bash syn/elab.sh campus_p64``)
+holds the nine unit instances and one register. Its check was run in a slot of 8 GB, the size of
+the metro check, and took 0.78 GB.
 
 .. list-table::
    :header-rows: 1
@@ -1323,7 +1337,7 @@ gives the wall-clock time (minutes and seconds) and the largest resident set.
      - 0:01, 0.05 GB
    * - top, units as black boxes
      - 318 s, 6.1 GB (earlier run)
-     - not run
+     - 0:05, 0.78 GB
 
 Not run
 ~~~~~~~
@@ -1338,7 +1352,7 @@ Not run
   synthesis, so its parents ``sbr_tr_ted`` and the unit top were not timed (``sbr_tr`` above).
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
-- The ``make elab-full`` checks of ``sbr_cdc``, whose elaboration with the hierarchy kept already
-  takes 8 GB, and of the ``campus_p64`` top with every unit as a black box.
+- The ``make elab-full`` check of ``sbr_cdc``, whose elaboration with the hierarchy kept already
+  takes 8 GB.
 - Timing with wire load or parasitics in ``make synth``. The layout flow is the only check with
   placement, clock tree and routing.
