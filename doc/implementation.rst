@@ -378,6 +378,10 @@ after the 625 ps budget. The port is driven through ``sbr_tr_ted`` by the output
 interpolator (``y_s7`` of ``sbr_tr_farrow``), so the path is timed again in ``sbr_tr`` with their
 real arrival, and it passes there. ``sbr_tr_ted`` (276,008 cells of its own) fails on its own by
 67.3 ps on the same path through its port ``in_yq`` and keeps 431.5 ps from register to register.
+The interpolants ``in_xi`` to ``in_yq`` of both classes are registered inside the unit:
+``sbr_tr`` connects the interpolator output (``interp``, which is ``y_s7``) to ``sbr_tr_ted``, and
+``sbr_tr_ted`` passes the same bus to ``sbr_tr_det``, with no logic on the way. The two classes
+are therefore left as they are, and their input budget only matters when they are timed alone.
 
 The lowest of the other classes is in ``sbr_tr_farrow``, from its input ``mu2`` to the product registers of
 lane 103 (63.7 ps with the 625 ps input budget), while the class keeps 697.5 ps from register to
@@ -394,36 +398,35 @@ the metro register in the campus ``sbr_tr_ted`` too. A flat synthesis removed it
 class-by-class runs of ``syn/synth.sh`` kept it, because the detector is a black box when
 ``sbr_tr_ted`` is synthesized. The unit tests ``tr_p8``, ``tr_p64``, ``tr_campus_p8`` and
 ``tr_campus_p16`` pass with every output equal to the model after the change, and ``make lint``
-of the P = 8 builds is clean.
+of the P = 8 builds and ``make elab`` are clean.
 
 The campus unit at P = 64, with the clock-tone detector on the lagged cross products of
-``sbr_tr_lag``, was run in the same steps with ``campus_p64``, the classes that need the most
-memory apart from the others:
+``sbr_tr_lag``, was run in the same steps with ``campus_p64`` and the RTL with one copy of the
+last interpolant. ``sbr_tr_lag`` ran alone in a memory slot of 10 GB, and the detector classes
+were timed ahead of the script's level order with the OpenSTA call of ``syn/synth.sh``, because
+they do not depend on ``sbr_tr_lag``:
 
 .. code-block:: sh
 
    SBR_UNITS=tr SBR_STEPS=elab SBR_SYN_DIR=build/syn bash syn/synth.sh campus_p64
-   SBR_UNITS=tr SBR_JOBS=2 SBR_STEPS=synth SBR_CLASSES="<19 classes>" SBR_SYN_DIR=build/syn \
+   SBR_UNITS=tr SBR_JOBS=2 SBR_STEPS=synth SBR_CLASSES="<21 classes>" SBR_SYN_DIR=build/syn \
      bash syn/synth.sh campus_p64
-   SBR_UNITS=tr SBR_STEPS=synth SBR_CLASSES="sbr_tr_det" SBR_SYN_DIR=build/syn \
+   SBR_UNITS=tr SBR_STEPS=synth SBR_CLASSES=sbr_tr_lag SBR_SYN_DIR=build/syn \
      bash syn/synth.sh campus_p64
-   SBR_UNITS=tr SBR_STEPS=synth SBR_CLASSES="sbr_tr_farrow sbr_tr_lag" SBR_SYN_DIR=build/syn \
-     bash syn/synth.sh campus_p64
-   SBR_UNITS=tr SBR_STEPS=time SBR_SYN_DIR=build/syn bash syn/synth.sh campus_p64
+   SBR_UNITS=tr SBR_JOBS=2 SBR_STEPS=time SBR_SYN_DIR=build/syn bash syn/synth.sh campus_p64
 
-The elaboration took 15 s with 0.41 GB and gave 22 classes. Every class but ``sbr_tr_lag`` was
-synthesized, with at most 1.77 GB in one process (``sbr_tr_farrow``), and the classes of the
-lowest level were timed in 14.6 minutes with at most 1.5 GB (OpenSTA on ``sbr_tr_farrow``).
-``sbr_tr_lag`` holds 53,040 flip-flops and 3,120 products of 9 x 9 bits, 24 for each of the 130
-interpolants. Its synthesis was stopped at 3.2 GB in the coarse passes and, in a second run, at
-6.0 GB in technology mapping after 16 minutes, which were the shares of the shared machine it
-could reserve. Without it, ``sbr_tr_ted`` and the unit top cannot be timed, so campus ``sbr_tr``
-has no unit figure at P = 64. The detector ``sbr_tr_det`` with its accumulators was also run on
-its own (``SBR_UNITS=tr SBR_TOP=sbr_tr_det SBR_JOBS=2 SBR_SYN_DIR=build/syn bash syn/synth.sh
-campus_p64``). Its classes below the top are timed, and OpenSTA on the top was stopped after 38
-minutes without a result. The interpolator, the elastic buffer, the NCO, its powers and the two CORDIC
-classes are the same as in metro and give the figures of the metro table. Only the loop filter
-differs from them (1,096 cells against 1,104).
+The elaboration took 12 s with 0.41 GB and gave 22 classes. The 21 classes other than
+``sbr_tr_lag`` were synthesized in 5.5 minutes with at most 1.78 GB in one process, and the
+classes of the lowest level were timed in 10.9 minutes with at most 1.49 GB. ``sbr_tr_lag`` holds
+3,120 products of 9 x 9 bits, 24 for each of the 130 interpolants. Its synthesis took 28.4 minutes
+with at most 5.78 GB in Yosys, beside 0.75 GB in abc, and gave 1,217,675 cells and 53,605
+flip-flops. Earlier runs had been stopped at 3.2 GB and 6.0 GB, the shares they could reserve.
+OpenSTA on ``sbr_tr_det`` took 45 minutes with 0.66 GB, 35 of them before its first report, and
+wrote a timing model of 31 MB. The detector keeps
+182.2 ps with its port budgets, from ``in_qcross`` into the sums of ``sbr_tr_det_acc_v1``, and
+366.3 ps from register to register. The interpolator, the elastic buffer, the NCO, its powers,
+the two CORDIC classes and the loop filter give the figures of the metro tables, the loop filter
+those with the frequency condition of the lock indicator.
 
 .. list-table::
    :header-rows: 1
@@ -435,19 +438,19 @@ differs from them (1,096 cells against 1,104).
      - Setup slack, register to register
      - Hold slack
    * - ``sbr_tr_lf``
-     - 1,096
-     - 89
-     - 289.5
-     - 333.9
-     - 79.2
+     - 1,675
+     - 137
+     - 279.0
+     - 309.9
+     - 79.8
    * - ``sbr_tr_det`` (with its eight accumulators)
-     - 234,898
+     - 234,877
      - 11,157
-     - not timed
-     - not timed
-     - not timed
+     - 182.2
+     - 366.3
+     - 67.2
    * - ``sbr_tr_det_acc_v1`` (cross channels, 520 terms, with its three sums)
-     - 36,465
+     - 36,462
      - 1,684
      - 188.4
      - 582.2
@@ -780,11 +783,11 @@ again, because the shared memory was taken by other runs (``sbr_fe`` was started
      - 2.2 GB, 6.2 GB summed
      - earlier run, ``SBR_JOBS=3 SBR_STEPS=synth``, then ``SBR_JOBS=4 SBR_STEPS=time``
    * - ``sbr_tr`` (campus)
-     - not complete
-     - not complete
+     - not timed
+     - not timed
      - not known
      - see ``sbr_tr`` above
-     - over 6 GB for ``sbr_tr_lag``
+     - 5.78 GB for ``sbr_tr_lag``
      - in steps, see ``sbr_tr`` above
    * - ``sbr_eq`` (metro)
      - 7,399,033
@@ -1348,8 +1351,11 @@ Not run
   technology mapping. The run in steps (``SBR_UNITS=cdc SBR_STEPS=elab``, then ``SBR_STEPS=synth``
   and ``SBR_STEPS=time``) waited 50 minutes for 8 GB of the shared machine and was withdrawn, and
   the unit was taken by pass instead (``sbr_cdc`` above).
-- ``sbr_tr`` campus at P = 64 as a unit. Its class ``sbr_tr_lag`` needs over 6 GB in
-  synthesis, so its parents ``sbr_tr_ted`` and the unit top were not timed (``sbr_tr`` above).
+- Metro ``sbr_tr`` at P = 64 with the frequency condition of the lock indicator. Its synthesis
+  waited 80 minutes for a slot of 7 GB and was withdrawn, so the metro row is the earlier run.
+- The timing of ``sbr_tr_lag``, ``sbr_tr_ted`` and the top of campus ``sbr_tr`` at P = 64. Every
+  class has a netlist, and the timing of these three had not finished when this revision was
+  written (``sbr_tr`` above).
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
 - The ``make elab-full`` check of ``sbr_cdc``, whose elaboration with the hierarchy kept already
