@@ -535,11 +535,11 @@ the violations left after each iteration of the detailed router.
        with the rounding and the saturation of the filter. With 8 taps (two groups and their
        total) the synthesis step of the flow counted 51,674 cells, over the limit, and with 4
        taps it counts 25,971.
-     - Not laid out (see below)
-     - None
-     - None
-     - ``reset_eq_group`` and ``test_eq_group`` pass on the RTL.
-     - None
+     - 26,739 (387)
+     - 187.8, 888.7
+     - 79.8, 40.7
+     - ``reset_eq_group`` and ``test_eq_group`` pass on the routed netlist.
+     - 1 h 24 min, 7.1 GB, four iterations (3,907, 326, 111 and 0 violations)
    * - ``sbr_eqa_sing`` (``SBR_UNIT=eqa SBR_TOP=sbr_eqa_sing SBR_PARAMS=``)
      - The adaptation has 553,357 cells at P = 8. The gradient (120 complex multipliers for 15
        taps) and the tap accumulators (``sbr_eqa_taps``, 81,132 cells) are over the limit. A
@@ -620,11 +620,18 @@ flow was resumed from its global routing result. The run time of that piece leav
 attempt (about 10 min). Its detailed router peaked at 7.1 GB, more than the 5 GB reserved for each
 layout on the shared machine.
 
-The runs of ``sbr_eq_group`` and ``sbr_cpr_bps_metric`` were stopped in placement and in synthesis
-when the machine ran short of memory, and they were not repeated, so these two pieces have no
-layout figures. No run of ``sbr_fe_lane`` was made. With 38,387 cells in ``syn/synth.sh`` it is
-about three times the size of ``sbr_cdc_group``. These three pieces need a ``make pnr`` and a
-``make gate`` each.
+The first run of ``sbr_eq_group`` was stopped in placement when the machine ran short of memory. The
+second ran from the start with the RTL of this working copy, the flow command of ``make pnr`` and
+the settings of ``syn/pnr/config.mk``, with three threads (``NUM_CORES=3``) because two other
+layouts shared the 8 cores. The load average reached 21. Global routing left no overflow on any
+layer, so the placement density and core utilization were kept. Detailed routing took 1 h 7 min, of
+which 16 min in its first iteration, and peaked at 7.1 GB against the 9 GB reserved for it. ``make
+gate`` took 2 min.
+
+The run of ``sbr_cpr_bps_metric`` was stopped in synthesis when the machine ran short of memory
+and was not repeated, so this piece has no layout figures. No run of ``sbr_fe_lane`` was made.
+With 38,387 cells in ``syn/synth.sh`` it is about three times the size of ``sbr_cdc_group``.
+These two pieces need a ``make pnr`` and a ``make gate`` each.
 
 ``make gate`` (``syn/pnr/gate.sh``) runs two checks on the routed netlist of a unit or piece in
 Icarus with the platform's regular-threshold cell models, and takes the piece from ``SBR_TOP`` as
