@@ -559,12 +559,13 @@ the violations left after each iteration of the detailed router.
        has four lanes beside two Gram-Schmidt stages (``sbr_fe_gs``, 39,162 cells). The lane is
        the largest piece under the limit that holds one lane's own logic. It has 38,387 cells in
        ``syn/synth.sh`` and there keeps 8.4 ps with the port budgets and 632.9 ps from register
-       to register.
-     - Not laid out (see below)
-     - None
-     - None
-     - ``reset_fe_lane`` and ``test_fe_lane`` pass on the RTL.
-     - None
+       to register. The synthesis step of the flow counts 46,308 cells, over the limit.
+     - Not routed, 2,896 flip-flops after synthesis (see below)
+     - 427.1 after global routing, slowest corner
+     - 27.6 after global routing, fastest corner
+     - Not run, because there is no routed netlist. ``reset_fe_lane`` and ``test_fe_lane`` pass
+       on the RTL.
+     - 50 min and 1.3 GB up to global routing, detailed routing not run
    * - ``sbr_foe_angle`` (``SBR_UNIT=foe SBR_TOP=sbr_foe_angle SBR_PARAMS=``)
      - ``sbr_foe_est`` has 229,696 cells at P = 8. Its fourth-power lanes and its accumulator are
        written inline in ``sbr_foe_est`` and cannot stand alone without a change of the RTL. The
@@ -622,9 +623,47 @@ layout on the shared machine.
 
 The runs of ``sbr_eq_group`` and ``sbr_cpr_bps_metric`` were stopped in placement and in synthesis
 when the machine ran short of memory, and they were not repeated, so these two pieces have no
-layout figures. No run of ``sbr_fe_lane`` was made. With 38,387 cells in ``syn/synth.sh`` it is
-about three times the size of ``sbr_cdc_group``. These three pieces need a ``make pnr`` and a
-``make gate`` each.
+layout figures. These two pieces need a ``make pnr`` and a ``make gate`` each.
+
+The run of ``sbr_fe_lane`` ended after global routing. Synthesis, placement, clock-tree synthesis
+and global routing ran with three threads under a 3 GB share of the shared machine, at a load
+average of about 20 on 8 cores, and took 50 min (global routing alone 28 min) with a peak of
+1.3 GB. Detailed routing and the final steps were then started on the same work folder under an
+11 GB share, because the detailed router of the smaller ``sbr_cdc_group`` already peaked at
+7.1 GB. That share did not come free in time, so the piece has no routed netlist,
+``6_corners.rpt`` was not written and ``make gate`` was not run. Its figures come from the
+reports of the flow's steps and count as a failed layout check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step of ``sbr_fe_lane``
+     - Report
+     - Worst setup slack
+   * - Placement and resizing
+     - ``3_resizer.rpt``
+     - 199.3
+   * - Detailed placement
+     - ``3_detailed_place.rpt``
+     - 229.4
+   * - Clock-tree synthesis
+     - ``4_cts_final.rpt``
+     - 513.7
+   * - Global routing and repair
+     - ``5_global_route.rpt``
+     - 427.1
+
+After every step the worst setup path runs from the port ``dc_shift`` through the shift of the
+mean loop into ``dc_mean``. In the unit that port is driven by the register ``dc_shift_q`` of
+``sbr_fe``, so its 625 ps input budget is pessimistic there, and no RTL change was made. After
+global routing the worst path from register to register keeps 572.5 ps at the slow corner
+(``coef_s2`` to ``prod_s3``, the tap products), and the worst hold path keeps 27.6 ps at the
+fast corner (``x_s4`` to the first register of the block sum). The repair after global routing
+found no hold violation.
+
+The synthesis step of the flow counts 46,308 cells against 38,387 in ``syn/synth.sh``, so the
+lane is over the 40,000-cell limit as the flow counts it. No smaller piece of the front end has
+been prepared.
 
 ``make gate`` (``syn/pnr/gate.sh``) runs two checks on the routed netlist of a unit or piece in
 Icarus with the platform's regular-threshold cell models, and takes the piece from ``SBR_TOP`` as
