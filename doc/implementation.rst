@@ -560,9 +560,9 @@ the violations left after each iteration of the detailed router.
        the largest piece under the limit that holds one lane's own logic. It has 38,387 cells in
        ``syn/synth.sh`` and there keeps 8.4 ps with the port budgets and 632.9 ps from register
        to register. The synthesis step of the flow counts 46,308 cells, over the limit.
-     - Not routed, 2,896 flip-flops after synthesis (see below)
-     - 427.1 after global routing, slowest corner
-     - 27.6 after global routing, fastest corner
+     - 49,017 (2,896) after global routing, not routed (see below)
+     - 427.1, 1,001.3 after global routing
+     - 64.7, 27.6 after global routing
      - Not run, because there is no routed netlist. ``reset_fe_lane`` and ``test_fe_lane`` pass
        on the RTL.
      - 50 min and 1.3 GB up to global routing, detailed routing not run
@@ -632,7 +632,8 @@ average of about 20 on 8 cores, and took 50 min (global routing alone 28 min) wi
 11 GB share, because the detailed router of the smaller ``sbr_cdc_group`` already peaked at
 7.1 GB. That share did not come free in time, so the piece has no routed netlist,
 ``6_corners.rpt`` was not written and ``make gate`` was not run. Its figures come from the
-reports of the flow's steps and count as a failed layout check.
+reports of the flow's steps and from the global-routing result, and count as a failed layout
+check.
 
 .. list-table::
    :header-rows: 1
@@ -655,11 +656,23 @@ reports of the flow's steps and count as a failed layout check.
 
 After every step the worst setup path runs from the port ``dc_shift`` through the shift of the
 mean loop into ``dc_mean``. In the unit that port is driven by the register ``dc_shift_q`` of
-``sbr_fe``, so its 625 ps input budget is pessimistic there, and no RTL change was made. After
-global routing the worst path from register to register keeps 572.5 ps at the slow corner
-(``coef_s2`` to ``prod_s3``, the tap products), and the worst hold path keeps 27.6 ps at the
-fast corner (``x_s4`` to the first register of the block sum). The repair after global routing
-found no hold violation.
+``sbr_fe``, so its 625 ps input budget is pessimistic there, and no RTL change was made. The
+worst path from register to register keeps 572.5 ps at the slow corner after global routing
+(``coef_s2`` to ``prod_s3``, the tap products), and the worst hold path is ``x_s4`` to the first
+register of the block sum at the fast corner. The repair after global routing found no hold
+violation. The figures of the layout table were read from the global-routing result by
+``syn/pnr/grt_corners.tcl``, which loads ``5_1_grt.odb``, estimates the parasitics from the
+global routes and prints the worst slack at each corner and the cell usage:
+
+.. code-block:: sh
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr/config.mk \
+     WORK_HOME=$PWD/build/syn/pnr_grt SBR_UNIT=fe SBR_TOP=sbr_fe_lane SBR_PARAMS= \
+     RESULTS_DIR=$PWD/build/syn/pnr/results/asap7/sbr_fe_lane_p8/base \
+     run RUN_SCRIPT=$PWD/syn/pnr/grt_corners.tcl
+
+Its log goes to a separate ``WORK_HOME`` to keep it out of the step logs that
+``syn/pnr/report.py`` adds up. The cell count includes 1,788 tap cells and no fill cells.
 
 The synthesis step of the flow counts 46,308 cells against 38,387 in ``syn/synth.sh``, so the
 lane is over the 40,000-cell limit as the flow counts it. No smaller piece of the front end has
