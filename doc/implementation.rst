@@ -628,12 +628,15 @@ layout figures. These two pieces need a ``make pnr`` and a ``make gate`` each.
 The run of ``sbr_fe_lane`` ended after global routing. Synthesis, placement, clock-tree synthesis
 and global routing ran with three threads under a 3 GB share of the shared machine, at a load
 average of about 20 on 8 cores, and took 50 min (global routing alone 28 min) with a peak of
-1.3 GB. Detailed routing and the final steps were then started on the same work folder under an
+1.3 GB. Detailed routing and the final steps were then queued on the same work folder under an
 11 GB share, because the detailed router of the smaller ``sbr_cdc_group`` already peaked at
-7.1 GB. That share did not come free in time, so the piece has no routed netlist,
-``6_corners.rpt`` was not written and ``make gate`` was not run. Its figures come from the
-reports of the flow's steps and from the global-routing result, and count as a failed layout
-check.
+7.1 GB. The share did not come free within 24 min, and the request was withdrawn because
+detailed routing of this size could not have finished in the time that was left. The piece
+therefore has no routed netlist, ``6_corners.rpt`` was not written, ``syn/pnr/report.py
+sbr_fe_lane`` fails on the missing final report and ``make gate`` was not run. The same ``make``
+command with the target ``finish`` resumes the run from ``5_1_grt.odb``. The figures below come
+from the reports of the flow's steps and from the global-routing result, and the layout check of
+the piece counts as failed.
 
 .. list-table::
    :header-rows: 1

@@ -246,17 +246,17 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   `sbr_cpr_bps_metric` runs were stopped in placement and synthesis when the machine ran short of
   memory and were not repeated. The `sbr_fe_lane` run ended after global routing with positive
   slack at both corners (427.1 ps of setup at the slow corner and 27.6 ps of hold at the fast
-  corner on global-routing parasitics), because its detailed routing, given an 11 GB share of the
-  shared machine, did not start in time.
-  It has no routed netlist, no corner report and no `make gate` result. The synthesis step of the
-  flow counts 46,308 cells for that lane, over the 40,000-cell limit, against 38,387 in
-  `syn/synth.sh`, and no smaller front-end piece has been prepared. The detailed router of
-  `sbr_cdc_group` peaked at 7.1 GB, above the 5 GB slot taken for a layout. `test_cdg`,
-  `reset_dmap_lane` and `test_dmap_lane` have run on the RTL only, because the earlier netlists of
-  those runs are not kept. The fourth-power lanes and the accumulator of `sbr_foe_est` are written
-  inline and cannot be laid out alone, so the frequency estimator's piece is its CORDIC. The
-  `sbr_ctl` layout predates the masking of `cmt_valid`, and the front-end piece was chosen before
-  the Gram-Schmidt step change.
+  corner on global-routing parasitics), because its detailed routing, queued for an 11 GB share of
+  the shared machine, did not start in time. It has no routed netlist, no corner report and no
+  `make gate` result, and `python3 syn/pnr/report.py sbr_fe_lane` fails on the missing final
+  report. The synthesis step of the flow counts 46,308 cells for that lane, over the 40,000-cell
+  limit, against 38,387 in `syn/synth.sh`, and no smaller front-end piece has been prepared. The
+  detailed router of `sbr_cdc_group` peaked at 7.1 GB, above the 5 GB slot taken for a layout.
+  `test_cdg`, `reset_dmap_lane` and `test_dmap_lane` have run on the RTL only, because the earlier
+  netlists of those runs are not kept. The fourth-power lanes and the accumulator of `sbr_foe_est`
+  are written inline and cannot be laid out alone, so the frequency estimator's piece is its
+  CORDIC. The `sbr_ctl` layout predates the masking of `cmt_valid`, and the front-end piece was
+  chosen before the Gram-Schmidt step change.
 
 - One cover point is not reached in CI: a commit held over an outage of half the frame-number
   range (`cover_commit_outage_late`). It is reached by `top_commit_long_outage` under `make outage`,
