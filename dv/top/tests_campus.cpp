@@ -98,6 +98,7 @@ constexpr int kAlignmentSlack = 5;
 
 struct Acquisition {
   uint32_t state = 99;
+  uint32_t restarts = 0;
   uint64_t locked_cycle = 0;
 };
 
@@ -107,11 +108,14 @@ std::string run_to_frames(Bench &b, const BerMeter &meter, int frames, uint64_t 
   while (!b.failed() && static_cast<int>(meter.frames_measured()) < frames) {
     b.run(256);
     const uint32_t status = b.read(reg::kStatus);
-    if ((status & reg::kStatusStateMask) != acq.state) {
+    const uint32_t info = b.read(reg::kSeqInfo);
+    // a restart back into the same state shows only in the restart count
+    if ((status & reg::kStatusStateMask) != acq.state || info >> 16 != acq.restarts) {
       acq.state = status & reg::kStatusStateMask;
-      std::printf("INFO cycle %llu state %s, FS_STATUS 0x%03x, IRQ_STATUS 0x%04x\n",
+      acq.restarts = info >> 16;
+      std::printf("INFO cycle %llu state %s, FS_STATUS 0x%03x, IRQ_STATUS 0x%04x, SEQ_INFO 0x%08x, CNT_EQA 0x%08x\n",
                   static_cast<unsigned long long>(b.cycle() - start), reg::state_name(acq.state), b.read(kFsStatus),
-                  b.read(reg::kIrqStatus));
+                  b.read(reg::kIrqStatus), info, b.read(reg::kCntEqa));
       if (acq.state == reg::kStateTrack && !acq.locked_cycle) acq.locked_cycle = b.cycle() - start;
     }
     if (b.sink().frames() == 0 && b.cycle() - start > acq_cycles) return "no LLR frame";
@@ -168,8 +172,11 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
   }
   // +determinant=1 requires the chain model to have steered timing from the determinant at a lag above 0
   const bool need_determinant = opt.num("determinant", 0) != 0;
+  // A longer window or more frames repeat the four-frame run at the 2^18-symbol limit sample for
+  // sample and then continue it.
+  const uint64_t listed_record = ((1u << 18) / kP + 2000 + 7 * kFrameLen / kP + 2000 + 200) * kP;
   Channel ch(cfg);
-  const auto stream = ch.run((total + 200) * kP);
+  const auto stream = ch.run_extended(listed_record, (total + 200) * kP);
   BerMeter meter(stream.frames, 1);
   b.sink().on_frame = [&](const RxFrame &f) { meter.frame(f); };
   b.feed(&stream);

@@ -113,8 +113,7 @@ int main(int argc, char **argv) {
   const long cycles = argc > 5 ? std::atol(argv[5]) : 40000;
   const bool quiet = argc > 6 && std::atoi(argv[6]) != 0;
 
-  // the channel of dispersion_test; its record length, which the dispersion and noise depend
-  // on, is that of a four-frame run
+  // the channel of dispersion_test; a longer run repeats the four-frame record and continues it
   ChannelConfig cfg;
   cfg.seed = seed;
   cfg.mod = kQpsk;
@@ -132,7 +131,8 @@ int main(int argc, char **argv) {
   }
   const long record = (1 << 18) / p + 2000 + 7 * 4096 / p + 2000 + 200;
   Channel channel(cfg);
-  const auto stream = channel.run(static_cast<size_t>(std::max(record, cycles + 1)) * p);
+  const auto stream =
+      channel.run_extended(static_cast<size_t>(record) * p, static_cast<size_t>(std::max(record, cycles + 1)) * p);
 
   Receiver rx(p, variant);
   CtlUnit ctl(p, variant);

@@ -401,15 +401,27 @@ ChannelOutput Channel::run(size_t num_symbols) {
     apply_carrier(sig, cfg_.freq_on ? cfg_.freq_hz : 0.0, cfg_.phase_noise_on ? cfg_.linewidth_hz : 0.0, phase_rng);
 
   // gain from the clean signal power plus the known noise power
+  const size_t n_gain = cfg_.gain_symbols ? std::min(n_out, 2 * cfg_.gain_symbols) : n_out;
   double power = 0.0;
-  for (size_t n = 0; n < n_out; ++n) power += std::norm(sig.x[n]) + std::norm(sig.y[n]);
-  power /= 4.0 * static_cast<double>(n_out);
+  for (size_t n = 0; n < n_gain; ++n) power += std::norm(sig.x[n]) + std::norm(sig.y[n]);
+  power /= 4.0 * static_cast<double>(n_gain);
   if (cfg_.awgn_on) {
     power += 0.5 * std::pow(10.0, -cfg_.esn0_db / 10.0);
     add_awgn(sig, cfg_.esn0_db, noise_rng);
   }
   out.gain = cfg_.rms_codes / std::sqrt(power);
   out.clipped = quantize(sig, out.gain, out.lanes);
+  return out;
+}
+
+ChannelOutput Channel::run_extended(size_t base_symbols, size_t num_symbols) {
+  if (num_symbols <= base_symbols) return run(num_symbols);
+  const ChannelOutput base = run(base_symbols);
+  ChannelConfig longer = cfg_;
+  longer.gain_symbols = base_symbols;
+  ChannelOutput out = Channel(longer).run(num_symbols);
+  for (int lane = 0; lane < 4; ++lane) std::copy(base.lanes[lane].begin(), base.lanes[lane].end(), out.lanes[lane].begin());
+  out.gain = base.gain;
   return out;
 }
 

@@ -75,6 +75,7 @@ struct ChannelConfig {
 
   // adc
   double rms_codes = 32.0;  // rms of each lane before rounding
+  size_t gain_symbols = 0;  // the gain is measured over this many leading symbols, 0 for all
 };
 
 struct TwoPol {
@@ -116,6 +117,10 @@ class Channel {
  public:
   explicit Channel(const ChannelConfig &cfg) : cfg_(cfg) {}
   ChannelOutput run(size_t num_symbols);
+  // A record whose first base_symbols symbols are exactly those of run(base_symbols), continued
+  // at the same gain. The dispersion filter and the gain depend on the record length, so a plain
+  // longer run differs from the shorter one by a code in a few samples.
+  ChannelOutput run_extended(size_t base_symbols, size_t num_symbols);
   const Frame *find_frame(const ChannelOutput &out, uint16_t number) const;
 
  private:
