@@ -100,6 +100,9 @@ struct Acquisition {
   uint32_t state = 99;
   uint32_t restarts = 0;
   uint64_t locked_cycle = 0;
+  bool trace_frames = false;
+  uint64_t traced_frames = 0;
+  uint64_t traced_errors = 0;
 };
 
 // polls STATUS every 256 cycles until enough frames are measured or a limit passes
@@ -117,6 +120,15 @@ std::string run_to_frames(Bench &b, const BerMeter &meter, int frames, uint64_t 
                   static_cast<unsigned long long>(b.cycle() - start), reg::state_name(acq.state), b.read(kFsStatus),
                   b.read(reg::kIrqStatus), info, b.read(reg::kCntEqa));
       if (acq.state == reg::kStateTrack && !acq.locked_cycle) acq.locked_cycle = b.cycle() - start;
+    }
+    if (acq.trace_frames && meter.frames_measured() != acq.traced_frames) {
+      std::printf("INFO cycle %llu frames %llu, %llu bit errors since the last line, state %s, MON_NVAR 0x%08x\n",
+                  static_cast<unsigned long long>(b.cycle() - start),
+                  static_cast<unsigned long long>(meter.frames_measured()),
+                  static_cast<unsigned long long>(meter.errors() - acq.traced_errors), reg::state_name(acq.state),
+                  b.read(reg::kMonNvar));
+      acq.traced_frames = meter.frames_measured();
+      acq.traced_errors = meter.errors();
     }
     if (b.sink().frames() == 0 && b.cycle() - start > acq_cycles) return "no LLR frame";
     if (b.cycle() - start > total) break;
@@ -199,7 +211,9 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
   std::printf("INFO dispersion %.0f ps/nm, %s, es/n0 %.1f dB, theory BER %.3e\n", cd, mod == kQpsk ? "QPSK" : "16QAM",
               esn0, theory_ber(mod, esn0));
 
+  // +frame_trace=1 prints the bit errors and MON_NVAR as the frames come
   Acquisition acq;
+  acq.trace_frames = opt.num("frame_trace", 0) != 0;
   std::string err = run_to_frames(b, meter, frames, start, acq_cycles, total, acq);
   print_model();
   if (chain) {
