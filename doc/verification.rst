@@ -1120,8 +1120,13 @@ testbench changed), and the short group then takes about 2 minutes at ``CAMPUS_J
 
 Theory gives a BER of 3.4e-5 for DP-QPSK at 12 dB and 1.4e-4 for DP-16QAM at 18 dB. The limit of
 1e-3 is a sanity bound, met by DP-QPSK theory at about 9.8 dB, and it is no accuracy target. The dispersion tests accept ``+model=1``, which runs the unit
-models on the design's buses as in ``top_model_<unit>`` and prints how far each unit matched, and
-``+acq_symbols`` for a longer acquisition window.
+models on the design's buses as in ``top_model_<unit>`` and prints how far each unit matched,
+``+acq_symbols`` for a longer acquisition window and ``+frame_trace=1``, which prints the bit
+errors and MON_NVAR of every frame. When ``+acq_symbols`` or ``+frames`` lengthens the run, the
+channel record of the four-frame run at 2^18 symbols is repeated sample for sample and then
+continued at the same gain. A channel generated at the longer length would differ from it by one
+code in a few dozen samples, because the dispersion filter and the gain depend on the record
+length, and such a difference is enough to change the course of an acquisition.
 
 Latency
 ~~~~~~~
@@ -1271,40 +1276,67 @@ the build before them.
      - 62 tap-count, 8 MU_ACQ and 5 MU_TRACK commits, 230 frames in sequence, 0 bit errors, 0 slips
    * - ``top_campus_cd_dgd_p1000``
      - PASS
-     - +1,000 ps/nm, seed 28, first frame after 195,528 symbols, 3,047 loop steps on the determinant
-       in the model, 2,640 beats and 5 frames equal to the model, BER 9.6e-5, 0 slips
+     - +1,000 ps/nm, seed 28, first frame after 166,856 symbols, 2,587 loop steps on the determinant
+       in the model, 2,549 beats and 5 frames equal to the model, BER 1.4e-4, 0 slips
    * - ``top_campus_cd_dgd_p1000_s29``
-     - PASS
-     - +1,000 ps/nm, seed 29, first frame after 194,312 symbols, 3,176 loop steps, 2,553 beats
-       equal, BER 1.6e-4
+     - FAIL
+     - +1,000 ps/nm, seed 29, FS from cycle 16,822, a singularity in FS, FS time-out and restart
+       from CMA at cycle 33,341, no frame within 278,144 symbols
    * - ``top_campus_cd_dgd_p1000_s30``
      - PASS
-     - +1,000 ps/nm, seed 30, first frame after 156,208 symbols, 2,619 loop steps, 2,598 beats
-       equal, BER 1.4e-4
+     - +1,000 ps/nm, seed 30, first frame after 156,208 symbols, 2,607 loop steps, 2,504 beats
+       equal, BER 1.1e-4
    * - ``top_campus_cd_dgd_m1000``
      - FAIL
-     - -1,000 ps/nm, seed 29, FS from cycle 17,282, a singularity and a skew in FS, TRACK at cycle
-       32,678 and first frame after 263,936 symbols (limit 262,144), 4,218 loop steps, 2,692 beats
-       equal, BER 2.1e-4
+     - -1,000 ps/nm, seed 29, FS from cycle 17,610, a singularity in FS, FS time-out and restart
+       from CMA at cycle 34,125, no frame within 278,144 symbols
    * - ``top_campus_cd_dgd_m1000_s30``
      - PASS
-     - -1,000 ps/nm, seed 30, first frame after 193,072 symbols, 3,170 loop steps, 2,655 beats
-       equal, BER 4.8e-5
+     - -1,000 ps/nm, seed 30, first frame after 184,880 symbols, 3,042 loop steps, 2,649 beats
+       equal, BER 3.2e-5
    * - ``top_campus_cd_dgd_m1000_s31``
      - PASS
-     - -1,000 ps/nm, seed 31, first frame after 249,152 symbols, 3,960 loop steps, 2,476 beats
-       equal, BER 9.6e-5
+     - -1,000 ps/nm, seed 31, a singularity in FS, first frame after 249,152 symbols, 3,974 loop
+       steps, 2,584 beats equal, BER 1.3e-4
    * - ``top_campus_cd_dgd_m1000_s32``
      - FAIL
-     - -1,000 ps/nm, seed 32, FS from cycle 19,870, one singularity and no skew, no frame lock
-       within 278,144 symbols, every unit boundary equal to the model
-
+     - -1,000 ps/nm, seed 32, FS from cycle 20,021, a singularity in FS, still in FS at the end of
+       the window, no frame within 278,144 symbols
+   * - ``top_campus_cd_dgd_m1000_recovery``
+     - PASS
+     - the channel of ``top_campus_cd_dgd_m1000`` over 2^21 symbols, restart from CMA at cycle
+       34,125, FS again from 51,454, TRACK at 54,126, first frame after 435,976 symbols, 20,252
+       beats and 41 frames equal to the model, BER 5.3e-5 (33 errors in 624,960 bits), 0 slips
+   * - ``top_campus_cd_dgd_m1000_s32_recovery``
+     - PASS
+     - the channel of ``top_campus_cd_dgd_m1000_s32``, restart from CMA at cycle 36,265, TRACK at
+       53,327, first frame after 428,152 symbols, 20,118 beats and 41 frames equal, BER 8.0e-5
+   * - ``top_campus_cd_dgd_p1000_s29_recovery``
+     - PASS
+     - the channel of ``top_campus_cd_dgd_p1000_s29``, restart from CMA at cycle 33,341, a second
+       singularity, TRACK at 55,187, first frame after 444,168 symbols, 20,284 beats and 41 frames
+       equal, BER 5.4e-5
+   * - ``top_campus_cd_dgd_m1000_s27_long``
+     - FAIL
+     - -1,000 ps/nm, seed 27, 200 frames, a singularity in FS, TRACK at cycle 33,598, first frame
+       after 270,488 symbols, then about 100 bit errors in every frame to the end, BER 6.9e-3
+       (21,624 errors in 3,124,800 bits), 98,535 beats and 201 frames equal to the model
 The seven runs with 81.4 ps (2.5 symbols) of differential group delay at 12 dB and a lag of 15
-(``make test-campus``, each run alone with ``dv/top/run_top.sh --one``) take the seeds of
-``tests/cases/campus_full.txt`` and come from the build of this release. They require the
-closed-loop model to report a lag above 0 and at least one loop step steered by the determinant,
-and the dispersion test prints the unit boundaries that departed from the model, which stayed
-equal in all seven.
+take the seeds of ``tests/cases/campus_full.txt``. They require the closed-loop model to report a
+lag above 0 and at least one loop step steered by the determinant, and the dispersion test prints
+the unit boundaries that departed from the model, which stayed equal in every run. The rows come
+from the final RTL of this release, each test run alone with the options of its line, as
+``run_campus.sh`` runs it. Earlier results of this release had ``top_campus_cd_dgd_p1000_s29``
+passing (first frame after 194,312 symbols) and ``top_campus_cd_dgd_m1000`` delivering its first
+frame after 263,936 symbols, and the first frames of ``top_campus_cd_dgd_p1000`` and
+``top_campus_cd_dgd_m1000_s30`` have moved from 195,528 and 193,072 symbols. The test reads STATUS,
+SEQ_INFO and CNT_EQA every 256 cycles plus the time of the reads and prints a line at every change
+of the state or of SEQ_INFO.RESTARTS, so a cycle given for a state is that of the first read that
+showed it. The ``_recovery`` runs repeat the channel of the failing runs over 2^21 symbols and 40
+frames, and ``top_campus_cd_dgd_m1000_s27_long`` runs another channel over 200 frames (see Campus
+acquisition after a singularity below). Their window of 2^21 symbols is an observation window and
+no requirement. On a loaded machine, four runs at a time, each ``_recovery`` run took about
+3 minutes and ``top_campus_cd_dgd_m1000_s27_long`` 2 minutes, against about 20 s for a listed run.
 
 Before this release three of them failed after timing lock. In the closed loop of the models
 (``dv/model/run_closed_loop.sh``) the failing runs showed two causes. First, CMA can converge both
@@ -1314,9 +1346,9 @@ tap shift, and the shift aligned the two copies into a singularity. Frame sync n
 only for the two trainings and asks for a rebuild of the Y filters (skew code -8) when both inputs
 carry the same one. Second, the rebuild applies the dispersion a second time in campus (see the
 adaptation unit), and DD on the rebuilt output did not converge within the FS time-out, so the
-sequencer now adapts blind after a singularity in FS until the error power converges again. The two
-RTL runs that still fail both show a singularity in FS (IRQ_STATUS.SING), and their events were
-not traced further. ``dv/model/run_closed_loop.sh sweep 21 44``
+sequencer now adapts blind after a singularity in FS until the error power converges again. The
+RTL runs that still fail are traced in Campus acquisition after a singularity below.
+``dv/model/run_closed_loop.sh sweep 21 44``
 runs the same channel at +-1,000 ps/nm for seeds 21 to 44. With the changes 39 of the 48 runs reach
 TRACK by cycle 32,000 (about 2^18 symbols), against 29 with the model before them. Of the nine that
 miss, two end in FS with a skew of 8 symbols, beyond the campus reach of 7, and seven spend the FS
@@ -1432,6 +1464,145 @@ equal). Before the Gram-Schmidt step change of the front end it gave DP-16QAM 0.
 On the channel of ``top_campus_awgn_16qam`` (``+test=model_chain +mod=1 +seed=4 +esn0=13.90
 +frames=6``) the first 6 frames on the LLR port equal the closed-loop model, so the loss follows
 from the unit documents and not from a departure of the design.
+
+Campus acquisition after a singularity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The channel of the campus DGD runs (DP-QPSK at 12 dB, 81.4 ps of differential group delay, a lag
+of 15) was run at -1,000 and +1,000 ps/nm with the channel seeds 21 to 44, 48 runs on the final RTL
+of this release, each alone on the campus P = 8 harness. The seven listed runs kept their lines.
+Seeds 33 to 40 ran with the same options and four frames. The other runs, and those of seeds 33 to
+40 that missed 2^18 symbols, ran over 2^21 symbols and 40 frames, for example
+
+``build/dv/top_campus_p8/obj/sbr_tb +verilator+rand+reset+2 +test=dispersion +cd=-1000
++dgd_ps=81.4 +chain=1 +determinant=1 +seed=36 +acq_symbols=2097152 +frames=40``
+
+Every run reached TRACK and delivered frames in sequence with zero slips, and every LLR beat and
+every unit boundary equaled the closed-loop model (625,861 beats in the 31 runs over 40 frames).
+No run restarted more than once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 8 26
+
+   * - Course of the acquisition
+     - Runs
+     - First frame (symbols)
+   * - No restart, first frame within 2^18 symbols
+     - 33
+     - 144,384 to 249,152
+   * - A singularity in FS and late frame lock, no restart
+     - 5
+     - 267,664 to 314,608
+   * - Time-out in TR (TR_TO, 8,192 cycles), restart from SETTLE
+     - 2
+     - 261,752 and 339,728
+   * - A singularity in FS, time-out in FS, restart from CMA
+     - 8
+     - 398,736 to 558,392
+
+Fourteen of the 48 runs miss the 2^18-symbol limit. The eight runs of the last row show the
+course of the failing listed runs. A singularity in FS rebuilds the Y filters, the blind
+adaptation that follows does not bring frame lock, and FS times out after FS_TO (64 units,
+16,384 cycles). The sequencer then restarts from CMA on its own (SEQ_INFO 0x00020474, cause 4,
+from FS to CMA), the equalizer takes the matched-filter start again, and the second pass reaches
+TRACK 15,711 to 29,822 cycles after the restart. Four of the eight met a second singularity on the
+way and still reached TRACK. A singularity in FS that does not end in frame lock costs the whole
+FS time-out (131,072 symbols), so with the reset time-outs such a run cannot meet the limit. The
+two restarts from SETTLE have another cause: timing lock took longer than TR_TO (32 units, 8,192
+cycles) in the first pass. The latest first frame came
+after 558,392 symbols (-1,000 ps/nm, seed 36), 2.13 times the limit. This bound is what the 48
+runs show and no proof, because a second pass that ends in the same way waits for another
+time-out.
+
+One run left FS for a state that it then kept. At -1,000 ps/nm with seed 27
+(``top_campus_cd_dgd_m1000_s27_long``, ``+frame_trace=1``) a singularity came in FS, blind
+adaptation converged, frame lock followed and TRACK was entered at cycle 33,598, with the first
+frame after 270,488 symbols. The run then went on for 200 frames, up to cycle 136,978.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 22 22
+
+   * - Frames
+     - Mean bit errors per frame
+     - Mean MON_NVAR X
+     - Mean MON_NVAR Y
+   * - 1 to 20
+     - 137.2
+     - 4,879
+     - 6,022
+   * - 21 to 40
+     - 113.7
+     - 4,526
+     - 5,674
+   * - 41 to 60
+     - 106.3
+     - 4,547
+     - 5,667
+   * - 61 to 100
+     - 105.5
+     - 4,497
+     - 5,616
+   * - 101 to 150
+     - 101.6
+     - 4,480
+     - 5,631
+   * - 151 to 200
+     - 103.6
+     - 4,485
+     - 5,647
+
+A frame carries 15,624 data bits, so the BER of 6.9e-3 over the 200 frames (21,624 errors) lies
+about 200 times above the 3.4e-5 of theory, and MON_NVAR reads 8.6 dB for X and 7.6 dB for Y
+where 12 dB is sent. The error count changed little after frame 40. Frame lock held, no
+divergence was declared and the sequencer did not restart, since in TRACK only a loss of frame
+lock or a divergence that is not cured restarts acquisition. Every LLR beat equaled the model
+(98,535 beats, 201 frames), so the loss lies in the specified behaviour and not in a departure of
+the RTL. The test fails on
+its BER (limit 1e-3) and is listed.
+
+Two more runs with a singularity in FS kept a smaller loss in TRACK, which also did not shrink
+after frame 40. They pass, because their BER stays below the limit of 1e-3. The means below are
+taken from frame 41 on, and from frame 21 on in the runs of 40 frames.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 16 16 16
+
+   * - Run (``+frame_trace=1``, 2^21 symbols)
+     - Frames
+     - BER
+     - Mean MON_NVAR X
+     - Mean MON_NVAR Y
+   * - -1,000 ps/nm, seed 27 (``top_campus_cd_dgd_m1000_s27_long``)
+     - 200
+     - 6.9e-3
+     - 4,490
+     - 5,640
+   * - -1,000 ps/nm, seed 41
+     - 200
+     - 5.0e-4
+     - 3,040
+     - 2,910
+   * - -1,000 ps/nm, seed 40
+     - 100
+     - 2.3e-4
+     - 2,270
+     - 2,870
+   * - -1,000 ps/nm, seed 30, no singularity
+     - 40
+     - 4.3e-5
+     - 2,190
+     - 2,160
+   * - +1,000 ps/nm, seed 23, no singularity
+     - 40
+     - 4.5e-5
+     - 2,110
+     - 2,120
+
+Not run: DP-16QAM, other delays or dispersions, seeds outside 21 to 44, more than 200 frames in
+TRACK, and the campus build at P = 64.
 
 Reference model
 ---------------

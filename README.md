@@ -211,13 +211,22 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   `top_monitor_qpsk_12` passes since the Gram-Schmidt step change. MON_CD.SCAN_BEST has no stated
   accuracy and is not checked against the channel.
 - Campus with a clock-tone lag of 15 and 2.5 symbols of differential group delay locks timing on
-  the determinant detector in all seven runs of `make test-campus`, and five of them deliver every
-  LLR beat equal to the model. Two still miss the 2^18-symbol limit: `top_campus_cd_dgd_m1000`
-  delivers its first frame after 263,936 symbols and `top_campus_cd_dgd_m1000_s32` none. In both
-  a singularity in FS rebuilds the Y filters orthogonal to the X filters, and in campus, where
-  the equalizer removes the dispersion, that set applies the dispersion a second time. Blind
-  adaptation needs several thousand cycles to pull such an output in, too many in these two runs.
-  A rebuild that keeps the dispersion is not designed. In the closed loop of the models
+  the determinant detector in all seven runs of `make test-campus`, but on this release's final RTL
+  three miss the 2^18-symbol limit: `top_campus_cd_dgd_m1000`, `top_campus_cd_dgd_m1000_s32` and
+  `top_campus_cd_dgd_p1000_s29`, which passed in earlier results of this release. In each, a
+  singularity in FS rebuilds the Y filters orthogonal to the X filters, which in campus applies
+  the dispersion a second time, and blind adaptation does not bring frame lock before FS times out
+  (16,384 cycles). The sequencer then restarts from CMA on its own. Over 2^21 symbols the same
+  channels (the `_recovery` runs) give their first frame after 435,976, 428,152 and 444,168
+  symbols, with every LLR beat equal to the model. Of 48 runs at +-1,000 ps/nm with the seeds 21
+  to 44, 14 miss the limit, every one reaches TRACK with at most one restart, and the latest first
+  frame comes after 558,392 symbols. That figure is what these runs show, not a proven bound. One
+  run ends in a degraded state that nothing restarts: `top_campus_cd_dgd_m1000_s27_long` (seed 27)
+  reaches TRACK after a singularity in FS and then runs 200 frames at a BER of 6.9e-3 (theory
+  3.4e-5), with MON_NVAR at 8.6 dB (X) and 7.6 dB (Y) for 12 dB sent, while frame lock holds. In
+  TRACK only a loss of frame lock or an uncured divergence restarts acquisition. A rebuild that
+  keeps the dispersion is not designed. Details are in `doc/verification.rst` (Campus acquisition
+  after a singularity). In the closed loop of the models
   (`dv/model/run_closed_loop.sh sweep 21 44`) 39 of 48 runs at +-1,000 ps/nm reach TRACK by
   cycle 32,000, against 29 before the changes of this release to frame sync and the sequencer.
   The campus detector at P = 64 has been linted and elaborated, and synthesized except its lagged
