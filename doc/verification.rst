@@ -1321,14 +1321,15 @@ the build before them.
      - -1,000 ps/nm, seed 27, 200 frames, a singularity in FS, TRACK at cycle 33,598, first frame
        after 270,488 symbols, then about 100 bit errors in every frame to the end, BER 6.9e-3
        (21,624 errors in 3,124,800 bits), 98,535 beats and 201 frames equal to the model
+
 The seven runs with 81.4 ps (2.5 symbols) of differential group delay at 12 dB and a lag of 15
 take the seeds of ``tests/cases/campus_full.txt``. They require the closed-loop model to report a
 lag above 0 and at least one loop step steered by the determinant, and the dispersion test prints
 the unit boundaries that departed from the model, which stayed equal in every run. The rows come
-from the final RTL of this release, each test run alone with the options of its line, as
-``run_campus.sh`` runs it. Earlier results of this release had ``top_campus_cd_dgd_p1000_s29``
-passing (first frame after 194,312 symbols) and ``top_campus_cd_dgd_m1000`` delivering its first
-frame after 263,936 symbols, and the first frames of ``top_campus_cd_dgd_p1000`` and
+from the final RTL of this release, each test run as its own process with the options of its
+line, as ``run_campus.sh`` runs it. Earlier results of this release had
+``top_campus_cd_dgd_p1000_s29`` passing (first frame after 194,312 symbols) and
+``top_campus_cd_dgd_m1000`` delivering its first frame after 263,936 symbols, and the first frames of ``top_campus_cd_dgd_p1000`` and
 ``top_campus_cd_dgd_m1000_s30`` have moved from 195,528 and 193,072 symbols. The test reads STATUS,
 SEQ_INFO and CNT_EQA every 256 cycles plus the time of the reads and prints a line at every change
 of the state or of SEQ_INFO.RESTARTS, so a cycle given for a state is that of the first read that
@@ -1470,9 +1471,10 @@ Campus acquisition after a singularity
 
 The channel of the campus DGD runs (DP-QPSK at 12 dB, 81.4 ps of differential group delay, a lag
 of 15) was run at -1,000 and +1,000 ps/nm with the channel seeds 21 to 44, 48 runs on the final RTL
-of this release, each alone on the campus P = 8 harness. The seven listed runs kept their lines.
-Seeds 33 to 40 ran with the same options and four frames. The other runs, and those of seeds 33 to
-40 that missed 2^18 symbols, ran over 2^21 symbols and 40 frames, for example
+of this release, each as its own process on the campus P = 8 harness, four at a time. The seven
+listed runs kept their lines. Seeds 33 to 40 ran with the same options and four frames. The other
+runs, and those of seeds 33 to 40 that missed 2^18 symbols, ran over 2^21 symbols and 40 frames,
+for example
 
 ``build/dv/top_campus_p8/obj/sbr_tb +verilator+rand+reset+2 +test=dispersion +cd=-1000
 +dgd_ps=81.4 +chain=1 +determinant=1 +seed=36 +acq_symbols=2097152 +frames=40``
