@@ -1559,7 +1559,10 @@ A frame carries 15,624 data bits, so the BER of 6.9e-3 over the 200 frames (21,6
 about 200 times above the 3.4e-5 of theory, and MON_NVAR reads 8.6 dB for X and 7.6 dB for Y
 where 12 dB is sent. The error count changed little after frame 40. Frame lock held, no
 divergence was declared and the sequencer did not restart, since in TRACK only a loss of frame
-lock or a divergence that is not cured restarts acquisition. Every LLR beat equaled the model
+lock or a divergence that is not cured restarts acquisition. The same channel over 400 frames
+(``+frames=400``, up to cycle 239,229) went on in the same way, with 100.4 bit errors per frame
+and MON_NVAR means of 4,468 (X) and 5,606 (Y) in frames 301 to 400, BER 6.7e-3 over the 400
+frames and 196,191 beats equal to the model. Every LLR beat of the 200-frame run equaled the model
 (98,535 beats, 201 frames), so the loss lies in the specified behaviour and not in a departure of
 the RTL. The test fails on
 its BER (limit 1e-3) and is listed.

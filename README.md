@@ -223,7 +223,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   frame comes after 558,392 symbols. That figure is what these runs show, not a proven bound. One
   run ends in a degraded state that nothing restarts: `top_campus_cd_dgd_m1000_s27_long` (seed 27)
   reaches TRACK after a singularity in FS and then runs 200 frames at a BER of 6.9e-3 (theory
-  3.4e-5), with MON_NVAR at 8.6 dB (X) and 7.6 dB (Y) for 12 dB sent, while frame lock holds. In
+  3.4e-5), with MON_NVAR at 8.6 dB (X) and 7.6 dB (Y) for 12 dB sent, while frame lock holds.
+  Over 400 frames the same channel stays so (BER 6.7e-3, no restart). In
   TRACK only a loss of frame lock or an uncured divergence restarts acquisition. A rebuild that
   keeps the dispersion is not designed. Details are in `doc/verification.rst` (Campus acquisition
   after a singularity). In the closed loop of the models
