@@ -1338,6 +1338,9 @@ frames, and ``top_campus_cd_dgd_m1000_s27_long`` runs another channel over 200 f
 acquisition after a singularity below). Their window of 2^21 symbols is an observation window and
 no requirement. On a loaded machine, four runs at a time, each ``_recovery`` run took about
 3 minutes and ``top_campus_cd_dgd_m1000_s27_long`` 2 minutes, against about 20 s for a listed run.
+On the same RTL and harness the five other dispersion tests of ``campus_full.txt`` and the eight
+tests of ``campus_quick.txt`` and ``campus_short.txt`` passed, run in the same way. Their rows
+above keep the figures of the earlier builds. The rest of ``make test-campus`` was not run.
 
 Before this release three of them failed after timing lock. In the closed loop of the models
 (``dv/model/run_closed_loop.sh``) the failing runs showed two causes. First, CMA can converge both
