@@ -98,7 +98,11 @@ constexpr int kAlignmentSlack = 5;
 
 struct Acquisition {
   uint32_t state = 99;
+  uint32_t restarts = 0;
   uint64_t locked_cycle = 0;
+  bool trace_frames = false;
+  uint64_t traced_frames = 0;
+  uint64_t traced_errors = 0;
 };
 
 // polls STATUS every 256 cycles until enough frames are measured or a limit passes
@@ -107,12 +111,24 @@ std::string run_to_frames(Bench &b, const BerMeter &meter, int frames, uint64_t 
   while (!b.failed() && static_cast<int>(meter.frames_measured()) < frames) {
     b.run(256);
     const uint32_t status = b.read(reg::kStatus);
-    if ((status & reg::kStatusStateMask) != acq.state) {
+    const uint32_t info = b.read(reg::kSeqInfo);
+    // a restart back into the same state shows only in the restart count
+    if ((status & reg::kStatusStateMask) != acq.state || info >> 16 != acq.restarts) {
       acq.state = status & reg::kStatusStateMask;
-      std::printf("INFO cycle %llu state %s, FS_STATUS 0x%03x, IRQ_STATUS 0x%04x\n",
+      acq.restarts = info >> 16;
+      std::printf("INFO cycle %llu state %s, FS_STATUS 0x%03x, IRQ_STATUS 0x%04x, SEQ_INFO 0x%08x, CNT_EQA 0x%08x\n",
                   static_cast<unsigned long long>(b.cycle() - start), reg::state_name(acq.state), b.read(kFsStatus),
-                  b.read(reg::kIrqStatus));
+                  b.read(reg::kIrqStatus), info, b.read(reg::kCntEqa));
       if (acq.state == reg::kStateTrack && !acq.locked_cycle) acq.locked_cycle = b.cycle() - start;
+    }
+    if (acq.trace_frames && meter.frames_measured() != acq.traced_frames) {
+      std::printf("INFO cycle %llu frames %llu, %llu bit errors since the last line, state %s, MON_NVAR 0x%08x\n",
+                  static_cast<unsigned long long>(b.cycle() - start),
+                  static_cast<unsigned long long>(meter.frames_measured()),
+                  static_cast<unsigned long long>(meter.errors() - acq.traced_errors), reg::state_name(acq.state),
+                  b.read(reg::kMonNvar));
+      acq.traced_frames = meter.frames_measured();
+      acq.traced_errors = meter.errors();
     }
     if (b.sink().frames() == 0 && b.cycle() - start > acq_cycles) return "no LLR frame";
     if (b.cycle() - start > total) break;
@@ -168,8 +184,11 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
   }
   // +determinant=1 requires the chain model to have steered timing from the determinant at a lag above 0
   const bool need_determinant = opt.num("determinant", 0) != 0;
+  // A longer window or more frames repeat the four-frame run at the 2^18-symbol limit sample for
+  // sample and then continue it.
+  const uint64_t listed_record = ((1u << 18) / kP + 2000 + 7 * kFrameLen / kP + 2000 + 200) * kP;
   Channel ch(cfg);
-  const auto stream = ch.run((total + 200) * kP);
+  const auto stream = ch.run_extended(listed_record, (total + 200) * kP);
   BerMeter meter(stream.frames, 1);
   b.sink().on_frame = [&](const RxFrame &f) { meter.frame(f); };
   b.feed(&stream);
@@ -192,7 +211,9 @@ int dispersion_test(int argc, char **argv, const std::string &name) {
   std::printf("INFO dispersion %.0f ps/nm, %s, es/n0 %.1f dB, theory BER %.3e\n", cd, mod == kQpsk ? "QPSK" : "16QAM",
               esn0, theory_ber(mod, esn0));
 
+  // +frame_trace=1 prints the bit errors and MON_NVAR as the frames come
   Acquisition acq;
+  acq.trace_frames = opt.num("frame_trace", 0) != 0;
   std::string err = run_to_frames(b, meter, frames, start, acq_cycles, total, acq);
   print_model();
   if (chain) {
