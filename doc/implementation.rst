@@ -549,11 +549,11 @@ the violations left after each iteration of the detailed router.
        with the rounding and the saturation of the filter. With 8 taps (two groups and their
        total) the synthesis step of the flow counted 51,674 cells, over the limit, and with 4
        taps it counts 25,971.
-     - Not laid out (see below)
-     - None
-     - None
-     - ``reset_eq_group`` and ``test_eq_group`` pass on the RTL.
-     - None
+     - 26,739 (387)
+     - 187.8, 888.7
+     - 79.8, 40.7
+     - ``reset_eq_group`` and ``test_eq_group`` pass on the routed netlist.
+     - 1 h 24 min, 7.1 GB, four iterations (3,907, 326, 111 and 0 violations)
    * - ``sbr_eqa_sing`` (``SBR_UNIT=eqa SBR_TOP=sbr_eqa_sing SBR_PARAMS=``)
      - The adaptation has 553,357 cells at P = 8. The gradient (120 complex multipliers for 15
        taps) and the tap accumulators (``sbr_eqa_taps``, 81,132 cells) are over the limit. A
@@ -573,12 +573,13 @@ the violations left after each iteration of the detailed router.
        has four lanes beside two Gram-Schmidt stages (``sbr_fe_gs``, 39,162 cells). The lane is
        the largest piece under the limit that holds one lane's own logic. It has 38,387 cells in
        ``syn/synth.sh`` and there keeps 8.4 ps with the port budgets and 632.9 ps from register
-       to register.
-     - Not laid out (see below)
-     - None
-     - None
-     - ``reset_fe_lane`` and ``test_fe_lane`` pass on the RTL.
-     - None
+       to register. The synthesis step of the flow counts 46,308 cells, over the limit.
+     - 49,017 (2,896) after global routing, not routed (see below)
+     - 427.1, 1,001.3 after global routing
+     - 64.7, 27.6 after global routing
+     - Not run, because there is no routed netlist. ``reset_fe_lane`` and ``test_fe_lane`` pass
+       on the RTL.
+     - 50 min and 1.3 GB up to global routing, detailed routing not run
    * - ``sbr_foe_angle`` (``SBR_UNIT=foe SBR_TOP=sbr_foe_angle SBR_PARAMS=``)
      - ``sbr_foe_est`` has 229,696 cells at P = 8. Its fourth-power lanes and its accumulator are
        written inline in ``sbr_foe_est`` and cannot stand alone without a change of the RTL. The
@@ -634,11 +635,73 @@ flow was resumed from its global routing result. The run time of that piece leav
 attempt (about 10 min). Its detailed router peaked at 7.1 GB, more than the 5 GB reserved for each
 layout on the shared machine.
 
-The runs of ``sbr_eq_group`` and ``sbr_cpr_bps_metric`` were stopped in placement and in synthesis
-when the machine ran short of memory, and they were not repeated, so these two pieces have no
-layout figures. No run of ``sbr_fe_lane`` was made. With 38,387 cells in ``syn/synth.sh`` it is
-about three times the size of ``sbr_cdc_group``. These three pieces need a ``make pnr`` and a
-``make gate`` each.
+The first run of ``sbr_eq_group`` was stopped in placement when the machine ran short of memory. The
+second ran from the start with the RTL of this working copy, the flow command of ``make pnr`` and
+the settings of ``syn/pnr/config.mk``, with three threads (``NUM_CORES=3``) because two other
+layouts shared the 8 cores. The load average reached 21. Global routing left no overflow on any
+layer, so the placement density and core utilization were kept. Detailed routing took 1 h 7 min, of
+which 16 min in its first iteration, and peaked at 7.1 GB against the 9 GB reserved for it. ``make
+gate`` took 2 min.
+
+The run of ``sbr_cpr_bps_metric`` was stopped in synthesis when the machine ran short of memory
+and was not repeated, so this piece has no layout figures and needs a ``make pnr`` and a ``make
+gate``.
+
+The run of ``sbr_fe_lane`` ended after global routing. Synthesis, placement, clock-tree synthesis
+and global routing ran with three threads under a 3 GB share of the shared machine, at a load
+average of about 20 on 8 cores, and took 50 min (global routing alone 28 min) with a peak of
+1.3 GB. Detailed routing and the final steps were then queued on the same work folder under an
+11 GB share, because the detailed router of the smaller ``sbr_cdc_group`` already peaked at
+7.1 GB. The share did not come free within 24 min, and the request was withdrawn because
+detailed routing of this size could not have finished in the time that was left. The piece
+therefore has no routed netlist, ``6_corners.rpt`` was not written, ``syn/pnr/report.py
+sbr_fe_lane`` fails on the missing final report and ``make gate`` was not run. The same ``make``
+command with the target ``finish`` resumes the run from ``5_1_grt.odb``. The figures below come
+from the reports of the flow's steps and from the global-routing result, and the layout check of
+the piece counts as failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step of ``sbr_fe_lane``
+     - Report
+     - Worst setup slack
+   * - Placement and resizing
+     - ``3_resizer.rpt``
+     - 199.3
+   * - Detailed placement
+     - ``3_detailed_place.rpt``
+     - 229.4
+   * - Clock-tree synthesis
+     - ``4_cts_final.rpt``
+     - 513.7
+   * - Global routing and repair
+     - ``5_global_route.rpt``
+     - 427.1
+
+After every step the worst setup path runs from the port ``dc_shift`` through the shift of the
+mean loop into ``dc_mean``. In the unit that port is driven by the register ``dc_shift_q`` of
+``sbr_fe``, so its 625 ps input budget is pessimistic there, and no RTL change was made. The
+worst path from register to register keeps 572.5 ps at the slow corner after global routing
+(``coef_s2`` to ``prod_s3``, the tap products), and the worst hold path is ``x_s4`` to the first
+register of the block sum at the fast corner. The repair after global routing found no hold
+violation. The figures of the layout table were read from the global-routing result by
+``syn/pnr/grt_corners.tcl``, which loads ``5_1_grt.odb``, estimates the parasitics from the
+global routes and prints the worst slack at each corner and the cell usage:
+
+.. code-block:: sh
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr/config.mk \
+     WORK_HOME=$PWD/build/syn/pnr_grt SBR_UNIT=fe SBR_TOP=sbr_fe_lane SBR_PARAMS= \
+     RESULTS_DIR=$PWD/build/syn/pnr/results/asap7/sbr_fe_lane_p8/base \
+     run RUN_SCRIPT=$PWD/syn/pnr/grt_corners.tcl
+
+Its log goes to a separate ``WORK_HOME`` to keep it out of the step logs that
+``syn/pnr/report.py`` adds up. The cell count includes 1,788 tap cells and no fill cells.
+
+The synthesis step of the flow counts 46,308 cells against 38,387 in ``syn/synth.sh``, so the
+lane is over the 40,000-cell limit as the flow counts it. No smaller piece of the front end has
+been prepared.
 
 ``make gate`` (``syn/pnr/gate.sh``) runs two checks on the routed netlist of a unit or piece in
 Icarus with the platform's regular-threshold cell models, and takes the piece from ``SBR_TOP`` as
