@@ -424,7 +424,12 @@ flip-flops. Earlier runs had been stopped at 3.2 GB and 6.0 GB, the shares they 
 OpenSTA on ``sbr_tr_det`` took 45 minutes with 0.66 GB, 35 of them before its first report, and
 wrote a timing model of 31 MB. The detector keeps
 182.2 ps with its port budgets, from ``in_qcross`` into the sums of ``sbr_tr_det_acc_v1``, and
-366.3 ps from register to register. The interpolator, the elastic buffer, the NCO, its powers,
+366.3 ps from register to register. ``sbr_tr_lag`` fails on its own through the input budget, by
+91.5 ps from ``in_xq[562]`` to ``qcross_s8[4146]``, with the lag shift, the mate difference and the
+product (31 cells, 1,528 ps after the 625 ps budget). Its inputs are the interpolator registers
+``y_s7``, passed on unchanged by ``sbr_tr_ted`` as for the detector, so the path is timed again in
+``sbr_tr_ted`` and ``sbr_tr`` with their real arrival. Neither of those had been timed when this
+revision was written. The interpolator, the elastic buffer, the NCO, its powers,
 the two CORDIC classes and the loop filter give the figures of the metro tables, the loop filter
 those with the frequency condition of the lock indicator.
 
@@ -443,6 +448,12 @@ those with the frequency condition of the lock indicator.
      - 279.0
      - 309.9
      - 79.8
+   * - ``sbr_tr_lag``
+     - 1,217,675
+     - 53,605
+     - -91.5
+     - not finished
+     - 96.4
    * - ``sbr_tr_det`` (with its eight accumulators)
      - 234,877
      - 11,157
@@ -1414,8 +1425,11 @@ Not run
   technology mapping. The run in steps (``SBR_UNITS=cdc SBR_STEPS=elab``, then ``SBR_STEPS=synth``
   and ``SBR_STEPS=time``) waited 50 minutes for 8 GB of the shared machine and was withdrawn, and
   the unit was taken by pass instead (``sbr_cdc`` above).
-- Metro ``sbr_tr`` at P = 64 with the frequency condition of the lock indicator. Its synthesis
-  waited 80 minutes for a slot of 7 GB and was withdrawn, so the metro row is the earlier run.
+- The timing of metro ``sbr_tr`` at P = 64 with the frequency condition of the lock indicator.
+  Its 23 class netlists were written again with the current RTL
+  (``SBR_UNITS=tr SBR_JOBS=3 SBR_STEPS=synth``, 13.8 minutes, at most 2.19 GB in one process), but
+  the timing, which took 42 minutes in the earlier run, was not started, so the metro row is the
+  earlier run.
 - The timing of ``sbr_tr_lag``, ``sbr_tr_ted`` and the top of campus ``sbr_tr`` at P = 64. Every
   class has a netlist, and the timing of these three had not finished when this revision was
   written (``sbr_tr`` above).

@@ -200,8 +200,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   timed to the end, and the multiply, the feed and unload stages and the top were not run.
   Campus `sbr_tr` at P = 64 is not timed as a unit: every class is synthesized, `sbr_tr_lag`
   with 5.8 GB, but the timing of `sbr_tr_lag`, `sbr_tr_ted` and the top has not finished. Metro
-  `sbr_tr` at P = 64 has not been synthesized again with the frequency condition of the lock
-  indicator. `sbr_tr_det` and `sbr_tr_ted` of metro fail alone by 55.4 ps and 67.3 ps
+  `sbr_tr` at P = 64 has not been timed again with the frequency condition of the lock indicator
+  (its netlists were written, the timing was not run). `sbr_tr_det` and `sbr_tr_ted` of metro fail alone by 55.4 ps and 67.3 ps
   through their input budget from `in_yq` and pass inside `sbr_tr`. `make elab-full` has not run
   `sbr_cdc`.
 - The SNR monitor reads below its stated accuracy at DP-16QAM 20 dB (`top_monitor_16qam_20`): the
