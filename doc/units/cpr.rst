@@ -229,11 +229,14 @@ to a 10-bit signed accumulator A and counts the window::
     e = ((cy0 - cx - K + 4) mod 8) - 4
 
 At the 64th window the unit sets K = (K + ((A + 32) >>> 6)) mod 32, which moves K by the mean
-residual rounded half up, and clears A and the count. The residual uses the K in force when it is
-added, including an update made by an earlier window of the same beat, so windows in flight when K
-moves are measured against the new value. The update happens in cycle 12 after the beat that
-completes the 64th window, with the history write, and windows of the same beat are taken in index
-order. Windows completed by beats presented from cycle 13 on are searched with the new K.
+residual rounded half up, and clears A and the count. The update happens in cycle 12 after the
+beat that completes the 64th window, with the history write, and windows of the same beat are
+taken in index order. Every window of a beat is measured against the K held before that cycle, so
+windows of later beats that were searched before the move are measured against the new value,
+while a window of the same beat that follows the 64th is measured against K before the move and
+is the first of the next 64. A beat finishes at most three windows, so at most one of them is the
+64th. At P = 8 and 16 a beat finishes one window and the distinction does not arise. Windows
+completed by beats presented from cycle 13 on are searched with the new K.
 
 K is held over a whole turn, so that a move between 7 and 8 (or between 31 and 0) turns Y by
 pi/16 like any other move. Held modulo 8, such a move would also turn Y by a quarter turn, which

@@ -326,6 +326,8 @@ void Cpr::clock(const CprIn &in) {
   {
     auto it = done_.find(t - 12);
     if (it != done_.end()) {
+      // every window of the beat is measured against the offset held before it
+      const int offset_beat = offset_;
       for (const Done &d : it->second) {
         hist_[0][d.w & 7] = Entry();
         hist_[1][d.w & 7] = Entry();
@@ -361,7 +363,7 @@ void Cpr::clock(const CprIn &in) {
         }
 
         // offset of Y, moved by the rounded mean residual of 64 windows
-        offset_acc_ += ((est.coarse_y - est.coarse_x - offset_ + 4) & 7) - 4;
+        offset_acc_ += ((est.coarse_y - est.coarse_x - offset_beat + 4) & 7) - 4;
         if (++offset_count_ == 64) {
           offset_ = (offset_ + ((offset_acc_ + 32) >> 6)) & 31;
           offset_acc_ = 0;

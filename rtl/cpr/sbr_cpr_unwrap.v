@@ -80,23 +80,25 @@ module sbr_cpr_unwrap #(
   reg [PHW-1:0] report_c_phase;
   reg [6:0] step;
   reg [1:0] turn;
+  reg active;
   reg judged;
   reg good;
   reg [2:0] slot_e;
   reg [5:0] n_e;
+  reg [1:0] good_new;
+  reg [1:0] bad_new;
+  reg good_cleared;
+  reg bad_cleared;
+  reg [1:0] ordinal;
+  reg [4:0] head_sum;
+  reg [4:0] tail_sum;
+  reg close;
 
   always @(*) begin
     qu_c = qu;
     prev_n_c = prev_n;
     have_c = have;
-    good_run_c = good_run;
-    bad_run_c = bad_run;
     lock_c = lock;
-    offset_c = offset_q;
-    offset_acc_c = offset_acc;
-    offset_count_c = offset_count;
-    offset_mean = {AW{1'b0}};
-    residual = 3'd0;
     entry_x_c = {E * 9{1'b0}};
     entry_y_c = {E * 9{1'b0}};
     report_c = 1'b0;
@@ -105,12 +107,22 @@ module sbr_cpr_unwrap #(
     good = 1'b0;
     step = 7'd0;
     turn = 2'd0;
+    good_new = 2'd0;
+    bad_new = 2'd0;
+    good_cleared = 1'b0;
+    bad_cleared = 1'b0;
+    ordinal = 2'd0;
+    head_sum = 5'd0;
+    tail_sum = 5'd0;
+    close = 1'b0;
     for (k = 0; k < E; k = k + 1) begin
       slot_e = slot[k*3+:3];
       n_e = est_n[k*6+:6];
+      active = done[k] && est_valid[k];
       step = {1'b0, n_e} - {1'b0, prev_n_c};
       turn = 2'd0;
-      if (done[k] && enable && est_valid[k]) begin
+      residual = est_coarse_y[k*3+:3] - est_coarse_x[k*3+:3] - offset_q[2:0];
+      if (active) begin
         judged = have_c;
         if (have_c && !step[6] && step > 7'd32) begin
           turn = 2'd3;
@@ -127,32 +139,31 @@ module sbr_cpr_unwrap #(
         step = step + ((turn != 2'd0) ? 7'd64 : 7'd0);
         good = step[6] ? (-step <= {1'b0, GOOD_STEP}) : (step <= {1'b0, GOOD_STEP});
         if (judged && good) begin
-          bad_run_c = 4'd0;
-          if (good_run_c != LOCK_GOOD) begin
-            good_run_c = good_run_c + 5'd1;
-          end
-          if (good_run_c == LOCK_GOOD) begin
+          good_new = good_new + 2'd1;
+          bad_new = 2'd0;
+          bad_cleared = 1'b1;
+          if (!good_cleared && good_run >= LOCK_GOOD - {3'd0, good_new}) begin
             lock_c = 1'b1;
           end
         end else if (judged) begin
-          good_run_c = 5'd0;
-          if (bad_run_c != LOCK_BAD) begin
-            bad_run_c = bad_run_c + 4'd1;
-          end
-          if (bad_run_c == LOCK_BAD) begin
+          bad_new = bad_new + 2'd1;
+          good_new = 2'd0;
+          good_cleared = 1'b1;
+          if (!bad_cleared && bad_run >= LOCK_BAD - {2'd0, bad_new}) begin
             lock_c = 1'b0;
           end
         end
 
-        // Y offset moves by the rounded mean residual of every 64 windows
-        residual = est_coarse_y[k*3+:3] - est_coarse_x[k*3+:3] - offset_c[2:0];
-        offset_acc_c = offset_acc_c + {{(AW - 3) {residual[2]}}, residual};
-        if (offset_count_c == 6'd63) begin
-          offset_mean = offset_acc_c + ROUND_HALF;
-          offset_c = offset_c + {{2{offset_mean[8]}}, offset_mean[8:6]};
-          offset_acc_c = {AW{1'b0}};
+        // residuals up to the 64th window and after it
+        if (close) begin
+          tail_sum = tail_sum + {{2{residual[2]}}, residual};
+        end else begin
+          head_sum = head_sum + {{2{residual[2]}}, residual};
         end
-        offset_count_c = offset_count_c + 6'd1;
+        if (offset_count == 6'd63 - {4'd0, ordinal}) begin
+          close = 1'b1;
+        end
+        ordinal = ordinal + 2'd1;
 
         // one report per 32 * 2^REPORT_LOG2 symbols
         if ((slot_e & ((3'd1 << REPORT_LOG2) - 3'd1)) == 3'd0) begin
@@ -161,8 +172,42 @@ module sbr_cpr_unwrap #(
         end
       end
     end
+
+    // run lengths after the last window
+    if (good_cleared) begin
+      good_run_c = {3'd0, good_new};
+    end else if (good_run >= LOCK_GOOD - {3'd0, good_new}) begin
+      good_run_c = LOCK_GOOD;
+    end else begin
+      good_run_c = good_run + {3'd0, good_new};
+    end
+    if (bad_cleared) begin
+      bad_run_c = {2'd0, bad_new};
+    end else if (bad_run >= LOCK_BAD - {2'd0, bad_new}) begin
+      bad_run_c = LOCK_BAD;
+    end else begin
+      bad_run_c = bad_run + {2'd0, bad_new};
+    end
+
+    // Y offset moves by the rounded mean residual of every 64 windows
+    offset_mean = offset_acc + ROUND_HALF + {{(AW - 5) {head_sum[4]}}, head_sum};
+    offset_count_c = offset_count + {4'd0, ordinal};
+    if (close) begin
+      offset_c = offset_q + {{2{offset_mean[8]}}, offset_mean[8:6]};
+      offset_acc_c = {{(AW - 5) {tail_sum[4]}}, tail_sum};
+    end else begin
+      offset_c = offset_q;
+      offset_acc_c = offset_acc + {{(AW - 5) {head_sum[4]}}, head_sum};
+    end
+
+    // the enable gates the results only, so that it arrives late
+    entry_x_c = entry_x_c & {E * 9{enable}};
+    entry_y_c = entry_y_c & {E * 9{enable}};
+    report_c = report_c && enable;
+    report_c_phase = report_c_phase & {PHW{enable}};
     if (!enable) begin
       qu_c = 2'd0;
+      prev_n_c = prev_n;
       have_c = 1'b0;
       good_run_c = 5'd0;
       bad_run_c = 4'd0;
