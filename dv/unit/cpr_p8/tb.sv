@@ -374,6 +374,15 @@ module tb;
     offset_seen <= dut.offset_y[2:0];
   end
 
+  // windows of a beat that follow an offset move by the 64th window of that beat, which are
+  // measured against the offset before the move
+  int after_move;
+
+  always @(posedge clk) begin
+    if (rst_n && seq_cpr_en && dut.u_unwrap.close && dut.u_unwrap.offset_c != dut.u_unwrap.offset_q)
+      after_move += int'(dut.u_unwrap.offset_count_c);
+  end
+
   // cycles with a slip event
   int evt_cycles;
 
@@ -682,6 +691,8 @@ module tb;
     measure("QPSK after a reset in traffic", 600, 0.0);
 
     run_traffic(40);
+    $display("windows after an offset move in their beat %0d", after_move);
+    if (P >= 32 && after_move == 0) fail("no window followed an offset move in its beat");
     $display("beats checked %0d, reports checked %0d, errors %0d", u_check.beats_checked, u_check.reports_checked,
              errors + u_check.errors);
     if (errors != 0 || u_check.errors != 0) $fatal(1, "cpr test failed");
