@@ -572,9 +572,15 @@ cycle), run N = 7 slips with the invalid cycles placed so that the beat of the d
 comes H - 1 cycles after the first beat of window s (no symbol error) and H cycles after it
 (exactly the symbols of window s in that first beat stay turned), and reset the unit in
 mid-traffic with K and the window count away from zero, after which K, A and the count must read
-zero. The saturation of the slip count is not reached by any test.
+zero. K, A and the window count are also compared with the model after every clock edge, because
+a difference in A shows on the outputs only when it changes a later move. At P = 32 and above the
+test requires at least one window that follows an offset move in its own beat. The saturation of
+the slip count is not reached by any test.
 
-``cpr_p8``, ``cpr_p64`` and ``cpr_loop_p8`` pass with the offset held over a whole turn. At
+``cpr_p8``, ``cpr_p64`` and ``cpr_loop_p8`` pass with every window of a beat measured against the
+offset held before it. ``cpr_p64`` meets 7 windows that follow an offset move in their own beat,
+and it fails on the offset state when the model takes the offset as updated by an earlier window
+of the same beat. At
 Es/N0 of about 20 dB (QPSK) and 29 dB (16QAM) the output had no
 symbol error after the quadrant load, including across every slip. The test ``cpr_loop_p8`` runs
 this unit in closed loop with the frequency offset unit (see its section) and compares it with the

@@ -50,6 +50,11 @@ class Cpr {
   bool evt_slip = false;
   bool cmt_ack = false;
 
+  // Y offset K, its accumulator A and its window count
+  int offset() const { return offset_; }
+  int offset_acc() const { return offset_acc_; }
+  int offset_count() const { return offset_count_; }
+
  private:
   struct Lane {
     int mod = 0;

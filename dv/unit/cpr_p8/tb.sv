@@ -383,6 +383,19 @@ module tb;
       after_move += int'(dut.u_unwrap.offset_count_c);
   end
 
+  // offset state against the model after every edge, because the outputs show a difference only
+  // when it changes a later move
+  import "DPI-C" function int cpr_dpi_offset(input int which);
+
+  always @(negedge clk) begin
+    if (rst_n && (int'(dut.u_unwrap.offset_q) != cpr_dpi_offset(0) ||
+                  int'($signed(dut.u_unwrap.offset_acc)) != cpr_dpi_offset(1) ||
+                  int'(dut.u_unwrap.offset_count) != cpr_dpi_offset(2)))
+      fail($sformatf("offset state (%0d, %0d, %0d), model (%0d, %0d, %0d)", dut.u_unwrap.offset_q,
+                     $signed(dut.u_unwrap.offset_acc), dut.u_unwrap.offset_count, cpr_dpi_offset(0),
+                     cpr_dpi_offset(1), cpr_dpi_offset(2)));
+  end
+
   // cycles with a slip event
   int evt_cycles;
 

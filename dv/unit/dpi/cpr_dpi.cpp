@@ -47,6 +47,13 @@ int cpr_dpi_lock() { return unit->sts_lock; }
 int cpr_dpi_slip_count() { return unit->sts_slip_count; }
 int cpr_dpi_slip_event() { return unit->evt_slip; }
 int cpr_dpi_commit_ack() { return unit->cmt_ack; }
+int cpr_dpi_offset(int which) {
+  switch (which) {
+    case 0: return unit->offset();
+    case 1: return unit->offset_acc();
+    default: return unit->offset_count();
+  }
+}
 
 void cpr_dpi_input(int lane, int m, int value) { lane_of(foe, lane)[m] = value; }
 void cpr_dpi_input_phase(int m, int value) { foe_phase[m] = value; }
