@@ -171,7 +171,7 @@ unit.
      - 67.2
    * - ``sbr_cpr``
      - 8
-     - 1,425,064
+     - 1,425,042
      - 35.6
      - 43.1
    * - ``sbr_fs``
@@ -811,11 +811,11 @@ again, because the shared memory was taken by other runs (``sbr_fe`` was started
      - 0.33 GB
      - ``SBR_UNITS=foe``
    * - ``sbr_cpr``
-     - 4,837,413
+     - 4,837,311
      - 497,544
-     - -234.8 (fails)
-     - 16.2 min
-     - 1.0 GB (timing)
+     - -11.4 (fails)
+     - 17.2 min
+     - 1.0 GB summed
      - in steps, see ``sbr_cpr`` below
    * - ``sbr_fs`` (metro)
      - 1,629,067
@@ -1104,11 +1104,11 @@ with ``SBR_TOP=<class>`` and ``metro_p64`` as for the slip detector below.
      - 807.6
      - 73.8
    * - ``sbr_cpr_unwrap``
-     - 1,906
-     - 190
-     - 526.0
-     - 1,105.2
-     - 113.0
+     - 1,793
+     - 193
+     - 470.4
+     - 964.4
+     - 79.4
    * - ``sbr_cpr_pilot``
      - 1,224
      - 145
@@ -1147,9 +1147,10 @@ hold, the unit top and the two window collections after them:
 
 The elaboration took 59 s with 0.8 GB and gave 31 classes. The class syntheses took 9.7 minutes
 in all with at most 0.47 GB in one process (``sbr_cpr_gather``) and 0.66 GB summed, and the
-timing 6.5 minutes with at most 1.0 GB. The unit has 4,837,413 cells and 497,544 flip-flops and
-fails timing at P = 64 on the paths below, all of which end in the Y offset registers
-``offset_q`` and ``offset_acc`` of ``sbr_cpr_unwrap``.
+timing 6.5 minutes with at most 1.0 GB. Before the change of the offset update described below,
+the unit had 4,837,413 cells and 497,544 flip-flops and failed timing at P = 64 on the paths
+below, all of which ended in the Y offset registers ``offset_q`` and ``offset_acc`` of
+``sbr_cpr_unwrap``. The last column gives the slack of the same start and end after the change.
 
 .. list-table::
    :header-rows: 1
@@ -1157,36 +1158,82 @@ fails timing at P = 64 on the paths below, all of which end in the Y offset regi
    * - Start
      - End
      - Timed in
-     - Setup slack (ps)
+     - Setup slack before (ps)
+     - Setup slack after (ps)
    * - ``seq_cpr_en`` (unit input, 625 ps budget)
      - ``offset_q`` through ``u_unwrap/enable``
      - ``sbr_cpr``
      - -234.8
+     - 1,074.8
    * - ``out_coarse_x[1]`` of the first engine (a register of ``sbr_cpr_bps``)
      - ``offset_q`` through ``u_unwrap/est_coarse_x[1]``
      - ``sbr_cpr``
      - -82.7
+     - 1,003.5
    * - ``offset_q[1]``
      - ``offset_q[4]``
      - ``sbr_cpr_unwrap``
      - -102.7
+     - 970.9
    * - ``est_coarse_x[1]`` (class input, 625 ps budget)
      - ``offset_q[4]``
      - ``sbr_cpr_unwrap`` alone
      - -605.9
+     - 482.4
 
-At P = 64 a beat can finish three windows, and ``sbr_cpr_unwrap`` takes them one after the other
-in one cycle. For each window it forms the residual of the coarse estimates less the offset so
-far, adds it to the 10-bit accumulator and, at the 64th window, adds the rounded mean to the 5-bit
-offset that the next window of the same beat uses. The three steps in series take 45 cells and
-2,081 ps after the register from ``offset_q[1]`` to ``offset_q[4]``. At P = 8 a beat finishes one window and
-the unit meets timing. The P = 64 figures of ``sbr_cpr_unwrap`` in the table of P-dependent
-classes above (526.0 ps and 1,105.2 ps, 190 flip-flops) were measured on an earlier revision of
-the class, before the Y offset was held over a whole turn, and the class now has 193 flip-flops.
-Every other class of the unit meets timing. The lowest is the coarse phase class with the
-constants of c = 0 (35.6 ps, as at P = 8), the engine top keeps 277.3 ps, the window collection
-``sbr_cpr_gather`` 279.1 ps with its port budgets and the commit unit ``sbr_cpr_cmt`` 9.6 ps with
-its port budgets and 545.1 ps from register to register.
+At P = 64 a beat can finish three windows, and ``sbr_cpr_unwrap`` took them one after the other
+in one cycle. For each window it formed the residual of the coarse estimates less the offset so
+far, added it to the 10-bit accumulator and, at the 64th window, added the rounded mean to the
+5-bit offset that the next window of the same beat used. The three steps in series took 45 cells
+and 2,081 ps after the register from ``offset_q[1]`` to ``offset_q[4]``. ``seq_cpr_en`` gated the
+first condition of every window and so headed the same chain. At P = 8 a beat finishes one window
+and the unit met timing.
+
+Every window of a beat is now measured against the offset held at the start of the beat, and the
+offset moves at most once per beat. The residuals of the windows are formed side by side, and
+their sums up to the 64th window and after it go to the rounded mean and to the new accumulator.
+The 64th window is found by comparing the window count with 63 less the number of earlier windows
+of the beat. The lock counts are formed from the run lengths held at the start of the beat and the
+number of good and bad windows in it, in place of up to three 5-bit increments in series. The
+enable gates only the history entries, the report and the next state. No register is added. A
+window of the same beat that follows the 64th is therefore measured against the offset before the
+move, which the unit specification (Polarization offset) and the reference model follow. A Yosys
+equivalence check of every register (``equiv_make``, ``equiv_simple``, ``equiv_induct``), run
+once outside the make targets, found the class equal to the former one at P = 8, and at P = 32
+and 64 equal to the former one with only its residual changed to use the offset of the start of
+the beat.
+
+Alone at P = 64 (``SBR_UNITS=cpr SBR_TOP=sbr_cpr_unwrap SBR_PARAMS="P=64" SBR_SYN_DIR=build/syn
+bash syn/synth.sh metro_p64``, 16 s) the class now has 1,793 cells and 193 flip-flops. It keeps
+470.4 ps with its port budgets, from ``done[0]`` to ``offset_q[4]``, and 964.4 ps from register to
+register, from ``offset_q[0]`` to ``offset_q[4]`` through 24 cells. From ``enable`` it keeps
+1,080.3 ps with the port budget. At P = 8 (the whole-unit run below) the class has 966 cells and
+keeps 706.0 ps with its port budgets and 1,207.9 ps from register to register.
+
+The whole unit was run again at P = 64 after the change, with the elaboration first and then
+the class syntheses and the timing together:
+
+.. code-block:: sh
+
+   SBR_UNITS=cpr SBR_STEPS=elab SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+   SBR_UNITS=cpr SBR_JOBS=2 SBR_STEPS="synth time" SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+
+The elaboration took 46 s with 0.79 GB, and the syntheses and the timing 16.4 minutes with at most
+1.0 GB summed. The unit has 4,837,311 cells and 497,544 flip-flops. No path to the offset
+registers fails any more, and from ``seq_cpr_en`` the worst path now ends at the enable of the slip
+detector ``u_slip_x`` (537.5 ps). The unit still fails by 11.4 ps with its port budgets, from the
+beat index ``foe_index[0]`` into the commit unit ``u_cmt``, which needs its input 1,448.5 ps before
+the clock edge. This is the path of the commit unit alone (9.6 ps with its port budgets), with the
+load of the four destinations of ``foe_index[0]`` in the unit top. It was hidden behind the offset
+path before. Every class of the unit meets timing from register to register. The lowest is the
+coarse phase class with the constants of c = 0 (35.6 ps, as at P = 8), the engine top keeps
+277.3 ps, the unit top 434.6 ps, the window collection ``sbr_cpr_gather`` 279.1 ps with its port
+budgets and the commit unit ``sbr_cpr_cmt`` 545.1 ps from register to register.
+
+At P = 8 the whole unit (``SBR_UNITS=cpr SBR_JOBS=2 SBR_SYN_DIR=build/syn bash syn/synth.sh
+metro_p8``, 6.2 minutes, 0.69 GB) meets timing with 1,425,042 cells and 142,869 flip-flops, 22
+cells fewer than before. The worst path is still in the coarse phase class of c = 0 (35.6 ps), the
+unit top keeps 137.6 ps with its port budgets and the worst hold slack is 43.1 ps.
 
 ``sbr_dmap`` at P = 64 failed by 36.0 ps with the earlier RTL (837,180 cells). The path started at
 the gain registers ``gain_x_d2`` and ``gain_y_d2`` in the unit top, each bit of which drove the
