@@ -1225,7 +1225,12 @@ detector ``u_slip_x`` (537.5 ps). The unit still fails by 11.4 ps with its port 
 beat index ``foe_index[0]`` into the commit unit ``u_cmt``, which needs its input 1,448.5 ps before
 the clock edge. This is the path of the commit unit alone (9.6 ps with its port budgets), with the
 load of the four destinations of ``foe_index[0]`` in the unit top. It was hidden behind the offset
-path before. Every class of the unit meets timing from register to register. The lowest is the
+path before. Its logic is a 32-bit subtraction of the switch index from ``foe_index``, which abc
+maps as a ripple chain of about 960 ps, then the 65 lane compares and their OR. A form that takes
+the sign of each lane from the carry out of the low seven bits of the difference and decides the
+switch from the two end lanes was proved equal to the commit unit at P = 8 and 64 by the same
+kind of equivalence check, but alone it kept -38.5 ps against 9.6 ps, because abc, which does not
+see the input budget, chained the subtraction further. It was not kept. Every class of the unit meets timing from register to register. The lowest is the
 coarse phase class with the constants of c = 0 (35.6 ps, as at P = 8), the engine top keeps
 277.3 ps, the unit top 434.6 ps, the window collection ``sbr_cpr_gather`` 279.1 ps with its port
 budgets and the commit unit ``sbr_cpr_cmt`` 545.1 ps from register to register.

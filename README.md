@@ -192,7 +192,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   all passing with the same acquisition times as before it.
 - Timing at 480 MHz is not met at P = 64 by `sbr_cpr` (`make synth`, 4,837,311 cells), by 11.4 ps
   from the beat index `foe_index[0]` (625 ps budget) into the commit unit `sbr_cpr_cmt`, which
-  alone keeps 9.6 ps with its port budgets. The Y offset path of `sbr_cpr_unwrap` that failed by
+  alone keeps 9.6 ps with its port budgets. abc maps its 32-bit subtraction from `foe_index` as a
+  ripple chain, and an equivalent form with a shorter compare kept -38.5 ps alone, so it was not
+  kept. The Y offset path of `sbr_cpr_unwrap` that failed by
   234.8 ps now keeps 1,074.8 ps from `seq_cpr_en`, because every window of a beat is measured
   against the offset held before it. Every class meets timing from register to register, and the
   unit meets timing at P = 8.
