@@ -107,7 +107,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 
 | Check | Result | Measured by |
 | --- | --- | --- |
-| Unit tests (18 under `dv/unit`, for timing recovery, adaptation, carrier phase, the dispersion compensator and control) | all pass; every output is compared in every cycle with the classes of `dv/model` through DPI-C, the control unit with its cycle model (`CtlUnit`), which found a commit sent in the cycle in which the grid was lost or a soft reset began (fixed, `ctl_grid_drop_p8`, `ctl_reset_send_p8`). Carrier phase: an offset drift across the 7/0 boundary of K, a swap and a conjugation of the link in traffic, two slips in one cycle, N = 7 at the hold limit and a reset with offset state give no error and every output equal to the model (`cpr_p8`, `cpr_p64`) | `make test` |
+| Unit tests (18 under `dv/unit`, for timing recovery, adaptation, carrier phase, the dispersion compensator and control) | all pass; every output is compared in every cycle with the classes of `dv/model` through DPI-C, the control unit with its cycle model (`CtlUnit`), which found a commit sent in the cycle in which the grid was lost or a soft reset began (fixed, `ctl_grid_drop_p8`, `ctl_reset_send_p8`). Carrier phase: an offset drift across the 7/0 boundary of K, a swap and a conjugation of the link in traffic, two slips in one cycle, N = 7 at the hold limit and a reset with offset state give no error and every output equal to the model, and the Y offset, its accumulator and its window count equal the model after every edge, with 7 windows at P = 64 that follow an offset move in their own beat (`cpr_p8`, `cpr_p64`) | `make test` |
 | Unit cases of the front end, frequency estimator, coefficient generator, demapper, equalizer and frame sync at the top level (42 in `tests/cases/units.txt`) | all pass, each against the reference model at the unit boundaries and a stated result | `make test` |
 | Channel model self-checks | all pass | `make test` (`dv/top/run_top.sh`) |
 | Top-level unit-boundary comparison against the reference model | all ten units match bit-exactly on a DP-QPSK run to tracking | `make test` (`top_model_*`) |
