@@ -1221,19 +1221,21 @@ the class syntheses and the timing together:
 The elaboration took 46 s with 0.79 GB, and the syntheses and the timing 16.4 minutes with at most
 1.0 GB summed. The unit has 4,837,311 cells and 497,544 flip-flops. No path to the offset
 registers fails any more, and from ``seq_cpr_en`` the worst path now ends at the enable of the slip
-detector ``u_slip_x`` (537.5 ps). The unit still fails by 11.4 ps with its port budgets, from the
-beat index ``foe_index[0]`` into the commit unit ``u_cmt``, which needs its input 1,448.5 ps before
-the clock edge. This is the path of the commit unit alone (9.6 ps with its port budgets), with the
-load of the four destinations of ``foe_index[0]`` in the unit top. It was hidden behind the offset
-path before. Its logic is a 32-bit subtraction of the switch index from ``foe_index``, which abc
-maps as a ripple chain of about 960 ps, then the 65 lane compares and their OR. A form that takes
-the sign of each lane from the carry out of the low seven bits of the difference and decides the
-switch from the two end lanes was proved equal to the commit unit at P = 8 and 64 by the same
-kind of equivalence check, but alone it kept -38.5 ps against 9.6 ps, because abc, which does not
-see the input budget, chained the subtraction further. It was not kept. Every class of the unit meets timing from register to register. The lowest is the
-coarse phase class with the constants of c = 0 (35.6 ps, as at P = 8), the engine top keeps
-277.3 ps, the unit top 434.6 ps, the window collection ``sbr_cpr_gather`` 279.1 ps with its port
-budgets and the commit unit ``sbr_cpr_cmt`` 545.1 ps from register to register.
+detector ``u_slip_x`` (537.5 ps). Every class meets timing from register to register. The lowest is
+the coarse phase class with the constants of c = 0 (35.6 ps, as at P = 8), the engine top keeps
+277.3 ps, the unit top 434.6 ps and the commit unit ``sbr_cpr_cmt`` 545.1 ps, and the window
+collection ``sbr_cpr_gather`` keeps 279.1 ps with its port budgets.
+
+The unit still fails by 11.4 ps with its port budgets, from the beat index ``foe_index[0]`` into
+the commit unit ``u_cmt``, which needs its input 1,448.5 ps before the clock edge. This is the path
+of the commit unit alone (9.6 ps with its port budgets), with the load of the four destinations of
+``foe_index[0]`` in the unit top, and it was hidden behind the offset path before. Its logic is a
+32-bit subtraction of the switch index from ``foe_index``, which abc maps as a ripple chain of
+about 960 ps, then the 65 lane compares and their OR. A form that takes the sign of each lane from
+the carry out of the low seven bits of the difference and decides the switch from the two end
+lanes was proved equal to the commit unit at P = 8 and 64 by the same kind of equivalence check.
+Alone it kept -38.5 ps against 9.6 ps, because abc, which does not see the input budget, chained
+the subtraction further, so it was not kept.
 
 At P = 8 the whole unit (``SBR_UNITS=cpr SBR_JOBS=2 SBR_SYN_DIR=build/syn bash syn/synth.sh
 metro_p8``, 6.2 minutes, 0.69 GB) meets timing with 1,425,042 cells and 142,869 flip-flops, 22
