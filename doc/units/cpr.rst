@@ -578,10 +578,9 @@ test requires at least one window that follows an offset move in its own beat. T
 the slip count is not reached by any test.
 
 ``cpr_p8``, ``cpr_p64`` and ``cpr_loop_p8`` pass with every window of a beat measured against the
-offset held before it. ``cpr_p64`` meets 7 windows that follow an offset move in their own beat,
-and it fails on the offset state when the model takes the offset as updated by an earlier window
-of the same beat. At
-Es/N0 of about 20 dB (QPSK) and 29 dB (16QAM) the output had no
+offset held before it (``make test``). ``cpr_p64`` has 7 windows that follow an offset move in
+their own beat, and it fails on the offset state when the model takes the offset as updated by an
+earlier window of the same beat. At Es/N0 of about 20 dB (QPSK) and 29 dB (16QAM) the output had no
 symbol error after the quadrant load, including across every slip. The test ``cpr_loop_p8`` runs
 this unit in closed loop with the frequency offset unit (see its section) and compares it with the
 same class in every cycle.
