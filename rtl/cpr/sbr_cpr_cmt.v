@@ -52,16 +52,31 @@ module sbr_cpr_cmt #(
   end
 
   // lanes at or past the switch index
-  wire [IDXW-1:0] distance = in_index - switch_index;
+  localparam LOW = 7;
+  localparam HIGH = IDXW - LOW;
+  wire [LOW:0] distance_low = {1'b0, in_index[LOW-1:0]} - {1'b0, switch_index[LOW-1:0]};
+  wire [HIGH-1:0] index_high = in_index[IDXW-1:LOW];
+  wire [HIGH-1:0] switch_high = switch_index[IDXW-1:LOW];
+  wire [HIGH-1:0] high_less = index_high - switch_high - 1'b1;
+  wire [HIGH-1:0] high_same = index_high - switch_high;
+  wire [HIGH-1:0] high_more = index_high - switch_high + 1'b1;
   wire armed = in_valid && pend_valid && switch_ready;
   reg [W-1:0] past;
-  reg [IDXW-1:0] ahead;
+  reg [LOW:0] lane_low;
+  reg negative;
   integer m;
 
+  // the high part of distance + m is one of three sums, picked by the borrow of the low part and
+  // the carry of the lane, so that no subtraction spans the whole index
   always @(*) begin
     for (m = 0; m < W; m = m + 1) begin
-      ahead = distance + m;
-      past[m] = armed && !ahead[IDXW-1];
+      lane_low = {1'b0, distance_low[LOW-1:0]} + m[LOW:0];
+      case ({distance_low[LOW], lane_low[LOW]})
+        2'b10: negative = high_less[HIGH-1];
+        2'b01: negative = high_more[HIGH-1];
+        default: negative = high_same[HIGH-1];
+      endcase
+      past[m] = armed && !negative;
     end
   end
 
