@@ -811,10 +811,10 @@ again, because the shared memory was taken by other runs (``sbr_fe`` was started
      - 0.33 GB
      - ``SBR_UNITS=foe``
    * - ``sbr_cpr``
-     - 4,837,311
+     - 4,837,353
      - 497,544
-     - -11.4 (fails)
-     - 17.2 min
+     - 35.6
+     - 13.8 min
      - 1.0 GB summed
      - in steps, see ``sbr_cpr`` below
    * - ``sbr_fs`` (metro)
@@ -1116,10 +1116,10 @@ with ``SBR_TOP=<class>`` and ``metro_p64`` as for the slip detector below.
      - 1,170.9
      - 67.2
    * - ``sbr_cpr_cmt``
-     - 1,003
+     - 1,045
      - 118
-     - 9.6
-     - 545.1
+     - 139.9
+     - 663.9
      - 89.4
    * - ``sbr_cpr_gather`` (40-bit lanes)
      - 67,070
@@ -1219,23 +1219,34 @@ the class syntheses and the timing together:
    SBR_UNITS=cpr SBR_JOBS=2 SBR_STEPS="synth time" SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
 
 The elaboration took 46 s with 0.79 GB, and the syntheses and the timing 16.4 minutes with at most
-1.0 GB summed. The unit has 4,837,311 cells and 497,544 flip-flops. No path to the offset
-registers fails any more, and from ``seq_cpr_en`` the worst path now ends at the enable of the slip
-detector ``u_slip_x`` (537.5 ps). Every class meets timing from register to register. The lowest is
-the coarse phase class with the constants of c = 0 (35.6 ps, as at P = 8), the engine top keeps
-277.3 ps, the unit top 434.6 ps and the commit unit ``sbr_cpr_cmt`` 545.1 ps, and the window
-collection ``sbr_cpr_gather`` keeps 279.1 ps with its port budgets.
+1.0 GB summed. The unit had 4,837,311 cells and 497,544 flip-flops. No path to the offset
+registers failed any more, and from ``seq_cpr_en`` the worst path now ends at the enable of the
+slip detector ``u_slip_x`` (537.5 ps). The unit still failed by 11.4 ps with its port budgets, from
+the beat index ``foe_index[0]`` into the commit unit ``u_cmt``, which needed its input 1,448.5 ps
+before the clock edge. This is the path of the commit unit alone (9.6 ps with its port budgets),
+with the load of the four destinations of ``foe_index[0]`` in the unit top, and it was hidden
+behind the offset path before.
 
-The unit still fails by 11.4 ps with its port budgets, from the beat index ``foe_index[0]`` into
-the commit unit ``u_cmt``, which needs its input 1,448.5 ps before the clock edge. This is the path
-of the commit unit alone (9.6 ps with its port budgets), with the load of the four destinations of
-``foe_index[0]`` in the unit top, and it was hidden behind the offset path before. Its logic is a
-32-bit subtraction of the switch index from ``foe_index``, which abc maps as a ripple chain of
-about 960 ps, then the 65 lane compares and their OR. A form that takes the sign of each lane from
-the carry out of the low seven bits of the difference and decides the switch from the two end
-lanes was proved equal to the commit unit at P = 8 and 64 by the same kind of equivalence check.
-Alone it kept -38.5 ps against 9.6 ps, because abc, which does not see the input budget, chained
-the subtraction further, so it was not kept.
+The commit unit forms, for each of the 65 lanes, the sign of the beat index plus the lane less the
+switch index. It subtracted the two 32-bit indices, which abc maps as a ripple chain of about
+960 ps from ``foe_index[0]``, added each lane and took the OR of the 65 results. It now subtracts
+the low seven bits alone and the upper 25 bits three times, less one, as they are and plus one, in
+parallel. The borrow of the low part and the carry of the lane into bit 7 pick one of the three
+signs for each lane, because a lane adds less than 2^7. The commit unit computes exactly as before,
+proved for every register at P = 8 and 64 by the same kind of equivalence check, and ``cpr_p8``,
+``cpr_p64`` and ``cpr_loop_p8`` pass with it. A first form, which took the sign of each lane from the
+carry out of the low seven bits of the full difference and decided the switch from the two end
+lanes, kept only -38.5 ps alone, because abc, which does not see the input budget, chained the
+full subtraction further. Alone at P = 64 (``SBR_TOP=sbr_cpr_cmt SBR_PARAMS="P=64"``) the class now
+keeps 139.9 ps with its port budgets and 663.9 ps from register to register, with 1,045 cells.
+
+The whole unit run in the same two steps with both changes (13.8 minutes in all, at most 1.0 GB
+summed) meets timing at P = 64 with 4,837,353 cells and 497,544 flip-flops. Its worst path is in
+the coarse phase class with the constants of c = 0 (35.6 ps, as at P = 8) and its worst hold slack
+is 43.1 ps. The unit top keeps 118.1 ps with its port budgets, from ``foe_index[7]`` into
+``u_cmt``, and 434.6 ps from register to register. The engine top keeps 277.3 ps, the window
+collection ``sbr_cpr_gather`` 279.1 ps with its port budgets, the unwrap 964.4 ps and the commit
+unit 663.9 ps from register to register. The elaboration took 51 s with 0.79 GB.
 
 At P = 8 the whole unit (``SBR_UNITS=cpr SBR_JOBS=2 SBR_SYN_DIR=build/syn bash syn/synth.sh
 metro_p8``, 6.2 minutes, 0.69 GB) meets timing with 1,425,042 cells and 142,869 flip-flops, 22
