@@ -1150,7 +1150,7 @@ in all with at most 0.47 GB in one process (``sbr_cpr_gather``) and 0.66 GB summ
 timing 6.5 minutes with at most 1.0 GB. Before the change of the offset update described below,
 the unit had 4,837,413 cells and 497,544 flip-flops and failed timing at P = 64 on the paths
 below, all of which ended in the Y offset registers ``offset_q`` and ``offset_acc`` of
-``sbr_cpr_unwrap``. The last column gives the slack of the same start and end after the change.
+``sbr_cpr_unwrap``. The last column gives the slack of the same start and end after the two changes described below.
 
 .. list-table::
    :header-rows: 1
@@ -1230,8 +1230,8 @@ behind the offset path before.
 The commit unit forms, for each of the 65 lanes, the sign of the beat index plus the lane less the
 switch index. It subtracted the two 32-bit indices, which abc maps as a ripple chain of about
 960 ps from ``foe_index[0]``, added each lane and took the OR of the 65 results. It now subtracts
-the low seven bits alone and the upper 25 bits three times, less one, as they are and plus one, in
-parallel. The borrow of the low part and the carry of the lane into bit 7 pick one of the three
+the low seven bits on their own and, in parallel, the upper 25 bits in three versions, with -1, 0
+and +1 added. The borrow of the low part and the carry of the lane into bit 7 pick one of the three
 signs for each lane, because a lane adds less than 2^7. The commit unit computes exactly as before,
 proved for every register at P = 8 and 64 by the same kind of equivalence check, and ``cpr_p8``,
 ``cpr_p64`` and ``cpr_loop_p8`` pass with it. A first form, which took the sign of each lane from the
