@@ -171,7 +171,7 @@ unit.
      - 67.2
    * - ``sbr_cpr``
      - 8
-     - 1,425,042
+     - 1,424,997
      - 35.6
      - 43.1
    * - ``sbr_fs``
@@ -1207,7 +1207,7 @@ Alone at P = 64 (``SBR_UNITS=cpr SBR_TOP=sbr_cpr_unwrap SBR_PARAMS="P=64" SBR_SY
 bash syn/synth.sh metro_p64``, 16 s) the class now has 1,793 cells and 193 flip-flops. It keeps
 470.4 ps with its port budgets, from ``done[0]`` to ``offset_q[4]``, and 964.4 ps from register to
 register, from ``offset_q[0]`` to ``offset_q[4]`` through 24 cells. From ``enable`` it keeps
-1,080.3 ps with the port budget. At P = 8 (the whole-unit run below) the class has 966 cells and
+1,080.3 ps with the port budget. At P = 8 (the whole-unit runs below) the class has 966 cells and
 keeps 706.0 ps with its port budgets and 1,207.9 ps from register to register.
 
 The whole unit was run again at P = 64 after the change, with the elaboration first and then
@@ -1248,10 +1248,14 @@ is 43.1 ps. The unit top keeps 118.1 ps with its port budgets, from ``foe_index[
 collection ``sbr_cpr_gather`` 279.1 ps with its port budgets, the unwrap 964.4 ps and the commit
 unit 663.9 ps from register to register. The elaboration took 51 s with 0.79 GB.
 
-At P = 8 the whole unit (``SBR_UNITS=cpr SBR_JOBS=2 SBR_SYN_DIR=build/syn bash syn/synth.sh
-metro_p8``, 6.2 minutes, 0.69 GB) meets timing with 1,425,042 cells and 142,869 flip-flops, 22
-cells fewer than before. The worst path is still in the coarse phase class of c = 0 (35.6 ps), the
-unit top keeps 137.6 ps with its port budgets and the worst hold slack is 43.1 ps.
+At P = 8 the whole unit with both changes (``SBR_UNITS=cpr SBR_JOBS=2 SBR_SYN_DIR=build/syn bash
+syn/synth.sh metro_p8``, 4.5 minutes, 0.69 GB) meets timing with 1,424,997 cells and 142,869
+flip-flops, 67 cells fewer than before. The worst path is still in the coarse phase class of c = 0
+(35.6 ps) and the worst hold slack is 43.1 ps. The unit top keeps 207.3 ps with its port budgets
+(137.6 ps before), again from ``foe_index[7]`` into ``u_cmt``. The unwrap has 966 cells and keeps
+706.0 ps with its port budgets, and the commit unit 224.3 ps (153.3 ps before). With only the
+unwrap changed, the unit had 1,425,042 cells and the same worst setup and hold slack (6.2
+minutes, 0.69 GB).
 
 ``sbr_dmap`` at P = 64 failed by 36.0 ps with the earlier RTL (837,180 cells). The path started at
 the gain registers ``gain_x_d2`` and ``gain_y_d2`` in the unit top, each bit of which drove the
