@@ -178,7 +178,11 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   campus part of `make test-p64` have not run with this RTL (`top_campus_p64_acquisition` stays
   listed). The carrier-phase unit now measures a window that follows the 64th of the offset count
   in the same beat against the offset before the move, which at P = 64 has run in `cpr_p64` only
-  and in no top-level test. At P = 64 the reset settle time (SETTLE, 1,024 cycles) takes 2^16 symbols against 2^14 in
+  and in no top-level test. At P = 8 the two changed modules, `sbr_cpr_unwrap` and `sbr_cpr_cmt`,
+  are proved equal to the former ones (`doc/implementation.rst`), but the top-level tests of
+  carrier phase (`top_model`, the two `top_model_chain` tests, `top_slip` and the sixteen
+  `top_ambiguity_*`) have not run with them, because the harness build found no memory free on
+  the shared machine in time. At P = 64 the reset settle time (SETTLE, 1,024 cycles) takes 2^16 symbols against 2^14 in
   the acquisition plan; the worst known-dispersion acquisition keeps 33,984 symbols of margin with
   this release's RTL (seeds 6 to 8) and kept 25,664 before it (seeds 1 to 5).
 - Timing pull-in at P = 64 misses the 2^14 symbols of the acquisition plan in 10 of the 1,440 runs
