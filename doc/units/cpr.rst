@@ -229,11 +229,14 @@ to a 10-bit signed accumulator A and counts the window::
     e = ((cy0 - cx - K + 4) mod 8) - 4
 
 At the 64th window the unit sets K = (K + ((A + 32) >>> 6)) mod 32, which moves K by the mean
-residual rounded half up, and clears A and the count. The residual uses the K in force when it is
-added, including an update made by an earlier window of the same beat, so windows in flight when K
-moves are measured against the new value. The update happens in cycle 12 after the beat that
-completes the 64th window, with the history write, and windows of the same beat are taken in index
-order. Windows completed by beats presented from cycle 13 on are searched with the new K.
+residual rounded half up, and clears A and the count. The update happens in cycle 12 after the
+beat that completes the 64th window, with the history write, and windows of the same beat are
+taken in index order. Every window of a beat is measured against the K held before that cycle, so
+windows of later beats that were searched before the move are measured against the new value,
+while a window of the same beat that follows the 64th is measured against K before the move and
+is the first of the next 64. A beat finishes at most three windows, so at most one of them is the
+64th. At P = 8 and 16 a beat finishes one window and the distinction does not arise. Windows
+completed by beats presented from cycle 13 on are searched with the new K.
 
 K is held over a whole turn, so that a move between 7 and 8 (or between 31 and 0) turns Y by
 pi/16 like any other move. Held modulo 8, such a move would also turn Y by a quarter turn, which
@@ -569,10 +572,15 @@ cycle), run N = 7 slips with the invalid cycles placed so that the beat of the d
 comes H - 1 cycles after the first beat of window s (no symbol error) and H cycles after it
 (exactly the symbols of window s in that first beat stay turned), and reset the unit in
 mid-traffic with K and the window count away from zero, after which K, A and the count must read
-zero. The saturation of the slip count is not reached by any test.
+zero. K, A and the window count are also compared with the model after every clock edge, because
+a difference in A shows on the outputs only when it changes a later move. At P = 32 and above the
+test requires at least one window that follows an offset move in its own beat. The saturation of
+the slip count is not reached by any test.
 
-``cpr_p8``, ``cpr_p64`` and ``cpr_loop_p8`` pass with the offset held over a whole turn. At
-Es/N0 of about 20 dB (QPSK) and 29 dB (16QAM) the output had no
+``cpr_p8``, ``cpr_p64`` and ``cpr_loop_p8`` pass with every window of a beat measured against the
+offset held before it (``make test``). ``cpr_p64`` has 7 windows that follow an offset move in
+their own beat, and it fails on the offset state when the model takes the offset as updated by an
+earlier window of the same beat. At Es/N0 of about 20 dB (QPSK) and 29 dB (16QAM) the output had no
 symbol error after the quadrant load, including across every slip. The test ``cpr_loop_p8`` runs
 this unit in closed loop with the frequency offset unit (see its section) and compares it with the
 same class in every cycle.
