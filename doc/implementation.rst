@@ -59,8 +59,16 @@ run to the named classes, and a class whose netlist was written is kept by later
 classes that need the most memory can be run apart from the others. A timing run before every
 netlist is written times the levels of the hierarchy up to the first class without a netlist.
 ``SBR_PARAMS`` sets parameters of the top taken with ``SBR_TOP`` (``SBR_PARAMS="INVERSE=1
-OUTW=10"``). The elaboration and the synthesis of a large unit at P = 64 need several GB, while OpenSTA
-needs well under 1 GB for a class, so the two steps can be scheduled apart on a shared machine.
+OUTW=10"``). ``SBR_MODELS`` names modules of the unit that are read as black boxes, so that a
+unit too large to elaborate whole can be timed from its parts. Each instance of such a module is
+timed with the timing model of a finished one-module run of that module (``SBR_TOP``) with the
+same parameters. The model has one line in the unit's tables with the cells and flip-flops of
+that run, the slack of its top with the port budgets, and the lowest register-to-register and
+hold slack of its classes. The run is found by its folder, which names the parameters that differ
+from the module's defaults in the order of the module header, so ``SBR_PARAMS`` must give them in
+that order. The unit's folder then ends in ``_models``. The elaboration and the synthesis of a
+large unit at P = 64 need several GB, while OpenSTA needs well under 1 GB for a class, so the two
+steps can be scheduled apart on a shared machine.
 Because abc depends on the order of the netlist it is given, a class synthesized on its own can
 differ by about 1 % in cells and by some ps in slack from the same class in a run of the whole
 unit. With the RTL of this revision, ``sbr_ctl`` at P = 8 has 7,125 cells and 401.1 ps class by

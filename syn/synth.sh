@@ -5,7 +5,8 @@
 # SBR_JOBS=4 synthesizes and times up to four classes at once, and SBR_STEPS=elab,
 # SBR_STEPS=synth or SBR_STEPS=time runs only the classes, only the netlists or only the
 # timing of a unit. SBR_CLASSES="sbr_tr_lag ..." synthesizes only the named classes, so
-# that the large ones can be run apart
+# that the large ones can be run apart. SBR_MODELS="sbr_cdc_xform" reads the named modules as
+# black boxes and times each instance with the finished one-module run (SBR_TOP) of its parameters
 set -u
 cd "$(dirname "$0")/.." || exit 2
 export TMPDIR=/tmp
@@ -145,6 +146,106 @@ for entry in order:
 PY
 }
 
+# each instance of a module of $SBR_MODELS becomes a black box named after the finished
+# one-module run with its parameters. That run's key lists the parameters that differ from the
+# module's defaults, in the order of its header, as SBR_PARAMS must give them
+attach_models() {
+  python3 - "$1" "$2" "$out" "rtl/$unit" "$p" "$ntaps" "$variant" "$SBR_MODELS" <<'PY'
+import os
+import re
+import sys
+
+source, listing, out, folder, p, ntaps, variant, names = sys.argv[1:9]
+models = names.split()
+ports = re.compile(r"  wire .*\b(input|output|inout) ")
+
+
+def value(text):
+    text = text.strip()
+    sized = re.fullmatch(r"\d*'s?([dbh])([0-9a-fA-F_]+)", text)
+    if sized:
+        return int(sized.group(2).replace("_", ""), {"d": 10, "b": 2, "h": 16}[sized.group(1)])
+    bits = re.fullmatch(r"\d+'([01]+)", text)
+    if bits:
+        return int(bits.group(1), 2)
+    return int(text)
+
+
+info = {}
+for module in models:
+    text = open(os.path.join(folder, module + ".v")).read()
+    head = text[text.index("module " + module) :]
+    head = head[: head.index(") (")]
+    defaults = [
+        (match.group(1), value(match.group(2)))
+        for match in re.finditer(r"parameter\s+(?:signed\s*)?(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^,\s]+)", head)
+    ]
+    info[module] = {"defaults": defaults, "ntaps": "parameter NTAPS" in text, "variant": "parameter VARIANT" in text}
+
+
+def model_key(module, given):
+    key = "%s_p%s" % (module[len("sbr_") :], p)
+    if info[module]["ntaps"]:
+        key += "_n" + ntaps
+    if info[module]["variant"]:
+        key += "_v" + variant
+    for name, default in info[module]["defaults"]:
+        if name not in ("P", "NTAPS", "VARIANT") and name in given and given[name] != default:
+            key += "_%s%d" % (name.lower(), given[name])
+    return key
+
+
+lines = open(source).readlines()
+result = []
+attributes = []
+used = {}
+index = 0
+while index < len(lines):
+    line = lines[index]
+    fields = line.split()
+    index += 1
+    if line.startswith("attribute "):
+        attributes.append(line)
+        continue
+    if line.startswith("module ") and fields[1].lstrip("\\") in models:
+        # drop the black box that read_slang wrote with default port widths
+        while lines[index] != "end\n":
+            index += 1
+        index += 1
+        attributes = []
+        continue
+    result.extend(attributes)
+    attributes = []
+    if line.startswith("  cell ") and fields[1].lstrip("\\") in models:
+        module = fields[1].lstrip("\\")
+        given = {}
+        while lines[index].startswith("    parameter "):
+            parts = lines[index].split(None, 2)
+            given[parts[1].lstrip("\\")] = value(parts[2])
+            index += 1
+        key = model_key(module, given)
+        if not os.path.exists(os.path.join(out, key, "done")):
+            sys.exit("%s: no finished run %s" % (fields[2], key))
+        used["sbr_" + key] = (key, module)
+        line = "  cell \\sbr_%s %s\n" % (key, fields[2])
+    result.append(line)
+
+with open(listing, "w") as table:
+    for name, (key, module) in sorted(used.items()):
+        table.write("%s %s %s\n" % (name, key, module))
+        result.append("attribute \\blackbox 1\nmodule \\%s\n" % name)
+        inside = False
+        for line in open(os.path.join(out, key, "classes", module + ".il")):
+            if line.startswith("module "):
+                inside = line.split()[1] == "\\" + module
+            elif inside and ports.match(line):
+                result.append(line)
+        result.append("end\n")
+with open(source, "w") as rtlil:
+    rtlil.writelines(result)
+PY
+}
+
 # timing model of a RAM wrapper: a register bank behind clk with 300 ps access and
 # 50 ps setup and hold, a little slower than the platform's fakeram macros
 ram_model() {
@@ -217,11 +318,15 @@ run_unit() {
   key=${top#sbr_}_p$p
   grep -q 'parameter NTAPS' "rtl/$unit/$top.v" && key=${key}_n$ntaps
   grep -q 'parameter VARIANT' "rtl/$unit/$top.v" && key=${key}_v$variant
-  local name overrides=""
+  local name overrides="" blackboxes=""
   for name in ${SBR_PARAMS:-}; do
     overrides="$overrides -G $name"
     key=${key}_$(echo "${name%%=*}${name#*=}" | tr 'A-Z' 'a-z')
   done
+  for name in ${SBR_MODELS:-}; do
+    blackboxes="$blackboxes --blackboxed-module $name"
+  done
+  [ -n "${SBR_MODELS:-}" ] && key=${key}_models
   work=$out/$key
   if [ -f "$work/done" ]; then
     summarize
@@ -286,11 +391,16 @@ pool() {
 elab_unit() {
   # elaborate with the instance parameters kept on every level
   if ! yosys -q -l "$work/elab.log" -p "
-    read_slang -f $flist -y rtl/$unit --top $top -G NTAPS=$ntaps$overrides --keep-hierarchy
+    read_slang -f $flist -y rtl/$unit --top $top -G NTAPS=$ntaps$overrides --keep-hierarchy$blackboxes
     hierarchy -top $top
     write_rtlil $work/elab.il
   " >/dev/null 2>&1; then
     echo "$key: elaboration FAILED (see $work/elab.log)"
+    return 1
+  fi
+  touch "$work/models.txt"
+  if [ -n "${SBR_MODELS:-}" ] && ! attach_models "$work/elab.il" "$work/models.txt"; then
+    echo "$key: a model is missing"
     return 1
   fi
   dedup "$work/elab.il" "$work/classes.il" "$work/classes.txt" "$work/classes" || return 1
@@ -319,6 +429,10 @@ synth_class() {
   local class=$1
   # a class written by an earlier, interrupted run is kept
   if [ -f "$work/$class.synth.done" ]; then
+    return 0
+  fi
+  if grep -q "^$class " "$work/models.txt"; then
+    touch "$work/$class.synth.done"
     return 0
   fi
   case $class in
@@ -395,6 +509,35 @@ time_class() {
     echo "$key: $class has no netlist" >>"$work/failed"
     return 0
   fi
+  local run module
+  read -r run module < <(awk -v class="$class" '$1 == class {print $2, $3}' "$work/models.txt")
+  if [ -n "$run" ]; then
+    # cells and flip-flops of the whole run, the slack of its top with its port budgets, and
+    # the lowest hold and register-to-register slack of its classes
+    sed "s/^library ($module)/library ($class)/; s/^  cell (\"$module\")/  cell (\"$class\")/" \
+      "$out/$run/$module.lib" >"$work/$class.lib"
+    awk -v class="$class" '
+      BEGIN {
+        hold = 1e9
+        internal = 1e9
+      }
+      $9 != "-" && $9 + 0 < hold {
+        hold = $9 + 0
+      }
+      $8 != "-" && $8 + 0 < internal {
+        internal = $8 + 0
+      }
+      {
+        cells = $6
+        setup = $7
+        flops = $10
+      }
+      END {
+        printf "%s %d 0 %s %.1f %.1f\n", class, cells, setup, hold, internal
+        print flops > (work "/" class ".flops")
+      }' work="$work" "$out/$run/summary.txt" >"$work/$class.result"
+    return 0
+  fi
   case $class in
     sbr_ram_*)
       ram_model "$class" "$work/$class.v" "$work/$class.lib"
@@ -425,6 +568,9 @@ summarize() {
         }
       }
       close(netlist)
+      if ((getline line < (work "/" class ".flops")) > 0) {
+        flops[class] = line + 0
+      }
       total[class] = field[2]
       for (i = 3; i <= NF; i++) {
         split($i, child, ":")
