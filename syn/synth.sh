@@ -174,8 +174,8 @@ def value(text):
 info = {}
 for module in models:
     text = open(os.path.join(folder, module + ".v")).read()
-    head = text[text.index("module " + module) :]
-    head = head[: head.index(") (")]
+    head = text[text.index("module " + module) + len("module " + module) :]
+    head = head[: head.index(") (")] if head.lstrip().startswith("#(") else ""
     defaults = [
         (match.group(1), value(match.group(2)))
         for match in re.finditer(r"parameter\s+(?:signed\s*)?(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^,\s]+)", head)
