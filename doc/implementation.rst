@@ -1300,7 +1300,7 @@ gives the wall-clock time (minutes and seconds) and the largest resident set.
      - 0:23, 0.50 GB
      - 0:26, 0.50 GB
    * - ``sbr_cdc``
-     - not run
+     - 4:20, 8.92 GB
      - (none)
    * - ``sbr_cdg``
      - 0:01, 0.05 GB
@@ -1336,17 +1336,17 @@ gives the wall-clock time (minutes and seconds) and the largest resident set.
 Not run
 ~~~~~~~
 
-- ``sbr_cdc`` whole at P = 64. Its elaboration takes 8 GB and about 9 minutes and gives 514
-  classes in 25,644 instances, 236 of them constant twiddle multipliers and 245 rotators. A run
-  of all classes in one Yosys process was stopped after 33 minutes in the coarse passes, before
-  technology mapping. The run in steps (``SBR_UNITS=cdc SBR_STEPS=elab``, then ``SBR_STEPS=synth``
-  and ``SBR_STEPS=time``) waited 50 minutes for 8 GB of the shared machine and was withdrawn, and
-  the unit was taken by pass instead (``sbr_cdc`` above).
+- ``sbr_cdc`` whole at P = 64, with every class in one run. The read of the unit by ``make
+  elab-full`` took 8.92 GB, and the elaboration with the hierarchy kept was not measured. The run
+  in steps (``SBR_UNITS=cdc SBR_STEPS=elab``, then ``SBR_STEPS=synth`` and ``SBR_STEPS=time``) waited
+  83 minutes for 9 GB of the shared machine. The slot then went to the ``make elab-full`` check,
+  because the synthesis and timing of the whole unit would not have finished in the time left, so
+  the unit was timed by pass (``sbr_cdc`` above). The passes and the unit top were therefore synthesized in separate runs,
+  and abc may map a class differently in a run of the whole unit.
 - ``sbr_tr`` campus at P = 64 as a unit. Its class ``sbr_tr_lag`` needs over 6 GB in
   synthesis, so its parents ``sbr_tr_ted`` and the unit top were not timed (``sbr_tr`` above).
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
-- The ``make elab-full`` checks of ``sbr_cdc``, whose elaboration with the hierarchy kept already
-  takes 8 GB, and of the ``campus_p64`` top with every unit as a black box.
+- The ``make elab-full`` check of the ``campus_p64`` top with every unit as a black box.
 - Timing with wire load or parasitics in ``make synth``. The layout flow is the only check with
   placement, clock tree and routing.
