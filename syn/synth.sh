@@ -388,10 +388,53 @@ pool() {
   fi
 }
 
+# the file list of the build with each module of $SBR_MODELS cut down to its header and ports,
+# because read_slang elaborates the body of a black box all the same
+model_list() {
+  python3 - "$flist" "$1" "$SBR_MODELS" <<'PY'
+import os
+import sys
+
+source, target, names = sys.argv[1:4]
+models = names.split()
+folder = os.path.dirname(target)
+lines = []
+
+
+def read(path):
+    for line in open(path):
+        line = line.strip()
+        if line.startswith("-f "):
+            read(line[3:].strip())
+        elif line:
+            lines.append(line)
+
+
+read(source)
+with open(target, "w") as listing:
+    for line in lines:
+        name = os.path.basename(line)[: -len(".v")]
+        if line.endswith(".v") and name in models:
+            text = open(line).read()
+            start = text.index("module " + name)
+            end = text.index("\n);", start) + len("\n);")
+            line = os.path.join(folder, name + ".v")
+            open(line, "w").write(text[:end] + "\nendmodule\n")
+        listing.write(line + "\n")
+PY
+}
+
 elab_unit() {
+  local list=$flist
+  if [ -n "${SBR_MODELS:-}" ]; then
+    mkdir -p "$work/stubs"
+    list=$work/stubs/build.f
+    model_list "$list" || return 1
+  fi
+
   # elaborate with the instance parameters kept on every level
   if ! yosys -q -l "$work/elab.log" -p "
-    read_slang -f $flist -y rtl/$unit --top $top -G NTAPS=$ntaps$overrides --keep-hierarchy$blackboxes
+    read_slang -f $list -y rtl/$unit --top $top -G NTAPS=$ntaps$overrides --keep-hierarchy$blackboxes
     hierarchy -top $top
     write_rtlil $work/elab.il
   " >/dev/null 2>&1; then
@@ -533,7 +576,8 @@ time_class() {
         flops = $10
       }
       END {
-        printf "%s %d 0 %s %.1f %.1f\n", class, cells, setup, hold, internal
+        printf "%s %d 0 %s %s %s\n", class, cells, setup, hold == 1e9 ? "-" : sprintf("%.1f", hold),
+          internal == 1e9 ? "-" : sprintf("%.1f", internal)
         print flops > (work "/" class ".flops")
       }' work="$work" "$out/$run/summary.txt" >"$work/$class.result"
     return 0
