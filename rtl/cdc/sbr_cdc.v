@@ -78,18 +78,33 @@ module sbr_cdc #(
   localparam LAST_PHASE = T - 1;
 
   // feed phase
-  reg [PHW-1:0] feed_phase;
-  reg [PHW-1:0] read_phase;
+  wire [PHW-1:0] feed_phase;
+  wire [PHW-1:0] read_phase;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      feed_phase <= FEED_PHASE0[PHW-1:0];
-      read_phase <= READ_PHASE0[PHW-1:0];
-    end else if (T > 1) begin
-      feed_phase <= feed_phase + 1'b1;
-      read_phase <= read_phase + 1'b1;
+  // At P = 64 the phases are constant. A register written only in its reset branch is read by
+  // read_slang as undefined, and synthesis then removed the bank swap and the valid logic.
+  generate
+    if (T > 1) begin : g_phase
+      reg [PHW-1:0] feed_count;
+      reg [PHW-1:0] read_count;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          feed_count <= FEED_PHASE0[PHW-1:0];
+          read_count <= READ_PHASE0[PHW-1:0];
+        end else begin
+          feed_count <= feed_count + 1'b1;
+          read_count <= read_count + 1'b1;
+        end
+      end
+
+      assign feed_phase = feed_count;
+      assign read_phase = read_count;
+    end else begin : g_single
+      assign feed_phase = {PHW{1'b0}};
+      assign read_phase = {PHW{1'b0}};
     end
-  end
+  endgenerate
 
   wire block_last = (feed_phase == LAST_PHASE[PHW-1:0]);
 
