@@ -756,12 +756,12 @@ again, because the shared memory was taken by other runs (``sbr_fe`` was started
      - not recorded
      - earlier run, ``SBR_UNITS=fe``
    * - ``sbr_cdc`` (metro)
-     - not run whole
-     - not run whole
-     - not known
-     - see ``sbr_cdc`` below
-     - 8 GB to elaborate
-     - by pass, see ``sbr_cdc`` below
+     - 11,344,277
+     - 1,909,330
+     - 411.3
+     - 66 min
+     - 2.0 GB
+     - by pass with ``SBR_MODELS``, see ``sbr_cdc`` below
    * - ``sbr_cdg`` (metro)
      - 4,843
      - 469
@@ -904,32 +904,140 @@ budgets. The campus run (31 taps) took 76 minutes and has its worst path on the 
 (219.5 ps). Its tap class ``sbr_eqa_taps`` keeps 48.1 ps on its own with the port budgets and
 746.3 ps from register to register.
 
-``sbr_cdc`` at P = 64 was taken by pass, because its elaboration needs 8 GB that the shared
-machine did not have free (see Not run). Each polarization passes through ``sbr_cdc_feed``, the
-forward transform ``sbr_cdc_xform``, the multiply by the coefficients ``sbr_cdc_binmul``, the
-inverse transform (``sbr_cdc_xform`` with ``INVERSE`` 1 and 10-bit outputs) and
-``sbr_cdc_unload``. At P = 64 both polarizations use the same parameters, so each transform is
-one set of classes. The forward transform has the parameters it has in the unit by default, and
-was run as
+``sbr_cdc`` at P = 64 was timed by pass, because the elaboration of the whole unit needs about
+9 GB, which the shared machine did not have free during these runs (see Not run). Each
+polarization passes through ``sbr_cdc_feed``, the forward transform ``sbr_cdc_xform``, the multiply
+by the coefficients ``sbr_cdc_binmul``, the inverse transform (``sbr_cdc_xform`` with ``INVERSE`` 1
+and 10-bit outputs) and ``sbr_cdc_unload``, and both polarizations read the coefficient banks
+``sbr_cdc_bank``. At P = 64 both polarizations use the same parameters, and every pass but the
+inverse transform has its default parameters in the unit, so each pass was run once as the top:
 
 .. code-block:: sh
 
-   SBR_UNITS=cdc SBR_TOP=sbr_cdc_xform SBR_JOBS=2 SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+   SBR_UNITS=cdc SBR_TOP=<pass> SBR_JOBS=3 SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
 
-Its elaboration took 26 s with 1.96 GB and gave 253 classes in 6,153 instances: eight parallel
-stages (``sbr_cdc_par``) of 256 lanes each, with their rotators (``sbr_cdc_rot``) and twiddle
-multipliers (``sbr_cdc_twmul``). The netlists took 11.3 minutes with at most 0.36 GB in one
-process. The timing took 35 minutes with at most 2.0 GB. The forward transform has 2,342,086 cells and
-434,044 flip-flops and meets timing with 411.3 ps, from register to register in a constant
-twiddle multiplier (``sbr_cdc_twmul_v53``, ``a_im_s1`` to ``ii_s2``), and 73.8 ps of hold. Its top
-keeps 498.4 ps with the port budgets and 866.3 ps from register to register, and the parallel
-stages, which have no register of their own, keep 367.0 ps or more from their inputs.
+with ``SBR_PARAMS="INVERSE=1 OUTW=10"`` added for the inverse transform. The unit top was then
+timed with every pass as a timing model:
 
-The inverse transform (``SBR_PARAMS="INVERSE=1 OUTW=10"``) gave 256 classes, and its netlists
-took 12.7 minutes. Its timing was stopped after 191 of the 256 classes, the lowest of which,
-twiddle multiplier ``sbr_cdc_twmul_v86``, keeps 417.2 ps, to leave the machine to the runs
-above. ``sbr_cdc_binmul``, ``sbr_cdc_feed``, ``sbr_cdc_unload``, the coefficient banks and the
-unit top were not synthesized at P = 64, so the unit has no P = 64 figure.
+.. code-block:: sh
+
+   SBR_UNITS=cdc SBR_MODELS="sbr_cdc_xform sbr_cdc_binmul sbr_cdc_feed sbr_cdc_unload sbr_cdc_bank" \
+     SBR_JOBS=3 SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+
+The passes ran one after the other at a load average of 13 to 19 on 8 cores. They do not contain
+the unit top, so their figures hold for the corrected top described below. Cells and
+flip-flops are those of one instance, and the slack is the worst of the pass (its top with the
+port budgets and every class from register to register).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Instances
+     - Cells
+     - Flip-flops
+     - Worst setup slack (ps)
+     - Worst hold slack (ps)
+     - Run time
+     - Peak memory
+   * - ``sbr_cdc_feed``
+     - 2
+     - 13,057
+     - 8,960
+     - 1,318.1
+     - 73.8
+     - 39 s
+     - 0.24 GB
+   * - ``sbr_cdc_xform``, forward
+     - 2
+     - 2,342,086
+     - 434,044
+     - 411.3
+     - 73.8
+     - 19.9 min
+     - 2.0 GB
+   * - ``sbr_cdc_binmul``
+     - 2
+     - 1,077,760
+     - 76,288
+     - 496.4
+     - 90.1
+     - 2.9 min
+     - 0.32 GB
+   * - ``sbr_cdc_xform``, inverse
+     - 2
+     - 2,204,746
+     - 423,487
+     - 417.2
+     - 73.8
+     - 40.5 min
+     - 2.0 GB
+   * - ``sbr_cdc_unload``
+     - 2
+     - 2,560
+     - 2,560
+     - 1,355.0
+     - 90.1
+     - 23 s
+     - 0.18 GB
+   * - ``sbr_cdc_bank``
+     - 1
+     - 63,408
+     - 18,432
+     - 1,014.0
+     - 102.7
+     - 74 s
+     - 0.41 GB
+   * - Unit top, its own logic
+     - 1
+     - 451
+     - 220
+     - 993.0
+     - 67.2
+     - 36 s
+     - 0.60 GB
+   * - ``sbr_cdc``, the unit
+     - 1
+     - 11,344,277
+     - 1,909,330
+     - 411.3
+     - 67.2
+     - 66 min
+     - 2.0 GB
+
+Each transform has 6,153 instances in its own run: eight parallel stages (``sbr_cdc_par``) of
+256 lanes each, with their rotators (``sbr_cdc_rot``) and twiddle multipliers
+(``sbr_cdc_twmul``), in 253 classes for the forward and 256 for the inverse transform. The worst
+path of the forward transform runs from register to register in a constant twiddle multiplier
+(``sbr_cdc_twmul_v53``, ``a_im_s1`` to ``ii_s2``, 411.3 ps), and that of the inverse transform
+in another (``sbr_cdc_twmul_v86``, ``a_im_s1`` to ``ir_s2``, 417.2 ps). Both transform tops keep
+498.4 ps with the port budgets, and 866.3 ps (forward) and 816.0 ps (inverse) from register to
+register. The parallel stages have no register of their own and keep 367.0 ps (forward) and
+322.3 ps (inverse) or more from their inputs with the input budget. The bin multiply has its
+worst path in ``sbr_cmul``, from the coefficient register ``b_re_s1`` to the product ``rr_s2``
+(496.4 ps). The banks keep 1,014.0 ps from the input ``wr_addr`` to the bank registers with the
+input budget and 1,910.3 ps from register to register. At P = 64 a block arrives in one cycle, so
+the feed, the unload and the bank read have no phase select.
+
+The unit meets timing at P = 64 with 411.3 ps, on the path of the forward transform above, and
+67.2 ps of hold in the ack delay line of the unit top. The unit top keeps 993.0 ps with the port
+budgets and the real arcs of the passes. Its worst path runs from the output of the bin multiply
+to the parallel stage 0 of the inverse transform, and the next from the input ``cdg_wr_addr`` to
+the banks (1,010.6 ps). The run time of the unit is the sum of the runs above.
+
+Six twiddle multiplier classes have nets over the 320 ps slew limit of the library: four in the
+forward transform (``sbr_cdc_twmul_v3``, ``_v28``, ``_v49`` and ``_v60``) and two in the inverse
+transform (``sbr_cdc_twmul_v6`` and ``_v79``), by at most 69.0 ps. The timing above includes
+these slews. abc does not fix them, and the layout flow buffers such nets. No other class has a
+slew or capacitance violation apart from the unbuffered reset.
+
+The first run of the unit top found that ``sbr_cdc`` lost its bank swap and valid logic in
+synthesis at P = 64. The feed and read phase counters have one value at P = 64 and were
+registers written only in their reset branch, which ``read_slang`` reads as undefined. Synthesis
+then took ``block_last`` as constant 0, so the swap request never reached the active bank and
+``cdc_valid`` was tied low. The simulators keep such a register at its reset value, so no test saw
+it. The counters now exist only where a block takes more than one cycle, and the phases are
+constant 0 at P = 64. The figures above are from the corrected RTL.
 
 ``sbr_cpr`` had not finished synthesis at any size. Its phase search ``sbr_cpr_bps`` was one class
 with every test phase of both search stages, 2,048 multipliers of 10 x 9 bits and 1,024 squarers in
@@ -1348,5 +1456,7 @@ Not run
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
 - The ``make elab-full`` check of the ``campus_p64`` top with every unit as a black box.
+- A simulation of ``sbr_cdc`` at P = 64 with the corrected phase counters. No unit test runs the
+  compensator at P = 64, and the P = 64 harness was not rebuilt.
 - Timing with wire load or parasitics in ``make synth``. The layout flow is the only check with
   placement, clock tree and routing.
