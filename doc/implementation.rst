@@ -1396,7 +1396,10 @@ units as black boxes. Each check was run as a job of its own, for example
 
 with the checks that need over 1.5 GB run in the memory slot of the shared machine. Every check
 that ran is clean: no latch, combinational loop, undriven or multiply driven net. The table
-gives the wall-clock time (minutes and seconds) and the largest resident set.
+gives the wall-clock time (minutes and seconds) and the largest resident set. The ``sbr_cdc``
+check (``SBR_UNITS=cdc make elab-full BUILDS=metro_p64``) ran on the RTL before the correction
+of its phase counters (``sbr_cdc`` under Units at P = 64) and passed with the undefined counters,
+which this check does not flag. It was not run again after the correction.
 
 .. list-table::
    :header-rows: 1

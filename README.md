@@ -140,9 +140,9 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Mutants, 30 one-line faults over all eleven units | 24 killed, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`). m10 is killed by `top_reset_pulse_dmap`, a short `rst_n` pulse under traffic at the demapper. Mutants of the six units without a testbench run against top-level tests, each on a rebuilt harness | `make mutants`, `make mutant-proofs` |
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
-| Elaboration at P = 64 | unit checks clean for every unit of both builds, the largest metro `sbr_cdc` (4.3 minutes, 8.9 GB), `sbr_cpr` (5.8 minutes, 4.0 GB) and campus `sbr_eq` (112 s, 2.8 GB); campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB), campus top not run | `make elab-full` (`SBR_UNITS=<unit>`, `doc/implementation.rst`) |
+| Elaboration at P = 64 | unit checks clean for every unit of both builds, the largest metro `sbr_cdc` (4.3 minutes, 8.9 GB, before the correction of its phase counters), `sbr_cpr` (5.8 minutes, 4.0 GB) and campus `sbr_eq` (112 s, 2.8 GB); campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB), campus top not run | `make elab-full` (`SBR_UNITS=<unit>`, `doc/implementation.rst`) |
 | Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps. The timing-loop piece (`sbr_tr_loop`, before the frequency condition of the lock indicator): 5,437 cells, setup 570.6 ps, hold 12.8 ps (slow) and 30.7 ps (fast). One frame-sync lane (`sbr_fs_lane`): 14,628 cells, setup 495.3 ps, hold 83.8 ps (slow) and 51.2 ps (fast). The singularity detector of the adaptation (`sbr_eqa_sing`): 10,175 cells, setup 332.8 ps (slow) and 950.9 ps (fast), hold 12.6 ps (slow) and 28.9 ps (fast). The cordic of the frequency estimator (`sbr_foe_angle`): 11,813 cells, setup 741.2 ps (slow) and 1,151.7 ps (fast), hold 36.5 ps (slow) and 30.5 ps (fast). One radix-2^3 group lane of the compensator (`sbr_cdc_group`): 14,091 cells, setup 468.4 ps (slow) and 1,037.1 ps (fast), hold 26.3 ps (slow) and 27.5 ps (fast). All with every net routed and no routing or antenna violation, and both gate-level checks pass on the routed netlists of the last five. The pieces of the equalizer, carrier phase and front end are not laid out (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
-| Synthesis and timing at 480 MHz, slow corner | every unit at P = 64 in one table (`doc/implementation.rst`, Units at P = 64). Met by `sbr_fe`, `sbr_cdg`, `sbr_tr` metro (342.3 ps, before the frequency condition of the lock indicator, with which `sbr_tr_lf` alone keeps 279.0 ps), `sbr_eq` (metro 314.3 ps, campus 55.2 ps), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_foe` (424.2 ps), `sbr_fs` (276.2 ps in both), `sbr_dmap` (278.0 ps) and `sbr_ctl` (483.8 ps). `sbr_cpr` fails by 234.8 ps (4,837,413 cells, listed). `sbr_cdc` is not run whole, and its forward transform alone meets timing with 411.3 ps (2,342,086 cells). Campus `sbr_tr` has every class but `sbr_tr_lag` synthesized (both listed). Every unit at P = 8, `sbr_cpr` with 35.6 ps and 1,425,064 cells. `SBR_JOBS`, `SBR_STEPS` and `SBR_CLASSES` split a run into steps and class syntheses | `make synth` |
+| Synthesis and timing at 480 MHz, slow corner | every unit at P = 64 in one table (`doc/implementation.rst`, Units at P = 64). Met by `sbr_fe`, `sbr_cdc` (411.3 ps, 11,344,277 cells, timed by pass with the passes as models of the unit top), `sbr_cdg`, `sbr_tr` metro (342.3 ps, before the frequency condition of the lock indicator, with which `sbr_tr_lf` alone keeps 279.0 ps), `sbr_eq` (metro 314.3 ps, campus 55.2 ps), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_foe` (424.2 ps), `sbr_fs` (276.2 ps in both), `sbr_dmap` (278.0 ps) and `sbr_ctl` (483.8 ps). `sbr_cpr` fails by 234.8 ps (4,837,413 cells, listed). Campus `sbr_tr` has every class but `sbr_tr_lag` synthesized (both listed). Every unit at P = 8, `sbr_cpr` with 35.6 ps and 1,425,064 cells. `SBR_JOBS`, `SBR_STEPS` and `SBR_CLASSES` split a run into steps and class syntheses, and `SBR_MODELS` times a unit from the runs of its modules | `make synth` |
 | CI on a clean clone | on this release's RTL, with an empty home folder and an empty compiler cache, beside one layout run: lint of the four builds, elaboration, formal and coverage pass, the tests give 234 passed, 0 failed and 1 known failure (`top_monitor_16qam_20`), the coverage report 36 passed and 1 known (`cover_commit_outage_late`), and 24 of 30 mutants are killed with none unresolved; 2,427 s in all (tests 1,170 s, lint 1,206 s beside them, mutants after them) | `.ci/run` |
 
 ## Known issues
@@ -195,9 +195,15 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   `sbr_cpr_unwrap` (-234.8 ps), which take the three windows a beat can finish one after the other
   in one cycle: -102.7 ps from register to register (`offset_q[1]` to `offset_q[4]`) and -82.7 ps
   from the `out_coarse_x` register of the first search engine. The unit meets timing at P = 8.
-  `sbr_cdc` has no P = 64 figure: its elaboration needs 8 GB, which was not free, so only
-  its forward transform was timed (411.3 ps, met), the inverse transform was synthesized but not
-  timed to the end, and the multiply, the feed and unload stages and the top were not run.
+  `sbr_cdc` at P = 64 was not synthesized in one run, because its elaboration needs about 9 GB.
+  Each pass was timed on its own and the unit top with the passes as timing models (411.3 ps,
+  met). Six of its twiddle multiplier classes exceed the 320 ps slew limit by up to 69.0 ps
+  before layout. The unit top had lost its bank swap and valid logic in synthesis at P = 64,
+  because its phase counters were registers written only under reset, which `read_slang` reads
+  as undefined. The RTL is corrected, and `cdc_p8`, `cdc_p16`, the bank proof, `top_model`
+  and `top_model_chain_qpsk` pass with it at P = 8 and 16, but no P = 64 simulation and no `make
+  elab-full` check of the unit has run with the correction. The elaboration checks do not flag
+  such a register.
   Campus `sbr_tr` at P = 64 is not timed as a unit: `sbr_tr_lag` needs over 6 GB in
   synthesis, which the shared machine did not have free, so `sbr_tr_ted` and the top are not
   timed. `sbr_tr_det` and `sbr_tr_ted` of metro fail alone by 55.4 ps and 67.3 ps
