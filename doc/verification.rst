@@ -3071,6 +3071,173 @@ were not run again on this build, and neither were the tests of ``make test-p64`
 the metro build alone took over an hour on the shared machine, so ``target4_campus_p64`` and
 ``bash dv/top/run_p64.sh campus`` did not run.
 
+Results with the last RTL of this release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The metro harness at ``P`` = 64 was built again from the last RTL of this release, which adds the
+frame-sync and sequencer changes for campus differential group delay, the frequency condition of
+the timing lock bit and the single tap-shift request to the RTL of the previous section. The build
+(``VARIANT=metro P=64 bash dv/top/run_top.sh --build-only``, default ``OPT_FAST=-O1``) verilated
+and compiled in two steps and took 32 minutes 19 s, with a peak of 7.6 GB in Verilator, at a load
+average of 8 to 11. The tests below ran on it without a rebuild (``HARNESS_STATUS=0``), four at a
+time, at a load average of 10 to 21. A run with known dispersion took 26 s alone and 44 to 90 s
+beside three others, a scan run 327 to 408 s. The largest run held 0.72 GB.
+
+Group ``target4_p64`` ran in full (``HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh
+target4_p64``, the ``P`` = 64 metro part of ``make target4``) in 3,075 s, and all 104 runs passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Runs
+     - Passed
+     - Worst first frame (symbols)
+     - Limit (symbols)
+   * - DP-QPSK, 0 ps/nm
+     - 8
+     - 8
+     - 236,480
+     - 262,144
+   * - DP-QPSK, +2,500 ps/nm
+     - 8
+     - 8
+     - 228,160
+     - 262,144
+   * - DP-QPSK, -2,500 ps/nm
+     - 8
+     - 8
+     - 227,968
+     - 262,144
+   * - DP-QPSK, +5,000 ps/nm
+     - 8
+     - 8
+     - 228,032
+     - 262,144
+   * - DP-QPSK, -5,000 ps/nm
+     - 8
+     - 8
+     - 230,848
+     - 262,144
+   * - DP-16QAM, 0 ps/nm
+     - 8
+     - 8
+     - 229,120
+     - 262,144
+   * - DP-16QAM, +2,500 ps/nm
+     - 8
+     - 8
+     - 228,800
+     - 262,144
+   * - DP-16QAM, -2,500 ps/nm
+     - 8
+     - 8
+     - 227,520
+     - 262,144
+   * - DP-16QAM, +5,000 ps/nm
+     - 8
+     - 8
+     - 228,864
+     - 262,144
+   * - DP-16QAM, -5,000 ps/nm
+     - 8
+     - 8
+     - 228,544
+     - 262,144
+
+Over the 80 runs with known dispersion the first frame came after 220,032 to 236,480 symbols. The
+worst run, DP-QPSK at 0 ps/nm with seed 1, keeps 25,664 symbols of margin. SETTLE lasted 64,512 to
+65,984 symbols and CMA 41,280 to 50,816, as in the runs of the previous sections.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point (blind scan)
+     - Runs
+     - Passed
+     - Worst first frame (symbols)
+     - Chosen (ps/nm)
+     - Limit (symbols)
+   * - DP-QPSK, -3,700 ps/nm
+     - 8
+     - 8
+     - 1,396,288
+     - -3,640 in all eight
+     - 2,097,152
+   * - DP-QPSK, +1,200 ps/nm
+     - 8
+     - 8
+     - 1,400,384
+     - 1,290 in seven, 1,120 with seed 8
+     - 2,097,152
+   * - DP-QPSK, +4,900 ps/nm
+     - 8
+     - 8
+     - 1,387,904
+     - 4,860 in all eight
+     - 2,097,152
+
+State CD lasted 1,182,912 to 1,184,832 symbols, which agrees with the 1,183,808 symbols of the
+model check ``cdg_scan_budget`` to within the poll of 1,024 symbols, and the steps from TR to the
+first frame took 133,504 to 149,952 symbols. The worst scan run keeps 696,768 symbols of margin. At
++1,200 ps/nm the candidates lie 80 ps/nm (1,120) and 90 ps/nm (1,290) from the channel, and the
+scan chose the farther one with seven of the eight seeds, which the test allows.
+
+The metro part of ``make test-p64`` ran as ``HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh
+metro`` in 154 s. It gave 39 passes and one failure, ``top_p64_loops_p200``, which is listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_p64_model_<unit>``, ``top_p64_model_ppm_p200_<unit>``, ``top_p64_model_ppm_m200_<unit>``
+     - pass for all ten units in each
+     - 14,000 cycles, from 256 beats (cdg) to 14,000 (fe) compared, 9,922 to 10,228 of them at
+       the demapper
+   * - ``top_p64_model_chain_qpsk``, ``top_p64_model_chain_16qam``
+     - pass
+     - 509 and 532 beats and 8 frames each equal to the model by cycles 4,019 and 4,023
+   * - ``top_p64_model_chain_ppm_p200``
+     - pass
+     - 385 beats and 6 frames equal to the model by cycle 4,019
+   * - ``top_p64_awgn_qpsk``
+     - pass
+     - BER 1.115e-2 over 156,240 bits at 7.33 dB, penalty 0.155 dB, first frame after 222,848
+       symbols
+   * - ``top_p64_awgn_16qam``
+     - pass
+     - BER 1.130e-2 over 312,480 bits at 13.90 dB, penalty 0.191 dB, first frame after 225,536
+       symbols
+   * - ``top_p64_ppm_p200``, ``top_p64_ppm_m200``
+     - pass
+     - 2 and 11 errors in 171,864 bits at 12 dB, MON_TR 200.1 and -201.9 ppm, first frame after
+       232,064 and 226,752 symbols
+   * - ``top_p64_acquisition``
+     - pass
+     - worst 232,064 symbols of the four runs above (limit 262,144)
+   * - ``top_p64_loops_m200``
+     - pass
+     - timing lock after 208 cycles (13,312 symbols), TRACK from 233,664 symbols, held for
+       535,744 (130 frames), BER 4.96e-5, penalty 0.196 dB, MON_TR -196.4 ppm
+   * - ``top_p64_loops_p200``
+     - fail
+     - timing lock after 297 cycles (19,008 symbols), limit 2^14 symbols
+
+In ``top_p64_loops_p200`` (seed 31, +200 ppm, +2 GHz, 200 kHz) no status flag fell and no slip,
+divergence or restart occurred, TRACK began at 232,448 symbols and 131 frames were held. Run
+again with ``+tr_limit=32768`` to reach the checks after the pull-in, it passed them: worst
+tracked offset 1.212 MHz, MON_TR 201.4 ppm, BER 5.51e-5 and penalty 0.253 dB over 130 frames. On
+the RTL before the timing changes of this release the same run locked in 207 cycles (13,248
+symbols). The pull-in of 19,008 symbols lies among the slow runs of ``make tr-pullin-sweep``
+(10 of 1,440 over 2^14 at ``P`` = 64, slowest 26,496).
+
+The campus harness at ``P`` = 64 was not built with this RTL. Its build waited for 8 GB of the
+shared memory budget for over an hour behind synthesis and layout runs, so ``target4_campus_p64``
+and the campus part of ``make test-p64`` (``bash dv/top/run_p64.sh campus``, with
+``top_campus_p64_acquisition``) did not run.
+
 Cover points
 ------------
 

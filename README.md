@@ -132,8 +132,8 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | False slips, DP-QPSK at 7.3 dB | 6 in 4,800 frames, 1.25e-3 per frame, below 2.47e-3 at 95 % confidence, every frame in sequence | `make slips` |
 | Campus dispersion 0, +-500 and +-1,000 ps/nm | first frame after 138,648 to 182,872 symbols (limit 2^18), every LLR beat equal to the model | `make test` (`top_campus_cd_p500`, `top_campus_cd_p1000`), `make test-campus` |
 | Campus at +-1,000 ps/nm with 2.5 symbols of differential group delay (lag 15), seven seeds | timing locked on the determinant detector in all seven, five acquire within 2^18 symbols (first frame after 156,208 to 249,152 symbols) with every LLR beat equal to the model, two miss (listed) | `make test-campus` (`top_campus_cd_dgd_*`, each run alone with `dv/top/run_top.sh --one`) |
-| Top level at P = 64, metro | with this release's RTL before the frame-sync and sequencer changes for campus differential group delay, only target 1 and target 4 ran (rows below and above). On the RTL before this release's carrier-phase, front-end and timing changes: ten units equal to the model over 14,000 cycles, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.147 dB and DP-16QAM 0.187 dB over 8 frames, +-200 ppm pass, worst first frame 232,064 symbols (`top_p64_acquisition`). The loop tests, the model +-200 ppm runs and the campus build did not run (listed). The harness build needs 7.6 GB for Verilator (13 minutes), which it holds while the model compiles; at `OPT_FAST=-O1` the two compilers took up to 3.7 GB each and 47 minutes at a load average of 20 to 26 | `make test-p64` (metro part) |
-| Target 4 at P = 64, metro | with the overlapped scan fill, before the frame-sync and sequencer changes for campus differential group delay: seeds 1 and 2 of the scan at -3,700, +1,200 and +4,900 ps/nm and seed 3 at -3,700 ps/nm pass, worst 1,400,384 symbols (limit 2^21), the scan choosing the nearest candidate or, at +1,200 ps/nm, its neighbour; seeds 6 to 8 of every known-dispersion point (30 runs) pass, worst 228,160 symbols (limit 2^18). On the RTL before this release's carrier-phase, front-end and timing changes seeds 1 to 5 of every known-dispersion point passed, worst 236,480 symbols. Seeds 3 to 8 of the other scan runs were not run | `P=64 bash dv/top/run_top.sh --one <name>` on the tests of group `target4_p64` (`make target4`) |
+| Top level at P = 64, metro | on this release's last RTL: ten units equal to the model over 14,000 cycles at 0 and +-200 ppm, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.155 dB and DP-16QAM 0.191 dB over 8 frames, +-200 ppm pass, worst first frame 232,064 symbols (`top_p64_acquisition`), `top_p64_loops_m200` passes and `top_p64_loops_p200` fails on a timing pull-in of 19,008 symbols against 2^14 (listed), 39 passed and 1 failed in 154 s at four jobs. The harness build, verilated and compiled in two steps, took 32 minutes with a peak of 7.6 GB in Verilator. The campus build has not run with this RTL (listed) | `make test-p64` (metro part, run as `HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh metro` on the harness of `VARIANT=metro P=64 bash dv/top/run_top.sh --build-only`) |
+| Target 4 at P = 64, metro | on this release's last RTL all 104 runs of `target4_p64` pass. Seeds 1 to 8 of the ten known-dispersion points (80 runs): worst 236,480 symbols (limit 2^18, DP-QPSK at 0 ps/nm). Seeds 1 to 8 of the scan at -3,700, +1,200 and +4,900 ps/nm (24 runs): worst 1,400,384 symbols (limit 2^21), the scan choosing the nearest candidate or, at +1,200 ps/nm with seven seeds, its neighbour | `HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh target4_p64`, the P = 64 metro part of `make target4` |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
 | Line and branch coverage and the cover points of the test plan | every unit at 90.5 % of lines or more and 91.2 % of branches or more (goal 90 %; the lowest is `sbr_cpr`, all RTL 97.9 % of lines and 96.4 % of branches), the units with a testbench from their P = 8 unit tests and the other six and `rtl/common` from the metro top-level harness; 24 of 25 cover points hit, the last listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`) |
 | Formal proofs | the interpolator emits one symbol per NCO symbol interval in order (P = 2, unbounded) and the elastic buffer conserves symbols in order with bounded fill and delay (abc pdr, unbounded); no compensator block mixes coefficient banks and a swap takes effect at one block boundary for both polarizations (P = 8, transform replaced by its tag path, unbounded); every used LLR of the demapper lane has the sign of the hard decision and is never zero, for both modulations (unbounded, level bits with gains below 4,096); register port answers every request once; one commit in flight, each applied once. The same properties run as concurrent assertions in the Verilator tests | `make formal` |
@@ -165,20 +165,19 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   reports by about half its change. No test measures it. The saturation of the slip count is not
   reached by any test.
 
-- At P = 64 only the metro build has run at the top level with this release's RTL, and only target
-  1, seven scan runs of `target4_p64` and seeds 6 to 8 of its known-dispersion points. The model,
-  chain, 8-frame and loop tests of `make test-p64` ran on the RTL before this release's
-  carrier-phase, front-end and timing changes, and 17 of the 24 scan runs have not run. The scan now
-  takes 1,183,232 to 1,184,384 symbols in state CD, as the reference model gives, and the scan runs
-  reach their first frame within 1,400,384 symbols (limit 2^21). The metric window opens in the
-  cycle after the swap acknowledge while the compensator output follows the swap by 89 cycles at P =
-  64, so the first third of each window still carries the previous candidate. With noise the scan
-  chose the second nearest candidate at +1,200 ps/nm (1,290 against 1,120 ps/nm) with both seeds,
-  which the test allows. The campus P = 64 harness was not rebuilt, so `target4_campus_p64` and the
-  campus part of `make test-p64` have not run with this RTL (`top_campus_p64_acquisition` stays
-  listed). At P = 64 the reset settle time (SETTLE, 1,024 cycles) takes 2^16 symbols against 2^14 in
-  the acquisition plan; the worst known-dispersion acquisition keeps 33,984 symbols of margin with
-  this release's RTL (seeds 6 to 8) and kept 25,664 before it (seeds 1 to 5).
+- At P = 64 the campus build has not run at the top level with this release's RTL. Its harness
+  build waited for memory on the shared machine and was not made, so `target4_campus_p64` and the
+  campus part of `make test-p64` have not run and `top_campus_p64_acquisition` stays listed. The
+  metro build has run all of `target4_p64` and the metro part of `make test-p64` on the last RTL,
+  and target 1 at P = 64 on the RTL before the frame-sync and sequencer changes. The scan takes
+  1,182,912 to 1,184,832 symbols in state CD, as the reference model gives, and the scan runs reach
+  their first frame within 1,400,384 symbols (limit 2^21). The metric window opens in the cycle
+  after the swap acknowledge while the compensator output follows the swap by 89 cycles at P = 64,
+  so the first third of each window still carries the previous candidate. With noise the scan chose
+  the second nearest candidate at +1,200 ps/nm (1,290 against 1,120 ps/nm) with seven of eight
+  seeds, which the test allows. At P = 64 the reset settle time (SETTLE, 1,024 cycles) takes 2^16
+  symbols against 2^14 in the acquisition plan, and the worst known-dispersion acquisition keeps
+  25,664 symbols of margin (seeds 1 to 8).
 - Timing pull-in at P = 64 misses the 2^14 symbols of the acquisition plan in 10 of the 1,440 runs
   of `make tr-pullin-sweep` (reference model at 7.3 dB, slowest 26,496 symbols at +200 ppm with a
   start half a symbol off). The lock bit now rises only when the phase drift is small and the
@@ -186,10 +185,14 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   lock at P = 8 or 64. Two changes for faster pull-in were tried in the model and not kept: a rise
   after the first small error sum instead of the fourth (still 10 runs over 2^14) and a halved
   integral gain until lock (150 runs over 2^14).
-  `tr_p64` (24 pull-ins) and `make test-tr-p64-long` (108, slowest 16,128) pass. Of the top level
-  only `top_model`, the two `top_model_chain` tests, `top_dgd_2p5`, five lines of `target4` and
-  `top_campus_cd_p500` have run with the new rule (`doc/verification.rst`, Timing pull-in sweep),
-  all passing with the same acquisition times as before it.
+  `tr_p64` (24 pull-ins) and `make test-tr-p64-long` (108, slowest 16,128) pass. At the top level
+  `top_p64_loops_p200` (seed 31, +200 ppm, +2 GHz) locks timing after 19,008 symbols and fails on
+  the 2^14-symbol limit of the loop test (listed), while every other check of that run passes with
+  the limit raised. On the RTL before this release's timing changes it locked after 13,248.
+  `top_p64_loops_m200` locks after 13,312 symbols and passes. At P = 8 only `top_model`, the two
+  `top_model_chain` tests, `top_dgd_2p5`, five lines of `target4` and `top_campus_cd_p500` have run
+  with the new rule (`doc/verification.rst`, Timing pull-in sweep), all passing with the same
+  acquisition times as before it.
 - Timing at 480 MHz is not met at P = 64 by `sbr_cpr` (`make synth`, 4,837,413 cells). Its worst
   path runs from the input `seq_cpr_en` (625 ps budget) into the Y offset registers of
   `sbr_cpr_unwrap` (-234.8 ps), which take the three windows a beat can finish one after the other
