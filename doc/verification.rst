@@ -3233,10 +3233,81 @@ the RTL before the timing changes of this release the same run locked in 207 cyc
 symbols). The pull-in of 19,008 symbols lies among the slow runs of ``make tr-pullin-sweep``
 (10 of 1,440 over 2^14 at ``P`` = 64, slowest 26,496).
 
-The campus harness at ``P`` = 64 was not built with this RTL. Its build waited for 8 GB of the
-shared memory budget for over an hour behind synthesis and layout runs, so ``target4_campus_p64``
-and the campus part of ``make test-p64`` (``bash dv/top/run_p64.sh campus``, with
-``top_campus_p64_acquisition``) did not run.
+The campus harness at ``P`` = 64 was built from the same RTL (``VARIANT=campus P=64 bash
+dv/top/run_top.sh --build-only``) in about 15 minutes, with a peak of 2.6 GB. Group
+``target4_campus_p64`` ran in full (``HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh
+target4_campus_p64``) in 186 s, and 8 of its 24 runs passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Runs
+     - Passed
+     - Worst first frame (symbols)
+     - Limit (symbols)
+   * - DP-QPSK, 0 ps/nm
+     - 8
+     - 8
+     - 203,264
+     - 262,144
+   * - DP-QPSK, +1,000 ps/nm
+     - 8
+     - 0
+     - none within the limit
+     - 262,144
+   * - DP-QPSK, -1,000 ps/nm
+     - 8
+     - 0
+     - none within the limit
+     - 262,144
+
+Every run at +-1,000 ps/nm locked timing, passed CMA and FOE, entered CPR after 181,440 to 217,984
+symbols and was still in CPR at the limit, with no restart (SEQ_INFO 0x00010101). At 0 ps/nm CPR
+took about 1,300 symbols. To tell a difference of the RTL from one of the design, the dispersion
+tests ``top_campus_cd_p1000`` and ``top_campus_cd_m1000`` (``+test=dispersion +chain=1``, seeds 24
+and 25) were run on this harness. Both stalled in CPR in the same way until their limit of 390,144
+symbols, with every unit boundary equal to the closed-loop model. The stall therefore follows the
+reference model at ``P`` = 64 and is not a fault of the RTL alone. The same tests passed at ``P`` = 8
+in the recorded runs of ``make test`` and ``make test-campus``. The cause has not been found, and the 16 runs are listed.
+
+The campus part of ``make test-p64`` ran as ``HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh
+campus`` in 217 s, and all 32 results passed. ``top_campus_p64_acquisition`` passes for the first
+time and was taken off the known failures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - ``top_campus_p64_model_<unit>``, ``top_campus_p64_model_ppm_p200_<unit>``,
+       ``top_campus_p64_model_ppm_m200_<unit>``
+     - pass for all eight units in each
+     - 14,000 cycles, 10,375 to 10,503 beats compared at the demapper
+   * - ``top_campus_p64_model_chain_qpsk``, ``top_campus_p64_model_chain_16qam``
+     - pass
+     - 358 and 319 beats and 5 frames each equal to the model by cycles 3,519 and 3,523
+   * - ``top_campus_p64_model_chain_ppm_p200``
+     - pass
+     - 296 beats and 4 frames equal to the model by cycle 3,519
+   * - ``top_campus_p64_awgn_qpsk``
+     - pass
+     - BER 1.078e-2 over 156,240 bits at 7.33 dB, penalty 0.106 dB, first frame after 200,832
+       symbols
+   * - ``top_campus_p64_awgn_16qam``
+     - pass
+     - BER 1.125e-2 over 312,480 bits at 13.90 dB, penalty 0.184 dB, first frame after 203,520
+       symbols
+   * - ``top_campus_p64_ppm_p200``, ``top_campus_p64_ppm_m200``
+     - pass
+     - 2 and 8 errors in 171,864 bits at 12 dB, MON_TR 204.1 and -198.9 ppm, first frame after
+       210,112 and 200,640 symbols
+   * - ``top_campus_p64_acquisition``
+     - pass
+     - worst 210,112 symbols of the four runs above (limit 262,144)
+
+Target 1 at ``P`` = 64 was not run again on either build with this RTL.
 
 Cover points
 ------------

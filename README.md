@@ -84,7 +84,7 @@ not the system one.
 | `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records; `VARIANT=campus make target1` for campus (outside CI, about 20 minutes each) |
 | `make test-campus` | The top-level tests on the campus build (outside CI, about 15 minutes) |
 | `bash dv/model/run_closed_loop.sh sweep FIRST LAST` | The receiver and control models in a closed loop on the campus DGD channel of `make test-campus` at +-1,000 ps/nm, seeds FIRST to LAST, with a count of the runs in TRACK by cycle 32,000 (about 4 s per run; other arguments run one channel with its events printed) |
-| `make test-p64` | Model, error-rate and loop tests on the metro and campus builds at P = 64 (outside CI: about 45 minutes of builds and over an hour of runs) |
+| `make test-p64` | Model, error-rate and loop tests on the metro and campus builds at P = 64 (outside CI: on this release 32 and 15 minutes of builds, then 154 s and 217 s of runs with `P64_JOBS=4`) |
 | `make elab-full` | The elaboration check on all four shipped builds, the P = 64 ones unit by unit with the top checked against black-box units (outside CI) |
 | `make synth` | Bottom-up synthesis and OpenSTA timing of the P = 64 builds, unit by unit (hours; outside CI) |
 | `make pnr`, `make gate` | The stock OpenROAD flow on one unit at P = 8 (`SBR_UNIT`, `sbr_ctl` by default; `SBR_TOP` and `SBR_PARAMS` pick one module of the unit), then the reset check and own test of the routed netlist in Icarus (outside CI, 1.5 to 2 hours); `bash syn/pnr/gate.sh <piece> rtl` runs the same checks on the RTL |
@@ -132,8 +132,9 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | False slips, DP-QPSK at 7.3 dB | 6 in 4,800 frames, 1.25e-3 per frame, below 2.47e-3 at 95 % confidence, every frame in sequence | `make slips` |
 | Campus dispersion 0, +-500 and +-1,000 ps/nm | first frame after 138,648 to 182,872 symbols (limit 2^18), every LLR beat equal to the model | `make test` (`top_campus_cd_p500`, `top_campus_cd_p1000`), `make test-campus` |
 | Campus at +-1,000 ps/nm with 2.5 symbols of differential group delay (lag 15), seven seeds | timing locked on the determinant detector in all seven, five acquire within 2^18 symbols (first frame after 156,208 to 249,152 symbols) with every LLR beat equal to the model, two miss (listed) | `make test-campus` (`top_campus_cd_dgd_*`, each run alone with `dv/top/run_top.sh --one`) |
-| Top level at P = 64, metro | on this release's last RTL: ten units equal to the model over 14,000 cycles at 0 and +-200 ppm, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.155 dB and DP-16QAM 0.191 dB over 8 frames, +-200 ppm pass, worst first frame 232,064 symbols (`top_p64_acquisition`), `top_p64_loops_m200` passes and `top_p64_loops_p200` fails on a timing pull-in of 19,008 symbols against 2^14 (listed), 39 passed and 1 failed in 154 s at four jobs. The harness build, verilated and compiled in two steps, took 32 minutes with a peak of 7.6 GB in Verilator. The campus build has not run with this RTL (listed) | `make test-p64` (metro part, run as `HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh metro` on the harness of `VARIANT=metro P=64 bash dv/top/run_top.sh --build-only`) |
+| Top level at P = 64, metro | on this release's last RTL: ten units equal to the model over 14,000 cycles at 0 and +-200 ppm, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.155 dB and DP-16QAM 0.191 dB over 8 frames, +-200 ppm pass, worst first frame 232,064 symbols (`top_p64_acquisition`), `top_p64_loops_m200` passes and `top_p64_loops_p200` fails on a timing pull-in of 19,008 symbols against 2^14 (listed), 39 passed and 1 failed in 154 s at four jobs. The harness build, verilated and compiled in two steps, took 32 minutes with a peak of 7.6 GB in Verilator | `make test-p64` (metro part, run as `HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh metro` on the harness of `VARIANT=metro P=64 bash dv/top/run_top.sh --build-only`) |
 | Target 4 at P = 64, metro | on this release's last RTL all 104 runs of `target4_p64` pass. Seeds 1 to 8 of the ten known-dispersion points (80 runs): worst 236,480 symbols (limit 2^18, DP-QPSK at 0 ps/nm). Seeds 1 to 8 of the scan at -3,700, +1,200 and +4,900 ps/nm (24 runs): worst 1,400,384 symbols (limit 2^21), the scan choosing the nearest candidate or, at +1,200 ps/nm with seven seeds, its neighbour | `HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh target4_p64`, the P = 64 metro part of `make target4` |
+| Top level and target 4 at P = 64, campus | on this release's last RTL: eight units equal to the model over 14,000 cycles at 0 and +-200 ppm, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.106 dB and DP-16QAM 0.184 dB over 8 frames, +-200 ppm pass, worst first frame 210,112 symbols (`top_campus_p64_acquisition`, off the known failures), 32 passed. `target4_campus_p64`: 8 of 8 runs at 0 ps/nm pass (worst 203,264 symbols, limit 2^18), and all 16 runs at +-1,000 ps/nm stall in CPR (listed). The harness build took about 15 minutes with a peak of 2.6 GB | `HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh campus` (campus part of `make test-p64`), `HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh target4_campus_p64` (`make target4`) |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
 | Line and branch coverage and the cover points of the test plan | every unit at 90.5 % of lines or more and 91.2 % of branches or more (goal 90 %; the lowest is `sbr_cpr`, all RTL 97.9 % of lines and 96.4 % of branches), the units with a testbench from their P = 8 unit tests and the other six and `rtl/common` from the metro top-level harness; 24 of 25 cover points hit, the last listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`) |
 | Formal proofs | the interpolator emits one symbol per NCO symbol interval in order (P = 2, unbounded) and the elastic buffer conserves symbols in order with bounded fill and delay (abc pdr, unbounded); no compensator block mixes coefficient banks and a swap takes effect at one block boundary for both polarizations (P = 8, transform replaced by its tag path, unbounded); every used LLR of the demapper lane has the sign of the hard decision and is never zero, for both modulations (unbounded, level bits with gains below 4,096); register port answers every request once; one commit in flight, each applied once. The same properties run as concurrent assertions in the Verilator tests | `make formal` |
@@ -165,19 +166,24 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   reports by about half its change. No test measures it. The saturation of the slip count is not
   reached by any test.
 
-- At P = 64 the campus build has not run at the top level with this release's RTL. Its harness
-  build waited for memory on the shared machine and was not made, so `target4_campus_p64` and the
-  campus part of `make test-p64` have not run and `top_campus_p64_acquisition` stays listed. The
-  metro build has run all of `target4_p64` and the metro part of `make test-p64` on the last RTL,
-  and target 1 at P = 64 on the RTL before the frame-sync and sequencer changes. The scan takes
-  1,182,912 to 1,184,832 symbols in state CD, as the reference model gives, and the scan runs reach
-  their first frame within 1,400,384 symbols (limit 2^21). The metric window opens in the cycle
-  after the swap acknowledge while the compensator output follows the swap by 89 cycles at P = 64,
-  so the first third of each window still carries the previous candidate. With noise the scan chose
-  the second nearest candidate at +1,200 ps/nm (1,290 against 1,120 ps/nm) with seven of eight
-  seeds, which the test allows. At P = 64 the reset settle time (SETTLE, 1,024 cycles) takes 2^16
-  symbols against 2^14 in the acquisition plan, and the worst known-dispersion acquisition keeps
-  25,664 symbols of margin (seeds 1 to 8).
+- At P = 64 the campus build does not acquire at +-1,000 ps/nm. In all 16 runs of
+  `target4_campus_p64` at those points (DP-QPSK at 12 dB, CD_TARGET = +-1,000) timing locks, CMA
+  and FOE end, and the sequencer then stays in CPR from 181,440 to 217,984 symbols until the
+  2^18-symbol limit, without a restart. The dispersion tests `top_campus_cd_p1000` and
+  `top_campus_cd_m1000` stall the same way on the campus P = 64 harness with every unit boundary
+  equal to the reference model, so the stall follows the model and is not an RTL difference. The
+  same tests pass at P = 8, and the cause has not been found. The eight runs at 0 ps/nm pass
+  (worst 203,264 symbols).
+- The scan at P = 64 takes 1,182,912 to 1,184,832 symbols in state CD, as the reference model
+  gives, and the scan runs reach their first frame within 1,400,384 symbols (limit 2^21). The
+  metric window opens in the cycle after the swap acknowledge while the compensator output follows
+  the swap by 89 cycles at P = 64, so the first third of each window still carries the previous
+  candidate. With noise the scan chose the second nearest candidate at +1,200 ps/nm (1,290 against
+  1,120 ps/nm) with seven of eight seeds, which the test allows. At P = 64 the reset settle time
+  (SETTLE, 1,024 cycles) takes 2^16 symbols against 2^14 in the acquisition plan, and the worst
+  known-dispersion acquisition of the metro build keeps 25,664 symbols of margin (seeds 1 to 8).
+  Target 1 at P = 64 has run only on the metro build and only before the frame-sync and sequencer
+  changes for campus differential group delay.
 - Timing pull-in at P = 64 misses the 2^14 symbols of the acquisition plan in 10 of the 1,440 runs
   of `make tr-pullin-sweep` (reference model at 7.3 dB, slowest 26,496 symbols at +200 ppm with a
   start half a symbol off). The lock bit now rises only when the phase drift is small and the
@@ -224,7 +230,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   (`dv/model/run_closed_loop.sh sweep 21 44`) 39 of 48 runs at +-1,000 ps/nm reach TRACK by
   cycle 32,000, against 29 before the changes of this release to frame sync and the sequencer.
   The campus detector at P = 64 has been linted and elaborated, and synthesized except its lagged
-  products (`sbr_tr_lag`), but not simulated.
+  products (`sbr_tr_lag`). It has been simulated at the top level with the lag of +-1,000 ps/nm
+  (`target4_campus_p64`, where timing locks in every run), but not with differential group delay.
 
 - The false-slip rate at the DP-QPSK operating point is not zero: 6 slips in 4,800 frames
   (`make slips`). The run cannot tell a corrected slip of the phase estimate from a false
