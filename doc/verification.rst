@@ -3268,7 +3268,9 @@ took about 1,300 symbols. To tell a difference of the RTL from one of the design
 tests ``top_campus_cd_p1000`` and ``top_campus_cd_m1000`` (``+test=dispersion +chain=1``, seeds 24
 and 25) were run on this harness. Both stalled in CPR in the same way until their limit of 390,144
 symbols, with every unit boundary equal to the closed-loop model. The stall therefore follows the
-reference model at ``P`` = 64 and is not a fault of the RTL alone. The same tests passed at ``P`` = 8
+reference model at ``P`` = 64 and is not a fault of the RTL alone. The tests ``top_campus_cd_p500``
+and ``top_campus_cd_m500`` pass on this harness, with first frames after 202,112 and 200,960
+symbols and 517 and 540 LLR beats equal to the model. The same tests passed at ``P`` = 8
 in the recorded runs of ``make test`` and ``make test-campus``. The cause has not been found, and the 16 runs are listed.
 
 The campus part of ``make test-p64`` ran as ``HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh

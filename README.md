@@ -172,7 +172,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   2^18-symbol limit, without a restart. The dispersion tests `top_campus_cd_p1000` and
   `top_campus_cd_m1000` stall the same way on the campus P = 64 harness with every unit boundary
   equal to the reference model, so the stall follows the model and is not an RTL difference. The
-  same tests pass at P = 8, and the cause has not been found. The eight runs at 0 ps/nm pass
+  same tests pass at P = 8, `top_campus_cd_p500` and `top_campus_cd_m500` pass on the P = 64
+  harness, and the cause has not been found. The eight runs at 0 ps/nm pass
   (worst 203,264 symbols).
 - The scan at P = 64 takes 1,182,912 to 1,184,832 symbols in state CD, as the reference model
   gives, and the scan runs reach their first frame within 1,400,384 symbols (limit 2^21). The
