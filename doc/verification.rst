@@ -3265,17 +3265,18 @@ target4_campus_p64``) in 186 s, and 8 of its 24 runs passed.
 Every run at +-1,000 ps/nm locked timing, passed CMA and FOE, entered CPR after 181,440 to 217,984
 symbols and was still in CPR at the limit, with no restart (SEQ_INFO 0x00010101). At 0 ps/nm CPR
 took about 1,300 symbols. To tell a difference of the RTL from one of the design, the dispersion
-tests ``top_campus_cd_p1000`` and ``top_campus_cd_m1000`` (``+test=dispersion +chain=1``, seeds 24
-and 25) were run on this harness. Both stalled in CPR in the same way until their limit of 390,144
-symbols, with every unit boundary equal to the closed-loop model. The stall therefore follows the
-reference model at ``P`` = 64 and is not a fault of the RTL alone. The tests ``top_campus_cd_p500``
-and ``top_campus_cd_m500`` pass on this harness, with first frames after 202,112 and 200,960
-symbols and 517 and 540 LLR beats equal to the model. The same tests passed at ``P`` = 8
-in the recorded runs of ``make test`` and ``make test-campus``. The cause has not been found, and the 16 runs are listed.
+tests ``top_campus_cd_p1000`` and ``top_campus_cd_m1000``, which pass at ``P`` = 8, were run on
+this harness with the options of their lines in ``tests/cases`` (``+test=dispersion +chain=1``,
+seeds 24 and 25). Both stalled in CPR in the same way until their limit of 390,144 symbols, with
+every unit boundary equal to the closed-loop model. The stall therefore follows the reference
+model at ``P`` = 64 and is not a fault of the RTL alone. ``top_campus_cd_p500`` and
+``top_campus_cd_m500`` pass on this harness, with first frames after 202,112 and 200,960 symbols
+and 517 and 540 LLR beats equal to the model. The cause has not been found, and the 16 runs are
+listed.
 
 The campus part of ``make test-p64`` ran as ``HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh
-campus`` in 217 s, and all 32 results passed. ``top_campus_p64_acquisition`` passes for the first
-time and was taken off the known failures.
+campus`` in 217 s, and all 32 results passed. ``top_campus_p64_acquisition`` now passes and was
+taken off the known failures.
 
 .. list-table::
    :header-rows: 1
