@@ -182,9 +182,10 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   are proved equal to the former ones (`doc/implementation.rst`), but the top-level tests of
   carrier phase (`top_model`, the two `top_model_chain` tests, `top_slip` and the sixteen
   `top_ambiguity_*`) have not run with them, because the harness build found no memory free on
-  the shared machine in time. `make lint` has run with them on the P = 8 builds only, and the two
-  modules alone are clean under Verilator `-Wall` and slang at P = 64. At P = 64 the reset settle time (SETTLE, 1,024 cycles) takes 2^16 symbols against 2^14 in
-  the acquisition plan; the worst known-dispersion acquisition keeps 33,984 symbols of margin with
+  the shared machine in time. `make lint` has run with them on the P = 8 builds only, the two
+  modules alone are clean under Verilator `-Wall` and slang at P = 64, and `make elab-full` of
+  `sbr_cpr` has not run with them. At P = 64 the reset settle time (SETTLE, 1,024 cycles) takes
+  2^16 symbols against 2^14 in the acquisition plan; the worst known-dispersion acquisition keeps 33,984 symbols of margin with
   this release's RTL (seeds 6 to 8) and kept 25,664 before it (seeds 1 to 5).
 - Timing pull-in at P = 64 misses the 2^14 symbols of the acquisition plan in 10 of the 1,440 runs
   of `make tr-pullin-sweep` (reference model at 7.3 dB, slowest 26,496 symbols at +200 ppm with a
