@@ -185,13 +185,12 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   known-dispersion acquisition of the metro build keeps 25,664 symbols of margin (seeds 1 to 8).
   Target 1 at P = 64 has run only on the metro build and only before the frame-sync and sequencer
   changes for campus differential group delay.
-  The carrier-phase unit now measures a window that follows the 64th of the offset count   in the
-  same beat against the offset before the move, which at P = 64 has run in `cpr_p64` only   and in
-  no top-level test. At P = 8 the two changed modules, `sbr_cpr_unwrap` and `sbr_cpr_cmt`,   are
-  proved equal to the former ones (`doc/implementation.rst`), but the top-level tests of   carrier
-  phase (`top_model`, the two `top_model_chain` tests, `top_slip` and the sixteen
-  `top_ambiguity_*`) have not run with them, because the harness build found no memory free on   the
-  shared machine in time.
+  The carrier-phase unit now measures a window that follows the 64th of the offset count in the
+  same beat against the offset before the move, which at P = 64 has run in `cpr_p64` only and in
+  no top-level test. At P = 8 the two changed modules, `sbr_cpr_unwrap` and `sbr_cpr_cmt`, are
+  proved equal to the former ones (`doc/implementation.rst`). `make lint` has run with them on the
+  P = 8 builds, the two modules alone are clean under Verilator `-Wall` and slang at P = 64, and
+  `make elab-full` of `sbr_cpr` has not run with them.
 - Timing pull-in at P = 64 misses the 2^14 symbols of the acquisition plan in 10 of the 1,440 runs
   of `make tr-pullin-sweep` (reference model at 7.3 dB, slowest 26,496 symbols at +200 ppm with a
   start half a symbol off). The lock bit now rises only when the phase drift is small and the
