@@ -59,8 +59,16 @@ run to the named classes, and a class whose netlist was written is kept by later
 classes that need the most memory can be run apart from the others. A timing run before every
 netlist is written times the levels of the hierarchy up to the first class without a netlist.
 ``SBR_PARAMS`` sets parameters of the top taken with ``SBR_TOP`` (``SBR_PARAMS="INVERSE=1
-OUTW=10"``). The elaboration and the synthesis of a large unit at P = 64 need several GB, while OpenSTA
-needs well under 1 GB for a class, so the two steps can be scheduled apart on a shared machine.
+OUTW=10"``). ``SBR_MODELS`` names modules of the unit that are read as black boxes, so that a
+unit too large to elaborate whole can be timed from its parts. Each instance of such a module is
+timed with the timing model of a finished one-module run of that module (``SBR_TOP``) with the
+same parameters. The model has one line in the unit's tables with the cells and flip-flops of
+that run, the slack of its top with the port budgets, and the lowest register-to-register and
+hold slack of its classes. The run is found by its folder, which names the parameters that differ
+from the module's defaults in the order of the module header, so ``SBR_PARAMS`` must give them in
+that order. The unit's folder then ends in ``_models``. The elaboration and the synthesis of a
+large unit at P = 64 need several GB, while OpenSTA needs well under 1 GB for a class, so the two
+steps can be scheduled apart on a shared machine.
 Because abc depends on the order of the netlist it is given, a class synthesized on its own can
 differ by about 1 % in cells and by some ps in slack from the same class in a run of the whole
 unit. With the RTL of this revision, ``sbr_ctl`` at P = 8 has 7,125 cells and 401.1 ps class by
@@ -171,7 +179,7 @@ unit.
      - 67.2
    * - ``sbr_cpr``
      - 8
-     - 1,425,064
+     - 1,424,997
      - 35.6
      - 43.1
    * - ``sbr_fs``
@@ -836,12 +844,12 @@ again, because the shared memory was taken by other runs (``sbr_fe`` was started
      - not recorded
      - earlier run, ``SBR_UNITS=fe``
    * - ``sbr_cdc`` (metro)
-     - not run whole
-     - not run whole
-     - not known
-     - see ``sbr_cdc`` below
-     - 8 GB to elaborate
-     - by pass, see ``sbr_cdc`` below
+     - 11,344,277
+     - 1,909,330
+     - 411.3
+     - 66 min
+     - 2.0 GB
+     - by pass with ``SBR_MODELS``, see ``sbr_cdc`` below
    * - ``sbr_cdg`` (metro)
      - 4,843
      - 469
@@ -899,11 +907,11 @@ again, because the shared memory was taken by other runs (``sbr_fe`` was started
      - 0.33 GB
      - ``SBR_UNITS=foe``
    * - ``sbr_cpr``
-     - 4,837,413
+     - 4,837,353
      - 497,544
-     - -234.8 (fails)
-     - 16.2 min
-     - 1.0 GB (timing)
+     - 35.6
+     - 13.8 min
+     - 1.0 GB summed
      - in steps, see ``sbr_cpr`` below
    * - ``sbr_fs`` (metro)
      - 1,629,067
@@ -984,32 +992,140 @@ budgets. The campus run (31 taps) took 76 minutes and has its worst path on the 
 (219.5 ps). Its tap class ``sbr_eqa_taps`` keeps 48.1 ps on its own with the port budgets and
 746.3 ps from register to register.
 
-``sbr_cdc`` at P = 64 was taken by pass, because its elaboration needs 8 GB that the shared
-machine did not have free (see Not run). Each polarization passes through ``sbr_cdc_feed``, the
-forward transform ``sbr_cdc_xform``, the multiply by the coefficients ``sbr_cdc_binmul``, the
-inverse transform (``sbr_cdc_xform`` with ``INVERSE`` 1 and 10-bit outputs) and
-``sbr_cdc_unload``. At P = 64 both polarizations use the same parameters, so each transform is
-one set of classes. The forward transform has the parameters it has in the unit by default, and
-was run as
+``sbr_cdc`` at P = 64 was timed by pass, because the elaboration of the whole unit needs about
+9 GB, which the shared machine did not have free during these runs (see Not run). Each
+polarization passes through ``sbr_cdc_feed``, the forward transform ``sbr_cdc_xform``, the multiply
+by the coefficients ``sbr_cdc_binmul``, the inverse transform (``sbr_cdc_xform`` with ``INVERSE`` 1
+and 10-bit outputs) and ``sbr_cdc_unload``, and both polarizations read the coefficient banks
+``sbr_cdc_bank``. At P = 64 both polarizations use the same parameters, and every pass but the
+inverse transform has its default parameters in the unit, so each pass was run once as the top:
 
 .. code-block:: sh
 
-   SBR_UNITS=cdc SBR_TOP=sbr_cdc_xform SBR_JOBS=2 SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+   SBR_UNITS=cdc SBR_TOP=<pass> SBR_JOBS=3 SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
 
-Its elaboration took 26 s with 1.96 GB and gave 253 classes in 6,153 instances: eight parallel
-stages (``sbr_cdc_par``) of 256 lanes each, with their rotators (``sbr_cdc_rot``) and twiddle
-multipliers (``sbr_cdc_twmul``). The netlists took 11.3 minutes with at most 0.36 GB in one
-process. The timing took 35 minutes with at most 2.0 GB. The forward transform has 2,342,086 cells and
-434,044 flip-flops and meets timing with 411.3 ps, from register to register in a constant
-twiddle multiplier (``sbr_cdc_twmul_v53``, ``a_im_s1`` to ``ii_s2``), and 73.8 ps of hold. Its top
-keeps 498.4 ps with the port budgets and 866.3 ps from register to register, and the parallel
-stages, which have no register of their own, keep 367.0 ps or more from their inputs.
+with ``SBR_PARAMS="INVERSE=1 OUTW=10"`` added for the inverse transform. The unit top was then
+timed with every pass as a timing model:
 
-The inverse transform (``SBR_PARAMS="INVERSE=1 OUTW=10"``) gave 256 classes, and its netlists
-took 12.7 minutes. Its timing was stopped after 191 of the 256 classes, the lowest of which,
-twiddle multiplier ``sbr_cdc_twmul_v86``, keeps 417.2 ps, to leave the machine to the runs
-above. ``sbr_cdc_binmul``, ``sbr_cdc_feed``, ``sbr_cdc_unload``, the coefficient banks and the
-unit top were not synthesized at P = 64, so the unit has no P = 64 figure.
+.. code-block:: sh
+
+   SBR_UNITS=cdc SBR_MODELS="sbr_cdc_xform sbr_cdc_binmul sbr_cdc_feed sbr_cdc_unload sbr_cdc_bank" \
+     SBR_JOBS=3 SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+
+The passes ran one after the other at a load average of 13 to 19 on 8 cores. They do not contain
+the unit top, so their figures hold for the corrected top described below. Cells and
+flip-flops are those of one instance, and the slack is the worst of the pass (its top with the
+port budgets and every class from register to register).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Instances
+     - Cells
+     - Flip-flops
+     - Worst setup slack (ps)
+     - Worst hold slack (ps)
+     - Run time
+     - Peak memory
+   * - ``sbr_cdc_feed``
+     - 2
+     - 13,057
+     - 8,960
+     - 1,318.1
+     - 73.8
+     - 39 s
+     - 0.24 GB
+   * - ``sbr_cdc_xform``, forward
+     - 2
+     - 2,342,086
+     - 434,044
+     - 411.3
+     - 73.8
+     - 19.9 min
+     - 2.0 GB
+   * - ``sbr_cdc_binmul``
+     - 2
+     - 1,077,760
+     - 76,288
+     - 496.4
+     - 90.1
+     - 2.9 min
+     - 0.32 GB
+   * - ``sbr_cdc_xform``, inverse
+     - 2
+     - 2,204,746
+     - 423,487
+     - 417.2
+     - 73.8
+     - 40.5 min
+     - 2.0 GB
+   * - ``sbr_cdc_unload``
+     - 2
+     - 2,560
+     - 2,560
+     - 1,355.0
+     - 90.1
+     - 23 s
+     - 0.18 GB
+   * - ``sbr_cdc_bank``
+     - 1
+     - 63,408
+     - 18,432
+     - 1,014.0
+     - 102.7
+     - 74 s
+     - 0.41 GB
+   * - Unit top, its own logic
+     - 1
+     - 451
+     - 220
+     - 993.0
+     - 67.2
+     - 36 s
+     - 0.60 GB
+   * - ``sbr_cdc``, the unit
+     - 1
+     - 11,344,277
+     - 1,909,330
+     - 411.3
+     - 67.2
+     - 66 min
+     - 2.0 GB
+
+Each transform has 6,153 instances in its own run: eight parallel stages (``sbr_cdc_par``) of
+256 lanes each, with their rotators (``sbr_cdc_rot``) and twiddle multipliers
+(``sbr_cdc_twmul``), in 253 classes for the forward and 256 for the inverse transform. The worst
+path of the forward transform runs from register to register in a constant twiddle multiplier
+(``sbr_cdc_twmul_v53``, ``a_im_s1`` to ``ii_s2``, 411.3 ps), and that of the inverse transform
+in another (``sbr_cdc_twmul_v86``, ``a_im_s1`` to ``ir_s2``, 417.2 ps). Both transform tops keep
+498.4 ps with the port budgets, and 866.3 ps (forward) and 816.0 ps (inverse) from register to
+register. The parallel stages have no register of their own and keep 367.0 ps (forward) and
+322.3 ps (inverse) or more from their inputs with the input budget. The bin multiply has its
+worst path in ``sbr_cmul``, from the coefficient register ``b_re_s1`` to the product ``rr_s2``
+(496.4 ps). The banks keep 1,014.0 ps from the input ``wr_addr`` to the bank registers with the
+input budget and 1,910.3 ps from register to register. At P = 64 a block arrives in one cycle, so
+the feed, the unload and the bank read have no phase select.
+
+The unit meets timing at P = 64 with 411.3 ps, on the path of the forward transform above, and
+67.2 ps of hold in the ack delay line of the unit top. The unit top keeps 993.0 ps with the port
+budgets and the real arcs of the passes. Its worst path runs from the output of the bin multiply
+to the parallel stage 0 of the inverse transform, and the next from the input ``cdg_wr_addr`` to
+the banks (1,010.6 ps). The run time of the unit is the sum of the runs above.
+
+Six twiddle multiplier classes have nets over the 320 ps slew limit of the library: four in the
+forward transform (``sbr_cdc_twmul_v3``, ``_v28``, ``_v49`` and ``_v60``) and two in the inverse
+transform (``sbr_cdc_twmul_v6`` and ``_v79``), by at most 69.0 ps. The timing above includes
+these slews. abc does not fix them, and the layout flow buffers such nets. No other class has a
+slew or capacitance violation apart from the unbuffered reset.
+
+The first run of the unit top found that ``sbr_cdc`` lost its bank swap and valid logic in
+synthesis at P = 64. The feed and read phase counters have one value at P = 64 and were
+registers written only in their reset branch, which ``read_slang`` reads as undefined. Synthesis
+then took ``block_last`` as constant 0, so the swap request never reached the active bank and
+``cdc_valid`` was tied low. The simulators keep such a register at its reset value, so no test saw
+it. The counters now exist only where a block takes more than one cycle, and the phases are
+constant 0 at P = 64. The figures above are from the corrected RTL.
 
 ``sbr_cpr`` had not finished synthesis at any size. Its phase search ``sbr_cpr_bps`` was one class
 with every test phase of both search stages, 2,048 multipliers of 10 x 9 bits and 1,024 squarers in
@@ -1192,11 +1308,11 @@ with ``SBR_TOP=<class>`` and ``metro_p64`` as for the slip detector below.
      - 807.6
      - 73.8
    * - ``sbr_cpr_unwrap``
-     - 1,906
-     - 190
-     - 526.0
-     - 1,105.2
-     - 113.0
+     - 1,793
+     - 193
+     - 470.4
+     - 964.4
+     - 79.4
    * - ``sbr_cpr_pilot``
      - 1,224
      - 145
@@ -1204,10 +1320,10 @@ with ``SBR_TOP=<class>`` and ``metro_p64`` as for the slip detector below.
      - 1,170.9
      - 67.2
    * - ``sbr_cpr_cmt``
-     - 1,003
+     - 1,045
      - 118
-     - 9.6
-     - 545.1
+     - 139.9
+     - 663.9
      - 89.4
    * - ``sbr_cpr_gather`` (40-bit lanes)
      - 67,070
@@ -1235,9 +1351,10 @@ hold, the unit top and the two window collections after them:
 
 The elaboration took 59 s with 0.8 GB and gave 31 classes. The class syntheses took 9.7 minutes
 in all with at most 0.47 GB in one process (``sbr_cpr_gather``) and 0.66 GB summed, and the
-timing 6.5 minutes with at most 1.0 GB. The unit has 4,837,413 cells and 497,544 flip-flops and
-fails timing at P = 64 on the paths below, all of which end in the Y offset registers
-``offset_q`` and ``offset_acc`` of ``sbr_cpr_unwrap``.
+timing 6.5 minutes with at most 1.0 GB. Before the change of the offset update described below,
+the unit had 4,837,413 cells and 497,544 flip-flops and failed timing at P = 64 on the paths
+below, all of which ended in the Y offset registers ``offset_q`` and ``offset_acc`` of
+``sbr_cpr_unwrap``. The last column gives the slack of the same start and end after the two changes described below.
 
 .. list-table::
    :header-rows: 1
@@ -1245,36 +1362,104 @@ fails timing at P = 64 on the paths below, all of which end in the Y offset regi
    * - Start
      - End
      - Timed in
-     - Setup slack (ps)
+     - Setup slack before (ps)
+     - Setup slack after (ps)
    * - ``seq_cpr_en`` (unit input, 625 ps budget)
      - ``offset_q`` through ``u_unwrap/enable``
      - ``sbr_cpr``
      - -234.8
+     - 1,074.8
    * - ``out_coarse_x[1]`` of the first engine (a register of ``sbr_cpr_bps``)
      - ``offset_q`` through ``u_unwrap/est_coarse_x[1]``
      - ``sbr_cpr``
      - -82.7
+     - 1,003.5
    * - ``offset_q[1]``
      - ``offset_q[4]``
      - ``sbr_cpr_unwrap``
      - -102.7
+     - 970.9
    * - ``est_coarse_x[1]`` (class input, 625 ps budget)
      - ``offset_q[4]``
      - ``sbr_cpr_unwrap`` alone
      - -605.9
+     - 482.4
 
-At P = 64 a beat can finish three windows, and ``sbr_cpr_unwrap`` takes them one after the other
-in one cycle. For each window it forms the residual of the coarse estimates less the offset so
-far, adds it to the 10-bit accumulator and, at the 64th window, adds the rounded mean to the 5-bit
-offset that the next window of the same beat uses. The three steps in series take 45 cells and
-2,081 ps after the register from ``offset_q[1]`` to ``offset_q[4]``. At P = 8 a beat finishes one window and
-the unit meets timing. The P = 64 figures of ``sbr_cpr_unwrap`` in the table of P-dependent
-classes above (526.0 ps and 1,105.2 ps, 190 flip-flops) were measured on an earlier revision of
-the class, before the Y offset was held over a whole turn, and the class now has 193 flip-flops.
-Every other class of the unit meets timing. The lowest is the coarse phase class with the
-constants of c = 0 (35.6 ps, as at P = 8), the engine top keeps 277.3 ps, the window collection
-``sbr_cpr_gather`` 279.1 ps with its port budgets and the commit unit ``sbr_cpr_cmt`` 9.6 ps with
-its port budgets and 545.1 ps from register to register.
+At P = 64 a beat can finish three windows, and ``sbr_cpr_unwrap`` took them one after the other
+in one cycle. For each window it formed the residual of the coarse estimates less the offset so
+far, added it to the 10-bit accumulator and, at the 64th window, added the rounded mean to the
+5-bit offset that the next window of the same beat used. The three steps in series took 45 cells
+and 2,081 ps after the register from ``offset_q[1]`` to ``offset_q[4]``. ``seq_cpr_en`` gated the
+first condition of every window and so headed the same chain. At P = 8 a beat finishes one window
+and the unit met timing.
+
+Every window of a beat is now measured against the offset held at the start of the beat, and the
+offset moves at most once per beat. The residuals of the windows are formed side by side, and
+their sums up to the 64th window and after it go to the rounded mean and to the new accumulator.
+The 64th window is found by comparing the window count with 63 less the number of earlier windows
+of the beat. The lock counts are formed from the run lengths held at the start of the beat and the
+number of good and bad windows in it, in place of up to three 5-bit increments in series. The
+enable gates only the history entries, the report and the next state. No register is added. A
+window of the same beat that follows the 64th is therefore measured against the offset before the
+move, which the unit specification (Polarization offset) and the reference model follow. A Yosys
+equivalence check of every register (``equiv_make``, ``equiv_simple``, ``equiv_induct``), run
+once outside the make targets, found the class equal to the former one at P = 8, and at P = 32
+and 64 equal to the former one with only its residual changed to use the offset of the start of
+the beat.
+
+Alone at P = 64 (``SBR_UNITS=cpr SBR_TOP=sbr_cpr_unwrap SBR_PARAMS="P=64" SBR_SYN_DIR=build/syn
+bash syn/synth.sh metro_p64``, 16 s) the class now has 1,793 cells and 193 flip-flops. It keeps
+470.4 ps with its port budgets, from ``done[0]`` to ``offset_q[4]``, and 964.4 ps from register to
+register, from ``offset_q[0]`` to ``offset_q[4]`` through 24 cells. From ``enable`` it keeps
+1,080.3 ps with the port budget. At P = 8 (the whole-unit runs below) the class has 966 cells and
+keeps 706.0 ps with its port budgets and 1,207.9 ps from register to register.
+
+The whole unit was run again at P = 64 after the change, with the elaboration first and then
+the class syntheses and the timing together:
+
+.. code-block:: sh
+
+   SBR_UNITS=cpr SBR_STEPS=elab SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+   SBR_UNITS=cpr SBR_JOBS=2 SBR_STEPS="synth time" SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+
+The elaboration took 46 s with 0.79 GB, and the syntheses and the timing 16.4 minutes with at most
+1.0 GB summed. The unit had 4,837,311 cells and 497,544 flip-flops. No path to the offset
+registers failed any more, and from ``seq_cpr_en`` the worst path now ends at the enable of the
+slip detector ``u_slip_x`` (537.5 ps). The unit still failed by 11.4 ps with its port budgets, from
+the beat index ``foe_index[0]`` into the commit unit ``u_cmt``, which needed its input 1,448.5 ps
+before the clock edge. This is the path of the commit unit alone (9.6 ps with its port budgets),
+with the load of the four destinations of ``foe_index[0]`` in the unit top, and it was hidden
+behind the offset path before.
+
+The commit unit forms, for each of the 65 lanes, the sign of the beat index plus the lane less the
+switch index. It subtracted the two 32-bit indices, which abc maps as a ripple chain of about
+960 ps from ``foe_index[0]``, added each lane and took the OR of the 65 results. It now subtracts
+the low seven bits on their own and, in parallel, the upper 25 bits in three versions, with -1, 0
+and +1 added. The borrow of the low part and the carry of the lane into bit 7 pick one of the three
+signs for each lane, because a lane adds less than 2^7. The commit unit computes exactly as before,
+proved for every register at P = 8 and 64 by the same kind of equivalence check, and ``cpr_p8``,
+``cpr_p64`` and ``cpr_loop_p8`` pass with it. A first form, which took the sign of each lane from the
+carry out of the low seven bits of the full difference and decided the switch from the two end
+lanes, kept only -38.5 ps alone, because abc, which does not see the input budget, chained the
+full subtraction further. Alone at P = 64 (``SBR_TOP=sbr_cpr_cmt SBR_PARAMS="P=64"``) the class now
+keeps 139.9 ps with its port budgets and 663.9 ps from register to register, with 1,045 cells.
+
+The whole unit run in the same two steps with both changes (13.8 minutes in all, at most 1.0 GB
+summed) meets timing at P = 64 with 4,837,353 cells and 497,544 flip-flops. Its worst path is in
+the coarse phase class with the constants of c = 0 (35.6 ps, as at P = 8) and its worst hold slack
+is 43.1 ps. The unit top keeps 118.1 ps with its port budgets, from ``foe_index[7]`` into
+``u_cmt``, and 434.6 ps from register to register. The engine top keeps 277.3 ps, the window
+collection ``sbr_cpr_gather`` 279.1 ps with its port budgets, the unwrap 964.4 ps and the commit
+unit 663.9 ps from register to register. The elaboration took 51 s with 0.79 GB.
+
+At P = 8 the whole unit with both changes (``SBR_UNITS=cpr SBR_JOBS=2 SBR_SYN_DIR=build/syn bash
+syn/synth.sh metro_p8``, 4.5 minutes, 0.69 GB) meets timing with 1,424,997 cells and 142,869
+flip-flops, 67 cells fewer than before. The worst path is still in the coarse phase class of c = 0
+(35.6 ps) and the worst hold slack is 43.1 ps. The unit top keeps 207.3 ps with its port budgets
+(137.6 ps before), again from ``foe_index[7]`` into ``u_cmt``. The unwrap has 966 cells and keeps
+706.0 ps with its port budgets, and the commit unit 224.3 ps (153.3 ps before). With only the
+unwrap changed, the unit had 1,425,042 cells and the same worst setup and hold slack (6.2
+minutes, 0.69 GB).
 
 ``sbr_dmap`` at P = 64 failed by 36.0 ps with the earlier RTL (837,180 cells). The path started at
 the gain registers ``gain_x_d2`` and ``gain_y_d2`` in the unit top, each bit of which drove the
@@ -1368,7 +1553,10 @@ units as black boxes. Each check was run as a job of its own, for example
 
 with the checks that need over 1.5 GB run in the memory slot of the shared machine. Every check
 that ran is clean: no latch, combinational loop, undriven or multiply driven net. The table
-gives the wall-clock time (minutes and seconds) and the largest resident set.
+gives the wall-clock time (minutes and seconds) and the largest resident set. The ``sbr_cdc``
+check (``SBR_UNITS=cdc make elab-full BUILDS=metro_p64``) ran on the RTL before the correction
+of its phase counters (``sbr_cdc`` under Units at P = 64) and passed with the undefined counters,
+which this check does not flag. It was not run again after the correction.
 With its units as black boxes the campus top (``SBR_UNITS=top bash syn/elab.sh campus_p64``)
 holds the nine unit instances and one register. Its check was run in a slot of 8 GB, the size of
 the metro check, and took 0.78 GB.
@@ -1383,7 +1571,7 @@ the metro check, and took 0.78 GB.
      - 0:23, 0.50 GB
      - 0:26, 0.50 GB
    * - ``sbr_cdc``
-     - not run
+     - 4:20, 8.92 GB
      - (none)
    * - ``sbr_cdg``
      - 0:01, 0.05 GB
@@ -1419,12 +1607,13 @@ the metro check, and took 0.78 GB.
 Not run
 ~~~~~~~
 
-- ``sbr_cdc`` whole at P = 64. Its elaboration takes 8 GB and about 9 minutes and gives 514
-  classes in 25,644 instances, 236 of them constant twiddle multipliers and 245 rotators. A run
-  of all classes in one Yosys process was stopped after 33 minutes in the coarse passes, before
-  technology mapping. The run in steps (``SBR_UNITS=cdc SBR_STEPS=elab``, then ``SBR_STEPS=synth``
-  and ``SBR_STEPS=time``) waited 50 minutes for 8 GB of the shared machine and was withdrawn, and
-  the unit was taken by pass instead (``sbr_cdc`` above).
+- ``sbr_cdc`` whole at P = 64, with every class in one run. The read of the unit by ``make
+  elab-full`` took 8.92 GB, and the elaboration with the hierarchy kept was not measured. The run
+  in steps (``SBR_UNITS=cdc SBR_STEPS=elab``, then ``SBR_STEPS=synth`` and ``SBR_STEPS=time``) waited
+  83 minutes for 9 GB of the shared machine. The slot then went to the ``make elab-full`` check,
+  because the synthesis and timing of the whole unit would not have finished in the time left, so
+  the unit was timed by pass (``sbr_cdc`` above). The passes and the unit top were therefore synthesized in separate runs,
+  and abc may map a class differently in a run of the whole unit.
 - The timing of metro ``sbr_tr`` at P = 64 with the frequency condition of the lock indicator.
   Its 23 class netlists were written again with the current RTL
   (``SBR_UNITS=tr SBR_JOBS=3 SBR_STEPS=synth``, 13.8 minutes, at most 2.19 GB in one process), but
@@ -1435,7 +1624,7 @@ Not run
   written (``sbr_tr`` above).
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
-- The ``make elab-full`` check of ``sbr_cdc``, whose elaboration with the hierarchy kept already
-  takes 8 GB.
+- A simulation of ``sbr_cdc`` at P = 64 with the corrected phase counters. No unit test runs the
+  compensator at P = 64, and the P = 64 harness was not rebuilt.
 - Timing with wire load or parasitics in ``make synth``. The layout flow is the only check with
   placement, clock tree and routing.

@@ -84,7 +84,7 @@ not the system one.
 | `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records; `VARIANT=campus make target1` for campus (outside CI, about 20 minutes each) |
 | `make test-campus` | The top-level tests on the campus build (outside CI, about 15 minutes) |
 | `bash dv/model/run_closed_loop.sh sweep FIRST LAST` | The receiver and control models in a closed loop on the campus DGD channel of `make test-campus` at +-1,000 ps/nm, seeds FIRST to LAST, with a count of the runs in TRACK by cycle 32,000 (about 4 s per run; other arguments run one channel with its events printed) |
-| `make test-p64` | Model, error-rate and loop tests on the metro and campus builds at P = 64 (outside CI: about 45 minutes of builds and over an hour of runs) |
+| `make test-p64` | Model, error-rate and loop tests on the metro and campus builds at P = 64 (outside CI: on this release 32 and 15 minutes of builds, then 154 s and 217 s of runs with `P64_JOBS=4`) |
 | `make elab-full` | The elaboration check on all four shipped builds, the P = 64 ones unit by unit with the top checked against black-box units (outside CI) |
 | `make synth` | Bottom-up synthesis and OpenSTA timing of the P = 64 builds, unit by unit (hours; outside CI) |
 | `make pnr`, `make gate` | The stock OpenROAD flow on one unit at P = 8 (`SBR_UNIT`, `sbr_ctl` by default; `SBR_TOP` and `SBR_PARAMS` pick one module of the unit), then the reset check and own test of the routed netlist in Icarus (outside CI, 1.5 to 2 hours); `bash syn/pnr/gate.sh <piece> rtl` runs the same checks on the RTL |
@@ -107,7 +107,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 
 | Check | Result | Measured by |
 | --- | --- | --- |
-| Unit tests (18 under `dv/unit`, for timing recovery, adaptation, carrier phase, the dispersion compensator and control) | all pass; every output is compared in every cycle with the classes of `dv/model` through DPI-C, the control unit with its cycle model (`CtlUnit`), which found a commit sent in the cycle in which the grid was lost or a soft reset began (fixed, `ctl_grid_drop_p8`, `ctl_reset_send_p8`). Carrier phase: an offset drift across the 7/0 boundary of K, a swap and a conjugation of the link in traffic, two slips in one cycle, N = 7 at the hold limit and a reset with offset state give no error and every output equal to the model (`cpr_p8`, `cpr_p64`) | `make test` |
+| Unit tests (18 under `dv/unit`, for timing recovery, adaptation, carrier phase, the dispersion compensator and control) | all pass; every output is compared in every cycle with the classes of `dv/model` through DPI-C, the control unit with its cycle model (`CtlUnit`), which found a commit sent in the cycle in which the grid was lost or a soft reset began (fixed, `ctl_grid_drop_p8`, `ctl_reset_send_p8`). Carrier phase: an offset drift across the 7/0 boundary of K, a swap and a conjugation of the link in traffic, two slips in one cycle, N = 7 at the hold limit and a reset with offset state give no error and every output equal to the model, and the Y offset, its accumulator and its window count equal the model after every edge, with 7 windows at P = 64 that follow an offset move in their own beat (`cpr_p8`, `cpr_p64`) | `make test` |
 | Unit cases of the front end, frequency estimator, coefficient generator, demapper, equalizer and frame sync at the top level (42 in `tests/cases/units.txt`) | all pass, each against the reference model at the unit boundaries and a stated result | `make test` |
 | Channel model self-checks | all pass | `make test` (`dv/top/run_top.sh`) |
 | Top-level unit-boundary comparison against the reference model | all ten units match bit-exactly on a DP-QPSK run to tracking | `make test` (`top_model_*`) |
@@ -132,17 +132,18 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | False slips, DP-QPSK at 7.3 dB | 6 in 4,800 frames, 1.25e-3 per frame, below 2.47e-3 at 95 % confidence, every frame in sequence | `make slips` |
 | Campus dispersion 0, +-500 and +-1,000 ps/nm | first frame after 138,648 to 182,872 symbols (limit 2^18), every LLR beat equal to the model | `make test` (`top_campus_cd_p500`, `top_campus_cd_p1000`), `make test-campus` |
 | Campus at +-1,000 ps/nm with 2.5 symbols of differential group delay (lag 15), seven seeds | timing locked on the determinant detector in all seven, five acquire within 2^18 symbols (first frame after 156,208 to 249,152 symbols) with every LLR beat equal to the model, two miss (listed) | `make test-campus` (`top_campus_cd_dgd_*`, each run alone with `dv/top/run_top.sh --one`) |
-| Top level at P = 64, metro | with this release's RTL before the frame-sync and sequencer changes for campus differential group delay, only target 1 and target 4 ran (rows below and above). On the RTL before this release's carrier-phase, front-end and timing changes: ten units equal to the model over 14,000 cycles, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.147 dB and DP-16QAM 0.187 dB over 8 frames, +-200 ppm pass, worst first frame 232,064 symbols (`top_p64_acquisition`). The loop tests, the model +-200 ppm runs and the campus build did not run (listed). The harness build needs 7.6 GB for Verilator (13 minutes), which it holds while the model compiles; at `OPT_FAST=-O1` the two compilers took up to 3.7 GB each and 47 minutes at a load average of 20 to 26 | `make test-p64` (metro part) |
-| Target 4 at P = 64, metro | with the overlapped scan fill, before the frame-sync and sequencer changes for campus differential group delay: seeds 1 and 2 of the scan at -3,700, +1,200 and +4,900 ps/nm and seed 3 at -3,700 ps/nm pass, worst 1,400,384 symbols (limit 2^21), the scan choosing the nearest candidate or, at +1,200 ps/nm, its neighbour; seeds 6 to 8 of every known-dispersion point (30 runs) pass, worst 228,160 symbols (limit 2^18). On the RTL before this release's carrier-phase, front-end and timing changes seeds 1 to 5 of every known-dispersion point passed, worst 236,480 symbols. Seeds 3 to 8 of the other scan runs were not run | `P=64 bash dv/top/run_top.sh --one <name>` on the tests of group `target4_p64` (`make target4`) |
+| Top level at P = 64, metro | on this release's last RTL: ten units equal to the model over 14,000 cycles at 0 and +-200 ppm, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.155 dB and DP-16QAM 0.191 dB over 8 frames, +-200 ppm pass, worst first frame 232,064 symbols (`top_p64_acquisition`), `top_p64_loops_m200` passes and `top_p64_loops_p200` fails on a timing pull-in of 19,008 symbols against 2^14 (listed), 39 passed and 1 failed in 154 s at four jobs. The harness build, verilated and compiled in two steps, took 32 minutes with a peak of 7.6 GB in Verilator | `make test-p64` (metro part, run as `HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh metro` on the harness of `VARIANT=metro P=64 bash dv/top/run_top.sh --build-only`) |
+| Target 4 at P = 64, metro | on this release's last RTL all 104 runs of `target4_p64` pass. Seeds 1 to 8 of the ten known-dispersion points (80 runs): worst 236,480 symbols (limit 2^18, DP-QPSK at 0 ps/nm). Seeds 1 to 8 of the scan at -3,700, +1,200 and +4,900 ps/nm (24 runs): worst 1,400,384 symbols (limit 2^21), the scan choosing the nearest candidate or, at +1,200 ps/nm with seven seeds, its neighbour | `HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh target4_p64`, the P = 64 metro part of `make target4` |
+| Top level and target 4 at P = 64, campus | on this release's last RTL: eight units equal to the model over 14,000 cycles at 0 and +-200 ppm, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.106 dB and DP-16QAM 0.184 dB over 8 frames, +-200 ppm pass, worst first frame 210,112 symbols (`top_campus_p64_acquisition`, off the known failures), 32 passed. `target4_campus_p64`: 8 of 8 runs at 0 ps/nm pass (worst 203,264 symbols, limit 2^18), and all 16 runs at +-1,000 ps/nm stall in CPR (listed). The harness build took about 15 minutes with a peak of 2.6 GB | `HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh campus` (campus part of `make test-p64`), `HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh target4_campus_p64` (`make target4`) |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
 | Line and branch coverage and the cover points of the test plan | every unit at 90.5 % of lines or more and 91.2 % of branches or more (goal 90 %; the lowest is `sbr_cpr`, all RTL 97.9 % of lines and 96.4 % of branches), the units with a testbench from their P = 8 unit tests and the other six and `rtl/common` from the metro top-level harness; 24 of 25 cover points hit, the last listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`) |
 | Formal proofs | the interpolator emits one symbol per NCO symbol interval in order (P = 2, unbounded) and the elastic buffer conserves symbols in order with bounded fill and delay (abc pdr, unbounded); no compensator block mixes coefficient banks and a swap takes effect at one block boundary for both polarizations (P = 8, transform replaced by its tag path, unbounded); every used LLR of the demapper lane has the sign of the hard decision and is never zero, for both modulations (unbounded, level bits with gains below 4,096); register port answers every request once; one commit in flight, each applied once. The same properties run as concurrent assertions in the Verilator tests | `make formal` |
 | Mutants, 30 one-line faults over all eleven units | 24 killed, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`). m10 is killed by `top_reset_pulse_dmap`, a short `rst_n` pulse under traffic at the demapper. Mutants of the six units without a testbench run against top-level tests, each on a rebuilt harness | `make mutants`, `make mutant-proofs` |
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
-| Elaboration at P = 64 | unit checks clean for every unit of both builds except `sbr_cdc` (not run), the largest `sbr_cpr` (5.8 minutes, 4.0 GB) and campus `sbr_eq` (112 s, 2.8 GB); campus whole build clean (17 minutes, 13.5 GB); top with black-box units clean in metro (318 s, 6.1 GB) and campus (5 s, 0.78 GB) | `make elab-full` (`SBR_UNITS=<unit>`, `doc/implementation.rst`) |
+| Elaboration at P = 64 | unit checks clean for every unit of both builds, the largest metro `sbr_cdc` (4.3 minutes, 8.9 GB, before the correction of its phase counters), `sbr_cpr` (5.8 minutes, 4.0 GB) and campus `sbr_eq` (112 s, 2.8 GB); campus whole build clean (17 minutes, 13.5 GB); top with black-box units clean in metro (318 s, 6.1 GB) and campus (5 s, 0.78 GB) | `make elab-full` (`SBR_UNITS=<unit>`, `doc/implementation.rst`) |
 | Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps. The timing-loop piece (`sbr_tr_loop`, before the frequency condition of the lock indicator): 5,437 cells, setup 570.6 ps, hold 12.8 ps (slow) and 30.7 ps (fast). One frame-sync lane (`sbr_fs_lane`): 14,628 cells, setup 495.3 ps, hold 83.8 ps (slow) and 51.2 ps (fast). The singularity detector of the adaptation (`sbr_eqa_sing`): 10,175 cells, setup 332.8 ps (slow) and 950.9 ps (fast), hold 12.6 ps (slow) and 28.9 ps (fast). The cordic of the frequency estimator (`sbr_foe_angle`): 11,813 cells, setup 741.2 ps (slow) and 1,151.7 ps (fast), hold 36.5 ps (slow) and 30.5 ps (fast). One radix-2^3 group lane of the compensator (`sbr_cdc_group`): 14,091 cells, setup 468.4 ps (slow) and 1,037.1 ps (fast), hold 26.3 ps (slow) and 27.5 ps (fast). One group of eight complex products of the equalizer filter (`sbr_eq_group`): 26,739 cells, setup 187.8 ps (slow) and 888.7 ps (fast), hold 79.8 ps (slow) and 40.7 ps (fast). All with every net routed and no routing or antenna violation, and both gate-level checks pass on the routed netlists of the last six. One front-end lane (`sbr_fe_lane`) stopped after global routing with 49,017 cells, setup 427.1 ps (slow) and 1,001.3 ps (fast), hold 64.7 ps (slow) and 27.6 ps (fast) on global-routing parasitics (`syn/pnr/grt_corners.tcl`), and has no routed netlist (listed). The piece of the carrier phase is not laid out (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
-| Synthesis and timing at 480 MHz, slow corner | every unit at P = 64 in one table (`doc/implementation.rst`, Units at P = 64). Met by `sbr_fe`, `sbr_cdg`, `sbr_tr` metro (342.3 ps, before the frequency condition of the lock indicator, with which `sbr_tr_lf` alone keeps 279.0 ps), `sbr_eq` (metro 314.3 ps, campus 55.2 ps), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_foe` (424.2 ps), `sbr_fs` (276.2 ps in both), `sbr_dmap` (278.0 ps) and `sbr_ctl` (483.8 ps). `sbr_cpr` fails by 234.8 ps (4,837,413 cells, listed). `sbr_cdc` is not run whole, and its forward transform alone meets timing with 411.3 ps (2,342,086 cells). Campus `sbr_tr` has every class synthesized (`sbr_tr_lag` in 28 minutes with 5.8 GB) and every class but `sbr_tr_lag`, `sbr_tr_ted` and the top timed (listed). Every unit at P = 8, `sbr_cpr` with 35.6 ps and 1,425,064 cells. `SBR_JOBS`, `SBR_STEPS` and `SBR_CLASSES` split a run into steps and class syntheses | `make synth` |
+| Synthesis and timing at 480 MHz, slow corner | every unit at P = 64 in one table (`doc/implementation.rst`, Units at P = 64). Met by `sbr_fe`, `sbr_cdc` (411.3 ps, 11,344,277 cells, timed by pass with the passes as models of the unit top), `sbr_cdg`, `sbr_tr` metro (342.3 ps, before the frequency condition of the lock indicator, with which `sbr_tr_lf` alone keeps 279.0 ps), `sbr_eq` (metro 314.3 ps, campus 55.2 ps), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_foe` (424.2 ps), `sbr_fs` (276.2 ps in both), `sbr_dmap` (278.0 ps), `sbr_ctl` (483.8 ps) and `sbr_cpr` (35.6 ps, 4,837,353 cells, after the Y offset update and the commit switch were restructured). Campus `sbr_tr` has every class synthesized (`sbr_tr_lag` in 28 minutes with 5.8 GB) and every class but `sbr_tr_lag`, `sbr_tr_ted` and the top timed (listed). Every unit at P = 8, `sbr_cpr` with 35.6 ps and 1,424,997 cells. `SBR_JOBS`, `SBR_STEPS` and `SBR_CLASSES` split a run into steps and class syntheses, and `SBR_MODELS` times a unit from the runs of its modules | `make synth` |
 | CI on a clean clone | on this release's RTL, with an empty home folder and an empty compiler cache, beside one layout run: lint of the four builds, elaboration, formal and coverage pass, the tests give 234 passed, 0 failed and 1 known failure (`top_monitor_16qam_20`), the coverage report 36 passed and 1 known (`cover_commit_outage_late`), and 24 of 30 mutants are killed with none unresolved; 2,427 s in all (tests 1,170 s, lint 1,206 s beside them, mutants after them) | `.ci/run` |
 
 ## Known issues
@@ -165,20 +166,31 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   reports by about half its change. No test measures it. The saturation of the slip count is not
   reached by any test.
 
-- At P = 64 only the metro build has run at the top level with this release's RTL, and only target
-  1, seven scan runs of `target4_p64` and seeds 6 to 8 of its known-dispersion points. The model,
-  chain, 8-frame and loop tests of `make test-p64` ran on the RTL before this release's
-  carrier-phase, front-end and timing changes, and 17 of the 24 scan runs have not run. The scan now
-  takes 1,183,232 to 1,184,384 symbols in state CD, as the reference model gives, and the scan runs
-  reach their first frame within 1,400,384 symbols (limit 2^21). The metric window opens in the
-  cycle after the swap acknowledge while the compensator output follows the swap by 89 cycles at P =
-  64, so the first third of each window still carries the previous candidate. With noise the scan
-  chose the second nearest candidate at +1,200 ps/nm (1,290 against 1,120 ps/nm) with both seeds,
-  which the test allows. The campus P = 64 harness was not rebuilt, so `target4_campus_p64` and the
-  campus part of `make test-p64` have not run with this RTL (`top_campus_p64_acquisition` stays
-  listed). At P = 64 the reset settle time (SETTLE, 1,024 cycles) takes 2^16 symbols against 2^14 in
-  the acquisition plan; the worst known-dispersion acquisition keeps 33,984 symbols of margin with
-  this release's RTL (seeds 6 to 8) and kept 25,664 before it (seeds 1 to 5).
+- At P = 64 the campus build does not acquire at +-1,000 ps/nm. In all 16 runs of
+  `target4_campus_p64` at those points (DP-QPSK at 12 dB, CD_TARGET = +-1,000) timing locks, CMA
+  and FOE end, and the sequencer then stays in CPR from 181,440 to 217,984 symbols until the
+  2^18-symbol limit, without a restart. The dispersion tests `top_campus_cd_p1000` and
+  `top_campus_cd_m1000` stall the same way on the campus P = 64 harness with every unit boundary
+  equal to the reference model, so the stall follows the model and is not an RTL difference. The
+  same tests pass at P = 8, `top_campus_cd_p500` and `top_campus_cd_m500` pass on the P = 64
+  harness, and the cause has not been found. The eight runs at 0 ps/nm pass
+  (worst 203,264 symbols).
+- The scan at P = 64 takes 1,182,912 to 1,184,832 symbols in state CD, as the reference model
+  gives, and the scan runs reach their first frame within 1,400,384 symbols (limit 2^21). The
+  metric window opens in the cycle after the swap acknowledge while the compensator output follows
+  the swap by 89 cycles at P = 64, so the first third of each window still carries the previous
+  candidate. With noise the scan chose the second nearest candidate at +1,200 ps/nm (1,290 against
+  1,120 ps/nm) with seven of eight seeds, which the test allows. At P = 64 the reset settle time
+  (SETTLE, 1,024 cycles) takes 2^16 symbols against 2^14 in the acquisition plan, and the worst
+  known-dispersion acquisition of the metro build keeps 25,664 symbols of margin (seeds 1 to 8).
+  Target 1 at P = 64 has run only on the metro build and only before the frame-sync and sequencer
+  changes for campus differential group delay.
+  The carrier-phase unit now measures a window that follows the 64th of the offset count in the
+  same beat against the offset before the move, which at P = 64 has run in `cpr_p64` only and in
+  no top-level test. At P = 8 the two changed modules, `sbr_cpr_unwrap` and `sbr_cpr_cmt`, are
+  proved equal to the former ones (`doc/implementation.rst`). `make lint` has run with them on the
+  P = 8 builds, the two modules alone are clean under Verilator `-Wall` and slang at P = 64, and
+  `make elab-full` of `sbr_cpr` has not run with them.
 - Timing pull-in at P = 64 misses the 2^14 symbols of the acquisition plan in 10 of the 1,440 runs
   of `make tr-pullin-sweep` (reference model at 7.3 dB, slowest 26,496 symbols at +200 ppm with a
   start half a symbol off). The lock bit now rises only when the phase drift is small and the
@@ -186,24 +198,30 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   lock at P = 8 or 64. Two changes for faster pull-in were tried in the model and not kept: a rise
   after the first small error sum instead of the fourth (still 10 runs over 2^14) and a halved
   integral gain until lock (150 runs over 2^14).
-  `tr_p64` (24 pull-ins) and `make test-tr-p64-long` (108, slowest 16,128) pass. Of the top level
-  only `top_model`, the two `top_model_chain` tests, `top_dgd_2p5`, five lines of `target4` and
-  `top_campus_cd_p500` have run with the new rule (`doc/verification.rst`, Timing pull-in sweep),
-  all passing with the same acquisition times as before it.
-- Timing at 480 MHz is not met at P = 64 by `sbr_cpr` (`make synth`, 4,837,413 cells). Its worst
-  path runs from the input `seq_cpr_en` (625 ps budget) into the Y offset registers of
-  `sbr_cpr_unwrap` (-234.8 ps), which take the three windows a beat can finish one after the other
-  in one cycle: -102.7 ps from register to register (`offset_q[1]` to `offset_q[4]`) and -82.7 ps
-  from the `out_coarse_x` register of the first search engine. The unit meets timing at P = 8.
-  `sbr_cdc` has no P = 64 figure: its elaboration needs 8 GB, which was not free, so only
-  its forward transform was timed (411.3 ps, met), the inverse transform was synthesized but not
-  timed to the end, and the multiply, the feed and unload stages and the top were not run.
+  `tr_p64` (24 pull-ins) and `make test-tr-p64-long` (108, slowest 16,128) pass. At the top level
+  `top_p64_loops_p200` (seed 31, +200 ppm, +2 GHz) locks timing after 19,008 symbols and fails on
+  the 2^14-symbol limit of the loop test (listed), while every other check of that run passes with
+  the limit raised. On the RTL before this release's timing changes it locked after 13,248.
+  `top_p64_loops_m200` locks after 13,312 symbols and passes. At P = 8 only `top_model`, the two
+  `top_model_chain` tests, `top_dgd_2p5`, five lines of `target4` and `top_campus_cd_p500` have run
+  with the new rule (`doc/verification.rst`, Timing pull-in sweep), all passing with the same
+  acquisition times as before it.
+- Timing at 480 MHz at P = 64 is not known for campus `sbr_tr`, and `sbr_cdc` is timed by pass.
+  `sbr_cdc` at P = 64 was not synthesized in one run, because its elaboration needs about 9 GB.
+  Each pass was timed on its own and the unit top with the passes as timing models (411.3 ps,
+  met). Six of its twiddle multiplier classes exceed the 320 ps slew limit by up to 69.0 ps
+  before layout. The unit top had lost its bank swap and valid logic in synthesis at P = 64,
+  because its phase counters were registers written only under reset, which `read_slang` reads
+  as undefined. The RTL is corrected, and `cdc_p8`, `cdc_p16`, the bank proof, `top_model`
+  and `top_model_chain_qpsk` pass with it at P = 8 and 16, but no P = 64 simulation and no `make
+  elab-full` check of the unit has run with the correction. The elaboration checks do not flag
+  such a register.
   Campus `sbr_tr` at P = 64 is not timed as a unit: every class is synthesized, `sbr_tr_lag`
   with 5.8 GB, but the timing of `sbr_tr_lag`, `sbr_tr_ted` and the top has not finished. Metro
   `sbr_tr` at P = 64 has not been timed again with the frequency condition of the lock indicator
-  (its netlists were written, the timing was not run). `sbr_tr_det` and `sbr_tr_ted` of metro fail alone by 55.4 ps and 67.3 ps
-  through their input budget from `in_yq` and pass inside `sbr_tr`. `make elab-full` has not run
-  `sbr_cdc`.
+  (its netlists were written, the timing was not run). `sbr_tr_det` and `sbr_tr_ted` of metro
+  fail alone by 55.4 ps and 67.3 ps through their input budget from `in_yq` and pass inside
+  `sbr_tr`.
 - The SNR monitor reads below its stated accuracy at DP-16QAM 20 dB (`top_monitor_16qam_20`): the
   receiver's own noise lowers MON_NVAR by 0.5 to 1.1 dB there, against 0.2 dB allowed.
   `top_monitor_qpsk_12` passes since the Gram-Schmidt step change. MON_CD.SCAN_BEST has no stated
@@ -228,7 +246,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   after a singularity). In the closed loop of the models
   (`dv/model/run_closed_loop.sh sweep 21 44`) 39 of 48 runs at +-1,000 ps/nm reach TRACK by
   cycle 32,000, against 29 before the changes of this release to frame sync and the sequencer.
-  The campus detector at P = 64 has been linted, elaborated and synthesized, but not simulated.
+  The campus detector at P = 64 has been linted and elaborated, and synthesized except its lagged
+  products (`sbr_tr_lag`). It has been simulated at the top level with the lag of +-1,000 ps/nm
+  (`target4_campus_p64`, where timing locks in every run), but not with differential group delay.
 
 - The false-slip rate at the DP-QPSK operating point is not zero: 6 slips in 4,800 frames
   (`make slips`). The run cannot tell a corrected slip of the phase estimate from a false
