@@ -436,8 +436,10 @@ wrote a timing model of 31 MB. The detector keeps
 91.5 ps from ``in_xq[562]`` to ``qcross_s8[4146]``, with the lag shift, the mate difference and the
 product (31 cells, 1,528 ps after the 625 ps budget). Its inputs are the interpolator registers
 ``y_s7``, passed on unchanged by ``sbr_tr_ted`` as for the detector, so the path is timed again in
-``sbr_tr_ted`` and ``sbr_tr`` with their real arrival. Neither of those had been timed when this
-revision was written. The interpolator, the elastic buffer, the NCO, its powers,
+``sbr_tr_ted`` and ``sbr_tr`` with their real arrival. OpenSTA on ``sbr_tr_lag`` wrote these
+reports after 5 minutes and was stopped after 43 minutes at 5.0 GB, before it gave the
+register-to-register slack and the timing model, so ``sbr_tr_ted`` and the unit top were not
+timed. The interpolator, the elastic buffer, the NCO, its powers,
 the two CORDIC classes and the loop filter give the figures of the metro tables, the loop filter
 those with the frequency condition of the lock indicator.
 
@@ -460,7 +462,7 @@ those with the frequency condition of the lock indicator.
      - 1,217,675
      - 53,605
      - -91.5
-     - not finished
+     - not known (stopped)
      - 96.4
    * - ``sbr_tr_det`` (with its eight accumulators)
      - 234,877
@@ -1619,9 +1621,9 @@ Not run
   (``SBR_UNITS=tr SBR_JOBS=3 SBR_STEPS=synth``, 13.8 minutes, at most 2.19 GB in one process), but
   the timing, which took 42 minutes in the earlier run, was not started, so the metro row is the
   earlier run.
-- The timing of ``sbr_tr_lag``, ``sbr_tr_ted`` and the top of campus ``sbr_tr`` at P = 64. Every
-  class has a netlist, and the timing of these three had not finished when this revision was
-  written (``sbr_tr`` above).
+- The timing of ``sbr_tr_ted`` and the top of campus ``sbr_tr`` at P = 64, and the
+  register-to-register slack of ``sbr_tr_lag``. Every class has a netlist, and OpenSTA on
+  ``sbr_tr_lag`` was stopped after 43 minutes without its timing model (``sbr_tr`` above).
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
 - A simulation of ``sbr_cdc`` at P = 64 with the corrected phase counters. No unit test runs the

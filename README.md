@@ -143,7 +143,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
 | Elaboration at P = 64 | unit checks clean for every unit of both builds, the largest metro `sbr_cdc` (4.3 minutes, 8.9 GB, before the correction of its phase counters), `sbr_cpr` (5.8 minutes, 4.0 GB) and campus `sbr_eq` (112 s, 2.8 GB); campus whole build clean (17 minutes, 13.5 GB); top with black-box units clean in metro (318 s, 6.1 GB) and campus (5 s, 0.78 GB) | `make elab-full` (`SBR_UNITS=<unit>`, `doc/implementation.rst`) |
 | Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps. The timing-loop piece (`sbr_tr_loop`, before the frequency condition of the lock indicator): 5,437 cells, setup 570.6 ps, hold 12.8 ps (slow) and 30.7 ps (fast). One frame-sync lane (`sbr_fs_lane`): 14,628 cells, setup 495.3 ps, hold 83.8 ps (slow) and 51.2 ps (fast). The singularity detector of the adaptation (`sbr_eqa_sing`): 10,175 cells, setup 332.8 ps (slow) and 950.9 ps (fast), hold 12.6 ps (slow) and 28.9 ps (fast). The cordic of the frequency estimator (`sbr_foe_angle`): 11,813 cells, setup 741.2 ps (slow) and 1,151.7 ps (fast), hold 36.5 ps (slow) and 30.5 ps (fast). One radix-2^3 group lane of the compensator (`sbr_cdc_group`): 14,091 cells, setup 468.4 ps (slow) and 1,037.1 ps (fast), hold 26.3 ps (slow) and 27.5 ps (fast). One group of eight complex products of the equalizer filter (`sbr_eq_group`): 26,739 cells, setup 187.8 ps (slow) and 888.7 ps (fast), hold 79.8 ps (slow) and 40.7 ps (fast). All with every net routed and no routing or antenna violation, and both gate-level checks pass on the routed netlists of the last six. One front-end lane (`sbr_fe_lane`) stopped after global routing with 49,017 cells, setup 427.1 ps (slow) and 1,001.3 ps (fast), hold 64.7 ps (slow) and 27.6 ps (fast) on global-routing parasitics (`syn/pnr/grt_corners.tcl`), and has no routed netlist (listed). The piece of the carrier phase is not laid out (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
-| Synthesis and timing at 480 MHz, slow corner | every unit at P = 64 in one table (`doc/implementation.rst`, Units at P = 64). Met by `sbr_fe`, `sbr_cdc` (411.3 ps, 11,344,277 cells, timed by pass with the passes as models of the unit top), `sbr_cdg`, `sbr_tr` metro (342.3 ps, before the frequency condition of the lock indicator, with which `sbr_tr_lf` alone keeps 279.0 ps), `sbr_eq` (metro 314.3 ps, campus 55.2 ps), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_foe` (424.2 ps), `sbr_fs` (276.2 ps in both), `sbr_dmap` (278.0 ps), `sbr_ctl` (483.8 ps) and `sbr_cpr` (35.6 ps, 4,837,353 cells, after the Y offset update and the commit switch were restructured). Campus `sbr_tr` has every class synthesized (`sbr_tr_lag` in 28 minutes with 5.8 GB) and every class but `sbr_tr_lag`, `sbr_tr_ted` and the top timed (listed). Every unit at P = 8, `sbr_cpr` with 35.6 ps and 1,424,997 cells. `SBR_JOBS`, `SBR_STEPS` and `SBR_CLASSES` split a run into steps and class syntheses, and `SBR_MODELS` times a unit from the runs of its modules | `make synth` |
+| Synthesis and timing at 480 MHz, slow corner | every unit at P = 64 in one table (`doc/implementation.rst`, Units at P = 64). Met by `sbr_fe`, `sbr_cdc` (411.3 ps, 11,344,277 cells, timed by pass with the passes as models of the unit top), `sbr_cdg`, `sbr_tr` metro (342.3 ps, before the frequency condition of the lock indicator, with which `sbr_tr_lf` alone keeps 279.0 ps), `sbr_eq` (metro 314.3 ps, campus 55.2 ps), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_foe` (424.2 ps), `sbr_fs` (276.2 ps in both), `sbr_dmap` (278.0 ps), `sbr_ctl` (483.8 ps) and `sbr_cpr` (35.6 ps, 4,837,353 cells, after the Y offset update and the commit switch were restructured). Campus `sbr_tr` has every class synthesized (`sbr_tr_lag` in 28 minutes with 5.8 GB) and every class but `sbr_tr_ted` and the top timed, `sbr_tr_lag` only with its port budgets (-91.5 ps, listed). Every unit at P = 8, `sbr_cpr` with 35.6 ps and 1,424,997 cells. `SBR_JOBS`, `SBR_STEPS` and `SBR_CLASSES` split a run into steps and class syntheses, and `SBR_MODELS` times a unit from the runs of its modules | `make synth` |
 | CI on a clean clone | on this release's RTL, with an empty home folder and an empty compiler cache, beside one layout run: lint of the four builds, elaboration, formal and coverage pass, the tests give 234 passed, 0 failed and 1 known failure (`top_monitor_16qam_20`), the coverage report 36 passed and 1 known (`cover_commit_outage_late`), and 24 of 30 mutants are killed with none unresolved; 2,427 s in all (tests 1,170 s, lint 1,206 s beside them, mutants after them) | `.ci/run` |
 
 ## Known issues
@@ -217,7 +217,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   elab-full` check of the unit has run with the correction. The elaboration checks do not flag
   such a register.
   Campus `sbr_tr` at P = 64 is not timed as a unit: every class is synthesized, `sbr_tr_lag`
-  with 5.8 GB, but the timing of `sbr_tr_lag`, `sbr_tr_ted` and the top has not finished. Metro
+  with 5.8 GB, but OpenSTA on `sbr_tr_lag` was stopped after 43 minutes without its timing model,
+  so `sbr_tr_ted` and the top are not timed. Alone, `sbr_tr_lag` fails its input budget by
+  91.5 ps from `in_xq`, which the interpolator registers drive in the unit. Metro
   `sbr_tr` at P = 64 has not been timed again with the frequency condition of the lock indicator
   (its netlists were written, the timing was not run). `sbr_tr_det` and `sbr_tr_ted` of metro
   fail alone by 55.4 ps and 67.3 ps through their input budget from `in_yq` and pass inside
