@@ -7,9 +7,10 @@
 #include "sbr_model.h"
 
 // The receiver model and the control unit model in a closed loop on a harness channel, as
-// dispersion_test drives the campus build: CD_TARGET, then ACQ_START. Prints the state changes,
-// singularities, tap shifts and skews, and the cycle in which TRACK is entered.
-// usage: closed_loop VARIANT CD_PS_NM SEED [DGD_PS] [CYCLES] [QUIET]
+// dispersion_test drives the campus build: CD_TARGET, then ACQ_START. Prints the state changes
+// with the error power and the frequency word, singularities, tap shifts and skews, and the cycle
+// in which TRACK is entered.
+// usage: closed_loop VARIANT CD_PS_NM SEED [DGD_PS] [CYCLES] [QUIET] [P]
 
 using namespace sbr;
 using namespace sbr_model;
@@ -102,16 +103,20 @@ void wire_status(const Outputs &u, CtlIn &in) {
 
 int main(int argc, char **argv) {
   if (argc < 4) {
-    std::fprintf(stderr, "usage: %s VARIANT CD_PS_NM SEED [DGD_PS] [CYCLES] [QUIET]\n", argv[0]);
+    std::fprintf(stderr, "usage: %s VARIANT CD_PS_NM SEED [DGD_PS] [CYCLES] [QUIET] [P]\n", argv[0]);
     return 2;
   }
-  const int p = 8;
   const int variant = std::atoi(argv[1]);
   const double cd = std::atof(argv[2]);
   const uint64_t seed = static_cast<uint64_t>(std::atoll(argv[3]));
   const double dgd = argc > 4 ? std::atof(argv[4]) : 81.4;
   const long cycles = argc > 5 ? std::atol(argv[5]) : 40000;
   const bool quiet = argc > 6 && std::atoi(argv[6]) != 0;
+  const int p = argc > 7 ? std::atoi(argv[7]) : 8;
+  if (p < 8 || p > 64 || (p & (p - 1)) != 0) {
+    std::fprintf(stderr, "P must be 8, 16, 32 or 64\n");
+    return 2;
+  }
 
   // the channel of dispersion_test; a longer run repeats the four-frame record and continues it
   ChannelConfig cfg;
@@ -168,7 +173,9 @@ int main(int argc, char **argv) {
 
     if (ctl.state() != state) {
       state = ctl.state();
-      if (!quiet) std::printf("cycle %ld state %d\n", c, state);
+      if (!quiet)
+        std::printf("cycle %ld state %d, error power %d, frequency word %d\n", c, state, u.eqa_sts_err_power,
+                    static_cast<int>(sext(static_cast<uint32_t>(u.foe_sts_freq) & 0xffffffu, 24)));
     }
     if (!quiet && u.eqa_evt_sing) std::printf("cycle %ld singularity\n", c);
     if (!quiet && u.eqa_align_ack)
