@@ -3450,8 +3450,88 @@ seeds 24 and 25). Both stalled in CPR in the same way until their limit of 390,1
 every unit boundary equal to the closed-loop model. The stall therefore follows the reference
 model at ``P`` = 64 and is not a fault of the RTL alone. ``top_campus_cd_p500`` and
 ``top_campus_cd_m500`` pass on this harness, with first frames after 202,112 and 200,960 symbols
-and 517 and 540 LLR beats equal to the model. The cause has not been found, and the 16 runs are
-listed.
+and 517 and 540 LLR beats equal to the model. The 16 runs are listed.
+
+The stall was reproduced in the closed loop of the models at ``P`` = 64 without differential group
+delay (``bash dv/model/run_closed_loop.sh 1 1000 24 0 8000 0 64``, where the seventh argument is
+``P``). The cause is the coarse frequency estimate, which is taken on an equalizer output that has
+not yet converged on the dispersion. CMA at ``P`` = 64 adapts at the same rate per block as at
+``P`` = 8, and at +-1,000 ps/nm its error power stays on a plateau near 3,500 to 4,000 for several
+thousand blocks (about 4,000 to 6,000 at ``P`` = 64) before it falls to about 1,500. A period of
+the error power holds 128 blocks at ``P`` = 64, so the plateau changes by less than a quarter per
+period, and the convergence flag rises after about 660 cycles. At ``P`` = 8 the flag also rises on
+the plateau, but the FOE step of 2^16 symbols lasts 8,192 blocks there, and CMA, which continues
+through FOE, leaves the plateau during the estimate. At ``P`` = 64 the same step lasts 1,024
+blocks, and the estimate is formed entirely on the plateau.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (DGD 0, seed 24 unless stated)
+     - CMA (cycles)
+     - Error power at CPR entry
+     - Frequency word at CPR entry
+     - Result
+   * - ``P`` = 8, +1,000 ps/nm
+     - 1,393 to 7,166
+     - 1,866
+     - 9,522
+     - CPR 66 cycles, TRACK at cycle 18,514
+   * - ``P`` = 64, +1,000 ps/nm
+     - 1,153 to 1,817
+     - 3,706
+     - 2,021,521 (3.70 GHz)
+     - in CPR at cycle 8,000
+   * - ``P`` = 64, -1,000 ps/nm
+     - 1,157 to 2,211
+     - 3,949
+     - -387,748
+     - in CPR at cycle 8,000
+   * - ``P`` = 64, +500 ps/nm (seed 23)
+     - 1,185 to 1,849
+     - 1,540
+     - 6,099
+     - TRACK at cycle 3,104
+   * - ``P`` = 64, 0 ps/nm
+     - 1,180 to 1,844
+     - 1,463
+     - -396
+     - TRACK at cycle 3,085
+
+The channel has no frequency offset. With seeds 309 to 324 at +-1,000 ps/nm (the channel of
+``top_campus_cd_p1000``, not that of ``target4_campus_p64``) all 32 runs stalled in CPR, with
+an error power of 2,985 to 4,121 and a frequency word of -1,941,447 to 1,734,132 at CPR entry, the
+smallest in magnitude 51,312 (94 MHz). A window step of pi/16 corresponds to about 30 MHz, so the
+estimates of carrier phase are spread over the whole range. In the run of seed 24 at +1,000 ps/nm,
+909 of 3,229 judged windows were good (28%, near the 17 in 64 of a uniform spread), and the
+longest run of good windows was 6 against the 16 that lock needs. Fine tracking gets no usable
+reports and does not pull the word in. CMA goes on in CPR, and the error power fell to about 1,500
+by cycle 8,192, but the word is not estimated again. CPR_TO is 16,384 cycles, which is
+2^20 symbols at ``P`` = 64, so no restart comes within the limit.
+
+The timing lag and the lock rule of three windows per beat are not the cause. With the CMA step
+held in the model until its timer reached 6,000 cycles (an experiment, not kept), four runs (seeds
+24, 309 and 313 at +1,000 ps/nm and 317 at -1,000 ps/nm) gave frequency words of -1,578 to 2,473,
+locked carrier phase within 17 to 52 cycles and reached TRACK at cycles 8,443 to 8,653 (about
+540,000 to 554,000 symbols, twice the 2^18 limit). With 3,000 cycles two of the four reached
+TRACK. An acquisition step shift of 8 instead of 9 brought two of three runs to TRACK (at cycles
+3,533 and 4,590), and a shift of 7 none.
+
+SETTLE, timing and FOE take about 2,200 of the 4,096 cycles of the limit at ``P`` = 64, so a fix
+needs the campus equalizer close to its solution after about 1,700 cycles of CMA, which a parameter
+change does not give. Campus knows the dispersion from CD_TARGET, so the proposed change starts the
+equalizer from the matched filter combined with the inverse dispersion of CD_TARGET instead of the
+matched filter alone. This was tried in the model only (not kept): the 31 start taps of xx and yy
+were the matched-filter taps filtered by exp(j pi lambda^2 D f^2 / c) at 61.44 GS/s, with D the
+dispersion of the channel, truncated to 31 taps (99.9% of the energy, largest magnitude 104) and
+rounded. With that start all 32 runs of seeds 309 to 324 at +-1,000 ps/nm reached TRACK at
+``P`` = 64 by cycle 3,239 (207,296 symbols), and at ``P`` = 8 seed 24 at +1,000 ps/nm and seed 25
+at -1,000 ps/nm reached it at cycles 16,978 and 16,824. The start set would have to be generated in
+the adaptation unit from CD_TARGET, which touches the specification of the adaptation unit and its
+RTL, and was not done. A convergence rule that counts blocks, or a minimum CMA dwell of about 6,000
+blocks, would end the stall as well, but the first frame would come after about 550,000 symbols.
+Time-outs in cycles cover eight times more symbols at ``P`` = 64 than at ``P`` = 8, which is why
+CPR_TO does not restart a stalled step within the acquisition limit.
 
 The campus part of ``make test-p64`` ran as ``HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh
 campus`` in 217 s, and all 32 results passed. ``top_campus_p64_acquisition`` now passes and was
