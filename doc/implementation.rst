@@ -505,12 +505,14 @@ the violations left after each iteration of the detailed router.
      - Carrier phase has 1,611,538 cells at P = 8. A test phase of the search with its rotation
        has 41,973 cells and is over the limit. The window metric of one test phase (64 level
        errors and squares and the sums over 32 symbols) is the largest module under it, and an
-       engine holds 32 of them. It has 27,224 cells in ``syn/synth.sh``.
-     - Not laid out (see below)
-     - None
-     - None
-     - ``reset_cpr_bps_metric`` and ``test_cpr_bps_metric`` pass on the RTL.
-     - None
+       engine holds 32 of them. It has 27,224 cells in ``syn/synth.sh`` and 32,747 in the
+       synthesis step of the flow.
+     - Global routing only: 34,140 with 909 hold buffers (see below)
+     - 422.2 at the slow corner after global routing, fast corner not reported
+     - 36.2 after global routing, the worst of both corners
+     - ``reset_cpr_bps_metric`` and ``test_cpr_bps_metric`` pass on the RTL and have not run on a
+       netlist.
+     - 37 min and 1.0 GB to global routing, no detailed routing
    * - ``sbr_ctl`` (default)
      - The whole unit (6,794 cells in synthesis).
      - 9,635 (1,164)
@@ -620,11 +622,18 @@ flow was resumed from its global routing result. The run time of that piece leav
 attempt (about 10 min). Its detailed router peaked at 7.1 GB, more than the 5 GB reserved for each
 layout on the shared machine.
 
-The runs of ``sbr_eq_group`` and ``sbr_cpr_bps_metric`` were stopped in placement and in synthesis
-when the machine ran short of memory, and they were not repeated, so these two pieces have no
-layout figures. No run of ``sbr_fe_lane`` was made. With 38,387 cells in ``syn/synth.sh`` it is
-about three times the size of ``sbr_cdc_group``. These three pieces need a ``make pnr`` and a
-``make gate`` each.
+The run of ``sbr_eq_group`` was stopped in placement when the machine ran short of memory and
+was not repeated, so that piece has no layout figures. The ``sbr_cpr_bps_metric`` run of this
+working copy (``make pnr`` with ``NUM_CORES=3``) went through synthesis, placement, clock tree
+synthesis and global routing in 37 min with a peak of 1.0 GB and no setup violation, and the
+repair after clock tree synthesis inserted 909 hold buffers. Its detailed routing did not start,
+because the 10 GB reserved for the router of a layout of this size was not free on the shared
+machine before the time set for the run ran out. The slack after global routing uses estimated
+parasitics, and ``syn/pnr/report.py`` fails the piece for the missing route and final reports.
+No run of ``sbr_fe_lane`` was made. With 38,387 cells in ``syn/synth.sh`` it is
+about three times the size of ``sbr_cdc_group``. ``sbr_eq_group`` and ``sbr_fe_lane`` need a
+``make pnr`` and a ``make gate`` each, and ``sbr_cpr_bps_metric`` needs its detailed routing
+(``make ... finish`` resumes from the global routing result) and ``make gate``.
 
 ``make gate`` (``syn/pnr/gate.sh``) runs two checks on the routed netlist of a unit or piece in
 Icarus with the platform's regular-threshold cell models, and takes the piece from ``SBR_TOP`` as
