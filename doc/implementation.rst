@@ -494,13 +494,12 @@ the violations left after each iteration of the detailed router.
      - ``reset_cdc_group`` and ``test_cdc_group`` pass on the routed netlist.
      - 1 h 26 min, 7.1 GB, six iterations (2,554, 191, 82, 2, 2 and 0 violations)
    * - ``sbr_cdg`` (``SBR_UNIT=cdg``)
-     - The whole unit (4,435 cells in synthesis).
-     - 7,952 (468)
-     - 505.8, not recorded
-     - 15.4, 30.7
-     - The reset check and the former unit test passed on the netlist of that run. The unit's own
-       test ``test_cdg`` passes on the RTL and has not run on a netlist (see below).
-     - About 1 h 24 min, memory and iterations not recorded
+     - The whole unit (4,435 cells in synthesis and 7,516 in the synthesis step of the flow).
+     - 8,172 (469)
+     - 525.3, 1,048.5
+     - 18.4, 26.3
+     - ``reset_cdg`` and ``test_cdg`` pass on the routed netlist.
+     - 41 min, 2.8 GB, four iterations (2,007, 245, 187 and 0 violations)
    * - ``sbr_cpr_bps_metric`` (``SBR_UNIT=cpr SBR_TOP=sbr_cpr_bps_metric SBR_PARAMS=``)
      - Carrier phase has 1,611,538 cells at P = 8. A test phase of the search with its rotation
        has 41,973 cells and is over the limit. The window metric of one test phase (64 level
@@ -705,12 +704,14 @@ with a model written from the unit's document, as listed below.
        2^15 or more are also within the last step angle plus one LSB of truncation per step of
        ``atan2``.
 
-The unit test of ``sbr_cdg`` took about 25 minutes of simulation on the netlist of its run and
-passed. That testbench has since been removed, because the generator is now tested at the top
-level only, and ``test_cdg`` replaces it for the gate-level check. The netlists of the
-``sbr_cdg``, ``sbr_ctl`` and ``sbr_dmap_lane`` runs are not part of this working copy, so
-``test_cdg``, ``reset_dmap_lane`` and ``test_dmap_lane`` have run on the RTL only, and they need
-a new ``make pnr`` of these pieces before ``make gate``.
+The former unit test of ``sbr_cdg`` passed on the netlist of an earlier run of the unit. That
+testbench has since been removed, because the generator is now tested at the top level only, and
+``test_cdg`` replaces it for the gate-level check. ``sbr_cdg`` was laid out again in this working
+copy with ``NUM_CORES=2`` on a shared machine at a load average of about 11 on 8 cores. Its
+detailed routing took 27 min, and ``make gate`` took 11 s for both checks, with all 11 fills
+equal to the model. The netlists of the ``sbr_ctl`` and ``sbr_dmap_lane`` runs are not part of
+this working copy, so ``reset_dmap_lane`` and ``test_dmap_lane`` have run on the RTL only, and
+they need a new ``make pnr`` of the lane before ``make gate``.
 
 Units at P = 64
 ~~~~~~~~~~~~~~~

@@ -141,7 +141,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
 | Elaboration at P = 64 | unit checks clean for every unit of both builds except `sbr_cdc` (not run), the largest `sbr_cpr` (5.8 minutes, 4.0 GB) and campus `sbr_eq` (112 s, 2.8 GB); campus whole build clean (17 minutes, 13.5 GB); metro top with black-box units clean (318 s, 6.1 GB), campus top not run | `make elab-full` (`SBR_UNITS=<unit>`, `doc/implementation.rst`) |
-| Layout at P = 8, slow and fast corners | `sbr_cdg`: 7,952 cells, setup slack 505.8 ps, hold 15.4 ps. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps. The timing-loop piece (`sbr_tr_loop`, before the frequency condition of the lock indicator): 5,437 cells, setup 570.6 ps, hold 12.8 ps (slow) and 30.7 ps (fast). One frame-sync lane (`sbr_fs_lane`): 14,628 cells, setup 495.3 ps, hold 83.8 ps (slow) and 51.2 ps (fast). The singularity detector of the adaptation (`sbr_eqa_sing`): 10,175 cells, setup 332.8 ps (slow) and 950.9 ps (fast), hold 12.6 ps (slow) and 28.9 ps (fast). The cordic of the frequency estimator (`sbr_foe_angle`): 11,813 cells, setup 741.2 ps (slow) and 1,151.7 ps (fast), hold 36.5 ps (slow) and 30.5 ps (fast). One radix-2^3 group lane of the compensator (`sbr_cdc_group`): 14,091 cells, setup 468.4 ps (slow) and 1,037.1 ps (fast), hold 26.3 ps (slow) and 27.5 ps (fast). All with every net routed and no routing or antenna violation, and both gate-level checks pass on the routed netlists of the last five. The carrier-phase piece (`sbr_cpr_bps_metric`) has gone through global routing only, with 34,140 cells, setup slack 422.2 ps and hold 36.2 ps on estimated parasitics. The pieces of the equalizer and front end are not laid out (all listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
+| Layout at P = 8, slow and fast corners | `sbr_cdg`: 8,172 cells, setup slack 525.3 ps (slow) and 1,048.5 ps (fast), hold 18.4 ps (slow) and 26.3 ps (fast), reset check and `test_cdg` pass on the routed netlist. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps. The timing-loop piece (`sbr_tr_loop`, before the frequency condition of the lock indicator): 5,437 cells, setup 570.6 ps, hold 12.8 ps (slow) and 30.7 ps (fast). One frame-sync lane (`sbr_fs_lane`): 14,628 cells, setup 495.3 ps, hold 83.8 ps (slow) and 51.2 ps (fast). The singularity detector of the adaptation (`sbr_eqa_sing`): 10,175 cells, setup 332.8 ps (slow) and 950.9 ps (fast), hold 12.6 ps (slow) and 28.9 ps (fast). The cordic of the frequency estimator (`sbr_foe_angle`): 11,813 cells, setup 741.2 ps (slow) and 1,151.7 ps (fast), hold 36.5 ps (slow) and 30.5 ps (fast). One radix-2^3 group lane of the compensator (`sbr_cdc_group`): 14,091 cells, setup 468.4 ps (slow) and 1,037.1 ps (fast), hold 26.3 ps (slow) and 27.5 ps (fast). All with every net routed and no routing or antenna violation, and both gate-level checks pass on the routed netlists of the last five. The carrier-phase piece (`sbr_cpr_bps_metric`) has gone through global routing only, with 34,140 cells, setup slack 422.2 ps and hold 36.2 ps on estimated parasitics. The pieces of the equalizer and front end are not laid out (all listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
 | Synthesis and timing at 480 MHz, slow corner | every unit at P = 64 in one table (`doc/implementation.rst`, Units at P = 64). Met by `sbr_fe`, `sbr_cdg`, `sbr_tr` metro (342.3 ps, before the frequency condition of the lock indicator, with which `sbr_tr_lf` alone keeps 279.0 ps), `sbr_eq` (metro 314.3 ps, campus 55.2 ps), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_foe` (424.2 ps), `sbr_fs` (276.2 ps in both), `sbr_dmap` (278.0 ps) and `sbr_ctl` (483.8 ps). `sbr_cpr` fails by 234.8 ps (4,837,413 cells, listed). `sbr_cdc` is not run whole, and its forward transform alone meets timing with 411.3 ps (2,342,086 cells). Campus `sbr_tr` has every class but `sbr_tr_lag` synthesized (both listed). Every unit at P = 8, `sbr_cpr` with 35.6 ps and 1,425,064 cells. `SBR_JOBS`, `SBR_STEPS` and `SBR_CLASSES` split a run into steps and class syntheses | `make synth` |
 | CI on a clean clone | on this release's RTL, with an empty home folder and an empty compiler cache, beside one layout run: lint of the four builds, elaboration, formal and coverage pass, the tests give 234 passed, 0 failed and 1 known failure (`top_monitor_16qam_20`), the coverage report 36 passed and 1 known (`cover_commit_outage_late`), and 24 of 30 mutants are killed with none unresolved; 2,427 s in all (tests 1,170 s, lint 1,206 s beside them, mutants after them) | `.ci/run` |
 
@@ -248,9 +248,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   36.2 ps hold slack with estimated parasitics, no setup violation), because the 10 GB slot for
   its detailed router was not free in time on the shared machine, so `syn/pnr/report.py` fails it
   and `make gate` has not run on it. The detailed router of
-  `sbr_cdc_group` peaked at 7.1 GB, above the 5 GB slot taken for a layout. `test_cdg`,
-  `reset_dmap_lane` and `test_dmap_lane` have run on the RTL only, because the earlier netlists of
-  those runs are not kept. The fourth-power lanes and the accumulator of `sbr_foe_est` are written
+  `sbr_cdc_group` peaked at 7.1 GB, above the 5 GB slot taken for a layout. `reset_dmap_lane` and
+  `test_dmap_lane` have run on the RTL only, because the netlist of the earlier lane run is not
+  kept. The fourth-power lanes and the accumulator of `sbr_foe_est` are written
   inline and cannot be laid out alone, so the frequency estimator's piece is its CORDIC.
   `sbr_fe_lane` keeps 8.4 ps of setup slack with its port budgets in synthesis. The `sbr_ctl`
   layout predates the masking of `cmt_valid`, and the front-end piece was chosen before the
