@@ -506,7 +506,7 @@ the violations left after each iteration of the detailed router.
        errors and squares and the sums over 32 symbols) is the largest module under it, and an
        engine holds 32 of them. It has 27,224 cells in ``syn/synth.sh`` and 32,747 in the
        synthesis step of the flow.
-     - Global routing only: 34,140 with 909 hold buffers (see below)
+     - Global routing only: 34,140 (1,158) with 909 hold buffers (see below)
      - 422.2 at the slow corner after global routing, fast corner not reported
      - 36.2 after global routing, the worst of both corners
      - ``reset_cpr_bps_metric`` and ``test_cpr_bps_metric`` pass on the RTL and have not run on a
@@ -622,17 +622,22 @@ attempt (about 10 min). Its detailed router peaked at 7.1 GB, more than the 5 GB
 layout on the shared machine.
 
 The run of ``sbr_eq_group`` was stopped in placement when the machine ran short of memory and
-was not repeated, so that piece has no layout figures. The ``sbr_cpr_bps_metric`` run of this
-working copy (``make pnr`` with ``NUM_CORES=3``) went through synthesis, placement, clock tree
-synthesis and global routing in 37 min with a peak of 1.0 GB and no setup violation, and the
-repair after clock tree synthesis inserted 909 hold buffers. Its detailed routing did not start,
-because the 10 GB reserved for the router of a layout of this size was not free on the shared
-machine before the time set for the run ran out. The slack after global routing uses estimated
-parasitics, and ``syn/pnr/report.py`` fails the piece for the missing route and final reports.
-No run of ``sbr_fe_lane`` was made. With 38,387 cells in ``syn/synth.sh`` it is
-about three times the size of ``sbr_cdc_group``. ``sbr_eq_group`` and ``sbr_fe_lane`` need a
-``make pnr`` and a ``make gate`` each, and ``sbr_cpr_bps_metric`` needs its detailed routing
-(``make ... finish`` resumes from the global routing result) and ``make gate``.
+was not repeated, so that piece has no layout figures. No run of ``sbr_fe_lane`` was made. With
+38,387 cells in ``syn/synth.sh`` it is about three times the size of ``sbr_cdc_group``.
+
+The ``sbr_cpr_bps_metric`` run of this working copy (``NUM_CORES=3``) went through synthesis,
+placement, clock tree synthesis and global routing in 37 min with a peak of 1.0 GB and no setup
+violation, and the repair after clock tree synthesis inserted 909 hold buffers. Its detailed
+routing did not start. The router of a layout of this size is given 10 GB on the shared machine,
+which was not free for 43 min after global routing. The run was then stopped, because detailed
+routing at this size takes about an hour (55 min for ``sbr_cdc_group``) and could not have
+finished in the time left for the run. The slack after global routing uses estimated parasitics,
+and ``syn/pnr/report.py`` fails the piece for its missing route and final reports.
+
+``sbr_eq_group`` and ``sbr_fe_lane`` need a ``make pnr`` and a ``make gate`` each.
+``sbr_cpr_bps_metric`` needs its detailed routing, which ``make pnr SBR_UNIT=cpr
+SBR_TOP=sbr_cpr_bps_metric SBR_PARAMS=`` resumes from the global routing result, and a ``make
+gate``.
 
 ``make gate`` (``syn/pnr/gate.sh``) runs two checks on the routed netlist of a unit or piece in
 Icarus with the platform's regular-threshold cell models, and takes the piece from ``SBR_TOP`` as
