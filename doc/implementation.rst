@@ -529,23 +529,24 @@ the violations left after each iteration of the detailed router.
      - ``reset_cdc_group`` and ``test_cdc_group`` pass on the routed netlist.
      - 1 h 26 min, 7.1 GB, six iterations (2,554, 191, 82, 2, 2 and 0 violations)
    * - ``sbr_cdg`` (``SBR_UNIT=cdg``)
-     - The whole unit (4,435 cells in synthesis).
-     - 7,952 (468)
-     - 505.8, not recorded
-     - 15.4, 30.7
-     - The reset check and the former unit test passed on the netlist of that run. The unit's own
-       test ``test_cdg`` passes on the RTL and has not run on a netlist (see below).
-     - About 1 h 24 min, memory and iterations not recorded
+     - The whole unit (4,435 cells in synthesis and 7,516 in the synthesis step of the flow).
+     - 8,172 (469)
+     - 525.3, 1,048.5
+     - 18.4, 26.3
+     - ``reset_cdg`` and ``test_cdg`` pass on the routed netlist.
+     - 41 min, 2.8 GB, four iterations (2,007, 245, 187 and 0 violations)
    * - ``sbr_cpr_bps_metric`` (``SBR_UNIT=cpr SBR_TOP=sbr_cpr_bps_metric SBR_PARAMS=``)
      - Carrier phase has 1,611,538 cells at P = 8. A test phase of the search with its rotation
        has 41,973 cells and is over the limit. The window metric of one test phase (64 level
        errors and squares and the sums over 32 symbols) is the largest module under it, and an
-       engine holds 32 of them. It has 27,224 cells in ``syn/synth.sh``.
-     - Not laid out (see below)
-     - None
-     - None
-     - ``reset_cpr_bps_metric`` and ``test_cpr_bps_metric`` pass on the RTL.
-     - None
+       engine holds 32 of them. It has 27,224 cells in ``syn/synth.sh`` and 32,747 in the
+       synthesis step of the flow.
+     - Global routing only: 34,140 (1,158) with 909 hold buffers (see below)
+     - 422.2 at the slow corner after global routing, fast corner not reported
+     - 36.2 after global routing, the worst of both corners
+     - ``reset_cpr_bps_metric`` and ``test_cpr_bps_metric`` pass on the RTL and have not run on a
+       netlist.
+     - 37 min and 1.0 GB to global routing, no detailed routing
    * - ``sbr_ctl`` (default)
      - The whole unit (6,794 cells in synthesis).
      - 9,635 (1,164)
@@ -664,8 +665,17 @@ layer, so the placement density and core utilization were kept. Detailed routing
 which 16 min in its first iteration, and peaked at 7.1 GB against the 9 GB reserved for it. ``make
 gate`` took 2 min.
 
-The run of ``sbr_cpr_bps_metric`` was stopped in synthesis when the machine ran short of memory
-and was not repeated, so this piece has no layout figures and needs a ``make pnr`` and a ``make
+The ``sbr_cpr_bps_metric`` run of this working copy (``NUM_CORES=3``) went through synthesis,
+placement, clock tree synthesis and global routing in 37 min with a peak of 1.0 GB and no setup
+violation, and the repair after clock tree synthesis inserted 909 hold buffers. Its detailed
+routing did not start. The router of a layout of this size is given 10 GB on the shared machine,
+which was not free for 43 min after global routing. The run was then stopped, because detailed
+routing at this size takes about an hour (55 min for ``sbr_cdc_group``) and could not have
+finished in the time left for the run. The slack after global routing uses estimated parasitics,
+and ``syn/pnr/report.py`` fails the piece for its missing route and final reports.
+
+``sbr_cpr_bps_metric`` needs its detailed routing, which ``make pnr SBR_UNIT=cpr
+SBR_TOP=sbr_cpr_bps_metric SBR_PARAMS=`` resumes from the global routing result, and a ``make
 gate``.
 
 The run of ``sbr_fe_lane`` ended after global routing. Synthesis, placement, clock-tree synthesis
@@ -794,12 +804,14 @@ with a model written from the unit's document, as listed below.
        2^15 or more are also within the last step angle plus one LSB of truncation per step of
        ``atan2``.
 
-The unit test of ``sbr_cdg`` took about 25 minutes of simulation on the netlist of its run and
-passed. That testbench has since been removed, because the generator is now tested at the top
-level only, and ``test_cdg`` replaces it for the gate-level check. The netlists of the
-``sbr_cdg``, ``sbr_ctl`` and ``sbr_dmap_lane`` runs are not part of this working copy, so
-``test_cdg``, ``reset_dmap_lane`` and ``test_dmap_lane`` have run on the RTL only, and they need
-a new ``make pnr`` of these pieces before ``make gate``.
+The former unit test of ``sbr_cdg`` passed on the netlist of an earlier run of the unit. That
+testbench has since been removed, because the generator is now tested at the top level only, and
+``test_cdg`` replaces it for the gate-level check. ``sbr_cdg`` was laid out again in this working
+copy with ``NUM_CORES=2`` on a shared machine at a load average of about 11 on 8 cores. Its
+detailed routing took 27 min, and ``make gate`` took 11 s for both checks, with all 11 fills
+equal to the model. The netlists of the ``sbr_ctl`` and ``sbr_dmap_lane`` runs are not part of
+this working copy, so ``reset_dmap_lane`` and ``test_dmap_lane`` have run on the RTL only, and
+they need a new ``make pnr`` of the lane before ``make gate``.
 
 Units at P = 64
 ~~~~~~~~~~~~~~~
