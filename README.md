@@ -132,9 +132,9 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | False slips, DP-QPSK at 7.3 dB | 6 in 4,800 frames, 1.25e-3 per frame, below 2.47e-3 at 95 % confidence, every frame in sequence | `make slips` |
 | Campus dispersion 0, +-500 and +-1,000 ps/nm | first frame after 138,648 to 182,872 symbols (limit 2^18), every LLR beat equal to the model | `make test` (`top_campus_cd_p500`, `top_campus_cd_p1000`), `make test-campus` |
 | Campus at +-1,000 ps/nm with 2.5 symbols of differential group delay (lag 15), seven seeds | timing locked on the determinant detector in all seven, four acquire within 2^18 symbols (first frame after 156,208 to 249,152 symbols) with every LLR beat equal to the model, three miss (listed) and reach their first frame after 428,152 to 444,168 symbols in a longer window | `make test-campus` (`top_campus_cd_dgd_*`, each run alone with `dv/top/run_top.sh --one`) |
-| Top level at P = 64, metro | on this release's last RTL: ten units equal to the model over 14,000 cycles at 0 and +-200 ppm, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.155 dB and DP-16QAM 0.191 dB over 8 frames, +-200 ppm pass, worst first frame 232,064 symbols (`top_p64_acquisition`), `top_p64_loops_m200` passes and `top_p64_loops_p200` fails on a timing pull-in of 19,008 symbols against 2^14 (listed), 39 passed and 1 failed in 154 s at four jobs. The harness build, verilated and compiled in two steps, took 32 minutes with a peak of 7.6 GB in Verilator | `make test-p64` (metro part, run as `HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh metro` on the harness of `VARIANT=metro P=64 bash dv/top/run_top.sh --build-only`) |
-| Target 4 at P = 64, metro | on this release's last RTL all 104 runs of `target4_p64` pass. Seeds 1 to 8 of the ten known-dispersion points (80 runs): worst 236,480 symbols (limit 2^18, DP-QPSK at 0 ps/nm). Seeds 1 to 8 of the scan at -3,700, +1,200 and +4,900 ps/nm (24 runs): worst 1,400,384 symbols (limit 2^21), the scan choosing the nearest candidate or, at +1,200 ps/nm with seven seeds, its neighbour | `HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh target4_p64`, the P = 64 metro part of `make target4` |
-| Top level and target 4 at P = 64, campus | on this release's last RTL: eight units equal to the model over 14,000 cycles at 0 and +-200 ppm, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.106 dB and DP-16QAM 0.184 dB over 8 frames, +-200 ppm pass, worst first frame 210,112 symbols (`top_campus_p64_acquisition`, off the known failures), 32 passed. `target4_campus_p64`: 8 of 8 runs at 0 ps/nm pass (worst 203,264 symbols, limit 2^18), and all 16 runs at +-1,000 ps/nm stall in CPR (listed). The harness build took about 15 minutes with a peak of 2.6 GB | `HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh campus` (campus part of `make test-p64`), `HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh target4_campus_p64` (`make target4`) |
+| Top level at P = 64, metro | on this release's RTL before the carrier-phase, compensator and timing-register changes, and again on the final RTL with the same results (39 passed and 1 failed in 185 s): ten units equal to the model over 14,000 cycles at 0 and +-200 ppm, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.155 dB and DP-16QAM 0.191 dB over 8 frames, +-200 ppm pass, worst first frame 232,064 symbols (`top_p64_acquisition`), `top_p64_loops_m200` passes and `top_p64_loops_p200` fails on a timing pull-in of 19,008 symbols against 2^14 (listed), 39 passed and 1 failed in 154 s at four jobs. The harness build, verilated and compiled in two steps, took 32 minutes with a peak of 7.6 GB in Verilator | `make test-p64` (metro part, run as `HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh metro` on the harness of `VARIANT=metro P=64 bash dv/top/run_top.sh --build-only`) |
+| Target 4 at P = 64, metro | on this release's RTL before the carrier-phase, compensator and timing-register changes all 104 runs of `target4_p64` pass. On the final RTL seed 1 of each of the 13 points passes with the same worst counts (236,480 and 1,400,384 symbols); seeds 2 to 8 have not run on it. Seeds 1 to 8 of the ten known-dispersion points (80 runs): worst 236,480 symbols (limit 2^18, DP-QPSK at 0 ps/nm). Seeds 1 to 8 of the scan at -3,700, +1,200 and +4,900 ps/nm (24 runs): worst 1,400,384 symbols (limit 2^21), the scan choosing the nearest candidate or, at +1,200 ps/nm with seven seeds, its neighbour | `HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh target4_p64`, the P = 64 metro part of `make target4` |
+| Top level and target 4 at P = 64, campus | on this release's RTL before the carrier-phase and timing-register changes: eight units equal to the model over 14,000 cycles at 0 and +-200 ppm, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.106 dB and DP-16QAM 0.184 dB over 8 frames, +-200 ppm pass, worst first frame 210,112 symbols (`top_campus_p64_acquisition`, off the known failures), 32 passed. `target4_campus_p64`: 8 of 8 runs at 0 ps/nm pass (worst 203,264 symbols, limit 2^18), and all 16 runs at +-1,000 ps/nm stall in CPR (listed). The harness build took about 15 minutes with a peak of 2.6 GB | `HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh campus` (campus part of `make test-p64`), `HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh target4_campus_p64` (`make target4`) |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
 | Line and branch coverage and the cover points of the test plan | every unit at 91.0 % of lines or more and 90.5 % of branches or more (goal 90 %; the lowest is `sbr_cpr`, all RTL 97.9 % of lines and 96.4 % of branches), the units with a testbench from their P = 8 unit tests and the other six and `rtl/common` from the metro top-level harness; 24 of 25 cover points hit, the last listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`) |
 | Formal proofs | the interpolator emits one symbol per NCO symbol interval in order (P = 2, unbounded) and the elastic buffer conserves symbols in order with bounded fill and delay (abc pdr, unbounded); no compensator block mixes coefficient banks and a swap takes effect at one block boundary for both polarizations (P = 8, transform replaced by its tag path, unbounded); every used LLR of the demapper lane has the sign of the hard decision and is never zero, for both modulations (unbounded, level bits with gains below 4,096); register port answers every request once; one commit in flight, each applied once. The same properties run as concurrent assertions in the Verilator tests | `make formal` |
@@ -193,11 +193,10 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   Target 1 at P = 64 has run only on the metro build and only before the frame-sync and sequencer
   changes for campus differential group delay.
   The carrier-phase unit now measures a window that follows the 64th of the offset count in the
-  same beat against the offset before the move, which at P = 64 has run in `cpr_p64` only and in
-  no top-level test. At P = 8 the two changed modules, `sbr_cpr_unwrap` and `sbr_cpr_cmt`, are
-  proved equal to the former ones (`doc/implementation.rst`). `make lint` has run with them on the
-  P = 8 builds, the two modules alone are clean under Verilator `-Wall` and slang at P = 64, and
-  `make elab-full` of `sbr_cpr` has not run with them.
+  same beat against the offset before the move. At P = 64 that has run in `cpr_p64` and in the
+  metro part of `make test-p64` and seed 1 of `target4_p64` on the final RTL, and not in the campus
+  P = 64 tests. `make lint` of all four builds passes with it (`.ci/run`), and `make elab-full` of
+  `sbr_cpr` has not run with it.
 - Timing pull-in at P = 64 misses the 2^14 symbols of the acquisition plan in 10 of the 1,440 runs
   of `make tr-pullin-sweep` (reference model at 7.3 dB, slowest 26,496 symbols at +200 ppm with a
   start half a symbol off). The lock bit now rises only when the phase drift is small and the
@@ -220,9 +219,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   before layout. The unit top had lost its bank swap and valid logic in synthesis at P = 64,
   because its phase counters were registers written only under reset, which `read_slang` reads
   as undefined. The RTL is corrected, and `cdc_p8`, `cdc_p16`, the bank proof, `top_model`
-  and `top_model_chain_qpsk` pass with it at P = 8 and 16, but no P = 64 simulation and no `make
-  elab-full` check of the unit has run with the correction. The elaboration checks do not flag
-  such a register.
+  and `top_model_chain_qpsk` pass with it at P = 8 and 16, and at P = 64 `top_p64_model_cdc` and
+  the rest of the metro part of `make test-p64` pass with it. No `make elab-full` check of the
+  unit has run with the correction, and the elaboration checks do not flag such a register.
   Campus `sbr_tr` at P = 64 is not timed as a unit: every class is synthesized, `sbr_tr_lag`
   with 5.8 GB, but OpenSTA on `sbr_tr_lag` was stopped after 43 minutes without its timing model,
   so `sbr_tr_ted` and the top are not timed. Alone, `sbr_tr_lag` fails its input budget by
