@@ -1638,7 +1638,5 @@ Not run
   ``sbr_tr_lag`` was stopped after 43 minutes without its timing model (``sbr_tr`` above).
 - The campus variant of ``sbr_eqa`` (31 taps) at P = 8. Its timing was stopped before the
   gradient class finished.
-- A simulation of ``sbr_cdc`` at P = 64 with the corrected phase counters. No unit test runs the
-  compensator at P = 64, and the P = 64 harness was not rebuilt.
 - Timing with wire load or parasitics in ``make synth``. The layout flow is the only check with
   placement, clock tree and routing.

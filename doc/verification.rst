@@ -3571,6 +3571,17 @@ taken off the known failures.
 
 Target 1 at ``P`` = 64 was not run again on either build with this RTL.
 
+Both P = 64 harnesses were built once more from the final RTL of this release, which adds the
+restructured Y offset update and commit switch of carrier phase, the corrected phase counters of
+the compensator and the single last-interpolant register of campus timing recovery. On the metro
+harness the metro part of ``make test-p64`` gave the same results as above (39 passed, 1 failed,
+``top_p64_loops_p200`` with the same pull-in of 19,008 symbols), with every unit boundary equal to
+the model, ``top_p64_model_cdc`` among them. Seed 1 of each of the 13 points of ``target4_p64``
+passed with the same worst counts (236,480 symbols with known dispersion, 1,400,384 with the
+scan). On the campus harness the campus part of ``make test-p64`` passed (32 of 32, worst first
+frame 210,112 symbols), and seeds 1 and 2 of ``target4_campus_p64`` at 0 ps/nm passed. The other
+seeds of both groups were not run again on the final RTL.
+
 Cover points
 ------------
 

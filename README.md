@@ -134,7 +134,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Campus at +-1,000 ps/nm with 2.5 symbols of differential group delay (lag 15), seven seeds | timing locked on the determinant detector in all seven, four acquire within 2^18 symbols (first frame after 156,208 to 249,152 symbols) with every LLR beat equal to the model, three miss (listed) and reach their first frame after 428,152 to 444,168 symbols in a longer window | `make test-campus` (`top_campus_cd_dgd_*`, each run alone with `dv/top/run_top.sh --one`) |
 | Top level at P = 64, metro | on this release's RTL before the carrier-phase, compensator and timing-register changes, and again on the final RTL with the same results (39 passed and 1 failed in 185 s): ten units equal to the model over 14,000 cycles at 0 and +-200 ppm, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.155 dB and DP-16QAM 0.191 dB over 8 frames, +-200 ppm pass, worst first frame 232,064 symbols (`top_p64_acquisition`), `top_p64_loops_m200` passes and `top_p64_loops_p200` fails on a timing pull-in of 19,008 symbols against 2^14 (listed), 39 passed and 1 failed in 154 s at four jobs. The harness build, verilated and compiled in two steps, took 32 minutes with a peak of 7.6 GB in Verilator | `make test-p64` (metro part, run as `HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh metro` on the harness of `VARIANT=metro P=64 bash dv/top/run_top.sh --build-only`) |
 | Target 4 at P = 64, metro | on this release's RTL before the carrier-phase, compensator and timing-register changes all 104 runs of `target4_p64` pass. On the final RTL seed 1 of each of the 13 points passes with the same worst counts (236,480 and 1,400,384 symbols); seeds 2 to 8 have not run on it. Seeds 1 to 8 of the ten known-dispersion points (80 runs): worst 236,480 symbols (limit 2^18, DP-QPSK at 0 ps/nm). Seeds 1 to 8 of the scan at -3,700, +1,200 and +4,900 ps/nm (24 runs): worst 1,400,384 symbols (limit 2^21), the scan choosing the nearest candidate or, at +1,200 ps/nm with seven seeds, its neighbour | `HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh target4_p64`, the P = 64 metro part of `make target4` |
-| Top level and target 4 at P = 64, campus | on this release's RTL before the carrier-phase and timing-register changes: eight units equal to the model over 14,000 cycles at 0 and +-200 ppm, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.106 dB and DP-16QAM 0.184 dB over 8 frames, +-200 ppm pass, worst first frame 210,112 symbols (`top_campus_p64_acquisition`, off the known failures), 32 passed. `target4_campus_p64`: 8 of 8 runs at 0 ps/nm pass (worst 203,264 symbols, limit 2^18), and all 16 runs at +-1,000 ps/nm stall in CPR (listed). The harness build took about 15 minutes with a peak of 2.6 GB | `HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh campus` (campus part of `make test-p64`), `HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh target4_campus_p64` (`make target4`) |
+| Top level and target 4 at P = 64, campus | on this release's RTL before the carrier-phase and timing-register changes, and for the campus part of `make test-p64` and seeds 1 and 2 at 0 ps/nm also on the final RTL with the same results: eight units equal to the model over 14,000 cycles at 0 and +-200 ppm, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.106 dB and DP-16QAM 0.184 dB over 8 frames, +-200 ppm pass, worst first frame 210,112 symbols (`top_campus_p64_acquisition`, off the known failures), 32 passed. `target4_campus_p64`: 8 of 8 runs at 0 ps/nm pass (worst 203,264 symbols, limit 2^18), and all 16 runs at +-1,000 ps/nm stall in CPR (listed). The harness build took about 15 minutes with a peak of 2.6 GB | `HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh campus` (campus part of `make test-p64`), `HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh target4_campus_p64` (`make target4`) |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
 | Line and branch coverage and the cover points of the test plan | every unit at 91.0 % of lines or more and 90.5 % of branches or more (goal 90 %; the lowest is `sbr_cpr`, all RTL 97.9 % of lines and 96.4 % of branches), the units with a testbench from their P = 8 unit tests and the other six and `rtl/common` from the metro top-level harness; 24 of 25 cover points hit, the last listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`) |
 | Formal proofs | the interpolator emits one symbol per NCO symbol interval in order (P = 2, unbounded) and the elastic buffer conserves symbols in order with bounded fill and delay (abc pdr, unbounded); no compensator block mixes coefficient banks and a swap takes effect at one block boundary for both polarizations (P = 8, transform replaced by its tag path, unbounded); every used LLR of the demapper lane has the sign of the hard decision and is never zero, for both modulations (unbounded, level bits with gains below 4,096); register port answers every request once; one commit in flight, each applied once. The same properties run as concurrent assertions in the Verilator tests | `make formal` |
