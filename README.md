@@ -180,8 +180,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   the limit. In a scratch copy of the model an equalizer start that adds the inverse dispersion of
   CD_TARGET to the matched filter brought all 32 model runs at +-1,000 ps/nm (seeds 309 to 324) to
   TRACK within 207,296 symbols at P = 64. That start is not designed in the specification or the
-  RTL (`doc/verification.rst`, Results with the last RTL of this release). The eight runs at 0 ps/nm pass (worst 203,264
-  symbols), and +-500 ps/nm passes.
+  RTL (`doc/verification.rst`, Results with the last RTL of this release). The eight runs at
+  0 ps/nm pass (worst 203,264 symbols), and +-500 ps/nm passes.
 - The scan at P = 64 takes 1,182,912 to 1,184,832 symbols in state CD, as the reference model
   gives, and the scan runs reach their first frame within 1,400,384 symbols (limit 2^21). The
   metric window opens in the cycle after the swap acknowledge while the compensator output follows
@@ -193,9 +193,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   Target 1 at P = 64 has run only on the metro build and only before the frame-sync and sequencer
   changes for campus differential group delay.
   The carrier-phase unit now measures a window that follows the 64th of the offset count in the
-  same beat against the offset before the move. At P = 64 that has run in `cpr_p64` and in the
-  metro part of `make test-p64` and seed 1 of `target4_p64` on the final RTL, and not in the campus
-  P = 64 tests. `make lint` of all four builds passes with it (`.ci/run`), and `make elab-full` of
+  same beat against the offset before the move. At P = 64 that has run in `cpr_p64` and, on the final RTL, in
+  the metro and campus parts of `make test-p64` and a few seeds of `target4_p64` and
+  `target4_campus_p64`. `make lint` of all four builds passes with it (`.ci/run`), and `make elab-full` of
   `sbr_cpr` has not run with it.
 - Timing pull-in at P = 64 misses the 2^14 symbols of the acquisition plan in 10 of the 1,440 runs
   of `make tr-pullin-sweep` (reference model at 7.3 dB, slowest 26,496 symbols at +200 ppm with a
@@ -254,8 +254,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   after a singularity). In the closed loop of the models
   (`dv/model/run_closed_loop.sh sweep 21 44`) 39 of 48 runs at +-1,000 ps/nm reach TRACK by
   cycle 32,000, against 29 before the changes of this release to frame sync and the sequencer.
-  The campus detector at P = 64 has been linted and elaborated, and synthesized except its lagged
-  products (`sbr_tr_lag`). It has been simulated at the top level with the lag of +-1,000 ps/nm
+  The campus detector at P = 64 has been linted, elaborated and synthesized class by class
+  (the timing of `sbr_tr_lag` did not finish). It has been simulated at the top level with the lag of +-1,000 ps/nm
   (`target4_campus_p64`, where timing locks in every run), but not with differential group delay.
 
 - The false-slip rate at the DP-QPSK operating point is not zero: 6 slips in 4,800 frames
