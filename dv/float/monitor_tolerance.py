@@ -28,6 +28,21 @@ def noise_variance(qam16, esn0_db, rng, symbols=2_000_000):
     return bias, spread
 
 
+def against_reference(qam16, esn0_db, rng, frames=1000):
+    # reading less the decision-point SNR of the same frame, whose noise both share
+    levels = np.array([-486.0, -162.0, 162.0, 486.0]) if qam16 else np.array([-362.0, 362.0])
+    n0 = UNIT / 10 ** (esn0_db / 10)
+    s = rng.choice(levels, size=(frames, FRAME_DATA, 2))
+    v = s + rng.normal(scale=np.sqrt(n0 / 2), size=s.shape)
+    e = np.minimum(np.abs(v - nearest(v, qam16)), 511)
+    reading = 10 * np.log10(UNIT / (e**2).sum(axis=2).mean(axis=1))
+    scale = (v * s).sum(axis=(1, 2)) / (s**2).sum(axis=(1, 2))
+    error = ((v - scale[:, None, None] * s) ** 2).sum(axis=(1, 2))
+    reference = 10 * np.log10(scale**2 * UNIT * FRAME_DATA / error)
+    difference = reading - reference
+    return difference.mean(), difference.std()
+
+
 def snr_code(n):
     e = n.bit_length() - 1
     m = ((16 * n) >> e) - 16
@@ -101,6 +116,11 @@ def main():
             bias, spread = noise_variance(qam16, esn0, rng)
             print(f"  {'16QAM' if qam16 else 'QPSK '} {esn0:5.1f} dB  bias {bias:+.3f} dB  "
                   f"4 sigma +{10 * np.log10(1 + 4 * spread):.3f} / {10 * np.log10(1 - 4 * spread):.3f} dB")
+    print("reading less the decision-point SNR of the same frame")
+    for qam16, points in ((False, (7.3, 12.0, 16.0)), (True, (13.9, 20.0))):
+        for esn0 in points:
+            mean, spread = against_reference(qam16, esn0, rng)
+            print(f"  {'16QAM' if qam16 else 'QPSK '} {esn0:5.1f} dB  mean {mean:+.3f} dB  4 sigma {4 * spread:.3f} dB")
     low, high = conversion_error()
     print(f"MON_SNR conversion error over N = 1 .. 65535: {low:+.3f} to {high:+.3f} dB")
     print("fine frequency word")

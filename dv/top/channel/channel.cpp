@@ -248,6 +248,17 @@ void apply_phase_steps(TwoPol &symbols, const std::vector<PhaseStep> &steps) {
   }
 }
 
+void apply_y_phase(TwoPol &symbols, size_t first, double rate, double peak) {
+  for (size_t i = first; i < symbols.y.size(); ++i) {
+    double phase = rate * static_cast<double>(i - first);
+    if (peak > 0.0) {
+      phase = std::fmod(phase, 2.0 * peak);
+      if (phase > peak) phase = 2.0 * peak - phase;
+    }
+    symbols.y[i] *= std::polar(1.0, phase);
+  }
+}
+
 void apply_sop(TwoPol &s, double rad_s, const Jones &start) {
   const double step = rad_s / kSampleRate;
   for (size_t n = 0; n < s.x.size(); ++n) {
@@ -354,6 +365,7 @@ ChannelOutput Channel::run(size_t num_symbols) {
   TwoPol sent = out.tx_symbols;
   for (size_t i = cfg_.shared_from; i < std::min(cfg_.shared_until, tx_len); ++i) sent.y[i] = sent.x[i];
   apply_phase_steps(sent, cfg_.phase_steps);
+  if (cfg_.y_phase_on) apply_y_phase(sent, cfg_.y_phase_from, cfg_.y_phase_rate, cfg_.y_phase_peak);
 
   const auto taps = rrc_taps(cfg_.rolloff, cfg_.rrc_span);
   TwoPol sig = shape_pulses(sent, taps);

@@ -59,6 +59,13 @@ struct ChannelConfig {
   size_t sop_jump_symbol = 0;  // polarization transient: a rotation by sop_jump_rad from here on
   double sop_jump_rad = 0.0;
   std::vector<PhaseStep> phase_steps;
+  // phase of the transmitted Y symbols against X from symbol y_phase_from on: a rise of
+  // y_phase_rate rad per symbol up to y_phase_peak rad and back to zero, repeated, or a steady
+  // ramp when y_phase_peak is zero
+  bool y_phase_on = false;
+  size_t y_phase_from = 0;
+  double y_phase_rate = 0.0;
+  double y_phase_peak = 0.0;
   bool phase_noise_on = false;
   double linewidth_hz = 0.0;
   bool freq_on = false;
@@ -91,6 +98,7 @@ Jones random_unitary(Prng &rng);
 Jones identity_jones();
 Jones rotation_jones(double angle, double phase);
 void apply_phase_steps(TwoPol &symbols, const std::vector<PhaseStep> &steps);
+void apply_y_phase(TwoPol &symbols, size_t first, double rate, double peak);
 void apply_dispersion_dgd(TwoPol &s, double cd_ps_nm, double dgd_ps, const Jones &dgd_axes);
 // segments between (sample, ps/nm) entries, each dispersed with its own value
 void apply_dispersion_schedule(TwoPol &s, const std::vector<std::pair<size_t, double>> &schedule);
