@@ -457,18 +457,25 @@ Over every N from 1 to 65535 the result lies between 0.021 dB below and 0.476 dB
 Monitor accuracy
 ~~~~~~~~~~~~~~~~
 
-The noise variance behind MON_NVAR and MON_SNR is the mean squared distance to the nearest
-constellation point over the 3,906 data symbols of one frame (see the demapper). One reading of
-one polarization therefore has a relative standard deviation of 1.6% (0.07 dB), and the tolerance
-allows four standard deviations. The nearest-point decision leaves out the part of the noise that
-crosses a decision boundary, so the SNR reads high by a bias that depends on the modulation and
-the SNR (DP-QPSK +0.15 dB at 7.3 dB, +0.01 dB at 10 dB and below 0.005 dB from 12 dB, DP-16QAM
-+0.27 dB at 13.9 dB, +0.13 dB at 15 dB, +0.03 dB at 16.5 dB and below 0.01 dB from 18 dB). The
-truncations of the estimate cost less than 0.01 dB. Four standard deviations move one reading by
-up to 0.27 dB down or 0.29 dB up. The receiver's own noise (ADC quantization, equalizer noise
-enhancement, residual phase error) lowers the reading, and 0.2 dB is allowed for it, the
-implementation loss that the pre-FEC BER target allows. MON_SNR adds the conversion error above,
-taken as -0.03 to +0.48 dB.
+MON_NVAR and MON_SNR report the SNR at the decision point, which sets the margin of the link. The
+reference of a reading is the decision-point SNR of its frame and polarization. Over the 3,906
+data symbols of the frame, the transmitted symbols are scaled by the real least-squares factor g
+against the demapper input (g is 1 at unit energy). The reference is the unit symbol energy times
+g^2, divided by the mean squared distance between the demapper input and the scaled symbols. The
+receiver's own noise (ADC quantization, equalizer noise enhancement, residual phase error) is thus
+part of the reference and not an error of the monitor.
+
+The estimate is the mean squared distance to the nearest constellation point over the same
+symbols (see the demapper). One reading of one polarization therefore has a relative standard
+deviation of 1.6% (0.07 dB), and the tolerance allows four standard deviations. The nearest-point
+decision leaves out the part of the noise that crosses a decision boundary, so the SNR reads high
+by a bias that depends on the modulation and the decision-point SNR (DP-QPSK +0.15 dB at 7.3 dB,
++0.01 dB at 10 dB and below 0.005 dB from 12 dB, DP-16QAM +0.27 dB at 13.9 dB, +0.13 dB at 15 dB,
++0.03 dB at 16.5 dB and below 0.01 dB from 18 dB). The truncations of the estimate cost less than
+0.01 dB. Four standard deviations move one reading by up to 0.27 dB down or 0.29 dB up. The
+distances are taken to the nominal levels, so the reading also moves by -20 log10 g, which the
+tolerance does not allow for separately. MON_SNR adds the conversion error above, taken as -0.03
+to +0.48 dB.
 
 MON_FOE is the frequency word after fine tracking. At the reset shift of 6 an update is
 ``floor(4 e / 64)``, so the word stops moving while the residual is 0 to 63 LSB (0 to 115 kHz)
@@ -504,11 +511,11 @@ linewidth, for one reading of one polarization.
      - Condition
    * - MON_NVAR, read as 10 log10(2^15 / N)
      - DP-QPSK 7.3 to 16 dB, DP-16QAM 13.9 to 22 dB
-     - Es/N0 plus the bias, -0.47 dB to +0.29 dB
+     - decision-point SNR plus the bias, -0.27 dB to +0.29 dB
      - one frame
    * - MON_SNR
      - as MON_NVAR
-     - Es/N0 plus the bias, -0.50 dB to +0.77 dB
+     - decision-point SNR plus the bias, -0.30 dB to +0.77 dB
      - one frame, equal to the conversion of MON_NVAR
    * - MON_FOE
      - -2.5 to +2.5 GHz
