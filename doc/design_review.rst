@@ -265,7 +265,9 @@ outside the change, who read only the requirements and the carrier-phase documen
        polarization alone, and a flag that drops the report of the first window searched with a
        new K, in the document, the reference model, the float receiver and the RTL. The area and
        timing of the extra fine phases have not been estimated.
-     - Not covered
+     - ``top_phase_move_16qam`` and ``top_phase_ramp_16qam`` (DP-16QAM at 13.9 dB with the Y phase
+       moving against X) give 1.006 dB and 0.121 dB of penalty against 0.05 dB and are listed as
+       known failures. No slip occurs, and the reports step by about 0.09 rad at each move of K.
    * - R3
      - Under the shared estimate a wrong step of the unwrap counter turns both outputs in the same
        window, so both pilot runs declare in the same cycle. The document does not say whether

@@ -113,7 +113,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Top-level unit-boundary comparison against the reference model | all ten units match bit-exactly on a DP-QPSK run to tracking | `make test` (`top_model_*`) |
 | Every LLR beat against the closed-loop reference model | equal for four frames of DP-QPSK and of DP-16QAM | `make test` (`top_model_chain`) |
 | Reference model self-checks (closed loop at P = 8 to 64, metro and campus) | all pass | `make test` (`dv/model/run_model_tests.sh`) |
-| Register map, resets, commits, monitors and interrupts through the AXI4-Lite port | every interrupt source raised by a real event, seen on `irq` and cleared by a write of one; MON_FOE, MON_TR and MON_CD within their stated accuracy at five points; MON_SNR within it at the DP-QPSK and DP-16QAM operating points and at DP-QPSK 12 dB, and below it at DP-16QAM 20 dB (listed) | `make test` (`make control`, `top_monitor_*`) |
+| Register map, resets, commits, monitors and interrupts through the AXI4-Lite port | every interrupt source raised by a real event, seen on `irq` and cleared by a write of one; MON_FOE, MON_TR and MON_CD within their stated accuracy at five points; MON_NVAR and MON_SNR within it against the decision-point SNR of each frame at all five (DP-QPSK 7.3, 12 and 16 dB, DP-16QAM 14 and 20 dB), where the decision-point SNR is 0.11 to 0.63 dB below the channel Es/N0 | `make test` (`make control`, `top_monitor_*`) |
 | Each impairment alone (dispersion 0, +-2,500, +-5,000 ps/nm, 200 kHz, +-2 GHz, +-200 ppm, 50 krad/s), offsets at and past +-2.5 GHz, all 16 swap, conjugation and quadrant transforms of the link (read back from FS_STATUS) | all pass | `make test` (`top_imp_*`, `top_foe_*`, `top_ambiguity_*`) |
 | Polarization singularity during CMA (one source on both inputs), cycle slips on and just before a pilot, single turned pilots in DP-QPSK | detected, counted, raised, corrected once each; turned pilots not corrected; every LLR equal to the model | `make test` (`top_sing_shared`, `top_slip`) |
 | Differential group delay of 0.5, 1.23, 2.5 and 3 symbols | timing locked (on the determinant detector at 0.5 and 2.5 symbols), skew found, tap shift, frames in sequence, every LLR equal to the model | `make test` (`top_dgd_0p5`, `top_dgd`, `top_dgd_2p5`, `top_dgd_3`) |
@@ -163,8 +163,13 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   offset is held over a whole turn) and R3 to R5 are stated and tested. R2 is not fixed: the
   shared estimate lies between the X and Y minima, so a mismatch of the difference and K leaves
   each output off by up to half a coarse step, and a move of K moves the estimate and both phase
-  reports by about half its change. No test measures it. The saturation of the slip count is not
-  reached by any test.
+  reports by about half its change. With the phase of transmitted Y moving against X, DP-16QAM at
+  13.9 dB loses 1.006 dB over 64 frames for a quarter turn and back in 4 frames each way
+  (`top_phase_move_16qam`, 102 moves of K) and 0.121 dB for a steady ramp of 1/64 turn per frame
+  (`top_phase_ramp_16qam`, 31 moves), against 0.05 dB allowed (both listed). Even a quarter turn
+  over 64 frames costs 0.140 dB. No slip occurs, and the phase reports step by 0.077 to 0.093 rad
+  at each move (`doc/verification.rst`, Joint phase search under a moving Y phase). The saturation
+  of the slip count is not reached by any test.
 
 - At P = 64 the campus build does not acquire at +-1,000 ps/nm. In all 16 runs of
   `target4_campus_p64` at those points (DP-QPSK at 12 dB, CD_TARGET = +-1,000) timing locks, CMA
@@ -230,10 +235,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   (its netlists were written, the timing was not run). `sbr_tr_det` and `sbr_tr_ted` of metro
   fail alone by 55.4 ps and 67.3 ps through their input budget from `in_yq` and pass inside
   `sbr_tr`.
-- The SNR monitor reads below its stated accuracy at DP-16QAM 20 dB (`top_monitor_16qam_20`): the
-  receiver's own noise lowers MON_NVAR by 0.5 to 1.1 dB there, against 0.2 dB allowed.
-  `top_monitor_qpsk_12` passes since the Gram-Schmidt step change. MON_CD.SCAN_BEST has no stated
-  accuracy and is not checked against the channel.
+- MON_CD.SCAN_BEST has no stated accuracy and is not checked against the channel. MON_NVAR and
+  MON_SNR give the SNR at the decision point, not the channel Es/N0, so they read lower by the
+  receiver's own noise (0.48 to 0.63 dB at DP-16QAM 20 dB).
 - Campus with a clock-tone lag of 15 and 2.5 symbols of differential group delay locks timing on
   the determinant detector in all seven runs of `make test-campus`, but on this release's final RTL
   three miss the 2^18-symbol limit: `top_campus_cd_dgd_m1000`, `top_campus_cd_dgd_m1000_s32` and
