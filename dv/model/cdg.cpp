@@ -40,6 +40,8 @@ void Cdg::reset() {
   sts_cd_current = 0;
   sts_busy = sts_scan_busy = sts_scan_done = false;
   sts_scan_best = 0;
+  tone_counted = false;
+  window_cd = 0;
 }
 
 void Cdg::present() {
@@ -85,9 +87,12 @@ void Cdg::clock(const CdgIn &in) {
   // metric window, which runs alongside the fill of the next candidate
   const bool window_busy = window_;
   bool judged = false;
+  tone_counted = false;
   if (window_) {
     if (dwell_left_ > 0) {
       if (in.tone_valid) {
+        tone_counted = true;
+        window_cd = sts_cd_current;
         uint64_t m = static_cast<uint64_t>(metric_) + static_cast<uint32_t>(in.tone_mag & 0xffff);
         metric_ = m > 0xffffffffull ? 0xffffffffu : static_cast<uint32_t>(m);
       }

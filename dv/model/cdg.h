@@ -41,6 +41,10 @@ class Cdg {
   bool sts_scan_done = false;
   int sts_scan_best = 0;
 
+  // the tone of the last clock entered the metric of the candidate being measured
+  bool tone_counted = false;
+  int window_cd = 0;
+
  private:
   enum State { kIdle, kStep, kWaitAck, kDwell, kPlan };
   void plan_step(int step_max);

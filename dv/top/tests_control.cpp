@@ -1,6 +1,8 @@
 #include "tests_control.h"
 
 #include <algorithm>
+#include <array>
+#include <climits>
 #include <cmath>
 #include <cstdarg>
 #include <cstdio>
@@ -1048,6 +1050,215 @@ void commit_long_outage(const Options &opt) {
        static_cast<unsigned long long>((b.cycle() - relock_start) * kP));
 }
 
+// Every tone update that a scan window counts must come from compensator blocks made with the
+// bank of that window's candidate. The window is taken from the generator model, which is held
+// to the design on every generator output, and the blocks behind a tone update from the bank tag
+// on the timing-recovery input and the detector timing of the timing recovery document.
+class ScanWindowCheck {
+ public:
+  explicit ScanWindowCheck(Bench &bench) : bench_(bench), bus_(bench, kP, kNtaps) {}
+
+  struct Candidate {
+    int cd = 0;
+    uint64_t generation = 0;
+    uint64_t ack_cycle = 0;
+    int counted = 0;
+    int foreign = 0;
+    int64_t first_clean = -1;  // cycles after the acknowledge
+    int64_t last_foreign = -1;
+  };
+
+  void sample() {
+    if (!failure_.empty()) return;
+    const std::string gap = bus_.missing(
+        {"dp_rst_n", "pre_valid", "cdc_bank", "cdc_active_bank", "cdc_swap_ack", "tr_tone_valid", "tr_tone_mag",
+         "ctl_cd_target", "ctl_cd_step_max", "ctl_cd_step_gap", "ctl_scan_start", "ctl_scan_stop", "ctl_scan_step",
+         "ctl_scan_dwell", "seq_cd_load", "seq_scan_go", "cdg_wr_en", "cdg_swap_req", "cdg_sts_cd_current",
+         "cdg_sts_busy", "cdg_sts_scan_busy", "cdg_sts_scan_done", "cdg_sts_scan_best"});
+    if (!gap.empty()) {
+      failure_ = gap;
+      return;
+    }
+    if (bench_.in_reset() || !bus_.flag("dp_rst_n")) {
+      running_ = false;
+      seen_reset_ = seen_reset_ || !bench_.in_reset() || bench_.cycle() > 2;
+      return;
+    }
+    if (!running_ && !seen_reset_) return;
+    if (!running_) restart();
+
+    // generator model against the design
+    cdg_.present();
+    compare("cdg_swap_req", cdg_.swap_req, bus_.flag("cdg_swap_req"));
+    compare("cdg_wr_en", cdg_.wr_en, bus_.flag("cdg_wr_en"));
+    compare("cdg_sts_busy", cdg_.sts_busy, bus_.flag("cdg_sts_busy"));
+    compare("cdg_sts_cd_current", cdg_.sts_cd_current, bus_.signed_number("cdg_sts_cd_current"));
+    compare("cdg_sts_scan_busy", cdg_.sts_scan_busy, bus_.flag("cdg_sts_scan_busy"));
+    compare("cdg_sts_scan_done", cdg_.sts_scan_done, bus_.flag("cdg_sts_scan_done"));
+    compare("cdg_sts_scan_best", cdg_.sts_scan_best, bus_.signed_number("cdg_sts_scan_best"));
+    if (!failure_.empty()) return;
+
+    // bank generation of the timing-recovery input word
+    const bool valid = bus_.flag("pre_valid");
+    const bool bank = bus_.flag("cdc_bank");
+    if (valid) {
+      if (!have_tag_) {
+        have_tag_ = true;
+        tag_ = bank;
+      } else if (bank != tag_) {
+        tag_ = bank;
+        ++generation_;
+        auto it = ack_bank_.find(generation_);
+        if (it != ack_bank_.end() && it->second != bank)
+          fail("output bank %d at generation %llu, the swap acknowledged bank %d", bank,
+               static_cast<unsigned long long>(generation_), it->second);
+      }
+    }
+    ring_[cycle_ % kRing] = {valid, generation_};
+
+    sbr_model::CdgIn in;
+    in.cd_target = static_cast<int>(bus_.signed_number("ctl_cd_target"));
+    in.cd_step_max = static_cast<int>(bus_.signed_number("ctl_cd_step_max"));
+    in.cd_step_gap = static_cast<int>(bus_.number("ctl_cd_step_gap"));
+    in.scan_start = static_cast<int>(bus_.signed_number("ctl_scan_start"));
+    in.scan_stop = static_cast<int>(bus_.signed_number("ctl_scan_stop"));
+    in.scan_step = static_cast<int>(bus_.number("ctl_scan_step"));
+    in.scan_dwell = static_cast<int>(bus_.number("ctl_scan_dwell"));
+    in.cd_load = bus_.flag("seq_cd_load");
+    in.scan_go = bus_.flag("seq_scan_go");
+    in.tone_valid = bus_.flag("tr_tone_valid");
+    in.tone_mag = static_cast<int>(bus_.number("tr_tone_mag"));
+    in.swap_ack = bus_.flag("cdc_swap_ack");
+    const bool idle = !cdg_.sts_busy;
+    cdg_.clock(in);
+
+    if (idle && in.scan_go && !in.cd_load) {
+      candidates_.clear();
+      expected_ = 0;
+      const int step = static_cast<int16_t>(in.scan_step);
+      const int stop = static_cast<int16_t>(in.scan_stop);
+      int cd = static_cast<int16_t>(in.scan_start);
+      do {
+        ++expected_;
+        cd += step;
+      } while (step != 0 && (step > 0 ? cd <= stop : cd >= stop));
+    }
+    if (in.swap_ack) {
+      ++acks_;
+      ack_bank_[acks_] = bus_.flag("cdc_active_bank");
+      if (have_tag_ && generation_ >= acks_ && ack_bank_[acks_] != ring_bank(acks_))
+        fail("swap %llu acknowledged bank %d after its blocks left", static_cast<unsigned long long>(acks_),
+             ack_bank_[acks_]);
+      if (cdg_.sts_scan_busy) {
+        Candidate c;
+        c.cd = cdg_.sts_cd_current;
+        c.generation = acks_;
+        c.ack_cycle = cycle_;
+        candidates_.push_back(c);
+      }
+    }
+
+    if (cdg_.tone_counted) {
+      if (candidates_.empty() || candidates_.back().cd != cdg_.window_cd) {
+        fail("tone counted for %d ps/nm with no acknowledged candidate", cdg_.window_cd);
+        return;
+      }
+      Candidate &c = candidates_.back();
+      ++c.counted;
+      // sub-block of NCO blocks c_last - kSubBlock + 1 to c_last, and the input words one block
+      // either side that its interpolants and the straddling pair reach
+      const int64_t last = static_cast<int64_t>(cycle_) - kToneT - 3;
+      const int64_t first = last - kSubBlock;
+      bool clean = first >= 0 && static_cast<int64_t>(cycle_) - first < static_cast<int64_t>(kRing);
+      uint64_t seen = c.generation;
+      for (int64_t k = first; clean && k <= last + 1; ++k) {
+        const Word &w = ring_[k % kRing];
+        clean = w.valid && w.generation == c.generation;
+        if (!clean) seen = w.generation;
+      }
+      const int64_t after = static_cast<int64_t>(cycle_ - c.ack_cycle);
+      if (clean) {
+        if (c.first_clean < 0) c.first_clean = after;
+      } else {
+        ++c.foreign;
+        c.last_foreign = after;
+        ++foreign_;
+        if (first_foreign_.empty())
+          first_foreign_ = format(
+              "candidate %d ps/nm (swap %llu): the tone update %lld cycles after its acknowledge comes from input "
+              "words %lld to %lld cycles before it, which include bank generation %llu",
+              c.cd, static_cast<unsigned long long>(c.generation), static_cast<long long>(after),
+              static_cast<long long>(cycle_) - last - 1, static_cast<long long>(cycle_) - first,
+              static_cast<unsigned long long>(seen));
+      }
+    }
+    ++cycle_;
+  }
+
+  const std::string &failure() const { return failure_; }
+  const std::vector<Candidate> &candidates() const { return candidates_; }
+  int expected() const { return expected_; }
+  int foreign() const { return foreign_; }
+  const std::string &first_foreign() const { return first_foreign_; }
+
+  // timing recovery: first step T cycles after a loop block, tone in cycle c_last + T + 3
+  static constexpr int64_t kToneT = kP > 32 ? 16 : 15;
+  static constexpr int64_t kSubBlock = 8 * (kP >= 64 ? 1 : 64 / kP);
+
+ private:
+  struct Word {
+    bool valid = false;
+    uint64_t generation = 0;
+  };
+  static constexpr uint64_t kRing = 512;
+
+  void restart() {
+    running_ = true;
+    cycle_ = 0;
+    cdg_ = sbr_model::Cdg();
+    have_tag_ = false;
+    generation_ = acks_ = 0;
+    ack_bank_.clear();
+    candidates_.clear();
+    for (auto &w : ring_) w = Word();
+  }
+
+  // bank of the words of a generation that is still in the ring
+  int ring_bank(uint64_t generation) const {
+    return static_cast<int>((generation - generation_) & 1) ^ (tag_ ? 1 : 0);
+  }
+
+  void compare(const char *name, int64_t expected, int64_t seen) {
+    if (failure_.empty() && expected != seen)
+      fail("%s at datapath cycle %llu: model %lld, design %lld (the generator does not follow its document)", name,
+           static_cast<unsigned long long>(cycle_), static_cast<long long>(expected), static_cast<long long>(seen));
+  }
+
+  void fail(const char *fmt, ...) {
+    char buf[512];
+    va_list ap;
+    va_start(ap, fmt);
+    std::vsnprintf(buf, sizeof buf, fmt, ap);
+    va_end(ap);
+    if (failure_.empty()) failure_ = buf;
+  }
+
+  Bench &bench_;
+  BusReader bus_;
+  sbr_model::Cdg cdg_;
+  bool running_ = false, seen_reset_ = false;
+  uint64_t cycle_ = 0;
+  bool have_tag_ = false, tag_ = false;
+  uint64_t generation_ = 0, acks_ = 0;
+  std::map<uint64_t, int> ack_bank_;
+  std::array<Word, kRing> ring_{};
+  std::vector<Candidate> candidates_;
+  int expected_ = 0;
+  int foreign_ = 0;
+  std::string first_foreign_;
+  std::string failure_;
+};
+
 // acquisition from reset as software runs it, counted to the first LLR frame
 void acquisition(const Options &opt) {
   const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
@@ -1062,6 +1273,8 @@ void acquisition(const Options &opt) {
   Traffic t(seed, cfg, budget);
   t.account->max_frame_errors = 1 << 20;
   Bench &b = *t.bench;
+  ScanWindowCheck window(b);
+  if (scan) b.on_sample = [&] { window.sample(); };
   b.reset(8);
 
   // software loads the setting in one step when no traffic has to follow it; campus has no
@@ -1102,14 +1315,42 @@ void acquisition(const Options &opt) {
   const uint64_t symbols = (b.sink().first_sof_cycle() - start) * kP;
   REQUIRE(symbols <= limit_symbols, "first LLR frame after %llu symbols, limit %llu",
           static_cast<unsigned long long>(symbols), static_cast<unsigned long long>(limit_symbols));
+  std::printf("RESULT acquisition_symbols %llu\n", static_cast<unsigned long long>(symbols));
   t.wait_frames(2, "frames after acquisition");
   const int16_t current = static_cast<int16_t>(t.read(reg::kMonCd) & 0xffff);
   const int16_t best = static_cast<int16_t>(t.read(reg::kMonCd) >> 16);
   if (scan) {
+    // MON_CD.SCAN_BEST within one scan step of the channel (control document, Monitor accuracy)
     const int step = static_cast<int16_t>(t.read(reg::kScanStep) & 0xffff);
-    REQUIRE(std::abs(best - cd) <= step, "scan estimate %d ps/nm for a true %d ps/nm, step %d", best, cd, step);
+    std::printf("RESULT scan_best_error %d\n", best - cd);
+    REQUIRE(std::abs(best - cd) <= step, "MON_CD.SCAN_BEST %d ps/nm for a channel at %d ps/nm, more than the scan step of %d ps/nm off",
+            best, cd, step);
     REQUIRE(current == best, "MON_CD.CURRENT %d after the scan chose %d", current, best);
     REQUIRE(t.read(reg::kIrqStatus) & kIrqScanDone, "IRQ_STATUS.SCAN_DONE not set after the scan");
+
+    // scan windows against the banks behind their tone updates
+    REQUIRE(window.failure().empty(), "scan window check: %s", window.failure().c_str());
+    const auto &windows = window.candidates();
+    REQUIRE(!windows.empty() && static_cast<int>(windows.size()) == window.expected(),
+            "%zu scan windows seen, the scan range and step give %d", windows.size(), window.expected());
+    int fewest = INT32_MAX, most = 0;
+    int64_t clean_min = INT64_MAX, clean_max = -1, foreign_last = -1;
+    for (const auto &w : windows) {
+      fewest = std::min(fewest, w.counted);
+      most = std::max(most, w.counted);
+      clean_min = std::min(clean_min, w.first_clean);
+      clean_max = std::max(clean_max, w.first_clean);
+      foreign_last = std::max(foreign_last, w.last_foreign);
+    }
+    info("scan windows: %zu candidates, %d to %d tone updates counted in each, %d of them from blocks of another "
+         "bank (the last %lld cycles after an acknowledge), the first from the candidate's own bank %lld to %lld "
+         "cycles after the acknowledge",
+         windows.size(), fewest, most, window.foreign(), static_cast<long long>(foreign_last),
+         static_cast<long long>(clean_min), static_cast<long long>(clean_max));
+    std::printf("RESULT scan_foreign_tones %d\n", window.foreign());
+    REQUIRE(fewest > 0, "a scan window counted no tone update");
+    REQUIRE(window.foreign() == 0, "%d tone updates counted in scan windows come from blocks of another bank, first %s",
+            window.foreign(), window.first_foreign().c_str());
   } else if (campus) {
     REQUIRE(current == 0, "MON_CD.CURRENT %d in campus", current);
   } else {
@@ -1118,7 +1359,6 @@ void acquisition(const Options &opt) {
   info("acquisition %s %s at %d ps/nm: first frame after %llu symbols (limit %llu), estimate %d, states %s",
        mod == kQpsk ? "QPSK" : "16QAM", scan ? "with the scan" : "known", cd, static_cast<unsigned long long>(symbols),
        static_cast<unsigned long long>(limit_symbols), scan ? best : current, path.c_str());
-  std::printf("RESULT acquisition_symbols %llu\n", static_cast<unsigned long long>(symbols));
 }
 
 // loss of signal in TRACK restarts from SETTLE, and frames resume in sequence
