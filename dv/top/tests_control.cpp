@@ -1103,8 +1103,12 @@ class ScanWindowCheck {
     const bool bank = bus_.flag("cdc_bank");
     if (valid) {
       if (!have_tag_) {
+        // no block is valid before the first swap, so the first valid word belongs to the last
+        // acknowledged swap of its bank
         have_tag_ = true;
         tag_ = bank;
+        for (uint64_t k = acks_; k >= 1 && generation_ == 0; --k)
+          if (ack_bank_[k] == bank) generation_ = k;
       } else if (bank != tag_) {
         tag_ = bank;
         ++generation_;
