@@ -1,5 +1,7 @@
 #include "cdg.h"
 
+#include "cdc.h"
+
 namespace sbr_model {
 
 namespace {
@@ -19,6 +21,17 @@ uint32_t Cdg::phase_of(int d, int k) {
   return static_cast<uint32_t>(static_cast<uint64_t>(g_of(d)) * static_cast<uint64_t>(law(kp)));
 }
 
+// first new-bank output word F cycles after the acknowledge, then the sub-block of the tone
+// detector that reads only words from that cycle on
+int Cdg::settle(int p) {
+  const int blocks = 64 / p;
+  const int feed_phase = p == 8 ? 5 : (p == 16 ? 3 : 2);
+  const int first_word = Cdc::latency(p) - feed_phase + 1 - blocks - 40;
+  const int tone_offset = p > 32 ? 16 : 15;
+  const int sub_block = 8 * (blocks > 1 ? blocks : 1);
+  return first_word + tone_offset + 3 + sub_block;
+}
+
 void Cdg::reset() {
   st_ = kIdle;
   cyc_ = 0;
@@ -30,6 +43,7 @@ void Cdg::reset() {
   scan_ = false;
   final_load_ = false;
   window_ = false;
+  settle_left_ = 0;
   dwell_left_ = 0;
   have_best_ = false;
   best_ = 0;
@@ -89,7 +103,9 @@ void Cdg::clock(const CdgIn &in) {
   bool judged = false;
   tone_counted = false;
   if (window_) {
-    if (dwell_left_ > 0) {
+    if (settle_left_ > 0) {
+      settle_left_--;
+    } else if (dwell_left_ > 0) {
       if (in.tone_valid) {
         tone_counted = true;
         window_cd = sts_cd_current;
@@ -147,6 +163,7 @@ void Cdg::clock(const CdgIn &in) {
         sts_cd_current = next_;
         if (scan_ && !final_load_) {
           window_ = true;
+          settle_left_ = settle(p_) - 1;
           dwell_left_ = scan_dwell_;
           metric_ = 0;
           int nxt = cand_ + scan_step_;

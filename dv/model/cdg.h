@@ -20,7 +20,7 @@ struct CdgIn {
 
 class Cdg {
  public:
-  Cdg() { reset(); }
+  explicit Cdg(int p) : p_(p) { reset(); }
   void reset();
   void present();
   void clock(const CdgIn &in);
@@ -29,6 +29,7 @@ class Cdg {
   static int64_t g_of(int d);
   static int64_t law(int kp);              // c(k'), the phase of bin k' in units of G
   static uint32_t phase_of(int d, int k);  // phase word of bin k for setting d
+  static int settle(int p);                // cycles from a swap acknowledge to the metric window
 
   bool wr_en = false;
   int wr_addr = 0;
@@ -49,6 +50,7 @@ class Cdg {
   enum State { kIdle, kStep, kWaitAck, kDwell, kPlan };
   void plan_step(int step_max);
 
+  int p_;
   State st_ = kIdle;
   i64 cyc_ = 0;
   i64 rel_ = 0;       // cycle within the step
@@ -62,7 +64,8 @@ class Cdg {
   int scan_stop_ = 0, scan_step_ = 0, scan_dwell_ = 0;
   int cand_ = 0;
   bool final_load_ = false;
-  bool window_ = false;  // metric window open or awaiting its judgement
+  bool window_ = false;  // settle time, metric window or judgement in progress
+  i64 settle_left_ = 0;
   i64 dwell_left_ = 0;
   uint32_t metric_ = 0, best_metric_ = 0;
   bool have_best_ = false;

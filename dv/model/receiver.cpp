@@ -14,7 +14,7 @@ namespace sbr_model {
 
 struct Receiver::Units {
   Units(int p, int ntaps, bool campus)
-      : fe(p), cdc(p), tr(p, campus), eq(p, ntaps), eqa(p, ntaps), foe(p), cpr(p), fs(p, ntaps), dmap(p) {}
+      : fe(p), cdc(p), cdg(p), tr(p, campus), eq(p, ntaps), eqa(p, ntaps), foe(p), cpr(p), fs(p, ntaps), dmap(p) {}
   Fe fe;
   Cdc cdc;
   Cdg cdg;

@@ -201,7 +201,7 @@ void ModelCheck::sample() {
     cycle_ = 0;
     fe_ = std::make_unique<sbr_model::Fe>(p_);
     cdc_ = std::make_unique<sbr_model::Cdc>(p_);
-    cdg_ = std::make_unique<sbr_model::Cdg>();
+    cdg_ = std::make_unique<sbr_model::Cdg>(p_);
     tr_ = std::make_unique<sbr_model::Tr>(p_, !metro_);
     eq_ = std::make_unique<sbr_model::Eq>(p_, ntaps_);
     eqa_ = std::make_unique<sbr_model::Eqa>(p_, ntaps_);

@@ -1056,7 +1056,7 @@ void commit_long_outage(const Options &opt) {
 // on the timing-recovery input and the detector timing of the timing recovery document.
 class ScanWindowCheck {
  public:
-  explicit ScanWindowCheck(Bench &bench) : bench_(bench), bus_(bench, kP, kNtaps) {}
+  explicit ScanWindowCheck(Bench &bench) : bench_(bench), bus_(bench, kP, kNtaps), cdg_(kP) {}
 
   struct Candidate {
     int cd = 0;
@@ -1219,7 +1219,7 @@ class ScanWindowCheck {
   void restart() {
     running_ = true;
     cycle_ = 0;
-    cdg_ = sbr_model::Cdg();
+    cdg_ = sbr_model::Cdg(kP);
     have_tag_ = false;
     generation_ = acks_ = 0;
     ack_bank_.clear();

@@ -214,7 +214,7 @@ bool test_fe_adaptation() {
 
 // D = 0 writes (2047, 6) to every bin and a step follows the documented cycle table
 bool test_cdg_zero_and_timing() {
-  Cdg g;
+  Cdg g(8);
   CdgIn in;
   in.cd_target = 0;
   in.cd_step_max = 100;
@@ -268,7 +268,7 @@ bool test_cdg_zero_and_timing() {
   EXPECT(steps.size() == 2 && steps[0] == 700 && steps[1] == 1234);
   // a load and a scan request in one idle cycle: the load starts, the scan is ignored
   {
-    Cdg h;
+    Cdg h(8);
     CdgIn hi;
     hi.cd_target = 300;
     hi.scan_start = -100;
@@ -317,7 +317,7 @@ bool test_cdg_zero_and_timing() {
 
 // blind scan: every candidate is filled, swapped and measured, the best one is loaded at the end
 bool test_cdg_scan() {
-  Cdg g;
+  Cdg g(8);
   CdgIn in;
   in.cd_step_gap = 20;
   in.scan_start = -500;
@@ -354,29 +354,39 @@ bool test_cdg_scan() {
 }
 
 // reset scan registers at P = 8 and 64 against the compensator's swap timing (toggle at the block
-// boundary, acknowledge T + 40 cycles later): the next fill runs inside the window, so a request
-// follows its acknowledge after max(263, dwell + 3) cycles
+// boundary, acknowledge T + 40 cycles later): each window opens the settle time after its
+// acknowledge, the next fill runs inside settle time and window, so a request follows its
+// acknowledge after max(263, settle + dwell + 2) cycles, and the scan takes the cycles of the
+// generator document (Scan budget)
 bool test_cdg_scan_budget() {
-  for (int p : {8, 64}) {
+  struct Budget {
+    int p;
+    long settle, per_candidate, scan;
+  };
+  for (const Budget &want : {Budget{8, 138, 2240, 132738}, Budget{64, 74, 373, 22572}}) {
+    const int p = want.p;
     const long t = 64 / p;
     const long k = p == 8 ? 5 : (p == 16 ? 3 : 2);
-    Cdg g;
+    Cdg g(p);
     CdgIn in;
     in.cd_step_gap = 256;
     in.scan_start = -5000;
     in.scan_stop = 5000;
     in.scan_step = 170;
     in.scan_dwell = 16384 / p;
-    const long lead = std::max(263L, static_cast<long>(in.scan_dwell) + 3);
+    const long settle = Cdg::settle(p);
+    EXPECT(settle == want.settle);
+    const long lead = std::max(263L, settle + in.scan_dwell + 2);
     bool pending = false;
     long ack_at = -1, last_ack = -1, go = 10, done = -1;
-    long first_req = -1, swaps = 0, wait_sum = 0;
+    long first_req = -1, swaps = 0, wait_sum = 0, second_ack = -1;
+    long counted = 0, first_count = -1, last_count = -1;
     for (long c = 0; c < 400000 && done < 0; c++) {
       g.present();
       if (g.swap_req) {
         // the final load waits for the last judgement
         if (swaps > 0 && swaps < 59) EXPECT(c - last_ack == lead);
-        if (swaps == 59) EXPECT(c - last_ack == in.scan_dwell + 264);
+        if (swaps == 59) EXPECT(c - last_ack == settle + in.scan_dwell + 263);
         if (first_req < 0) first_req = c;
         pending = true;
       }
@@ -389,18 +399,31 @@ bool test_cdg_scan_budget() {
       in.tone_valid = true;
       in.tone_mag = 1000;
       g.clock(in);
+      // every cycle of the window counts, and no cycle outside it
+      if (g.tone_counted) {
+        EXPECT(swaps > 0 && swaps < 60 && c - last_ack >= settle && c - last_ack < settle + in.scan_dwell);
+        if (first_count < 0) first_count = c - last_ack;
+        last_count = c - last_ack;
+        counted++;
+      }
       if (in.swap_ack) {
         if (swaps > 0 && swaps < 59) wait_sum += c - last_ack - lead;
+        if (swaps == 1) second_ack = c;
         last_ack = c;
         swaps++;
       }
       if (g.sts_scan_done) done = c;
     }
-    EXPECT(done > 0 && swaps == 60);
+    EXPECT(done > 0 && swaps == 60 && done == last_ack);
+    EXPECT(first_count == settle && last_count == settle + in.scan_dwell - 1 && counted == 59L * in.scan_dwell);
     const long total = done - go;
+    const long per_candidate = lead + wait_sum / 58;
+    EXPECT(wait_sum % 58 == 0 && per_candidate == want.per_candidate && total == want.scan);
     if (getenv("MODEL_DEBUG"))
-      std::printf("p %d fill %ld window %d request after ack %ld swap wait %.1f scan %ld cycles %ld symbols\n", p,
-                  first_req - go, in.scan_dwell + 1, lead, wait_sum / 58.0, total, total * p);
+      std::printf("p %d first request %ld settle %ld window %d request after ack %ld swap wait %.1f per candidate %ld "
+                  "scan %ld cycles %ld symbols (second ack %ld)\n",
+                  p, first_req - go, settle, in.scan_dwell + 1, lead, wait_sum / 58.0, per_candidate, total, total * p,
+                  second_ack - go);
   }
   return true;
 }
@@ -444,7 +467,7 @@ bool test_cdc_impulse() {
 bool test_cdc_unit_latency() {
   for (int p : {8, 16, 32, 64}) {
     Cdc cdc(p);
-    Cdg cdg;
+    Cdg cdg(p);
     CdgIn gi;
     gi.cd_step_gap = 0;
     std::vector<std::array<std::vector<int>, 4>> words;
@@ -2797,6 +2820,15 @@ bool test_scan_closed_loop_p64() {
     c.ctl_scan_stop = cd + 500;
     c.ctl_scan_step = 170;
     c.ctl_scan_dwell = 16384 / p;
+    // bank generation of each timing-recovery input word, and the windows of the generator
+    // document: every tone update counted must read words of its candidate's generation only
+    const long settle = Cdg::settle(p), dwell = c.ctl_scan_dwell;
+    const long tone_t = 16, sub_block = 8, candidates = 8;
+    std::vector<long> generation_of;
+    long generation = 0, acks = 0, counted = 0, foreign = 0;
+    bool have_tag = false, tag = false;
+    std::vector<std::pair<long, long>> windows;
+    std::vector<bool> ack_bank;
     bool done = false;
     for (long cyc = 0; cyc < cycles && !done; cyc++) {
       std::array<std::vector<int>, 4> adc;
@@ -2815,11 +2847,41 @@ bool test_scan_closed_loop_p64() {
       }
       c.seq_scan_go = cyc == 3;
       rx.step(adc, true);
-      done = rx.out().cdg_sts_scan_done;
+      const Outputs &o = rx.out();
+      if (o.cdc_swap_ack) ack_bank.push_back(o.cdc_active_bank);
+      if (o.cdc.valid) {
+        // no block is valid before the first swap, so the first valid word belongs to the last
+        // acknowledged swap of its bank
+        if (!have_tag)
+          for (long k = static_cast<long>(ack_bank.size()); k >= 1 && generation == 0; k--)
+            if (ack_bank[k - 1] == o.cdc_bank) generation = k;
+        if (have_tag && o.cdc_bank != tag) generation++;
+        have_tag = true;
+        tag = o.cdc_bank;
+      }
+      generation_of.push_back(o.cdc.valid ? generation : -1);
+      if (o.cdc_swap_ack) {
+        acks++;
+        if (o.cdg_sts_scan_busy && static_cast<long>(windows.size()) < candidates) windows.push_back({cyc, acks});
+      }
+      if (o.tr_tone_valid && !windows.empty()) {
+        const long a = windows.back().first;
+        if (cyc >= a + settle && cyc < a + settle + dwell) {
+          counted++;
+          bool clean = true;
+          for (long k = cyc - tone_t - 3 - sub_block; k <= cyc - tone_t - 2; k++)
+            clean = clean && k >= 0 && generation_of[k] == windows.back().second;
+          if (!clean) foreign++;
+        }
+      }
+      done = o.cdg_sts_scan_done;
     }
     const int best = rx.out().cdg_sts_scan_best;
-    if (getenv("MODEL_DEBUG")) std::printf("p %d dispersion %d scan best %d\n", p, cd, best);
+    if (getenv("MODEL_DEBUG"))
+      std::printf("p %d dispersion %d scan best %d, %ld tone updates in %zu windows, %ld from another bank\n", p, cd,
+                  best, counted, windows.size(), foreign);
     EXPECT(done);
+    EXPECT(static_cast<long>(windows.size()) == candidates && counted == candidates * dwell / sub_block && foreign == 0);
     EXPECT(std::abs(best - cd) <= 170);
   }
   return true;
