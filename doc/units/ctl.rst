@@ -486,8 +486,11 @@ is taken as 3 loop blocks. The tone error of DP-16QAM is not tabled and is taken
 that of DP-QPSK at 7.3 dB over the DP-16QAM range.
 
 MON_CD.CURRENT is the dispersion setting of the compensator, not an estimate, so it must equal
-the last value loaded. The accuracy of MON_CD.SCAN_BEST depends on the scan range and step and is
-not stated here. MON_EQA is an internal error power with no channel counterpart.
+the last value loaded. MON_CD.SCAN_BEST is the scan candidate with the strongest clock tone, so
+with the reset scan range and step it must lie within one scan step (SCAN_STEP.STEP, 170 ps/nm)
+of the channel dispersion. One step rather than half a step is allowed, because near the midpoint
+of two candidates the tone noise of a window can favour the farther one. MON_EQA is an internal
+error power with no channel counterpart.
 
 The spreads and biases above come from ``make monitor-tolerance``
 (``dv/float/monitor_tolerance.py``), a float64 calculation of the estimators as specified. Every tolerance holds in TRACK from the fourth frame after TRACK
@@ -522,6 +525,11 @@ linewidth, for one reading of one polarization.
      - the dispersion range of the variant
      - exact
      - after the last step of a load
+   * - MON_CD.SCAN_BEST
+     - the reset scan range, -5,000 to +4,860 ps/nm
+     - channel dispersion +-SCAN_STEP.STEP
+     - after a scan with the reset range and step, DP-QPSK or DP-16QAM at or above its operating
+       point
 
 Interrupts
 ----------
