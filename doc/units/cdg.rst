@@ -219,75 +219,159 @@ A ``seq_scan_go`` pulse in an idle cycle starts a scan. From the next cycle, whi
 the first candidate's step, ``cdg_sts_scan_busy`` and ``cdg_sts_busy`` are high,
 ``cdg_sts_scan_done`` falls, and the candidate is set to ``ctl_scan_start``. For each candidate the
 generator fills the idle bank with it in a single step (the step size is not applied), requests the
-swap under the same gap rule and waits for the acknowledge. The metric window then opens in the
-cycle after the acknowledge and lasts ``ctl_scan_dwell`` cycles, and the candidate is judged in the
-cycle after the window. The metric is the sum of ``tr_tone_mag`` over the cycles of the window in
-which ``tr_tone_valid`` is high (32 bits, saturating). A candidate becomes the best one when its
-metric is greater than that of every earlier candidate, so the first candidate always counts and
-ties keep the earlier one. A new best candidate is shown on ``cdg_sts_scan_best`` from the cycle
-after its judgement, so until the first candidate is judged the output still holds the result of
-the previous scan (0 after reset). The first candidate is always tried, even when it lies beyond
-``ctl_scan_stop``.
+swap under the same gap rule and waits for the acknowledge. The metric window of the candidate
+opens a settle time of ``SD`` cycles after the acknowledge (see Settle time), so that it holds only
+tone updates computed from compensator output made with the candidate's bank. With the
+acknowledge in cycle ``a``, the window is cycles ``a + SD`` to ``a + SD + ctl_scan_dwell - 1`` and
+the candidate is judged in cycle ``a + SD + ctl_scan_dwell``. The metric is the sum of
+``tr_tone_mag`` over the cycles of the window in which ``tr_tone_valid`` is high (32 bits,
+saturating). A candidate becomes the best one when its metric is greater than that of every earlier
+candidate, so the first candidate always counts and ties keep the earlier one. A new best candidate
+is shown on ``cdg_sts_scan_best`` from the cycle after its judgement, so until the first candidate
+is judged the output still holds the result of the previous scan (0 after reset). The first
+candidate is always tried, even when it lies beyond ``ctl_scan_stop``.
 
 The next candidate is the current one plus ``ctl_scan_step`` (17-bit signed arithmetic). It is
 planned in the cycle after the acknowledge of the current one, so its fill of the idle bank runs
-while the current window is measured. Its swap request also waits for the judgement: the request
+during the settle time and the window. Its swap request also waits for the judgement: the request
 cycle ``t + 1`` of the step table needs, besides the gap, that the current candidate was judged
-before cycle ``t``. A request therefore follows the previous acknowledge by max(263,
-``ctl_scan_dwell`` + 3) cycles. The scan ends when the next value lies beyond ``ctl_scan_stop`` in
+before cycle ``t``. A request therefore follows the previous acknowledge by max(263, ``SD +
+ctl_scan_dwell`` + 2) cycles. The scan ends when the next value lies beyond ``ctl_scan_stop`` in
 the direction of the step (above it for a positive step, below it for a negative one) or when the
 step is zero. All scan registers are read once, at ``seq_scan_go``. After the last window the best
 candidate, which ``cdg_sts_scan_best`` already shows, is planned in the cycle after the judgement
 and loaded in a single step, and ``cdg_sts_scan_done`` rises and both busy flags fall in the cycle
 after that last acknowledge.
 
-The table gives the scan with the reset registers (59 candidates from -5,000 to 4,860 ps/nm, a
-window of 2^14 symbols, a gap of 256 cycles) against the compensator's swap timing, as the model
-check ``cdg_scan_budget`` of ``make test`` measures it (the figures are printed with ``MODEL_DEBUG``
-set).
-The cycles of a candidate run from one acknowledge to the next. Fill is the plan, the product and
-the 256 writes up to the request, and swap is the wait from the request to the acknowledge. The
-scan runs from ``seq_scan_go`` to ``cdg_sts_scan_done``.
+Settle time
+~~~~~~~~~~~
+
+The compensator output feeds timing recovery directly, so the output word of the compensator in
+cycle ``x`` is input block ``x`` of timing recovery. ``SD`` is the number of cycles from the
+acknowledge to the first cycle from which every tone update reads only input blocks that the
+compensator made with the new bank.
+
+In the compensator (its document, Coefficient banks and Valid) the toggle closes cycle ``c_s =
+a - Tc - 40``, with ``Tc = 64/P`` cycles per block. The first block fed with the new bank is block
+``(c_s + 1 - K)/Tc``, and its first output word leaves in cycle ``c_s + 1 - K + LAT = a + F`` with
+``F = LAT - K + 1 - Tc - 40``, the figure that the compensator's document gives from the
+acknowledge to the first valid word after reset. Every output word before cycle ``a + F`` belongs
+to a block of the previous bank and every word from cycle ``a + F`` on to a block of the new one
+(``cdc_bank`` shows the tag), until the next toggle.
+
+In timing recovery NCO block ``c`` interpolates samples ``2Pc - 2`` to ``2Pc + 2P + 5``, so it
+reads input blocks ``c - 1`` to ``c + 1``. Its detector also takes the last interpolant of NCO
+block ``c - 1`` (the straddling pair), which lies in input blocks ``c - 1`` and ``c``. The tone
+update of a sub-block leaves in cycle ``u = c_last + Ttr + 3``, where ``c_last`` is its last NCO
+block and ``Ttr`` the first-step offset (timing recovery document, Loop timing), and the sub-block
+spans the ``8*NB`` NCO blocks up to ``c_last``. The update in cycle ``u`` therefore reads input
+blocks ``u - Ttr - 3 - 8*NB`` to ``u - Ttr - 2``, and it is computed from new-bank words only when
+``u - Ttr - 3 - 8*NB >= a + F``, that is from cycle ``a + SD`` on, with
+
+.. code-block:: text
+
+   SD = F + Ttr + 3 + 8*NB
 
 .. list-table::
    :header-rows: 1
 
    * - P
-     - Fill
+     - ``F`` (cycles)
+     - ``Ttr`` (cycles)
+     - ``8*NB`` (cycles)
+     - ``SD`` (cycles)
+   * - 8
+     - 56
+     - 15
+     - 64
+     - 138
+   * - 16
+     - 51
+     - 15
+     - 32
+     - 101
+   * - 32
+     - 48
+     - 15
+     - 16
+     - 82
+   * - 64
+     - 47
+     - 16
+     - 8
+     - 74
+
+An update in cycle ``a + SD - 1`` would read the input word of cycle ``a + F - 1``, which belongs
+to the last block of the previous bank. Sub-blocks are counted from the reset of timing recovery
+and not from the swap, so ``SD`` is the smallest constant that is exact for every phase of the
+sub-blocks against the acknowledge. The end of the window needs no margin, because the next swap
+is requested only after the judgement. Because the window counts cycles, it holds
+``ctl_scan_dwell/(8*NB)`` updates when the dwell is a multiple of ``8*NB``, 32 updates with the
+reset dwell of 16384/P cycles at every P.
+
+A testbench can check the rule cycle by cycle. For every cycle ``u`` of a window in which
+``tr_tone_valid`` is high, ``cdc_bank`` in cycles ``u - Ttr - 3 - 8*NB`` to ``u - Ttr - 2`` must be
+the bank that the candidate's swap made active, and every block on those words must have been fed
+after that swap's toggle. The bound checker asserts that no tone update is added to the metric
+earlier than ``SD`` cycles after the acknowledge.
+
+Scan budget
+~~~~~~~~~~~
+
+The table gives the scan with the reset registers (59 candidates from -5,000 to 4,860 ps/nm, a
+window of 2^14 symbols, a gap of 256 cycles) against the compensator's swap timing, as the model
+check ``cdg_scan_budget`` of ``make test`` measures it with ``seq_scan_go`` in cycle 10 (the figures
+are printed with ``MODEL_DEBUG`` set). The cycles of a candidate run from one acknowledge to the
+next. Request is the lead of the next swap request after the acknowledge, which covers the fill
+(the plan, the product and the 256 writes, 263 cycles), the settle time and the window. Swap is
+the wait from the request to the acknowledge. The scan runs from ``seq_scan_go`` to the last
+acknowledge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - Settle
      - Window and judgement
+     - Request
      - Swap
      - Cycles per candidate
      - Scan (cycles)
      - Scan (symbols)
    * - 8
-     - 263, inside the window
+     - 138
      - 2,049
-     - 53
-     - 2,104
-     - 124,706
-     - 997,648
+     - 2,188
+     - 52
+     - 2,240
+     - 132,738
+     - 1,061,904
    * - 64
-     - 263, the window inside it
+     - 74
      - 257
+     - 332
      - 41
-     - 304
-     - 18,497
-     - 1,183,808
+     - 373
+     - 22,572
+     - 1,444,608
 
-With the fill placed after the judgement, a candidate takes 2,360 cycles at P = 8 and 561 at P =
-64 (257 window, 263 fill, 41 swap), and the scan 1,116,432 and 2,137,792 symbols. At P = 64 the
-scan alone then exceeds the 2^21 symbols of the acquisition budget.
+With the fill placed after the judgement instead, a candidate would take 2,504 cycles at P = 8 and
+634 at P = 64, and the scan 1,184,400 and 2,413,440 symbols. At P = 64 the scan alone would then
+exceed the 2^21 symbols of the acquisition budget.
 
-No settle time is allowed for after the acknowledge, although the compensator's output and the
-clock tone follow a swap by their pipeline latencies (89 cycles at P = 64 and 108 at P = 8 in the
-compensator alone, against windows of 256 and 2,048 cycles). The start of each window can
-therefore still carry the tone of the previous candidate. The model check ``scan_closed_loop_p64``
-of ``make test`` scans eight candidates 170 ps/nm apart around -3,700, 1,200 and 4,900 ps/nm at P
-= 64 on a noiseless channel, and the nearest candidate is chosen each time (-3,720, 1,180 and
-4,880 ps/nm). At the top level, DP-QPSK at 12 dB with the reset registers (seeds 1
-and 2 of each scan point of ``target4_p64``), the scan chose -3,640, 1,290 and 4,860 ps/nm, which
-is the nearest candidate at -3,700 and 4,900 ps/nm and the second nearest, 90 ps/nm off, at 1,200
-ps/nm.
+The settle time lengthens the scan at P = 64 by 4,075 cycles (260,800 symbols) against the window
+that opened in the cycle after the acknowledge. With that earlier window the scan runs of
+``target4_p64`` (DP-QPSK at 12 dB, reset registers, seeds 1 and 2 of each scan point and seed 3 at
+-3,700 ps/nm) reached their first frame within 1,400,384 symbols, so with the settle time they are
+expected within 1,661,184 symbols, 435,968 below 2^21. This figure is derived, not measured.
+
+Those runs, made before the settle time, chose -3,640, 1,290 and 4,860 ps/nm for the channels at
+-3,700, 1,200 and 4,900 ps/nm, the second nearest candidate at 1,200 ps/nm. Then the first third of
+each window at P = 64 still measured the previous candidate. The model check
+``scan_closed_loop_p64`` of ``make test`` scans eight candidates 170 ps/nm apart around -3,700,
+1,200 and 4,900 ps/nm at P = 64 on a noiseless channel and chose the nearest candidate each time
+(-3,720, 1,180 and 4,880 ps/nm) with the earlier window. Neither has been repeated with the settle
+time.
 
 Reset
 -----
