@@ -59,6 +59,19 @@ module sbr_cdg #(
   localparam [8:0] RAMP_FIRST = 9'd127 - EDGE;
   localparam [8:0] RAMP_LAST = 9'd127 + EDGE;
 
+  // the window waits until a whole tone sub-block is made from compensator blocks of the new
+  // bank, so the settle time is the first new-bank output word plus the reach of one sub-block
+  localparam CDC_BLOCK = 64 / P;
+  localparam CDC_LATENCY = (P == 8) ? 108 : (P == 16) ? 97 : (P == 32) ? 91 : 89;
+  localparam CDC_FEED_PHASE = (P == 8) ? 5 : (P == 16) ? 3 : 2;
+  localparam CDC_ACK_DELAY = CDC_BLOCK + 40;
+  localparam CDC_FIRST_WORD = CDC_LATENCY - CDC_FEED_PHASE + 1 - CDC_ACK_DELAY;
+  localparam TR_STEP_OFFSET = (P > 32) ? 16 : 15;
+  localparam TR_SUBBLOCK = 8 * ((P < 64) ? 64 / P : 1);
+  localparam SETTLE = CDC_FIRST_WORD + TR_STEP_OFFSET + 3 + TR_SUBBLOCK;
+  localparam SETTLEW = $clog2(SETTLE);
+  localparam SETTLE_LOAD = SETTLE - 1;
+
   // states
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_PLAN = 3'd1;
@@ -81,6 +94,7 @@ module sbr_cdg #(
   reg scan_first;
   reg scan_done;
   reg window_open;
+  reg [SETTLEW-1:0] settle_left;
   reg signed [DW-1:0] scan_cand;
   reg signed [DW-1:0] scan_stop;
   reg signed [DW-1:0] scan_step;
@@ -108,6 +122,9 @@ module sbr_cdg #(
   wire past_stop = scan_step[DW-1] ? cand_next < stop_wide : cand_next > stop_wide;
   wire scan_last = scan_step_wide == WIDE_ZERO || past_stop;
   wire better = scan_first || metric > best_metric;
+  wire window_settled = window_open && settle_left == {SETTLEW{1'b0}};
+  wire window_count = window_settled && dwell_left != 16'd0;
+  wire window_judge = window_settled && dwell_left == 16'd0;
 
   // target in effect when a load arrives with the final acknowledge
   wire signed [DW-1:0] target_now = (seq_cd_load && !scanning) ? $signed(ctl_cd_target) : target;
@@ -160,6 +177,7 @@ module sbr_cdg #(
       scan_first <= 1'b0;
       scan_done <= 1'b0;
       window_open <= 1'b0;
+      settle_left <= {SETTLEW{1'b0}};
       scan_cand <= {DW{1'b0}};
       scan_stop <= {DW{1'b0}};
       scan_step <= {DW{1'b0}};
@@ -183,20 +201,24 @@ module sbr_cdg #(
         target <= $signed(ctl_cd_target);
       end
 
-      // metric window, measured while the next candidate is filled
-      if (window_open) begin
-        if (dwell_left != 16'd0) begin
-          dwell_left <= dwell_left - 1'b1;
-          if (tr_tone_valid) begin
-            metric <= metric_sum[MW] ? {MW{1'b1}} : metric_sum[MW-1:0];
-          end
-        end else begin
-          window_open <= 1'b0;
-          scan_first  <= 1'b0;
-          if (better) begin
-            best <= current;
-            best_metric <= metric;
-          end
+      // settle, then the metric window, while the next candidate is filled
+      if (window_open && !window_settled) begin
+        settle_left <= settle_left - 1'b1;
+      end
+
+      if (window_count) begin
+        dwell_left <= dwell_left - 1'b1;
+        if (tr_tone_valid) begin
+          metric <= metric_sum[MW] ? {MW{1'b1}} : metric_sum[MW-1:0];
+        end
+      end
+
+      if (window_judge) begin
+        window_open <= 1'b0;
+        scan_first  <= 1'b0;
+        if (better) begin
+          best <= current;
+          best_metric <= metric;
         end
       end
 
@@ -269,6 +291,7 @@ module sbr_cdg #(
               state <= ST_IDLE;
             end else if (scanning) begin
               window_open <= 1'b1;
+              settle_left <= SETTLE_LOAD[SETTLEW-1:0];
               dwell_left <= scan_dwell;
               metric <= {MW{1'b0}};
               if (scan_last) begin
@@ -288,7 +311,7 @@ module sbr_cdg #(
 
         // the best candidate is known once the last window is judged
         ST_DWELL: begin
-          if (dwell_left == 16'd0) begin
+          if (window_judge) begin
             state <= ST_PLAN;
           end
         end
