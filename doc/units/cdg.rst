@@ -365,15 +365,7 @@ that opened in the cycle after the acknowledge. With that earlier window the sca
 -3,700 ps/nm) reached their first frame within 1,400,384 symbols, so with the settle time they are
 expected within 1,661,184 symbols, 435,968 below 2^21. This figure is derived, not measured.
 
-At P = 8 the scan runs of ``target4`` (DP-QPSK at 12 dB, reset registers, one seed per point) with
-the settle time reached their first frame after 1,204,288 symbols at -3,700 ps/nm, 1,201,528 at
-1,200 ps/nm and 1,202,896 at 4,900 ps/nm. The scan chose -3,810, 1,290 and 4,860 ps/nm, the
-second nearest candidate at -3,700 and 1,200 ps/nm, where the window that opened after the
-acknowledge had chosen -3,640, 1,120 and 4,860 ps/nm. Every window counted 32 tone updates, none of
-them from a block of another bank, and the first update of a window came 189 or 197 cycles after
-the acknowledge.
-
-Those runs, made before the settle time, chose -3,640, 1,290 and 4,860 ps/nm for the channels at
+The P = 64 runs, made before the settle time, chose -3,640, 1,290 and 4,860 ps/nm for the channels at
 -3,700, 1,200 and 4,900 ps/nm, the second nearest candidate at 1,200 ps/nm, while the first third
 of each window at P = 64 still measured the previous candidate. They have not been repeated with
 the settle time. The model check ``scan_closed_loop_p64`` of ``make test`` scans eight candidates
@@ -381,6 +373,14 @@ the settle time. The model check ``scan_closed_loop_p64`` of ``make test`` scans
 settle time it chooses the nearest candidate each time (-3,720, 1,180 and 4,880 ps/nm), and each
 of the 256 tone updates counted in the eight windows of a run reads only words of its candidate's
 bank.
+
+At P = 8 the scan runs of ``target4`` (DP-QPSK at 12 dB, reset registers, one seed per point) with
+the settle time reached their first frame after 1,204,288 symbols at -3,700 ps/nm, 1,201,528 at
+1,200 ps/nm and 1,202,896 at 4,900 ps/nm. The scan chose -3,810, 1,290 and 4,860 ps/nm, the
+second nearest candidate at -3,700 and 1,200 ps/nm, where the window that opened after the
+acknowledge had chosen -3,640, 1,120 and 4,860 ps/nm. Every window counted 32 tone updates, none of
+them from a block of another bank, and the first update of a window came 189 or 197 cycles after
+the acknowledge.
 
 Reset
 -----
