@@ -1346,11 +1346,12 @@ void acquisition(const Options &opt) {
       clean_max = std::max(clean_max, w.first_clean);
       foreign_last = std::max(foreign_last, w.last_foreign);
     }
+    const std::string last =
+        foreign_last < 0 ? "" : format(" (the last %lld cycles after an acknowledge)", static_cast<long long>(foreign_last));
     info("scan windows: %zu candidates, %d to %d tone updates counted in each, %d of them from blocks of another "
-         "bank (the last %lld cycles after an acknowledge), the first from the candidate's own bank %lld to %lld "
-         "cycles after the acknowledge",
-         windows.size(), fewest, most, window.foreign(), static_cast<long long>(foreign_last),
-         static_cast<long long>(clean_min), static_cast<long long>(clean_max));
+         "bank%s, the first from the candidate's own bank %lld to %lld cycles after the acknowledge",
+         windows.size(), fewest, most, window.foreign(), last.c_str(), static_cast<long long>(clean_min),
+         static_cast<long long>(clean_max));
     std::printf("RESULT scan_foreign_tones %d\n", window.foreign());
     REQUIRE(fewest > 0, "a scan window counted no tone update");
     REQUIRE(window.foreign() == 0, "%d tone updates counted in scan windows come from blocks of another bank, first %s",
