@@ -770,8 +770,10 @@ outage may be any later frame. The reconfiguration tests also read the slip coun
      - First frame start within 2^18 symbols of the starting write, MON_CD.CURRENT = D
    * - ``top_acq_scan_cd<D>``
      - Blind scan (CTRL.SCAN_EN) over the reset range at D = -3,700, 1,200 and 4,900 ps/nm
-     - First frame start within 2^21 symbols, MON_CD.SCAN_BEST within one SCAN_STEP of D,
-       IRQ_STATUS.SCAN_DONE set
+     - First frame start within 2^21 symbols, MON_CD.SCAN_BEST within one SCAN_STEP.STEP of D
+       (the control unit's monitor tolerance), IRQ_STATUS.SCAN_DONE set, and every tone update
+       counted in a scan window computed from compensator blocks of that candidate's bank (see
+       Scan window)
    * - ``top_p64_acq_m<mod>_cd<D>_s<n>``, ``top_p64_acq_scan_cd<D>_s<n>``
      - As ``top_acq_*`` on the metro build at P = 64, seeds 1 to 8 of each point
      - As ``top_acq_*``
@@ -887,11 +889,12 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
      - worst 144,808 symbols (DP-16QAM at 0 ps/nm)
    * - ``top_acq_scan_cd*``
      - pass
-     - worst 1,140,096 symbols (1,200 ps/nm), -3,700 ps/nm in 1,138,752 and 4,900 ps/nm in
-       1,137,360, with the estimates -3,640, 1,120 and 4,860 ps/nm. These three runs were made
-       alone with the harness of ``make target4`` after the generator began to fill the next
-       candidate during the window. Before that change the worst was 1,257,536 symbols
-       (-3,700 ps/nm)
+     - worst 1,204,288 symbols (-3,700 ps/nm), 1,200 ps/nm in 1,201,528 and 4,900 ps/nm in
+       1,202,896, with the estimates -3,810, 1,290 and 4,860 ps/nm (110, 90 and 40 ps/nm off),
+       state CD for 1,061,712 to 1,062,264 symbols and every scan window clean (see Scan window).
+       These runs have the settle time of the scan window, and the 14 runs of ``make target4`` at
+       P = 8 passed with it in 107 s. With the window from the acknowledge the same three runs took
+       1,137,360 to 1,140,096 symbols and chose -3,640, 1,120 and 4,860 ps/nm
    * - ``top_relock``
      - pass
      - relock in 151,160 symbols from SETTLE
@@ -1048,6 +1051,61 @@ reading by 0.25 to 0.5 dB for DP-QPSK at 12 and 16 dB and by 0.5 to 1.1 dB for D
 against the 0.2 dB allowed, while at the two operating points (DP-QPSK 7.3 dB, DP-16QAM 14 dB)
 the readings fall inside the tolerance. Both failing tests stay in ``make control`` and are listed
 as known failures.
+
+Scan window
+~~~~~~~~~~~
+
+The acquisition runs with the blind scan (``top_acq_scan_cd<D>`` and
+``top_p64_acq_scan_cd<D>_s<n>``) check the metric window of every scan candidate. The generator
+model runs beside the design on the design's generator inputs, and ``cdg_swap_req``,
+``cdg_wr_en``, ``cdg_sts_cd_current``, the busy, scan busy and scan done flags and
+``cdg_sts_scan_best`` must equal the model's in every cycle. A window that closes early or late
+moves the judgement, the next request or the best candidate, so the model's windows stand for the
+design's. For each tone update that the model adds to a candidate's metric, the check then reads
+the compensator words that timing recovery computed it from. With the first-step offset ``Ttr``
+and the sub-block of ``8*NB`` cycles of the timing recovery document, the update in cycle ``u``
+reads the input words of cycles ``u - Ttr - 3 - 8*NB`` to ``u - Ttr - 2`` (84 words at P = 8,
+28 at P = 64). Each of them must be valid and come from a block fed after the candidate's swap and
+before the next one, which the check follows by counting the changes of ``cdc_bank`` on the valid
+words and the swap acknowledges. The first valid word after reset belongs to the last
+acknowledged swap of its bank, because no block is valid before the first swap. The run also
+requires one window for each candidate of the scan range and at least one update in every window,
+and it fails when a probed wire is missing.
+
+The generator model opens each window the settle time ``SD`` after the acknowledge, as the
+generator document gives it (138 cycles at P = 8, 74 at P = 64). The model check
+``cdg_scan_budget`` holds the counted cycles, the request lead, the swap wait and the scan length
+to the document's table, and ``scan_closed_loop_p64`` applies the same word check to the closed-loop
+model. There all 256 updates of the eight windows at each of the three dispersions read the
+candidate's own words. In a scratch copy of the model a settle time of 73 cycles let 4 of the 256
+updates read words of the previous bank and a window from the acknowledge 80, so 74 cycles is the
+shortest settle time that keeps them clean.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL and model
+     - Runs
+     - Result
+   * - Window from the acknowledge, P = 8, generator model with the same window
+     - ``top_acq_scan_cd<D>``, all three
+     - fail, 126 of the 1,888 counted updates of each run read words of the previous bank (the
+       last 133 cycles after an acknowledge). The first update from the candidate's own words
+       came 141 to 197 cycles after the acknowledge
+   * - Window from the acknowledge, P = 8, generator model with the settle time
+     - ``top_acq_scan_cd1200``
+     - fail, ``cdg_sts_scan_best`` differs from the model in datapath cycle 3,414 (model 0,
+       design -5,000), when the design judges the first candidate before the settle time and the
+       window have passed
+   * - Settle time, P = 8
+     - ``top_acq_scan_cd<D>``, all three
+     - pass, 32 updates in each of the 59 windows, none from another bank, the first 189 to 197
+       cycles after the acknowledge
+   * - Window from the acknowledge, P = 64
+     - none
+     - not run at the top level, because only one P = 64 harness build fitted in the time
+       available, and it was spent on the RTL with the settle time. The closed-loop model with
+       that window at P = 64 counts 80 of 256 updates from the previous bank
 
 Campus build
 ------------
