@@ -126,7 +126,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Target 2, DP-16QAM with all impairments, 2^20 symbols per point | 0.342 dB from the float receiver's AWGN result (target 0.5 dB), measured with the joint phase search before the float receiver took the decision-directed gain | `make target2` |
 | Target 3, reconfiguration under traffic | 21 modulation switches, tap-count and step-size commits, 20 dispersion changes of 400 ps/nm in 50 ps/nm steps: no lost, repeated or shifted symbol, no slip; the same for campus switches and tap-count and step commits | `make target3`, `make test` (`top_campus_mod_switch`, `top_campus_taps_step`) |
 | Dispersion swept from -5,000 to +5,000 ps/nm and back under traffic, channel following each step | 200 steps each way, one swap per step, grid held, no error or slip | `make sweep` |
-| Target 4, acquisition from reset at 0, +-2,500 and +-5,000 ps/nm (DP-QPSK and DP-16QAM) and with the blind scan at three dispersions, and relock | worst 144,808 symbols with known dispersion (limit 2^18) and relock 151,160 (`make target4` on this release before the overlapped scan fill); with the scan 1,140,096 (limit 2^21, the three scan runs after that change, each run alone with `dv/top/run_top.sh --one`) | `make target4` |
+| Target 4, acquisition from reset at 0, +-2,500 and +-5,000 ps/nm (DP-QPSK and DP-16QAM) and with the blind scan at three dispersions, and relock | worst 144,808 symbols with known dispersion (limit 2^18) and relock 151,160 (`make target4` on this release before the overlapped scan fill); with the scan 1,204,288 (limit 2^21), with the scan window opened the settle time after each swap acknowledge, every tone update counted in a window computed from compensator blocks of its candidate's bank and MON_CD.SCAN_BEST within one scan step of the channel (-3,810, 1,290 and 4,860 ps/nm for -3,700, 1,200 and 4,900) | `make target4` |
 | Timing pull-in from reset at 7.3 dB, reference model, 1,440 runs per size, with the frequency condition of the lock indicator | no loss of lock after pull-in at either size. P = 64: median 9,280 symbols, 99th percentile 15,936, slowest 26,496, 10 over 2^14 (listed); P = 8: median 4,024, slowest 13,688, none over 2^14 | `make tr-pullin-sweep`, `TR_PULLIN_P=8 make tr-pullin-sweep` |
 | Commit held over a 32,800-frame outage | applied late at frame 45,386, 32,831 frames on, relock in 155,136 symbols (before the last change of the commit output) | `make outage` |
 | False slips, DP-QPSK at 7.3 dB | 6 in 4,800 frames, 1.25e-3 per frame, below 2.47e-3 at 95 % confidence, every frame in sequence | `make slips` |
@@ -232,8 +232,7 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   `sbr_tr`.
 - The SNR monitor reads below its stated accuracy at DP-16QAM 20 dB (`top_monitor_16qam_20`): the
   receiver's own noise lowers MON_NVAR by 0.5 to 1.1 dB there, against 0.2 dB allowed.
-  `top_monitor_qpsk_12` passes since the Gram-Schmidt step change. MON_CD.SCAN_BEST has no stated
-  accuracy and is not checked against the channel.
+  `top_monitor_qpsk_12` passes since the Gram-Schmidt step change.
 - Campus with a clock-tone lag of 15 and 2.5 symbols of differential group delay locks timing on
   the determinant detector in all seven runs of `make test-campus`, but on this release's final RTL
   three miss the 2^18-symbol limit: `top_campus_cd_dgd_m1000`, `top_campus_cd_dgd_m1000_s32` and
