@@ -768,8 +768,10 @@ outage may be any later frame. The reconfiguration tests also read the slip coun
        step (CD_STEP.STEP_MAX = 0), DP-QPSK at 12 dB (ACQ_START) or DP-16QAM at 18 dB
        (immediate commit)
      - First frame start within 2^18 symbols of the starting write, MON_CD.CURRENT = D
-   * - ``top_acq_scan_cd<D>``
+   * - ``top_acq_scan_cd<D>``, ``top_acq_scan_qpsk_7p3_cd2900``, ``top_acq_scan_16qam_13p9_cd-1900``
      - Blind scan (CTRL.SCAN_EN) over the reset range at D = -3,700, 1,200 and 4,900 ps/nm
+       (DP-QPSK at 12 dB), and at the operating points, DP-QPSK at 7.3 dB with 2,900 ps/nm and
+       DP-16QAM at 13.9 dB with -1,900 ps/nm
      - First frame start within 2^21 symbols, MON_CD.SCAN_BEST within one SCAN_STEP.STEP of D
        (the control unit's monitor tolerance), IRQ_STATUS.SCAN_DONE set, and every tone update
        counted in a scan window computed from compensator blocks of that candidate's bank (see
@@ -894,7 +896,9 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
        state CD for 1,061,712 to 1,062,264 symbols and every scan window clean (see Scan window).
        These runs have the settle time of the scan window, and the 14 runs of ``make target4`` at
        P = 8 passed with it in 107 s. With the window from the acknowledge the same three runs took
-       1,137,360 to 1,140,096 symbols and chose -3,640, 1,120 and 4,860 ps/nm
+       1,137,360 to 1,140,096 symbols and chose -3,640, 1,120 and 4,860 ps/nm. At the operating
+       points DP-QPSK at 2,900 ps/nm chose 2,990 (first frame after 1,201,504 symbols) and DP-16QAM
+       at -1,900 ps/nm chose -1,940 (1,202,856 symbols), run alone before they joined the list
    * - ``top_relock``
      - pass
      - relock in 151,160 symbols from SETTLE
@@ -4145,6 +4149,6 @@ simulation by ``a_one_commit`` and the cover point ``commit_refused``.
 Not yet done
 ------------
 
-The following are missing: the model of the control unit; a blind scan compared with the model;
+The following are missing: the model of the control unit; a blind scan compared with the closed-loop model (the scan runs compare the generator alone);
 differential group delay in target 2; and at ``P`` = 64 the control, reconfiguration, target and
 impairment tests other than the sampling offset, including the 65-symbol cycle at a bank swap. The top-level run takes longer than its budget of four minutes at ``P`` = 8 (see Run time).
