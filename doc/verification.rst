@@ -894,11 +894,11 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
      - worst 1,204,288 symbols (-3,700 ps/nm), 1,200 ps/nm in 1,201,528 and 4,900 ps/nm in
        1,202,896, with the estimates -3,810, 1,290 and 4,860 ps/nm (110, 90 and 40 ps/nm off),
        state CD for 1,061,712 to 1,062,264 symbols and every scan window clean (see Scan window).
-       These runs have the settle time of the scan window, and the 14 runs of ``make target4`` at
-       P = 8 passed with it in 107 s. With the window from the acknowledge the same three runs took
-       1,137,360 to 1,140,096 symbols and chose -3,640, 1,120 and 4,860 ps/nm. At the operating
-       points DP-QPSK at 2,900 ps/nm chose 2,990 (first frame after 1,201,504 symbols) and DP-16QAM
-       at -1,900 ps/nm chose -1,940 (1,202,856 symbols), run alone before they joined the list
+       At the operating points DP-QPSK at 2,900 ps/nm chose 2,990 (first frame after 1,201,504
+       symbols) and DP-16QAM at -1,900 ps/nm chose -1,940 (1,202,856 symbols). These runs have the
+       settle time of the scan window, and all 16 runs of ``make target4`` at P = 8 passed with it
+       in 142 s. With the window from the acknowledge the first three runs took 1,137,360 to
+       1,140,096 symbols and chose -3,640, 1,120 and 4,860 ps/nm
    * - ``top_relock``
      - pass
      - relock in 151,160 symbols from SETTLE
