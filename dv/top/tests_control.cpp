@@ -1327,8 +1327,9 @@ void acquisition(const Options &opt) {
     // MON_CD.SCAN_BEST within one scan step of the channel (control document, Monitor accuracy)
     const int step = static_cast<int16_t>(t.read(reg::kScanStep) & 0xffff);
     std::printf("RESULT scan_best_error %d\n", best - cd);
-    REQUIRE(std::abs(best - cd) <= step, "MON_CD.SCAN_BEST %d ps/nm for a channel at %d ps/nm, more than the scan step of %d ps/nm off",
-            best, cd, step);
+    REQUIRE(std::abs(best - cd) <= step,
+            "MON_CD.SCAN_BEST %d ps/nm for a channel at %d ps/nm, more than the scan step of %d ps/nm off", best, cd,
+            step);
     REQUIRE(current == best, "MON_CD.CURRENT %d after the scan chose %d", current, best);
     REQUIRE(t.read(reg::kIrqStatus) & kIrqScanDone, "IRQ_STATUS.SCAN_DONE not set after the scan");
 
@@ -1347,7 +1348,8 @@ void acquisition(const Options &opt) {
       foreign_last = std::max(foreign_last, w.last_foreign);
     }
     const std::string last =
-        foreign_last < 0 ? "" : format(" (the last %lld cycles after an acknowledge)", static_cast<long long>(foreign_last));
+        foreign_last < 0 ? ""
+                         : format(" (the last %lld cycles after an acknowledge)", static_cast<long long>(foreign_last));
     info("scan windows: %zu candidates, %d to %d tone updates counted in each, %d of them from blocks of another "
          "bank%s, the first from the candidate's own bank %lld to %lld cycles after the acknowledge",
          windows.size(), fewest, most, window.foreign(), last.c_str(), static_cast<long long>(clean_min),

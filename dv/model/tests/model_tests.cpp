@@ -2881,7 +2881,8 @@ bool test_scan_closed_loop_p64() {
       std::printf("p %d dispersion %d scan best %d, %ld tone updates in %zu windows, %ld from another bank\n", p, cd,
                   best, counted, windows.size(), foreign);
     EXPECT(done);
-    EXPECT(static_cast<long>(windows.size()) == candidates && counted == candidates * dwell / sub_block && foreign == 0);
+    EXPECT(static_cast<long>(windows.size()) == candidates);
+    EXPECT(counted == candidates * dwell / sub_block && foreign == 0);
     EXPECT(std::abs(best - cd) <= 170);
   }
   return true;
