@@ -768,10 +768,14 @@ outage may be any later frame. The reconfiguration tests also read the slip coun
        step (CD_STEP.STEP_MAX = 0), DP-QPSK at 12 dB (ACQ_START) or DP-16QAM at 18 dB
        (immediate commit)
      - First frame start within 2^18 symbols of the starting write, MON_CD.CURRENT = D
-   * - ``top_acq_scan_cd<D>``
+   * - ``top_acq_scan_cd<D>``, ``top_acq_scan_qpsk_7p3_cd2900``, ``top_acq_scan_16qam_13p9_cd-1900``
      - Blind scan (CTRL.SCAN_EN) over the reset range at D = -3,700, 1,200 and 4,900 ps/nm
-     - First frame start within 2^21 symbols, MON_CD.SCAN_BEST within one SCAN_STEP of D,
-       IRQ_STATUS.SCAN_DONE set
+       (DP-QPSK at 12 dB), and at the operating points, DP-QPSK at 7.3 dB with 2,900 ps/nm and
+       DP-16QAM at 13.9 dB with -1,900 ps/nm
+     - First frame start within 2^21 symbols, MON_CD.SCAN_BEST within one SCAN_STEP.STEP of D
+       (the control unit's monitor tolerance), IRQ_STATUS.SCAN_DONE set, and every tone update
+       counted in a scan window computed from compensator blocks of that candidate's bank (see
+       Scan window)
    * - ``top_p64_acq_m<mod>_cd<D>_s<n>``, ``top_p64_acq_scan_cd<D>_s<n>``
      - As ``top_acq_*`` on the metro build at P = 64, seeds 1 to 8 of each point
      - As ``top_acq_*``
@@ -887,11 +891,14 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
      - worst 144,808 symbols (DP-16QAM at 0 ps/nm)
    * - ``top_acq_scan_cd*``
      - pass
-     - worst 1,140,096 symbols (1,200 ps/nm), -3,700 ps/nm in 1,138,752 and 4,900 ps/nm in
-       1,137,360, with the estimates -3,640, 1,120 and 4,860 ps/nm. These three runs were made
-       alone with the harness of ``make target4`` after the generator began to fill the next
-       candidate during the window. Before that change the worst was 1,257,536 symbols
-       (-3,700 ps/nm)
+     - worst 1,204,288 symbols (-3,700 ps/nm), 1,200 ps/nm in 1,201,528 and 4,900 ps/nm in
+       1,202,896, with the estimates -3,810, 1,290 and 4,860 ps/nm (110, 90 and 40 ps/nm off),
+       state CD for 1,061,712 to 1,062,264 symbols and every scan window clean (see Scan window).
+       At the operating points DP-QPSK at 2,900 ps/nm chose 2,990 (first frame after 1,201,504
+       symbols) and DP-16QAM at -1,900 ps/nm chose -1,940 (1,202,856 symbols). These runs have the
+       settle time of the scan window, and all 16 runs of ``make target4`` at P = 8 passed with it
+       in 142 s. With the window from the acknowledge the first three runs took 1,137,360 to
+       1,140,096 symbols and chose -3,640, 1,120 and 4,860 ps/nm
    * - ``top_relock``
      - pass
      - relock in 151,160 symbols from SETTLE
@@ -1133,6 +1140,61 @@ as Y, because the shared estimate lies between the two minima, and the decision-
 equalizer does not turn Y fast enough to keep the offset still. Every moving run misses the
 0.05 dB limit, so both tests are listed as known failures. R2 stays open in the reference model
 and the RTL.
+
+Scan window
+~~~~~~~~~~~
+
+The acquisition runs with the blind scan (``top_acq_scan_cd<D>`` and
+``top_p64_acq_scan_cd<D>_s<n>``) check the metric window of every scan candidate. The generator
+model runs beside the design on the design's generator inputs, and ``cdg_swap_req``,
+``cdg_wr_en``, ``cdg_sts_cd_current``, the busy, scan busy and scan done flags and
+``cdg_sts_scan_best`` must equal the model's in every cycle. A window that closes early or late
+moves the judgement, the next request or the best candidate, so the model's windows stand for the
+design's. For each tone update that the model adds to a candidate's metric, the check then reads
+the compensator words that timing recovery computed it from. With the first-step offset ``Ttr``
+and the sub-block of ``8*NB`` cycles of the timing recovery document, the update in cycle ``u``
+reads the input words of cycles ``u - Ttr - 3 - 8*NB`` to ``u - Ttr - 2`` (84 words at P = 8,
+28 at P = 64). Each of them must be valid and come from a block fed after the candidate's swap and
+before the next one, which the check follows by counting the changes of ``cdc_bank`` on the valid
+words and the swap acknowledges. The first valid word after reset belongs to the last
+acknowledged swap of its bank, because no block is valid before the first swap. The run also
+requires one window for each candidate of the scan range and at least one update in every window,
+and it fails when a probed wire is missing.
+
+The generator model opens each window the settle time ``SD`` after the acknowledge, as the
+generator document gives it (138 cycles at P = 8, 74 at P = 64). The model check
+``cdg_scan_budget`` holds the counted cycles, the request lead, the swap wait and the scan length
+to the document's table, and ``scan_closed_loop_p64`` applies the same word check to the closed-loop
+model. There all 256 updates of the eight windows at each of the three dispersions read the
+candidate's own words. In a scratch copy of the model a settle time of 73 cycles let 4 of the 256
+updates read words of the previous bank and a window from the acknowledge 80, so 74 cycles is the
+shortest settle time that keeps them clean.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL and model
+     - Runs
+     - Result
+   * - Window from the acknowledge, P = 8, generator model with the same window
+     - ``top_acq_scan_cd<D>``, all three
+     - fail, 126 of the 1,888 counted updates of each run read words of the previous bank (the
+       last 133 cycles after an acknowledge). The first update from the candidate's own words
+       came 141 to 197 cycles after the acknowledge
+   * - Window from the acknowledge, P = 8, generator model with the settle time
+     - ``top_acq_scan_cd1200``
+     - fail, ``cdg_sts_scan_best`` differs from the model in datapath cycle 3,414 (model 0,
+       design -5,000), when the design judges the first candidate before the settle time and the
+       window have passed
+   * - Settle time, P = 8
+     - ``top_acq_scan_cd<D>``, all three
+     - pass, 32 updates in each of the 59 windows, none from another bank, the first 189 to 197
+       cycles after the acknowledge
+   * - Window from the acknowledge, P = 64
+     - none
+     - not run at the top level, because only one P = 64 harness build fitted in the time
+       available, and it was spent on the RTL with the settle time. The closed-loop model with
+       that window at P = 64 counts 80 of 256 updates from the previous bank
 
 Campus build
 ------------
@@ -4172,6 +4234,6 @@ simulation by ``a_one_commit`` and the cover point ``commit_refused``.
 Not yet done
 ------------
 
-The following are missing: the model of the control unit; a blind scan compared with the model;
+The following are missing: the model of the control unit; a blind scan compared with the closed-loop model (the scan runs compare the generator alone);
 differential group delay in target 2; and at ``P`` = 64 the control, reconfiguration, target and
 impairment tests other than the sampling offset, including the 65-symbol cycle at a bank swap. The top-level run takes longer than its budget of four minutes at ``P`` = 8 (see Run time).

@@ -1,5 +1,7 @@
 #include "cdg.h"
 
+#include "cdc.h"
+
 namespace sbr_model {
 
 namespace {
@@ -19,6 +21,17 @@ uint32_t Cdg::phase_of(int d, int k) {
   return static_cast<uint32_t>(static_cast<uint64_t>(g_of(d)) * static_cast<uint64_t>(law(kp)));
 }
 
+// first new-bank output word F cycles after the acknowledge, then the sub-block of the tone
+// detector that reads only words from that cycle on
+int Cdg::settle(int p) {
+  const int blocks = 64 / p;
+  const int feed_phase = p == 8 ? 5 : (p == 16 ? 3 : 2);
+  const int first_word = Cdc::latency(p) - feed_phase + 1 - blocks - 40;
+  const int tone_offset = p > 32 ? 16 : 15;
+  const int sub_block = 8 * (blocks > 1 ? blocks : 1);
+  return first_word + tone_offset + 3 + sub_block;
+}
+
 void Cdg::reset() {
   st_ = kIdle;
   cyc_ = 0;
@@ -30,6 +43,7 @@ void Cdg::reset() {
   scan_ = false;
   final_load_ = false;
   window_ = false;
+  settle_left_ = 0;
   dwell_left_ = 0;
   have_best_ = false;
   best_ = 0;
@@ -40,6 +54,8 @@ void Cdg::reset() {
   sts_cd_current = 0;
   sts_busy = sts_scan_busy = sts_scan_done = false;
   sts_scan_best = 0;
+  tone_counted = false;
+  window_cd = 0;
 }
 
 void Cdg::present() {
@@ -85,9 +101,14 @@ void Cdg::clock(const CdgIn &in) {
   // metric window, which runs alongside the fill of the next candidate
   const bool window_busy = window_;
   bool judged = false;
+  tone_counted = false;
   if (window_) {
-    if (dwell_left_ > 0) {
+    if (settle_left_ > 0) {
+      settle_left_--;
+    } else if (dwell_left_ > 0) {
       if (in.tone_valid) {
+        tone_counted = true;
+        window_cd = sts_cd_current;
         uint64_t m = static_cast<uint64_t>(metric_) + static_cast<uint32_t>(in.tone_mag & 0xffff);
         metric_ = m > 0xffffffffull ? 0xffffffffu : static_cast<uint32_t>(m);
       }
@@ -142,6 +163,7 @@ void Cdg::clock(const CdgIn &in) {
         sts_cd_current = next_;
         if (scan_ && !final_load_) {
           window_ = true;
+          settle_left_ = settle(p_) - 1;
           dwell_left_ = scan_dwell_;
           metric_ = 0;
           int nxt = cand_ + scan_step_;
