@@ -72,7 +72,12 @@ std::vector<Register> Ctl::register_map(int p, int variant) {
       {0x04c, 0, 16, rw, 64, false},
       {0x04c, 16, 16, rw, 64, false},
       {0x050, 0, 16, rw, 0, false},
-      {0x050, 16, 16, rw, 4, false},
+      {0x050, 16, 16, rw, static_cast<uint32_t>(p / 2), false},
+
+      // low-SNR health condition
+      {0x054, 0, 16, rw, 0, false},
+      {0x054, 16, 8, rw, 8, false},
+      {0x054, 24, 1, rw, 0, false},
 
       // shadow set and commit
       {0x080, 0, 1, rw, 0, false},
@@ -109,10 +114,10 @@ std::vector<Register> Ctl::register_map(int p, int variant) {
       // interrupts, bit 11 (SCAN_DONE) metro only
       {0x180, 0, 11, Access::kW1c, 0, false},
       {0x180, 11, 1, Access::kW1c, 0, true},
-      {0x180, 12, 2, Access::kW1c, 0, false},
+      {0x180, 12, 3, Access::kW1c, 0, false},
       {0x184, 0, 11, rw, 0, false},
       {0x184, 11, 1, rw, 0, true},
-      {0x184, 12, 2, rw, 0, false},
+      {0x184, 12, 3, rw, 0, false},
   };
 
   std::vector<Register> map;

@@ -152,6 +152,9 @@ class CtlUnit {
   uint32_t irq_status() const { return irq_status_; }
   // restarts since reset, neither saturated nor cleared by CNT_CLEAR
   uint64_t restart_events() const { return restart_events_; }
+  // consecutive frames below HEALTH.SNR_MIN, and low-SNR events since reset
+  uint32_t low_count() const { return low_count_; }
+  uint64_t low_events() const { return low_events_; }
 
  private:
   struct Mapped {
@@ -164,6 +167,8 @@ class CtlUnit {
   uint32_t field(uint32_t offset, int lsb, int width) const { return (reg(offset) >> lsb) & ((1u << width) - 1u); }
   bool metro() const { return variant_ == 0; }
   int rank() const { return gap_ != 0 ? state_ - 1 : state_; }
+  // sequencer times count 2,048 symbols, a shift of the cycle count
+  uint32_t time_unit() const { return 2048u / static_cast<uint32_t>(p_); }
   uint32_t timeout_of(int state) const;
   bool step_done(const CtlIn &in) const;
   int next_state() const;
@@ -245,6 +250,8 @@ class CtlUnit {
   bool blind_ = false;  // blind adaptation in FS after a singularity
   bool load_seen_ = false;
   uint32_t load_age_ = 0;
+  uint32_t low_count_ = 0;
+  uint64_t low_events_ = 0;
   uint32_t cause_ = 0;
   uint32_t from_ = 0;
   uint32_t to_ = 0;

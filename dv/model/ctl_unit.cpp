@@ -26,6 +26,7 @@ enum Offset : uint32_t {
   kSeqTo2 = 0x048,
   kSeqTo3 = 0x04c,
   kSeqTo4 = 0x050,
+  kHealth = 0x054,
   kShadow = 0x080,
   kCommit = 0x084,
   kCmtStatus = 0x088,
@@ -66,9 +67,10 @@ enum Irq {
   kIrqScanDone,
   kIrqDpRstDone,
   kIrqPolSkew,
+  kIrqLowSnr,
 };
 
-enum Cause { kCauseStart = 1, kCauseImmediate, kCauseSoftReset, kCauseTimeout, kCauseFrameLost, kCauseDiverge, kCauseLos };
+enum Cause { kCauseStart = 1, kCauseImmediate, kCauseSoftReset, kCauseTimeout, kCauseFrameLost, kCauseDiverge, kCauseLos, kCauseLowSnr };
 
 constexpr uint32_t kRespOkay = 0;
 constexpr uint32_t kRespSlverr = 2;
@@ -76,7 +78,6 @@ constexpr int kDpRstCycles = 16;
 constexpr uint32_t kCommitLead = 2;
 constexpr uint32_t kMinDwell = 16;
 constexpr int kRestartGap = 4;
-constexpr uint32_t kTimeUnit = 256;
 constexpr uint32_t kTimerMax = (1u << 24) - 1;
 
 uint32_t lanes(uint32_t strb) {
@@ -132,6 +133,8 @@ void CtlUnit::reset() {
   blind_ = false;
   load_seen_ = false;
   load_age_ = 0;
+  low_count_ = 0;
+  low_events_ = 0;
   cause_ = from_ = to_ = restarts_ = 0;
   restart_events_ = 0;
   nodata_count_ = swap_count_ = 0;
@@ -169,7 +172,7 @@ bool CtlUnit::step_done(const CtlIn &in) const {
   if (gap_ != 0 || timer_ < kMinDwell) return false;
   switch (state_) {
     case kSettle:
-      return !in.fe_nodata && timer_ >= field(kSeqTo0, 0, 16) * kTimeUnit;
+      return !in.fe_nodata && timer_ >= field(kSeqTo0, 0, 16) * time_unit();
     case kCd:
       if (field(kCtrl, 9, 1)) return scan_seen_;
       return !in.cd_busy;
@@ -184,7 +187,7 @@ bool CtlUnit::step_done(const CtlIn &in) const {
     case kFs:
       return in.fs_lock && in.frnum_ok;
     case kRde:
-      return timer_ >= field(kSeqTo4, 0, 16) * kTimeUnit;
+      return timer_ >= field(kSeqTo4, 0, 16) * time_unit();
     default:
       return false;
   }
@@ -433,16 +436,36 @@ void CtlUnit::clock(const CtlIn &in) {
     }
   }
 
+  // low-SNR count on frame ticks in TRACK; MON_SNR as it reads in this cycle
+  const bool frame_tick = in.grid_valid && beat_valid_ && beat_frame_ != frame_;
+  const bool tracking = state_ == kTrack && gap_ == 0 && in.grid_valid;
+  const uint32_t snr_now = read(kMonSnr, in);
+  const int32_t snr_min = static_cast<int16_t>(field(kHealth, 0, 16));
+  const uint32_t frames_min = field(kHealth, 16, 8);
+  uint32_t low_count_next = low_count_;
+  bool low_event = false;
+  if (!tracking) {
+    low_count_next = 0;
+  } else if (frame_tick) {
+    const bool low = static_cast<int16_t>(snr_now & 0xffffu) < snr_min || static_cast<int16_t>(snr_now >> 16) < snr_min;
+    low_count_next = low ? saturate_add(low_count_, 255) : 0;
+    if (frames_min != 0 && low_count_next == frames_min) {
+      low_event = true;
+      low_count_next = 0;
+    }
+  }
+  const bool low_fault = low_event && field(kHealth, 24, 1);
+
   // sequencer
   const uint32_t los_len = field(kLosCfg, 0, 16);
   const uint32_t run_now = in.fe_nodata ? saturate_add(nodata_run_, 0xffffu) : 0;
   const bool los_declare = in.fe_nodata && los_len != 0 && run_now == los_len;
-  const bool div_fault = in.evt_diverge && div_seen_ && div_age_ < field(kEqaCfg, 16, 16) * kTimeUnit;
+  const bool div_fault = in.evt_diverge && div_seen_ && div_age_ < field(kEqaCfg, 16, 16) * time_unit();
   const bool running = state_ >= kCd;
   const uint32_t limit = timeout_of(state_);
   const bool done = step_done(in);
-  const bool timed_out = gap_ == 0 && limit != 0 && timer_ == limit * kTimeUnit && !done;
-  uint32_t sequencer_events = 0;
+  const bool timed_out = gap_ == 0 && limit != 0 && timer_ == limit * time_unit() && !done;
+  uint32_t sequencer_events = low_event ? 1u << kIrqLowSnr : 0;
   int restart_to = -1;
   uint32_t restart_cause = 0;
   if (start_pulse_) {
@@ -466,13 +489,16 @@ void CtlUnit::clock(const CtlIn &in) {
   } else if (div_fault && state_ >= kFoe) {
     restart_to = kCma;
     restart_cause = kCauseDiverge;
+  } else if (low_fault && state_ == kTrack) {
+    restart_to = kCma;
+    restart_cause = kCauseLowSnr;
   }
 
   int state_next = state_, gap_next = gap_;
   uint32_t timer_next = timer_;
   bool gear_next = gear_;
   uint32_t restarts_next = restarts_;
-  const uint32_t track_dwell = field(kSeqTo4, 16, 16) * kTimeUnit;
+  const uint32_t track_dwell = field(kSeqTo4, 16, 16) * time_unit();
   const uint32_t load_age_now = cd_busy ? 0 : saturate_add(load_age_, kTimerMax);
   if (stop_pulse_) {
     state_next = kIdle;
@@ -635,6 +661,8 @@ void CtlUnit::clock(const CtlIn &in) {
   blind_ = blind_next;
   scan_seen_ = scan_seen_next;
   restarts_ = restarts_next;
+  low_count_ = low_count_next;
+  if (low_event) low_events_++;
   nodata_run_ = run_now;
   los_declared_ = los_declare;
   los_ = los_next;

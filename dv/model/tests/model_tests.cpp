@@ -2605,7 +2605,10 @@ bool test_ctl_map() {
           if (r.offset == offset) return &r;
         return nullptr;
       };
-      EXPECT(map.size() == 43);
+      EXPECT(map.size() == 44);
+      EXPECT(find(0x050)->reset == static_cast<uint32_t>(p / 2) << 16);
+      EXPECT(find(0x054)->reset == 8u << 16 && find(0x054)->write_mask == 0x01ffffffu);
+      EXPECT(((find(0x180)->write_mask >> 14) & 1) && ((find(0x184)->write_mask >> 14) & 1));
       EXPECT(find(0x000)->reset == 0x53420100u);
       EXPECT(find(0x004)->reset == (static_cast<uint32_t>(p) | (variant << 8) | ((variant ? 31u : 15u) << 16)));
       EXPECT(find(0x080)->reset == find(0x090)->reset);
@@ -2751,26 +2754,114 @@ bool test_ctl_cycle_sequencer() {
     EXPECT(b.unit.state() == CtlUnit::kCd && !b.unit.in_gap());
   }
 
-  // a step whose condition holds on entry lasts exactly 17 cycles, RDE lasts RDE_DWELL x 256 + 1
-  CtlBench b(8, 0);
-  b.tick();
-  b.write(0x080, 0x00a60f01u);  // 16QAM
-  b.write(0x084, 1u << 16);     // immediate
-  b.write(0x050, (4u << 16) | 2u);
-  b.write(0x008, 2);
-  b.in.tr_lock = b.in.converged = b.in.coarse_done = b.in.cpr_lock = b.in.fs_lock = b.in.frnum_ok = true;
-  std::vector<int> length(10, 0);
-  for (int i = 0; i < 2000 && b.unit.state() != CtlUnit::kTrack; i++) {
-    if (!b.unit.in_gap()) length[b.unit.state()]++;
+  // a step whose condition holds on entry lasts exactly 17 cycles, RDE lasts RDE_DWELL x U + 1 with
+  // U = 2048 / P cycles, and SETTLE ends at SETTLE x U
+  for (int p : {8, 64}) {
+    const int unit = 2048 / p;
+    CtlBench b(p, 0);
     b.tick();
+    b.write(0x080, 0x00a60f01u);  // 16QAM
+    b.write(0x084, 1u << 16);     // immediate
+    b.write(0x050, (4u << 16) | 2u);
+    b.write(0x008, 2);
+    b.in.tr_lock = b.in.converged = b.in.coarse_done = b.in.cpr_lock = b.in.fs_lock = b.in.frnum_ok = true;
+    std::vector<int> length(10, 0);
+    for (int i = 0; i < 4000 && b.unit.state() != CtlUnit::kTrack; i++) {
+      if (!b.unit.in_gap()) length[b.unit.state()]++;
+      b.tick();
+    }
+    EXPECT(b.unit.state() == CtlUnit::kTrack);
+    EXPECT(length[CtlUnit::kTr] == 17 && length[CtlUnit::kCpr] == 17 && length[CtlUnit::kFs] == 17);
+    EXPECT(length[CtlUnit::kRde] == 2 * unit + 1);
+    EXPECT(length[CtlUnit::kSettle] == 4 * unit + 1);
+    // ACQ_LOCKED reads set from the second cycle of TRACK
+    EXPECT(((b.unit.irq_status() >> 3) & 1) == 0);
+    b.tick();
+    EXPECT((b.unit.irq_status() >> 3) & 1);
   }
-  EXPECT(b.unit.state() == CtlUnit::kTrack);
-  EXPECT(length[CtlUnit::kTr] == 17 && length[CtlUnit::kCpr] == 17 && length[CtlUnit::kFs] == 17);
-  EXPECT(length[CtlUnit::kRde] == 2 * 256 + 1);
-  // ACQ_LOCKED reads set from the second cycle of TRACK
-  EXPECT(((b.unit.irq_status() >> 3) & 1) == 0);
-  b.tick();
-  EXPECT((b.unit.irq_status() >> 3) & 1);
+
+  // a time-out T fires at the end of the cycle in which the step timer equals T x U
+  for (int p : {8, 64}) {
+    const uint32_t unit = 2048u / static_cast<uint32_t>(p);
+    CtlBench b(p, 0);
+    b.tick();
+    b.write(0x048, (3u << 16) | 5u);  // FOE_TO 3, CMA_TO 5
+    b.write(0x008, 2);
+    b.in.tr_lock = true;
+    while (b.unit.state() != CtlUnit::kCma || b.unit.in_gap()) b.tick();
+    uint32_t cycles = 0;
+    while (b.unit.state() == CtlUnit::kCma && !b.unit.in_gap()) {
+      b.tick();
+      cycles++;
+    }
+    EXPECT(cycles == 5 * unit + 1 && b.unit.state() == CtlUnit::kTr && b.unit.in_gap());
+  }
+  return true;
+}
+
+// the low-SNR count on frame ticks in TRACK, its event, interrupt and restart from CMA
+bool test_ctl_low_snr() {
+  for (int restart : {0, 1}) {
+    const int p = 8;
+    CtlBench b(p, 0);
+    b.tick();
+    b.write(0x054, (static_cast<uint32_t>(restart) << 24) | (3u << 16) | 160u);  // 10 dB, 3 frames
+    b.write(0x008, 2);
+    b.in.tr_lock = b.in.converged = b.in.coarse_done = b.in.cpr_lock = b.in.fs_lock = b.in.frnum_ok = true;
+    b.in.nvar_x = b.in.nvar_y = 1024;  // 15 dB
+    while (b.unit.state() != CtlUnit::kTrack) b.tick();
+
+    // beats of P + 1 symbols from frame 0x100 on
+    uint32_t index = 0;
+    int phase = 0;
+    auto step = [&]() {
+      phase += p;
+      b.in.tr_valid = phase >= p + 1;
+      if (b.in.tr_valid) {
+        phase -= p + 1;
+        index += p + 1;
+      }
+      b.in.tr_index = index;
+      b.tick();
+    };
+    b.in.grid_valid = true;
+    b.in.grid_start = 0;
+    b.in.grid_frame = 0x100;
+    const int frame_cycles = 4096 / p;
+    for (int i = 0; i < 4 * frame_cycles; i++) step();
+    EXPECT(b.unit.low_count() == 0);
+
+    // two frames low, one good frame, then three low frames make the event
+    b.in.nvar_x = 16384;  // 3 dB
+    for (int i = 0; i < 2 * frame_cycles + 20; i++) step();
+    EXPECT(b.unit.low_count() == 2);
+    b.in.nvar_x = 1024;
+    for (int i = 0; i < frame_cycles; i++) step();
+    EXPECT(b.unit.low_count() == 0);
+    b.in.nvar_y = 16384;
+    const uint64_t restarts = b.unit.restart_events();
+    while (b.unit.low_events() == 0) step();
+    EXPECT(b.unit.low_count() == 0);
+    EXPECT(((b.unit.irq_status() >> 14) & 1) == 0);
+    step();
+    EXPECT((b.unit.irq_status() >> 14) & 1);
+    EXPECT(b.unit.restart_events() == restarts + static_cast<uint64_t>(restart));
+    if (restart) {
+      EXPECT(b.unit.state() == CtlUnit::kCma && b.unit.in_gap());
+      EXPECT((b.unit.read(0x108, b.in) & 0xfffu) == ((4u << 8) | (9u << 4) | 8u));
+    } else {
+      EXPECT(b.unit.state() == CtlUnit::kTrack);
+      // a held low SNR raises the event again FRAMES frames later
+      for (int i = 0; i < 3 * frame_cycles + 20; i++) step();
+      EXPECT(b.unit.low_events() == 2);
+      // the count clears without a grid
+      for (int i = 0; i < frame_cycles; i++) step();
+      b.in.grid_valid = false;
+      step();
+      step();
+      EXPECT(b.unit.low_count() == 0);
+    }
+  }
   return true;
 }
 
@@ -3035,6 +3126,7 @@ int main() {
     return run_link(o);
   });
   run("scan_closed_loop_p64", test_scan_closed_loop_p64);
+  run("ctl_low_snr", test_ctl_low_snr);
   run("link_ambiguity_swap_conj_quadrant", [] {
     LinkOptions o;
     o.swap = true;
