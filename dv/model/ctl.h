@@ -155,6 +155,8 @@ class CtlUnit {
   // consecutive frames below HEALTH.SNR_MIN, and low-SNR events since reset
   uint32_t low_count() const { return low_count_; }
   uint64_t low_events() const { return low_events_; }
+  // this cycle is a frame tick if grid_valid is high in it
+  bool tick_pending() const { return beat_valid_ && beat_frame_ != frame_; }
 
  private:
   struct Mapped {

@@ -13,6 +13,10 @@ module tb;
 
   localparam NTAPS = (VARIANT == 0) ? 15 : 31;
   localparam W = P + 1;
+  // cycles per sequencer time unit of 2,048 symbols
+  localparam U = 2048 / P;
+  // settle times that keep 256 cycles at every P
+  localparam SETTLE_256 = 256 / U;
   localparam FRAME0 = 16'hfff0;
 
   // register offsets and fields, from the register map
@@ -36,6 +40,7 @@ module tb;
   localparam A_SEQ_TO2 = 12'h048;
   localparam A_SEQ_TO3 = 12'h04c;
   localparam A_SEQ_TO4 = 12'h050;
+  localparam A_HEALTH = 12'h054;
   localparam A_SHADOW = 12'h080;
   localparam A_COMMIT = 12'h084;
   localparam A_CMT_STATUS = 12'h088;
@@ -74,10 +79,11 @@ module tb;
   localparam I_SCAN_DONE = 11;
   localparam I_DP_RST_DONE = 12;
   localparam I_POL_SKEW = 13;
+  localparam I_LOW_SNR = 14;
   localparam METRO = (VARIANT == 0);
 
   // interrupt sources of the build
-  localparam IRQ_MASK = METRO ? 32'h0000_3fff : 32'h0000_37ff;
+  localparam IRQ_MASK = METRO ? 32'h0000_7fff : 32'h0000_77ff;
 
   // a plain RW register for the port tests, CD_TARGET in metro
   localparam A_SCRATCH = METRO ? A_CD_TARGET : A_FE_SKEW_INT;
@@ -460,6 +466,9 @@ module tb;
   import "DPI-C" function int ctl_dpi_sent();
   import "DPI-C" function int ctl_dpi_frame_known();
   import "DPI-C" function longint ctl_dpi_restart_events();
+  import "DPI-C" function int ctl_dpi_low_count();
+  import "DPI-C" function longint ctl_dpi_low_events();
+  import "DPI-C" function int ctl_dpi_tick_pending();
 
   // every output against the model in every cycle
   longint checked_cycles = 0;
@@ -775,6 +784,57 @@ module tb;
     fs_sts_lock = !hold_fs && fs_cnt > fs_delay;
     fs_sts_frnum_ok = fs_sts_lock && fs_cnt > fs_delay + 5;
   end
+
+  // lengths of the steps as the outputs show them, for the time-out checks
+  int tr_run_len = 0;
+  int tr_last = 0;
+  int cpr_run_len = 0;
+  int cpr_last = 0;
+  int fs_run_len = 0;
+  int fs_last = 0;
+  int cma_run_len = 0;
+  int cma_last = 0;
+  int foe_run_len = 0;
+  int foe_last = 0;
+
+  always @(negedge clk) begin
+    if (seq_tr_en) tr_run_len++;
+    else if (tr_run_len > 0) begin
+      tr_last = tr_run_len;
+      tr_run_len = 0;
+    end
+    if (seq_cpr_en) cpr_run_len++;
+    else if (cpr_run_len > 0) begin
+      cpr_last = cpr_run_len;
+      cpr_run_len = 0;
+    end
+    if (seq_fs_en) fs_run_len++;
+    else if (fs_run_len > 0) begin
+      fs_last = fs_run_len;
+      fs_run_len = 0;
+    end
+
+    // from the entry pulse to the first cycle with the adaptation on hold
+    if (seq_eqa_init) cma_run_len = 1;
+    else if (cma_run_len > 0 && seq_eqa_mode != 0) cma_run_len++;
+    else if (cma_run_len > 0) begin
+      cma_last = cma_run_len;
+      cma_run_len = 0;
+    end
+    if (seq_foe_go) foe_run_len = 1;
+    else if (foe_run_len > 0 && seq_eqa_mode != 0) foe_run_len++;
+    else if (foe_run_len > 0) begin
+      foe_last = foe_run_len;
+      foe_run_len = 0;
+    end
+  end
+
+  task automatic expect_length(input string what, input int seen, input int field);
+    if (seen != field * U + 1) begin
+      fail($sformatf("%s lasted %0d cycles, expected %0d x %0d + 1", what, seen, field, U));
+    end
+    $display("sequencer: %s lasted %0d cycles (%0d x %0d + 1)", what, seen, field, U);
+  endtask
 
   // state CD must be reached in metro for the step-limit comparison to mean anything
   int cd_cycles = 0;
@@ -1923,39 +1983,46 @@ module tb;
   endtask
 
   task automatic test_settle();
+    // SETTLE_256 keeps the settle time at 256 cycles, so that the runs fall inside it at every P
     pattern_add(0, 200);
     pattern_add(1, 99);
-    settle_case("run one short of LOS_CFG", 1, 100, 0);
+    settle_case("run one short of LOS_CFG", SETTLE_256, 100, 0);
 
     pattern_add(0, 200);
     pattern_add(1, 100);
-    settle_case("run of LOS_CFG", 1, 100, 0);
+    settle_case("run of LOS_CFG", SETTLE_256, 100, 0);
 
     pattern_add(0, 200);
     pattern_add(1, 1000);
-    settle_case("outage", 1, 100, 0);
+    settle_case("outage", SETTLE_256, 100, 0);
 
     pattern_add(1, 95);
-    settle_case("run from the gap one short", 1, 100, 1);
+    settle_case("run from the gap one short", SETTLE_256, 100, 1);
 
     pattern_add(1, 96);
-    settle_case("run from the gap", 1, 100, 1);
+    settle_case("run from the gap", SETTLE_256, 100, 1);
 
     pattern_add(0, 200);
     pattern_add(1, 1000);
-    settle_case("outage without loss of signal", 1, 0, 0);
+    settle_case("outage without loss of signal", SETTLE_256, 0, 0);
 
     pattern_add(1, 10);
-    settle_case("drops at the start without loss of signal", 1, 0, 1);
+    settle_case("drops at the start without loss of signal", SETTLE_256, 0, 1);
 
-    // reset settle time and run length with 1 % single drops
+    // the reset settle time of 2^13 symbols, and run length with 1 % single drops
     pattern_add(0, 1);
     pattern_drops(3000, 1, 1);
     settle_case("1 % single drops", 4, 256, 0);
 
     pattern_add(0, 1);
     pattern_drops(3000, 3, 99);
-    settle_case("bursts shorter than LOS_CFG", 1, 100, 0);
+    settle_case("bursts shorter than LOS_CFG", SETTLE_256, 100, 0);
+
+    // SETTLE of 0 and 1, where the minimum dwell and one unit set the length
+    pattern_add(0, 40);
+    settle_case("no settle time", 0, 100, 0);
+    pattern_add(0, 40);
+    settle_case("one unit", 1, 100, 0);
 
     axi_write(A_SEQ_TO0, {16'd4, 16'd1});
     axi_write(A_LOS_CFG, 100);
@@ -1985,13 +2052,13 @@ module tb;
     axi_write(A_EQA_CFG, {16'd1, 16'h4000});
     sync_restarts();
     pulse_diverge();
-    idle(255);
+    idle(U - 1);
     pulse_diverge();
     idle(20);
     read_reg(A_STATUS);
-    idle(300);
+    idle(U + 44);
     pulse_diverge();
-    idle(254);
+    idle(U - 2);
     pulse_diverge();
     wait_restart(10);
     axi_write(A_EQA_CFG, {16'd16, 16'h4000});
@@ -2006,7 +2073,9 @@ module tb;
     pulse_diverge();
     wait_restart(10);
     axi_write(A_IRQ_STATUS, 32'hffff_ffff);
-    wait_restart(2 * 256 + 20);
+    wait_restart(2 * U + 20);
+    idle(2);
+    expect_length("CMA time-out", cma_last, 2);
     read_reg(A_IRQ_STATUS);
     hold_cma = 0;
     wait_state(S_TRACK, 32000);
@@ -2019,9 +2088,13 @@ module tb;
     pulse_diverge();
     wait_restart(10);
     wait_restart(3000);
+    idle(2);
+    expect_length("FOE time-out", foe_last, 2);
     hold_foe = 0;
     hold_cpr = 1;
     wait_restart(3000);
+    idle(2);
+    expect_length("CPR time-out", cpr_last, 2);
     hold_cpr = 0;
     hold_fs  = 1;
 
@@ -2030,6 +2103,8 @@ module tb;
     idle(20);
     pulse_lost();
     wait_restart(5000);
+    idle(2);
+    expect_length("FS time-out", fs_last, 4);
     hold_fs = 0;
     wait_state(S_TRACK, 32000);
 
@@ -2039,7 +2114,7 @@ module tb;
       sync_restarts();
       axi_write(A_CTRL, irq_on | 32'h0000_0002);
       wait_restart(10);
-      wait_restart(4 * 256 + 600);
+      wait_restart(4 * U + 600);
       cd_busy_len = 20;
     end
     sync_restarts();
@@ -2047,6 +2122,8 @@ module tb;
     axi_write(A_CTRL, irq_on | 32'h0000_0002);
     wait_restart(10);
     wait_restart(3000);
+    idle(2);
+    expect_length("TR time-out", tr_last, 2);
     hold_tr = 0;
     wait_state(S_TRACK, 32000);
 
@@ -2101,6 +2178,269 @@ module tb;
     set_shadow(0, NTAPS, 8);
     commit(1'b1, 16'd0);
     axi_write(A_CTRL, irq_on | 32'h0000_0004);
+  endtask
+
+
+  // low-SNR health condition
+  localparam NVAR_GOOD = 16'd1024;  // 15 dB, MON_SNR 240
+  localparam NVAR_LOW = 16'd16384;  // 3 dB, MON_SNR 48
+  localparam NVAR_NEG = 16'hffff;  // -3 dB, MON_SNR -48
+  localparam SNR_MIN_10DB = 160;
+
+  task automatic set_health(input int snr_min, input int frames, input bit restart);
+    axi_write(A_HEALTH, {7'd0, restart, 8'(frames), 16'(snr_min)});
+    read_reg(A_HEALTH);
+  endtask
+
+  // waits for frame ticks of the model, each a cycle in which a new computed frame is registered
+  task automatic wait_ticks(input int n);
+    int k = 0;
+    int n_cycles = 0;
+    while (k < n) begin
+      if (grid_valid && ctl_dpi_tick_pending()) k++;
+      @(negedge clk);
+      n_cycles++;
+      if (n_cycles > (n + 2) * 4096 / P + 100) fail("stimulus: no frame tick");
+    end
+  endtask
+
+  longint low_seen = 0;
+
+  task automatic expect_low_events(input string what, input int count);
+    if (ctl_dpi_low_events() - low_seen != count) begin
+      fail($sformatf("stimulus: %s gave %0d low-SNR events, expected %0d", what,
+                     ctl_dpi_low_events() - low_seen, count));
+    end
+    low_seen = ctl_dpi_low_events();
+  endtask
+
+  task automatic enter_track();
+    while (model_state() != S_TRACK || model_in_gap()) begin
+      read_reg(A_STATUS);
+      if (model_state() == S_IDLE) axi_write(A_CTRL, irq_on | 32'h0000_0002);
+    end
+    if (!grid_valid) begin
+      wait_mid_frame();
+      grid_on();
+    end
+  endtask
+
+  // the cycle of the event that a low tick makes next, found from the model
+  task automatic wait_event_cycle(input int frames);
+    int n = 0;
+    while (!(model_state() == S_TRACK && !model_in_gap() && grid_valid && ctl_dpi_tick_pending() &&
+             ctl_dpi_low_count() == frames - 1)) begin
+      @(negedge clk);
+      n++;
+      if (n > (frames + 4) * 4096 / P + 1000) fail("stimulus: the low-SNR event cycle not found");
+    end
+  endtask
+
+  // a CTRL pulse in the cycle of a low-SNR event; the tick follows a beat of a new frame by one
+  // cycle, and the next beat is known from the transmitter model
+  task automatic ctrl_meets_event(input string what, input logic [31:0] bits, input int restarts);
+    longint restarts_before;
+    logic [1:0] resp;
+    $display("health: the event meets %s", what);
+    set_health(SNR_MIN_10DB, 2, 1);
+    dmap_sts_nvar_x = NVAR_LOW;
+    enter_track();
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
+    restarts_before = ctl_dpi_restart_events();
+    low_seen = ctl_dpi_low_events();
+    forever begin
+      @(negedge clk);
+      #1;
+      if (model_state() == S_TRACK && !model_in_gap() && ctl_dpi_low_count() == 1 &&
+          rate_acc + P >= W && frame_of(next_abs) != frame_of(last_abs))
+        break;
+    end
+    write_now(A_CTRL, irq_on | bits);
+    take_b(resp);
+    idle(3);
+    expect_low_events(what, 1);
+    if (ctl_dpi_restart_events() - restarts_before != restarts) begin
+      fail($sformatf("stimulus: %0d restarts beside %s, expected %0d",
+                     ctl_dpi_restart_events() - restarts_before, what, restarts));
+    end
+    read_reg(A_IRQ_STATUS);
+    read_reg(A_SEQ_INFO);
+    read_reg(A_STATUS);
+  endtask
+
+  task automatic test_health();
+    $display("health: reset value, access and the count in TRACK");
+    axi_write(A_CTRL, irq_on | 32'h0000_0004);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
+    read_reg(A_HEALTH);
+    axi_write(A_HEALTH, 32'hffff_ffff);
+    read_reg(A_HEALTH);
+    axi_write(A_SEQ_TO4, {16'd4, 16'd0});
+    tr_run = 1;
+    dmap_sts_nvar_x = NVAR_GOOD;
+    dmap_sts_nvar_y = NVAR_GOOD;
+    set_health(SNR_MIN_10DB, 3, 0);
+    low_seen = ctl_dpi_low_events();
+    sync_restarts();
+    enter_track();
+    wait_ticks(4);
+    expect_low_events("a good SNR", 0);
+
+    $display("health: two low frames, one good frame, three low frames");
+    dmap_sts_nvar_x = NVAR_LOW;
+    wait_ticks(2);
+    dmap_sts_nvar_x = NVAR_GOOD;
+    wait_ticks(1);
+    if (ctl_dpi_low_count() != 0) fail("stimulus: a good frame left the count standing");
+    expect_low_events("two low frames", 0);
+    dmap_sts_nvar_y = NVAR_LOW;
+    wait_ticks(3);
+    idle(3);
+    expect_low_events("three low frames", 1);
+    read_reg(A_IRQ_STATUS);
+    read_reg(A_SEQ_INFO);
+    read_reg(A_STATUS);
+    if (ctl_dpi_restart_events() != restarts_seen) fail("stimulus: a restart with RESTART_EN clear");
+
+    $display("health: a held low SNR raises the event every FRAMES frames");
+    axi_write(A_IRQ_STATUS, 32'(1 << I_LOW_SNR));
+    wait_ticks(6);
+    idle(3);
+    expect_low_events("six more low frames", 2);
+    read_reg(A_IRQ_STATUS);
+
+    $display("health: the count clears without a grid");
+    wait_ticks(2);
+    grid_valid = 0;
+    idle(5);
+    wait_mid_frame();
+    grid_on();
+    wait_ticks(2);
+    expect_low_events("a grid loss after two low frames", 0);
+    wait_ticks(1);
+    idle(3);
+    expect_low_events("three low frames after the grid returned", 1);
+
+    $display("health: FRAMES = 0 and the saturation of the count");
+    set_health(SNR_MIN_10DB, 0, 1);
+    wait_ticks(260);
+    expect_low_events("260 low frames with FRAMES = 0", 0);
+    if (ctl_dpi_low_count() != 255) fail("stimulus: the count did not saturate");
+    set_health(SNR_MIN_10DB, 255, 0);
+    wait_ticks(1);
+    idle(3);
+    expect_low_events("a low frame at the saturated count with FRAMES = 255", 1);
+    read_reg(A_IRQ_STATUS);
+    axi_write(A_IRQ_STATUS, 32'(1 << I_LOW_SNR));
+
+    $display("health: signed threshold, FRAMES = 1");
+    dmap_sts_nvar_y = NVAR_GOOD;
+    set_health(-32, 1, 0);
+    wait_ticks(3);
+    expect_low_events("MON_SNR 15 dB against -2 dB", 0);
+    dmap_sts_nvar_x = NVAR_NEG;
+    wait_ticks(3);
+    idle(3);
+    expect_low_events("MON_SNR -3 dB against -2 dB, FRAMES = 1", 3);
+    dmap_sts_nvar_x = 16'd0;
+    dmap_sts_nvar_y = 16'd0;
+    set_health(32'h7fff, 2, 0);
+    wait_ticks(3);
+    expect_low_events("MON_SNR 0x7fff at SNR_MIN 0x7fff", 0);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
+
+    $display("health: restart from CMA");
+    dmap_sts_nvar_x = NVAR_LOW;
+    dmap_sts_nvar_y = NVAR_GOOD;
+    set_health(SNR_MIN_10DB, 3, 1);
+    sync_restarts();
+    wait_restart(6 * 4096 / P + 100);
+    idle(3);
+    expect_low_events("three low frames with RESTART_EN", 1);
+    read_reg(A_IRQ_STATUS);
+    read_reg(A_SEQ_INFO);
+
+    // back in TRACK the count starts from zero, so the next event needs FRAMES ticks again
+    enter_track();
+    wait_ticks(2);
+    expect_low_events("two low frames after the restart", 0);
+    wait_restart(2 * 4096 / P + 100);
+    idle(3);
+    expect_low_events("a second restart", 1);
+
+    $display("health: the count clears outside TRACK");
+    enter_track();
+    wait_ticks(2);
+    sync_restarts();
+    pulse_lost();
+    wait_restart(10);
+    enter_track();
+    wait_ticks(2);
+    expect_low_events("two low frames after a loss of frame lock", 0);
+    wait_restart(2 * 4096 / P + 100);
+    read_reg(A_SEQ_INFO);
+    idle(3);
+    expect_low_events("the third low frame", 1);
+
+    $display("health: the event meets a loss of frame lock in one cycle");
+    set_health(SNR_MIN_10DB, 2, 1);
+    enter_track();
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
+    sync_restarts();
+    wait_event_cycle(2);
+    fs_evt_lost = 1;
+    @(negedge clk);
+    fs_evt_lost = 0;
+    wait_restart(10);
+    idle(3);
+    expect_low_events("the event beside a loss of frame lock", 1);
+    read_reg(A_IRQ_STATUS);
+    read_reg(A_SEQ_INFO);
+
+    $display("health: the event meets an uncured divergence in one cycle");
+    enter_track();
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
+    sync_restarts();
+    // the first pulse of the pair one frame ahead, inside the window of 16 units
+    wait_event_cycle(1);
+    idle(2);
+    pulse_diverge();
+    wait_event_cycle(2);
+    eqa_evt_diverge = 1;
+    @(negedge clk);
+    eqa_evt_diverge = 0;
+    wait_restart(10);
+    idle(3);
+    read_reg(A_IRQ_STATUS);
+    read_reg(A_SEQ_INFO);
+
+    $display("health: the event without RESTART_EN beside a loss of frame lock");
+    set_health(SNR_MIN_10DB, 2, 0);
+    enter_track();
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
+    sync_restarts();
+    low_seen = ctl_dpi_low_events();
+    wait_event_cycle(2);
+    fs_evt_lost = 1;
+    @(negedge clk);
+    fs_evt_lost = 0;
+    wait_restart(10);
+    idle(3);
+    expect_low_events("the event beside a loss of frame lock", 1);
+    read_reg(A_IRQ_STATUS);
+    read_reg(A_SEQ_INFO);
+
+    // a W1P bit of CTRL pulses two cycles after a write placed with no delay
+    ctrl_meets_event("ACQ_STOP", 32'h0000_0004, 0);
+    ctrl_meets_event("ACQ_START", 32'h0000_0002, 1);
+    ctrl_meets_event("a soft reset", 32'h0000_0001, 1);
+
+    dmap_sts_nvar_x = 0;
+    dmap_sts_nvar_y = 0;
+    axi_write(A_HEALTH, 32'h0008_0000);
+    grid_valid = 0;
+    axi_write(A_CTRL, irq_on | 32'h0000_0004);
+    axi_write(A_IRQ_STATUS, 32'hffff_ffff);
   endtask
 
   // soft reset length, retrigger and the port around it
@@ -2210,6 +2550,7 @@ module tb;
     test_commit_immediate();
 
     test_sequencer();
+    test_health();
 
     test_reset_mid_transfer(0);
     test_reset_mid_transfer(1);

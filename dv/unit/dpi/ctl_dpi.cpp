@@ -182,5 +182,8 @@ int ctl_dpi_sent() { return unit->sent(); }
 int ctl_dpi_frame_known() { return unit->frame_known(); }
 int ctl_dpi_irq_status() { return static_cast<int>(unit->irq_status()); }
 long long ctl_dpi_restart_events() { return static_cast<long long>(unit->restart_events()); }
+int ctl_dpi_low_count() { return static_cast<int>(unit->low_count()); }
+long long ctl_dpi_low_events() { return static_cast<long long>(unit->low_events()); }
+int ctl_dpi_tick_pending() { return unit->tick_pending(); }
 
 }  // extern "C"
