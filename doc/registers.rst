@@ -126,6 +126,10 @@ Summary
      - SEQ_TO4
      - RW
      - RDE dwell and tracking-step dwell
+   * - 0x054
+     - HEALTH
+     - RW
+     - low-SNR health condition
    * - 0x080
      - SHADOW
      - RW
@@ -457,7 +461,7 @@ slow acquisition, because loads in state CD ignore it.
      - [31:16]
      - RW
      - 16
-     - divergence window in units of 256 cycles
+     - divergence window, in the time unit of the sequencer times
    * - FOE_CFG
      - LOG2N
      - [4:0]
@@ -492,8 +496,12 @@ slow acquisition, because loads in state CD ignore it.
 Sequencer times
 ~~~~~~~~~~~~~~~
 
-Times are in units of 256 core clock cycles. A time-out field of 0 disables that time-out. The
-settle time and the RDE dwell are waits, not time-outs.
+Times are in units of 2,048 symbols, which is U = 2048 / P core clock cycles (256 at P = 8 and
+32 at P = 64). The same unit applies to EQA_CFG.DIV_WINDOW. A time-out field of 0 disables that
+time-out. The settle time, the RDE dwell and the tracking-step dwell are waits, not time-outs.
+The reset values give the same number of symbols at every P, except TRACK_DWELL, which resets to
+P / 2 so that the wait before the tracking step stays at 1,024 cycles. At P = 64 the reset
+SETTLE is 8,192 symbols and CPR_TO 2^17 symbols.
 
 .. list-table::
    :header-rows: 1
@@ -563,8 +571,47 @@ settle time and the RDE dwell are waits, not time-outs.
      - TRACK_DWELL
      - [31:16]
      - RW
-     - 4
+     - P / 2
      - least time in TRACK before DD takes the tracking step (a wait)
+
+Health condition
+~~~~~~~~~~~~~~~~
+
+HEALTH sets up the low-SNR condition of state TRACK, which counts consecutive frames in which
+MON_SNR.X or MON_SNR.Y reads below SNR_MIN. The frame tick, the count and the timing of the
+event are given in the control unit specification. HEALTH behaves the same in metro and campus.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 8 7 10 40
+
+   * - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - HEALTH
+     - SNR_MIN
+     - [15:0]
+     - RW
+     - 0
+     - threshold, signed, 1/16 dB, compared with MON_SNR.X and MON_SNR.Y
+   * - HEALTH
+     - FRAMES
+     - [23:16]
+     - RW
+     - 8
+     - consecutive frames below SNR_MIN that make the condition, 0 disables it
+   * - HEALTH
+     - RESTART_EN
+     - [24]
+     - RW
+     - 0
+     - the condition restarts acquisition from CMA (cause 8)
+
+Bits [31:25] are reserved. SNR_MIN must be set for the link, for example 2 dB under the MON_SNR expected in TRACK. At the
+reset value 0 the condition does not fire on a working link.
 
 Commit registers
 ~~~~~~~~~~~~~~~~
@@ -959,7 +1006,7 @@ unit outputs in the cycle of the read, like POL_SKEW, and are zero while no grid
 
 Sequencer states: 0 IDLE, 1 SETTLE, 2 CD, 3 TR, 4 CMA, 5 FOE, 6 CPR, 7 FS, 8 RDE, 9 TRACK.
 Restart causes: 0 none, 1 ACQ_START, 2 immediate commit, 3 soft reset, 4 time-out, 5 loss of
-frame lock, 6 divergence not cured, 7 loss of signal. CNT_NODATA and CNT_SWAP are cleared by
+frame lock, 6 divergence not cured, 7 loss of signal, 8 low SNR. CNT_NODATA and CNT_SWAP are cleared by
 CTRL.CNT_CLEAR. The other counters belong to the units and are cleared by their reset.
 
 Monitors
@@ -1090,6 +1137,9 @@ one cycle. An event in the same cycle as a write that clears its bit leaves the 
    * - 13
      - POL_SKEW
      - ``fs_sts_pol_skew`` changed from zero to a non-zero value
+   * - 14
+     - LOW_SNR
+     - the low-SNR condition of HEALTH was met in TRACK
 
 Campus variant
 ~~~~~~~~~~~~~~

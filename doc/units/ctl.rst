@@ -22,6 +22,7 @@ Module                Work
 ``sbr_ctl_seq``       acquisition sequencer
 ``sbr_ctl_mon``       no-data and loss-of-signal counters, SNR monitor
 ``sbr_ctl_snr``       noise variance to SNR conversion
+``sbr_ctl_health``    low-SNR count and event
 ===================== ==================================================
 
 Ports
@@ -304,6 +305,13 @@ Output              Value
 ``seq_fs_en``       R >= 7
 =================== ===============================================
 
+Time unit. The sequencer times of SEQ_TO0 to SEQ_TO4 and EQA_CFG.DIV_WINDOW
+count in units of 2,048 symbols, that is U = 2048 / P core clock cycles
+(256 at P = 8, 128 at P = 16, 64 at P = 32 and 32 at P = 64). U is a power
+of two, so a time T is compared as T x U cycles with a shift. The step timer
+still counts cycles, and SEQ_MIN_DWELL, SEQ_RESTART_GAP and LOS_CFG stay in
+cycles, as do the dispersion step gap and the scan dwell.
+
 Blind flag. A singularity in FS (``eqa_evt_sing`` in a cycle in which the state is FS outside a
 restart gap) sets the blind flag at the end of that cycle, and every later cycle in which
 ``eqa_sts_converged`` is high clears it at its end, unless a new singularity sets it in the
@@ -317,41 +325,42 @@ grid.
 
 Step-size gear. ``seq_eqa_track`` is low in every state but TRACK. In
 TRACK it rises in the cycle after the first cycle in which the sequencer is
-outside a restart gap, the step timer is at least max(16, TRACK_DWELL x 256)
+outside a restart gap, the step timer is at least max(16, TRACK_DWELL x U)
 and ``eqa_sts_converged`` is high. It then stays high until the state
 changes, and a restart or ACQ_STOP clears it in the cycle in which it takes
 effect. While it is high the adaptation unit steps DD blocks with the
 tracking step that it derives from MU_TRACK instead of MU_ACQ. With the
-reset steps, DD at MU_ACQ settles its signal
-modes within about 256 cycles at every ``P``, so the reset TRACK_DWELL of 4
-(1,024 cycles) shifts gear after about four time constants. A rollback does
-not change the gear.
+reset steps, DD at MU_ACQ settles its signal modes within about 256 cycles
+at every ``P``, because it settles in a number of blocks rather than
+symbols. TRACK_DWELL therefore resets to P / 2, which is 1,024 cycles at
+every ``P``, and the gear shifts after about four time constants. A rollback
+does not change the gear.
 
 A dispersion load also takes the gear back. ``seq_eqa_track`` falls in the
 cycle after every cycle in which ``cdg_sts_busy`` is high, and it rises
 again only under the rule above with one more condition: with *b* the last
 cycle in which ``cdg_sts_busy`` was high, the cycle *c* that meets the rule
-must also have c - b > TRACK_DWELL x 256. The gear then rises in cycle c + 1.
+must also have c - b > TRACK_DWELL x U. The gear then rises in cycle c + 1.
 After reset no load counts as recent. Each bank swap of a stepped load
 leaves ISI that DD at the tracking step (16 times slower than MU_ACQ with the
 reset steps at P = 8, and 4 times for 16QAM) removes only over one to several
 thousand cycles, longer than the spacing of the steps. The residual then grows
 from step to step and causes errors at 16 dB, so the whole load and
-TRACK_DWELL x 256 cycles after its last swap are adapted with MU_ACQ.
+TRACK_DWELL x U cycles after its last swap are adapted with MU_ACQ.
 
 Step timing. A step timer counts the cycles in the state, 0 in its first
 cycle. A step completes at the end of the first cycle in which the timer is
 at least 16 (``SEQ_MIN_DWELL``, to ignore status left over from before the
 entry pulse) and its condition holds, so a step whose condition holds on
 entry lasts exactly 17 cycles. In RDE the condition is
-timer >= RDE_DWELL x 256, so RDE lasts RDE_DWELL x 256 + 1 cycles. In CD with SCAN_EN, the condition is that
+timer >= RDE_DWELL x U, so RDE lasts RDE_DWELL x U + 1 cycles. In CD with SCAN_EN, the condition is that
 ``cdg_sts_scan_done`` has been seen high at a timer value of 2 or more. A step whose time-out field T is not zero times
-out at the end of the cycle in which the timer equals T x 256 and the step
+out at the end of the cycle in which the timer equals T x U and the step
 does not complete. The CD step uses SCAN_TO with SCAN_EN and CD_TO
 otherwise.
 
 Settle time. In SETTLE the condition is ``fe_nodata`` low and
-timer >= SETTLE x 256. The timer restarts from 0 after every cycle in which
+timer >= SETTLE x U. The timer restarts from 0 after every cycle in which
 ``fe_nodata`` is high and the run of consecutive ``fe_nodata`` cycles ending
 in that cycle is at least LOS_CFG cycles long (LOS_CFG not zero). The run is
 counted in every state, and a run that began before SETTLE or in the restart
@@ -361,10 +370,11 @@ an outage holds the timer at 0 from the cycle after its run reaches LOS_CFG
 up to and including the first cycle with data. With LOS_CFG = 100 and
 SETTLE = 1, for example, a run of 99 cycles does not change the timer, and
 a run of 100 restarts it at the end of its last cycle. If ``fe_nodata`` then
-stays low, SETTLE completes at the end of the 257th cycle after the run.
+stays low, SETTLE completes at the end of cycle U + 1 after the run (the
+257th at P = 8).
 With LOS_CFG = 0 (loss of signal disabled) no run restarts the timer, and
 SETTLE completes at the end of the first cycle with ``fe_nodata`` low in
-which the timer is at least max(16, SETTLE x 256).
+which the timer is at least max(16, SETTLE x U).
 
 Restarts. A restart to state S enters S through a gap of 4 cycles
 (``SEQ_RESTART_GAP``) in which the outputs follow rank S - 1, so every unit
@@ -390,11 +400,13 @@ time-out in CPR                  CPR               FOE
 time-out in FS                   FS                CMA
 loss of frame lock (cause 5)     RDE, TRACK        FOE
 divergence not cured (cause 6)   FOE to TRACK      CMA
+low SNR (cause 8)                TRACK             CMA
 ================================ ================= ============
 
 When several faults meet in one cycle, the first row of the table wins
 and ACQ_STOP wins over all of them. A fault during a gap acts as in the
-state shown.
+state shown. The low-SNR fault exists only while HEALTH.RESTART_EN is set
+(see Low-SNR health condition).
 
 Decision-directed start. RDE decides the radius of each output from its
 own magnitude. At the operating point of 16QAM (Es/N0 13.9 dB for a BER of
@@ -423,8 +435,8 @@ is high from that next cycle until the cycle after ``fe_nodata`` falls. A
 run longer than LOS_CFG declares loss of signal once. Loss of frame
 lock is an ``fs_evt_lost`` pulse. A divergence is not cured when an
 ``eqa_evt_diverge`` pulse follows the previous one by fewer than
-EQA_CFG.DIV_WINDOW x 256 cycles (pulses in cycles c and c + d with
-d < DIV_WINDOW x 256). The record of the previous divergence is cleared by
+EQA_CFG.DIV_WINDOW x U cycles (pulses in cycles c and c + d with
+d < DIV_WINDOW x U). The record of the previous divergence is cleared by
 every restart.
 
 Counters and monitors
@@ -523,6 +535,46 @@ linewidth, for one reading of one polarization.
      - exact
      - after the last step of a load
 
+Low-SNR health condition
+------------------------
+
+In TRACK the unit watches MON_SNR once per frame. An adaptation state can
+hold frame lock at a degraded SNR (for example a polarization rebuilt onto
+the wrong dispersion), and no other fault in TRACK detects it. The condition
+is set up in register HEALTH with a threshold SNR_MIN, a number of frames
+FRAMES and the restart enable RESTART_EN.
+
+Frame tick. A frame tick is a cycle at whose end the current-frame logic
+(see Current frame) loads a frame number computed from the grid, with
+``grid_valid`` high, that differs from the frame number it holds in that
+cycle. FRAME reads the new number from the next cycle. The frame count from
+the clock without a grid never gives a tick.
+
+Low count. An 8-bit low count is kept for the condition. In a frame tick
+in which the state is TRACK outside a restart gap, MON_SNR.X and
+MON_SNR.Y, as a read of MON_SNR returns them in that cycle, are compared as
+signed 16-bit values with SNR_MIN. If either is less than SNR_MIN, the count
+increments at the end of the cycle, saturating at 255. Otherwise it clears.
+The count holds in every other cycle in TRACK with ``grid_valid`` high, and
+it clears at the end of every cycle in which the state is not TRACK, a
+restart gap runs or ``grid_valid`` is low.
+
+Event. With FRAMES not 0, the low-SNR event occurs in a frame tick that
+brings the count to FRAMES (the count after the tick equals FRAMES). The
+count then clears at the end of the event cycle instead. With the event in
+cycle c, IRQ_STATUS.LOW_SNR reads as set from cycle c + 2, as
+IRQ_STATUS.ACQ_RESTART does for a restart in cycle c. The bit is set by
+every event, whether or not a restart is taken. FRAMES = 0 disables the
+event while the count still runs. A write of FRAMES below the present
+count takes effect only after the count next clears.
+
+With RESTART_EN set the event is also a sequencer fault in the event cycle
+(cause 8, restart from CMA, see Restarts). The restart records SEQ_INFO,
+increments SEQ_INFO.RESTARTS and sets IRQ_STATUS.ACQ_RESTART as every
+restart does, and entering CMA pulses ``seq_eqa_init``, so the adaptation
+starts again from its start set. With RESTART_EN clear only LOW_SNR is set,
+and a low SNR that persists sets it again every FRAMES frames.
+
 Interrupts
 ----------
 
@@ -547,18 +599,18 @@ out.
 Parameters
 ----------
 
-=================== ===== =========================================
-Name                Value Meaning
-=================== ===== =========================================
-DP_RST_CYCLES       16    length of a datapath soft reset
-COMMIT_LEAD_FRAMES  2     minimum lead of a commit (sbr_params.vh)
-SEQ_MIN_DWELL       16    cycles before a step condition counts
-SEQ_RESTART_GAP     4     cycles of the restart gap
-MU_ACQ_RESET        6     acquisition step shift after reset at P = 8,
-                          one more for every doubling of P
-MU_TRACK_RESET      10    tracking step shift after reset
-TIME_UNIT           256   cycles per time-out unit
-=================== ===== =========================================
+=================== ======== =========================================
+Name                Value    Meaning
+=================== ======== =========================================
+DP_RST_CYCLES       16       length of a datapath soft reset
+COMMIT_LEAD_FRAMES  2        minimum lead of a commit (sbr_params.vh)
+SEQ_MIN_DWELL       16       cycles before a step condition counts
+SEQ_RESTART_GAP     4        cycles of the restart gap
+MU_ACQ_RESET        6        acquisition step shift after reset at P = 8,
+                             one more for every doubling of P
+MU_TRACK_RESET      10       tracking step shift after reset
+TIME_UNIT           2048 / P cycles per time unit (2,048 symbols)
+=================== ======== =========================================
 
 Verification
 ------------
@@ -629,4 +681,7 @@ both sides (valid held until ready with a stable payload, legal response
 codes, nothing accepted or answered in reset), one commit outstanding,
 immediate commits only without a grid, ``cmt_valid`` only with a grid and
 ``dp_rst_n`` high, and ``cmt_valid`` and ``cmt_now`` as exclusive one-cycle
-pulses.
+pulses. For the health condition it asserts the low-SNR event only in TRACK
+outside a restart gap with ``grid_valid`` high and FRAMES not 0, a low count
+of 0 outside TRACK, in a gap and without a grid, a count that changes only
+in a frame tick, and a restart of cause 8 only from TRACK to CMA.
