@@ -610,8 +610,8 @@ event are given in the control unit specification. HEALTH behaves the same in me
      - 0
      - the condition restarts acquisition from CMA (cause 8)
 
-Bits [31:25] are reserved. SNR_MIN must be set for the link, for example 2 dB under the MON_SNR expected in TRACK. At the
-reset value 0 the condition does not fire on a working link.
+Bits [31:25] are reserved. SNR_MIN must be set for the link, for example 2 dB under the MON_SNR
+expected in TRACK. At the reset value 0 the condition does not fire on a working link.
 
 Commit registers
 ~~~~~~~~~~~~~~~~
@@ -1006,8 +1006,8 @@ unit outputs in the cycle of the read, like POL_SKEW, and are zero while no grid
 
 Sequencer states: 0 IDLE, 1 SETTLE, 2 CD, 3 TR, 4 CMA, 5 FOE, 6 CPR, 7 FS, 8 RDE, 9 TRACK.
 Restart causes: 0 none, 1 ACQ_START, 2 immediate commit, 3 soft reset, 4 time-out, 5 loss of
-frame lock, 6 divergence not cured, 7 loss of signal, 8 low SNR. CNT_NODATA and CNT_SWAP are cleared by
-CTRL.CNT_CLEAR. The other counters belong to the units and are cleared by their reset.
+frame lock, 6 divergence not cured, 7 loss of signal, 8 low SNR. CNT_NODATA and CNT_SWAP are
+cleared by CTRL.CNT_CLEAR. The other counters belong to the units and are cleared by their reset.
 
 Monitors
 ~~~~~~~~

@@ -23,6 +23,7 @@
 #define SBR_SEQ_TO2                      0x048u
 #define SBR_SEQ_TO3                      0x04Cu
 #define SBR_SEQ_TO4                      0x050u
+#define SBR_HEALTH                       0x054u
 #define SBR_SHADOW                       0x080u
 #define SBR_COMMIT                       0x084u
 #define SBR_CMT_STATUS                   0x088u
@@ -161,6 +162,14 @@
 #define SBR_SEQ_TO4_RDE_DWELL_MASK           0x0000FFFFu
 #define SBR_SEQ_TO4_TRACK_DWELL_SHIFT        16u
 #define SBR_SEQ_TO4_TRACK_DWELL_MASK         0xFFFF0000u
+
+/* SNR_MIN is signed, 1/16 dB; FRAMES = 0 disables the condition */
+#define SBR_HEALTH_SNR_MIN_SHIFT             0u
+#define SBR_HEALTH_SNR_MIN_MASK              0x0000FFFFu
+#define SBR_HEALTH_FRAMES_SHIFT              16u
+#define SBR_HEALTH_FRAMES_MASK               0x00FF0000u
+#define SBR_HEALTH_RESTART_EN_SHIFT          24u
+#define SBR_HEALTH_RESTART_EN_MASK           0x01000000u
 
 #define SBR_SHADOW_MOD_SHIFT                 0u
 #define SBR_SHADOW_MOD_MASK                  0x00000001u
@@ -313,10 +322,10 @@
 #define SBR_MON_EQA_ERR_POWER_MASK           0x0000FFFFu
 
 #define SBR_IRQ_STATUS_STATUS_SHIFT          0u
-#define SBR_IRQ_STATUS_STATUS_MASK           0x00003FFFu
+#define SBR_IRQ_STATUS_STATUS_MASK           0x00007FFFu
 
 #define SBR_IRQ_ENABLE_ENABLE_SHIFT          0u
-#define SBR_IRQ_ENABLE_ENABLE_MASK           0x00003FFFu
+#define SBR_IRQ_ENABLE_ENABLE_MASK           0x00007FFFu
 
 /* interrupt bits, shared by IRQ_STATUS and IRQ_ENABLE */
 #define SBR_IRQ_CMT_DONE                     (1u << 0)
@@ -333,6 +342,7 @@
 #define SBR_IRQ_SCAN_DONE                    (1u << 11)
 #define SBR_IRQ_DP_RST_DONE                  (1u << 12)
 #define SBR_IRQ_POL_SKEW                     (1u << 13)
+#define SBR_IRQ_LOW_SNR                      (1u << 14)
 
 #define SBR_ID_VALUE                         0x53420100u
 #define SBR_MOD_QPSK                         0u
@@ -359,9 +369,10 @@
 #define SBR_CAUSE_FRAME_LOST                 5u
 #define SBR_CAUSE_DIVERGE                    6u
 #define SBR_CAUSE_LOS                        7u
+#define SBR_CAUSE_LOW_SNR                    8u
 
-/* sequencer times count units of 256 core clock cycles */
-#define SBR_SEQ_TIME_UNIT                    256u
+/* sequencer times and DIV_WINDOW count units of 2048 symbols, 2048 / P core clock cycles */
+#define SBR_SEQ_TIME_UNIT_SYMBOLS            2048u
 #define SBR_COMMIT_LEAD_FRAMES               2u
 #define SBR_COMMIT_MAX_AHEAD                 0x7FFFu
 

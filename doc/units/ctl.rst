@@ -20,9 +20,9 @@ Module                Work
 ``sbr_ctl_frame``     current frame number, outage frame count
 ``sbr_ctl_commit``    pending and active settings, commit bus
 ``sbr_ctl_seq``       acquisition sequencer
-``sbr_ctl_mon``       no-data and loss-of-signal counters, SNR monitor
+``sbr_ctl_mon``       no-data and loss-of-signal counters, SNR monitor,
+                      low-SNR count
 ``sbr_ctl_snr``       noise variance to SNR conversion
-``sbr_ctl_health``    low-SNR count and event
 ===================== ==================================================
 
 Ports

@@ -27,8 +27,25 @@ module sbr_ctl_chk (
     input req_imm,
     input evt_cmt_late,
     input evt_cmt_done,
-    input cs_applied_imm
+    input cs_applied_imm,
+    input ctl_acq_stop,
+    input frm_tick,
+    input seq_tracking,
+    input [7:0] ctl_health_frames,
+    input ctl_health_restart_en,
+    input mon_low_snr,
+    input [7:0] low_count,
+    input low_snr_irq,
+    input evt_restart,
+    input [3:0] seq_cause,
+    input [3:0] seq_from,
+    input [3:0] seq_to
 );
+
+  localparam [3:0] S_CMA = 4'd4;
+  localparam [3:0] S_TRACK = 4'd9;
+  localparam [3:0] C_LOW_SNR = 4'd8;
+
 
   // master side: valid held until ready with a stable payload
   a_aw_hold :
@@ -94,6 +111,30 @@ module sbr_ctl_chk (
   a_imm_no_grid :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_imm |-> !grid_valid);
 
+  // low-snr condition
+  wire watching = seq_tracking && grid_valid;
+  a_low_snr_track :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_low_snr |-> watching && frm_tick && ctl_health_frames != 8'd0);
+  a_low_count_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !watching || mon_low_snr |=> low_count == 8'd0);
+  a_low_count_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !frm_tick |=> low_count == $past(low_count) || low_count == 8'd0);
+  a_low_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watching && frm_tick && !mon_low_snr |=>
+      low_count == 8'd0 || low_count == 8'hff || low_count == $past(low_count) + 8'd1);
+  a_low_snr_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_low_snr |=> ##1 low_snr_irq);
+  a_low_snr_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_low_snr && ctl_health_restart_en && !ctl_acq_stop |=> evt_restart);
+  a_low_snr_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_restart && seq_cause == C_LOW_SNR |-> seq_from == S_TRACK && seq_to == S_CMA);
+
   // requests taken and not yet answered
   int aw_open;
   int w_open;
@@ -150,6 +191,12 @@ module sbr_ctl_chk (
   c_r_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready);
 
+  // low-snr cases
+  c_low_snr_event :
+  cover property (@(posedge clk) disable iff (!rst_n) mon_low_snr && !ctl_health_restart_en);
+  c_low_snr_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_restart && seq_cause == C_LOW_SNR);
+
   // commit cases
   c_commit_ahead :
   cover property (@(posedge clk) disable iff (!rst_n) cmt_valid && !evt_cmt_late);
@@ -191,5 +238,17 @@ bind sbr_ctl sbr_ctl_chk u_sbr_ctl_chk (
     .req_imm(req_imm),
     .evt_cmt_late(evt_cmt_late),
     .evt_cmt_done(evt_cmt_done),
-    .cs_applied_imm(cs_applied_imm)
+    .cs_applied_imm(cs_applied_imm),
+    .ctl_acq_stop(ctl_acq_stop),
+    .frm_tick(frm_tick),
+    .seq_tracking(seq_tracking),
+    .ctl_health_frames(ctl_health_frames),
+    .ctl_health_restart_en(ctl_health_restart_en),
+    .mon_low_snr(mon_low_snr),
+    .low_count(u_mon.low_count_q),
+    .low_snr_irq(u_regs.irq_status_q[14]),
+    .evt_restart(evt_restart),
+    .seq_cause(seq_cause),
+    .seq_from(seq_from),
+    .seq_to(seq_to)
 );

@@ -131,7 +131,7 @@ module sbr_ctl #(
     input dmap_cmt_ack
 );
 
-  localparam IRQ_N = 14;
+  localparam IRQ_N = 15;
 
   // step sizes after reset, tracking in the upper half
   localparam integer MU_ACQ = 6 + $clog2(P / 8);
@@ -166,6 +166,9 @@ module sbr_ctl #(
   wire [15:0] ctl_los_len;
   wire [15:0] ctl_div_window;
   wire [16*10-1:0] ctl_seq_times;
+  wire [15:0] ctl_health_snr_min;
+  wire [7:0] ctl_health_frames;
+  wire ctl_health_restart_en;
 
   // commit
   wire req_valid;
@@ -197,9 +200,11 @@ module sbr_ctl #(
   wire frm_known;
   wire frm_seen;
   wire frm_counting;
+  wire frm_tick;
 
   // sequencer
   wire [3:0] seq_state;
+  wire seq_tracking;
   wire [3:0] seq_cause;
   wire [3:0] seq_from;
   wire [3:0] seq_to;
@@ -222,9 +227,12 @@ module sbr_ctl #(
   wire [31:0] mon_foe;
   wire [31:0] mon_tr;
   wire [15:0] mon_err_power;
+  wire mon_low_snr;
+  wire mon_low_snr_event;
 
   // bit 12 is the end of a soft reset, set inside the register file
   wire [IRQ_N-1:0] irq_events = {
+    mon_low_snr_event,
     mon_pol_skew_event,
     1'b0,
     mon_scan_done_event,
@@ -328,6 +336,9 @@ module sbr_ctl #(
       .ctl_fs_lock_n(ctl_fs_lock_n),
       .ctl_fs_unlock_n(ctl_fs_unlock_n),
       .ctl_seq_times(ctl_seq_times),
+      .ctl_health_snr_min(ctl_health_snr_min),
+      .ctl_health_frames(ctl_health_frames),
+      .ctl_health_restart_en(ctl_health_restart_en),
       .grid_valid(grid_valid),
       .cs_pending(cs_pending),
       .req_valid(req_valid),
@@ -403,7 +414,8 @@ module sbr_ctl #(
       .frm_lead(frm_lead),
       .frm_known(frm_known),
       .frm_seen(frm_seen),
-      .frm_counting(frm_counting)
+      .frm_counting(frm_counting),
+      .frm_tick(frm_tick)
   );
 
   sbr_ctl_commit #(
@@ -453,6 +465,7 @@ module sbr_ctl #(
   );
 
   sbr_ctl_seq #(
+      .P(P),
       .VARIANT(VARIANT)
   ) u_seq (
       .clk(clk),
@@ -470,6 +483,8 @@ module sbr_ctl #(
       .ctl_div_window(ctl_div_window),
       .mon_los_event(mon_los_event),
       .mon_outage(mon_outage),
+      .mon_low_snr(mon_low_snr),
+      .ctl_health_restart_en(ctl_health_restart_en),
       .fe_nodata(fe_nodata),
       .cdg_sts_busy(cdg_sts_busy),
       .cdg_sts_scan_done(cdg_sts_scan_done),
@@ -494,6 +509,7 @@ module sbr_ctl #(
       .seq_fs_en(seq_fs_en),
       .seq_cd_direct(seq_cd_direct),
       .seq_state(seq_state),
+      .seq_tracking(seq_tracking),
       .seq_cause(seq_cause),
       .seq_from(seq_from),
       .seq_to(seq_to),
@@ -519,6 +535,11 @@ module sbr_ctl #(
       .eqa_sts_err_power(eqa_sts_err_power),
       .dmap_sts_nvar_x(dmap_sts_nvar_x),
       .dmap_sts_nvar_y(dmap_sts_nvar_y),
+      .frm_tick(frm_tick),
+      .grid_valid(grid_valid),
+      .seq_tracking(seq_tracking),
+      .ctl_health_snr_min(ctl_health_snr_min),
+      .ctl_health_frames(ctl_health_frames),
       .mon_nodata_count(mon_nodata_count),
       .mon_swap_count(mon_swap_count),
       .mon_los(mon_los),
@@ -531,7 +552,9 @@ module sbr_ctl #(
       .mon_cd(mon_cd),
       .mon_foe(mon_foe),
       .mon_tr(mon_tr),
-      .mon_err_power(mon_err_power)
+      .mon_err_power(mon_err_power),
+      .mon_low_snr(mon_low_snr),
+      .mon_low_snr_event(mon_low_snr_event)
   );
 
 endmodule

@@ -17,7 +17,8 @@ module sbr_ctl_frame #(
     output [`SBR_FRW-1:0] frm_lead,
     output frm_known,
     output frm_seen,
-    output frm_counting
+    output frm_counting,
+    output frm_tick
 );
 
   `include "sbr_params.vh"
@@ -36,6 +37,8 @@ module sbr_ctl_frame #(
   reg seen_q;
 
   wire [POSW:0] pos_next = {1'b0, pos_q} + P[POSW:0];
+  wire computed = off_valid_s1 & grid_valid;
+  wire [`SBR_FRW-1:0] frame_computed = frame_s1 + offset_s1[OFFW-1:POSW];
 
   // offset from the grid
   always @(posedge clk or negedge rst_n) begin
@@ -64,8 +67,8 @@ module sbr_ctl_frame #(
       known_q <= 1'b0;
       seen_q  <= 1'b0;
     end else begin
-      if (off_valid_s1 & grid_valid) begin
-        frame_q <= frame_s1 + offset_s1[OFFW-1:POSW];
+      if (computed) begin
+        frame_q <= frame_computed;
         lead_q  <= lead_s1 + offset_s1[OFFW-1:POSW];
         pos_q   <= offset_s1[POSW-1:0];
         tick_q  <= 1'b0;
@@ -90,5 +93,8 @@ module sbr_ctl_frame #(
   assign frm_known = known_q;
   assign frm_seen = seen_q;
   assign frm_counting = seen_q & ~grid_valid;
+
+  // a new frame number from the grid, never one counted from the clock
+  assign frm_tick = computed & (frame_computed != frame_q);
 
 endmodule

@@ -18,6 +18,13 @@ module sbr_ctl_mon (
     input [15:0] dmap_sts_nvar_x,
     input [15:0] dmap_sts_nvar_y,
 
+    // low-snr condition
+    input frm_tick,
+    input grid_valid,
+    input seq_tracking,
+    input [15:0] ctl_health_snr_min,
+    input [7:0] ctl_health_frames,
+
     output [31:0] mon_nodata_count,
     output [15:0] mon_swap_count,
     output mon_los,
@@ -30,7 +37,9 @@ module sbr_ctl_mon (
     output [31:0] mon_cd,
     output [31:0] mon_foe,
     output [31:0] mon_tr,
-    output [15:0] mon_err_power
+    output [15:0] mon_err_power,
+    output mon_low_snr,
+    output mon_low_snr_event
 );
 
   localparam FW = `SBR_FREQ_W;
@@ -49,6 +58,8 @@ module sbr_ctl_mon (
   reg [31:0] foe_q;
   reg [31:0] tr_q;
   reg [15:0] err_power_q;
+  reg [7:0] low_count_q;
+  reg low_event_q;
 
   wire [15:0] run_next = (run_q == 16'hffff) ? run_q : run_q + 1'b1;
   wire los_hit = fe_nodata & (ctl_los_len != 16'd0) & (run_next == ctl_los_len) &
@@ -125,6 +136,29 @@ module sbr_ctl_mon (
       .snr  (mon_snr[31:16])
   );
 
+  // frames in a row with either polarization under the threshold
+  wire low_x = $signed(mon_snr[15:0]) < $signed(ctl_health_snr_min);
+  wire low_y = $signed(mon_snr[31:16]) < $signed(ctl_health_snr_min);
+  wire low_watch = seq_tracking & grid_valid;
+  wire low_tick = low_watch & frm_tick;
+  wire [7:0] low_next = (low_count_q == 8'hff) ? low_count_q : low_count_q + 1'b1;
+  wire low_hit = low_tick & (low_x | low_y) & (ctl_health_frames != 8'd0) &
+      (low_next == ctl_health_frames);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_count_q <= 8'd0;
+      low_event_q <= 1'b0;
+    end else begin
+      low_event_q <= low_hit;
+      if (~low_watch | low_hit) begin
+        low_count_q <= 8'd0;
+      end else if (low_tick) begin
+        low_count_q <= (low_x | low_y) ? low_next : 8'd0;
+      end
+    end
+  end
+
   assign mon_nodata_count = nodata_count_q;
   assign mon_swap_count = swap_count_q;
   assign mon_los = los_q;
@@ -137,5 +171,7 @@ module sbr_ctl_mon (
   assign mon_foe = foe_q;
   assign mon_tr = tr_q;
   assign mon_err_power = err_power_q;
+  assign mon_low_snr = low_hit;
+  assign mon_low_snr_event = low_event_q;
 
 endmodule

@@ -54,6 +54,9 @@ module sbr_ctl_regs #(
     output [3:0] ctl_fs_lock_n,
     output [3:0] ctl_fs_unlock_n,
     output [16*10-1:0] ctl_seq_times,
+    output [15:0] ctl_health_snr_min,
+    output [7:0] ctl_health_frames,
+    output ctl_health_restart_en,
 
     // commit request
     input grid_valid,
@@ -135,6 +138,9 @@ module sbr_ctl_regs #(
   // scan dwell of 2^14 symbols
   localparam integer SCAN_DWELL = 16384 / P;
 
+  // 1024 cycles before the tracking step at every P
+  localparam integer TRACK_DWELL = P / 2;
+
   // word addresses
   localparam [9:0] A_ID = 10'h000;
   localparam [9:0] A_BUILD = 10'h001;
@@ -156,6 +162,7 @@ module sbr_ctl_regs #(
   localparam [9:0] A_SEQ_TO2 = 10'h012;
   localparam [9:0] A_SEQ_TO3 = 10'h013;
   localparam [9:0] A_SEQ_TO4 = 10'h014;
+  localparam [9:0] A_HEALTH = 10'h015;
   localparam [9:0] A_SHADOW = 10'h020;
   localparam [9:0] A_COMMIT = 10'h021;
   localparam [9:0] A_CMT_STATUS = 10'h022;
@@ -196,6 +203,7 @@ module sbr_ctl_regs #(
   localparam [DW-1:0] M_CPR_FS_CFG = 32'h0000_ff07;
   localparam [DW-1:0] M_SHADOW = 32'h00ff_3f01;
   localparam [DW-1:0] M_COMMIT = 32'h0001_ffff;
+  localparam [DW-1:0] M_HEALTH = 32'h01ff_ffff;
   localparam [DW-1:0] M_IRQ_ALL = {{(DW - IRQ_N) {1'b0}}, {IRQ_N{1'b1}}};
   localparam [DW-1:0] M_IRQ = METRO ? M_IRQ_ALL : M_IRQ_ALL & ~(32'd1 << IRQ_SCAN_DONE);
 
@@ -212,7 +220,8 @@ module sbr_ctl_regs #(
   localparam [DW-1:0] R_SEQ_TO1 = METRO ? {16'd32, 16'd2048} : {16'd32, 16'd0};
   localparam [DW-1:0] R_SEQ_TO2 = {16'd128, 16'd128};
   localparam [DW-1:0] R_SEQ_TO3 = {16'd64, 16'd64};
-  localparam [DW-1:0] R_SEQ_TO4 = {16'd4, 16'd0};
+  localparam [DW-1:0] R_SEQ_TO4 = {TRACK_DWELL[15:0], 16'd0};
+  localparam [DW-1:0] R_HEALTH = {8'd0, 8'd8, 16'd0};
   localparam [DW-1:0] R_SHADOW = {8'd0, STEPS_RESET, 2'd0, NTAPS[5:0], 8'd0};
 
   localparam [DW-1:0] ID_VALUE = 32'h5342_0100;
@@ -236,6 +245,7 @@ module sbr_ctl_regs #(
   reg [DW-1:0] seq_to2_q;
   reg [DW-1:0] seq_to3_q;
   reg [DW-1:0] seq_to4_q;
+  reg [DW-1:0] health_q;
   reg [DW-1:0] shadow_q;
   reg [DW-1:0] commit_q;
   reg [DW-1:0] irq_status_q;
@@ -278,7 +288,7 @@ module sbr_ctl_regs #(
       wr_ro = 1'b1;
       A_CTRL, A_FE_SKEW_INT, A_FE_SKEW_FRAC, A_FE_CFG, A_LOS_CFG, A_CD_TARGET, A_CD_STEP,
       A_SCAN_RANGE, A_SCAN_STEP, A_TR_CFG, A_EQA_CFG, A_FOE_CFG, A_CPR_FS_CFG, A_SEQ_TO0,
-      A_SEQ_TO1, A_SEQ_TO2, A_SEQ_TO3, A_SEQ_TO4, A_SHADOW, A_COMMIT, A_IRQ_STATUS,
+      A_SEQ_TO1, A_SEQ_TO2, A_SEQ_TO3, A_SEQ_TO4, A_HEALTH, A_SHADOW, A_COMMIT, A_IRQ_STATUS,
       A_IRQ_ENABLE:
       wr_ro = 1'b0;
       default: wr_mapped = 1'b0;
@@ -321,6 +331,7 @@ module sbr_ctl_regs #(
       seq_to2_q <= R_SEQ_TO2;
       seq_to3_q <= R_SEQ_TO3;
       seq_to4_q <= R_SEQ_TO4;
+      health_q <= R_HEALTH;
       shadow_q <= R_SHADOW;
       commit_q <= {DW{1'b0}};
       irq_enable_q <= {DW{1'b0}};
@@ -344,6 +355,7 @@ module sbr_ctl_regs #(
         A_SEQ_TO2: seq_to2_q <= merge(seq_to2_q, reg_wr_data, byte_mask);
         A_SEQ_TO3: seq_to3_q <= merge(seq_to3_q, reg_wr_data, byte_mask);
         A_SEQ_TO4: seq_to4_q <= merge(seq_to4_q, reg_wr_data, byte_mask);
+        A_HEALTH: health_q <= merge(health_q, reg_wr_data, byte_mask & M_HEALTH);
         A_SHADOW: shadow_q <= merge(shadow_q, reg_wr_data, byte_mask & M_SHADOW);
         A_COMMIT: commit_q <= commit_merged;
         A_IRQ_ENABLE: irq_enable_q <= merge(irq_enable_q, reg_wr_data, byte_mask & M_IRQ);
@@ -434,6 +446,7 @@ module sbr_ctl_regs #(
       A_SEQ_TO2: reg_rd_data = seq_to2_q;
       A_SEQ_TO3: reg_rd_data = seq_to3_q;
       A_SEQ_TO4: reg_rd_data = seq_to4_q;
+      A_HEALTH: reg_rd_data = health_q;
       A_SHADOW: reg_rd_data = shadow_q;
       A_COMMIT: reg_rd_data = commit_q;
       A_CMT_STATUS:
@@ -542,6 +555,9 @@ module sbr_ctl_regs #(
     seq_to0_q[31:16],
     seq_to0_q[15:0]
   };
+  assign ctl_health_snr_min = health_q[15:0];
+  assign ctl_health_frames = health_q[23:16];
+  assign ctl_health_restart_en = health_q[24];
   assign irq = irq_q;
 
 endmodule

@@ -1,6 +1,7 @@
 `include "sbr_defs.vh"
 
 module sbr_ctl_seq #(
+    parameter P = 8,
     parameter VARIANT = 0
 ) (
     input clk,
@@ -20,6 +21,8 @@ module sbr_ctl_seq #(
     input [15:0] ctl_div_window,
     input mon_los_event,
     input mon_outage,
+    input mon_low_snr,
+    input ctl_health_restart_en,
 
     // unit status
     input fe_nodata,
@@ -50,6 +53,7 @@ module sbr_ctl_seq #(
 
     // status
     output [3:0] seq_state,
+    output seq_tracking,
     output [3:0] seq_cause,
     output [3:0] seq_from,
     output [3:0] seq_to,
@@ -81,10 +85,14 @@ module sbr_ctl_seq #(
   localparam [3:0] C_LOST = 4'd5;
   localparam [3:0] C_DIVERGE = 4'd6;
   localparam [3:0] C_LOS = 4'd7;
+  localparam [3:0] C_LOW_SNR = 4'd8;
 
   localparam TW = 24;
   localparam [TW-1:0] MIN_DWELL = 24'd16;
   localparam [2:0] RESTART_GAP = 3'd4;
+
+  // times count units of 2048 symbols, 2048 / P cycles
+  localparam UNIT_LOG2 = 11 - $clog2(P);
 
   reg [3:0] state_q;
   reg [2:0] gap_q;
@@ -115,6 +123,13 @@ module sbr_ctl_seq #(
   wire [15:0] t_rde = ctl_seq_times[143:128];
   wire [15:0] t_track = ctl_seq_times[159:144];
 
+  function [TW-1:0] cycles;
+    input [15:0] units;
+    begin
+      cycles = {{(TW - 16) {1'b0}}, units} << UNIT_LOG2;
+    end
+  endfunction
+
   wire in_gap = gap_q != 3'd0;
   wire [3:0] rank = in_gap ? state_q - 1'b1 : state_q;
   wire dwell_ok = timer_q >= MIN_DWELL;
@@ -131,7 +146,7 @@ module sbr_ctl_seq #(
     timeout_to = S_SETTLE;
     case (state_q)
       S_SETTLE: begin
-        step_cond = ~fe_nodata & (timer_q >= {t_settle, 8'd0});
+        step_cond = ~fe_nodata & (timer_q >= cycles(t_settle));
         step_next = (VARIANT == 0) ? S_CD : S_TR;
       end
       S_CD: begin
@@ -169,7 +184,7 @@ module sbr_ctl_seq #(
         timeout_to = S_CMA;
       end
       S_RDE: begin
-        step_cond = timer_q >= {t_rde, 8'd0};
+        step_cond = timer_q >= cycles(t_rde);
         step_next = S_TRACK;
       end
       default: ;
@@ -180,8 +195,8 @@ module sbr_ctl_seq #(
   wire stepping = running & ~in_gap & (state_q != S_TRACK);
   wire step_done = stepping & dwell_ok & step_cond;
   wire step_timeout = stepping & ~step_done & (step_limit != 16'd0) &
-      (timer_q == {step_limit, 8'd0});
-  wire div_uncured = eqa_evt_diverge & div_seen_q & (div_timer_q < {ctl_div_window, 8'd0});
+      (timer_q == cycles(step_limit));
+  wire div_uncured = eqa_evt_diverge & div_seen_q & (div_timer_q < cycles(ctl_div_window));
 
   // fault arbitration, first match wins
   reg restart;
@@ -207,6 +222,9 @@ module sbr_ctl_seq #(
       restart_to = S_FOE;
     end else if (div_uncured & (state_q >= S_FOE)) begin
       restart_cause = C_DIVERGE;
+      restart_to = S_CMA;
+    end else if (mon_low_snr & ctl_health_restart_en & (state_q == S_TRACK)) begin
+      restart_cause = C_LOW_SNR;
       restart_to = S_CMA;
     end else begin
       restart = 1'b0;
@@ -287,8 +305,8 @@ module sbr_ctl_seq #(
   end
 
   // tracking step once decision-directed adaptation has settled
-  wire track_go = (state_q == S_TRACK) & ~in_gap & dwell_ok & (timer_q >= {t_track, 8'd0}) &
-      (quiet_q >= {t_track, 8'd0}) & eqa_sts_converged;
+  wire track_go = (state_q == S_TRACK) & ~in_gap & dwell_ok & (timer_q >= cycles(t_track)) &
+      (quiet_q >= cycles(t_track)) & eqa_sts_converged;
 
   // a dispersion step moves the optimum taps, so the acquisition step follows every load
   always @(posedge clk or negedge rst_n) begin
@@ -357,6 +375,7 @@ module sbr_ctl_seq #(
   assign seq_eqa_mode = (rank == S_RDE) ? EQA_MODE_RDE : ((rank == S_FS) & blind_q) ? EQA_MODE_CMA :
       (rank >= S_FS) ? EQA_MODE_DD : (rank >= S_CMA) ? EQA_MODE_CMA : EQA_MODE_HOLD;
   assign seq_state = state_q;
+  assign seq_tracking = (state_q == S_TRACK) & ~in_gap;
   assign seq_cause = cause_q;
   assign seq_from = from_q;
   assign seq_to = to_q;
