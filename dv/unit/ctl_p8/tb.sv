@@ -2281,8 +2281,8 @@ module tb;
     dmap_sts_nvar_y = NVAR_GOOD;
     set_health(SNR_MIN_10DB, 3, 0);
     low_seen = ctl_dpi_low_events();
-    sync_restarts();
     enter_track();
+    sync_restarts();
     wait_ticks(4);
     expect_low_events("a good SNR", 0);
 
