@@ -46,6 +46,8 @@ class Bench {
   uint64_t aw_edge = 0, w_edge = 0, ar_edge = 0;
 
   void feed(const ChannelOutput *stream, size_t first_sample = 0);
+  // next adc sample of the stream fed; a stream fed from here continues the line
+  size_t sample_pos() const { return sample_pos_; }
   void set_adc_drop(int percent) { adc_drop_percent_ = percent; }
 
   void fail(const std::string &what);

@@ -20,7 +20,11 @@ constexpr uint32_t kEqaCfg = 0x034;
 constexpr uint32_t kFoeCfg = 0x038;
 constexpr uint32_t kCprFsCfg = 0x03c;
 constexpr uint32_t kSeqTo0 = 0x040;
+constexpr uint32_t kSeqTo1 = 0x044;
+constexpr uint32_t kSeqTo2 = 0x048;
+constexpr uint32_t kSeqTo3 = 0x04c;
 constexpr uint32_t kSeqTo4 = 0x050;
+constexpr uint32_t kHealth = 0x054;
 constexpr uint32_t kShadow = 0x080;
 constexpr uint32_t kCommit = 0x084;
 constexpr uint32_t kCmtStatus = 0x088;
@@ -59,12 +63,30 @@ constexpr uint32_t kStatusStateMask = 0xf;
 constexpr uint32_t kStatusGridValid = 1u << 14;
 constexpr uint32_t kStatusFsLock = 1u << 12;
 
+constexpr uint32_t kIrqLowSnr = 1u << 14;
+
+// restart causes of SEQ_INFO
+constexpr uint32_t kCauseTimeout = 4;
+constexpr uint32_t kCauseLowSnr = 8;
+
 constexpr uint32_t kStateIdle = 0;
 constexpr uint32_t kStateTrack = 9;
 
 // step sizes after reset: MU_ACQ is 6 + log2(P / 8), MU_TRACK is 10
 constexpr int mu_acq_reset(int p) { return p >= 64 ? 9 : p >= 32 ? 8 : p >= 16 ? 7 : 6; }
 constexpr int kMuTrackReset = 10;
+
+// sequencer times count 2,048 symbols, 2048 / P cycles
+constexpr uint32_t kTimeUnitSymbols = 2048;
+constexpr uint32_t time_unit_cycles(int p) { return kTimeUnitSymbols / static_cast<uint32_t>(p); }
+constexpr uint32_t track_dwell_reset(int p) { return static_cast<uint32_t>(p / 2); }
+
+// HEALTH: SNR_MIN in 1/16 dB, FRAMES, RESTART_EN
+constexpr uint32_t kHealthReset = 8u << 16;
+inline uint32_t health(int snr_min, int frames, bool restart) {
+  return (static_cast<uint32_t>(snr_min) & 0xffffu) | (static_cast<uint32_t>(frames & 0xff) << 16) |
+         (static_cast<uint32_t>(restart) << 24);
+}
 
 inline uint32_t shadow(int mod, int ntaps, int mu_acq, int mu_track = kMuTrackReset) {
   return static_cast<uint32_t>(mod & 1) | (static_cast<uint32_t>(ntaps & 0x3f) << 8) |

@@ -336,9 +336,10 @@ std::vector<RegField> rw_registers() {
       {0x044, campus ? 0xffff0000u : 0xffffffffu, campus ? 32u << 16 : 2048 | (32u << 16)},
       {0x048, 0xffffffff, 128 | (128u << 16)},
       {0x04c, 0xffffffff, 64 | (64u << 16)},
-      {reg::kSeqTo4, 0xffffffff, 4u << 16},
+      {reg::kSeqTo4, 0xffffffff, reg::track_dwell_reset(kP) << 16},
+      {reg::kHealth, 0x01ffffffu, reg::kHealthReset},
       {reg::kShadow, 0xff3f01, reg::shadow(0, kNtaps, reg::mu_acq_reset(kP))},
-      {reg::kIrqEnable, campus ? 0x37ffu : 0x3fffu, 0},
+      {reg::kIrqEnable, campus ? 0x77ffu : 0x7fffu, 0},
   };
 }
 

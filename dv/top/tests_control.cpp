@@ -52,7 +52,7 @@ constexpr uint32_t kIrqAcqLocked = 1u << 3;
 constexpr uint32_t kIrqAcqRestart = 1u << 4;
 constexpr uint32_t kIrqLos = 1u << 7;
 constexpr uint32_t kIrqDpRstDone = 1u << 12;
-constexpr uint32_t kIrqAll = 0x3fff;
+constexpr uint32_t kIrqAll = 0x7fff;
 constexpr uint32_t kCauseSoftReset = 3;
 constexpr uint32_t kCauseTimeout = 4;
 constexpr uint32_t kCauseFrameLost = 5;
@@ -72,7 +72,7 @@ constexpr uint32_t kIrqSlip = 1u << 10;
 constexpr uint32_t kStatusEqaConv = 1u << 9;
 constexpr uint32_t kStatusCdBusy = 1u << 15;
 constexpr uint32_t kCauseStart = 1;
-constexpr uint64_t kTimeUnit = 256;
+constexpr uint64_t kTimeUnit = reg::time_unit_cycles(kP);
 constexpr uint64_t kRestartGap = 4;
 constexpr uint64_t kFeNodataDelay = 11;
 constexpr uint64_t kSettleSlack = 16;
@@ -290,6 +290,7 @@ void reset_traffic(const Options &opt) {
   t.write_ok(reg::kLosCfg, 300);
   t.write_ok(reg::kShadow, reg::shadow(0, 13, 9));
   t.write_ok(reg::kSeqTo4, 5);
+  t.write_ok(reg::kHealth, reg::health(-100, 3, true));
   const uint16_t pending_frame = static_cast<uint16_t>(t.frame_number() + 50);
   REQUIRE(t.write(reg::kCommit, pending_frame) == reg::kRespOkay, "commit before the reset refused");
 
@@ -346,7 +347,8 @@ void reset_traffic(const Options &opt) {
       {reg::kCtrl, 0xffffffffu, 0, "CTRL"},
       {reg::kLosCfg, 0xffffffffu, 256, "LOS_CFG"},
       {reg::kShadow, 0xffffffffu, reg::shadow(0, kNtaps, reg::mu_acq_reset(kP)), "SHADOW"},
-      {reg::kSeqTo4, 0xffffffffu, 4u << 16, "SEQ_TO4"},
+      {reg::kSeqTo4, 0xffffffffu, reg::track_dwell_reset(kP) << 16, "SEQ_TO4"},
+      {reg::kHealth, 0xffffffffu, reg::kHealthReset, "HEALTH"},
       {reg::kCommit, 0xffffffffu, 0, "COMMIT"},
       {reg::kCmtStatus, 0xffffffffu, 0, "CMT_STATUS"},
       {reg::kCmtApplied, 0xffffffffu, 0, "CMT_APPLIED"},
@@ -1810,7 +1812,7 @@ void divergence(const Options &opt) {
   const uint32_t irq = t.read(reg::kIrqStatus);
 
   // two rollbacks closer than the window leave the divergence not cured, a restart toward CMA
-  const uint64_t window = static_cast<uint64_t>(t.read(reg::kEqaCfg) >> 16) * 256;
+  const uint64_t window = static_cast<uint64_t>(t.read(reg::kEqaCfg) >> 16) * kTimeUnit;
   bool uncured = false;
   for (size_t i = 1; i < diverge.cycles.size(); ++i)
     uncured = uncured || diverge.cycles[i] - diverge.cycles[i - 1] < window;
@@ -2278,6 +2280,342 @@ void adc_drops_acquisition(const Options &opt) {
        static_cast<unsigned long long>(t.account->bit_errors()), static_cast<unsigned long long>(t.account->bits()));
 }
 
+// level of a one-bit public wire, with the cycles of its rising and falling edges
+class LevelLog {
+ public:
+  LevelLog(Bench &bench, const char *name) : bench_(bench), probe_(bench.context(), name) {}
+  bool ok() const { return probe_.ok(); }
+  void sample() {
+    const bool v = !bench_.in_reset() && probe_.value() != 0;
+    if (v && !last_) rises.push_back(bench_.cycle());
+    if (!v && last_) falls.push_back(bench_.cycle());
+    last_ = v;
+  }
+  std::vector<uint64_t> rises;
+  std::vector<uint64_t> falls;
+
+ private:
+  Bench &bench_;
+  Probe probe_;
+  bool last_ = false;
+};
+
+struct SequencerTimes {
+  uint32_t settle, cd, scan, tr, cma, foe, cpr, fs;
+};
+
+void write_times(Traffic &t, const SequencerTimes &s) {
+  t.write_ok(reg::kSeqTo0, s.settle | s.cd << 16);
+  t.write_ok(reg::kSeqTo1, s.scan | s.tr << 16);
+  t.write_ok(reg::kSeqTo2, s.cma | s.foe << 16);
+  t.write_ok(reg::kSeqTo3, s.cpr | s.fs << 16);
+}
+
+// runs until the first LLR frame, with the symbol count of each state as it is first seen
+uint64_t acquire_to_frame(Traffic &t, uint64_t start, uint64_t limit_symbols, std::string &path) {
+  Bench &b = *t.bench;
+  uint32_t state = 99;
+  while (b.sink().frames() == 0 && !b.sink().in_frame()) {
+    REQUIRE((b.cycle() - start) * kP <= limit_symbols,
+            "no LLR frame within %llu symbols (states %s, SEQ_INFO 0x%08x)",
+            static_cast<unsigned long long>(limit_symbols), path.c_str(), t.read(reg::kSeqInfo));
+    t.run(std::max(1, 1024 / kP));
+    const uint32_t s = t.state();
+    if (s != state) {
+      state = s;
+      path += format("%s%s@%llu", path.empty() ? "" : " ", reg::state_name(s),
+                     static_cast<unsigned long long>((b.cycle() - start) * kP));
+    }
+  }
+  return (b.sink().first_sof_cycle() - start) * kP;
+}
+
+// a frequency step of the channel in the cycle in which CPR is entered: the coarse estimate is
+// then wrong by the step, CPR cannot lock and times out after exactly CPR_TO x 2,048 symbols, and
+// the restart from FOE estimates the offset again
+void acquisition_stall(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const double step_hz = opt.num("freq_step", 500e6);
+  const uint64_t limit_symbols = static_cast<uint64_t>(opt.num("limit", 1 << 18));
+  // reset values except CPR_TO 8 (16,384 symbols) and FS_TO 16, chosen so that the acquisition,
+  // the stall and the second estimate fit 2^18 symbols
+  const SequencerTimes times = {static_cast<uint32_t>(opt.num("settle", 4)),
+                                static_cast<uint32_t>(opt.num("cd_to", 256)),
+                                2048,
+                                static_cast<uint32_t>(opt.num("tr_to", 32)),
+                                static_cast<uint32_t>(opt.num("cma_to", 128)),
+                                static_cast<uint32_t>(opt.num("foe_to", 128)),
+                                static_cast<uint32_t>(opt.num("cpr_to", 8)),
+                                static_cast<uint32_t>(opt.num("fs_to", 16))};
+  ChannelConfig cfg = traffic_config(seed, kQpsk, opt.num("esn0", 12.0));
+  cfg.freq_on = true;
+  cfg.freq_hz = opt.num("freq", 0.0);
+  ChannelConfig stepped_cfg = cfg;
+  stepped_cfg.freq_hz += step_hz;
+  const uint64_t budget = limit_symbols / kP + 8 * kFrameCycles;
+  Traffic t(seed, cfg, budget);
+  t.account->max_frame_errors = 1 << 20;
+  const ChannelOutput stepped = Channel(stepped_cfg).run((budget + 400) * kP);
+  Bench &b = *t.bench;
+
+  LevelLog cpr_en(b, "seq_cpr_en");
+  PulseLog foe_go(b, "seq_foe_go");
+  REQUIRE(cpr_en.ok() && foe_go.ok(), "no public wires seq_cpr_en or seq_foe_go in sbr_top");
+  uint64_t step_cycle = 0;
+  b.on_sample = [&] {
+    cpr_en.sample();
+    foe_go.sample();
+    // the stepped record continues the line from the next cycle
+    if (step_cycle == 0 && !cpr_en.rises.empty()) {
+      b.feed(&stepped, b.sample_pos());
+      step_cycle = b.cycle();
+    }
+  };
+  b.reset(8);
+  t.write_ok(reg::kCdStep, 256u << 16);
+  t.write_ok(reg::kCdTarget, 0);
+  write_times(t, times);
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  t.write_ok(reg::kCtrl, reg::kCtrlAcqStart);
+  const uint64_t start = std::max(b.aw_edge, b.w_edge);
+  std::string path;
+  const uint64_t symbols = acquire_to_frame(t, start, limit_symbols, path);
+  REQUIRE(symbols <= limit_symbols, "first LLR frame after %llu symbols, limit %llu",
+          static_cast<unsigned long long>(symbols), static_cast<unsigned long long>(limit_symbols));
+  t.wait_frames(4, "frames after the second estimate");
+  info("states %s", path.c_str());
+
+  // the first CPR step ends in its time-out, exactly CPR_TO x U + 1 cycles after its first cycle
+  REQUIRE(step_cycle != 0 && cpr_en.falls.size() >= 1 && cpr_en.rises.size() >= 2,
+          "CPR entered %zu times, left %zu times, frequency step %s", cpr_en.rises.size(), cpr_en.falls.size(),
+          step_cycle ? "applied" : "not applied");
+  const uint64_t unit = reg::time_unit_cycles(kP);
+  const uint64_t stall = cpr_en.falls[0] - cpr_en.rises[0];
+  const uint64_t expected = times.cpr * unit + 1;
+  info("frequency step of %.0f MHz at CPR entry (cycle %llu, %llu symbols), CPR held %llu cycles (%llu symbols) "
+       "against CPR_TO x 2,048 = %u symbols",
+       step_hz / 1e6, static_cast<unsigned long long>(step_cycle),
+       static_cast<unsigned long long>((step_cycle - start) * kP), static_cast<unsigned long long>(stall),
+       static_cast<unsigned long long>(stall * kP), times.cpr * reg::kTimeUnitSymbols);
+  REQUIRE(stall == expected, "CPR left after %llu cycles, the time-out is at CPR_TO x %llu + 1 = %llu cycles",
+          static_cast<unsigned long long>(stall), static_cast<unsigned long long>(unit),
+          static_cast<unsigned long long>(expected));
+
+  // one restart after the start, from CPR to FOE with cause 4, and FOE entered after the gap
+  const uint32_t seq = t.read(reg::kSeqInfo);
+  REQUIRE((seq >> 16) == 2 && (seq & 0xf) == reg::kCauseTimeout && (seq >> 4 & 0xf) == 6 && (seq >> 8 & 0xf) == kStateFoe,
+          "SEQ_INFO 0x%08x, expected two restarts, the last a time-out from CPR to FOE", seq);
+  const uint32_t irq = t.read(reg::kIrqStatus);
+  REQUIRE((irq & kIrqAcqTimeout) && (irq & kIrqAcqRestart) && (irq & kIrqAcqLocked), "IRQ_STATUS 0x%04x", irq);
+  bool foe_again = false;
+  for (uint64_t c : foe_go.cycles) foe_again |= c > cpr_en.falls[0] && c <= cpr_en.falls[0] + kRestartGap + 1;
+  REQUIRE(foe_again, "no seq_foe_go within the restart gap after the CPR time-out");
+  REQUIRE(t.account->bit_errors() * 10000 <= t.account->bits(), "%llu bit errors in %llu bits after relock",
+          static_cast<unsigned long long>(t.account->bit_errors()), static_cast<unsigned long long>(t.account->bits()));
+  info("first frame after %llu symbols (limit %llu), %llu frames in sequence, %llu bit errors, SEQ_INFO 0x%08x",
+       static_cast<unsigned long long>(symbols), static_cast<unsigned long long>(limit_symbols),
+       static_cast<unsigned long long>(t.account->frames()), static_cast<unsigned long long>(t.account->bit_errors()),
+       seq);
+  std::printf("RESULT acquisition_symbols %llu\n", static_cast<unsigned long long>(symbols));
+  std::printf("RESULT cpr_stall_cycles %llu\n", static_cast<unsigned long long>(stall));
+}
+
+int16_t snr_field(uint32_t mon_snr, int pol) { return static_cast<int16_t>(pol ? mon_snr >> 16 : mon_snr & 0xffff); }
+
+// the low-SNR condition in TRACK: a drop of the channel SNR (impairment snr), a dispersion step
+// (cd) or a polarization step (sop) that the adaptation does not follow. HEALTH is set from the
+// MON_SNR read in TRACK, SNR_MIN margin dB under it. Impairment snr runs two drops, the first
+// with RESTART_EN clear and the second with it set; the others run one with RESTART_EN set.
+void health(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const std::string kind = opt.get("impairment", "snr");
+  const double esn0 = opt.num("esn0", 12.0);
+  const double low_esn0 = opt.num("low_esn0", 3.0);
+  const int frames_min = static_cast<int>(opt.num("frames", 3));
+  const int margin = static_cast<int>(std::lround(opt.num("margin", 3.0) * 16));
+  const bool two_phases = kind == "snr";
+
+  // the schedule in frames of 4,096 symbols from the start of the record
+  const uint64_t frame_symbols = kFrameLen;
+  const uint64_t first = static_cast<uint64_t>(opt.num("first_frame", (1 << 18) / kFrameLen + 8));
+  const uint64_t low_frames = static_cast<uint64_t>(opt.num("low_frames", 12));
+  const uint64_t gap_frames = 10;
+  const uint64_t drop1 = first * frame_symbols;
+  const uint64_t restore1 = drop1 + low_frames * frame_symbols;
+  const uint64_t drop2 = two_phases ? restore1 + gap_frames * frame_symbols : drop1;
+  const uint64_t restore2 = two_phases ? drop2 + low_frames * frame_symbols : drop1;
+  const uint64_t relock_symbols = 1u << 19;
+  const uint64_t total = restore2 + relock_symbols + 16 * frame_symbols;
+
+  ChannelConfig cfg = traffic_config(seed, kQpsk, esn0);
+  if (kind == "snr") {
+    cfg.esn0_schedule = {{2 * drop1, low_esn0}, {2 * restore1, esn0}, {2 * drop2, low_esn0}, {2 * restore2, esn0}};
+  } else if (kind == "cd") {
+    cfg.cd_on = true;
+    cfg.cd_schedule = {{0, 0.0}, {2 * drop1, opt.num("cd_step", 400.0)}};
+  } else if (kind == "sop") {
+    cfg.sop_jump_symbol = drop1;
+    cfg.sop_jump_rad = opt.num("sop_step", 30.0) * M_PI / 180.0;
+  } else {
+    REQUIRE(false, "unknown impairment %s (snr, cd, sop)", kind.c_str());
+  }
+  Traffic t(seed, cfg, total / kP);
+  t.account->max_frame_errors = 1 << 20;
+  Bench &b = *t.bench;
+  PulseLog eqa_init(b, "seq_eqa_init");
+  Probe fs_lock(b.context(), "fs_sts_lock");
+  REQUIRE(eqa_init.ok() && fs_lock.ok(), "no public wires seq_eqa_init or fs_sts_lock in sbr_top");
+  uint64_t lock_lost = 0;
+  bool watch_lock = false;
+  b.on_sample = [&] {
+    eqa_init.sample();
+    if (watch_lock && !b.in_reset() && fs_lock.value() == 0 && lock_lost == 0) lock_lost = b.cycle();
+  };
+  b.reset(8);
+  t.write_ok(reg::kCdStep, 256u << 16);
+  t.write_ok(reg::kCdTarget, 0);
+  t.write_ok(reg::kCtrl, reg::kCtrlAcqStart);
+  const uint64_t start = std::max(b.aw_edge, b.w_edge);
+  std::string path;
+  const uint64_t acq = acquire_to_frame(t, start, 1u << 18, path);
+  t.wait_frames(4, "frames after acquisition");
+  auto symbol_now = [&] { return (b.cycle() - start) * kP; };
+  REQUIRE(symbol_now() + 2 * frame_symbols < drop1, "TRACK reached only %llu symbols ahead of the impairment",
+          static_cast<unsigned long long>(drop1 - symbol_now()));
+
+  // threshold from the reading in TRACK
+  const uint32_t mon = t.read(reg::kMonSnr);
+  const int reading = std::min(snr_field(mon, 0), snr_field(mon, 1));
+  const int snr_min = reading - margin;
+  const uint32_t restarts_before = t.read(reg::kSeqInfo) >> 16;
+  t.write_ok(reg::kHealth, reg::health(snr_min, frames_min, !two_phases));
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  t.write_ok(reg::kIrqEnable, reg::kIrqLowSnr);
+  t.write_ok(reg::kCtrl, reg::kCtrlIrqEn);
+  info("first frame after %llu symbols (states %s), MON_SNR X %.2f dB Y %.2f dB, SNR_MIN %.2f dB, FRAMES %d",
+       static_cast<unsigned long long>(acq), path.c_str(), snr_field(mon, 0) / 16.0, snr_field(mon, 1) / 16.0,
+       snr_min / 16.0, frames_min);
+
+  // MON_SNR once per frame, and the cycles at which irq rose, each cleared at once
+  auto low_reading = [&](uint32_t m) { return snr_field(m, 0) < snr_min || snr_field(m, 1) < snr_min; };
+  auto run_to = [&](uint64_t symbol, bool clear_irq, std::vector<uint64_t> &irq_seen, std::string &snr_log) {
+    uint64_t next_read = b.cycle();
+    while (symbol_now() < symbol) {
+      t.run(16);
+      if (clear_irq && b.top()->irq) {
+        irq_seen.push_back(b.cycle());
+        REQUIRE(t.read(reg::kIrqStatus) & reg::kIrqLowSnr, "irq high without IRQ_STATUS.LOW_SNR");
+        t.write_ok(reg::kIrqStatus, reg::kIrqLowSnr);
+      }
+      if (b.cycle() >= next_read) {
+        const uint32_t m = t.read(reg::kMonSnr);
+        snr_log += format(" %.1f/%.1f", snr_field(m, 0) / 16.0, snr_field(m, 1) / 16.0);
+        next_read += kFrameCycles;
+      }
+    }
+  };
+
+  if (two_phases) {
+    // RESTART_EN clear: LOW_SNR on irq every FRAMES low frames, no restart
+    std::vector<uint64_t> irq_seen;
+    std::string snr_log;
+    run_to(drop1, true, irq_seen, snr_log);
+    REQUIRE(irq_seen.empty(), "LOW_SNR raised ahead of the SNR drop (MON_SNR%s)", snr_log.c_str());
+    t.account->pause();
+    watch_lock = true;
+    snr_log.clear();
+    run_to(restore1, true, irq_seen, snr_log);
+    watch_lock = false;
+    info("Es/N0 %.1f dB for %llu frames with RESTART_EN clear: irq %zu times, MON_SNR per frame%s", low_esn0,
+         static_cast<unsigned long long>(low_frames), irq_seen.size(), snr_log.c_str());
+    REQUIRE(!irq_seen.empty(), "no LOW_SNR interrupt during %llu frames at %.1f dB (MON_SNR%s)",
+            static_cast<unsigned long long>(low_frames), low_esn0, snr_log.c_str());
+    REQUIRE(lock_lost == 0, "frame lock fell at %.1f dB in cycle %llu", low_esn0,
+            static_cast<unsigned long long>(lock_lost));
+    for (size_t k = 1; k < irq_seen.size(); ++k) {
+      const uint64_t apart = irq_seen[k] - irq_seen[k - 1];
+      REQUIRE(apart + 64 >= frames_min * kFrameCycles && apart <= frames_min * kFrameCycles + 64,
+              "LOW_SNR interrupts %llu cycles apart, FRAMES %d frames are %llu cycles",
+              static_cast<unsigned long long>(apart), frames_min,
+              static_cast<unsigned long long>(frames_min * kFrameCycles));
+    }
+    const uint32_t seq = t.read(reg::kSeqInfo);
+    REQUIRE((seq >> 16) == restarts_before && t.state() == reg::kStateTrack,
+            "a restart with RESTART_EN clear: SEQ_INFO 0x%08x, state %s", seq, reg::state_name(t.state()));
+
+    // back at the operating point, frames in sequence again
+    snr_log.clear();
+    run_to(restore1 + 3 * frame_symbols, true, irq_seen, snr_log);
+    t.account->resume();
+    const uint64_t frames_back = t.account->frames();
+    std::vector<uint64_t> none;
+    run_to(drop2, true, none, snr_log);
+    REQUIRE(none.empty(), "LOW_SNR after the SNR was restored (MON_SNR%s)", snr_log.c_str());
+    REQUIRE(t.account->frames() > frames_back, "no frames after the SNR was restored");
+    t.write_ok(reg::kHealth, reg::health(snr_min, frames_min, true));
+    t.write_ok(reg::kIrqEnable, reg::kIrqLowSnr | kIrqAcqRestart);
+  }
+
+  // RESTART_EN set: the condition restarts from CMA with cause 8
+  std::vector<uint64_t> irq_seen;
+  std::string snr_log;
+  const size_t inits_before = eqa_init.cycles.size();
+  watch_lock = !two_phases;
+  run_to(drop2, false, irq_seen, snr_log);
+  t.account->pause();
+  snr_log.clear();
+  const uint64_t impaired = b.cycle();
+  uint32_t seq = t.read(reg::kSeqInfo);
+  while ((seq >> 16) == restarts_before + 0u) {
+    REQUIRE(symbol_now() < drop2 + (frames_min + 8) * frame_symbols,
+            "no restart within %d frames of the impairment (MON_SNR%s, SEQ_INFO 0x%08x, IRQ_STATUS 0x%04x)",
+            frames_min + 8, snr_log.c_str(), seq, t.read(reg::kIrqStatus));
+    const uint32_t m = t.read(reg::kMonSnr);
+    snr_log += format(" %.1f/%.1f", snr_field(m, 0) / 16.0, snr_field(m, 1) / 16.0);
+    t.run(kFrameCycles / 4);
+    seq = t.read(reg::kSeqInfo);
+  }
+  watch_lock = false;
+  const uint32_t irq_status = t.read(reg::kIrqStatus);
+  info("%s: restart after %llu cycles, SEQ_INFO 0x%08x, IRQ_STATUS 0x%04x, MON_SNR%s",
+       kind == "snr" ? "SNR drop" : kind == "cd" ? "dispersion step" : "polarization step",
+       static_cast<unsigned long long>(b.cycle() - impaired), seq, irq_status, snr_log.c_str());
+  REQUIRE((seq & 0xf) == reg::kCauseLowSnr && (seq >> 4 & 0xf) == reg::kStateTrack && (seq >> 8 & 0xf) == kStateCma,
+          "SEQ_INFO 0x%08x, expected cause 8 from TRACK to CMA", seq);
+  REQUIRE((irq_status & reg::kIrqLowSnr) && (irq_status & kIrqAcqRestart), "IRQ_STATUS 0x%04x after the restart",
+          irq_status);
+  REQUIRE(b.top()->irq, "irq low with LOW_SNR and ACQ_RESTART set and enabled");
+  REQUIRE(lock_lost == 0, "frame lock fell in cycle %llu, ahead of the restart",
+          static_cast<unsigned long long>(lock_lost));
+  REQUIRE(eqa_init.cycles.size() > inits_before, "no seq_eqa_init pulse after the restart from CMA");
+
+  // relock once the impairment is gone (snr) or under it (cd, sop)
+  const uint64_t relock_from = std::max(restore2, symbol_now());
+  while (symbol_now() < relock_from) t.run(64);
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  const uint64_t relock_start = b.cycle();
+  t.wait_state(reg::kStateTrack, relock_symbols / kP, "relock");
+  t.run(2 * kFrameCycles);
+  t.account->resume();
+  const uint64_t frames_before = t.account->frames();
+  const uint64_t errors_before = t.account->bit_errors();
+  const uint64_t bits_before = t.account->bits();
+  t.wait_frames(6, "frames after relock");
+  const uint32_t mon_after = t.read(reg::kMonSnr);
+  const uint64_t errors = t.account->bit_errors() - errors_before;
+  const uint64_t bits = t.account->bits() - bits_before;
+  REQUIRE(errors * 10000 <= bits, "%llu bit errors in %llu bits after relock", static_cast<unsigned long long>(errors),
+          static_cast<unsigned long long>(bits));
+  REQUIRE(!low_reading(mon_after), "MON_SNR X %.2f dB Y %.2f dB after relock, SNR_MIN %.2f dB",
+          snr_field(mon_after, 0) / 16.0, snr_field(mon_after, 1) / 16.0, snr_min / 16.0);
+  info("relock in %llu symbols, %llu frames in sequence, %llu bit errors in %llu bits, MON_SNR X %.2f dB Y %.2f dB, "
+       "SEQ_INFO 0x%08x",
+       static_cast<unsigned long long>((b.cycle() - relock_start) * kP),
+       static_cast<unsigned long long>(t.account->frames() - frames_before), static_cast<unsigned long long>(errors),
+       static_cast<unsigned long long>(bits), snr_field(mon_after, 0) / 16.0, snr_field(mon_after, 1) / 16.0,
+       t.read(reg::kSeqInfo));
+}
+
 const std::map<std::string, std::function<void(const Options &)>> &tests() {
   static const std::map<std::string, std::function<void(const Options &)>> table = {
       {"reset_traffic", reset_traffic}, {"soft_reset", soft_reset},       {"mod_switch", modulation_switch},
@@ -2294,6 +2632,8 @@ const std::map<std::string, std::function<void(const Options &)>> &tests() {
       {"adc_drops", adc_drops},
       {"adc_drops_acq", adc_drops_acquisition},
       {"commit_long_outage", commit_long_outage},
+      {"acq_stall", acquisition_stall},
+      {"health", health},
   };
   return table;
 }

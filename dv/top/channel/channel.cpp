@@ -282,6 +282,19 @@ void add_awgn(TwoPol &s, double esn0_db, Prng &rng) {
   }
 }
 
+void add_awgn_schedule(TwoPol &s, double esn0_db, const std::vector<std::pair<size_t, double>> &schedule, Prng &rng) {
+  size_t next = 0;
+  double sigma = std::sqrt(0.5 * std::pow(10.0, -esn0_db / 10.0));
+  for (size_t n = 0; n < s.x.size(); ++n) {
+    while (next < schedule.size() && schedule[next].first <= n) {
+      sigma = std::sqrt(0.5 * std::pow(10.0, -schedule[next].second / 10.0));
+      ++next;
+    }
+    s.x[n] += cplx(sigma * rng.normal(), sigma * rng.normal());
+    s.y[n] += cplx(sigma * rng.normal(), sigma * rng.normal());
+  }
+}
+
 void apply_link(TwoPol &s, bool swap, bool conj, int quadrant) {
   static const cplx turns[4] = {cplx(1.0, 0.0), cplx(0.0, 1.0), cplx(-1.0, 0.0), cplx(0.0, -1.0)};
   const cplx rot = turns[quadrant & 3];
@@ -407,7 +420,11 @@ ChannelOutput Channel::run(size_t num_symbols) {
   power /= 4.0 * static_cast<double>(n_gain);
   if (cfg_.awgn_on) {
     power += 0.5 * std::pow(10.0, -cfg_.esn0_db / 10.0);
-    add_awgn(sig, cfg_.esn0_db, noise_rng);
+    if (cfg_.esn0_schedule.empty()) {
+      add_awgn(sig, cfg_.esn0_db, noise_rng);
+    } else {
+      add_awgn_schedule(sig, cfg_.esn0_db, cfg_.esn0_schedule, noise_rng);
+    }
   }
   out.gain = cfg_.rms_codes / std::sqrt(power);
   out.clipped = quantize(sig, out.gain, out.lanes);

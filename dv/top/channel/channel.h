@@ -67,6 +67,8 @@ struct ChannelConfig {
   double ppm = 0.0;  // positive: transmitter clock fast
   bool awgn_on = false;
   double esn0_db = 100.0;
+  // (adc sample, dB): the Es/N0 from that sample on; the adc gain stays that of esn0_db
+  std::vector<std::pair<size_t, double>> esn0_schedule;
 
   // link ambiguity at the transmitter output: polarization swap, then conjugation, then j^quadrant
   bool link_swap = false;
@@ -98,6 +100,7 @@ std::vector<cplx> resample(const std::vector<cplx> &in, double step, double firs
 void apply_sop(TwoPol &s, double rad_s, const Jones &start);
 void apply_carrier(TwoPol &s, double freq_hz, double linewidth_hz, Prng &rng);
 void add_awgn(TwoPol &s, double esn0_db, Prng &rng);
+void add_awgn_schedule(TwoPol &s, double esn0_db, const std::vector<std::pair<size_t, double>> &schedule, Prng &rng);
 void apply_link(TwoPol &s, bool swap, bool conj, int quadrant);
 // returns clipped sample count; lanes XI, XQ, YI, YQ
 uint64_t quantize(const TwoPol &s, double gain, std::array<std::vector<int8_t>, 4> &lanes);
