@@ -2330,15 +2330,20 @@ uint64_t acquire_to_frame(Traffic &t, uint64_t start, uint64_t limit_symbols, st
   return (b.sink().first_sof_cycle() - start) * kP;
 }
 
-// a frequency step of the channel in the cycle in which CPR is entered: the coarse estimate is
-// then wrong by the step, CPR cannot lock and times out after exactly CPR_TO x 2,048 symbols, and
-// the restart from FOE estimates the offset again
+// a frequency step of the channel as the coarse estimate ends: its word is then wrong by the step,
+// CPR cannot lock and times out after exactly CPR_TO x 2,048 symbols, and the restart from FOE
+// estimates the offset again
 void acquisition_stall(const Options &opt) {
   const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
-  const double step_hz = opt.num("freq_step", 500e6);
+  // 100 MHz turns the phase by 0.65 rad per 32-symbol window, outside the +-pi/16 of a good
+  // window and inside the +-pi/4 of the unwrap. Fine tracking would pull it in (up to 120 MHz),
+  // or pull a larger step onto an alias, so FOE_CFG.FINE_SHIFT 15 holds the wrong word.
+  const double step_hz = opt.num("freq_step", 100e6);
+  const uint32_t fine_shift = static_cast<uint32_t>(opt.num("fine_shift", 15));
   const uint64_t limit_symbols = static_cast<uint64_t>(opt.num("limit", 1 << 18));
-  // reset values except CPR_TO 8 (16,384 symbols) and FS_TO 16, chosen so that the acquisition,
-  // the stall and the second estimate fit 2^18 symbols
+  // the reset times except CPR_TO 8 (16,384 symbols): at P = 8 the first estimate ends near
+  // 128,000 symbols, so the stall, the second estimate of 2^16 symbols and frame lock end near
+  // 222,000, inside 2^18
   const SequencerTimes times = {static_cast<uint32_t>(opt.num("settle", 4)),
                                 static_cast<uint32_t>(opt.num("cd_to", 256)),
                                 2048,
@@ -2346,7 +2351,7 @@ void acquisition_stall(const Options &opt) {
                                 static_cast<uint32_t>(opt.num("cma_to", 128)),
                                 static_cast<uint32_t>(opt.num("foe_to", 128)),
                                 static_cast<uint32_t>(opt.num("cpr_to", 8)),
-                                static_cast<uint32_t>(opt.num("fs_to", 16))};
+                                static_cast<uint32_t>(opt.num("fs_to", 64))};
   ChannelConfig cfg = traffic_config(seed, kQpsk, opt.num("esn0", 12.0));
   cfg.freq_on = true;
   cfg.freq_hz = opt.num("freq", 0.0);
@@ -2361,20 +2366,31 @@ void acquisition_stall(const Options &opt) {
   LevelLog cpr_en(b, "seq_cpr_en");
   PulseLog foe_go(b, "seq_foe_go");
   REQUIRE(cpr_en.ok() && foe_go.ok(), "no public wires seq_cpr_en or seq_foe_go in sbr_top");
+  // The estimate takes 2^LOG2N symbols from seq_foe_go on at its input. The step is placed at the
+  // adc step_lead symbols ahead of the end of that window, so that it reaches the carrier phase
+  // unit ahead of CPR entry, while the latency from the adc keeps most of the lead out of the
+  // estimate (8,192 symbols of a 2^16-symbol estimate would move the word by 1/8 of the step).
+  const uint64_t step_lead = static_cast<uint64_t>(opt.num("step_lead", 8192)) / kP;
   uint64_t step_cycle = 0;
+  uint64_t estimate_cycles = 0;
   b.on_sample = [&] {
     cpr_en.sample();
     foe_go.sample();
-    // the stepped record continues the line from the next cycle
-    if (step_cycle == 0 && !cpr_en.rises.empty()) {
+    if (step_cycle == 0 && !foe_go.cycles.empty() && b.cycle() == foe_go.cycles.front() + estimate_cycles) {
       b.feed(&stepped, b.sample_pos());
       step_cycle = b.cycle();
+      info("frequency step at the adc in cycle %llu, %llu cycles after seq_foe_go",
+           static_cast<unsigned long long>(step_cycle), static_cast<unsigned long long>(estimate_cycles));
     }
+    if (cpr_en.rises.size() == 1 && cpr_en.rises[0] == b.cycle())
+      info("CPR entered in cycle %llu", static_cast<unsigned long long>(b.cycle()));
   };
   b.reset(8);
+  estimate_cycles = (uint64_t{1} << (t.read(reg::kFoeCfg) & 0x1f)) / kP - step_lead;
   t.write_ok(reg::kCdStep, 256u << 16);
   t.write_ok(reg::kCdTarget, 0);
   write_times(t, times);
+  t.write_ok(reg::kFoeCfg, (t.read(reg::kFoeCfg) & ~0xf00u) | fine_shift << 8);
   t.write_ok(reg::kIrqStatus, kIrqAll);
   t.write_ok(reg::kCtrl, reg::kCtrlAcqStart);
   const uint64_t start = std::max(b.aw_edge, b.w_edge);
@@ -2392,10 +2408,11 @@ void acquisition_stall(const Options &opt) {
   const uint64_t unit = reg::time_unit_cycles(kP);
   const uint64_t stall = cpr_en.falls[0] - cpr_en.rises[0];
   const uint64_t expected = times.cpr * unit + 1;
-  info("frequency step of %.0f MHz at CPR entry (cycle %llu, %llu symbols), CPR held %llu cycles (%llu symbols) "
-       "against CPR_TO x 2,048 = %u symbols",
-       step_hz / 1e6, static_cast<unsigned long long>(step_cycle),
-       static_cast<unsigned long long>((step_cycle - start) * kP), static_cast<unsigned long long>(stall),
+  info("FOE_CFG.FINE_SHIFT %u, frequency step of %.0f MHz at the adc in cycle %llu (%llu symbols), CPR entered "
+       "%lld cycles later and held %llu cycles (%llu symbols) against CPR_TO x 2,048 = %u symbols",
+       fine_shift, step_hz / 1e6, static_cast<unsigned long long>(step_cycle),
+       static_cast<unsigned long long>((step_cycle - start) * kP),
+       static_cast<long long>(cpr_en.rises[0]) - static_cast<long long>(step_cycle), static_cast<unsigned long long>(stall),
        static_cast<unsigned long long>(stall * kP), times.cpr * reg::kTimeUnitSymbols);
   REQUIRE(stall == expected, "CPR left after %llu cycles, the time-out is at CPR_TO x %llu + 1 = %llu cycles",
           static_cast<unsigned long long>(stall), static_cast<unsigned long long>(unit),
@@ -2464,12 +2481,15 @@ void health(const Options &opt) {
   Bench &b = *t.bench;
   PulseLog eqa_init(b, "seq_eqa_init");
   Probe fs_lock(b.context(), "fs_sts_lock");
-  REQUIRE(eqa_init.ok() && fs_lock.ok(), "no public wires seq_eqa_init or fs_sts_lock in sbr_top");
+  Probe fs_en(b.context(), "seq_fs_en");
+  REQUIRE(eqa_init.ok() && fs_lock.ok() && fs_en.ok(),
+          "no public wires seq_eqa_init, fs_sts_lock or seq_fs_en in sbr_top");
+  // frame lock is watched while the sequencer keeps frame sync on, so a restart ends the watch
   uint64_t lock_lost = 0;
   bool watch_lock = false;
   b.on_sample = [&] {
     eqa_init.sample();
-    if (watch_lock && !b.in_reset() && fs_lock.value() == 0 && lock_lost == 0) lock_lost = b.cycle();
+    if (watch_lock && !b.in_reset() && fs_en.value() && !fs_lock.value() && lock_lost == 0) lock_lost = b.cycle();
   };
   b.reset(8);
   t.write_ok(reg::kCdStep, 256u << 16);
