@@ -421,7 +421,7 @@ Result registers(const Args &args) {
   }
 
   // unmapped and read-only addresses
-  const uint32_t unmapped[] = {0x00c, 0x054, 0x07c, 0x094, 0x110, 0x138, 0x158, 0x188, 0x200, 0xffc};
+  const uint32_t unmapped[] = {0x00c, 0x058, 0x07c, 0x094, 0x110, 0x138, 0x158, 0x188, 0x200, 0xffc};
   for (uint32_t a : unmapped) {
     int resp = -1;
     const uint32_t v = b.read(a, &resp);
