@@ -855,6 +855,38 @@ outage may be any later frame. The reconfiguration tests also read the slip coun
      - The checks of ``top_adc_drops_acq``, and after relock every LLR beat equal to the
        closed-loop model with frames in sequence. Only the first frame after relock may skip
        ahead, past the frames sent during the restart
+   * - ``top_acq_stall``
+     - DP-QPSK at 12 dB, acquisition from ``rst_n`` with the reset sequencer times except
+       CPR_TO = 8 (16,384 symbols) and with FOE_CFG.FINE_SHIFT = 15, so that fine tracking does
+       not move the frequency word. The channel frequency steps by 100 MHz at the ADC 8,192
+       symbols ahead of the end of the first coarse estimate window, so the word is off by most of
+       the step when CPR is entered
+     - ``seq_cpr_en`` high for exactly CPR_TO x 2048 / P + 1 cycles (CPR_TO x 2,048 symbols to
+       within the one cycle of the step timer), SEQ_INFO with two restarts, the last a time-out
+       (cause 4) from CPR to FOE, ACQ_TIMEOUT, ``seq_foe_go`` at the end of the restart gap, the
+       first frame start within 2^18 symbols of the starting write, frames in sequence with a BER
+       below 1e-4
+   * - ``top_p64_acq_stall``
+     - As ``top_acq_stall`` on the metro build at P = 64 (group ``target4_p64``), with
+       SETTLE = 1 and CPR_TO = 4 so that the stall and the second estimate fit 2^18 symbols
+     - As ``top_acq_stall``
+   * - ``top_health_snr``
+     - DP-QPSK at 12 dB. In TRACK, HEALTH is set with SNR_MIN 3 dB under the lower MON_SNR reading
+       and FRAMES = 3, and only LOW_SNR is enabled. The channel Es/N0 drops to 3 dB for 12 frames
+       with RESTART_EN clear, returns to 12 dB for 10 frames, and drops to 3 dB for 12 frames again
+       with RESTART_EN set
+     - First drop: ``irq`` with LOW_SNR, cleared by a write of one each time, again every FRAMES
+       frames (to within 64 cycles), frame lock held while frame sync is enabled, no restart and
+       TRACK throughout, no LOW_SNR after the SNR returns. Second drop: a restart with cause 8 from
+       TRACK to CMA, LOW_SNR and ACQ_RESTART with ``irq``, a ``seq_eqa_init`` pulse, frame lock held
+       up to the restart. Once the SNR is back: TRACK within 2^19 symbols, six frames in sequence
+       with a BER below 1e-4 and both MON_SNR fields above SNR_MIN
+   * - ``top_health_cd``, ``top_health_sop``
+     - As the second drop of ``top_health_snr``, with RESTART_EN set from the start and the channel
+       kept at 12 dB. In TRACK the channel's dispersion steps from 0 to 400 ps/nm (CD_TARGET stays
+       0), or its polarization turns by 30 degrees, and DD at the tracking step does not follow
+     - MON_SNR under SNR_MIN while frame lock holds, then the checks of the second drop of
+       ``top_health_snr``, with relock on the stepped channel
    * - ``top_cd_sweep``, ``top_cd_sweep_down``
      - DP-QPSK at 16 dB, the channel's dispersion stepped by 50 ps/nm every 800 cycles from -5,000
        to +5,000 ps/nm (and from +5,000 to -5,000 with -120 ppm). CD_TARGET is written for every

@@ -2321,6 +2321,32 @@ module tb;
     idle(3);
     expect_low_events("three low frames after the grid returned", 1);
 
+    // a grid that returns with another numbering gives a tick in its first computed frame
+    wait_ticks(1);
+    grid_valid = 0;
+    idle(5);
+    wait_mid_frame();
+    grid_on();
+    grid_frame = 16'(grid_frame + 7);
+    wait_ticks(2);
+    expect_low_events("two ticks after a renumbered grid", 0);
+    wait_ticks(1);
+    idle(3);
+    expect_low_events("the third tick after a renumbered grid", 1);
+
+    $display("health: FRAMES written below the count");
+    set_health(SNR_MIN_10DB, 8, 0);
+    wait_ticks(5);
+    set_health(SNR_MIN_10DB, 3, 0);
+    wait_ticks(4);
+    expect_low_events("FRAMES 3 written at a count of 5", 0);
+    dmap_sts_nvar_y = NVAR_GOOD;
+    wait_ticks(1);
+    dmap_sts_nvar_y = NVAR_LOW;
+    wait_ticks(3);
+    idle(3);
+    expect_low_events("three low frames after a good one", 1);
+
     $display("health: FRAMES = 0 and the saturation of the count");
     set_health(SNR_MIN_10DB, 0, 1);
     wait_ticks(260);
