@@ -884,7 +884,8 @@ outage may be any later frame. The reconfiguration tests also read the slip coun
    * - ``top_health_cd``, ``top_health_sop``
      - As the second drop of ``top_health_snr``, with RESTART_EN set from the start and the channel
        kept at 12 dB. In TRACK the channel's dispersion steps from 0 to 400 ps/nm (CD_TARGET stays
-       0), or its polarization turns by 30 degrees, and DD at the tracking step does not follow
+       0), or its polarization turns by 30 degrees, which DD at the tracking step follows only
+       over many frames
      - MON_SNR under SNR_MIN while frame lock holds, then the checks of the second drop of
        ``top_health_snr``, with relock on the stepped channel
    * - ``top_cd_sweep``, ``top_cd_sweep_down``
@@ -972,6 +973,29 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
      - pass
      - SETTLE left 1,023 to 1,026 cycles after the outage ended, TRACK at cycle 39,405, 4,567
        beats and 9 frames equal to the model, 8 frames in sequence without a bit error
+   * - ``top_acq_stall``
+     - pass
+     - CPR entered 1,064 cycles after the step and held for 2,049 cycles (16,392 symbols against
+       CPR_TO x 2,048 = 16,384), FOE again from 144,528 symbols, TRACK at 221,272 and the first
+       frame after 223,824 symbols, 4 bit errors over the first four frames, SEQ_INFO 0x00020564
+   * - ``top_p64_acq_stall``
+     - not run
+     - see the results at P = 64
+   * - ``top_health_snr``
+     - pass
+     - MON_SNR 11.88 and 12.06 dB in TRACK, SNR_MIN 8.88 dB. At 3 dB MON_SNR reads 4.5 to 5.1 dB,
+       LOW_SNR came three times 3 frames apart in the first drop without a restart or a loss of
+       frame lock, and the second drop restarted 1,942 cycles after it began (SEQ_INFO
+       0x00020498). Relock 150,416 symbols after the SNR returned, 2 bit errors in 78,120 bits
+   * - ``top_health_cd``, ``top_health_sop``
+     - pass
+     - MON_SNR fell to 6.0 dB (dispersion) and 6.4 dB (polarization) and the restart came 2,070
+       cycles after the step in both, with frame lock held. Relock on the stepped channel in
+       156,168 symbols, 3 bit errors in 78,120 bits. Run by hand with FRAMES = 0, MON_SNR stayed
+       under SNR_MIN for 24 frames after the dispersion step and 10 frames after the polarization
+       step before DD brought it back to 11.9 and 12.1 dB, with frame lock held for 60 frames. A
+       step of 600 or 800 ps/nm loses frame lock (a restart with cause 5) before FRAMES low
+       frames
    * - ``top_commit_outage_jump``
      - pass
      - commit for frame 12,425 applied late at frame 45,272 (32,847 frames on), relock in 155,352

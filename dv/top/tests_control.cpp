@@ -85,7 +85,7 @@ struct Failure : std::runtime_error {
 };
 
 std::string format(const char *fmt, ...) {
-  char buf[512];
+  char buf[2048];
   va_list ap;
   va_start(ap, fmt);
   std::vsnprintf(buf, sizeof buf, fmt, ap);
@@ -101,7 +101,7 @@ std::string format(const char *fmt, ...) {
 using Options = PlusArgs;
 
 void info(const char *fmt, ...) {
-  char buf[512];
+  char buf[2048];
   va_list ap;
   va_start(ap, fmt);
   std::vsnprintf(buf, sizeof buf, fmt, ap);
@@ -2586,12 +2586,16 @@ void health(const Options &opt) {
   snr_log.clear();
   const uint64_t impaired = b.cycle();
   uint32_t seq = t.read(reg::kSeqInfo);
+  const int wait_frames = static_cast<int>(opt.num("wait_frames", frames_min + 8));
+  int polls = 0;
   while ((seq >> 16) == restarts_before + 0u) {
-    REQUIRE(symbol_now() < drop2 + (frames_min + 8) * frame_symbols,
+    REQUIRE(symbol_now() < drop2 + wait_frames * frame_symbols,
             "no restart within %d frames of the impairment (MON_SNR%s, SEQ_INFO 0x%08x, IRQ_STATUS 0x%04x)",
-            frames_min + 8, snr_log.c_str(), seq, t.read(reg::kIrqStatus));
-    const uint32_t m = t.read(reg::kMonSnr);
-    snr_log += format(" %.1f/%.1f", snr_field(m, 0) / 16.0, snr_field(m, 1) / 16.0);
+            wait_frames, snr_log.c_str(), seq, t.read(reg::kIrqStatus));
+    if (polls++ % 4 == 0) {
+      const uint32_t m = t.read(reg::kMonSnr);
+      snr_log += format(" %.1f/%.1f", snr_field(m, 0) / 16.0, snr_field(m, 1) / 16.0);
+    }
     t.run(kFrameCycles / 4);
     seq = t.read(reg::kSeqInfo);
   }
