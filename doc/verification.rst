@@ -992,7 +992,7 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
      - MON_SNR fell to 6.0 dB (dispersion) and 6.4 dB (polarization) and the restart came 2,070
        cycles after the step in both, with frame lock held. Relock on the stepped channel in
        156,168 symbols, 3 bit errors in 78,120 bits. Run by hand with FRAMES = 0, MON_SNR stayed
-       under SNR_MIN for 24 frames after the dispersion step and 10 frames after the polarization
+       under SNR_MIN for about 23 frames after the dispersion step and 7 after the polarization
        step before DD brought it back to 11.9 and 12.1 dB, with frame lock held for 60 frames. A
        step of 600 or 800 ps/nm loses frame lock (a restart with cause 5) before FRAMES low
        frames
