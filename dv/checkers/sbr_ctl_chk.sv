@@ -120,12 +120,15 @@ module sbr_ctl_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !watching || mon_low_snr |=> low_count == 8'd0);
   a_low_count_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !frm_tick |=> low_count == $past(low_count) || low_count == 8'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) !frm_tick |=> low_count == $past(
+      low_count
+  ) || low_count == 8'd0);
   a_low_count_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       watching && frm_tick && !mon_low_snr |=>
-      low_count == 8'd0 || low_count == 8'hff || low_count == $past(low_count) + 8'd1);
+      low_count == 8'd0 || low_count == 8'hff || low_count == $past(
+      low_count
+  ) + 8'd1);
   a_low_snr_irq :
   assert property (@(posedge clk) disable iff (!rst_n) mon_low_snr |=> ##1 low_snr_irq);
   a_low_snr_restarts :
