@@ -655,12 +655,16 @@ writable bits of every register for the build) comes from the ``Ctl`` class.
        its hold without convergence and its end at a restart and a stop),
        a CD_TARGET write in IDLE and in TRACK at TRACK_DWELL 2 (the load,
        the step limit and the gear around the load), state CD with the step
-       limit compared in each of its cycles, and ``rst_n`` in mid-transfer
-       on each channel. From the soft reset case on, every interrupt is
-       enabled.
+       limit compared in each of its cycles, the low-SNR condition (HEALTH
+       access, a count broken by a good frame, a grid loss and leaving TRACK,
+       a held low SNR, FRAMES = 0 and the saturation of the count, a
+       signed threshold with FRAMES = 1, the restart from CMA, and the event in the
+       cycle of a loss of frame lock, an uncured divergence, ACQ_STOP,
+       ACQ_START and a soft reset), and ``rst_n`` in mid-transfer on each
+       channel. From the soft reset case on, every interrupt is enabled.
    * - ``ctl_p64``
-     - metro, P = 64, the same content plus a 40,000-frame outage that
-       wraps the serial frame comparison.
+     - metro, P = 64, the same content with a time unit of 32 cycles, plus
+       a 40,000-frame outage that wraps the serial frame comparison.
    * - ``ctl_grid_drop_p8``
      - metro, P = 8, the ``ctl_p8`` testbench with ``GRID_DROP`` set: four
        commits whose grid falls in the cycle of ``cmt_valid``, each sent
@@ -681,7 +685,10 @@ both sides (valid held until ready with a stable payload, legal response
 codes, nothing accepted or answered in reset), one commit outstanding,
 immediate commits only without a grid, ``cmt_valid`` only with a grid and
 ``dp_rst_n`` high, and ``cmt_valid`` and ``cmt_now`` as exclusive one-cycle
-pulses. For the health condition it asserts the low-SNR event only in TRACK
-outside a restart gap with ``grid_valid`` high and FRAMES not 0, a low count
-of 0 outside TRACK, in a gap and without a grid, a count that changes only
-in a frame tick, and a restart of cause 8 only from TRACK to CMA.
+pulses. For the health condition it asserts the low-SNR event only in a
+frame tick in TRACK outside a restart gap with ``grid_valid`` high and
+FRAMES not 0, a low count cleared after the event and after every cycle
+outside TRACK, in a gap or without a grid, a count that outside a frame
+tick only holds or clears and in a tick moves by at most one, LOW_SNR set
+two cycles after the event, a restart after every event with RESTART_EN
+unless ACQ_STOP meets it, and cause 8 only from TRACK to CMA.
