@@ -979,8 +979,10 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
        CPR_TO x 2,048 = 16,384), FOE again from 144,528 symbols, TRACK at 221,272 and the first
        frame after 223,824 symbols, 4 bit errors over the first four frames, SEQ_INFO 0x00020564
    * - ``top_p64_acq_stall``
-     - not run
-     - see the results at P = 64
+     - pass
+     - run alone on the P = 64 metro harness, seed 101: CPR held for 129 cycles (8,256 symbols
+       against CPR_TO x 2,048 = 8,192), FOE again from 165,184 symbols, TRACK at 246,784 and the
+       first frame after 250,240 symbols, no bit error over the first four frames
    * - ``top_health_snr``
      - pass
      - MON_SNR 11.88 and 12.06 dB in TRACK, SNR_MIN 8.88 dB. At 3 dB MON_SNR reads 4.5 to 5.1 dB,
