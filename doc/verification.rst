@@ -859,6 +859,39 @@ outage may be any later frame. The reconfiguration tests also read the slip coun
      - The checks of ``top_adc_drops_acq``, and after relock every LLR beat equal to the
        closed-loop model with frames in sequence. Only the first frame after relock may skip
        ahead, past the frames sent during the restart
+   * - ``top_acq_stall``
+     - DP-QPSK at 12 dB, acquisition from ``rst_n`` with the reset sequencer times except
+       CPR_TO = 8 (16,384 symbols) and with FOE_CFG.FINE_SHIFT = 15, so that fine tracking does
+       not move the frequency word. The channel frequency steps by 100 MHz at the ADC 8,192
+       symbols ahead of the end of the first coarse estimate window, so the word is off by most of
+       the step when CPR is entered
+     - ``seq_cpr_en`` high for exactly CPR_TO x 2048 / P + 1 cycles (CPR_TO x 2,048 symbols to
+       within the one cycle of the step timer), SEQ_INFO with two restarts, the last a time-out
+       (cause 4) from CPR to FOE, ACQ_TIMEOUT, ``seq_foe_go`` at the end of the restart gap, the
+       first frame start within 2^18 symbols of the starting write, frames in sequence with a BER
+       below 1e-4
+   * - ``top_p64_acq_stall``
+     - As ``top_acq_stall`` on the metro build at P = 64 (group ``target4_p64``), with
+       SETTLE = 1 and CPR_TO = 4 so that the stall and the second estimate fit 2^18 symbols
+     - As ``top_acq_stall``
+   * - ``top_health_snr``
+     - DP-QPSK at 12 dB. In TRACK, HEALTH is set with SNR_MIN 3 dB under the lower MON_SNR reading
+       and FRAMES = 3, and only LOW_SNR is enabled. The channel Es/N0 drops to 3 dB for 12 frames
+       with RESTART_EN clear, returns to 12 dB for 10 frames, and drops to 3 dB for 12 frames again
+       with RESTART_EN set
+     - First drop: ``irq`` with LOW_SNR, cleared by a write of one each time, again every FRAMES
+       frames (to within 64 cycles), frame lock held while frame sync is enabled, no restart and
+       TRACK throughout, no LOW_SNR after the SNR returns. Second drop: a restart with cause 8 from
+       TRACK to CMA, LOW_SNR and ACQ_RESTART with ``irq``, a ``seq_eqa_init`` pulse, frame lock held
+       up to the restart. Once the SNR is back: TRACK within 2^19 symbols, six frames in sequence
+       with a BER below 1e-4 and both MON_SNR fields above SNR_MIN
+   * - ``top_health_cd``, ``top_health_sop``
+     - As the second drop of ``top_health_snr``, with RESTART_EN set from the start and the channel
+       kept at 12 dB. In TRACK the channel's dispersion steps from 0 to 400 ps/nm (CD_TARGET stays
+       0), or its polarization turns by 30 degrees, which DD at the tracking step follows only
+       over many frames
+     - MON_SNR under SNR_MIN while frame lock holds, then the checks of the second drop of
+       ``top_health_snr``, with relock on the stepped channel
    * - ``top_cd_sweep``, ``top_cd_sweep_down``
      - DP-QPSK at 16 dB, the channel's dispersion stepped by 50 ps/nm every 800 cycles from -5,000
        to +5,000 ps/nm (and from +5,000 to -5,000 with -120 ppm). CD_TARGET is written for every
@@ -947,6 +980,31 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
      - pass
      - SETTLE left 1,023 to 1,026 cycles after the outage ended, TRACK at cycle 39,405, 4,567
        beats and 9 frames equal to the model, 8 frames in sequence without a bit error
+   * - ``top_acq_stall``
+     - pass
+     - CPR entered 1,064 cycles after the step and held for 2,049 cycles (16,392 symbols against
+       CPR_TO x 2,048 = 16,384), FOE again from 144,528 symbols, TRACK at 221,272 and the first
+       frame after 223,824 symbols, 4 bit errors over the first four frames, SEQ_INFO 0x00020564
+   * - ``top_p64_acq_stall``
+     - pass
+     - run alone on the P = 64 metro harness, seed 101: CPR held for 129 cycles (8,256 symbols
+       against CPR_TO x 2,048 = 8,192), FOE again from 165,184 symbols, TRACK at 246,784 and the
+       first frame after 250,240 symbols, no bit error over the first four frames
+   * - ``top_health_snr``
+     - pass
+     - MON_SNR 11.88 and 12.06 dB in TRACK, SNR_MIN 8.88 dB. At 3 dB MON_SNR reads 4.5 to 5.1 dB,
+       LOW_SNR came three times 3 frames apart in the first drop without a restart or a loss of
+       frame lock, and the second drop restarted 1,892 cycles after it began (SEQ_INFO
+       0x00020498). Relock 150,504 symbols after the SNR returned, 2 bit errors in 78,120 bits
+   * - ``top_health_cd``, ``top_health_sop``
+     - pass
+     - MON_SNR fell to 4.9 dB (dispersion) and 5.6 dB (polarization) and the restart came 2,018
+       cycles after the step in both, with frame lock held. Relock on the stepped channel in
+       156,448 symbols, 3 bit errors in 78,120 bits. Run by hand with FRAMES = 0, MON_SNR stayed
+       under SNR_MIN for about 23 frames after the dispersion step and 7 after the polarization
+       step before DD brought it back to 11.9 and 12.1 dB, with frame lock held for 60 frames. A
+       step of 600 or 800 ps/nm loses frame lock (a restart with cause 5) before FRAMES low
+       frames
    * - ``top_commit_outage_jump``
      - pass
      - commit for frame 12,425 applied late at frame 45,272 (32,847 frames on), relock in 155,352

@@ -336,9 +336,10 @@ std::vector<RegField> rw_registers() {
       {0x044, campus ? 0xffff0000u : 0xffffffffu, campus ? 32u << 16 : 2048 | (32u << 16)},
       {0x048, 0xffffffff, 128 | (128u << 16)},
       {0x04c, 0xffffffff, 64 | (64u << 16)},
-      {reg::kSeqTo4, 0xffffffff, 4u << 16},
+      {reg::kSeqTo4, 0xffffffff, reg::track_dwell_reset(kP) << 16},
+      {reg::kHealth, 0x01ffffffu, reg::kHealthReset},
       {reg::kShadow, 0xff3f01, reg::shadow(0, kNtaps, reg::mu_acq_reset(kP))},
-      {reg::kIrqEnable, campus ? 0x37ffu : 0x3fffu, 0},
+      {reg::kIrqEnable, campus ? 0x77ffu : 0x7fffu, 0},
   };
 }
 
@@ -420,7 +421,7 @@ Result registers(const Args &args) {
   }
 
   // unmapped and read-only addresses
-  const uint32_t unmapped[] = {0x00c, 0x054, 0x07c, 0x094, 0x110, 0x138, 0x158, 0x188, 0x200, 0xffc};
+  const uint32_t unmapped[] = {0x00c, 0x058, 0x07c, 0x094, 0x110, 0x138, 0x158, 0x188, 0x200, 0xffc};
   for (uint32_t a : unmapped) {
     int resp = -1;
     const uint32_t v = b.read(a, &resp);
