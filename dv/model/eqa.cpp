@@ -1,6 +1,8 @@
 #include "eqa.h"
 
 #include <algorithm>
+#include <cmath>
+#include <complex>
 
 namespace sbr_model {
 
@@ -11,6 +13,7 @@ constexpr i64 kZero = 8192;
 }  // namespace
 
 Eqa::Eqa(int p, int ntaps) : p_(p), w_(p + 1), ntaps_(ntaps) {
+  campus_ = ntaps > 15;
   ne_ = p / 8 + 1;
   lv_ = ceil_log2(ne_);
   lp_ = p > 16 ? 1 : 0;
@@ -72,6 +75,12 @@ void Eqa::reset() {
   shift_skew_ = 0;
   rebuild_ = false;
   next_tag_ = 0;
+  cd_held_ = 0;
+  rebuild_start_ = rebuild_end_ = -1;
+  rebuild_write_ = false;
+  rebuilt_.clear();
+  rebuilds = 0;
+  abandoned = 0;
   align_ack = false;
   align_index = 0;
   restart_window();
@@ -125,6 +134,126 @@ void Eqa::matched_start() {
     acc_[t][0].re = m;
     acc_[t][3].re = m;
   }
+}
+
+namespace {
+
+constexpr double kCdA = 2.3079967e-7;  // turns per ps/nm per bin^2
+
+// (1/256) sum over k = -127..127 of w(k) exp(j 2 pi D A k^2) exp(j 2 pi k n / 256)
+std::complex<double> cd_response(double cd, const std::vector<double> &weight, int n) {
+  std::complex<double> v = 0;
+  for (int k = -127; k <= 127; k++) {
+    const double turns = cd * kCdA * k * k + k * n / 256.0;
+    v += weight[k + 127] * std::polar(1.0, 2 * M_PI * (turns - std::floor(turns)));
+  }
+  return v / 256.0;
+}
+
+i64 round_clamp(double v, i64 limit) {
+  return clamp(static_cast<i64>(std::round(v)), -limit, limit);
+}
+
+CdTable make_table(bool kernel) {
+  std::vector<double> weight(255);
+  for (int k = -127; k <= 127; k++) {
+    double w = 0;
+    if (kernel) {
+      w = std::abs(k) <= 80 ? 1.0 : 0.0;
+    } else {
+      for (int n = -15; n <= 15; n++) w += Eqa::matched_tap(31, std::abs(n)) * std::cos(2 * M_PI * k * n / 256.0);
+    }
+    weight[k + 127] = w;
+  }
+  CdTable t;
+  for (int i = 0; i < 32; i++)
+    for (int d = 0; d < 16; d++) {
+      const std::complex<double> v = kernel ? 2048.0 * cd_response(64.0 * i, weight, d) : cd_response(32.0 * i, weight, d);
+      const i64 limit = kernel ? 2047 : 511;
+      t[i][d] = Cplx{round_clamp(v.real(), limit), round_clamp(v.imag(), limit)};
+    }
+  return t;
+}
+
+}  // namespace
+
+const CdTable &Eqa::start_table() {
+  static const CdTable table = make_table(false);
+  return table;
+}
+
+const CdTable &Eqa::kernel_table() {
+  static const CdTable table = make_table(true);
+  return table;
+}
+
+int Eqa::cd_row(int cd) {
+  const i64 a = std::abs(static_cast<i64>(sext(cd & 0xffff, 16)));
+  return static_cast<int>(std::min<i64>((a + 16) >> 5, 31));
+}
+
+Cplx Eqa::start_tap(int cd, int d) {
+  Cplx v = start_table()[cd_row(cd)][d];
+  if (sext(cd & 0xffff, 16) < 0) v.im = -v.im;
+  return v;
+}
+
+Cplx Eqa::kernel_tap(int cd, int d) {
+  Cplx v = kernel_table()[cd_row(cd)][d];
+  if (sext(cd & 0xffff, 16) < 0) v.im = -v.im;
+  return v;
+}
+
+// conjugate-reversed X taps filtered with twice the inverse dispersion
+void Eqa::rebuild_y(const std::vector<Cplx> &hxx, const std::vector<Cplx> &hxy, int cd, std::vector<Cplx> &hyx,
+                    std::vector<Cplx> &hyy) {
+  const int n = 31;
+  std::vector<Cplx> gyx(n), gyy(n);
+  for (int u = 0; u < n; u++) {
+    gyx[u] = Cplx{-hxy[n - 1 - u].re, hxy[n - 1 - u].im};
+    gyy[u] = Cplx{hxx[n - 1 - u].re, -hxx[n - 1 - u].im};
+  }
+  hyx.assign(n, Cplx{0, 0});
+  hyy.assign(n, Cplx{0, 0});
+  for (int t = 0; t < n; t++) {
+    i64 vyx_re = 0, vyx_im = 0, vyy_re = 0, vyy_im = 0;
+    for (int u = std::max(0, t - 15); u <= std::min(n - 1, t + 15); u++) {
+      const Cplx k = kernel_tap(cd, std::abs(t - u));
+      vyx_re += gyx[u].re * k.re - gyx[u].im * k.im;
+      vyx_im += gyx[u].re * k.im + gyx[u].im * k.re;
+      vyy_re += gyy[u].re * k.re - gyy[u].im * k.im;
+      vyy_im += gyy[u].re * k.im + gyy[u].im * k.re;
+    }
+    hyx[t] = Cplx{clamp((vyx_re + 1024) >> 11, -511, 511), clamp((vyx_im + 1024) >> 11, -511, 511)};
+    hyy[t] = Cplx{clamp((vyy_re + 1024) >> 11, -511, 511), clamp((vyy_im + 1024) >> 11, -511, 511)};
+  }
+}
+
+// campus start: the matched filter with the inverse dispersion of the setting
+void Eqa::dispersion_start(int cd) {
+  int c = (ntaps_ - 1) / 2;
+  for (int t = 0; t < ntaps_; t++) {
+    for (int f = 0; f < 4; f++) acc_[t][f] = Cplx{kZero, kZero};
+    const Cplx v = start_tap(cd, t > c ? t - c : c - t);
+    const Cplx a{v.re * 16384 + kZero, v.im * 16384 + kZero};
+    acc_[t][0] = a;
+    acc_[t][3] = a;
+  }
+}
+
+// campus singularity: the Y set is formed from the X taps of this cycle and written LR cycles later
+void Eqa::start_rebuild() {
+  std::vector<Cplx> hxx(ntaps_), hxy(ntaps_), hyx, hyy;
+  for (int t = 0; t < ntaps_; t++) {
+    hxx[t] = Cplx{acc_[t][0].re >> 14, acc_[t][0].im >> 14};
+    hxy[t] = Cplx{acc_[t][1].re >> 14, acc_[t][1].im >> 14};
+  }
+  rebuild_y(hxx, hxy, cd_held_, hyx, hyy);
+  rebuilt_.assign(ntaps_, {});
+  for (int t = 0; t < ntaps_; t++) rebuilt_[t] = {hyx[t], hyy[t]};
+  rebuild_start_ = cyc_;
+  rebuild_end_ = cyc_ + kRebuildCycles;
+  rebuild_write_ = true;
 }
 
 void Eqa::zero_inactive() {
@@ -232,8 +361,11 @@ void Eqa::present() {
   taps_load = false;
   evt_diverge = rollback_at_ == cyc_;
   if (sing_at_ == cyc_ && evt_diverge) sing_at_ = -1;
+  // a verdict formed in a rebuild window is dropped
+  if (sing_at_ == cyc_ && campus_ && in_rebuild(cyc_ - 1)) sing_at_ = -1;
   evt_sing = sing_at_ == cyc_;
-  align_ack = shift_next_ && !evt_diverge && !evt_sing;
+  // a shift request waits out a rebuild window
+  align_ack = shift_next_ && !evt_diverge && !evt_sing && !(campus_ && in_rebuild(cyc_));
   align_index = next_tag_;
   // a request for one source is a singularity taken in the shift cycle
   rebuild_ = align_ack && shift_skew_ == -kAlignOneSource;
@@ -442,13 +574,20 @@ void Eqa::clock(const EqaIn &in) {
   // period end, judged before a flush of the same cycle clears the flag
   auto jd = judgements_.find(t);
   if (jd != judgements_.end()) {
-    judge(jd->second, in.init || align_ack);
+    // in campus a divergent period ending in a singularity cycle does not roll back into the window
+    judge(jd->second, in.init || align_ack || (campus_ && sing_at_ == t));
     judgements_.erase(jd);
   }
 
   // singularity: the y filters become orthogonal to the x filters
   bool sing = sing_at_ == t || rebuild_;
-  if (sing) {
+  if (sing && campus_) {
+    sing_at_ = -1;
+    if (sts_sing_count < 65535) sts_sing_count++;
+    start_rebuild();
+    snap_valid_ = false;
+    flush();
+  } else if (sing) {
     if (sing_at_ == t) sing_at_ = -1;
     if (sts_sing_count < 65535) sts_sing_count++;
     for (int tp = 0; tp < ntaps_; tp++) {
@@ -463,6 +602,27 @@ void Eqa::clock(const EqaIn &in) {
     Update u;
     u.restore = true;
     updates_[t + 1] = u;
+  }
+
+  // every cycle of a rebuild window is a flush, and its last writes the new Y filters
+  bool rebuild_written = false;
+  if (campus_ && in_rebuild(t) && t > rebuild_start_) {
+    flush();
+    sing_at_ = -1;
+    if (t == rebuild_end_ && rebuild_write_ && !in.init) {
+      for (int tp = 0; tp < ntaps_; tp++)
+        for (int k = 0; k < 2; k++) {
+          const Cplx &h = rebuilt_[tp][k];
+          acc_[tp][2 + k] = Cplx{h.re * 16384 + kZero, h.im * 16384 + kZero};
+        }
+      zero_inactive();
+      rebuild_write_ = false;
+      rebuilds++;
+      rebuild_written = true;
+      Update u;
+      u.restore = true;
+      updates_[t + 1] = u;
+    }
   }
 
   // rollback to the snapshot
@@ -485,9 +645,12 @@ void Eqa::clock(const EqaIn &in) {
     zero_inactive();
     flush();
     if (sing_at_ >= t + 2) sing_at_ = -1;
-    Update u;
-    u.restore = true;
-    updates_[t + 1] = u;
+    // a campus rebuild loads at the end of its window only
+    if (!(campus_ && rebuild_)) {
+      Update u;
+      u.restore = true;
+      updates_[t + 1] = u;
+    }
   }
   shift_next_ = in.align_req && !align_ack && !in.init;
   shift_skew_ = static_cast<int>(sext(in.align_skew, 4));
@@ -496,7 +659,7 @@ void Eqa::clock(const EqaIn &in) {
   // cycle after
   bool stale = in.swap_ack || in.init || align_ack;
   if (snap_at_ == t) {
-    if (!stale && t > no_snap_until_) {
+    if (!stale && t > no_snap_until_ && !(campus_ && in_rebuild(t))) {
       snap_ = acc_;
       snap_valid_ = true;
       snapshots++;
@@ -512,8 +675,17 @@ void Eqa::clock(const EqaIn &in) {
 
   // initialization drops every block in flight
   if (in.init) {
+    if (campus_ && in_rebuild(t)) {
+      if (rebuild_write_) abandoned++;
+      rebuild_write_ = false;
+      rebuild_end_ = t;
+    }
     sing_at_ = -1;
-    matched_start();
+    if (campus_) {
+      dispersion_start(in.cd_target);
+    } else {
+      matched_start();
+    }
     zero_inactive();
     flush();
     gain_ = 16384;
@@ -523,7 +695,8 @@ void Eqa::clock(const EqaIn &in) {
   }
 
   // inactive taps read zero, unless the accumulators are written as a whole in this cycle
-  if (!sing && !rollback && !in.init && !align_ack)
+  const bool written = (sing && !campus_) || rollback || in.init || (align_ack && !(campus_ && rebuild_)) || rebuild_written;
+  if (!written)
     for (int tp = 0; tp < ntaps_; tp++)
       if (!tap_active(tp, ntaps_, zero_n_))
         for (int f = 0; f < 4; f++) {
@@ -547,6 +720,7 @@ void Eqa::clock(const EqaIn &in) {
     scale_entry_ = -1;
   }
   if (in.tr->valid) next_tag_ = in.tr->index + static_cast<uint32_t>(w_);
+  if (in.init) cd_held_ = static_cast<int>(sext(in.cd_target & 0xffff, 16));
   dd_gain = static_cast<int>(gain_);
   cyc_++;
 }

@@ -18,7 +18,11 @@ struct EqaIn {
   int div_thresh = 0x4000;
   bool align_req = false;
   int align_skew = 0;  // four bits, two's complement
+  int cd_target = 0;   // ctl_cd_target, signed ps/nm, read by campus only
 };
+
+// campus dispersion tables, 32 rows of 16 distances from the centre tap
+using CdTable = std::array<std::array<Cplx, 16>, 32>;
 
 class Eqa {
  public:
@@ -34,6 +38,18 @@ class Eqa {
   static int step_shift(bool tracking, int mod, int mu, int mu_track, int ntaps);
   // matched-filter start m(d) by distance from the centre tap
   static int matched_tap(int ntaps, int d);
+
+  // campus start S and rebuild kernel K, computed from their definition in double precision
+  static const CdTable &start_table();
+  static const CdTable &kernel_table();
+  static int cd_row(int cd);
+  // start tap at distance d for a dispersion setting, conjugated for a negative setting
+  static Cplx start_tap(int cd, int d);
+  static Cplx kernel_tap(int cd, int d);
+  // Y taps (yx, yy) rebuilt from the X taps (xx, xy) with the kernel of a setting, in tap units
+  static void rebuild_y(const std::vector<Cplx> &hxx, const std::vector<Cplx> &hxy, int cd, std::vector<Cplx> &hyx,
+                        std::vector<Cplx> &hyy);
+  static constexpr int kRebuildCycles = 128;
 
   TapSet taps;
   bool taps_load = false;
@@ -56,6 +72,10 @@ class Eqa {
   long snapshots = 0;        // snapshots taken since reset
   long snapshot_period = 0;  // period_ends when the latest snapshot was taken
   int period_blocks() const { return period_count_; }  // used blocks in the open period
+  int cd_held() const { return cd_held_; }
+  bool rebuilding() const { return in_rebuild(cyc_); }
+  long rebuilds = 0;   // rebuild writes since reset
+  long abandoned = 0;  // rebuilds abandoned by seq_eqa_init
 
  private:
   struct InEntry {
@@ -96,6 +116,8 @@ class Eqa {
   void apply(const Update &u);
   void add_power(const Power &v);
   void matched_start();
+  void dispersion_start(int cd);
+  void start_rebuild();
   void zero_inactive();
   void judge(const Judgement &j, bool init);
   void flush();
@@ -148,7 +170,15 @@ class Eqa {
   int shift_skew_ = 0;
   bool rebuild_ = false;
   uint32_t next_tag_ = 0;
+  // campus rebuild window (cycles rebuild_start_ to rebuild_end_) and the Y set it writes
+  bool campus_ = false;
+  int cd_held_ = 0;
+  i64 rebuild_start_ = -1;
+  i64 rebuild_end_ = -1;
+  bool rebuild_write_ = false;
+  std::vector<std::array<Cplx, 2>> rebuilt_;  // [tap][yx, yy] in tap units
   void shift_taps(int d);
+  bool in_rebuild(i64 t) const { return rebuild_end_ >= 0 && t >= rebuild_start_ && t <= rebuild_end_; }
   void restart_window() {
     sing_beats_ = 0;
     sing_cre_ = sing_cim_ = sing_px_ = sing_py_ = 0;

@@ -236,6 +236,7 @@ void Receiver::step(const std::array<std::vector<int>, 4> &adc, bool adc_valid) 
   ai.div_thresh = ctl.ctl_eqa_div_thresh;
   ai.align_req = o.fs_align_req;
   ai.align_skew = o.fs_align_skew;
+  if (!metro) ai.cd_target = ctl.ctl_cd_target;
 
   FoeIn oi;
   oi.eq = &o.eq;

@@ -400,6 +400,7 @@ void ModelCheck::check_eqa(Unit &u) {
                 "cmt_mu_track", "cmt_mod", "eqa_taps", "eqa_taps_load", "fs_align_req", "fs_align_skew",
                 "eqa_align_ack", "eqa_align_index"}))
     return;
+  if (!metro_ && !need(u, {"ctl_cd_target"})) return;
   eqa_->present();
   if (bus_.probe("eqa_evt_diverge").ok() && bus_.flag("eqa_evt_diverge") != eqa_->evt_diverge)
     return mismatch(u, "eqa_evt_diverge", eqa_->evt_diverge, !eqa_->evt_diverge);
@@ -455,6 +456,7 @@ void ModelCheck::check_eqa(Unit &u) {
   in.div_thresh = static_cast<int>(bus_.number("ctl_eqa_div_thresh"));
   in.align_req = bus_.flag("fs_align_req");
   in.align_skew = static_cast<int>(bus_.number("fs_align_skew"));
+  if (!metro_) in.cd_target = static_cast<int>(bus_.signed_number("ctl_cd_target"));
   eqa_->clock(in);
 }
 

@@ -2588,6 +2588,294 @@ bool test_fs_loss_seen_in_tracker_states() {
   return true;
 }
 
+// campus dispersion start and rebuild
+
+constexpr double kCdTurns = 2.3079967e-7;
+
+double mf_response(int k) {
+  double v = 0;
+  for (int n = -15; n <= 15; n++) v += Eqa::matched_tap(31, std::abs(n)) * std::cos(2 * M_PI * k * n / 256.0);
+  return v;
+}
+
+// one tap row as a centre-referenced frequency response
+std::complex<double> row_response(const std::vector<Cplx> &h, int k) {
+  std::complex<double> v = 0;
+  for (int t = 0; t < 31; t++) v += std::complex<double>(h[t].re, h[t].im) * std::polar(1.0, -2 * M_PI * k * (t - 15) / 256.0);
+  return v;
+}
+
+std::vector<Cplx> start_row(int cd) {
+  std::vector<Cplx> h(31);
+  for (int t = 0; t < 31; t++) h[t] = Eqa::start_tap(cd, std::abs(t - 15));
+  return h;
+}
+
+Cplx round_away(std::complex<double> v) {
+  auto r = [](double x) { return static_cast<i64>(x < 0 ? -std::floor(-x + 0.5) : std::floor(x + 0.5)); };
+  return Cplx{r(v.real()), r(v.imag())};
+}
+
+// row 0 is the matched filter, the sign conjugates, and every row's response is the matched filter
+// with the inverse dispersion of its setting within the tap rounding and the part of the impulse
+// response beyond 15 taps from the centre
+bool test_eqa_cd_start() {
+  for (int d = 0; d < 16; d++) EXPECT(Eqa::start_table()[0][d].re == Eqa::matched_tap(31, d) && Eqa::start_table()[0][d].im == 0);
+  for (int d = 0; d < 16; d++) EXPECT(Eqa::kernel_table()[0][d].im == 0);
+  EXPECT(Eqa::cd_row(0) == 0 && Eqa::cd_row(15) == 0 && Eqa::cd_row(16) == 1 && Eqa::cd_row(-16) == 1);
+  EXPECT(Eqa::cd_row(975) == 30 && Eqa::cd_row(976) == 31 && Eqa::cd_row(1000) == 31 && Eqa::cd_row(-1000) == 31);
+  EXPECT(Eqa::cd_row(-32768) == 31 && Eqa::cd_row(32767) == 31);
+  for (int cd : {-1000, -529, 300, 1000})
+    for (int d = 0; d < 16; d++) {
+      EXPECT(Eqa::start_tap(cd, d).re == Eqa::start_tap(-cd, d).re && Eqa::start_tap(cd, d).im == -Eqa::start_tap(-cd, d).im);
+      EXPECT(Eqa::kernel_tap(cd, d).re == Eqa::kernel_tap(-cd, d).re && Eqa::kernel_tap(cd, d).im == -Eqa::kernel_tap(-cd, d).im);
+    }
+  std::vector<double> mf(256);
+  for (int k = -128; k < 128; k++) mf[k + 128] = k == -128 ? 0 : mf_response(k);
+  for (int i = 0; i < 32; i++)
+    for (int sign : {1, -1}) {
+      const int cd = sign * 32 * i;
+      double tail = 0;
+      for (int n = -128; n < 128; n++) {
+        if (std::abs(n) <= 15) continue;
+        std::complex<double> v = 0;
+        for (int k = -127; k <= 127; k++)
+          v += mf[k + 128] * std::polar(1.0, 2 * M_PI * (cd * kCdTurns * k * k + k * n / 256.0));
+        tail += std::abs(v) / 256.0;
+      }
+      const double bound = tail + 31 * std::sqrt(0.5);
+      const std::vector<Cplx> h = start_row(cd);
+      for (int k = -76; k <= 76; k++) {
+        const std::complex<double> want = mf_response(k) * std::polar(1.0, 2 * M_PI * cd * kCdTurns * k * k);
+        EXPECT(std::abs(row_response(h, k) - want) <= bound);
+      }
+    }
+  return true;
+}
+
+// a rebuild of an X row made from the start set and a polarization rotation gives a Y row that is
+// orthogonal to it over the signal band and carries the same dispersion
+bool test_eqa_cd_rebuild() {
+  for (int i : {0, 8, 16, 24, 31})
+    for (int sign : {1, -1})
+      for (double theta : {0.0, 0.6, 1.2}) {
+        const int cd = sign * 32 * i;
+        const std::complex<double> a = std::polar(std::cos(theta), 0.3 + theta), b = std::polar(std::sin(theta), -1.1 * theta);
+        const std::vector<Cplx> s = start_row(cd);
+        std::vector<Cplx> hxx(31), hxy(31), hyx, hyy;
+        for (int t = 0; t < 31; t++) {
+          const std::complex<double> v(s[t].re, s[t].im);
+          hxx[t] = round_away(a * v);
+          hxy[t] = round_away(b * v);
+        }
+        Eqa::rebuild_y(hxx, hxy, cd, hyx, hyy);
+        double cross = 0, norm = 0;
+        std::vector<std::complex<double>> ryx, ryy;
+        for (int k = -76; k <= 76; k++) {
+          const auto xx = row_response(hxx, k), xy = row_response(hxy, k);
+          const auto yx = row_response(hyx, k), yy = row_response(hyy, k);
+          cross += std::norm(xx * std::conj(yx) + xy * std::conj(yy));
+          norm += (std::norm(xx) + std::norm(xy)) * (std::norm(yx) + std::norm(yy));
+          ryx.push_back(yx);
+          ryy.push_back(yy);
+        }
+        EXPECT(10 * std::log10(cross / norm + 1e-30) <= -30);
+        // dispersion of the Y row: the setting whose ideal row, with a free complex gain, fits it best
+        double best_err = 1e30;
+        int best_cd = 0;
+        for (int trial = -1100; trial <= 1100; trial += 4) {
+          std::complex<double> dot = 0;
+          double ref_energy = 0, y_energy = 0;
+          std::vector<std::complex<double>> ref;
+          for (int k = -76; k <= 76; k++) {
+            const auto e = mf_response(k) * std::polar(1.0, 2 * M_PI * trial * kCdTurns * k * k);
+            const auto fx = -std::conj(b) * e, fy = std::conj(a) * e;
+            dot += std::conj(fx) * ryx[k + 76] + std::conj(fy) * ryy[k + 76];
+            ref_energy += std::norm(fx) + std::norm(fy);
+            y_energy += std::norm(ryx[k + 76]) + std::norm(ryy[k + 76]);
+          }
+          const double err = 1 - std::norm(dot) / (ref_energy * y_energy);
+          if (err < best_err) best_err = err, best_cd = trial;
+        }
+        if (getenv("MODEL_DEBUG"))
+          std::printf("rebuild at %d ps/nm, theta %.1f: cross %.1f dB, Y row fits %d ps/nm with %.1f dB\n", cd, theta,
+                      10 * std::log10(cross / norm + 1e-30), best_cd, 10 * std::log10(best_err));
+        EXPECT(std::abs(best_cd - cd) <= 64);
+      }
+  return true;
+}
+
+// campus singularity timing: the event and count in cycle e, flushes to e + 128, the Y filters
+// written in e + 128 and loaded in e + 129, shift requests held to e + 129, seq_eqa_init in the
+// window abandons the rebuild, and the active count of the write cycle applies
+bool test_eqa_campus_window() {
+  const int p = 8, w = 9, n = 31, lr = Eqa::kRebuildCycles;
+  struct Step {
+    bool init = false;
+    int cd = 0;
+    bool req = false;
+    int skew = 0;
+    int ntaps = 0;
+    bool same = false;  // equal X and Y outputs for the singularity detector
+  };
+  struct Seen {
+    std::vector<long> loads, sing, acks;
+    std::map<long, TapSet> sets;
+    int count = 0, cd_held = 0;
+  };
+  auto run_case = [&](long cycles, const std::function<Step(long, const Seen &)> &drive) {
+    Eqa eqa(p, n);
+    Seen seen;
+    Grid g;
+    SymBeat none;
+    none.resize(w);
+    TrBeat tr;
+    for (auto &l : tr.lane) l.assign(2 * w, 0);
+    std::mt19937 rng(9);
+    for (long c = 0; c < cycles; c++) {
+      eqa.present();
+      if (eqa.taps_load) {
+        seen.loads.push_back(c);
+        seen.sets[c] = eqa.taps;
+      }
+      if (eqa.evt_sing) seen.sing.push_back(c);
+      if (eqa.align_ack) seen.acks.push_back(c);
+      const Step s = drive(c, seen);
+      SymBeat eq;
+      eq.resize(w);
+      eq.valid = s.same;
+      eq.index = static_cast<uint32_t>(c * w);
+      for (int m = 0; m < w; m++) {
+        eq.xi[m] = eq.yi[m] = (rng() & 1) ? 362 : -362;
+        eq.xq[m] = eq.yq[m] = (rng() & 1) ? 362 : -362;
+      }
+      CommitBus cmt;
+      cmt.now = s.ntaps > 0;
+      cmt.ntaps = s.ntaps;
+      EqaIn in;
+      in.tr = &tr;
+      in.eq = &eq;
+      in.fb = &none;
+      in.mode = 1;
+      in.grid = &g;
+      in.cmt = &cmt;
+      in.init = s.init;
+      in.cd_target = s.cd;
+      in.align_req = s.req;
+      in.align_skew = s.skew & 15;
+      eqa.clock(in);
+    }
+    seen.count = eqa.sts_sing_count;
+    seen.cd_held = eqa.cd_held();
+    return seen;
+  };
+  auto same_taps = [](const TapSet &a, const TapSet &b) {
+    for (size_t t = 0; t < a.size(); t++)
+      for (int f = 0; f < 4; f++)
+        if (a[t][f].re != b[t][f].re || a[t][f].im != b[t][f].im) return false;
+    return true;
+  };
+  // the expected set after a rebuild from the start set of a setting, with an active count
+  auto expected = [&](int cd_x, int cd_kernel, int active) {
+    const std::vector<Cplx> x = start_row(cd_x);
+    std::vector<Cplx> zero(n, Cplx{0, 0}), hyx, hyy;
+    Eqa::rebuild_y(x, zero, cd_kernel, hyx, hyy);
+    TapSet set(n);
+    for (int t = 0; t < n; t++) {
+      const bool on = tap_active(t, n, active);
+      set[t][0] = on ? x[t] : Cplx{0, 0};
+      set[t][1] = Cplx{0, 0};
+      set[t][2] = on ? hyx[t] : Cplx{0, 0};
+      set[t][3] = on ? hyy[t] : Cplx{0, 0};
+    }
+    return set;
+  };
+  auto start_set = [&](int cd) {
+    TapSet set(n);
+    for (int t = 0; t < n; t++) {
+      set[t][0] = set[t][3] = Eqa::start_tap(cd, std::abs(t - 15));
+      set[t][1] = set[t][2] = Cplx{0, 0};
+    }
+    return set;
+  };
+
+  // code -8, then a shift request held through the window
+  {
+    long ack8 = -1, ack2 = -1;
+    Seen s = run_case(200, [&](long c, const Seen &seen) {
+      Step st;
+      st.init = c == 2;
+      st.cd = 1000;
+      if (!seen.acks.empty() && ack8 < 0) ack8 = seen.acks[0];
+      if (seen.acks.size() > 1 && ack2 < 0) ack2 = seen.acks[1];
+      if (c >= 20 && ack8 < 0) st.req = true, st.skew = -8;
+      if (c >= 30 && ack2 < 0) st.req = true, st.skew = 2;
+      return st;
+    });
+    const long e = 21;
+    EXPECT(s.sing.size() == 1 && s.sing[0] == e && s.count == 1);
+    EXPECT(s.acks.size() == 2 && s.acks[0] == e && s.acks[1] == e + lr + 1);
+    EXPECT(s.loads.size() == 3 && s.loads[0] == 3 && s.loads[1] == e + lr + 1 && s.loads[2] == e + lr + 2);
+    EXPECT(same_taps(s.sets[3], start_set(1000)));
+    EXPECT(same_taps(s.sets[e + lr + 1], expected(1000, 1000, n)));
+    TapSet shifted = expected(1000, 1000, n);
+    for (int t = 0; t < n; t++)
+      for (int f = 2; f < 4; f++) shifted[t][f] = t + 4 < n ? shifted[t + 4][f] : Cplx{0, 0};
+    EXPECT(same_taps(s.sets[e + lr + 2], shifted));
+  }
+
+  // seq_eqa_init in the window, at its first cycle and at its last cycle abandons the rebuild;
+  // a later rebuild uses the setting held by that initialization
+  for (long at : {21L + 60, 21L, 21L + 128}) {
+    long ack8 = -1;
+    Seen s = run_case(420, [&](long c, const Seen &seen) {
+      Step st;
+      st.init = c == 2 || c == at;
+      st.cd = c == 2 ? 1000 : -500;
+      if (!seen.acks.empty() && ack8 < 0) ack8 = seen.acks[0];
+      if ((c >= 20 && ack8 < 0) || c == 250) st.req = true, st.skew = -8;
+      return st;
+    });
+    EXPECT(s.sing.size() == 2 && s.sing[0] == 21 && s.sing[1] == 251 && s.count == 2);
+    EXPECT(s.loads.size() == 3 && s.loads[0] == 3 && s.loads[1] == at + 1 && s.loads[2] == 251 + lr + 1);
+    EXPECT(same_taps(s.sets[at + 1], start_set(-500)));
+    EXPECT(same_taps(s.sets[251 + lr + 1], expected(-500, -500, n)));
+    EXPECT(s.cd_held == -500);
+  }
+
+  // a tap count that becomes active in the window applies to the written set
+  {
+    long ack8 = -1;
+    Seen s = run_case(200, [&](long c, const Seen &seen) {
+      Step st;
+      st.init = c == 2;
+      st.cd = -1000;
+      if (!seen.acks.empty() && ack8 < 0) ack8 = seen.acks[0];
+      if (c >= 20 && ack8 < 0) st.req = true, st.skew = -8;
+      if (c == 80) st.ntaps = 21;
+      return st;
+    });
+    EXPECT(s.loads.size() == 2 && s.loads[1] == 21 + lr + 1);
+    EXPECT(same_taps(s.sets[21 + lr + 1], expected(-1000, -1000, 21)));
+  }
+
+  // a detected singularity: event 8 cycles after the last beat of the window, load LR + 1 later
+  {
+    Seen s = run_case(1300, [&](long c, const Seen &) {
+      Step st;
+      st.init = c == 2;
+      st.cd = 600;
+      st.same = c >= 4 && c < 4 + 1024;
+      return st;
+    });
+    const long e = 4 + 1023 + 8;
+    EXPECT(s.sing.size() == 1 && s.sing[0] == e && s.count == 1);
+    EXPECT(s.loads.size() == 2 && s.loads[1] == e + lr + 1);
+    EXPECT(same_taps(s.sets[e + lr + 1], expected(600, 600, n)));
+  }
+  return true;
+}
+
 }  // namespace
 
 // SNR monitor within 0.5 dB of 10 log10(2^15 / N), and the build-dependent reset values
@@ -2863,6 +3151,9 @@ int main() {
   run("eqa_tracking_step", test_eqa_tracking_step);
   run("eqa_tap_shift", test_eqa_tap_shift);
   run("eqa_shift_active_count", test_eqa_shift_active_count);
+  run("eqa_cd_start", test_eqa_cd_start);
+  run("eqa_cd_rebuild", test_eqa_cd_rebuild);
+  run("eqa_campus_window", test_eqa_campus_window);
   run("cpr_commit_timing", test_cpr_commit_timing);
   run("dmap_llr_values", test_llr_values);
   run("foe_cordic", test_foe_cordic);
