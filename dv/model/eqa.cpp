@@ -78,6 +78,10 @@ void Eqa::reset() {
   cd_held_ = 0;
   rebuild_start_ = rebuild_end_ = -1;
   rebuild_write_ = false;
+  rebuild_req_ = false;
+  stale_req_ = false;
+  ack_only_ = false;
+  taken_skew_ = 0;
   rebuilt_.clear();
   rebuilds = 0;
   abandoned = 0;
@@ -154,7 +158,8 @@ i64 round_clamp(double v, i64 limit) {
   return clamp(static_cast<i64>(std::round(v)), -limit, limit);
 }
 
-CdTable make_table(bool kernel) {
+template <typename Table>
+Table make_table(bool kernel) {
   std::vector<double> weight(255);
   for (int k = -127; k <= 127; k++) {
     double w = 0;
@@ -165,9 +170,9 @@ CdTable make_table(bool kernel) {
     }
     weight[k + 127] = w;
   }
-  CdTable t;
+  Table t;
   for (int i = 0; i < 32; i++)
-    for (int d = 0; d < 16; d++) {
+    for (int d = 0; d < static_cast<int>(t[i].size()); d++) {
       const std::complex<double> v = kernel ? 2048.0 * cd_response(64.0 * i, weight, d) : cd_response(32.0 * i, weight, d);
       const i64 limit = kernel ? 2047 : 511;
       t[i][d] = Cplx{round_clamp(v.real(), limit), round_clamp(v.imag(), limit)};
@@ -177,13 +182,13 @@ CdTable make_table(bool kernel) {
 
 }  // namespace
 
-const CdTable &Eqa::start_table() {
-  static const CdTable table = make_table(false);
+const CdStartTable &Eqa::start_table() {
+  static const CdStartTable table = make_table<CdStartTable>(false);
   return table;
 }
 
-const CdTable &Eqa::kernel_table() {
-  static const CdTable table = make_table(true);
+const CdKernelTable &Eqa::kernel_table() {
+  static const CdKernelTable table = make_table<CdKernelTable>(true);
   return table;
 }
 
@@ -217,7 +222,7 @@ void Eqa::rebuild_y(const std::vector<Cplx> &hxx, const std::vector<Cplx> &hxy, 
   hyy.assign(n, Cplx{0, 0});
   for (int t = 0; t < n; t++) {
     i64 vyx_re = 0, vyx_im = 0, vyy_re = 0, vyy_im = 0;
-    for (int u = std::max(0, t - 15); u <= std::min(n - 1, t + 15); u++) {
+    for (int u = 0; u < n; u++) {
       const Cplx k = kernel_tap(cd, std::abs(t - u));
       vyx_re += gyx[u].re * k.re - gyx[u].im * k.im;
       vyx_im += gyx[u].re * k.im + gyx[u].im * k.re;
@@ -254,6 +259,7 @@ void Eqa::start_rebuild() {
   rebuild_start_ = cyc_;
   rebuild_end_ = cyc_ + kRebuildCycles;
   rebuild_write_ = true;
+  rebuild_req_ = rebuild_;
 }
 
 void Eqa::zero_inactive() {
@@ -355,7 +361,7 @@ void Eqa::flush() {
   restart_window();
 }
 
-void Eqa::present() {
+void Eqa::present(bool init) {
   sts_err_power = power_;
   sts_converged = conv_;
   taps_load = false;
@@ -365,11 +371,25 @@ void Eqa::present() {
   if (sing_at_ == cyc_ && campus_ && in_rebuild(cyc_ - 1)) sing_at_ = -1;
   evt_sing = sing_at_ == cyc_;
   // a shift request waits out a rebuild window
-  align_ack = shift_next_ && !evt_diverge && !evt_sing && !(campus_ && in_rebuild(cyc_));
+  const bool window = campus_ && in_rebuild(cyc_);
+  const bool take = shift_next_ && !evt_diverge && !evt_sing && !window;
+  // the first request after a detected window moves nothing, because it was raised on the old Y output
+  taken_skew_ = stale_req_ ? 0 : shift_skew_;
+  align_ack = take;
   align_index = next_tag_;
   // a request for one source is a singularity taken in the shift cycle
-  rebuild_ = align_ack && shift_skew_ == -kAlignOneSource;
+  rebuild_ = take && taken_skew_ == -kAlignOneSource;
   evt_sing = evt_sing || rebuild_;
+  // in campus a code -8 rebuild is acknowledged at its write, or by seq_eqa_init that ends it
+  ack_only_ = false;
+  if (campus_) {
+    if (rebuild_) align_ack = ack_only_ = init;
+    const bool pending = window && rebuild_req_ && rebuild_write_;
+    if (pending && (cyc_ == rebuild_end_ || init)) {
+      align_ack = true;
+      ack_only_ = true;
+    }
+  }
   auto it = updates_.find(cyc_);
   if (it != updates_.end()) {
     apply(it->second);
@@ -574,8 +594,8 @@ void Eqa::clock(const EqaIn &in) {
   // period end, judged before a flush of the same cycle clears the flag
   auto jd = judgements_.find(t);
   if (jd != judgements_.end()) {
-    // in campus a divergent period ending in a singularity cycle does not roll back into the window
-    judge(jd->second, in.init || align_ack || (campus_ && sing_at_ == t));
+    // a period ending in a campus singularity cycle or rebuild window is not judged
+    if (!(campus_ && (evt_sing || in_rebuild(t)))) judge(jd->second, in.init || align_ack);
     judgements_.erase(jd);
   }
 
@@ -610,6 +630,7 @@ void Eqa::clock(const EqaIn &in) {
     flush();
     sing_at_ = -1;
     if (t == rebuild_end_ && rebuild_write_ && !in.init) {
+      stale_req_ = !rebuild_req_ && in.align_req;
       for (int tp = 0; tp < ntaps_; tp++)
         for (int k = 0; k < 2; k++) {
           const Cplx &h = rebuilt_[tp][k];
@@ -640,17 +661,15 @@ void Eqa::clock(const EqaIn &in) {
   }
 
   // tap shift for the polarization alignment, through the rollback path
-  if (align_ack) {
-    shift_taps(shift_skew_);
+  if (align_ack && !ack_only_) {
+    stale_req_ = false;
+    shift_taps(taken_skew_);
     zero_inactive();
     flush();
     if (sing_at_ >= t + 2) sing_at_ = -1;
-    // a campus rebuild loads at the end of its window only
-    if (!(campus_ && rebuild_)) {
-      Update u;
-      u.restore = true;
-      updates_[t + 1] = u;
-    }
+    Update u;
+    u.restore = true;
+    updates_[t + 1] = u;
   }
   shift_next_ = in.align_req && !align_ack && !in.init;
   shift_skew_ = static_cast<int>(sext(in.align_skew, 4));
@@ -695,7 +714,7 @@ void Eqa::clock(const EqaIn &in) {
   }
 
   // inactive taps read zero, unless the accumulators are written as a whole in this cycle
-  const bool written = (sing && !campus_) || rollback || in.init || (align_ack && !(campus_ && rebuild_)) || rebuild_written;
+  const bool written = (sing && !campus_) || rollback || in.init || (align_ack && !ack_only_) || rebuild_written;
   if (!written)
     for (int tp = 0; tp < ntaps_; tp++)
       if (!tap_active(tp, ntaps_, zero_n_))

@@ -22,13 +22,15 @@ struct EqaIn {
 };
 
 // campus dispersion tables, 32 rows of 16 distances from the centre tap
-using CdTable = std::array<std::array<Cplx, 16>, 32>;
+using CdStartTable = std::array<std::array<Cplx, 16>, 32>;
+using CdKernelTable = std::array<std::array<Cplx, 31>, 32>;
 
 class Eqa {
  public:
   Eqa(int p, int ntaps);
   void reset();
-  void present();
+  // init is seq_eqa_init of the cycle, which acknowledges a code -8 rebuild that it ends
+  void present(bool init = false);
   void clock(const EqaIn &in);
 
   // conjugated error of one symbol (CMA, RDE) and of a decision (DD)
@@ -40,8 +42,8 @@ class Eqa {
   static int matched_tap(int ntaps, int d);
 
   // campus start S and rebuild kernel K, computed from their definition in double precision
-  static const CdTable &start_table();
-  static const CdTable &kernel_table();
+  static const CdStartTable &start_table();
+  static const CdKernelTable &kernel_table();
   static int cd_row(int cd);
   // start tap at distance d for a dispersion setting, conjugated for a negative setting
   static Cplx start_tap(int cd, int d);
@@ -176,6 +178,10 @@ class Eqa {
   i64 rebuild_start_ = -1;
   i64 rebuild_end_ = -1;
   bool rebuild_write_ = false;
+  bool rebuild_req_ = false;   // the window was started by a code -8 request
+  bool stale_req_ = false;     // a request was high at the end of a detected window
+  bool ack_only_ = false;      // eqa_align_ack of a code -8 rebuild, no shift
+  int taken_skew_ = 0;
   std::vector<std::array<Cplx, 2>> rebuilt_;  // [tap][yx, yy] in tap units
   void shift_taps(int d);
   bool in_rebuild(i64 t) const { return rebuild_end_ >= 0 && t >= rebuild_start_ && t <= rebuild_end_; }

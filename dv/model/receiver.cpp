@@ -88,7 +88,7 @@ void Receiver::step(const std::array<std::vector<int>, 4> &adc, bool adc_valid) 
   }
   u.tr.present();
   u.eq.present();
-  u.eqa.present();
+  u.eqa.present(ctl.seq_eqa_init);
   u.foe.present();
   u.cpr.present();
   u.fs.present();

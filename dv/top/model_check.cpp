@@ -401,7 +401,7 @@ void ModelCheck::check_eqa(Unit &u) {
                 "eqa_align_ack", "eqa_align_index"}))
     return;
   if (!metro_ && !need(u, {"ctl_cd_target"})) return;
-  eqa_->present();
+  eqa_->present(bus_.flag("seq_eqa_init"));
   if (bus_.probe("eqa_evt_diverge").ok() && bus_.flag("eqa_evt_diverge") != eqa_->evt_diverge)
     return mismatch(u, "eqa_evt_diverge", eqa_->evt_diverge, !eqa_->evt_diverge);
   const bool load = bus_.flag("eqa_taps_load");

@@ -2616,38 +2616,37 @@ Cplx round_away(std::complex<double> v) {
   return Cplx{r(v.real()), r(v.imag())};
 }
 
-// row 0 is the matched filter, the sign conjugates, and every row's response is the matched filter
-// with the inverse dispersion of its setting within the tap rounding and the part of the impulse
-// response beyond 15 taps from the centre
+// row 0 is the matched filter, the sign conjugates, and the response of every row is that of the
+// unrounded 31 taps of the matched filter with the inverse dispersion of its setting, within the
+// rounding of the taps
 bool test_eqa_cd_start() {
   for (int d = 0; d < 16; d++) EXPECT(Eqa::start_table()[0][d].re == Eqa::matched_tap(31, d) && Eqa::start_table()[0][d].im == 0);
-  for (int d = 0; d < 16; d++) EXPECT(Eqa::kernel_table()[0][d].im == 0);
+  for (int d = 0; d < 31; d++) EXPECT(Eqa::kernel_table()[0][d].im == 0);
   EXPECT(Eqa::cd_row(0) == 0 && Eqa::cd_row(15) == 0 && Eqa::cd_row(16) == 1 && Eqa::cd_row(-16) == 1);
   EXPECT(Eqa::cd_row(975) == 30 && Eqa::cd_row(976) == 31 && Eqa::cd_row(1000) == 31 && Eqa::cd_row(-1000) == 31);
   EXPECT(Eqa::cd_row(-32768) == 31 && Eqa::cd_row(32767) == 31);
-  for (int cd : {-1000, -529, 300, 1000})
-    for (int d = 0; d < 16; d++) {
+  for (int cd : {-1000, -529, 300, 1000}) {
+    for (int d = 0; d < 16; d++)
       EXPECT(Eqa::start_tap(cd, d).re == Eqa::start_tap(-cd, d).re && Eqa::start_tap(cd, d).im == -Eqa::start_tap(-cd, d).im);
+    for (int d = 0; d < 31; d++)
       EXPECT(Eqa::kernel_tap(cd, d).re == Eqa::kernel_tap(-cd, d).re && Eqa::kernel_tap(cd, d).im == -Eqa::kernel_tap(-cd, d).im);
-    }
+  }
   std::vector<double> mf(256);
   for (int k = -128; k < 128; k++) mf[k + 128] = k == -128 ? 0 : mf_response(k);
   for (int i = 0; i < 32; i++)
     for (int sign : {1, -1}) {
       const int cd = sign * 32 * i;
-      double tail = 0;
-      for (int n = -128; n < 128; n++) {
-        if (std::abs(n) <= 15) continue;
-        std::complex<double> v = 0;
+      std::vector<std::complex<double>> exact(31);
+      for (int t = 0; t < 31; t++) {
         for (int k = -127; k <= 127; k++)
-          v += mf[k + 128] * std::polar(1.0, 2 * M_PI * (cd * kCdTurns * k * k + k * n / 256.0));
-        tail += std::abs(v) / 256.0;
+          exact[t] += mf[k + 128] * std::polar(1.0, 2 * M_PI * (cd * kCdTurns * k * k + k * (t - 15) / 256.0));
+        exact[t] /= 256.0;
       }
-      const double bound = tail + 31 * std::sqrt(0.5);
       const std::vector<Cplx> h = start_row(cd);
       for (int k = -76; k <= 76; k++) {
-        const std::complex<double> want = mf_response(k) * std::polar(1.0, 2 * M_PI * cd * kCdTurns * k * k);
-        EXPECT(std::abs(row_response(h, k) - want) <= bound);
+        std::complex<double> want = 0;
+        for (int t = 0; t < 31; t++) want += exact[t] * std::polar(1.0, -2 * M_PI * k * (t - 15) / 256.0);
+        EXPECT(std::abs(row_response(h, k) - want) <= 31 * std::sqrt(0.5));
       }
     }
   return true;
@@ -2700,7 +2699,7 @@ bool test_eqa_cd_rebuild() {
         if (getenv("MODEL_DEBUG"))
           std::printf("rebuild at %d ps/nm, theta %.1f: cross %.1f dB, Y row fits %d ps/nm with %.1f dB\n", cd, theta,
                       10 * std::log10(cross / norm + 1e-30), best_cd, 10 * std::log10(best_err));
-        EXPECT(std::abs(best_cd - cd) <= 64);
+        EXPECT(std::abs(best_cd - cd) <= 32);
       }
   return true;
 }
@@ -2733,14 +2732,14 @@ bool test_eqa_campus_window() {
     for (auto &l : tr.lane) l.assign(2 * w, 0);
     std::mt19937 rng(9);
     for (long c = 0; c < cycles; c++) {
-      eqa.present();
+      const Step s = drive(c, seen);
+      eqa.present(s.init);
       if (eqa.taps_load) {
         seen.loads.push_back(c);
         seen.sets[c] = eqa.taps;
       }
       if (eqa.evt_sing) seen.sing.push_back(c);
       if (eqa.align_ack) seen.acks.push_back(c);
-      const Step s = drive(c, seen);
       SymBeat eq;
       eq.resize(w);
       eq.valid = s.same;
@@ -2799,44 +2798,40 @@ bool test_eqa_campus_window() {
     return set;
   };
 
-  // code -8, then a shift request held through the window
+  // code -8, acknowledged at the write, then a shift request
   {
-    long ack8 = -1, ack2 = -1;
     Seen s = run_case(200, [&](long c, const Seen &seen) {
       Step st;
       st.init = c == 2;
       st.cd = 1000;
-      if (!seen.acks.empty() && ack8 < 0) ack8 = seen.acks[0];
-      if (seen.acks.size() > 1 && ack2 < 0) ack2 = seen.acks[1];
-      if (c >= 20 && ack8 < 0) st.req = true, st.skew = -8;
-      if (c >= 30 && ack2 < 0) st.req = true, st.skew = 2;
+      if (c >= 20 && seen.acks.empty()) st.req = true, st.skew = -8;
+      if (c >= 160 && seen.acks.size() < 2) st.req = true, st.skew = 2;
       return st;
     });
     const long e = 21;
     EXPECT(s.sing.size() == 1 && s.sing[0] == e && s.count == 1);
-    EXPECT(s.acks.size() == 2 && s.acks[0] == e && s.acks[1] == e + lr + 1);
-    EXPECT(s.loads.size() == 3 && s.loads[0] == 3 && s.loads[1] == e + lr + 1 && s.loads[2] == e + lr + 2);
+    EXPECT(s.acks.size() == 2 && s.acks[0] == e + lr && s.acks[1] == 161);
+    EXPECT(s.loads.size() == 3 && s.loads[0] == 3 && s.loads[1] == e + lr + 1 && s.loads[2] == 162);
     EXPECT(same_taps(s.sets[3], start_set(1000)));
     EXPECT(same_taps(s.sets[e + lr + 1], expected(1000, 1000, n)));
     TapSet shifted = expected(1000, 1000, n);
     for (int t = 0; t < n; t++)
       for (int f = 2; f < 4; f++) shifted[t][f] = t + 4 < n ? shifted[t + 4][f] : Cplx{0, 0};
-    EXPECT(same_taps(s.sets[e + lr + 2], shifted));
+    EXPECT(same_taps(s.sets[162], shifted));
   }
 
-  // seq_eqa_init in the window, at its first cycle and at its last cycle abandons the rebuild;
-  // a later rebuild uses the setting held by that initialization
+  // seq_eqa_init in the window, at its first cycle and at its last cycle, ends the window and
+  // acknowledges the request; a later rebuild uses the setting held by that initialization
   for (long at : {21L + 60, 21L, 21L + 128}) {
-    long ack8 = -1;
     Seen s = run_case(420, [&](long c, const Seen &seen) {
       Step st;
       st.init = c == 2 || c == at;
       st.cd = c == 2 ? 1000 : -500;
-      if (!seen.acks.empty() && ack8 < 0) ack8 = seen.acks[0];
-      if ((c >= 20 && ack8 < 0) || c == 250) st.req = true, st.skew = -8;
+      if ((c >= 20 && seen.acks.empty()) || (c >= 250 && seen.acks.size() < 2)) st.req = true, st.skew = -8;
       return st;
     });
     EXPECT(s.sing.size() == 2 && s.sing[0] == 21 && s.sing[1] == 251 && s.count == 2);
+    EXPECT(s.acks.size() == 2 && s.acks[0] == at && s.acks[1] == 251 + lr);
     EXPECT(s.loads.size() == 3 && s.loads[0] == 3 && s.loads[1] == at + 1 && s.loads[2] == 251 + lr + 1);
     EXPECT(same_taps(s.sets[at + 1], start_set(-500)));
     EXPECT(same_taps(s.sets[251 + lr + 1], expected(-500, -500, n)));
@@ -2872,6 +2867,22 @@ bool test_eqa_campus_window() {
     EXPECT(s.sing.size() == 1 && s.sing[0] == e && s.count == 1);
     EXPECT(s.loads.size() == 2 && s.loads[1] == e + lr + 1);
     EXPECT(same_taps(s.sets[e + lr + 1], expected(600, 600, n)));
+  }
+
+  // a request raised in a detected window is taken after it and moves nothing
+  {
+    const long e = 4 + 1023 + 8;
+    Seen s = run_case(1300, [&](long c, const Seen &seen) {
+      Step st;
+      st.init = c == 2;
+      st.cd = -300;
+      st.same = c >= 4 && c < 4 + 1024;
+      if (c >= e + 5 && seen.acks.empty()) st.req = true, st.skew = 3;
+      return st;
+    });
+    EXPECT(s.acks.size() == 1 && s.acks[0] == e + lr + 1);
+    EXPECT(s.loads.size() == 3 && s.loads[1] == e + lr + 1 && s.loads[2] == e + lr + 2);
+    EXPECT(same_taps(s.sets[e + lr + 2], expected(-300, -300, n)));
   }
   return true;
 }

@@ -47,7 +47,7 @@ int eqa_dpi_new(int p, int ntaps) {
 
 void eqa_dpi_reset(int h) { instances[h]->unit.reset(); }
 
-void eqa_dpi_present(int h) { instances[h]->unit.present(); }
+void eqa_dpi_present(int h, int init) { instances[h]->unit.present(init != 0); }
 
 int eqa_dpi_taps_load(int h) { return instances[h]->unit.taps_load; }
 int eqa_dpi_tap(int h, int filter, int tap, int part) {
@@ -71,6 +71,10 @@ int eqa_dpi_period_good(int h) { return instances[h]->unit.period_good; }
 int eqa_dpi_period_blocks(int h) { return instances[h]->unit.period_blocks(); }
 int eqa_dpi_snapshots(int h) { return static_cast<int>(instances[h]->unit.snapshots); }
 int eqa_dpi_snapshot_period(int h) { return static_cast<int>(instances[h]->unit.snapshot_period); }
+int eqa_dpi_cd_held(int h) { return instances[h]->unit.cd_held(); }
+int eqa_dpi_rebuilding(int h) { return instances[h]->unit.rebuilding(); }
+int eqa_dpi_rebuilds(int h) { return static_cast<int>(instances[h]->unit.rebuilds); }
+int eqa_dpi_abandoned(int h) { return static_cast<int>(instances[h]->unit.abandoned); }
 
 // beats: the sample lanes of the input, the output and the decision beat
 void eqa_dpi_tr(int h, int valid, int index) {
@@ -105,7 +109,7 @@ void eqa_dpi_commit(int h, int valid, int now, int frame, int ntaps, int mu, int
 }
 
 void eqa_dpi_clock(int h, int mode, int init, int track, int swap_ack, int div_thresh, int align_req,
-                   int align_skew) {
+                   int align_skew, int cd_target) {
   Instance &i = *instances[h];
   i.in.tr = &i.tr;
   i.in.eq = &i.eq;
@@ -119,6 +123,7 @@ void eqa_dpi_clock(int h, int mode, int init, int track, int swap_ack, int div_t
   i.in.div_thresh = div_thresh;
   i.in.align_req = align_req != 0;
   i.in.align_skew = align_skew;
+  i.in.cd_target = cd_target;
   i.unit.clock(i.in);
 }
 

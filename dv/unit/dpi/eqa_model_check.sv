@@ -41,6 +41,7 @@ module eqa_model_check #(
     input logic cmt_mod,
     input logic fs_align_req,
     input logic [3:0] fs_align_skew,
+    input logic [15:0] ctl_cd_target = 16'd0,
     input logic eqa_cmt_ack,
     input logic [4*NTAPS*20-1:0] eqa_taps,
     input logic eqa_taps_load,
@@ -58,7 +59,7 @@ module eqa_model_check #(
 
   import "DPI-C" function int eqa_dpi_new(input int p, input int ntaps);
   import "DPI-C" function void eqa_dpi_reset(input int h);
-  import "DPI-C" function void eqa_dpi_present(input int h);
+  import "DPI-C" function void eqa_dpi_present(input int h, input int init);
   import "DPI-C" function int eqa_dpi_taps_load(input int h);
   import "DPI-C" function int eqa_dpi_tap(input int h, input int filter, input int tap, input int part);
   import "DPI-C" function int eqa_dpi_commit_ack(input int h);
@@ -80,7 +81,7 @@ module eqa_model_check #(
                                               input int ntaps, input int mu, input int mu_track, input int mod);
   import "DPI-C" function void eqa_dpi_clock(input int h, input int mode, input int init, input int track,
                                              input int swap_ack, input int div_thresh, input int align_req,
-                                             input int align_skew);
+                                             input int align_skew, input int cd_target);
 
   int handle;
   longint cycle = 0;
@@ -92,7 +93,7 @@ module eqa_model_check #(
   endtask
 
   task automatic check_outputs();
-    eqa_dpi_present(handle);
+    eqa_dpi_present(handle, int'(seq_eqa_init));
     if (int'(eqa_evt_diverge) != eqa_dpi_diverge(handle)) fail("eqa_evt_diverge", eqa_dpi_diverge(handle), eqa_evt_diverge);
     if (int'(eqa_evt_sing) != eqa_dpi_sing(handle)) fail("eqa_evt_sing", eqa_dpi_sing(handle), eqa_evt_sing);
     if (int'(eqa_taps_load) != eqa_dpi_taps_load(handle)) fail("eqa_taps_load", eqa_dpi_taps_load(handle), eqa_taps_load);
@@ -150,7 +151,7 @@ module eqa_model_check #(
     eqa_dpi_commit(handle, int'(cmt_valid), int'(cmt_now), int'(cmt_frame), int'(cmt_ntaps), int'(cmt_mu),
                    int'(cmt_mu_track), int'(cmt_mod));
     eqa_dpi_clock(handle, int'(seq_eqa_mode), int'(seq_eqa_init), int'(seq_eqa_track), int'(cdc_swap_ack),
-                  int'(ctl_eqa_div_thresh), int'(fs_align_req), int'(fs_align_skew));
+                  int'(ctl_eqa_div_thresh), int'(fs_align_req), int'(fs_align_skew), int'($signed(ctl_cd_target)));
   endtask
 
   initial handle = eqa_dpi_new(P, NTAPS);
