@@ -85,6 +85,10 @@ void Eqa::reset() {
   rebuilt_.clear();
   rebuilds = 0;
   abandoned = 0;
+  unjudged = 0;
+  stale_shifts = 0;
+  restored_rebuilds = 0;
+  last_rollback_ = -1;
   align_ack = false;
   align_index = 0;
   restart_window();
@@ -594,8 +598,13 @@ void Eqa::clock(const EqaIn &in) {
   // period end, judged before a flush of the same cycle clears the flag
   auto jd = judgements_.find(t);
   if (jd != judgements_.end()) {
-    // a period ending in a campus singularity cycle or rebuild window is not judged
-    if (!(campus_ && (evt_sing || in_rebuild(t)))) judge(jd->second, in.init || align_ack);
+    // a period ending in a campus singularity cycle or rebuild window is not judged, but sets G
+    if (!(campus_ && (evt_sing || in_rebuild(t)))) {
+      judge(jd->second, in.init || align_ack);
+    } else {
+      unjudged++;
+      if (jd->second.all_dd) gain_ = jd->second.a >= 8192 ? 8192 : 16384 - jd->second.a;
+    }
     judgements_.erase(jd);
   }
 
@@ -604,6 +613,7 @@ void Eqa::clock(const EqaIn &in) {
   if (sing && campus_) {
     sing_at_ = -1;
     if (sts_sing_count < 65535) sts_sing_count++;
+    if (last_rollback_ == t - 1) restored_rebuilds++;
     start_rebuild();
     snap_valid_ = false;
     flush();
@@ -650,6 +660,7 @@ void Eqa::clock(const EqaIn &in) {
   bool rollback = rollback_at_ == t;
   if (rollback) {
     rollback_at_ = -1;
+    last_rollback_ = t;
     if (sts_rollback_count < 65535) sts_rollback_count++;
     acc_ = snap_;
     zero_inactive();
@@ -662,6 +673,7 @@ void Eqa::clock(const EqaIn &in) {
 
   // tap shift for the polarization alignment, through the rollback path
   if (align_ack && !ack_only_) {
+    if (stale_req_) stale_shifts++;
     stale_req_ = false;
     shift_taps(taken_skew_);
     zero_inactive();

@@ -78,6 +78,11 @@ class Eqa {
   bool rebuilding() const { return in_rebuild(cyc_); }
   long rebuilds = 0;   // rebuild writes since reset
   long abandoned = 0;  // rebuilds abandoned by seq_eqa_init
+  long unjudged = 0;   // period ends in a rebuild window
+  long stale_shifts = 0;       // requests taken as d = 0 after a detected window
+  long restored_rebuilds = 0;  // rebuilds from X taps restored in the cycle before
+  i64 cycle() const { return cyc_; }
+  i64 sing_due() const { return sing_at_; }
 
  private:
   struct InEntry {
@@ -182,6 +187,7 @@ class Eqa {
   bool stale_req_ = false;     // a request was high at the end of a detected window
   bool ack_only_ = false;      // eqa_align_ack of a code -8 rebuild, no shift
   int taken_skew_ = 0;
+  i64 last_rollback_ = -1;
   std::vector<std::array<Cplx, 2>> rebuilt_;  // [tap][yx, yy] in tap units
   void shift_taps(int d);
   bool in_rebuild(i64 t) const { return rebuild_end_ >= 0 && t >= rebuild_start_ && t <= rebuild_end_; }

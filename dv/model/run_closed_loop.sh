@@ -1,8 +1,9 @@
 #!/bin/bash
 # Builds the closed loop of the receiver and control models (dv/model/tests/closed_loop.cpp) and
-# runs it. With "sweep FIRST LAST" it runs the campus DGD channel of tests/cases/campus_full.txt
-# at +-1,000 ps/nm for seeds FIRST to LAST, JOBS at a time, and counts the runs that reach TRACK
-# by cycle 32,000; otherwise the arguments go to one run.
+# runs it. With "sweep FIRST LAST [P] [DGD_PS]" it runs the campus DGD channel of
+# tests/cases/campus_full.txt (81.4 ps unless DGD_PS is given) at +-1,000 ps/nm for seeds FIRST to
+# LAST at P symbols per cycle (8 unless given), JOBS at a time, and counts the runs that reach
+# TRACK within 2^18 symbols (cycle 32,000 at P = 8); otherwise the arguments go to one run.
 set -e
 cd "$(dirname "$0")/../.."
 out=${MODEL_BUILD_DIR:-${BUILD_DIR:-build}/model}
@@ -12,7 +13,13 @@ g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/top -o "$out/closed_loop" dv/mo
 if [ "${1:-}" != sweep ]; then
   exec "$out/closed_loop" "$@"
 fi
+p=${4:-8}
+dgd=${5:-81.4}
+limit=$((p == 8 ? 32000 : 262144 / p))
+cycles=$((limit * 5 / 4))
 for seed in $(seq "$2" "$3"); do
   for cd in 1000 -1000; do echo "$cd $seed"; done
-done | xargs -P "${JOBS:-4}" -n 2 sh -c '"$0" 1 "$1" "$2" 81.4 40000 1' "$out/closed_loop" | sort -k4,4n -k6,6n | tee "$out/closed_loop_sweep.txt"
-awk '/TRACK at/ && $NF < 32000 { n++ } END { printf "%d of %d runs in TRACK by cycle 32000\n", n, NR }' "$out/closed_loop_sweep.txt"
+done | xargs -P "${JOBS:-4}" -n 2 sh -c '"$0" 1 "$4" "$5" "$1" "$2" 1 "$3"' "$out/closed_loop" "$dgd" "$cycles" "$p" |
+  sort -k4,4n -k6,6n | tee "$out/closed_loop_sweep.txt"
+awk -v limit="$limit" '/TRACK at/ && $NF < limit { n++ } END { printf "%d of %d runs in TRACK by cycle %d\n", n, NR, limit }' \
+  "$out/closed_loop_sweep.txt"

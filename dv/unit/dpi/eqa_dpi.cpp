@@ -75,6 +75,11 @@ int eqa_dpi_cd_held(int h) { return instances[h]->unit.cd_held(); }
 int eqa_dpi_rebuilding(int h) { return instances[h]->unit.rebuilding(); }
 int eqa_dpi_rebuilds(int h) { return static_cast<int>(instances[h]->unit.rebuilds); }
 int eqa_dpi_abandoned(int h) { return static_cast<int>(instances[h]->unit.abandoned); }
+int eqa_dpi_unjudged(int h) { return static_cast<int>(instances[h]->unit.unjudged); }
+int eqa_dpi_stale_shifts(int h) { return static_cast<int>(instances[h]->unit.stale_shifts); }
+int eqa_dpi_restored_rebuilds(int h) { return static_cast<int>(instances[h]->unit.restored_rebuilds); }
+int eqa_dpi_cycle(int h) { return static_cast<int>(instances[h]->unit.cycle()); }
+int eqa_dpi_sing_due(int h) { return static_cast<int>(instances[h]->unit.sing_due()); }
 
 // beats: the sample lanes of the input, the output and the decision beat
 void eqa_dpi_tr(int h, int valid, int index) {
