@@ -1,6 +1,7 @@
 #include "tests_corner.h"
 
 #include <cmath>
+#include <complex>
 #include <cstdio>
 #include <memory>
 #include <string>
@@ -9,6 +10,7 @@
 #include "ber.h"
 #include "bench.h"
 #include "channel/channel.h"
+#include "eqa.h"
 #include "model_check.h"
 #include "plusargs.h"
 #include "probe.h"
@@ -88,6 +90,23 @@ bool orthogonal_y(const sbr_model::TapSet &taps) {
   return true;
 }
 
+// campus: the rebuilt Y row is orthogonal to the X row over the signal band (|k| <= 76 of 256
+// bins at two samples per symbol), as the cross term of the two rows against their powers in dB
+double row_cross_db(const sbr_model::TapSet &taps) {
+  const int n = static_cast<int>(taps.size());
+  double cross = 0, norm = 0;
+  for (int k = -76; k <= 76; ++k) {
+    std::complex<double> h[4];
+    for (int t = 0; t < n; ++t)
+      for (int f = 0; f < 4; ++f)
+        h[f] += std::complex<double>(static_cast<double>(taps[t][f].re), static_cast<double>(taps[t][f].im)) *
+                std::polar(1.0, -2 * M_PI * k * t / 256.0);
+    cross += std::norm(h[0] * std::conj(h[2]) + h[1] * std::conj(h[3]));
+    norm += (std::norm(h[0]) + std::norm(h[1])) * (std::norm(h[2]) + std::norm(h[3]));
+  }
+  return 10 * std::log10(cross / norm + 1e-30);
+}
+
 bool same_x(const sbr_model::TapSet &a, const sbr_model::TapSet &b) {
   for (size_t t = 0; t < a.size(); ++t)
     for (int f = 0; f < 2; ++f)
@@ -116,7 +135,9 @@ std::string sing_test(const Options &o, int argc, char **argv) {
   BusReader &bus = *run.bus;
 
   // every singularity: in CMA, the next cycle loads the x taps of its own cycle and the
-  // orthogonal y filters, and irq rises two cycles after the first
+  // orthogonal y filters, and irq rises two cycles after the first. In campus the load comes at
+  // the end of the rebuild window, and a seq_eqa_init in the window replaces it.
+  const int64_t load_delay = kCampus ? sbr_model::Eqa::kRebuildCycles + 1 : 1;
   std::string seen_failure;
   uint64_t pulses = 0, pulses_in_cma = 0, checked_sets = 0;
   uint64_t first_pulse = 0, irq_high_at = 0;
@@ -129,14 +150,23 @@ std::string sing_test(const Options &o, int argc, char **argv) {
     if (b.in_reset() || !seen_failure.empty()) return;
     const uint64_t c = b.cycle();
     if (b.top()->irq && !irq_high_at) irq_high_at = c;
+    if (check_at >= 0 && static_cast<int64_t>(c) < check_at && bus.flag("seq_eqa_init")) init_at_pulse = true;
+    if (check_at >= 0 && static_cast<int64_t>(c) < check_at && bus.flag("eqa_taps_load") && !init_at_pulse)
+      seen_failure = fmt("tap load in cycle %lld of the rebuild window of cycle %lld", c - (check_at - load_delay),
+                         check_at - load_delay);
     if (static_cast<int64_t>(c) == check_at) {
       const auto loaded = bus.taps();
-      if (!bus.flag("eqa_taps_load"))
-        seen_failure = fmt("no tap load in the cycle after the singularity of cycle %lld", c - 1);
-      else if (!init_at_pulse && !same_x(loaded, before))
-        seen_failure = fmt("x filters changed by the singularity of cycle %lld", c - 1);
-      else if (!init_at_pulse && !orthogonal_y(loaded))
+      const int64_t event = c - load_delay;
+      if (init_at_pulse)
+        ;
+      else if (!bus.flag("eqa_taps_load"))
+        seen_failure = fmt("no tap load %lld cycles after the singularity of cycle %lld", load_delay, event);
+      else if (!same_x(loaded, before))
+        seen_failure = fmt("x filters changed by the singularity of cycle %lld", event);
+      else if (!kCampus && !orthogonal_y(loaded))
         seen_failure = fmt("y filters loaded in cycle %lld are not orthogonal to the x filters", c);
+      else if (kCampus && row_cross_db(loaded) > -20)
+        seen_failure = fmt("y filters loaded in cycle %lld are not orthogonal to the x filters over the band", c);
       else
         ++checked_sets;
       check_at = -1;
@@ -147,7 +177,7 @@ std::string sing_test(const Options &o, int argc, char **argv) {
     if (bus.number("seq_eqa_mode") == kModeCma) ++pulses_in_cma;
     before = bus.taps();
     init_at_pulse = bus.flag("seq_eqa_init");
-    check_at = static_cast<int64_t>(c) + 1;
+    check_at = static_cast<int64_t>(c) + load_delay;
   };
 
   b.feed(&run.stream);
