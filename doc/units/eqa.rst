@@ -48,7 +48,7 @@ Ports
    * - ``seq_eqa_init``
      - in
      - 1
-     - One-cycle pulse, matched-filter initialization
+     - One-cycle pulse, initialization to the start set
    * - ``seq_eqa_track``
      - in
      - 1
@@ -57,6 +57,10 @@ Ports
      - in
      - 16
      - Divergence threshold on ``eqa_sts_err_power``
+   * - ``ctl_cd_target``
+     - in
+     - 16
+     - CD_TARGET.TARGET, signed ps/nm, for the campus start set and rebuild (unused in metro)
    * - ``cdc_swap_ack``
      - in
      - 1
@@ -218,12 +222,13 @@ Taps outside the active tap count (the rule of the equalizer specification) are 
 
 Reset sets every accumulator to 8192 except the real parts of the centre taps of xx and yy,
 which take ``256 * 2^14 + 8192 = 4202496`` in metro and ``511 * 2^14 + 8192 = 8380416`` in
-campus (the spike that the equalizer also starts from). ``seq_eqa_init`` loads the
-matched-filter set instead: the real part of tap ``t`` of xx and of yy takes
-``m(|t - (NTAPS - 1)/2|) * 2^14 + 8192``, and every other accumulator, and every accumulator of
-a tap outside the active count, takes 8192. The values ``m`` are the root-raised-cosine pulse of
-the frame format (roll-off 0.2) at half-symbol offsets, scaled to a sum of 256 (512 in campus)
-and rounded to integers.
+campus (the spike that the equalizer also starts from). ``seq_eqa_init`` loads the start set
+instead. In metro this is the matched-filter set: the real part of tap ``t`` of xx and of yy
+takes ``m(|t - (NTAPS - 1)/2|) * 2^14 + 8192``, and every other accumulator, and every
+accumulator of a tap outside the active count, takes 8192. The values ``m`` are the
+root-raised-cosine pulse of the frame format (roll-off 0.2) at half-symbol offsets, scaled to a
+sum of 256 (512 in campus) and rounded to integers. In campus the start set is the dispersion
+start below, whose row 0 is the 31-tap matched filter.
 
 .. list-table:: Matched-filter start ``m(d)`` by distance ``d`` from the centre tap
    :header-rows: 1
@@ -244,6 +249,68 @@ carries noise only, and LMS moves along them at a rate proportional to the noise
 takes several hundred thousand symbols at the operating SNR. The matched-filter start removes
 that noise from the first block (13.8 dB after the start against 10.6 dB for the spike at an
 Es/N0 of 13.9 dB, computed for the 15-tap set).
+
+Dispersion start (campus)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In campus the equalizer removes the fibre dispersion itself (up to 1,000 ps/nm in magnitude), so
+the start set contains the inverse dispersion of CD_TARGET as well as the matched filter. From
+the matched-filter start at 1,000 ps/nm the CMA error power rests on a plateau for thousands of
+blocks, and at ``P`` = 64 the convergence test takes the plateau for convergence.
+
+The set is read from a table ``S`` by the index ``i`` and the sign ``s`` of a dispersion value
+``cd`` (16-bit signed ps/nm, the sign convention of the coefficient generator of the metro
+compensator, so that ``cd = D`` compensates a fibre of ``D`` ps/nm). With ``a = |cd|`` as a
+17-bit magnitude (-32768 gives 32768)
+
+``i = min((a + 16) >> 5, 31)``, and ``s = 1`` when ``cd < 0``,
+
+which rounds ``a`` to a multiple of 32 ps/nm and clamps it at 992 ps/nm. For the start ``cd`` is
+``ctl_cd_target`` in the cycle of ``seq_eqa_init``. For every tap ``t`` of xx and of yy, with
+``d = |t - 15|``,
+
+``A_re = S_re[i][d] * 2^14 + 8192`` and ``A_im = (-1)^s S_im[i][d] * 2^14 + 8192``,
+
+that is the table value conjugated when ``s = 1``. Every accumulator of xy and yx, and every
+accumulator of a tap outside the active count, takes 8192. The timing and everything else about
+the initialization are those of the matched-filter start. Reset keeps the spike.
+
+Dispersion tables
+~~~~~~~~~~~~~~~~~
+
+The start table ``S`` and the rebuild kernel ``K`` (see Polarization singularity) each hold 32
+rows (``i`` = 0 .. 31) of 16 complex entries (distance ``d`` = 0 .. 15 from the centre tap).
+``S`` has 10-bit parts (10,240 bits) and ``K`` 12-bit parts (12,288 bits). Both follow from
+
+``v(D, w, n) = (1/256) sum over k = -127 .. 127 of w(k) exp(j 2 pi D A k^2) exp(j 2 pi k n / 256)``
+
+with ``A = 2.3079967e-7`` (turns per ps/nm per bin squared, the ``A`` of the coefficient
+generator) on the 256-point grid at 61.44 GS/s. Bin -128 is left out, so both tables are exactly
+even in ``n`` and conjugate-symmetric in ``D``.
+
+.. list-table:: Dispersion tables
+   :header-rows: 1
+
+   * - Table
+     - Entry
+     - Weight ``w(k)``
+     - Rounding
+   * - ``S``
+     - ``S[i][d] = rnd(v(32 i, M, d))``
+     - ``M(k) = sum over n = -15 .. 15 of m(|n|) exp(-j 2 pi k n / 256)``, the 31-tap matched
+       filter
+     - half away from zero, clamped to -511 .. 511
+   * - ``K``
+     - ``K[i][d] = rnd(2048 v(64 i, W, d))``
+     - ``W(k)`` = 1 for ``|k| <= 80``, 0 otherwise
+     - half away from zero, clamped to -2047 .. 2047
+
+Row ``i`` of ``S`` is the matched filter with the inverse dispersion of ``32 i`` ps/nm, and row 0
+equals the matched filter. Row ``i`` of ``K`` is the band-limited inverse dispersion of ``64 i``
+ps/nm, twice the setting of the row, with unit gain at 2048. Both are constants in
+``rtl/eqa/sbr_eqa_cd_tables.vh``, written by ``rtl/eqa/gen_cd_tables.py``, which stops with an
+error when row 0 of ``S`` differs from the matched filter or an entry lies within 1e-6 of a
+rounding tie. The reference model computes both from the formula.
 
 Stability and misadjustment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -333,8 +400,8 @@ dropped. A block is used only when the tag stored with its input equals its beat
 for DD, the tag stored with the equalizer output also equals ``cpr_fb_index``. A block with a
 mismatch is skipped without an update.
 
-A flush is a cycle in which ``seq_eqa_init``, ``eqa_evt_diverge`` or ``eqa_evt_sing`` is high. A
-flush drops every block whose beat cycle (``E`` or ``F``) is at or before the flush cycle and whose
+A flush is a cycle in which ``seq_eqa_init``, ``eqa_evt_diverge`` or ``eqa_evt_sing`` is high,
+or in campus a cycle of a rebuild window (see Polarization singularity). A flush drops every block whose beat cycle (``E`` or ``F``) is at or before the flush cycle and whose
 load cycle is after it, so a beat presented in the flush cycle is never selected and a block
 selected, read or updated in that cycle is dropped as well. A dropped block changes neither the
 taps nor the error power, with one exception given under Error power and convergence.
@@ -342,7 +409,7 @@ taps nor the error power, with one exception given under Error power and converg
 A used block read in cycle ``r`` loads its new set in cycle ``r + 9 + LV``, with
 ``LV = ceil(log2(NE))`` (1, 2, 3 and 4 for ``P`` = 8, 16, 32 and 64): ``eqa_taps`` changes and
 ``eqa_taps_load`` is high in that cycle. ``seq_eqa_init`` in cycle ``t`` loads the
-matched-filter set in cycle ``t + 1``, and the block that would have loaded in that cycle is
+start set in cycle ``t + 1``, and the block that would have loaded in that cycle is
 dropped.
 
 The equalizer uses a set loaded in cycle ``t`` for every beat presented on ``tr_*`` in cycle
@@ -500,7 +567,7 @@ The end of every period is judged in one cycle ``q`` with ``a`` the new error po
 
 Without a valid snapshot a high error power does nothing, so an acquisition is never
 interrupted. ``cdc_swap_ack`` and ``seq_eqa_init`` make the snapshot invalid in
-the cycle after they are high, and a snapshot due in the cycle of either pulse or the cycle
+the cycle after they are high and a snapshot due in the cycle of either pulse or the cycle
 after it is not taken, because the old taps match a dispersion setting or a channel that no
 longer holds. A bank swap also suppresses the snapshot of the first period end after the cycle
 of ``cdc_swap_ack``. The acknowledge comes before the first output word of the new bank, and
@@ -534,9 +601,9 @@ a correlation magnitude above 0.707. A new window then starts.
 The verdict for a window whose last beat was presented in cycle ``E`` is formed in cycle
 ``E + 7``. A flush in any cycle from ``E`` to ``E + 6`` discards it. A singular verdict is also
 dropped, without an event or a count, when ``seq_eqa_init`` is high in cycle ``E + 7`` or a
-period ending in that cycle rolls back. Otherwise ``eqa_evt_sing`` pulses in cycle ``E + 8``,
-``eqa_sts_sing_count`` increments at the end of that cycle and the Y filters are replaced by the
-orthogonal set built from the X taps ``h = A >> 14`` of that cycle:
+period ending in that cycle rolls back. Otherwise ``eqa_evt_sing`` pulses in cycle ``E + 8``
+and ``eqa_sts_sing_count`` increments at the end of that cycle. In metro the Y filters are
+replaced in that cycle by the orthogonal set built from the X taps ``h = A >> 14`` of that cycle:
 
 * ``h_yx[t] = -conj(h_xy[NTAPS - 1 - t])``
 * ``h_yy[t] = conj(h_xx[NTAPS - 1 - t])``
@@ -547,15 +614,59 @@ stay zero, the flush drops every block in flight, the error power period, the st
 the convergence flag restart as after ``seq_eqa_init``, and the new set is loaded in cycle
 ``E + 9``. When ``eqa_evt_diverge`` is high in cycle ``E + 7``, the set is built from the restored
 X taps. When ``seq_eqa_init`` is high in cycle ``E + 8``, the event and the count still happen
-but the accumulators take the matched-filter set. A flush in cycle ``f`` restarts the window, which then
+but the accumulators take the start set. A flush in cycle ``f`` restarts the window, which then
 begins with the first beat presented after cycle ``f``.
 
-The orthogonal set is time reversed and conjugated, so it also conjugates the phase response that
-both outputs share. In metro the compensator removes the dispersion ahead of the equalizer, and
-the rebuilt Y output is close to the wanted one. In campus the equalizer removes the dispersion
-itself, and the rebuilt Y filters apply it a second time instead: at 1,000 ps/nm the new Y output
-carries about 2,000 ps/nm, which decision-directed adaptation cannot pull in. The sequencer
-therefore adapts blind after a singularity in state FS (see the control unit).
+In campus the Y filters are rebuilt over ``LR`` cycles instead, as the next section describes.
+The sequencer adapts blind after a singularity in state FS in both builds (see the control unit).
+
+Rebuild in campus
+~~~~~~~~~~~~~~~~~
+
+The orthogonal set of metro is time reversed and conjugated, so it also conjugates the phase
+response that both outputs share. In metro the compensator removes the dispersion ahead of the
+equalizer, and the rebuilt Y output is close to the wanted one. In campus the equalizer removes
+the dispersion itself, and the same set would apply it a second time (about 2,000 ps/nm of
+residual at 1,000 ps/nm). Campus therefore filters the time-reversed and conjugated X taps with
+a kernel that applies twice the inverse dispersion, and the rebuilt Y filters carry the inverse
+dispersion once, as the X filters do.
+
+The dispersion value of the rebuild is ``cd_held``, a copy of ``ctl_cd_target`` taken in every
+cycle in which ``seq_eqa_init`` is high (0 after reset), and ``i`` and ``s`` follow from it as
+for the dispersion start. Let ``e`` be the event cycle (``E + 8`` for a detected singularity,
+the shift cycle for the code -8). From the X taps ``h = A >> 14`` of cycle ``e`` (the restored
+taps when ``eqa_evt_diverge`` is high in cycle ``e - 1``) the unit forms the sources
+
+* ``g_yx[u] = -conj(h_xy[30 - u])``
+* ``g_yy[u] = conj(h_xx[30 - u])``, ``u`` = 0 .. 30,
+
+and with the kernel ``k(n) = K[i][|n|]``, conjugated when ``s = 1``, for every output tap
+``t`` = 0 .. 30 of both filters ``f``
+
+``V_f[t] = sum over u = max(0, t - 15) .. min(30, t + 15) of g_f[u] k(t - u)``, exact,
+
+``h_f[t] = clamp((V_f[t] + 1024) >> 11, -511, 511)`` for each part (arithmetic shift).
+
+The new accumulators are ``h * 2^14 + 8192``, and 8192 for a tap outside the active count of
+the write cycle. At ``cd_held`` = 0 the kernel is a band-limited spike and the result is close
+to the metro set.
+
+The computation takes ``LR`` = 128 cycles at every ``P``. Cycles ``e`` to ``e + LR`` form the
+rebuild window, the Y accumulators are written in cycle ``e + LR`` and the set is loaded in
+cycle ``e + LR + 1``. Within the window:
+
+* Every cycle is a flush, so no block updates the taps, the error power, the stable count or the
+  convergence flag. The error power period, the stable count and the convergence flag restart as
+  after ``seq_eqa_init``, and the singularity window restarts with the first beat presented
+  after cycle ``e + LR``.
+* The X filters keep their accumulators and the Y filters keep theirs until the write in cycle
+  ``e + LR``. No other load is made, and a divergent period ending in cycle ``e`` does not roll
+  back.
+* ``seq_eqa_init`` in any cycle of the window abandons the rebuild. The start set is loaded in
+  the cycle after it as usual, and nothing is written in cycle ``e + LR``.
+* A tap shift request is not taken. It waits, and the earliest shift cycle is ``e + LR + 1``.
+* A singular verdict formed in the window is dropped.
+* The snapshot is invalid from cycle ``e + 1``, and no snapshot is taken.
 
 Alignment
 ---------
@@ -579,18 +690,20 @@ like a shift. Frame sync requests skews from 1 to ``(NTAPS - 1) / 4`` in magnitu
 The code -8 means that frame sync found the same training on both outputs, so that both carry one
 source, usually at two delays that the zero-lag detector of the singularity section cannot see.
 The shift cycle then takes the singularity path instead of the shift: ``eqa_evt_sing`` pulses in
-that cycle, ``eqa_sts_sing_count`` increments at its end and the Y filters are replaced by the
-orthogonal set built from the X taps of that cycle, exactly as for a detected singularity. The X
-filters keep their accumulators. Everything else in the list below applies as for a shift.
+that cycle, ``eqa_sts_sing_count`` increments at its end and the Y filters are rebuilt from the
+X taps of that cycle, exactly as for a detected singularity (in campus the shift cycle is the
+first cycle of a rebuild window). The X filters keep their accumulators. Everything else in the
+list below applies as for a shift.
 
 The shift is made in cycle ``a`` (the shift cycle) when ``fs_align_req`` is high and
 ``eqa_align_ack`` and ``seq_eqa_init`` are low in cycle ``a - 1``, and neither
-``eqa_evt_diverge`` nor ``eqa_evt_sing`` is high in cycle ``a``. Otherwise the request waits, and
+``eqa_evt_diverge`` nor ``eqa_evt_sing`` is high in cycle ``a``, and in campus ``a`` is not a cycle
+of a rebuild window. Otherwise the request waits, and
 frame sync holds it until the acknowledge. ``fs_align_skew`` is sampled in cycle ``a - 1``. In the
 shift cycle:
 
 * ``eqa_align_ack`` is high, and the accumulators take the shifted set through the same path as a
-  rollback. ``seq_eqa_init`` in the shift cycle takes precedence and loads the matched-filter start set, and the
+  rollback. ``seq_eqa_init`` in the shift cycle takes precedence and loads the start set, and the
   acknowledge is still given.
 * The cycle is a flush (see Block selection and timing). The error power period, the stable count
   and the convergence flag restart as after a rollback, and the singularity window restarts.
@@ -610,7 +723,8 @@ Reset
 
 ``rst_n`` sets the accumulators to the spike and ``G`` to 16384, clears the history, the entry
 counters, the period, the correlation window, the snapshot valid bit, the swap hold, both
-counts and every valid bit, and restores the reset settings. No load pulse is issued, because
+counts and every valid bit, sets ``cd_held`` to 0, ends a rebuild window and restores the reset
+settings. No load pulse is issued, because
 the equalizer resets to the same spike. The first input beat after reset can be accepted in
 the first cycle.
 
@@ -624,7 +738,8 @@ Assertions
 ----------
 
 The bound checker ``sbr_eqa_chk`` checks that ``eqa_taps_load`` follows a used block exactly
-``9 + LV`` cycles later, or an initialization, rollback, singularity or tap shift one cycle
-later, and never comes otherwise, that every tap sent lies within -511 .. 511, that inactive
+``9 + LV`` cycles later, an initialization, rollback or tap shift one cycle later, a metro
+singularity one cycle later or a campus rebuild exactly ``LR + 1`` cycles after its
+``eqa_evt_sing``, and never comes otherwise (in a rebuild window only after ``seq_eqa_init``), that every tap sent lies within -511 .. 511, that inactive
 taps are zero, that ``eqa_cmt_ack`` is a single-cycle pulse, and that ``eqa_evt_diverge`` and
 ``eqa_evt_sing`` mark exactly the rollbacks and singularities (detected or requested with -8).
