@@ -278,9 +278,10 @@ the initialization are those of the matched-filter start. Reset keeps the spike.
 Dispersion tables
 ~~~~~~~~~~~~~~~~~
 
-The start table ``S`` and the rebuild kernel ``K`` (see Polarization singularity) each hold 32
-rows (``i`` = 0 .. 31) of 16 complex entries (distance ``d`` = 0 .. 15 from the centre tap).
-``S`` has 10-bit parts (10,240 bits) and ``K`` 12-bit parts (12,288 bits). Both follow from
+The start table ``S`` and the rebuild kernel ``K`` (see Polarization singularity) hold 32 rows
+(``i`` = 0 .. 31) each. A row of ``S`` has 16 complex entries (distance ``d`` = 0 .. 15 from the
+centre tap) with 10-bit parts, 10,240 bits in all, and a row of ``K`` has 31 (``d`` = 0 .. 30)
+with 12-bit parts, 23,808 bits in all. Both follow from
 
 ``v(D, w, n) = (1/256) sum over k = -127 .. 127 of w(k) exp(j 2 pi D A k^2) exp(j 2 pi k n / 256)``
 
@@ -311,6 +312,11 @@ ps/nm, twice the setting of the row, with unit gain at 2048. Both are constants 
 ``rtl/eqa/sbr_eqa_cd_tables.vh``, written by ``rtl/eqa/gen_cd_tables.py``, which stops with an
 error when row 0 of ``S`` differs from the matched filter or an entry lies within 1e-6 of a
 rounding tie. The reference model computes both from the formula.
+
+The 31 entries of ``S`` keep the start set within the equalizer span and cost up to -33.8 dB of
+truncation error against the ideal inverse dispersion (row 31). The kernel of 1,984 ps/nm spreads
+over about 37 taps, and a row cut at ``d`` = 15 would leave -14.6 dB of ISI on the rebuilt Y
+output at 1,000 ps/nm. With ``d`` up to 30 it is -29.9 dB.
 
 Stability and misadjustment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -624,8 +630,12 @@ Rebuild in campus
 ~~~~~~~~~~~~~~~~~
 
 The orthogonal set of metro is time reversed and conjugated, so it also conjugates the phase
-response that both outputs share. In metro the compensator removes the dispersion ahead of the
-equalizer, and the rebuilt Y output is close to the wanted one. In campus the equalizer removes
+response that both outputs share. It is exact for any polarization rotation and differential
+group delay. In metro the compensator removes the dispersion ahead of the equalizer, and the
+rebuilt Y output is close to the wanted one, but any dispersion left in the X taps is doubled in
+Y. With 25, 50 and 100 ps/nm of residual the rebuilt Y output carries -20.9, -14.4 and -8.4 dB
+of ISI, while the X output stays below -40 dB. After a completed load the residual is the error
+of the compensator coefficients, and between the steps of a stepped load STEP_MAX bounds it. In campus the equalizer removes
 the dispersion itself, and the same set would apply it a second time (about 2,000 ps/nm of
 residual at 1,000 ps/nm). Campus therefore filters the time-reversed and conjugated X taps with
 a kernel that applies twice the inverse dispersion, and the rebuilt Y filters carry the inverse
@@ -643,7 +653,7 @@ taps when ``eqa_evt_diverge`` is high in cycle ``e - 1``) the unit forms the sou
 and with the kernel ``k(n) = K[i][|n|]``, conjugated when ``s = 1``, for every output tap
 ``t`` = 0 .. 30 of both filters ``f``
 
-``V_f[t] = sum over u = max(0, t - 15) .. min(30, t + 15) of g_f[u] k(t - u)``, exact,
+``V_f[t] = sum over u = 0 .. 30 of g_f[u] k(t - u)``, exact,
 
 ``h_f[t] = clamp((V_f[t] + 1024) >> 11, -511, 511)`` for each part (arithmetic shift).
 
@@ -653,20 +663,40 @@ to the metro set.
 
 The computation takes ``LR`` = 128 cycles at every ``P``. Cycles ``e`` to ``e + LR`` form the
 rebuild window, the Y accumulators are written in cycle ``e + LR`` and the set is loaded in
-cycle ``e + LR + 1``. Within the window:
+cycle ``e + LR + 1``. The window runs in every mode, HOLD included. Within it:
 
 * Every cycle is a flush, so no block updates the taps, the error power, the stable count or the
   convergence flag. The error power period, the stable count and the convergence flag restart as
   after ``seq_eqa_init``, and the singularity window restarts with the first beat presented
   after cycle ``e + LR``.
-* The X filters keep their accumulators and the Y filters keep theirs until the write in cycle
-  ``e + LR``. No other load is made, and a divergent period ending in cycle ``e`` does not roll
-  back.
-* ``seq_eqa_init`` in any cycle of the window abandons the rebuild. The start set is loaded in
-  the cycle after it as usual, and nothing is written in cycle ``e + LR``.
-* A tap shift request is not taken. It waits, and the earliest shift cycle is ``e + LR + 1``.
+* A period that ends in a window cycle, ``e`` included, is not judged. It takes no snapshot, does
+  not roll back and leaves the flag and the stable count as they are. ``eqa_sts_err_power`` and
+  ``G`` take its result as for any period end.
+* The X filters keep their accumulators, except that the active tap count still zeroes the taps
+  it excludes, and the Y filters keep theirs until the write in cycle ``e + LR``. No load is made
+  in cycles ``e + 1`` to ``e + LR``. A rollback with ``eqa_evt_diverge`` in cycle ``e - 1`` loads
+  its set in cycle ``e`` as usual, and the rebuild then starts from the restored X taps.
 * A singular verdict formed in the window is dropped.
 * The snapshot is invalid from cycle ``e + 1``, and no snapshot is taken.
+* ``fs_align_req`` is not taken, so the earliest shift cycle after a window is ``e + LR + 1``.
+
+``seq_eqa_init`` in any cycle of the window, ``e`` included, ends the window in that cycle.
+Nothing is written in cycle ``e + LR``, the start set is loaded in the cycle after
+``seq_eqa_init`` as usual, and from then on blocks, tap shifts and the correlation window behave
+as after any initialization. The event and the count of cycle ``e`` stand. ``rst_n`` also ends
+the window, and no write or load follows.
+
+A tap shift request that frame sync raises during a window was formed on the old Y output. When
+a window that a detected singularity started ends with its write and ``fs_align_req`` is high in
+that cycle ``e + LR``, the next request taken is handled as one with ``d = 0``: it moves nothing
+and starts no rebuild, but is acknowledged and flushes as a shift does. A window started by the
+code -8 acknowledges its own request (see Alignment).
+
+The engine (``sbr_eqa_rebuild``) computes eight complex products per filter and cycle, a 10-bit
+source tap times a 12-bit kernel entry, and takes four cycles per output tap, so the 31 output
+taps of both filters take 124 cycles. The X taps of cycle ``e`` are copied into the snapshot
+register, which is invalid during the window anyway, and the results shift into its Y half, from
+where the write of cycle ``e + LR`` takes them. Metro builds none of this.
 
 Alignment
 ---------
@@ -691,9 +721,17 @@ The code -8 means that frame sync found the same training on both outputs, so th
 source, usually at two delays that the zero-lag detector of the singularity section cannot see.
 The shift cycle then takes the singularity path instead of the shift: ``eqa_evt_sing`` pulses in
 that cycle, ``eqa_sts_sing_count`` increments at its end and the Y filters are rebuilt from the
-X taps of that cycle, exactly as for a detected singularity (in campus the shift cycle is the
-first cycle of a rebuild window). The X filters keep their accumulators. Everything else in the
-list below applies as for a shift.
+X taps of that cycle, exactly as for a detected singularity. The X filters keep their
+accumulators. Everything else in the list below applies as for a shift, except the acknowledge
+in campus.
+
+In campus the shift cycle ``a`` of a code -8 starts a rebuild window, and ``eqa_align_ack`` is
+high in cycle ``a + LR`` (the write cycle) instead of ``a``, with ``eqa_align_index`` taken from
+the last beat presented before cycle ``a + LR``. That is the first beat filtered with the rebuilt
+set, which is loaded in cycle ``a + LR + 1``. No acknowledge is given in cycles ``a`` to
+``a + LR - 1``, and frame sync holds its request until the acknowledge. When ``seq_eqa_init``
+ends the window, the acknowledge is given in the cycle of ``seq_eqa_init`` instead, and the start
+set serves the request.
 
 The shift is made in cycle ``a`` (the shift cycle) when ``fs_align_req`` is high and
 ``eqa_align_ack`` and ``seq_eqa_init`` are low in cycle ``a - 1``, and neither
@@ -702,8 +740,8 @@ of a rebuild window. Otherwise the request waits, and
 frame sync holds it until the acknowledge. ``fs_align_skew`` is sampled in cycle ``a - 1``. In the
 shift cycle:
 
-* ``eqa_align_ack`` is high, and the accumulators take the shifted set through the same path as a
-  rollback. ``seq_eqa_init`` in the shift cycle takes precedence and loads the start set, and the
+* ``eqa_align_ack`` is high (for a campus -8, see above), and the accumulators take the shifted
+  set through the same path as a rollback. ``seq_eqa_init`` in the shift cycle takes precedence and loads the start set, and the
   acknowledge is still given.
 * The cycle is a flush (see Block selection and timing). The error power period, the stable count
   and the convergence flag restart as after a rollback, and the singularity window restarts.
