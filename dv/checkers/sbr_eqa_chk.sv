@@ -1,6 +1,7 @@
 module sbr_eqa_chk #(
     parameter P = 8,
-    parameter NTAPS = 15
+    parameter NTAPS = 15,
+    parameter VARIANT = 0
 ) (
     input clk,
     input rst_n,
@@ -20,28 +21,51 @@ module sbr_eqa_chk #(
   localparam NE = P / 8 + 1;
   localparam LV = $clog2(NE);
   localparam LOAD_LAT = 8 + LV;
+  localparam CAMPUS = VARIANT == 1;
+  localparam LR = 128;
 
   // a load follows a used block or an initialization
   logic [LOAD_LAT:0] block_hist;
   logic init_q;
   logic restore_q;
 
+  // campus rebuild window, counted from the event: cycle e + n has age n
+  logic [7:0] age;
+  logic rebuild_due;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       block_hist <= '0;
       init_q <= 1'b0;
       restore_q <= 1'b0;
+      age <= '0;
+      rebuild_due <= 1'b0;
     end else begin
       block_hist <= (seq_eqa_init || rollback_q || sing_q || align_q) ? '0 :
           {block_hist[LOAD_LAT-1:0], block_valid};
       init_q <= seq_eqa_init;
-      restore_q <= rollback_q || sing_q || align_q;
+      restore_q <= rollback_q || align_q && !(CAMPUS && sing_q) || !CAMPUS && sing_q;
+      rebuild_due <= CAMPUS && age == LR && !seq_eqa_init;
+      if (CAMPUS && eqa_evt_sing && !seq_eqa_init) begin
+        age <= 8'd1;
+      end else if (age != 0 && (seq_eqa_init || age == LR)) begin
+        age <= '0;
+      end else if (age != 0) begin
+        age <= age + 1'b1;
+      end
     end
   end
 
   a_load_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-    eqa_taps_load |-> (init_q || restore_q || block_hist[LOAD_LAT-1]));
+    eqa_taps_load |-> (init_q || restore_q || rebuild_due || block_hist[LOAD_LAT-1]));
+
+  // the rebuilt set loads exactly LR + 1 cycles after its event, and nothing loads before it
+  a_rebuild_load :
+  assert property (@(posedge clk) disable iff (!rst_n) rebuild_due |-> eqa_taps_load);
+
+  a_window_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) age != 0 |-> !eqa_taps_load);
 
   a_block_load :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -73,7 +97,8 @@ endmodule
 
 bind sbr_eqa sbr_eqa_chk #(
     .P(P),
-    .NTAPS(NTAPS)
+    .NTAPS(NTAPS),
+    .VARIANT(VARIANT)
 ) u_sbr_eqa_chk (
     .clk(clk),
     .rst_n(rst_n),

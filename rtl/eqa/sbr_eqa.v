@@ -2,7 +2,8 @@
 
 module sbr_eqa #(
     parameter P = 8,
-    parameter NTAPS = 15
+    parameter NTAPS = 15,
+    parameter VARIANT = (NTAPS > 15) ? 1 : 0
 ) (
     input clk,
     input rst_n,
@@ -39,6 +40,7 @@ module sbr_eqa #(
     input seq_eqa_init,
     input seq_eqa_track,
     input [15:0] ctl_eqa_div_thresh,
+    input [`SBR_CD_W-1:0] ctl_cd_target,
 
     // frame grid
     input grid_valid,
@@ -102,6 +104,7 @@ module sbr_eqa #(
   localparam [GW-1:0] GAIN_UNIT = 15'd16384;
   localparam [GW-1:0] GAIN_MIN = 15'd8192;
   localparam signed [YW+GW:0] GAIN_ROUND = 8192;
+  localparam CAMPUS = (VARIANT == 1);
 
   function [NTAPS-1:0] tap_mask;
     input [NTAPW-2:0] half_count;
@@ -118,13 +121,17 @@ module sbr_eqa #(
     end
   endfunction
 
-  // blocks in flight are dropped by an initialization, a rollback, a singularity or a tap shift
+  // blocks in flight are dropped by an initialization, a rollback, a singularity, a tap shift
+  // or a cycle of a rebuild window
   reg rollback_q;
   reg sing_found_q;
   wire align_q;
   wire align_rebuild;
   wire sing_q = sing_found_q | align_rebuild;
-  wire flush = seq_eqa_init | rollback_q | sing_q | align_q;
+  wire rebuild_window;
+  wire rebuild_last;
+  wire in_window = CAMPUS ? sing_q | rebuild_window : 1'b0;
+  wire flush = seq_eqa_init | rollback_q | sing_q | align_q | rebuild_window;
 
   // input side: stored samples of the error slots
   wire valid_t2;
@@ -584,20 +591,28 @@ module sbr_eqa #(
   localparam NACC = 4 * NTAPS * 2;
   localparam ACCW = 24;
 
+  localparam HALF = NACC * ACCW / 2;
+
   wire [NACC*ACCW-1:0] acc_state;
-  reg  [NACC*ACCW-1:0] snapshot;
+  wire [NACC*ACCW-1:0] snapshot;
   wire [NACC*ACCW-1:0] align_acc;
+  wire [NTAPS*2*`SBR_TAPW-1:0] start_taps;
+  wire rebuild_write;
 
   sbr_eqa_taps #(
       .NTAPS(NTAPS),
+      .VARIANT(VARIANT),
       .UW(UW)
   ) u_taps (
       .clk(clk),
       .rst_n(rst_n),
       .init(seq_eqa_init),
+      .start_taps(start_taps),
       .restore(rollback_q | (align_q & ~align_rebuild)),
       .restore_acc(rollback_q ? snapshot : align_acc),
-      .orthogonal(sing_q),
+      .orthogonal(CAMPUS ? rebuild_write : sing_q),
+      .rebuild_acc(snapshot[HALF+:HALF]),
+      .freeze(in_window),
       .sum_valid(grad_valid_pipe[GRAD_LAT-1]),
       .sum_mu(grad_mu_pipe[GRAD_LAT-1]),
       .sums(grad_sums),
@@ -651,7 +666,8 @@ module sbr_eqa #(
   reg snap_valid_q;
   reg swap_hold_q;
   reg [`SBR_CNTW-1:0] rollback_count_q;
-  wire rollback = period_end & period_bad & snap_valid_q & ~align_q;
+  wire rebuild_start = CAMPUS ? sing_q & ~seq_eqa_init : 1'b0;
+  wire rollback = period_end & period_bad & snap_valid_q & ~align_q & ~in_window;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -662,7 +678,8 @@ module sbr_eqa #(
       rollback_count_q <= {`SBR_CNTW{1'b0}};
     end else begin
       rollback_q  <= rollback & ~seq_eqa_init;
-      snap_take_q <= period_end & period_good & ~seq_eqa_init & ~cdc_swap_ack & ~swap_hold_q & ~align_q;
+      snap_take_q <= period_end & period_good & ~seq_eqa_init & ~cdc_swap_ack & ~swap_hold_q & ~align_q &
+          ~in_window;
 
       // the period that ends first after a swap still holds taps of the old bank
       if (cdc_swap_ack) begin
@@ -671,7 +688,7 @@ module sbr_eqa #(
         swap_hold_q <= 1'b0;
       end
 
-      if (seq_eqa_init || cdc_swap_ack || align_q) begin
+      if (seq_eqa_init || cdc_swap_ack || align_q || rebuild_start) begin
         snap_valid_q <= 1'b0;
       end else if (snap_take_q) begin
         snap_valid_q <= 1'b1;
@@ -679,12 +696,6 @@ module sbr_eqa #(
       if (rollback_q && rollback_count_q != {`SBR_CNTW{1'b1}}) begin
         rollback_count_q <= rollback_count_q + 1'b1;
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (snap_take_q) begin
-      snapshot <= acc_state;
     end
   end
 
@@ -709,7 +720,7 @@ module sbr_eqa #(
       sing_found_q <= 1'b0;
       sing_count_q <= {`SBR_CNTW{1'b0}};
     end else begin
-      sing_found_q <= singular & ~seq_eqa_init & ~rollback;
+      sing_found_q <= singular & ~seq_eqa_init & ~rollback & ~in_window;
       if (sing_q && sing_count_q != {`SBR_CNTW{1'b1}}) begin
         sing_count_q <= sing_count_q + 1'b1;
       end
@@ -721,6 +732,9 @@ module sbr_eqa #(
 
   // polarization alignment through the restore path, and a request for one source through the
   // singularity path
+  wire shift_hold;
+  wire shift_stale;
+
   sbr_eqa_shift #(
       .P(P),
       .NTAPS(NTAPS)
@@ -731,7 +745,8 @@ module sbr_eqa #(
       .tr_index(tr_index),
       .align_req(fs_align_req),
       .align_skew(fs_align_skew),
-      .blocked(seq_eqa_init | rollback | singular),
+      .blocked(seq_eqa_init | rollback | singular | shift_hold),
+      .stale(shift_stale),
       .acc_state(acc_state),
       .shift_acc(align_acc),
       .shift(align_q),
@@ -739,6 +754,129 @@ module sbr_eqa #(
       .next_index(eqa_align_index)
   );
 
-  assign eqa_align_ack = align_q;
+  // campus dispersion start and rebuild, the snapshot holding its sources and results
+  generate
+    if (CAMPUS) begin : g_campus
+      wire [5:0] start_select;
+      reg [5:0] held_select_q;
+      reg window_align_q;
+      reg stale_q;
+      wire result_valid;
+      wire [2*`SBR_TAPW-1:0] result_yx;
+      wire [2*`SBR_TAPW-1:0] result_yy;
+      localparam TAPW = `SBR_TAPW;
+      localparam FRAC = 14;
+      localparam [FRAC-1:0] ACC_HALF = 14'h2000;
+      wire [2*NTAPS*2*TAPW-1:0] sources;
+      reg [HALF-1:0] snap_x;
+      reg [HALF-1:0] snap_y;
+
+      sbr_eqa_start #(
+          .NTAPS(NTAPS)
+      ) u_start (
+          .cd(ctl_cd_target),
+          .select(start_select),
+          .taps(start_taps)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          held_select_q <= 6'd0;
+          window_align_q <= 1'b0;
+          stale_q <= 1'b0;
+        end else begin
+          if (seq_eqa_init) begin
+            held_select_q <= start_select;
+          end
+          if (rebuild_start) begin
+            window_align_q <= align_rebuild;
+          end
+          stale_q <= shift_stale & ~align_q;
+        end
+      end
+
+      sbr_eqa_rebuild #(
+          .NTAPS(NTAPS)
+      ) u_rebuild (
+          .clk(clk),
+          .rst_n(rst_n),
+          .start(rebuild_start),
+          .stop(seq_eqa_init),
+          .select(held_select_q),
+          .sources(sources),
+          .window(rebuild_window),
+          .last(rebuild_last),
+          .result_valid(result_valid),
+          .result_yx(result_yx),
+          .result_yy(result_yy)
+      );
+
+      assign rebuild_write = rebuild_last & ~seq_eqa_init;
+
+      // x taps of the event cycle feed the rebuild
+      always @(posedge clk) begin
+        if (snap_take_q || rebuild_start) begin
+          snap_x <= acc_state[HALF-1:0];
+        end
+      end
+
+      genvar tap;
+      genvar part;
+      for (tap = 0; tap < 2 * NTAPS; tap = tap + 1) begin : g_source
+        for (part = 0; part < 2; part = part + 1) begin : g_part
+          assign sources[TAPW*(2*tap+part)+:TAPW] = snap_x[ACCW*(2*tap+part)+FRAC+:TAPW];
+        end
+      end
+
+      // rebuilt y taps enter at the last tap and move down, one tap of each filter at a time
+      for (tap = 0; tap < 2 * NTAPS; tap = tap + 1) begin : g_result
+        localparam TOP = (tap == NTAPS - 1) || (tap == 2 * NTAPS - 1);
+        wire [2*ACCW-1:0] entering;
+
+        if (TOP) begin : g_top
+          wire [2*TAPW-1:0] result = (tap < NTAPS) ? result_yx : result_yy;
+
+          assign entering = {result[TAPW+:TAPW], ACC_HALF, result[TAPW-1:0], ACC_HALF};
+        end else begin : g_next
+          assign entering = snap_y[2*ACCW*(tap+1)+:2*ACCW];
+        end
+
+        always @(posedge clk) begin
+          if (snap_take_q) begin
+            snap_y[2*ACCW*tap+:2*ACCW] <= acc_state[HALF+2*ACCW*tap+:2*ACCW];
+          end else if (result_valid) begin
+            snap_y[2*ACCW*tap+:2*ACCW] <= entering;
+          end
+        end
+      end
+
+      assign snapshot = {snap_y, snap_x};
+
+      // no shift in the window, and a -8 request is acknowledged by its write
+      wire window_ack = rebuild_window & window_align_q & (rebuild_last | seq_eqa_init);
+
+      assign eqa_align_ack = (align_q & (~align_rebuild | seq_eqa_init)) | window_ack;
+      assign shift_hold = sing_q | (rebuild_window & ~rebuild_last) | eqa_align_ack;
+      assign shift_stale = stale_q | (rebuild_last & ~window_align_q & ~seq_eqa_init & fs_align_req);
+    end else begin : g_metro
+      reg [NACC*ACCW-1:0] snap_all;
+      wire unused_campus = &{1'b0, ctl_cd_target, rebuild_last};
+
+      always @(posedge clk) begin
+        if (snap_take_q) begin
+          snap_all <= acc_state;
+        end
+      end
+
+      assign snapshot = snap_all;
+      assign start_taps = {NTAPS * 2 * `SBR_TAPW{1'b0}};
+      assign rebuild_window = 1'b0;
+      assign rebuild_last = 1'b0;
+      assign rebuild_write = 1'b0;
+      assign eqa_align_ack = align_q;
+      assign shift_hold = 1'b0;
+      assign shift_stale = 1'b0;
+    end
+  endgenerate
 
 endmodule

@@ -15,6 +15,7 @@ module sbr_eqa_shift #(
     input align_req,
     input [3:0] align_skew,
     input blocked,
+    input stale,
 
     // accumulators
     input  [4*NTAPS*2*24-1:0] acc_state,
@@ -35,6 +36,9 @@ module sbr_eqa_shift #(
   reg [3:0] skew_q;
   wire accept = align_req & ~shift & ~blocked;
 
+  // a request raised on the output before a rebuild moves nothing
+  wire [3:0] skew = stale ? 4'd0 : align_skew;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shift <= 1'b0;
@@ -43,8 +47,8 @@ module sbr_eqa_shift #(
       next_index <= {`SBR_IDXW{1'b0}};
     end else begin
       shift <= accept;
-      rebuild <= accept & (align_skew == `SBR_SKEW_ONE_SOURCE);
-      if (accept) skew_q <= align_skew;
+      rebuild <= accept & (skew == `SBR_SKEW_ONE_SOURCE);
+      if (accept) skew_q <= skew;
       if (tr_valid) next_index <= tr_index + W;
     end
   end

@@ -3,15 +3,19 @@
 // step scaling and tap accumulators
 module sbr_eqa_taps #(
     parameter NTAPS = 15,
+    parameter VARIANT = 0,
     parameter UW = 27
 ) (
     input clk,
     input rst_n,
 
     input init,
+    input [NTAPS*2*`SBR_TAPW-1:0] start_taps,
     input restore,
     input [4*NTAPS*2*24-1:0] restore_acc,
     input orthogonal,
+    input [2*NTAPS*2*24-1:0] rebuild_acc,
+    input freeze,
     input sum_valid,
     input [`SBR_SHIFT_W-1:0] sum_mu,
     input [4*NTAPS*2*UW-1:0] sums,
@@ -44,8 +48,7 @@ module sbr_eqa_taps #(
   localparam FILT_YY = 3;
 
   // matched-filter start: root-raised-cosine (roll-off 0.2) at two samples per symbol, taps
-  // summing to about unit gain (256, or 512 on the finer grid of 31 taps), so that noise outside
-  // the signal band is rejected from the start
+  // summing to about unit gain, so that noise outside the signal band is rejected from the start
   function integer matched_tap;
     input integer t;
     integer offset;
@@ -64,31 +67,17 @@ module sbr_eqa_taps #(
           7: matched_tap = -5;
           default: matched_tap = 0;
         endcase
-      end else if (NTAPS == 31) begin
-        case (offset)
-          0: matched_tap = 269;
-          1: matched_tap = 160;
-          2: matched_tap = -13;
-          3: matched_tap = -47;
-          4: matched_tap = 12;
-          5: matched_tap = 22;
-          6: matched_tap = -10;
-          7: matched_tap = -10;
-          8: matched_tap = 7;
-          9: matched_tap = 3;
-          10: matched_tap = -4;
-          11: matched_tap = 0;
-          12: matched_tap = 2;
-          13: matched_tap = -2;
-          14: matched_tap = 0;
-          15: matched_tap = 2;
-          default: matched_tap = 0;
-        endcase
       end else begin
         matched_tap = (offset == 0) ? 256 : 0;
       end
     end
   endfunction
+
+  generate
+    if (VARIANT != 1) begin : g_metro_inputs
+      wire unused_campus = &{1'b0, start_taps, rebuild_acc};
+    end
+  endgenerate
 
   // stage 1: rounding offset
   reg valid_r1;
@@ -106,9 +95,9 @@ module sbr_eqa_taps #(
       valid_r2  <= 1'b0;
       taps_load <= 1'b0;
     end else begin
-      valid_r1  <= sum_valid & ~init & ~restore & ~orthogonal;
-      valid_r2  <= valid_r1 & ~init & ~restore & ~orthogonal;
-      taps_load <= init | restore | orthogonal | valid_r2;
+      valid_r1  <= sum_valid & ~init & ~restore & ~orthogonal & ~freeze;
+      valid_r2  <= valid_r1 & ~init & ~restore & ~orthogonal & ~freeze;
+      taps_load <= init | restore | orthogonal | (valid_r2 & ~freeze);
     end
   end
 
@@ -127,15 +116,30 @@ module sbr_eqa_taps #(
       localparam integer MATCHED = matched_tap(TAP) * (1 << FRAC) + 8192;
       localparam IS_MAIN = (IS_IM == 0) && (FILT == FILT_XX || FILT == FILT_YY);
       localparam signed [AW-1:0] ACC_INIT = IS_MAIN ? MATCHED[AW-1:0] : ACC_ZERO;
-
-      // yx from xy and yy from xx, time reversed and conjugated, yx negated
       localparam IS_Y = (FILT == FILT_YX) || (FILT == FILT_YY);
-      localparam SRC_FILT = (FILT == FILT_YX) ? FILT_XY : FILT_XX;
-      localparam SRC_K = 2 * (SRC_FILT * NTAPS + NTAPS - 1 - TAP) + IS_IM;
-      localparam NEGATE = (FILT == FILT_YX) ? (IS_IM == 0) : (IS_IM == 1);
-      wire signed [TAPW-1:0] src_tap = acc_state[AW*SRC_K+FRAC+:TAPW];
-      wire signed [TAPW-1:0] ortho_tap = (NEGATE == 1) ? -src_tap : src_tap;
-      wire signed [  AW-1:0] ortho_acc = {ortho_tap, ACC_ZERO[FRAC-1:0]};
+      wire signed [AW-1:0] init_acc;
+      wire signed [AW-1:0] ortho_acc;
+
+      if (VARIANT == 1) begin : g_campus
+        // dispersion start on xx and yy, rebuilt y filters from the rebuild engine
+        localparam IS_START = (FILT == FILT_XX) || (FILT == FILT_YY);
+        localparam START_K = 2 * TAP + IS_IM;
+        localparam Y_K = IS_Y ? k - 4 * NTAPS : 0;
+        wire [TAPW-1:0] start_tap = start_taps[TAPW*START_K+:TAPW];
+
+        assign init_acc  = IS_START ? {start_tap, ACC_ZERO[FRAC-1:0]} : ACC_ZERO;
+        assign ortho_acc = active[TAP] ? rebuild_acc[AW*Y_K+:AW] : ACC_ZERO;
+      end else begin : g_metro
+        // yx from xy and yy from xx, time reversed and conjugated, yx negated
+        localparam SRC_FILT = (FILT == FILT_YX) ? FILT_XY : FILT_XX;
+        localparam SRC_K = 2 * (SRC_FILT * NTAPS + NTAPS - 1 - TAP) + IS_IM;
+        localparam NEGATE = (FILT == FILT_YX) ? (IS_IM == 0) : (IS_IM == 1);
+        wire signed [TAPW-1:0] src_tap = acc_state[AW*SRC_K+FRAC+:TAPW];
+        wire signed [TAPW-1:0] ortho_tap = (NEGATE == 1) ? -src_tap : src_tap;
+
+        assign init_acc  = ACC_INIT;
+        assign ortho_acc = {ortho_tap, ACC_ZERO[FRAC-1:0]};
+      end
 
       wire signed [  UW-1:0] sum_k = sums[UW*k+:UW];
       wire signed [  RW-1:0] sum_wide = {{(RW - UW) {sum_k[UW-1]}}, sum_k};
@@ -163,7 +167,7 @@ module sbr_eqa_taps #(
         if (!rst_n) begin
           acc <= ACC_RESET;
         end else if (init) begin
-          acc <= active[TAP] ? ACC_INIT : ACC_ZERO;
+          acc <= active[TAP] ? init_acc : ACC_ZERO;
         end else if (restore) begin
           acc <= active[TAP] ? restore_acc[AW*k+:AW] : ACC_ZERO;
         end else if (orthogonal) begin
@@ -172,7 +176,7 @@ module sbr_eqa_taps #(
           end
         end else if (!active[TAP]) begin
           acc <= ACC_ZERO;
-        end else if (valid_r2) begin
+        end else if (valid_r2 && !freeze) begin
           if (acc_next > ACC_MAX) begin
             acc <= ACC_MAX[AW-1:0];
           end else if (acc_next < ACC_MIN) begin

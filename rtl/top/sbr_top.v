@@ -494,7 +494,8 @@ module sbr_top #(
 
   sbr_eqa #(
       .P(P),
-      .NTAPS(NTAPS)
+      .NTAPS(NTAPS),
+      .VARIANT(VARIANT)
   ) u_eqa (
       .clk(clk),
       .rst_n(dp_rst_n),
@@ -521,6 +522,7 @@ module sbr_top #(
       .seq_eqa_init(seq_eqa_init),
       .seq_eqa_track(seq_eqa_track),
       .ctl_eqa_div_thresh(ctl_eqa_div_thresh),
+      .ctl_cd_target(ctl_cd_target),
       .grid_valid(grid_valid),
       .grid_start(grid_start),
       .grid_frame(grid_frame),
