@@ -371,7 +371,9 @@ module tb;
   endfunction
 
   // an action in cycle e + offset of a window
+  int trace = 0;
   task automatic act(input int what);
+    if (trace) $display("cycle %0d: action %0d, model cycle %0d", cyc, what, cyc - t0);
     case (what)
       0: ;
       1: pulse_init(pick_cd());
@@ -516,6 +518,7 @@ module tb;
   int seed;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = SEED;
+    if ($test$plusargs("trace")) trace = 1;
     void'($urandom(seed));
     for (int l = 0; l < 4; l++) begin
       tr_s[l] = '0;
