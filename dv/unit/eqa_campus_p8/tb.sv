@@ -4,6 +4,7 @@ module tb;
 
   parameter P = 8;
   parameter NTAPS = 31;
+  parameter VARIANT = 1;
   parameter SEED = 11;
   parameter RANDOM_CYCLES = 40000;
 
@@ -52,7 +53,8 @@ module tb;
 
   sbr_eqa #(
       .P(P),
-      .NTAPS(NTAPS)
+      .NTAPS(NTAPS),
+      .VARIANT(VARIANT)
   ) u_eqa (
       .clk(clk),
       .rst_n(rst_n),
@@ -269,12 +271,12 @@ module tb;
       amp = style == 2 ? 1000 : 362;
       for (int m = 0; m < W; m++) begin
         int xi, xq;
-        xi = qpsk(amp, 12);
-        xq = qpsk(amp, 12);
+        xi = qpsk(amp, 60);
+        xq = qpsk(amp, 60);
         eq_s[0][12*m+:12] <= 12'(xi);
         eq_s[1][12*m+:12] <= 12'(xq);
-        eq_s[2][12*m+:12] <= 12'(style == 0 ? qpsk(amp, 12) : xi);
-        eq_s[3][12*m+:12] <= 12'(style == 0 ? qpsk(amp, 12) : xq);
+        eq_s[2][12*m+:12] <= 12'(style == 0 ? qpsk(amp, 60) : xi);
+        eq_s[3][12*m+:12] <= 12'(style == 0 ? qpsk(amp, 60) : xq);
       end
     end
   endtask
@@ -519,6 +521,7 @@ module tb;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = SEED;
     if ($test$plusargs("trace")) trace = 1;
+    $display("sbr_eqa VARIANT %0d NTAPS %0d", u_eqa.VARIANT, u_eqa.NTAPS);
     void'($urandom(seed));
     for (int l = 0; l < 4; l++) begin
       tr_s[l] = '0;
