@@ -173,6 +173,8 @@ module sbr_eqa_taps #(
         end else if (orthogonal) begin
           if (IS_Y == 1) begin
             acc <= ortho_acc;
+          end else if (VARIANT == 1 && !active[TAP]) begin
+            acc <= ACC_ZERO;
           end
         end else if (!active[TAP]) begin
           acc <= ACC_ZERO;
