@@ -658,7 +658,8 @@ and with the kernel ``k(n) = K[i][|n|]``, conjugated when ``s = 1``, for every o
 ``h_f[t] = clamp((V_f[t] + 1024) >> 11, -511, 511)`` for each part (arithmetic shift).
 
 The new accumulators are ``h * 2^14 + 8192``, and 8192 for a tap outside the active count of
-the write cycle. At ``cd_held`` = 0 the kernel is a band-limited spike and the result is close
+the write cycle. The write applies that count to the X filters as well, so a count that changes
+in the write cycle loads zero outer taps in all four filters. At ``cd_held`` = 0 the kernel is a band-limited spike and the result is close
 to the metro set.
 
 The computation takes ``LR`` = 128 cycles at every ``P``. Cycles ``e`` to ``e + LR`` form the
