@@ -635,11 +635,12 @@ group delay. In metro the compensator removes the dispersion ahead of the equali
 rebuilt Y output is close to the wanted one, but any dispersion left in the X taps is doubled in
 Y. With 25, 50 and 100 ps/nm of residual the rebuilt Y output carries -20.9, -14.4 and -8.4 dB
 of ISI, while the X output stays below -40 dB. After a completed load the residual is the error
-of the compensator coefficients, and between the steps of a stepped load STEP_MAX bounds it. In campus the equalizer removes
-the dispersion itself, and the same set would apply it a second time (about 2,000 ps/nm of
-residual at 1,000 ps/nm). Campus therefore filters the time-reversed and conjugated X taps with
-a kernel that applies twice the inverse dispersion, and the rebuilt Y filters carry the inverse
-dispersion once, as the X filters do.
+of the compensator coefficients, and between the steps of a stepped load STEP_MAX bounds it.
+
+In campus the equalizer removes the dispersion itself, and the same set would apply it a second
+time (about 2,000 ps/nm of residual at 1,000 ps/nm). Campus therefore filters the time-reversed
+and conjugated X taps with a kernel that applies twice the inverse dispersion, and the rebuilt Y
+filters carry the inverse dispersion once, as the X filters do.
 
 The dispersion value of the rebuild is ``cd_held``, a copy of ``ctl_cd_target`` taken in every
 cycle in which ``seq_eqa_init`` is high (0 after reset), and ``i`` and ``s`` follow from it as
@@ -659,8 +660,8 @@ and with the kernel ``k(n) = K[i][|n|]``, conjugated when ``s = 1``, for every o
 
 The new accumulators are ``h * 2^14 + 8192``, and 8192 for a tap outside the active count of
 the write cycle. The write applies that count to the X filters as well, so a count that changes
-in the write cycle loads zero outer taps in all four filters. At ``cd_held`` = 0 the kernel is a band-limited spike and the result is close
-to the metro set.
+in the write cycle loads zero outer taps in all four filters. At ``cd_held`` = 0 the kernel is
+a band-limited spike and the result is close to the metro set.
 
 The computation takes ``LR`` = 128 cycles at every ``P``. Cycles ``e`` to ``e + LR`` form the
 rebuild window, the Y accumulators are written in cycle ``e + LR`` and the set is loaded in
@@ -741,9 +742,9 @@ of a rebuild window. Otherwise the request waits, and
 frame sync holds it until the acknowledge. ``fs_align_skew`` is sampled in cycle ``a - 1``. In the
 shift cycle:
 
-* ``eqa_align_ack`` is high (for a campus -8, see above), and the accumulators take the shifted
-  set through the same path as a rollback. ``seq_eqa_init`` in the shift cycle takes precedence and loads the start set, and the
-  acknowledge is still given.
+* ``eqa_align_ack`` is high (for a campus -8, see above), and the accumulators take the shifted set
+  through the same path as a rollback. ``seq_eqa_init`` in the shift cycle takes precedence and
+  loads the start set, and the acknowledge is still given.
 * The cycle is a flush (see Block selection and timing). The error power period, the stable count
   and the convergence flag restart as after a rollback, and the singularity window restarts.
 * A divergent period ending in the shift cycle does not roll back.
@@ -779,6 +780,7 @@ Assertions
 The bound checker ``sbr_eqa_chk`` checks that ``eqa_taps_load`` follows a used block exactly
 ``9 + LV`` cycles later, an initialization, rollback or tap shift one cycle later, a metro
 singularity one cycle later or a campus rebuild exactly ``LR + 1`` cycles after its
-``eqa_evt_sing``, and never comes otherwise (in a rebuild window only after ``seq_eqa_init``), that every tap sent lies within -511 .. 511, that inactive
-taps are zero, that ``eqa_cmt_ack`` is a single-cycle pulse, and that ``eqa_evt_diverge`` and
-``eqa_evt_sing`` mark exactly the rollbacks and singularities (detected or requested with -8).
+``eqa_evt_sing``, and never comes otherwise or in cycles ``e + 1`` to ``e + LR`` of a rebuild
+window. It also checks that every tap sent lies within -511 .. 511, that inactive taps are zero,
+that ``eqa_cmt_ack`` is a single-cycle pulse, and that ``eqa_evt_diverge`` and ``eqa_evt_sing``
+mark exactly the rollbacks and singularities (detected or requested with -8).

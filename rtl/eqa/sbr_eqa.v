@@ -678,8 +678,8 @@ module sbr_eqa #(
       rollback_count_q <= {`SBR_CNTW{1'b0}};
     end else begin
       rollback_q  <= rollback & ~seq_eqa_init;
-      snap_take_q <= period_end & period_good & ~seq_eqa_init & ~cdc_swap_ack & ~swap_hold_q & ~align_q &
-          ~in_window;
+      snap_take_q <= period_end & period_good & ~seq_eqa_init & ~cdc_swap_ack & ~swap_hold_q &
+          ~align_q & ~in_window;
 
       // the period that ends first after a swap still holds taps of the old bank
       if (cdc_swap_ack) begin
@@ -857,7 +857,8 @@ module sbr_eqa #(
 
       assign eqa_align_ack = (align_q & (~align_rebuild | seq_eqa_init)) | window_ack;
       assign shift_hold = sing_q | (rebuild_window & ~rebuild_last) | eqa_align_ack;
-      assign shift_stale = stale_q | (rebuild_last & ~window_align_q & ~seq_eqa_init & fs_align_req);
+      assign shift_stale = stale_q |
+          (rebuild_last & ~window_align_q & ~seq_eqa_init & fs_align_req);
     end else begin : g_metro
       reg [NACC*ACCW-1:0] snap_all;
       wire unused_campus = &{1'b0, ctl_cd_target, rebuild_last};
