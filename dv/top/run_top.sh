@@ -199,6 +199,8 @@ done < <(cases tests/cases/accuracy.txt)
 # the unit cases, at most TOP_JOBS at once; the metro units are left out of campus
 while read -r name options; do
   [ "$variant" = campus ] && case $name in top_cdg_*) continue ;; esac
+  # 4 symbols of skew lie within the campus shift reach of 7, so campus runs its own case
+  [ "$variant" = campus ] && [ "$name" = top_fs_skew_large ] && continue
   accuracy_tests="$accuracy_tests $name"
   while [ "$(jobs -rp | wc -l)" -ge "${TOP_JOBS:-4}" ]; do wait -n; done
   # shellcheck disable=SC2086
