@@ -1276,71 +1276,80 @@ the build before them.
      - 62 tap-count, 8 MU_ACQ and 5 MU_TRACK commits, 230 frames in sequence, 0 bit errors, 0 slips
    * - ``top_campus_cd_dgd_p1000``
      - PASS
-     - +1,000 ps/nm, seed 28, first frame after 166,856 symbols, 2,587 loop steps on the determinant
-       in the model, 2,549 beats and 5 frames equal to the model, BER 1.4e-4, 0 slips
+     - +1,000 ps/nm, seed 28, first frame after 175,048 symbols, 2,714 loop steps on the determinant
+       in the model, 2,537 beats and 5 frames equal to the model, BER 1.3e-4, 0 slips
    * - ``top_campus_cd_dgd_p1000_s29``
-     - FAIL
-     - +1,000 ps/nm, seed 29, FS from cycle 16,822, a singularity in FS, FS time-out and restart
-       from CMA at cycle 33,341, no frame within 278,144 symbols
+     - PASS
+     - +1,000 ps/nm, seed 29, a singularity in CMA, first frame after 198,408 symbols, 3,245 loop
+       steps, 2,591 beats equal, BER 1.3e-4
    * - ``top_campus_cd_dgd_p1000_s30``
      - PASS
-     - +1,000 ps/nm, seed 30, first frame after 156,208 symbols, 2,607 loop steps, 2,504 beats
-       equal, BER 1.1e-4
+     - +1,000 ps/nm, seed 30, first frame after 164,400 symbols, 2,745 loop steps, 2,582 beats
+       equal, BER 8.0e-5
    * - ``top_campus_cd_dgd_m1000``
-     - FAIL
-     - -1,000 ps/nm, seed 29, FS from cycle 17,610, a singularity in FS, FS time-out and restart
-       from CMA at cycle 34,125, no frame within 278,144 symbols
+     - PASS
+     - -1,000 ps/nm, seed 29, a singularity in CMA, first frame after 186,120 symbols, 2,979 loop
+       steps, 2,514 beats equal, BER 8.0e-5
    * - ``top_campus_cd_dgd_m1000_s30``
      - PASS
-     - -1,000 ps/nm, seed 30, first frame after 184,880 symbols, 3,042 loop steps, 2,649 beats
-       equal, BER 3.2e-5
+     - -1,000 ps/nm, seed 30, first frame after 164,400 symbols, 2,708 loop steps, 2,542 beats
+       equal, BER 6.4e-5
    * - ``top_campus_cd_dgd_m1000_s31``
      - PASS
-     - -1,000 ps/nm, seed 31, a singularity in FS, first frame after 249,152 symbols, 3,974 loop
-       steps, 2,584 beats equal, BER 1.3e-4
+     - -1,000 ps/nm, seed 31, a singularity in CMA, first frame after 195,912 symbols, 3,144 loop
+       steps, 2,601 beats equal, BER 4.8e-5
    * - ``top_campus_cd_dgd_m1000_s32``
-     - FAIL
-     - -1,000 ps/nm, seed 32, FS from cycle 20,021, a singularity in FS, still in FS at the end of
-       the window, no frame within 278,144 symbols
+     - PASS
+     - -1,000 ps/nm, seed 32, first frame after 174,208 symbols, 2,589 loop steps, 2,666 beats
+       equal, BER 8.0e-5
    * - ``top_campus_cd_dgd_m1000_recovery``
      - PASS
-     - the channel of ``top_campus_cd_dgd_m1000`` over 2^21 symbols, restart from CMA at cycle
-       34,125, FS again from 51,454, TRACK at 54,126, first frame after 435,976 symbols, 20,252
-       beats and 41 frames equal to the model, BER 5.3e-5 (33 errors in 624,960 bits), 0 slips
+     - the channel of ``top_campus_cd_dgd_m1000`` over 2^21 symbols and 40 frames, no restart,
+       first frame after 186,120 symbols, 20,267 beats and 41 frames equal to the model, BER 4.8e-5
+       (30 errors in 624,960 bits), 0 slips
    * - ``top_campus_cd_dgd_m1000_s32_recovery``
      - PASS
-     - the channel of ``top_campus_cd_dgd_m1000_s32``, restart from CMA at cycle 36,265, TRACK at
-       53,327, first frame after 428,152 symbols, 20,118 beats and 41 frames equal, BER 8.0e-5
+     - the channel of ``top_campus_cd_dgd_m1000_s32``, no restart, first frame after 174,208
+       symbols, 20,196 beats and 41 frames equal, BER 4.6e-5
    * - ``top_campus_cd_dgd_p1000_s29_recovery``
      - PASS
-     - the channel of ``top_campus_cd_dgd_p1000_s29``, restart from CMA at cycle 33,341, a second
-       singularity, TRACK at 55,187, first frame after 444,168 symbols, 20,284 beats and 41 frames
-       equal, BER 5.4e-5
+     - the channel of ``top_campus_cd_dgd_p1000_s29``, no restart, first frame after 198,408
+       symbols, 20,125 beats and 41 frames equal, BER 5.0e-5
    * - ``top_campus_cd_dgd_m1000_s27_long``
-     - FAIL
-     - -1,000 ps/nm, seed 27, 200 frames, a singularity in FS, TRACK at cycle 33,598, first frame
-       after 270,488 symbols, then about 100 bit errors in every frame to the end, BER 6.9e-3
-       (21,624 errors in 3,124,800 bits), 98,535 beats and 201 frames equal to the model
+     - PASS
+     - -1,000 ps/nm, seed 27, 200 frames, no singularity, TRACK at cycle 19,204, first frame after
+       155,808 symbols, BER 4.6e-5 (145 errors in 3,124,800 bits), 98,411 beats and 201 frames
+       equal to the model
+   * - ``top_campus_cd_dgd_m1000_s28_long``
+     - PASS
+     - -1,000 ps/nm, seed 28, 200 frames, a singularity in FS, TRACK at cycle 29,886, first frame
+       after 240,584 symbols, BER 4.2e-5 (132 errors in 3,124,800 bits), 98,289 beats and 201
+       frames equal to the model
+   * - ``top_campus_fs_skew_large``
+     - PASS
+     - 8 symbols (260.4 ps) of differential group delay, beyond the campus reach of 7.
+       FS_STATUS.POL_SKEW -8 and no grid, 44,408 frame-sync beats equal to the model
 
 The seven runs with 81.4 ps (2.5 symbols) of differential group delay at 12 dB and a lag of 15
 take the seeds of ``tests/cases/campus_full.txt``. They require the closed-loop model to report a
 lag above 0 and at least one loop step steered by the determinant, and the dispersion test prints
-the unit boundaries that departed from the model, which stayed equal in every run. The rows come
-from the final RTL of this release, each test run as its own process with the options of its
-line, as ``run_campus.sh`` runs it. Earlier results of this release had
-``top_campus_cd_dgd_p1000_s29`` passing (first frame after 194,312 symbols) and
-``top_campus_cd_dgd_m1000`` delivering its first frame after 263,936 symbols, and the first frames of ``top_campus_cd_dgd_p1000`` and
-``top_campus_cd_dgd_m1000_s30`` have moved from 195,528 and 193,072 symbols. The test reads STATUS,
+the unit boundaries that departed from the model, which stayed equal in every run. The rows of the
+dispersion tests with differential group delay and of ``top_campus_fs_skew_large`` come from the
+RTL with the campus dispersion start and rebuild (see Campus dispersion start and rebuild below),
+in one run of ``make test-campus`` with ``BASIC_JOBS=2 TOP_JOBS=2 CAMPUS_JOBS=2``, which took
+5.4 minutes. That run gave 118 passed, 0 failed and the two known failures
+``top_campus_awgn_qpsk`` and ``top_campus_awgn_16qam`` with the BER of their rows above. On the
+RTL before the change ``top_campus_cd_dgd_p1000_s29``, ``top_campus_cd_dgd_m1000``,
+``top_campus_cd_dgd_m1000_s32`` and ``top_campus_cd_dgd_m1000_s27_long`` failed after a
+singularity in FS (see Campus acquisition after a singularity below). With the change none of the
+seven listed channels meets a singularity in FS, and three meet one in CMA. The test reads STATUS,
 SEQ_INFO and CNT_EQA every 256 cycles plus the time of the reads and prints a line at every change
 of the state or of SEQ_INFO.RESTARTS, so a cycle given for a state is that of the first read that
-showed it. The ``_recovery`` runs repeat the channel of the failing runs over 2^21 symbols and 40
-frames, and ``top_campus_cd_dgd_m1000_s27_long`` runs another channel over 200 frames (see Campus
-acquisition after a singularity below). Their window of 2^21 symbols is an observation window and
-no requirement. On a loaded machine, four runs at a time, each ``_recovery`` run took about
-3 minutes and ``top_campus_cd_dgd_m1000_s27_long`` 2 minutes, against about 20 s for a listed run.
-On the same RTL and harness the five other dispersion tests of ``campus_full.txt`` and the eight
-tests of ``campus_quick.txt`` and ``campus_short.txt`` passed, run in the same way. Their rows
-above keep the figures of the earlier builds. The rest of ``make test-campus`` was not run.
+showed it. The ``_recovery`` runs repeat three channels over 2^21 symbols and 40 frames, and the
+two ``_long`` runs go on for 200 frames. Their window of 2^21 symbols (``_recovery`` and seed 27)
+is an observation window and no requirement. ``top_fs_skew_large`` of ``units.txt`` is left out
+of the campus build, because its 4 symbols of skew lie within the campus reach of 7.
+``top_campus_fs_skew_large`` takes its place.
 
 Before this release three of them failed after timing lock. In the closed loop of the models
 (``dv/model/run_closed_loop.sh``) the failing runs showed two causes. First, CMA can converge both
@@ -1472,7 +1481,8 @@ from the unit documents and not from a departure of the design.
 Campus acquisition after a singularity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The channel of the campus DGD runs (DP-QPSK at 12 dB, 81.4 ps of differential group delay, a lag
+This section describes the RTL before the campus dispersion start and rebuild, and the results
+with them follow in the next section. The channel of the campus DGD runs (DP-QPSK at 12 dB, 81.4 ps of differential group delay, a lag
 of 15) was run at -1,000 and +1,000 ps/nm with the channel seeds 21 to 44, 48 runs on the final RTL
 of this release, each as its own process on the campus P = 8 harness, four at a time. The seven
 listed runs kept their lines. Seeds 33 to 40 ran with the same options and four frames. The other
@@ -1612,6 +1622,87 @@ taken from frame 41 on, and from frame 21 on in the runs of 40 frames.
 Not run: DP-16QAM, other delays or dispersions, seeds outside 21 to 44, more than 200 frames in
 TRACK, and the campus build at P = 64.
 
+Campus dispersion start and rebuild
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The campus adaptation unit starts from the matched filter with the inverse dispersion of
+CD_TARGET and rebuilds the Y filters after a singularity through a kernel of twice the inverse
+dispersion over a window of 128 cycles (the adaptation unit, Dispersion start and Rebuild in
+campus). The results in this section come from the RTL with that change. The sections above that
+give a campus singularity in FS as a cause of a late or degraded acquisition describe the RTL
+before it.
+
+The model computes both tables from their definition in double precision, and a second
+implementation in NumPy gave the same 1,024 start and 1,984 kernel entries before the kernel was
+widened to 31 distances. Three self-checks of ``run_model_tests.sh`` cover the change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Self-check
+     - What it requires
+     - Result
+   * - ``eqa_cd_start``
+     - Row 0 of the start table equals the 31-tap matched filter, a negative setting conjugates
+       both tables, the row index of -32768, 0, +-16, 975, 976 and +-1,000, and for every row and
+       sign a response over the signal band (``|k| <= 76`` of 256 bins) within the rounding of
+       31 taps (``31 / sqrt(2)``) of the unrounded 31 taps
+     - PASS
+   * - ``eqa_cd_rebuild``
+     - An X row made from the start set of 0, +-256, +-512, +-768 and +-992 ps/nm and a rotation
+       (three angles) is rebuilt. The cross term of the two rows over the signal band must be
+       -30 dB or less, and the setting whose ideal Y row fits the rebuilt one best must lie
+       within 32 ps/nm of the X row's
+     - PASS. Cross term -45 dB or less, best fit at the X row's setting within 4 ps/nm, fit
+       residual -30.5 dB at +-992 ps/nm and -43 dB at 0
+   * - ``eqa_campus_window``
+     - Event, acknowledge and load cycles of a code -8 rebuild, of a detected singularity and of a
+       request held through the window, ``seq_eqa_init`` in the first, a middle and the last
+       window cycle, a later rebuild from the setting held by that initialization, and a tap
+       count that becomes active in the window
+     - PASS
+
+``eqa_campus_p8`` drives the 31-tap adaptation unit alone and compares every output with ``Eqa``
+in every cycle. A code -8 request and a detected singularity are each followed by one action at
+0, 1, 2, 60, 127, 128, 129, 130 and 136 cycles from the event: ``seq_eqa_init`` with a new
+CD_TARGET, a code -8 request, a shift request, a tap-count commit, HOLD, a CD_TARGET write
+without an initialization and a reset. A divergent period is made to end from 5 cycles before to
+3 cycles after the event by output beats with a wrong tag, and 40,000 cycles mix all of it at
+random. The ports are also checked on their own for the load exactly 129 cycles after each event
+and none before it. On the final RTL the test passes with seeds 1 to 3, each over about 247,000
+cycles and 198,000 compared tap loads, with 192 to 198 events, 158 to 164 rebuilds written,
+18 ended by ``seq_eqa_init``, one rebuild from taps restored in the cycle before, one period not
+judged in the window and 12 requests taken as ``d = 0`` after a window. On the first RTL of the
+change the test found the X taps outside a tap count that became active in the write cycle kept
+in the loaded set, which the bound checker also flagged. The RTL was corrected and the document
+now states that the write applies the count to all four filters. ``eqa_p8`` and
+``eqa_shift_p8`` pass unchanged on the metro build.
+
+In the closed loop of the models (``dv/model/run_closed_loop.sh sweep 21 44``) 47 of the 48
+runs at +-1,000 ps/nm reach TRACK by cycle 32,000, against 40 of 48 with the model before the
+change. The run that misses (-1,000 ps/nm, seed 24) enters TRACK at cycle 32,850 (262,800
+symbols). Its timing loop timed out in TR and restarted from SETTLE at cycle 9,229, and a
+singularity in CMA then cost about 5,900 cycles. The model before the change took the same
+restart and reached TRACK at cycle 26,707. The latest of the other 47 runs enters TRACK at cycle
+29,757. At ``P`` = 64 the closed loop ran the seeds of ``target4_campus_p64`` (309 to 324) at
++-1,000 ps/nm on the channel of the dispersion test without differential group delay
+(``dv/model/run_closed_loop.sh sweep 309 324 64 0``). All 32 runs reach TRACK within 4,096 cycles
+(2^18 symbols), the latest at cycle 3,239 (207,296 symbols).
+
+On the campus harness the dispersion test was run at -1,000 and +1,000 ps/nm with 81.4 ps of
+differential group delay for the seeds 21 to 48 (56 runs, 2^21 symbols, four frames), each as
+its own process. Every run delivered its frames with every LLR beat and every unit boundary equal
+to the closed-loop model. 55 runs gave their first frame within 2^18 symbols, the latest after
+261,904 symbols, and the BER of the four frames was at most 1.6e-4. 19 runs met one
+singularity, 12 of them in CMA and seven in FS, and the seven in FS gave their first frame after
+177,360 to 240,584 symbols, except the run that misses. That run (-1,000 ps/nm, seed 44) timed out
+in TR, restarted from SETTLE, met a singularity in FS and gave its first frame after 314,992
+symbols. The seven
+listed DGD runs and the 200-frame runs of seeds 27 and 28 are in the campus results above.
+``top_campus_cd_dgd_m1000_s28_long`` keeps the singularity in FS and holds 200 frames at a BER of
+4.2e-5 (theory 3.4e-5) with mean MON_NVAR readings of 2,122 (X) and 2,116 (Y) from frame 41 on,
+the readings of runs without a singularity.
+
 Reference model
 ---------------
 
@@ -1643,10 +1734,11 @@ multiply, the sine table and the frame format). Both uses below build the same s
      - The input ports of the unit as the testbench drives them, every cycle
      - Against every output port of the unit
 
-``dv/model/run_model_tests.sh`` builds the model with its 67 self-checks and runs them. They check
+``dv/model/run_model_tests.sh`` builds the model with its 75 self-checks and runs them. They check
 single rules of the documents (tables, the register map and SNR conversion, the deskew taps, the
 coefficient phase law, the timing loop gains, the search tables, the correlator, the adaptation
-gain, start set and tap shift, bus packing, commit timing) and closed-loop links at ``P`` = 8 to 64 in both variants, in which the
+gain, start set and tap shift, the campus dispersion tables and rebuild window, bus packing,
+commit timing) and closed-loop links at ``P`` = 8 to 64 in both variants, in which the
 frames leaving the demapper must carry the transmitted bits. The timing detectors are checked
 against sums formed again from the emitted interpolant stream: the campus lag against a
 floating-point rounding of every 16-bit setting, the lagged sums of every block with the lag
@@ -1750,7 +1842,7 @@ class and read its outputs back, so a change of a class reaches the testbenches 
    * - ``cdc_p8``, ``cdc_p16``
      - ``Cdc``, and ``Cdg::phase_of`` for the generator coefficients
      - ``cdc_dpi.cpp``, compared in ``tb.sv``
-   * - ``eqa_p8``, ``eqa_p16``, ``eqa_shift_p8``
+   * - ``eqa_p8``, ``eqa_p16``, ``eqa_shift_p8``, ``eqa_campus_p8``
      - ``Eqa``
      - ``eqa_dpi.cpp``, one ``eqa_model_check`` module per adaptation instance
    * - ``cpr_p8``, ``cpr_p64``, ``cpr_loop_p8``
