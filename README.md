@@ -235,25 +235,18 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   `top_monitor_qpsk_12` passes since the Gram-Schmidt step change. MON_CD.SCAN_BEST has no stated
   accuracy and is not checked against the channel.
 - Campus with a clock-tone lag of 15 and 2.5 symbols of differential group delay locks timing on
-  the determinant detector in all seven runs of `make test-campus`, but on this release's final RTL
-  three miss the 2^18-symbol limit: `top_campus_cd_dgd_m1000`, `top_campus_cd_dgd_m1000_s32` and
-  `top_campus_cd_dgd_p1000_s29`, which passed in earlier results of this release. In each, a
-  singularity in FS rebuilds the Y filters orthogonal to the X filters, which in campus applies
-  the dispersion a second time, and blind adaptation does not bring frame lock before FS times out
-  (16,384 cycles). The sequencer then restarts from CMA on its own. Over 2^21 symbols the same
-  channels (the `_recovery` runs) give their first frame after 435,976, 428,152 and 444,168
-  symbols, with every LLR beat equal to the model. Of 48 runs at +-1,000 ps/nm with the seeds 21
-  to 44, 14 miss the limit, every one reaches TRACK with at most one restart, and the latest first
-  frame comes after 558,392 symbols. That figure is what these runs show, not a proven bound. One
-  run ends in a degraded state that nothing restarts: `top_campus_cd_dgd_m1000_s27_long` (seed 27)
-  reaches TRACK after a singularity in FS and then runs 200 frames at a BER of 6.9e-3 (theory
-  3.4e-5), with MON_NVAR at 8.6 dB (X) and 7.6 dB (Y) for 12 dB sent, while frame lock holds.
-  Over 400 frames the same channel stays so (BER 6.7e-3, no restart). In
-  TRACK only a loss of frame lock or an uncured divergence restarts acquisition. A rebuild that
-  keeps the dispersion is not designed. Details are in `doc/verification.rst` (Campus acquisition
-  after a singularity). In the closed loop of the models
-  (`dv/model/run_closed_loop.sh sweep 21 44`) 39 of 48 runs at +-1,000 ps/nm reach TRACK by
-  cycle 32,000, against 29 before the changes of this release to frame sync and the sequencer.
+  the determinant detector and gives its first frame within 2^18 symbols in all seven runs of
+  `make test-campus` (164,400 to 198,408 symbols), since the campus equalizer starts from the
+  inverse dispersion of CD_TARGET and a singularity rebuilds the Y filters with the dispersion kept.
+  Over the seeds 21 to 48 at +-1,000 ps/nm (56 runs of the dispersion test) one run still misses
+  the limit: at -1,000 ps/nm with seed 44 timing lock takes longer than TR_TO, the sequencer
+  restarts from SETTLE, and after a singularity in FS the first frame comes after 314,992 symbols.
+  In the closed loop of the models (`dv/model/run_closed_loop.sh sweep 21 44`) 47 of 48 runs
+  reach TRACK by cycle 32,000, and the one that misses (-1,000 ps/nm, seed 24, TRACK at cycle
+  32,850) also restarts after a TR time-out. The rebuilt Y output carries about -30 dB of ISI at
+  +-1,000 ps/nm from the 31-tap truncation, and no test has a singularity in TRACK, where DD
+  adapts on the rebuilt output. Details are in `doc/verification.rst` (Campus dispersion start
+  and rebuild).
   The campus detector at P = 64 has been linted, elaborated and synthesized class by class
   (the timing of `sbr_tr_lag` did not finish). It has been simulated at the top level with the lag of +-1,000 ps/nm
   (`target4_campus_p64`, where timing locks in every run), but not with differential group delay.
