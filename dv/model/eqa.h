@@ -18,13 +18,19 @@ struct EqaIn {
   int div_thresh = 0x4000;
   bool align_req = false;
   int align_skew = 0;  // four bits, two's complement
+  int cd_target = 0;   // ctl_cd_target, signed ps/nm, read by campus only
 };
+
+// campus dispersion tables, 32 rows of 16 distances from the centre tap
+using CdStartTable = std::array<std::array<Cplx, 16>, 32>;
+using CdKernelTable = std::array<std::array<Cplx, 31>, 32>;
 
 class Eqa {
  public:
   Eqa(int p, int ntaps);
   void reset();
-  void present();
+  // init is seq_eqa_init of the cycle, which acknowledges a code -8 rebuild that it ends
+  void present(bool init = false);
   void clock(const EqaIn &in);
 
   // conjugated error of one symbol (CMA, RDE) and of a decision (DD)
@@ -34,6 +40,18 @@ class Eqa {
   static int step_shift(bool tracking, int mod, int mu, int mu_track, int ntaps);
   // matched-filter start m(d) by distance from the centre tap
   static int matched_tap(int ntaps, int d);
+
+  // campus start S and rebuild kernel K, computed from their definition in double precision
+  static const CdStartTable &start_table();
+  static const CdKernelTable &kernel_table();
+  static int cd_row(int cd);
+  // start tap at distance d for a dispersion setting, conjugated for a negative setting
+  static Cplx start_tap(int cd, int d);
+  static Cplx kernel_tap(int cd, int d);
+  // Y taps (yx, yy) rebuilt from the X taps (xx, xy) with the kernel of a setting, in tap units
+  static void rebuild_y(const std::vector<Cplx> &hxx, const std::vector<Cplx> &hxy, int cd, std::vector<Cplx> &hyx,
+                        std::vector<Cplx> &hyy);
+  static constexpr int kRebuildCycles = 128;
 
   TapSet taps;
   bool taps_load = false;
@@ -56,6 +74,15 @@ class Eqa {
   long snapshots = 0;        // snapshots taken since reset
   long snapshot_period = 0;  // period_ends when the latest snapshot was taken
   int period_blocks() const { return period_count_; }  // used blocks in the open period
+  int cd_held() const { return cd_held_; }
+  bool rebuilding() const { return in_rebuild(cyc_); }
+  long rebuilds = 0;   // rebuild writes since reset
+  long abandoned = 0;  // rebuilds abandoned by seq_eqa_init
+  long unjudged = 0;   // period ends in a rebuild window
+  long stale_shifts = 0;       // requests taken as d = 0 after a detected window
+  long restored_rebuilds = 0;  // rebuilds from X taps restored in the cycle before
+  i64 cycle() const { return cyc_; }
+  i64 sing_due() const { return sing_at_; }
 
  private:
   struct InEntry {
@@ -96,6 +123,8 @@ class Eqa {
   void apply(const Update &u);
   void add_power(const Power &v);
   void matched_start();
+  void dispersion_start(int cd);
+  void start_rebuild();
   void zero_inactive();
   void judge(const Judgement &j, bool init);
   void flush();
@@ -148,7 +177,20 @@ class Eqa {
   int shift_skew_ = 0;
   bool rebuild_ = false;
   uint32_t next_tag_ = 0;
+  // campus rebuild window (cycles rebuild_start_ to rebuild_end_) and the Y set it writes
+  bool campus_ = false;
+  int cd_held_ = 0;
+  i64 rebuild_start_ = -1;
+  i64 rebuild_end_ = -1;
+  bool rebuild_write_ = false;
+  bool rebuild_req_ = false;   // the window was started by a code -8 request
+  bool stale_req_ = false;     // a request was high at the end of a detected window
+  bool ack_only_ = false;      // eqa_align_ack of a code -8 rebuild, no shift
+  int taken_skew_ = 0;
+  i64 last_rollback_ = -1;
+  std::vector<std::array<Cplx, 2>> rebuilt_;  // [tap][yx, yy] in tap units
   void shift_taps(int d);
+  bool in_rebuild(i64 t) const { return rebuild_end_ >= 0 && t >= rebuild_start_ && t <= rebuild_end_; }
   void restart_window() {
     sing_beats_ = 0;
     sing_cre_ = sing_cim_ = sing_px_ = sing_py_ = 0;
