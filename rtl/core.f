@@ -1,5 +1,7 @@
 -f rtl/common.f
 rtl/fe/sbr_fe_sum.v
+rtl/fe/sbr_fe_deskew.v
+rtl/fe/sbr_fe_mean.v
 rtl/fe/sbr_fe_lane.v
 rtl/fe/sbr_fe_gs.v
 rtl/fe/sbr_fe.v

@@ -26,259 +26,42 @@ module sbr_fe_lane #(
 );
 
   localparam N = 2 * P;
-  localparam LOGN = $clog2(N);
   localparam AW = `SBR_ADC_W;
-  localparam HIST = 66;
-  localparam TAPS = 4;
-  localparam HW = 12;
-  localparam PW = AW + HW;
-  localparam SUMW = XW + LOGN;
-  localparam MW = 32;
-  localparam EW = 32;
-  localparam MRW = 16;
-  localparam CNTW = `SBR_CNTW;
-  localparam [AW-1:0] CODE_MIN = 8'h80;
-  localparam [AW-1:0] CODE_MAX = 8'h7f;
 
-  // cubic lagrange taps, rows of h0..h3 for delay f/32
-  function [TAPS*HW-1:0] interp_taps;
-    input [`SBR_SKEW_FRAC_W-1:0] frac;
-    begin
-      case (frac)
-        5'd0: interp_taps = {12'sd0, 12'sd1024, 12'sd0, 12'sd0};
-        5'd1: interp_taps = {-12'sd10, 12'sd1007, 12'sd32, -12'sd5};
-        5'd2: interp_taps = {-12'sd19, 12'sd988, 12'sd66, -12'sd11};
-        5'd3: interp_taps = {-12'sd28, 12'sd968, 12'sd100, -12'sd16};
-        5'd4: interp_taps = {-12'sd35, 12'sd945, 12'sd135, -12'sd21};
-        5'd5: interp_taps = {-12'sd41, 12'sd920, 12'sd171, -12'sd26};
-        5'd6: interp_taps = {-12'sd47, 12'sd895, 12'sd207, -12'sd31};
-        5'd7: interp_taps = {-12'sd52, 12'sd869, 12'sd243, -12'sd36};
-        5'd8: interp_taps = {-12'sd56, 12'sd840, 12'sd280, -12'sd40};
-        5'd9: interp_taps = {-12'sd59, 12'sd810, 12'sd317, -12'sd44};
-        5'd10: interp_taps = {-12'sd62, 12'sd780, 12'sd354, -12'sd48};
-        5'd11: interp_taps = {-12'sd64, 12'sd748, 12'sd392, -12'sd52};
-        5'd12: interp_taps = {-12'sd65, 12'sd715, 12'sd429, -12'sd55};
-        5'd13: interp_taps = {-12'sd66, 12'sd682, 12'sd466, -12'sd58};
-        5'd14: interp_taps = {-12'sd66, 12'sd647, 12'sd503, -12'sd60};
-        5'd15: interp_taps = {-12'sd65, 12'sd611, 12'sd540, -12'sd62};
-        5'd16: interp_taps = {-12'sd64, 12'sd576, 12'sd576, -12'sd64};
-        5'd17: interp_taps = {-12'sd62, 12'sd539, 12'sd612, -12'sd65};
-        5'd18: interp_taps = {-12'sd60, 12'sd503, 12'sd647, -12'sd66};
-        5'd19: interp_taps = {-12'sd58, 12'sd467, 12'sd681, -12'sd66};
-        5'd20: interp_taps = {-12'sd55, 12'sd429, 12'sd715, -12'sd65};
-        5'd21: interp_taps = {-12'sd52, 12'sd392, 12'sd748, -12'sd64};
-        5'd22: interp_taps = {-12'sd48, 12'sd354, 12'sd780, -12'sd62};
-        5'd23: interp_taps = {-12'sd44, 12'sd317, 12'sd810, -12'sd59};
-        5'd24: interp_taps = {-12'sd40, 12'sd280, 12'sd840, -12'sd56};
-        5'd25: interp_taps = {-12'sd36, 12'sd244, 12'sd868, -12'sd52};
-        5'd26: interp_taps = {-12'sd31, 12'sd207, 12'sd895, -12'sd47};
-        5'd27: interp_taps = {-12'sd26, 12'sd170, 12'sd921, -12'sd41};
-        5'd28: interp_taps = {-12'sd21, 12'sd135, 12'sd945, -12'sd35};
-        5'd29: interp_taps = {-12'sd16, 12'sd101, 12'sd967, -12'sd28};
-        5'd30: interp_taps = {-12'sd11, 12'sd66, 12'sd988, -12'sd19};
-        default: interp_taps = {-12'sd5, 12'sd32, 12'sd1007, -12'sd10};
-      endcase
-    end
-  endfunction
+  wire [N*AW-1:0] adc_s1;
+  wire [N*XW-1:0] x_s4;
 
-  integer j;
-  integer t;
-
-  // stage 1: capture, zero on missing data
-  reg [N*AW-1:0] adc_s1;
-
-  always @(posedge clk) begin
-    adc_s1 <= adc_valid ? adc : {N * AW{1'b0}};
-  end
-
-  // deskew history, zero after reset
-  reg [HIST*AW-1:0] hist;
-  wire [(N+HIST)*AW-1:0] window = {adc_s1, hist};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hist <= {HIST * AW{1'b0}};
-    end else if (valid_s1) begin
-      hist <= window[(N+HIST)*AW-1-:HIST*AW];
-    end
-  end
-
-  // stage 2: integer delay
-  localparam UW = (N + TAPS - 1) * AW;
-  localparam [`SBR_SKEW_INT_W-1:0] SKEW_MAX = 6'd63;
-  wire [`SBR_SKEW_INT_W-1:0] skew_offset = SKEW_MAX - skew_int;
-  reg [UW-1:0] taps_in_s2;
-
-  always @(posedge clk) begin
-    taps_in_s2 <= window[skew_offset*AW+:UW];
-  end
-
-  // stage 2: tap set for the fractional delay
-  localparam [TAPS*HW-1:0] COEF_UNIT = {12'sd0, 12'sd1024, 12'sd0, 12'sd0};
-  wire [TAPS*HW-1:0] coef_next = interp_taps(skew_frac);
-  reg  [TAPS*HW-1:0] coef_s2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      coef_s2 <= COEF_UNIT;
-    end else begin
-      coef_s2 <= coef_next;
-    end
-  end
-
-  // stage 3: tap products
-  reg [N*TAPS*PW-1:0] prod_next;
-  reg [N*TAPS*PW-1:0] prod_s3;
-
-  always @(*) begin
-    for (j = 0; j < N; j = j + 1) begin
-      for (t = 0; t < TAPS; t = t + 1) begin
-        prod_next[(j*TAPS+t)*PW+:PW] = $signed(coef_s2[t*HW+:HW]) *
-            $signed(taps_in_s2[(j+t)*AW+:AW]);
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    prod_s3 <= prod_next;
-  end
-
-  // stage 4: tap sum and rounding
-  localparam ACCW = PW + 2;
-  localparam signed [ACCW-1:0] ROUND_X = 32;
-  reg [N*XW-1:0] x_next;
-  reg [N*XW-1:0] x_s4;
-  reg signed [ACCW-1:0] acc;
-
-  always @(*) begin
-    x_next = {N * XW{1'b0}};
-    for (j = 0; j < N; j = j + 1) begin
-      acc = ROUND_X;
-      for (t = 0; t < TAPS; t = t + 1) begin
-        acc = acc + $signed({{2{prod_s3[(j*TAPS+t)*PW+PW-1]}}, prod_s3[(j*TAPS+t)*PW+:PW]});
-      end
-      x_next[j*XW+:XW] = acc[6+:XW];
-    end
-  end
-
-  always @(posedge clk) begin
-    x_s4 <= x_next;
-  end
-
-  // block sum for the mean
-  wire signed [SUMW-1:0] sum_s7;
-
-  sbr_fe_sum #(
-      .N (N),
-      .IW(XW),
-      .OW(SUMW)
-  ) u_dc_sum (
-      .clk  (clk),
-      .terms(x_s4),
-      .sum  (sum_s7)
+  // deskew history and interpolator
+  sbr_fe_deskew #(
+      .P (P),
+      .XW(XW)
+  ) u_deskew (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .adc      (adc),
+      .adc_valid(adc_valid),
+      .valid_s1 (valid_s1),
+      .skew_int (skew_int),
+      .skew_frac(skew_frac),
+      .adc_s1   (adc_s1),
+      .x_s4     (x_s4)
   );
 
-  // dc loop, two cycles from mean to mean
-  localparam signed [MW-1:0] ROUND_MEAN = 2 ** 15;
-  wire signed [MW-1:0] block_mean = $signed(
-      {{(MW - XW - 16) {sum_s7[SUMW-1]}}, sum_s7, {(16 - LOGN) {1'b0}}}
+  // mean removal and overrange count
+  sbr_fe_mean #(
+      .P (P),
+      .XW(XW)
+  ) u_mean (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .x_s4     (x_s4),
+      .adc_s1   (adc_s1),
+      .valid_s4 (valid_s4),
+      .valid_s7 (valid_s7),
+      .dc_shift (dc_shift),
+      .ovr_clear(ovr_clear),
+      .y_s5     (y_s5),
+      .ovr_count(ovr_count)
   );
-  reg signed [EW-1:0] dc_err;
-  reg signed [MW-1:0] dc_mean;
-  reg signed [MRW-1:0] dc_mean_round;
-  wire signed [MW-1:0] dc_step = dc_err >>> dc_shift;
-  wire signed [MW-1:0] dc_mean_inc = dc_mean + ROUND_MEAN;
-  wire unused_mean_fraction = &{1'b0, dc_mean_inc[15:0]};
-  wire dc_off = dc_shift == {`SBR_SHIFT_W{1'b0}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dc_err <= {EW{1'b0}};
-      dc_mean <= {MW{1'b0}};
-      dc_mean_round <= {MRW{1'b0}};
-    end else begin
-      if (dc_off || !valid_s7) begin
-        dc_err <= {EW{1'b0}};
-      end else begin
-        dc_err <= block_mean - dc_mean;
-      end
-      if (dc_off) begin
-        dc_mean <= {MW{1'b0}};
-      end else begin
-        dc_mean <= dc_mean + dc_step;
-      end
-      dc_mean_round <= $signed(dc_mean_inc[MW-1-:MRW]);
-    end
-  end
-
-  // stage 5: mean removal
-  localparam DW = MRW + 1;
-  localparam signed [DW-1:0] Y_MAX = 2 ** (XW - 1) - 1;
-  localparam signed [DW-1:0] Y_MIN = -(2 ** (XW - 1));
-  reg [N*XW-1:0] y_next;
-  reg [N*XW-1:0] y_q;
-  reg signed [DW-1:0] diff;
-
-  always @(*) begin
-    y_next = {N * XW{1'b0}};
-    for (j = 0; j < N; j = j + 1) begin
-      diff = $signed({{(DW - XW) {x_s4[j*XW+XW-1]}}, x_s4[j*XW+:XW]}) -
-          $signed({{(DW - MRW) {dc_mean_round[MRW-1]}}, dc_mean_round});
-      if (diff > Y_MAX) begin
-        y_next[j*XW+:XW] = Y_MAX[XW-1:0];
-      end else if (diff < Y_MIN) begin
-        y_next[j*XW+:XW] = Y_MIN[XW-1:0];
-      end else begin
-        y_next[j*XW+:XW] = diff[XW-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    y_q <= y_next;
-  end
-
-  assign y_s5 = y_q;
-
-  // overrange count
-  localparam OVRW = LOGN + 2;
-  reg [N*2-1:0] ovr_hits;
-  wire signed [OVRW-1:0] ovr_s4;
-  reg [CNTW-1:0] ovr_q;
-  wire [CNTW:0] ovr_sum = {1'b0, ovr_q} + {{(CNTW + 1 - OVRW) {1'b0}}, ovr_s4};
-
-  always @(*) begin
-    for (j = 0; j < N; j = j + 1) begin
-      ovr_hits[j*2+:2] = {1'b0, adc_s1[j*AW+:AW] == CODE_MIN || adc_s1[j*AW+:AW] == CODE_MAX};
-    end
-  end
-
-  sbr_fe_sum #(
-      .N (N),
-      .IW(2),
-      .OW(OVRW)
-  ) u_ovr_sum (
-      .clk  (clk),
-      .terms(ovr_hits),
-      .sum  (ovr_s4)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ovr_q <= {CNTW{1'b0}};
-    end else begin
-      if (ovr_clear) begin
-        ovr_q <= {CNTW{1'b0}};
-      end else if (!valid_s4) begin
-        ovr_q <= ovr_q;
-      end else if (ovr_sum[CNTW]) begin
-        ovr_q <= {CNTW{1'b1}};
-      end else begin
-        ovr_q <= ovr_sum[CNTW-1:0];
-      end
-    end
-  end
-
-  assign ovr_count = ovr_q;
 
 endmodule
