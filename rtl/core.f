@@ -1,6 +1,7 @@
 -f rtl/common.f
 rtl/fe/sbr_fe_sum.v
-rtl/fe/sbr_fe_deskew.v
+rtl/fe/sbr_fe_delay.v
+rtl/fe/sbr_fe_interp.v
 rtl/fe/sbr_fe_mean.v
 rtl/fe/sbr_fe_lane.v
 rtl/fe/sbr_fe_gs.v

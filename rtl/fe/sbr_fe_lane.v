@@ -29,22 +29,33 @@ module sbr_fe_lane #(
   localparam AW = `SBR_ADC_W;
 
   wire [N*AW-1:0] adc_s1;
+  wire [(N+3)*AW-1:0] taps_in_s2;
   wire [N*XW-1:0] x_s4;
 
-  // deskew history and interpolator
-  sbr_fe_deskew #(
+  // deskew history and integer delay
+  sbr_fe_delay #(
+      .P(P)
+  ) u_delay (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .adc       (adc),
+      .adc_valid (adc_valid),
+      .valid_s1  (valid_s1),
+      .skew_int  (skew_int),
+      .adc_s1    (adc_s1),
+      .taps_in_s2(taps_in_s2)
+  );
+
+  // fractional delay
+  sbr_fe_interp #(
       .P (P),
       .XW(XW)
-  ) u_deskew (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .adc      (adc),
-      .adc_valid(adc_valid),
-      .valid_s1 (valid_s1),
-      .skew_int (skew_int),
-      .skew_frac(skew_frac),
-      .adc_s1   (adc_s1),
-      .x_s4     (x_s4)
+  ) u_interp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .taps_in_s2(taps_in_s2),
+      .skew_frac (skew_frac),
+      .x_s4      (x_s4)
   );
 
   // mean removal and overrange count
