@@ -147,14 +147,14 @@ module tb;
       run = run - 1;
       if (k < 200) begin
         skew_frac = 0;
-        dc_shift = 0;
+        dc_shift  = 0;
       end
       if (k >= CLIP_FROM && k < CLIP_TO) begin
         skew_frac = 16;
-        dc_shift = 2;
+        dc_shift  = 2;
       end
-      valid_s4 = k >= 4;
-      valid_s7 = k >= 7;
+      valid_s4  = k >= 4;
+      valid_s7  = k >= 7;
       ovr_clear = (k % 700 == 350 && k < SATURATE_FROM) || k == SATURATE_TO + 100;
 
       // a fresh window around a dc offset, with single codes at the extremes
@@ -198,12 +198,12 @@ module tb;
         block_sum = 0;
         for (j = 0; j < N; j = j + 1) block_sum = block_sum + xv[k-3][j];
       end
-      e_next = (dc_shift == 0 || !valid_s7) ? 0 : wrap32(block_sum * 4096 - m_now);
-      m_next = dc_shift == 0 ? 0 : wrap32(m_now + (e_now >>> dc_shift));
+      e_next  = (dc_shift == 0 || !valid_s7) ? 0 : wrap32(block_sum * 4096 - m_now);
+      m_next  = dc_shift == 0 ? 0 : wrap32(m_now + (e_now >>> dc_shift));
       mr_next = (m_now + 32768) >>> 16;
-      e_now = e_next;
-      m_now = m_next;
-      mr_now = mr_next;
+      e_now   = e_next;
+      m_now   = m_next;
+      mr_now  = mr_next;
 
       // overrange count at the end of cycle k adds the capture of cycle k - 3
       if (ovr_clear) count_model = 0;
