@@ -486,6 +486,10 @@ Apart from the unbuffered reset, no class has a slew or capacitance violation. T
 slack of ``sbr_fe`` inside a class is in ``sbr_fe_gs`` (485.3 ps at P = 64, 122,014 flip-flops in
 the unit), and with the port budgets ``sbr_fe_gs`` and ``sbr_fe_lane`` keep 26.3 ps and 40.4 ps at
 P = 64 on their own. The P = 64 row was measured again with the RTL of this revision.
+These figures were measured before ``sbr_fe_lane`` was split into ``sbr_fe_delay``,
+``sbr_fe_interp`` and ``sbr_fe_mean`` for layout. The logic is the same, but ``syn/synth.sh``
+now synthesizes and times the three as classes of their own, and it has not been run on the
+front end since the split.
 
 Layout
 ~~~~~~
@@ -589,19 +593,18 @@ the violations left after each iteration of the detailed router.
      - 12.6, 28.9
      - ``reset_eqa_sing`` and ``test_eqa_sing`` pass on the routed netlist.
      - 55 min, 4.8 GB, seven iterations (1,521, 124, 56, 3, 1, 1 and 0 violations)
-   * - ``sbr_fe_lane`` (``SBR_UNIT=fe SBR_TOP=sbr_fe_lane SBR_PARAMS=``)
-     - The front end has 232,890 cells at P = 8. The lane holds the deskew history and
-       interpolator, the mean removal and the overrange counter of one ADC lane, and the unit
-       has four lanes beside two Gram-Schmidt stages (``sbr_fe_gs``, 39,162 cells). The lane is
-       the largest piece under the limit that holds one lane's own logic. It has 38,387 cells in
-       ``syn/synth.sh`` and there keeps 8.4 ps with the port budgets and 632.9 ps from register
-       to register. The synthesis step of the flow counts 46,308 cells, over the limit.
-     - 49,017 (2,896) after global routing, not routed (see below)
-     - 427.1, 1,001.3 after global routing
-     - 64.7, 27.6 after global routing
-     - Not run, because there is no routed netlist. ``reset_fe_lane`` and ``test_fe_lane`` pass
-       on the RTL.
-     - 50 min and 1.3 GB up to global routing, detailed routing not run
+   * - ``sbr_fe_interp_dc`` (``SBR_UNIT=fe SBR_TOP=sbr_fe_interp_dc SBR_PARAMS=``)
+     - The front end has 232,890 cells at P = 8, with four lanes beside two Gram-Schmidt stages.
+       The Gram-Schmidt stage (``sbr_fe_gs``) counts 56,122 cells in the synthesis step of the
+       flow and a whole lane 46,308, both over the limit. The piece joins the fractional-delay
+       interpolator of one lane with its mean removal and overrange counter as the lane connects
+       them, and leaves out only the history and integer delay (see below). The synthesis step
+       of the flow counts 38,986 cells.
+     - 40,652 (2,090)
+     - 377.9, 990.1
+     - 45.0, 25.1
+     - ``reset_fe_interp_dc`` and ``test_fe_interp_dc`` pass on the routed netlist.
+     - 54 min, 11.6 GB, seven iterations (7,759, 967, 470, 8, 1, 1 and 0 violations)
    * - ``sbr_foe_angle`` (``SBR_UNIT=foe SBR_TOP=sbr_foe_angle SBR_PARAMS=``)
      - ``sbr_foe_est`` has 229,696 cells at P = 8. Its fourth-power lanes and its accumulator are
        written inline in ``sbr_foe_est`` and cannot stand alone without a change of the RTL. The
@@ -678,45 +681,56 @@ and ``syn/pnr/report.py`` fails the piece for its missing route and final report
 SBR_TOP=sbr_cpr_bps_metric SBR_PARAMS=`` resumes from the global routing result, and a ``make
 gate``.
 
-The run of ``sbr_fe_lane`` ended after global routing. Synthesis, placement, clock-tree synthesis
-and global routing ran with three threads under a 3 GB share of the shared machine, at a load
-average of about 20 on 8 cores, and took 50 min (global routing alone 28 min) with a peak of
-1.3 GB. Detailed routing and the final steps were then queued on the same work folder under an
-11 GB share, because the detailed router of the smaller ``sbr_cdc_group`` already peaked at
-7.1 GB. The share did not come free within 24 min, and the request was withdrawn because
-detailed routing of this size could not have finished in the time that was left. The piece
-therefore has no routed netlist, ``6_corners.rpt`` was not written, ``syn/pnr/report.py
-sbr_fe_lane`` fails on the missing final report and ``make gate`` was not run. The same ``make``
-command with the target ``finish`` resumes the run from ``5_1_grt.odb``. The figures below come
-from the reports of the flow's steps and from the global-routing result, and the layout check of
-the piece counts as failed.
+The front-end lane was first laid out whole (``sbr_fe_lane``, 38,387 cells in ``syn/synth.sh``),
+but the synthesis step of the flow counts 46,308 cells for it, over the limit as the flow counts
+it. That run ended after global routing because the 11 GB share for its detailed router did not
+come free in time, so it has no routed netlist, and ``syn/pnr/report.py sbr_fe_lane`` fails. The
+lane is now three modules, which ``sbr_fe_lane`` joins as before, and the logic was moved
+unchanged. ``reset_fe_lane`` and ``test_fe_lane`` still pass on the RTL of the whole lane. The cell counts below are from the synthesis step of the flow only (the ``synth``
+target of the flow's makefile with the arguments of ``make pnr``).
 
 .. list-table::
    :header-rows: 1
 
-   * - Step of ``sbr_fe_lane``
-     - Report
-     - Worst setup slack
-   * - Placement and resizing
-     - ``3_resizer.rpt``
-     - 199.3
-   * - Detailed placement
-     - ``3_detailed_place.rpt``
-     - 229.4
-   * - Clock-tree synthesis
-     - ``4_cts_final.rpt``
-     - 513.7
-   * - Global routing and repair
-     - ``5_global_route.rpt``
-     - 427.1
+   * - Module
+     - Content
+     - Cells
+   * - ``sbr_fe_delay``
+     - Capture, deskew history and integer delay (stages 1 and 2)
+     - 8,232
+   * - ``sbr_fe_interp``
+     - Tap set, tap products and tap sum of the fractional delay (stages 2 to 4)
+     - 35,157
+   * - ``sbr_fe_mean``
+     - Block sum, mean loop, mean removal and overrange counter
+     - 3,800
+   * - ``sbr_fe_delay`` and ``sbr_fe_interp`` in one module
+     - The deskew of one lane
+     - 43,088
+   * - ``sbr_fe_interp_dc`` (``syn/pnr/pieces``)
+     - ``sbr_fe_interp`` and ``sbr_fe_mean``
+     - 38,986
+   * - ``sbr_fe_gs``
+     - One Gram-Schmidt stage
+     - 56,122
 
-After every step the worst setup path runs from the port ``dc_shift`` through the shift of the
-mean loop into ``dc_mean``. In the unit that port is driven by the register ``dc_shift_q`` of
-``sbr_fe``, so its 625 ps input budget is pessimistic there, and no RTL change was made. The
-worst path from register to register keeps 572.5 ps at the slow corner after global routing
-(``coef_s2`` to ``prod_s3``, the tap products), and the worst hold path is ``x_s4`` to the first
-register of the block sum at the fast corner. The repair after global routing found no hold
-violation. The figures of the layout table were read from the global-routing result by
+The deskew of a lane is over the limit on its own, so the largest piece under it is the
+interpolator with the mean removal. In the lane its inputs ``taps_in_s2`` and ``adc_s1`` are
+registers of ``sbr_fe_delay``, and in the piece they are ports with the 625 ps input budget.
+
+The piece was laid out with the flow's makefile, the settings of ``syn/pnr/config.mk`` and three
+threads (``NUM_CORES=3``) in two runs: up to global routing (target ``grt``, 13 min, 1.2 GB) and,
+once 12 GB of the shared machine were free, from the global-routing result to the end (target
+``finish``, 39 min). Detailed routing took 37 min and peaked at 11.6 GB beside the detailed router
+of another layout. Global routing left no overflow, and the repairs after it found no setup or
+hold violation. The routed piece has 1,956 timing-repair buffers and 1,652 tap cells. The worst
+setup path at the slow corner runs from the port ``taps_in_s2`` through a tap product into
+``prod_s3``. From register to register the piece keeps 530.7 ps (``coef_s2`` to ``prod_s3``). The
+worst hold path at the fast corner runs from ``x_s4`` to the first register of the block sum, as
+in the lane run. ``make gate`` took about 4 min for both checks.
+
+The figures of the earlier lane run after global routing (427.1 ps of setup slack at the slow
+corner and 27.6 ps of hold at the fast corner, 49,017 cells with 1,788 tap cells) were read by
 ``syn/pnr/grt_corners.tcl``, which loads ``5_1_grt.odb``, estimates the parasitics from the
 global routes and prints the worst slack at each corner and the cell usage:
 
@@ -728,11 +742,7 @@ global routes and prints the worst slack at each corner and the cell usage:
      run RUN_SCRIPT=$PWD/syn/pnr/grt_corners.tcl
 
 Its log goes to a separate ``WORK_HOME`` to keep it out of the step logs that
-``syn/pnr/report.py`` adds up. The cell count includes 1,788 tap cells and no fill cells.
-
-The synthesis step of the flow counts 46,308 cells against 38,387 in ``syn/synth.sh``, so the
-lane is over the 40,000-cell limit as the flow counts it. No smaller piece of the front end has
-been prepared.
+``syn/pnr/report.py`` adds up.
 
 ``make gate`` (``syn/pnr/gate.sh``) runs two checks on the routed netlist of a unit or piece in
 Icarus with the platform's regular-threshold cell models, and takes the piece from ``SBR_TOP`` as
@@ -780,6 +790,14 @@ with a model written from the unit's document, as listed below.
      - 6,400 blocks with the skew and the mean-removal shift changing every 20 to 80 cycles
        (including shift 0), dropped blocks and overrange bursts. From block 1,500 on, 4,600
        blocks at the ADC extremes saturate the counter, and clears come before and after. Every
+       sample is compared with the deskew and mean-removal rules and the counter with the
+       overrange rule of the front-end document.
+   * - ``test_fe_interp_dc``
+     - 6,400 cycles of new integer-delay windows around a moving offset and new raw captures,
+       with the fraction and the mean-removal shift changing every 20 to 80 cycles (including
+       shift 0). A phase at fraction 16 drives the mean to either extreme and then gives
+       differences of exactly 4,095, 4,096, -4,096 and -4,097 and others past the output range.
+       From cycle 1,500 the captures saturate the counter, with clears before and after. Every
        sample is compared with the deskew and mean-removal rules and the counter with the
        overrange rule of the front-end document.
    * - ``test_cpr_bps_metric``

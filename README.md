@@ -142,7 +142,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Lint, four shipped builds | clean, waivers with reasons in `syn/lint_waivers.vlt` | `make lint` |
 | Elaboration, metro and campus at P = 8 | no latch, loop, undriven or multiply driven net | `make elab` |
 | Elaboration at P = 64 | unit checks clean for every unit of both builds, the largest metro `sbr_cdc` (4.3 minutes, 8.9 GB, before the correction of its phase counters), `sbr_cpr` (5.8 minutes, 4.0 GB) and campus `sbr_eq` (112 s, 2.8 GB); campus whole build clean (17 minutes, 13.5 GB); top with black-box units clean in metro (318 s, 6.1 GB) and campus (5 s, 0.78 GB) | `make elab-full` (`SBR_UNITS=<unit>`, `doc/implementation.rst`) |
-| Layout at P = 8, slow and fast corners | `sbr_cdg`: 8,172 cells, setup slack 525.3 ps (slow) and 1,048.5 ps (fast), hold 18.4 ps (slow) and 26.3 ps (fast), reset check and `test_cdg` pass on the routed netlist. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps. The timing-loop piece (`sbr_tr_loop`, before the frequency condition of the lock indicator): 5,437 cells, setup 570.6 ps, hold 12.8 ps (slow) and 30.7 ps (fast). One frame-sync lane (`sbr_fs_lane`): 14,628 cells, setup 495.3 ps, hold 83.8 ps (slow) and 51.2 ps (fast). The singularity detector of the adaptation (`sbr_eqa_sing`): 10,175 cells, setup 332.8 ps (slow) and 950.9 ps (fast), hold 12.6 ps (slow) and 28.9 ps (fast). The cordic of the frequency estimator (`sbr_foe_angle`): 11,813 cells, setup 741.2 ps (slow) and 1,151.7 ps (fast), hold 36.5 ps (slow) and 30.5 ps (fast). One radix-2^3 group lane of the compensator (`sbr_cdc_group`): 14,091 cells, setup 468.4 ps (slow) and 1,037.1 ps (fast), hold 26.3 ps (slow) and 27.5 ps (fast). One group of eight complex products of the equalizer filter (`sbr_eq_group`): 26,739 cells, setup 187.8 ps (slow) and 888.7 ps (fast), hold 79.8 ps (slow) and 40.7 ps (fast). All with every net routed and no routing or antenna violation. Both gate-level checks pass on the routed netlists of `sbr_cdg` and of the last six pieces. One front-end lane (`sbr_fe_lane`) stopped after global routing with 49,017 cells, setup 427.1 ps (slow) and 1,001.3 ps (fast), hold 64.7 ps (slow) and 27.6 ps (fast) on global-routing parasitics (`syn/pnr/grt_corners.tcl`), and has no routed netlist (listed). The carrier-phase piece (`sbr_cpr_bps_metric`) stopped after global routing with 34,140 cells, setup 422.2 ps and hold 36.2 ps on estimated parasitics, and has no routed netlist (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
+| Layout at P = 8, slow and fast corners | `sbr_cdg`: 8,172 cells, setup slack 525.3 ps (slow) and 1,048.5 ps (fast), hold 18.4 ps (slow) and 26.3 ps (fast), reset check and `test_cdg` pass on the routed netlist. `sbr_ctl`: 9,635 cells, setup 688.5 ps, hold 18.9 ps, reset and register-port check pass. One demapper lane (`sbr_dmap_lane`): 11,693 cells, setup 194.3 ps, hold 24.0 ps. The timing-loop piece (`sbr_tr_loop`, before the frequency condition of the lock indicator): 5,437 cells, setup 570.6 ps, hold 12.8 ps (slow) and 30.7 ps (fast). One frame-sync lane (`sbr_fs_lane`): 14,628 cells, setup 495.3 ps, hold 83.8 ps (slow) and 51.2 ps (fast). The singularity detector of the adaptation (`sbr_eqa_sing`): 10,175 cells, setup 332.8 ps (slow) and 950.9 ps (fast), hold 12.6 ps (slow) and 28.9 ps (fast). The cordic of the frequency estimator (`sbr_foe_angle`): 11,813 cells, setup 741.2 ps (slow) and 1,151.7 ps (fast), hold 36.5 ps (slow) and 30.5 ps (fast). One radix-2^3 group lane of the compensator (`sbr_cdc_group`): 14,091 cells, setup 468.4 ps (slow) and 1,037.1 ps (fast), hold 26.3 ps (slow) and 27.5 ps (fast). One group of eight complex products of the equalizer filter (`sbr_eq_group`): 26,739 cells, setup 187.8 ps (slow) and 888.7 ps (fast), hold 79.8 ps (slow) and 40.7 ps (fast). All with every net routed and no routing or antenna violation. Both gate-level checks pass on the routed netlists of `sbr_cdg` and of the last six pieces. The interpolator and mean removal of one front-end lane (`sbr_fe_interp_dc`): 40,652 cells, setup 377.9 ps (slow) and 990.1 ps (fast), hold 45.0 ps (slow) and 25.1 ps (fast), every net routed with no routing or antenna violation, and the reset check and `test_fe_interp_dc` pass on the routed netlist. The earlier run of the whole front-end lane (`sbr_fe_lane`, 46,308 cells in the synthesis step of the flow, over the limit) stopped after global routing and has no routed netlist. The carrier-phase piece (`sbr_cpr_bps_metric`) stopped after global routing with 34,140 cells, setup 422.2 ps and hold 36.2 ps on estimated parasitics, and has no routed netlist (listed). The pieces and the reason for each are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
 | Synthesis and timing at 480 MHz, slow corner | every unit at P = 64 in one table (`doc/implementation.rst`, Units at P = 64). Met by `sbr_fe`, `sbr_cdc` (411.3 ps, 11,344,277 cells, timed by pass with the passes as models of the unit top), `sbr_cdg`, `sbr_tr` metro (342.3 ps, before the frequency condition of the lock indicator, with which `sbr_tr_lf` alone keeps 279.0 ps), `sbr_eq` (metro 314.3 ps, campus 55.2 ps), `sbr_eqa` (metro 347.6 ps, campus 219.5 ps), `sbr_foe` (424.2 ps), `sbr_fs` (276.2 ps in both), `sbr_dmap` (278.0 ps), `sbr_ctl` (483.8 ps) and `sbr_cpr` (35.6 ps, 4,837,353 cells, after the Y offset update and the commit switch were restructured). Campus `sbr_tr` has every class synthesized (`sbr_tr_lag` in 28 minutes with 5.8 GB) and every class but `sbr_tr_ted` and the top timed, `sbr_tr_lag` only with its port budgets (-91.5 ps, listed). Every unit at P = 8, `sbr_cpr` with 35.6 ps and 1,424,997 cells. `SBR_JOBS`, `SBR_STEPS` and `SBR_CLASSES` split a run into steps and class syntheses, and `SBR_MODELS` times a unit from the runs of its modules | `make synth` |
 | CI on a clean clone | on this release's RTL and tests (the commits after it change documents and the driver of `dv/model/run_closed_loop.sh` only), with an empty home folder and the machine's warm compiler cache, beside synthesis and P = 64 harness builds: lint of the four builds, elaboration, formal and coverage pass, the tests give 234 passed, 0 failed and 1 known failure (`top_monitor_16qam_20`), the coverage report 36 passed and 1 known (`cover_commit_outage_late`), every unit at 91.0 % of lines and 90.5 % of branches or more (`sbr_cpr` lowest), and 24 of 30 mutants are killed with none unresolved; 1,752 s in all (tests 1,019 s, lint 1,182 s beside them, mutants 721 s after them) | `.ci/run` |
 
@@ -276,26 +276,23 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   P = 64 in ten minutes. Blocks of 63 to 65 symbols are checked by the concurrent assertions in
   `tr_p64` only. The demapper proofs of the level bits hold for gains below 4,096; the sign bits
   are proved for every gain.
-- Layout covers `sbr_ctl`, `sbr_cdg`, one demapper lane, the timing-loop piece, one frame-sync
-  lane, the singularity detector of the adaptation (`sbr_eqa_sing`), the cordic of the frequency
-  estimator (`sbr_foe_angle`), one group lane of the compensator (`sbr_cdc_group`) and one group
-  of the equalizer filter (`sbr_eq_group`). The `sbr_cpr_bps_metric` run
-  stopped after global routing (422.2 ps setup and 36.2 ps hold slack with estimated parasitics),
-  because the 10 GB slot for its detailed router was not free in time on the shared machine, so
-  `syn/pnr/report.py` fails it and `make gate` has not run on it; its reset check and test pass on
-  the RTL (`bash syn/pnr/gate.sh <piece> rtl`). The `sbr_fe_lane` run ended after global routing with positive slack at
-  both corners (427.1 ps of setup at the slow corner and 27.6 ps of hold at the fast corner on
-  global-routing parasitics), because its detailed routing, queued for an 11 GB share of the shared
-  machine, did not start in time. It has no routed netlist, no corner report and no `make gate`
-  result, and `python3 syn/pnr/report.py sbr_fe_lane` fails on the missing final report. The
-  synthesis step of the flow counts 46,308 cells for that lane, over the 40,000-cell limit, against
-  38,387 in `syn/synth.sh`, and no smaller front-end piece has been prepared. The detailed routers
-  of `sbr_cdc_group` and `sbr_eq_group` peaked at 7.1 GB. `reset_dmap_lane` and
-  `test_dmap_lane` have run on the RTL only, because the earlier netlist of that run is not
-  kept. The fourth-power lanes and the accumulator of `sbr_foe_est` are written inline and cannot
-  be laid out alone, so the frequency estimator's piece is its CORDIC. The `sbr_ctl` layout
-  predates the masking of `cmt_valid`, and the front-end piece was chosen before the Gram-Schmidt
-  step change.
+- Layout covers `sbr_ctl`, `sbr_cdg`, one demapper lane, the timing-loop piece, one frame-sync lane,
+  the singularity detector of the adaptation (`sbr_eqa_sing`), the cordic of the frequency estimator
+  (`sbr_foe_angle`), one group lane of the compensator (`sbr_cdc_group`) and one group of the
+  equalizer filter (`sbr_eq_group`), and the interpolator and mean removal of one front-end lane
+  (`sbr_fe_interp_dc`). The `sbr_cpr_bps_metric` run stopped after global routing (422.2 ps setup
+  and 36.2 ps hold slack with estimated parasitics), because the 10 GB slot for its detailed router
+  was not free in time on the shared machine, so `syn/pnr/report.py` fails it and `make gate` has
+  not run on it; its reset check and test pass on the RTL (`bash syn/pnr/gate.sh <piece> rtl`). The
+  front-end lane counts 46,308 cells in the synthesis step of the flow, over the 40,000-cell limit,
+  and its history with the interpolator 43,088, so the front-end piece is the interpolator with the
+  mean removal and overrange counter of one lane (`sbr_fe_interp_dc`, 38,986), which leaves out the
+  history and integer delay. The Gram-Schmidt stage (`sbr_fe_gs`) counts 56,122 and has not been
+  laid out. The detailed routers of `sbr_cdc_group` and `sbr_eq_group` peaked at 7.1 GB and that of
+  `sbr_fe_interp_dc` at 11.6 GB. `reset_dmap_lane` and `test_dmap_lane` have run on the RTL only,
+  because the earlier netlist of that run is not kept. The fourth-power lanes and the accumulator of
+  `sbr_foe_est` are written inline and cannot be laid out alone, so the frequency estimator's piece
+  is its CORDIC. The `sbr_ctl` layout predates the masking of `cmt_valid`.
 
 - One cover point is not reached in CI: a commit held over an outage of half the frame-number
   range (`cover_commit_outage_late`). It is reached by `top_commit_long_outage` under `make outage`,
