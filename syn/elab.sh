@@ -6,24 +6,38 @@
 # reading a whole P = 64 build takes over 13 GB. Their structure differs from P = 8
 # only in generate counts. SBR_UNITS="fe top" limits the P = 64 checks to the named
 # units and the top.
+#
+# The same read also fails on a register bit that never changes, unless
+# syn/elab_waivers.tsv gives the reason (syn/elab_regs.py). read_slang ties a variable
+# with no next state, such as a register written only under reset, to x, so the check
+# lists the x-driven variables that logic reads before opt_clean, and the flip-flops whose
+# next state is their own output or a constant after it, once dead flops are gone.
 set -u
 cd "$(dirname "$0")/.." || exit 2
 export TMPDIR=/tmp
 units_metro="fe cdc cdg tr eq eqa foe cpr fs dmap ctl"
 units_campus="fe tr eq eqa foe cpr fs dmap ctl"
+flop_types='t:$dff t:$dffe t:$adff t:$adffe t:$aldff t:$aldffe t:$sdff t:$sdffe t:$sdffce t:$dffsr t:$dffsre'
 
 # one elaboration of $top, checked
 check() {
-  local name=$1 top=$2 flatten=$3
-  shift 3
-  local log rc
+  local name=$1 top=$2 flatten=$3 whole=$4
+  shift 4
+  local log design rc
   log=$(mktemp)
+  design=$(mktemp --suffix=.json)
   yosys -q -l "$log" -p "
     read_slang -f $flist --top $top $*
     hierarchy -top $top
     proc
+    select -set constant t:\$buf t:\$buf %ci1:+[A] w:* %i %co1:+[A] t:\$buf %i %d %co1:+[Y] w:* %i
+    select -set undefined @constant %co1 c:* %i %ci1 @constant %i o:* @constant %i %u
     $flatten
     opt_clean
+    select -set flops $flop_types
+    select @flops @flops %co1:+[Q] w:* %i @undefined
+    write_json -selected $design
+    select -clear
     select -assert-none t:\$dlatch t:\$adlatch t:\$sr t:\$dlatchsr
     check -assert
   " >/dev/null 2>&1
@@ -34,7 +48,13 @@ check() {
     echo "elab $name: FAILED"
     grep -iE 'warning|error|found|latch|loop|driver' "$log" | head -40
   fi
-  rm -f "$log"
+  if [ -s "$design" ]; then
+    python3 syn/elab_regs.py "$name" "$build" "$design" syn/elab_waivers.tsv $whole || rc=1
+  else
+    echo "elab $name: FAILED, no design written for the register check"
+    rc=1
+  fi
+  rm -f "$log" "$design"
   return $rc
 }
 
@@ -54,15 +74,15 @@ elab_build() {
       for unit in $units; do
         blackboxes="$blackboxes --blackboxed-module sbr_$unit"
         case $selected in
-          *" $unit "*) check "$build sbr_$unit" "sbr_$unit" "" -G NTAPS="${ntaps:-15}" || status=1 ;;
+          *" $unit "*) check "$build sbr_$unit" "sbr_$unit" "" "" -G NTAPS="${ntaps:-15}" || status=1 ;;
         esac
       done
       case $selected in
-        *" top "*) check "$build sbr_top" sbr_top "" $blackboxes || status=1 ;;
+        *" top "*) check "$build sbr_top" sbr_top "" "" $blackboxes || status=1 ;;
       esac
       ;;
     *)
-      check "$build" sbr_top flatten || status=1
+      check "$build" sbr_top flatten --whole || status=1
       ;;
   esac
   return $status
