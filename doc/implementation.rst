@@ -1558,6 +1558,19 @@ and with ``metro_p8``.
 Elaboration checks at P = 64
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+Every elaboration check also fails on a register bit that never changes. ``read_slang`` ties a
+variable without a next state, such as a register written only in its reset branch, to x, so the
+check reports each such variable that logic reads after ``proc``. It also reports each flip-flop
+bit whose next state is its own output or a constant after ``opt_expr -mux_undef`` and
+``opt_clean``, which remove no flip-flop that drives logic. Findings are given per build by
+module, register and bits, with generate indices shown as ``[*]`` and an unpacked array as one
+vector with element 0 in the top word, and each fails unless a line of ``syn/elab_waivers.tsv``
+names its builds, module, register and bits with a reason. The waived bits are first stages that
+load 1 after reset, zero extensions, fraction bits and products with constants that have zero low
+bits, the rotation flags of compensator passes with a fixed twiddle, the lanes of
+``sbr_tr_mupow`` that always carry an interpolant, and in campus the dispersion and scan
+registers, which ignore writes, and the tied scan-done status.
+
 ``make elab-full`` checks each unit of the P = 64 builds flat on its own and the top with the
 units as black boxes. Each check was run as a job of its own, for example
 

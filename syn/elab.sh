@@ -33,6 +33,7 @@ check() {
     select -set constant t:\$buf t:\$buf %ci1:+[A] w:* %i %co1:+[A] t:\$buf %i %d %co1:+[Y] w:* %i
     select -set undefined @constant %co1 c:* %i %ci1 @constant %i o:* @constant %i %u
     $flatten
+    opt_expr -mux_undef
     opt_clean
     select -set flops $flop_types
     select @flops @flops %co1:+[Q] w:* %i @undefined

@@ -68,12 +68,15 @@ def bit_text(low, high):
 def parse_bits(text):
     if text == "*":
         return None
-    match = re.fullmatch(r"\[(\d+)(?::(\d+))?\]", text)
-    if not match:
-        raise ValueError(f"bad bit range {text}")
-    high = int(match.group(1))
-    low = int(match.group(2)) if match.group(2) is not None else high
-    return set(range(min(low, high), max(low, high) + 1))
+    bits = set()
+    for part in text.split(","):
+        match = re.fullmatch(r"\[(\d+)(?::(\d+))?\]", part.strip())
+        if not match:
+            raise ValueError(f"bad bit range {part}")
+        high = int(match.group(1))
+        low = int(match.group(2)) if match.group(2) is not None else high
+        bits.update(range(min(low, high), max(low, high) + 1))
+    return bits
 
 
 def read_waivers(path, build):
@@ -199,16 +202,16 @@ def main():
         copies = sorted(entry["copies"])
         first = ".".join(part for part in copies[0] if part)
         where = f"{len(copies)} cop{'ies' if len(copies) > 1 else 'y'}, first {first}"
-        for low, high in ranges(list(entry["bits"])):
-            bits = list(range(low, high + 1))
-            text = f"{module_name} {register}{bit_text(low, high)}: {KINDS[kind]} ({where})"
-            waiver = waiver_for(waivers, module_name, register, bits)
-            if waiver:
-                waiver["used"] = True
-                print(f"elab {name}: waived {text}: {waiver['reason']}")
-            else:
-                print(f"elab {name}: FAILED {text}")
-                failed = True
+        bits = sorted(entry["bits"])
+        spans = ",".join(bit_text(low, high) for low, high in reversed(ranges(bits)))
+        text = f"{module_name} {register}{spans}: {KINDS[kind]} ({where})"
+        waiver = waiver_for(waivers, module_name, register, bits)
+        if waiver:
+            waiver["used"] = True
+            print(f"elab {name}: waived {text}: {waiver['reason']}")
+        else:
+            print(f"elab {name}: FAILED {text}")
+            failed = True
     if "--whole" in sys.argv:
         for waiver in waivers:
             if not waiver["used"]:

@@ -73,7 +73,7 @@ not the system one.
 | `make test` | Every unit test, the top-level tests of `dv/top/run_top.sh`, the `control` and `target3` groups, a short campus group and the reference model self-checks, printing one PASS or FAIL line each and a tally; `COVERAGE=1` builds with coverage |
 | `make coverage` | `make test` with coverage, then the report: line and branch coverage per unit against 90 %, exclusions with reasons in `dv/coverage/exclusions.tsv`, and the cover points of `dv/coverage/cover_points.tsv` |
 | `make formal` | SymbiYosys proofs of `dv/formal`: the three correctness properties (interpolator and elastic buffer conserve symbols, no compensator block mixes banks, LLR sign and hard decision agree), the register port and the commit |
-| `make elab` | Yosys reads the P = 8 builds flat, side by side, and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make elab` | Yosys reads the P = 8 builds flat, side by side, and fails on a latch, a combinational loop, an undriven or a multiply driven net, and on a register bit that never changes unless `syn/elab_waivers.tsv` gives the reason |
 | `make mutants` | Runs the 30 mutants of `dv/mutants/mutants.tsv` against their tests, a unit test or, for the six units without a testbench, a top-level test on a mutated copy of the harness. `COVERAGE=1` builds them with the coverage instrumentation of the tests, as CI does, to reuse their compiled objects |
 | `make control`, `make target3`, `make target4`, `make sweep` | One group of control tests each: resets, commits, monitors against their stated accuracy, interrupts, divergence and valid drops; reconfiguration under traffic (target 3); acquisition and relock (target 4, with two P = 64 groups, `target4_p64` and `target4_campus_p64`, that need P = 64 harness builds and stay outside CI); dispersion swept over the full range under traffic |
 | `make slips` | False slips of DP-QPSK at 7.3 dB over 4,800 frames with a 95 % bound (outside CI, about 7 minutes) |
