@@ -33,6 +33,12 @@ def local_name(path):
     return ".".join(parts[:cut]), ".".join(parts[cut:])
 
 
+def bit_index(wire, position):
+    width = len(wire["bits"])
+    offset = wire.get("offset", 0)
+    return offset + (width - 1 - position if wire.get("upto") else position)
+
+
 def module_of(src, files):
     path = src.split("|")[0].rsplit(":", 1)[0]
     if path not in files:
@@ -135,12 +141,9 @@ def main():
         for wire_name, wire in module["netnames"].items():
             if wire["hide_name"]:
                 continue
-            width = len(wire["bits"])
-            offset = wire.get("offset", 0)
             for position, bit in enumerate(wire["bits"]):
                 if isinstance(bit, int):
-                    index = offset + (width - 1 - position if wire.get("upto") else position)
-                    names.setdefault(bit, []).append((wire_name, index))
+                    names.setdefault(bit, []).append((wire_name, bit_index(wire, position)))
 
         def record(kind, path, index, module_name):
             prefix, register = local_name(path)
@@ -152,8 +155,6 @@ def main():
             entry["bits"].add(index)
             entry["copies"].add((prefix or top_name, scopes))
 
-        # flops first, so that their files name the module of each instance
-        flop_bits = []
         for cell_name, cell in cells.items():
             if cell["type"] not in FLOPS:
                 continue
@@ -164,22 +165,18 @@ def main():
             enable = connections.get("EN", [None])[0]
             polarity = "1" if int(str(cell["parameters"].get("EN_POLARITY", "1")), 2) else "0"
             for d_bit, q_bit in zip(connections["D"], connections["Q"]):
-                if enable is not None and isinstance(enable, str) and enable != polarity:
+                if isinstance(enable, str) and enable != polarity:
                     kind = "hold"
                 elif d_bit == q_bit:
                     kind = "hold"
-                elif isinstance(d_bit, str) and (enable is None or isinstance(enable, str)):
+                elif isinstance(d_bit, str) and not isinstance(enable, int):
                     kind = "const"
                 else:
                     continue
-                flop_bits.append((kind, q_bit, path, module_name))
-        for kind, q_bit, path, module_name in flop_bits:
-            choices = names.get(q_bit, [])
-            own = [choice for choice in choices if choice[0] == path] or choices
-            if own:
-                record(kind, own[0][0], own[0][1], module_name)
-            else:
-                record(kind, path, 0, module_name)
+                choices = names.get(q_bit, [])
+                own = [choice for choice in choices if choice[0] == path] or choices
+                wire_name, index = own[0] if own else (path, 0)
+                record(kind, wire_name, index, module_name)
 
         # variables that read_slang left without a driver, such as a register written only
         # under reset, are tied to x
@@ -188,12 +185,9 @@ def main():
                 continue
             prefix = local_name(wire_name)[0]
             module_name = instance_module.get(prefix, top_name if not prefix else None)
-            width = len(wire["bits"])
-            offset = wire.get("offset", 0)
             for position, bit in enumerate(wire["bits"]):
                 if bit == "x":
-                    index = offset + (width - 1 - position if wire.get("upto") else position)
-                    record("undef", wire_name, index, module_name)
+                    record("undef", wire_name, bit_index(wire, position), module_name)
 
     failed = bool(errors)
     for error in errors:
