@@ -44,9 +44,9 @@ check() {
   " >/dev/null 2>&1
   rc=$?
   if [ $rc -eq 0 ]; then
-    echo "elab $name: clean"
+    echo "elab $name: nets clean"
   else
-    echo "elab $name: FAILED"
+    echo "elab $name: nets FAILED"
     grep -iE 'warning|error|found|latch|loop|driver' "$log" | head -40
   fi
   if [ -s "$design" ]; then

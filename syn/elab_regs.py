@@ -190,6 +190,7 @@ def main():
                     record("undef", wire_name, bit_index(wire, position), module_name)
 
     failed = bool(errors)
+    waived = 0
     for error in errors:
         print(f"elab {name}: {error}")
     for (module_name, register, kind), entry in sorted(findings.items()):
@@ -202,6 +203,7 @@ def main():
         waiver = waiver_for(waivers, module_name, register, bits)
         if waiver:
             waiver["used"] = True
+            waived += 1
             print(f"elab {name}: waived {text}: {waiver['reason']}")
         else:
             print(f"elab {name}: FAILED {text}")
@@ -210,6 +212,8 @@ def main():
         for waiver in waivers:
             if not waiver["used"]:
                 print(f"elab {name}: unused waiver, {waiver_path} line {waiver['line']}")
+    if not failed:
+        print(f"elab {name}: registers clean, {waived} waived")
     return 1 if failed else 0
 
 
