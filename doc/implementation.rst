@@ -1569,7 +1569,8 @@ names its builds, module, register and bits with a reason. The waived bits are f
 load 1 after reset, zero extensions, fraction bits and products with constants that have zero low
 bits, the rotation flags of compensator passes with a fixed twiddle, the lanes of
 ``sbr_tr_mupow`` that always carry an interpolant, and in campus the dispersion and scan
-registers, which ignore writes, and the tied scan-done status.
+registers, which ignore writes, and the tied scan-done status. With the register check ``make
+elab`` took 111 s against 74 s without it, one run each at a load average near 7.
 
 ``make elab-full`` checks each unit of the P = 64 builds flat on its own and the top with the
 units as black boxes. Each check was run as a job of its own, for example
@@ -1583,7 +1584,11 @@ that ran is clean: no latch, combinational loop, undriven or multiply driven net
 gives the wall-clock time (minutes and seconds) and the largest resident set. The ``sbr_cdc``
 check (``SBR_UNITS=cdc make elab-full BUILDS=metro_p64``) ran on the RTL before the correction
 of its phase counters (``sbr_cdc`` under Units at P = 64) and passed with the undefined counters,
-which this check does not flag. It was not run again after the correction.
+which the check did not flag before the register check was added.
+The register check was then run on this revision's RTL for every unit and the top of
+``campus_p64`` (``make elab-full BUILDS=campus_p64``, 323 s, at most 3.75 GB) and of
+``metro_p64`` apart from ``sbr_cdc`` (290 s, at most 6.1 GB). Both parts pass in every check,
+with the bits that never change all waived.
 With its units as black boxes the campus top (``SBR_UNITS=top bash syn/elab.sh campus_p64``)
 holds the nine unit instances and one register. Its check was run in a slot of 8 GB, the size of
 the metro check, and took 0.78 GB.
