@@ -1,11 +1,8 @@
 #!/usr/bin/env python3
 """Usage: syn/elab_regs.py NAME BUILD DESIGN.json WAIVERS.tsv [--whole]
 
-Reads the flip-flops and the constant-driven variables that syn/elab.sh writes after proc and
-lists every register bit that never changes: its next state is its own output or a constant, or
-it has no next state at all and is read as undefined. Each finding fails unless a line of the
-waiver file names its build, module, register and bits with a reason. With --whole the check
-covered the whole build, so a waiver of that build that matched nothing is reported as unused.
+With --whole the design is a whole build, so a waiver of that build that matches nothing is
+reported.
 """
 import json
 import re
