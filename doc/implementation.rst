@@ -1587,8 +1587,9 @@ of its phase counters (``sbr_cdc`` under Units at P = 64) and passed with the un
 which the check did not flag before the register check was added.
 The register check was then run on this revision's RTL for every unit and the top of
 ``campus_p64`` (``make elab-full BUILDS=campus_p64``, 323 s, at most 3.75 GB) and of
-``metro_p64`` apart from ``sbr_cdc`` (290 s, at most 6.1 GB). Both parts pass in every check,
-with the bits that never change all waived.
+``metro_p64`` apart from ``sbr_cdc`` (290 s, at most 6.1 GB), and for the corrected ``sbr_cdc``
+(``SBR_UNITS=cdc make elab-full BUILDS=metro_p64``, 3:51, 9.22 GB). Both parts pass in every
+check, with the bits that never change all waived.
 With its units as black boxes the campus top (``SBR_UNITS=top bash syn/elab.sh campus_p64``)
 holds the nine unit instances and one register. Its check was run in a slot of 8 GB, the size of
 the metro check, and took 0.78 GB.
