@@ -1584,7 +1584,9 @@ that ran is clean: no latch, combinational loop, undriven or multiply driven net
 gives the wall-clock time (minutes and seconds) and the largest resident set. The ``sbr_cdc``
 check (``SBR_UNITS=cdc make elab-full BUILDS=metro_p64``) ran on the RTL before the correction
 of its phase counters (``sbr_cdc`` under Units at P = 64) and passed with the undefined counters,
-which the check did not flag before the register check was added.
+which the check did not flag before the register check was added. With the register check that
+RTL fails on ``feed_phase[0]`` and ``read_phase[0]`` of ``sbr_cdc``, which have no next state and
+are read as undefined (241 s, 9.30 GB).
 The register check was then run on this revision's RTL for every unit and the top of
 ``campus_p64`` (``make elab-full BUILDS=campus_p64``, 323 s, at most 3.75 GB) and of
 ``metro_p64`` apart from ``sbr_cdc`` (290 s, at most 6.1 GB), and for the corrected ``sbr_cdc``
