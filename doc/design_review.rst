@@ -305,3 +305,87 @@ outside the change, who read only the requirements and the carrier-phase documen
      - ``cpr_p8`` (a swap and then a conjugation of the link in mid-traffic, K learnt again,
        the grid loaded again and the difference then drifting across the 7/0 boundary, no symbol
        error, no slip). Each case counts one false slip with K held modulo 8.
+
+Campus dispersion start and rebuild
+-----------------------------------
+
+The campus adaptation later gained a start set that holds the inverse dispersion of CD_TARGET and
+a rebuild of the Y filters after a singularity that keeps the dispersion. A reviewer outside the
+change, who read only the requirements, the specification and the proposed change, worked the
+cases below through it, and the change was amended before its RTL was written. The figures of
+rows E1 and E9 come from the reviewer's own float64 calculation over the signal band.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A singularity at CD_TARGET = +-1,000 ps/nm. The proposed kernel kept only 16 distances, so
+       the kernel for twice the setting lost 14% of its energy and the rebuilt Y output carried
+       -14.6 dB of ISI, about the noise power at the DP-16QAM operating point.
+     - serious
+     - The kernel holds 31 distances and the rebuild sums over every source tap. The rebuilt Y
+       output then carries -29.9 dB of ISI at 1,000 ps/nm.
+     - ``eqa_campus_p8`` (every tap load against the model), ``top_campus_cd_dgd_*``,
+       ``top_campus_cd_dgd_m1000_s27_long``
+   * - E2
+     - A code -8 request acknowledged in its shift cycle while the rebuilt set loads 128 cycles
+       later. Frame sync then searches beats filtered with the old Y taps and can raise a second
+       -8, and the acknowledge index no longer names the first beat filtered with the new set.
+     - moderate
+     - In campus the acknowledge of a -8 request comes in the write cycle of the rebuild, and the
+       index names the first beat filtered with the rebuilt set.
+     - ``eqa_campus_p8`` (code -8 requests), ``top_campus_cd_dgd_*``
+   * - E3
+     - A rollback in the cycle before a singularity event loads its set in the event cycle, which
+       the proposed rule of no load in the window forbade.
+     - moderate
+     - Loads are forbidden in cycles ``e + 1`` to ``e + LR`` only, and the rebuild starts from the
+       restored X taps.
+     - ``eqa_campus_p8`` (a rebuild from restored taps)
+   * - E4
+     - A divergent period that ends in the event cycle could roll back after the rebuild started,
+       so the write at the end of the window would pair a restored X with a Y built from the
+       divergent X.
+     - moderate
+     - A period that ends in any window cycle, the event cycle included, is not judged.
+     - ``eqa_campus_p8``
+   * - E5
+     - ``seq_eqa_init`` during a window (a restart from FS to CMA) left open whether the window and
+       its flush continue.
+     - moderate
+     - ``seq_eqa_init`` ends the window. The start set is loaded as after any initialization, and
+       the event and count stand.
+     - ``eqa_campus_p8`` (18 windows ended by ``seq_eqa_init``)
+   * - E6
+     - A reset or a change to HOLD in a window was not specified.
+     - minor
+     - Reset ends the window with no write and no load. The window runs to its end in every mode.
+     - ``eqa_campus_p8``
+   * - E7
+     - A tap shift request raised on the old Y output is held through the window and then shifts
+       or rebuilds the new Y filters.
+     - minor
+     - A request high in the write cycle of a window that a detected singularity started is
+       taken as one with ``d = 0``.
+     - ``eqa_campus_p8`` (12 held requests taken as ``d = 0``)
+   * - E8
+     - The model self-check of the start set compared it with the ideal inverse dispersion, which
+       the truncation to 31 taps misses by up to -33.8 dB.
+     - minor
+     - The check compares the start set with the unrounded 31-tap values.
+     - ``dv/model/run_model_tests.sh``
+   * - E9
+     - In metro the conjugate rebuild is exact for polarization rotation and differential group
+       delay but doubles any dispersion the X taps hold, for example between the steps of a
+       stepped load (Y ISI -20.9 dB at 25 ps/nm of residual, -14.4 dB at 50 and -8.4 dB at 100).
+     - moderate
+     - Not changed. After a completed load the residual is the error of the compensator
+       coefficients, and STEP_MAX (50 ps/nm) bounds it between steps. In TRACK the low-SNR health
+       condition of the control unit restarts acquisition when it is enabled.
+     - Not covered. No test makes a singularity during a stepped load.
