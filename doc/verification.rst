@@ -1703,6 +1703,40 @@ listed DGD runs and the 200-frame runs of seeds 27 and 28 are in the campus resu
 4.2e-5 (theory 3.4e-5) with mean MON_NVAR readings of 2,122 (X) and 2,116 (Y) from frame 41 on,
 the readings of runs without a singularity.
 
+The campus harness at ``P`` = 64 was built from the same RTL (``VARIANT=campus P=64 bash
+dv/top/run_top.sh --build-only``, 9 minutes) and group ``target4_campus_p64`` ran in full
+(``HARNESS_STATUS=0 CONTROL_JOBS=2 bash dv/top/run_control.sh target4_campus_p64``) in 78 s. All
+24 runs passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Runs
+     - Passed
+     - Worst first frame (symbols)
+     - Limit (symbols)
+   * - DP-QPSK, 0 ps/nm
+     - 8
+     - 8
+     - 203,264
+     - 262,144
+   * - DP-QPSK, +1,000 ps/nm
+     - 8
+     - 8
+     - 210,048
+     - 262,144
+   * - DP-QPSK, -1,000 ps/nm
+     - 8
+     - 8
+     - 208,832
+     - 262,144
+
+On the same harness ``top_campus_cd_p1000`` and ``top_campus_cd_m1000``, which stalled in CPR on
+the RTL before the change, gave their first frame after 199,552 and 210,816 symbols with every LLR
+beat (415 and 500) and every unit boundary equal to the closed-loop model. The rest of
+``make test-p64`` was not run on this RTL.
+
 Reference model
 ---------------
 

@@ -166,22 +166,13 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   reports by about half its change. No test measures it. The saturation of the slip count is not
   reached by any test.
 
-- At P = 64 the campus build does not acquire at +-1,000 ps/nm. In all 16 runs of
-  `target4_campus_p64` at those points (DP-QPSK at 12 dB, CD_TARGET = +-1,000) timing locks, CMA
-  and FOE end, and the sequencer then stays in CPR from 181,440 to 217,984 symbols until the
-  2^18-symbol limit. `top_campus_cd_p1000` and `top_campus_cd_m1000` stall the same way on the
-  campus P = 64 harness with every unit boundary equal to the reference model. The cause is in the
-  algorithm: at +-1,000 ps/nm the CMA error power rests on a plateau for several thousand blocks
-  before it falls, and at P = 64 an error-power period of 128 blocks takes the plateau for
-  convergence. The coarse frequency estimate then runs on an unconverged output and is wrong by
-  94 MHz or more (3.7 GHz in one run without any offset), against about 30 MHz that the phase lock
-  rule tolerates. At P = 8 the longer FOE step lets CMA leave the plateau during the estimate. The
-  sequencer time-outs count cycles, so at P = 64 CPR_TO is 2^20 symbols and no restart comes within
-  the limit. In a scratch copy of the model an equalizer start that adds the inverse dispersion of
-  CD_TARGET to the matched filter brought all 32 model runs at +-1,000 ps/nm (seeds 309 to 324) to
-  TRACK within 207,296 symbols at P = 64. That start is not designed in the specification or the
-  RTL (`doc/verification.rst`, Results with the last RTL of this release). The eight runs at
-  0 ps/nm pass (worst 203,264 symbols), and +-500 ps/nm passes.
+- At P = 64 the campus build stalled in CPR at +-1,000 ps/nm with the matched-filter start,
+  because the convergence test took the CMA plateau for convergence. With the start from the
+  inverse dispersion of CD_TARGET all 24 runs of `target4_campus_p64` pass (worst first frame
+  210,048 symbols at +1,000 ps/nm, limit 2^18), and `top_campus_cd_p1000` and
+  `top_campus_cd_m1000` pass on the P = 64 harness with every LLR beat equal to the model. The
+  rest of `make test-p64` has not run with the change, and the campus build at P = 64 has not
+  been simulated with differential group delay.
 - The scan at P = 64 takes 1,182,912 to 1,184,832 symbols in state CD, as the reference model
   gives, and the scan runs reach their first frame within 1,400,384 symbols (limit 2^21). The
   metric window opens in the cycle after the swap acknowledge while the compensator output follows
