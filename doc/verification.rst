@@ -3576,7 +3576,8 @@ seeds 24 and 25). Both stalled in CPR in the same way until their limit of 390,1
 every unit boundary equal to the closed-loop model. The stall therefore follows the reference
 model at ``P`` = 64 and is not a fault of the RTL alone. ``top_campus_cd_p500`` and
 ``top_campus_cd_m500`` pass on this harness, with first frames after 202,112 and 200,960 symbols
-and 517 and 540 LLR beats equal to the model. The 16 runs are listed.
+and 517 and 540 LLR beats equal to the model. The 16 runs were listed. With the campus
+dispersion start they pass (see Campus dispersion start and rebuild).
 
 The stall was reproduced in the closed loop of the models at ``P`` = 64 without differential group
 delay (``bash dv/model/run_closed_loop.sh 1 1000 24 0 8000 0 64``, where the seventh argument is
