@@ -545,12 +545,11 @@ the violations left after each iteration of the detailed router.
        errors and squares and the sums over 32 symbols) is the largest module under it, and an
        engine holds 32 of them. It has 27,224 cells in ``syn/synth.sh`` and 32,747 in the
        synthesis step of the flow.
-     - Global routing only: 34,140 (1,158) with 909 hold buffers (see below)
-     - 422.2 at the slow corner after global routing, fast corner not reported
-     - 36.2 after global routing, the worst of both corners
-     - ``reset_cpr_bps_metric`` and ``test_cpr_bps_metric`` pass on the RTL and have not run on a
-       netlist.
-     - 37 min and 1.0 GB to global routing, no detailed routing
+     - 34,140 (1,158)
+     - 448.1, 1,037.6
+     - 47.3, 46.2
+     - ``reset_cpr_bps_metric`` and ``test_cpr_bps_metric`` pass on the routed netlist.
+     - 44 min, 10.3 GB, five iterations (6,460, 475, 212, 8 and 0 violations)
    * - ``sbr_ctl`` (default)
      - The whole unit (6,794 cells in synthesis).
      - 9,635 (1,164)
@@ -564,11 +563,10 @@ the violations left after each iteration of the detailed router.
        into its LLRs with the gain multiplies and the 16QAM distance arithmetic, and the unit
        has 8 lanes at P = 8 and 65 at P = 64.
      - 11,693 (596)
-     - 194.3, not recorded
+     - 194.3, 888.5
      - 24.0, 36.6
-     - ``reset_dmap_lane`` and ``test_dmap_lane`` pass on the RTL and have not run on a netlist
-       (see below).
-     - 1 h 32 min, memory and iterations not recorded
+     - ``reset_dmap_lane`` and ``test_dmap_lane`` pass on the routed netlist.
+     - 15 min, 5.1 GB, six iterations (2,126, 152, 51, 3, 3 and 0 violations)
    * - ``sbr_eq_group`` (``SBR_UNIT=eq SBR_TOP=sbr_eq_group SBR_PARAMS=``)
      - The equalizer has 1,038,134 cells at P = 8, and one filter of 15 taps (``sbr_eq_fir``)
        has 56,273. The piece is ``sbr_eq_fir`` with 4 taps, one group of eight complex products
@@ -668,18 +666,9 @@ layer, so the placement density and core utilization were kept. Detailed routing
 which 16 min in its first iteration, and peaked at 7.1 GB against the 9 GB reserved for it. ``make
 gate`` took 2 min.
 
-The ``sbr_cpr_bps_metric`` run of this working copy (``NUM_CORES=3``) went through synthesis,
-placement, clock tree synthesis and global routing in 37 min with a peak of 1.0 GB and no setup
-violation, and the repair after clock tree synthesis inserted 909 hold buffers. Its detailed
-routing did not start. The router of a layout of this size is given 10 GB on the shared machine,
-which was not free for 43 min after global routing. The run was then stopped, because detailed
-routing at this size takes about an hour (55 min for ``sbr_cdc_group``) and could not have
-finished in the time left for the run. The slack after global routing uses estimated parasitics,
-and ``syn/pnr/report.py`` fails the piece for its missing route and final reports.
-
-``sbr_cpr_bps_metric`` needs its detailed routing, which ``make pnr SBR_UNIT=cpr
-SBR_TOP=sbr_cpr_bps_metric SBR_PARAMS=`` resumes from the global routing result, and a ``make
-gate``.
+``sbr_cpr_bps_metric`` and ``sbr_dmap_lane`` were laid out with the RTL of this revision, one
+after the other beside simulations at a load average of 10 to 20 on 8 cores, with the flow command
+of ``make pnr``. The detailed router of ``sbr_cpr_bps_metric`` peaked at 10.3 GB.
 
 The front-end lane was first laid out whole (``sbr_fe_lane``, 38,387 cells in ``syn/synth.sh``),
 but the synthesis step of the flow counts 46,308 cells for it, over the limit as the flow counts
@@ -827,9 +816,7 @@ testbench has since been removed, because the generator is now tested at the top
 ``test_cdg`` replaces it for the gate-level check. ``sbr_cdg`` was laid out again in this working
 copy with ``NUM_CORES=2`` on a shared machine at a load average of about 11 on 8 cores. Its
 detailed routing took 27 min, and ``make gate`` took 11 s for both checks, with all 11 fills
-equal to the model. The netlists of the ``sbr_ctl`` and ``sbr_dmap_lane`` runs are not part of
-this working copy, so ``reset_dmap_lane`` and ``test_dmap_lane`` have run on the RTL only, and
-they need a new ``make pnr`` of the lane before ``make gate``.
+equal to the model. 
 
 Units at P = 64
 ~~~~~~~~~~~~~~~
