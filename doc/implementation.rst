@@ -821,6 +821,17 @@ with a model written from the unit's document, as listed below.
        the cordic steps of the frequency-estimator document, and angles of inputs of magnitude
        2^15 or more are also within the last step angle plus one LSB of truncation per step of
        ``atan2``.
+   * - ``test_ctl``
+     - The whole control unit at P = 8 metro through its ports. Every register of the map is read
+       after reset, every read-write register is written with all ones and all zeros and its
+       configuration outputs compared after each write, and read-only and unmapped addresses
+       must return SLVERR and keep their value. Byte lanes, the ignored address bits, the cycle
+       timing of one write and one read, a commit held pending without a grid with a second one
+       refused, and an immediate commit follow. The soft reset must last 16 cycles, restart on a
+       second write and raise ``irq`` with DP_RST_DONE. From ACQ_START with every unit status low,
+       SETTLE = 1 and TR_TO = 1, the restart, the CD entry pulse, the step limit of state CD, the
+       TR time-out, SEQ_INFO and ACQ_TIMEOUT on ``irq`` are checked to the cycle against the
+       control unit document.
 
 The former unit test of ``sbr_cdg`` passed on the netlist of an earlier run of the unit. That
 testbench has since been removed, because the generator is now tested at the top level only, and

@@ -295,7 +295,7 @@ module tb;
     end
   endtask
 
-  // port master, one access at a time, with the edge of its last address or data handshake
+  // port master, recording the edge of the last address or data handshake
   integer write_edge = -1;
   integer read_edge = -1;
 
@@ -394,7 +394,7 @@ module tb;
     end
   endtask
 
-  // register map at P = 8 metro: offset, access, reset value and writable bits
+  // register map at P = 8 metro
   reg [11:0] map_addr[0:63];
   reg [31:0] map_reset[0:63];
   reg [31:0] map_mask[0:63];
@@ -477,7 +477,7 @@ module tb;
     unmapped[11] = 12'hffc;
   end
 
-  // configuration registers as written, and the ports they drive
+  // configuration registers as written
   reg [31:0] image[0:1023];
   reg in_cd = 1'b0;
 
@@ -534,7 +534,7 @@ module tb;
     end
   endtask
 
-  // output watch: datapath resets, commit bus, sequencer pulses and levels, interrupt
+  // output watch
   reg watch = 1'b0;
   reg sequencing = 1'b0;
   reg dp_rst_last = 1'b0;
@@ -705,7 +705,7 @@ module tb;
     #0.5;
     for (i = 0; i < entries; i = i + 1) if (map_kind[i] == KIND_RW) image[map_addr[i]>>2] = map_reset[i];
 
-    // reset release: readies and dp_rst_n rise after edge 0, cmt_now in the first cycle after it
+    // reset release
     repeat (4) @(posedge clk);
     #0.3 rst_n = 1'b1;
     release_cycle = cycle;
@@ -722,7 +722,7 @@ module tb;
     check("irq after reset", irq, 1'b0);
     check_ports;
 
-    // one write: AW and W at edge n, register and BVALID after edge n + 1, BVALID held until BREADY
+    // one write with AW and W together
     s_axil_awaddr = ADDR_FE_SKEW_INT;
     s_axil_wdata = 32'h2519_0c01;
     s_axil_wstrb = 4'hf;
@@ -751,7 +751,7 @@ module tb;
     check("BVALID after BREADY", s_axil_bvalid, 1'b0);
     s_axil_bready = 1'b0;
 
-    // one read: AR at edge n, RVALID and RDATA after edge n + 1, held until RREADY
+    // one read
     s_axil_araddr = ADDR_FE_SKEW_INT;
     s_axil_arvalid = 1'b1;
     s_axil_rready = 1'b0;
@@ -775,7 +775,7 @@ module tb;
     s_axil_rready = 1'b0;
     write_rw("FE_SKEW_INT", ADDR_FE_SKEW_INT, 32'h0, 32'h3f3f_3f3f);
 
-    // every register: reset value, then all ones and all zeros
+    // register walk
     for (i = 0; i < entries; i = i + 1) begin
       expect_read($sformatf("%s after reset", map_name[i]), map_addr[i], map_reset[i]);
       case (map_kind[i])
@@ -805,7 +805,7 @@ module tb;
     end
     check_ports;
 
-    // address bits [1:0] are ignored, byte lanes are honoured
+    // address bits and byte lanes
     expect_read("ID at 0x003", 12'h003, 32'h5342_0100);
     axil_write(12'h012, 32'hffff_ffff, 4'b0100, resp);
     check("FE_SKEW_INT lane write response", resp, OKAY);
@@ -817,7 +817,7 @@ module tb;
     check_ports;
     write_rw("FE_SKEW_INT", ADDR_FE_SKEW_INT, 32'h0, 32'h3f3f_3f3f);
 
-    // CTRL: the read-write bits keep ones, every W1P bit reads 0 and ACQ_STOP beats ACQ_START
+    // CTRL, where ACQ_STOP beats ACQ_START
     expect_read("CTRL after reset", ADDR_CTRL, 32'h0);
     ovr_clears = 0;
     expect_write("CTRL", ADDR_CTRL, 32'hffff_ffff, OKAY);
@@ -837,7 +837,7 @@ module tb;
     expect_read("CTRL after zeros", ADDR_CTRL, 32'h0);
     check("irq with IRQ_ENABLE clear", irq_rises, 0);
 
-    // commit with no grid: the first is held pending, a second is refused
+    // commits without a grid
     write_rw("SHADOW", ADDR_SHADOW, 32'h0095_0b01, 32'h00ff_3f01);
     expect_write("first COMMIT", ADDR_COMMIT, 32'h0000_0064, OKAY);
     expect_read("CMT_STATUS with the commit pending", ADDR_CMT_STATUS, 32'h0001_0064);
@@ -850,7 +850,7 @@ module tb;
     write_rw("SHADOW", ADDR_SHADOW, ACTIVE_RESET, 32'h00ff_3f01);
     expect_read("IRQ_STATUS with the commit pending", ADDR_IRQ_STATUS, 32'h0);
 
-    // soft reset: 16 cycles from the end of the write cycle, DP_RST_DONE raises irq when enabled
+    // soft reset and DP_RST_DONE
     expect_write("IRQ_ENABLE", ADDR_IRQ_ENABLE, IRQ_DP_RST_DONE, OKAY);
     irq_before = irq_rises;
     expect_write("CTRL SOFT_RST", ADDR_CTRL, CTRL_IRQ_EN | CTRL_SOFT_RST, OKAY);
@@ -872,7 +872,7 @@ module tb;
     expect_read("IRQ_STATUS after clearing", ADDR_IRQ_STATUS, 32'h0);
     expect_read("CMT_STATUS after the soft reset", ADDR_CMT_STATUS, 32'h0001_0064);
 
-    // a second SOFT_RST while dp_rst_n is low restarts the 16 cycles
+    // soft reset retrigger
     expect_write("CTRL SOFT_RST", ADDR_CTRL, CTRL_IRQ_EN | CTRL_SOFT_RST, OKAY);
     soft_edge = write_edge;
     expect_write("CTRL SOFT_RST again", ADDR_CTRL, CTRL_IRQ_EN | CTRL_SOFT_RST, OKAY);
@@ -882,7 +882,7 @@ module tb;
     check("retriggered soft reset end", dp_rst_rise, retrigger_edge + 1 + DP_RST_CYCLES);
     expect_write("IRQ_STATUS", ADDR_IRQ_STATUS, 32'hffff_ffff, OKAY);
 
-    // sequencer: SETTLE = 1 and TR_TO = 1 time unit, every unit status low, no data gap
+    // sequencer with SETTLE = 1 and TR_TO = 1
     write_rw("SEQ_TO0", ADDR_SEQ_TO0, {16'd256, 16'd1}, 32'hffff_ffff);
     write_rw("SEQ_TO1", ADDR_SEQ_TO1, {16'd1, 16'd2048}, 32'hffff_ffff);
     expect_write("IRQ_ENABLE", ADDR_IRQ_ENABLE, IRQ_ACQ_RESTART, OKAY);
@@ -904,7 +904,7 @@ module tb;
     expect_write("IRQ_ENABLE", ADDR_IRQ_ENABLE, IRQ_ACQ_TIMEOUT, OKAY);
     check("seq_tr_en in SETTLE", seq_tr_en, 1'b0);
 
-    // SETTLE x U cycles after the gap, then CD with its load pulse and the step limit at 0
+    // SETTLE and CD
     `WAIT_FOR("CD entry", 400, cd_loads >= 1)
     cd_entry = cd_load_at[0];
     check("CD entry after ACQ_START", cd_entry, restart_cycle + 1 + RESTART_GAP + U + 1);
@@ -916,7 +916,7 @@ module tb;
     check("seq_cd_load pulses in CD", cd_loads, 1);
     expect_read("STATUS in TR", ADDR_STATUS, STATE_TR);
 
-    // TR times out after TR_TO x U cycles and restarts from SETTLE with cause 4
+    // TR time-out
     irq_before = irq_rises;
     `WAIT_FOR("TR time-out", 400, tr_en_falls >= 1)
     timeout_cycle = tr_en_fall - 1;
@@ -928,7 +928,7 @@ module tb;
                 {16'd2, 4'd0, STATE_SETTLE, STATE_TR, CAUSE_TIMEOUT});
     expect_read("IRQ_STATUS after the time-out", ADDR_IRQ_STATUS, IRQ_ACQ_RESTART | IRQ_ACQ_TIMEOUT);
 
-    // the second pass through SETTLE and CD keeps the same timing
+    // second pass
     `WAIT_FOR("second CD entry", 400, cd_loads >= 2)
     check("CD entry after the time-out", cd_load_at[1], timeout_cycle + 1 + RESTART_GAP + U + 1);
     `WAIT_FOR("second TR entry", 40, tr_en_rises >= 2)
@@ -937,7 +937,7 @@ module tb;
     $display("ACQ_START write cycle %0d, restart %0d, CD %0d, TR %0d, time-out %0d, CD again %0d",
              start_edge, restart_cycle, cd_entry, tr_entry, timeout_cycle, cd_load_at[1]);
 
-    // ACQ_STOP returns to IDLE at once and records nothing
+    // stop
     expect_write("CTRL ACQ_STOP", ADDR_CTRL, CTRL_IRQ_EN | CTRL_ACQ_STOP, OKAY);
     repeat (2) @(negedge clk);
     check("seq_tr_en after ACQ_STOP", seq_tr_en, 1'b0);
@@ -946,7 +946,7 @@ module tb;
     sequencing = 1'b0;
     expect_write("IRQ_STATUS", ADDR_IRQ_STATUS, 32'hffff_ffff, OKAY);
 
-    // an immediate commit without a grid replaces the pending one, loads SHADOW and restarts
+    // immediate commit over the pending one
     write_rw("SHADOW", ADDR_SHADOW, 32'h0095_0b01, 32'h00ff_3f01);
     active_want = {1'b1, 6'd11, 4'd5, 4'd9};
     sequencing = 1'b1;
