@@ -551,13 +551,12 @@ the violations left after each iteration of the detailed router.
      - ``reset_cpr_bps_metric`` and ``test_cpr_bps_metric`` pass on the routed netlist.
      - 44 min, 10.3 GB, five iterations (6,460, 475, 212, 8 and 0 violations)
    * - ``sbr_ctl`` (default)
-     - The whole unit (6,794 cells in synthesis).
-     - 9,635 (1,164)
-     - 688.5, not recorded
-     - 18.9, 29.9
-     - The reset and register-port check passes. The unit test reads internal signals of the
-       design and does not run on a netlist.
-     - About 1 h, memory and iterations not recorded
+     - The whole unit (7,560 cells in the synthesis step of the flow).
+     - 10,258 (1,202)
+     - 666.2, 758.4
+     - 15.3, 31.4
+     - ``reset_ctl`` and ``test_ctl`` pass on the routed netlist.
+     - 20 min, 5.1 GB, four iterations (2,055, 222, 91 and 0 violations)
    * - ``sbr_dmap_lane`` (``SBR_UNIT=dmap SBR_TOP=sbr_dmap_lane SBR_PARAMS=``)
      - The demapper has 124,900 cells at P = 8. The lane turns one symbol of each polarization
        into its LLRs with the gain multiplies and the 16QAM distance arithmetic, and the unit
@@ -635,11 +634,7 @@ the violations left after each iteration of the detailed router.
      - 1 h 49 min, 3.7 GB, four iterations (1,107, 104, 61 and 0 violations)
 
 Every finished run in the table routed every net with no DRC violation left after the last
-iteration of the detailed router, and its antenna check listed no violation. The ``sbr_ctl`` run
-was made on the control unit with its ambiguity fields and campus register rule, before the settle
-time was made tolerant of single no-data cycles (a change of the sequencer and monitor only) and
-before ``cmt_valid`` was masked with ``grid_valid`` and ``dp_rst_n`` (one gate at the output of
-the commit block). The setup slack at the fast corner was not kept for the earlier runs.
+iteration of the detailed router, and its antenna check listed no violation. The setup slack at the fast corner was not kept for the earlier runs.
 
 ``sbr_fs_lane`` was run again from the start, because the earlier run, stopped in detailed
 routing by the out-of-memory killer, had left no work folder in this working copy, and
@@ -746,8 +741,7 @@ unmapped address through the AXI4-Lite port. The second runs the piece's own tes
 (``dv/gate/test_<piece>.sv``) or, for a whole unit, the unit's testbench (``dv/unit/<unit>_p8``)
 where that testbench uses the ports only, and reports NOT RUN otherwise. Given ``rtl`` as its
 second argument, ``syn/pnr/gate.sh`` runs the same checks on the RTL of the unit folder and of
-``syn/pnr/pieces``. There the reset check and the own test of every piece in the table pass,
-and for ``sbr_ctl`` the reset and register-port check. Every test of a piece compares each output
+``syn/pnr/pieces``. There the reset check and the own test of every piece in the table pass. Every test of a piece compares each output
 with a model written from the unit's document, as listed below.
 
 .. list-table::
