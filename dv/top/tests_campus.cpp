@@ -363,7 +363,7 @@ int campus_registers_test(int argc, char **argv, const std::string &name) {
       {kScanStep, 0xffffffff, 0, 0, false},
       {reg::kSeqTo0, 0xffff0000, 0x0000ffff, 4, false},
       {kSeqTo1, 0x0000ffff, 0xffff0000, 32u << 16, false},
-      {reg::kIrqEnable, 1u << 11, 0x37ff, 0, false},
+      {reg::kIrqEnable, 1u << 11, 0x77ff, 0, false},
       {reg::kMonCd, 0xffffffff, 0, 0, true},
       {reg::kCntSwap, 0xffffffff, 0, 0, true},
   };
