@@ -533,12 +533,12 @@ the violations left after each iteration of the detailed router.
      - ``reset_cdc_group`` and ``test_cdc_group`` pass on the routed netlist.
      - 1 h 26 min, 7.1 GB, six iterations (2,554, 191, 82, 2, 2 and 0 violations)
    * - ``sbr_cdg`` (``SBR_UNIT=cdg``)
-     - The whole unit (4,435 cells in synthesis and 7,516 in the synthesis step of the flow).
-     - 8,172 (469)
-     - 525.3, 1,048.5
-     - 18.4, 26.3
+     - The whole unit (7,238 cells in the synthesis step of the flow).
+     - 7,864 (477)
+     - 544.6, 1,052.7
+     - 11.2, 28.0
      - ``reset_cdg`` and ``test_cdg`` pass on the routed netlist.
-     - 41 min, 2.8 GB, four iterations (2,007, 245, 187 and 0 violations)
+     - 10 min, 4.2 GB, six iterations (1,909, 155, 100, 2, 2 and 0 violations)
    * - ``sbr_cpr_bps_metric`` (``SBR_UNIT=cpr SBR_TOP=sbr_cpr_bps_metric SBR_PARAMS=``)
      - Carrier phase has 1,611,538 cells at P = 8. A test phase of the search with its rotation
        has 41,973 cells and is over the limit. The window metric of one test phase (64 level
@@ -816,12 +816,8 @@ with a model written from the unit's document, as listed below.
        TR time-out, SEQ_INFO and ACQ_TIMEOUT on ``irq`` are checked to the cycle against the
        control unit document.
 
-The former unit test of ``sbr_cdg`` passed on the netlist of an earlier run of the unit. That
-testbench has since been removed, because the generator is now tested at the top level only, and
-``test_cdg`` replaces it for the gate-level check. ``sbr_cdg`` was laid out again in this working
-copy with ``NUM_CORES=2`` on a shared machine at a load average of about 11 on 8 cores. Its
-detailed routing took 27 min, and ``make gate`` took 11 s for both checks, with all 11 fills
-equal to the model. 
+``sbr_cdg`` and ``sbr_ctl`` were laid out again on this revision, with the settle time of the
+scan window and with the sequencer time unit and the low-SNR condition.
 
 Units at P = 64
 ~~~~~~~~~~~~~~~
