@@ -31,18 +31,21 @@ one 480 MHz core clock in ASAP7 and is parameterized by the number of symbols pe
   and cubic Farrow interpolator with an elastic buffer that emits `P + 1`-symbol beats tagged with a
   32-bit symbol index.
 - 2x2 T/2-spaced butterfly equalizer (15 taps metro, 31 campus on a tap grid twice as fine) with
-  block CMA and decision-directed adaptation (RDE selectable), a matched-filter start, an
-  acquisition and a tracking step (two shifts faster for DP-16QAM, one in campus), gain
-  correction of the decision-directed error, rollback, singularity recovery and a tap shift that
-  aligns the two polarizations.
+  block CMA and decision-directed adaptation (RDE selectable), a matched-filter start (in campus
+  combined with the inverse dispersion of CD_TARGET), an acquisition and a tracking step (two
+  shifts faster for DP-16QAM, one in campus), gain correction of the decision-directed error,
+  rollback, singularity recovery (in campus a rebuild of the Y filters that keeps the dispersion)
+  and a tap shift that aligns the two polarizations.
 - Fourth-power coarse frequency estimate with fine tracking, two-stage blind phase search over the
   summed metrics of both polarizations with unwrap
   and pilot-aided slip correction, training-based frame sync with frame-number read, and a max-log
   demapper with noise-variance scaling.
 - Control: AXI4-Lite registers, frame-scheduled commits of modulation, tap count and step sizes,
-  an acquisition sequencer, monitors, the ambiguity state of the link (FS_STATUS), a datapath soft
-  reset and interrupts. In campus the dispersion step and scan fields read zero and ignore writes,
-  and CD_TARGET sets the lag of the timing clock-tone detector.
+  an acquisition sequencer with its times in units of 2,048 symbols at every `P`, a low-SNR health
+  condition in TRACK that raises an interrupt and can restart acquisition, monitors, the ambiguity
+  state of the link (FS_STATUS), a datapath soft reset and interrupts. In campus the dispersion
+  step and scan fields read zero and ignore writes, and CD_TARGET sets the lag of the timing
+  clock-tone detector and the equalizer start.
 
 The specification is in `doc/`: `interface.rst` (ports, resets, latency), `registers.rst`
 (register map), `frame.rst` (frame format), `units/*.rst` (each unit bit-exactly),
