@@ -1106,10 +1106,51 @@ shortest settle time that keeps them clean.
      - pass, 32 updates in each of the 59 windows, none from another bank, the first 189 to 197
        cycles after the acknowledge
    * - Window from the acknowledge, P = 64
-     - none
-     - not run at the top level, because only one P = 64 harness build fitted in the time
-       available, and it was spent on the RTL with the settle time. The closed-loop model with
-       that window at P = 64 counts 80 of 256 updates from the previous bank
+     - ``top_p64_acq_scan_cd1200_s1``
+     - fail, 531 of the 1,888 counted updates read words of the previous bank (the last 72 cycles
+       after an acknowledge, the first clean one 80 cycles after it), first frame after 1,400,384
+       symbols. The closed-loop model with that window counts 80 of 256 updates from the previous
+       bank
+   * - Settle time, P = 64
+     - ``top_p64_acq_scan_cd<D>_s1`` and ``_s2`` of ``target4_p64``
+     - pass, 32 updates in each of the 59 windows, none from another bank, the first 74 to 81
+       cycles after the acknowledge. See Results with the settle time of the scan window
+
+Results with the settle time of the scan window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The metro harness at ``P`` = 64 was built from the RTL with the settle time of the scan window
+(verilated and compiled in 658 s). Seeds 1 and 2 of the three scan points of ``target4_p64`` ran
+two at a time, each in 389 to 417 s. Seeds 3 to 8 of the scan points and the runs with known
+dispersion have not run on this RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point (DP-QPSK at 12 dB)
+     - Seed 1, first frame (symbols)
+     - Seed 2, first frame (symbols)
+     - Chosen (ps/nm)
+   * - -3,700 ps/nm
+     - 1,651,584
+     - 1,653,056
+     - -3,810 and -3,640
+   * - +1,200 ps/nm
+     - 1,658,432
+     - 1,651,520
+     - 1,290 in both
+   * - +4,900 ps/nm
+     - 1,644,672
+     - 1,645,696
+     - 4,860 in both
+
+All six pass. The worst run (+1,200 ps/nm, seed 1) reaches its first frame after 1,658,432 symbols,
+below the 1,661,184 derived in the generator document, and keeps 438,720 symbols of the 2^21-symbol
+limit. State CD lasted 1,444,352 to 1,445,824 symbols, which agrees
+with the 1,444,608 symbols of ``cdg_scan_budget`` to within the two polls of 1,024 symbols that
+bound it. The
+scan chose the second nearest candidate at -3,700 ps/nm with seed 1 (110 ps/nm off) and at
++1,200 ps/nm with both seeds (90 ps/nm off), inside the one step that MON_CD.SCAN_BEST allows.
 
 Campus build
 ------------

@@ -133,7 +133,7 @@ All figures are from the P = 8 metro build in simulation unless a row says other
 | Campus dispersion 0, +-500 and +-1,000 ps/nm | first frame after 138,648 to 182,872 symbols (limit 2^18), every LLR beat equal to the model | `make test` (`top_campus_cd_p500`, `top_campus_cd_p1000`), `make test-campus` |
 | Campus at +-1,000 ps/nm with 2.5 symbols of differential group delay (lag 15), seven seeds | timing locked on the determinant detector in all seven, four acquire within 2^18 symbols (first frame after 156,208 to 249,152 symbols) with every LLR beat equal to the model, three miss (listed) and reach their first frame after 428,152 to 444,168 symbols in a longer window | `make test-campus` (`top_campus_cd_dgd_*`, each run alone with `dv/top/run_top.sh --one`) |
 | Top level at P = 64, metro | on this release's RTL before the carrier-phase, compensator and timing-register changes, and again on the final RTL with the same results (39 passed and 1 failed in 185 s): ten units equal to the model over 14,000 cycles at 0 and +-200 ppm, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.155 dB and DP-16QAM 0.191 dB over 8 frames, +-200 ppm pass, worst first frame 232,064 symbols (`top_p64_acquisition`), `top_p64_loops_m200` passes and `top_p64_loops_p200` fails on a timing pull-in of 19,008 symbols against 2^14 (listed), 39 passed and 1 failed in 154 s at four jobs. The harness build, verilated and compiled in two steps, took 32 minutes with a peak of 7.6 GB in Verilator | `make test-p64` (metro part, run as `HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh metro` on the harness of `VARIANT=metro P=64 bash dv/top/run_top.sh --build-only`) |
-| Target 4 at P = 64, metro | on this release's RTL before the carrier-phase, compensator and timing-register changes all 104 runs of `target4_p64` pass. On the final RTL seed 1 of each of the 13 points passes with the same worst counts (236,480 and 1,400,384 symbols); seeds 2 to 8 have not run on it. Seeds 1 to 8 of the ten known-dispersion points (80 runs): worst 236,480 symbols (limit 2^18, DP-QPSK at 0 ps/nm). Seeds 1 to 8 of the scan at -3,700, +1,200 and +4,900 ps/nm (24 runs): worst 1,400,384 symbols (limit 2^21), the scan choosing the nearest candidate or, at +1,200 ps/nm with seven seeds, its neighbour | `HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh target4_p64`, the P = 64 metro part of `make target4` |
+| Target 4 at P = 64, metro | on this release's RTL before the carrier-phase, compensator and timing-register changes all 104 runs of `target4_p64` pass. On the final RTL seed 1 of each of the 13 points passes with the same worst counts (236,480 and 1,400,384 symbols); seeds 2 to 8 have not run on it. Seeds 1 to 8 of the ten known-dispersion points (80 runs): worst 236,480 symbols (limit 2^18, DP-QPSK at 0 ps/nm). Seeds 1 to 8 of the scan at -3,700, +1,200 and +4,900 ps/nm (24 runs): worst 1,400,384 symbols (limit 2^21), the scan choosing the nearest candidate or, at +1,200 ps/nm with seven seeds, its neighbour. With the settle time of the scan window, seeds 1 and 2 of the three scan points (6 runs) pass with every counted tone update from the candidate's bank: worst 1,658,432 symbols, MON_CD.SCAN_BEST within one scan step; the other runs of the group have not run on that RTL | `HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh target4_p64`, the P = 64 metro part of `make target4` |
 | Top level and target 4 at P = 64, campus | on this release's RTL before the carrier-phase and timing-register changes, and for the campus part of `make test-p64` and seeds 1 and 2 at 0 ps/nm also on the final RTL with the same results: eight units equal to the model over 14,000 cycles at 0 and +-200 ppm, the LLR chain equal for DP-QPSK, DP-16QAM and +200 ppm, DP-QPSK 0.106 dB and DP-16QAM 0.184 dB over 8 frames, +-200 ppm pass, worst first frame 210,112 symbols (`top_campus_p64_acquisition`, off the known failures), 32 passed. `target4_campus_p64`: 8 of 8 runs at 0 ps/nm pass (worst 203,264 symbols, limit 2^18), and all 16 runs at +-1,000 ps/nm stall in CPR (listed). The harness build took about 15 minutes with a peak of 2.6 GB | `HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh campus` (campus part of `make test-p64`), `HARNESS_STATUS=0 CONTROL_JOBS=4 bash dv/top/run_control.sh target4_campus_p64` (`make target4`) |
 | Latency, ADC to LLR port | metro 219 to 220 cycles (limit 217 to 222), campus 113 to 114 cycles (limit 110 to 115) | `make test` (`top_latency`, `top_campus_latency`) |
 | Line and branch coverage and the cover points of the test plan | every unit at 91.0 % of lines or more and 90.5 % of branches or more (goal 90 %; the lowest is `sbr_cpr`, all RTL 97.9 % of lines and 96.4 % of branches), the units with a testbench from their P = 8 unit tests and the other six and `rtl/common` from the metro top-level harness; 24 of 25 cover points hit, the last listed below | `.ci/run` (`COVERAGE=1 make test`, `make coverage-report`) |
@@ -182,12 +182,14 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   TRACK within 207,296 symbols at P = 64. That start is not designed in the specification or the
   RTL (`doc/verification.rst`, Results with the last RTL of this release). The eight runs at
   0 ps/nm pass (worst 203,264 symbols), and +-500 ps/nm passes.
-- The scan at P = 64 takes 1,182,912 to 1,184,832 symbols in state CD, as the reference model
-  gives, and the scan runs reach their first frame within 1,400,384 symbols (limit 2^21). The
-  metric window opens in the cycle after the swap acknowledge while the compensator output follows
-  the swap by 89 cycles at P = 64, so the first third of each window still carries the previous
-  candidate. With noise the scan chose the second nearest candidate at +1,200 ps/nm (1,290 against
-  1,120 ps/nm) with seven of eight seeds, which the test allows. At P = 64 the reset settle time
+- The scan at P = 64 opens each metric window 74 cycles after the swap acknowledge, so that it
+  counts only tone updates from compensator blocks of its candidate's bank, which the scan runs
+  check update by update. It then takes 1,444,352 to 1,445,824 symbols in state CD, as the
+  generator model gives, and seeds 1 and 2 of the scan points of `target4_p64` reach their first
+  frame within 1,658,432 symbols (limit 2^21). Seeds 3 to 8 and the known-dispersion runs of
+  `target4_p64` have not run with the settle time. The scan chose the second nearest candidate at
+  +1,200 ps/nm (1,290 against 1,120 ps/nm) with both seeds and at -3,700 ps/nm (-3,810 against
+  -3,640) with seed 1, inside the one scan step that MON_CD.SCAN_BEST allows. At P = 64 the reset settle time
   (SETTLE, 1,024 cycles) takes 2^16 symbols against 2^14 in the acquisition plan, and the worst
   known-dispersion acquisition of the metro build keeps 25,664 symbols of margin (seeds 1 to 8).
   Target 1 at P = 64 has run only on the metro build and only before the frame-sync and sequencer
