@@ -489,6 +489,20 @@ module tb;
     $display("rollbacks next to a singularity: %0d rollbacks, %0d events in all", total_rollbacks, total_events);
   endtask
 
+  // every row of both tables with both signs, through a start and a requested rebuild
+  task automatic run_tables();
+    for (int row = 0; row < 32; row++)
+      for (int sign = 0; sign < 2; sign++) begin
+        start(sign ? -32 * row : 32 * row, 0);
+        run(rnd(30, 80));
+        request(-8);
+        step();
+        while (req_hold) step();
+        run(LR + 20);
+      end
+    $display("table rows: 32 rows, both signs, each through a start and a rebuild");
+  endtask
+
   // everything at random
   task automatic run_random(input int ncycles);
     start(pick_cd(), 0);
@@ -532,6 +546,7 @@ module tb;
     run_requested();
     run_detected();
     run_adjacent();
+    run_tables();
     run_random(RANDOM_CYCLES);
     collect();
     $display("events %0d, rebuilds written %0d, abandoned %0d, rollbacks %0d, periods not judged %0d",
