@@ -26,7 +26,9 @@ import theory  # noqa: E402
 TARGET = 1e-2
 OFFSETS = (-0.5, -0.25, 0.0, 0.25, 0.5)
 SEEDS = {0: 3, 1: 4}
-COMBINED = ("+cd=5000", "+linewidth=200e3", "+freq=2e9", "+ppm=200", "+sop=50e3")
+# dispersion at the range edge of the variant, then the other impairments of target 2
+CD_EDGE = {"metro": 5000, "campus": 1000}
+IMPAIRMENTS = ("+linewidth=200e3", "+freq=2e9", "+ppm=200", "+sop=50e3")
 NAMES = {0: "DP-QPSK", 1: "DP-16QAM"}
 TAGS = {0: "qpsk", 1: "16qam"}
 
@@ -171,6 +173,8 @@ def target2(args, top):
     work = os.path.join(top, "target2")
     os.makedirs(work, exist_ok=True)
     mod = 1
+    cd = CD_EDGE[os.environ.get("VARIANT", "metro")]
+    combined = (f"+cd={cd}",) + IMPAIRMENTS
     ref = theory.esn0_at(mod, TARGET)
     tasks = []
     for off in OFFSETS:
@@ -179,7 +183,7 @@ def target2(args, top):
         record = os.path.join(work, name + "_awgn")
 
         def rtl_job(esn0=esn0, name=name):
-            return simulate(top, name, mod, esn0, args.frames, COMBINED)
+            return simulate(top, name, mod, esn0, args.frames, combined)
 
         def float_job(esn0=esn0, name=name, record=record):
             simulate(top, name + "_awgn", mod, esn0, args.frames, (), record=record, record_only=True)
@@ -190,7 +194,7 @@ def target2(args, top):
     results = run_points(top, args.jobs, tasks)
 
     points = sorted({k[1] for k in results})
-    print(f"{NAMES[mod]} with dispersion 5,000 ps/nm (loaded), 200 kHz linewidth, 2 GHz offset, 200 ppm, "
+    print(f"{NAMES[mod]} with dispersion {cd:,} ps/nm (loaded), 200 kHz linewidth, 2 GHz offset, 200 ppm, "
           f"50 krad/s SOP rotation, {args.frames} frames per point")
     print("  Es/N0 dB   RTL BER     float AWGN  RTL-theory  RTL-float  wall s")
     rtl_ber, flt_ber = [], []
