@@ -360,7 +360,8 @@ Observed run_link(const Link &link, const Options &o, int argc, char **argv) {
 std::string check_monitors(const Link &link, const Observed &seen, const Options &o) {
   char buf[200];
   const ChannelConfig &cfg = link.channel;
-  if (cfg.cd_on) {
+  // campus has no compensator, and MON_CD reads zero there by the register map's campus rule
+  if (cfg.cd_on && !kCampus) {
     const int current = static_cast<int16_t>(seen.mon_cd & 0xffff);
     if (current != static_cast<int>(std::lround(cfg.cd_ps_nm))) {
       std::snprintf(buf, sizeof buf, "MON_CD reads %d ps/nm, loaded %.0f", current, cfg.cd_ps_nm);
