@@ -871,10 +871,10 @@ again, because the shared memory was taken by other runs (``sbr_fe`` was started
      - 2.0 GB
      - by pass with ``SBR_MODELS``, see ``sbr_cdc`` below
    * - ``sbr_cdg`` (metro)
-     - 4,843
-     - 469
-     - 349.4
-     - 17 s
+     - 4,863
+     - 476
+     - 387.6
+     - 9 s
      - 0.15 GB
      - ``SBR_UNITS=cdg``
    * - ``sbr_tr`` (metro)
@@ -955,28 +955,34 @@ again, because the shared memory was taken by other runs (``sbr_fe`` was started
      - 1.05 GB
      - ``SBR_UNITS=dmap``
    * - ``sbr_ctl`` (metro)
-     - 7,067
-     - 1,158
-     - 483.8
-     - 60 s
+     - 7,553
+     - 1,196
+     - 407.8
+     - 29 s
      - 0.16 GB
      - ``SBR_UNITS=ctl``
    * - ``sbr_ctl`` (campus)
-     - 6,580
-     - 1,026
-     - 483.8
-     - 59 s
+     - 6,931
+     - 1,064
+     - 461.5
+     - 28 s
      - 0.16 GB
      - ``SBR_UNITS=ctl``
 
 In this revision the worst path of ``sbr_foe`` runs from register to register inside the
 fourth-power multiplier class ``sbr_cmul_v1``, from ``b_re_s1`` to ``rr_s2`` (424.2 ps), and the
-unit top keeps 436.8 ps from the input ``ctl_foe_fine_shift`` with its budget. ``sbr_cdg`` has its
-worst path from the input ``tr_tone_mag`` to the metric register (349.4 ps with the input budget,
-533.4 ps from register to register), and ``sbr_ctl`` from the input ``grid_start`` into the frame
-counter (483.8 ps with the budget, 955.0 ps from register to register in metro). Both builds of
-``sbr_fs`` have their worst path inside the frame-number reader ``sbr_fs_frnum``, from
-``number_r4`` to ``codeword`` (276.2 ps), and the unit top keeps 494.9 ps (metro) and 523.3 ps
+unit top keeps 436.8 ps from the input ``ctl_foe_fine_shift`` with its budget. The rows of
+``sbr_cdg`` and ``sbr_ctl`` come from the RTL with the settle counter before the scan window, the
+sequencer times as shifts and the low-SNR health condition. ``sbr_cdg`` has its worst path from the
+input ``tr_tone_mag`` to the metric register (387.6 ps with the input budget, 581.6 ps from register
+to register). In metro ``sbr_ctl`` has its worst path from the input ``grid_valid`` through the
+commit request (``req_valid``) of ``sbr_ctl_regs`` into the immediate restart of ``sbr_ctl_seq``
+(407.8 ps with the budget). Its worst register-to-register path, and the worst path of the campus
+build, is the low-SNR restart. It runs from the offset register of ``sbr_ctl_frame`` through the
+frame-number add and compare that raise ``frm_tick``, the frame count compare of ``sbr_ctl_mon``
+and the fault priority of ``sbr_ctl_seq`` into its restart counter (431.8 ps in metro, 461.5 ps in
+campus). Both builds of ``sbr_fs`` have their worst path inside the frame-number reader
+``sbr_fs_frnum``, from ``number_r4`` to ``codeword`` (276.2 ps), and the unit top keeps 494.9 ps (metro) and 523.3 ps
 (campus). The worst setup slack of
 ``sbr_eq`` is on the tap bus from the tap registers in the unit top to the 130 filters, where each
 tap bit drives 66 loads (540.7 ps). The filter class ``sbr_eq_fir`` keeps 53.8 ps on its own with the
