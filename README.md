@@ -123,6 +123,7 @@ P = 8 computing exactly as before apart from the blind scan.
 | Target 1, campus (earlier revision) | DP-QPSK 0.107 dB and 0.040 dB; DP-16QAM 0.172 dB and 0.095 dB | `VARIANT=campus make target1` |
 | Target 1, metro at P = 64 (earlier revision) | DP-QPSK 0.117 dB and 0.036 dB; DP-16QAM 0.141 dB and 0.048 dB | `P=64 python3 dv/float/targets.py target1` |
 | Target 2, metro (earlier revision) | 0.342 dB from the float receiver's AWGN result (target 0.5 dB) | `make target2` |
+| Target 2, campus, 1,000 ps/nm with the other impairments | 0.524 dB at P = 8 and 0.592 dB at P = 64 (target 0.5 dB, both listed) | `VARIANT=campus make target2` |
 | Target 3 | modulation switches, tap-count and step-size commits and stepped dispersion changes under traffic: no lost, repeated or shifted symbol, no slip, metro and campus | `make target3`, `make test` |
 | Dispersion swept over +-5,000 ps/nm under traffic (earlier revision) | 200 steps each way, grid held, no error or slip | `make sweep` |
 | Target 4, metro at P = 8 | worst 144,808 symbols with known dispersion (limit 2^18, earlier revision); with the scan 1,204,288 (limit 2^21), every tone update of a window from its candidate's bank, MON_CD.SCAN_BEST within one scan step | `make target4` |
@@ -139,22 +140,25 @@ P = 8 computing exactly as before apart from the blind scan.
 | Mutants, 30 one-line faults | 24 killed, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Lint and elaboration | clean on the four builds (P = 64 elaboration unit by unit, `sbr_cdc` 3.9 minutes and 9.2 GB); no register bit that never changes unless waived with a reason | `make lint`, `make elab`, `make elab-full` |
 | Layout at P = 8, eleven pieces | every net routed, no DRC or antenna violation, positive setup and hold slack at both corners, both gate checks on the routed netlist; the pieces and figures are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
-| Synthesis at P = 64, 480 MHz, slow corner (earlier revision) | met by every unit timed (table in `doc/implementation.rst`); campus `sbr_tr` is not timed as a unit (listed) | `make synth` |
+| Synthesis at P = 64, 480 MHz, slow corner | met by every unit timed (table in `doc/implementation.rst`), `sbr_ctl` (407.8 ps metro, 461.5 ps campus) and `sbr_cdg` (387.6 ps) on this revision and the others on earlier ones; campus `sbr_tr` is not timed as a unit (listed) | `make synth` |
 | CI on a clean clone | with an empty home folder and a warm compiler cache: lint, elaboration, formal, tests (245 passed, 2 known failures), coverage and mutants pass, 1,566 s in all; the coverage report was run again after the table walk was added to `eqa_campus_p8` | `.ci/run` |
 
 ## Known issues
 
 Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test` as known failures.
 
+- Campus misses target 2: 0.524 dB at P = 8 and 0.592 dB at P = 64 against 0.5 dB
+  (`VARIANT=campus make target2`, at P = 64 on the P = 64 harness). Its DP-16QAM tracking step of 9
+  lags a 50 krad/s rotation twice as far as the metro step of 8, which is the likely cause, and at
+  P = 64 the loop delay spans eight times more symbols. No change has been tried.
 - The 16-frame campus AWGN runs `top_campus_awgn_qpsk` (0.222 dB) and `top_campus_awgn_16qam`
-  (0.282 dB) miss their 0.2 dB limit while the taps still relax after acquisition. Target 2 has not
-  been measured on the campus build.
+  (0.282 dB) miss their 0.2 dB limit while the taps still relax after acquisition.
 - The joint phase search leaves each output up to half a coarse step off when the phase difference
   of the outputs moves against the tracked offset (review row R2). DP-16QAM at 13.9 dB loses
   1.006 dB for a quarter turn of Y in 4 frames (`top_phase_move_16qam`) and 0.121 dB for a ramp of
   1/64 turn per frame (`top_phase_ramp_16qam`), against 0.05 dB, with no slip.
 - Timing pull-in at P = 64 exceeds the 2^14 symbols of the acquisition plan in 10 of 1,440 model
-  runs (slowest 26,496 symbols), and `top_p64_loops_p200` locks after 19,008 symbols.
+  runs (slowest 26,496 symbols), and `top_p64_loops_p200` locks after 18,752 symbols.
 - Campus at +-1,000 ps/nm with 2.5 symbols of DGD: after a timing time-out one closed-loop model
   run reaches TRACK after 262,800 symbols (seed 24) and one harness run gives its first frame after
   314,992 (seed 44), over 2^18.
@@ -164,9 +168,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - In metro a tap-count change that becomes active in the cycle of a singularity leaves the outer X
   taps of the loaded set non-zero for one load, where the reference model zeroes them. No test
   reaches that cycle, and the equalizer masks inactive taps itself.
-- The changes of this revision to the control unit, the coefficient generator, the campus
-  adaptation and the front-end lane have no P = 64 synthesis figure; the campus rebuild engine
-  meets 480 MHz alone at P = 8 (353.0 ps). Campus `sbr_tr` at P = 64 is not timed as a unit
+- The campus adaptation and the front-end lane of this revision have no P = 64 synthesis figure.
+  The campus rebuild engine, whose structure does not depend on P, meets 480 MHz alone (353.0 ps). Campus `sbr_tr` at P = 64 is not timed as a unit
   (`sbr_tr_lag` alone fails its input budget by 91.5 ps), and `sbr_cdc` is timed by pass, with six
   twiddle classes over the slew limit by up to 69.0 ps before layout.
 - The synthesized netlists of the units have not run in the top-level test. Gate-level checks
