@@ -4457,6 +4457,58 @@ of every beat with the gains of the run. The timing checker runs in ``tr_p64``, 
 The SLVERR answer to a second commit in the register file is not proved. It is checked in
 simulation by ``a_one_commit`` and the cover point ``commit_refused``.
 
+Results of this revision at P = 64 and for the campus targets
+-------------------------------------------------------------
+
+The harnesses at ``P`` = 64 were built from this revision, which adds the sequencer time unit of
+2,048 symbols and the low-SNR condition, the settle time of the scan window, the campus dispersion
+start and rebuild and the split front-end lane to the RTL of the sections above. The runs below
+used those builds without a rebuild, two to four at a time beside other simulations and a CI run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Command
+   * - ``target4_campus_p64``, 24 runs (0 and +-1,000 ps/nm, seeds 1 to 8)
+     - all pass; worst first frame 152,832 symbols at 0 ps/nm, 152,704 at +1,000 and 152,640 at
+       -1,000 (limit 262,144); 410 s at three jobs
+     - ``CONTROL_JOBS=3 bash dv/top/run_control.sh target4_campus_p64``
+   * - Campus part of ``make test-p64``
+     - 32 passed, worst acquisition 151,488 symbols, 943 s at two jobs
+     - ``P64_JOBS=2 bash dv/top/run_p64.sh campus``
+   * - Metro part of ``make test-p64``
+     - 39 passed, 1 known failure (``top_p64_loops_p200``, timing lock after 18,752 symbols against
+       2^14), worst acquisition 174,720 symbols, 1,114 s at two jobs
+     - ``HARNESS_STATUS=0 P64_JOBS=2 bash dv/top/run_p64.sh metro``
+   * - ``target4_p64``, 105 runs
+     - all pass: worst first frame 172,032 symbols with known dispersion (ten points, seeds 1 to
+       8, limit 262,144) and 1,602,304 with the blind scan (three points, seeds 1 to 8, limit
+       2,097,152), every counted tone update from its candidate's bank and MON_CD.SCAN_BEST within
+       one scan step in every scan run; ``top_p64_acq_stall`` passes; 4,004 s at four jobs
+     - ``CONTROL_JOBS=4 bash dv/top/run_control.sh target4_p64``
+   * - Target 1, campus at P = 64, 2^20 symbols per point
+     - DP-QPSK 0.109 dB from theory and 0.042 dB from the float receiver, DP-16QAM 0.145 dB and
+       0.067 dB (targets 0.2 dB and 0.1 dB), 1,616 s at two jobs
+     - ``VARIANT=campus P=64 python3 dv/float/targets.py target1 --no-build``
+   * - Target 1, metro at P = 64
+     - DP-QPSK 0.110 dB from theory and 0.029 dB from the float receiver, DP-16QAM 0.143 dB and
+       0.050 dB, 1,213 s at three jobs
+     - ``P=64 python3 dv/float/targets.py target1 --no-build``
+   * - Target 2, campus at P = 8 (1,000 ps/nm, 200 kHz, 2 GHz, 200 ppm, 50 krad/s)
+     - 0.524 dB from the float receiver's AWGN result, against 0.5 dB (listed); the RTL BER is
+       1.918e-2 to 1.065e-2 from 13.40 to 14.40 dB, so the crossing of 1e-2 is taken from the mean
+       point penalty
+     - ``VARIANT=campus make target2``
+   * - Target 2, campus at P = 64
+     - 0.592 dB, against 0.5 dB (listed)
+     - ``VARIANT=campus P=64 python3 dv/float/targets.py target2 --no-build``
+
+At ``P`` = 64 the reset SETTLE now takes 8,192 symbols instead of 65,536, which accounts for most of
+the 57,000 symbols by which the campus acquisitions are faster than on the branch runs of the
+section Campus dispersion start and rebuild.
+
 Not yet done
 ------------
 

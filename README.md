@@ -121,13 +121,14 @@ P = 8 computing exactly as before apart from the blind scan.
 | Impairments alone, link transforms, singularity, slips, DGD of 0.5 to 3 symbols, divergence, valid drops | all pass | `make test` |
 | Target 1, metro, 2^20 symbols per point (earlier revision) | DP-QPSK 0.106 dB from theory, 0.024 dB from the float receiver; DP-16QAM 0.170 dB and 0.077 dB (targets 0.2 dB and 0.1 dB) | `make target1` |
 | Target 1, campus (earlier revision) | DP-QPSK 0.107 dB and 0.040 dB; DP-16QAM 0.172 dB and 0.095 dB | `VARIANT=campus make target1` |
-| Target 1, metro at P = 64 (earlier revision) | DP-QPSK 0.117 dB and 0.036 dB; DP-16QAM 0.141 dB and 0.048 dB | `P=64 python3 dv/float/targets.py target1` |
+| Target 1, metro at P = 64 | DP-QPSK 0.110 dB and 0.029 dB; DP-16QAM 0.143 dB and 0.050 dB | `P=64 python3 dv/float/targets.py target1 --no-build` on the P = 64 harness |
+| Target 1, campus at P = 64 | DP-QPSK 0.109 dB and 0.042 dB; DP-16QAM 0.145 dB and 0.067 dB | `VARIANT=campus P=64 python3 dv/float/targets.py target1 --no-build` on the P = 64 harness |
 | Target 2, metro (earlier revision) | 0.342 dB from the float receiver's AWGN result (target 0.5 dB) | `make target2` |
 | Target 2, campus, 1,000 ps/nm with the other impairments | 0.524 dB at P = 8 and 0.592 dB at P = 64 (target 0.5 dB, both listed) | `VARIANT=campus make target2` |
 | Target 3 | modulation switches, tap-count and step-size commits and stepped dispersion changes under traffic: no lost, repeated or shifted symbol, no slip, metro and campus | `make target3`, `make test` |
 | Dispersion swept over +-5,000 ps/nm under traffic (earlier revision) | 200 steps each way, grid held, no error or slip | `make sweep` |
 | Target 4, metro at P = 8 | worst 144,808 symbols with known dispersion (limit 2^18, earlier revision); with the scan 1,204,288 (limit 2^21), every tone update of a window from its candidate's bank, MON_CD.SCAN_BEST within one scan step | `make target4` |
-| Target 4, metro at P = 64 | @METRO64@ | `make target4` (group `target4_p64`) |
+| Target 4, metro at P = 64 | all 105 runs pass on this revision: worst first frame 172,032 symbols with known dispersion (ten points, seeds 1 to 8, limit 2^18) and 1,602,304 with the scan (three points, seeds 1 to 8, limit 2^21), every scan window checked and MON_CD.SCAN_BEST within one scan step; the metro part of `make test-p64` gives 39 passed and 1 known failure | `make target4` (group `target4_p64`) |
 | Target 4, campus at P = 64 | all 24 runs pass on this revision: worst first frame 152,832 symbols at 0 ps/nm, 152,704 at +1,000 and 152,640 at -1,000 (limit 2^18); the campus part of `make test-p64` gives 32 passed, worst acquisition 151,488 symbols | `make target4` (group `target4_campus_p64`) |
 | Campus at +-1,000 ps/nm with 2.5 symbols of DGD | all seven runs give their first frame within 2^18 symbols (164,400 to 198,408); 200 frames after a singularity in FS at BER 4.2e-5 (`top_campus_cd_dgd_m1000_s28_long`) | `make test-campus` |
 | Campus closed loop of the models, seeds 21 to 44 at +-1,000 ps/nm with DGD | 47 of 48 in TRACK by 2^18 symbols (listed) | `bash dv/model/run_closed_loop.sh sweep 21 44` |
@@ -139,7 +140,7 @@ P = 8 computing exactly as before apart from the blind scan.
 | Formal proofs | interpolator and elastic buffer conserve symbols, no compensator block mixes banks, LLR sign matches the hard decision, register port and commit (unbounded, sizes in `doc/verification.rst`) | `make formal` |
 | Mutants, 30 one-line faults | 24 killed, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Lint and elaboration | clean on the four builds (P = 64 elaboration unit by unit, `sbr_cdc` 3.9 minutes and 9.2 GB); no register bit that never changes unless waived with a reason | `make lint`, `make elab`, `make elab-full` |
-| Layout at P = 8, eleven pieces | every net routed, no DRC or antenna violation, positive setup and hold slack at both corners, both gate checks on the routed netlist; the pieces and figures are in `doc/implementation.rst` | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
+| Layout at P = 8, eleven pieces | every net routed, no DRC or antenna violation, positive setup and hold slack at both corners, both gate checks on the routed netlist; `sbr_ctl`, `sbr_cdg`, `sbr_cpr_bps_metric`, `sbr_dmap_lane` and `sbr_fe_interp_dc` on this revision, the others on the earlier RTL that `doc/implementation.rst` names with their figures | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
 | Synthesis at P = 64, 480 MHz, slow corner | met by every unit timed (table in `doc/implementation.rst`), `sbr_ctl` (407.8 ps metro, 461.5 ps campus) and `sbr_cdg` (387.6 ps) on this revision and the others on earlier ones; campus `sbr_tr` is not timed as a unit (listed) | `make synth` |
 | CI on a clean clone | with an empty home folder and a warm compiler cache: lint, elaboration, formal, tests (245 passed, 2 known failures), coverage and mutants pass, 1,566 s in all; the coverage report was run again after the table walk was added to `eqa_campus_p8` | `.ci/run` |
 
@@ -169,9 +170,10 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   taps of the loaded set non-zero for one load, where the reference model zeroes them. No test
   reaches that cycle, and the equalizer masks inactive taps itself.
 - The campus adaptation and the front-end lane of this revision have no P = 64 synthesis figure.
-  The campus rebuild engine, whose structure does not depend on P, meets 480 MHz alone (353.0 ps). Campus `sbr_tr` at P = 64 is not timed as a unit
-  (`sbr_tr_lag` alone fails its input budget by 91.5 ps), and `sbr_cdc` is timed by pass, with six
-  twiddle classes over the slew limit by up to 69.0 ps before layout.
+  The campus rebuild engine, whose structure does not depend on P, meets 480 MHz alone (353.0 ps).
+  Campus `sbr_tr` at P = 64 is not timed as a unit (`sbr_tr_lag` alone fails its input budget by
+  91.5 ps), and `sbr_cdc` is timed by pass, with six twiddle classes over the slew limit by up to
+  69.0 ps before layout.
 - The synthesized netlists of the units have not run in the top-level test. Gate-level checks
   cover the layout pieces only.
 - Layout does not cover the Gram-Schmidt stage (56,122 cells in the synthesis step of the flow,
