@@ -575,13 +575,15 @@ it clears at the end of every cycle in which the state is not TRACK, a
 restart gap runs or ``grid_valid`` is low.
 
 Event. With FRAMES not 0, the low-SNR event occurs in a frame tick that
-brings the count to FRAMES (the count after the tick equals FRAMES). The
-count then clears at the end of the event cycle instead. With the event in
+leaves the count at FRAMES or more (the count after the tick, saturated at
+255, is at least FRAMES). The count then clears at the end of the event
+cycle instead. With the event in
 cycle c, IRQ_STATUS.LOW_SNR reads as set from cycle c + 2, as
 IRQ_STATUS.ACQ_RESTART does for a restart in cycle c. The bit is set by
 every event, whether or not a restart is taken. FRAMES = 0 disables the
-event while the count still runs. A write of FRAMES below the present
-count takes effect only after the count next clears.
+event while the count still runs, so a write of FRAMES that is not above
+the present count gives the event in the next frame tick with either
+polarization below SNR_MIN.
 
 With RESTART_EN set the event is also a sequencer fault in the event cycle
 (cause 8, restart from CMA, see Restarts). The restart records SEQ_INFO,

@@ -143,7 +143,7 @@ module sbr_ctl_mon (
   wire low_tick = low_watch & frm_tick;
   wire [7:0] low_next = (low_count_q == 8'hff) ? low_count_q : low_count_q + 1'b1;
   wire low_hit = low_tick & (low_x | low_y) & (ctl_health_frames != 8'd0) &
-      (low_next == ctl_health_frames);
+      (low_next >= ctl_health_frames);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
