@@ -88,13 +88,16 @@ Constraints
    * - Input delay, every input except ``clk``
      - 625 ps max, 104 ps min (30% and 5% of the period)
    * - Output delay, every output
-     - 625 ps max, 104 ps min
+     - 625 ps max, -104 ps min (the output holds 104 ps after the edge)
    * - Input driver
      - ``BUFx2_ASAP7_75t_R``
    * - Output load
      - 2 fF
    * - Corner
      - SS, RVT, NLDM (``make synth``); SS for setup and FF for hold (``make pnr``)
+
+The minimum delays close hold across a boundary between two units. Every output must hold its
+value for 104 ps after the edge, which is the hold that every input takes from its driver.
 
 Recovery and removal checks on the asynchronous resets are switched off in ``make synth`` because
 the reset nets are not buffered until placement. The layout flow checks them.
