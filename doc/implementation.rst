@@ -100,7 +100,15 @@ The minimum delays close hold across a boundary between two units. Every output 
 value for 104 ps after the edge, which is the hold that every input takes from its driver.
 
 Recovery and removal checks on the asynchronous resets are switched off in ``make synth`` because
-the reset nets are not buffered until placement. The layout flow checks them.
+the reset nets are not buffered until placement. The layout flow checks them inside the piece it
+lays out, where ``dp_rst_n`` is an input port with the port budgets.
+
+The release of the datapath soft reset is not timed by any run. The net runs from the
+``dp_rst_n_q`` flip-flop of the control unit to the asynchronous resets of the ten other units
+(17,527 flip-flops in metro at P = 8, several times more at P = 64). Every sink must leave reset in
+the cycle after the release, because the control unit issues ``cmt_now`` and reloads the units in
+that cycle. No layout or timing run contains the whole net, so its recovery and removal at either
+corner is a sign-off item that is not met.
 
 The port budgets apply at every level of the hierarchy, so a class is also timed on its own with
 30% of the period taken on each side. A path from an input port to an output port of a class thus

@@ -174,6 +174,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   Campus `sbr_tr` at P = 64 is not timed as a unit (`sbr_tr_lag` alone fails its input budget by
   91.5 ps), and `sbr_cdc` is timed by pass, with six twiddle classes over the slew limit by up to
   69.0 ps before layout.
+- The release of the datapath soft reset (`dp_rst_n`) is timed for recovery and removal by no
+  run, because no layout or timing run contains the net from the control unit to the other ten
+  units. Every sink must leave reset in the cycle after the release. This sign-off item is not met.
 - The synthesized netlists of the units have not run in the top-level test. Gate-level checks
   cover the layout pieces only.
 - Layout does not cover the Gram-Schmidt stage (56,122 cells in the synthesis step of the flow,
