@@ -8,8 +8,9 @@ it changes nothing and returns SLVERR. A write to a read-only register also retu
 changes nothing. Reserved bits read as zero and ignore writes.
 
 Byte lanes are honoured. A write changes only the bytes whose WSTRB bit is set, and a write-one
-action (W1P, W1C) acts only on bits in enabled lanes. A write with WSTRB zero returns OKAY and
-changes nothing, except on COMMIT (see below).
+action (W1P, W1C) acts only on bits in enabled lanes. A write with WSTRB zero to a writable
+register returns OKAY and changes nothing, except on COMMIT (see below). To a read-only or unmapped
+address it returns SLVERR.
 
 .. list-table:: Access types
    :header-rows: 1
