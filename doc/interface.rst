@@ -155,9 +155,10 @@ Resets
 ------
 
 ``rst_n`` resets the whole block. It is asserted asynchronously and released through a two-stage
-synchronizer, so the block leaves reset on the second rising edge of ``clk`` after ``rst_n`` rises.
-While it is asserted, and until that edge, the AXI4-Lite port holds every ready low and accepts
-nothing, ADC samples are discarded and ``m_axis_tvalid`` is low.
+synchronizer, so the synchronized reset rises at the second rising edge of ``clk`` after ``rst_n``
+rises. The block leaves reset at the third edge, which is edge 0 of the AXI4-Lite slave section of
+the control unit document. While ``rst_n`` is asserted, and until that edge, the AXI4-Lite port
+holds every ready low and accepts nothing, ADC samples are discarded and ``m_axis_tvalid`` is low.
 
 The datapath soft reset is a self-clearing bit of the control register. It holds every unit except
 the register file in reset for a fixed number of cycles, given with the register. The AXI4-Lite port

@@ -702,7 +702,7 @@ outage may be any later frame. The reconfiguration tests also read the slip coun
        random cycle with a write and a read in flight. A write and a read are presented from the
        first cycle after ``rst_n`` rises
      - No ready, response or LLR beat and ``irq`` low while ``rst_n`` is low. Both accesses
-       complete at the third edge after ``rst_n`` rises (edge 1 of the control unit) and not
+       complete at the fourth edge after ``rst_n`` rises (edge 1 of the control unit) and not
        earlier. Reset values of the control, commit, status, counter and monitor registers.
        Re-acquisition and frames in sequence after the reset
    * - ``top_soft_reset``

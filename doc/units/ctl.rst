@@ -109,11 +109,13 @@ executing in a later cycle returns the new value. Only writes have side
 effects.
 
 While ``rst_n`` is low, AWREADY, WREADY and ARREADY are low and BVALID and
-RVALID are low. Here ``rst_n`` is the synchronized reset at the unit's port,
-and the first rising edge at which it is sampled high is edge 0. The readies rise after edge 0, so edge 1 is the first edge at which
-AW, W or AR can complete. An assertion of ``rst_n`` in the middle of a
-transfer drops every held address, data word and response. The master must
-treat transfers outstanding at reset as lost.
+RVALID are low. With ``rst_n`` rising between two edges of ``clk``, edge 0 is
+the third rising edge after it (two synchronizer stages, then the first edge
+that samples the synchronized reset high). The readies are high after edge 0,
+so edge 1, the fourth, is the first at which AW, W or AR can complete. An
+assertion of ``rst_n`` in the middle of a transfer drops every held address,
+data word and response. The master must treat transfers outstanding at reset
+as lost.
 
 Responses are OKAY or SLVERR. SLVERR is returned for an unmapped address, a
 write to a read-only register, and a refused commit (see below). A write
