@@ -433,8 +433,9 @@ lock takes (three frames or more) is then spent converging DD and its gain.
 Loss of signal is declared at the end of the cycle in which a run of
 consecutive ``fe_nodata`` cycles reaches LOS_CFG (not zero). In the next
 cycle the sequencer takes the fault and IRQ_STATUS.LOS is set. STATUS.LOS
-is high from that next cycle until the cycle after ``fe_nodata`` falls. A
-run longer than LOS_CFG declares loss of signal once. Loss of frame
+reads 1 from the cycle after the declaration through the first cycle in
+which ``fe_nodata`` is low, and 0 from the next cycle. A run longer than
+LOS_CFG declares loss of signal once. Loss of frame
 lock is an ``fs_evt_lost`` pulse. A divergence is not cured when an
 ``eqa_evt_diverge`` pulse follows the previous one by fewer than
 EQA_CFG.DIV_WINDOW x U cycles (pulses in cycles c and c + d with
