@@ -432,12 +432,14 @@ lock takes (three frames or more) is then spent converging DD and its gain.
 
 Loss of signal is declared at the end of the cycle in which a run of
 consecutive ``fe_nodata`` cycles reaches LOS_CFG (not zero). In the next
-cycle the sequencer takes the fault and IRQ_STATUS.LOS is set. STATUS.LOS
-reads 1 from the cycle after the declaration through the first cycle in
-which ``fe_nodata`` is low, and 0 from the next cycle. A run longer than
-LOS_CFG declares loss of signal once. Loss of frame
-lock is an ``fs_evt_lost`` pulse. A divergence is not cured when an
-``eqa_evt_diverge`` pulse follows the previous one by fewer than
+cycle the sequencer takes the fault. With loss of signal declared in cycle
+d, IRQ_STATUS.LOS reads as set from cycle d + 2. STATUS.LOS reads 1 from
+the cycle after the declaration through the first cycle in which
+``fe_nodata`` is low, and 0 from the next cycle. A run longer than LOS_CFG
+declares loss of signal once.
+
+Loss of frame lock is an ``fs_evt_lost`` pulse. A divergence is not cured
+when an ``eqa_evt_diverge`` pulse follows the previous one by fewer than
 EQA_CFG.DIV_WINDOW x U cycles (pulses in cycles c and c + d with
 d < DIV_WINDOW x U). The record of the previous divergence is cleared by
 every restart.
