@@ -875,7 +875,7 @@ Status and counters
      - [16]
      - RO
      - 0
-     - a grid has been seen since reset
+     - a grid has been seen since ``rst_n``, stays 1 when the grid falls
    * - FRAME
      - ESTIMATED
      - [17]

@@ -161,7 +161,8 @@ equalizer. With ``grid_valid`` high, on every ``tr_valid`` beat it computes
 
 The result is registered two cycles after the beat. The current frame is
 *known* once such a result arrived while ``grid_valid`` stayed high, and it
-stops being known when ``grid_valid`` falls.
+stops being known when ``grid_valid`` falls (FRAME.KNOWN shows whether a
+grid has been seen, not this state).
 
 Without a grid, and once any grid has been seen since ``rst_n``, the unit
 counts frames from the core clock starting from the last computed frame and
