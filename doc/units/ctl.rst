@@ -381,9 +381,11 @@ which the timer is at least max(16, SETTLE x U).
 
 Restarts. A restart to state S enters S through a gap of 4 cycles
 (``SEQ_RESTART_GAP``) in which the outputs follow rank S - 1, so every unit
-of step S and later sees its enable fall. The gap lasts at least until
-``dp_rst_n`` is high. The state reads S during the gap and the step timer
-starts at the end of the gap, together with the entry pulse of S. Every
+of step S and later sees its enable fall. A fault taken in cycle f shows S
+in STATUS from cycle f + 1. The gap is cycles f + 1 to f + 4, and cycle
+f + 5 holds the entry pulse of S with the step timer at 0. While
+``dp_rst_n`` is low the gap holds its last cycle, and it ends with the
+first cycle in which ``dp_rst_n`` is high. Every
 restart increments SEQ_INFO.RESTARTS, records the cause, the state at the
 time and S, and sets IRQ_STATUS.ACQ_RESTART. A time-out also sets
 IRQ_STATUS.ACQ_TIMEOUT. ACQ_STOP returns to IDLE at once without a gap and
