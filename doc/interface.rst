@@ -118,11 +118,11 @@ Latency
 -------
 
 The latency from the ADC ports to the LLR port is the sum of the unit latencies that the unit
-documents give, 217 cycles in the metro build and 110 cycles in the campus build at P = 8, plus up
-to 5 cycles that depend on where a symbol falls in its beats (the elastic buffer, the equalizer's
-symbol delay, the demapper's packing and cycles without a beat). The latency is counted from the
-cycle in which the on-time sample of a symbol is on the ADC ports to the cycle in which the LLR beat
-that carries it is on the LLR port.
+documents give, 217 cycles in the metro build and 110 cycles in the campus build at P = 8 (170 and
+82 at P = 64), plus up to 5 cycles that depend on where a symbol falls in its beats (the elastic
+buffer, the equalizer's symbol delay, the demapper's packing and cycles without a beat). The
+latency is counted from the cycle in which the on-time sample of a symbol is on the ADC ports to
+the cycle in which the LLR beat that carries it is on the LLR port.
 
 .. list-table::
    :header-rows: 1
@@ -136,9 +136,16 @@ that carries it is on the LLR port.
    * - Campus, P = 8
      - 110 to 115
      - 880 to 920
+   * - Metro, P = 64
+     - 170 to 175
+     - 10,880 to 11,200
+   * - Campus, P = 64
+     - 82 to 87
+     - 5,248 to 5,568
 
-Campus saves the 108 cycles of the dispersion compensator and spends one more cycle in its longer
-equalizer. The figures for P = 64 follow from the same unit tables but have not been measured.
+Campus saves the dispersion compensator (108 cycles at P = 8, 89 at P = 64) and spends one more
+cycle in its longer equalizer. The carrier phase unit takes 28 cycles at P = 64 against 56 at
+P = 8.
 
 Frame format
 ------------
