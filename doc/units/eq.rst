@@ -107,16 +107,16 @@ Taps are 10-bit two's-complement real and imaginary parts, and a component range
 511. In metro 256 is a gain of 4 from sample units to output units, which is 16 output units per
 ADC code. Because the output unit-energy magnitude is 512, a centre spike of 256 delivers unit
 energy for an input of 22.6 ADC codes RMS per component (90 in sample units). Adaptation
-reaches magnitude 512 with the centre tap inside its range for inputs from 12 to 90 ADC codes
-RMS per component (48 to 360 in sample units), where the centre tap settles between about 480
-and 64.
+reaches magnitude 512 with the centre tap inside its range, where it settles between about 480
+and 64, so the arithmetic covers the equivalent of 12 to 90 ADC codes RMS per component (48 to
+360 in sample units).
 
 Campus places its taps on a grid twice as fine: the same gain takes twice the metro tap value,
-and the input range becomes 24 to 180 ADC codes RMS per component. The rounding of the taps adds
-noise in proportion to the number of taps, and at the nominal input of 32 ADC codes RMS the
-31-tap set settles with a centre tap of about 100 on the metro grid. A replay of the adaptation
-on a recorded campus input put the cost of that rounding at 0.8 % of the output error power of
-DP-16QAM near BER 1e-2, and the finer grid cuts it to about a quarter.
+and the arithmetic covers the equivalent of 24 to 180 ADC codes RMS per component. The rounding
+of the taps adds noise in proportion to the number of taps, and at the nominal input of 32 ADC
+codes RMS the 31-tap set settles with a centre tap of about 100 on the metro grid. A replay of
+the adaptation on a recorded campus input put the cost of that rounding at 0.8 % of the output
+error power of DP-16QAM near BER 1e-2, and the finer grid cuts it to about a quarter.
 
 Tap sets
 --------
