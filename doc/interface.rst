@@ -107,12 +107,17 @@ Only data symbols leave the port, in transmission order. Training and pilots are
 data symbols of a frame start a new beat, so a frame takes ceil(3906 / P) beats and its last beat holds
 3906 mod P symbols when that is not zero (489 beats with 2 symbols in the last at P = 8, 62 beats with
 2 in the last at P = 64). The first beat of a frame has ``m_axis_tuser[0]`` set and its last beat has
-``m_axis_tlast`` set. Output flows only while the receiver holds frame lock, and it starts and stops at
-frame boundaries. The one exception is a reset (``rst_n`` or the datapath soft reset) in the middle
-of a frame, which ends that frame early without a beat with ``m_axis_tlast``. The next beat on the
-port then has ``m_axis_tuser[0]`` set, and the sink must discard the truncated frame when it sees a
-frame-start beat while a frame is still open. At the fastest symbol rate the port carries up to
-0.969 beats per cycle at P = 64.
+``m_axis_tlast`` set. Output starts only at a frame boundary while the receiver holds frame lock,
+and a frame that has started is always sent whole. The one exception is a reset (``rst_n`` or the
+datapath soft reset) in the middle of a frame, which ends that frame early without a beat with
+``m_axis_tlast``. The next beat on the port then has ``m_axis_tuser[0]`` set, and the sink must
+discard the truncated frame when it sees a frame-start beat while a frame is still open. When
+acquisition restarts or frame lock is lost during a frame, the rest of that frame carries LLRs with
+no meaning. At the fastest symbol rate the port carries up to 0.969 beats per cycle at P = 64.
+
+The first frames after the acquisition sequencer reaches TRACK are sent while the equalizer still
+converges. In campus near ±1,000 ps/nm, DP-16QAM at 24 dB can give up to 1.6 % bit errors in the
+first frame after TRACK, falling to none by the sixth.
 
 Latency
 -------
