@@ -483,7 +483,10 @@ data symbols of the frame, the transmitted symbols are scaled by the real least-
 against the demapper input (g is 1 at unit energy). The reference is the unit symbol energy times
 g^2, divided by the mean squared distance between the demapper input and the scaled symbols. The
 receiver's own noise (ADC quantization, equalizer noise enhancement, residual phase error) is thus
-part of the reference and not an error of the monitor.
+part of the reference and not an error of the monitor. The decision-point SNR cannot be measured
+at the ports, so the table also bounds a reading against the Es/N0 of the channel at the ADC ports.
+Below that Es/N0 the bound allows the largest receiver loss (channel Es/N0 minus decision-point
+SNR) of the monitor runs in the verification document.
 
 The estimate is the mean squared distance to the nearest constellation point over the same
 symbols (see the demapper). One reading of one polarization therefore has a relative standard
@@ -540,6 +543,14 @@ linewidth, for one reading of one polarization.
      - as MON_NVAR
      - decision-point SNR plus the bias, -0.30 dB to +0.77 dB
      - one frame, equal to the conversion of MON_NVAR
+   * - MON_NVAR at the ports, read as 10 log10(2^15 / N)
+     - as MON_NVAR
+     - from 0.63 dB below to 0.3 dB above the channel Es/N0
+     - one frame, nominal input level of 32 ADC codes RMS per component
+   * - MON_SNR at the ports
+     - as MON_NVAR
+     - from 0.66 dB below to 0.78 dB above the channel Es/N0
+     - one frame, nominal input level of 32 ADC codes RMS per component
    * - MON_FOE
      - -2.5 to +2.5 GHz
      - true offset - 55 kHz, +-0.5 MHz
