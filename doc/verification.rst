@@ -1380,8 +1380,8 @@ Latency
 Latency is counted from the cycle in which the on-time sample of a symbol is at the ADC ports
 (transmitted symbol i is in block floor(i / P)) to the cycle in which the LLR beat carrying it is
 on the LLR port. The test follows the first data symbol of every frame (frame position 65), which
-is slot 0 of the first beat of the frame. The interface specification gives no latency. The
-documented figure is the sum of the unit latencies below.
+is slot 0 of the first beat of the frame. The figure of the interface specification (Latency) is the
+sum of the unit latencies below.
 
 .. list-table::
    :header-rows: 1
