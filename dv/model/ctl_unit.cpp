@@ -449,7 +449,7 @@ void CtlUnit::clock(const CtlIn &in) {
   } else if (frame_tick) {
     const bool low = static_cast<int16_t>(snr_now & 0xffffu) < snr_min || static_cast<int16_t>(snr_now >> 16) < snr_min;
     low_count_next = low ? saturate_add(low_count_, 255) : 0;
-    if (frames_min != 0 && low_count_next == frames_min) {
+    if (frames_min != 0 && low_count_next >= frames_min) {
       low_event = true;
       low_count_next = 0;
     }

@@ -3187,6 +3187,120 @@ bool test_ctl_low_snr() {
   return true;
 }
 
+// FRAMES written at or below a running count: the event comes at the next low frame tick
+bool test_ctl_low_snr_frames_write() {
+  for (int restart : {0, 1}) {
+    const int p = 8;
+    CtlBench b(p, 0);
+    b.tick();
+    b.write(0x054, 0x7000u);  // SNR_MIN above every reading, FRAMES = 0
+    b.write(0x008, 2);
+    b.in.tr_lock = b.in.converged = b.in.coarse_done = b.in.cpr_lock = b.in.fs_lock = b.in.frnum_ok = true;
+    b.in.nvar_x = b.in.nvar_y = 103;  // 25 dB
+    while (b.unit.state() != CtlUnit::kTrack) b.tick();
+
+    // beats of P + 1 symbols, with the frame ticks counted and the last one kept
+    uint32_t index = 0;
+    int phase = 0, ticks = 0, last_tick = -1;
+    auto step = [&]() {
+      phase += p;
+      b.in.tr_valid = phase >= p + 1;
+      if (b.in.tr_valid) {
+        phase -= p + 1;
+        index += p + 1;
+      }
+      b.in.tr_index = index;
+      if (b.in.grid_valid && b.unit.tick_pending()) {
+        ticks++;
+        last_tick = b.cycles;
+      }
+      b.tick();
+    };
+    auto run_ticks = [&](int n) {
+      const int target = ticks + n;
+      while (ticks < target) step();
+    };
+    // a write whose AW and W complete at one edge, under traffic; returns the cycle it executes in
+    auto write = [&](uint32_t addr, uint32_t data) {
+      b.in.awaddr = addr;
+      b.in.awvalid = b.in.wvalid = true;
+      b.in.wdata = data;
+      b.in.wstrb = 0xf;
+      step();
+      const int executes = b.cycles;
+      b.in.awvalid = b.in.wvalid = false;
+      while (!b.unit.out().bvalid) step();
+      b.in.bready = true;
+      step();
+      b.in.bready = false;
+      return executes;
+    };
+    const uint32_t health = (static_cast<uint32_t>(restart) << 24) | 0x7000u;
+    b.in.grid_valid = true;
+    b.in.grid_start = 0;
+    b.in.grid_frame = 0x100;
+    const int frame_cycles = 4096 / p;
+
+    // the count runs with FRAMES = 0 and gives no event
+    run_ticks(10);
+    EXPECT(b.unit.low_count() == 10 && b.unit.low_events() == 0);
+    EXPECT(((b.unit.irq_status() >> 14) & 1) == 0);
+
+    // FRAMES = 8 written mid-frame at a count of 10
+    for (int i = 0; i < frame_cycles / 2; i++) step();
+    const uint64_t restarts = b.unit.restart_events();
+    const int executes = write(0x054, health | (8u << 16));
+    const int ticks_at_write = ticks;
+    while (b.unit.low_events() == 0 && b.cycles < executes + 2 * frame_cycles) step();
+    EXPECT(b.unit.low_events() == 1 && ticks == ticks_at_write + 1 && last_tick > executes);
+    EXPECT(b.cycles == last_tick + 1 && b.unit.low_count() == 0);
+    EXPECT(((b.unit.irq_status() >> 14) & 1) == 0);
+    step();
+    EXPECT((b.unit.irq_status() >> 14) & 1);
+    EXPECT(b.unit.restart_events() == restarts + static_cast<uint64_t>(restart));
+    if (restart) {
+      EXPECT(b.unit.state() == CtlUnit::kCma && b.unit.in_gap());
+      EXPECT((b.unit.read(0x108, b.in) & 0xfffu) == ((4u << 8) | (9u << 4) | 8u));
+      continue;
+    }
+
+    // the count restarts from zero, so a held low SNR gives the next event FRAMES ticks later
+    run_ticks(7);
+    EXPECT(b.unit.low_count() == 7 && b.unit.low_events() == 1);
+    run_ticks(1);
+    step();
+    EXPECT(b.unit.low_count() == 0 && b.unit.low_events() == 2);
+
+    // FRAMES written one above the count and equal to it fire at the next tick, above it later
+    for (uint32_t above : {1u, 0u, 2u}) {
+      write(0x054, health);
+      run_ticks(5);
+      EXPECT(b.unit.low_count() == 5);
+      const uint64_t events = b.unit.low_events();
+      write(0x054, health | ((5u + above) << 16));
+      run_ticks(1);
+      step();
+      EXPECT(b.unit.low_events() == events + (above <= 1 ? 1 : 0));
+      if (above > 1) {
+        run_ticks(1);
+        step();
+        EXPECT(b.unit.low_events() == events + 1 && b.unit.low_count() == 0);
+      }
+    }
+
+    // a good frame after the write clears the count and gives no event
+    write(0x054, health);
+    run_ticks(5);
+    write(0x054, health | (3u << 16));
+    b.in.nvar_x = b.in.nvar_y = 0;  // MON_SNR 0x7fff, not below SNR_MIN
+    const uint64_t events = b.unit.low_events();
+    run_ticks(1);
+    step();
+    EXPECT(b.unit.low_count() == 0 && b.unit.low_events() == events);
+  }
+  return true;
+}
+
 // blind scan at P = 64 in the closed loop, noiseless shaped pulses: eight candidates around the
 // channel's dispersion with the reset window and gap, the choice within one step
 bool test_scan_closed_loop_p64() {
@@ -3492,6 +3606,7 @@ int main() {
   });
   run("scan_closed_loop_p64", test_scan_closed_loop_p64);
   run("ctl_low_snr", test_ctl_low_snr);
+  run("ctl_low_snr_frames_write", test_ctl_low_snr_frames_write);
   run("link_ambiguity_swap_conj_quadrant", [] {
     LinkOptions o;
     o.swap = true;
