@@ -2887,6 +2887,230 @@ void health(const Options &opt) {
        t.read(reg::kSeqInfo));
 }
 
+// frame ticks of the control unit, found from its inputs as the current-frame logic computes them:
+// a beat with grid_valid is registered, and the next cycle with grid_valid is a tick if the
+// registered frame differs from the frame held
+class FrameTicks {
+ public:
+  explicit FrameTicks(Bench &bench)
+      : bench_(bench),
+        tr_valid_(bench.context(), "tr_valid"),
+        tr_index_(bench.context(), "tr_index"),
+        grid_valid_(bench.context(), "grid_valid"),
+        grid_start_(bench.context(), "grid_start"),
+        grid_frame_(bench.context(), "grid_frame") {}
+  bool ok() const { return tr_valid_.ok() && tr_index_.ok() && grid_valid_.ok() && grid_start_.ok() && grid_frame_.ok(); }
+  void sample() {
+    const bool grid = grid_valid_.value();
+    if (!grid) {
+      if (watching && grid_drop == 0) grid_drop = bench_.cycle();
+      held_known_ = false;
+      beat_ = false;
+      return;
+    }
+    if (beat_) {
+      if (held_known_ && beat_frame_ != held_) cycles.push_back(bench_.cycle());
+      held_ = beat_frame_;
+      held_known_ = true;
+    }
+    beat_ = tr_valid_.value();
+    if (beat_) {
+      const uint32_t offset = static_cast<uint32_t>(tr_index_.value() - grid_start_.value()) & 0xfffffffu;
+      beat_frame_ = static_cast<uint32_t>(grid_frame_.value() + (offset >> 12)) & 0xffffu;
+    }
+  }
+  // ticks in cycles from first on
+  size_t count_from(uint64_t first) const {
+    return static_cast<size_t>(cycles.end() - std::lower_bound(cycles.begin(), cycles.end(), first));
+  }
+  // the n-th tick (from 1) in cycles from first on, 0 if none yet
+  uint64_t nth_from(uint64_t first, size_t n) const {
+    auto it = std::lower_bound(cycles.begin(), cycles.end(), first);
+    return static_cast<size_t>(cycles.end() - it) >= n ? *(it + static_cast<long>(n - 1)) : 0;
+  }
+  std::vector<uint64_t> cycles;
+  bool watching = false;
+  uint64_t grid_drop = 0;
+
+ private:
+  Bench &bench_;
+  Probe tr_valid_, tr_index_, grid_valid_, grid_start_, grid_frame_;
+  bool beat_ = false, held_known_ = false;
+  uint32_t beat_frame_ = 0, held_ = 0;
+};
+
+// the low-SNR condition enabled on a link already below SNR_MIN: HEALTH is written with FRAMES = 0,
+// the count runs for 10 frames, and FRAMES = 8 is then written below it. The event must come in the
+// first frame tick after that write and, with RESTART_EN, restart from CMA.
+void health_enable(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const bool restart = opt.num("restart", 0) != 0;
+  const int frames_min = static_cast<int>(opt.num("frames", 8));
+  const int snr_min = 0x7000;
+  const uint64_t run_frames = 10;
+  const uint64_t low_frames = 12;
+  const uint64_t acq_symbols = static_cast<uint64_t>(opt.num("acq_symbols", 1 << 18));
+  const uint64_t relock_symbols = static_cast<uint64_t>(opt.num("relock_symbols", 1 << 19));
+  const uint64_t budget = (acq_symbols + (restart ? relock_symbols : 0)) / kP + (run_frames + low_frames + 40) * kFrameCycles;
+  Traffic t(seed, traffic_config(seed, kQpsk, opt.num("esn0", 25.0)), budget);
+  Bench &b = *t.bench;
+  t.account->max_frame_errors = 1 << 20;
+  FrameTicks ticks(b);
+  PulseLog eqa_init(b, "seq_eqa_init");
+  REQUIRE(ticks.ok() && eqa_init.ok(),
+          "no public wires tr_valid, tr_index, grid_valid, grid_start, grid_frame or seq_eqa_init in sbr_top");
+  std::vector<uint64_t> irq_rises;
+  bool irq_before = false;
+  b.on_sample = [&] {
+    if (b.in_reset()) return;
+    ticks.sample();
+    eqa_init.sample();
+    if (b.top()->irq && !irq_before) irq_rises.push_back(b.cycle());
+    irq_before = b.top()->irq;
+  };
+
+  // acquisition with the reset registers
+  b.reset(8);
+  t.write_ok(reg::kCtrl, reg::kCtrlAcqStart);
+  const uint64_t start = std::max(b.aw_edge, b.w_edge);
+  std::string path;
+  const uint64_t acq = acquire_to_frame(t, start, acq_symbols, path);
+  t.wait_state(reg::kStateTrack, acq_symbols / kP, "acquisition");
+  t.wait_frames(2, "frames in TRACK");
+  REQUIRE(t.read(reg::kHealth) == reg::kHealthReset, "HEALTH 0x%08x after acquisition", t.read(reg::kHealth));
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  t.write_ok(reg::kIrqEnable, reg::kIrqLowSnr);
+  t.write_ok(reg::kCtrl, reg::kCtrlIrqEn);
+  const uint32_t restarts_before = t.read(reg::kSeqInfo) >> 16;
+  const uint64_t gaps_before = t.account->gaps();
+  info("first frame after %llu symbols (states %s)", static_cast<unsigned long long>(acq), path.c_str());
+
+  // MON_SNR below SNR_MIN in every frame, TRACK throughout
+  std::string snr_log;
+  auto check_frame = [&] {
+    const uint32_t m = t.read(reg::kMonSnr);
+    snr_log += format(" %.1f/%.1f", snr_field(m, 0) / 16.0, snr_field(m, 1) / 16.0);
+    REQUIRE(snr_field(m, 0) < snr_min && snr_field(m, 1) < snr_min, "MON_SNR 0x%08x not below SNR_MIN 0x%04x", m,
+            snr_min);
+    REQUIRE(t.state() == reg::kStateTrack, "state %s during the low count", reg::state_name(t.state()));
+  };
+
+  // FRAMES = 0: the count runs and gives no event
+  t.write_ok(reg::kHealth, reg::health(snr_min, 0, false));
+  const uint64_t first_write = std::max(b.aw_edge, b.w_edge) + 1;
+  ticks.watching = true;
+  while (ticks.count_from(first_write + 1) < run_frames) {
+    const size_t seen = ticks.count_from(first_write + 1);
+    t.run(16);
+    if (ticks.count_from(first_write + 1) > seen) check_frame();
+  }
+  t.run(4);
+  REQUIRE(irq_rises.empty() && !(t.read(reg::kIrqStatus) & reg::kIrqLowSnr),
+          "LOW_SNR with FRAMES = 0 (irq rose %zu times, MON_SNR%s)", irq_rises.size(), snr_log.c_str());
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  REQUIRE(!b.top()->irq, "irq high after IRQ_STATUS was cleared");
+  t.write_ok(reg::kIrqEnable, reg::kIrqLowSnr | (restart ? kIrqAcqRestart : 0));
+  info("%llu frame ticks with FRAMES = 0 from cycle %llu, MON_SNR per frame%s",
+       static_cast<unsigned long long>(ticks.count_from(first_write + 1)),
+       static_cast<unsigned long long>(first_write), snr_log.c_str());
+
+  // FRAMES written below the count: the write executes one cycle after its last handshake edge,
+  // so the first tick that reads the new value is in the cycle after that
+  if (restart) t.account->pause();
+  const size_t inits_before = eqa_init.cycles.size();
+  t.write_ok(reg::kHealth, reg::health(snr_min, frames_min, restart));
+  const uint64_t executes = std::max(b.aw_edge, b.w_edge) + 1;
+  const uint64_t from = executes + 1;
+  snr_log.clear();
+  while (ticks.count_from(from) < 1) t.run(4);
+  const uint64_t event = ticks.nth_from(from, 1);
+  t.run(8);
+  const std::vector<uint64_t> rises(irq_rises);
+  info("HEALTH 0x%08x executes in cycle %llu, first frame tick after it in cycle %llu, irq rises%s",
+       reg::health(snr_min, frames_min, restart), static_cast<unsigned long long>(executes),
+       static_cast<unsigned long long>(event),
+       [&] {
+         std::string r;
+         for (uint64_t c : rises) r += format(" %llu", static_cast<unsigned long long>(c));
+         return r.empty() ? std::string(" none") : r;
+       }().c_str());
+  REQUIRE(!rises.empty(), "no LOW_SNR interrupt after FRAMES %d was written below a count of %llu (IRQ_STATUS 0x%04x)",
+          frames_min, static_cast<unsigned long long>(run_frames), t.read(reg::kIrqStatus));
+  REQUIRE(rises[0] == event + 3, "irq rose in cycle %llu, expected %llu for the event in the frame tick of cycle %llu",
+          static_cast<unsigned long long>(rises[0]), static_cast<unsigned long long>(event + 3),
+          static_cast<unsigned long long>(event));
+  const uint32_t irq_status = t.read(reg::kIrqStatus);
+  REQUIRE(irq_status & reg::kIrqLowSnr, "IRQ_STATUS 0x%04x without LOW_SNR", irq_status);
+
+  if (!restart) {
+    // the count starts again from zero, so a held low SNR gives the next event FRAMES ticks later
+    t.write_ok(reg::kIrqStatus, reg::kIrqLowSnr);
+    while (ticks.count_from(from) < low_frames) {
+      const size_t seen = ticks.count_from(from);
+      t.run(16);
+      if (b.top()->irq) t.write_ok(reg::kIrqStatus, reg::kIrqLowSnr);
+      if (ticks.count_from(from) > seen) check_frame();
+    }
+    t.run(8);
+    std::vector<uint64_t> expected;
+    for (size_t n = 1; n <= low_frames; n += static_cast<size_t>(frames_min)) expected.push_back(ticks.nth_from(from, n) + 3);
+    std::string seen_rises, expected_rises;
+    for (uint64_t c : irq_rises) seen_rises += format(" %llu", static_cast<unsigned long long>(c));
+    for (uint64_t c : expected) expected_rises += format(" %llu", static_cast<unsigned long long>(c));
+    REQUIRE(irq_rises == expected, "irq rose in cycles%s over %llu frames, expected%s", seen_rises.c_str(),
+            static_cast<unsigned long long>(low_frames), expected_rises.c_str());
+    const uint32_t seq = t.read(reg::kSeqInfo);
+    REQUIRE((seq >> 16) == restarts_before && eqa_init.cycles.size() == inits_before,
+            "a restart with RESTART_EN clear: SEQ_INFO 0x%08x, %zu seq_eqa_init pulses", seq,
+            eqa_init.cycles.size() - inits_before);
+    REQUIRE(ticks.grid_drop == 0, "grid_valid fell in cycle %llu", static_cast<unsigned long long>(ticks.grid_drop));
+    REQUIRE(t.account->gaps() == gaps_before, "frames lost while the condition was met");
+    info("LOW_SNR in cycles%s over %llu frames, TRACK throughout, no restart, MON_SNR per frame%s", seen_rises.c_str(),
+         static_cast<unsigned long long>(low_frames), snr_log.c_str());
+    return;
+  }
+
+  // RESTART_EN: the event is a fault in its own cycle, and CMA is entered after the gap
+  const uint32_t seq = t.read(reg::kSeqInfo);
+  REQUIRE((seq >> 16) == restarts_before + 1 && (seq & 0xf) == reg::kCauseLowSnr &&
+              (seq >> 4 & 0xf) == reg::kStateTrack && (seq >> 8 & 0xf) == kStateCma,
+          "SEQ_INFO 0x%08x, expected one restart with cause 8 from TRACK to CMA", seq);
+  REQUIRE(irq_status & kIrqAcqRestart, "IRQ_STATUS 0x%04x without ACQ_RESTART", irq_status);
+  REQUIRE(b.top()->irq, "irq low with LOW_SNR and ACQ_RESTART set and enabled");
+  const size_t inits = eqa_init.cycles.size() - inits_before;
+  REQUIRE(inits == 1 && eqa_init.cycles.back() == event + kRestartGap + 1,
+          "seq_eqa_init in %zu cycles after the write, last %llu, expected once in cycle %llu", inits,
+          static_cast<unsigned long long>(inits ? eqa_init.cycles.back() : 0),
+          static_cast<unsigned long long>(event + kRestartGap + 1));
+  REQUIRE(ticks.grid_drop == 0 || ticks.grid_drop > event, "grid_valid fell in cycle %llu, ahead of the event",
+          static_cast<unsigned long long>(ticks.grid_drop));
+  ticks.watching = false;
+
+  // SNR_MIN stays above every reading, so HEALTH goes back to its reset value to let the relock hold
+  t.write_ok(reg::kHealth, reg::kHealthReset);
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  const uint64_t relock_start = b.cycle();
+  t.wait_state(reg::kStateTrack, relock_symbols / kP, "relock");
+  t.run(2 * kFrameCycles);
+  t.account->resume();
+  const uint64_t frames_before = t.account->frames();
+  const uint64_t errors_before = t.account->bit_errors();
+  const uint64_t bits_before = t.account->bits();
+  t.wait_frames(6, "frames after relock");
+  const uint64_t errors = t.account->bit_errors() - errors_before;
+  const uint64_t bits = t.account->bits() - bits_before;
+  REQUIRE(errors * 10000 <= bits, "%llu bit errors in %llu bits after relock", static_cast<unsigned long long>(errors),
+          static_cast<unsigned long long>(bits));
+  const uint32_t seq_after = t.read(reg::kSeqInfo);
+  REQUIRE((seq_after >> 16) == restarts_before + 1, "SEQ_INFO 0x%08x, another restart after the relock", seq_after);
+  const uint32_t mon_after = t.read(reg::kMonSnr);
+  info("restart SEQ_INFO 0x%08x, relock in %llu symbols, %llu frames in sequence, %llu bit errors in %llu bits, "
+       "MON_SNR X %.2f dB Y %.2f dB",
+       seq, static_cast<unsigned long long>((b.cycle() - relock_start) * kP),
+       static_cast<unsigned long long>(t.account->frames() - frames_before), static_cast<unsigned long long>(errors),
+       static_cast<unsigned long long>(bits), snr_field(mon_after, 0) / 16.0, snr_field(mon_after, 1) / 16.0);
+}
+
 const std::map<std::string, std::function<void(const Options &)>> &tests() {
   static const std::map<std::string, std::function<void(const Options &)>> table = {
       {"reset_traffic", reset_traffic}, {"soft_reset", soft_reset},       {"mod_switch", modulation_switch},
@@ -2905,6 +3129,7 @@ const std::map<std::string, std::function<void(const Options &)>> &tests() {
       {"commit_long_outage", commit_long_outage},
       {"acq_stall", acquisition_stall},
       {"health", health},
+      {"health_enable", health_enable},
   };
   return table;
 }
