@@ -2214,6 +2214,11 @@ module tb;
     low_seen = ctl_dpi_low_events();
   endtask
 
+  task automatic read_clear_low_snr();
+    read_reg(A_IRQ_STATUS);
+    axi_write(A_IRQ_STATUS, 32'(1 << I_LOW_SNR));
+  endtask
+
   task automatic enter_track();
     while (model_state() != S_TRACK || model_in_gap()) begin
       read_reg(A_STATUS);
@@ -2334,18 +2339,55 @@ module tb;
     idle(3);
     expect_low_events("the third tick after a renumbered grid", 1);
 
-    $display("health: FRAMES written below the count");
+    // LOW_SNR is read and cleared after each case, so that a missed event shows in RDATA
+    $display("health: FRAMES written at and below the count");
+    axi_write(A_IRQ_STATUS, 32'(1 << I_LOW_SNR));
     set_health(SNR_MIN_10DB, 8, 0);
     wait_ticks(5);
     set_health(SNR_MIN_10DB, 3, 0);
-    wait_ticks(4);
-    expect_low_events("FRAMES 3 written at a count of 5", 0);
-    dmap_sts_nvar_y = NVAR_GOOD;
     wait_ticks(1);
-    dmap_sts_nvar_y = NVAR_LOW;
+    idle(3);
+    expect_low_events("FRAMES 3 written at a count of 5", 1);
+    read_clear_low_snr();
+    wait_ticks(2);
+    expect_low_events("two low frames after the event", 0);
+    read_clear_low_snr();
+    wait_ticks(1);
+    idle(3);
+    expect_low_events("the third low frame after the event", 1);
+    read_clear_low_snr();
+    set_health(SNR_MIN_10DB, 0, 0);
     wait_ticks(3);
+    set_health(SNR_MIN_10DB, 3, 0);
+    wait_ticks(1);
+    idle(3);
+    expect_low_events("FRAMES 3 written at a count of 3", 1);
+    read_clear_low_snr();
+    set_health(SNR_MIN_10DB, 0, 0);
+    wait_ticks(10);
+    read_clear_low_snr();
+    set_health(SNR_MIN_10DB, 8, 0);
+    wait_ticks(1);
+    idle(3);
+    expect_low_events("FRAMES 8 written at a count of 10 run with FRAMES = 0", 1);
+    read_clear_low_snr();
+
+    // a good frame after the write clears the count without an event
+    set_health(SNR_MIN_10DB, 0, 0);
+    wait_ticks(5);
+    dmap_sts_nvar_y = NVAR_GOOD;
+    set_health(SNR_MIN_10DB, 3, 0);
+    wait_ticks(1);
+    if (ctl_dpi_low_count() != 0) fail("stimulus: a good frame left the count standing");
+    expect_low_events("a good frame after FRAMES 3 written at a count of 5", 0);
+    dmap_sts_nvar_y = NVAR_LOW;
+    wait_ticks(2);
+    expect_low_events("two low frames after a good one", 0);
+    read_clear_low_snr();
+    wait_ticks(1);
     idle(3);
     expect_low_events("three low frames after a good one", 1);
+    read_clear_low_snr();
 
     $display("health: FRAMES = 0 and the saturation of the count");
     set_health(SNR_MIN_10DB, 0, 1);
