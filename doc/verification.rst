@@ -892,6 +892,20 @@ outage may be any later frame. The reconfiguration tests also read the slip coun
        over many frames
      - MON_SNR under SNR_MIN while frame lock holds, then the checks of the second drop of
        ``top_health_snr``, with relock on the stepped channel
+   * - ``top_health_enable``, ``top_health_enable_restart``
+     - DP-QPSK at 25 dB, acquired to TRACK with the reset registers. HEALTH is written as
+       0x00007000 (SNR_MIN above every reading, FRAMES = 0) for 10 frames, IRQ_STATUS is cleared,
+       and HEALTH is written as 0x00087000 (FRAMES = 8 below the running count), or as 0x01087000
+       with RESTART_EN, for 12 frames. Only LOW_SNR is enabled on ``irq``. The frame ticks are
+       found from ``tr_valid``, ``tr_index`` and the grid as the current-frame logic computes them.
+       ``top_campus_p64_health_enable`` runs the first on the campus build at P = 64 (group p64)
+     - No LOW_SNR with FRAMES = 0. ``irq`` rises exactly 3 cycles after the first frame tick
+       that reads the new HEALTH, so the event is in that tick. With RESTART_EN clear it rises again
+       3 cycles after the ninth tick, and TRACK, ``grid_valid``, frames in sequence and
+       SEQ_INFO hold. With RESTART_EN: SEQ_INFO with one restart, cause 8 from TRACK to CMA,
+       ACQ_RESTART, ``seq_eqa_init`` in the 5th cycle after the event. HEALTH is then written back
+       to its reset value, and TRACK follows within 2^19 symbols, with six frames in sequence with
+       a BER below 1e-4 and no further restart
    * - ``top_cd_sweep``, ``top_cd_sweep_down``
      - DP-QPSK at 16 dB, the channel's dispersion stepped by 50 ps/nm every 800 cycles from -5,000
        to +5,000 ps/nm (and from +5,000 to -5,000 with -120 ppm). CD_TARGET is written for every
@@ -1005,6 +1019,12 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
        step before DD brought it back to 11.9 and 12.1 dB, with frame lock held for 60 frames. A
        step of 600 or 800 ps/nm loses frame lock (a restart with cause 5) before FRAMES low
        frames
+   * - ``top_health_enable``, ``top_health_enable_restart``
+     - pass
+     - MON_SNR 24.5 to 25.2 dB against SNR_MIN 0x7000. The write of FRAMES = 8 executed in cycle
+       23,737 and the next frame tick came in cycle 24,192, with ``irq`` in cycle 24,195 in both
+       runs and again in cycle 28,290 with RESTART_EN clear. With RESTART_EN, SEQ_INFO
+       0x00020498 and relock in 156,192 symbols, no bit error in 78,120 bits
    * - ``top_commit_outage_jump``
      - pass
      - commit for frame 12,425 applied late at frame 45,272 (32,847 frames on), relock in 155,352
@@ -2014,7 +2034,7 @@ multiply, the sine table and the frame format). Both uses below build the same s
      - The input ports of the unit as the testbench drives them, every cycle
      - Against every output port of the unit
 
-``dv/model/run_model_tests.sh`` builds the model with its 75 self-checks and runs them. They check
+``dv/model/run_model_tests.sh`` builds the model with its 77 self-checks and runs them. They check
 single rules of the documents (tables, the register map and SNR conversion, the deskew taps, the
 coefficient phase law, the timing loop gains, the search tables, the correlator, the adaptation
 gain, start set and tap shift, the campus dispersion tables and rebuild window, bus packing,

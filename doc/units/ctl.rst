@@ -674,7 +674,8 @@ writable bits of every register for the build) comes from the ``Ctl`` class.
        the step limit and the gear around the load), state CD with the step
        limit compared in each of its cycles, the low-SNR condition (HEALTH
        access, a count broken by a good frame, a grid loss and leaving TRACK,
-       a held low SNR, FRAMES = 0 and the saturation of the count, a
+       a held low SNR, FRAMES written at and below a running count and
+       before a good frame, FRAMES = 0 and the saturation of the count, a
        signed threshold with FRAMES = 1, the restart from CMA, and the event in the
        cycle of a loss of frame lock, an uncured divergence, ACQ_STOP,
        ACQ_START and a soft reset), and ``rst_n`` in mid-transfer on each
