@@ -1024,7 +1024,12 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
      - MON_SNR 24.5 to 25.2 dB against SNR_MIN 0x7000. The write of FRAMES = 8 executed in cycle
        23,737 and the next frame tick came in cycle 24,192, with ``irq`` in cycle 24,195 in both
        runs and again in cycle 28,290 with RESTART_EN clear. With RESTART_EN, SEQ_INFO
-       0x00020498 and relock in 156,192 symbols, no bit error in 78,120 bits
+       0x00020498 and relock in 156,192 symbols, no bit error in 78,120 bits.
+       ``top_campus_p64_health_enable`` passes on the campus P = 64 harness, run alone with the
+       options of its line: the write executed in cycle 3,202, the tick came in cycle 3,223 and
+       ``irq`` in cycles 3,226 and 3,738. The same options with RESTART_EN, run by hand there,
+       restarted with SEQ_INFO 0x00020498 and relocked in 170,304 symbols. The metro P = 64 build
+       has not run the line
    * - ``top_commit_outage_jump``
      - pass
      - commit for frame 12,425 applied late at frame 45,272 (32,847 frames on), relock in 155,352
