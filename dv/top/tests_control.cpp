@@ -2899,7 +2899,9 @@ class FrameTicks {
         grid_valid_(bench.context(), "grid_valid"),
         grid_start_(bench.context(), "grid_start"),
         grid_frame_(bench.context(), "grid_frame") {}
-  bool ok() const { return tr_valid_.ok() && tr_index_.ok() && grid_valid_.ok() && grid_start_.ok() && grid_frame_.ok(); }
+  bool ok() const {
+    return tr_valid_.ok() && tr_index_.ok() && grid_valid_.ok() && grid_start_.ok() && grid_frame_.ok();
+  }
   void sample() {
     const bool grid = grid_valid_.value();
     if (!grid) {
@@ -2951,7 +2953,8 @@ void health_enable(const Options &opt) {
   const uint64_t low_frames = 12;
   const uint64_t acq_symbols = static_cast<uint64_t>(opt.num("acq_symbols", 1 << 18));
   const uint64_t relock_symbols = static_cast<uint64_t>(opt.num("relock_symbols", 1 << 19));
-  const uint64_t budget = (acq_symbols + (restart ? relock_symbols : 0)) / kP + (run_frames + low_frames + 40) * kFrameCycles;
+  const uint64_t budget =
+      (acq_symbols + (restart ? relock_symbols : 0)) / kP + (run_frames + low_frames + 40) * kFrameCycles;
   Traffic t(seed, traffic_config(seed, kQpsk, opt.num("esn0", 25.0)), budget);
   Bench &b = *t.bench;
   t.account->max_frame_errors = 1 << 20;
@@ -3053,7 +3056,8 @@ void health_enable(const Options &opt) {
     }
     t.run(8);
     std::vector<uint64_t> expected;
-    for (size_t n = 1; n <= low_frames; n += static_cast<size_t>(frames_min)) expected.push_back(ticks.nth_from(from, n) + 3);
+    for (size_t n = 1; n <= low_frames; n += static_cast<size_t>(frames_min))
+      expected.push_back(ticks.nth_from(from, n) + 3);
     std::string seen_rises, expected_rises;
     for (uint64_t c : irq_rises) seen_rises += format(" %llu", static_cast<unsigned long long>(c));
     for (uint64_t c : expected) expected_rises += format(" %llu", static_cast<unsigned long long>(c));
