@@ -603,8 +603,8 @@ event are given in the control unit specification. HEALTH behaves the same in me
      - [23:16]
      - RW
      - 8
-     - consecutive frames below SNR_MIN that make the condition (0 disables it). A count already
-       at or above a newly written value gives the event in the next frame below SNR_MIN
+     - consecutive frames below SNR_MIN that make the condition (0 disables it). A value written at
+       most one above the running count gives the event in the next frame below SNR_MIN
    * - HEALTH
      - RESTART_EN
      - [24]

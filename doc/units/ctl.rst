@@ -600,8 +600,8 @@ cycle instead. With the event in
 cycle c, IRQ_STATUS.LOW_SNR reads as set from cycle c + 2, as
 IRQ_STATUS.ACQ_RESTART does for a restart in cycle c. The bit is set by
 every event, whether or not a restart is taken. FRAMES = 0 disables the
-event while the count still runs, so a write of FRAMES that is not above
-the present count gives the event in the next frame tick with either
+event while the count still runs, so after a write of FRAMES at most one
+above the present count the event comes in the next frame tick with either
 polarization below SNR_MIN.
 
 With RESTART_EN set the event is also a sequencer fault in the event cycle
