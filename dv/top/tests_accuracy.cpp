@@ -12,6 +12,7 @@
 #include "ber.h"
 #include "bench.h"
 #include "channel/channel.h"
+#include "channel_options.h"
 #include "probe.h"
 #include "plusargs.h"
 #include "regs.h"
@@ -40,6 +41,7 @@ using Options = PlusArgs;
 struct Link {
   ChannelConfig channel;
   int frames = 16;
+  int skip_frames = 1;  // received frames left out ahead of the measured ones
   uint64_t acq_symbols = 1 << 18;
   bool load_cd = false;
   bool expect_lock = true;
@@ -132,6 +134,7 @@ void apply_options(const Options &o, ChannelConfig &cfg, Link &link) {
   cfg.link_swap = o.num("swap", 0) != 0;
   cfg.link_conj = o.num("conj", 0) != 0;
   cfg.link_quadrant = static_cast<int>(o.num("quadrant", 0)) & 3;
+  apply_static_options(o, cfg);
 }
 
 std::string start_acquisition(Bench &b, Modulation mod, int mu_track = reg::kMuTrackReset) {
@@ -148,11 +151,12 @@ Observed run_link(const Link &link, const Options &o, int argc, char **argv) {
   const Modulation mod = link.channel.mod;
   const uint64_t acq_cycles = (link.acq_symbols + 16000) / kP;
   const uint64_t total = link.expect_lock
-                             ? acq_cycles + static_cast<uint64_t>(link.frames + 3) * kFrameLen / kP + 2000
+                             ? acq_cycles + static_cast<uint64_t>(link.frames + link.skip_frames + 2) * kFrameLen / kP + 2000
                              : link.idle_cycles;
 
   Channel ch(link.channel);
   const auto stream = ch.run((total + 200) * kP);
+  print_static_options(link.channel, stream);
   if (!link.record.empty() && !write_record(link.record, link.channel, stream)) {
     seen.failure = "channel record not written";
     return seen;
@@ -168,7 +172,7 @@ Observed run_link(const Link &link, const Options &o, int argc, char **argv) {
   Bench b(context.get(), kP, link.channel.seed);
   b.watchdog = total + 5000;
 
-  BerMeter meter(stream.frames, 1);
+  BerMeter meter(stream.frames, link.skip_frames);
   b.sink().on_frame = [&](const RxFrame &f) { meter.frame(f); };
 
   // ambiguity state as frame sync publishes it
@@ -402,6 +406,7 @@ std::string link_test(const Options &o, int argc, char **argv) {
   link.channel = base_config(seed, mod, esn0);
   apply_options(o, link.channel, link);
   link.frames = static_cast<int>(o.num("frames", 16));
+  link.skip_frames = static_cast<int>(o.num("skip_frames", 1));
   link.acq_symbols = static_cast<uint64_t>(o.num("acq_symbols", 1 << 18));
   link.record = o.get("record", "");
   const Observed seen = run_link(link, o, argc, argv);
@@ -414,6 +419,13 @@ std::string link_test(const Options &o, int argc, char **argv) {
     char buf[128];
     std::snprintf(buf, sizeof buf, "BER %.3e, penalty %.2f dB over theory, limit %.2f dB", seen.ber, seen.penalty,
                   max_penalty);
+    return buf;
+  }
+  if (o.has("max_ber") && seen.ber > o.num("max_ber", 1.0)) {
+    char buf[160];
+    std::snprintf(buf, sizeof buf, "BER %.5f over %llu bits (%llu errors), limit %.5f, penalty %.3f dB over theory",
+                  seen.ber, static_cast<unsigned long long>(seen.bits), static_cast<unsigned long long>(seen.errors),
+                  o.num("max_ber", 1.0), seen.penalty);
     return buf;
   }
 

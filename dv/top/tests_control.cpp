@@ -18,6 +18,7 @@
 #include "ber.h"
 #include "bench.h"
 #include "channel/channel.h"
+#include "channel_options.h"
 #include "model_check.h"
 #include "probe.h"
 #include "regs.h"
@@ -62,6 +63,7 @@ constexpr uint32_t kCauseDiverge = 6;
 constexpr uint32_t kStateTr = 3;
 constexpr uint32_t kStateCma = 4;
 constexpr uint32_t kStateFoe = 5;
+constexpr uint32_t kStateCpr = 6;
 constexpr uint32_t kSeqTo2 = 0x048;
 constexpr uint32_t kIrqAcqTimeout = 1u << 5;
 constexpr uint32_t kIrqFrameLost = 1u << 6;
@@ -1276,7 +1278,14 @@ void acquisition(const Options &opt) {
   ChannelConfig cfg = traffic_config(seed, mod, opt.num("esn0", mod == kQpsk ? 12.0 : 18.0));
   cfg.cd_on = cd != 0;
   cfg.cd_ps_nm = cd;
+  apply_static_options(opt, cfg);
+  const bool reset_registers = opt.num("reset_registers", 0) != 0;
+  REQUIRE(!reset_registers || (cd == 0 && !scan), "+reset_registers needs 0 ps/nm and no scan");
+  const bool check_foe = opt.has("foe_limit_mhz");
+  const double foe_limit = opt.num("foe_limit_mhz", 0.0) * 1e6;
+  const double offset = cfg.freq_on ? cfg.freq_hz : 0.0;
   Traffic t(seed, cfg, budget);
+  print_static_options(cfg, t.stream);
   t.account->max_frame_errors = 1 << 20;
   Bench &b = *t.bench;
   ScanWindowCheck window(b);
@@ -1287,12 +1296,12 @@ void acquisition(const Options &opt) {
   // compensator, and its CD_TARGET sets the lag of the timing tone instead
   const bool campus = SBR_VARIANT != 0;
   const int step_max = static_cast<int>(opt.num("step_max", 0));
-  if (!campus) t.write_ok(reg::kCdStep, (256u << 16) | static_cast<uint16_t>(step_max));
+  if (!campus && !reset_registers) t.write_ok(reg::kCdStep, (256u << 16) | static_cast<uint16_t>(step_max));
 
   uint64_t start = 0;
   if (scan) {
     t.write_ok(reg::kCtrl, reg::kCtrlScanEn);
-  } else {
+  } else if (!reset_registers) {
     t.write_ok(reg::kCdTarget, static_cast<uint16_t>(cd));
   }
   if (mod == kQpsk) {
@@ -1304,24 +1313,50 @@ void acquisition(const Options &opt) {
   start = std::max(b.aw_edge, b.w_edge);
   uint32_t state = 99;
   std::string path;
+  // coarse estimate read from MON_FOE at each entry to CPR, in hertz
+  std::vector<double> entry_foe;
+  std::string entries;
   while (b.sink().frames() == 0 && !b.sink().in_frame()) {
     const uint64_t symbols = (b.cycle() - start) * kP;
-    REQUIRE(symbols <= limit_symbols, "no LLR frame within %llu symbols (state %s, visited %s, SEQ_INFO 0x%08x)",
+    REQUIRE(symbols <= limit_symbols, "no LLR frame within %llu symbols (state %s, visited %s, SEQ_INFO 0x%08x%s)",
             static_cast<unsigned long long>(limit_symbols), reg::state_name(state), path.c_str(),
-            t.read(reg::kSeqInfo));
-    // each state is logged with the symbol count at which it was first seen, to within one poll
-    t.run(std::max(1, 1024 / kP));
+            t.read(reg::kSeqInfo), entries.c_str());
+    // each state is logged with the symbol count at which it was first seen, to within one poll;
+    // in FOE STATUS is read back to back, so that CPR is seen in its first cycles
+    t.run(check_foe && state == kStateFoe ? 1 : std::max(1, 1024 / kP));
     const uint32_t s = t.state();
     if (s != state) {
+      if (check_foe && s == kStateCpr) {
+        const uint64_t seen = b.cycle();
+        const double foe = static_cast<int32_t>(t.read(reg::kMonFoe)) * kSymbolRate / 16777216.0;
+        entry_foe.push_back(foe);
+        entries += format("%s MON_FOE %.1f MHz at CPR entry %zu", entries.empty() ? ";" : ",", foe * 1e-6,
+                          entry_foe.size());
+        info("CPR entry %zu at %llu symbols: MON_FOE %.2f MHz for an offset of %.2f MHz, read %llu cycles after "
+             "STATUS showed CPR (state before %s)",
+             entry_foe.size(), static_cast<unsigned long long>((seen - start) * kP), foe * 1e-6, offset * 1e-6,
+             static_cast<unsigned long long>(b.cycle() - seen), reg::state_name(state));
+      }
       state = s;
       path += format("%s%s@%llu", path.empty() ? "" : " ", reg::state_name(s),
                      static_cast<unsigned long long>((b.cycle() - start) * kP));
     }
   }
   const uint64_t symbols = (b.sink().first_sof_cycle() - start) * kP;
-  REQUIRE(symbols <= limit_symbols, "first LLR frame after %llu symbols, limit %llu",
-          static_cast<unsigned long long>(symbols), static_cast<unsigned long long>(limit_symbols));
+  REQUIRE(symbols <= limit_symbols, "first LLR frame after %llu symbols, limit %llu (states %s%s)",
+          static_cast<unsigned long long>(symbols), static_cast<unsigned long long>(limit_symbols), path.c_str(),
+          entries.c_str());
   std::printf("RESULT acquisition_symbols %llu\n", static_cast<unsigned long long>(symbols));
+  if (check_foe) {
+    // the estimate at the first entry decides, because a later one only follows a time-out
+    REQUIRE(!entry_foe.empty(), "no entry to CPR seen before the first frame (states %s)", path.c_str());
+    std::printf("RESULT foe_entry_error_mhz %.3f\n", (entry_foe[0] - offset) * 1e-6);
+    REQUIRE(std::fabs(entry_foe[0] - offset) <= foe_limit,
+            "MON_FOE %.1f MHz at the first entry to CPR for an offset of %.1f MHz, limit %.0f MHz (first frame after "
+            "%llu symbols, states %s%s)",
+            entry_foe[0] * 1e-6, offset * 1e-6, foe_limit * 1e-6, static_cast<unsigned long long>(symbols),
+            path.c_str(), entries.c_str());
+  }
   t.wait_frames(2, "frames after acquisition");
   const int16_t current = static_cast<int16_t>(t.read(reg::kMonCd) & 0xffff);
   const int16_t best = static_cast<int16_t>(t.read(reg::kMonCd) >> 16);

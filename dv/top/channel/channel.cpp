@@ -230,10 +230,11 @@ std::vector<cplx> resample(const std::vector<cplx> &in, double step, double firs
   return out;
 }
 
-Jones rotation_jones(double angle, double phase) {
+Jones rotation_jones(double angle, double phase, double diagonal) {
   const double c = std::cos(angle), sn = std::sin(angle);
   const cplx e = std::polar(1.0, phase);
-  return {cplx(c), -sn * std::conj(e), sn * e, cplx(c)};
+  const cplx d = std::polar(1.0, diagonal);
+  return {c * d, -sn * std::conj(e), sn * e, c * std::conj(d)};
 }
 
 void apply_phase_steps(TwoPol &symbols, const std::vector<PhaseStep> &steps) {
@@ -387,7 +388,7 @@ ChannelOutput Channel::run(size_t num_symbols) {
 
   Jones dgd_axes = random_unitary(axes_rng);
   Jones start = cfg_.unitary_on ? random_unitary(axes_rng) : identity_jones();
-  if (cfg_.jones_on) start = rotation_jones(cfg_.jones_angle, cfg_.jones_phase);
+  if (cfg_.jones_on) start = rotation_jones(cfg_.jones_angle, cfg_.jones_phase, cfg_.jones_diagonal);
   out.unitary = start;
   const bool scheduled = cfg_.cd_on && !cfg_.cd_schedule.empty();
   if (scheduled) {
@@ -402,12 +403,12 @@ ChannelOutput Channel::run(size_t num_symbols) {
     apply_dispersion_dgd(sig, cfg_.cd_on && !scheduled ? cfg_.cd_ps_nm : 0.0, cfg_.dgd_on ? cfg_.dgd_ps : 0.0,
                          dgd_axes);
 
-  // adc sample n sits at transmitter sample n * (1 + ppm)
+  // adc sample n sits at transmitter sample n * (1 + ppm) + timing_phase
   const size_t n_out = 2 * num_symbols;
-  if (cfg_.sampling_on) {
+  if (cfg_.sampling_on || cfg_.timing_phase != 0.0) {
     const double step = 1.0 + drift;
-    sig.x = resample(sig.x, step, 0.0, n_out);
-    sig.y = resample(sig.y, step, 0.0, n_out);
+    sig.x = resample(sig.x, step, cfg_.timing_phase, n_out);
+    sig.y = resample(sig.y, step, cfg_.timing_phase, n_out);
   } else {
     sig.x.resize(n_out);
     sig.y.resize(n_out);
@@ -424,6 +425,13 @@ ChannelOutput Channel::run(size_t num_symbols) {
   }
   if (cfg_.freq_on || cfg_.phase_noise_on)
     apply_carrier(sig, cfg_.freq_on ? cfg_.freq_hz : 0.0, cfg_.phase_noise_on ? cfg_.linewidth_hz : 0.0, phase_rng);
+  if (cfg_.carrier_phase != 0.0) {
+    const cplx turn = std::polar(1.0, cfg_.carrier_phase);
+    for (size_t n = 0; n < n_out; ++n) {
+      sig.x[n] *= turn;
+      sig.y[n] *= turn;
+    }
+  }
 
   // gain from the clean signal power plus the known noise power
   const size_t n_gain = cfg_.gain_symbols ? std::min(n_out, 2 * cfg_.gain_symbols) : n_out;

@@ -51,9 +51,10 @@ struct ChannelConfig {
   bool sop_on = false;
   double sop_rad_s = 0.0;
   bool unitary_on = false;  // fixed random Jones matrix ahead of the rotation
-  bool jones_on = false;     // fixed rotation by jones_angle with phase jones_phase instead
+  bool jones_on = false;     // fixed matrix of rotation_jones instead
   double jones_angle = 0.0;
   double jones_phase = 0.0;
+  double jones_diagonal = 0.0;
   size_t shared_from = 0;   // Y sends the X symbols from this transmitted symbol
   size_t shared_until = 0;  // up to this one
   size_t sop_jump_symbol = 0;  // polarization transient: a rotation by sop_jump_rad from here on
@@ -72,6 +73,8 @@ struct ChannelConfig {
   double freq_hz = 0.0;
   bool sampling_on = false;
   double ppm = 0.0;  // positive: transmitter clock fast
+  double timing_phase = 0.0;   // samples
+  double carrier_phase = 0.0;  // rad, both polarizations
   bool awgn_on = false;
   double esn0_db = 100.0;
   // (adc sample, dB): the Es/N0 from that sample on; the adc gain stays that of esn0_db
@@ -98,7 +101,9 @@ TwoPol shape_pulses(const TwoPol &symbols, const std::vector<double> &taps);
 TwoPol matched_filter(const TwoPol &samples, const std::vector<double> &taps);
 Jones random_unitary(Prng &rng);
 Jones identity_jones();
-Jones rotation_jones(double angle, double phase);
+// [[cos t e^(j a), -sin t e^(-j b)], [sin t e^(j b), cos t e^(-j a)]] for angle t, phase b and
+// diagonal a; with t = 0 the Y carrier phase lies 2a behind X
+Jones rotation_jones(double angle, double phase, double diagonal = 0.0);
 void apply_phase_steps(TwoPol &symbols, const std::vector<PhaseStep> &steps);
 void apply_y_phase(TwoPol &symbols, size_t first, double rate, double peak);
 void apply_dispersion_dgd(TwoPol &s, double cd_ps_nm, double dgd_ps, const Jones &dgd_axes);

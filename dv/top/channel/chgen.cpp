@@ -1,3 +1,4 @@
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <map>
@@ -29,12 +30,18 @@ int main(int argc, char **argv) {
   cfg.sop_on = on("sop");
   cfg.sop_rad_s = num("sop", 0);
   cfg.unitary_on = on("unitary");
+  cfg.jones_on = on("jones_t") || on("jones_a") || on("jones_b") || on("pol_phase_deg");
+  cfg.jones_angle = num("jones_t", 0);
+  cfg.jones_phase = num("jones_b", 0);
+  cfg.jones_diagonal = on("jones_a") ? num("jones_a", 0) : num("pol_phase_deg", 0) * M_PI / 360.0;
   cfg.phase_noise_on = on("linewidth");
   cfg.linewidth_hz = num("linewidth", 0);
   cfg.freq_on = on("freq");
   cfg.freq_hz = num("freq", 0);
   cfg.sampling_on = on("ppm");
   cfg.ppm = num("ppm", 0);
+  cfg.timing_phase = num("timing_phase", 0);
+  cfg.carrier_phase = num("carrier_phase", 0);
   cfg.awgn_on = on("esn0");
   cfg.esn0_db = num("esn0", 100);
   cfg.link_swap = num("swap", 0) != 0;

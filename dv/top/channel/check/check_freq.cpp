@@ -22,5 +22,20 @@ int main() {
     const double expected = std::remainder(2.0 * M_PI * f * (n - 1) / kSampleRate, 2.0 * M_PI);
     c.near(std::remainder(phase_end - expected, 2.0 * M_PI), 0.0, 1e-6, "phase after 2^18 samples");
   }
+
+  // a fixed carrier phase turns both polarizations, after the frequency offset
+  ChannelConfig cfg;
+  cfg.seed = 3;
+  cfg.rms_codes = 20.0;
+  const auto ref = Channel(cfg).run(2048);
+  cfg.carrier_phase = 0.882;
+  const auto turned = Channel(cfg).run(2048);
+  cplx cross_x = 0.0, cross_y = 0.0;
+  for (size_t i = 0; i < ref.lanes[0].size(); ++i) {
+    cross_x += cplx(turned.lanes[0][i], turned.lanes[1][i]) * std::conj(cplx(ref.lanes[0][i], ref.lanes[1][i]));
+    cross_y += cplx(turned.lanes[2][i], turned.lanes[3][i]) * std::conj(cplx(ref.lanes[2][i], ref.lanes[3][i]));
+  }
+  c.near(std::arg(cross_x), 0.882, 0.01, "carrier phase on X");
+  c.near(std::arg(cross_y), 0.882, 0.01, "carrier phase on Y");
   return c.finish();
 }

@@ -60,5 +60,18 @@ int main() {
   const double frac = pos - base;
   const cplx interp = mf.x[base] * (1.0 - frac) + mf.x[base + 1] * frac;
   c.expect(std::abs(interp - out.tx_symbols.x[k]) < 0.1, "symbol 30000 lands at 2k / (1 + ppm)");
+
+  // a timing phase of two samples: adc sample n is sample n + 2 of the record without it, to
+  // within one code for the gain of the shifted record
+  ChannelConfig plain;
+  plain.seed = 5;
+  plain.rms_codes = 30.0;
+  const auto ref = Channel(plain).run(sym);
+  plain.timing_phase = 2.0;
+  const auto late = Channel(plain).run(sym);
+  bool shifted = true;
+  for (size_t i = 1000; i < 2 * sym - 1000; ++i)
+    for (int lane = 0; lane < 4; ++lane) shifted = shifted && std::abs(late.lanes[lane][i] - ref.lanes[lane][i + 2]) <= 1;
+  c.expect(shifted, "timing phase of two samples: adc sample n is sample n + 2 without it");
   return c.finish();
 }
