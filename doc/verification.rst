@@ -132,20 +132,23 @@ variance per sample. Impairments are applied in the order below, each one switch
      - ps
      - Delay of +-DGD/2 on the axes of a fixed random unitary
      - ``channel_dgd``: delay from the cross-spectrum slope, power
-   * - Sampling offset
-     - ppm
+   * - Sampling offset and timing phase
+     - ppm, samples
      - Kaiser-windowed sinc interpolation (64 taps), ADC sample n at transmitter sample
-       n (1 + ppm)
-     - ``channel_sampling``: error against sums of tones below -60 dB, position of a symbol
+       n (1 + ppm) + timing phase
+     - ``channel_sampling``: error against sums of tones below -60 dB, position of a symbol, a
+       timing phase of two samples against the record without it
    * - SOP rotation
      - rad/s
-     - Fixed random unitary (or a fixed rotation by a given angle and phase), then a rotation at
-       the given rate
-     - ``channel_sop``: unitarity, angle after 2^20 samples, power
-   * - Frequency offset
-     - Hz
-     - Common carrier rotation of both polarizations
-     - ``channel_freq``: measured frequency and phase
+     - Fixed random unitary (or the fixed matrix [[cos t e^(j a), -sin t e^(-j b)],
+       [sin t e^(j b), cos t e^(-j a)]]), then a rotation at the given rate. With t = 0 the
+       matrix is diag(e^(j a), e^(-j a)), which sets the Y carrier phase 2a behind X
+     - ``channel_sop``: unitarity, angle after 2^20 samples, power, the fixed matrix unitary with
+       determinant 1 and the phase of Y for t = 0
+   * - Frequency offset and carrier phase
+     - Hz, rad
+     - Common carrier rotation of both polarizations from the given phase
+     - ``channel_freq``: measured frequency and phase, the carrier phase on both polarizations
    * - Laser phase noise
      - Hz
      - Wiener process, variance 2 pi linewidth / fs per sample, common to both polarizations
@@ -356,6 +359,41 @@ traffic is carried while the sequencer is in CD. The coarse offset limit of 10 M
 offset cases of the test plan (50 MHz for 16QAM), the tracked limit of 2 MHz is the jitter that the offset unit
 document gives for a 200 kHz linewidth at the fastest stable tracking gain, and the 25 ppm timing
 limit is that of the timing unit test.
+
+``+test=link`` and ``+test=acquisition`` also take the static state of the channel and the ADC
+level:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Channel
+   * - ``+jones_t``, ``+jones_a``, ``+jones_b``
+     - The fixed matrix of the SOP row with t, a and b in radians, each zero unless given
+   * - ``+pol_phase_deg``
+     - The fixed matrix with t = 0 and a = half the value, so the Y carrier phase lies that many
+       degrees behind X (``+jones_a`` takes precedence)
+   * - ``+timing_phase``, ``+carrier_phase``
+     - Timing phase in samples and carrier phase in radians
+   * - ``+random_static=1``
+     - A random unitary, a timing phase uniform over two samples and a carrier phase uniform over
+       a turn, drawn from the seed (the two phases can still be given)
+   * - ``+rms_codes``
+     - ADC level per lane, 32 unless given
+
+The link test counts errors from frame ``+skip_frames`` (1 unless given) after the first LLR
+frame, and ``+max_ber`` fails a run whose BER lies above it. The acquisition test leaves CD_TARGET
+and CD_STEP at their reset values with ``+reset_registers=1``. With ``+foe_limit_mhz`` it reads
+STATUS back to back in FOE, reads MON_FOE when STATUS first shows CPR and fails when that estimate
+lies further from the channel offset than the limit. Every entry to CPR is logged with its
+estimate.
+
+``top_pol_phase45_16qam`` (``accuracy.txt``) runs DP-16QAM at 14.10 dB, 0.2 dB above the
+theoretical 1e-2 of target 1, with the Y carrier phase 45 degrees behind X (``+pol_phase_deg=45``),
+a timing phase of 2.262 samples and a carrier phase of 0.736 rad, after an immediate commit from
+IDLE. It counts errors over 66 frames (2,062,368 bits) from the fifth frame after the first LLR
+frame and passes at a BER of 1e-2 or less, whatever the phase difference. Acquisition is given
+2^20 symbols, so that the run measures the error rate only.
 
 An offset beyond one eighth of the symbol rate (3.84 GHz) aliases in the fourth-power estimate to
 the offset minus a quarter of the symbol rate. The residual of a quarter turn per symbol does not
@@ -783,6 +821,19 @@ outage may be any later frame. The reconfiguration tests also read the slip coun
      - DP-QPSK at 12 dB on the campus build at P = 64, CD_TARGET = D (0, +-1,000 ps/nm) as the
        lag of the timing tone and the same dispersion in the channel, seeds 1 to 8 of each point
      - First frame start within 2^18 symbols, MON_CD reads 0
+   * - ``top_acq_foe_entry_t45``, ``top_p64_acq_foe_entry_t<t>_s<n>``,
+       ``top_campus_p64_acq_foe_entry_t<t>_s<n>``
+     - DP-16QAM at 27 dB from an immediate commit of SHADOW.MOD = 1 in IDLE with reset registers,
+       0 ps/nm, the fixed matrix with t = pi/4 (``t45``) or 2.333 (``t2333``), a = 3.075 and
+       b = 3.057, timing phase 1.807 samples, carrier phase 0.882 rad, no offset. Metro at P = 8
+       (group ``target4``), seeds 1 to 4 of each rotation on the metro and campus builds at P = 64
+     - MON_FOE within 50 MHz of zero when STATUS first shows CPR (the 16QAM limit of the offset
+       unit document), first frame start within 2^18 symbols
+   * - ``top_acq_level<L>_<mod>_s<n>``
+     - DP-QPSK at 25 dB (ACQ_START) and DP-16QAM at 27 dB (immediate commit) at L = 28, 38 and
+       45 codes rms per lane, reset registers, 0 ps/nm, random static rotation, timing and
+       carrier phase, seeds 1 to 4 of each point
+     - First frame start within 2^18 symbols
    * - ``top_monitors``
      - DP-QPSK at 16 dB with 1 GHz offset, 100 ppm and 1,000 ps/nm
      - ACQ_LOCKED and CMT_DONE with W1C, MON_SNR within 0.5 dB of the value computed from
