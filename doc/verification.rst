@@ -482,6 +482,11 @@ Results at ``P`` = 8 with the seeds of ``tests/cases/accuracy.txt``, two runs at
      - 28 and 27 data symbols turned back ahead of the two steps (21 and 20 with seed 2), no
        other error, no slip for the turned pilots
      - 52 s
+   * - ``top_pol_phase45_16qam``
+     - FAIL
+     - BER 0.01104 (22,765 errors in 2,062,368 bits, 0.35 dB from theory) against 1e-2, first
+       frame after 143,248 symbols. The same line at 0 and 90 degrees gives 0.00980 and 0.00986
+     - 41 s
 
 Unit cases at the top level
 ---------------------------
@@ -826,13 +831,13 @@ outage may be any later frame. The reconfiguration tests also read the slip coun
      - DP-16QAM at 27 dB from an immediate commit of SHADOW.MOD = 1 in IDLE with reset registers,
        0 ps/nm, the fixed matrix with t = pi/4 (``t45``) or 2.333 (``t2333``), a = 3.075 and
        b = 3.057, timing phase 1.807 samples, carrier phase 0.882 rad, no offset. Metro at P = 8
-       (group ``target4``), seeds 1 to 4 of each rotation on the metro and campus builds at P = 64
+       (group ``target4``), seeds 1 to 8 of each rotation on the metro and campus builds at P = 64
      - MON_FOE within 50 MHz of zero when STATUS first shows CPR (the 16QAM limit of the offset
        unit document), first frame start within 2^18 symbols
    * - ``top_acq_level<L>_<mod>_s<n>``
      - DP-QPSK at 25 dB (ACQ_START) and DP-16QAM at 27 dB (immediate commit) at L = 28, 38 and
        45 codes rms per lane, reset registers, 0 ps/nm, random static rotation, timing and
-       carrier phase, seeds 1 to 4 of each point
+       carrier phase, seeds 1 to 4 of each point and a fifth at 38 codes for DP-16QAM
      - First frame start within 2^18 symbols
    * - ``top_monitors``
      - DP-QPSK at 16 dB with 1 GHz offset, 100 ppm and 1,000 ps/nm
@@ -986,6 +991,18 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
    * - ``top_relock``
      - pass
      - relock in 151,160 symbols from SETTLE
+   * - ``top_acq_foe_entry_t45``
+     - pass
+     - MON_FOE +2.81 MHz four cycles after STATUS showed CPR, first frame after 151,616 symbols
+   * - ``top_acq_level28_*``, ``top_acq_level38_*``, ``top_acq_level45_*``
+     - 22 pass, 3 fail
+     - At 28 codes 8 of 8 pass (worst 151,576 symbols), at 38 codes 8 of 9 (worst 185,552) and at
+       45 codes 6 of 8 (worst 163,608). ``top_acq_level45_qpsk_s1`` and ``_s4`` and
+       ``top_acq_level38_16qam_s5`` give no frame within 2^18 symbols and are still in FS at the
+       limit with FS_STATUS.POL_SKEW at -6, -6 and +4 and one singularity in CNT_EQA.SING. Seed
+       116 of ``_s5`` is the one of 16 seeds tried at 38 codes for DP-16QAM that missed, and at
+       45 codes DP-QPSK 2 of 8 seeds tried missed. At most 2,195 lane samples of about 2.4
+       million clip at 45 codes
    * - ``top_reset_traffic``, ``top_soft_reset``, ``top_commit_corners``, ``top_monitors``,
        ``top_interrupts``
      - pass
@@ -1076,6 +1093,14 @@ shortens the count. A run with a 2,000-frame outage and a numbering jump of 30,8
 of processor time, so it forms the group of ``make outage`` (with a time limit of 8 hours) and has
 not been run for this release. ``top_commit_outage_jump`` in ``make test`` reaches the same send
 decision in 21 s of processor time.
+
+On the campus build at P = 64 (``OPT_FAST=-O0``, runs of ``target4_campus_p64`` by hand, two at
+a time) every ``top_campus_p64_acq_foe_entry_t45_s<n>`` failed. The first entry to CPR read
+-2,810.9, +3,797.2, +3,725.3, -3,607.2, +3,288.1, +3,788.6, +289.7 and -2,743.1 MHz, CPR timed out
+and no frame came within 2^18 symbols. At t = 2.333 six runs passed at -9.8, +10.0, +0.3, -47.2,
+-15.3 and -49.4 MHz with the first frame after 144,256 to 159,296 symbols, and ``_s5`` and
+``_s6`` failed at -148.5 and +929.5 MHz without a frame within 2^18 symbols. The metro lines of
+``target4_p64`` were not run.
 
 A load made while the sequencer is in CD reaches its target in one step whatever STEP_MAX is, so
 the acquisition tests do not depend on it. Run by hand with ``+step_max=100``, DP-QPSK at +5,000

@@ -1318,9 +1318,11 @@ void acquisition(const Options &opt) {
   std::string entries;
   while (b.sink().frames() == 0 && !b.sink().in_frame()) {
     const uint64_t symbols = (b.cycle() - start) * kP;
-    REQUIRE(symbols <= limit_symbols, "no LLR frame within %llu symbols (state %s, visited %s, SEQ_INFO 0x%08x%s)",
+    REQUIRE(symbols <= limit_symbols,
+            "no LLR frame within %llu symbols (state %s, visited %s, SEQ_INFO 0x%08x, FS_STATUS 0x%08x, CNT_EQA "
+            "0x%08x%s)",
             static_cast<unsigned long long>(limit_symbols), reg::state_name(state), path.c_str(),
-            t.read(reg::kSeqInfo), entries.c_str());
+            t.read(reg::kSeqInfo), t.read(kFsStatus), t.read(reg::kCntEqa), entries.c_str());
     // each state is logged with the symbol count at which it was first seen, to within one poll;
     // in FOE STATUS is read back to back, so that CPR is seen in its first cycles
     t.run(check_foe && state == kStateFoe ? 1 : std::max(1, 1024 / kP));
