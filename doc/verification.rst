@@ -1100,7 +1100,8 @@ a time) every ``top_campus_p64_acq_foe_entry_t45_s<n>`` failed. The first entry 
 and no frame came within 2^18 symbols. At t = 2.333 six runs passed at -9.8, +10.0, +0.3, -47.2,
 -15.3 and -49.4 MHz with the first frame after 144,256 to 159,296 symbols, and ``_s5`` and
 ``_s6`` failed at -148.5 and +929.5 MHz without a frame within 2^18 symbols. The metro lines of
-``target4_p64`` were not run.
+``target4_p64`` were not run. Group ``target4`` at P = 8 with the new lines gave 39 passes and the
+three failures above in 345 s, and its other lines kept their former figures.
 
 A load made while the sequencer is in CD reaches its target in one step whatever STEP_MAX is, so
 the acquisition tests do not depend on it. Run by hand with ``+step_max=100``, DP-QPSK at +5,000
