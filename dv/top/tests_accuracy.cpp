@@ -129,6 +129,11 @@ void apply_options(const Options &o, ChannelConfig &cfg, Link &link) {
     cfg.unitary_on = true;
     cfg.sop_rad_s = o.num("sop", 0);
   }
+  if (o.has("pol_phase") || o.has("carrier_phase")) {
+    cfg.pol_phase_on = true;
+    cfg.pol_phase = o.num("pol_phase", 0) * M_PI / 180.0;
+    cfg.carrier_phase = o.num("carrier_phase", 0) * M_PI / 180.0;
+  }
   cfg.link_swap = o.num("swap", 0) != 0;
   cfg.link_conj = o.num("conj", 0) != 0;
   cfg.link_quadrant = static_cast<int>(o.num("quadrant", 0)) & 3;
@@ -168,7 +173,7 @@ Observed run_link(const Link &link, const Options &o, int argc, char **argv) {
   Bench b(context.get(), kP, link.channel.seed);
   b.watchdog = total + 5000;
 
-  BerMeter meter(stream.frames, 1);
+  BerMeter meter(stream.frames, static_cast<int>(o.num("skip_frames", 1)));
   b.sink().on_frame = [&](const RxFrame &f) { meter.frame(f); };
 
   // ambiguity state as frame sync publishes it
@@ -404,6 +409,7 @@ std::string link_test(const Options &o, int argc, char **argv) {
   link.frames = static_cast<int>(o.num("frames", 16));
   link.acq_symbols = static_cast<uint64_t>(o.num("acq_symbols", 1 << 18));
   link.record = o.get("record", "");
+  if (o.has("fe_cfg")) link.setup.emplace_back(reg::kFeCfg, static_cast<uint32_t>(o.num("fe_cfg", 0)));
   const Observed seen = run_link(link, o, argc, argv);
   if (!seen.failure.empty()) return seen.failure;
 

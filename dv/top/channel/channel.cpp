@@ -388,6 +388,11 @@ ChannelOutput Channel::run(size_t num_symbols) {
   Jones dgd_axes = random_unitary(axes_rng);
   Jones start = cfg_.unitary_on ? random_unitary(axes_rng) : identity_jones();
   if (cfg_.jones_on) start = rotation_jones(cfg_.jones_angle, cfg_.jones_phase);
+  if (cfg_.pol_phase_on) {
+    const Jones diagonal = {std::polar(1.0, cfg_.carrier_phase + 0.5 * cfg_.pol_phase), cplx(0.0), cplx(0.0),
+                            std::polar(1.0, cfg_.carrier_phase - 0.5 * cfg_.pol_phase)};
+    start = multiply(diagonal, start);
+  }
   out.unitary = start;
   const bool scheduled = cfg_.cd_on && !cfg_.cd_schedule.empty();
   if (scheduled) {
@@ -413,7 +418,7 @@ ChannelOutput Channel::run(size_t num_symbols) {
     sig.y.resize(n_out);
   }
 
-  if (cfg_.sop_on || cfg_.unitary_on || cfg_.jones_on) apply_sop(sig, cfg_.sop_on ? cfg_.sop_rad_s : 0.0, start);
+  if (cfg_.sop_on || cfg_.unitary_on || cfg_.jones_on || cfg_.pol_phase_on) apply_sop(sig, cfg_.sop_on ? cfg_.sop_rad_s : 0.0, start);
   if (cfg_.sop_jump_symbol) {
     const double c = std::cos(cfg_.sop_jump_rad), sn = std::sin(cfg_.sop_jump_rad);
     for (size_t n = 2 * cfg_.sop_jump_symbol; n < n_out; ++n) {

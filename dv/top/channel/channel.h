@@ -54,6 +54,10 @@ struct ChannelConfig {
   bool jones_on = false;     // fixed rotation by jones_angle with phase jones_phase instead
   double jones_angle = 0.0;
   double jones_phase = 0.0;
+  // static carrier phases, diag(e^(j (c + f)), e^(j (c - f))) with c = carrier_phase and 2f = pol_phase
+  bool pol_phase_on = false;
+  double pol_phase = 0.0;
+  double carrier_phase = 0.0;
   size_t shared_from = 0;   // Y sends the X symbols from this transmitted symbol
   size_t shared_until = 0;  // up to this one
   size_t sop_jump_symbol = 0;  // polarization transient: a rotation by sop_jump_rad from here on

@@ -1,3 +1,4 @@
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <map>
@@ -29,6 +30,9 @@ int main(int argc, char **argv) {
   cfg.sop_on = on("sop");
   cfg.sop_rad_s = num("sop", 0);
   cfg.unitary_on = on("unitary");
+  cfg.pol_phase_on = on("pol_phase") || on("carrier_phase");
+  cfg.pol_phase = num("pol_phase", 0) * M_PI / 180.0;
+  cfg.carrier_phase = num("carrier_phase", 0) * M_PI / 180.0;
   cfg.phase_noise_on = on("linewidth");
   cfg.linewidth_hz = num("linewidth", 0);
   cfg.freq_on = on("freq");
