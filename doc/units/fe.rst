@@ -329,14 +329,14 @@ polarization has a correlation coefficient ``c`` and a gain ``g``, held as 32-bi
 ``c16(n+5)`` is the registered value during cycle ``n + 5``, and ``sat10`` clamps to -512 and 511.
 ``I`` is passed along unchanged from stage 5 to stage 11.
 
-The adaptation is sign-error LMS without normalization, so it needs no divider. The correlation
-drives the I component out of ``q1`` and the gain drives the mean magnitudes of ``I`` and ``qo``
+The adaptation needs no divider. The correlation is sign-sign LMS, which drives the I component
+out of ``q1``, and the gain is sign-error LMS, which drives the mean magnitudes of ``I`` and ``qo``
 together. Each term is registered one stage after its operands, and each sum takes three further
 cycles:
 
 .. code-block:: text
 
-   stage 9:  tc_j = I_j if q1_j > 0,  -I_j if q1_j < 0,  0 if q1_j = 0   (I, q1 of stage 8)
+   stage 9:  tc_j = 512 sign(I_j) sign(q1_j), with sign(0) = 0          (I, q1 of stage 8)
    stage 11: tg_j = |I_j| - |qo_j|                                       (I, qo of stage 10)
    stage 12: Ec = sum of tc_j over the block
    stage 13: Dc = floor(Ec * 2^(K - s))
@@ -391,19 +391,33 @@ holds them there.
      - 64
      - 128
 
-The loop gain per sample is about ``E|I| * 2^(-22 - s)``, with ``E|I|`` in stage-5 units, and the
-gain per cycle is ``2P`` times that. At a typical input level of 32 codes rms (``E|I|`` near 400)
-and the reset ``s`` of 2 the time constant is about 42,000 samples (21,000 symbols) at every
-``P``, which is 2,600 cycles at ``P`` = 8 and 330 cycles at ``P`` = 64. Near full scale the loop
-needs a gain per cycle no larger than that of ``s`` = 1 at ``P`` = 64, which is the smallest
-stable setting of the former per-cycle scaling.
+The correlation takes the product of two signs because it has zero mean on an orthogonal input
+at every carrier phase. For a constellation that repeats every quarter turn, a term that changes
+sign when the signal turns by a quarter turn has zero mean, and ``I`` times the sign of ``q1``
+is not such a term. With that term the loop settled at ``c`` near 0.08 on an orthogonal DP-16QAM
+input at a carrier phase of 22.5 degrees, and the link test at 14.10 dB (``+pol_phase=45``) lost
+0.14 dB against 0 degrees. The sign product also ignores the Q gain, so ``c`` settles at the sine
+of the I/Q phase error whatever the gain error.
+
+The loop gain per sample of the correlation is about ``512 * 2 E|I| p(0) * 2^(-22 - s)``, where
+``p(0)`` is the density of ``q1`` at zero. The product ``2 E|I| p(0)`` does not depend on the
+input level and is about 0.6 for the shaped signal, so at the reset ``s`` of 2 the time constant
+is about 52,000 samples (26,000 symbols) at every ``P``, which is 3,300 cycles at ``P`` = 8 and
+410 cycles at ``P`` = 64. The gain loop has a gain per sample of about ``E|I| * 2^(-22 - s)``,
+with ``E|I|`` in stage-5 units, and at a typical input level of 32 codes rms (``E|I|`` near 400)
+a time constant of about 42,000 samples. The gain per cycle is ``2P`` times that per sample. Near
+full scale the gain loop needs a gain per cycle no larger than that of ``s`` = 1 at ``P`` = 64,
+which is the smallest stable setting of the former per-cycle scaling.
 
 The step is the same per sample at every ``P`` because the sums of a block are noisy. With a gain
 per cycle that did not depend on ``P`` (``K = 16 - log2(2P)``) and ``s`` = 2, an integer replay of
 the X loop in Python on the ADC lanes of a harness channel record (DP-16QAM, 13.9 dB, ``P`` = 8,
 deskew and DC removal left out) moved ``g`` by 1.4 % rms and ``c`` by 2.4 % rms, which put an
 error 31 dB below the Q power on the output, about 0.04 dB at the DP-16QAM BER 1e-2 point. With
-the fixed ``K`` of 8 the replay gives 0.3 % rms on both and an error 47 dB below the Q power.
+the fixed ``K`` of 8 the replay gives 0.3 % rms on both and an error 47 dB below the Q power. The
+replay formed the correlation as ``I`` times the sign of ``q1``. With the sign product of stage 9
+the same replay on the 45-degree link record at 14.10 dB moves ``c`` by 0.29 % rms, against
+0.35 % with the former term.
 
 Overrange counters
 ------------------

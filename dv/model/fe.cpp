@@ -104,7 +104,7 @@ void Fe::clock(const FeIn &in) {
         i64 qr = (pc + (1 << 13)) >> 14;
         i64 q1 = clamp(b.y[2 * q + 1][j] - qr, -4096, 4095);
         b.q1[q][j] = q1;
-        ec += q1 > 0 ? iv : (q1 < 0 ? -iv : 0);
+        ec += (q1 == 0 || iv == 0) ? 0 : ((q1 > 0) == (iv > 0) ? 512 : -512);
       }
       b.ec[q] = ec;
     }

@@ -30,6 +30,11 @@ module sbr_fe_gs #(
   localparam RW = XW + 2;
   localparam TW = XW + 1;
   localparam EW = TW + LOGN;
+  // correlation terms are sign products, summed as -1, 0 and +1 and scaled by CORR_SHIFT after
+  // the sum
+  localparam CTW = 2;
+  localparam CEW = CTW + LOGN;
+  localparam CORR_SHIFT = 9;
   localparam AW = 32;
   // the step scale does not follow the block length, so the loop gain per sample is the same
   // at every P. A gain per cycle would let the noise of a 16-sample block move the Q gain by
@@ -45,6 +50,9 @@ module sbr_fe_gs #(
   localparam signed [AW:0] ACC_MIN = -(2 ** (AW - 1));
   localparam signed [AW-1:0] GAIN_ONE = 2 ** 30;
   localparam signed [AW-1:0] ZERO = 0;
+  localparam [CTW-1:0] CORR_ZERO = 2'b00;
+  localparam [CTW-1:0] CORR_PLUS = 2'b01;
+  localparam [CTW-1:0] CORR_MINUS = 2'b11;
 
   integer j;
 
@@ -119,22 +127,22 @@ module sbr_fe_gs #(
 
   // stage 9: gain product and correlation terms
   reg [N*PRODW-1:0] gain_prod_s9;
-  reg [N*TW-1:0] corr_term_s9;
+  reg [N*CTW-1:0] corr_term_s9;
   reg [N*XW-1:0] i_s9;
   reg [N*PRODW-1:0] gain_prod_next;
-  reg [N*TW-1:0] corr_term_next;
-  reg signed [TW-1:0] i_wide;
+  reg [N*CTW-1:0] corr_term_next;
 
+  // Take the product of the two signs, because the mean of I times the sign of q1 depends on the
+  // carrier phase of 16QAM and leaves an orthogonal input skewed.
   always @(*) begin
     for (j = 0; j < N; j = j + 1) begin
       gain_prod_next[j*PRODW+:PRODW] = gain_coef * $signed(q1_s8[j*XW+:XW]);
-      i_wide = $signed({i_s8[j*XW+XW-1], i_s8[j*XW+:XW]});
-      if (q1_s8[j*XW+XW-1]) begin
-        corr_term_next[j*TW+:TW] = $unsigned(-i_wide);
-      end else if (q1_s8[j*XW+:XW] != {XW{1'b0}}) begin
-        corr_term_next[j*TW+:TW] = $unsigned(i_wide);
+      if (q1_s8[j*XW+:XW] == {XW{1'b0}} || i_s8[j*XW+:XW] == {XW{1'b0}}) begin
+        corr_term_next[j*CTW+:CTW] = CORR_ZERO;
+      end else if (q1_s8[j*XW+XW-1] == i_s8[j*XW+XW-1]) begin
+        corr_term_next[j*CTW+:CTW] = CORR_PLUS;
       end else begin
-        corr_term_next[j*TW+:TW] = {TW{1'b0}};
+        corr_term_next[j*CTW+:CTW] = CORR_MINUS;
       end
     end
   end
@@ -225,13 +233,13 @@ module sbr_fe_gs #(
   assign q_s11 = q_out_s11;
 
   // error sums
-  wire signed [EW-1:0] corr_err_s12;
+  wire signed [CEW-1:0] corr_err_s12;
   wire signed [EW-1:0] gain_err_s14;
 
   sbr_fe_sum #(
       .N (N),
-      .IW(TW),
-      .OW(EW)
+      .IW(CTW),
+      .OW(CEW)
   ) u_corr_sum (
       .clk  (clk),
       .terms(corr_term_s9),
@@ -250,7 +258,7 @@ module sbr_fe_gs #(
 
   // step scaling
   wire signed [AW-1:0] corr_err_wide = $signed(
-      {{(AW - EW - K) {corr_err_s12[EW-1]}}, corr_err_s12, {K{1'b0}}}
+      {{(AW - CEW - K - CORR_SHIFT) {corr_err_s12[CEW-1]}}, corr_err_s12, {(K + CORR_SHIFT) {1'b0}}}
   );
   wire signed [AW-1:0] gain_err_wide = $signed(
       {{(AW - EW - K) {gain_err_s14[EW-1]}}, gain_err_s14, {K{1'b0}}}
