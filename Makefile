@@ -50,7 +50,10 @@ mutant-proofs:
 	  while read -r proof; do bash $$proof || exit 1; done
 
 target1:
-	BUILD_DIR=$(abspath $(BUILD_DIR)) python3 dv/float/targets.py target1
+	status=0; \
+	BUILD_DIR=$(abspath $(BUILD_DIR)) python3 dv/float/targets.py target1 || status=1; \
+	BUILD_DIR=$(BUILD_DIR) bash dv/top/run_control.sh target1 || status=1; \
+	exit $$status
 
 target2:
 	BUILD_DIR=$(abspath $(BUILD_DIR)) python3 dv/float/targets.py target2

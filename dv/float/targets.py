@@ -1,6 +1,7 @@
 """Requirement targets 1 and 2: RTL BER curves over 2^20 symbols against theory and the float receiver.
 
-  targets.py target1      DP-QPSK and DP-16QAM in AWGN, RTL and float receiver on the same records
+  targets.py target1      DP-QPSK and DP-16QAM in AWGN, RTL and float receiver on the same records, and
+                          DP-16QAM with Y 45 degrees behind X at theory + 0.2 dB, BER 1e-2 or less
   targets.py target2      DP-16QAM with all impairments together, against the float AWGN-only curve
 
 The harness is built by dv/top/run_top.sh --build-only into BUILD_DIR. JOBS simulations run at once.
@@ -30,6 +31,8 @@ SEEDS = {0: 3, 1: 4}
 CD_EDGE = {"metro": 5000, "campus": 1000}
 IMPAIRMENTS = ("+linewidth=200e3", "+freq=2e9", "+ppm=200", "+sop=50e3")
 NAMES = {0: "DP-QPSK", 1: "DP-16QAM"}
+# static phase of Y behind X in degrees, which puts both polarizations 22.5 degrees off the axes
+POL_PHASE = 45
 TAGS = {0: "qpsk", 1: "16qam"}
 
 
@@ -136,7 +139,19 @@ def target1(args, top):
                 return mod, esn0, rtl, flt, seconds, log
 
             tasks.append(((mod, esn0), job))
+    if 1 in args.mods:
+        esn0 = round(theory.esn0_at(1, TARGET) + 0.2, 2)
+        name = f"target1_m1_pol{POL_PHASE}_{esn0:.2f}"
+        record = os.path.join(work, name)
+
+        def pol_job(esn0=esn0, name=name, record=record):
+            rtl, seconds, log = simulate(top, name, 1, esn0, args.frames, (f"+pol_phase={POL_PHASE}",), record=record)
+            flt = float_receiver(record) if "error" not in rtl else {"error": "no record"}
+            return esn0, rtl, flt, seconds, log
+
+        tasks.append((("pol", esn0), pol_job))
     results = run_points(top, args.jobs, tasks)
+    pol_rows = [results.pop(k) for k in [k for k in results if k[0] == "pol"]]
 
     ok = True
     for mod in args.mods:
@@ -166,6 +181,18 @@ def target1(args, top):
         ok = ok and verdict == "PASS"
         print(f"{verdict} {result_name(mod)} (penalty {pt:+.3f} dB against theory, limit 0.2 dB; "
               f"{pf:+.3f} dB against the float receiver, limit 0.1 dB)")
+    for esn0, rtl, flt, seconds, log in pol_rows:
+        rb, fb = rtl.get("ber"), flt.get("ber")
+        print(f"{NAMES[1]} with Y {POL_PHASE} degrees behind X, {args.frames} frames, Es/N0 {esn0:.2f} dB "
+              f"(theory BER {theory.ber(1, esn0):.4e}): RTL {fmt(rb, '.4e')}, float {fmt(fb, '.4e')}, {seconds:.0f} s")
+        if rb is None:
+            print(f"FAIL {result_name(1)}_pol{POL_PHASE} (RTL: {rtl['error']}, {log})")
+            ok = False
+            continue
+        verdict = "PASS" if rb <= TARGET else "FAIL"
+        ok = ok and verdict == "PASS"
+        print(f"{verdict} {result_name(1)}_pol{POL_PHASE} (BER {rb:.4e} over {rtl['bits']} bits at {esn0:.2f} dB, "
+              f"limit {TARGET:.0e})")
     return 0 if ok else 1
 
 

@@ -16,12 +16,12 @@ build=${BUILD_DIR:-$root/build}/dv/top_${variant}_p${P}
 
 list=tests/cases/$group.txt
 case $group in
-  control | target3 | target4 | target4_p64 | target4_campus_p64 | sweep | slips) ;;
+  control | target1 | target3 | target4 | target4_p64 | target4_campus_p64 | sweep | slips) ;;
   outage)
     # 32,800 frames of 4096 / P cycles each take about two hours of processor time at P = 8
     : "${TEST_TIMEOUT:=28800}" ;;
   *)
-    echo "unknown group $group (control, target3, target4, target4_p64, target4_campus_p64, sweep, slips, outage)"
+    echo "unknown group $group (control, target1, target3, target4, target4_p64, target4_campus_p64, sweep, slips, outage)"
     exit 2 ;;
 esac
 

@@ -422,6 +422,12 @@ std::string link_test(const Options &o, int argc, char **argv) {
                   max_penalty);
     return buf;
   }
+  if (o.has("max_ber") && seen.ber > o.num("max_ber", 1.0)) {
+    char buf[128];
+    std::snprintf(buf, sizeof buf, "BER %.4e over %llu bits, limit %.1e", seen.ber,
+                  static_cast<unsigned long long>(seen.bits), o.num("max_ber", 1.0));
+    return buf;
+  }
 
   // published ambiguity against the link transform
   if (o.has("swap") || o.has("conj") || o.has("quadrant")) {

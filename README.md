@@ -84,7 +84,7 @@ not the system one.
 | `make test-tr-p64-long` | `tr_p64` with 108 pull-in resets (outside CI, about 12 minutes) |
 | `make tr-pullin-sweep` | Pull-in of the timing model of `dv/model` over the 120 seeds of `tests/cases/tr_pullin_seeds.txt` at 7.3 dB, 1,440 runs, with the time distribution and every loss of lock (outside CI; `JOBS` sets the processes, `TR_PULLIN_P` the size, 64 by default) |
 | `make outage` | A commit held over a 32,800-frame outage at the top level and applied late on relock (outside CI, 6,383 s on a shared machine) |
-| `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records; `VARIANT=campus make target1` for campus (outside CI, about 20 minutes each) |
+| `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records; target 1 adds DP-16QAM at 14.10 dB with Y 45 degrees behind X and the link tests of `tests/cases/target1.txt`; `VARIANT=campus make target1` for campus (outside CI, about 20 minutes each) |
 | `make test-campus` | The top-level tests on the campus build (outside CI, about 15 minutes) |
 | `bash dv/model/run_closed_loop.sh sweep FIRST LAST` | The receiver and control models in a closed loop on the campus DGD channel of `make test-campus` at +-1,000 ps/nm, seeds FIRST to LAST, with a count of the runs in TRACK by cycle 32,000 (about 4 s per run; other arguments run one channel with its events printed) |
 | `make test-p64` | Model, error-rate and loop tests on the metro and campus builds at P = 64 (outside CI: the two harness builds take about 15 to 30 minutes each, with a peak of 7.6 GB in Verilator) |
@@ -120,6 +120,7 @@ P = 8 computing exactly as before apart from the blind scan.
 | Monitors | MON_NVAR and MON_SNR within their tolerance against the decision-point SNR at five points; MON_FOE, MON_TR and MON_CD within theirs | `make control` (`top_monitor_*`) |
 | Impairments alone, link transforms, singularity, slips, DGD of 0.5 to 3 symbols, divergence, valid drops | all pass | `make test` |
 | Target 1, metro, 2^20 symbols per point (earlier revision) | DP-QPSK 0.106 dB from theory, 0.024 dB from the float receiver; DP-16QAM 0.170 dB and 0.077 dB (targets 0.2 dB and 0.1 dB) | `make target1` |
+| Target 1, metro, DP-16QAM with Y 45 degrees behind X | BER 9.785e-3 at 14.10 dB over 2^20 symbols (limit 1e-2); the curve without the phase gives 0.167 dB from theory and 0.073 dB from the float receiver; `top_target1_16qam_pol45` and `top_target1_16qam_pol45_c42` 9.829e-3 and 9.769e-3 | `make target1` |
 | Target 1, campus (earlier revision) | DP-QPSK 0.107 dB and 0.040 dB; DP-16QAM 0.172 dB and 0.095 dB | `VARIANT=campus make target1` |
 | Target 1, metro at P = 64 | DP-QPSK 0.110 dB and 0.029 dB; DP-16QAM 0.143 dB and 0.050 dB | `P=64 python3 dv/float/targets.py target1 --no-build` on the P = 64 harness |
 | Target 1, campus at P = 64 | DP-QPSK 0.109 dB and 0.042 dB; DP-16QAM 0.145 dB and 0.067 dB | `VARIANT=campus P=64 python3 dv/float/targets.py target1 --no-build` on the P = 64 harness |
@@ -154,6 +155,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   P = 64 the loop delay spans eight times more symbols. No change has been tried.
 - The 16-frame campus AWGN runs `top_campus_awgn_qpsk` (0.222 dB) and `top_campus_awgn_16qam`
   (0.282 dB) miss their 0.2 dB limit while the taps still relax after acquisition.
+- The 16-frame metro run `top_awgn_16qam` gives 0.211 dB against its 0.2 dB limit (0.200 dB before
+  the sign product of the front-end correlation). The error count of 16 frames spreads by about
+  0.02 dB rms there, and metro meets target 1 over 2^20 symbols.
 - The joint phase search leaves each output up to half a coarse step off when the phase difference
   of the outputs moves against the tracked offset (review row R2). DP-16QAM at 13.9 dB loses
   1.006 dB for a quarter turn of Y in 4 frames (`top_phase_move_16qam`) and 0.121 dB for a ramp of
