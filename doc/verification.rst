@@ -1191,6 +1191,12 @@ polarizations.
      - 0.090 rad
      - 0.043, 0.043 rad rms
 
+The table was measured before the sign product of the front-end correlation. With it
+``top_phase_move_16qam`` gives 1.150 dB and ``top_phase_ramp_16qam`` 0.252 dB (``make control``),
+while the ramp gives 0.109 and 0.090 dB with seeds 52 and 53 against 0.186 and 0.142 dB before
+the change, so the penalty of a moving phase varies with the seed by more than the front end
+moves it.
+
 No run has a slip, by CNT_CPR_FS or by the quadrant of the demapper input, and the sequencer stays
 in TRACK with every frame in sequence. At an offset move both phase reports step by 0.077 to
 0.093 rad on average against the move, close to half the coarse step of pi/16 (0.098 rad), as R2
@@ -2883,6 +2889,8 @@ not the cause. Solved on the ADC lanes of the 45-degree record, the former rule 
 Over 256 frames at 14.10 dB with ``+pol_phase=45`` (seed 4) the former correlation gave BER
 1.074e-2 (0.307 dB from theory) and the sign product gives 9.785e-3 (``make target1``). The
 two ``target1`` group tests gave 1.074e-2 and 1.084e-2 before and 9.829e-3 and 9.769e-3 after.
+With the sign product ``make target2`` gives 0.320 dB against the float receiver's AWGN result
+(limit 0.5 dB) on the metro build at P = 8.
 
 Equalizer floor
 ~~~~~~~~~~~~~~~

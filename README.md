@@ -124,7 +124,7 @@ P = 8 computing exactly as before apart from the blind scan.
 | Target 1, campus (earlier revision) | DP-QPSK 0.107 dB and 0.040 dB; DP-16QAM 0.172 dB and 0.095 dB | `VARIANT=campus make target1` |
 | Target 1, metro at P = 64 | DP-QPSK 0.110 dB and 0.029 dB; DP-16QAM 0.143 dB and 0.050 dB | `P=64 python3 dv/float/targets.py target1 --no-build` on the P = 64 harness |
 | Target 1, campus at P = 64 | DP-QPSK 0.109 dB and 0.042 dB; DP-16QAM 0.145 dB and 0.067 dB | `VARIANT=campus P=64 python3 dv/float/targets.py target1 --no-build` on the P = 64 harness |
-| Target 2, metro (earlier revision) | 0.342 dB from the float receiver's AWGN result (target 0.5 dB) | `make target2` |
+| Target 2, metro | 0.320 dB from the float receiver's AWGN result (target 0.5 dB) | `make target2` |
 | Target 2, campus, 1,000 ps/nm with the other impairments | 0.524 dB at P = 8 and 0.592 dB at P = 64 (target 0.5 dB, both listed) | `VARIANT=campus make target2` |
 | Target 3 | modulation switches, tap-count and step-size commits and stepped dispersion changes under traffic: no lost, repeated or shifted symbol, no slip, metro and campus | `make target3`, `make test` |
 | Dispersion swept over +-5,000 ps/nm under traffic (earlier revision) | 200 steps each way, grid held, no error or slip | `make sweep` |
@@ -160,7 +160,7 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   0.02 dB rms there, and metro meets target 1 over 2^20 symbols.
 - The joint phase search leaves each output up to half a coarse step off when the phase difference
   of the outputs moves against the tracked offset (review row R2). DP-16QAM at 13.9 dB loses
-  1.006 dB for a quarter turn of Y in 4 frames (`top_phase_move_16qam`) and 0.121 dB for a ramp of
+  1.150 dB for a quarter turn of Y in 4 frames (`top_phase_move_16qam`) and 0.252 dB for a ramp of
   1/64 turn per frame (`top_phase_ramp_16qam`), against 0.05 dB, with no slip.
 - Timing pull-in at P = 64 exceeds the 2^14 symbols of the acquisition plan in 10 of 1,440 model
   runs (slowest 26,496 symbols), and `top_p64_loops_p200` locks after 18,752 symbols.
