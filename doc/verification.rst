@@ -2892,6 +2892,12 @@ two ``target1`` group tests gave 1.074e-2 and 1.084e-2 before and 9.829e-3 and 9
 With the sign product ``make target2`` gives 0.320 dB against the float receiver's AWGN result
 (limit 0.5 dB) on the metro build at P = 8.
 
+On the campus build at P = 8 (``VARIANT=campus make target1``, group only) the two tests give
+9.953e-3 and 1.009e-2, so the second misses its limit and is listed as a known failure. The
+campus run of its channel without the phases (seed 5, no ``+pol_phase``) gives 1.003e-2, so the
+campus miss does not come from the phase. The campus curves and P = 64 were not run with the sign
+product.
+
 Equalizer floor
 ~~~~~~~~~~~~~~~
 

@@ -158,6 +158,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - The 16-frame metro run `top_awgn_16qam` gives 0.211 dB against its 0.2 dB limit (0.200 dB before
   the sign product of the front-end correlation). The error count of 16 frames spreads by about
   0.02 dB rms there, and metro meets target 1 over 2^20 symbols.
+- On the campus build at P = 8 `top_target1_16qam_pol45_c42` (group `target1` of `make target1`)
+  gives BER 1.009e-2 against 1e-2, and its channel without the phases 1.003e-2. Campus at P = 64
+  and the campus target 1 curves were not run with the sign product of the front-end correlation.
 - The joint phase search leaves each output up to half a coarse step off when the phase difference
   of the outputs moves against the tracked offset (review row R2). DP-16QAM at 13.9 dB loses
   1.150 dB for a quarter turn of Y in 4 frames (`top_phase_move_16qam`) and 0.252 dB for a ramp of
