@@ -409,6 +409,7 @@ std::string link_test(const Options &o, int argc, char **argv) {
   link.skip_frames = static_cast<int>(o.num("skip_frames", 1));
   link.acq_symbols = static_cast<uint64_t>(o.num("acq_symbols", 1 << 18));
   link.record = o.get("record", "");
+  if (o.has("fe_cfg")) link.setup.emplace_back(reg::kFeCfg, static_cast<uint32_t>(o.num("fe_cfg", 0)));
   const Observed seen = run_link(link, o, argc, argv);
   if (!seen.failure.empty()) return seen.failure;
 
