@@ -30,6 +30,7 @@ rtl/eqa/sbr_eqa_taps.v
 rtl/eqa/sbr_eqa_stat.v
 rtl/eqa/sbr_eqa_sing.v
 rtl/eqa/sbr_eqa_shift.v
+rtl/eqa/sbr_eqa_kick.v
 rtl/eqa/sbr_eqa_start.v
 rtl/eqa/sbr_eqa_rebuild.v
 rtl/eqa/sbr_eqa.v

@@ -407,7 +407,7 @@ for DD, the tag stored with the equalizer output also equals ``cpr_fb_index``. A
 mismatch is skipped without an update.
 
 A flush is a cycle in which ``seq_eqa_init``, ``eqa_evt_diverge`` or ``eqa_evt_sing`` is high,
-or in campus a cycle of a rebuild window (see Polarization singularity). A flush drops every block whose beat cycle (``E`` or ``F``) is at or before the flush cycle and whose
+a kick cycle (see Separation of the outputs), or in campus a cycle of a rebuild window (see Polarization singularity). A flush drops every block whose beat cycle (``E`` or ``F``) is at or before the flush cycle and whose
 load cycle is after it, so a beat presented in the flush cycle is never selected and a block
 selected, read or updated in that cycle is dropped as well. A dropped block changes neither the
 taps nor the error power, with one exception given under Error power and convergence.
@@ -533,9 +533,11 @@ At the end of each period, with ``a`` the new value and ``b`` the value it repla
 stable when ``|a - b| <= b >> 2`` and ``a`` is at most the limit of the closing block's
 modulation (the modulation stored with its input beat): 20,480 for QPSK and 12,288 for 16QAM. It
 is a rise when ``a > b + (b >> 1)``. A stable count (saturating at 3) counts consecutive stable
-periods, and every period that is not stable clears it. ``eqa_sts_converged`` is set at the end
-of the third of three consecutive stable periods and cleared at the end of a rise. Periods that
-are neither leave the flag as it is.
+periods, and every period that is not stable clears it. A plateau is a stable period that leaves
+the count at 3. ``eqa_sts_converged`` is set at the end of a plateau when the latest separation
+verdict (see Separation of the outputs) is separated, and cleared at the end of a rise. Periods
+that are neither leave the flag as it is. Because the count saturates, the flag rises at the
+first plateau after a separated verdict arrives.
 
 The tolerance follows from the spread of the estimate. At ``P`` = 64 the error power of
 consecutive periods moves by 10 to 20% while its mean is already near its final value (see the
@@ -550,10 +552,117 @@ the harness channel at ``P`` = 64 (four to eight seeds per point, run outside th
 converged CMA error power was about 2,300 to 3,100 for DP-QPSK at an Es/N0 of 7.3 dB and 5,000
 to 7,000 for DP-16QAM at 13.9 dB, the BER 1e-2 points of the two modulations.
 
-The first period after reset, ``seq_eqa_init``, a rollback or a
+The first period after reset, ``seq_eqa_init``, a rollback, a kick or a
 singularity has no ``b``: it is never stable and never a rise. Reset clears the flag, the power,
 the stable count and the period. A flush clears the flag, the stable count and the period sum
 and count, and ``eqa_sts_err_power`` keeps its value. HOLD leaves everything as it is.
+
+Separation of the outputs
+------------------------
+
+For DP-16QAM the CMA error power of two outputs that each carry an even mixture of both
+transmitted polarizations lies on a plateau that the stability test accepts, and the
+fourth-power frequency estimate of such a mixture averages towards zero. The CMA gradient along
+the mixing angle vanishes at an even mixture, so the equalizer leaves it only at the rate of the
+slow mixing mode, which at ``P`` = 64 takes more than the acquisition budget. The unit therefore
+judges the separation of the two outputs by their cross fourth-order cumulant, raises the
+convergence flag only on separated outputs (see Error power and convergence) and turns the taps
+away from an even mixture when CMA rests on a plateau close to one (a kick).
+
+Verdict
+~~~~~~~
+
+The beats of the singularity window (slot 0 of every equalizer output beat presented while
+``seq_eqa_mode`` is not HOLD, with ``a = y_x >> 4`` and ``b = y_y >> 4``) also form separation
+windows of 256 beats. Each beat contributes ``u = a_re^2 + a_im^2``, ``v = b_re^2 + b_im^2``, the
+product ``u v``, ``a conj(b)`` (``C`` of the singularity section) and
+
+``a b = (a_re b_re - a_im b_im) + j (a_re b_im + a_im b_re)``.
+
+At the end of a window each of the six sums is shifted right by 8 (arithmetic, each part of a
+complex sum separately), which gives ``mu``, ``mv``, ``muv``, ``c`` and ``m``, and
+
+``T = mu * mv``,
+
+``K = muv - (c_re^2 + c_im^2 + m_re^2) - (m_im^2 + T)``,
+
+all exact. ``K`` is ``E|x|^2|y|^2 - E|x|^2 E|y|^2 - |E x y*|^2 - |E x y|^2``, which is zero for
+outputs that carry independent sources in Gaussian noise and negative for a mixture of
+sub-Gaussian sources (about -0.34 ``T`` for an even mixture of DP-16QAM and -0.5 ``T`` for
+DP-QPSK). The verdict holds three flags:
+
+.. list-table:: Separation verdict
+   :header-rows: 1
+
+   * - Flag
+     - Condition
+     - Meaning
+   * - separated
+     - ``K + (T >> 3) >= 0``
+     - crosstalk below about -9 dB (16QAM) or -11 dB (QPSK)
+   * - deep (16QAM)
+     - ``K + (T >> 2) < 0``
+     - mixing angle within about 15 degrees of an even mixture
+   * - deep (QPSK)
+     - ``K + (T >> 3) + (T >> 2) < 0``
+     - the same for QPSK
+
+With 256 samples the estimate of ``K / T`` has a standard deviation of about 0.02 to 0.03 on
+separated outputs at the BER 1e-2 points of both modulations, well inside the eighth.
+
+A new window starts after every 256 beats. The verdict of a window whose last beat was presented
+in cycle ``E`` replaces the latest verdict at the end of cycle ``E + 7``, so a period judged in
+cycle ``E + 8`` or later uses it. A flush in any cycle from ``E`` to ``E + 7`` discards it. A
+flush also clears the latest verdict (none: neither separated nor deep) and restarts the window,
+which begins with the first beat presented after the flush. Reset does the same.
+
+Kick
+~~~~
+
+A period judged in cycle ``q`` kicks when it is a plateau, the flag is low before it, it counts
+at least one CMA or RDE block, the deep flag of its closing block's modulation is set, and it
+neither rolls back (``a`` above ``ctl_eqa_div_thresh`` with a valid snapshot) nor ends in a cycle
+in which a rollback is suppressed (``seq_eqa_init`` or a shift in cycle ``q``, or in campus a
+rebuild window). Cycle ``q + 1`` is then the kick cycle. From the taps ``h = A >> 14`` of that
+cycle, for every tap ``t`` and ``i`` = x, y (filters xx and yx form the pair for ``i`` = x, xy
+and yy for ``i`` = y), with ``X = h_xi[t]`` and ``Y = h_yi[t]``:
+
+.. list-table:: Kick of the taps
+   :header-rows: 1
+
+   * - Kick
+     - New ``h_xi[t]``
+     - New ``h_yi[t]``
+   * - even
+     - ``(X + Y) >> 1``
+     - ``(Y - X) >> 1``
+   * - odd
+     - ``(X + j Y) >> 1``
+     - ``(j X + Y) >> 1``
+
+Every shift is arithmetic on each part, for example ``(X_re - Y_im) >> 1`` for the real part of
+``X + j Y``. The new accumulators are ``h * 2^14 + 8192``, and 8192 for a tap outside the active
+count. The result stays within -511 .. 511. The first kick after reset or ``seq_eqa_init`` is even
+and the kicks then alternate. The even kick maps an even mixture whose phase difference between
+the outputs is ``d`` to a mixture with the share ``cos^2(d / 2)`` of one source, and the odd kick
+to ``(1 + sin d) / 2``, so at least one of the two leaves the plateau by far. Both halve the
+output power, which CMA restores within a few periods.
+
+In the kick cycle:
+
+* The accumulators take the kicked set through the same path as a rollback, and the set is loaded
+  in cycle ``q + 2``. ``seq_eqa_init`` in the kick cycle takes precedence, and it also makes the
+  next kick even.
+* The cycle is a flush. The error power period, the stable count, the convergence flag, the
+  separation window and verdict, and the singularity window restart as after a rollback.
+* The snapshot becomes invalid from cycle ``q + 2``, and a snapshot due in the kick cycle or the
+  cycle after is not taken.
+* A singular verdict formed in cycle ``q`` is dropped, and no tap shift is made in the kick cycle.
+
+No event or count is given for a kick. In closed-loop runs of the reference model at ``P`` = 64
+with a static rotation of ``t = pi/4`` the plateau came after about 640 cycles, and one kick
+separated the outputs in every run (DP-QPSK and DP-16QAM at 27 dB, both variants, run outside
+the make targets).
 
 Snapshots and rollback
 ----------------------
@@ -607,7 +716,7 @@ a correlation magnitude above 0.707. A new window then starts.
 The verdict for a window whose last beat was presented in cycle ``E`` is formed in cycle
 ``E + 7``. A flush in any cycle from ``E`` to ``E + 6`` discards it. A singular verdict is also
 dropped, without an event or a count, when ``seq_eqa_init`` is high in cycle ``E + 7`` or a
-period ending in that cycle rolls back. Otherwise ``eqa_evt_sing`` pulses in cycle ``E + 8``
+period ending in that cycle rolls back or kicks. Otherwise ``eqa_evt_sing`` pulses in cycle ``E + 8``
 and ``eqa_sts_sing_count`` increments at the end of that cycle. In metro the Y filters are
 replaced in that cycle by the orthogonal set built from the X taps ``h = A >> 14`` of that cycle:
 
@@ -737,8 +846,8 @@ set serves the request.
 
 The shift is made in cycle ``a`` (the shift cycle) when ``fs_align_req`` is high and
 ``eqa_align_ack`` and ``seq_eqa_init`` are low in cycle ``a - 1``, and neither
-``eqa_evt_diverge`` nor ``eqa_evt_sing`` is high in cycle ``a``, and in campus ``a`` is not a cycle
-of a rebuild window. Otherwise the request waits, and
+``eqa_evt_diverge`` nor ``eqa_evt_sing`` is high in cycle ``a``, ``a`` is not a kick cycle, and in
+campus ``a`` is not a cycle of a rebuild window. Otherwise the request waits, and
 frame sync holds it until the acknowledge. ``fs_align_skew`` is sampled in cycle ``a - 1``. In the
 shift cycle:
 
@@ -761,7 +870,8 @@ filters from the shifted X taps.
 Reset
 -----
 
-``rst_n`` sets the accumulators to the spike and ``G`` to 16384, clears the history, the entry
+``rst_n`` sets the accumulators to the spike and ``G`` to 16384, makes the next kick even, clears
+the separation verdict, the history, the entry
 counters, the period, the correlation window, the snapshot valid bit, the swap hold, both
 counts and every valid bit, sets ``cd_held`` to 0, ends a rebuild window and restores the reset
 settings. No load pulse is issued, because
@@ -778,7 +888,7 @@ Assertions
 ----------
 
 The bound checker ``sbr_eqa_chk`` checks that ``eqa_taps_load`` follows a used block exactly
-``9 + LV`` cycles later, an initialization, rollback or tap shift one cycle later, a metro
+``9 + LV`` cycles later, an initialization, rollback, kick or tap shift one cycle later, a metro
 singularity one cycle later or a campus rebuild exactly ``LR + 1`` cycles after its
 ``eqa_evt_sing``, and never comes otherwise or in cycles ``e + 1`` to ``e + LR`` of a rebuild
 window. It also checks that every tap sent lies within -511 .. 511, that inactive taps are zero,

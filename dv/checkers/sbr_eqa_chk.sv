@@ -7,6 +7,7 @@ module sbr_eqa_chk #(
     input rst_n,
     input seq_eqa_init,
     input rollback_q,
+    input kick_q,
     input sing_q,
     input align_q,
     input block_valid,
@@ -41,10 +42,10 @@ module sbr_eqa_chk #(
       age <= '0;
       rebuild_due <= 1'b0;
     end else begin
-      block_hist <= (seq_eqa_init || rollback_q || sing_q || align_q) ? '0 :
+      block_hist <= (seq_eqa_init || rollback_q || kick_q || sing_q || align_q) ? '0 :
           {block_hist[LOAD_LAT-1:0], block_valid};
       init_q <= seq_eqa_init;
-      restore_q <= rollback_q || align_q && !(CAMPUS && sing_q) || !CAMPUS && sing_q;
+      restore_q <= rollback_q || kick_q || align_q && !(CAMPUS && sing_q) || !CAMPUS && sing_q;
       rebuild_due <= CAMPUS && age == LR && !seq_eqa_init;
       if (CAMPUS && eqa_evt_sing && !seq_eqa_init) begin
         age <= 8'd1;
@@ -104,6 +105,7 @@ bind sbr_eqa sbr_eqa_chk #(
     .rst_n(rst_n),
     .seq_eqa_init(seq_eqa_init),
     .rollback_q(rollback_q),
+    .kick_q(kick_q),
     .sing_q(sing_q),
     .align_q(align_q),
     .block_valid(block_valid),

@@ -121,9 +121,10 @@ module sbr_eqa #(
     end
   endfunction
 
-  // blocks in flight are dropped by an initialization, a rollback, a singularity, a tap shift
-  // or a cycle of a rebuild window
+  // blocks in flight are dropped by an initialization, a rollback, a kick, a singularity, a tap
+  // shift or a cycle of a rebuild window
   reg rollback_q;
+  reg kick_q;
   reg sing_found_q;
   wire align_q;
   wire align_rebuild;
@@ -131,7 +132,7 @@ module sbr_eqa #(
   wire rebuild_window;
   wire rebuild_last;
   wire in_window = CAMPUS ? sing_q | rebuild_window : 1'b0;
-  wire flush = seq_eqa_init | rollback_q | sing_q | align_q | rebuild_window;
+  wire flush = seq_eqa_init | rollback_q | kick_q | sing_q | align_q | rebuild_window;
 
   // input side: stored samples of the error slots
   wire valid_t2;
@@ -596,6 +597,8 @@ module sbr_eqa #(
   wire [NACC*ACCW-1:0] acc_state;
   wire [NACC*ACCW-1:0] snapshot;
   wire [NACC*ACCW-1:0] align_acc;
+  wire [NACC*ACCW-1:0] kick_acc;
+  reg kick_odd_q;
   wire [NTAPS*2*`SBR_TAPW-1:0] start_taps;
   wire rebuild_write;
 
@@ -608,8 +611,8 @@ module sbr_eqa #(
       .rst_n(rst_n),
       .init(seq_eqa_init),
       .start_taps(start_taps),
-      .restore(rollback_q | (align_q & ~align_rebuild)),
-      .restore_acc(rollback_q ? snapshot : align_acc),
+      .restore(rollback_q | kick_q | (align_q & ~align_rebuild)),
+      .restore_acc(rollback_q ? snapshot : (kick_q ? kick_acc : align_acc)),
       .orthogonal(CAMPUS ? rebuild_write : sing_q),
       .rebuild_acc(snapshot[HALF+:HALF]),
       .freeze(in_window),
@@ -627,6 +630,10 @@ module sbr_eqa #(
   wire period_good;
   wire period_bad;
   wire period_dd;
+  wire period_kick;
+  wire separated;
+  wire deep_qam;
+  wire deep_qpsk;
 
   sbr_eqa_stat #(
       .P(P)
@@ -639,12 +646,16 @@ module sbr_eqa #(
       .block_dd(sel_dd_q),
       .block_qam(qam_q),
       .errors(block_err[ERRW*(P/8)-1:0]),
+      .separated(separated),
+      .deep_qam(deep_qam),
+      .deep_qpsk(deep_qpsk),
       .err_power(eqa_sts_err_power),
       .converged(eqa_sts_converged),
       .period_end(period_end),
       .period_good(period_good),
       .period_bad(period_bad),
-      .period_dd(period_dd)
+      .period_dd(period_dd),
+      .period_kick(period_kick)
   );
 
   // gain from the error power of a decision-directed period
@@ -668,18 +679,29 @@ module sbr_eqa #(
   reg [`SBR_CNTW-1:0] rollback_count_q;
   wire rebuild_start = CAMPUS ? sing_q & ~seq_eqa_init : 1'b0;
   wire rollback = period_end & period_bad & snap_valid_q & ~align_q & ~in_window;
+  wire kick = period_end & period_kick & ~(period_bad & snap_valid_q) & ~align_q & ~in_window;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rollback_q <= 1'b0;
+      kick_q <= 1'b0;
+      kick_odd_q <= 1'b0;
       snap_take_q <= 1'b0;
       snap_valid_q <= 1'b0;
       swap_hold_q <= 1'b0;
       rollback_count_q <= {`SBR_CNTW{1'b0}};
     end else begin
       rollback_q  <= rollback & ~seq_eqa_init;
+      kick_q <= kick & ~seq_eqa_init;
       snap_take_q <= period_end & period_good & ~seq_eqa_init & ~cdc_swap_ack & ~swap_hold_q &
-          ~align_q & ~in_window;
+          ~align_q & ~kick_q & ~in_window;
+
+      // the two kicks alternate from the first after an initialization
+      if (seq_eqa_init) begin
+        kick_odd_q <= 1'b0;
+      end else if (kick_q) begin
+        kick_odd_q <= ~kick_odd_q;
+      end
 
       // the period that ends first after a swap still holds taps of the old bank
       if (cdc_swap_ack) begin
@@ -688,7 +710,7 @@ module sbr_eqa #(
         swap_hold_q <= 1'b0;
       end
 
-      if (seq_eqa_init || cdc_swap_ack || align_q || rebuild_start) begin
+      if (seq_eqa_init || cdc_swap_ack || align_q || kick_q || rebuild_start) begin
         snap_valid_q <= 1'b0;
       end else if (snap_take_q) begin
         snap_valid_q <= 1'b1;
@@ -712,7 +734,18 @@ module sbr_eqa #(
       .flush(flush),
       .beat_valid(adapt_e1),
       .sym(out_sym_e1[SYMW-1:0]),
-      .singular(singular)
+      .singular(singular),
+      .separated(separated),
+      .deep_qam(deep_qam),
+      .deep_qpsk(deep_qpsk)
+  );
+
+  sbr_eqa_kick #(
+      .NTAPS(NTAPS)
+  ) u_kick (
+      .odd(kick_odd_q),
+      .acc_state(acc_state),
+      .kick_acc(kick_acc)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -720,7 +753,7 @@ module sbr_eqa #(
       sing_found_q <= 1'b0;
       sing_count_q <= {`SBR_CNTW{1'b0}};
     end else begin
-      sing_found_q <= singular & ~seq_eqa_init & ~rollback & ~in_window;
+      sing_found_q <= singular & ~seq_eqa_init & ~rollback & ~kick & ~in_window;
       if (sing_q && sing_count_q != {`SBR_CNTW{1'b1}}) begin
         sing_count_q <= sing_count_q + 1'b1;
       end
@@ -745,7 +778,7 @@ module sbr_eqa #(
       .tr_index(tr_index),
       .align_req(fs_align_req),
       .align_skew(fs_align_skew),
-      .blocked(seq_eqa_init | rollback | singular | shift_hold),
+      .blocked(seq_eqa_init | rollback | kick | singular | shift_hold),
       .stale(shift_stale),
       .acc_state(acc_state),
       .shift_acc(align_acc),

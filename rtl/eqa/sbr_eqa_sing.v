@@ -1,6 +1,6 @@
 `include "sbr_defs.vh"
 
-// correlation of the two outputs over windows of equalizer beats
+// correlation and cross cumulant of the two outputs over windows of equalizer beats
 module sbr_eqa_sing (
     input clk,
     input rst_n,
@@ -10,7 +10,12 @@ module sbr_eqa_sing (
     // slot 0 output symbol: X re, X im, Y re, Y im
     input [4*`SBR_YW-1:0] sym,
 
-    output reg singular
+    output reg singular,
+
+    // latest separation verdict, none after a flush
+    output reg separated,
+    output reg deep_qam,
+    output reg deep_qpsk
 );
 
   localparam YW = `SBR_YW;
@@ -22,6 +27,13 @@ module sbr_eqa_sing (
   localparam POWW = PW + WINDOW_LOG2;
   localparam RW = CORW - WINDOW_LOG2;
   localparam QW = 2 * RW;
+  localparam SEP_LOG2 = 8;
+  localparam UVW = 2 * PW;
+  localparam SUW = PW + SEP_LOG2;
+  localparam SCW = PW + 1 + SEP_LOG2;
+  localparam SQW = UVW + SEP_LOG2;
+  localparam CW = PW + 1;
+  localparam KW = UVW + 3;
 
   wire signed [AW-1:0] xr = sym[SHIFT+:AW];
   wire signed [AW-1:0] xi = sym[YW+SHIFT+:AW];
@@ -59,10 +71,14 @@ module sbr_eqa_sing (
   reg signed [PW:0] cor_im_q2;
   reg [PW-1:0] pow_x_q2;
   reg [PW-1:0] pow_y_q2;
+  reg signed [PW:0] mul_re_q2;
+  reg signed [PW:0] mul_im_q2;
 
   always @(posedge clk) begin
     cor_re_q2 <= {rr_q1[PW-1], rr_q1} + {ii_q1[PW-1], ii_q1};
     cor_im_q2 <= {ir_q1[PW-1], ir_q1} - {ri_q1[PW-1], ri_q1};
+    mul_re_q2 <= {rr_q1[PW-1], rr_q1} - {ii_q1[PW-1], ii_q1};
+    mul_im_q2 <= {ri_q1[PW-1], ri_q1} + {ir_q1[PW-1], ir_q1};
     pow_x_q2  <= xx_re_q1 + xx_im_q1;
     pow_y_q2  <= yy_re_q1 + yy_im_q1;
   end
@@ -177,6 +193,178 @@ module sbr_eqa_sing (
       done_q4  <= done_q3;
       done_q5  <= done_q4;
       singular <= done_q5 && ({cor2_q5, 1'b0} > {{(QW + 2 - 2 * PW) {1'b0}}, pow_q5});
+    end
+  end
+
+  // separation windows of 256 beats: powers, x times conjugated y and x times y in the beat
+  // stage, the power product one stage later
+  reg [SEP_LOG2-1:0] sep_count;
+  reg [SUW-1:0] sep_x;
+  reg [SUW-1:0] sep_y;
+  reg signed [SCW-1:0] sep_cor_re;
+  reg signed [SCW-1:0] sep_cor_im;
+  reg signed [SCW-1:0] sep_mul_re;
+  reg signed [SCW-1:0] sep_mul_im;
+  reg uv_valid_q3;
+  reg sep_last_q3;
+  reg [UVW-1:0] uv_q3;
+  reg [SQW-1:0] sep_uv;
+  wire sep_last = sep_count == {SEP_LOG2{1'b1}};
+  wire [SUW-1:0] sep_x_next = sep_x + {{SEP_LOG2{1'b0}}, pow_x_q2};
+  wire [SUW-1:0] sep_y_next = sep_y + {{SEP_LOG2{1'b0}}, pow_y_q2};
+  wire signed [SCW-1:0] sep_cor_re_next = sep_cor_re + {{SEP_LOG2{cor_re_q2[PW]}}, cor_re_q2};
+  wire signed [SCW-1:0] sep_cor_im_next = sep_cor_im + {{SEP_LOG2{cor_im_q2[PW]}}, cor_im_q2};
+  wire signed [SCW-1:0] sep_mul_re_next = sep_mul_re + {{SEP_LOG2{mul_re_q2[PW]}}, mul_re_q2};
+  wire signed [SCW-1:0] sep_mul_im_next = sep_mul_im + {{SEP_LOG2{mul_im_q2[PW]}}, mul_im_q2};
+  wire [SQW-1:0] sep_uv_next = sep_uv + {{SEP_LOG2{1'b0}}, uv_q3};
+
+  always @(posedge clk) begin
+    uv_q3 <= pow_x_q2 * pow_y_q2;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sep_count <= {SEP_LOG2{1'b0}};
+      sep_x <= {SUW{1'b0}};
+      sep_y <= {SUW{1'b0}};
+      sep_cor_re <= {SCW{1'b0}};
+      sep_cor_im <= {SCW{1'b0}};
+      sep_mul_re <= {SCW{1'b0}};
+      sep_mul_im <= {SCW{1'b0}};
+      sep_uv <= {SQW{1'b0}};
+      uv_valid_q3 <= 1'b0;
+      sep_last_q3 <= 1'b0;
+    end else if (flush) begin
+      sep_count <= {SEP_LOG2{1'b0}};
+      sep_x <= {SUW{1'b0}};
+      sep_y <= {SUW{1'b0}};
+      sep_cor_re <= {SCW{1'b0}};
+      sep_cor_im <= {SCW{1'b0}};
+      sep_mul_re <= {SCW{1'b0}};
+      sep_mul_im <= {SCW{1'b0}};
+      sep_uv <= {SQW{1'b0}};
+      uv_valid_q3 <= 1'b0;
+      sep_last_q3 <= 1'b0;
+    end else begin
+      uv_valid_q3 <= valid_q2;
+      sep_last_q3 <= valid_q2 & sep_last;
+      if (valid_q2) begin
+        sep_count <= sep_count + 1'b1;
+        if (sep_last) begin
+          sep_x <= {SUW{1'b0}};
+          sep_y <= {SUW{1'b0}};
+          sep_cor_re <= {SCW{1'b0}};
+          sep_cor_im <= {SCW{1'b0}};
+          sep_mul_re <= {SCW{1'b0}};
+          sep_mul_im <= {SCW{1'b0}};
+        end else begin
+          sep_x <= sep_x_next;
+          sep_y <= sep_y_next;
+          sep_cor_re <= sep_cor_re_next;
+          sep_cor_im <= sep_cor_im_next;
+          sep_mul_re <= sep_mul_re_next;
+          sep_mul_im <= sep_mul_im_next;
+        end
+      end
+      if (uv_valid_q3) begin
+        sep_uv <= sep_last_q3 ? {SQW{1'b0}} : sep_uv_next;
+      end
+    end
+  end
+
+  // window means: the sums of the last beat one cycle before the mean of the power product
+  reg [PW-1:0] mean_u_s1;
+  reg [PW-1:0] mean_v_s1;
+  reg signed [CW-1:0] mean_cor_re_s1;
+  reg signed [CW-1:0] mean_cor_im_s1;
+  reg signed [CW-1:0] mean_mul_re_s1;
+  reg signed [CW-1:0] mean_mul_im_s1;
+  wire [SEP_LOG2-1:0] unused_sep_means = sep_x_next[0+:SEP_LOG2] ^ sep_y_next[0+:SEP_LOG2] ^
+      sep_cor_re_next[0+:SEP_LOG2] ^ sep_cor_im_next[0+:SEP_LOG2] ^ sep_mul_re_next[0+:SEP_LOG2] ^
+      sep_mul_im_next[0+:SEP_LOG2] ^ sep_uv_next[0+:SEP_LOG2];
+
+  always @(posedge clk) begin
+    if (valid_q2 && sep_last) begin
+      mean_u_s1 <= sep_x_next[SEP_LOG2+:PW];
+      mean_v_s1 <= sep_y_next[SEP_LOG2+:PW];
+      mean_cor_re_s1 <= sep_cor_re_next[SEP_LOG2+:CW];
+      mean_cor_im_s1 <= sep_cor_im_next[SEP_LOG2+:CW];
+      mean_mul_re_s1 <= sep_mul_re_next[SEP_LOG2+:CW];
+      mean_mul_im_s1 <= sep_mul_im_next[SEP_LOG2+:CW];
+    end
+  end
+
+  // products of the means
+  reg sep_s1;
+  reg sep_s2;
+  reg sep_s3;
+  reg sep_s4;
+  reg [UVW-1:0] prod_uv_s2;
+  reg [UVW-1:0] prod_cor_re_s2;
+  reg [UVW-1:0] prod_cor_im_s2;
+  reg [UVW-1:0] prod_mul_re_s2;
+  reg [UVW-1:0] prod_mul_im_s2;
+  reg [UVW-1:0] mean_uv_s2;
+  wire signed [UVW-1:0] square_cor_re = mean_cor_re_s1 * mean_cor_re_s1;
+  wire signed [UVW-1:0] square_cor_im = mean_cor_im_s1 * mean_cor_im_s1;
+  wire signed [UVW-1:0] square_mul_re = mean_mul_re_s1 * mean_mul_re_s1;
+  wire signed [UVW-1:0] square_mul_im = mean_mul_im_s1 * mean_mul_im_s1;
+
+  always @(posedge clk) begin
+    prod_uv_s2 <= mean_u_s1 * mean_v_s1;
+    prod_cor_re_s2 <= square_cor_re;
+    prod_cor_im_s2 <= square_cor_im;
+    prod_mul_re_s2 <= square_mul_re;
+    prod_mul_im_s2 <= square_mul_im;
+    if (uv_valid_q3 && sep_last_q3) begin
+      mean_uv_s2 <= sep_uv_next[SEP_LOG2+:UVW];
+    end
+  end
+
+  // partial sums, then the cumulant
+  reg [KW-1:0] square_sum_s3;
+  reg [KW-1:0] rest_s3;
+  reg signed [KW:0] cumulant_s4;
+
+  always @(posedge clk) begin
+    square_sum_s3 <= {3'd0, prod_cor_re_s2} + {3'd0, prod_cor_im_s2} + {3'd0, prod_mul_re_s2};
+    rest_s3 <= {3'd0, prod_mul_im_s2} + {3'd0, prod_uv_s2};
+    cumulant_s4 <= $signed({4'd0, mean_uv_s2}) - $signed({1'b0, square_sum_s3}) - $signed({1'b0, rest_s3});
+  end
+
+  // verdict against an eighth of the power product, deep below a quarter (16QAM) or three
+  // eighths (QPSK); the product and the means hold until the next window ends
+  wire signed [KW:0] eighth = $signed({4'd0, prod_uv_s2 >> 3});
+  wire signed [KW:0] quarter = $signed({4'd0, prod_uv_s2 >> 2});
+  wire signed [KW:0] eighth_quarter = eighth + quarter;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sep_s1 <= 1'b0;
+      sep_s2 <= 1'b0;
+      sep_s3 <= 1'b0;
+      sep_s4 <= 1'b0;
+      separated <= 1'b0;
+      deep_qam <= 1'b0;
+      deep_qpsk <= 1'b0;
+    end else if (flush) begin
+      sep_s1 <= 1'b0;
+      sep_s2 <= 1'b0;
+      sep_s3 <= 1'b0;
+      sep_s4 <= 1'b0;
+      separated <= 1'b0;
+      deep_qam <= 1'b0;
+      deep_qpsk <= 1'b0;
+    end else begin
+      sep_s1 <= valid_q2 & sep_last;
+      sep_s2 <= sep_s1;
+      sep_s3 <= sep_s2;
+      sep_s4 <= sep_s3;
+      if (sep_s4) begin
+        separated <= cumulant_s4 + eighth >= 0;
+        deep_qam <= cumulant_s4 + quarter < 0;
+        deep_qpsk <= cumulant_s4 + eighth_quarter < 0;
+      end
     end
   end
 

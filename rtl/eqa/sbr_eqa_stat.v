@@ -14,6 +14,10 @@ module sbr_eqa_stat #(
     input block_qam,
     // slots 0 to P/8 - 1, each X error re, im, Y error re, im
     input [(P/8)*64-1:0] errors,
+    // latest separation verdict of the outputs
+    input separated,
+    input deep_qam,
+    input deep_qpsk,
 
     output reg [15:0] err_power,
     output reg converged,
@@ -22,7 +26,8 @@ module sbr_eqa_stat #(
     output period_end,
     output period_good,
     output period_bad,
-    output period_dd
+    output period_dd,
+    output period_kick
 );
 
   localparam NS = P / 8;
@@ -203,6 +208,7 @@ module sbr_eqa_stat #(
   reg all_dd_b;
   reg all_dd_c;
   reg qam_b;
+  reg qam_c;
   reg [16:0] now_b;
   reg [16:0] prev_b;
 
@@ -253,6 +259,7 @@ module sbr_eqa_stat #(
     qam_b <= qam_a;
     all_dd_b <= all_dd_a;
     all_dd_c <= all_dd_b;
+    qam_c <= qam_b;
     have_prev_c <= have_prev_b;
     now_c <= {1'b0, now_b};
     deviation_c <= (now_b > prev_b) ? now_b - prev_b : prev_b - now_b;
@@ -262,17 +269,21 @@ module sbr_eqa_stat #(
     over_c <= now_b > {1'b0, div_thresh};
   end
 
-  // convergence flag
+  // convergence flag, raised only on outputs judged separated; a blind plateau on outputs
+  // that stay close to an even mixture kicks the taps instead
   wire stable = have_prev_c && (deviation_c <= tolerance_c) && under_c;
   wire rise = have_prev_c && (now_c > rise_limit_c);
   reg [1:0] stable_count;
-  wire set_flag = stable && (stable_count == STABLE_NEEDED - 1);
+  wire plateau = stable && (stable_count >= STABLE_NEEDED - 1);
+  wire set_flag = plateau && separated;
   wire converged_next = ~rise & (set_flag | converged);
+  wire deep = qam_c ? deep_qam : deep_qpsk;
 
   assign period_end  = done_c;
   assign period_good = converged_next & ~over_c;
   assign period_bad  = over_c;
   assign period_dd   = all_dd_c;
+  assign period_kick = plateau & deep & ~converged & ~all_dd_c;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,7 +294,7 @@ module sbr_eqa_stat #(
       converged <= 1'b0;
     end else if (done_c) begin
       if (stable) begin
-        if (stable_count == STABLE_NEEDED - 1) begin
+        if (set_flag) begin
           converged <= 1'b1;
         end
         if (stable_count != STABLE_NEEDED) begin
