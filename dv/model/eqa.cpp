@@ -71,6 +71,11 @@ void Eqa::reset() {
   sts_sing_count = 0;
   evt_sing = false;
   sing_at_ = -1;
+  sep_at_ = -1;
+  kick_at_ = -1;
+  kick_odd_ = false;
+  kicks = 0;
+  separation_verdicts = 0;
   shift_next_ = false;
   shift_skew_ = 0;
   rebuild_ = false;
@@ -324,6 +329,25 @@ void Eqa::add_power(const Power &v) {
   period_all_dd_ = true;
 }
 
+// half sum and difference of the X and Y filters at tap precision, Y turned by j in odd kicks
+void Eqa::kick_taps() {
+  for (int tp = 0; tp < ntaps_; tp++)
+    for (int f = 0; f < 2; f++) {
+      const i64 xr = acc_[tp][f].re >> 14, xi = acc_[tp][f].im >> 14;
+      const i64 yr = acc_[tp][f + 2].re >> 14, yi = acc_[tp][f + 2].im >> 14;
+      Cplx x, y;
+      if (kick_odd_) {
+        x = Cplx{(xr - yi) >> 1, (xi + yr) >> 1};
+        y = Cplx{(yr - xi) >> 1, (yi + xr) >> 1};
+      } else {
+        x = Cplx{(xr + yr) >> 1, (xi + yi) >> 1};
+        y = Cplx{(yr - xr) >> 1, (yi - xi) >> 1};
+      }
+      acc_[tp][f] = Cplx{x.re * 16384 + kZero, x.im * 16384 + kZero};
+      acc_[tp][f + 2] = Cplx{y.re * 16384 + kZero, y.im * 16384 + kZero};
+    }
+}
+
 void Eqa::judge(const Judgement &j, bool init) {
   if (j.have_prev) {
     i64 d = j.a - j.b;
@@ -334,7 +358,12 @@ void Eqa::judge(const Judgement &j, bool init) {
     } else {
       stable_run_ = 0;
     }
-    if (stable_run_ == 3) conv_ = true;
+    // a blind plateau on outputs close to an even mixture kicks the taps instead of converging
+    const bool plateau = stable_run_ == 3;
+    const bool deep = j.qam ? sep_.deep_qam : sep_.deep_qpsk;
+    const bool rollback = j.a > div_thresh_prev_ && snap_valid_;
+    if (plateau && deep && !conv_ && !j.all_dd && !rollback && !init) kick_at_ = cyc_ + 1;
+    if (plateau && sep_.separated) conv_ = true;
     if (j.a > j.b + (j.b >> 1)) conv_ = false;
   } else {
     stable_run_ = 0;
@@ -370,13 +399,14 @@ void Eqa::present(bool init) {
   sts_converged = conv_;
   taps_load = false;
   evt_diverge = rollback_at_ == cyc_;
-  if (sing_at_ == cyc_ && evt_diverge) sing_at_ = -1;
+  const bool kicking = kick_at_ == cyc_;
+  if (sing_at_ == cyc_ && (evt_diverge || kicking)) sing_at_ = -1;
   // a verdict formed in a rebuild window is dropped
   if (sing_at_ == cyc_ && campus_ && in_rebuild(cyc_ - 1)) sing_at_ = -1;
   evt_sing = sing_at_ == cyc_;
   // a shift request waits out a rebuild window
   const bool window = campus_ && in_rebuild(cyc_);
-  const bool take = shift_next_ && !evt_diverge && !evt_sing && !window;
+  const bool take = shift_next_ && !evt_diverge && !kicking && !evt_sing && !window;
   // the first request after a detected window moves nothing, because it was raised on the old Y output
   taken_skew_ = stale_req_ ? 0 : shift_skew_;
   align_ack = take;
@@ -406,6 +436,11 @@ void Eqa::present(bool init) {
 
 void Eqa::clock(const EqaIn &in) {
   const i64 t = cyc_;
+  if (sep_at_ == t) {
+    sep_ = sep_next_;
+    sep_at_ = -1;
+    separation_verdicts++;
+  }
   div_thresh_prev_ = div_thresh_;
   div_thresh_ = in.div_thresh & 0xffff;
   auto zn = zero_n_at_.find(t);
@@ -500,7 +535,28 @@ void Eqa::clock(const EqaIn &in) {
       if (++sing_beats_ == 1024) {
         i64 cre = sing_cre_ >> 10, cim = sing_cim_ >> 10, px = sing_px_ >> 10, py = sing_py_ >> 10;
         if (2 * (cre * cre + cim * cim) > px * py) sing_at_ = t + 8;
-        restart_window();
+        restart_sing();
+      }
+
+      // separation: cross cumulant of the two outputs over 256 beats
+      const i64 u = ar * ar + ai * ai, v = br * br + bi * bi;
+      sep_u_ += u;
+      sep_v_ += v;
+      sep_uv_ += u * v;
+      sep_cre_ += ar * br + ai * bi;
+      sep_cim_ += ai * br - ar * bi;
+      sep_mre_ += ar * br - ai * bi;
+      sep_mim_ += ar * bi + ai * br;
+      if (++sep_beats_ == 256) {
+        const i64 power = (sep_u_ >> 8) * (sep_v_ >> 8);
+        const i64 cre = sep_cre_ >> 8, cim = sep_cim_ >> 8, mre = sep_mre_ >> 8, mim = sep_mim_ >> 8;
+        const i64 cum = (sep_uv_ >> 8) - (cre * cre + cim * cim + mre * mre) - (mim * mim + power);
+        sep_next_.separated = cum + (power >> 3) >= 0;
+        sep_next_.deep_qam = cum + (power >> 2) < 0;
+        sep_next_.deep_qpsk = cum + (power >> 3) + (power >> 2) < 0;
+        sep_at_ = t + 8;
+        sep_beats_ = 0;
+        sep_u_ = sep_v_ = sep_uv_ = sep_cre_ = sep_cim_ = sep_mre_ = sep_mim_ = 0;
       }
     }
     if (in.mode == 1 || in.mode == 2) {
@@ -671,6 +727,21 @@ void Eqa::clock(const EqaIn &in) {
     updates_[t + 1] = u;
   }
 
+  // kick through the rollback path
+  const bool kick = kick_at_ == t;
+  if (kick) {
+    kick_at_ = -1;
+    kicks++;
+    kick_taps();
+    kick_odd_ = !kick_odd_;
+    zero_inactive();
+    flush();
+    if (sing_at_ >= t + 2) sing_at_ = -1;
+    Update u;
+    u.restore = true;
+    updates_[t + 1] = u;
+  }
+
   // tap shift for the polarization alignment, through the rollback path
   if (align_ack && !ack_only_) {
     if (stale_req_) stale_shifts++;
@@ -688,7 +759,7 @@ void Eqa::clock(const EqaIn &in) {
 
   // snapshot, not taken in the cycle of a dispersion swap, an initialization or a shift, or the
   // cycle after
-  bool stale = in.swap_ack || in.init || align_ack;
+  bool stale = in.swap_ack || in.init || align_ack || kick;
   if (snap_at_ == t) {
     if (!stale && t > no_snap_until_ && !(campus_ && in_rebuild(t))) {
       snap_ = acc_;
@@ -720,13 +791,16 @@ void Eqa::clock(const EqaIn &in) {
     zero_inactive();
     flush();
     gain_ = 16384;
+    kick_at_ = -1;
+    kick_odd_ = false;
     Update u;
     u.restore = true;
     updates_[t + 1] = u;
   }
 
   // inactive taps read zero, unless the accumulators are written as a whole in this cycle
-  const bool written = (sing && !campus_) || rollback || in.init || (align_ack && !ack_only_) || rebuild_written;
+  const bool written =
+      (sing && !campus_) || rollback || kick || in.init || (align_ack && !ack_only_) || rebuild_written;
   if (!written)
     for (int tp = 0; tp < ntaps_; tp++)
       if (!tap_active(tp, ntaps_, zero_n_))

@@ -81,6 +81,9 @@ class Eqa {
   long unjudged = 0;   // period ends in a rebuild window
   long stale_shifts = 0;       // requests taken as d = 0 after a detected window
   long restored_rebuilds = 0;  // rebuilds from X taps restored in the cycle before
+  long kicks = 0;              // kicks since reset
+  long separation_verdicts = 0;
+  bool separated() const { return sep_.separated; }
   i64 cycle() const { return cyc_; }
   i64 sing_due() const { return sing_at_; }
 
@@ -173,6 +176,20 @@ class Eqa {
   int sing_beats_ = 0;
   i64 sing_cre_ = 0, sing_cim_ = 0, sing_px_ = 0, sing_py_ = 0;
   i64 sing_at_ = -1;
+  // separation windows and the latest verdict, none after a flush
+  struct Separation {
+    bool separated = false;
+    bool deep_qam = false;
+    bool deep_qpsk = false;
+  };
+  int sep_beats_ = 0;
+  i64 sep_u_ = 0, sep_v_ = 0, sep_uv_ = 0, sep_cre_ = 0, sep_cim_ = 0, sep_mre_ = 0, sep_mim_ = 0;
+  Separation sep_;
+  Separation sep_next_;
+  i64 sep_at_ = -1;
+  i64 kick_at_ = -1;
+  bool kick_odd_ = false;
+  void kick_taps();
   bool shift_next_ = false;
   int shift_skew_ = 0;
   bool rebuild_ = false;
@@ -191,9 +208,16 @@ class Eqa {
   std::vector<std::array<Cplx, 2>> rebuilt_;  // [tap][yx, yy] in tap units
   void shift_taps(int d);
   bool in_rebuild(i64 t) const { return rebuild_end_ >= 0 && t >= rebuild_start_ && t <= rebuild_end_; }
-  void restart_window() {
+  void restart_sing() {
     sing_beats_ = 0;
     sing_cre_ = sing_cim_ = sing_px_ = sing_py_ = 0;
+  }
+  void restart_window() {
+    restart_sing();
+    sep_beats_ = 0;
+    sep_u_ = sep_v_ = sep_uv_ = sep_cre_ = sep_cim_ = sep_mre_ = sep_mim_ = 0;
+    sep_ = Separation();
+    if (sep_at_ > cyc_) sep_at_ = -1;
   }
 };
 
