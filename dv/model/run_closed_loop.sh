@@ -3,13 +3,30 @@
 # runs it. With "sweep FIRST LAST [P] [DGD_PS]" it runs the campus DGD channel of
 # tests/cases/campus_full.txt (81.4 ps unless DGD_PS is given) at +-1,000 ps/nm for seeds FIRST to
 # LAST at P symbols per cycle (8 unless given), JOBS at a time, and counts the runs that reach
-# TRACK within 2^18 symbols (cycle 32,000 at P = 8); otherwise the arguments go to one run.
+# TRACK within 2^18 symbols (cycle 32,000 at P = 8). With "level FIRST LAST" it runs the metro
+# build at P = 8 without dispersion and with a random static rotation, DP-QPSK at 25 dB and
+# DP-16QAM at 27 dB, at ADC levels of 24 to 48 codes RMS for seeds FIRST to LAST, and counts the
+# runs with a first frame within 2^18 symbols. Otherwise the arguments go to one run.
 set -e
 cd "$(dirname "$0")/../.."
 out=${MODEL_BUILD_DIR:-${BUILD_DIR:-build}/model}
 mkdir -p "$out"
 g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/top -o "$out/closed_loop" dv/model/*.cpp dv/model/tests/closed_loop.cpp \
   dv/top/channel/channel.cpp dv/top/channel/frame.cpp dv/top/channel/fft.cpp
+if [ "${1:-}" = level ]; then
+  for level in ${LEVELS:-24 28 32 36 38 40 42 45 48}; do
+    for seed in $(seq "$2" "$3"); do
+      echo "0 25 $level $seed"
+      echo "1 27 $level $seed"
+    done
+  done | xargs -P "${JOBS:-4}" -n 4 sh -c 'echo "mod $1 level $3 $("$0" 0 0 "$4" 0 45000 1 8 "$1" "$2" "$3" 1)"' "$out/closed_loop" |
+    sort -k2,2n -k4,4n -k10,10n | tee "$out/closed_loop_level.txt"
+  awk '{ key = "mod " $2 " level " $4; n[key]++ }
+    /first frame at cycle/ && $NF + 0 <= 32768 { ok[key]++ }
+    END { for (k in n) printf "%s: %d of %d with a first frame within 2^18 symbols\n", k, ok[k], n[k] }' \
+    "$out/closed_loop_level.txt" | sort -k2,2n -k4,4n
+  exit 0
+fi
 if [ "${1:-}" != sweep ]; then
   exec "$out/closed_loop" "$@"
 fi

@@ -1276,6 +1276,8 @@ void acquisition(const Options &opt) {
   ChannelConfig cfg = traffic_config(seed, mod, opt.num("esn0", mod == kQpsk ? 12.0 : 18.0));
   cfg.cd_on = cd != 0;
   cfg.cd_ps_nm = cd;
+  cfg.rms_codes = opt.num("rms_codes", 32.0);
+  cfg.unitary_on = opt.num("rotation", 0) != 0;
   Traffic t(seed, cfg, budget);
   t.account->max_frame_errors = 1 << 20;
   Bench &b = *t.bench;

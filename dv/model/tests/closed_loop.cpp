@@ -10,7 +10,7 @@
 // dispersion_test drives the campus build: CD_TARGET, then ACQ_START. Prints the state changes
 // with the error power and the frequency word, singularities, tap shifts and skews, and the cycle
 // in which TRACK is entered.
-// usage: closed_loop VARIANT CD_PS_NM SEED [DGD_PS] [CYCLES] [QUIET] [P]
+// usage: closed_loop VARIANT CD_PS_NM SEED [DGD_PS] [CYCLES] [QUIET] [P] [MOD ESN0_DB RMS_CODES ROTATION]
 
 using namespace sbr;
 using namespace sbr_model;
@@ -103,7 +103,8 @@ void wire_status(const Outputs &u, CtlIn &in) {
 
 int main(int argc, char **argv) {
   if (argc < 4) {
-    std::fprintf(stderr, "usage: %s VARIANT CD_PS_NM SEED [DGD_PS] [CYCLES] [QUIET] [P]\n", argv[0]);
+    std::fprintf(stderr, "usage: %s VARIANT CD_PS_NM SEED [DGD_PS] [CYCLES] [QUIET] [P] [MOD ESN0_DB RMS_CODES ROTATION]\n",
+                 argv[0]);
     return 2;
   }
   const int variant = std::atoi(argv[1]);
@@ -113,6 +114,10 @@ int main(int argc, char **argv) {
   const long cycles = argc > 5 ? std::atol(argv[5]) : 40000;
   const bool quiet = argc > 6 && std::atoi(argv[6]) != 0;
   const int p = argc > 7 ? std::atoi(argv[7]) : 8;
+  const bool qam = argc > 8 && std::atoi(argv[8]) != 0;
+  const double esn0 = argc > 9 ? std::atof(argv[9]) : 12.0;
+  const double rms = argc > 10 ? std::atof(argv[10]) : 32.0;
+  const bool rotation = argc > 11 && std::atoi(argv[11]) != 0;
   if (p < 8 || p > 64 || (p & (p - 1)) != 0) {
     std::fprintf(stderr, "P must be 8, 16, 32 or 64\n");
     return 2;
@@ -121,12 +126,13 @@ int main(int argc, char **argv) {
   // the channel of dispersion_test; a longer run repeats the four-frame record and continues it
   ChannelConfig cfg;
   cfg.seed = seed;
-  cfg.mod = kQpsk;
+  cfg.mod = qam ? kQam16 : kQpsk;
   cfg.first_frame = static_cast<uint16_t>(0x2000 + seed * 53);
   cfg.start_position = static_cast<int>((seed * 1237) % 4096);
   cfg.awgn_on = true;
-  cfg.esn0_db = 12.0;
-  cfg.rms_codes = 32.0;
+  cfg.esn0_db = esn0;
+  cfg.rms_codes = rms;
+  cfg.unitary_on = rotation;
   cfg.cd_on = cd != 0;
   cfg.cd_ps_nm = cd;
   if (dgd > 0) {
@@ -143,19 +149,30 @@ int main(int argc, char **argv) {
   CtlUnit ctl(p, variant);
   ctl.reset();
   CtlIn in;
-  const uint32_t writes[2][2] = {{0x020, static_cast<uint32_t>(static_cast<int>(cd)) & 0xffffu}, {0x008, 2}};
+  // CD_TARGET, then ACQ_START, or for 16QAM SHADOW and an immediate commit
+  const uint32_t mu = static_cast<uint32_t>(p >= 64 ? 9 : p >= 32 ? 8 : p >= 16 ? 7 : 6);
+  const uint32_t ntaps = variant ? 31u : 15u;
+  uint32_t writes[3][2] = {{0x020, static_cast<uint32_t>(static_cast<int>(cd)) & 0xffffu}, {0x008, 2}, {0, 0}};
+  int count = 2;
+  if (qam) {
+    writes[1][0] = 0x080;
+    writes[1][1] = 1u | ntaps << 8 | mu << 16 | 10u << 20;
+    writes[2][0] = 0x084;
+    writes[2][1] = 1u << 16;
+    count = 3;
+  }
   int write = 0, phase = 0;
   int state = -1, skew = 0;
-  long track = -1;
+  long track = -1, sof = -1;
   size_t pos = 0;
   std::array<std::vector<int>, 4> adc;
   for (auto &lane : adc) lane.resize(2 * p);
 
-  for (long c = 0; c < cycles && track < 0; ++c) {
+  for (long c = 0; c < cycles && (track < 0 || sof < 0); ++c) {
     // register writes, one at a time
     in.awvalid = in.wvalid = false;
     in.bready = true;
-    if (write < 2 && phase == 0 && ctl.out().awready) {
+    if (write < count && phase == 0 && ctl.out().awready) {
       in.awaddr = writes[write][0];
       in.wdata = writes[write][1];
       in.wstrb = 0xf;
@@ -194,9 +211,11 @@ int main(int argc, char **argv) {
       ++write;
       phase = 0;
     }
-    if (state == CtlUnit::kTrack) track = c;
+    if (state == CtlUnit::kTrack && track < 0) track = c;
+    if (u.m_axis.valid && (u.m_axis.tuser & 1) && sof < 0) sof = c;
   }
-  std::printf("variant %d cd %.0f seed %llu: TRACK %s%ld\n", variant, cd, static_cast<unsigned long long>(seed),
-              track < 0 ? "not reached by cycle " : "at cycle ", track < 0 ? cycles : track);
+  std::printf("variant %d cd %.0f seed %llu: TRACK %s%ld, first frame %s%ld\n", variant, cd,
+              static_cast<unsigned long long>(seed), track < 0 ? "not reached by cycle " : "at cycle ",
+              track < 0 ? cycles : track, sof < 0 ? "not by cycle " : "at cycle ", sof < 0 ? cycles : sof);
   return 0;
 }
