@@ -83,6 +83,20 @@ Ports
 ADC samples are at two samples per symbol, 61.44 GS/s at the nominal rate, so one cycle carries P
 symbols per polarization. The transmitter's clock may be up to 200 ppm off the block's clock.
 
+Input level
+-----------
+
+The nominal input level is 32 ADC codes RMS per component, and acquisition meets its time budget
+for levels from 24 to 48 codes RMS per component, which an automatic gain control ahead of the
+ADC must hold. The adaptation unit measures the level and adds one step shift above 38 codes RMS
+(see its Input level section). At 48 codes about 0.8 % of the samples clip. The metro build at
+P = 8 was tested at both ends of the range with DP-QPSK at an Es/N0 of 25 dB and DP-16QAM at
+27 dB, a random static polarization rotation and no dispersion (``top_acq_level24_*`` and
+``top_acq_level48_*`` of ``make target4``). The closed loop of the reference models on the same
+channels acquired in all 288 runs from 24 to 48 codes (nine levels, 16 seeds per level and
+modulation, ``dv/model/run_closed_loop.sh`` with the level arguments). Levels outside the range
+were not measured, and the equalizer document gives the wider range of its arithmetic.
+
 LLR port
 --------
 

@@ -4509,6 +4509,57 @@ At ``P`` = 64 the reset SETTLE now takes 8,192 symbols instead of 65,536, which 
 the 57,000 symbols by which the campus acquisitions are faster than on the branch runs of the
 section Campus dispersion start and rebuild.
 
+Acquisition over the input level
+--------------------------------
+
+The metro build at P = 8 acquires with DP-QPSK at an Es/N0 of 25 dB and DP-16QAM at 27 dB
+(immediate commit), a random static polarization rotation and no dispersion at ADC levels from 24
+to 48 codes RMS per component, the range of the interface document. The closed loop of the
+reference models (``bash dv/model/run_closed_loop.sh level 1 16``, 16 seeds per level and
+modulation) counts the runs with a first frame within 2^18 symbols:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level (codes RMS)
+     - 24 to 38
+     - 40
+     - 42
+     - 45
+     - 48
+   * - DP-QPSK, without the level shift and the centred rebuild
+     - 80 of 80
+     - 14 of 16
+     - 10 of 16
+     - 9 of 16
+     - 0 of 16
+   * - DP-16QAM, without them
+     - 80 of 80
+     - 14 of 16
+     - 10 of 16
+     - 15 of 16
+     - 7 of 16
+   * - DP-QPSK and DP-16QAM, with them
+     - 160 of 160
+     - 32 of 32
+     - 32 of 32
+     - 32 of 32
+     - 32 of 32
+
+Without the level shift the failing runs settled on two delays of one source, which frame sync
+reports with the code -8, or on outputs 4 to 6 symbols apart, and at 48 codes DP-QPSK diverged in
+CMA. The rebuild about the centre tap then left the Y output 4 to 6 symbols from the X output,
+beyond the 3 symbols that frame sync aligns. In trials with a temporary change of the model, the
+centred rebuild alone left 29 of 128 runs from 40 to 48 codes failing, and one more step shift
+from 40 codes alone left 7 of 96 runs from 42 to 48 codes failing, all at 48 codes.
+
+The lines ``top_acq_level24_*`` and ``top_acq_level48_*`` of group ``target4`` run the same
+channels on the RTL, three seeds per modulation at each end of the range. Before the change all
+six runs at 48 codes failed (no LLR frame within 2^18 symbols) and the six at 24 codes passed.
+With it all twelve pass, the worst at 184,280 symbols (DP-QPSK at 48 codes). ``top_eqa_level48``
+of ``tests/cases/units.txt`` compares the adaptation unit with its model at 48 codes, above the
+first threshold of the level shift.
+
 Not yet done
 ------------
 

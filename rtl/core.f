@@ -31,6 +31,8 @@ rtl/eqa/sbr_eqa_stat.v
 rtl/eqa/sbr_eqa_sing.v
 rtl/eqa/sbr_eqa_shift.v
 rtl/eqa/sbr_eqa_start.v
+rtl/eqa/sbr_eqa_level.v
+rtl/eqa/sbr_eqa_peak.v
 rtl/eqa/sbr_eqa_rebuild.v
 rtl/eqa/sbr_eqa.v
 rtl/foe/sbr_foe_sum.v

@@ -206,7 +206,9 @@ when ``seq_eqa_track`` is high in the cycle of its decision beat (cycle ``F`` be
 block of a QPSK beat uses ``s = mu_track``, and one of a 16QAM beat uses
 ``s = max(mu_track - l, min(mu, mu_track))``, with the lead ``l`` = 2 in metro and 1 in campus,
 which is ``l`` shifts below ``mu_track`` but never below the smaller of the two steps. Every
-other block, CMA and RDE included, uses ``s = mu``. For a block with step shift ``s``:
+other block, CMA and RDE included, uses ``s = mu``. The block then adds the level shift ``n`` of
+its read cycle (see Input level), and the shift of the update is ``min(s + n, 15)``, written ``s``
+below. For a block with step shift ``s``:
 
 1. ``U = sum over slots j of c_j * x_j[t]``, an exact complex product and sum
    (``U_re = sum(c_re x_re - c_im x_im)``, ``U_im = sum(c_re x_im + c_im x_re)``).
@@ -216,6 +218,43 @@ other block, CMA and RDE included, uses ``s = mu``. For a block with step shift 
    step shift moves the equalizer gain by the same amount in both builds.
 3. ``A_re = clamp(A_re - D_re)`` and ``A_im = clamp(A_im + D_im)``, clamped to
    -8372224 .. 8388607, so that a tap stays within -511 .. 511.
+
+Input level
+~~~~~~~~~~~
+
+The gradient grows with the input power, so the unit measures the power of the equalizer input
+and adds one step shift for every doubling of it above the nominal level. Every input beat
+contributes the squares of the eight samples of its symbol lane 0, the two samples of each of
+``tr_xi``, ``tr_xq``, ``tr_yi`` and ``tr_yq``, so that ``q = sum of the eight squares``. A window
+of ``2048 / P`` input beats (256 at ``P`` = 8, 32 at ``P`` = 64) sums ``q`` exactly into ``S``,
+and the window whose last beat is presented in cycle ``B`` gives the mean square per component
+
+``M = S >> (14 - log2(P))``
+
+and the level shift ``n`` during cycle ``B + 4`` and later, until the next window ends.
+
+.. list-table:: Level shift
+   :header-rows: 1
+
+   * - ``M``
+     - ``n``
+     - Input level in ADC codes RMS per component
+   * - below 23,170
+     - 0
+     - below 38.1
+   * - 23,170 to 46,340
+     - 1
+     - 38.1 to 53.8
+   * - 46,341 or more
+     - 2
+     - 53.8 or more
+
+The thresholds are ``2^14`` times ``sqrt(2)`` and ``2 sqrt(2)``, rounded up, and ``2^14`` is the
+mean square of the nominal 32 codes RMS in sample units. The next window starts with the beat
+after the last one. Every input beat counts, in every mode and in HOLD, and nothing but reset
+restarts the window or clears ``n``. A window that holds the zero samples delivered before the
+signal reaches the equalizer input reads low, and the first window after it that holds only
+signal sets ``n``. At ``P`` = 8 a window lasts about 290 cycles.
 
 Taps outside the active tap count (the rule of the equalizer specification) are held at
 ``A = 8192`` (tap zero) as the Configuration section describes.
@@ -338,8 +377,12 @@ about ``1 / (e (L + 1))``. The design uses the second condition. At two samples 
 signal fills about half of the sampled band, so the largest eigenvalue is about ``2 sx2`` with
 ``sx2`` the mean power of a normalized input sample. At the nominal input level of 32 ADC codes
 RMS per component (128 in sample units) ``sx2 = 2`` and ``lambda = 4``, which gives the smallest
-step shifts below. A stronger input needs one more shift for every doubling of its power, and
-a ring-free setting still has a margin of about 4 to the stability limit.
+step shifts below. A stronger input needs one more shift for every doubling of its power, which
+the level shift ``n`` adds (see Input level). It keeps ``g`` within a factor of about 1.41 of
+its value at the nominal level, and a ring-free setting has a margin of about 4 to the
+stability limit. Without it the CMA loop of the metro build at ``P`` = 8 rang at 40 codes RMS
+and more, where it often settled on two delays of one source or on outputs 4 to 6 symbols apart,
+and from about 48 codes it diverged.
 
 .. list-table:: Smallest step shift at the nominal input level
    :header-rows: 1
@@ -609,14 +652,26 @@ The verdict for a window whose last beat was presented in cycle ``E`` is formed 
 dropped, without an event or a count, when ``seq_eqa_init`` is high in cycle ``E + 7`` or a
 period ending in that cycle rolls back. Otherwise ``eqa_evt_sing`` pulses in cycle ``E + 8``
 and ``eqa_sts_sing_count`` increments at the end of that cycle. In metro the Y filters are
-replaced in that cycle by the orthogonal set built from the X taps ``h = A >> 14`` of that cycle:
+replaced in that cycle by the orthogonal set built from the X taps ``h = A >> 14`` of that cycle,
+reversed in time about the X peak ``c``:
 
-* ``h_yx[t] = -conj(h_xy[NTAPS - 1 - t])``
-* ``h_yy[t] = conj(h_xx[NTAPS - 1 - t])``
+* ``h_yx[t] = -conj(h_xy[2c - t])``
+* ``h_yy[t] = conj(h_xx[2c - t])``
 
-Each new accumulator is ``h * 2^14 + 8192``. The X filters keep their accumulators, and the
-block that would have loaded in cycle ``E + 9`` is dropped from all four filters. Inactive taps
-stay zero, the flush drops every block in flight, the error power period, the stable count and
+with ``h = 0`` for ``2c - t`` outside 0 .. ``NTAPS - 1``. Each new accumulator is
+``h * 2^14 + 8192``, and 8192 for a tap outside the active count.
+
+The peak ``c`` during cycle ``k`` is the first tap ``t`` with the largest
+``|h_xx_re[t]| + |h_xx_im[t]| + |h_xy_re[t]| + |h_xy_im[t]|`` among the X taps of cycle
+``k - 3``, and ``(NTAPS - 1) / 2`` during cycles 0 to 2 after reset. The rebuilt Y output then
+carries its symbols at the delay of the X output, whatever tap the X filters settled on. A
+reversal about the centre tap would put it ``2 (c - (NTAPS - 1) / 2)`` half-symbol positions
+from the X output on the other side, which is a skew of ``c - (NTAPS - 1) / 2`` symbols that
+frame sync can remove only up to 3 symbols. The rebuilt taps keep the orthogonality, because a
+delay common to both Y filters leaves the Y output orthogonal to the X output.
+
+The X filters keep their accumulators, and the block that would have loaded in cycle ``E + 9``
+is dropped from all four filters. The flush drops every block in flight, the error power period, the stable count and
 the convergence flag restart as after ``seq_eqa_init``, and the new set is loaded in cycle
 ``E + 9``. When ``eqa_evt_diverge`` is high in cycle ``E + 7``, the set is built from the restored
 X taps. When ``seq_eqa_init`` is high in cycle ``E + 8``, the event and the count still happen
@@ -762,7 +817,7 @@ Reset
 -----
 
 ``rst_n`` sets the accumulators to the spike and ``G`` to 16384, clears the history, the entry
-counters, the period, the correlation window, the snapshot valid bit, the swap hold, both
+counters, the period, the level window and ``n``, the correlation window, the snapshot valid bit, the swap hold, both
 counts and every valid bit, sets ``cd_held`` to 0, ends a rebuild window and restores the reset
 settings. No load pulse is issued, because
 the equalizer resets to the same spike. The first input beat after reset can be accepted in

@@ -76,6 +76,11 @@ void Eqa::reset() {
   rebuild_ = false;
   next_tag_ = 0;
   cd_held_ = 0;
+  level_sum_ = 0;
+  level_beats_ = 0;
+  level_shift_ = 0;
+  level_at_.clear();
+  peak_pipe_.fill((ntaps_ - 1) / 2);
   rebuild_start_ = rebuild_end_ = -1;
   rebuild_write_ = false;
   rebuild_req_ = false;
@@ -125,6 +130,26 @@ int Eqa::step_shift(bool tracking, int mod, int mu, int mu_track, int ntaps) {
   if (mod == 0) return mu_track;
   const int lead = ntaps > 15 ? 1 : 2;
   return std::max(mu_track - lead, std::min(mu, mu_track));
+}
+
+int Eqa::level_class(i64 mean_square) {
+  if (mean_square >= 46341) return 2;
+  if (mean_square >= 23170) return 1;
+  return 0;
+}
+
+// first tap of the largest L1 magnitude over xx and xy
+int Eqa::x_peak() const {
+  int best = -1, at = 0;
+  for (int tp = 0; tp < ntaps_; tp++) {
+    const i64 v = std::abs(acc_[tp][0].re >> 14) + std::abs(acc_[tp][0].im >> 14) + std::abs(acc_[tp][1].re >> 14) +
+                  std::abs(acc_[tp][1].im >> 14);
+    if (v > best) {
+      best = static_cast<int>(v);
+      at = tp;
+    }
+  }
+  return at;
 }
 
 int Eqa::matched_tap(int ntaps, int d) {
@@ -406,6 +431,12 @@ void Eqa::present(bool init) {
 
 void Eqa::clock(const EqaIn &in) {
   const i64 t = cyc_;
+  const int peak_now = campus_ ? (ntaps_ - 1) / 2 : x_peak();
+  auto lv = level_at_.find(t);
+  if (lv != level_at_.end()) {
+    level_shift_ = lv->second;
+    level_at_.erase(lv);
+  }
   div_thresh_prev_ = div_thresh_;
   div_thresh_ = in.div_thresh & 0xffff;
   auto zn = zero_n_at_.find(t);
@@ -563,7 +594,7 @@ void Eqa::clock(const EqaIn &in) {
         }
       Update u;
       u.delta.assign(ntaps_, {});
-      int shift = step_shift(r.kind == 3 && r.track, ie.mod, ie.mu, ie.mu_track, ntaps_);
+      int shift = std::min(15, step_shift(r.kind == 3 && r.track, ie.mod, ie.mu, ie.mu_track, ntaps_) + level_shift_);
       last_shift = shift;
       i64 rr = shift > 0 ? (i64(1) << (shift - 1)) : 0;
       const int gain = ntaps_ > 15 ? 1 : 0;
@@ -620,9 +651,15 @@ void Eqa::clock(const EqaIn &in) {
   } else if (sing) {
     if (sing_at_ == t) sing_at_ = -1;
     if (sts_sing_count < 65535) sts_sing_count++;
+    const int c = peak_pipe_[2];
     for (int tp = 0; tp < ntaps_; tp++) {
-      const Cplx &hxy = acc_[ntaps_ - 1 - tp][1];
-      const Cplx &hxx = acc_[ntaps_ - 1 - tp][0];
+      const int src = 2 * c - tp;
+      if (src < 0 || src > ntaps_ - 1) {
+        acc_[tp][2] = acc_[tp][3] = Cplx{kZero, kZero};
+        continue;
+      }
+      const Cplx &hxy = acc_[src][1];
+      const Cplx &hxx = acc_[src][0];
       i64 xyr = hxy.re >> 14, xyi = hxy.im >> 14, xxr = hxx.re >> 14, xxi = hxx.im >> 14;
       acc_[tp][2] = Cplx{-xyr * 16384 + kZero, xyi * 16384 + kZero};
       acc_[tp][3] = Cplx{xxr * 16384 + kZero, -xxi * 16384 + kZero};
@@ -752,6 +789,20 @@ void Eqa::clock(const EqaIn &in) {
   }
   if (in.tr->valid) next_tag_ = in.tr->index + static_cast<uint32_t>(w_);
   if (in.init) cd_held_ = static_cast<int>(sext(in.cd_target & 0xffff, 16));
+
+  // input level over 2048 / P beats, lane 0 of each, class due four cycles after the last beat
+  if (in.tr->valid) {
+    for (int l = 0; l < 4; l++)
+      for (int k = 0; k < 2; k++) level_sum_ += i64(in.tr->lane[l][k]) * in.tr->lane[l][k];
+    if (++level_beats_ == 2048 / p_) {
+      int log2p = 0;
+      while ((1 << log2p) < p_) log2p++;
+      level_at_[t + 4] = level_class(level_sum_ >> (14 - log2p));
+      level_sum_ = 0;
+      level_beats_ = 0;
+    }
+  }
+  peak_pipe_ = {peak_now, peak_pipe_[0], peak_pipe_[1]};
   dd_gain = static_cast<int>(gain_);
   cyc_++;
 }

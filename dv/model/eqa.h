@@ -75,6 +75,10 @@ class Eqa {
   long snapshot_period = 0;  // period_ends when the latest snapshot was taken
   int period_blocks() const { return period_count_; }  // used blocks in the open period
   int cd_held() const { return cd_held_; }
+  int level_shift() const { return level_shift_; }  // n, from the latest completed level window
+  int peak() const { return peak_pipe_[2]; }        // c, the X peak used by a metro rebuild
+  // step shift added for the mean square M of the input, per component
+  static int level_class(i64 mean_square);
   bool rebuilding() const { return in_rebuild(cyc_); }
   long rebuilds = 0;   // rebuild writes since reset
   long abandoned = 0;  // rebuilds abandoned by seq_eqa_init
@@ -180,6 +184,14 @@ class Eqa {
   // campus rebuild window (cycles rebuild_start_ to rebuild_end_) and the Y set it writes
   bool campus_ = false;
   int cd_held_ = 0;
+  // input level: window sum, beats in it, the class and its due cycles
+  i64 level_sum_ = 0;
+  int level_beats_ = 0;
+  int level_shift_ = 0;
+  std::map<i64, int> level_at_;
+  // X peak of cycles t - 1, t - 2 and t - 3
+  std::array<int, 3> peak_pipe_{};
+  int x_peak() const;
   i64 rebuild_start_ = -1;
   i64 rebuild_end_ = -1;
   bool rebuild_write_ = false;

@@ -529,8 +529,23 @@ module sbr_eqa #(
   wire use_floor = mu_track_less[MUW] | (mu_track_less[MUW-1:0] < mu_track_floor);
   wire [MUW-1:0] mu_track_qam = use_floor ? mu_track_floor : mu_track_less[MUW-1:0];
 
+  // one more step shift per doubling of the input power
+  wire [1:0] level_shift;
+  reg [1:0] level_q;
+
+  sbr_eqa_level #(
+      .P(P)
+  ) u_level (
+      .clk(clk),
+      .rst_n(rst_n),
+      .beat_valid(tr_valid),
+      .samples({tr_yq[2*SW-1:0], tr_yi[2*SW-1:0], tr_xq[2*SW-1:0], tr_xi[2*SW-1:0]}),
+      .level_shift(level_shift)
+  );
+
   always @(posedge clk) begin
     qam_q <= qam_entry;
+    level_q <= level_shift;
     if (dd_f1 & track_f1) begin
       mu_q <= qam_entry ? mu_track_qam : mu_track_entry;
     end else begin
@@ -580,8 +595,10 @@ module sbr_eqa #(
     end
   end
 
+  wire [MUW:0] mu_level = {1'b0, mu_q} + {{(MUW - 1) {1'b0}}, level_q};
+
   always @(posedge clk) begin
-    grad_mu_pipe[0] <= mu_q;
+    grad_mu_pipe[0] <= mu_level[MUW] ? {MUW{1'b1}} : mu_level[MUW-1:0];
     for (s = 1; s < GRAD_LAT; s = s + 1) begin
       grad_mu_pipe[s] <= grad_mu_pipe[s-1];
     end
@@ -598,6 +615,7 @@ module sbr_eqa #(
   wire [NACC*ACCW-1:0] align_acc;
   wire [NTAPS*2*`SBR_TAPW-1:0] start_taps;
   wire rebuild_write;
+  wire [3:0] x_peak;
 
   sbr_eqa_taps #(
       .NTAPS(NTAPS),
@@ -611,6 +629,7 @@ module sbr_eqa #(
       .restore(rollback_q | (align_q & ~align_rebuild)),
       .restore_acc(rollback_q ? snapshot : align_acc),
       .orthogonal(CAMPUS ? rebuild_write : sing_q),
+      .peak(x_peak),
       .rebuild_acc(snapshot[HALF+:HALF]),
       .freeze(in_window),
       .sum_valid(grad_valid_pipe[GRAD_LAT-1]),
@@ -859,8 +878,26 @@ module sbr_eqa #(
       assign shift_hold = sing_q | (rebuild_window & ~rebuild_last) | eqa_align_ack;
       assign shift_stale = stale_q |
           (rebuild_last & ~window_align_q & ~seq_eqa_init & fs_align_req);
+      assign x_peak = 4'd0;
     end else begin : g_metro
+      localparam TAP_LSB = 14;
       reg [NACC*ACCW-1:0] snap_all;
+      wire [2*NTAPS*2*`SBR_TAPW-1:0] x_taps;
+
+      // the rebuilt Y filters are centred on the X peak
+      for (k = 0; k < 2 * NTAPS * 2; k = k + 1) begin : g_x_tap
+        assign x_taps[`SBR_TAPW*k+:`SBR_TAPW] = acc_state[ACCW*k+TAP_LSB+:`SBR_TAPW];
+      end
+
+      sbr_eqa_peak #(
+          .NTAPS(NTAPS)
+      ) u_peak (
+          .clk(clk),
+          .rst_n(rst_n),
+          .x_taps(x_taps),
+          .peak(x_peak)
+      );
+
       wire unused_campus = &{1'b0, ctl_cd_target, rebuild_last};
 
       always @(posedge clk) begin

@@ -14,6 +14,7 @@ module sbr_eqa_taps #(
     input restore,
     input [4*NTAPS*2*24-1:0] restore_acc,
     input orthogonal,
+    input [3:0] peak,
     input [2*NTAPS*2*24-1:0] rebuild_acc,
     input freeze,
     input sum_valid,
@@ -76,6 +77,8 @@ module sbr_eqa_taps #(
   generate
     if (VARIANT != 1) begin : g_metro_inputs
       wire unused_campus = &{1'b0, start_taps, rebuild_acc};
+    end else begin : g_campus_inputs
+      wire unused_metro = &{1'b0, peak};
     end
   endgenerate
 
@@ -130,15 +133,26 @@ module sbr_eqa_taps #(
         assign init_acc  = IS_START ? {start_tap, ACC_ZERO[FRAC-1:0]} : ACC_ZERO;
         assign ortho_acc = active[TAP] ? rebuild_acc[AW*Y_K+:AW] : ACC_ZERO;
       end else begin : g_metro
-        // yx from xy and yy from xx, time reversed and conjugated, yx negated
+        // yx from xy and yy from xx, reversed about the X peak and conjugated, yx negated
         localparam SRC_FILT = (FILT == FILT_YX) ? FILT_XY : FILT_XX;
-        localparam SRC_K = 2 * (SRC_FILT * NTAPS + NTAPS - 1 - TAP) + IS_IM;
         localparam NEGATE = (FILT == FILT_YX) ? (IS_IM == 0) : (IS_IM == 1);
-        wire signed [TAPW-1:0] src_tap = acc_state[AW*SRC_K+FRAC+:TAPW];
+        wire [TAPW-1:0] candidate[0:15];
+        genvar c;
+
+        for (c = 0; c < 16; c = c + 1) begin : g_candidate
+          localparam integer SRC = 2 * c - TAP;
+          if (SRC >= 0 && SRC < NTAPS) begin : g_inside
+            assign candidate[c] = acc_state[AW*(2*(SRC_FILT*NTAPS+SRC)+IS_IM)+FRAC+:TAPW];
+          end else begin : g_outside
+            assign candidate[c] = {TAPW{1'b0}};
+          end
+        end
+
+        wire signed [TAPW-1:0] src_tap = candidate[peak];
         wire signed [TAPW-1:0] ortho_tap = (NEGATE == 1) ? -src_tap : src_tap;
 
         assign init_acc  = ACC_INIT;
-        assign ortho_acc = {ortho_tap, ACC_ZERO[FRAC-1:0]};
+        assign ortho_acc = active[TAP] ? {ortho_tap, ACC_ZERO[FRAC-1:0]} : ACC_ZERO;
       end
 
       wire signed [  UW-1:0] sum_k = sums[UW*k+:UW];

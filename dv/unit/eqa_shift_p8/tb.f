@@ -9,6 +9,8 @@ rtl/eqa/sbr_eqa_window.v
 rtl/eqa/sbr_eqa_cma.v
 rtl/eqa/sbr_eqa_grad.v
 rtl/eqa/sbr_eqa_taps.v
+rtl/eqa/sbr_eqa_level.v
+rtl/eqa/sbr_eqa_peak.v
 rtl/eqa/sbr_eqa_stat.v
 rtl/eqa/sbr_eqa_sing.v
 rtl/eqa/sbr_eqa_shift.v

@@ -33,8 +33,9 @@ one 480 MHz core clock in ASAP7 and is parameterized by the number of symbols pe
 - 2x2 T/2-spaced butterfly equalizer (15 taps metro, 31 campus on a tap grid twice as fine) with
   block CMA and decision-directed adaptation (RDE selectable), a matched-filter start (in campus
   combined with the inverse dispersion of CD_TARGET), an acquisition and a tracking step (two
-  shifts faster for DP-16QAM, one in campus), gain correction of the decision-directed error,
-  rollback, singularity recovery (in campus a rebuild of the Y filters that keeps the dispersion)
+  shifts faster for DP-16QAM, one in campus) with one more shift per doubling of the measured
+  input power, gain correction of the decision-directed error, rollback, singularity recovery
+  (the Y filters rebuilt at the delay of the X peak, in campus with the dispersion kept)
   and a tap shift that aligns the two polarizations.
 - Fourth-power coarse frequency estimate with fine tracking, two-stage blind phase search over the
   summed metrics of both polarizations with unwrap
@@ -86,7 +87,7 @@ not the system one.
 | `make outage` | A commit held over a 32,800-frame outage at the top level and applied late on relock (outside CI, 6,383 s on a shared machine) |
 | `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records; `VARIANT=campus make target1` for campus (outside CI, about 20 minutes each) |
 | `make test-campus` | The top-level tests on the campus build (outside CI, about 15 minutes) |
-| `bash dv/model/run_closed_loop.sh sweep FIRST LAST` | The receiver and control models in a closed loop on the campus DGD channel of `make test-campus` at +-1,000 ps/nm, seeds FIRST to LAST, with a count of the runs in TRACK by cycle 32,000 (about 4 s per run; other arguments run one channel with its events printed) |
+| `bash dv/model/run_closed_loop.sh sweep FIRST LAST` | The receiver and control models in a closed loop on the campus DGD channel of `make test-campus` at +-1,000 ps/nm, seeds FIRST to LAST, with a count of the runs in TRACK by cycle 32,000 (about 4 s per run; `level FIRST LAST` runs the metro build at ADC levels of 24 to 48 codes RMS instead, and other arguments run one channel with its events printed) |
 | `make test-p64` | Model, error-rate and loop tests on the metro and campus builds at P = 64 (outside CI: the two harness builds take about 15 to 30 minutes each, with a peak of 7.6 GB in Verilator) |
 | `make elab-full` | The elaboration check on all four shipped builds, the P = 64 ones unit by unit with the top checked against black-box units (outside CI) |
 | `make synth` | Bottom-up synthesis and OpenSTA timing of the P = 64 builds, unit by unit (hours; outside CI) |
@@ -128,6 +129,7 @@ P = 8 computing exactly as before apart from the blind scan.
 | Target 3 | modulation switches, tap-count and step-size commits and stepped dispersion changes under traffic: no lost, repeated or shifted symbol, no slip, metro and campus | `make target3`, `make test` |
 | Dispersion swept over +-5,000 ps/nm under traffic (earlier revision) | 200 steps each way, grid held, no error or slip | `make sweep` |
 | Target 4, metro at P = 8 | worst 144,808 symbols with known dispersion (limit 2^18, earlier revision); with the scan 1,204,288 (limit 2^21), every tone update of a window from its candidate's bank, MON_CD.SCAN_BEST within one scan step | `make target4` |
+| Acquisition over the ADC input level, metro at P = 8 | 24 to 48 codes RMS per component (the range of `doc/interface.rst`): the 12 runs of `top_acq_level24_*` and `top_acq_level48_*` give their first frame within 2^18 symbols (worst 184,280); the closed loop of the models acquired in 288 of 288 runs at nine levels | `make target4`, `bash dv/model/run_closed_loop.sh level 1 16` |
 | Target 4, metro at P = 64 | all 105 runs pass on this revision: worst first frame 172,032 symbols with known dispersion (ten points, seeds 1 to 8, limit 2^18) and 1,602,304 with the scan (three points, seeds 1 to 8, limit 2^21), every scan window checked and MON_CD.SCAN_BEST within one scan step; the metro part of `make test-p64` gives 39 passed and 1 known failure | `make target4` (group `target4_p64`) |
 | Target 4, campus at P = 64 | all 24 runs pass on this revision: worst first frame 152,832 symbols at 0 ps/nm, 152,704 at +1,000 and 152,640 at -1,000 (limit 2^18); the campus part of `make test-p64` gives 32 passed, worst acquisition 151,488 symbols | `make target4` (group `target4_campus_p64`) |
 | Campus at +-1,000 ps/nm with 2.5 symbols of DGD | all seven runs give their first frame within 2^18 symbols (164,400 to 198,408); 200 frames after a singularity in FS at BER 4.2e-5 (`top_campus_cd_dgd_m1000_s28_long`) | `make test-campus` |
