@@ -32,6 +32,8 @@ rtl/eqa/sbr_eqa_sing.v
 rtl/eqa/sbr_eqa_shift.v
 rtl/eqa/sbr_eqa_kick.v
 rtl/eqa/sbr_eqa_start.v
+rtl/eqa/sbr_eqa_level.v
+rtl/eqa/sbr_eqa_peak.v
 rtl/eqa/sbr_eqa_rebuild.v
 rtl/eqa/sbr_eqa.v
 rtl/foe/sbr_foe_sum.v
