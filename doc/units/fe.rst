@@ -391,13 +391,9 @@ holds them there.
      - 64
      - 128
 
-The correlation takes the product of two signs because it has zero mean on an orthogonal input
-at every carrier phase. For a constellation that repeats every quarter turn, a term that changes
-sign when the signal turns by a quarter turn has zero mean, and ``I`` times the sign of ``q1``
-is not such a term. With that term the loop settled at ``c`` near 0.08 on an orthogonal DP-16QAM
-input at a carrier phase of 22.5 degrees, and the link test at 14.10 dB (``+pol_phase_deg=45``) lost
-0.14 dB against 0 degrees. The sign product also ignores the Q gain, so ``c`` settles at the sine
-of the I/Q phase error whatever the gain error.
+The correlation takes the product of two signs, which has zero mean on an orthogonal input at
+every carrier phase of a constellation that repeats every quarter turn. The sign product also
+ignores the Q gain, so ``c`` settles at the sine of the I/Q phase error whatever the gain error.
 
 The loop gain per sample of the correlation is about ``512 * 2 E|I| p(0) * 2^(-22 - s)``, where
 ``p(0)`` is the density of ``q1`` at zero. The product ``2 E|I| p(0)`` does not depend on the
@@ -414,10 +410,9 @@ per cycle that did not depend on ``P`` (``K = 16 - log2(2P)``) and ``s`` = 2, an
 the X loop in Python on the ADC lanes of a harness channel record (DP-16QAM, 13.9 dB, ``P`` = 8,
 deskew and DC removal left out) moved ``g`` by 1.4 % rms and ``c`` by 2.4 % rms, which put an
 error 31 dB below the Q power on the output, about 0.04 dB at the DP-16QAM BER 1e-2 point. With
-the fixed ``K`` of 8 the replay gives 0.3 % rms on both and an error 47 dB below the Q power. The
-replay formed the correlation as ``I`` times the sign of ``q1``. With the sign product of stage 9
-the same replay on the 45-degree link record at 14.10 dB moves ``c`` by 0.29 % rms, against
-0.35 % with the former term.
+the fixed ``K`` of 8 the replay gives 0.3 % rms on both and an error 47 dB below the Q power. With the sign
+product the same replay on a link record at 14.10 dB with Y 45 degrees behind X moves ``c`` by
+0.29 % rms.
 
 Overrange counters
 ------------------

@@ -157,8 +157,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   P = 64 the loop delay spans eight times more symbols. No change has been tried.
 - The 16-frame campus AWGN runs `top_campus_awgn_qpsk` (0.222 dB) and `top_campus_awgn_16qam`
   (0.282 dB) miss their 0.2 dB limit while the taps still relax after acquisition.
-- The 16-frame metro run `top_awgn_16qam` gives 0.211 dB against its 0.2 dB limit (0.200 dB before
-  the sign product of the front-end correlation). The error count of 16 frames spreads by about
+- The 16-frame metro run `top_awgn_16qam` gives 0.211 dB against its 0.2 dB limit. The error
+  count of 16 frames spreads by about
   0.02 dB rms there, and metro meets target 1 over 2^20 symbols.
 - On the campus build at P = 8 `top_target1_16qam_pol45_c42` (group `target1` of `make target1`)
   gives BER 1.009e-2 against 1e-2, and its channel without the phases 1.003e-2. Campus at P = 64
