@@ -644,11 +644,16 @@ DP-QPSK). The verdict holds three flags:
      - ``K + (T >> 3) >= 0``
      - crosstalk below about -9 dB (16QAM) or -11 dB (QPSK)
    * - deep (16QAM)
-     - ``K + (T >> 2) < 0``
+     - ``K + (T >> 2) < 0`` and ``2 (c_re^2 + c_im^2) <= T``
      - mixing angle within about 15 degrees of an even mixture
    * - deep (QPSK)
-     - ``K + (T >> 3) + (T >> 2) < 0``
+     - ``K + (T >> 3) + (T >> 2) < 0`` and ``2 (c_re^2 + c_im^2) <= T``
      - the same for QPSK
+
+The second condition withholds both deep flags from two outputs that carry one source (for
+example ``y = j x`` after a singularity in CMA). Their ``K`` is as negative as that of an even
+mixture, a kick of such a pair leaves it singular, and a kick would restart the singularity window
+before it can end, so the pair is left to the singularity recovery.
 
 With 256 samples the estimate of ``K / T`` has a standard deviation of about 0.02 to 0.03 on
 separated outputs at the BER 1e-2 points of both modulations, well inside the eighth.

@@ -583,8 +583,9 @@ void Eqa::clock(const EqaIn &in) {
         const i64 cre = sep_cre_ >> 8, cim = sep_cim_ >> 8, mre = sep_mre_ >> 8, mim = sep_mim_ >> 8;
         const i64 cum = (sep_uv_ >> 8) - (cre * cre + cim * cim + mre * mre) - (mim * mim + power);
         sep_next_.separated = cum + (power >> 3) >= 0;
-        sep_next_.deep_qam = cum + (power >> 2) < 0;
-        sep_next_.deep_qpsk = cum + (power >> 3) + (power >> 2) < 0;
+        const bool coherent = 2 * (cre * cre + cim * cim) > power;
+        sep_next_.deep_qam = cum + (power >> 2) < 0 && !coherent;
+        sep_next_.deep_qpsk = cum + (power >> 3) + (power >> 2) < 0 && !coherent;
         sep_at_ = t + 8;
         sep_beats_ = 0;
         sep_u_ = sep_v_ = sep_uv_ = sep_cre_ = sep_cim_ = sep_mre_ = sep_mim_ = 0;

@@ -324,10 +324,12 @@ module sbr_eqa_sing (
   // partial sums, then the cumulant
   reg [KW-1:0] square_sum_s3;
   reg [KW-1:0] rest_s3;
+  reg [UVW:0] cor_square_s3;
   reg signed [KW:0] cumulant_s4;
 
   always @(posedge clk) begin
     square_sum_s3 <= {3'd0, prod_cor_re_s2} + {3'd0, prod_cor_im_s2} + {3'd0, prod_mul_re_s2};
+    cor_square_s3 <= {1'b0, prod_cor_re_s2} + {1'b0, prod_cor_im_s2};
     rest_s3 <= {3'd0, prod_mul_im_s2} + {3'd0, prod_uv_s2};
     cumulant_s4 <= $signed({4'd0, mean_uv_s2}) - $signed({1'b0, square_sum_s3}) - $signed({1'b0, rest_s3});
   end
@@ -337,6 +339,9 @@ module sbr_eqa_sing (
   wire signed [KW:0] eighth = $signed({4'd0, prod_uv_s2 >> 3});
   wire signed [KW:0] quarter = $signed({4'd0, prod_uv_s2 >> 2});
   wire signed [KW:0] eighth_quarter = eighth + quarter;
+
+  // two outputs on one source are left to the singularity recovery, never kicked
+  wire coherent = {cor_square_s3, 1'b0} > {2'b00, prod_uv_s2};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,8 +367,8 @@ module sbr_eqa_sing (
       sep_s4 <= sep_s3;
       if (sep_s4) begin
         separated <= cumulant_s4 + eighth >= 0;
-        deep_qam <= cumulant_s4 + quarter < 0;
-        deep_qpsk <= cumulant_s4 + eighth_quarter < 0;
+        deep_qam <= (cumulant_s4 + quarter < 0) & ~coherent;
+        deep_qpsk <= (cumulant_s4 + eighth_quarter < 0) & ~coherent;
       end
     end
   end
