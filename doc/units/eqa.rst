@@ -231,7 +231,8 @@ and the window whose last beat is presented in cycle ``B`` gives the mean square
 
 ``M = S >> (14 - log2(P))``
 
-and the level shift ``n`` during cycle ``B + 4`` and later, until the next window ends.
+and the level shift ``n``, which takes effect in cycle ``B + 4`` and holds until the next window
+sets it in the same way, four cycles after its own last beat.
 
 .. list-table:: Level shift
    :header-rows: 1
@@ -249,12 +250,13 @@ and the level shift ``n`` during cycle ``B + 4`` and later, until the next windo
      - 2
      - 53.8 or more
 
-The thresholds are ``2^14`` times ``sqrt(2)`` and ``2 sqrt(2)``, rounded up, and ``2^14`` is the
-mean square of the nominal 32 codes RMS in sample units. The next window starts with the beat
-after the last one. Every input beat counts, in every mode and in HOLD, and nothing but reset
-restarts the window or clears ``n``. A window that holds the zero samples delivered before the
-signal reaches the equalizer input reads low, and the first window after it that holds only
-signal sets ``n``. At ``P`` = 8 a window lasts about 290 cycles.
+The thresholds are ``2^14`` times ``sqrt(2)`` and ``2 sqrt(2)``, rounded to the nearest integer
+(from 23,170.48 and 46,340.95), and ``2^14`` is the mean square of the nominal 32 codes RMS in
+sample units. The next window starts with the beat after the last one. Every input beat counts,
+in every mode and in HOLD, and nothing but reset restarts the window or clears ``n``. A window
+that holds the zero samples delivered before the signal reaches the equalizer input reads low,
+and the first window after it that holds only signal sets ``n``. At ``P`` = 8 a window lasts
+about 290 cycles.
 
 Taps outside the active tap count (the rule of the equalizer specification) are held at
 ``A = 8192`` (tap zero) as the Configuration section describes.
@@ -378,11 +380,11 @@ signal fills about half of the sampled band, so the largest eigenvalue is about 
 ``sx2`` the mean power of a normalized input sample. At the nominal input level of 32 ADC codes
 RMS per component (128 in sample units) ``sx2 = 2`` and ``lambda = 4``, which gives the smallest
 step shifts below. A stronger input needs one more shift for every doubling of its power, which
-the level shift ``n`` adds (see Input level). It keeps ``g`` within a factor of about 1.41 of
-its value at the nominal level, and a ring-free setting has a margin of about 4 to the
-stability limit. Without it the CMA loop of the metro build at ``P`` = 8 rang at 40 codes RMS
-and more, where it often settled on two delays of one source or on outputs 4 to 6 symbols apart,
-and from about 48 codes it diverged.
+the level shift ``n`` adds (see Input level). Up to about 76 codes RMS, where ``n`` stops at 2,
+it keeps ``g`` within a factor of about 1.41 of its value at the nominal level, and a ring-free
+setting has a margin of about 4 to the stability limit. Without it the CMA loop of the metro
+build at ``P`` = 8 rang at 40 codes RMS and more, where it often settled on two delays of one
+source or on outputs 4 to 6 symbols apart, and from about 48 codes it diverged.
 
 .. list-table:: Smallest step shift at the nominal input level
    :header-rows: 1
@@ -535,7 +537,8 @@ the least-squares error itself, so ``eqa_sts_err_power`` (``16384 J``) gives ``G
 ``G`` is set to this value at the end of cycle ``q`` of every error power period that is judged
 and in which every block that the period counts was a DD block, so that a period that still holds
 CMA or RDE errors, or a period dropped by a flush, leaves it unchanged. Reset and
-``seq_eqa_init`` set ``G`` to 16384. A rollback and a singularity leave it unchanged.
+``seq_eqa_init`` set ``G`` to 16384. A rollback, a kick, a tap shift and a singularity leave it
+unchanged.
 
 Error power and convergence
 ---------------------------
@@ -601,7 +604,7 @@ the stable count and the period. A flush clears the flag, the stable count and t
 and count, and ``eqa_sts_err_power`` keeps its value. HOLD leaves everything as it is.
 
 Separation of the outputs
-------------------------
+-------------------------
 
 For DP-16QAM the CMA error power of two outputs that each carry an even mixture of both
 transmitted polarizations lies on a plateau that the stability test accepts, and the
@@ -622,7 +625,7 @@ product ``u v``, ``a conj(b)`` (``C`` of the singularity section) and
 
 ``a b = (a_re b_re - a_im b_im) + j (a_re b_im + a_im b_re)``.
 
-At the end of a window each of the six sums is shifted right by 8 (arithmetic, each part of a
+At the end of a window each of the five sums is shifted right by 8 (arithmetic, each part of a
 complex sum separately), which gives ``mu``, ``mv``, ``muv``, ``c`` and ``m``, and
 
 ``T = mu * mv``,
@@ -684,23 +687,30 @@ and yy for ``i`` = y), with ``X = h_xi[t]`` and ``Y = h_yi[t]``:
      - ``(j X + Y) >> 1``
 
 Every shift is arithmetic on each part, for example ``(X_re - Y_im) >> 1`` for the real part of
-``X + j Y``. The new accumulators are ``h * 2^14 + 8192``, and 8192 for a tap outside the active
-count. The result stays within -511 .. 511. The first kick after reset or ``seq_eqa_init`` is even
-and the kicks then alternate. The even kick maps an even mixture whose phase difference between
-the outputs is ``d`` to a mixture with the share ``cos^2(d / 2)`` of one source, and the odd kick
-to ``(1 + sin d) / 2``, so at least one of the two leaves the plateau by far. Both halve the
-output power, which CMA restores within a few periods.
+``X + j Y``. The taps of the kick cycle include the set of a block that loads in that cycle. The
+new accumulators are ``h * 2^14 + 8192``, and 8192 for a tap outside the active count of the kick
+cycle. The result stays within -511 .. 511. The first kick after reset or ``seq_eqa_init`` is
+even and the kicks then alternate. The even kick maps an even mixture whose phase difference
+between the outputs is ``d`` to a mixture with the share ``cos^2(d / 2)`` of one source, and the
+odd kick to ``(1 + sin d) / 2``, so at least one of the two leaves the plateau by far. Both halve
+the output power, which CMA restores within a few periods.
 
 In the kick cycle:
 
 * The accumulators take the kicked set through the same path as a rollback, and the set is loaded
   in cycle ``q + 2``. ``seq_eqa_init`` in the kick cycle takes precedence, and it also makes the
-  next kick even.
+  next kick even. The other rules of this list still apply to that cycle.
 * The cycle is a flush. The error power period, the stable count, the convergence flag, the
   separation window and verdict, and the singularity window restart as after a rollback.
 * The snapshot becomes invalid from cycle ``q + 2``, and a snapshot due in the kick cycle or the
   cycle after is not taken.
 * A singular verdict formed in cycle ``q`` is dropped, and no tap shift is made in the kick cycle.
+
+A singular verdict formed in the kick cycle stands, and the Y filters are then rebuilt from the
+kicked X taps in cycle ``q + 2``. In metro a singularity in cycle ``q`` stops neither the kick
+nor a rollback of the period judged in that cycle, so either one then acts on the rebuilt Y
+filters. The kick cycle never lies in a rebuild window, because the singularity and the code -8
+shift that could start one in that cycle are dropped or wait.
 
 No event or count is given for a kick. In closed-loop runs of the reference model at ``P`` = 64
 with a static rotation of ``t = pi/4`` the plateau came after about 640 cycles, and one kick
@@ -770,19 +780,23 @@ reversed in time about the X peak ``c``:
 with ``h = 0`` for ``2c - t`` outside 0 .. ``NTAPS - 1``. Each new accumulator is
 ``h * 2^14 + 8192``, and 8192 for a tap outside the active count.
 
-The peak ``c`` during cycle ``k`` is the first tap ``t`` with the largest
+The peak ``c`` during cycle ``k`` is the tap ``t`` of lowest index with the largest
 ``|h_xx_re[t]| + |h_xx_im[t]| + |h_xy_re[t]| + |h_xy_im[t]|`` among the X taps of cycle
 ``k - 3``, and ``(NTAPS - 1) / 2`` during cycles 0 to 2 after reset. The rebuilt Y output then
 carries its symbols at the delay of the X output, whatever tap the X filters settled on. A
 reversal about the centre tap would put it ``2 (c - (NTAPS - 1) / 2)`` half-symbol positions
 from the X output on the other side, which is a skew of ``c - (NTAPS - 1) / 2`` symbols that
 frame sync can remove only up to 3 symbols. The rebuilt taps keep the orthogonality, because a
-delay common to both Y filters leaves the Y output orthogonal to the X output.
+delay common to both Y filters leaves the Y output orthogonal to the X output. The X taps whose
+mirror image falls outside the span are left out, so the orthogonality is exact only when those
+taps are zero. Because ``c`` lags the taps by three cycles, an X set written in one of the three
+cycles before the rebuild (by a rollback, a kick or a tap shift in cycle ``E + 7``) is reversed
+about the peak of the set that it replaced.
 
 The X filters keep their accumulators, and the block that would have loaded in cycle ``E + 9``
-is dropped from all four filters. The flush drops every block in flight, the error power period, the stable count and
-the convergence flag restart as after ``seq_eqa_init``, and the new set is loaded in cycle
-``E + 9``. When ``eqa_evt_diverge`` is high in cycle ``E + 7``, the set is built from the restored
+is dropped from all four filters. The flush drops every block in flight, the error power
+period, the stable count and the convergence flag restart as after ``seq_eqa_init``, and the new
+set is loaded in cycle ``E + 9``. When ``eqa_evt_diverge`` is high in cycle ``E + 7``, the set is built from the restored
 X taps. When ``seq_eqa_init`` is high in cycle ``E + 8``, the event and the count still happen
 but the accumulators take the start set. A flush in cycle ``f`` restarts the window, which then
 begins with the first beat presented after cycle ``f``.
