@@ -1354,7 +1354,8 @@ bool test_eqa_singularity() {
     for (auto &l : tr.lane) l.assign(2 * w, 0);
     SymBeat none;
     none.resize(w);
-    long last_beat = -1, evt = -1, load = -1;
+    long last_beat = -1, evt = -1, load = -1, window_end = -1, verdict = -1;
+    bool separated = false;
     int beats = 0;
     for (long c = 0; c < 1100; c++) {
       eqa.present();
@@ -1373,6 +1374,7 @@ bool test_eqa_singularity() {
       if (eq.valid) {
         beats++;
         last_beat = c;
+        if (beats == 256) window_end = c;
       }
       EqaIn in;
       in.tr = &tr;
@@ -1382,7 +1384,13 @@ bool test_eqa_singularity() {
       in.grid = &g;
       in.cmt = &cmt;
       eqa.clock(in);
+      if (eqa.separation_verdicts == 1 && verdict < 0) {
+        verdict = c;
+        separated = eqa.separated();
+      }
     }
+    // the first separation verdict holds from cycle E + 8 of its 256-beat window
+    EXPECT(verdict == window_end + 8 && separated == !same);
     if (same) {
       EXPECT(evt == last_beat + 8 && load == last_beat + 9 && eqa.sts_sing_count == 1);
     } else {
@@ -1611,6 +1619,52 @@ bool test_eqa_tracking_step() {
   return true;
 }
 
+// the level window sums the squares of symbol lane 0 over 2048 / P beats, and n follows four
+// cycles after the last beat
+bool test_eqa_input_level() {
+  EXPECT(Eqa::level_class(23169) == 0 && Eqa::level_class(23170) == 1);
+  EXPECT(Eqa::level_class(46340) == 1 && Eqa::level_class(46341) == 2);
+  struct Case {
+    int p, low, high, raised, expect;
+  };
+  // 444 samples of 153 among 2048 give M = 23,170 and 443 give 23,169, 69 of 216 among 256
+  // give 46,341 and 68 give 46,339
+  for (Case k : {Case{8, 152, 153, 444, 1}, Case{8, 152, 153, 443, 0}, Case{64, 215, 216, 69, 2},
+                 Case{64, 215, 216, 68, 1}, Case{16, 100, 100, 0, 0}}) {
+    const int w = k.p + 1, beats = 2048 / k.p;
+    Eqa eqa(k.p, 15);
+    Grid g;
+    CommitBus cmt;
+    SymBeat none;
+    none.resize(w);
+    int sent = 0, samples = 0;
+    long last = -1;
+    for (long c = 0; c < 3 * beats; c++) {
+      eqa.present();
+      TrBeat tr;
+      tr.valid = c % 4 != 2 && sent < beats;
+      tr.index = static_cast<uint32_t>(sent * w);
+      for (int l = 0; l < 4; l++) {
+        tr.lane[l].assign(2 * w, 500);
+        for (int s = 0; s < 2; s++) tr.lane[l][s] = (samples + 2 * l + s < k.raised ? k.high : k.low) * (s ? -1 : 1);
+      }
+      if (tr.valid) {
+        samples += 8;
+        if (++sent == beats) last = c;
+      }
+      EqaIn in;
+      in.tr = &tr;
+      in.eq = &none;
+      in.fb = &none;
+      in.grid = &g;
+      in.cmt = &cmt;
+      eqa.clock(in);
+      EXPECT(eqa.level_shift() == (last >= 0 && c >= last + 4 ? k.expect : 0));
+    }
+  }
+  return true;
+}
+
 // a request is taken in the cycle after it is seen, moves both filters of the lagging output by
 // 2|d| taps towards tap 0 and is acknowledged once with the tag of the next beat
 bool test_eqa_tap_shift() {
@@ -1637,6 +1691,9 @@ bool test_eqa_tap_shift() {
         acks++;
         EXPECT(eqa.align_index == last_tag + w);
       }
+      // the metro peak follows the X taps three cycles late, and campus keeps the centre
+      const bool x_moved = k.ntaps == 15 && k.d < 0 && ack >= 0 && c >= ack + 4;
+      EXPECT(eqa.peak() == (k.ntaps - 1) / 2 - (x_moved ? 2 * std::abs(k.d) : 0));
       if (eqa.taps_load) {
         load = c;
         const int reach = (k.ntaps - 1) / 4;
@@ -3428,6 +3485,7 @@ int main() {
   run("eqa_matched_start", test_eqa_matched_start);
   run("eqa_dd_gain", test_eqa_dd_gain);
   run("eqa_tracking_step", test_eqa_tracking_step);
+  run("eqa_input_level", test_eqa_input_level);
   run("eqa_tap_shift", test_eqa_tap_shift);
   run("eqa_shift_active_count", test_eqa_shift_active_count);
   run("eqa_cd_start", test_eqa_cd_start);
