@@ -2123,10 +2123,10 @@ multiply, the sine table and the frame format). Both uses below build the same s
      - The input ports of the unit as the testbench drives them, every cycle
      - Against every output port of the unit
 
-``dv/model/run_model_tests.sh`` builds the model with its 77 self-checks and runs them. They check
+``dv/model/run_model_tests.sh`` builds the model with its 78 self-checks and runs them. They check
 single rules of the documents (tables, the register map and SNR conversion, the deskew taps, the
 coefficient phase law, the timing loop gains, the search tables, the correlator, the adaptation
-gain, start set and tap shift, the campus dispersion tables and rebuild window, bus packing,
+gain, input level shift, separation verdict, start set, tap shift and X peak, the campus dispersion tables and rebuild window, bus packing,
 commit timing) and closed-loop links at ``P`` = 8 to 64 in both variants, in which the
 frames leaving the demapper must carry the transmitted bits. The timing detectors are checked
 against sums formed again from the emitted interpolant stream: the campus lag against a
