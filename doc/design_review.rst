@@ -389,3 +389,125 @@ rows E1 and E9 come from the reviewer's own float64 calculation over the signal 
        coefficients, and STEP_MAX (50 ps/nm) bounds it between steps. In TRACK the low-SNR health
        condition of the control unit restarts acquisition when it is enabled.
      - Not covered. No test makes a singularity during a stepped load.
+
+Output separation, input level and sign correlation
+---------------------------------------------------
+
+The adaptation later gained a separation verdict that gates the convergence flag, a kick of the
+taps off an even mixture of the outputs, a step shift from the input level and a metro rebuild
+mirrored about the X peak, and the front-end correlation became a product of two signs. A
+reviewer outside the change, who read only the requirements and the specification, worked the
+cases below through it after the change had landed. None of the rows is fixed yet. The verdict
+figures of rows S1 and S5 come from the reviewer's own calculation in Python (2,000 windows of 256
+symbols per point, outputs at 512 per unit with the shifts of the verdict), and the other figures
+follow from the formulas of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - At ``P`` = 64 CMA has put both outputs on one source at zero lag (the polarization
+       singularity of the corner cases, for example Y = jX). The pair reads deep in every window
+       (``K / T`` about -1.0 for DP-QPSK at 25 dB, -0.71 at 7.3 dB and -0.63 for DP-16QAM at
+       13.9 dB) and never separated. The first plateau, 540 to 640 cycles after CMA starts, kicks
+       before the 1,024-beat singularity window ends (about 1,030 cycles), and the kick restarts
+       that window. A kick only mixes two outputs that carry one source, so the pair stays
+       singular, and the next plateau, four or more 128-cycle periods later, again comes first
+       whenever CMA restores the halved power within about four periods. The even kick also leaves
+       the two outputs in quadrature (Y = +-jX), so the odd kick that follows cancels the source on
+       one output up to the rounding of its taps. The rebuild that the specification gives for
+       this case is pre-empted, and the outcome is left to CMA on a near-empty output. At ``P`` = 8
+       the window ends long before the first plateau.
+     - serious
+     - Not fixed. The verdict could withhold deep when ``2 (c_re^2 + c_im^2) > T``, which the
+       window already holds. That test was true in every window of a singular pair and in none of
+       an even mixture (DP-QPSK at 7.3 dB, DP-16QAM at 13.9 and 27 dB). A kick that leaves the
+       singularity window running would also do.
+     - Not covered. ``top_sing_shared`` runs at ``P`` = 8. A run of the singularity test at
+       ``P`` = 64 with the shared source from the start of CMA, checking ``eqa_evt_sing`` within
+       about 2,000 cycles of the CMA entry, would cover it.
+   * - S2
+     - Metro. The peak ``c`` of cycle ``k`` comes from the X taps of cycle ``k - 3``, and the X
+       accumulators can be rewritten in between. A singular verdict formed in the shift cycle
+       ``a`` of a request with ``d`` = -3 survives (only a flush in ``E`` to ``E + 6`` discards
+       it), and the event in cycle ``a + 1`` mirrors the shifted X taps, whose peak moved from tap
+       7 to tap 1, about ``c`` = 7 of cycle ``a - 2``. The rebuilt Y peak lands on tap 13,
+       12 half-symbol positions or 6 symbols behind X, and frame sync can request 3 at most. A
+       rollback or kick in cycle ``E + 7``, and a rollback, kick or ``seq_eqa_init`` in cycle
+       ``a - 2`` or ``a - 1`` before a code -8, pair the X taps with a peak from before their write
+       in the same way.
+     - moderate
+     - Not fixed. A write of the X accumulators by a shift, rollback, kick or initialization in
+       cycle ``E + 7`` could discard the verdict (the window restarts there anyway), and a code -8
+       request could wait until the third cycle after such a write.
+     - Not covered. A unit test that forms a singular verdict in the shift cycle of a ``d`` = -3
+       request and checks that the rebuilt Y peak lies on the X peak would cover it.
+   * - S3
+     - Campus still reverses the X taps about tap 15 (the sources take ``h[30 - u]``), which puts
+       the rebuilt Y output ``c - 15`` symbols from X for an X centre ``c``, the fault that made
+       metro mirror about its peak. After frame sync moved the X filters by ``d`` = -4 (8 taps,
+       centre now on tap 7), a later singularity centres the rebuilt Y filters on tap 23, 8 symbols
+       behind X, beyond the 7 symbols that frame sync can request. The outputs stay apart until a
+       restart from CMA loads the start set.
+     - moderate
+     - Not fixed. The campus sources could be reversed about the X peak as in metro.
+     - Not covered. A campus case that shifts X by 4 or more symbols and then forces a singularity
+       would cover it.
+   * - S4
+     - A tap shift request that frame sync formed on the outputs before a kick waits through the
+       kick cycle and is taken in cycle ``q + 2``. Each kicked output is half the sum or difference
+       of the two old ones, so in FS with the blind flag set (CMA) a held request with ``d`` = 2
+       moves the kicked Y filters by 4 taps and aligns nothing. A request held through a rebuild
+       window is taken as ``d = 0`` (row E7), and a kick has no such rule.
+     - minor
+     - Not fixed. A request that is high in the kick cycle could be taken as ``d = 0``.
+     - Not covered. A unit test that holds ``fs_align_req`` across a kick would cover it.
+   * - S5
+     - The deep and separated limits were worked out for noise-free outputs. Noise raises ``T``
+       and leaves ``K``, so at the DP-QPSK operating point (7.3 dB) an even mixture gives
+       ``K / T`` of about -0.36 against the deep (QPSK) limit of -0.375. Deep (QPSK) was set in 33%
+       of the windows of an even mixture and in 4% at 10 degrees from it, not within about 15
+       degrees as stated. The kick then waits for a favourable window, about three windows on
+       average (768 cycles at ``P`` = 64). DP-16QAM at 13.9 dB gives 97% and 83%.
+     - minor
+     - Not fixed. The 16QAM limit (``K + (T >> 2) < 0``) used for QPSK as well is met in every
+       window of an even QPSK mixture at 7.3 dB and in no window of separated outputs.
+     - Not covered. The kick runs of the specification were at 27 dB. A closed-loop model run of
+       DP-QPSK at 7.3 dB on an even mixture would cover it.
+   * - S6
+     - The level thresholds are said to be ``2^14`` times ``sqrt(2)`` and ``2 sqrt(2)`` rounded
+       up, which gives 23,171 and 46,341, while the table starts ``n`` = 1 at 23,170. ``M`` =
+       23,170 gives ``n`` = 0 by the rule and 1 by the table (the reference model and the RTL use
+       23,170).
+     - minor
+     - Not fixed. The sentence should give the two thresholds as the table does.
+     - Not covered. A unit test that holds ``M`` at 23,170 would cover it.
+   * - S7
+     - The Gram-Schmidt correlation is said to settle at the sine of the I/Q phase error whatever
+       the gain error. The sign product has zero mean where ``q1`` is uncorrelated with ``I``,
+       which for ``Q = a (sin(phi) I0 + cos(phi) Q0)`` is ``c = a sin(phi)``. A Q gain of 1.2 and a
+       phase error of 5 degrees give 0.105, not 0.087. That value is the right one for the
+       orthogonalization, so only the statement is wrong, but a check written from it fails.
+     - minor
+     - Not fixed. The sentence should give ``c = a sin(phi)`` with ``a`` the ratio of the Q to
+       the I amplitude.
+     - Not covered. ``top_fe_iq_dc`` checks the orthogonality of the output with Q gains of 0.75
+       and 1.25, which the statement does not change, and no test reads ``c``.
+   * - S8
+     - The level shift is said to keep the loop gain within a factor of about 1.41 of the nominal
+       value, but ``n`` is never negative, so at 24 codes, the low end of the stated input range,
+       the gain is 0.56 of nominal. The taps then lag a 50 krad/s rotation 1.78 times as far, and
+       the lag costs 3.2 times the stated share of the minimum error power: 5.1% for DP-QPSK at
+       the tracking step of 10 (about 0.2 dB instead of 0.07 dB), 6.3% for campus DP-16QAM at 9
+       and 1.6% for metro DP-16QAM at 8. Just above 38.1 codes, where ``n`` = 1 starts, the lag
+       costs twice the nominal share.
+     - minor
+     - Not fixed. The factor holds from 32 to 53.8 codes only, and target 2 was measured at the
+       nominal 32 codes.
+     - Not covered. ``make target2`` runs at 32 codes. A target 2 run at 24 codes would cover it.
