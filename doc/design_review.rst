@@ -397,7 +397,7 @@ The adaptation later gained a separation verdict that gates the convergence flag
 taps off an even mixture of the outputs, a step shift from the input level and a metro rebuild
 mirrored about the X peak, and the front-end correlation became a product of two signs. A
 reviewer outside the change, who read only the requirements and the specification, worked the
-cases below through it after the change had landed. None of the rows is fixed yet. The verdict
+cases below through it. Rows S1, S6 and S7 are fixed, the others are not. The verdict
 figures of rows S1 and S5 come from the reviewer's own calculation in Python (2,000 windows of 256
 symbols per point, outputs at 512 per unit with the shifts of the verdict), and the other figures
 follow from the formulas of the specification.
@@ -425,11 +425,10 @@ follow from the formulas of the specification.
        this case is pre-empted, and the outcome is left to CMA on a near-empty output. At ``P`` = 8
        the window ends long before the first plateau.
      - serious
-     - Not fixed. The verdict could withhold deep when ``2 (c_re^2 + c_im^2) > T``, which the
-       window already holds. That test was true in every window of a singular pair and in none of
-       an even mixture (DP-QPSK at 7.3 dB, DP-16QAM at 13.9 and 27 dB). A kick that leaves the
-       singularity window running would also do.
-     - Not covered. ``top_sing_shared`` runs at ``P`` = 8. A run of the singularity test at
+     - Fixed. Both deep flags need ``2 (c_re^2 + c_im^2) <= T`` as well. In the reviewer's
+       calculation that bound failed in every window of a singular pair and in none of an even
+       mixture (DP-QPSK at 7.3 dB, DP-16QAM at 13.9 and 27 dB).
+     - Not covered at ``P`` = 64. ``top_sing_shared`` runs at ``P`` = 8. A run of the singularity test at
        ``P`` = 64 with the shared source from the start of CMA, checking ``eqa_evt_sing`` within
        about 2,000 cycles of the CMA entry, would cover it.
    * - S2
@@ -486,8 +485,8 @@ follow from the formulas of the specification.
        23,170 gives ``n`` = 0 by the rule and 1 by the table (the reference model and the RTL use
        23,170).
      - minor
-     - Not fixed. The sentence should give the two thresholds as the table does.
-     - Not covered. A unit test that holds ``M`` at 23,170 would cover it.
+     - Fixed. The thresholds are rounded to the nearest integer, as the table gives them.
+     - The model self-check ``eqa_input_level`` holds ``M`` at 23,169 and 23,170. A unit test that holds ``M`` at 23,170 would cover it.
    * - S7
      - The Gram-Schmidt correlation is said to settle at the sine of the I/Q phase error whatever
        the gain error. The sign product has zero mean where ``q1`` is uncorrelated with ``I``,
@@ -495,8 +494,8 @@ follow from the formulas of the specification.
        phase error of 5 degrees give 0.105, not 0.087. That value is the right one for the
        orthogonalization, so only the statement is wrong, but a check written from it fails.
      - minor
-     - Not fixed. The sentence should give ``c = a sin(phi)`` with ``a`` the ratio of the Q to
-       the I amplitude.
+     - Fixed. The front-end specification gives ``c = a sin(phi)`` with ``a`` the ratio of the Q
+       to the I amplitude.
      - Not covered. ``top_fe_iq_dc`` checks the orthogonality of the output with Q gains of 0.75
        and 1.25, which the statement does not change, and no test reads ``c``.
    * - S8

@@ -392,8 +392,9 @@ holds them there.
      - 128
 
 The correlation takes the product of two signs, which has zero mean on an orthogonal input at
-every carrier phase of a constellation that repeats every quarter turn. The sign product also
-ignores the Q gain, so ``c`` settles at the sine of the I/Q phase error whatever the gain error.
+every carrier phase of a constellation that repeats every quarter turn. For ``q1 = a (sin(phi) I0 +
+cos(phi) Q0)`` the loop settles at ``c = a sin(phi)``, with ``a`` the ratio of the Q to the I
+amplitude, which is the value that the orthogonalization needs.
 
 The loop gain per sample of the correlation is about ``512 * 2 E|I| p(0) * 2^(-22 - s)``, where
 ``p(0)`` is the density of ``q1`` at zero. The product ``2 E|I| p(0)`` does not depend on the

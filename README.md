@@ -175,9 +175,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - No test makes a singularity in TRACK or during a stepped dispersion load. The metro rebuild
   doubles any residual dispersion of the X taps (-14.4 dB of ISI at 50 ps/nm, review row E9), and
   the campus rebuild leaves about -30 dB of ISI at +-1,000 ps/nm.
-- Design review rows S1 to S8 are not fixed and not covered. At P = 64 a kick comes before the
-  singularity window ends on outputs that carry one source and restarts it, so the rebuild of that
-  corner case is pre-empted (S1). The metro rebuild can mirror taps rewritten by a shift, rollback
+- Design review rows S2 to S5 and S8 are not fixed, and no test covers them or the fix of S1.
+  The metro rebuild can mirror taps rewritten by a shift, rollback
   or kick about a peak from before the write (S2), and campus still mirrors about the centre tap,
   which leaves 8 or more symbols of skew after an X shift of 4 (S3).
 - In metro a tap-count change that becomes active in the cycle of a singularity leaves the outer X
