@@ -547,9 +547,9 @@ the violations left after each iteration of the detailed router.
      - The whole unit (7,238 cells in the synthesis step of the flow).
      - 7,864 (477)
      - 544.6, 1,052.7
-     - 11.2, 28.0
+     - 11.2, 16.6
      - ``reset_cdg`` and ``test_cdg`` pass on the routed netlist.
-     - 10 min, 4.2 GB, six iterations (1,909, 155, 100, 2, 2 and 0 violations)
+     - 38 min, 3.3 GB, six iterations (1,909, 155, 100, 2, 2 and 0 violations)
    * - ``sbr_cpr_bps_metric`` (``SBR_UNIT=cpr SBR_TOP=sbr_cpr_bps_metric SBR_PARAMS=``)
      - Carrier phase has 1,611,538 cells at P = 8. A test phase of the search with its rotation
        has 41,973 cells and is over the limit. The window metric of one test phase (64 level
@@ -562,21 +562,21 @@ the violations left after each iteration of the detailed router.
      - ``reset_cpr_bps_metric`` and ``test_cpr_bps_metric`` pass on the routed netlist.
      - 44 min, 10.3 GB, five iterations (6,460, 475, 212, 8 and 0 violations)
    * - ``sbr_ctl`` (default)
-     - The whole unit (7,560 cells in the synthesis step of the flow).
-     - 10,258 (1,202)
-     - 666.2, 758.4
-     - 15.3, 31.4
+     - The whole unit (7,554 cells in the synthesis step of the flow).
+     - 10,198 (1,202)
+     - 582.1, 758.1
+     - 17.9, 22.2
      - ``reset_ctl`` and ``test_ctl`` pass on the routed netlist.
-     - 20 min, 5.1 GB, four iterations (2,055, 222, 91 and 0 violations)
+     - 23 min, 5.1 GB, five iterations (2,407, 246, 127, 6 and 0 violations)
    * - ``sbr_dmap_lane`` (``SBR_UNIT=dmap SBR_TOP=sbr_dmap_lane SBR_PARAMS=``)
      - The demapper has 124,900 cells at P = 8. The lane turns one symbol of each polarization
        into its LLRs with the gain multiplies and the 16QAM distance arithmetic, and the unit
        has 8 lanes at P = 8 and 65 at P = 64.
      - 11,693 (596)
      - 194.3, 888.5
-     - 24.0, 36.6
+     - 24.0, 25.7
      - ``reset_dmap_lane`` and ``test_dmap_lane`` pass on the routed netlist.
-     - 15 min, 5.1 GB, six iterations (2,126, 152, 51, 3, 3 and 0 violations)
+     - 32 min, 4.1 GB, six iterations (2,126, 152, 51, 3, 3 and 0 violations)
    * - ``sbr_eq_group`` (``SBR_UNIT=eq SBR_TOP=sbr_eq_group SBR_PARAMS=``)
      - The equalizer has 1,038,134 cells at P = 8, and one filter of 15 taps (``sbr_eq_fir``)
        has 56,273. The piece is ``sbr_eq_fir`` with 4 taps, one group of eight complex products
@@ -622,7 +622,7 @@ the violations left after each iteration of the detailed router.
      - 741.2, 1,151.7
      - 36.5, 30.5
      - ``reset_foe_angle`` and ``test_foe_angle`` pass on the routed netlist.
-     - 58 min, 5.2 GB, six iterations (2,340, 191, 100, 4, 4 and 0 violations)
+     - 26 min, 4.3 GB, six iterations (2,340, 191, 100, 4, 4 and 0 violations)
    * - ``sbr_fs_lane`` (``SBR_UNIT=fs SBR_TOP=sbr_fs_lane SBR_PARAMS=``)
      - The frame synchronizer has 231,177 cells at P = 8. The lane is the training correlator of
        one candidate start, with its sign-tap adder tree, the four pair metrics and the decision,
@@ -645,7 +645,14 @@ the violations left after each iteration of the detailed router.
      - 1 h 49 min, 3.7 GB, four iterations (1,107, 104, 61 and 0 violations)
 
 Every finished run in the table routed every net with no DRC violation left after the last
-iteration of the detailed router, and its antenna check listed no violation. The setup slack at the fast corner was not kept for the earlier runs.
+iteration of the detailed router, and its antenna check listed no violation.
+``sbr_ctl``, ``sbr_cdg``, ``sbr_dmap_lane`` and ``sbr_foe_angle`` were laid out on the RTL and
+with the constraints of this revision. The other pieces were laid out with a minimum output delay
+of +104 ps, which checks no hold at an output, and have not been laid out again with the present
+constraints. With the present budget ``sbr_cdg``, ``sbr_dmap_lane`` and ``sbr_foe_angle`` keep
+their cell counts and setup slack, and the fast-corner hold slack of ``sbr_cdg`` and
+``sbr_dmap_lane`` falls from 28.0 and 36.6 ps to the figures in the table. Run times were measured
+on a shared machine. The setup slack at the fast corner was not kept for the earlier runs.
 
 ``sbr_fs_lane`` was run again from the start, because the earlier run, stopped in detailed
 routing by the out-of-memory killer, had left no work folder in this working copy, and
