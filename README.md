@@ -131,8 +131,9 @@ P = 8 computing exactly as before apart from the blind scan.
 | Dispersion swept over +-5,000 ps/nm under traffic (earlier revision) | 200 steps each way, grid held, no error or slip | `make sweep` |
 | Target 4, metro at P = 8 | worst 144,808 symbols with known dispersion (limit 2^18, earlier revision); with the scan 1,204,288 (limit 2^21), every tone update of a window from its candidate's bank, MON_CD.SCAN_BEST within one scan step | `make target4` |
 | Acquisition over the ADC input level, metro at P = 8 | 24 to 48 codes RMS per component (the range of `doc/interface.rst`): the 12 runs of `top_acq_level24_*` and `top_acq_level48_*` give their first frame within 2^18 symbols (worst 184,280); the closed loop of the models acquired in 288 of 288 runs at nine levels | `make target4`, `bash dv/model/run_closed_loop.sh level 1 16` |
-| Target 4, metro at P = 64 | all 105 runs pass on this revision: worst first frame 172,032 symbols with known dispersion (ten points, seeds 1 to 8, limit 2^18) and 1,602,304 with the scan (three points, seeds 1 to 8, limit 2^21), every scan window checked and MON_CD.SCAN_BEST within one scan step; the metro part of `make test-p64` gives 39 passed and 1 known failure | `make target4` (group `target4_p64`) |
-| Target 4, campus at P = 64 | all 24 runs pass on this revision: worst first frame 152,832 symbols at 0 ps/nm, 152,704 at +1,000 and 152,640 at -1,000 (limit 2^18); the campus part of `make test-p64` gives 32 passed, worst acquisition 151,488 symbols | `make target4` (group `target4_campus_p64`) |
+| Target 4, metro at P = 64 (earlier revision) | all 105 runs pass: worst first frame 172,032 symbols with known dispersion (ten points, seeds 1 to 8, limit 2^18) and 1,602,304 with the scan (three points, seeds 1 to 8, limit 2^21), every scan window checked and MON_CD.SCAN_BEST within one scan step; the metro part of `make test-p64` gives 39 passed and 1 known failure | `make target4` (group `target4_p64`) |
+| Target 4, campus at P = 64 (earlier revision) | all 24 runs pass: worst first frame 152,832 symbols at 0 ps/nm, 152,704 at +1,000 and 152,640 at -1,000 (limit 2^18); the campus part of `make test-p64` gives 32 passed, worst acquisition 151,488 symbols | `make target4` (group `target4_campus_p64`) |
+| Coarse frequency estimate under a static polarization rotation, campus at P = 64 | DP-16QAM at 27 dB from reset registers, rotation of pi/4 and 2.333 rad, 16 runs: MON_FOE at CPR entry within 13.6 MHz (limit 50 MHz) and first frame after 177,024 to 197,568 symbols (limit 2^18); `top_campus_p64_health_enable` passes (harness built from this revision before the deep flags gained the bound of review row S1) | `make target4` (group `target4_campus_p64`, `acq_foe_entry` lines) |
 | Campus at +-1,000 ps/nm with 2.5 symbols of DGD | all seven runs give their first frame within 2^18 symbols (164,400 to 198,408); 200 frames after a singularity in FS at BER 4.2e-5 (`top_campus_cd_dgd_m1000_s28_long`) | `make test-campus` |
 | Campus closed loop of the models, seeds 21 to 44 at +-1,000 ps/nm with DGD | 47 of 48 in TRACK by 2^18 symbols (listed) | `bash dv/model/run_closed_loop.sh sweep 21 44` |
 | Timing pull-in, reference model, 1,440 runs per size | no loss of lock; P = 64 slowest 26,496 symbols, 10 over 2^14 (listed); P = 8 slowest 13,688 | `make tr-pullin-sweep` |
@@ -143,7 +144,7 @@ P = 8 computing exactly as before apart from the blind scan.
 | Formal proofs | interpolator and elastic buffer conserve symbols, no compensator block mixes banks, LLR sign matches the hard decision, register port and commit (unbounded, sizes in `doc/verification.rst`) | `make formal` |
 | Mutants, 30 one-line faults | 24 killed, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Lint and elaboration | clean on the four builds (P = 64 elaboration unit by unit, `sbr_cdc` 3.9 minutes and 9.2 GB); no register bit that never changes unless waived with a reason | `make lint`, `make elab`, `make elab-full` |
-| Layout at P = 8, eleven pieces | every net routed, no DRC or antenna violation, positive setup and hold slack at both corners, both gate checks on the routed netlist; `sbr_ctl`, `sbr_cdg`, `sbr_cpr_bps_metric`, `sbr_dmap_lane` and `sbr_fe_interp_dc` on this revision, the others on the earlier RTL that `doc/implementation.rst` names with their figures | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
+| Layout at P = 8, eleven pieces | every net routed, no DRC or antenna violation, positive setup and hold slack at both corners, both gate checks on the routed netlist; `sbr_ctl`, `sbr_cdg`, `sbr_dmap_lane` and `sbr_foe_angle` on this revision with its constraints, the others on earlier RTL or with a minimum output delay that checked no hold at the outputs, as `doc/implementation.rst` gives with their figures | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
 | Synthesis at P = 64, 480 MHz, slow corner | met by every unit timed (table in `doc/implementation.rst`), `sbr_ctl` (407.8 ps metro, 461.5 ps campus) and `sbr_cdg` (387.6 ps) on this revision and the others on earlier ones; campus `sbr_tr` is not timed as a unit (listed) | `make synth` |
 | CI on a clean clone | with an empty home folder and a warm compiler cache: lint, elaboration, formal, tests (245 passed, 2 known failures), coverage and mutants pass, 1,566 s in all; the coverage report was run again after the table walk was added to `eqa_campus_p8` | `.ci/run` |
 
@@ -190,6 +191,17 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - The release of the datapath soft reset (`dp_rst_n`) is timed for recovery and removal by no
   run, because no layout or timing run contains the net from the control unit to the other ten
   units. Every sink must leave reset in the cycle after the release. This sign-off item is not met.
+- Metro at P = 64, DP-QPSK at 7.3 dB with a static rotation of pi/4 or 2.333 rad: in the closed
+  loop of the models 3 of 4 runs at each angle give their first frame after 2^18 symbols (up to
+  320,448), because noise keeps an even QPSK mixture above the deep limit and no kick comes. The
+  frequency estimate is within 30 MHz. No harness test covers it, and the `acq_foe_entry` lines of
+  `target4_p64` and the old P = 64 groups have not been run on this revision.
+- The separation verdict, kick, input level measurement and peak search of the adaptation are not
+  synthesized, so their timing at 480 MHz is not confirmed, and the ends of the input range are
+  tested on metro at P = 8 only.
+- `sbr_cdc_group`, `sbr_cpr_bps_metric`, `sbr_eq_group`, `sbr_eqa_sing`, `sbr_fe_interp_dc`,
+  `sbr_fs_lane` and `sbr_tr_loop` have not been laid out with the present minimum output delay, and
+  `sbr_eqa_sing` and `sbr_fe_interp_dc` not on the present RTL.
 - The synthesized netlists of the units have not run in the top-level test. Gate-level checks
   cover the layout pieces only.
 - Layout does not cover the Gram-Schmidt stage (56,122 cells in the synthesis step of the flow,
