@@ -649,8 +649,8 @@ iteration of the detailed router, and its antenna check listed no violation.
 ``sbr_ctl``, ``sbr_cdg``, ``sbr_dmap_lane`` and ``sbr_foe_angle`` were laid out on the RTL and
 with the constraints of this revision. The other pieces were laid out with a minimum output delay
 of +104 ps, which checks no hold at an output, and have not been laid out again with the present
-constraints. In the four pieces the clock tree delays every launching flip-flop, so outputs
-meet their hold budget with little or no added buffering. Run times were measured on a shared
+constraints. ``sbr_cdg``, ``sbr_dmap_lane`` and ``sbr_foe_angle`` have the same cell counts and
+setup slack as with the former budget. Run times were measured on a shared
 machine. The setup slack at the fast corner was not kept for the earlier runs.
 
 ``sbr_fs_lane`` was run again from the start, because the earlier run, stopped in detailed
