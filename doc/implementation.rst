@@ -596,11 +596,11 @@ the violations left after each iteration of the detailed router.
        and the correlation test, stands alone (6,989 cells in ``syn/synth.sh`` and 9,742 in the
        synthesis step of the flow) and is larger than the error-power (3,510) and CMA error
        (3,445) classes.
-     - 10,175 (543)
-     - 332.8, 950.9
-     - 12.6, 28.9
+     - 24,379 (1,204)
+     - 331.8, 1,027.8
+     - 33.1, 29.0
      - ``reset_eqa_sing`` and ``test_eqa_sing`` pass on the routed netlist.
-     - 55 min, 4.8 GB, seven iterations (1,521, 124, 56, 3, 1, 1 and 0 violations)
+     - 65 min, 7.1 GB, five iterations (3,963, 315, 130, 4 and 0 violations)
    * - ``sbr_fe_interp_dc`` (``SBR_UNIT=fe SBR_TOP=sbr_fe_interp_dc SBR_PARAMS=``)
      - The front end has 232,890 cells at P = 8, with four lanes beside two Gram-Schmidt stages.
        The Gram-Schmidt stage (``sbr_fe_gs``) counts 56,122 cells in the synthesis step of the
@@ -647,7 +647,10 @@ the violations left after each iteration of the detailed router.
 Every finished run in the table routed every net with no DRC violation left after the last
 iteration of the detailed router, and its antenna check listed no violation.
 ``sbr_ctl``, ``sbr_cdg``, ``sbr_dmap_lane`` and ``sbr_foe_angle`` were laid out on the RTL and
-with the constraints of this revision. The other pieces were laid out with a minimum output delay
+with the constraints of this revision. ``sbr_eqa_sing``, now with the separation verdict, was laid
+out with these constraints on its RTL before the deep flags gained the coherence bound (one adder
+and one comparison in the verdict stages), and ``test_eqa_sing`` drives and checks only the ports
+of the singularity test. The other pieces were laid out with a minimum output delay
 of +104 ps, which checks no hold at an output, and have not been laid out again with the present
 constraints. ``sbr_cdg``, ``sbr_dmap_lane`` and ``sbr_foe_angle`` have the same cell counts and
 setup slack as with the former budget. Run times were measured on a shared
