@@ -99,7 +99,7 @@ the coverage report and `make mutants`. The lint of the metro P = 64 build takes
 own on a shared machine at a load average near 10, that part (`make lint BUILDS=campus_p64` and
 `make elab`) took 200 s side by side against 395 s one after the other. With `COVERAGE=1`, six
 mutants of `sbr_ctl` took 95 s against 126 s (`bash dv/mutants/run_mutants.sh`, `JOBS=2`).
-The whole of `.ci/run` took 1,566 s on this revision beside P = 64 simulations. The other targets
+The whole of `.ci/run` took 2,551 s on this revision beside a layout and P = 64 simulations. The other targets
 stay outside CI because of their run time.
 
 The run lists of the top-level groups are in `tests/cases/`, one file per group with one test per
