@@ -12,6 +12,7 @@ read_verilog -sv -lib -Igold/rtl/include -Igold/rtl/common gold/rtl/eqa/sbr_eqa_
 read_verilog -sv -lib -Igold/rtl/include -Igold/rtl/common gold/rtl/eqa/sbr_eqa_shift.v
 read_verilog -sv -lib -Igold/rtl/include -Igold/rtl/common gold/rtl/eqa/sbr_eqa_level.v
 read_verilog -sv -lib -Igold/rtl/include -Igold/rtl/common gold/rtl/eqa/sbr_eqa_peak.v
+read_verilog -sv -lib -Igold/rtl/include -Igold/rtl/common gold/rtl/eqa/sbr_eqa_kick.v
 read_verilog -sv -Igold/rtl/include -Igold/rtl/common gold/rtl/eqa/sbr_eqa.v
 chparam -set P 8 -set NTAPS 15 sbr_eqa
 prep -top sbr_eqa
@@ -29,6 +30,7 @@ read_verilog -sv -lib -Igate/rtl/include -Igate/rtl/common gate/rtl/eqa/sbr_eqa_
 read_verilog -sv -lib -Igate/rtl/include -Igate/rtl/common gate/rtl/eqa/sbr_eqa_shift.v
 read_verilog -sv -lib -Igate/rtl/include -Igate/rtl/common gate/rtl/eqa/sbr_eqa_level.v
 read_verilog -sv -lib -Igate/rtl/include -Igate/rtl/common gate/rtl/eqa/sbr_eqa_peak.v
+read_verilog -sv -lib -Igate/rtl/include -Igate/rtl/common gate/rtl/eqa/sbr_eqa_kick.v
 read_verilog -sv -Igate/rtl/include -Igate/rtl/common gate/rtl/eqa/sbr_eqa.v
 chparam -set P 8 -set NTAPS 15 sbr_eqa
 prep -top sbr_eqa
