@@ -2723,6 +2723,32 @@ void acquisition_stall(const Options &opt) {
 
 int16_t snr_field(uint32_t mon_snr, int pol) { return static_cast<int16_t>(pol ? mon_snr >> 16 : mon_snr & 0xffff); }
 
+// relock after a restart, counted until six frames in sequence have left the port
+struct RelockCount {
+  uint64_t start = 0;
+  uint64_t frames_before = 0;
+  uint64_t errors = 0;
+  uint64_t bits = 0;
+};
+
+// TRACK within relock_symbols, two frames to settle, then six frames with a BER of 1e-4 or less
+RelockCount relock_and_count(Traffic &t, uint64_t relock_symbols) {
+  RelockCount r;
+  r.start = t.bench->cycle();
+  t.wait_state(reg::kStateTrack, relock_symbols / kP, "relock");
+  t.run(2 * kFrameCycles);
+  t.account->resume();
+  r.frames_before = t.account->frames();
+  const uint64_t errors_before = t.account->bit_errors();
+  const uint64_t bits_before = t.account->bits();
+  t.wait_frames(6, "frames after relock");
+  r.errors = t.account->bit_errors() - errors_before;
+  r.bits = t.account->bits() - bits_before;
+  REQUIRE(r.errors * 10000 <= r.bits, "%llu bit errors in %llu bits after relock",
+          static_cast<unsigned long long>(r.errors), static_cast<unsigned long long>(r.bits));
+  return r;
+}
+
 // the low-SNR condition in TRACK: a drop of the channel SNR (impairment snr), a dispersion step
 // (cd) or a polarization step (sop) that the adaptation does not follow. HEALTH is set from the
 // MON_SNR read in TRACK, SNR_MIN margin dB under it. Impairment snr runs two drops, the first
@@ -2901,27 +2927,16 @@ void health(const Options &opt) {
   const uint64_t relock_from = std::max(restore2, symbol_now());
   while (symbol_now() < relock_from) t.run(64);
   t.write_ok(reg::kIrqStatus, kIrqAll);
-  const uint64_t relock_start = b.cycle();
-  t.wait_state(reg::kStateTrack, relock_symbols / kP, "relock");
-  t.run(2 * kFrameCycles);
-  t.account->resume();
-  const uint64_t frames_before = t.account->frames();
-  const uint64_t errors_before = t.account->bit_errors();
-  const uint64_t bits_before = t.account->bits();
-  t.wait_frames(6, "frames after relock");
+  const RelockCount count = relock_and_count(t, relock_symbols);
   const uint32_t mon_after = t.read(reg::kMonSnr);
-  const uint64_t errors = t.account->bit_errors() - errors_before;
-  const uint64_t bits = t.account->bits() - bits_before;
-  REQUIRE(errors * 10000 <= bits, "%llu bit errors in %llu bits after relock", static_cast<unsigned long long>(errors),
-          static_cast<unsigned long long>(bits));
   REQUIRE(!low_reading(mon_after), "MON_SNR X %.2f dB Y %.2f dB after relock, SNR_MIN %.2f dB",
           snr_field(mon_after, 0) / 16.0, snr_field(mon_after, 1) / 16.0, snr_min / 16.0);
   info("relock in %llu symbols, %llu frames in sequence, %llu bit errors in %llu bits, MON_SNR X %.2f dB Y %.2f dB, "
        "SEQ_INFO 0x%08x",
-       static_cast<unsigned long long>((b.cycle() - relock_start) * kP),
-       static_cast<unsigned long long>(t.account->frames() - frames_before), static_cast<unsigned long long>(errors),
-       static_cast<unsigned long long>(bits), snr_field(mon_after, 0) / 16.0, snr_field(mon_after, 1) / 16.0,
-       t.read(reg::kSeqInfo));
+       static_cast<unsigned long long>((b.cycle() - count.start) * kP),
+       static_cast<unsigned long long>(t.account->frames() - count.frames_before),
+       static_cast<unsigned long long>(count.errors), static_cast<unsigned long long>(count.bits),
+       snr_field(mon_after, 0) / 16.0, snr_field(mon_after, 1) / 16.0, t.read(reg::kSeqInfo));
 }
 
 // frame ticks of the control unit, found from its inputs as the current-frame logic computes them:
@@ -3130,26 +3145,16 @@ void health_enable(const Options &opt) {
   // SNR_MIN stays above every reading, so HEALTH goes back to its reset value to let the relock hold
   t.write_ok(reg::kHealth, reg::kHealthReset);
   t.write_ok(reg::kIrqStatus, kIrqAll);
-  const uint64_t relock_start = b.cycle();
-  t.wait_state(reg::kStateTrack, relock_symbols / kP, "relock");
-  t.run(2 * kFrameCycles);
-  t.account->resume();
-  const uint64_t frames_before = t.account->frames();
-  const uint64_t errors_before = t.account->bit_errors();
-  const uint64_t bits_before = t.account->bits();
-  t.wait_frames(6, "frames after relock");
-  const uint64_t errors = t.account->bit_errors() - errors_before;
-  const uint64_t bits = t.account->bits() - bits_before;
-  REQUIRE(errors * 10000 <= bits, "%llu bit errors in %llu bits after relock", static_cast<unsigned long long>(errors),
-          static_cast<unsigned long long>(bits));
+  const RelockCount count = relock_and_count(t, relock_symbols);
   const uint32_t seq_after = t.read(reg::kSeqInfo);
   REQUIRE((seq_after >> 16) == restarts_before + 1, "SEQ_INFO 0x%08x, another restart after the relock", seq_after);
   const uint32_t mon_after = t.read(reg::kMonSnr);
   info("restart SEQ_INFO 0x%08x, relock in %llu symbols, %llu frames in sequence, %llu bit errors in %llu bits, "
        "MON_SNR X %.2f dB Y %.2f dB",
-       seq, static_cast<unsigned long long>((b.cycle() - relock_start) * kP),
-       static_cast<unsigned long long>(t.account->frames() - frames_before), static_cast<unsigned long long>(errors),
-       static_cast<unsigned long long>(bits), snr_field(mon_after, 0) / 16.0, snr_field(mon_after, 1) / 16.0);
+       seq, static_cast<unsigned long long>((b.cycle() - count.start) * kP),
+       static_cast<unsigned long long>(t.account->frames() - count.frames_before),
+       static_cast<unsigned long long>(count.errors), static_cast<unsigned long long>(count.bits),
+       snr_field(mon_after, 0) / 16.0, snr_field(mon_after, 1) / 16.0);
 }
 
 const std::map<std::string, std::function<void(const Options &)>> &tests() {
