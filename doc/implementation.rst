@@ -71,8 +71,8 @@ large unit at P = 64 need several GB, while OpenSTA needs well under 1 GB for a 
 steps can be scheduled apart on a shared machine.
 Because abc depends on the order of the netlist it is given, a class synthesized on its own can
 differ by about 1 % in cells and by some ps in slack from the same class in a run of the whole
-unit. With the RTL of this revision, ``sbr_ctl`` at P = 8 has 7,125 cells and 401.1 ps class by
-class against 7,132 cells and 420.8 ps in one run, and ``sbr_cdg`` 4,856 cells and 169.1 ps against
+unit. On the documented RTL, ``sbr_ctl`` at P = 8 has 7,125 cells and 401.1 ps class by class
+against 7,132 cells and 420.8 ps in one run, and ``sbr_cdg`` 4,856 cells and 169.1 ps against
 4,873 cells and 183.8 ps.
 
 Constraints
@@ -126,9 +126,10 @@ select one module of that unit's folder as the top) at P = 8 with the ``slang`` 
 Results
 -------
 
-The runs below were made with the RTL of one working copy, unit by unit as the units were
-finished. Slack is in ps at the slow corner, and cells count every instance of every class in the
-unit.
+Each row below was measured on the RTL of its unit when that unit was finished, one unit at a
+time. Slack is in ps at the slow corner, and cells count every instance of every class in the
+unit. The paragraphs after the table give the rows that come from later runs and the RTL they
+were measured on.
 
 .. list-table::
    :header-rows: 1
@@ -214,12 +215,12 @@ unit.
      - 426.0
      - 67.2
 
-The ``sbr_eq`` rows were measured again after its arithmetic was regrouped
-(``SBR_UNITS=eq bash syn/synth.sh metro_p8``, and ``campus_p8``). Each filter now forms the exact
-products, adds up to eight of them in a first registered stage and the rest with the rounding shift
-and the saturation in a second, and delays its 12-bit outputs to keep the documented latency. The
-round and saturation stages that did nothing with a zero shift and the register after every level
-of the adder tree are gone. The table compares the unit before and after.
+The ``sbr_eq`` rows come from the documented RTL (``SBR_UNITS=eq bash syn/synth.sh metro_p8``, and
+``campus_p8``). Each filter forms the exact products, adds up to eight of them in a first
+registered stage and the rest with the rounding shift and the saturation in a second, and delays
+its 12-bit outputs to keep the documented latency. In the table below, before is earlier RTL with
+a register after every level of the adder tree and with round and saturation stages that pass
+their input unchanged at a zero shift, and after is the documented RTL.
 
 .. list-table::
    :header-rows: 1
@@ -246,30 +247,33 @@ of the adder tree are gone. The table compares the unit before and after.
      - 377,808
      - 276,544
 
-The 10 x 10 multipliers are now about 85 % of the unit's cells.
+The 10 x 10 multipliers make up about 85 % of the unit's cells.
 
-The ``sbr_tr`` rows were measured again after the loop gains were registered in ``sbr_tr_lf``
-and the detector sum got a third level at P = 64 (``SBR_UNITS=tr bash syn/synth.sh metro_p8``, and
-``metro_p64``). The earlier RTL failed on two paths. The first ran from the unregistered gain
-inputs ``ctl_tr_ki`` and ``ctl_tr_kp`` through the shift, the 3-operand 28-bit add and the
-saturation of the loop filter (-132.1 ps at P = 8 and 64). The second added 10 operands of 28 bits
-in the last sum of ``sbr_tr_ted`` at P = 64 (-24.5 ps). The loop filter now keeps 311.1 ps at
-P = 8 and 389.7 ps at P = 64 from its gain registers, and ``sbr_tr_ted`` at P = 64 keeps 421.0 ps
-from register to register and 118.6 ps with the port budgets. The worst path of the unit is then
-in the CORDIC ``sbr_tr_cordic_v1`` at P = 64 (328.8 ps) and in the loop filter at P = 8. The
-P = 64 run took 46 minutes with at most 3.6 GB, and the P = 8 run 6 minutes.
+The ``sbr_tr`` rows come from RTL that registers the loop gains in ``sbr_tr_lf`` and forms the
+detector sum in three levels at P = 64, and that has neither the determinant detector nor the
+campus clock tone (``SBR_UNITS=tr bash syn/synth.sh metro_p8``, and ``metro_p64``). Without the
+gain registers and with two levels, the unit failed on two paths. The first ran from the
+unregistered gain inputs ``ctl_tr_ki`` and ``ctl_tr_kp`` through the shift, the 3-operand 28-bit
+add and the saturation of the loop filter (-132.1 ps at P = 8 and 64). The second added 10
+operands of 28 bits in the last sum of ``sbr_tr_ted`` at P = 64 (-24.5 ps). With the registers
+and the third level the loop filter keeps 311.1 ps at P = 8 and 389.7 ps at P = 64 from its gain
+registers, and ``sbr_tr_ted`` at P = 64 keeps 421.0 ps from register to register and 118.6 ps with
+the port budgets. The worst path of the unit is in the CORDIC ``sbr_tr_cordic_v1`` at P = 64
+(328.8 ps) and in the loop filter at P = 8. The P = 64 run took 46 minutes with at most 3.6 GB,
+and the P = 8 run 6 minutes.
 
-With the determinant detector and the campus clock tone, ``sbr_tr`` was timed again at P = 8 only
+With the determinant detector and the campus clock tone, ``sbr_tr`` was timed at P = 8 only
 (``SBR_UNITS=tr bash syn/synth.sh metro_p8 campus_p8``). Metro has 386,483 cells and 27,922
-flip-flops (300,755 and 24,625 before) and keeps 256.2 ps, campus has 424,948 cells and 28,527
+flip-flops (300,755 and 24,625 in the table row without them) and keeps 256.2 ps, campus has
+424,948 cells and 28,527
 flip-flops and keeps 243.2 ps, with 67.2 ps of hold in both. The worst paths are in the loop filter
 (metro) and from register to register in ``sbr_tr_lag`` (campus). ``sbr_tr_det`` (365.7 ps metro,
 406.7 ps campus from register to register), ``sbr_tr_ted`` and ``sbr_tr_lag`` fail on their own
 only through the port budgets (at worst -74.9 ps) and pass in the unit. The metro figures at
 P = 64 follow below, and the campus figures at P = 64 after them.
 
-The loop filter was timed again at P = 64 on its own after the unwrapped error was narrowed to
-half a turn and the lock count was added
+The loop filter with the unwrapped error limited to half a turn and with the lock count was timed
+at P = 64 on its own
 (``SBR_UNITS=tr SBR_TOP=sbr_tr_lf SBR_SYN_DIR=build/syn_classes bash syn/synth.sh metro_p64``).
 
 .. list-table::
@@ -299,18 +303,19 @@ half a turn and the lock count was added
 
 The frequency condition adds two 21-bit leaky sums, a 6-bit count and their comparison (571 cells
 and 48 flip-flops). Its row was measured with the same command in 58 s and 135 MB. The layout of
-``sbr_tr_loop`` and the whole-unit figures below predate it.
+``sbr_tr_loop`` and the whole-unit figures below were measured on RTL without it.
 
-The same run of ``sbr_tr_det``, which now takes the last interpolant of the previous block from
-``sbr_tr_ted``, was stopped in technology mapping when the shared machine ran out of memory, and
-so was a run of the whole metro unit at P = 64 with the RTL before these changes. The whole unit at
-P = 64 (``SBR_UNITS=tr SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64`` and
-``campus_p64``) has not been timed with this RTL, so its P = 64 slack with the determinant
-detector and the campus clock tone is not known. The metro run waited over an hour for a
-heavy-job slot and was withdrawn, and the campus run was stopped in synthesis after 39 minutes.
+A run of ``sbr_tr_det`` alone with the same command, on the detector that takes the last
+interpolant of the previous block from ``sbr_tr_ted``, was stopped in technology mapping when the
+shared machine ran out of memory, and so was a run of the whole metro unit at P = 64 on RTL
+without the determinant detector and the campus clock tone. The whole unit at P = 64 in one run
+(``SBR_UNITS=tr SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64`` and ``campus_p64``) was not
+timed with the determinant detector and the campus clock tone. The metro run waited over an hour
+for a heavy-job slot and was withdrawn, and the campus run was stopped in synthesis after 39
+minutes.
 
-The metro unit with the determinant detector was then synthesized class by class at P = 64, with
-the netlists in the memory-heavy slot of the shared machine and the timing outside it:
+The metro unit with the determinant detector was synthesized class by class at P = 64, with the
+netlists in the memory-heavy slot of the shared machine and the timing outside it:
 
 .. code-block:: sh
 
@@ -412,12 +417,11 @@ Each build holds the last interpolant of the previous block in one register. In 
 in ``sbr_tr_ted`` (32 flip-flops), which uses it for its own product across the block boundary and
 passes it to the Q cross term of ``sbr_tr_det`` through ``in_last``. In campus the newest entry of
 the delay line of ``sbr_tr_lag`` is the same sample and the lagged determinant does not read
-``in_last``, so ``sbr_tr_ted`` keeps no copy there and drives the port with zero. Earlier RTL kept
-the metro register in the campus ``sbr_tr_ted`` too. A flat synthesis removed it, but the
-class-by-class runs of ``syn/synth.sh`` kept it, because the detector is a black box when
-``sbr_tr_ted`` is synthesized. The unit tests ``tr_p8``, ``tr_p64``, ``tr_campus_p8`` and
-``tr_campus_p16`` pass with every output equal to the model after the change, and ``make lint``
-of the P = 8 builds and ``make elab`` are clean.
+``in_last``, so ``sbr_tr_ted`` keeps no copy there and drives the port with zero. The copy must be
+left out in the RTL, because the class-by-class runs of ``syn/synth.sh`` synthesize ``sbr_tr_ted``
+with the detector as a black box and keep a register there that a flat synthesis removes. On this
+RTL the unit tests ``tr_p8``, ``tr_p64``, ``tr_campus_p8`` and ``tr_campus_p16`` pass with every
+output equal to the model, and ``make lint`` of the P = 8 builds and ``make elab`` are clean.
 
 The campus unit at P = 64, with the clock-tone detector on the lagged cross products of
 ``sbr_tr_lag``, was run in the same steps with ``campus_p64`` and the RTL with one copy of the
@@ -439,7 +443,8 @@ The elaboration took 12 s with 0.41 GB and gave 22 classes. The 21 classes other
 classes of the lowest level were timed in 10.9 minutes with at most 1.49 GB. ``sbr_tr_lag`` holds
 3,120 products of 9 x 9 bits, 24 for each of the 130 interpolants. Its synthesis took 28.4 minutes
 with at most 5.78 GB in Yosys, beside 0.75 GB in abc, and gave 1,217,675 cells and 53,605
-flip-flops. Earlier runs had been stopped at 3.2 GB and 6.0 GB, the shares they could reserve.
+flip-flops. Runs limited to 3.2 GB and 6.0 GB, the shares that could be reserved at the time, were
+stopped before they finished.
 OpenSTA on ``sbr_tr_det`` took 45 minutes with 0.66 GB, 35 of them before its first report, and
 wrote a timing model of 31 MB. The detector keeps
 182.2 ps with its port budgets, from ``in_qcross`` into the sums of ``sbr_tr_det_acc_v1``, and
@@ -490,17 +495,17 @@ those with the frequency condition of the lock indicator.
 
 Two classes fail on their own only through a port budget and pass in the parent, where the port
 is driven by a register: ``sbr_tr_nco`` at P = 64 (-24.2 ps from ``freq``, 501.2 ps in ``sbr_tr``)
-and ``sbr_dmap_lane`` at P = 8 (-269.1 ps from ``gain_y``, 248 ps in ``sbr_dmap``, before the lane
-registered its gains).
+and ``sbr_dmap_lane`` at P = 8 (-269.1 ps from ``gain_y``, 248 ps in ``sbr_dmap``, measured on RTL
+in which the lane did not register its gains).
 
 Apart from the unbuffered reset, no class has a slew or capacitance violation. The worst setup
 slack of ``sbr_fe`` inside a class is in ``sbr_fe_gs`` (485.3 ps at P = 64, 122,014 flip-flops in
 the unit), and with the port budgets ``sbr_fe_gs`` and ``sbr_fe_lane`` keep 26.3 ps and 40.4 ps at
-P = 64 on their own. The P = 64 row was measured again with the RTL of this revision.
-These figures were measured before ``sbr_fe_lane`` was split into ``sbr_fe_delay``,
-``sbr_fe_interp`` and ``sbr_fe_mean`` for layout. The logic is the same, but ``syn/synth.sh``
-now synthesizes and times the three as classes of their own, and it has not been run on the
-front end since the split.
+P = 64 on their own. The P = 64 row comes from a later run than the P = 8 row. Both were measured
+on RTL in which ``sbr_fe_lane`` was one module. The documented RTL splits the lane into
+``sbr_fe_delay``, ``sbr_fe_interp`` and ``sbr_fe_mean`` for layout, with the same logic, and
+``syn/synth.sh`` synthesizes and times the three as classes of their own. The front end has not
+been run through ``syn/synth.sh`` in that form.
 
 Layout
 ~~~~~~
@@ -646,52 +651,51 @@ the violations left after each iteration of the detailed router.
 
 Every finished run in the table routed every net with no DRC violation left after the last
 iteration of the detailed router, and its antenna check listed no violation.
-``sbr_ctl``, ``sbr_cdg``, ``sbr_dmap_lane`` and ``sbr_foe_angle`` were laid out on the RTL and
-with the constraints of this revision. ``sbr_eqa_sing``, now with the separation verdict, was laid
-out with these constraints on its RTL before the deep flags gained the coherence bound (one adder
-and one comparison in the verdict stages), and ``test_eqa_sing`` drives and checks only the ports
-of the singularity test. The other pieces were laid out with a minimum output delay
-of +104 ps, which checks no hold at an output, and have not been laid out again with the present
-constraints. ``sbr_cdg``, ``sbr_dmap_lane`` and ``sbr_foe_angle`` have the same cell counts and
-setup slack as with the former budget. Run times were measured on a shared
-machine. The setup slack at the fast corner was not kept for the earlier runs.
+``sbr_ctl``, ``sbr_cdg``, ``sbr_dmap_lane`` and ``sbr_foe_angle`` were laid out on the documented
+RTL with the constraints given above. ``sbr_eqa_sing`` was laid out with the same constraints on
+RTL that has the separation verdict but not the coherence bound of the deep flags (one adder and
+one comparison in the verdict stages), and ``test_eqa_sing`` drives and checks only the ports of
+the singularity test. The other pieces were laid out with a minimum output delay of +104 ps, which
+checks no hold at an output, and not with the constraints given above. With either budget
+``sbr_cdg``, ``sbr_dmap_lane`` and ``sbr_foe_angle`` have the same cell counts and setup slack.
+Run times were measured on a shared machine. The setup slack at the fast corner was not kept for
+``sbr_fs_lane`` and ``sbr_tr_loop``.
 
-``sbr_fs_lane`` was run again from the start, because the earlier run, stopped in detailed
-routing by the out-of-memory killer, had left no work folder in this working copy, and
-``sbr_tr_loop`` was run again on the loop filter with the half-turn limit of the unwrapped error
-and the P = 64 lock rule. The two ran side by side on a shared machine at a load average of
-about 35 on 8 cores. The setup slack of ``sbr_tr_loop`` at the slow corner went from 424.6 ps in
-the earlier run to 570.6 ps and its hold slack from 18.4 ps to 12.8 ps. The figures of
-``sbr_fs_lane`` after global routing in the earlier run (476.6 ps setup, 81.3 ps and 52.0 ps
-hold) are close to those after detailed routing.
+``sbr_fs_lane`` and ``sbr_tr_loop`` were laid out from the start, side by side on a shared machine
+at a load average of about 35 on 8 cores, ``sbr_tr_loop`` with the half-turn limit of the
+unwrapped error and the P = 64 lock rule in the loop filter. Without these two, ``sbr_tr_loop``
+had 424.6 ps of setup slack at the slow corner and 18.4 ps of hold slack. A run of
+``sbr_fs_lane`` that the out-of-memory killer stopped in detailed routing, and that left no work
+folder, gave 476.6 ps of setup and 81.3 ps and 52.0 ps of hold after global routing, close to the
+figures after detailed routing.
 
-``sbr_eqa_sing``, ``sbr_foe_angle`` and ``sbr_cdc_group`` were laid out with the RTL of this
-working copy, side by side at a load average of 15 to 33 on 8 cores. Their detailed routing took
-42 min, 45 min and 1 h 3 min, and ``make gate`` 10 min, 5 min and 1 min. The first run of
-``sbr_cdc_group`` was stopped in detailed routing when the machine ran short of memory, and the
-flow was resumed from its global routing result. The run time of that piece leaves out the stopped
-attempt (about 10 min). Its detailed router peaked at 7.1 GB, more than the 5 GB reserved for each
-layout on the shared machine.
+``sbr_eqa_sing``, ``sbr_foe_angle`` and ``sbr_cdc_group`` were laid out from one working copy of
+the RTL, side by side at a load average of 15 to 33 on 8 cores. Their detailed routing took
+42 min, 45 min and 1 h 3 min, and ``make gate`` 10 min, 5 min and 1 min. The flow of
+``sbr_cdc_group`` was resumed from its global-routing result after its detailed routing had been
+stopped for lack of memory, and the run time of that piece leaves out the stopped attempt (about
+10 min). Its detailed router peaked at 7.1 GB, more than the 5 GB reserved for each layout on the
+shared machine.
 
-The first run of ``sbr_eq_group`` was stopped in placement when the machine ran short of memory. The
-second ran from the start with the RTL of this working copy, the flow command of ``make pnr`` and
-the settings of ``syn/pnr/config.mk``, with three threads (``NUM_CORES=3``) because two other
-layouts shared the 8 cores. The load average reached 21. Global routing left no overflow on any
-layer, so the placement density and core utilization were kept. Detailed routing took 1 h 7 min, of
-which 16 min in its first iteration, and peaked at 7.1 GB against the 9 GB reserved for it. ``make
-gate`` took 2 min.
+``sbr_eq_group`` was laid out from the start, after an attempt stopped in placement for lack of
+memory, from the same working copy with the flow command of ``make pnr`` and the settings of
+``syn/pnr/config.mk``, and with three threads (``NUM_CORES=3``) because two other layouts shared
+the 8 cores. The load average reached 21. Global routing left no overflow on any layer, so the
+placement density and core utilization of ``syn/pnr/config.mk`` were kept. Detailed routing took
+1 h 7 min, of which 16 min in its first iteration, and peaked at 7.1 GB against the 9 GB reserved
+for it. ``make gate`` took 2 min.
 
-``sbr_cpr_bps_metric`` and ``sbr_dmap_lane`` were laid out with the RTL of this revision, one
-after the other beside simulations at a load average of 10 to 20 on 8 cores, with the flow command
-of ``make pnr``. The detailed router of ``sbr_cpr_bps_metric`` peaked at 10.3 GB.
+``sbr_cpr_bps_metric`` and ``sbr_dmap_lane`` were laid out on the documented RTL, one after the
+other beside simulations at a load average of 10 to 20 on 8 cores, with the flow command of
+``make pnr``. The detailed router of ``sbr_cpr_bps_metric`` peaked at 10.3 GB.
 
-The front-end lane was first laid out whole (``sbr_fe_lane``, 38,387 cells in ``syn/synth.sh``),
-but the synthesis step of the flow counts 46,308 cells for it, over the limit as the flow counts
-it. That run ended after global routing because the 11 GB share for its detailed router did not
-come free in time, so it has no routed netlist, and ``syn/pnr/report.py sbr_fe_lane`` fails. The
-lane is now three modules, which ``sbr_fe_lane`` joins as before, and the logic was moved
-unchanged. ``reset_fe_lane`` and ``test_fe_lane`` still pass on the RTL of the whole lane. The cell counts below are from the synthesis step of the flow only (the ``synth``
-target of the flow's makefile with the arguments of ``make pnr``).
+The front-end lane has three modules, which ``sbr_fe_lane`` joins. A layout of the whole lane
+(``sbr_fe_lane``, 38,387 cells in ``syn/synth.sh``) ended after global routing because the 11 GB
+share for its detailed router did not come free in time, so it has no routed netlist, and
+``syn/pnr/report.py sbr_fe_lane`` fails. The synthesis step of the flow counts 46,308 cells for
+the lane, over the limit as the flow counts it. ``reset_fe_lane`` and ``test_fe_lane`` pass on the
+RTL of the whole lane. The cell counts below are from the synthesis step of the flow only (the
+``synth`` target of the flow's makefile with the arguments of ``make pnr``).
 
 .. list-table::
    :header-rows: 1
@@ -733,7 +737,7 @@ setup path at the slow corner runs from the port ``taps_in_s2`` through a tap pr
 worst hold path at the fast corner runs from ``x_s4`` to the first register of the block sum, as
 in the lane run. ``make gate`` took about 4 min for both checks.
 
-The figures of the earlier lane run after global routing (427.1 ps of setup slack at the slow
+The figures of the whole-lane run after global routing (427.1 ps of setup slack at the slow
 corner and 27.6 ps of hold at the fast corner, 49,017 cells with 1,788 tap cells) were read by
 ``syn/pnr/grt_corners.tcl``, which loads ``5_1_grt.odb``, estimates the parasitics from the
 global routes and prints the worst slack at each corner and the cell usage:
@@ -836,8 +840,8 @@ with a model written from the unit's document, as listed below.
        TR time-out, SEQ_INFO and ACQ_TIMEOUT on ``irq`` are checked to the cycle against the
        control unit document.
 
-``sbr_cdg`` and ``sbr_ctl`` were laid out again on this revision, with the settle time of the
-scan window and with the sequencer time unit and the low-SNR condition.
+The ``sbr_cdg`` and ``sbr_ctl`` layouts are of RTL with the settle time of the scan window, the
+sequencer time unit and the low-SNR condition.
 
 Units at P = 64
 ~~~~~~~~~~~~~~~
@@ -862,9 +866,9 @@ class, and the worst hold slack is 67.2 ps or more in every unit except ``sbr_eq
 ``sbr_cpr`` (43.1 ps). The run time is the wall-clock time of all steps on the shared machine at a
 load average of 20 to 33 on 8 cores, and the memory is the largest resident set of one process
 (``/usr/bin/time -v``), with the sum over the processes that ran at once where it is larger.
-Rows marked as earlier runs were measured before this revision of the document and were not run
-again, because the shared memory was taken by other runs (``sbr_fe`` was started and stopped at
-1.4 GB in the synthesis of ``sbr_fe_gs``).
+Rows marked as earlier runs come from runs on earlier RTL of their unit and were not repeated on
+the documented RTL, because the shared memory was taken by other runs (a run of ``sbr_fe`` was
+stopped at 1.4 GB in the synthesis of ``sbr_fe_gs``).
 
 .. list-table::
    :header-rows: 1
@@ -989,7 +993,7 @@ again, because the shared memory was taken by other runs (``sbr_fe`` was started
      - 0.16 GB
      - ``SBR_UNITS=ctl``
 
-In this revision the worst path of ``sbr_foe`` runs from register to register inside the
+The worst path of ``sbr_foe`` runs from register to register inside the
 fourth-power multiplier class ``sbr_cmul_v1``, from ``b_re_s1`` to ``rr_s2`` (424.2 ps), and the
 unit top keeps 436.8 ps from the input ``ctl_foe_fine_shift`` with its budget. The rows of
 ``sbr_cdg`` and ``sbr_ctl`` come from the RTL with the settle counter before the scan window, the
@@ -1026,15 +1030,15 @@ layout flow buffers them. The filter class (130 instances of
 budgets.
 
 The error power of ``sbr_eqa`` adds the squares of 32 error components per block at P = 64.
-``sbr_eqa_stat`` now adds them in groups of eight in one registered stage and the four group sums
+``sbr_eqa_stat`` adds them in groups of eight in one registered stage and the four group sums
 in the next, one cycle more than at P = 8 and 16, where a single group remains (the adaptation
 unit document gives the latency). The ``sbr_eqa`` run took 22 minutes. Its worst path runs in the
 unit top from the block select ``sel_dd_q`` through the error multiplexer into the squares of
 ``sbr_eqa_stat`` (347.6 ps), and the gradient class ``sbr_eqa_grad`` (1,973,340 cells with its 540
 complex multipliers and 120 adder trees) keeps 873.1 ps. On its own with the port budgets
 ``sbr_eqa_stat`` keeps 135.8 ps (582.6 ps from register to register). Timed alone with
-``SBR_TOP=sbr_eqa_stat`` before the unit run, the class gave the same 135.8 ps with the port
-budgets. The campus run (31 taps) took 76 minutes and has its worst path on the same route
+``SBR_TOP=sbr_eqa_stat``, the class gives the same 135.8 ps with the port budgets. The campus run
+(31 taps) took 76 minutes and has its worst path on the same route
 (219.5 ps). Its tap class ``sbr_eqa_taps`` keeps 48.1 ps on its own with the port budgets and
 746.3 ps from register to register.
 
@@ -1059,9 +1063,9 @@ timed with every pass as a timing model:
      SBR_JOBS=3 SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
 
 The passes ran one after the other at a load average of 13 to 19 on 8 cores. They do not contain
-the unit top, so their figures hold for the corrected top described below. Cells and
-flip-flops are those of one instance, and the slack is the worst of the pass (its top with the
-port budgets and every class from register to register).
+the unit top, so the phase counters of the top described below do not enter their figures.
+Cells and flip-flops are those of one instance, and the slack is the worst of the pass (its top
+with the port budgets and every class from register to register).
 
 .. list-table::
    :header-rows: 1
@@ -1165,39 +1169,40 @@ transform (``sbr_cdc_twmul_v6`` and ``_v79``), by at most 69.0 ps. The timing ab
 these slews. abc does not fix them, and the layout flow buffers such nets. No other class has a
 slew or capacitance violation apart from the unbuffered reset.
 
-The first run of the unit top found that ``sbr_cdc`` lost its bank swap and valid logic in
-synthesis at P = 64. The feed and read phase counters have one value at P = 64 and were
-registers written only in their reset branch, which ``read_slang`` reads as undefined. Synthesis
-then took ``block_last`` as constant 0, so the swap request never reached the active bank and
-``cdc_valid`` was tied low. The simulators keep such a register at its reset value, so no test saw
-it. The counters now exist only where a block takes more than one cycle, and the phases are
-constant 0 at P = 64. The figures above are from the corrected RTL.
+The feed and read phase counters of ``sbr_cdc`` exist only where a block takes more than one
+cycle, and the phases are constant 0 at P = 64. A counter with one value is a register written
+only in its reset branch, which ``read_slang`` reads as undefined, while the simulators keep it at
+its reset value. In a run of the unit top on RTL that kept such counters at P = 64, synthesis took
+``block_last`` as constant 0, so the swap request never reached the active bank and ``cdc_valid``
+was tied low, and no test saw it. The figures above are from RTL with the constant phases.
 
-``sbr_cpr`` had not finished synthesis at any size. Its phase search ``sbr_cpr_bps`` was one class
-with every test phase of both search stages, 2,048 multipliers of 10 x 9 bits and 1,024 squarers in
-one netlist for abc, and at P = 64 the derotation and decision of all 130 lane and polarization
-pairs sat flat in the unit top. Each test phase is now a module of its own (``sbr_cpr_bps_phase``),
-so the eight coarse phases, whose coefficients are constants, form eight small classes and the
-eight fine phases one. The derotation and decision of one symbol is ``sbr_cpr_derot``. At P = 64
-the window collection ``sbr_cpr_gather`` then took over 5 GB in technology mapping. It selected
-each of its 128 window slots with a lane index computed from the beat offset, which synthesis maps
-to a shifter across the whole 2,600-bit beat. Each slot is now an and-or select over the 32
-offsets, each with a constant lane. The unit is bit-exact with the earlier RTL.
+In the phase search of ``sbr_cpr`` each test phase is a module of its own
+(``sbr_cpr_bps_phase``), so the eight coarse phases, whose coefficients are constants, form eight
+small classes and the eight fine phases one. The derotation and decision of one symbol is
+``sbr_cpr_derot``. Each of the 128 window slots of the window collection ``sbr_cpr_gather`` is an
+and-or select over the 32 offsets, each with a constant lane. Earlier RTL did not finish synthesis
+at any size. Its phase search ``sbr_cpr_bps`` was one class with every test phase of both search
+stages, 2,048 multipliers of 10 x 9 bits and 1,024 squarers in one netlist for abc, and at P = 64
+the derotation and decision of all 130 lane and polarization pairs sat flat in the unit top. With
+the test phases split, the window collection took over 5 GB in technology mapping at P = 64,
+because it selected each slot with a lane index computed from the beat offset, which synthesis
+maps to a shifter across the whole 2,600-bit beat. The documented unit is bit-exact with that RTL.
 
-The fine stage of the phase search no longer rotates the window itself. Its eight test phases
+The fine stage of the phase search does not rotate the window itself. Its eight test phases
 are the same offsets of 128 (2j - 7) around whichever coarse phase wins, so each coarse phase
 class (``sbr_cpr_bps_phase``) hands on its rotated window, 12 bits per component, and
 ``sbr_cpr_bps`` holds the eight windows for five cycles until the coarse winner is registered in
 cycle 6. The winner's window is selected in the same cycle, and eight fine classes
 (``sbr_cpr_bps_fine``) turn it by their offsets with amplitude-256 constants, which are sums of
 at most three shifted copies, and register the result. The level errors, squares and window sum
-of both stages are one class, ``sbr_cpr_bps_metric``. Each search engine thus loses its 1,024
-general multipliers of 10 x 9 bits. The hold and the registered fine rotations add 37,376
-flip-flops, and the product registers of the fine phases and the delayed input window (23,296
-flip-flops) are gone. The fine rotation rounds a second time,
-which the unit specification and the reference model follow, and the search keeps its latency of
-12 cycles. A unit has two engines at P = 8 and six at P = 64, and the engine has no ``P``
-parameter, so its class is the same at both sizes.
+of both stages are one class, ``sbr_cpr_bps_metric``. Against fine phases that rotate the window
+with general multipliers, each search engine has 1,024 fewer multipliers of 10 x 9 bits, 37,376
+more flip-flops in the hold and the registered fine rotations, and 23,296 fewer in the product
+registers of the fine phases and the delayed input window. The fine rotation rounds a second
+time, which the unit specification and the reference model follow, and the search has a latency
+of 12 cycles. A unit has two engines at P = 8 and six at P = 64, and the engine has no ``P``
+parameter, so its class is the same at both sizes. In the table, before is the fine stage with
+general multipliers and after the documented one.
 
 .. list-table::
    :header-rows: 1
@@ -1223,73 +1228,76 @@ parameter, so its class is the same at both sizes.
      - 3,590
      - 1,990
 
-The P = 64 figure before the change is the Yosys count of an earlier synthesis of the unit (see
-Not run). The unit at P = 8, unchanged
-(``SBR_UNITS=cpr SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p8``) and with the engine alone
-(``SBR_TOP=sbr_cpr_bps``), and the changed unit at P = 8 were each stopped by the out-of-memory
-killer of the shared machine during synthesis, with 3.4 GB, 3.0 GB and 2.0 GB in use. A later
-run of the unit with the current RTL finished (setup -924.1 ps, hold 43.1 ps), and its failures
-are the argmin paths of the engine described below.
-The fine test phase was therefore synthesized and timed on its own, before the change as
+The P = 64 figure before is the Yosys count of a synthesis of the earlier unit that did not finish
+(see Not run). At P = 8, the unit with general fine multipliers
+(``SBR_UNITS=cpr SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p8``), its engine alone
+(``SBR_TOP=sbr_cpr_bps``) and the unit with constant fine rotations were each stopped by the
+out-of-memory killer of the shared machine during synthesis, with 3.4 GB, 3.0 GB and 2.0 GB in
+use. A run of the unit with constant fine rotations and the serial argmin described below did
+finish (setup -924.1 ps, hold 43.1 ps), and its failures are the argmin paths of the engine.
+The fine test phase was synthesized and timed on its own with ``metro_p8`` in both forms, as
 ``sbr_cpr_bps_phase`` with its general multipliers (``SBR_TOP=sbr_cpr_bps_phase``, default
-parameters) and after it as ``sbr_cpr_bps_fine`` with the constants of j = 0, (255, -22), set as
-its default parameters in a copy of the RTL (``SBR_TOP=sbr_cpr_bps_fine``), both with
-``metro_p8``. An engine holds eight such phases. The hold, the winner select and the coarse
-phases are not in these figures. On its own with the port budgets, the fine class keeps 202.7 ps
-before the change and 457.5 ps after it, and 622.0 ps and 922.1 ps from register to register.
-A first version registered the winner's window and formed the rotation and the level error in the
-next cycle. It failed the port budgets by 329.7 ps, because the shift-add rotation takes about
-940 ps and the error registers of ``sbr_cpr_bps_metric`` need their input 840 ps before the
-clock. The rotation now follows the winner select in cycle 6 and is registered in the fine class.
+parameters) and as ``sbr_cpr_bps_fine`` with the constants of j = 0, (255, -22), set as its
+default parameters in a copy of the RTL (``SBR_TOP=sbr_cpr_bps_fine``). An engine holds eight
+such phases. The hold, the winner select and the coarse phases are not in these figures. On its
+own with the port budgets, the fine class keeps 202.7 ps with general multipliers and 457.5 ps
+with constants, and 622.0 ps and 922.1 ps from register to register. The rotation follows the
+winner select in cycle 6 and is registered in the fine class. A form that registered the winner's
+window and formed the rotation and the level error in the next cycle failed the port budgets by
+329.7 ps, because the shift-add rotation takes about 940 ps and the error registers of
+``sbr_cpr_bps_metric`` need their input 840 ps before the clock.
 
-The engine alone (``SBR_TOP=sbr_cpr_bps``, ``metro_p8``, the same class at P = 64) has 733,244
-cells and 72,900 flip-flops. Its classes meet timing, but its top fails by 862.0 ps from register
-to register, from the coarse metric registers through the argmin to ``coarse_best_s6``. The
-argmin compares the eight 22-bit metrics one after the other, seven compares and selects in one
-cycle, and the fine argmin before ``index_s12`` has the same form. This decision logic was not
-changed here and had not been timed before.
+With a serial argmin, which compares the eight 22-bit metrics one after the other (seven compares
+and selects in one cycle, and the fine argmin before ``index_s12`` in the same form), the engine
+alone (``SBR_TOP=sbr_cpr_bps``, ``metro_p8``, the same class at P = 64) has 733,244 cells and
+72,900 flip-flops. Its classes meet timing, but its top fails by 862.0 ps from register to
+register, from the coarse metric registers through the argmin to ``coarse_best_s6``.
 
-The argmin is now a compare tree that keeps the left operand on a tie, and the top of the unit
-failed its port budgets by 273.4 ps at P = 8. A run of the whole unit at P = 8 with that RTL
+The argmin is a compare tree that keeps the left operand on a tie. With the tree, and with coarse
+phase classes that multiply the window by their constants in cycle 0, the top of the unit failed
+its port budgets by 273.4 ps at P = 8. A run of the whole unit at P = 8 on that RTL
 (``SBR_UNITS=cpr SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p8``, 1,627,515 cells, 166,165
 flip-flops, 58 minutes and 2.2 GB on the shared machine) gave -272.8 ps. The path starts at the
 beat offset ``foe_index[4:0]``, an input port with the 30 % budget, runs through the window select
 of ``sbr_cpr_gather`` (580.4 ps) and ends in the coarse phase classes of the first engine, which
-multiplied the window by their constants in cycle 0 and needed it 1,133.8 ps before the clock
-edge. Timed from the netlists of that run, the argmin trees of the engine top keep 578.3 ps to
-``coarse_best_s6``, 487.6 ps to ``coarse_x_s6`` and 599.5 ps to ``index_s12`` from register to
-register, and the worst path of the engine top is the joint coarse sum (124.6 ps).
+needed the window 1,133.8 ps before the clock edge. Timed from the netlists of that run, the argmin
+trees of the engine top keep 578.3 ps to ``coarse_best_s6``, 487.6 ps to ``coarse_x_s6`` and
+599.5 ps to ``index_s12`` from register to register, and the worst path of the engine top is the
+joint coarse sum (124.6 ps).
 
-Each coarse phase class now registers the window it receives and forms the rotation in cycle 1
-ahead of the level error, so cycle 0 holds only the collection select. A class keeps 640
-flip-flops of window in place of 2,432 of products. Two changes pay for the longer cycle 1. The
-rotation of each component is written as one sum of the shifted copies given by the non-adjacent
-form of the constants and the rounding constant, so synthesis builds one carry-save tree with one
-carry chain, where the two products and their sum had three. The level error in
-``sbr_cpr_bps_metric`` no longer forms the magnitude with a carry chain of its own: a negative
-component enters as its complement with the missing one as a carry, the level is chosen from a
-compare on the complement, and the distance is formed both ways round in parallel. The new level
-error was proved equal to the former one for all 2^14 inputs with a Yosys SAT miter, run once
-outside the make targets. The rotation was not proved, and rests on the unit tests. Latency and
-results of the unit are unchanged, and ``cpr_p8``, ``cpr_p64`` and ``cpr_loop_p8`` still match the
-reference model in every output. The top-level tests ``top_model``, ``top_model_chain_qpsk``, ``top_model_chain_16qam``,
-``top_slip`` and the sixteen ``top_ambiguity_*`` passed with the window registered, before the
-rotation was written as one sum.
+Each coarse phase class registers the window it receives and forms the rotation in cycle 1 ahead
+of the level error, so cycle 0 holds only the collection select, and a class holds 640 flip-flops
+of window where products formed in cycle 0 take 2,432. Two measures make room for the longer
+cycle 1. The rotation of each component is written as one sum of the shifted copies given by the
+non-adjacent form of the constants and the rounding constant, so synthesis builds one carry-save
+tree with one carry chain, where two products and their sum have three. The level error in
+``sbr_cpr_bps_metric`` forms no magnitude with a carry chain of its own: a negative component
+enters as its complement with the missing one as a carry, the level is chosen from a compare on
+the complement, and the distance is formed both ways round in parallel. This level error was
+proved equal to one formed from the magnitude for all 2^14 inputs with a Yosys SAT miter, run
+once outside the make targets. The rotation was not proved, and rests on the unit tests. The unit
+has the latency and results of the form with products in cycle 0, and ``cpr_p8``, ``cpr_p64`` and
+``cpr_loop_p8`` match the reference model in every output. The top-level tests ``top_model``,
+``top_model_chain_qpsk``, ``top_model_chain_16qam``, ``top_slip`` and the sixteen
+``top_ambiguity_*`` passed on RTL with the window registered and the rotation formed as two
+products and their sum.
 
 The classes were timed alone with ``SBR_TOP=sbr_cpr_bps_phase`` and the constants of one coarse
 phase set as the default parameter in a copy of the RTL. The table gives the slack from register to
-register, which in these classes is also the slack with port budgets. The unit top was then timed
-with the window registered but before the rotation was rewritten, with engines reduced to the
-real collection, one coarse class (c = 0) in all sixteen coarse places, one fine class in all
+register, which in these classes is also the slack with port budgets. The unit top was timed on
+RTL with the window registered and the rotation formed as two products, with engines reduced to
+the real collection, one coarse class (c = 0) in all sixteen coarse places, one fine class in all
 sixteen fine places and a register in place of the level errors, squares and sums. It met its port
 budgets with 106.3 ps, and its worst path ran from ``foe_index[0]`` into the commit unit
 ``sbr_cpr_cmt``.
 
-The whole unit with the final RTL (``SBR_UNITS=cpr SBR_JOBS=3 SBR_SYN_DIR=build/syn bash
-syn/synth.sh metro_p8``, 11.6 minutes, 0.7 GB) meets timing at P = 8 with 1,425,064 cells and
-142,869 flip-flops. Its worst path is in a coarse phase class (``sbr_cpr_bps_phase``, c = 0,
-35.6 ps), the unit top keeps 137.6 ps with its port budgets, the engine top 277.3 ps, the window
-collection 286.2 ps and the commit unit 153.3 ps, and the worst hold slack is 43.1 ps.
+The whole unit with the rotation as one sum and the one-chain level error, but with the serial
+offset update and the full index subtraction described below
+(``SBR_UNITS=cpr SBR_JOBS=3 SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p8``, 11.6 minutes,
+0.7 GB), met timing at P = 8 with 1,425,064 cells and 142,869 flip-flops. Its worst path was in a
+coarse phase class (``sbr_cpr_bps_phase``, c = 0, 35.6 ps), the unit top kept 137.6 ps with its
+port budgets, the engine top 277.3 ps, the window collection 286.2 ps and the commit unit
+153.3 ps, and the worst hold slack was 43.1 ps.
 
 .. list-table:: Coarse phase class with its metric, setup slack in ps
    :header-rows: 1
@@ -1325,11 +1333,11 @@ collection 286.2 ps and the commit unit 153.3 ps, and the worst hold slack is 43
      - 362.2
      - 131.9
 
-In the whole-unit run before the change, the eight coarse classes kept 396.3 to 492.0 ps from
-register to register. The class with the constants of c = 0 has 55,398 cells before the change
-and 43,331 after it, and the metric class has 27,134 cells before it and 26,048 after it.
+In the whole-unit run with products registered in cycle 0, the eight coarse classes kept 396.3 to
+492.0 ps from register to register. The class with the constants of c = 0 has 55,398 cells in that
+form and 43,331 in the final one, and the metric class 27,134 and 26,048.
 
-The P-dependent classes of the unit were timed one by one at P = 64 with the current RTL, each
+The P-dependent classes of the unit were timed one by one at P = 64 on the documented RTL, each
 with ``SBR_TOP=<class>`` and ``metro_p64`` as for the slip detector below.
 
 .. list-table::
@@ -1381,7 +1389,7 @@ with ``SBR_TOP=<class>`` and ``metro_p64`` as for the slip detector below.
 The slip detector at P = 64 is in the next table. ``sbr_cpr_bps`` has no ``P`` parameter, and
 the unit top with its delay lines and history reads is timed only in a run of the whole unit.
 
-The whole unit was then run at P = 64 in steps, the classes under 1 MB of RTLIL first and the
+The whole unit was run at P = 64 in steps, the classes under 1 MB of RTLIL first and the
 hold, the unit top and the two window collections after them:
 
 .. code-block:: sh
@@ -1397,10 +1405,11 @@ hold, the unit top and the two window collections after them:
 
 The elaboration took 59 s with 0.8 GB and gave 31 classes. The class syntheses took 9.7 minutes
 in all with at most 0.47 GB in one process (``sbr_cpr_gather``) and 0.66 GB summed, and the
-timing 6.5 minutes with at most 1.0 GB. Before the change of the offset update described below,
-the unit had 4,837,413 cells and 497,544 flip-flops and failed timing at P = 64 on the paths
-below, all of which ended in the Y offset registers ``offset_q`` and ``offset_acc`` of
-``sbr_cpr_unwrap``. The last column gives the slack of the same start and end after the two changes described below.
+timing 6.5 minutes with at most 1.0 GB. With the serial offset update and the full index
+subtraction described below, the unit had 4,837,413 cells and 497,544 flip-flops and failed timing
+at P = 64 on the paths below, all of which ended in the Y offset registers ``offset_q`` and
+``offset_acc`` of ``sbr_cpr_unwrap``. The last column gives the slack of the same start and end on
+the documented RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1431,37 +1440,39 @@ below, all of which ended in the Y offset registers ``offset_q`` and ``offset_ac
      - -605.9
      - 482.4
 
-At P = 64 a beat can finish three windows, and ``sbr_cpr_unwrap`` took them one after the other
-in one cycle. For each window it formed the residual of the coarse estimates less the offset so
+At P = 64 a beat can finish three windows, and the serial ``sbr_cpr_unwrap`` took them one after
+the other in one cycle. For each window it formed the residual of the coarse estimates less the
+offset so
 far, added it to the 10-bit accumulator and, at the 64th window, added the rounded mean to the
 5-bit offset that the next window of the same beat used. The three steps in series took 45 cells
 and 2,081 ps after the register from ``offset_q[1]`` to ``offset_q[4]``. ``seq_cpr_en`` gated the
 first condition of every window and so headed the same chain. At P = 8 a beat finishes one window
 and the unit met timing.
 
-Every window of a beat is now measured against the offset held at the start of the beat, and the
+In the documented unit every window of a beat is measured against the offset held at the start of
+the beat, and the
 offset moves at most once per beat. The residuals of the windows are formed side by side, and
 their sums up to the 64th window and after it go to the rounded mean and to the new accumulator.
 The 64th window is found by comparing the window count with 63 less the number of earlier windows
 of the beat. The lock counts are formed from the run lengths held at the start of the beat and the
 number of good and bad windows in it, in place of up to three 5-bit increments in series. The
-enable gates only the history entries, the report and the next state. No register is added. A
-window of the same beat that follows the 64th is therefore measured against the offset before the
-move, which the unit specification (Polarization offset) and the reference model follow. A Yosys
-equivalence check of every register (``equiv_make``, ``equiv_simple``, ``equiv_induct``), run
-once outside the make targets, found the class equal to the former one at P = 8, and at P = 32
-and 64 equal to the former one with only its residual changed to use the offset of the start of
-the beat.
+enable gates only the history entries, the report and the next state. The unit has the registers
+of the serial form and no more. A window of the same beat that follows the 64th is therefore
+measured against the offset before the move, which the unit specification (Polarization offset)
+and the reference model follow. A Yosys equivalence check of every register (``equiv_make``,
+``equiv_simple``, ``equiv_induct``), run once outside the make targets, found the class equal to
+the serial form at P = 8, and at P = 32 and 64 equal to the serial form with only its residual
+changed to use the offset of the start of the beat.
 
 Alone at P = 64 (``SBR_UNITS=cpr SBR_TOP=sbr_cpr_unwrap SBR_PARAMS="P=64" SBR_SYN_DIR=build/syn
-bash syn/synth.sh metro_p64``, 16 s) the class now has 1,793 cells and 193 flip-flops. It keeps
+bash syn/synth.sh metro_p64``, 16 s) the class has 1,793 cells and 193 flip-flops. It keeps
 470.4 ps with its port budgets, from ``done[0]`` to ``offset_q[4]``, and 964.4 ps from register to
 register, from ``offset_q[0]`` to ``offset_q[4]`` through 24 cells. From ``enable`` it keeps
 1,080.3 ps with the port budget. At P = 8 (the whole-unit runs below) the class has 966 cells and
 keeps 706.0 ps with its port budgets and 1,207.9 ps from register to register.
 
-The whole unit was run again at P = 64 after the change, with the elaboration first and then
-the class syntheses and the timing together:
+With the parallel offset update and the full index subtraction, the whole unit was run at P = 64
+with the elaboration first and then the class syntheses and the timing together:
 
 .. code-block:: sh
 
@@ -1470,77 +1481,81 @@ the class syntheses and the timing together:
 
 The elaboration took 46 s with 0.79 GB, and the syntheses and the timing 16.4 minutes with at most
 1.0 GB summed. The unit had 4,837,311 cells and 497,544 flip-flops. No path to the offset
-registers failed any more, and from ``seq_cpr_en`` the worst path now ends at the enable of the
-slip detector ``u_slip_x`` (537.5 ps). The unit still failed by 11.4 ps with its port budgets, from
-the beat index ``foe_index[0]`` into the commit unit ``u_cmt``, which needed its input 1,448.5 ps
-before the clock edge. This is the path of the commit unit alone (9.6 ps with its port budgets),
-with the load of the four destinations of ``foe_index[0]`` in the unit top, and it was hidden
-behind the offset path before.
+registers failed, and from ``seq_cpr_en`` the worst path ended at the enable of the slip detector
+``u_slip_x`` (537.5 ps). The unit failed by 11.4 ps with its port budgets, from the beat index
+``foe_index[0]`` into the commit unit ``u_cmt``, which needed its input 1,448.5 ps before the
+clock edge. This is the path of the commit unit alone (9.6 ps with its port budgets), with the
+load of the four destinations of ``foe_index[0]`` in the unit top.
 
 The commit unit forms, for each of the 65 lanes, the sign of the beat index plus the lane less the
-switch index. It subtracted the two 32-bit indices, which abc maps as a ripple chain of about
-960 ps from ``foe_index[0]``, added each lane and took the OR of the 65 results. It now subtracts
-the low seven bits on their own and, in parallel, the upper 25 bits in three versions, with -1, 0
-and +1 added. The borrow of the low part and the carry of the lane into bit 7 pick one of the three
-signs for each lane, because a lane adds less than 2^7. The commit unit computes exactly as before,
-proved for every register at P = 8 and 64 by the same kind of equivalence check, and ``cpr_p8``,
-``cpr_p64`` and ``cpr_loop_p8`` pass with it. A first form, which took the sign of each lane from the
-carry out of the low seven bits of the full difference and decided the switch from the two end
-lanes, kept only -38.5 ps alone, because abc, which does not see the input budget, chained the
-full subtraction further. Alone at P = 64 (``SBR_TOP=sbr_cpr_cmt SBR_PARAMS="P=64"``) the class now
-keeps 139.9 ps with its port budgets and 663.9 ps from register to register, with 1,045 cells.
+switch index. It subtracts the low seven bits on their own and, in parallel, the upper 25 bits in
+three versions, with -1, 0 and +1 added. The borrow of the low part and the carry of the lane into
+bit 7 pick one of the three signs for each lane, because a lane adds less than 2^7. A full
+subtraction of the two 32-bit indices, followed by the add of each lane and the OR of the 65
+results, is mapped by abc as a ripple chain of about 960 ps from ``foe_index[0]``. The split form
+computes exactly what the full subtraction does, proved for every register at P = 8 and 64 by the
+same kind of equivalence check, and ``cpr_p8``, ``cpr_p64`` and ``cpr_loop_p8`` pass with it. A
+form that took the sign of each lane from the carry out of the low seven bits of the full
+difference and decided the switch from the two end lanes kept only -38.5 ps alone, because abc,
+which does not see the input budget, chained the full subtraction further. Alone at P = 64
+(``SBR_TOP=sbr_cpr_cmt SBR_PARAMS="P=64"``) the class keeps 139.9 ps with its port budgets and
+663.9 ps from register to register, with 1,045 cells.
 
-The whole unit run in the same two steps with both changes (13.8 minutes in all, at most 1.0 GB
-summed) meets timing at P = 64 with 4,837,353 cells and 497,544 flip-flops. Its worst path is in
+The whole unit on the documented RTL, run in the same two steps (13.8 minutes in all, at most
+1.0 GB summed), meets timing at P = 64 with 4,837,353 cells and 497,544 flip-flops. Its worst path
+is in
 the coarse phase class with the constants of c = 0 (35.6 ps, as at P = 8) and its worst hold slack
 is 43.1 ps. The unit top keeps 118.1 ps with its port budgets, from ``foe_index[7]`` into
 ``u_cmt``, and 434.6 ps from register to register. The engine top keeps 277.3 ps, the window
 collection ``sbr_cpr_gather`` 279.1 ps with its port budgets, the unwrap 964.4 ps and the commit
 unit 663.9 ps from register to register. The elaboration took 51 s with 0.79 GB.
 
-At P = 8 the whole unit with both changes (``SBR_UNITS=cpr SBR_JOBS=2 SBR_SYN_DIR=build/syn bash
-syn/synth.sh metro_p8``, 4.5 minutes, 0.69 GB) meets timing with 1,424,997 cells and 142,869
-flip-flops, 67 cells fewer than before. The worst path is still in the coarse phase class of c = 0
-(35.6 ps) and the worst hold slack is 43.1 ps. The unit top keeps 207.3 ps with its port budgets
-(137.6 ps before), again from ``foe_index[7]`` into ``u_cmt``. The unwrap has 966 cells and keeps
-706.0 ps with its port budgets, and the commit unit 224.3 ps (153.3 ps before). With only the
-unwrap changed, the unit had 1,425,042 cells and the same worst setup and hold slack (6.2
-minutes, 0.69 GB).
+At P = 8 the whole unit on the documented RTL (``SBR_UNITS=cpr SBR_JOBS=2 SBR_SYN_DIR=build/syn
+bash syn/synth.sh metro_p8``, 4.5 minutes, 0.69 GB) meets timing with 1,424,997 cells and 142,869
+flip-flops, 67 cells fewer than with the serial offset update and the full index subtraction. The
+worst path is in the coarse phase class of c = 0 (35.6 ps) and the worst hold slack is 43.1 ps.
+The unit top keeps 207.3 ps with its port budgets (137.6 ps with the serial forms), from
+``foe_index[7]`` into ``u_cmt``. The unwrap has 966 cells and keeps 706.0 ps with its port
+budgets, and the commit unit 224.3 ps (153.3 ps with the full subtraction). With the parallel
+offset update and the full subtraction, the unit had 1,425,042 cells and the same worst setup and
+hold slack (6.2 minutes, 0.69 GB).
 
-``sbr_dmap`` at P = 64 failed by 36.0 ps with the earlier RTL (837,180 cells). The path started at
-the gain registers ``gain_x_d2`` and ``gain_y_d2`` in the unit top, each bit of which drove the
-multipliers of all 65 lanes (501.5 ps to the lane inputs), and ended after the 12 x 21 multiply in
-``sbr_dmap_lane``. Every lane now registers its own copy of the two gains from the same select, so
-the latency and the results are unchanged and each lane has 40 more flip-flops. Synthesis merges
-duplicate registers inside one module, which is why the copies are in the lane and not in the
-top. The unit now meets timing with 278.0 ps from register to register inside the lane and
-389.9 ps in the top (the run of the table above). On its own the lane class fails only through
-the port budget, by 141.9 ps from the symbol input ``yi``, which the top drives from a register.
+Every lane of ``sbr_dmap`` registers its own copy of the two gains from the same select, which
+costs each lane 40 flip-flops and leaves the latency and the results as they are with one copy in
+the top. Synthesis merges duplicate registers inside one module, which is why the copies are in
+the lane and not in the top. With one copy in the top (837,180 cells) the unit failed at P = 64 by
+36.0 ps. That path started at the gain registers ``gain_x_d2`` and ``gain_y_d2`` in the unit top,
+each bit of which drove the multipliers of all 65 lanes (501.5 ps to the lane inputs), and ended
+after the 12 x 21 multiply in ``sbr_dmap_lane``. With the copies in the lanes the unit meets timing
+with 278.0 ps from register to register inside the lane and 389.9 ps in the top (the run of the
+table above). On its own the lane class fails only through the port budget, by 141.9 ps from the
+symbol input ``yi``, which the top drives from a register.
 
-The slip detector ``sbr_cpr_slip`` failed the port budgets at P = 64 by 1,090.1 ps, from
-``slot_lane`` to ``declared`` through its pilot chain. Each of the three pilot slots selected its
-lane from the whole beat, and each pilot's offset took the quadrant correction declared by the
-pilots before it in the same cycle. The lane select of every slot, its estimate flag, its expected
-quadrant less Qc_read and its start window are now registered from the cycle-17 copies of the
+In the slip detector ``sbr_cpr_slip`` the lane select of every pilot slot, its estimate flag, its
+expected quadrant less Qc_read and its start window are registered from the cycle-17 copies of the
 slot signals, and a slot selects among its own 32 lanes only, because the pilots of a beat are 32
-symbols apart. Only the signs of the derotated pilots and Qc_now are still taken in cycle 18. A
-run needs at least three pilots, so no pilot before a slip sees a correction of the same cycle.
-The declared slip is therefore found from the uncorrected offsets, and only the next run state
-takes the corrected offsets of the pilots after it. Latency and results of the unit are unchanged.
-
-After that change the class still failed the port budgets at P = 64 by 142.5 ps, from the
-sign inputs ``lane_neg_i`` and ``lane_neg_q`` through the lane select of each pilot slot, the run
-logic and the limit compare to ``start_window``, ``corr`` and ``declared``. The pilot signs are
-taken from the whole derotated beat in cycle 18, and the runs were judged from them in the same
-cycle. The quadrant of every slot less its expected quadrant and Qc_read is now registered, and
-the runs are judged in cycle 19, so a slip is declared one cycle later than before. The event and
-the corrected Qc show from cycle 20, a beat up to H - 1 cycles before the deciding one is still
-corrected in the hold buffer, and the unit specification and the reference model follow. With
-Qc_now still taken from a port, the class failed by 277.3 ps from ``qc_now`` through the run
-logic, and by 5.3 ps with the runs formed for all four values of Qc_now and picked at the end,
-because abc does not see the input budget and moved the pick back into the logic. Qc is therefore
+symbols apart. The signs of the derotated pilots are taken in cycle 18 from the whole derotated
+beat. A run needs at least three pilots, so no pilot before a slip sees a correction of the same
+cycle. The declared slip is therefore found from the uncorrected offsets, and only the next run
+state takes the corrected offsets of the pilots after it. The quadrant of every slot less its
+expected quadrant and Qc_read is registered, and the runs are judged in cycle 19. The event and the
+corrected Qc show from cycle 20, a beat up to H - 1 cycles before the deciding one is still
+corrected in the hold buffer, and the unit specification and the reference model follow. Qc is
 kept in the detector itself, which also takes the quadrant loads of the frame grid, and the enable
-gates only the results, so the run logic starts from registers. The class alone was timed with
+gates only the results, so the run logic starts from registers.
+
+Three earlier forms failed the port budgets at P = 64. With each of the three pilot slots
+selecting its lane from the whole beat and each pilot's offset taking the quadrant correction
+declared by the pilots before it in the same cycle, the class failed by 1,090.1 ps, from
+``slot_lane`` to ``declared`` through its pilot chain. Registering the slot signals left latency
+and results as they were. With the slot signals registered but the runs judged in cycle 18, the
+class failed by 142.5 ps, from the sign inputs ``lane_neg_i`` and ``lane_neg_q`` through the lane
+select of each pilot slot, the run logic and the limit compare to ``start_window``, ``corr`` and
+``declared``. Judging in cycle 19 declares a slip one cycle later than judging in cycle 18. With
+the runs judged in cycle 19 and Qc_now taken from a port, the class failed by 277.3 ps from
+``qc_now`` through the run logic, and by 5.3 ps with the runs formed for all four values of Qc_now
+and picked at the end, because abc does not see the input budget and moved the pick back into the
+logic. The class alone was timed with
 
 .. code-block:: sh
 
@@ -1614,14 +1629,14 @@ units as black boxes. Each check was run as a job of its own, for example
 with the checks that need over 1.5 GB run in the memory slot of the shared machine. Every check
 that ran is clean: no latch, combinational loop, undriven or multiply driven net. The table
 gives the wall-clock time (minutes and seconds) and the largest resident set. The ``sbr_cdc``
-check (``SBR_UNITS=cdc make elab-full BUILDS=metro_p64``) ran on the RTL before the correction
-of its phase counters (``sbr_cdc`` under Units at P = 64) and passed with the undefined counters,
-which the check did not flag before the register check was added. With the register check that
-RTL fails on ``feed_phase[0]`` and ``read_phase[0]`` of ``sbr_cdc``, which have no next state and
-are read as undefined (241 s, 9.30 GB).
-The register check was then run on this revision's RTL for every unit and the top of
-``campus_p64`` (``make elab-full BUILDS=campus_p64``, 323 s, at most 3.75 GB) and of
-``metro_p64`` apart from ``sbr_cdc`` (290 s, at most 6.1 GB), and for the corrected ``sbr_cdc``
+row (``SBR_UNITS=cdc make elab-full BUILDS=metro_p64``) comes from RTL that kept the phase
+counters at P = 64 (``sbr_cdc`` under Units at P = 64), checked without the register check, which
+would not pass the undefined counters. With the register check that RTL fails on
+``feed_phase[0]`` and ``read_phase[0]`` of ``sbr_cdc``, which have no next state and are read as
+undefined (241 s, 9.30 GB).
+With the register check, the documented RTL passes for every unit and the top of ``campus_p64``
+(``make elab-full BUILDS=campus_p64``, 323 s, at most 3.75 GB) and of ``metro_p64`` apart from
+``sbr_cdc`` (290 s, at most 6.1 GB), and for ``sbr_cdc`` with the constant phases
 (``SBR_UNITS=cdc make elab-full BUILDS=metro_p64``, 3:51, 9.22 GB). Both parts pass in every
 check, with the bits that never change all waived.
 With its units as black boxes the campus top (``SBR_UNITS=top bash syn/elab.sh campus_p64``)
@@ -1682,10 +1697,10 @@ Not run
   the unit was timed by pass (``sbr_cdc`` above). The passes and the unit top were therefore synthesized in separate runs,
   and abc may map a class differently in a run of the whole unit.
 - The timing of metro ``sbr_tr`` at P = 64 with the frequency condition of the lock indicator.
-  Its 23 class netlists were written again with the current RTL
+  Its 23 class netlists were written from the documented RTL
   (``SBR_UNITS=tr SBR_JOBS=3 SBR_STEPS=synth``, 13.8 minutes, at most 2.19 GB in one process), but
-  the timing, which took 42 minutes in the earlier run, was not started, so the metro row is the
-  earlier run.
+  the timing, which took 42 minutes on the earlier RTL, was not started, so the metro row comes
+  from the earlier RTL.
 - The timing of ``sbr_tr_ted`` and the top of campus ``sbr_tr`` at P = 64, and the
   register-to-register slack of ``sbr_tr_lag``. Every class has a netlist, and OpenSTA on
   ``sbr_tr_lag`` was stopped after 43 minutes without its timing model (``sbr_tr`` above).
