@@ -637,10 +637,10 @@ at the first STATUS.FOE_DONE) and ``+mon_cd`` (MON_CD.CURRENT at the end).
      - ACQ_STOP at cycle 40,000 and ACQ_START 500 cycles later (demapper compared too)
      - Model only
 
-The cases below of the former unit testbenches were dropped, because the ports of ``sbr_top``
-cannot produce them. The P = 16 runs of ``fe``, ``eq`` and ``fs`` were dropped as well, because
-no P = 16 build of the harness exists. At P = 64 ``top_p64_model`` compares every unit (``make
-test-p64``, outside CI).
+The cases below, which a unit testbench could drive, are not run, because the ports of
+``sbr_top`` cannot produce them. The front end, the equalizer and frame sync are not run at
+P = 16, because no P = 16 build of the harness exists. At P = 64 ``top_p64_model`` compares every
+unit (``make test-p64``, outside CI).
 
 .. list-table::
    :header-rows: 1
@@ -674,9 +674,8 @@ test-p64``, outside CI).
        adaptation in ``top_dgd*``
 
 Every case of ``units.txt`` passed on the ``COVERAGE=1`` harness of ``make test`` at ``P`` = 8,
-all but one in a single run. ``top_fe_iq_dc`` first failed on a fault of the test, because its run ended on
-the frame count before the measuring window, and passed once that was fixed. The stated results
-were as below. The two campus cases of ``campus_short.txt`` have not been run yet.
+all but ``top_fe_iq_dc`` in a single run, with the stated results below. The two campus cases of
+``campus_short.txt`` have not been run.
 
 .. list-table::
    :header-rows: 1
@@ -999,10 +998,10 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
        1,202,896, with the estimates -3,810, 1,290 and 4,860 ps/nm (110, 90 and 40 ps/nm off),
        state CD for 1,061,712 to 1,062,264 symbols and every scan window clean (see Scan window).
        At the operating points DP-QPSK at 2,900 ps/nm chose 2,990 (first frame after 1,201,504
-       symbols) and DP-16QAM at -1,900 ps/nm chose -1,940 (1,202,856 symbols). These runs have the
-       settle time of the scan window, and all 16 runs of ``make target4`` at P = 8 passed with it
-       in 142 s. With the window from the acknowledge the first three runs took 1,137,360 to
-       1,140,096 symbols and chose -3,640, 1,120 and 4,860 ps/nm
+       symbols) and DP-16QAM at -1,900 ps/nm chose -1,940 (1,202,856 symbols). These runs are on
+       RTL with the settle time of the scan window, on which all 16 runs of ``make target4`` at
+       P = 8 passed in 142 s. On RTL with the window from the acknowledge the first three runs took
+       1,137,360 to 1,140,096 symbols and chose -3,640, 1,120 and 4,860 ps/nm
    * - ``top_relock``
      - pass
      - relock in 151,160 symbols from SETTLE
@@ -1117,8 +1116,8 @@ shortens the count. A run with a 2,000-frame outage and a numbering jump of 30,8
 (``+outage_frames=2000 +jump_frames=30800``, seed 33) passed in 432 s of processor time for about
 1.07 million cycles, about 2,500 cycles per second. The full test therefore needs about two hours
 of processor time, so it forms the group of ``make outage`` (with a time limit of 8 hours) and has
-not been run for this release. ``top_commit_outage_jump`` in ``make test`` reaches the same send
-decision in 21 s of processor time.
+not been run on the documented RTL. ``top_commit_outage_jump`` in ``make test`` reaches the same
+send decision in 21 s of processor time.
 
 On the campus build at P = 64 (``OPT_FAST=-O0``, runs of ``target4_campus_p64`` by hand, two at
 a time) every ``top_campus_p64_acq_foe_entry_t45_s<n>`` failed. The first entry to CPR read
@@ -1126,8 +1125,9 @@ a time) every ``top_campus_p64_acq_foe_entry_t45_s<n>`` failed. The first entry 
 and no frame came within 2^18 symbols. At t = 2.333 six runs passed at -9.8, +10.0, +0.3, -47.2,
 -15.3 and -49.4 MHz with the first frame after 144,256 to 159,296 symbols, and ``_s5`` and
 ``_s6`` failed at -148.5 and +929.5 MHz without a frame within 2^18 symbols. The metro lines of
-``target4_p64`` were not run. Group ``target4`` at P = 8 with the new lines gave 39 passes and the
-three failures above in 345 s, and its other lines kept their former figures.
+``target4_p64`` were not run. Group ``target4`` at P = 8, run with 42 lines (those of the table
+without the lines at 24 and 48 codes), gave 39 passes and the three failures above in 345 s, and
+its other lines gave the figures of the table.
 
 A load made while the sequencer is in CD reaches its target in one step whatever STEP_MAX is, so
 the acquisition tests do not depend on it. Run by hand with ``+step_max=100``, DP-QPSK at +5,000
@@ -1224,8 +1224,8 @@ within -0.16 to +0.10 dB of the decision-point SNR in all 40 readings. The least
 the demapper input is 0.986 to 1.016, which moves a reading by up to 0.14 dB against the nominal
 levels. The decision-point SNR lies 0.12 to 0.43 dB below the channel Es/N0 for DP-QPSK at 7.3 to
 16 dB, 0.11 to 0.28 dB for DP-16QAM at 14 dB and 0.48 to 0.63 dB for DP-16QAM at 20 dB. That loss
-is the receiver's own noise. Against the channel Es/N0 with the former 0.2 dB allowance for it,
-``top_monitor_16qam_20`` failed.
+is the receiver's own noise. Checked against the channel Es/N0 with an allowance of 0.2 dB for
+that loss, ``top_monitor_16qam_20`` fails.
 
 Joint phase search under a moving Y phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1293,11 +1293,10 @@ polarizations.
      - 0.090 rad
      - 0.043, 0.043 rad rms
 
-The table was measured before the sign product of the front-end correlation. With it
+The table was measured on RTL without the sign product of the front-end correlation. With it
 ``top_phase_move_16qam`` gives 1.150 dB and ``top_phase_ramp_16qam`` 0.252 dB (``make control``),
-while the ramp gives 0.109 and 0.090 dB with seeds 52 and 53 against 0.186 and 0.142 dB before
-the change, so the penalty of a moving phase varies with the seed by more than the front end
-moves it.
+while the ramp gives 0.109 and 0.090 dB with seeds 52 and 53 against 0.186 and 0.142 dB without
+it, so the penalty of a moving phase varies with the seed by more than the front end moves it.
 
 No run has a slip, by CNT_CPR_FS or by the quadrant of the demapper input, and the sequencer stays
 in TRACK with every frame in sequence. At an offset move both phase reports step by 0.077 to
@@ -1448,7 +1447,7 @@ testbench changed), and the short group then takes about 2 minutes at ``CAMPUS_J
    * - ``top_campus_mod_switch``, ``top_campus_taps_step``
      - The target 3 runs of ``top_mod_switch`` and ``top_taps_step`` on the campus build. The tap
        count steps from 30 down to 0 and back to 31, one commit per step. ``+track_steps=1`` adds
-       five commits of MU_TRACK, because MU_ACQ no longer acts once DD uses the tracking step.
+       five commits of MU_TRACK, because MU_ACQ does not act once DD uses the tracking step.
      - As for metro: no frame missing or repeated, zero slips, no bit error in
        ``top_campus_taps_step``, and the switching error rate within the reference run
    * - ``top_campus_regmap``
@@ -1547,11 +1546,12 @@ Campus results
 Measured at P = 8 with the seeds of ``tests/cases/top.txt`` and the campus lists, one process per test.
 The rows of ``top_campus_model_<unit>``, ``top_campus_regmap``, ``top_campus_dgd``,
 ``top_campus_dgd_2p5``, ``top_campus_cd_p500``, ``top_campus_cd_p1000``, ``top_campus_cd_m1000``
-and ``top_campus_cd_16qam_p1000`` come from the build in which the campus determinant takes its
-power parts from the campus detector. The rows of ``top_campus_registers``, the other dispersion
-tests, ``top_campus_latency``, ``top_campus_mod_switch`` and ``top_campus_taps_step`` come from the
-build before it, with the lagged clock tone and the determinant detector. The other rows are from
-the build before them.
+and ``top_campus_cd_16qam_p1000`` come from RTL in which the campus determinant takes its power
+parts from the campus detector. The rows of ``top_campus_registers``, the other dispersion tests,
+``top_campus_latency``, ``top_campus_mod_switch`` and ``top_campus_taps_step`` come from RTL with
+the lagged clock tone and the determinant detector, whose determinant does not take its power
+parts from the detector. The other rows come from RTL without the lagged clock tone and the
+determinant detector, unless the row or the text below names its RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1693,11 +1693,12 @@ dispersion tests with differential group delay and of ``top_campus_fs_skew_large
 RTL with the campus dispersion start and rebuild (see Campus dispersion start and rebuild below),
 in one run of ``make test-campus`` with ``BASIC_JOBS=2 TOP_JOBS=2 CAMPUS_JOBS=2``, which took
 5.4 minutes. That run gave 118 passed, 0 failed and the two known failures
-``top_campus_awgn_qpsk`` and ``top_campus_awgn_16qam`` with the BER of their rows above. On the
-RTL before the change ``top_campus_cd_dgd_p1000_s29``, ``top_campus_cd_dgd_m1000``,
-``top_campus_cd_dgd_m1000_s32`` and ``top_campus_cd_dgd_m1000_s27_long`` failed after a
-singularity in FS (see Campus acquisition after a singularity below). With the change none of the
-seven listed channels meets a singularity in FS, and three meet one in CMA. The test reads STATUS,
+``top_campus_awgn_qpsk`` and ``top_campus_awgn_16qam`` with the BER of their rows above. On RTL
+without the dispersion start and rebuild ``top_campus_cd_dgd_p1000_s29``,
+``top_campus_cd_dgd_m1000``, ``top_campus_cd_dgd_m1000_s32`` and
+``top_campus_cd_dgd_m1000_s27_long`` failed after a singularity in FS (see Campus acquisition
+after a singularity below). With them none of the seven listed channels meets a singularity in FS,
+and three meet one in CMA. The test reads STATUS,
 SEQ_INFO and CNT_EQA every 256 cycles plus the time of the reads and prints a line at every change
 of the state or of SEQ_INFO.RESTARTS, so a cycle given for a state is that of the first read that
 showed it. The ``_recovery`` runs repeat three channels over 2^21 symbols and 40 frames, and the
@@ -1706,24 +1707,25 @@ is an observation window and no requirement. ``top_fs_skew_large`` of ``units.tx
 of the campus build, because its 4 symbols of skew lie within the campus reach of 7.
 ``top_campus_fs_skew_large`` takes its place.
 
-Before this release three of them failed after timing lock. In the closed loop of the models
-(``dv/model/run_closed_loop.sh``) the failing runs showed two causes. First, CMA can converge both
-outputs to one transmitted polarization at two delays. The zero-lag correlation of the singularity
-detector does not see such a pair, frame sync found the same training on both inputs and requested a
-tap shift, and the shift aligned the two copies into a singularity. Frame sync now requests a shift
-only for the two trainings and asks for a rebuild of the Y filters (skew code -8) when both inputs
-carry the same one. Second, the rebuild applies the dispersion a second time in campus (see the
-adaptation unit), and DD on the rebuilt output did not converge within the FS time-out, so the
-sequencer now adapts blind after a singularity in FS until the error power converges again. The
-RTL runs that still fail are traced in Campus acquisition after a singularity below.
-``dv/model/run_closed_loop.sh sweep 21 44``
-runs the same channel at +-1,000 ps/nm for seeds 21 to 44. With the changes 39 of the 48 runs reach
-TRACK by cycle 32,000 (about 2^18 symbols), against 29 with the model before them. Of the nine that
-miss, two end in FS with a skew of 8 symbols, beyond the campus reach of 7, and seven spend the FS
-time-out or most of it pulling in the rebuilt Y output. In one of these (-1,000 ps/nm, seed 28) the
-error power of the blind phase stayed near 3,000, twice its converged value, yet varied little
-enough for the convergence flag to rise, after which DD did not pull the output in. On the same RTL
-the metro runs passed again, each alone: ``top_dgd`` (one shift, first frame after 154,752 symbols),
+Two rules keep a singularity from ending a campus acquisition with differential group delay. CMA
+can converge both outputs to one transmitted polarization at two delays, and the zero-lag
+correlation of the singularity detector does not see such a pair. Frame sync therefore requests a
+tap shift only when the inputs carry the two trainings, and asks for a rebuild of the Y filters
+(skew code -8) when both inputs carry the same one, because a shift would align the two copies into
+a singularity. The rebuild applies the dispersion a second time in campus (see the adaptation
+unit), so the sequencer adapts blind after a singularity in FS until the error power converges
+again. On RTL without these rules three of the seven runs failed after timing lock, and in the
+closed loop of the models (``dv/model/run_closed_loop.sh``) the failing runs showed both causes: a
+requested shift that aligned two copies of one polarization, and DD on the rebuilt output that did
+not converge within the FS time-out. ``dv/model/run_closed_loop.sh sweep 21 44`` runs the same
+channel at +-1,000 ps/nm for seeds 21 to 44. With the two rules 39 of the 48 runs reach TRACK by
+cycle 32,000 (about 2^18 symbols), against 29 without them. Of the nine that miss, two end in FS
+with a skew of 8 symbols, beyond the campus reach of 7, and seven spend the FS time-out or most of
+it pulling in the rebuilt Y output. In one of these (-1,000 ps/nm, seed 28) the error power of the
+blind phase stayed near 3,000, twice its converged value, yet varied little enough for the
+convergence flag to rise, after which DD did not pull the output in. The RTL runs with the two
+rules that fail are traced in Campus acquisition after a singularity below. On that RTL the metro
+runs passed, each alone: ``top_dgd`` (one shift, first frame after 154,752 symbols),
 ``top_dgd_0p5`` (no shift), ``top_dgd_2p5`` (two shifts), ``top_dgd_3`` (one shift),
 ``top_sing_shared`` (four singularities, all in CMA) and both ``top_model_chain`` runs, as did the
 campus group of ``make test`` (``campus_quick.txt`` and ``campus_short.txt``), the metro runs
@@ -1733,7 +1735,7 @@ campus group of ``make test`` (``campus_quick.txt`` and ``campus_short.txt``), t
 ``eqa_shift_p8``, ``ctl_p8``, ``ctl_campus_p8``, ``ctl_grid_drop_p8``, ``ctl_reset_send_p8`` and
 ``ctl_p64``. ``make lint BUILDS="campus_p8 metro_p8"`` and ``make elab`` were clean on it. The
 rest of ``make test``, coverage, the mutants, the proofs and the P = 64 builds were not run on
-this RTL.
+that RTL.
 
 Target 1 on the campus build is run by ``VARIANT=campus make target1``. The float receiver then
 takes the campus configuration (``rx_float.py --variant campus``), a 31-tap equalizer without
@@ -1823,11 +1825,10 @@ four jobs on a loaded machine.
      - Pass
 
 The campus float receiver is 0.068 dB (DP-QPSK) and 0.076 dB (DP-16QAM) from theory. The
-DP-16QAM result keeps 0.005 dB of margin against the float receiver. On the same release before
-the tap grid and step change the target gave DP-QPSK 0.116 dB and 0.049 dB and DP-16QAM 0.231 dB
-and 0.154 dB, which missed both DP-16QAM limits (the same records, so the float results are
-equal). Before the Gram-Schmidt step change of the front end it gave DP-16QAM 0.258 dB and
-0.182 dB.
+DP-16QAM result keeps 0.005 dB of margin against the float receiver. On RTL with the metro tap grid
+and 16QAM tracking step the same records gave DP-QPSK 0.116 dB and 0.049 dB and DP-16QAM 0.231 dB
+and 0.154 dB, which missed both DP-16QAM limits (the float results are equal). With the earlier
+Gram-Schmidt step of the front end as well, DP-16QAM gave 0.258 dB and 0.182 dB.
 
 On the channel of ``top_campus_awgn_16qam`` (``+test=model_chain +mod=1 +seed=4 +esn0=13.90
 +frames=6``) the first 6 frames on the LLR port equal the closed-loop model, so the loss follows
@@ -1836,11 +1837,12 @@ from the unit documents and not from a departure of the design.
 Campus acquisition after a singularity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This section describes the RTL before the campus dispersion start and rebuild, and the results
-with them follow in the next section. The channel of the campus DGD runs (DP-QPSK at 12 dB, 81.4 ps of differential group delay, a lag
-of 15) was run at -1,000 and +1,000 ps/nm with the channel seeds 21 to 44, 48 runs on the final RTL
-of this release, each as its own process on the campus P = 8 harness, four at a time. The seven
-listed runs kept their lines. Seeds 33 to 40 ran with the same options and four frames. The other
+This section describes RTL with the two rules above but without the campus dispersion start and
+rebuild, and the results with them follow in the next section. The channel of the campus DGD runs
+(DP-QPSK at 12 dB, 81.4 ps of differential group delay, a lag of 15) was run at -1,000 and
++1,000 ps/nm with the channel seeds 21 to 44, 48 runs on that RTL, each as its own process on the
+campus P = 8 harness, four at a time. The seven listed runs gave the results of their lines. Seeds
+33 to 40 ran with the same options and four frames. The other
 runs, and those of seeds 33 to 40 that missed 2^18 symbols, ran over 2^21 symbols and 40 frames,
 for example
 
@@ -1983,13 +1985,13 @@ Campus dispersion start and rebuild
 The campus adaptation unit starts from the matched filter with the inverse dispersion of
 CD_TARGET and rebuilds the Y filters after a singularity through a kernel of twice the inverse
 dispersion over a window of 128 cycles (the adaptation unit, Dispersion start and Rebuild in
-campus). The results in this section come from the RTL with that change. The sections above that
-give a campus singularity in FS as a cause of a late or degraded acquisition describe the RTL
-before it.
+campus). The results in this section come from RTL with them. The sections above that give a
+campus singularity in FS as a cause of a late or degraded acquisition describe RTL without them.
 
-The model computes both tables from their definition in double precision, and a second
-implementation in NumPy gave the same 1,024 start and 1,984 kernel entries before the kernel was
-widened to 31 distances. Three self-checks of ``run_model_tests.sh`` cover the change.
+The model computes both tables from their definition in double precision. A second implementation
+in NumPy gave the same 1,024 start entries and the same 1,984 entries of a kernel over fewer than
+the 31 distances of the documented kernel. Three self-checks of ``run_model_tests.sh`` cover the
+tables and the rebuild window.
 
 .. list-table::
    :header-rows: 1
@@ -2024,20 +2026,20 @@ CD_TARGET, a code -8 request, a shift request, a tap-count commit, HOLD, a CD_TA
 without an initialization and a reset. A divergent period is made to end from 5 cycles before to
 3 cycles after the event by output beats with a wrong tag, and 40,000 cycles mix all of it at
 random. The ports are also checked on their own for the load exactly 129 cycles after each event
-and none before it. On the final RTL the test passes with seeds 1 to 3, each over about 247,000
-cycles and 198,000 compared tap loads, with 192 to 198 events, 158 to 164 rebuilds written,
-18 ended by ``seq_eqa_init``, one rebuild from taps restored in the cycle before, one period not
-judged in the window and 12 requests taken as ``d = 0`` after a window. On the first RTL of the
-change the test found the X taps outside a tap count that became active in the write cycle kept
-in the loaded set, which the bound checker also flagged. The RTL was corrected and the document
-now states that the write applies the count to all four filters. ``eqa_p8`` and
-``eqa_shift_p8`` pass unchanged on the metro build.
+and none before it. On the documented RTL the test passes with seeds 1 to 3, each over about
+247,000 cycles and 198,000 compared tap loads, with 192 to 198 events, 158 to 164 rebuilds
+written, 18 ended by ``seq_eqa_init``, one rebuild from taps restored in the cycle before, one
+period not judged in the window and 12 requests taken as ``d = 0`` after a window. The write of a
+tap count that becomes active in the write cycle applies the count to all four filters, as the
+adaptation document states. On RTL that kept the X taps outside such a count in the loaded set,
+the test and the bound checker both failed. ``eqa_p8`` and ``eqa_shift_p8`` pass on the metro
+build.
 
 In the closed loop of the models (``dv/model/run_closed_loop.sh sweep 21 44``) 47 of the 48
-runs at +-1,000 ps/nm reach TRACK by cycle 32,000, against 40 of 48 with the model before the
-change. The run that misses (-1,000 ps/nm, seed 24) enters TRACK at cycle 32,850 (262,800
-symbols). Its timing loop timed out in TR and restarted from SETTLE at cycle 9,229, and a
-singularity in CMA then cost about 5,900 cycles. The model before the change took the same
+runs at +-1,000 ps/nm reach TRACK by cycle 32,000, against 40 of 48 with the model without the
+dispersion start and rebuild. The run that misses (-1,000 ps/nm, seed 24) enters TRACK at cycle
+32,850 (262,800 symbols). Its timing loop timed out in TR and restarted from SETTLE at cycle
+9,229, and a singularity in CMA then cost about 5,900 cycles. The model without them took the same
 restart and reached TRACK at cycle 26,707. The latest of the other 47 runs enters TRACK at cycle
 29,757. At ``P`` = 64 the closed loop ran the seeds of ``target4_campus_p64`` (309 to 324) at
 +-1,000 ps/nm on the channel of the dispersion test without differential group delay
@@ -2088,7 +2090,7 @@ dv/top/run_top.sh --build-only``, 9 minutes) and group ``target4_campus_p64`` ra
      - 262,144
 
 On the same harness ``top_campus_cd_p1000`` and ``top_campus_cd_m1000``, which stalled in CPR on
-the RTL before the change, gave their first frame after 199,552 and 210,816 symbols with every LLR
+RTL without the dispersion start, gave their first frame after 199,552 and 210,816 symbols with every LLR
 beat (415 and 500) and every unit boundary equal to the closed-loop model. The rest of
 ``make test-p64`` was not run on this RTL.
 
@@ -2247,9 +2249,10 @@ dispersed test signal with its float filter (``cdc_signal.cpp``).
 
 The model objects are compiled at ``-O2`` (``dv/unit/dpi/model.mk``) while the generated C++ of
 the design stays at ``-O0``. The table gives the simulation processor time that Verilator reports
-for one run of ``dv/scripts/run_unit.sh``, with the models of the former testbenches and with the
-reference model. The runs were made on a machine at a load average of 35 to 60 on 8 cores, where
-two runs of the former ``tr_p8`` gave 28.1 s and 26.0 s, so differences of that size are noise.
+for one run of ``dv/scripts/run_unit.sh``, with a model written inside the testbench (former
+testbench) and with the reference model. The runs were made on a machine at a load average of 35
+to 60 on 8 cores, where two runs of ``tr_p8`` with its own model gave 28.1 s and 26.0 s, so
+differences of that size are noise.
 
 .. list-table::
    :header-rows: 1
@@ -2282,12 +2285,13 @@ two runs of the former ``tr_p8`` gave 28.1 s and 26.0 s, so differences of that 
      - 2.3
      - 2.9
 
-``tr_campus_p8`` compares every beat with the class, which the former testbench did not, and
-``cpr_loop_p8`` had no model before. The other tests were timed with the reference model only
+``tr_campus_p8`` compares every beat with the class, which the testbench with its own model did
+not, and ``cpr_loop_p8`` had no model of its own. The other tests were timed with the reference
+model only
 (``cdc_p8`` 12.7 s and ``cdc_p16`` 18.7 s with the model at ``-O0``, ``eqa_p16`` 132.0 s,
 ``cpr_p64`` 40.0 s). The ``ctl`` figures are those with ``CtlUnit``, measured at a load average
 of 36 (``ctl_p8`` 2.9 s, ``ctl_campus_p8`` 2.5 s, ``ctl_p64`` 57.8 s for 2,615,737 compared
-cycles, against 36.8 s for ``ctl_p64`` with the former testbench). The build and run of
+cycles, against 36.8 s for ``ctl_p64`` with its own model). The build and run of
 ``ctl_p64`` peaked at 364 MB.
 
 Timing pull-in sweep
@@ -2322,12 +2326,13 @@ document gives the method and the lock rule. With the frequency condition of the
      - 0
      - passes
 
-Before that condition the sweep failed with three losses of lock at P = 64 and two at P = 8. The
+Without that condition the sweep gave three losses of lock at P = 64 and two at P = 8. The
 10 slow runs at P = 64 miss the acquisition plan and are listed in the README. The design and the
 model agree on the rule in ``tr_p8``, ``tr_p64`` and ``tr_campus_p8``, which compare the lock bit
-in every cycle, and all three pass. ``tr_p16`` and ``tr_campus_p16`` were not run again.
+in every cycle, and all three pass. ``tr_p16`` and ``tr_campus_p16`` were not run with the
+condition.
 
-On the P = 8 metro harness with the new rule (``bash dv/top/run_top.sh --one <name>``), the ten
+On the P = 8 metro harness with the condition (``bash dv/top/run_top.sh --one <name>``), the ten
 unit comparisons of ``top_model`` pass (the folded test prints one line per unit and no line of
 its own, so ``--one`` reports no result for it), and so do ``top_model_chain_qpsk``,
 ``top_model_chain_16qam`` and ``top_dgd_2p5``. Five lines of ``tests/cases/target4.txt`` pass with
@@ -2349,13 +2354,14 @@ these first frames (limit 2^18 symbols):
    * - ``top_relock``
      - relock in 151,160
 
-Every figure equals that of the RTL before the change, so the rule did not move the acquisition
-time in these runs. ``top_acq_m1_cd0`` and ``top_relock`` give the figures recorded for this release,
-and the other three were run again on a harness built from the commit before the change, with the
-same states and cycles of the sequencer.
+Every figure equals that of RTL without the condition, with the same states and cycles of the
+sequencer, so the rule does not move the acquisition time in these runs. ``top_acq_m1_cd0`` and
+``top_relock`` give the figures of the table of Control and reconfiguration tests, and the other
+three were also run on a harness built without the condition.
 On the campus P = 8 harness (``VARIANT=campus``), ``top_campus_cd_p500`` passes with its first
-frame after 149,704 symbols, BER 9.6e-5 and 5 frames equal to the model, also as recorded before.
-The rest of ``make test``, ``make target4`` and ``make test-campus`` was not run with the new rule.
+frame after 149,704 symbols, BER 9.6e-5 and 5 frames equal to the model, the figures of its row
+in Campus results. The rest of ``make test``, ``make target4`` and ``make test-campus`` was not
+run with the condition.
 
 Control unit model
 ~~~~~~~~~~~~~~~~~~
@@ -2501,15 +2507,16 @@ after the start of decision-directed adaptation.
 
 The carrier loops start 2^14 symbols ahead of decision-directed adaptation, while the equalizer
 still adapts by CMA, as the sequencer of the control unit starts carrier phase in its CPR state.
-Without that stage the receiver failed on one DP-16QAM record (``chgen`` with 2^19 symbols, seed 4,
-13.4 dB, BER 0.143 before the decision-directed gain was added). There the coarse estimate was
+Without that stage the receiver fails on one DP-16QAM record (``chgen`` with 2^19 symbols, seed 4,
+13.4 dB, BER 0.143 without the decision-directed gain). There the coarse estimate was
 1.6e-3 rad per symbol off. Decision-directed LMS began on windows whose phase estimates were
 random, the fine loop wandered to 5.6e-3 rad per symbol, and the Y offset, fed with the same
 random coarse winners, walked the long way round from 7 to 0 before the carrier locked after about
 30,000 symbols. The X output stayed at BER 0.27. With the acquisition stage the fine loop settles
 within 2,048 symbols, the offset holds at 0 and the record gives 1.466e-2 without the gain and
-1.456e-2 with it (66 frames). The version before this change gave 1.458e-2 with the gain, with the
-same walk of the offset, so the fault was still there but not reached.
+1.456e-2 with it (66 frames). Without the stage and with the gain the record gives 1.458e-2, with
+the same walk of the offset, so the gain keeps the error rate low on that record without removing
+the fault.
 
 Measured penalties at BER 1e-2 (2^19 symbols per point, two points per curve, seed 1):
 
@@ -2657,32 +2664,33 @@ carrier acquisition ahead of DD and the front end with its fixed Gram-Schmidt st
      - 0.077 dB
      - Pass
 
-The ten points took 35 minutes at two jobs on a loaded machine. Run again after the campus tap
-grid and step change, which leaves metro unchanged, the target gave the same BER at every point
-(30 minutes at three jobs). The float receiver is 0.082 dB
-(DP-QPSK) and 0.093 dB (DP-16QAM) from theory. Its DP-16QAM point at 13.403 dB lies 0.08 dB above
-its other points. Both crossings are interpolated between the 13.903 and 14.153 dB points, so that
-point does not enter them. With the front end before its step change the same run gave DP-QPSK 0.111 dB from theory
-and 0.030 dB from the float receiver, and DP-16QAM 0.199 dB and 0.106 dB, which missed the limit
-against the float receiver. The 16-frame ``top_awgn_16qam`` now measures BER 1.137e-2, 0.200 dB
-(limit 0.2 dB), and passes, and ``top_awgn_qpsk`` measures 0.119 dB. The campus build was not
-measured over 2^20 symbols with the new front end.
+The ten points took 35 minutes at two jobs on a loaded machine. A second run on RTL with the campus
+tap grid and step, which leave metro unchanged, gave the same BER at every point (30 minutes at
+three jobs). The float receiver is 0.082 dB (DP-QPSK) and 0.093 dB (DP-16QAM) from theory. Its
+DP-16QAM point at 13.403 dB lies 0.08 dB above its other points. Both crossings are interpolated
+between the 13.903 and 14.153 dB points, so that point does not enter them. With the earlier
+Gram-Schmidt step of the front end the same run gave DP-QPSK 0.111 dB from theory and 0.030 dB
+from the float receiver, and DP-16QAM 0.199 dB and 0.106 dB, which missed the limit against the
+float receiver. With the fixed step the 16-frame ``top_awgn_16qam`` measures BER 1.137e-2,
+0.200 dB (limit 0.2 dB), and passes, and ``top_awgn_qpsk`` measures 0.119 dB. The campus results
+over 2^20 symbols are given under Campus build.
 
 With the sign product of the front-end correlation (see Carrier phase of each polarization), the
 DP-16QAM half of ``make target1`` (``targets.py target1 --mods 1``, seed 4) gives 0.167 dB from
 theory and 0.073 dB from the float receiver, against 0.170 dB and 0.077 dB from the same run
-before the change. The 16-frame ``top_awgn_16qam`` then measures BER 1.145e-2, 0.211 dB, and is
+without it. The 16-frame ``top_awgn_16qam`` then measures BER 1.145e-2, 0.211 dB, and is
 listed as a known failure, because 16 frames spread by about 0.02 dB rms at this point. The
-DP-QPSK half and the campus build were not run again with the sign product.
+DP-QPSK half and the campus build were not run with the sign product.
 
-Before the joint phase search the same target gave DP-QPSK 0.164 dB and 0.025 dB and DP-16QAM
+Without the joint phase search the same target gave DP-QPSK 0.164 dB and 0.025 dB and DP-16QAM
 0.245 dB and 0.068 dB against a float receiver 0.18 dB from theory on DP-16QAM.
 
 The 16QAM loss was traced stage by stage on the unit-boundary buses of a ``+test=awgn_16qam`` run
 (13.90 dB, seed 4, 16 frames). The SNR of each stage is fitted against the transmitted data
 symbols, and the decision error rate counts symbols on the wrong side of the fixed 16QAM
-thresholds after carrier phase. The first column is the design before the adaptation changes of
-this release (no decision-directed gain correction, spike start, one step size).
+thresholds after carrier phase. Before is RTL without the decision-directed gain correction, with
+the spike start and with one step size, and After is RTL with the adaptation of the adaptation
+unit document.
 
 .. list-table::
    :header-rows: 1
@@ -2784,17 +2792,17 @@ end, dispersion compensator and timing, and 0.045 dB in the equalizer.
 
 The float receiver in this table includes the decision-directed gain (see Equalizer floor). With
 it the DP-16QAM half of ``make target1`` (``targets.py target1 --mods 1``, 31 minutes at three
-jobs) measures the float receiver at 14.051 dB and the unchanged RTL at 14.148 dB at BER 1e-2,
+jobs) measures the float receiver at 14.051 dB and the RTL of the table at 14.148 dB at BER 1e-2,
 which is 0.245 dB from theory and 0.097 dB from the float receiver (limits 0.2 dB and 0.1 dB).
 Target 2 uses the same AWGN records for its float curve, so against it the RTL result of
 14.388 dB stands at 0.337 dB (limit 0.5 dB). That figure is computed, because ``make target2``
-was not run again. The DP-QPSK half of ``make target1`` and the campus curves were not measured
-with this float receiver.
+was not run with this float receiver. The DP-QPSK half of ``make target1`` and the campus curves
+were not measured with this float receiver.
 
 With the joint phase search, ``stages.py run --mods 1`` gives the DP-16QAM shares below on the
-metro and the campus build at ``P`` = 8 (``VARIANT=campus`` for campus), both with the front end
-before its Gram-Schmidt step change. The metro float receiver is the version with carrier
-acquisition ahead of DD, and the campus float receiver the version before it. Three of the five
+metro and the campus build at ``P`` = 8 (``VARIANT=campus`` for campus), both with the earlier
+Gram-Schmidt step of the front end. The metro float receiver has carrier acquisition ahead of DD,
+and the campus float receiver does not. Three of the five
 campus runs ended in a crash of the harness at exit (``munmap_chunk(): invalid pointer``) after
 their stream dumps were complete, so their RTL decisions are the BER of the ``VARIANT=campus make
 target1`` run of the same seed and point, which gave the same BER as the stage run at the two
@@ -2839,11 +2847,12 @@ points where both finished.
      - 0.077 dB
      - 0.258 dB
 
-The joint search cut the carrier-phase share from 0.12 dB to about 0.06 dB in the float receiver
-and to 0.08 dB in the RTL. The RTL timing share is the same on both builds, so it does not come
-from the dispersion compensator, which campus does not have. It was traced to the Gram-Schmidt
-loop of the front end, whose step noise moved the Q gain by 1.4 % rms at ``P`` = 8 (the front-end
-document gives the replay). On the campus build the RTL equalizer output has a mean squared error
+With the joint search the carrier-phase share is about 0.06 dB in the float receiver and 0.08 dB
+in the RTL, against 0.12 dB in the table before, which has no joint search. The RTL timing share
+is the same on both builds, so it does not come from the dispersion compensator, which campus does
+not have. It comes from the Gram-Schmidt loop of the front end with its earlier step, whose step
+noise moved the Q gain by 1.4 % rms at ``P`` = 8 (the front-end document gives the replay). On the
+campus build the RTL equalizer output has a mean squared error
 3.1 to 3.2 % above that of the 31-tap least-squares equalizer of its own input (13.903 dB, every
 512-symbol chunk fitted with its own gain), against 1.3 % for the 15-tap metro equalizer on the record of the same seed.
 The excess grows with the tap count, as the misadjustment of the adaptation does at a fixed step
@@ -2851,16 +2860,16 @@ The excess grows with the tap count, as the misadjustment of the adaptation does
 by the tap count. A static least-squares fit of the same input with taps rounded to the 10-bit
 grid costs 0.012 dB of that share, and to a grid four times finer 0.002 dB.
 
-After the Gram-Schmidt step change, ``stages.py`` on one metro run at 13.903 dB (seed 4, written
+With the fixed Gram-Schmidt step, ``stages.py`` on one metro run at 13.903 dB (seed 4, written
 with the same options as ``stages.py run``) gives RTL point penalties of 0.039 dB after timing,
 0.092 dB after the equalizer, 0.157 dB after carrier phase and 0.166 dB for the decisions,
-against 0.060, 0.112, 0.197 and 0.207 dB before it. The timing stage is now 0.013 dB above the
-float receiver (0.026 dB) instead of 0.034 dB. The other four metro points were not scored
-again.
+against 0.060, 0.112, 0.197 and 0.207 dB with the earlier step. The timing stage is then
+0.013 dB above the float receiver (0.026 dB) instead of 0.034 dB. The other four metro points
+were not scored with the fixed step.
 
-The campus excess was taken apart on the streams of ``+test=link`` runs of the campus build after
-the Gram-Schmidt step change and before the finer tap grid (DP-16QAM, 13.903 dB, seed 4, 128
-frames, ``+dump_streams``), with ``+mu_track`` 10, 11 and 12, which give 16QAM tracking steps of
+The campus excess was taken apart on the streams of ``+test=link`` runs of the campus build with
+the fixed Gram-Schmidt step and the metro tap grid (DP-16QAM, 13.903 dB, seed 4, 128 frames,
+``+dump_streams``), with ``+mu_track`` 10, 11 and 12, which give 16QAM tracking steps of
 8, 9 and 10. Against the least-squares equalizer of the same input samples and window, the
 output error was 3.8 %, 3.3 % and 3.4 % higher over the run. In every run it fell from 6 to 7 %
 in the first eighth of the run (65,536 symbols) to 2.3 to 3.0 % in the last, and the three runs
@@ -2896,10 +2905,10 @@ build therefore takes the finer grid and the tracking step of 9 (the equalizer a
 documents). ``python3 dv/float/eq_replay.py PREFIX`` gives the comparison and the replay on a
 run written with ``+record`` and ``+dump_streams``.
 
-With that change ``VARIANT=campus stages.py run --mods 1`` gives the campus shares below (the
-same records as ``VARIANT=campus make target1``, whose BER every stage run reproduced). All five
-runs ended without the crash at exit, which came from the stream dump being written after its
-file was closed.
+With the finer grid and the step of 9, ``VARIANT=campus stages.py run --mods 1`` gives the campus
+shares below (the same records as ``VARIANT=campus make target1``, whose BER every stage run
+reproduced). None of the five runs crashed at exit. The crash of the earlier runs came from the
+stream dump being written after its file was closed.
 
 .. list-table::
    :header-rows: 1
@@ -2926,8 +2935,9 @@ file was closed.
      - 0.077 dB
      - 0.172 dB
 
-Against the run before the Gram-Schmidt step change, the equalizer share fell from 0.129 dB to
-0.068 dB (tap grid and step) and the timing share from 0.032 dB to 0.014 dB (front end). The RTL
+Against the campus shares of the table with the earlier Gram-Schmidt step, the equalizer share is
+0.068 dB instead of 0.129 dB (tap grid and step) and the timing share 0.014 dB instead of
+0.032 dB (front end). The RTL
 equalizer stays 0.055 dB above the float receiver through misadjustment, tap rounding and the
 acquisition excess that relaxes at the start of each record.
 
@@ -2985,12 +2995,13 @@ best 15-tap least-squares equalizer of the ``tr_*`` stream lost 0.155 dB against
 45 degrees and 0.031 dB at 0 degrees, while the float receiver on the same records lost 0.010
 and 0.019 dB at that stage, and the RTL equalizer output stayed 1.8 % above its own
 least-squares fit in both runs (``eq_replay.py``). The joint phase search and the offset K were
-not the cause. Solved on the ADC lanes of the 45-degree record, the former rule settles at c =
--0.081 on X and +0.078 on Y, and the sign product at 0.000 on both.
+not the cause. Solved on the ADC lanes of the 45-degree record, the earlier correlation settles at
+c = -0.081 on X and +0.078 on Y, and the sign product at 0.000 on both.
 
-Over 256 frames at 14.10 dB with ``+pol_phase_deg=45`` (seed 4) the former correlation gave BER
+Over 256 frames at 14.10 dB with ``+pol_phase_deg=45`` (seed 4) the earlier correlation gave BER
 1.074e-2 (0.307 dB from theory) and the sign product gives 9.785e-3 (``make target1``). The
-two ``target1`` group tests gave 1.074e-2 and 1.084e-2 before and 9.829e-3 and 9.769e-3 after.
+two ``target1`` group tests gave 1.074e-2 and 1.084e-2 with the earlier correlation and 9.829e-3
+and 9.769e-3 with the sign product.
 With the sign product ``make target2`` gives 0.320 dB against the float receiver's AWGN result
 (limit 0.5 dB) on the metro build at P = 8.
 
@@ -3054,12 +3065,12 @@ follows.
   of 4.15 %, because wrong decisions shorten the error), which leaves the output gain 0.4 % low. The gain does not
   enter an SNR fitted with its own gain, and the carrier-phase output sits at 510 to 514 of 512.
 
-The float receiver adapted without the decision-directed gain, so its decisions and its phase
-search saw a constellation about 4 % small. With the gain its DP-16QAM point penalty at 13.9 dB
-falls from 0.183 dB to 0.154 dB (``rx_float.py`` of this release and of the one before, on a
-``chgen`` record of 1.3 million symbols, seed 4), and its penalty at BER 1e-2 on the target 1
-records from 0.177 dB to 0.149 dB. No fault was found in the error, gradient, decision or
-tap-update path of the RTL, so the RTL is unchanged. Its equalizer share comes from
+Without the decision-directed gain the decisions and the phase search of the float receiver see a
+constellation about 4 % small. The gain lowers its DP-16QAM point penalty at 13.9 dB from
+0.183 dB to 0.154 dB (``rx_float.py`` with and without the gain, on a ``chgen`` record of 1.3
+million symbols, seed 4), and its penalty at BER 1e-2 on the target 1 records from 0.177 dB to
+0.149 dB. No fault was found in the error, gradient, decision or tap-update path of the RTL. Its
+equalizer share comes from
 misadjustment, the 10-bit taps and the untraced part above, and the largest share of both
 receivers is carrier phase.
 
@@ -3109,12 +3120,12 @@ The loss was traced to the tracking step with single impairments on ``+test=link
 step of 10, 0.09 dB at 8 and 0.10 dB at 7. The AWGN run itself was 0.289 dB from theory at 10
 and 0.287 dB at 8. With all target 2 impairments the cost over the AWGN run was 0.31 dB at a
 step of 9 and 0.24 dB at 7 and 8. A tracking step of 8 for both modulations made the DP-QPSK
-points of target 1 0.02 to 0.03 dB worse, so 16QAM tracking blocks now use a step two shifts
-below MU_TRACK (8 with the reset value) and QPSK keeps MU_TRACK, as the adaptation document
-gives under Gradient and tap update. The 16QAM runs of target 2 and target 1 take the same
-steps as before that change, and the 13.903 dB point of target 2 run again gave the same 107,431
-errors. The DP-QPSK point at 7.333 dB of target 1 run again gave 1.134e-2, the figure of the
-table above.
+points of target 1 0.02 to 0.03 dB worse, so 16QAM tracking blocks use a step two shifts below
+MU_TRACK (8 with the reset value) and QPSK keeps MU_TRACK, as the adaptation document gives under
+Gradient and tap update. The 16QAM runs of target 2 and target 1 take the same steps with one
+tracking step for both modulations and with the two, and the 13.903 dB point of target 2 repeated
+with the two gave the same 107,431 errors. The DP-QPSK point at 7.333 dB of target 1 repeated
+with them gave 1.134e-2, the figure of the table above.
 
 Impairment results
 ------------------
@@ -3223,7 +3234,8 @@ average of 25 to 38 on eight cores, so a quiet machine is faster.
      - 13 to 27 s each
 
 The coarse estimate at zero offset was between -6.8 and +6.9 MHz in these runs, against 0.28 MHz
-in the former offset unit test at 20 dB with 2^12 symbols.
+in a unit testbench of the offset estimator at 20 dB with 2^12 symbols, whose cases the top-level
+cases of the offset estimator replace.
 
 Full parallelism
 ----------------
@@ -3265,8 +3277,7 @@ every acquisition step that counts beats spans eight times more symbols. Variant
      - See below
 
 The acquisition time is checked separately from the BER because it exceeded its budget at ``P`` = 64
-before this release (see the results below), and a BER test that failed on it would measure
-nothing.
+on earlier RTL (see the results below), and a BER test that failed on it would measure nothing.
 
 Loop test
 ~~~~~~~~~
@@ -3306,7 +3317,7 @@ otherwise, two at a time on a machine with a load average of 25 to 35.
    * - ``top_p64_model_<unit>``
      - pass for fe, cdc, cdg, tr, eq, eqa, foe, cpr and fs
      - Run for 7,000 cycles, which ended before frame lock, so the demapper had no beat to compare.
-       The script now runs 14,000 cycles, which has not been run
+       The 14,000 cycles of the script were not run on this RTL
    * - ``top_p64_model_ppm_p200_<unit>``
      - pass for fe, cdc, cdg, tr, eq, eqa, foe, cpr and fs
      - Run for 10,000 cycles, with no demapper beat as above
@@ -3345,9 +3356,9 @@ otherwise, two at a time on a machine with a load average of 25 to 35.
      - First frame of ``top_campus_p64_ppm_m200`` after 491,776 symbols, with about 5,190 cycles
        in CMA
 
-The metro rows above were run again after the error-power period of the adaptation unit became a
-fixed number of symbols (128 blocks at ``P`` = 64). The model comparisons of that build were not
-run, because the adaptation model does not follow the new period yet. About 2,800 to 3,000 cycles of
+The metro rows above come from RTL in which the error-power period of the adaptation unit is a
+fixed number of symbols (128 blocks at ``P`` = 64). The model comparisons were not run on that
+build, because its adaptation model did not follow that period. About 2,800 to 3,000 cycles of
 every acquisition lie outside CMA, which leaves eight to ten periods for CMA within the budget. In
 ``top_p64_awgn_qpsk`` (seed 3) CMA lasted eleven periods (about 1,430 cycles). A probe of
 ``eqa_sts_err_power`` showed the error power near its final value from the second period on, but it
@@ -3360,13 +3371,13 @@ of Stability and misadjustment in the adaptation unit document, and at ``P`` = 6
 period is about as long as one ring of that loop. Seeds 3 and 7 run with SHADOW.MU_ACQ = 10 and an
 immediate commit instead of ACQ_START showed no such swings and needed eight periods each (first
 frame after 251,072 and 246,144 symbols), which is two periods more than the good seeds need at the
-step of 9. The reset step was therefore left at 9.
+step of 9, so the reset step is 9.
 
-The convergence test of the adaptation unit was then widened to a quarter of the previous period,
-with a limit of 20,480 for QPSK and 12,288 for 16QAM (section Error power and convergence of the
-adaptation unit document). The figures above and the loop figures below were measured before that
-change and before this release's changes of timing recovery and carrier phase. The runs made
-after them are given in the next section.
+The convergence test of the adaptation unit allows a quarter of the previous period, with a limit
+of 20,480 for QPSK and 12,288 for 16QAM (section Error power and convergence of the adaptation
+unit document). The figures above and the loop figures below were measured on RTL with a tighter
+convergence test and without the later timing recovery and carrier-phase features of the
+documented RTL. The runs on later RTL are given in the next sections.
 
 Loop figures of ``top_p64_loops_p200`` (seed 31, DP-QPSK at 12 dB, +200 ppm, +2 GHz, 200 kHz) and
 ``top_p64_loops_m200`` (seed 32, -200 ppm, -2 GHz), each counted from the enable or start pulse of
@@ -3418,14 +3429,15 @@ bits at 12 dB, where theory gives 3.43e-5. Both timing pull-ins lie above the 90
 the unit model runs (10,368 symbols at 7.3 dB) and inside the 2^14-symbol limit. Two runs cannot
 confirm the 2% rate of long pull-ins that the timing unit document gives for ``P`` = 64.
 
-Results with this release's RTL
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Results with the widened convergence test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The metro harness at ``P`` = 64 was built from this release's RTL with ``OPT_FAST=-O0`` in
-22 minutes 46 s. Verilator peaked at 7.6 GB and ran beside up to 5 GB of compilers, so the build
-needs about 12 GB free. The runs below were made with it, three at a time, on a machine with a
-load average of 11 to 40, where an acquisition run of about 4,600 cycles took 120 to 410 s. The
-campus harness at ``P`` = 64 was not rebuilt, so no campus test has run with this RTL.
+The metro harness at ``P`` = 64 was built with ``OPT_FAST=-O0`` in 22 minutes 46 s from RTL with
+the widened convergence test and with a scan fill that follows the judgement of each candidate.
+Verilator peaked at 7.6 GB and ran beside up to 5 GB of compilers, so the build needs about 12 GB
+free. The runs below were made with it, three at a time, on a machine with a load average of 11 to
+40, where an acquisition run of about 4,600 cycles took 120 to 410 s. The campus harness at
+``P`` = 64 was not built from this RTL, so no campus test has run with it.
 
 .. list-table::
    :header-rows: 1
@@ -3564,16 +3576,16 @@ every 16 cycles (1,024 symbols). Over the 52 runs with known dispersion the stat
 SETTLE waits 1,024 cycles at the reset SETTLE of 4, which at ``P`` = 64 is 2^16 symbols, four times
 the 2^14 symbols that the Acquisition budget section of the Sambar-DSP architecture gives front
 end and timing lock together. CMA met the convergence test after five to six periods of 128
-blocks, against eleven periods in ``top_p64_awgn_qpsk`` before the test was widened.
+blocks, against eleven periods in ``top_p64_awgn_qpsk`` with the tighter test.
 
 The scan had not ended after 31,718 cycles in CD. Over the 59 candidates of the reset range that
 is more than 537 cycles each, while a metric window takes 256 cycles (SCAN_STEP.DWELL resets to
 16384 / P). The generator model of that RTL, run with the swap timing of the compensator, gives 561
 cycles per candidate (257 for the window and judgement, 263 for the fill that followed the
-judgement, 41 from request to acknowledge) and 2,137,792 symbols for the scan alone. The generator
-now fills the next candidate while the window is measured, and the model check
+judgement, 41 from request to acknowledge) and 2,137,792 symbols for the scan alone. The documented
+generator fills the next candidate while the window is measured, and the model check
 ``cdg_scan_budget`` gives 304 cycles per candidate and 1,183,808 symbols for the scan (see the
-generator document, Scan). The runs with that change follow in the next section.
+generator document, Scan). The runs with that overlap follow in the next section.
 
 The following were not run with this RTL for lack of machine time: ``top_p64_model_ppm_p200``
 and ``top_p64_model_ppm_m200``, ``top_p64_loops_p200`` and ``top_p64_loops_m200``,
@@ -3584,11 +3596,11 @@ withdrawn.
 Results with the overlapped scan fill
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The metro harness at ``P`` = 64 was built again from the RTL with the overlapped scan fill
-(``VARIANT=metro P=64 bash dv/top/run_top.sh --build-only``), this time with the default
-``OPT_FAST=-O1`` of ``run_top.sh``. Verilator took 13 minutes at 7.6 GB. The first compile was
-stopped by the out-of-memory killer, because Verilator holds its 7.6 GB until the compilers end.
-The second build found the generated model unchanged and only compiled it. Its two fast
+The metro harness at ``P`` = 64 was built from the RTL with the overlapped scan fill
+(``VARIANT=metro P=64 bash dv/top/run_top.sh --build-only``) with the default ``OPT_FAST=-O1`` of
+``run_top.sh``. Verilator took 13 minutes at 7.6 GB. A compile that ran while Verilator still held
+its 7.6 GB was stopped by the out-of-memory killer, so the model was compiled by a second build,
+which found the generated model unchanged. Its two fast
 translation units (about 212 MB of C++ each) took 32 and 47 minutes at ``-O1`` on a machine with a
 load average of 20 to 26, with up to 3.7 GB per compiler. With this build a scan run of about
 22,000 cycles took 140 to 230 s, and a ``+test=link`` run of 256 frames (about 21,000 cycles)
@@ -3740,7 +3752,7 @@ this build.
 
 Seeds 6 to 8 of every point with known dispersion (``target4_p64``), one run at a time with
 ``P=64 bash dv/top/run_top.sh --one <name>``, all passed. Each took 16 to 87 s. SETTLE lasted
-64,512 to 65,984 symbols, as before.
+64,512 to 65,984 symbols, as in the previous section.
 
 .. list-table::
    :header-rows: 1
@@ -3802,17 +3814,17 @@ Seeds 6 to 8 of every point with known dispersion (``target4_p64``), one run at 
      - 262,144
 
 The worst run, DP-QPSK at +2,500 ps/nm with seed 8, keeps 33,984 symbols of margin. Seeds 1 to 5
-were not run again on this build, and neither were the tests of ``make test-p64`` (model, chain,
+were not run on this build, and neither were the tests of ``make test-p64`` (model, chain,
 8-frame, sampling-offset and loop tests). The campus harness at ``P`` = 64 was not built, because
 the metro build alone took over an hour on the shared machine, so ``target4_campus_p64`` and
 ``bash dv/top/run_p64.sh campus`` did not run.
 
-Results with the last RTL of this release
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Results with the timing lock condition and the campus skew rules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The metro harness at ``P`` = 64 was built again from the last RTL of this release, which adds the
-frame-sync and sequencer changes for campus differential group delay, the frequency condition of
-the timing lock bit and the single tap-shift request to the RTL of the previous section. The build
+The metro harness at ``P`` = 64 was built from RTL that adds the frame-sync and sequencer rules for
+campus differential group delay, the frequency condition of the timing lock bit and the single
+tap-shift request to the RTL of the previous section. The build
 (``VARIANT=metro P=64 bash dv/top/run_top.sh --build-only``, default ``OPT_FAST=-O1``) verilated
 and compiled in two steps and took 32 minutes 19 s, with a peak of 7.6 GB in Verilator, at a load
 average of 8 to 11. The tests below ran on it without a rebuild (``HARNESS_STATUS=0``), four at a
@@ -3962,11 +3974,12 @@ metro`` in 154 s. It gave 39 passes and one failure, ``top_p64_loops_p200``, whi
      - timing lock after 297 cycles (19,008 symbols), limit 2^14 symbols
 
 In ``top_p64_loops_p200`` (seed 31, +200 ppm, +2 GHz, 200 kHz) no status flag fell and no slip,
-divergence or restart occurred, TRACK began at 232,448 symbols and 131 frames were held. Run
-again with ``+tr_limit=32768`` to reach the checks after the pull-in, it passed them: worst
-tracked offset 1.212 MHz, MON_TR 201.4 ppm, BER 5.51e-5 and penalty 0.253 dB over 130 frames. On
-the RTL before the timing changes of this release the same run locked in 207 cycles (13,248
-symbols). The pull-in of 19,008 symbols lies among the slow runs of ``make tr-pullin-sweep``
+divergence or restart occurred, TRACK began at 232,448 symbols and 131 frames were held. A second
+run with ``+tr_limit=32768``, to reach the checks after the pull-in, passed them: worst tracked
+offset 1.212 MHz, MON_TR 201.4 ppm, BER 5.51e-5 and penalty 0.253 dB over 130 frames. On the RTL
+of the loop table under Results at full parallelism, with earlier timing recovery, the same run
+locked in 207 cycles (13,248 symbols). The pull-in of 19,008 symbols lies among the slow runs of
+``make tr-pullin-sweep``
 (10 of 1,440 over 2^14 at ``P`` = 64, slowest 26,496).
 
 The campus harness at ``P`` = 64 was built from the same RTL (``VARIANT=campus P=64 bash
@@ -4007,8 +4020,8 @@ seeds 24 and 25). Both stalled in CPR in the same way until their limit of 390,1
 every unit boundary equal to the closed-loop model. The stall therefore follows the reference
 model at ``P`` = 64 and is not a fault of the RTL alone. ``top_campus_cd_p500`` and
 ``top_campus_cd_m500`` pass on this harness, with first frames after 202,112 and 200,960 symbols
-and 517 and 540 LLR beats equal to the model. The 16 runs were listed. With the campus
-dispersion start they pass (see Campus dispersion start and rebuild).
+and 517 and 540 LLR beats equal to the model. With the campus dispersion start the 16 runs pass
+(see Campus dispersion start and rebuild).
 
 The stall was reproduced in the closed loop of the models at ``P`` = 64 without differential group
 delay (``bash dv/model/run_closed_loop.sh 1 1000 24 0 8000 0 64``, where the seventh argument is
@@ -4075,25 +4088,23 @@ locked carrier phase within 17 to 52 cycles and reached TRACK at cycles 8,443 to
 TRACK. An acquisition step shift of 8 instead of 9 brought two of three runs to TRACK (at cycles
 3,533 and 4,590), and a shift of 7 none.
 
-SETTLE, timing and FOE take about 2,200 of the 4,096 cycles of the limit at ``P`` = 64, so a fix
-needs the campus equalizer close to its solution after about 1,700 cycles of CMA, which a parameter
-change does not give. Campus knows the dispersion from CD_TARGET, so the proposed change starts the
-equalizer from the matched filter combined with the inverse dispersion of CD_TARGET instead of the
-matched filter alone. This was tried in the model only (not kept): the 31 start taps of xx and yy
-were the matched-filter taps filtered by exp(j pi lambda^2 D f^2 / c) at 61.44 GS/s, with D the
-dispersion of the channel, truncated to 31 taps (99.9% of the energy, largest magnitude 104) and
-rounded. With that start all 32 runs of seeds 309 to 324 at +-1,000 ps/nm reached TRACK at
-``P`` = 64 by cycle 3,239 (207,296 symbols), and at ``P`` = 8 seed 24 at +1,000 ps/nm and seed 25
-at -1,000 ps/nm reached it at cycles 16,978 and 16,824. The start set would have to be generated in
-the adaptation unit from CD_TARGET, which touches the specification of the adaptation unit and its
-RTL, and was not done. A convergence rule that counts blocks, or a minimum CMA dwell of about 6,000
-blocks, would end the stall as well, but the first frame would come after about 550,000 symbols.
+SETTLE, timing and FOE take about 2,200 of the 4,096 cycles of the limit at ``P`` = 64, so the
+campus equalizer must be close to its solution after about 1,700 cycles of CMA, which a parameter
+change does not give. Campus knows the dispersion from CD_TARGET, so the campus adaptation unit
+starts the equalizer from the matched filter combined with the inverse dispersion of CD_TARGET
+(Campus dispersion start and rebuild). A trial of such a start in the model alone, with the 31
+start taps of xx and yy made of the matched-filter taps filtered by exp(j pi lambda^2 D f^2 / c)
+at 61.44 GS/s, D the dispersion of the channel, truncated to 31 taps (99.9% of the energy,
+largest magnitude 104) and rounded, brought all 32 runs of seeds 309 to 324 at +-1,000 ps/nm to
+TRACK at ``P`` = 64 by cycle 3,239 (207,296 symbols), and at ``P`` = 8 seed 24 at +1,000 ps/nm and
+seed 25 at -1,000 ps/nm to TRACK at cycles 16,978 and 16,824. A convergence rule that counts
+blocks, or a minimum CMA dwell of about 6,000 blocks, would end the stall as well, but the first
+frame would come after about 550,000 symbols.
 Time-outs in cycles cover eight times more symbols at ``P`` = 64 than at ``P`` = 8, which is why
 CPR_TO does not restart a stalled step within the acquisition limit.
 
 The campus part of ``make test-p64`` ran as ``HARNESS_STATUS=0 P64_JOBS=4 bash dv/top/run_p64.sh
-campus`` in 217 s, and all 32 results passed. ``top_campus_p64_acquisition`` now passes and was
-taken off the known failures.
+campus`` in 217 s, and all 32 results passed, ``top_campus_p64_acquisition`` among them.
 
 .. list-table::
    :header-rows: 1
@@ -4127,25 +4138,25 @@ taken off the known failures.
      - pass
      - worst 210,112 symbols of the four runs above (limit 262,144)
 
-Target 1 at ``P`` = 64 was not run again on either build with this RTL.
+Target 1 at ``P`` = 64 was not run on either build with this RTL.
 
-Both P = 64 harnesses were built once more from the final RTL of this release, which adds the
-restructured Y offset update and commit switch of carrier phase, the corrected phase counters of
-the compensator and the single last-interpolant register of campus timing recovery. On the metro
-harness the metro part of ``make test-p64`` gave the same results as above (39 passed, 1 failed,
+Both P = 64 harnesses were also built from RTL that adds the parallel Y offset update and the split
+index subtraction of the commit switch of carrier phase, the constant phase counters of the
+compensator at P = 64 and the single last-interpolant register of campus timing recovery. On the
+metro harness the metro part of ``make test-p64`` gave the same results as above (39 passed, 1 failed,
 ``top_p64_loops_p200`` with the same pull-in of 19,008 symbols), with every unit boundary equal to
 the model, ``top_p64_model_cdc`` among them. Seed 1 of each of the 13 points of ``target4_p64``
 passed with the same worst counts (236,480 symbols with known dispersion, 1,400,384 with the
 scan). On the campus harness the campus part of ``make test-p64`` passed (32 of 32, worst first
 frame 210,112 symbols), and seeds 1 and 2 of ``target4_campus_p64`` at 0 ps/nm passed. The other
-seeds of both groups were not run again on the final RTL.
+seeds of both groups were not run on that RTL.
 
 Cover points
 ------------
 
 ``make coverage-report`` reports each point below as hit or not under the name in the first
 column of ``dv/coverage/cover_points.tsv`` (see Coverage). The states give the results of the unit
-tests and single top-level runs made for this release.
+tests and of single top-level runs.
 
 .. list-table::
    :header-rows: 1
@@ -4198,7 +4209,7 @@ tests and single top-level runs made for this release.
        reaches the same send decision after a 16-frame outage
    * - An immediate commit without a grid changes the settings and restarts acquisition
      - ``c_commit_now`` of the control checker
-     - Hit in ``ctl_p8``, not yet at the top level
+     - Hit in ``ctl_p8``, not at the top level
    * - AXI4-Lite: AW before W, W before AW, both together, response back-pressure
      - ``c_aw_before_w``, ``c_w_before_aw``, ``c_aw_with_w`` and ``c_b_stalled`` of the control
        checker
@@ -4236,7 +4247,8 @@ Continuous integration
 pieces. Lint, elaboration and the proofs are single-threaded tools and start first, in the
 background. The tests follow in the foreground with coverage of the unit tests on, then the
 coverage report and the mutants. Each piece writes ``build/ci_<piece>.log``. The run prints every log, then one line with
-the exit status and wall time of each piece, and closes with the test tally.
+the exit status and wall time of each piece, and closes with the test tally. CI keeps every check
+of the serial arrangement described under CI time.
 
 .. list-table::
    :header-rows: 1
@@ -4300,18 +4312,19 @@ the whole ``metro_p8`` build reports it on ``sync_q`` (``rtl/common/sbr_rst_sync
 ``dp_rst_n_q`` (``rtl/ctl/sbr_ctl_regs.v``), and the split lint reports neither, while the other six
 warnings of ``metro_p8`` and the other 15 of ``campus_p8`` come out the same both ways.
 
-Every check of the former run is kept. The long runs remain outside CI under their own targets
-because each takes 10 to 20 minutes or more: ``make test-campus``, ``make target1`` to
+The long runs stay outside CI under their own targets because each takes 10 to 20 minutes or
+more: ``make test-campus``, ``make target1`` to
 ``make target4``, ``make elab-full`` (flattening the P = 64 builds takes over 12 GB) and
 ``make mutant-proofs``.
 
 CI time
 ~~~~~~~
 
-The former run took 25 minutes on the CI machine. Its pieces ran one after the other except lint
-and elaboration: the unit tests with four compile jobs each, then the harness build, the
-top-level tests, the ``control`` group and the ``target3`` group in turn (each group first
-re-running the harness build step), and then the mutants. The pieces below were measured on the
+A serial arrangement of the same checks took 25 minutes on the CI machine. Its pieces ran one after
+the other except lint and elaboration: the unit tests with four compile jobs each, then the
+harness build, the top-level tests, the ``control`` group and the ``target3`` group in turn (each
+group first running the harness build step again), and then the mutants. The pieces below were
+measured on the
 development machine beside other work at a load average of 25 to 30 on 8 cores, where wall time
 is four to five times the processor time, so the processor time is the figure to plan with.
 
@@ -4339,26 +4352,30 @@ is four to five times the processor time, so the processor time is the figure to
 
 The 13 unit tests measured use 1,791 s of processor time (``eqa_p8`` 387 s and ``eqa_p16`` 499 s,
 of which 131 s and 225 s are simulation at ``-O0``), so the 24 unit tests and the harness build are
-most of the test piece. In the former run the harness build and the three groups of top-level
-tests waited for the unit tests and for each other. Now the harness build overlaps the unit tests
-and the groups overlap each other, and the compiler cache removes most of the repeated C++
-compilation from the unit tests and the mutants. The unit tests now also run beside the top-level
-tests instead of before them.
+most of the test piece. In the serial arrangement the harness build and the three groups of
+top-level tests waited for the unit tests and for each other. In ``.ci/run`` the harness build
+overlaps the unit tests, the groups overlap each other and the unit tests run beside the top-level
+tests, and the compiler cache removes most of the repeated C++ compilation from the unit tests and
+the mutants.
 
-Two whole runs of ``.ci/run`` on a clean clone were made on the development machine. The first,
-with an empty compiler cache and a layout run and other simulations beside it, took 2,158 s. In it
-the Verilator lint of the metro P = 64 build and the instrumented build of ``cdc_p16`` were killed
-for lack of memory, which is why the P = 64 lint builds now run one after the other, elaboration
-waits for the metro P = 64 lint, and coverage comes from the P = 8 unit tests. The second, on the
-final commit with the cache of the first, took 979 s: lint 805 s, test 650 s, elaboration 174 s,
-proofs 55 s, coverage report 8 s and mutants 191 s, with lint, elaboration and the proofs beside
-the rest.
+The P = 64 lint builds run one after the other, elaboration waits for the metro P = 64 lint, and
+coverage comes from the P = 8 unit tests, to stay within the memory of the machine. In a whole
+run of ``.ci/run`` on a
+clean clone on the development machine, with an empty compiler cache and a layout run and other
+simulations beside it, the Verilator lint of the metro P = 64 build and the instrumented build of
+``cdc_p16`` were killed for lack of memory, and the run took 2,158 s. A second whole run on a
+clean clone of the arrangement with these three measures, with the cache of the first, took 979 s:
+lint 805 s, test 650 s, elaboration 174 s, proofs 55 s, coverage report 8 s and mutants 191 s,
+with lint, elaboration and the proofs beside the rest.
 
-Lint followed by elaboration was the longest chain of that run. Elaboration now checks its two
-builds side by side and starts after the metro P = 64 lint instead of after all lint, and the
-mutants reuse the objects of the instrumented unit tests. These changes were measured piece by
-piece on the development machine at a load average of 8 to 25 on 8 cores, each before and after
-in the same way and close together in time, and not as a whole CI run. Times are wall times, with
+Lint followed by elaboration was the longest chain of that run, in which elaboration started after
+all lint and checked its two builds one after the other, and the mutants did not reuse the objects
+of the instrumented unit tests. The arrangement of ``.ci/run``, with elaboration side by side after
+the metro P = 64 lint and the mutants on the objects of the instrumented unit tests, was measured
+piece by piece on the development machine at a load average of 8 to 25 on 8 cores, each piece in
+both arrangements in the same way and close together in time, and not as a whole CI run. In the
+table, before is the arrangement of the 979-s run and after that of ``.ci/run``. Times are wall
+times, with
 the user processor time in parentheses where it was taken. The mutant figures start from an empty
 compiler cache and one instrumented build of the unit test, as the test piece leaves it.
 
@@ -4393,18 +4410,19 @@ and ``m04`` and ``m08`` surviving as proved equivalent). Alone, the campus P = 6
 (161 s of processor time) and 1.75 GB, and elaboration peaked at 3.1 GB for ``metro_p8`` and
 2.4 GB for ``campus_p8``, so the part that runs side by side stays below the 7.5 GB of the metro
 P = 64 lint. Near a load average of 20 every core is already busy, so running side by side gains
-little there. The metro P = 64 lint itself was not timed again, because its one run was killed at
-7.5 GB for lack of memory on the shared machine.
+little there. The metro P = 64 lint itself was not timed in this arrangement, because its one run
+was killed at 7.5 GB for lack of memory on the shared machine.
 
-A whole run of ``.ci/run`` on a clean clone of the release, with the compiler cache of earlier
-runs and with a P = 64 harness run and a synthesis beside it, took 1,673 s: lint 1,332 s, test
-1,066 s, elaboration 253 s, proofs 60 s, coverage report 14 s and mutants 593 s. The lint chain
-was again the longest, and the mutants took longer than the 191 s of the earlier run. That run had
+A whole run of ``.ci/run`` on a clean clone of the documented RTL, with the compiler cache of
+earlier runs and with a P = 64 harness run and a synthesis beside it, took 1,673 s: lint 1,332 s,
+test 1,066 s, elaboration 253 s, proofs 60 s, coverage report 14 s and mutants 593 s. The lint
+chain was the longest, and the mutants took longer than the 191 s of the 979-s run. That run had
 no other work beside it, so the two are not compared here.
 
-The move of six units to the top level changed the test and mutant pieces, and these were measured
-piece by piece on the shared machine at a load average of 35 to 68 on 8 cores, not as a whole CI
-run. Ten unit tests left the test piece, and the 42 cases of ``units.txt`` joined it. Run six at
+With six units tested at the top level, the test piece holds the 42 cases of ``units.txt`` in
+place of ten unit tests, and the mutants of those units run at the top level. These pieces were
+measured piece by piece on the shared machine at a load average of 35 to 68 on 8 cores, not as a
+whole CI run. Run six at
 a time on the ``COVERAGE=1`` harness, the cases took 27 minutes in all and 6,896 s of summed wall
 time (6 s for ``top_fe_impulse_a`` to 776 s for ``top_fs_disable``), at a load where wall time is
 several times the processor time. The harness build itself costs nothing extra, because CI builds
@@ -4430,8 +4448,8 @@ coverage-report``. ``COVERAGE=1`` instruments the P = 8 unit tests with ``--cove
 over 6 GB to compile), so the tests run once for both results. It also instruments the metro
 top-level harness, but only in the folders listed in ``dv/coverage/top_units.txt``: the front end,
 the offset estimator, the coefficient generator, the demapper, the equalizer and frame sync, which
-have no testbench of their own, and the shared primitives of ``rtl/common``, which the removed
-testbenches of those units used to reach. ``run_top.sh`` switches coverage off for every other folder of
+have no testbench of their own, and the shared primitives of ``rtl/common``, which those units
+use. ``run_top.sh`` switches coverage off for every other folder of
 ``rtl/`` with a Verilator configuration file that it writes into the build folder. With
 ``COVERAGE_TOP=1`` the whole harness is instrumented. CI sets ``COVERAGE=1`` only, so the figures
 of CI come from the unit tests for the units that have them and from every metro top-level test
@@ -4456,9 +4474,9 @@ and ``fs_bits_of`` of frame sync, ``clog2`` of the offset estimator, and the twi
 and age functions of the dispersion compensator). Nothing else is excluded.
 
 The figures of ``cdc``, ``cpr``, ``eqa`` and ``tr`` below come from the unit tests at
-P = 8 of the former release, run two at a time with ``COVERAGE_DIR`` set, and were not measured
-again. The ``ctl`` figure comes from ``ctl_p8`` and ``ctl_campus_p8`` of this release, compared with
-``CtlUnit``, run one after the other with ``COVERAGE_DIR`` set and read with
+P = 8 on the RTL of an earlier release, run two at a time with ``COVERAGE_DIR`` set, and were not
+measured on the documented RTL. The ``ctl`` figure comes from ``ctl_p8`` and ``ctl_campus_p8``
+compared with ``CtlUnit``, run one after the other with ``COVERAGE_DIR`` set and read with
 ``dv/coverage/report.py``. The ``common`` figure comes from two cases of ``units.txt`` (``top_fe_iq_dc`` and
 ``top_cdg_scan_short``) on a harness with ``rtl/common`` instrumented as well. The figures of ``cdg``, ``dmap``, ``eq``, ``fe``, ``foe`` and ``fs`` come from the 42
 cases of ``tests/cases/units.txt`` alone, run on the ``COVERAGE=1`` harness, and the other
@@ -4518,18 +4536,17 @@ the six units instrumented, the harness built in 1,461 s from an empty compiler 
 1,428 s for the plain harness started at the same moment beside it (``bash dv/top/run_top.sh
 --build-only`` with and without ``COVERAGE_DIR``, two compile jobs each, on the shared machine at
 a load average of 40 to 45). A rebuild after a change of the test C++ took 292 s with the cache
-filled, of which 268 s were Verilator (96 s of processor time). ``rtl/common`` was added to the
-instrumented folders after these builds, and the build with it (5,206 s at a load average of 40
-to 68 with memory short, the two large translation units compiled again) was not timed under
-comparable conditions. How much the counters of the six
-units slow the runs was not measured, because the plain build of that comparison was later lost
-to the memory pressure of the machine.
+filled, of which 268 s were Verilator (96 s of processor time). These builds did not instrument
+``rtl/common``, and the build that does (5,206 s at a load average of 40 to 68 with memory short,
+the two large translation units compiled again) was not timed under comparable conditions. How
+much the counters of the six units slow the runs was not measured, because the plain build of that
+comparison was lost to the memory pressure of the machine.
 
 The cover points of the test plan are listed in ``dv/coverage/cover_points.tsv`` and reported as
 ``cover_<name>``. A point of source ``point`` is a ``cover property`` of a bound checker, counted in
 the coverage database. A point of source ``log`` is one or more regular expressions (joined by
 `` & ``) that must each match the given number of lines in the named test logs. A point of source
-``none`` is measured by no test yet and fails. A figure under the goal or a cover point not hit is a
+``none`` is measured by no test and fails. A figure under the goal or a cover point not hit is a
 failure, and the report tallies failures against ``dv/tests/known_failures.txt`` as ``make test``
 does.
 
@@ -4623,16 +4640,16 @@ of its unit, so it is checked in every simulation that contains the unit.
        carry zeros in b2 and b3, and an unused slot is all zeros.
 
 Every proof is unbounded. On the development machine ``tr_eb`` took 55 s of processor time
-and the two control proofs about one second each. In the last ``make formal`` run on the shared
-machine every task passed, ``tr_eb`` in 88 s, ``tr_interp`` in 11 s, ``cdc_bank`` in 7 s and each
+and the two control proofs about one second each. In a ``make formal`` run on the shared machine
+every task passed, ``tr_eb`` in 88 s, ``tr_interp`` in 11 s, ``cdc_bank`` in 7 s and each
 ``dmap_lane`` task in 6 to 12 s of wall-clock time. Under heavier load the same tasks took up to
-81 s each. The concurrent forms are ``a_held_bound``,
-``a_symbol_order`` and ``a_symbol_progress`` beside the existing count checks of the timing
-checker, which follows one symbol in about 64 blocks chosen at random, and ``a_open_bound``,
-``a_b_matched``, ``a_r_matched``, ``a_b_prompt``, ``a_r_prompt``, ``a_applied_once`` and
-``a_pending_tracks`` of the control checker.
+81 s each. The concurrent forms of ``tr_eb``, ``ctl_axil`` and ``ctl_commit`` are
+``a_held_bound``, ``a_symbol_order`` and ``a_symbol_progress`` beside the count checks of the
+timing checker, which follows one symbol in about 64 blocks chosen at random, and
+``a_open_bound``, ``a_b_matched``, ``a_r_matched``, ``a_b_prompt``, ``a_r_prompt``,
+``a_applied_once`` and ``a_pending_tracks`` of the control checker.
 
-The concurrent forms of the three later proofs are ``a_symbol_interval``, ``a_symbol_position``
+The concurrent forms of ``tr_interp``, ``cdc_bank`` and ``dmap_lane`` are ``a_symbol_interval``, ``a_symbol_position``
 and ``a_lane_mask`` of the timing checker, ``a_tag_steady``, ``a_read_one_bank``,
 ``a_write_idle``, ``a_swap_toggles``, ``a_swap_at_boundary``, ``a_ack_timing`` and ``a_out_bank``
 of the compensator checker, and ``a_llr_sign`` of the demapper checker, which checks every lane
@@ -4642,13 +4659,14 @@ of every beat with the gains of the run. The timing checker runs in ``tr_p64``, 
 The SLVERR answer to a second commit in the register file is not proved. It is checked in
 simulation by ``a_one_commit`` and the cover point ``commit_refused``.
 
-Results of this revision at P = 64 and for the campus targets
--------------------------------------------------------------
+Results at P = 64 and for the campus targets
+--------------------------------------------
 
-The harnesses at ``P`` = 64 were built from this revision, which adds the sequencer time unit of
-2,048 symbols and the low-SNR condition, the settle time of the scan window, the campus dispersion
-start and rebuild and the split front-end lane to the RTL of the sections above. The runs below
-used those builds without a rebuild, two to four at a time beside other simulations and a CI run.
+The harnesses at ``P`` = 64 were built from the documented RTL, which adds the sequencer time unit
+of 2,048 symbols and the low-SNR condition, the settle time of the scan window, the campus
+dispersion start and rebuild and the split front-end lane to the RTL of the sections above. The
+runs below used those builds without a rebuild, two to four at a time beside other simulations
+and a CI run.
 
 .. list-table::
    :header-rows: 1
@@ -4690,9 +4708,9 @@ used those builds without a rebuild, two to four at a time beside other simulati
      - 0.592 dB, against 0.5 dB (listed)
      - ``VARIANT=campus P=64 python3 dv/float/targets.py target2 --no-build``
 
-At ``P`` = 64 the reset SETTLE now takes 8,192 symbols instead of 65,536, which accounts for most of
-the 57,000 symbols by which the campus acquisitions are faster than on the branch runs of the
-section Campus dispersion start and rebuild.
+At ``P`` = 64 the reset SETTLE takes 8,192 symbols with the sequencer time unit, against 65,536
+without it, which accounts for most of the 57,000 symbols by which the campus acquisitions are
+faster than in the runs of the section Campus dispersion start and rebuild.
 
 Acquisition over the input level
 --------------------------------
@@ -4739,15 +4757,18 @@ centred rebuild alone left 29 of 128 runs from 40 to 48 codes failing, and one m
 from 40 codes alone left 7 of 96 runs from 42 to 48 codes failing, all at 48 codes.
 
 The lines ``top_acq_level24_*`` and ``top_acq_level48_*`` of group ``target4`` run the same
-channels on the RTL, three seeds per modulation at each end of the range. Before the change all
-six runs at 48 codes failed (no LLR frame within 2^18 symbols) and the six at 24 codes passed.
-With it all twelve pass, the worst at 184,280 symbols (DP-QPSK at 48 codes). ``top_eqa_level48``
+channels on the RTL, three seeds per modulation at each end of the range. On RTL without the level
+shift and the centred rebuild all six runs at 48 codes failed (no LLR frame within 2^18 symbols)
+and the six at 24 codes passed. With them all twelve pass, the worst at 184,280 symbols (DP-QPSK
+at 48 codes). ``top_eqa_level48``
 of ``tests/cases/units.txt`` compares the adaptation unit with its model at 48 codes, above the
 first threshold of the level shift.
 
-Not yet done
-------------
+Not done
+--------
 
-The following are missing: the model of the control unit; a blind scan compared with the closed-loop model (the scan runs compare the generator alone);
-differential group delay in target 2; and at ``P`` = 64 the control, reconfiguration, target and
-impairment tests other than the sampling offset, including the 65-symbol cycle at a bank swap. The top-level run takes longer than its budget of four minutes at ``P`` = 8 (see Run time).
+No test compares a blind scan with the closed-loop model (the scan runs compare the generator
+alone), and target 2 has no differential group delay. At ``P`` = 64 the groups ``control``,
+``target3`` and ``sweep``, target 2 on the metro build and the impairment tests other than the
+sampling offset have not been run, so the 65-symbol cycle at a bank swap is not covered there. The
+top-level run takes longer than its budget of four minutes at ``P`` = 8 (see Run time).
