@@ -454,9 +454,9 @@ input history and the output buffer are multiplexers over ``T`` word positions.
      - 64
      - 256
 
-The radix-2^3 split keeps the latency of the radix-2 version because every stage still takes five
-cycles. The two delay registers that pad each exact stage to that latency are the main area left to
-save in this unit, but removing them changes ``LAT``.
+Every stage of the radix-2^3 split takes five cycles, as in a radix-2 form of the transform, so
+``LAT`` is that of the radix-2 form. The two delay registers that pad each exact stage to that
+latency are the main area left to save in this unit, but removing them changes ``LAT``.
 
 Bound checker
 -------------

@@ -365,10 +365,11 @@ that opened in the cycle after the acknowledge. With that earlier window the sca
 -3,700 ps/nm) reached their first frame within 1,400,384 symbols, so with the settle time they are
 expected within 1,661,184 symbols, 435,968 below 2^21. This figure is derived, not measured.
 
-The P = 64 runs, made before the settle time, chose -3,640, 1,290 and 4,860 ps/nm for the channels
-at -3,700, 1,200 and 4,900 ps/nm, the second nearest candidate at 1,200 ps/nm, while the first third
-of each window at P = 64 still measured the previous candidate. They have not been repeated with the
-settle time. The model check ``scan_closed_loop_p64`` of ``make test`` scans eight candidates 170
+The P = 64 runs without the settle time chose -3,640, 1,290 and 4,860 ps/nm for the channels at
+-3,700, 1,200 and 4,900 ps/nm, the second nearest candidate at 1,200 ps/nm, while the first third
+of each window at P = 64 still measured the previous candidate. The runs with the settle time are
+given in the verification document (Results with the settle time of the scan window). The model
+check ``scan_closed_loop_p64`` of ``make test`` scans eight candidates 170
 ps/nm apart around -3,700, 1,200 and 4,900 ps/nm at P = 64 on a noiseless channel. With the settle
 time it chooses the nearest candidate each time (-3,720, 1,180 and 4,880 ps/nm), and each of the 256
 tone updates counted in the eight windows of a run reads only words of its candidate's bank.

@@ -404,7 +404,7 @@ is about 52,000 samples (26,000 symbols) at every ``P``, which is 3,300 cycles a
 with ``E|I|`` in stage-5 units, and at a typical input level of 32 codes rms (``E|I|`` near 400)
 a time constant of about 42,000 samples. The gain per cycle is ``2P`` times that per sample. Near
 full scale the gain loop needs a gain per cycle no larger than that of ``s`` = 1 at ``P`` = 64,
-which is the smallest stable setting of the former per-cycle scaling.
+which is the smallest stable setting of a gain per cycle that does not depend on ``P``.
 
 The step is the same per sample at every ``P`` because the sums of a block are noisy. With a gain
 per cycle that did not depend on ``P`` (``K = 16 - log2(2P)``) and ``s`` = 2, an integer replay of

@@ -321,9 +321,9 @@ timing recovery and the equalizer.
      - -18.93 MHz
 
 The 16QAM error is dominated by the self-noise of the fourth power and is left to fine tracking.
-The former unit testbench also ran a noiseless input (0.36 MHz at +2.5 GHz over 2^10 symbols, limit
-0.5 MHz), which the top level cannot reproduce because timing recovery and the equalizer leave
-residual noise ahead of the unit.
+A unit testbench of the estimator, whose cases the top-level cases replace, also ran a noiseless
+input (0.36 MHz at +2.5 GHz over 2^10 symbols, limit 0.5 MHz), which the top level cannot
+reproduce because timing recovery and the equalizer leave residual noise ahead of the unit.
 
 The test ``cpr_loop_p8`` closes the loop with the carrier phase unit: DP-QPSK at about 20 dB
 Es/N0 with 200 kHz combined linewidth, coarse estimate over 2^12 symbols, then fine tracking at a

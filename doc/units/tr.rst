@@ -411,9 +411,9 @@ states of polarization each (16 runs per P), the same model locks after
 12,104 to 24,392 symbols at P = 8 with a jitter of 0.008 to 0.011 symbol rms,
 and after 16,192 to 63,936 symbols at P = 64 with 0.012 to 0.017. At P = 64 the
 lock bit fell once after its first rise in 3 of the 16 runs, in determinant
-mode, before the loop settled. These runs were made before X was limited to half a turn
-and before the lock rule of P = 64 (see Loop filter and Lock indicator), and
-they have not been repeated.
+mode, before the loop settled. These runs were made on a model without the half-turn limit of X
+and without the lock rule of P = 64 (see Loop filter and Lock indicator), and they have not been
+repeated with them.
 
 The mode and the errors travel separately. The loop CORDIC takes, in every
 cycle, the sum tone when the mode bit is 0 and the determinant when it is 1,
@@ -449,12 +449,13 @@ error and a noise burst cannot move the timing by a whole symbol.
 
 X is limited to half a turn because the integrator ramps in proportion to X
 and the loop only sees the result one loop delay later. With a limit of one
-turn, a single noisy error near half a turn followed by a small one added a
-whole turn to X. At P = 64 the integrator then ran 60 to 70 ppm past the offset
-within the loop delay, the loop slipped a symbol, and the lock bit rose as the
-phase passed zero and fell again while the integrator came back. Such an
-outlier now moves X to the limit for a loop block or two at most. The lock indicator is
-updated in the same step (see Lock indicator).
+turn, a single noisy error near half a turn followed by a small one adds a
+whole turn to X. With that limit at P = 64 the integrator ran 60 to 70 ppm
+past the offset within the loop delay, the loop slipped a symbol, and the lock
+bit rose as the phase passed zero and fell again while the integrator came
+back. With the limit of half a turn such an outlier moves X to the limit for
+a loop block or two at most. The lock indicator is updated in the same step
+(see Lock indicator).
 
 The second step, one cycle later, is the proportional-integral update with
 the gain shifts kp_s and ki_s chosen in the cycle of the first step:
@@ -542,7 +543,7 @@ run that loses lock or does not lock within 2^15 symbols. ``TR_PULLIN_P`` select
      - 0
 
 The sweep passes at both P. No run loses lock after the rise, which the frequency condition of the
-lock indicator holds back until the loop has settled (see Lock indicator). Before that condition
+lock indicator holds back until the loop has settled (see Lock indicator). Without that condition
 the same sweep gave medians of 3,960 and 9,152 symbols, slowest runs of 10,936 and 19,456, and 6
 runs over 2^14 at P = 64, with two losses of lock at P = 8 and three at P = 64. The slow runs
 start a quarter, half or 3/4 symbol off at +-200 ppm, where the tone sits near the unstable point
@@ -557,10 +558,10 @@ off, slipped again while unlocked and locked after 32,256 symbols. Faster pull-i
 shorter loop delay or a loop that compensates for it. With the frequency condition in place, a rise
 after the first small A at P = 64 instead of the fourth gave a median of 9,024 and still 10 runs
 over 2^14, and ki_s = ctl_tr_ki + 1 until lock at P = 64 (the integral gain halved during pull-in)
-gave a median of 13,312 and 150 runs over 2^14. Neither was kept. A predictor that subtracts the phase steps of the last 16 loop blocks from the
-error was tried in an earlier copy of the timing model with the acquisition gains at P = 64 and
-did not lower the number of slow runs, because the integrator then overshoots by about 50% after
-a start off by a quarter symbol or more.
+gave a median of 13,312 and 150 runs over 2^14, so neither is used. A predictor that subtracts
+the phase steps of the last 16 loop blocks from the error, tried in a copy of the timing model
+with the acquisition gains at P = 64, did not lower the number of slow runs, because the
+integrator then overshoots by about 50% after a start off by a quarter symbol or more.
 
 kp = 2 (ki = 9) pulls in faster at P = 8 but drops lock at P = 64, where the
 loop delay is 17 loop blocks, and raises the jitter at 7.3 dB. ki = 10 and
@@ -745,7 +746,7 @@ block in another order than the testbench, one run (0 ppm, start 3/4) rose with 
 with the threshold of 196,608. Noise alone, whose A averages 262,144, still clears the lock bit
 within about 30 loop blocks. A rise after eight errors in a row instead delayed a run of
 ``make test-tr-p64-long`` (-200 ppm, start 1/4, seed index 2) from 14,720 to 16,896 symbols, past
-2^14, and was not kept.
+2^14, so the rule takes four errors.
 
 Loop timing
 -----------
@@ -927,8 +928,10 @@ phase. Determinant mode is exercised at the top level, where
 ``top_campus_cd_dgd_p1000`` and their variants with other seeds (``make test-campus``) add
 2.5 symbols of DGD with a random state of polarization to DP-QPSK at 12 dB and +-1,000 ps/nm
 (L = 15), and require the closed-loop model to have steered timing by the determinant. Timing
-locked on the determinant in all seven runs (seeds 28 to 32). Four of them acquired with every
-LLR beat equal to the model, and three stopped in frame sync after CMA.
+locked on the determinant in all seven runs (seeds 28 to 32). On RTL without the skew rules of
+frame sync and the sequencer for campus, four of them acquired with every LLR beat equal to the
+model and three stopped in frame sync after CMA. With those rules and the campus dispersion start
+and rebuild all seven acquire (see the verification document, Campus results).
 
 The bound checker ``sbr_tr_chk`` asserts that every block holds P - 1 to
 P + 1 symbols, that every NCO symbol reaches the elastic buffer, that the fill
@@ -942,8 +945,8 @@ filter uses ``ctl_tr_kp`` and ``ctl_tr_ki`` unchanged while the lock bit is set.
 The rows of ``tr_p8`` and ``tr_p64`` are from runs with the frequency condition of the lock
 indicator (``bash dv/scripts/run_unit.sh tr_p8``, ``tr_p64``). It delayed the rise at 7.3 dB and
 +200 ppm at P = 8 (from 3,256 to 5,560 symbols) and at -200 ppm at P = 64 (from 9,536 to 11,328),
-and the first phase at P = 64 (from 7,296 to 8,448). The row of ``tr_p16`` is from before the
-change and has not been repeated.
+and the first phase at P = 64 (from 7,296 to 8,448). The row of ``tr_p16`` is from RTL without
+the condition and has not been repeated with it.
 
 .. list-table::
    :header-rows: 1
@@ -982,8 +985,8 @@ its build to about three minutes. Its 0 ppm phase uses kp = 2, which is close
 to the stability limit at P = 64.
 
 ``make test-tr-p64-long`` passes with the frequency condition of the lock indicator. Its 108
-resets lock after a median of 9,344 symbols (slowest 16,128, against 9,280 and 16,000 before the
-change), none over 2^14 symbols and none with a loss of lock, the same as seed indices 0 to 8 of
+resets lock after a median of 9,344 symbols (slowest 16,128, against 9,280 and 16,000 without the
+condition), none over 2^14 symbols and none with a loss of lock, the same as seed indices 0 to 8 of
 ``make tr-pullin-sweep``. The slowest run is 256 symbols inside the limit, so the acquisition
 margin at P = 64 is small. Over all its seeds the sweep gives 0.7 %
 of runs over 2^14 symbols and no loss of lock (Loop filter).
