@@ -4,8 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it and read only the
 requirements and the plan. A second review of the plan followed. Each row gives a failing case that
 was shown against the plan, its severity, the change made or the reason for none, and the test or run
-that covers it in this repository. "Not yet covered" means that no test exists yet, and such rows
-also appear in the known-issues list of the README.
+that covers it in this repository. "Not yet covered" means that no test exists for the row, and
+such rows also appear in the known-issues list of the README.
 
 Architecture review
 -------------------
@@ -75,7 +75,7 @@ Architecture review
      - serious
      - Loop delays are given in cycles and symbols for each P. Targets 2 and 4 and loop stability
        also run on a P = 64 build.
-     - Loop delays are stated per P in the unit documents. ``cpr_p64``, ``ctl_p64`` and ``tr_p64`` run in CI. ``tr_p64`` fails its pull-in limit at P = 64 and is listed. ``make test-p64`` runs the metro and campus builds at P = 64 against the model: the timing, adaptation and carrier-phase loops lock and hold 2^19 symbols at +-200 ppm (``top_p64_loops_*``). Acquisition at P = 64 took 225,536 to 236,096 symbols in most metro runs and missed the 2^18 of target 4 with two of four DP-QPSK seeds at 7.33 dB (284,288 at most), because the convergence test of the adaptation was tighter than the spread of its error power. The test now allows a quarter of the previous period and a limit per modulation, and ``make target4`` gained P = 64 groups with eight seeds per point, which have not been run yet (listed). Target 2 at P = 64 is not yet run.
+     - Loop delays are stated per P in the unit documents. ``cpr_p64``, ``ctl_p64`` and ``tr_p64`` run in CI. ``tr_p64`` fails its pull-in limit at P = 64 and is listed. ``make test-p64`` runs the metro and campus builds at P = 64 against the model: the timing, adaptation and carrier-phase loops lock and hold 2^19 symbols at +-200 ppm (``top_p64_loops_*``). The convergence test of the adaptation allows a quarter of the previous period and a limit per modulation. On RTL with a test tighter than the spread of the error power, acquisition at P = 64 took 225,536 to 236,096 symbols in most metro runs and missed the 2^18 of target 4 with two of four DP-QPSK seeds at 7.33 dB (284,288 at most). ``make target4`` has P = 64 groups with eight seeds per point on the metro and campus builds, which pass on the documented RTL (``doc/verification.rst``, Results at P = 64 and for the campus targets). Target 2 at P = 64 has been run on the campus build only, where it misses its limit (listed).
    * - A9
      - A layout piece of one lane does not fit under 40,000 cells, and an FFT has no lane slice.
      - serious
@@ -179,10 +179,11 @@ Second review
 Shared carrier phase
 --------------------
 
-The carrier-phase unit later moved from one phase search per polarization to one search over the
-summed metrics of both polarizations, with a tracked offset of Y in coarse steps. Rows C1 to C6
-were worked through by the designers of the change. Rows R1 to R6 come from a review by a reviewer
-outside the change, who read only the requirements and the carrier-phase document.
+Rows C1 to C6 and R1 to R6 cover the carrier-phase unit with one phase search over the summed
+metrics of both polarizations and a tracked offset of Y in coarse steps, which replaces one phase
+search per polarization. Rows C1 to C6 were worked through by the designers of that unit. Rows R1
+to R6 come from a review by a reviewer outside its design, who read only the requirements and the
+carrier-phase document.
 
 .. list-table::
    :header-rows: 1
@@ -309,11 +310,12 @@ outside the change, who read only the requirements and the carrier-phase documen
 Campus dispersion start and rebuild
 -----------------------------------
 
-The campus adaptation later gained a start set that holds the inverse dispersion of CD_TARGET and
-a rebuild of the Y filters after a singularity that keeps the dispersion. A reviewer outside the
-change, who read only the requirements, the specification and the proposed change, worked the
-cases below through it, and the change was amended before its RTL was written. The figures of
-rows E1 and E9 come from the reviewer's own float64 calculation over the signal band.
+Rows E1 to E9 cover the start set of the campus adaptation, which holds the inverse dispersion of
+CD_TARGET, and the rebuild of the Y filters after a singularity, which keeps the dispersion. A
+reviewer outside their design, who read only the requirements, the specification and the proposal,
+worked the cases below through the proposal, and the fixes were made to it before its RTL was
+written. The figures of rows E1 and E9 come from the reviewer's own float64 calculation over the
+signal band.
 
 .. list-table::
    :header-rows: 1
@@ -336,7 +338,7 @@ rows E1 and E9 come from the reviewer's own float64 calculation over the signal 
    * - E2
      - A code -8 request acknowledged in its shift cycle while the rebuilt set loads 128 cycles
        later. Frame sync then searches beats filtered with the old Y taps and can raise a second
-       -8, and the acknowledge index no longer names the first beat filtered with the new set.
+       -8, and the acknowledge index does not name the first beat filtered with the new set.
      - moderate
      - In campus the acknowledge of a -8 request comes in the write cycle of the rebuild, and the
        index names the first beat filtered with the rebuilt set.
