@@ -1077,12 +1077,12 @@ Results at ``P`` = 8 (metro) with the seeds of the control lists in ``tests/case
      - MON_SNR 11.88 and 12.06 dB in TRACK, SNR_MIN 8.88 dB. At 3 dB MON_SNR reads 4.5 to 5.1 dB,
        LOW_SNR came three times 3 frames apart in the first drop without a restart or a loss of
        frame lock, and the second drop restarted 1,892 cycles after it began (SEQ_INFO
-       0x00020498). Relock 150,504 symbols after the SNR returned, 2 bit errors in 78,120 bits
+       0x00020498). Relock 150,504 symbols after the SNR returned, 3 bit errors in 78,120 bits
    * - ``top_health_cd``, ``top_health_sop``
      - pass
      - MON_SNR fell to 4.9 dB (dispersion) and 5.6 dB (polarization) and the restart came 2,018
        cycles after the step in both, with frame lock held. Relock on the stepped channel in
-       156,448 symbols, 3 bit errors in 78,120 bits. Run by hand with FRAMES = 0, MON_SNR stayed
+       156,448 symbols, 2 (dispersion) and 4 (polarization) bit errors in 78,120 bits. Run by hand with FRAMES = 0, MON_SNR stayed
        under SNR_MIN for about 23 frames after the dispersion step and 7 after the polarization
        step before DD brought it back to 11.9 and 12.1 dB, with frame lock held for 60 frames. A
        step of 600 or 800 ps/nm loses frame lock (a restart with cause 5) before FRAMES low
