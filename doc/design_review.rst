@@ -81,11 +81,11 @@ Architecture review
      - serious
      - Layout pieces are one butterfly filter of one lane, one FFT stage or one group of bin
        multipliers, and the remainder, from one config and SDC.
-     - ``make pnr`` routes ``sbr_ctl``, ``sbr_cdg``, one demapper lane, one frame-sync lane and
-       the timing-loop piece at P = 8 with no violation, and ``make gate`` passes on the routed
-       frame-sync lane and timing-loop piece (``doc/implementation.rst``). A piece under 40,000
-       cells is chosen for every other unit, one compensator lane of the first radix-2^3 group
-       among them, and its gate-level tests pass on the RTL. These pieces have not been laid out.
+     - ``make pnr`` routes eleven pieces at P = 8 with no violation, one compensator lane of the
+       first radix-2^3 group among them, and both checks of ``make gate`` pass on each routed
+       netlist (``doc/implementation.rst``, Layout). The Gram-Schmidt stage, the deskew history
+       of the front-end lane and the fourth-power lanes of the frequency estimator are in no
+       piece.
    * - A10
      - Bottom-up synthesis with black-box children leaves paths through unregistered child ports
        untimed, and a multiply followed by a wide add fits no 2.083 ns stage.

@@ -3125,7 +3125,7 @@ MU_TRACK (8 with the reset value) and QPSK keeps MU_TRACK, as the adaptation doc
 Gradient and tap update. The 16QAM runs of target 2 and target 1 take the same steps with one
 tracking step for both modulations and with the two, and the 13.903 dB point of target 2 repeated
 with the two gave the same 107,431 errors. The DP-QPSK point at 7.333 dB of target 1 repeated
-with them gave 1.134e-2, the figure of the table above.
+with them gave 1.134e-2, against 1.079e-2 in the target 1 table.
 
 Impairment results
 ------------------
