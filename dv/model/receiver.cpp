@@ -66,6 +66,7 @@ long Receiver::eqa_used_blocks() const { return static_cast<long>(u_->eqa.used_b
 long Receiver::tr_det_steps() const { return u_->tr.det_steps; }
 int Receiver::tr_lag() const { return u_->tr.lag; }
 long Receiver::eqa_skipped_blocks() const { return static_cast<long>(u_->eqa.skipped_blocks); }
+long Receiver::eqa_kicks() const { return u_->eqa.kicks; }
 
 
 std::vector<uint32_t> Receiver::pack_tdata(const LlrBeat &beat, int p) {

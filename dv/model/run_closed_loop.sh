@@ -6,7 +6,10 @@
 # TRACK within 2^18 symbols (cycle 32,000 at P = 8). With "level FIRST LAST" it runs the metro
 # build at P = 8 without dispersion and with a random static rotation, DP-QPSK at 25 dB and
 # DP-16QAM at 27 dB, at ADC levels of 24 to 48 codes RMS for seeds FIRST to LAST, and counts the
-# runs with a first frame within 2^18 symbols. Otherwise the arguments go to one run.
+# runs with a first frame within 2^18 symbols. With "rotation FIRST LAST" it runs the metro build at
+# P = 64 on each static channel of tests/cases/closed_loop_rotation.txt for seeds FIRST to LAST and
+# gives per run the kicks, the frequency estimate at the first CPR entry and the first frame, and per
+# channel the runs with a first frame within 2^18 symbols. Otherwise the arguments go to one run.
 set -e
 cd "$(dirname "$0")/../.."
 out=${MODEL_BUILD_DIR:-${BUILD_DIR:-build}/model}
@@ -25,6 +28,19 @@ if [ "${1:-}" = level ]; then
     /first frame at cycle/ && $NF + 0 <= 32768 { ok[key]++ }
     END { for (k in n) printf "%s: %d of %d with a first frame within 2^18 symbols\n", k, ok[k], n[k] }' \
     "$out/closed_loop_level.txt" | sort -k2,2n -k4,4n
+  exit 0
+fi
+if [ "${1:-}" = rotation ]; then
+  grep -v '^#' tests/cases/closed_loop_rotation.txt | while read -r name mod esn0 t a b timing carrier; do
+    for seed in $(seq "$2" "$3"); do
+      echo "$name $seed $mod $esn0 $t $a $b $timing $carrier"
+    done
+  done | xargs -P "${JOBS:-2}" -n 9 sh -c \
+    'echo "$1 $("$0" 0 0 "$2" 0 6000 1 64 "$3" "$4" 32 0 "$5" "$6" "$7" "$8" "$9")"' "$out/closed_loop" |
+    sort -k1,1 -k7,7n | tee "$out/closed_loop_rotation.txt"
+  awk '{ n[$1]++ } $NF * 64 <= 262144 { ok[$1]++ }
+    END { for (k in n) printf "%s: %d of %d with a first frame within 2^18 symbols\n", k, ok[k] + 0, n[k] }' \
+    "$out/closed_loop_rotation.txt" | sort
   exit 0
 fi
 if [ "${1:-}" != sweep ]; then

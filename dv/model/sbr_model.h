@@ -165,6 +165,7 @@ class Receiver {
   // adaptation blocks used and skipped (tag mismatch) since construction
   long eqa_used_blocks() const;
   long eqa_skipped_blocks() const;
+  long eqa_kicks() const;
   // loop steps steered by the determinant detector since reset, and the campus lag in use
   long tr_det_steps() const;
   int tr_lag() const;

@@ -8,9 +8,12 @@
 
 // The receiver model and the control unit model in a closed loop on a harness channel, as
 // dispersion_test drives the campus build: CD_TARGET, then ACQ_START. Prints the state changes
-// with the error power and the frequency word, singularities, tap shifts and skews, and the cycle
-// in which TRACK is entered.
+// with the error power and the frequency word, singularities, kicks, tap shifts and skews, and the
+// cycle in which TRACK is entered. JONES_T, JONES_A and JONES_B set the fixed matrix of the harness
+// options +jones_t, +jones_a and +jones_b, and the two phases those of +timing_phase and
+// +carrier_phase.
 // usage: closed_loop VARIANT CD_PS_NM SEED [DGD_PS] [CYCLES] [QUIET] [P] [MOD ESN0_DB RMS_CODES ROTATION]
+//        [JONES_T JONES_A JONES_B [TIMING_PHASE CARRIER_PHASE]]
 
 using namespace sbr;
 using namespace sbr_model;
@@ -103,7 +106,9 @@ void wire_status(const Outputs &u, CtlIn &in) {
 
 int main(int argc, char **argv) {
   if (argc < 4) {
-    std::fprintf(stderr, "usage: %s VARIANT CD_PS_NM SEED [DGD_PS] [CYCLES] [QUIET] [P] [MOD ESN0_DB RMS_CODES ROTATION]\n",
+    std::fprintf(stderr,
+                 "usage: %s VARIANT CD_PS_NM SEED [DGD_PS] [CYCLES] [QUIET] [P] [MOD ESN0_DB RMS_CODES ROTATION] "
+                 "[JONES_T JONES_A JONES_B [TIMING_PHASE CARRIER_PHASE]]\n",
                  argv[0]);
     return 2;
   }
@@ -118,6 +123,7 @@ int main(int argc, char **argv) {
   const double esn0 = argc > 9 ? std::atof(argv[9]) : 12.0;
   const double rms = argc > 10 ? std::atof(argv[10]) : 32.0;
   const bool rotation = argc > 11 && std::atoi(argv[11]) != 0;
+  const bool jones = argc > 14;
   if (p < 8 || p > 64 || (p & (p - 1)) != 0) {
     std::fprintf(stderr, "P must be 8, 16, 32 or 64\n");
     return 2;
@@ -133,6 +139,16 @@ int main(int argc, char **argv) {
   cfg.esn0_db = esn0;
   cfg.rms_codes = rms;
   cfg.unitary_on = rotation;
+  if (jones) {
+    cfg.jones_on = true;
+    cfg.jones_angle = std::atof(argv[12]);
+    cfg.jones_diagonal = std::atof(argv[13]);
+    cfg.jones_phase = std::atof(argv[14]);
+  }
+  if (argc > 16) {
+    cfg.timing_phase = std::atof(argv[15]);
+    cfg.carrier_phase = std::atof(argv[16]);
+  }
   cfg.cd_on = cd != 0;
   cfg.cd_ps_nm = cd;
   if (dgd > 0) {
@@ -163,6 +179,9 @@ int main(int argc, char **argv) {
   }
   int write = 0, phase = 0;
   int state = -1, skew = 0;
+  long kicks = 0;
+  double cpr_mhz = 0.0;
+  bool cpr_seen = false;
   long track = -1, sof = -1;
   size_t pos = 0;
   std::array<std::vector<int>, 4> adc;
@@ -190,9 +209,18 @@ int main(int argc, char **argv) {
 
     if (ctl.state() != state) {
       state = ctl.state();
+      const int word = static_cast<int>(sext(static_cast<uint32_t>(u.foe_sts_freq) & 0xffffffu, 24));
       if (!quiet)
-        std::printf("cycle %ld state %d, error power %d, frequency word %d\n", c, state, u.eqa_sts_err_power,
-                    static_cast<int>(sext(static_cast<uint32_t>(u.foe_sts_freq) & 0xffffffu, 24)));
+        std::printf("cycle %ld state %d, error power %d, frequency word %d (%.1f MHz)\n", c, state,
+                    u.eqa_sts_err_power, word, word * 30.72e3 / 16777216.0);
+      if (state == CtlUnit::kCpr && !cpr_seen) {
+        cpr_seen = true;
+        cpr_mhz = word * 30.72e3 / 16777216.0;
+      }
+    }
+    if (rx.eqa_kicks() != kicks) {
+      kicks = rx.eqa_kicks();
+      if (!quiet) std::printf("cycle %ld kick\n", c);
     }
     if (!quiet && u.eqa_evt_sing) std::printf("cycle %ld singularity\n", c);
     if (!quiet && u.eqa_align_ack)
@@ -214,8 +242,8 @@ int main(int argc, char **argv) {
     if (state == CtlUnit::kTrack && track < 0) track = c;
     if (u.m_axis.valid && (u.m_axis.tuser & 1) && sof < 0) sof = c;
   }
-  std::printf("variant %d cd %.0f seed %llu: TRACK %s%ld, first frame %s%ld\n", variant, cd,
-              static_cast<unsigned long long>(seed), track < 0 ? "not reached by cycle " : "at cycle ",
+  std::printf("variant %d cd %.0f seed %llu, kicks %ld, %.1f MHz at CPR entry: TRACK %s%ld, first frame %s%ld\n",
+              variant, cd, static_cast<unsigned long long>(seed), kicks, cpr_mhz, track < 0 ? "not reached by cycle " : "at cycle ",
               track < 0 ? cycles : track, sof < 0 ? "not by cycle " : "at cycle ", sof < 0 ? cycles : sof);
   return 0;
 }
