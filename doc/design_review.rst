@@ -397,7 +397,7 @@ The adaptation later gained a separation verdict that gates the convergence flag
 taps off an even mixture of the outputs, a step shift from the input level and a metro rebuild
 mirrored about the X peak, and the front-end correlation became a product of two signs. A
 reviewer outside the change, who read only the requirements and the specification, worked the
-cases below through it. Rows S1, S6 and S7 are fixed, the others are not. The verdict
+cases below through it. Rows S1, S5, S6 and S7 are fixed, the others are not. The verdict
 figures of rows S1 and S5 come from the reviewer's own calculation in Python (2,000 windows of 256
 symbols per point, outputs at 512 per unit with the shifts of the verdict), and the other figures
 follow from the formulas of the specification.
@@ -475,10 +475,14 @@ follow from the formulas of the specification.
        degrees as stated. The kick then waits for a favourable window, about three windows on
        average (768 cycles at ``P`` = 64). DP-16QAM at 13.9 dB gives 97% and 83%.
      - minor
-     - Not fixed. The 16QAM limit (``K + (T >> 2) < 0``) used for QPSK as well is met in every
-       window of an even QPSK mixture at 7.3 dB and in no window of separated outputs.
-     - Not covered. The kick runs of the specification were at 27 dB. A closed-loop model run of
-       DP-QPSK at 7.3 dB on an even mixture would cover it.
+     - Fixed. One deep flag serves both modulations, ``K + (T >> 2) < 0`` with the bound of row
+       S1. In the reviewer's calculation it is met in every window of an even DP-QPSK mixture at
+       7.3 dB and in no window of separated outputs.
+     - The closed loop of the models on metro at ``P`` = 64 (``bash dv/model/run_closed_loop.sh
+       rotation 1 8``). DP-QPSK at 7.3 dB with a static rotation of pi/4 or 2.333 rad kicks once
+       and gives its first frame within 2^18 symbols in all 16 runs (latest 226,112 symbols), and
+       no run without rotation kicks. ``eqa_p8`` kicks a noise-free even mixture. No harness test
+       at ``P`` = 64 covers it.
    * - S6
      - The level thresholds are said to be ``2^14`` times ``sqrt(2)`` and ``2 sqrt(2)`` rounded
        up, which gives 23,171 and 46,341, while the table starts ``n`` = 1 at 23,170. ``M`` =

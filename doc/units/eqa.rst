@@ -635,7 +635,7 @@ complex sum separately), which gives ``mu``, ``mv``, ``muv``, ``c`` and ``m``, a
 all exact. ``K`` is ``E|x|^2|y|^2 - E|x|^2 E|y|^2 - |E x y*|^2 - |E x y|^2``, which is zero for
 outputs that carry independent sources in Gaussian noise and negative for a mixture of
 sub-Gaussian sources (about -0.34 ``T`` for an even mixture of DP-16QAM and -0.5 ``T`` for
-DP-QPSK). The verdict holds three flags:
+DP-QPSK). The verdict holds two flags:
 
 .. list-table:: Separation verdict
    :header-rows: 1
@@ -646,14 +646,16 @@ DP-QPSK). The verdict holds three flags:
    * - separated
      - ``K + (T >> 3) >= 0``
      - crosstalk below about -9 dB (16QAM) or -11 dB (QPSK)
-   * - deep (16QAM)
+   * - deep
      - ``K + (T >> 2) < 0`` and ``2 (c_re^2 + c_im^2) <= T``
-     - mixing angle within about 15 degrees of an even mixture
-   * - deep (QPSK)
-     - ``K + (T >> 3) + (T >> 2) < 0`` and ``2 (c_re^2 + c_im^2) <= T``
-     - the same for QPSK
+     - mixing angle within about 15 degrees of an even mixture at the BER 1e-2 points, and
+       within about 20 degrees for DP-QPSK at high SNR
 
-The second condition withholds both deep flags from two outputs that carry one source (for
+Noise raises ``T`` and leaves ``K``, so an even mixture gives ``K / T`` of about -0.36 for
+DP-QPSK at an Es/N0 of 7.3 dB and -0.32 for DP-16QAM at 13.9 dB, and one limit serves both
+modulations.
+
+The second condition withholds the deep flag from two outputs that carry one source (for
 example ``y = j x`` after a singularity in CMA). Their ``K`` is as negative as that of an even
 mixture, a kick of such a pair leaves it singular, and a kick would restart the singularity window
 before it can end, so the pair is left to the singularity recovery.
@@ -671,7 +673,7 @@ Kick
 ~~~~
 
 A period judged in cycle ``q`` kicks when it is a plateau, the flag is low before it, it counts
-at least one CMA or RDE block, the deep flag of its closing block's modulation is set, and it
+at least one CMA or RDE block, the deep flag is set, and it
 neither rolls back (``a`` above ``ctl_eqa_div_thresh`` with a valid snapshot) nor ends in a cycle
 in which a rollback is suppressed (``seq_eqa_init`` or a shift in cycle ``q``, or in campus a
 rebuild window). Cycle ``q + 1`` is then the kick cycle. From the taps ``h = A >> 14`` of that
@@ -717,10 +719,11 @@ nor a rollback of the period judged in that cycle, so either one then acts on th
 filters. The kick cycle never lies in a rebuild window, because the singularity and the code -8
 shift that could start one in that cycle are dropped or wait.
 
-No event or count is given for a kick. In closed-loop runs of the reference model at ``P`` = 64
-with a static rotation of ``t = pi/4`` the plateau came after about 640 cycles, and one kick
-separated the outputs in every run (DP-QPSK and DP-16QAM at 27 dB, both variants, run outside
-the make targets).
+No event or count is given for a kick. In the closed loop of the models on metro at ``P`` = 64
+(the rotation runs of the verification document) one kick separated the outputs in every run
+with a static rotation of ``t = pi/4`` or 2.333 rad, DP-QPSK at 7.3 dB and DP-16QAM at 13.9 and
+27 dB, in most runs at the first plateau about 660 cycles after CMA started. Outputs that were
+separated from the start were never kicked.
 
 Snapshots and rollback
 ----------------------

@@ -385,9 +385,8 @@ void Eqa::judge(const Judgement &j, bool init) {
     }
     // a blind plateau on outputs close to an even mixture kicks the taps instead of converging
     const bool plateau = stable_run_ == 3;
-    const bool deep = j.qam ? sep_.deep_qam : sep_.deep_qpsk;
     const bool rollback = j.a > div_thresh_prev_ && snap_valid_;
-    if (plateau && deep && !conv_ && !j.all_dd && !rollback && !init) kick_at_ = cyc_ + 1;
+    if (plateau && sep_.deep && !conv_ && !j.all_dd && !rollback && !init) kick_at_ = cyc_ + 1;
     if (plateau && sep_.separated) conv_ = true;
     if (j.a > j.b + (j.b >> 1)) conv_ = false;
   } else {
@@ -584,8 +583,7 @@ void Eqa::clock(const EqaIn &in) {
         const i64 cum = (sep_uv_ >> 8) - (cre * cre + cim * cim + mre * mre) - (mim * mim + power);
         sep_next_.separated = cum + (power >> 3) >= 0;
         const bool coherent = 2 * (cre * cre + cim * cim) > power;
-        sep_next_.deep_qam = cum + (power >> 2) < 0 && !coherent;
-        sep_next_.deep_qpsk = cum + (power >> 3) + (power >> 2) < 0 && !coherent;
+        sep_next_.deep = cum + (power >> 2) < 0 && !coherent;
         sep_at_ = t + 8;
         sep_beats_ = 0;
         sep_u_ = sep_v_ = sep_uv_ = sep_cre_ = sep_cim_ = sep_mre_ = sep_mim_ = 0;

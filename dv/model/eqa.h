@@ -183,8 +183,7 @@ class Eqa {
   // separation windows and the latest verdict, none after a flush
   struct Separation {
     bool separated = false;
-    bool deep_qam = false;
-    bool deep_qpsk = false;
+    bool deep = false;
   };
   int sep_beats_ = 0;
   i64 sep_u_ = 0, sep_v_ = 0, sep_uv_ = 0, sep_cre_ = 0, sep_cim_ = 0, sep_mre_ = 0, sep_mim_ = 0;

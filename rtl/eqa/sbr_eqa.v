@@ -651,8 +651,7 @@ module sbr_eqa #(
   wire period_dd;
   wire period_kick;
   wire separated;
-  wire deep_qam;
-  wire deep_qpsk;
+  wire deep;
 
   sbr_eqa_stat #(
       .P(P)
@@ -666,8 +665,7 @@ module sbr_eqa #(
       .block_qam(qam_q),
       .errors(block_err[ERRW*(P/8)-1:0]),
       .separated(separated),
-      .deep_qam(deep_qam),
-      .deep_qpsk(deep_qpsk),
+      .deep(deep),
       .err_power(eqa_sts_err_power),
       .converged(eqa_sts_converged),
       .period_end(period_end),
@@ -755,8 +753,7 @@ module sbr_eqa #(
       .sym(out_sym_e1[SYMW-1:0]),
       .singular(singular),
       .separated(separated),
-      .deep_qam(deep_qam),
-      .deep_qpsk(deep_qpsk)
+      .deep(deep)
   );
 
   sbr_eqa_kick #(

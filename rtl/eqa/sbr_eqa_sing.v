@@ -14,8 +14,7 @@ module sbr_eqa_sing (
 
     // latest separation verdict, none after a flush
     output reg separated,
-    output reg deep_qam,
-    output reg deep_qpsk
+    output reg deep
 );
 
   localparam YW = `SBR_YW;
@@ -334,11 +333,10 @@ module sbr_eqa_sing (
     cumulant_s4 <= $signed({4'd0, mean_uv_s2}) - $signed({1'b0, square_sum_s3}) - $signed({1'b0, rest_s3});
   end
 
-  // verdict against an eighth of the power product, deep below a quarter (16QAM) or three
-  // eighths (QPSK); the product and the means hold until the next window ends
+  // verdict against an eighth and a quarter of the power product, which hold with the means
+  // until the next window ends
   wire signed [KW:0] eighth = $signed({4'd0, prod_uv_s2 >> 3});
   wire signed [KW:0] quarter = $signed({4'd0, prod_uv_s2 >> 2});
-  wire signed [KW:0] eighth_quarter = eighth + quarter;
 
   // two outputs on one source are left to the singularity recovery, never kicked
   wire coherent = {cor_square_s3, 1'b0} > {2'b00, prod_uv_s2};
@@ -350,16 +348,14 @@ module sbr_eqa_sing (
       sep_s3 <= 1'b0;
       sep_s4 <= 1'b0;
       separated <= 1'b0;
-      deep_qam <= 1'b0;
-      deep_qpsk <= 1'b0;
+      deep <= 1'b0;
     end else if (flush) begin
       sep_s1 <= 1'b0;
       sep_s2 <= 1'b0;
       sep_s3 <= 1'b0;
       sep_s4 <= 1'b0;
       separated <= 1'b0;
-      deep_qam <= 1'b0;
-      deep_qpsk <= 1'b0;
+      deep <= 1'b0;
     end else begin
       sep_s1 <= valid_q2 & sep_last;
       sep_s2 <= sep_s1;
@@ -367,8 +363,7 @@ module sbr_eqa_sing (
       sep_s4 <= sep_s3;
       if (sep_s4) begin
         separated <= cumulant_s4 + eighth >= 0;
-        deep_qam <= (cumulant_s4 + quarter < 0) & ~coherent;
-        deep_qpsk <= (cumulant_s4 + eighth_quarter < 0) & ~coherent;
+        deep <= (cumulant_s4 + quarter < 0) & ~coherent;
       end
     end
   end

@@ -16,8 +16,7 @@ module sbr_eqa_stat #(
     input [(P/8)*64-1:0] errors,
     // latest separation verdict of the outputs
     input separated,
-    input deep_qam,
-    input deep_qpsk,
+    input deep,
 
     output reg [15:0] err_power,
     output reg converged,
@@ -208,7 +207,6 @@ module sbr_eqa_stat #(
   reg all_dd_b;
   reg all_dd_c;
   reg qam_b;
-  reg qam_c;
   reg [16:0] now_b;
   reg [16:0] prev_b;
 
@@ -259,7 +257,6 @@ module sbr_eqa_stat #(
     qam_b <= qam_a;
     all_dd_b <= all_dd_a;
     all_dd_c <= all_dd_b;
-    qam_c <= qam_b;
     have_prev_c <= have_prev_b;
     now_c <= {1'b0, now_b};
     deviation_c <= (now_b > prev_b) ? now_b - prev_b : prev_b - now_b;
@@ -277,7 +274,6 @@ module sbr_eqa_stat #(
   wire plateau = stable && (stable_count >= STABLE_NEEDED - 1);
   wire set_flag = plateau && separated;
   wire converged_next = ~rise & (set_flag | converged);
-  wire deep = qam_c ? deep_qam : deep_qpsk;
 
   assign period_end  = done_c;
   assign period_good = converged_next & ~over_c;

@@ -131,6 +131,7 @@ P = 8 computing exactly as before apart from the blind scan.
 | Dispersion swept over +-5,000 ps/nm under traffic (earlier revision) | 200 steps each way, grid held, no error or slip | `make sweep` |
 | Target 4, metro at P = 8 | worst 144,808 symbols with known dispersion (limit 2^18, earlier revision); with the scan 1,204,288 (limit 2^21), every tone update of a window from its candidate's bank, MON_CD.SCAN_BEST within one scan step | `make target4` |
 | Acquisition over the ADC input level, metro at P = 8 | 24 to 48 codes RMS per component (the range of `doc/interface.rst`): the 12 runs of `top_acq_level24_*` and `top_acq_level48_*` give their first frame within 2^18 symbols (worst 184,280); the closed loop of the models acquired in 288 of 288 runs at nine levels | `make target4`, `bash dv/model/run_closed_loop.sh level 1 16` |
+| Kick of an even mixture, metro at P = 64, closed loop of the models | static rotation of pi/4 and 2.333 rad, seeds 1 to 8: one kick in each of the 16 runs of DP-QPSK at 7.3 dB and the 16 of DP-16QAM at 13.9 and 27 dB, first frame within 2^18 symbols in every run (latest 226,112 symbols), frequency estimate at CPR entry within 32.0 MHz; no kick in the 16 runs of DP-QPSK without rotation at 7.3 and 25 dB | `bash dv/model/run_closed_loop.sh rotation 1 8` |
 | Target 4, metro at P = 64 (earlier revision) | all 105 runs pass: worst first frame 172,032 symbols with known dispersion (ten points, seeds 1 to 8, limit 2^18) and 1,602,304 with the scan (three points, seeds 1 to 8, limit 2^21), every scan window checked and MON_CD.SCAN_BEST within one scan step; the metro part of `make test-p64` gives 39 passed and 1 known failure | `make target4` (group `target4_p64`) |
 | Target 4, campus at P = 64 (earlier revision) | all 24 runs pass: worst first frame 152,832 symbols at 0 ps/nm, 152,704 at +1,000 and 152,640 at -1,000 (limit 2^18); the campus part of `make test-p64` gives 32 passed, worst acquisition 151,488 symbols; on this revision (before the bound of review row S1) the eight DP-QPSK lines of seeds 1 to 3 that were run pass, worst 152,832 | `make target4` (group `target4_campus_p64`) |
 | Coarse frequency estimate under a static polarization rotation, campus at P = 64 | DP-16QAM at 27 dB from reset registers, rotation of pi/4 and 2.333 rad, 16 runs: MON_FOE at CPR entry within 13.6 MHz (limit 50 MHz) and first frame after 177,024 to 197,568 symbols (limit 2^18); `top_campus_p64_health_enable` passes (harness built from this revision before the deep flags gained the bound of review row S1) | `make target4` (group `target4_campus_p64`, `acq_foe_entry` lines) |
@@ -176,7 +177,7 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - No test makes a singularity in TRACK or during a stepped dispersion load. The metro rebuild
   doubles any residual dispersion of the X taps (-14.4 dB of ISI at 50 ps/nm, review row E9), and
   the campus rebuild leaves about -30 dB of ISI at +-1,000 ps/nm.
-- Design review rows S2 to S5 and S8 are not fixed, and no test covers them or the fix of S1.
+- Design review rows S2 to S4 and S8 are not fixed, and no test covers them or the fix of S1.
   The metro rebuild can mirror taps rewritten by a shift, rollback
   or kick about a peak from before the write (S2), and campus still mirrors about the centre tap,
   which leaves 8 or more symbols of skew after an X shift of 4 (S3).
@@ -191,11 +192,10 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - The release of the datapath soft reset (`dp_rst_n`) is timed for recovery and removal by no
   run, because no layout or timing run contains the net from the control unit to the other ten
   units. Every sink must leave reset in the cycle after the release. This sign-off item is not met.
-- Metro at P = 64, DP-QPSK at 7.3 dB with a static rotation of pi/4 or 2.333 rad: in the closed
-  loop of the models 3 of 4 runs at each angle give their first frame after 2^18 symbols (up to
-  320,448), because noise keeps an even QPSK mixture above the deep limit and no kick comes. The
-  frequency estimate is within 30 MHz. No harness test covers it. On this revision no metro
-  P = 64 harness run was made, and of the campus P = 64 groups only the runs named in the results.
+- Metro at P = 64, DP-QPSK at 7.3 dB with a static rotation of pi/4 or 2.333 rad is covered by
+  the closed loop of the models only, and no harness test covers the kick of review row S5. On
+  this revision no metro P = 64 harness run was made, and of the campus P = 64 groups only the
+  runs named in the results.
 - The separation verdict, kick, input level measurement and peak search of the adaptation are not
   synthesized, so their timing at 480 MHz is not confirmed, and the ends of the input range are
   tested on metro at P = 8 only.
