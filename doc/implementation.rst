@@ -649,8 +649,10 @@ iteration of the detailed router, and its antenna check listed no violation.
 ``sbr_ctl``, ``sbr_cdg``, ``sbr_dmap_lane`` and ``sbr_foe_angle`` were laid out on the RTL and
 with the constraints of this revision. ``sbr_eqa_sing``, now with the separation verdict, was laid
 out with these constraints on its RTL before the deep flags gained the coherence bound (one adder
-and one comparison in the verdict stages), and ``test_eqa_sing`` drives and checks only the ports
-of the singularity test. The other pieces were laid out with a minimum output delay
+and one comparison in the verdict stages), before the two deep flags became one and before the
+singularity sums were built from the separation sums (four three-input adders at the end of each
+separation window in place of the four per-beat adders and the total registers), and
+``test_eqa_sing`` drives and checks only the ports of the singularity test. The other pieces were laid out with a minimum output delay
 of +104 ps, which checks no hold at an output, and have not been laid out again with the present
 constraints. ``sbr_cdg``, ``sbr_dmap_lane`` and ``sbr_foe_angle`` have the same cell counts and
 setup slack as with the former budget. Run times were measured on a shared

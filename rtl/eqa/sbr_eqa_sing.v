@@ -33,6 +33,7 @@ module sbr_eqa_sing (
   localparam SQW = UVW + SEP_LOG2;
   localparam CW = PW + 1;
   localparam KW = UVW + 3;
+  localparam SEP_EXT = WINDOW_LOG2 - SEP_LOG2;
 
   wire signed [AW-1:0] xr = sym[SHIFT+:AW];
   wire signed [AW-1:0] xi = sym[YW+SHIFT+:AW];
@@ -82,81 +83,120 @@ module sbr_eqa_sing (
     pow_y_q2  <= yy_re_q1 + yy_im_q1;
   end
 
-  // stage 3: window sums
+  // stage 3: separation sums over 256 beats, the power product one stage later
   reg [WINDOW_LOG2-1:0] count;
-  reg signed [CORW-1:0] sum_re;
-  reg signed [CORW-1:0] sum_im;
-  reg [POWW-1:0] sum_x;
-  reg [POWW-1:0] sum_y;
+  reg [SUW-1:0] sep_x;
+  reg [SUW-1:0] sep_y;
+  reg signed [SCW-1:0] sep_cor_re;
+  reg signed [SCW-1:0] sep_cor_im;
+  reg signed [SCW-1:0] sep_mul_re;
+  reg signed [SCW-1:0] sep_mul_im;
+  reg uv_valid_q3;
+  reg sep_last_q3;
+  reg [UVW-1:0] uv_q3;
+  reg [SQW-1:0] sep_uv;
   reg done_q3;
-  reg signed [CORW-1:0] total_re_q3;
-  reg signed [CORW-1:0] total_im_q3;
-  reg [POWW-1:0] total_x_q3;
-  reg [POWW-1:0] total_y_q3;
   wire last = count == {WINDOW_LOG2{1'b1}};
-  wire signed [CORW-1:0] next_re = sum_re + {{WINDOW_LOG2{cor_re_q2[PW]}}, cor_re_q2};
-  wire signed [CORW-1:0] next_im = sum_im + {{WINDOW_LOG2{cor_im_q2[PW]}}, cor_im_q2};
-  wire [POWW-1:0] next_x = sum_x + {{WINDOW_LOG2{1'b0}}, pow_x_q2};
-  wire [POWW-1:0] next_y = sum_y + {{WINDOW_LOG2{1'b0}}, pow_y_q2};
+  wire sep_last = count[0+:SEP_LOG2] == {SEP_LOG2{1'b1}};
+  wire first_quarter = count[SEP_LOG2+:SEP_EXT] == {SEP_EXT{1'b0}};
+  wire [SUW-1:0] sep_x_next = sep_x + {{SEP_LOG2{1'b0}}, pow_x_q2};
+  wire [SUW-1:0] sep_y_next = sep_y + {{SEP_LOG2{1'b0}}, pow_y_q2};
+  wire signed [SCW-1:0] sep_cor_re_next = sep_cor_re + {{SEP_LOG2{cor_re_q2[PW]}}, cor_re_q2};
+  wire signed [SCW-1:0] sep_cor_im_next = sep_cor_im + {{SEP_LOG2{cor_im_q2[PW]}}, cor_im_q2};
+  wire signed [SCW-1:0] sep_mul_re_next = sep_mul_re + {{SEP_LOG2{mul_re_q2[PW]}}, mul_re_q2};
+  wire signed [SCW-1:0] sep_mul_im_next = sep_mul_im + {{SEP_LOG2{mul_im_q2[PW]}}, mul_im_q2};
+  wire [SQW-1:0] sep_uv_next = sep_uv + {{SEP_LOG2{1'b0}}, uv_q3};
+
+  always @(posedge clk) begin
+    uv_q3 <= pow_x_q2 * pow_y_q2;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q1 <= 1'b0;
       valid_q2 <= 1'b0;
       count <= {WINDOW_LOG2{1'b0}};
-      sum_re <= {CORW{1'b0}};
-      sum_im <= {CORW{1'b0}};
-      sum_x <= {POWW{1'b0}};
-      sum_y <= {POWW{1'b0}};
+      sep_x <= {SUW{1'b0}};
+      sep_y <= {SUW{1'b0}};
+      sep_cor_re <= {SCW{1'b0}};
+      sep_cor_im <= {SCW{1'b0}};
+      sep_mul_re <= {SCW{1'b0}};
+      sep_mul_im <= {SCW{1'b0}};
+      sep_uv <= {SQW{1'b0}};
+      uv_valid_q3 <= 1'b0;
+      sep_last_q3 <= 1'b0;
       done_q3 <= 1'b0;
     end else if (flush) begin
       valid_q1 <= 1'b0;
       valid_q2 <= 1'b0;
       count <= {WINDOW_LOG2{1'b0}};
-      sum_re <= {CORW{1'b0}};
-      sum_im <= {CORW{1'b0}};
-      sum_x <= {POWW{1'b0}};
-      sum_y <= {POWW{1'b0}};
+      sep_x <= {SUW{1'b0}};
+      sep_y <= {SUW{1'b0}};
+      sep_cor_re <= {SCW{1'b0}};
+      sep_cor_im <= {SCW{1'b0}};
+      sep_mul_re <= {SCW{1'b0}};
+      sep_mul_im <= {SCW{1'b0}};
+      sep_uv <= {SQW{1'b0}};
+      uv_valid_q3 <= 1'b0;
+      sep_last_q3 <= 1'b0;
       done_q3 <= 1'b0;
     end else begin
       valid_q1 <= beat_valid;
       valid_q2 <= valid_q1;
-      done_q3  <= valid_q2 & last;
+      uv_valid_q3 <= valid_q2;
+      sep_last_q3 <= valid_q2 & sep_last;
+      done_q3 <= valid_q2 & last;
       if (valid_q2) begin
         count <= count + 1'b1;
-        if (last) begin
-          sum_re <= {CORW{1'b0}};
-          sum_im <= {CORW{1'b0}};
-          sum_x  <= {POWW{1'b0}};
-          sum_y  <= {POWW{1'b0}};
+        if (sep_last) begin
+          sep_x <= {SUW{1'b0}};
+          sep_y <= {SUW{1'b0}};
+          sep_cor_re <= {SCW{1'b0}};
+          sep_cor_im <= {SCW{1'b0}};
+          sep_mul_re <= {SCW{1'b0}};
+          sep_mul_im <= {SCW{1'b0}};
         end else begin
-          sum_re <= next_re;
-          sum_im <= next_im;
-          sum_x  <= next_x;
-          sum_y  <= next_y;
+          sep_x <= sep_x_next;
+          sep_y <= sep_y_next;
+          sep_cor_re <= sep_cor_re_next;
+          sep_cor_im <= sep_cor_im_next;
+          sep_mul_re <= sep_mul_re_next;
+          sep_mul_im <= sep_mul_im_next;
         end
+      end
+      if (uv_valid_q3) begin
+        sep_uv <= sep_last_q3 ? {SQW{1'b0}} : sep_uv_next;
       end
     end
   end
 
+  // singularity sums over four separation windows, each added with its last beat; the total of
+  // the fourth holds until the next window ends, which the squares of stage 4 rely on
+  reg signed [CORW-1:0] sing_re;
+  reg signed [CORW-1:0] sing_im;
+  reg [POWW-1:0] sing_x;
+  reg [POWW-1:0] sing_y;
+  wire signed [CORW-1:0] base_re = first_quarter ? {CORW{1'b0}} : sing_re;
+  wire signed [CORW-1:0] base_im = first_quarter ? {CORW{1'b0}} : sing_im;
+  wire [POWW-1:0] base_x = first_quarter ? {POWW{1'b0}} : sing_x;
+  wire [POWW-1:0] base_y = first_quarter ? {POWW{1'b0}} : sing_y;
+
   always @(posedge clk) begin
-    if (valid_q2 && last) begin
-      total_re_q3 <= next_re;
-      total_im_q3 <= next_im;
-      total_x_q3  <= next_x;
-      total_y_q3  <= next_y;
+    if (valid_q2 && sep_last) begin
+      sing_re <= base_re + {{SEP_EXT{sep_cor_re[SCW-1]}}, sep_cor_re} +
+          {{WINDOW_LOG2{cor_re_q2[PW]}}, cor_re_q2};
+      sing_im <= base_im + {{SEP_EXT{sep_cor_im[SCW-1]}}, sep_cor_im} +
+          {{WINDOW_LOG2{cor_im_q2[PW]}}, cor_im_q2};
+      sing_x <= base_x + {{SEP_EXT{1'b0}}, sep_x} + {{WINDOW_LOG2{1'b0}}, pow_x_q2};
+      sing_y <= base_y + {{SEP_EXT{1'b0}}, sep_y} + {{WINDOW_LOG2{1'b0}}, pow_y_q2};
     end
   end
 
   // stage 4: squares of the scaled sums
-  wire signed [RW-1:0] mean_re = total_re_q3[WINDOW_LOG2+:RW];
-  wire signed [RW-1:0] mean_im = total_im_q3[WINDOW_LOG2+:RW];
-  wire [PW-1:0] mean_x = total_x_q3[WINDOW_LOG2+:PW];
-  wire [PW-1:0] mean_y = total_y_q3[WINDOW_LOG2+:PW];
-  wire [3*WINDOW_LOG2-1:0] unused_sums = {
-    total_re_q3[0+:WINDOW_LOG2], total_im_q3[0+:WINDOW_LOG2], total_x_q3[0+:WINDOW_LOG2]
-  };
-  wire [WINDOW_LOG2-1:0] unused_sum_y = total_y_q3[0+:WINDOW_LOG2];
+  wire signed [RW-1:0] mean_re = sing_re[WINDOW_LOG2+:RW];
+  wire signed [RW-1:0] mean_im = sing_im[WINDOW_LOG2+:RW];
+  wire [PW-1:0] mean_x = sing_x[WINDOW_LOG2+:PW];
+  wire [PW-1:0] mean_y = sing_y[WINDOW_LOG2+:PW];
   reg done_q4;
   reg [QW-1:0] cor_re2_q4;
   reg [QW-1:0] cor_im2_q4;
@@ -192,82 +232,6 @@ module sbr_eqa_sing (
       done_q4  <= done_q3;
       done_q5  <= done_q4;
       singular <= done_q5 && ({cor2_q5, 1'b0} > {{(QW + 2 - 2 * PW) {1'b0}}, pow_q5});
-    end
-  end
-
-  // separation windows of 256 beats: powers, x times conjugated y and x times y in the beat
-  // stage, the power product one stage later
-  reg [SEP_LOG2-1:0] sep_count;
-  reg [SUW-1:0] sep_x;
-  reg [SUW-1:0] sep_y;
-  reg signed [SCW-1:0] sep_cor_re;
-  reg signed [SCW-1:0] sep_cor_im;
-  reg signed [SCW-1:0] sep_mul_re;
-  reg signed [SCW-1:0] sep_mul_im;
-  reg uv_valid_q3;
-  reg sep_last_q3;
-  reg [UVW-1:0] uv_q3;
-  reg [SQW-1:0] sep_uv;
-  wire sep_last = sep_count == {SEP_LOG2{1'b1}};
-  wire [SUW-1:0] sep_x_next = sep_x + {{SEP_LOG2{1'b0}}, pow_x_q2};
-  wire [SUW-1:0] sep_y_next = sep_y + {{SEP_LOG2{1'b0}}, pow_y_q2};
-  wire signed [SCW-1:0] sep_cor_re_next = sep_cor_re + {{SEP_LOG2{cor_re_q2[PW]}}, cor_re_q2};
-  wire signed [SCW-1:0] sep_cor_im_next = sep_cor_im + {{SEP_LOG2{cor_im_q2[PW]}}, cor_im_q2};
-  wire signed [SCW-1:0] sep_mul_re_next = sep_mul_re + {{SEP_LOG2{mul_re_q2[PW]}}, mul_re_q2};
-  wire signed [SCW-1:0] sep_mul_im_next = sep_mul_im + {{SEP_LOG2{mul_im_q2[PW]}}, mul_im_q2};
-  wire [SQW-1:0] sep_uv_next = sep_uv + {{SEP_LOG2{1'b0}}, uv_q3};
-
-  always @(posedge clk) begin
-    uv_q3 <= pow_x_q2 * pow_y_q2;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sep_count <= {SEP_LOG2{1'b0}};
-      sep_x <= {SUW{1'b0}};
-      sep_y <= {SUW{1'b0}};
-      sep_cor_re <= {SCW{1'b0}};
-      sep_cor_im <= {SCW{1'b0}};
-      sep_mul_re <= {SCW{1'b0}};
-      sep_mul_im <= {SCW{1'b0}};
-      sep_uv <= {SQW{1'b0}};
-      uv_valid_q3 <= 1'b0;
-      sep_last_q3 <= 1'b0;
-    end else if (flush) begin
-      sep_count <= {SEP_LOG2{1'b0}};
-      sep_x <= {SUW{1'b0}};
-      sep_y <= {SUW{1'b0}};
-      sep_cor_re <= {SCW{1'b0}};
-      sep_cor_im <= {SCW{1'b0}};
-      sep_mul_re <= {SCW{1'b0}};
-      sep_mul_im <= {SCW{1'b0}};
-      sep_uv <= {SQW{1'b0}};
-      uv_valid_q3 <= 1'b0;
-      sep_last_q3 <= 1'b0;
-    end else begin
-      uv_valid_q3 <= valid_q2;
-      sep_last_q3 <= valid_q2 & sep_last;
-      if (valid_q2) begin
-        sep_count <= sep_count + 1'b1;
-        if (sep_last) begin
-          sep_x <= {SUW{1'b0}};
-          sep_y <= {SUW{1'b0}};
-          sep_cor_re <= {SCW{1'b0}};
-          sep_cor_im <= {SCW{1'b0}};
-          sep_mul_re <= {SCW{1'b0}};
-          sep_mul_im <= {SCW{1'b0}};
-        end else begin
-          sep_x <= sep_x_next;
-          sep_y <= sep_y_next;
-          sep_cor_re <= sep_cor_re_next;
-          sep_cor_im <= sep_cor_im_next;
-          sep_mul_re <= sep_mul_re_next;
-          sep_mul_im <= sep_mul_im_next;
-        end
-      end
-      if (uv_valid_q3) begin
-        sep_uv <= sep_last_q3 ? {SQW{1'b0}} : sep_uv_next;
-      end
     end
   end
 

@@ -201,7 +201,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   tested on metro at P = 8 only.
 - `sbr_cdc_group`, `sbr_cpr_bps_metric`, `sbr_eq_group`, `sbr_fe_interp_dc`, `sbr_fs_lane` and
   `sbr_tr_loop` have not been laid out with the present minimum output delay, and `sbr_eqa_sing`
-  not on the present RTL (its layout predates the bound of review row S1).
+  not on the present RTL (its layout predates the bound of review row S1, the single deep flag
+  and the singularity sums built from the separation sums).
 - The synthesized netlists of the units have not run in the top-level test. Gate-level checks
   cover the layout pieces only.
 - Layout does not cover the Gram-Schmidt stage (56,122 cells in the synthesis step of the flow,
