@@ -80,6 +80,7 @@ int eqa_dpi_stale_shifts(int h) { return static_cast<int>(instances[h]->unit.sta
 int eqa_dpi_restored_rebuilds(int h) { return static_cast<int>(instances[h]->unit.restored_rebuilds); }
 int eqa_dpi_cycle(int h) { return static_cast<int>(instances[h]->unit.cycle()); }
 int eqa_dpi_sing_due(int h) { return static_cast<int>(instances[h]->unit.sing_due()); }
+int eqa_dpi_kicks(int h) { return static_cast<int>(instances[h]->unit.kicks); }
 
 // beats: the sample lanes of the input, the output and the decision beat
 void eqa_dpi_tr(int h, int valid, int index) {

@@ -758,6 +758,121 @@ module tb;
     $display("exact: %0d gain blocks checked", nblk + PERIOD + 5);
   endtask
 
+  // kicks: CMA on outputs that each carry an even mixture of two QPSK sources rests on a plateau
+  // and reads deep, so every fourth period kicks, even first; separated outputs then converge
+  import "DPI-C" function int eqa_dpi_kicks(input int h);
+  int ex_kicks = 0;
+  int ex_kicks_checked = 0;
+  logic ex_kick_q = 1'b0;
+  logic [TAPSW-1:0] ex_kick_from;
+
+  function automatic int half(input int v);
+    return v >>> 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (ex_rst_n && ex_kick_q) begin
+      if (!ex_load) $fatal(1, "TEST FAILED: no load after a kick");
+      for (int t = 0; t < NTAPS; t++)
+        for (int i = 0; i < 2; i++) begin
+          int xr, xi, yr, yi, nxr, nxi, nyr, nyi;
+          xr = tap_of(ex_kick_from, i, t, 0);
+          xi = tap_of(ex_kick_from, i, t, 1);
+          yr = tap_of(ex_kick_from, i + 2, t, 0);
+          yi = tap_of(ex_kick_from, i + 2, t, 1);
+          if (ex_kicks % 2 == 1) begin
+            nxr = half(xr + yr);
+            nxi = half(xi + yi);
+            nyr = half(yr - xr);
+            nyi = half(yi - xi);
+          end else begin
+            nxr = half(xr - yi);
+            nxi = half(xi + yr);
+            nyr = half(yr - xi);
+            nyi = half(yi + xr);
+          end
+          if (tap_of(ex_taps, i, t, 0) != nxr || tap_of(ex_taps, i, t, 1) != nxi ||
+              tap_of(ex_taps, i + 2, t, 0) != nyr || tap_of(ex_taps, i + 2, t, 1) != nyi) begin
+            $display("kick %0d: tap %0d of input %0d is not the half sum and difference", ex_kicks, t, i);
+            $fatal(1, "TEST FAILED");
+          end
+        end
+      ex_kicks_checked++;
+    end
+    ex_kick_q <= ex_rst_n && u_exact.kick_q;
+    if (ex_rst_n && u_exact.kick_q) begin
+      ex_kicks++;
+      ex_kick_from <= ex_taps;
+    end
+  end
+
+  // one beat per cycle, the output beat 16 beats behind its input beat
+  task automatic kick_traffic(input int nbeats, input int mixed);
+    for (int b = 0; b < nbeats + 16; b++) begin
+      ex_tr_valid <= 1'b0;
+      ex_eq_valid <= 1'b0;
+      if (b < nbeats) begin
+        for (int l = 0; l < 4; l++)
+          for (int k = 0; k < NS; k++) ex_tr_s[l][10*k+:10] <= 10'(rnd_sym(200));
+        ex_tr_valid <= 1'b1;
+        ex_tr_index <= 32'(ex_index + b * W);
+      end
+      if (b >= 16) begin
+        for (int m = 0; m < W; m++) begin
+          int xr, xi, yr, yi;
+          xr = $urandom_range(1, 0) ? 1 : -1;
+          xi = $urandom_range(1, 0) ? 1 : -1;
+          yr = $urandom_range(1, 0) ? 1 : -1;
+          yi = $urandom_range(1, 0) ? 1 : -1;
+          // rms radius 512
+          if (mixed) begin
+            ex_eq_s[0][12*m+:12] <= 12'(256 * (xr + yr));
+            ex_eq_s[1][12*m+:12] <= 12'(256 * (xi + yi));
+            ex_eq_s[2][12*m+:12] <= 12'(256 * (xr - yr));
+            ex_eq_s[3][12*m+:12] <= 12'(256 * (xi - yi));
+          end else begin
+            ex_eq_s[0][12*m+:12] <= 12'(362 * xr);
+            ex_eq_s[1][12*m+:12] <= 12'(362 * xi);
+            ex_eq_s[2][12*m+:12] <= 12'(362 * yr);
+            ex_eq_s[3][12*m+:12] <= 12'(362 * yi);
+          end
+        end
+        ex_eq_valid <= 1'b1;
+        ex_eq_index <= 32'(ex_index + (b - 16) * W);
+      end
+      @(posedge clk);
+    end
+    ex_tr_valid <= 1'b0;
+    ex_eq_valid <= 1'b0;
+    ex_index += nbeats * W;
+  endtask
+
+  task automatic run_exact_kick();
+    ex_rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    ex_rst_n <= 1'b1;
+    ex_index = 0;
+    ex_cmt_now <= 1'b1;
+    ex_cmt_mu <= 4'd9;
+    ex_cmt_ntaps <= 6'(NTAPS);
+    ex_cmt_mod <= 1'b0;
+    ex_mode <= 2'd1;
+    @(posedge clk);
+    ex_cmt_now <= 1'b0;
+    kick_traffic(9 * PERIOD, 1);
+    $display("kick: %0d kicks on an even mixture, %0d checked, the model counts %0d", ex_kicks,
+             ex_kicks_checked, eqa_dpi_kicks(u_exact_check.handle));
+    if (ex_kicks != 2 || ex_kicks_checked != 2 || eqa_dpi_kicks(u_exact_check.handle) != 2)
+      $fatal(1, "TEST FAILED: two kicks expected on an even mixture");
+    if (ex_conv) $fatal(1, "TEST FAILED: convergence flag on an even mixture");
+    kick_traffic(6 * PERIOD, 0);
+    $display("kick: none on separated outputs, converged %0d, error power %0d", ex_conv, ex_power);
+    if (ex_kicks != 2 || eqa_dpi_kicks(u_exact_check.handle) != 2)
+      $fatal(1, "TEST FAILED: kick on separated outputs");
+    if (!ex_conv) $fatal(1, "TEST FAILED: separated outputs did not converge");
+    ex_mode <= 2'd0;
+  endtask
+
   // sequence
   int seed;
   initial begin
@@ -769,6 +884,7 @@ module tb;
     run_loop();
     run_exact_gain();
     run_swap_hold();
+    run_exact_kick();
     $display("tap loads checked against the model: loop %0d, exact %0d", u_loop_check.loads_checked,
              u_exact_check.loads_checked);
     $display("TEST PASSED");
