@@ -2092,6 +2092,82 @@ the RTL before the change, gave their first frame after 199,552 and 210,816 symb
 beat (415 and 500) and every unit boundary equal to the closed-loop model. The rest of
 ``make test-p64`` was not run on this RTL.
 
+Separation verdict and kick
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One deep flag with the limit ``K + (T >> 2) < 0`` serves both modulations (the adaptation unit,
+Separation of the outputs). The closed loop of the models ran the metro build at ``P`` = 64 from
+reset registers on the static channels of ``tests/cases/closed_loop_rotation.txt``, seeds 1 to 8
+(``bash dv/model/run_closed_loop.sh rotation 1 8``, about 6 s per run). The same channels and
+seeds were run with the model of the former limits (three eighths of ``T`` for DP-QPSK), which
+differs only for DP-QPSK. First frames are counted from reset, and the limit is 2^18 symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Runs with one kick
+     - First frame within the limit
+     - Latest first frame (symbols)
+     - Largest estimate at CPR entry (MHz)
+   * - DP-QPSK, 7.3 dB, ``t = pi/4``
+     - 8 (former limit 8)
+     - 8 (8)
+     - 226,112 (257,600)
+     - 22.8 (27.6)
+   * - DP-QPSK, 7.3 dB, ``t`` = 2.333 rad
+     - 8 (3)
+     - 8 (3)
+     - 226,112 (308,416)
+     - 9.5 (23.7)
+   * - DP-QPSK, 7.3 dB, ``t = 0``
+     - 0 (0)
+     - 8 (8)
+     - 182,592 (182,592)
+     - 16.8 (16.8)
+   * - DP-QPSK, 25 dB, ``t = 0``
+     - 0 (0)
+     - 8 (8)
+     - 175,680 (175,680)
+     - 0.2 (0.2)
+   * - DP-16QAM, 13.9 dB, ``t = pi/4``
+     - 8 (8)
+     - 8 (8)
+     - 217,536 (217,536)
+     - 32.0 (32.0)
+   * - DP-16QAM, 27 dB, ``t = pi/4``
+     - 8 (8)
+     - 8 (8)
+     - 217,536 (217,536)
+     - 13.4 (13.4)
+
+With the quarter limit 15 of the 16 rotated DP-QPSK runs kick at the first plateau, 662 or 663
+cycles after CMA starts, and the last one (2.333 rad, seed 2) three periods later. With the former
+limit 5 runs at 2.333 rad gave no kick and entered TRACK only after 4,461 to 4,762 cycles, and at
+``pi/4`` 6 of 8 kicks came one to seven periods after the first plateau. The runs without a rotation
+and the DP-16QAM runs give the same cycles of TRACK and of the first frame with both limits. No
+harness run at ``P`` = 64 was made for this change.
+
+``eqa_p8`` (and ``eqa_p16``, which runs the same testbench) ends with a directed kick case. After a
+reset of its exact instance, output beats that each carry a noise-free even mixture of two QPSK
+sources are fed in CMA for nine error-power periods. The unit kicks at the end of the fourth and
+the eighth period, and each kicked set is checked against the half sum and difference of the taps
+of the kick cycle, even first, besides the comparison with the model in every cycle. Separated
+outputs then raise the convergence flag within six periods without a kick.
+
+The singularity sums are built from the four separation sums of their window. ``test_eqa_sing``
+of the gate checks passes on the RTL (``bash syn/pnr/gate.sh eqa_sing rtl``), and the
+singularities of ``eqa_p8`` and ``top_sing_shared`` equal the model.
+
+On this RTL ``eqa_p8``, ``eqa_p16``, ``eqa_shift_p8``, ``eqa_campus_p8`` and the 78 model
+self-checks pass, and the lint and elaboration of the two ``P`` = 8 builds are clean. The metro
+harness at ``P`` = 8 was built (``bash dv/top/run_top.sh --build-only``), and group ``target4``
+(``HARNESS_STATUS=0 bash dv/top/run_control.sh target4``, 363 s) passed all 54 runs. A harness
+built from the RTL before the change gave the same first frame in each of its 53 acquisition
+runs (worst 184,352 symbols with known dispersion and 1,204,288 with the scan) and the same logs
+of ``top_relock`` and ``top_sing_shared``. The rest of ``make test``, the campus harness and the
+harnesses at ``P`` = 64 were not run for this change.
+
 Reference model
 ---------------
 
