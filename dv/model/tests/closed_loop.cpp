@@ -243,7 +243,8 @@ int main(int argc, char **argv) {
     if (u.m_axis.valid && (u.m_axis.tuser & 1) && sof < 0) sof = c;
   }
   std::printf("variant %d cd %.0f seed %llu, kicks %ld, %.1f MHz at CPR entry: TRACK %s%ld, first frame %s%ld\n",
-              variant, cd, static_cast<unsigned long long>(seed), kicks, cpr_mhz, track < 0 ? "not reached by cycle " : "at cycle ",
-              track < 0 ? cycles : track, sof < 0 ? "not by cycle " : "at cycle ", sof < 0 ? cycles : sof);
+              variant, cd, static_cast<unsigned long long>(seed), kicks, cpr_mhz,
+              track < 0 ? "not reached by cycle " : "at cycle ", track < 0 ? cycles : track,
+              sof < 0 ? "not by cycle " : "at cycle ", sof < 0 ? cycles : sof);
   return 0;
 }
