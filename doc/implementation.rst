@@ -654,12 +654,13 @@ iteration of the detailed router, and its antenna check listed no violation.
 ``sbr_ctl``, ``sbr_cdg``, ``sbr_dmap_lane`` and ``sbr_foe_angle`` were laid out on the documented
 RTL with the constraints given above. ``sbr_eqa_sing`` was laid out with the same constraints on
 RTL that has the separation verdict but not the coherence bound of the deep flags (one adder and
-one comparison in the verdict stages), and ``test_eqa_sing`` drives and checks only the ports of
-the singularity test. The other pieces were laid out with a minimum output delay of +104 ps, which
-checks no hold at an output, and not with the constraints given above. With either budget
-``sbr_cdg``, ``sbr_dmap_lane`` and ``sbr_foe_angle`` have the same cell counts and setup slack.
-Run times were measured on a shared machine. The setup slack at the fast corner was not kept for
-``sbr_fs_lane`` and ``sbr_tr_loop``.
+one comparison in the verdict stages), with separate deep flags for the two modulations and with
+per-beat singularity sums (the documented RTL adds the four separation sums of a window instead),
+and ``test_eqa_sing`` drives and checks only the ports of the singularity test. The other pieces
+were laid out with a minimum output delay of +104 ps, which checks no hold at an output, and not
+with the constraints given above. With either budget ``sbr_cdg``, ``sbr_dmap_lane`` and
+``sbr_foe_angle`` have the same cell counts and setup slack. Run times were measured on a shared
+machine. The setup slack at the fast corner was not kept for ``sbr_fs_lane`` and ``sbr_tr_loop``.
 
 ``sbr_fs_lane`` and ``sbr_tr_loop`` were laid out from the start, side by side on a shared machine
 at a load average of about 35 on 8 cores, ``sbr_tr_loop`` with the half-turn limit of the
