@@ -6,11 +6,21 @@
 # TRACK within 2^18 symbols (cycle 32,000 at P = 8). With "level FIRST LAST" it runs the metro
 # build at P = 8 without dispersion and with a random static rotation, DP-QPSK at 25 dB and
 # DP-16QAM at 27 dB, at ADC levels of 24 to 48 codes RMS for seeds FIRST to LAST, and counts the
-# runs with a first frame within 2^18 symbols. Otherwise the arguments go to one run.
+# runs with a first frame within 2^18 symbols. With "awgn FIRST LAST MOD ESN0_DB [FRAMES] [P]
+# [VARIANT] [FE_CFG]" it runs the channel of the harness AWGN tests for seeds FIRST to LAST and
+# prints the BER of each run and of each frame position over FRAMES frames (16 unless given).
+# Otherwise the arguments go to one run.
 set -e
 cd "$(dirname "$0")/../.."
 out=${MODEL_BUILD_DIR:-${BUILD_DIR:-build}/model}
 mkdir -p "$out"
+if [ "${1:-}" = awgn ]; then
+  shift
+  g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/top -o "$out/awgn_frames" dv/model/*.cpp \
+    dv/model/tests/awgn_frames.cpp dv/top/ber.cpp dv/top/llr_sink.cpp \
+    dv/top/channel/channel.cpp dv/top/channel/frame.cpp dv/top/channel/fft.cpp
+  exec "$out/awgn_frames" "$@"
+fi
 g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/top -o "$out/closed_loop" dv/model/*.cpp dv/model/tests/closed_loop.cpp \
   dv/top/channel/channel.cpp dv/top/channel/frame.cpp dv/top/channel/fft.cpp
 if [ "${1:-}" = level ]; then
