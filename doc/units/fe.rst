@@ -283,22 +283,30 @@ DC removal
 ----------
 
 Each lane keeps a mean ``m`` (signed, 32 bits, weight 2^-20 code), an error register ``e``
-(signed, 32 bits) and a rounded mean ``mr`` (signed, 16 bits, weight 2^-4 code). ``S_n`` is the sum of the ``2P`` values ``x`` of block ``n`` and
-``B_n = S_n * 2^(16 - log2(2P))``, the block mean in the units of ``m``. With ``s`` the registered
-``ctl_fe_dc_shift`` during cycle ``k``, the registers move as follows at the end of cycle ``k``:
+(signed, 32 bits) and a rounded mean ``mr`` (signed, 16 bits, weight 2^-4 code). The four lanes
+share a cycle count ``t`` (unsigned, 19 bits) and a gear flag ``h``. ``S_n`` is the sum of the
+``2P`` values ``x`` of block ``n`` and ``B_n = S_n * 2^(16 - log2(2P))``, the block mean in the
+units of ``m``. The gear ``u = 7 - log2(2P)`` is 3 at ``P`` = 8, 2 at 16, 1 at 32 and 0 at 64.
+With ``s`` the registered ``ctl_fe_dc_shift`` during cycle ``k``, the registers move as follows
+at the end of cycle ``k``:
 
 .. code-block:: text
 
-   e(k+1)  = 0                        if s = 0 or k < 7
-             B(k-7) - m(k)            otherwise
-   m(k+1)  = 0                        if s = 0
-             m(k) + (e(k) >> s)       otherwise
+   t(k+1)  = 0                              if s = 0
+             t(k)                           if t(k) >= 2^(s + 3)
+             t(k) + 1                       otherwise
+   h(k+1)  = 1                              if s != 0 and t(k) >= 2^(s + 3)
+             0                              otherwise
+   e(k+1)  = 0                              if s = 0 or k < 7
+             B(k-7) - m(k)                  otherwise
+   m(k+1)  = 0                              if s = 0
+             m(k) + (e(k) >> (s + u h(k)))  otherwise
    mr(k+1) = (m(k) + 2^15) >> 16
 
-All shifts are arithmetic (floor). ``e``, ``m`` and ``mr`` are 0 at reset, and "k < 7" refers to
-cycles counted from cycle 0 after the latest reset, so sums of blocks from before the reset never
-enter. The DC-free sample of block ``n`` is formed in stage 5 with the value of ``mr`` during cycle
-``n + 4``:
+All shifts are arithmetic (floor). ``t``, ``h``, ``e``, ``m`` and ``mr`` are 0 at reset, and
+"k < 7" refers to cycles counted from cycle 0 after the latest reset, so sums of blocks from
+before the reset never enter. The DC-free sample of block ``n`` is formed in stage 5 with the
+value of ``mr`` during cycle ``n + 4``:
 
 .. code-block:: text
 
@@ -306,8 +314,21 @@ enter. The DC-free sample of block ``n`` is formed in stage 5 with the value of 
 
 where ``sat13`` clamps to -4,096 and 4,095. Block ``n`` first affects ``mr`` during cycle
 ``n + 10``, so it first corrects block ``n + 6``. The loop from ``m`` back to ``m`` takes two cycles,
-which leaves it stable for every ``s`` from 1 to 15. The time constant is about ``2^s`` cycles.
-Setting ``s`` to 0 clears ``m`` and ``e`` and passes ``x`` unchanged.
+which leaves it stable for every ``s`` from 1 to 15. The loop pulls in with a time constant of
+about ``2^s`` cycles. Once ``t`` has counted ``2^(s + 3)`` cycles, eight time constants, ``h``
+rises and the loop steps ``2^u`` times finer, so that the settled loop has the gain per sample of
+``P`` = 64 at every ``P``, a time constant of about ``2^(s + 7)`` samples. A larger ``s`` written
+later clears ``h`` until ``t`` reaches the new limit. Setting ``s`` to 0 clears ``t``, ``m`` and
+``e`` and passes ``x`` unchanged.
+
+The gear is there because the mean of a short block is noisy. A loop of gain ``2^-s`` leaves
+``m`` with about ``2^-(s + 1)`` of the variance of a block mean. At ``P`` = 8 and the reset ``s``
+of 10 that would be about 0.2 code rms on a lane at 32 codes rms, an error 44 dB below the lane
+that reaches the decisions. The gear divides the variance by ``2^u``, to about 0.07 code rms, as
+at ``P`` = 64. In the reference model on the channel of ``top_awgn_16qam`` (DP-16QAM at
+13.90 dB, seeds 1 to 60, 16 frames each, ``bash dv/model/run_closed_loop.sh awgn 1 60 1 13.90``)
+DC removal then costs 0.001 dB against DC removal off (``0x210`` as the eighth argument, an
+FE_CFG with DC_SHIFT = 0).
 
 Gram-Schmidt orthogonalization
 ------------------------------
@@ -428,6 +449,7 @@ Reset
 -----
 
 All control state is reset: the configuration copies, the valid pipeline, the deskew history
-(zero samples), ``m``, ``e``, ``mr``, ``C``, ``G``, ``c16``, ``g16`` and the counters. ``fe_valid``
-is low from reset until cycle 11 and high from then on. Output samples while ``fe_valid`` is low
-carry no meaning. Block 0 is the first block the unit accepts after reset.
+(zero samples), ``t``, ``h``, ``m``, ``e``, ``mr``, ``C``, ``G``, ``c16``, ``g16`` and the
+counters. ``fe_valid`` is low from reset until cycle 11 and high from then on. Output samples
+while ``fe_valid`` is low carry no meaning. Block 0 is the first block the unit accepts after
+reset.

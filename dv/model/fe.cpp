@@ -14,6 +14,7 @@ const int Fe::kTaps[32][4] = {
 
 Fe::Fe(int p) : p_(p), n2_(2 * p) {
   k_ = 8;
+  dc_gear_ = 7 - ceil_log2(n2_);
   reset();
 }
 
@@ -22,6 +23,8 @@ void Fe::reset() {
   for (auto &h : hist_) h.assign(70, 0);
   for (auto &b : ring_) b = Block();
   dc_shift_reg_ = gs_shift_reg_ = 0;
+  dc_count_ = 0;
+  dc_settled_ = false;
   gs_en_reg_ = false;
   for (int l = 0; l < 4; l++) m_[l] = e_[l] = mr_[l] = 0, ovr_[l] = 0;
   for (int q = 0; q < 2; q++) {
@@ -129,17 +132,21 @@ void Fe::clock(const FeIn &in) {
     }
   }
 
-  // dc loop
+  // dc loop, geared down after 2^(s + 3) cycles
+  const int s = dc_shift_reg_;
+  const int step_shift = s + (dc_settled_ ? dc_gear_ : 0);
+  const bool count_done = dc_count_ >= (i64(1) << (s + 3));
   for (int l = 0; l < 4; l++) {
-    int s = dc_shift_reg_;
     i64 bn = (k >= 7) ? blk(k - 7).sum[l] * (i64(1) << (16 - ceil_log2(n2_))) : 0;
     i64 e_next = (s == 0 || k < 7) ? 0 : sext(bn - m_[l], 32);
-    i64 m_next = (s == 0) ? 0 : sext(m_[l] + (e_[l] >> s), 32);
+    i64 m_next = (s == 0) ? 0 : sext(m_[l] + (e_[l] >> step_shift), 32);
     i64 mr_next = sext((m_[l] + (1 << 15)) >> 16, 16);
     e_[l] = e_next;
     m_[l] = m_next;
     mr_[l] = mr_next;
   }
+  dc_settled_ = s != 0 && count_done;
+  dc_count_ = (s == 0) ? 0 : (count_done ? dc_count_ : dc_count_ + 1);
 
   // gram-schmidt loop
   for (int q = 0; q < 2; q++) {

@@ -42,7 +42,7 @@ class Fe {
   Block &blk(i64 n) { return ring_[static_cast<size_t>(n % kRing)]; }
   static constexpr int kRing = 32;
 
-  int p_, n2_, k_;
+  int p_, n2_, k_, dc_gear_;
   i64 cyc_ = 0;
   std::array<std::vector<int>, 4> hist_;  // raw codes, newest last
   std::array<Block, kRing> ring_;
@@ -50,6 +50,8 @@ class Fe {
   int dc_shift_reg_ = 0, gs_shift_reg_ = 0;
   bool gs_en_reg_ = false;
   i64 m_[4], e_[4], mr_[4];
+  i64 dc_count_ = 0;
+  bool dc_settled_ = false;
   i64 c_[2], g_[2], c16_[2], g16_[2], dc_reg_[2], dg_reg_[2];
   uint32_t ovr_[4];
 };

@@ -83,6 +83,42 @@ module sbr_fe #(
   assign fe_valid  = valid_q[OUT_STAGE];
   assign fe_nodata = nodata_q[OUT_STAGE];
 
+  // dc step gear. After 2^(s + 3) cycles of DC removal the mean takes steps 2^DC_GEAR times
+  // finer, the gain per sample of P = 64, because the mean of a short block is noisy.
+  localparam DC_GEAR = 7 - $clog2(N);
+  wire dc_settled;
+
+  generate
+    if (DC_GEAR > 0) begin : g_dc_gear
+      localparam CW = 19;
+      localparam [SHW:0] SETTLE_SHIFT = 3;
+      reg [CW-1:0] dc_count_q;
+      reg dc_settled_q;
+      wire [SHW:0] dc_gear_exp = {1'b0, dc_shift_q} + SETTLE_SHIFT;
+      wire [CW-1:0] dc_gear_limit = {{(CW - 1) {1'b0}}, 1'b1} << dc_gear_exp;
+      wire dc_count_done = dc_count_q >= dc_gear_limit;
+      wire dc_off = dc_shift_q == {SHW{1'b0}};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dc_count_q   <= {CW{1'b0}};
+          dc_settled_q <= 1'b0;
+        end else begin
+          if (dc_off) begin
+            dc_count_q <= {CW{1'b0}};
+          end else if (!dc_count_done) begin
+            dc_count_q <= dc_count_q + 1'b1;
+          end
+          dc_settled_q <= !dc_off && dc_count_done;
+        end
+      end
+
+      assign dc_settled = dc_settled_q;
+    end else begin : g_dc_no_gear
+      assign dc_settled = 1'b0;
+    end
+  endgenerate
+
   // lanes
   wire [LANES*N*AW-1:0] adc_lanes = {adc_yq, adc_yi, adc_xq, adc_xi};
   wire [LANES*N*XW-1:0] y_s5;
@@ -94,19 +130,20 @@ module sbr_fe #(
           .P (P),
           .XW(XW)
       ) u_lane (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .adc      (adc_lanes[lane*N*AW+:N*AW]),
-          .adc_valid(adc_valid),
-          .valid_s1 (valid_q[1]),
-          .valid_s4 (valid_q[4]),
-          .valid_s7 (valid_q[7]),
-          .skew_int (skew_int_q[lane*IW+:IW]),
-          .skew_frac(skew_frac_q[lane*FW+:FW]),
-          .dc_shift (dc_shift_q),
-          .ovr_clear(ctl_fe_ovr_clear),
-          .y_s5     (y_s5[lane*N*XW+:N*XW]),
-          .ovr_count(fe_sts_ovr_count[lane*`SBR_CNTW+:`SBR_CNTW])
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .adc       (adc_lanes[lane*N*AW+:N*AW]),
+          .adc_valid (adc_valid),
+          .valid_s1  (valid_q[1]),
+          .valid_s4  (valid_q[4]),
+          .valid_s7  (valid_q[7]),
+          .skew_int  (skew_int_q[lane*IW+:IW]),
+          .skew_frac (skew_frac_q[lane*FW+:FW]),
+          .dc_shift  (dc_shift_q),
+          .dc_settled(dc_settled),
+          .ovr_clear (ctl_fe_ovr_clear),
+          .y_s5      (y_s5[lane*N*XW+:N*XW]),
+          .ovr_count (fe_sts_ovr_count[lane*`SBR_CNTW+:`SBR_CNTW])
       );
     end
   endgenerate

@@ -18,6 +18,7 @@ module sbr_fe_lane #(
     input [`SBR_SKEW_INT_W-1:0] skew_int,
     input [`SBR_SKEW_FRAC_W-1:0] skew_frac,
     input [`SBR_SHIFT_W-1:0] dc_shift,
+    input dc_settled,
     input ovr_clear,
 
     // results
@@ -63,16 +64,17 @@ module sbr_fe_lane #(
       .P (P),
       .XW(XW)
   ) u_mean (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .x_s4     (x_s4),
-      .adc_s1   (adc_s1),
-      .valid_s4 (valid_s4),
-      .valid_s7 (valid_s7),
-      .dc_shift (dc_shift),
-      .ovr_clear(ovr_clear),
-      .y_s5     (y_s5),
-      .ovr_count(ovr_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .x_s4      (x_s4),
+      .adc_s1    (adc_s1),
+      .valid_s4  (valid_s4),
+      .valid_s7  (valid_s7),
+      .dc_shift  (dc_shift),
+      .dc_settled(dc_settled),
+      .ovr_clear (ovr_clear),
+      .y_s5      (y_s5),
+      .ovr_count (ovr_count)
   );
 
 endmodule

@@ -15,6 +15,7 @@ module sbr_fe_mean #(
 
     // configuration
     input [`SBR_SHIFT_W-1:0] dc_shift,
+    input dc_settled,
     input ovr_clear,
 
     // results
@@ -30,6 +31,7 @@ module sbr_fe_mean #(
   localparam EW = 32;
   localparam MRW = 16;
   localparam CNTW = `SBR_CNTW;
+  localparam DC_GEAR = 7 - LOGN;
   localparam [AW-1:0] CODE_MIN = 8'h80;
   localparam [AW-1:0] CODE_MAX = 8'h7f;
 
@@ -56,7 +58,8 @@ module sbr_fe_mean #(
   reg signed [EW-1:0] dc_err;
   reg signed [MW-1:0] dc_mean;
   reg signed [MRW-1:0] dc_mean_round;
-  wire signed [MW-1:0] dc_step = dc_err >>> dc_shift;
+  wire signed [MW-1:0] dc_step_fast = dc_err >>> dc_shift;
+  wire signed [MW-1:0] dc_step = dc_settled ? dc_step_fast >>> DC_GEAR : dc_step_fast;
   wire signed [MW-1:0] dc_mean_inc = dc_mean + ROUND_MEAN;
   wire unused_mean_fraction = &{1'b0, dc_mean_inc[15:0]};
   wire dc_off = dc_shift == {`SBR_SHIFT_W{1'b0}};
