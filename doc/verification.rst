@@ -690,7 +690,7 @@ were as below. The two campus cases of ``campus_short.txt`` have not been run ye
    * - ``top_fe_lane_skew``, ``top_eq_taps_11_link``
      - Three frames each, 4 bit errors each in 46,872 bits
    * - ``top_fe_iq_dc``
-     - Lane means -0.12, 0.15, 0.09 and 0.01 output LSBs, correlations 0.0014 and -0.0011, power
+     - Lane means 0.38, -0.63, -0.34 and -0.22 output LSBs, correlations 0.0013 and -0.0011, power
        ratios 1.000 and 1.008
    * - ``top_cdg_sets``
      - 13 fills (3,328 coefficients), largest distance to the float law 6.63
@@ -2671,9 +2671,22 @@ measured over 2^20 symbols with the new front end.
 With the sign product of the front-end correlation (see Carrier phase of each polarization), the
 DP-16QAM half of ``make target1`` (``targets.py target1 --mods 1``, seed 4) gives 0.167 dB from
 theory and 0.073 dB from the float receiver, against 0.170 dB and 0.077 dB from the same run
-before the change. The 16-frame ``top_awgn_16qam`` then measures BER 1.145e-2, 0.211 dB, and is
-listed as a known failure, because 16 frames spread by about 0.02 dB rms at this point. The
+before the change. The 16-frame ``top_awgn_16qam`` then measured BER 1.145e-2, 0.211 dB. The
 DP-QPSK half and the campus build were not run again with the sign product.
+
+With the step gear of the DC removal (the front-end document, DC removal) the 16-frame
+``top_awgn_16qam`` measures BER 1.136e-2, 0.198 dB, and passes, and ``top_awgn_qpsk`` measures
+0.125 dB. ``make target1`` was not run with the gear.
+
+The 16 frames of these tests start with the second frame out, while the equalizer still relaxes
+from its acquisition step, and at most seeds their penalty lies close to the limit. In the
+reference model on the channel of ``top_awgn_16qam`` over seeds 1 to 60 (``bash
+dv/model/run_closed_loop.sh awgn 1 60 1 13.90``) the runs pool to 0.198 dB and spread by
+0.022 dB rms, and 25 of the 60 lie above 0.2 dB. Frames 1 to 3 lose 0.305, 0.246 and 0.234 dB
+and frames 4 to 16 between 0.157 and 0.202 dB. The front end takes a small share. The same seeds
+pool to 0.197 dB with DC removal off (eighth argument ``0x210``) and to 0.198 dB with the
+Gram-Schmidt adaptation off (``0x20a``), and paired seed by seed each lies within 0.002 dB of
+the run with the reset settings.
 
 Before the joint phase search the same target gave DP-QPSK 0.164 dB and 0.025 dB and DP-16QAM
 0.245 dB and 0.068 dB against a float receiver 0.18 dB from theory on DP-16QAM.
@@ -2991,14 +3004,17 @@ not the cause. Solved on the ADC lanes of the 45-degree record, the former rule 
 Over 256 frames at 14.10 dB with ``+pol_phase_deg=45`` (seed 4) the former correlation gave BER
 1.074e-2 (0.307 dB from theory) and the sign product gives 9.785e-3 (``make target1``). The
 two ``target1`` group tests gave 1.074e-2 and 1.084e-2 before and 9.829e-3 and 9.769e-3 after.
+With the step gear of the DC removal ``top_target1_16qam_pol45`` and
+``top_target1_16qam_pol45_c42`` give 9.707e-3 and 9.796e-3, and ``top_pol_phase45_16qam``
+(``tests/cases/accuracy.txt``) 9.770e-3.
 With the sign product ``make target2`` gives 0.320 dB against the float receiver's AWGN result
 (limit 0.5 dB) on the metro build at P = 8.
 
 On the campus build at P = 8 (``VARIANT=campus make target1``, group only) the two tests give
 9.953e-3 and 1.009e-2, so the second misses its limit and is listed as a known failure. The
 campus run of its channel without the phases (seed 5, no ``+pol_phase_deg``) gives 1.003e-2, so the
-campus miss does not come from the phase. The campus curves and P = 64 were not run with the sign
-product.
+campus miss does not come from the phase. With the step gear of the DC removal the second gives
+1.008e-2. The campus curves and P = 64 were not run with the sign product.
 
 Equalizer floor
 ~~~~~~~~~~~~~~~

@@ -110,7 +110,10 @@ line (the name, then the harness options). A test is added by adding its line to
 Figures are from simulation of the metro build at P = 8 on this revision unless the row says
 otherwise. Rows marked "earlier revision" were measured before the changes of this revision to the
 sequencer time unit, the scan window and the campus adaptation, which leave the metro datapath at
-P = 8 computing exactly as before apart from the blind scan.
+P = 8 computing exactly as before apart from the blind scan. The step gear of the front-end DC
+removal changes the datapath at P = 8 (not at P = 64) from 8,192 cycles after reset. Of the P = 8
+rows only the 16-frame AWGN runs, the DP-16QAM runs with Y 45 degrees behind X and the front-end
+cases of `tests/cases/units.txt` were run with it.
 
 | Check | Result | Measured by |
 | --- | --- | --- |
@@ -121,7 +124,7 @@ P = 8 computing exactly as before apart from the blind scan.
 | Monitors | MON_NVAR and MON_SNR within their tolerance against the decision-point SNR at five points; MON_FOE, MON_TR and MON_CD within theirs | `make control` (`top_monitor_*`) |
 | Impairments alone, link transforms, singularity, slips, DGD of 0.5 to 3 symbols, divergence, valid drops | all pass | `make test` |
 | Target 1, metro, 2^20 symbols per point (earlier revision) | DP-QPSK 0.106 dB from theory, 0.024 dB from the float receiver; DP-16QAM 0.170 dB and 0.077 dB (targets 0.2 dB and 0.1 dB) | `make target1` |
-| Target 1, metro, DP-16QAM with Y 45 degrees behind X | BER 9.785e-3 at 14.10 dB over 2^20 symbols (limit 1e-2); the curve without the phase gives 0.167 dB from theory and 0.073 dB from the float receiver; `top_target1_16qam_pol45` and `top_target1_16qam_pol45_c42` 9.829e-3 and 9.769e-3 | `make target1` |
+| Target 1, metro, DP-16QAM with Y 45 degrees behind X | BER 9.785e-3 at 14.10 dB over 2^20 symbols (limit 1e-2); the curve without the phase gives 0.167 dB from theory and 0.073 dB from the float receiver; with the DC step gear `top_target1_16qam_pol45` and `top_target1_16qam_pol45_c42` give 9.707e-3 and 9.796e-3 and `top_pol_phase45_16qam` 9.770e-3 | `make target1`, `make test` |
 | Target 1, campus (earlier revision) | DP-QPSK 0.107 dB and 0.040 dB; DP-16QAM 0.172 dB and 0.095 dB | `VARIANT=campus make target1` |
 | Target 1, metro at P = 64 | DP-QPSK 0.110 dB and 0.029 dB; DP-16QAM 0.143 dB and 0.050 dB | `P=64 python3 dv/float/targets.py target1 --no-build` on the P = 64 harness |
 | Target 1, campus at P = 64 | DP-QPSK 0.109 dB and 0.042 dB; DP-16QAM 0.145 dB and 0.067 dB | `VARIANT=campus P=64 python3 dv/float/targets.py target1 --no-build` on the P = 64 harness |
@@ -156,14 +159,16 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   (`VARIANT=campus make target2`, at P = 64 on the P = 64 harness). Its DP-16QAM tracking step of 9
   lags a 50 krad/s rotation twice as far as the metro step of 8, which is the likely cause, and at
   P = 64 the loop delay spans eight times more symbols. No change has been tried.
-- The 16-frame campus AWGN runs `top_campus_awgn_qpsk` (0.222 dB) and `top_campus_awgn_16qam`
+- The 16-frame campus AWGN runs `top_campus_awgn_qpsk` (0.210 dB) and `top_campus_awgn_16qam`
   (0.282 dB) miss their 0.2 dB limit while the taps still relax after acquisition.
-- The 16-frame metro run `top_awgn_16qam` gives 0.211 dB against its 0.2 dB limit. The error
-  count of 16 frames spreads by about
-  0.02 dB rms there, and metro meets target 1 over 2^20 symbols.
+- The 16-frame metro run `top_awgn_16qam` passes at 0.198 dB against its 0.2 dB limit, with
+  little margin. In the closed loop of the models 25 of 60 seeds of its channel lie above 0.2 dB
+  (`bash dv/model/run_closed_loop.sh awgn 1 60 1 13.90`), mostly from the first three frames,
+  while the equalizer relaxes from its acquisition step.
 - On the campus build at P = 8 `top_target1_16qam_pol45_c42` (group `target1` of `make target1`)
-  gives BER 1.009e-2 against 1e-2, and its channel without the phases 1.003e-2. Campus at P = 64
-  and the campus target 1 curves were not run with the sign product of the front-end correlation.
+  gives BER 1.008e-2 against 1e-2, and before the DC step gear its channel without the phases
+  gave 1.003e-2. Campus at P = 64 and the campus target 1 curves were not run with the sign
+  product of the front-end correlation.
 - The joint phase search leaves each output up to half a coarse step off when the phase difference
   of the outputs moves against the tracked offset (review row R2). DP-16QAM at 13.9 dB loses
   1.150 dB for a quarter turn of Y in 4 frames (`top_phase_move_16qam`) and 0.252 dB for a ramp of
