@@ -733,6 +733,13 @@ setup path at the slow corner runs from the port ``taps_in_s2`` through a tap pr
 worst hold path at the fast corner runs from ``x_s4`` to the first register of the block sum, as
 in the lane run. ``make gate`` took about 4 min for both checks.
 
+The piece was laid out before the step gear of the DC removal. The gear adds the input
+``dc_settled`` and a choice of two shifts of the step ahead of the mean accumulator in
+``sbr_fe_mean``, and the count that drives the input lives in ``sbr_fe`` outside the lane. That
+change has not been laid out or synthesized. ``bash syn/pnr/gate.sh fe_interp_dc rtl`` and
+``bash syn/pnr/gate.sh fe_lane rtl`` pass on the RTL with the gear, whose input both tests drive
+at random.
+
 The figures of the earlier lane run after global routing (427.1 ps of setup slack at the slow
 corner and 27.6 ps of hold at the fast corner, 49,017 cells with 1,788 tap cells) were read by
 ``syn/pnr/grt_corners.tcl``, which loads ``5_1_grt.odb``, estimates the parasitics from the

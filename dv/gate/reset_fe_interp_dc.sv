@@ -22,6 +22,7 @@ module tb;
       .valid_s7  (1'b0),
       .skew_frac (5'd0),
       .dc_shift  (4'd0),
+      .dc_settled(1'b0),
       .ovr_clear (1'b0),
       .y_s5      (y_s5),
       .ovr_count (ovr_count)

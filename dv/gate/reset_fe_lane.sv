@@ -14,19 +14,20 @@ module tb;
 
   // inputs held at their idle values, registers start unknown
   sbr_fe_lane dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .adc      ({N * 8{1'b0}}),
-      .adc_valid(1'b0),
-      .valid_s1 (1'b0),
-      .valid_s4 (1'b0),
-      .valid_s7 (1'b0),
-      .skew_int (6'd0),
-      .skew_frac(5'd0),
-      .dc_shift (4'd0),
-      .ovr_clear(1'b0),
-      .y_s5     (y_s5),
-      .ovr_count(ovr_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .adc       ({N * 8{1'b0}}),
+      .adc_valid (1'b0),
+      .valid_s1  (1'b0),
+      .valid_s4  (1'b0),
+      .valid_s7  (1'b0),
+      .skew_int  (6'd0),
+      .skew_frac (5'd0),
+      .dc_shift  (4'd0),
+      .dc_settled(1'b0),
+      .ovr_clear (1'b0),
+      .y_s5      (y_s5),
+      .ovr_count (ovr_count)
   );
 
   initial begin

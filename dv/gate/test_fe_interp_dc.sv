@@ -4,6 +4,7 @@ module tb;
 
   localparam P = 8;
   localparam N = 2 * P;
+  localparam DC_GEAR = 3;
   localparam W = N + 3;
   localparam CYCLES = 6400;
   localparam SATURATE_FROM = 1500;
@@ -21,6 +22,7 @@ module tb;
   reg valid_s7 = 1'b0;
   reg [4:0] skew_frac = 5'd0;
   reg [3:0] dc_shift = 4'd0;
+  reg dc_settled = 1'b0;
   reg ovr_clear = 1'b0;
   wire [N*13-1:0] y_s5;
   wire [15:0] ovr_count;
@@ -34,6 +36,7 @@ module tb;
       .valid_s7  (valid_s7),
       .skew_frac (skew_frac),
       .dc_shift  (dc_shift),
+      .dc_settled(dc_settled),
       .ovr_clear (ovr_clear),
       .y_s5      (y_s5),
       .ovr_count (ovr_count)
@@ -141,17 +144,20 @@ module tb;
         skew_frac = $urandom_range(31);
         pick = $urandom_range(9);
         dc_shift = pick == 0 ? 0 : (pick < 4 ? $urandom_range(3) + 1 : $urandom_range(15));
+        dc_settled = $urandom_range(1);
         offset = $urandom_range(200) - 100;
         level = $urandom_range(4) == 0 ? 120 : 8 + $urandom_range(40);
       end
       run = run - 1;
       if (k < 200) begin
-        skew_frac = 0;
-        dc_shift  = 0;
+        skew_frac  = 0;
+        dc_shift   = 0;
+        dc_settled = 1'b0;
       end
       if (k >= CLIP_FROM && k < CLIP_TO) begin
-        skew_frac = 16;
-        dc_shift  = 2;
+        skew_frac  = 16;
+        dc_shift   = 2;
+        dc_settled = 1'b0;
       end
       valid_s4  = k >= 4;
       valid_s7  = k >= 7;
@@ -199,7 +205,8 @@ module tb;
         for (j = 0; j < N; j = j + 1) block_sum = block_sum + xv[k-3][j];
       end
       e_next  = (dc_shift == 0 || !valid_s7) ? 0 : wrap32(block_sum * 4096 - m_now);
-      m_next  = dc_shift == 0 ? 0 : wrap32(m_now + (e_now >>> dc_shift));
+      m_next  = dc_shift == 0 ? 0 :
+          wrap32(m_now + (e_now >>> (dc_shift + (dc_settled ? DC_GEAR : 0))));
       mr_next = (m_now + 32768) >>> 16;
       e_now   = e_next;
       m_now   = m_next;

@@ -4,6 +4,7 @@ module tb;
 
   localparam P = 8;
   localparam N = 2 * P;
+  localparam DC_GEAR = 3;
   localparam CYCLES = 6400;
   localparam SATURATE_FROM = 1500;
   localparam SATURATE_TO = 6100;
@@ -20,24 +21,26 @@ module tb;
   reg [5:0] skew_int = 6'd0;
   reg [4:0] skew_frac = 5'd0;
   reg [3:0] dc_shift = 4'd0;
+  reg dc_settled = 1'b0;
   reg ovr_clear = 1'b0;
   wire [N*13-1:0] y_s5;
   wire [15:0] ovr_count;
 
   sbr_fe_lane dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .adc      (adc),
-      .adc_valid(adc_valid),
-      .valid_s1 (valid_s1),
-      .valid_s4 (valid_s4),
-      .valid_s7 (valid_s7),
-      .skew_int (skew_int),
-      .skew_frac(skew_frac),
-      .dc_shift (dc_shift),
-      .ovr_clear(ovr_clear),
-      .y_s5     (y_s5),
-      .ovr_count(ovr_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .adc       (adc),
+      .adc_valid (adc_valid),
+      .valid_s1  (valid_s1),
+      .valid_s4  (valid_s4),
+      .valid_s7  (valid_s7),
+      .skew_int  (skew_int),
+      .skew_frac (skew_frac),
+      .dc_shift  (dc_shift),
+      .dc_settled(dc_settled),
+      .ovr_clear (ovr_clear),
+      .y_s5      (y_s5),
+      .ovr_count (ovr_count)
   );
 
   // cubic lagrange taps of the front-end document, h0 to h3 for f = 0 to 31
@@ -148,6 +151,7 @@ module tb;
         skew_frac = $urandom_range(31);
         pick = $urandom_range(9);
         dc_shift = pick == 0 ? 0 : (pick < 4 ? $urandom_range(3) + 1 : $urandom_range(15));
+        dc_settled = $urandom_range(1);
         offset = $urandom_range(60) - 30;
         level = 8 + $urandom_range(40);
       end
@@ -156,6 +160,7 @@ module tb;
         skew_int = 0;
         skew_frac = 0;
         dc_shift = 0;
+        dc_settled = 1'b0;
       end
       valid_s1 = k >= 1;
       valid_s4 = k >= 4;
@@ -187,7 +192,8 @@ module tb;
         for (j = 0; j < N; j = j + 1) block_sum = block_sum + x_of[k-7][j];
       end
       e_next = (dc_shift == 0 || k < 7) ? 0 : wrap32(block_sum * 4096 - m_now);
-      m_next = dc_shift == 0 ? 0 : wrap32(m_now + (e_now >>> dc_shift));
+      m_next = dc_shift == 0 ? 0 :
+          wrap32(m_now + (e_now >>> (dc_shift + (dc_settled ? DC_GEAR : 0))));
       mr_next = (m_now + 32768) >>> 16;
       e_now = e_next;
       m_now = m_next;

@@ -14,6 +14,7 @@ module sbr_fe_interp_dc #(
 
     input [`SBR_SKEW_FRAC_W-1:0] skew_frac,
     input [`SBR_SHIFT_W-1:0] dc_shift,
+    input dc_settled,
     input ovr_clear,
 
     output [2*P*XW-1:0] y_s5,
@@ -38,16 +39,17 @@ module sbr_fe_interp_dc #(
       .P (P),
       .XW(XW)
   ) u_mean (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .x_s4     (x_s4),
-      .adc_s1   (adc_s1),
-      .valid_s4 (valid_s4),
-      .valid_s7 (valid_s7),
-      .dc_shift (dc_shift),
-      .ovr_clear(ovr_clear),
-      .y_s5     (y_s5),
-      .ovr_count(ovr_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .x_s4      (x_s4),
+      .adc_s1    (adc_s1),
+      .valid_s4  (valid_s4),
+      .valid_s7  (valid_s7),
+      .dc_shift  (dc_shift),
+      .dc_settled(dc_settled),
+      .ovr_clear (ovr_clear),
+      .y_s5      (y_s5),
+      .ovr_count (ovr_count)
   );
 
 endmodule
