@@ -1577,11 +1577,11 @@ the build before them.
    * - ``top_campus_awgn_qpsk``
      - FAIL
      - BER 1.167e-2, 0.222 dB from theory over 16 frames, first frame after 140,416 symbols
-       (finer campus tap grid)
+       (finer campus tap grid), and with the DC step gear 1.158e-2, 0.210 dB
    * - ``top_campus_awgn_16qam``
      - FAIL
      - BER 1.196e-2, 0.282 dB from theory over 16 frames, first frame after 139,152 symbols
-       (finer campus tap grid)
+       (finer campus tap grid), and the same with the DC step gear
    * - ``top_campus_latency``
      - PASS
      - 114 cycles (912 symbols) in every frame, range 110 to 115
@@ -1831,7 +1831,11 @@ equal). Before the Gram-Schmidt step change of the front end it gave DP-16QAM 0.
 
 On the channel of ``top_campus_awgn_16qam`` (``+test=model_chain +mod=1 +seed=4 +esn0=13.90
 +frames=6``) the first 6 frames on the LLR port equal the closed-loop model, so the loss follows
-from the unit documents and not from a departure of the design.
+from the unit documents and not from a departure of the design. In the closed loop of the models
+over seeds 1 to 20 (``bash dv/model/run_closed_loop.sh awgn 1 20 1 13.90 16 8 1``) the campus
+runs pool to 0.285 dB. Frames 1 to 3 lose 0.528, 0.457 and 0.419 dB and frames 13 to 16 between
+0.180 and 0.207 dB, so the taps that still relax after acquisition carry the miss. With DC
+removal off (``0x210`` as the eighth argument) the same runs pool to 0.282 dB.
 
 Campus acquisition after a singularity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
