@@ -113,8 +113,9 @@ sequencer time unit, the scan window and the campus adaptation, which leave the 
 P = 8 computing exactly as before apart from the blind scan. The step gear of the front-end DC
 removal changes the datapath at P = 8 (not at P = 64) from 8,192 cycles after reset. Of the P = 8
 tests only the basic group (`tests/cases/top.txt`), the DP-16QAM runs with Y 45 degrees behind X,
-the front-end cases of `tests/cases/units.txt` and the monitor tests of `make control` were run
-with it, all on metro, and on campus the 16-frame AWGN runs and `top_target1_16qam_pol45_c42`.
+the 43 cases of `tests/cases/units.txt` and the monitor tests of `make control` were run with it,
+all on metro and all passing, and on campus the 16-frame AWGN runs and
+`top_target1_16qam_pol45_c42`, which stay known failures.
 
 | Check | Result | Measured by |
 | --- | --- | --- |
