@@ -9,11 +9,21 @@
 # runs with a first frame within 2^18 symbols. With "rotation FIRST LAST" it runs the metro build at
 # P = 64 on each static channel of tests/cases/closed_loop_rotation.txt for seeds FIRST to LAST and
 # gives per run the kicks, the frequency estimate at the first CPR entry and the first frame, and per
-# channel the runs with a first frame within 2^18 symbols. Otherwise the arguments go to one run.
+# channel the runs with a first frame within 2^18 symbols. With "awgn FIRST LAST MOD ESN0_DB
+# [FRAMES] [P] [VARIANT] [FE_CFG]" it runs the channel of the harness AWGN tests for seeds FIRST to LAST and
+# prints the BER of each run and of each frame position over FRAMES frames (16 unless given).
+# Otherwise the arguments go to one run.
 set -e
 cd "$(dirname "$0")/../.."
 out=${MODEL_BUILD_DIR:-${BUILD_DIR:-build}/model}
 mkdir -p "$out"
+if [ "${1:-}" = awgn ]; then
+  shift
+  g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/top -o "$out/awgn_frames" dv/model/*.cpp \
+    dv/model/tests/awgn_frames.cpp dv/top/ber.cpp dv/top/llr_sink.cpp \
+    dv/top/channel/channel.cpp dv/top/channel/frame.cpp dv/top/channel/fft.cpp
+  exec "$out/awgn_frames" "$@"
+fi
 g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/top -o "$out/closed_loop" dv/model/*.cpp dv/model/tests/closed_loop.cpp \
   dv/top/channel/channel.cpp dv/top/channel/frame.cpp dv/top/channel/fft.cpp
 if [ "${1:-}" = level ]; then

@@ -87,7 +87,7 @@ not the system one.
 | `make outage` | A commit held over a 32,800-frame outage at the top level and applied late on relock (outside CI, 6,383 s on a shared machine) |
 | `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records; target 1 adds DP-16QAM at 14.10 dB with Y 45 degrees behind X and the link tests of `tests/cases/target1.txt`; `VARIANT=campus make target1` for campus (outside CI, about 20 minutes each) |
 | `make test-campus` | The top-level tests on the campus build (outside CI, about 15 minutes) |
-| `bash dv/model/run_closed_loop.sh sweep FIRST LAST` | The receiver and control models in a closed loop on the campus DGD channel of `make test-campus` at +-1,000 ps/nm, seeds FIRST to LAST, with a count of the runs in TRACK by cycle 32,000 (about 4 s per run; `level FIRST LAST` runs the metro build at ADC levels of 24 to 48 codes RMS instead, `rotation FIRST LAST` the metro build at P = 64 on the static channels of `tests/cases/closed_loop_rotation.txt` with the kicks and first frame of each run, and other arguments run one channel with its events printed) |
+| `bash dv/model/run_closed_loop.sh sweep FIRST LAST` | The receiver and control models in a closed loop on the campus DGD channel of `make test-campus` at +-1,000 ps/nm, seeds FIRST to LAST, with a count of the runs in TRACK by cycle 32,000 (about 4 s per run; `level FIRST LAST` runs the metro build at ADC levels of 24 to 48 codes RMS instead, `awgn FIRST LAST MOD ESN0_DB` the channel of the harness AWGN tests with the BER of each run and of each frame position, `rotation FIRST LAST` the metro build at P = 64 on the static channels of `tests/cases/closed_loop_rotation.txt` with the kicks and first frame of each run, and other arguments run one channel with its events printed) |
 | `make test-p64` | Model, error-rate and loop tests on the metro and campus builds at P = 64 (outside CI: the two harness builds take about 15 to 30 minutes each, with a peak of 7.6 GB in Verilator) |
 | `make elab-full` | The elaboration check on all four shipped builds, the P = 64 ones unit by unit with the top checked against black-box units (outside CI) |
 | `make synth` | Bottom-up synthesis and OpenSTA timing of the P = 64 builds, unit by unit (hours; outside CI) |
@@ -110,7 +110,12 @@ line (the name, then the harness options). A test is added by adding its line to
 Figures are from simulation of the metro build at P = 8 on this revision unless the row says
 otherwise. Rows marked "earlier revision" were measured before the changes of this revision to the
 sequencer time unit, the scan window and the campus adaptation, which leave the metro datapath at
-P = 8 computing exactly as before apart from the blind scan.
+P = 8 computing exactly as before apart from the blind scan. The step gear of the front-end DC
+removal changes the datapath at P = 8 (not at P = 64) from 8,192 cycles after reset. Of the P = 8
+tests only the basic group (`tests/cases/top.txt`), the DP-16QAM runs with Y 45 degrees behind X,
+the 43 cases of `tests/cases/units.txt` and the monitor tests of `make control` were run with it,
+all on metro and all passing, and on campus the 16-frame AWGN runs and
+`top_target1_16qam_pol45_c42`, which stay known failures.
 
 | Check | Result | Measured by |
 | --- | --- | --- |
@@ -121,7 +126,7 @@ P = 8 computing exactly as before apart from the blind scan.
 | Monitors | MON_NVAR and MON_SNR within their tolerance against the decision-point SNR at five points; MON_FOE, MON_TR and MON_CD within theirs | `make control` (`top_monitor_*`) |
 | Impairments alone, link transforms, singularity, slips, DGD of 0.5 to 3 symbols, divergence, valid drops | all pass | `make test` |
 | Target 1, metro, 2^20 symbols per point (earlier revision) | DP-QPSK 0.106 dB from theory, 0.024 dB from the float receiver; DP-16QAM 0.170 dB and 0.077 dB (targets 0.2 dB and 0.1 dB) | `make target1` |
-| Target 1, metro, DP-16QAM with Y 45 degrees behind X | BER 9.785e-3 at 14.10 dB over 2^20 symbols (limit 1e-2); the curve without the phase gives 0.167 dB from theory and 0.073 dB from the float receiver; `top_target1_16qam_pol45` and `top_target1_16qam_pol45_c42` 9.829e-3 and 9.769e-3 | `make target1` |
+| Target 1, metro, DP-16QAM with Y 45 degrees behind X | BER 9.785e-3 at 14.10 dB over 2^20 symbols (limit 1e-2); the curve without the phase gives 0.167 dB from theory and 0.073 dB from the float receiver; with the DC step gear `top_target1_16qam_pol45` and `top_target1_16qam_pol45_c42` give 9.707e-3 and 9.796e-3 and `top_pol_phase45_16qam` 9.770e-3 | `make target1`, `make test` |
 | Target 1, campus (earlier revision) | DP-QPSK 0.107 dB and 0.040 dB; DP-16QAM 0.172 dB and 0.095 dB | `VARIANT=campus make target1` |
 | Target 1, metro at P = 64 | DP-QPSK 0.110 dB and 0.029 dB; DP-16QAM 0.143 dB and 0.050 dB | `P=64 python3 dv/float/targets.py target1 --no-build` on the P = 64 harness |
 | Target 1, campus at P = 64 | DP-QPSK 0.109 dB and 0.042 dB; DP-16QAM 0.145 dB and 0.067 dB | `VARIANT=campus P=64 python3 dv/float/targets.py target1 --no-build` on the P = 64 harness |
@@ -157,14 +162,16 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   (`VARIANT=campus make target2`, at P = 64 on the P = 64 harness). Its DP-16QAM tracking step of 9
   lags a 50 krad/s rotation twice as far as the metro step of 8, which is the likely cause, and at
   P = 64 the loop delay spans eight times more symbols. No change has been tried.
-- The 16-frame campus AWGN runs `top_campus_awgn_qpsk` (0.222 dB) and `top_campus_awgn_16qam`
+- The 16-frame campus AWGN runs `top_campus_awgn_qpsk` (0.210 dB) and `top_campus_awgn_16qam`
   (0.282 dB) miss their 0.2 dB limit while the taps still relax after acquisition.
-- The 16-frame metro run `top_awgn_16qam` gives 0.211 dB against its 0.2 dB limit. The error
-  count of 16 frames spreads by about
-  0.02 dB rms there, and metro meets target 1 over 2^20 symbols.
+- The 16-frame metro run `top_awgn_16qam` passes at 0.198 dB against its 0.2 dB limit, with
+  little margin. In the closed loop of the models 25 of 60 seeds of its channel lie above 0.2 dB
+  (`bash dv/model/run_closed_loop.sh awgn 1 60 1 13.90`), mostly from the first three frames,
+  while the equalizer relaxes from its acquisition step.
 - On the campus build at P = 8 `top_target1_16qam_pol45_c42` (group `target1` of `make target1`)
-  gives BER 1.009e-2 against 1e-2, and its channel without the phases 1.003e-2. Campus at P = 64
-  and the campus target 1 curves were not run with the sign product of the front-end correlation.
+  gives BER 1.008e-2 against 1e-2, and before the DC step gear its channel without the phases
+  gave 1.003e-2. Campus at P = 64 and the campus target 1 curves were not run with the sign
+  product of the front-end correlation.
 - The joint phase search leaves each output up to half a coarse step off when the phase difference
   of the outputs moves against the tracked offset (review row R2). DP-16QAM at 13.9 dB loses
   1.150 dB for a quarter turn of Y in 4 frames (`top_phase_move_16qam`) and 0.252 dB for a ramp of
