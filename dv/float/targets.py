@@ -4,6 +4,9 @@
                           DP-16QAM with Y 45 degrees behind X at theory + 0.2 dB, BER 1e-2 or less
   targets.py target2      DP-16QAM with all impairments together, against the float AWGN-only curve
 
+For target2, --level sets the ADC level in codes RMS per component of the RTL runs and of the AWGN-only
+records (32 by default), and --offsets picks the points in dB from the theoretical Es/N0 at BER 1e-2.
+
 The harness is built by dv/top/run_top.sh --build-only into BUILD_DIR. JOBS simulations run at once.
 VARIANT=campus runs the campus harness against the campus float receiver (31 taps, no compensator).
 """
@@ -109,6 +112,14 @@ def penalty_against(mod, esn0, ber_rtl, ber_ref):
     return theory.esn0_at(mod, ber_ref) - theory.esn0_at(mod, ber_rtl)
 
 
+def level_options(args):
+    return () if args.level == 32 else (f"+rms_codes={args.level:g}",)
+
+
+def level_tag(args):
+    return "" if args.level == 32 else f"_level{args.level:g}"
+
+
 def fmt(v, spec):
     return "-" if v is None else format(v, spec)
 
@@ -201,19 +212,20 @@ def target2(args, top):
     os.makedirs(work, exist_ok=True)
     mod = 1
     cd = CD_EDGE[os.environ.get("VARIANT", "metro")]
-    combined = (f"+cd={cd}",) + IMPAIRMENTS
+    level = level_options(args)
+    combined = (f"+cd={cd}",) + IMPAIRMENTS + level
     ref = theory.esn0_at(mod, TARGET)
     tasks = []
-    for off in OFFSETS:
+    for off in args.offsets:
         esn0 = round(ref + off, 3)
-        name = f"target2_{esn0:.2f}"
+        name = f"target2{level_tag(args)}_{esn0:.2f}"
         record = os.path.join(work, name + "_awgn")
 
         def rtl_job(esn0=esn0, name=name):
             return simulate(top, name, mod, esn0, args.frames, combined)
 
         def float_job(esn0=esn0, name=name, record=record):
-            simulate(top, name + "_awgn", mod, esn0, args.frames, (), record=record, record_only=True)
+            simulate(top, name + "_awgn", mod, esn0, args.frames, level, record=record, record_only=True)
             return float_receiver(record)
 
         tasks.append((("rtl", esn0), rtl_job))
@@ -222,7 +234,7 @@ def target2(args, top):
 
     points = sorted({k[1] for k in results})
     print(f"{NAMES[mod]} with dispersion {cd:,} ps/nm (loaded), 200 kHz linewidth, 2 GHz offset, 200 ppm, "
-          f"50 krad/s SOP rotation, {args.frames} frames per point")
+          f"50 krad/s SOP rotation, {args.frames} frames per point, ADC level {args.level:g} codes RMS")
     print("  Es/N0 dB   RTL BER     float AWGN  RTL-theory  RTL-float  wall s")
     rtl_ber, flt_ber = [], []
     for esn0 in points:
@@ -239,13 +251,14 @@ def target2(args, top):
               f"{fmt(penalty_against(mod, esn0, rb, fb), '+9.3f')}  {seconds:6.0f}{note}")
     xr, how_r = crossing(mod, points, rtl_ber)
     xf, how_f = crossing(mod, points, flt_ber)
+    result = "target2" + level_tag(args)
     if xr is None or xf is None:
-        print("FAIL target2 (no RTL or float point measured)")
+        print(f"FAIL {result} (no RTL or float point measured)")
         return 1
     pen = xr - xf
     print(f"  at BER 1e-2: RTL {xr:.3f} dB ({how_r}), float AWGN-only {xf:.3f} dB ({how_f})")
     verdict = "PASS" if pen <= 0.5 else "FAIL"
-    print(f"{verdict} target2 (penalty {pen:+.3f} dB against the float AWGN-only result, limit 0.5 dB)")
+    print(f"{verdict} {result} (penalty {pen:+.3f} dB against the float AWGN-only result, limit 0.5 dB)")
     return 0 if verdict == "PASS" else 1
 
 
@@ -256,8 +269,12 @@ def main():
     ap.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "2")))
     ap.add_argument("--mods", default="0,1", help="target1 only: 0 QPSK, 1 16QAM")
     ap.add_argument("--no-build", action="store_true")
+    ap.add_argument("--level", type=float, default=32.0, help="target2 only: ADC codes RMS per component")
+    ap.add_argument("--offsets", default=",".join(str(o) for o in OFFSETS),
+                    help="target2 only: points in dB from the theoretical Es/N0 at BER 1e-2")
     args = ap.parse_args()
     args.mods = [int(m) for m in args.mods.split(",")]
+    args.offsets = [float(o) for o in args.offsets.split(",")]
     base, top = build_dir()
     if not args.no_build and not build_harness(base):
         print(f"FAIL {args.target} (harness build, see {top}/build.log)")
