@@ -207,8 +207,9 @@ block of a QPSK beat uses ``s = mu_track``, and one of a 16QAM beat uses
 ``s = max(mu_track - l, min(mu, mu_track))``, with the lead ``l`` = 2 in metro and 1 in campus,
 which is ``l`` shifts below ``mu_track`` but never below the smaller of the two steps. Every
 other block, CMA and RDE included, uses ``s = mu``. The block then adds the level shift ``n`` of
-its read cycle (see Input level), and the shift of the update is ``min(s + n, 15)``, written ``s``
-below. For a block with step shift ``s``:
+its read cycle (see Input level), and the shift of the update is ``s + n`` limited to 0 .. 15,
+written ``s`` below. A block whose step is already 0 keeps 0 when ``n`` = -1. For a block with
+step shift ``s``:
 
 1. ``U = sum over slots j of c_j * x_j[t]``, an exact complex product and sum
    (``U_re = sum(c_re x_re - c_im x_im)``, ``U_im = sum(c_re x_im + c_im x_re)``).
@@ -223,7 +224,8 @@ Input level
 ~~~~~~~~~~~
 
 The gradient grows with the input power, so the unit measures the power of the equalizer input
-and adds one step shift for every doubling of it above the nominal level. Every input beat
+and adds the level shift ``n`` to the step shift. ``n`` is the base-2 logarithm of the power over
+its nominal value, rounded to an integer and limited to -1 .. 2. Every input beat
 contributes the squares of the eight samples of its symbol lane 0, the two samples of each of
 ``tr_xi``, ``tr_xq``, ``tr_yi`` and ``tr_yq``, so that ``q = sum of the eight squares``. A window
 of ``2048 / P`` input beats (256 at ``P`` = 8, 32 at ``P`` = 64) sums ``q`` exactly into ``S``,
@@ -240,9 +242,12 @@ sets it in the same way, four cycles after its own last beat.
    * - ``M``
      - ``n``
      - Input level in ADC codes RMS per component
-   * - below 23,170
+   * - below 11,585
+     - -1
+     - below 26.9
+   * - 11,585 to 23,169
      - 0
-     - below 38.1
+     - 26.9 to 38.1
    * - 23,170 to 46,340
      - 1
      - 38.1 to 53.8
@@ -250,13 +255,14 @@ sets it in the same way, four cycles after its own last beat.
      - 2
      - 53.8 or more
 
-The thresholds are ``2^14`` times ``sqrt(2)`` and ``2 sqrt(2)``, rounded to the nearest integer
-(from 23,170.48 and 46,340.95), and ``2^14`` is the mean square of the nominal 32 codes RMS in
-sample units. The next window starts with the beat after the last one. Every input beat counts,
-in every mode and in HOLD, and nothing but reset restarts the window or clears ``n``. A window
-that holds the zero samples delivered before the signal reaches the equalizer input reads low,
-and the first window after it that holds only signal sets ``n``. At ``P`` = 8 a window lasts
-about 290 cycles.
+The thresholds are ``2^14`` times ``1 / sqrt(2)``, ``sqrt(2)`` and ``2 sqrt(2)``, rounded to the
+nearest integer (from 11,585.24, 23,170.48 and 46,340.95), and ``2^14`` is the mean square of the
+nominal 32 codes RMS in sample units. The next window starts with the beat after the last one.
+Every input beat counts, in every mode and in HOLD, and reset restarts the window and sets ``n``
+to 0. A window in which the eight samples of some beat are all zero leaves ``n`` unchanged. Such
+beats come only before the signal reaches the equalizer input, and a window only partly filled
+with signal would lower ``n`` at any input level. ``n`` thus stays 0 from reset until the first
+window that holds only signal. At ``P`` = 8 a window lasts about 290 cycles.
 
 Taps outside the active tap count (the rule of the equalizer specification) are held at
 ``A = 8192`` (tap zero) as the Configuration section describes.
@@ -379,10 +385,11 @@ about ``1 / (e (L + 1))``. The design uses the second condition. At two samples 
 signal fills about half of the sampled band, so the largest eigenvalue is about ``2 sx2`` with
 ``sx2`` the mean power of a normalized input sample. At the nominal input level of 32 ADC codes
 RMS per component (128 in sample units) ``sx2 = 2`` and ``lambda = 4``, which gives the smallest
-step shifts below. A stronger input needs one more shift for every doubling of its power, which
-the level shift ``n`` adds (see Input level). Up to about 76 codes RMS, where ``n`` stops at 2,
-it keeps ``g`` within a factor of about 1.41 of its value at the nominal level, and a ring-free
-setting has a margin of about 4 to the stability limit. Without it the CMA loop of the metro
+step shifts below. A stronger input needs one more shift for every doubling of its power and a
+weaker one a shift less, which the level shift ``n`` gives (see Input level). From about 19 to
+76 codes RMS, where ``n`` stops at -1 and 2, it keeps ``g`` within a factor of about 1.41 of its
+value at the nominal level, and a ring-free setting has a margin of about 4 to the stability
+limit. Without it the CMA loop of the metro
 build at ``P`` = 8 rang at 40 codes RMS and more, where it often settled on two delays of one
 source or on outputs 4 to 6 symbols apart, and from about 48 codes it diverged.
 

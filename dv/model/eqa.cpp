@@ -83,6 +83,7 @@ void Eqa::reset() {
   cd_held_ = 0;
   level_sum_ = 0;
   level_beats_ = 0;
+  level_gap_ = false;
   level_shift_ = 0;
   level_at_.clear();
   peak_pipe_.fill((ntaps_ - 1) / 2);
@@ -140,7 +141,8 @@ int Eqa::step_shift(bool tracking, int mod, int mu, int mu_track, int ntaps) {
 int Eqa::level_class(i64 mean_square) {
   if (mean_square >= 46341) return 2;
   if (mean_square >= 23170) return 1;
-  return 0;
+  if (mean_square >= 11585) return 0;
+  return -1;
 }
 
 // first tap of the largest L1 magnitude over xx and xy
@@ -651,7 +653,7 @@ void Eqa::clock(const EqaIn &in) {
         }
       Update u;
       u.delta.assign(ntaps_, {});
-      int shift = std::min(15, step_shift(r.kind == 3 && r.track, ie.mod, ie.mu, ie.mu_track, ntaps_) + level_shift_);
+      int shift = std::clamp(step_shift(r.kind == 3 && r.track, ie.mod, ie.mu, ie.mu_track, ntaps_) + level_shift_, 0, 15);
       last_shift = shift;
       i64 rr = shift > 0 ? (i64(1) << (shift - 1)) : 0;
       const int gain = ntaps_ > 15 ? 1 : 0;
@@ -865,16 +867,21 @@ void Eqa::clock(const EqaIn &in) {
   if (in.tr->valid) next_tag_ = in.tr->index + static_cast<uint32_t>(w_);
   if (in.init) cd_held_ = static_cast<int>(sext(in.cd_target & 0xffff, 16));
 
-  // input level over 2048 / P beats, lane 0 of each, class due four cycles after the last beat
+  // input level over 2048 / P beats, lane 0 of each, class due four cycles after the last beat;
+  // a window with a beat of eight zero samples leaves n
   if (in.tr->valid) {
+    i64 q = 0;
     for (int l = 0; l < 4; l++)
-      for (int k = 0; k < 2; k++) level_sum_ += i64(in.tr->lane[l][k]) * in.tr->lane[l][k];
+      for (int k = 0; k < 2; k++) q += i64(in.tr->lane[l][k]) * in.tr->lane[l][k];
+    level_sum_ += q;
+    level_gap_ = level_gap_ || q == 0;
     if (++level_beats_ == 2048 / p_) {
       int log2p = 0;
       while ((1 << log2p) < p_) log2p++;
-      level_at_[t + 4] = level_class(level_sum_ >> (14 - log2p));
+      if (!level_gap_) level_at_[t + 4] = level_class(level_sum_ >> (14 - log2p));
       level_sum_ = 0;
       level_beats_ = 0;
+      level_gap_ = false;
     }
   }
   peak_pipe_ = {peak_now, peak_pipe_[0], peak_pipe_[1]};

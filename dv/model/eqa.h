@@ -201,9 +201,10 @@ class Eqa {
   // campus rebuild window (cycles rebuild_start_ to rebuild_end_) and the Y set it writes
   bool campus_ = false;
   int cd_held_ = 0;
-  // input level: window sum, beats in it, the class and its due cycles
+  // input level: window sum, beats in it, a beat of zero samples in it, the class and its due cycles
   i64 level_sum_ = 0;
   int level_beats_ = 0;
+  bool level_gap_ = false;
   int level_shift_ = 0;
   std::map<i64, int> level_at_;
   // X peak of cycles t - 1, t - 2 and t - 3

@@ -530,9 +530,9 @@ module sbr_eqa #(
   wire use_floor = mu_track_less[MUW] | (mu_track_less[MUW-1:0] < mu_track_floor);
   wire [MUW-1:0] mu_track_qam = use_floor ? mu_track_floor : mu_track_less[MUW-1:0];
 
-  // one more step shift per doubling of the input power
-  wire [1:0] level_shift;
-  reg [1:0] level_q;
+  // one more step shift per doubling of the input power, one less below 26.9 codes
+  wire signed [2:0] level_shift;
+  reg signed [2:0] level_q;
 
   sbr_eqa_level #(
       .P(P)
@@ -596,10 +596,19 @@ module sbr_eqa #(
     end
   end
 
-  wire [MUW:0] mu_level = {1'b0, mu_q} + {{(MUW - 1) {1'b0}}, level_q};
+  // s + n held to the range of the shift field
+  wire signed [MUW+1:0] mu_level = $signed({2'b00, mu_q}) + level_q;
+  wire mu_under = mu_level[MUW+1];
+  wire mu_over = ~mu_level[MUW+1] & mu_level[MUW];
 
   always @(posedge clk) begin
-    grad_mu_pipe[0] <= mu_level[MUW] ? {MUW{1'b1}} : mu_level[MUW-1:0];
+    if (mu_under) begin
+      grad_mu_pipe[0] <= {MUW{1'b0}};
+    end else if (mu_over) begin
+      grad_mu_pipe[0] <= {MUW{1'b1}};
+    end else begin
+      grad_mu_pipe[0] <= mu_level[MUW-1:0];
+    end
     for (s = 1; s < GRAD_LAT; s = s + 1) begin
       grad_mu_pipe[s] <= grad_mu_pipe[s-1];
     end

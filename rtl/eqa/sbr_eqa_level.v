@@ -11,7 +11,8 @@ module sbr_eqa_level #(
     // xi, xq, yi, yq, two samples each, sample 0 first
     input [8*`SBR_SW-1:0] samples,
 
-    output reg [1:0] level_shift
+    // n, from -1 to 2
+    output reg signed [2:0] level_shift
 );
 
   localparam SW = `SBR_SW;
@@ -21,6 +22,7 @@ module sbr_eqa_level #(
   localparam CW = $clog2(BEATS);
   localparam SUMW = QW + CW;
   localparam MEAN_SHIFT = 14 - $clog2(P);
+  localparam [SUMW-1:0] NO_STEP = 11585;
   localparam [SUMW-1:0] ONE_STEP = 23170;
   localparam [SUMW-1:0] TWO_STEPS = 46341;
   localparam integer LAST = BEATS - 1;
@@ -37,6 +39,7 @@ module sbr_eqa_level #(
   // stage 3: window sum
   reg [SUMW-1:0] window_sum;
   reg [CW-1:0] beat_count;
+  reg window_gap;
   reg done_r3;
   reg [SUMW-1:0] total_r3;
 
@@ -67,6 +70,9 @@ module sbr_eqa_level #(
     beat_sum_r2 <= beat_sum;
   end
 
+  // A beat of eight zero samples comes only before the signal reaches the input. Its window
+  // leaves n unchanged, because a window only partly filled would lower n at any input level.
+  wire zero_beat = (beat_sum_r2 == {QW{1'b0}});
   wire [SUMW-1:0] window_next = window_sum + {{CW{1'b0}}, beat_sum_r2};
   wire [SUMW-1:0] mean_square = total_r3 >> MEAN_SHIFT;
 
@@ -76,30 +82,35 @@ module sbr_eqa_level #(
       valid_r2 <= 1'b0;
       window_sum <= {SUMW{1'b0}};
       beat_count <= {CW{1'b0}};
+      window_gap <= 1'b0;
       done_r3 <= 1'b0;
       total_r3 <= {SUMW{1'b0}};
-      level_shift <= 2'd0;
+      level_shift <= 3'sd0;
     end else begin
       valid_r1 <= beat_valid;
       valid_r2 <= valid_r1;
-      done_r3 <= valid_r2 && (beat_count == LAST_BEAT);
+      done_r3 <= valid_r2 && (beat_count == LAST_BEAT) && !window_gap && !zero_beat;
       if (valid_r2) begin
         if (beat_count == LAST_BEAT) begin
           total_r3 <= window_next;
           window_sum <= {SUMW{1'b0}};
           beat_count <= {CW{1'b0}};
+          window_gap <= 1'b0;
         end else begin
           window_sum <= window_next;
           beat_count <= beat_count + 1'b1;
+          window_gap <= window_gap | zero_beat;
         end
       end
       if (done_r3) begin
         if (mean_square >= TWO_STEPS) begin
-          level_shift <= 2'd2;
+          level_shift <= 3'sd2;
         end else if (mean_square >= ONE_STEP) begin
-          level_shift <= 2'd1;
+          level_shift <= 3'sd1;
+        end else if (mean_square >= NO_STEP) begin
+          level_shift <= 3'sd0;
         end else begin
-          level_shift <= 2'd0;
+          level_shift <= -3'sd1;
         end
       end
     end

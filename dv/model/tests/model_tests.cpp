@@ -1455,16 +1455,17 @@ bool test_eqa_matched_start() {
 }
 
 // random interpolator beats, equalizer beats of random QPSK-like points 15 cycles later, and
-// their decisions fed back 26 cycles after that, for the decision-directed tests
+// their decisions fed back 26 cycles after that, for the decision-directed tests. Samples of
+// +-200 give a mean square of about 13,300, where n = 0.
 struct DdFeed {
-  DdFeed(int width, unsigned seed) : w(width), rng(seed) {}
+  DdFeed(int width, unsigned seed, int amplitude = 200) : w(width), a(amplitude), rng(seed) {}
 
   void beats(long c, TrBeat &tr, SymBeat &eq, SymBeat &fb) {
     tr.valid = true;
     tr.index = static_cast<uint32_t>(c * w);
     for (auto &l : tr.lane) {
       l.resize(2 * w);
-      for (auto &v : l) v = static_cast<int>(rng() % 200) - 100;
+      for (auto &v : l) v = static_cast<int>(rng() % (2 * a)) - a;
     }
     sent_tr[c] = tr.index;
     eq.resize(w);
@@ -1488,7 +1489,7 @@ struct DdFeed {
     }
   }
 
-  int w;
+  int w, a;
   std::mt19937 rng;
   std::map<long, uint32_t> sent_tr;
   std::map<long, SymBeat> sent_eq;
@@ -1622,15 +1623,17 @@ bool test_eqa_tracking_step() {
 // the level window sums the squares of symbol lane 0 over 2048 / P beats, and n follows four
 // cycles after the last beat
 bool test_eqa_input_level() {
+  EXPECT(Eqa::level_class(11584) == -1 && Eqa::level_class(11585) == 0);
   EXPECT(Eqa::level_class(23169) == 0 && Eqa::level_class(23170) == 1);
   EXPECT(Eqa::level_class(46340) == 1 && Eqa::level_class(46341) == 2);
   struct Case {
     int p, low, high, raised, expect;
   };
   // 444 samples of 153 among 2048 give M = 23,170 and 443 give 23,169, 69 of 216 among 256
-  // give 46,341 and 68 give 46,339
+  // give 46,341 and 68 give 46,339, 1,296 of 108 among 2048 give 11,585 and 1,295 give 11,584
   for (Case k : {Case{8, 152, 153, 444, 1}, Case{8, 152, 153, 443, 0}, Case{64, 215, 216, 69, 2},
-                 Case{64, 215, 216, 68, 1}, Case{16, 100, 100, 0, 0}}) {
+                 Case{64, 215, 216, 68, 1}, Case{8, 107, 108, 1296, 0}, Case{8, 107, 108, 1295, -1},
+                 Case{16, 100, 100, 0, -1}}) {
     const int w = k.p + 1, beats = 2048 / k.p;
     Eqa eqa(k.p, 15);
     Grid g;
@@ -1662,6 +1665,81 @@ bool test_eqa_input_level() {
       EXPECT(eqa.level_shift() == (last >= 0 && c >= last + 4 ? k.expect : 0));
     }
   }
+  return true;
+}
+
+// a window with a beat of eight zero samples leaves n as it was
+bool test_eqa_level_gap() {
+  const int p = 8, w = 9, beats = 2048 / p;
+  Eqa eqa(p, 15);
+  Grid g;
+  CommitBus cmt;
+  SymBeat none;
+  none.resize(w);
+  for (long c = 0; c < 2 * beats + 8; c++) {
+    eqa.present();
+    TrBeat tr;
+    tr.valid = c < 2 * beats;
+    tr.index = static_cast<uint32_t>(c * w);
+    const int value = c == beats + 44 ? 0 : c < beats ? 100 : 216;
+    for (int l = 0; l < 4; l++) {
+      tr.lane[l].assign(2 * w, 500);
+      tr.lane[l][0] = value;
+      tr.lane[l][1] = -value;
+    }
+    EqaIn in;
+    in.tr = &tr;
+    in.eq = &none;
+    in.fb = &none;
+    in.grid = &g;
+    in.cmt = &cmt;
+    eqa.clock(in);
+    EXPECT(eqa.level_shift() == (c >= beats + 3 ? -1 : 0));
+  }
+  return true;
+}
+
+// below the n = 0 band a block takes one shift less, and a step of 0 stays 0
+bool test_eqa_level_low() {
+  int p = 8, w = 9;
+  Eqa eqa(p, 15);
+  Grid g;
+  DdFeed feed(w, 12, 100);
+  long checked = 0;
+  for (long c = 0; c < 1600; c++) {
+    eqa.present();
+    CommitBus cmt;
+    if (c == 0 || c == 800) {
+      cmt.now = true;
+      cmt.ntaps = 15;
+      cmt.mu = c == 0 ? 6 : 0;
+      cmt.mu_track = 10;
+    }
+    TrBeat tr;
+    SymBeat eq, fb;
+    feed.beats(c, tr, eq, fb);
+    EqaIn in;
+    in.tr = &tr;
+    in.eq = &eq;
+    in.fb = &fb;
+    in.mode = 3;
+    in.grid = &g;
+    in.cmt = &cmt;
+    i64 used = eqa.used_blocks;
+    eqa.clock(in);
+    if (eqa.used_blocks == used) continue;
+
+    // the first window ends with the beat of cycle 255, and n is -1 from cycle 259
+    int expect = -1;
+    if (c > 100 && c < 259) expect = 6;
+    if (c > 259 && c < 840) expect = 5;
+    if (c > 850) expect = 0;
+    if (expect < 0) continue;
+    EXPECT(eqa.level_shift() == (c < 259 ? 0 : -1));
+    EXPECT(eqa.last_shift == expect);
+    checked++;
+  }
+  EXPECT(checked > 1400);
   return true;
 }
 
@@ -3486,6 +3564,8 @@ int main() {
   run("eqa_dd_gain", test_eqa_dd_gain);
   run("eqa_tracking_step", test_eqa_tracking_step);
   run("eqa_input_level", test_eqa_input_level);
+  run("eqa_level_gap", test_eqa_level_gap);
+  run("eqa_level_low", test_eqa_level_low);
   run("eqa_tap_shift", test_eqa_tap_shift);
   run("eqa_shift_active_count", test_eqa_shift_active_count);
   run("eqa_cd_start", test_eqa_cd_start);

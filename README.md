@@ -34,7 +34,7 @@ one 480 MHz core clock in ASAP7 and is parameterized by the number of symbols pe
   block CMA and decision-directed adaptation (RDE selectable), a matched-filter start (in campus
   combined with the inverse dispersion of CD_TARGET), an acquisition and a tracking step (two
   shifts faster for DP-16QAM, one in campus) with one more shift per doubling of the measured
-  input power, gain correction of the decision-directed error, rollback, singularity recovery
+  input power and one less below 26.9 codes RMS, gain correction of the decision-directed error, rollback, singularity recovery
   (the Y filters rebuilt at the delay of the X peak, in campus with the dispersion kept)
   and a tap shift that aligns the two polarizations.
 - Fourth-power coarse frequency estimate with fine tracking, two-stage blind phase search over the
