@@ -65,6 +65,7 @@ int eqa_dpi_align_ack(int h) { return instances[h]->unit.align_ack; }
 int eqa_dpi_align_index(int h) { return static_cast<int>(instances[h]->unit.align_index); }
 
 int eqa_dpi_gain(int h) { return instances[h]->unit.dd_gain; }
+int eqa_dpi_level_shift(int h) { return instances[h]->unit.level_shift(); }
 int eqa_dpi_period_ends(int h) { return static_cast<int>(instances[h]->unit.period_ends); }
 int eqa_dpi_period_power(int h) { return instances[h]->unit.period_power; }
 int eqa_dpi_period_good(int h) { return instances[h]->unit.period_good; }

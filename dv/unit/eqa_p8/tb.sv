@@ -758,6 +758,76 @@ module tb;
     $display("exact: %0d gain blocks checked", nblk + PERIOD + 5);
   endtask
 
+  import "DPI-C" function int eqa_dpi_level_shift(input int h);
+
+  // one level window of samples low and low + 1 on symbol lane 0, with as many of low + 1 as
+  // put M on the threshold, or one fewer; the other samples must not count. Beat gap, if any,
+  // has eight zero samples, and restart resets the unit first.
+  task automatic level_window(input int low, input int threshold, input int fewer, input int expect_n,
+                              input int gap = -1, input int restart = 1);
+    int beats, raised, sum, mean, seen;
+    beats = 2048 / P;
+    raised = (8 * beats * (threshold - low * low) + 2 * low) / (2 * low + 1) - fewer;
+    ex_mode <= 2'd0;
+    if (restart) begin
+      ex_rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      ex_rst_n <= 1'b1;
+      @(posedge clk);
+    end
+
+    sum = 0;
+    for (int b = 0; b < beats; b++) begin
+      for (int l = 0; l < 4; l++)
+        for (int k = 0; k < NS; k++) begin
+          int value;
+          value = 500;
+          if (k < 2) begin
+            value = (8 * b + 2 * l + k < raised) ? low + 1 : low;
+            if (k == 1) value = -value;
+            if (b == gap) value = 0;
+            sum += value * value;
+          end
+          ex_tr_s[l][10*k+:10] <= 10'(value);
+        end
+      ex_tr_valid <= 1'b1;
+      ex_tr_index <= 32'(ex_index);
+      ex_index += W;
+      @(posedge clk);
+      if (b % 5 == 4) begin
+        ex_tr_valid <= 1'b0;
+        @(posedge clk);
+      end
+    end
+    ex_tr_valid <= 1'b0;
+    repeat (8) @(posedge clk);
+
+    mean = sum >> (14 - $clog2(P));
+    seen = int'(u_exact.u_level.level_shift);
+    $display("level: M %0d, n %0d, model %0d", mean, seen, eqa_dpi_level_shift(u_exact_check.handle));
+    if (gap < 0 && mean != threshold - fewer)
+      $fatal(1, "TEST FAILED: window gave M = %0d, meant %0d", mean, threshold - fewer);
+    if (seen != expect_n || eqa_dpi_level_shift(u_exact_check.handle) != expect_n)
+      $fatal(1, "TEST FAILED: n %0d, model %0d, expected %0d at M = %0d", seen,
+             eqa_dpi_level_shift(u_exact_check.handle), expect_n, mean);
+  endtask
+
+  // n on both sides of the thresholds of 23,170 and 11,585, a window with a zero beat that
+  // leaves n, and blocks that use it
+  task automatic run_level();
+    level_window(152, 23170, 0, 1);
+    exact_block(1, 6, NTAPS, 0, 300, 700, 0);
+    exact_block(3, 15, NTAPS, 0, 300, 600, 0);
+    level_window(152, 23170, 1, 0);
+    level_window(107, 11585, 0, 0);
+    level_window(107, 11585, 1, -1);
+    level_window(152, 23170, 0, -1, 7, 0);
+    exact_block(1, 6, NTAPS, 0, 300, 700, 0);
+    exact_block(1, 0, NTAPS, 0, 300, 700, 0);
+    exact_block(2, 1, NTAPS, 1, 300, 700, 0);
+    $display("level: 5 windows and 5 blocks checked");
+  endtask
+
   // sequence
   int seed;
   initial begin
@@ -769,6 +839,7 @@ module tb;
     run_loop();
     run_exact_gain();
     run_swap_hold();
+    run_level();
     $display("tap loads checked against the model: loop %0d, exact %0d", u_loop_check.loads_checked,
              u_exact_check.loads_checked);
     $display("TEST PASSED");
