@@ -1,7 +1,12 @@
 # 480 MHz core clock, times in ps
 set clk_period 2083
-set clk_port [get_ports clk]
-create_clock -name clk -period $clk_period $clk_port
+set clk_port [get_ports -quiet clk]
+if {[llength $clk_port] > 0} {
+  create_clock -name clk -period $clk_period $clk_port
+} else {
+  # a block without registers is timed against the same clock, from port to port
+  create_clock -name clk -period $clk_period
+}
 
 # port budgets: 30% of the period for the neighbour at max
 set data_inputs [delete_from_list [all_inputs] $clk_port]

@@ -47,7 +47,11 @@ proc worst {min_max args} {
 }
 set setup [worst max]
 set hold [worst min]
-set internal [worst max -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+if {[llength [all_registers]] > 0} {
+  set internal [worst max -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+} else {
+  set internal -
+}
 
 write_timing_model -library_name $module -cell_name $module $work/$module.lib
 set fh [open $work/$module.result w]
