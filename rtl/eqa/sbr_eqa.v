@@ -597,7 +597,7 @@ module sbr_eqa #(
   end
 
   // s + n held to the range of the shift field
-  wire signed [MUW+1:0] mu_level = $signed({2'b00, mu_q}) + level_q;
+  wire signed [MUW+1:0] mu_level = $signed({2'b00, mu_q}) + $signed({{(MUW - 1) {level_q[2]}}, level_q});
   wire mu_under = mu_level[MUW+1];
   wire mu_over = ~mu_level[MUW+1] & mu_level[MUW];
 
