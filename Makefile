@@ -56,7 +56,10 @@ target1:
 	exit $$status
 
 target2:
-	BUILD_DIR=$(abspath $(BUILD_DIR)) python3 dv/float/targets.py target2
+	status=0; \
+	BUILD_DIR=$(abspath $(BUILD_DIR)) python3 dv/float/targets.py target2 || status=1; \
+	BUILD_DIR=$(abspath $(BUILD_DIR)) python3 dv/float/targets.py target2 --no-build --level 24 --offsets 0,0.25,0.5 || status=1; \
+	exit $$status
 
 monitor-tolerance:
 	python3 dv/float/monitor_tolerance.py

@@ -486,7 +486,10 @@ follow from the formulas of the specification.
        23,170).
      - minor
      - Fixed. The thresholds are rounded to the nearest integer, as the table gives them.
-     - The model self-check ``eqa_input_level`` holds ``M`` at 23,169 and 23,170. A unit test that holds ``M`` at 23,170 would cover it.
+     - ``eqa_p8`` and ``eqa_p16`` hold ``M`` at 23,170 and 23,169 (and at 11,585 and 11,584, the
+       threshold of ``n`` = 0) for one window each and compare ``n`` of the RTL with the reference
+       model and with the table (``bash dv/scripts/run_unit.sh eqa_p8``). The model self-check
+       ``eqa_input_level`` holds ``M`` at the same values and at 46,339 and 46,341.
    * - S7
      - The Gram-Schmidt correlation is said to settle at the sine of the I/Q phase error whatever
        the gain error. The sign product has zero mean where ``q1`` is uncorrelated with ``I``,
@@ -507,6 +510,16 @@ follow from the formulas of the specification.
        and 1.6% for metro DP-16QAM at 8. Just above 38.1 codes, where ``n`` = 1 starts, the lag
        costs twice the nominal share.
      - minor
-     - Not fixed. The factor holds from 32 to 53.8 codes only, and target 2 was measured at the
-       nominal 32 codes.
-     - Not covered. ``make target2`` runs at 32 codes. A target 2 run at 24 codes would cover it.
+     - Fixed. ``n`` is -1 below ``M`` = 11,585 (26.9 codes), so the factor holds from about 19 to
+       76 codes, and the update shift ``s + n`` stays within 0 .. 15. A window with a beat of
+       eight zero samples leaves ``n`` unchanged, because the window that is only partly filled
+       when the signal arrives could otherwise give ``n`` = -1 at any level. At 24 codes target 2
+       gives 0.302 dB against the float receiver's AWGN result at the same level, and 0.401 dB
+       before the change (limit 0.5 dB).
+     - ``make target2`` runs target 2 at 24 codes as well (``python3 dv/float/targets.py
+       target2 --level 24 --offsets 0,0.25,0.5``). ``eqa_p8`` and ``eqa_p16`` check ``n`` = -1,
+       the shift floor of 0 and a window with a zero beat against the model, and
+       ``top_eqa_level24`` compares the adaptation unit with its model at 24 codes. The 37
+       ``top_acq_level*`` runs of ``make target4`` pass. ``bash dv/model/run_closed_loop.sh level
+       1 16`` acquires in 287 of 288 runs, and the other run (DP-QPSK at 48 codes, seed 1) fails
+       in the same way with the model before the change.

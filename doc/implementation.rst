@@ -48,6 +48,13 @@ included) and every class's register-to-register slack, because a path that leav
 a port is timed again in the parent with the real arrival times. The script fails if a unit has a
 negative setup or hold slack.
 
+A module without a clock port, such as ``sbr_eqa_kick``, is timed against a virtual clock of the
+same period, so that its paths from port to port have 40% of the period, and its
+register-to-register slack reads ``-``. Synthesis inserts no hold buffers, so a module timed alone
+whose output comes straight from a flip-flop shows a negative hold slack at that output. The
+flip-flop and one inverter give 92 to 94 ps against the 104 ps that an output must hold, and the
+layout flow repairs such paths. Inside a unit the parent times them from register to register.
+
 A unit that finished is skipped by later runs (``build/syn/<key>/done``), and a netlist that was
 written is reused (``netlist.done``). Remove the unit's folder to run it again.
 
@@ -1586,6 +1593,69 @@ and with ``metro_p8``.
      - 580.4
      - 1,484.9
      - 67.2
+
+The input level measurement ``sbr_eqa_level``, the X peak search ``sbr_eqa_peak`` and the kick
+``sbr_eqa_kick`` of the adaptation unit were each timed alone, under the lock of the heavy jobs:
+
+.. code-block:: sh
+
+   SBR_UNITS=eqa SBR_TOP=sbr_eqa_level SBR_PARAMS="P=64" SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+   SBR_UNITS=eqa SBR_TOP=sbr_eqa_peak SBR_PARAMS="NTAPS=15" SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+   SBR_UNITS=eqa SBR_TOP=sbr_eqa_kick SBR_PARAMS="NTAPS=15" SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
+
+and the same with ``metro_p8`` (``P=8`` for ``sbr_eqa_level``). Each run took 14 to 29 s. The peak
+search and the kick do not depend on ``P``, and both builds gave the same netlist. All three meet
+480 MHz at the slow corner, so no register was added.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - P
+     - Cells
+     - Flip-flops
+     - Setup slack with port budgets
+     - Setup slack, register to register
+     - Hold slack
+   * - ``sbr_eqa_level``
+     - 64
+     - 3,689
+     - 232
+     - 341.6
+     - 778.2
+     - -10.7
+   * - ``sbr_eqa_level``
+     - 8
+     - 3,705
+     - 238
+     - 329.9
+     - 769.2
+     - -10.7
+   * - ``sbr_eqa_peak``
+     - 8 and 64
+     - 4,349
+     - 242
+     - 683.2
+     - 876.1
+     - -12.2
+   * - ``sbr_eqa_kick``
+     - 8 and 64
+     - 10,117
+     - 0
+     - 86.5
+     - ``-``
+     - 38.6
+
+The worst path of ``sbr_eqa_level`` with the port budgets runs from the input ``samples`` through
+a square into ``squares_r1``, and from register to register the sum of the eight squares of a beat
+in one stage, from ``squares_r1`` to ``beat_sum_r2``, keeps 778.2 ps at P = 64. The peak search
+keeps its worst path from ``x_taps`` into the magnitude register ``magnitude_r1``, and 876.1 ps
+from ``magnitude_r1`` to ``group_best_r2``. The kick has its worst path from ``odd`` through a
+chain of ten buffers that carry it to the 120 adders, to ``kick_acc``. In the unit ``odd`` comes
+from the register ``kick_odd_q``, well before the 625 ps of the input budget. The negative hold
+slacks are those of the registered outputs ``level_shift`` and ``peak`` (93.5 ps and 91.9 ps
+from the clock against 104.2 ps), which the flow does not repair before layout. The unit
+``sbr_eqa`` has not been synthesized whole with these modules.
 
 Elaboration checks at P = 64
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

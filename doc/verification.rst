@@ -2123,7 +2123,7 @@ multiply, the sine table and the frame format). Both uses below build the same s
      - The input ports of the unit as the testbench drives them, every cycle
      - Against every output port of the unit
 
-``dv/model/run_model_tests.sh`` builds the model with its 78 self-checks and runs them. They check
+``dv/model/run_model_tests.sh`` builds the model with its 80 self-checks and runs them. They check
 single rules of the documents (tables, the register map and SNR conversion, the deskew taps, the
 coefficient phase law, the timing loop gains, the search tables, the correlator, the adaptation
 gain, input level shift, separation verdict, start set, tap shift and X peak, the campus dispersion tables and rebuild window, bus packing,
@@ -2550,7 +2550,7 @@ Requirement targets
      - Measured, see below
    * - 2: combined impairments within 0.5 dB of the float AWGN result
      - ``make target2``, channel with 5,000 ps/nm loaded as known, 200 kHz, 2 GHz, 200 ppm and
-       50 krad/s; each impairment alone in ``top_imp_*``
+       50 krad/s, at 32 and at 24 codes RMS; each impairment alone in ``top_imp_*``
      - Measured, see below
    * - 3: no lost, duplicated or slipped symbols under reconfiguration
      - ``make target3`` (``top_mod_switch``, ``top_taps_step``, ``top_cd_change``) with the symbol
@@ -2571,7 +2571,9 @@ the same record (about 280 frames). The Es/N0 at BER 1e-2 is interpolated in log
 two points around it, and where a curve does not cross 1e-2 inside the points the mean point
 penalty is used instead. ``JOBS`` (2) points run at once. ``make target2`` runs DP-16QAM at the
 same five points with all target 2 impairments on the RTL and compares with the float receiver
-on the AWGN-only records of the same seeds.
+on the AWGN-only records of the same seeds. It then runs the three points from the theoretical
+Es/N0 to 0.5 dB above it again at 24 codes RMS, the low end of the input range, with the records
+at that level (``--level 24 --offsets 0,0.25,0.5``).
 
 Target 1 (``make target1``, seeds 3 and 4), with the joint phase search, the float receiver with
 carrier acquisition ahead of DD and the front end with its fixed Gram-Schmidt step:
@@ -4730,6 +4732,12 @@ modulation) counts the runs with a first frame within 2^18 symbols:
      - 32 of 32
      - 32 of 32
      - 32 of 32
+   * - DP-QPSK and DP-16QAM, with ``n`` = -1 below 26.9 codes
+     - 160 of 160
+     - 32 of 32
+     - 32 of 32
+     - 32 of 32
+     - 31 of 32
 
 Without the level shift the failing runs settled on two delays of one source, which frame sync
 reports with the code -8, or on outputs 4 to 6 symbols apart, and at 48 codes DP-QPSK diverged in
@@ -4738,12 +4746,56 @@ beyond the 3 symbols that frame sync aligns. In trials with a temporary change o
 centred rebuild alone left 29 of 128 runs from 40 to 48 codes failing, and one more step shift
 from 40 codes alone left 7 of 96 runs from 42 to 48 codes failing, all at 48 codes.
 
+The last row was measured on this revision, the two rows above it on an earlier one. The run
+that fails (DP-QPSK at 48 codes, seed 1) gives the same events with the model of this revision
+before ``n`` could be -1. Frame sync sees a skew of -4, beyond the 3 symbols it aligns, and the
+sequencer restarts CMA after the time-out. At 24 codes, where ``n`` is now -1, the first frame
+came after 18,145 cycles on average for DP-QPSK and 17,793 for DP-16QAM (worst 20,282 and
+19,257), against 18,977 and 17,921 (worst 21,306 and 19,412) before. At 48 codes every run gave
+the same count as before.
+
 The lines ``top_acq_level24_*`` and ``top_acq_level48_*`` of group ``target4`` run the same
-channels on the RTL, three seeds per modulation at each end of the range. Before the change all
-six runs at 48 codes failed (no LLR frame within 2^18 symbols) and the six at 24 codes passed.
-With it all twelve pass, the worst at 184,280 symbols (DP-QPSK at 48 codes). ``top_eqa_level48``
-of ``tests/cases/units.txt`` compares the adaptation unit with its model at 48 codes, above the
-first threshold of the level shift.
+channels on the RTL, three seeds per modulation at each end of the range. Before the level shift
+all six runs at 48 codes failed (no LLR frame within 2^18 symbols) and the six at 24 codes passed.
+On this revision, with ``n`` = -1 below 26.9 codes, all 37 ``top_acq_level*`` lines pass, the
+worst at 184,352 symbols (DP-QPSK at 48 codes, seed 32) and at 151,576 symbols at 24 codes. In
+these runs CMA can start before the first window that holds only signal, so
+``top_acq_level45_qpsk_s2``, ``top_acq_level48_m0_s33`` and ``top_acq_level48_m1_s35`` depend on
+the rule that a window with a zero beat leaves ``n``. ``top_eqa_level48`` and
+``top_eqa_level24`` of ``tests/cases/units.txt`` compare the
+adaptation unit with its model at 48 and 24 codes, above the first threshold of the level shift
+and below the threshold of ``n`` = 0.
+
+Target 2 at the low end of the range runs in ``make target2`` at 24 codes RMS, on the RTL and on
+the AWGN-only records of the float receiver, at the three points around BER 1e-2
+(``python3 dv/float/targets.py target2 --level 24 --offsets 0,0.25,0.5``, seed 4):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0
+     - Float BER, AWGN only
+     - RTL BER, ``n`` = 0
+     - RTL BER, ``n`` = -1
+   * - 13.903 dB
+     - 1.0654e-2
+     - 1.3577e-2
+     - 1.2778e-2
+   * - 14.153 dB
+     - 9.0135e-3
+     - 1.1659e-2
+     - 1.0955e-2
+   * - 14.403 dB
+     - 7.5794e-3
+     - 9.9713e-3
+     - 9.3779e-3
+
+The RTL reaches BER 1e-2 at 14.398 dB with ``n`` = 0 and at 14.300 dB with ``n`` = -1, against
+13.998 dB for the float receiver, so the penalty went from 0.401 dB to 0.302 dB (limit 0.5 dB).
+At 32 codes the same run of ``make target2`` gives 14.316 dB for the RTL and 13.996 dB for the
+float receiver (0.320 dB), as before the change, so at 24 codes the slower loop had cost the RTL
+0.08 dB and the change recovers it. The three points took 156 s at two jobs and the five at 32
+codes 265 s.
 
 Not yet done
 ------------

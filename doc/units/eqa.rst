@@ -389,9 +389,9 @@ step shifts below. A stronger input needs one more shift for every doubling of i
 weaker one a shift less, which the level shift ``n`` gives (see Input level). From about 19 to
 76 codes RMS, where ``n`` stops at -1 and 2, it keeps ``g`` within a factor of about 1.41 of its
 value at the nominal level, and a ring-free setting has a margin of about 4 to the stability
-limit. Without it the CMA loop of the metro
-build at ``P`` = 8 rang at 40 codes RMS and more, where it often settled on two delays of one
-source or on outputs 4 to 6 symbols apart, and from about 48 codes it diverged.
+limit. Without it the CMA loop of the metro build at ``P`` = 8 rang at 40 codes RMS and more,
+where it often settled on two delays of one source or on outputs 4 to 6 symbols apart, and from
+about 48 codes it diverged.
 
 .. list-table:: Smallest step shift at the nominal input level
    :header-rows: 1

@@ -85,7 +85,7 @@ not the system one.
 | `make test-tr-p64-long` | `tr_p64` with 108 pull-in resets (outside CI, about 12 minutes) |
 | `make tr-pullin-sweep` | Pull-in of the timing model of `dv/model` over the 120 seeds of `tests/cases/tr_pullin_seeds.txt` at 7.3 dB, 1,440 runs, with the time distribution and every loss of lock (outside CI; `JOBS` sets the processes, `TR_PULLIN_P` the size, 64 by default) |
 | `make outage` | A commit held over a 32,800-frame outage at the top level and applied late on relock (outside CI, 6,383 s on a shared machine) |
-| `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records; target 1 adds DP-16QAM at 14.10 dB with Y 45 degrees behind X and the link tests of `tests/cases/target1.txt`; `VARIANT=campus make target1` for campus (outside CI, about 20 minutes each) |
+| `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records; target 2 runs again at 24 codes RMS at three points; target 1 adds DP-16QAM at 14.10 dB with Y 45 degrees behind X and the link tests of `tests/cases/target1.txt`; `VARIANT=campus make target1` for campus (outside CI, about 20 minutes each) |
 | `make test-campus` | The top-level tests on the campus build (outside CI, about 15 minutes) |
 | `bash dv/model/run_closed_loop.sh sweep FIRST LAST` | The receiver and control models in a closed loop on the campus DGD channel of `make test-campus` at +-1,000 ps/nm, seeds FIRST to LAST, with a count of the runs in TRACK by cycle 32,000 (about 4 s per run; `level FIRST LAST` runs the metro build at ADC levels of 24 to 48 codes RMS instead, and other arguments run one channel with its events printed) |
 | `make test-p64` | Model, error-rate and loop tests on the metro and campus builds at P = 64 (outside CI: the two harness builds take about 15 to 30 minutes each, with a peak of 7.6 GB in Verilator) |
@@ -125,12 +125,12 @@ P = 8 computing exactly as before apart from the blind scan.
 | Target 1, campus (earlier revision) | DP-QPSK 0.107 dB and 0.040 dB; DP-16QAM 0.172 dB and 0.095 dB | `VARIANT=campus make target1` |
 | Target 1, metro at P = 64 | DP-QPSK 0.110 dB and 0.029 dB; DP-16QAM 0.143 dB and 0.050 dB | `P=64 python3 dv/float/targets.py target1 --no-build` on the P = 64 harness |
 | Target 1, campus at P = 64 | DP-QPSK 0.109 dB and 0.042 dB; DP-16QAM 0.145 dB and 0.067 dB | `VARIANT=campus P=64 python3 dv/float/targets.py target1 --no-build` on the P = 64 harness |
-| Target 2, metro | 0.320 dB from the float receiver's AWGN result (target 0.5 dB) | `make target2` |
+| Target 2, metro | 0.320 dB from the float receiver's AWGN result (target 0.5 dB); at 24 codes RMS 0.302 dB, 0.401 dB before the level shift could lower the step | `make target2` |
 | Target 2, campus, 1,000 ps/nm with the other impairments | 0.524 dB at P = 8 and 0.592 dB at P = 64 (target 0.5 dB, both listed) | `VARIANT=campus make target2` |
 | Target 3 | modulation switches, tap-count and step-size commits and stepped dispersion changes under traffic: no lost, repeated or shifted symbol, no slip, metro and campus | `make target3`, `make test` |
 | Dispersion swept over +-5,000 ps/nm under traffic (earlier revision) | 200 steps each way, grid held, no error or slip | `make sweep` |
 | Target 4, metro at P = 8 | worst 144,808 symbols with known dispersion (limit 2^18, earlier revision); with the scan 1,204,288 (limit 2^21), every tone update of a window from its candidate's bank, MON_CD.SCAN_BEST within one scan step | `make target4` |
-| Acquisition over the ADC input level, metro at P = 8 | 24 to 48 codes RMS per component (the range of `doc/interface.rst`): the 12 runs of `top_acq_level24_*` and `top_acq_level48_*` give their first frame within 2^18 symbols (worst 184,280); the closed loop of the models acquired in 288 of 288 runs at nine levels | `make target4`, `bash dv/model/run_closed_loop.sh level 1 16` |
+| Acquisition over the ADC input level, metro at P = 8 | 24 to 48 codes RMS per component (the range of `doc/interface.rst`): the 37 runs of `top_acq_level*` give their first frame within 2^18 symbols (worst 184,352); the closed loop of the models acquired in 287 of 288 runs at nine levels (listed) | `make target4`, `bash dv/model/run_closed_loop.sh level 1 16` |
 | Target 4, metro at P = 64 (earlier revision) | all 105 runs pass: worst first frame 172,032 symbols with known dispersion (ten points, seeds 1 to 8, limit 2^18) and 1,602,304 with the scan (three points, seeds 1 to 8, limit 2^21), every scan window checked and MON_CD.SCAN_BEST within one scan step; the metro part of `make test-p64` gives 39 passed and 1 known failure | `make target4` (group `target4_p64`) |
 | Target 4, campus at P = 64 (earlier revision) | all 24 runs pass: worst first frame 152,832 symbols at 0 ps/nm, 152,704 at +1,000 and 152,640 at -1,000 (limit 2^18); the campus part of `make test-p64` gives 32 passed, worst acquisition 151,488 symbols; on this revision (before the bound of review row S1) the eight DP-QPSK lines of seeds 1 to 3 that were run pass, worst 152,832 | `make target4` (group `target4_campus_p64`) |
 | Coarse frequency estimate under a static polarization rotation, campus at P = 64 | DP-16QAM at 27 dB from reset registers, rotation of pi/4 and 2.333 rad, 16 runs: MON_FOE at CPR entry within 13.6 MHz (limit 50 MHz) and first frame after 177,024 to 197,568 symbols (limit 2^18); `top_campus_p64_health_enable` passes (harness built from this revision before the deep flags gained the bound of review row S1) | `make target4` (group `target4_campus_p64`, `acq_foe_entry` lines) |
@@ -176,7 +176,7 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - No test makes a singularity in TRACK or during a stepped dispersion load. The metro rebuild
   doubles any residual dispersion of the X taps (-14.4 dB of ISI at 50 ps/nm, review row E9), and
   the campus rebuild leaves about -30 dB of ISI at +-1,000 ps/nm.
-- Design review rows S2 to S5 and S8 are not fixed, and no test covers them or the fix of S1.
+- Design review rows S2 to S5 are not fixed, and no test covers them or the fix of S1.
   The metro rebuild can mirror taps rewritten by a shift, rollback
   or kick about a peak from before the write (S2), and campus still mirrors about the centre tap,
   which leaves 8 or more symbols of skew after an X shift of 4 (S3).
@@ -196,9 +196,14 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   320,448), because noise keeps an even QPSK mixture above the deep limit and no kick comes. The
   frequency estimate is within 30 MHz. No harness test covers it. On this revision no metro
   P = 64 harness run was made, and of the campus P = 64 groups only the runs named in the results.
-- The separation verdict, kick, input level measurement and peak search of the adaptation are not
-  synthesized, so their timing at 480 MHz is not confirmed, and the ends of the input range are
-  tested on metro at P = 8 only.
+- The separation verdict of the adaptation is not synthesized, so its timing at 480 MHz is not
+  confirmed. The kick, input level measurement and peak search meet setup at 480 MHz each on its
+  own (their registered outputs leave hold to layout), but no run of the whole adaptation unit
+  contains them. The ends of the input range are tested on
+  metro at P = 8 only.
+- In the closed loop of the models DP-QPSK at 48 codes RMS (seed 1) gives no first frame within
+  2^18 symbols, because frame sync sees a skew of 4 symbols, one more than it aligns, and the
+  sequencer restarts CMA (`bash dv/model/run_closed_loop.sh level 1 16`, 287 of 288).
 - `sbr_cdc_group`, `sbr_cpr_bps_metric`, `sbr_eq_group`, `sbr_fe_interp_dc`, `sbr_fs_lane` and
   `sbr_tr_loop` have not been laid out with the present minimum output delay, and `sbr_eqa_sing`
   not on the present RTL (its layout predates the bound of review row S1).
