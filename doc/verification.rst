@@ -4758,7 +4758,10 @@ The lines ``top_acq_level24_*`` and ``top_acq_level48_*`` of group ``target4`` r
 channels on the RTL, three seeds per modulation at each end of the range. Before the level shift
 all six runs at 48 codes failed (no LLR frame within 2^18 symbols) and the six at 24 codes passed.
 On this revision, with ``n`` = -1 below 26.9 codes, all 37 ``top_acq_level*`` lines pass, the
-worst at 184,352 symbols (DP-QPSK at 48 codes, seed 32) and at 151,576 symbols at 24 codes. In
+worst at 184,352 symbols (DP-QPSK at 48 codes, seed 32) and at 151,576 symbols at 24 codes. The
+whole group (54 runs, ``HARNESS_STATUS=0 bash dv/top/run_control.sh target4``, 268 s) passes,
+and its points at the nominal level give the same worst counts as before, 144,808 symbols with
+known dispersion and 1,204,288 with the scan (see Control and reconfiguration tests). In
 these runs CMA can start before the first window that holds only signal, so
 ``top_acq_level45_qpsk_s2``, ``top_acq_level48_m0_s33`` and ``top_acq_level48_m1_s35`` depend on
 the rule that a window with a zero beat leaves ``n``. ``top_eqa_level48`` and

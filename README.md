@@ -129,7 +129,7 @@ P = 8 computing exactly as before apart from the blind scan.
 | Target 2, campus, 1,000 ps/nm with the other impairments | 0.524 dB at P = 8 and 0.592 dB at P = 64 (target 0.5 dB, both listed) | `VARIANT=campus make target2` |
 | Target 3 | modulation switches, tap-count and step-size commits and stepped dispersion changes under traffic: no lost, repeated or shifted symbol, no slip, metro and campus | `make target3`, `make test` |
 | Dispersion swept over +-5,000 ps/nm under traffic (earlier revision) | 200 steps each way, grid held, no error or slip | `make sweep` |
-| Target 4, metro at P = 8 | worst 144,808 symbols with known dispersion (limit 2^18, earlier revision); with the scan 1,204,288 (limit 2^21), every tone update of a window from its candidate's bank, MON_CD.SCAN_BEST within one scan step | `make target4` |
+| Target 4, metro at P = 8 | all 54 runs of group `target4` pass: worst 144,808 symbols with known dispersion at the nominal level (184,352 over the level lines, limit 2^18); with the scan 1,204,288 (limit 2^21), every tone update of a window from its candidate's bank, MON_CD.SCAN_BEST within one scan step | `make target4` |
 | Acquisition over the ADC input level, metro at P = 8 | 24 to 48 codes RMS per component (the range of `doc/interface.rst`): the 37 runs of `top_acq_level*` give their first frame within 2^18 symbols (worst 184,352); the closed loop of the models acquired in 287 of 288 runs at nine levels (listed) | `make target4`, `bash dv/model/run_closed_loop.sh level 1 16` |
 | Target 4, metro at P = 64 (earlier revision) | all 105 runs pass: worst first frame 172,032 symbols with known dispersion (ten points, seeds 1 to 8, limit 2^18) and 1,602,304 with the scan (three points, seeds 1 to 8, limit 2^21), every scan window checked and MON_CD.SCAN_BEST within one scan step; the metro part of `make test-p64` gives 39 passed and 1 known failure | `make target4` (group `target4_p64`) |
 | Target 4, campus at P = 64 (earlier revision) | all 24 runs pass: worst first frame 152,832 symbols at 0 ps/nm, 152,704 at +1,000 and 152,640 at -1,000 (limit 2^18); the campus part of `make test-p64` gives 32 passed, worst acquisition 151,488 symbols; on this revision (before the bound of review row S1) the eight DP-QPSK lines of seeds 1 to 3 that were run pass, worst 152,832 | `make target4` (group `target4_campus_p64`) |
