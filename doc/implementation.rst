@@ -1603,9 +1603,10 @@ The input level measurement ``sbr_eqa_level``, the X peak search ``sbr_eqa_peak`
    SBR_UNITS=eqa SBR_TOP=sbr_eqa_peak SBR_PARAMS="NTAPS=15" SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
    SBR_UNITS=eqa SBR_TOP=sbr_eqa_kick SBR_PARAMS="NTAPS=15" SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64
 
-and the same with ``metro_p8`` (``P=8`` for ``sbr_eqa_level``). Each run took 14 to 29 s. The peak
-search and the kick do not depend on ``P``, and both builds gave the same netlist. All three meet
-480 MHz at the slow corner, so no register was added.
+and the same with ``metro_p8`` (``P=8`` for ``sbr_eqa_level``). The kick of the campus build was
+run with ``SBR_PARAMS="NTAPS=31"`` and ``campus_p64``. Each run took 14 to 39 s. The peak search
+and the kick do not depend on ``P``, and both builds gave the same netlist. All three meet setup
+at 480 MHz at the slow corner, so no register was added.
 
 .. list-table::
    :header-rows: 1
@@ -1645,13 +1646,20 @@ search and the kick do not depend on ``P``, and both builds gave the same netlis
      - 86.5
      - ``-``
      - 38.6
+   * - ``sbr_eqa_kick``, 31 taps
+     - 64
+     - 20,838
+     - 0
+     - 77.3
+     - ``-``
+     - 38.6
 
 The worst path of ``sbr_eqa_level`` with the port budgets runs from the input ``samples`` through
 a square into ``squares_r1``, and from register to register the sum of the eight squares of a beat
 in one stage, from ``squares_r1`` to ``beat_sum_r2``, keeps 778.2 ps at P = 64. The peak search
 keeps its worst path from ``x_taps`` into the magnitude register ``magnitude_r1``, and 876.1 ps
 from ``magnitude_r1`` to ``group_best_r2``. The kick has its worst path from ``odd`` through a
-chain of ten buffers that carry it to the 120 adders, to ``kick_acc``. In the unit ``odd`` comes
+chain of ten buffers that carry it to the 120 adders (248 with 31 taps), to ``kick_acc``. In the unit ``odd`` comes
 from the register ``kick_odd_q``, well before the 625 ps of the input budget. The negative hold
 slacks are those of the registered outputs ``level_shift`` and ``peak`` (93.5 ps and 91.9 ps
 from the clock against 104.2 ps), which the flow does not repair before layout. The unit
