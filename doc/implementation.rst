@@ -50,10 +50,13 @@ negative setup or hold slack.
 
 A module without a clock port, such as ``sbr_eqa_kick``, is timed against a virtual clock of the
 same period, so that its paths from port to port have 40% of the period, and its
-register-to-register slack reads ``-``. Synthesis inserts no hold buffers, so a module timed alone
-whose output comes straight from a flip-flop shows a negative hold slack at that output. The
-flip-flop and one inverter give 92 to 94 ps against the 104 ps that an output must hold, and the
-layout flow repairs such paths. Inside a unit the parent times them from register to register.
+register-to-register slack reads ``-``. Synthesis inserts no hold buffers, and an output that
+comes straight from a flip-flop changes 92 to 94 ps after the edge (the flip-flop and one
+inverter) against the 104 ps that ``syn/sbr.sdc`` asks an output to hold. ``syn/sbr_sta.tcl``
+therefore times hold at the outputs with a minimum output delay of 0, so the hold column of
+``make synth`` covers the paths that end at a register or a child and checks only that an output
+does not change before the edge. The budget of 104 ps at the outputs is checked by the layout
+flow, which inserts the hold buffers, at both corners.
 
 A unit that finished is skipped by later runs (``build/syn/<key>/done``), and a netlist that was
 written is reused (``netlist.done``). Remove the unit's folder to run it again.

@@ -16,6 +16,10 @@ read_sdc $::env(SBR_SDC)
 # the reset tree is unbuffered until placement, so recovery and removal are left to the layout
 set sta_recovery_removal_checks_enabled 0
 
+# An output straight from a flip-flop needs a hold buffer to meet its 5% budget, and only the
+# layout flow inserts one, so synthesis checks hold at the outputs against the flip-flop alone.
+set_output_delay -clock clk -min 0 [all_outputs]
+
 set own 0
 set models 0
 foreach cell [get_cells *] {
