@@ -181,8 +181,15 @@ module sbr_eqa_sing (
   wire [POWW-1:0] base_x = first_quarter ? {POWW{1'b0}} : sing_x;
   wire [POWW-1:0] base_y = first_quarter ? {POWW{1'b0}} : sing_y;
 
-  always @(posedge clk) begin
-    if (valid_q2 && sep_last) begin
+  // Reset although the first window masks them, because the netlist's adders can mix the masked
+  // bits into the sum and a gate-level run would then carry unknowns from power-up.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sing_re <= {CORW{1'b0}};
+      sing_im <= {CORW{1'b0}};
+      sing_x  <= {POWW{1'b0}};
+      sing_y  <= {POWW{1'b0}};
+    end else if (valid_q2 && sep_last) begin
       sing_re <= base_re + {{SEP_EXT{sep_cor_re[SCW-1]}}, sep_cor_re} +
           {{WINDOW_LOG2{cor_re_q2[PW]}}, cor_re_q2};
       sing_im <= base_im + {{SEP_EXT{sep_cor_im[SCW-1]}}, sep_cor_im} +
