@@ -1739,9 +1739,10 @@ that RTL.
 
 Target 1 on the campus build is run by ``VARIANT=campus make target1``. The float receiver then
 takes the campus configuration (``rx_float.py --variant campus``), a 31-tap equalizer without
-dispersion compensation. The run below used the RTL with the finer campus tap grid and the
-campus 16QAM tracking step of 9 (the equalizer and adaptation documents), and took 15 minutes at
-four jobs on a loaded machine.
+dispersion compensation. The run below is on this revision, with the finer campus tap grid, the
+campus 16QAM tracking step of 9 (the equalizer and adaptation documents), the sign product of the
+front-end correlation and the step gear of the DC removal, and took 445 s at two jobs on a machine
+at a load average near 8.
 
 .. list-table::
    :header-rows: 1
@@ -1752,52 +1753,52 @@ four jobs on a loaded machine.
      - RTL against theory
      - RTL against float
    * - 6.833 dB (QPSK)
-     - 1.518e-2
+     - 1.516e-2
      - 1.471e-2
-     - 0.122 dB
-     - 0.050 dB
+     - 0.120 dB
+     - 0.047 dB
    * - 7.083 dB
-     - 1.287e-2
+     - 1.285e-2
      - 1.248e-2
-     - 0.117 dB
-     - 0.046 dB
-   * - 7.333 dB
-     - 1.082e-2
-     - 1.050e-2
-     - 0.111 dB
+     - 0.114 dB
      - 0.043 dB
+   * - 7.333 dB
+     - 1.084e-2
+     - 1.050e-2
+     - 0.114 dB
+     - 0.046 dB
    * - 7.583 dB
-     - 9.016e-3
+     - 9.010e-3
      - 8.775e-3
-     - 0.107 dB
-     - 0.037 dB
+     - 0.106 dB
+     - 0.036 dB
    * - 7.833 dB
-     - 7.426e-3
+     - 7.408e-3
      - 7.225e-3
-     - 0.100 dB
-     - 0.035 dB
+     - 0.096 dB
+     - 0.032 dB
    * - 13.403 dB (16QAM)
-     - 1.519e-2
+     - 1.511e-2
      - 1.437e-2
-     - 0.185 dB
-     - 0.097 dB
+     - 0.175 dB
+     - 0.087 dB
    * - 13.653 dB
      - 1.305e-2
      - 1.234e-2
      - 0.175 dB
-     - 0.093 dB
+     - 0.092 dB
    * - 13.903 dB
-     - 1.121e-2
+     - 1.112e-2
      - 1.053e-2
-     - 0.178 dB
-     - 0.098 dB
+     - 0.166 dB
+     - 0.086 dB
    * - 14.153 dB
-     - 9.488e-3
+     - 9.450e-3
      - 8.891e-3
-     - 0.171 dB
-     - 0.097 dB
+     - 0.165 dB
+     - 0.091 dB
    * - 14.403 dB
-     - 7.970e-3
+     - 7.971e-3
      - 7.490e-3
      - 0.166 dB
      - 0.088 dB
@@ -1812,23 +1813,25 @@ four jobs on a loaded machine.
      - Against float (0.1 dB)
      - Result
    * - DP-QPSK
-     - 7.441 dB
+     - 7.442 dB
      - 7.401 dB
-     - 0.107 dB
-     - 0.040 dB
+     - 0.109 dB
+     - 0.041 dB
      - Pass
    * - DP-16QAM
-     - 14.074 dB
+     - 14.066 dB
      - 13.979 dB
-     - 0.172 dB
-     - 0.095 dB
+     - 0.164 dB
+     - 0.087 dB
      - Pass
 
 The campus float receiver is 0.068 dB (DP-QPSK) and 0.076 dB (DP-16QAM) from theory. The
-DP-16QAM result keeps 0.005 dB of margin against the float receiver. On RTL with the metro tap grid
-and 16QAM tracking step the same records gave DP-QPSK 0.116 dB and 0.049 dB and DP-16QAM 0.231 dB
-and 0.154 dB, which missed both DP-16QAM limits (the float results are equal). With the earlier
-Gram-Schmidt step of the front end as well, DP-16QAM gave 0.258 dB and 0.182 dB.
+DP-16QAM result keeps 0.013 dB of margin against the float receiver. Before the sign product and
+the step gear the same records gave DP-QPSK 0.107 dB and 0.040 dB and DP-16QAM 0.172 dB and
+0.095 dB. On RTL with the metro tap grid and 16QAM tracking step they gave DP-QPSK 0.116 dB and
+0.049 dB and DP-16QAM 0.231 dB and 0.154 dB, which missed both DP-16QAM limits (the float results
+are equal). With the earlier Gram-Schmidt step of the front end as well, DP-16QAM gave 0.258 dB
+and 0.182 dB.
 
 On the channel of ``top_campus_awgn_16qam`` (``+test=model_chain +mod=1 +seed=4 +esn0=13.90
 +frames=6``) the first 6 frames on the LLR port equal the closed-loop model, so the loss follows
@@ -2662,8 +2665,10 @@ on the AWGN-only records of the same seeds. It then runs the three points from t
 Es/N0 to 0.5 dB above it again at 24 codes RMS, the low end of the input range, with the records
 at that level (``--level 24 --offsets 0,0.25,0.5``).
 
-Target 1 (``make target1``, seeds 3 and 4), with the joint phase search, the float receiver with
-carrier acquisition ahead of DD and the front end with its fixed Gram-Schmidt step:
+Target 1 (``make target1``, seeds 3 and 4) on this revision, with the joint phase search, the
+sign product of the front-end correlation, the step gear of the DC removal and the separation
+verdict, kick and level shift of the adaptation, and the float receiver with carrier acquisition
+ahead of DD:
 
 .. list-table::
    :header-rows: 1
@@ -2674,10 +2679,10 @@ carrier acquisition ahead of DD and the front end with its fixed Gram-Schmidt st
      - RTL against theory
      - RTL against float
    * - 6.833 dB (QPSK)
-     - 1.515e-2
+     - 1.513e-2
      - 1.481e-2
-     - 0.119 dB
-     - 0.036 dB
+     - 0.117 dB
+     - 0.034 dB
    * - 7.083 dB
      - 1.286e-2
      - 1.259e-2
@@ -2687,42 +2692,42 @@ carrier acquisition ahead of DD and the front end with its fixed Gram-Schmidt st
      - 1.079e-2
      - 1.062e-2
      - 0.107 dB
-     - 0.023 dB
+     - 0.022 dB
    * - 7.583 dB
-     - 9.030e-3
+     - 9.036e-3
      - 8.846e-3
-     - 0.109 dB
-     - 0.028 dB
+     - 0.110 dB
+     - 0.029 dB
    * - 7.833 dB
-     - 7.442e-3
+     - 7.412e-3
      - 7.335e-3
-     - 0.102 dB
-     - 0.019 dB
+     - 0.097 dB
+     - 0.013 dB
    * - 13.403 dB (16QAM)
-     - 1.502e-2
+     - 1.497e-2
      - 1.511e-2
-     - 0.165 dB
-     - -0.010 dB
+     - 0.158 dB
+     - -0.017 dB
    * - 13.653 dB
-     - 1.300e-2
+     - 1.295e-2
      - 1.244e-2
-     - 0.168 dB
-     - 0.073 dB
+     - 0.162 dB
+     - 0.067 dB
    * - 13.903 dB
-     - 1.113e-2
+     - 1.104e-2
      - 1.065e-2
-     - 0.166 dB
-     - 0.069 dB
+     - 0.154 dB
+     - 0.057 dB
    * - 14.153 dB
-     - 9.509e-3
+     - 9.433e-3
      - 8.996e-3
-     - 0.174 dB
-     - 0.083 dB
+     - 0.162 dB
+     - 0.071 dB
    * - 14.403 dB
-     - 7.954e-3
+     - 7.955e-3
      - 7.697e-3
      - 0.163 dB
-     - 0.046 dB
+     - 0.047 dB
 
 .. list-table::
    :header-rows: 1
@@ -2736,37 +2741,46 @@ carrier acquisition ahead of DD and the front end with its fixed Gram-Schmidt st
    * - DP-QPSK
      - 7.440 dB
      - 7.415 dB
-     - 0.106 dB
-     - 0.024 dB
+     - 0.107 dB
+     - 0.025 dB
      - Pass
    * - DP-16QAM
-     - 14.073 dB
+     - 14.060 dB
      - 13.996 dB
-     - 0.170 dB
-     - 0.077 dB
+     - 0.158 dB
+     - 0.064 dB
      - Pass
 
-The ten points took 35 minutes at two jobs on a loaded machine. A second run on RTL with the campus
-tap grid and step, which leave metro unchanged, gave the same BER at every point (30 minutes at
-three jobs). The float receiver is 0.082 dB (DP-QPSK) and 0.093 dB (DP-16QAM) from theory. Its
-DP-16QAM point at 13.403 dB lies 0.08 dB above its other points. Both crossings are interpolated
-between the 13.903 and 14.153 dB points, so that point does not enter them. With the earlier
-Gram-Schmidt step of the front end the same run gave DP-QPSK 0.111 dB from theory and 0.030 dB
-from the float receiver, and DP-16QAM 0.199 dB and 0.106 dB, which missed the limit against the
-float receiver. With the fixed step the 16-frame ``top_awgn_16qam`` measures BER 1.137e-2,
-0.200 dB (limit 0.2 dB), and passes, and ``top_awgn_qpsk`` measures 0.119 dB. The campus results
-over 2^20 symbols are given under Campus build.
+The ten points and the point with Y 45 degrees behind X (Carrier phase of each polarization)
+took 549 s at two jobs on a machine at a load average near 8. The float receiver is 0.082 dB
+(DP-QPSK) and 0.093 dB (DP-16QAM) from theory. Its DP-16QAM point at 13.403 dB lies 0.08 dB above
+its other points. Both crossings are interpolated between the point at the theoretical Es/N0 and
+the point 0.25 dB above it, so the 13.403 dB point does not enter them. The campus results over 2^20 symbols are given under Campus
+build.
 
-With the sign product of the front-end correlation (see Carrier phase of each polarization), the
-DP-16QAM half of ``make target1`` (``targets.py target1 --mods 1``, seed 4) gives 0.167 dB from
-theory and 0.073 dB from the float receiver, against 0.170 dB and 0.077 dB from the same run
-without it. With the sign product and a DC removal of one step size the 16-frame
-``top_awgn_16qam`` measured BER 1.145e-2, 0.211 dB. The DP-QPSK half and the campus build were
-not run with the sign product before the step gear.
+The same seeds gave the results below on earlier RTL, each against theory and against the float
+receiver. The last row ran the DP-16QAM half only (``targets.py target1 --mods 1``).
 
-With the step gear of the DC removal (the front-end document, DC removal) the 16-frame
-``top_awgn_16qam`` measures BER 1.136e-2, 0.198 dB, and passes, and ``top_awgn_qpsk`` measures
-0.125 dB. ``make target1`` was not run with the gear.
+.. list-table::
+   :header-rows: 1
+
+   * - Front end
+     - DP-QPSK
+     - DP-16QAM
+   * - Earlier Gram-Schmidt step
+     - 0.111 dB, 0.030 dB
+     - 0.199 dB, 0.106 dB (missed the float limit)
+   * - Fixed Gram-Schmidt step, earlier correlation
+     - 0.106 dB, 0.024 dB
+     - 0.170 dB, 0.077 dB
+   * - Sign product of the correlation, before the step gear of the DC removal
+     - not run
+     - 0.167 dB, 0.073 dB
+
+The 16-frame ``top_awgn_16qam`` measured BER 1.137e-2 (0.200 dB) with the fixed step and
+1.145e-2 (0.211 dB) with the sign product and a DC removal of one step size. With the step gear of
+the DC removal (the front-end document, DC removal) it measures BER 1.136e-2, 0.198 dB, and
+passes, and ``top_awgn_qpsk`` measures 0.125 dB.
 
 The 16 frames of these tests start with the second frame out, while the equalizer still relaxes
 from its acquisition step, and at most seeds their penalty lies close to the limit. In the
@@ -3094,21 +3108,21 @@ least-squares fit in both runs (``eq_replay.py``). The joint phase search and th
 not the cause. Solved on the ADC lanes of the 45-degree record, the earlier correlation settles at
 c = -0.081 on X and +0.078 on Y, and the sign product at 0.000 on both.
 
-Over 256 frames at 14.10 dB with ``+pol_phase_deg=45`` (seed 4) the earlier correlation gave BER
-1.074e-2 (0.307 dB from theory) and the sign product gives 9.785e-3 (``make target1``). The
-two ``target1`` group tests gave 1.074e-2 and 1.084e-2 with the earlier correlation and 9.829e-3
-and 9.769e-3 with the sign product.
-With the step gear of the DC removal ``top_target1_16qam_pol45`` and
-``top_target1_16qam_pol45_c42`` give 9.707e-3 and 9.796e-3, and ``top_pol_phase45_16qam``
-(``tests/cases/accuracy.txt``) 9.770e-3.
+Over 256 frames at 14.10 dB with ``+pol_phase_deg=45`` (seed 4) this revision gives BER 9.735e-3
+(0.157 dB from theory) and the float receiver 9.301e-3 on the same record, and the two
+``target1`` group tests give 9.707e-3 and 9.796e-3 (``make target1``). The earlier correlation
+gave 1.074e-2 (0.307 dB) over 256 frames and 1.074e-2 and 1.084e-2 in the group, and the sign
+product before the step gear of the DC removal gave 9.785e-3, 9.829e-3 and 9.769e-3. With the
+step gear ``top_pol_phase45_16qam`` (``tests/cases/accuracy.txt``) gave 9.770e-3.
 With the sign product ``make target2`` gives 0.320 dB against the float receiver's AWGN result
 (limit 0.5 dB) on the metro build at P = 8.
 
-On the campus build at P = 8 (``VARIANT=campus make target1``, group only) the two tests give
-9.953e-3 and 1.009e-2, so the second misses its limit and is listed as a known failure. The
-campus run of its channel without the phases (seed 5, no ``+pol_phase_deg``) gives 1.003e-2, so the
-campus miss does not come from the phase. With the step gear of the DC removal the second gives
-1.008e-2. The campus curves and P = 64 were not run with the sign product.
+On the campus build at P = 8 (``VARIANT=campus make target1``) the 256-frame point gives BER
+9.701e-3 (0.151 dB from theory) and the float receiver 9.214e-3, and the two group tests give
+9.833e-3 and 1.008e-2, so the second misses its limit and is listed as a known failure. Before the
+step gear of the DC removal the two tests gave 9.953e-3 and 1.009e-2, and the campus run of the
+channel of the second without the phases (seed 5, no ``+pol_phase_deg``) gave 1.003e-2, so the
+campus miss does not come from the phase. P = 64 was not run with the sign product.
 
 Equalizer floor
 ~~~~~~~~~~~~~~~

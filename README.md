@@ -125,9 +125,9 @@ all on metro and all passing, and on campus the 16-frame AWGN runs and
 | Registers, commits, resets, interrupts, time-outs, health condition | every interrupt source from a real event; a CPR stall ends at CPR_TO x 2,048 symbols and acquisition completes (`top_acq_stall` 223,824 symbols at P = 8, `top_p64_acq_stall` 250,240 at P = 64); a low SNR raises LOW_SNR and with RESTART_EN restarts from CMA and relocks, also when FRAMES is written below a running count (`top_health_*`) | `make control` |
 | Monitors | MON_NVAR and MON_SNR within their tolerance against the decision-point SNR at five points; MON_FOE, MON_TR and MON_CD within theirs | `make control` (`top_monitor_*`) |
 | Impairments alone, link transforms, singularity, slips, DGD of 0.5 to 3 symbols, divergence, valid drops | all pass | `make test` |
-| Target 1, metro, 2^20 symbols per point (earlier revision) | DP-QPSK 0.106 dB from theory, 0.024 dB from the float receiver; DP-16QAM 0.170 dB and 0.077 dB (targets 0.2 dB and 0.1 dB) | `make target1` |
-| Target 1, metro, DP-16QAM with Y 45 degrees behind X | BER 9.785e-3 at 14.10 dB over 2^20 symbols (limit 1e-2); the curve without the phase gives 0.167 dB from theory and 0.073 dB from the float receiver; with the DC step gear `top_target1_16qam_pol45` and `top_target1_16qam_pol45_c42` give 9.707e-3 and 9.796e-3 and `top_pol_phase45_16qam` 9.770e-3 | `make target1`, `make test` |
-| Target 1, campus (earlier revision) | DP-QPSK 0.107 dB and 0.040 dB; DP-16QAM 0.172 dB and 0.095 dB | `VARIANT=campus make target1` |
+| Target 1, metro, 2^20 symbols per point | DP-QPSK 0.107 dB from theory, 0.025 dB from the float receiver; DP-16QAM 0.158 dB and 0.064 dB (targets 0.2 dB and 0.1 dB) | `make target1` |
+| Target 1, metro, DP-16QAM with Y 45 degrees behind X | BER 9.735e-3 at 14.10 dB over 2^20 symbols (limit 1e-2); `top_target1_16qam_pol45` and `top_target1_16qam_pol45_c42` give 9.707e-3 and 9.796e-3 over 66 frames; with the DC step gear `top_pol_phase45_16qam` gave 9.770e-3 | `make target1`, `make test` |
+| Target 1, campus | DP-QPSK 0.109 dB and 0.041 dB; DP-16QAM 0.164 dB and 0.087 dB; with Y 45 degrees behind X BER 9.701e-3 over 2^20 symbols, and over 66 frames 9.833e-3 and 1.008e-2 (`top_target1_16qam_pol45_c42`, listed) | `VARIANT=campus make target1` |
 | Target 1, metro at P = 64 | DP-QPSK 0.110 dB and 0.029 dB; DP-16QAM 0.143 dB and 0.050 dB | `P=64 python3 dv/float/targets.py target1 --no-build` on the P = 64 harness |
 | Target 1, campus at P = 64 | DP-QPSK 0.109 dB and 0.042 dB; DP-16QAM 0.145 dB and 0.067 dB | `VARIANT=campus P=64 python3 dv/float/targets.py target1 --no-build` on the P = 64 harness |
 | Target 2, metro | 0.320 dB from the float receiver's AWGN result (target 0.5 dB); at 24 codes RMS 0.302 dB, 0.401 dB before the level shift could lower the step | `make target2` |
@@ -168,10 +168,10 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   little margin. In the closed loop of the models 25 of 60 seeds of its channel lie above 0.2 dB
   (`bash dv/model/run_closed_loop.sh awgn 1 60 1 13.90`), mostly from the first three frames,
   while the equalizer relaxes from its acquisition step.
-- On the campus build at P = 8 `top_target1_16qam_pol45_c42` (group `target1` of `make target1`)
-  gives BER 1.008e-2 against 1e-2, and before the DC step gear its channel without the phases
-  gave 1.003e-2. Campus at P = 64 and the campus target 1 curves were not run with the sign
-  product of the front-end correlation.
+- On the campus build at P = 8 `top_target1_16qam_pol45_c42` (group `target1` of
+  `VARIANT=campus make target1`) gives BER 1.008e-2 against 1e-2, and before the DC step gear its
+  channel without the phases gave 1.003e-2. Campus at P = 64 was not run with the sign product of
+  the front-end correlation.
 - The joint phase search leaves each output up to half a coarse step off when the phase difference
   of the outputs moves against the tracked offset (review row R2). DP-16QAM at 13.9 dB loses
   1.150 dB for a quarter turn of Y in 4 frames (`top_phase_move_16qam`) and 0.252 dB for a ramp of
