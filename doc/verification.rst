@@ -1707,6 +1707,16 @@ is an observation window and no requirement. ``top_fs_skew_large`` of ``units.tx
 of the campus build, because its 4 symbols of skew lie within the campus reach of 7.
 ``top_campus_fs_skew_large`` takes its place.
 
+The table gives the RTL of each row as stated above it. On this revision, with the sign product of
+the front-end correlation, the step gear of the DC removal and the separation verdict, kick and
+level shift of the adaptation, ``make test-campus`` with ``BASIC_JOBS=2 TOP_JOBS=2
+CAMPUS_JOBS=2`` took 9.2 minutes and gave 122 passed, 0 failed and the two known failures
+``top_campus_awgn_qpsk`` (BER 1.158e-2, 0.210 dB) and ``top_campus_awgn_16qam`` (BER 1.196e-2,
+0.282 dB). The seven runs with differential group delay give their first frame after 156,208 to
+198,776 symbols, and ``top_campus_cd_dgd_m1000_s28_long`` after 228,304 symbols with one
+singularity in FS and BER 4.4e-5 over 200 frames. ``top_campus_pol_phase45_16qam`` gives
+9.845e-3 (limit 1e-2).
+
 Two rules keep a singularity from ending a campus acquisition with differential group delay. CMA
 can converge both outputs to one transmitted polarization at two delays, and the zero-lag
 correlation of the singularity detector does not see such a pair. Frame sync therefore requests a

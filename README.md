@@ -113,9 +113,10 @@ sequencer time unit, the scan window and the campus adaptation, which leave the 
 P = 8 computing exactly as before apart from the blind scan. The step gear of the front-end DC
 removal changes the datapath at P = 8 (not at P = 64) from 8,192 cycles after reset. Of the P = 8
 tests only the basic group (`tests/cases/top.txt`), the DP-16QAM runs with Y 45 degrees behind X,
-the 43 cases of `tests/cases/units.txt` and the monitor tests of `make control` were run with it,
-all on metro and all passing, and on campus the 16-frame AWGN runs and
-`top_target1_16qam_pol45_c42`, which stay known failures.
+the 43 cases of `tests/cases/units.txt`, the monitor tests of `make control` and the target 1
+curves were run with it on metro, all passing. On campus the target 1 curves and group and
+`make test-campus` were run with it, and they pass apart from the known failures
+`top_campus_awgn_qpsk`, `top_campus_awgn_16qam` and `top_target1_16qam_pol45_c42`.
 
 | Check | Result | Measured by |
 | --- | --- | --- |
@@ -140,7 +141,7 @@ all on metro and all passing, and on campus the 16-frame AWGN runs and
 | Target 4, metro at P = 64 (earlier revision) | all 105 runs pass: worst first frame 172,032 symbols with known dispersion (ten points, seeds 1 to 8, limit 2^18) and 1,602,304 with the scan (three points, seeds 1 to 8, limit 2^21), every scan window checked and MON_CD.SCAN_BEST within one scan step; the metro part of `make test-p64` gives 39 passed and 1 known failure | `make target4` (group `target4_p64`) |
 | Target 4, campus at P = 64 (earlier revision) | all 24 runs pass: worst first frame 152,832 symbols at 0 ps/nm, 152,704 at +1,000 and 152,640 at -1,000 (limit 2^18); the campus part of `make test-p64` gives 32 passed, worst acquisition 151,488 symbols; on this revision (before the bound of review row S1) the eight DP-QPSK lines of seeds 1 to 3 that were run pass, worst 152,832 | `make target4` (group `target4_campus_p64`) |
 | Coarse frequency estimate under a static polarization rotation, campus at P = 64 | DP-16QAM at 27 dB from reset registers, rotation of pi/4 and 2.333 rad, 16 runs: MON_FOE at CPR entry within 13.6 MHz (limit 50 MHz) and first frame after 177,024 to 197,568 symbols (limit 2^18); `top_campus_p64_health_enable` passes (harness built from this revision before the deep flags gained the bound of review row S1) | `make target4` (group `target4_campus_p64`, `acq_foe_entry` lines) |
-| Campus at +-1,000 ps/nm with 2.5 symbols of DGD | all seven runs give their first frame within 2^18 symbols (164,400 to 198,408); 200 frames after a singularity in FS at BER 4.2e-5 (`top_campus_cd_dgd_m1000_s28_long`) | `make test-campus` |
+| Campus at +-1,000 ps/nm with 2.5 symbols of DGD | all seven runs give their first frame within 2^18 symbols (156,208 to 198,776); 200 frames after a singularity in FS at BER 4.4e-5 (`top_campus_cd_dgd_m1000_s28_long`) | `make test-campus` |
 | Campus closed loop of the models, seeds 21 to 44 at +-1,000 ps/nm with DGD | 47 of 48 in TRACK by 2^18 symbols (listed) | `bash dv/model/run_closed_loop.sh sweep 21 44` |
 | Timing pull-in, reference model, 1,440 runs per size | no loss of lock; P = 64 slowest 26,496 symbols, 10 over 2^14 (listed); P = 8 slowest 13,688 | `make tr-pullin-sweep` |
 | Commit over a 32,800-frame outage (earlier revision) | applied late at frame 45,386, relock in 155,136 symbols | `make outage` |
