@@ -1707,7 +1707,7 @@ is an observation window and no requirement. ``top_fs_skew_large`` of ``units.tx
 of the campus build, because its 4 symbols of skew lie within the campus reach of 7.
 ``top_campus_fs_skew_large`` takes its place.
 
-The table gives the RTL of each row as stated above it. On this revision, with the sign product of
+The RTL of each row of the table is given above it. On this revision, with the sign product of
 the front-end correlation, the step gear of the DC removal and the separation verdict, kick and
 level shift of the adaptation, ``make test-campus`` with ``BASIC_JOBS=2 TOP_JOBS=2
 CAMPUS_JOBS=2`` took 9.2 minutes and gave 122 passed, 0 failed and the two known failures
@@ -2765,8 +2765,8 @@ The ten points and the point with Y 45 degrees behind X (Carrier phase of each p
 took 549 s at two jobs on a machine at a load average near 8. The float receiver is 0.082 dB
 (DP-QPSK) and 0.093 dB (DP-16QAM) from theory. Its DP-16QAM point at 13.403 dB lies 0.08 dB above
 its other points. Both crossings are interpolated between the point at the theoretical Es/N0 and
-the point 0.25 dB above it, so the 13.403 dB point does not enter them. The campus results over 2^20 symbols are given under Campus
-build.
+the point 0.25 dB above it, so the 13.403 dB point does not enter them. The campus results over
+2^20 symbols are given under Campus build.
 
 The same seeds gave the results below on earlier RTL, each against theory and against the float
 receiver. The last row ran the DP-16QAM half only (``targets.py target1 --mods 1``).
