@@ -948,19 +948,19 @@ stopped at 1.4 GB in the synthesis of ``sbr_fe_gs``).
      - 0.7 GB, 1.3 GB in timing
      - earlier run, ``SBR_JOBS=2 SBR_STEPS=synth``, then ``SBR_JOBS=4 SBR_STEPS=time``
    * - ``sbr_eqa`` (metro)
-     - 2,313,695
-     - 240,093
-     - 347.6
-     - 22 min
+     - 2,344,765
+     - 241,196
+     - 306.0
+     - 11 min, timing again 6 min
      - not recorded
-     - earlier run, ``SBR_UNITS=eqa``
+     - ``SBR_UNITS=eqa``, then ``SBR_STEPS=time`` (see below)
    * - ``sbr_eqa`` (campus)
-     - 4,624,190
-     - 476,805
-     - 219.5
-     - 76 min
+     - 4,712,877
+     - 479,050
+     - 216.5
+     - 23 min
      - not recorded
-     - earlier run, ``SBR_UNITS=eqa``
+     - ``SBR_UNITS=eqa`` (see below)
    * - ``sbr_foe``
      - 2,098,383
      - 165,599
@@ -1688,8 +1688,20 @@ from ``magnitude_r1`` to ``group_best_r2``. The kick has its worst path from ``o
 chain of ten buffers that carry it to the 120 adders (248 with 31 taps), to ``kick_acc``. In the unit ``odd`` comes
 from the register ``kick_odd_q``, well before the 625 ps of the input budget. The negative hold
 slacks are those of the registered outputs ``level_shift`` and ``peak`` (93.5 ps and 91.9 ps
-from the clock against 104.2 ps), which the flow does not repair before layout. The unit
-``sbr_eqa`` has not been synthesized whole with these modules.
+from the clock against 104.2 ps), timed here against the output budget of ``syn/sbr.sdc`` before
+``syn/sbr_sta.tcl`` timed output hold against the flip-flop alone.
+
+The whole adaptation unit was then synthesized at P = 64 with the separation verdict, the single
+deep flag, the singularity sums built from the separation sums, the kick, the level shift down to
+-1 and the peak search (``SBR_UNITS=eqa SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64``, and
+``campus_p64``), on RTL whose singularity sums had no reset. The metro unit was timed a second
+time with ``SBR_STEPS=time`` after the change of the output hold in ``syn/sbr_sta.tcl``, and the
+campus unit ran with it. Both meet 480 MHz at the slow corner, metro with 306.0 ps in
+``sbr_eqa_sing`` and campus with 216.5 ps at its top. The new classes keep, in the metro and
+campus units, ``sbr_eqa_sing`` 306.0 and 330.1 ps, ``sbr_eqa_level`` 341.6 ps, ``sbr_eqa_peak``
+683.2 ps and ``sbr_eqa_kick`` 86.5 and 77.3 ps (port to port), with hold slack of 67.2 ps or more.
+``sbr_eqa_sing`` with the reset of its singularity sums, timed alone (``SBR_TOP=sbr_eqa_sing``),
+has 17,097 cells and keeps 310.9 ps of setup and 71.5 ps of hold slack.
 
 Elaboration checks at P = 64
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
