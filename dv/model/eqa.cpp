@@ -76,6 +76,7 @@ void Eqa::reset() {
   kick_odd_ = false;
   kicks = 0;
   separation_verdicts = 0;
+  window_cumulant = window_power = window_coherence = 0;
   shift_next_ = false;
   shift_skew_ = 0;
   rebuild_ = false;
@@ -586,6 +587,9 @@ void Eqa::clock(const EqaIn &in) {
         sep_next_.separated = cum + (power >> 3) >= 0;
         const bool coherent = 2 * (cre * cre + cim * cim) > power;
         sep_next_.deep = cum + (power >> 2) < 0 && !coherent;
+        window_cumulant = cum;
+        window_power = power;
+        window_coherence = cre * cre + cim * cim;
         sep_at_ = t + 8;
         sep_beats_ = 0;
         sep_u_ = sep_v_ = sep_uv_ = sep_cre_ = sep_cim_ = sep_mre_ = sep_mim_ = 0;

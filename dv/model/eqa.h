@@ -88,6 +88,13 @@ class Eqa {
   long kicks = 0;              // kicks since reset
   long separation_verdicts = 0;
   bool separated() const { return sep_.separated; }
+  bool deep() const { return sep_.deep; }
+  int stable_count() const { return stable_run_; }
+  bool converged() const { return conv_; }
+  // K, T and c_re^2 + c_im^2 of the latest completed separation window
+  i64 window_cumulant = 0;
+  i64 window_power = 0;
+  i64 window_coherence = 0;
   i64 cycle() const { return cyc_; }
   i64 sing_due() const { return sing_at_; }
 

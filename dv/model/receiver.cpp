@@ -67,6 +67,7 @@ long Receiver::tr_det_steps() const { return u_->tr.det_steps; }
 int Receiver::tr_lag() const { return u_->tr.lag; }
 long Receiver::eqa_skipped_blocks() const { return static_cast<long>(u_->eqa.skipped_blocks); }
 long Receiver::eqa_kicks() const { return u_->eqa.kicks; }
+const Eqa &Receiver::eqa() const { return u_->eqa; }
 
 
 std::vector<uint32_t> Receiver::pack_tdata(const LlrBeat &beat, int p) {

@@ -9,7 +9,10 @@
 # runs with a first frame within 2^18 symbols. With "rotation FIRST LAST" it runs the metro build at
 # P = 64 on each static channel of tests/cases/closed_loop_rotation.txt for seeds FIRST to LAST and
 # gives per run the kicks, the frequency estimate at the first CPR entry and the first frame, and per
-# channel the runs with a first frame within 2^18 symbols. With "awgn FIRST LAST MOD ESN0_DB
+# channel the runs with a first frame within 2^18 symbols. With "static FIRST LAST" it runs the metro
+# build at P = 64 on the channel of the harness acquisition test with +random_static=1 for seeds FIRST
+# to LAST, DP-QPSK at 25 dB and DP-16QAM at 27 dB, at the ADC levels of LEVELS (24, 32 and 48 codes
+# RMS unless given), and counts the runs with a first frame within 2^18 symbols. With "awgn FIRST LAST MOD ESN0_DB
 # [FRAMES] [P] [VARIANT] [FE_CFG]" it runs the channel of the harness AWGN tests for seeds FIRST to LAST and
 # prints the BER of each run and of each frame position over FRAMES frames (16 unless given).
 # Otherwise the arguments go to one run.
@@ -38,6 +41,20 @@ if [ "${1:-}" = level ]; then
     /first frame at cycle/ && $NF + 0 <= 32768 { ok[key]++ }
     END { for (k in n) printf "%s: %d of %d with a first frame within 2^18 symbols\n", k, ok[k], n[k] }' \
     "$out/closed_loop_level.txt" | sort -k2,2n -k4,4n
+  exit 0
+fi
+if [ "${1:-}" = static ]; then
+  for level in ${LEVELS:-24 32 48}; do
+    for seed in $(seq "$2" "$3"); do
+      echo "0 25 $level $seed"
+      echo "1 27 $level $seed"
+    done
+  done | xargs -P "${JOBS:-2}" -n 4 sh -c 'echo "mod $1 level $3 $("$0" 0 0 "$4" 0 5500 1 64 "$1" "$2" "$3" 2)"' "$out/closed_loop" |
+    sort -k2,2n -k4,4n -k10,10n | tee "$out/closed_loop_static.txt"
+  awk '{ key = "mod " $2 " level " $4; n[key]++ }
+    /first frame at cycle/ && $NF * 64 <= 262144 { ok[key]++ }
+    END { for (k in n) printf "%s: %d of %d with a first frame within 2^18 symbols\n", k, ok[k] + 0, n[k] }' \
+    "$out/closed_loop_static.txt" | sort -k2,2n -k4,4n
   exit 0
 fi
 if [ "${1:-}" = rotation ]; then

@@ -8,6 +8,8 @@
 
 namespace sbr_model {
 
+class Eqa;
+
 // Configuration inputs of the datapath, named like the wires of sbr_top. Levels hold their value
 // until changed. Pulses (seq_cd_load, seq_scan_go, seq_eqa_init, seq_foe_go, ctl_fe_ovr_clear,
 // cmt_valid, cmt_now) are high for the cycles in which they are set; clear_pulses() drops them.
@@ -166,6 +168,7 @@ class Receiver {
   long eqa_used_blocks() const;
   long eqa_skipped_blocks() const;
   long eqa_kicks() const;
+  const Eqa &eqa() const;
   // loop steps steered by the determinant detector since reset, and the campus lag in use
   long tr_det_steps() const;
   int tr_lag() const;

@@ -87,7 +87,7 @@ not the system one.
 | `make outage` | A commit held over a 32,800-frame outage at the top level and applied late on relock (outside CI, 6,383 s on a shared machine) |
 | `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records; target 2 runs again at 24 codes RMS at three points; target 1 adds DP-16QAM at 14.10 dB with Y 45 degrees behind X and the link tests of `tests/cases/target1.txt`; `VARIANT=campus make target1` for campus (outside CI, about 20 minutes each) |
 | `make test-campus` | The top-level tests on the campus build (outside CI, about 15 minutes) |
-| `bash dv/model/run_closed_loop.sh sweep FIRST LAST` | The receiver and control models in a closed loop on the campus DGD channel of `make test-campus` at +-1,000 ps/nm, seeds FIRST to LAST, with a count of the runs in TRACK by cycle 32,000 (about 4 s per run; `level FIRST LAST` runs the metro build at ADC levels of 24 to 48 codes RMS instead, `awgn FIRST LAST MOD ESN0_DB` the channel of the harness AWGN tests with the BER of each run and of each frame position, `rotation FIRST LAST` the metro build at P = 64 on the static channels of `tests/cases/closed_loop_rotation.txt` with the kicks and first frame of each run, and other arguments run one channel with its events printed) |
+| `bash dv/model/run_closed_loop.sh sweep FIRST LAST` | The receiver and control models in a closed loop on the campus DGD channel of `make test-campus` at +-1,000 ps/nm, seeds FIRST to LAST, with a count of the runs in TRACK by cycle 32,000 (about 4 s per run; `level FIRST LAST` runs the metro build at ADC levels of 24 to 48 codes RMS instead, `awgn FIRST LAST MOD ESN0_DB` the channel of the harness AWGN tests with the BER of each run and of each frame position, `rotation FIRST LAST` the metro build at P = 64 on the static channels of `tests/cases/closed_loop_rotation.txt` with the kicks and first frame of each run, `static FIRST LAST` the metro build at P = 64 on the channel of the harness acquisition test with `+random_static=1` at 24, 32 and 48 codes RMS, and other arguments run one channel with its events printed, with QUIET = 2 also every separation verdict, error power period and level shift) |
 | `make test-p64` | Model, error-rate and loop tests on the metro and campus builds at P = 64 (outside CI: the two harness builds take about 15 to 30 minutes each, with a peak of 7.6 GB in Verilator) |
 | `make elab-full` | The elaboration check on all four shipped builds, the P = 64 ones unit by unit with the top checked against black-box units (outside CI) |
 | `make synth` | Bottom-up synthesis and OpenSTA timing of the P = 64 builds, unit by unit (hours; outside CI) |
