@@ -307,6 +307,14 @@ Top-level tests
        after the first pulse, IRQ_STATUS.SING set in TRACK, and both cleared by writing one to
        SING. Every tap load and LLR beat equal to the closed-loop model until 4 frames have left
        the port
+   * - ``top_p64_sing_shared_s<n>``, ``top_campus_p64_sing_shared_s<n>``
+     - As ``top_sing_shared`` on the metro and campus builds at P = 64 (group p64), seeds 1 and 2,
+       but the ADC samples carry the X source on both inputs from the cycle after
+       ``seq_eqa_mode`` first shows CMA for 1,500 cycles (``+shared_cma``). The shared samples
+       come from a second record of the same seed and noise whose Y symbols are the X symbols, and
+       the shared stretch starts after timing lock
+     - As ``top_sing_shared``, and the first ``eqa_evt_sing`` within 2,000 cycles of the entry to
+       CMA (``+sing_within``)
    * - ``top_slip``
      - DP-QPSK at 16 dB. The X symbols are turned by a quarter from pilot 40 of frame 56 of the
        record on, the Y symbols are turned back by a quarter from the symbol before pilot 70 of

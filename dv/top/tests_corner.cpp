@@ -2,6 +2,7 @@
 
 #include <cmath>
 #include <complex>
+#include <cstdint>
 #include <cstdio>
 #include <memory>
 #include <string>
@@ -134,6 +135,19 @@ std::string sing_test(const Options &o, int argc, char **argv) {
   Bench &b = *run.bench;
   BusReader &bus = *run.bus;
 
+  // one source on both inputs from the entry to CMA for shared_cma cycles: the adc then reads
+  // a record that differs only in the Y symbols sent, and the own record again after it
+  const uint64_t shared_cma = static_cast<uint64_t>(o.num("shared_cma", 0));
+  const uint64_t sing_within = static_cast<uint64_t>(o.num("sing_within", 0));
+  ChannelOutput shared_stream;
+  if (shared_cma) {
+    ChannelConfig one_source = cfg;
+    one_source.shared_from = 0;
+    one_source.shared_until = SIZE_MAX;
+    shared_stream = Channel(one_source).run((cycles + 200) * kP);
+  }
+  uint64_t cma_entry = 0, shared_end = 0;
+
   // every singularity: in CMA, the next cycle loads the x taps of its own cycle and the
   // orthogonal y filters, and irq rises two cycles after the first. In campus the load comes at
   // the end of the rebuild window, and a seq_eqa_init in the window replaces it.
@@ -150,6 +164,14 @@ std::string sing_test(const Options &o, int argc, char **argv) {
     if (b.in_reset() || !seen_failure.empty()) return;
     const uint64_t c = b.cycle();
     if (b.top()->irq && !irq_high_at) irq_high_at = c;
+    if (!cma_entry && bus.number("seq_eqa_mode") == kModeCma) {
+      cma_entry = c;
+      if (shared_cma) b.feed(&shared_stream, b.sample_pos());
+    }
+    if (shared_cma && cma_entry && !shared_end && c == cma_entry + shared_cma) {
+      shared_end = c;
+      b.feed(&run.stream, b.sample_pos());
+    }
     if (check_at >= 0 && static_cast<int64_t>(c) < check_at && bus.flag("seq_eqa_init")) init_at_pulse = true;
     if (check_at >= 0 && static_cast<int64_t>(c) < check_at && bus.flag("eqa_taps_load") && !init_at_pulse)
       seen_failure = fmt("tap load in cycle %lld of the rebuild window of cycle %lld", c - (check_at - load_delay),
@@ -219,8 +241,22 @@ std::string sing_test(const Options &o, int argc, char **argv) {
               static_cast<unsigned long long>(irq_high_at));
   std::printf("INFO model chain: %llu beats and %llu frames equal\n",
               static_cast<unsigned long long>(run.chain->beats()), static_cast<unsigned long long>(run.chain->frames()));
+  if (cma_entry)
+    std::printf("INFO CMA entered at cycle %llu, first singularity %lld cycles after it\n",
+                static_cast<unsigned long long>(cma_entry),
+                pulses ? static_cast<long long>(first_pulse) - static_cast<long long>(cma_entry) : -1ll);
+  if (shared_cma)
+    std::printf("INFO adc inputs on one source from cycle %llu to cycle %llu\n",
+                static_cast<unsigned long long>(cma_entry + 1), static_cast<unsigned long long>(shared_end));
   if (!run.failure().empty()) return run.failure();
   if (!seen_failure.empty()) return seen_failure;
+  if (shared_cma && !shared_end) return "the inputs never left the shared source (CMA entry or its end not reached)";
+  if (sing_within) {
+    if (!cma_entry) return "no cycle with seq_eqa_mode at CMA";
+    if (pulses && (first_pulse < cma_entry || first_pulse - cma_entry > sing_within))
+      return fmt("first singularity %lld cycles after the entry to CMA in cycle %lld, limit %lld",
+                 static_cast<long long>(first_pulse) - static_cast<long long>(cma_entry), cma_entry, sing_within);
+  }
 
   const uint32_t count = b.read(reg::kCntEqa) >> 16;
   const int64_t wire_count = bus.number("eqa_sts_sing_count");
