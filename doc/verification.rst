@@ -848,6 +848,17 @@ outage may be any later frame. The reconfiguration tests also read the slip coun
        45 codes rms per lane, reset registers, 0 ps/nm, random static rotation, timing and
        carrier phase, seeds 1 to 4 of each point and a fifth at 38 codes for DP-16QAM
      - First frame start within 2^18 symbols
+   * - ``top_p64_acq_level<L>_m<mod>_s<n>``, ``top_campus_p64_acq_level<L>_m<mod>_s<n>``
+     - As ``top_acq_level<L>_<mod>_s<n>`` at L = 24 and 48 codes rms per lane, the ends of the
+       input range of the interface document, on the metro and campus builds at P = 64, seeds 1
+       and 2 of each point
+     - First frame start within 2^18 symbols
+   * - ``top_p64_acq_qpsk7p3_t<t>_s<n>``
+     - DP-QPSK at 7.3 dB from ACQ_START with reset registers, 0 ps/nm and the fixed matrix,
+       timing and carrier phase of ``top_p64_acq_foe_entry_t<t>_s<n>``, metro build at P = 64,
+       seeds 1 to 4 of each rotation
+     - MON_FOE within 50 MHz of zero when STATUS first shows CPR, first frame start within 2^18
+       symbols
    * - ``top_monitors``
      - DP-QPSK at 16 dB with 1 GHz offset, 100 ppm and 1,000 ps/nm
      - ACQ_LOCKED and CMT_DONE with W1C, MON_SNR within 0.5 dB of the value computed from
