@@ -4,8 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it and read only the
 requirements and the plan. A second review of the plan followed. Each row gives a failing case that
 was shown against the plan, its severity, the change made or the reason for none, and the test or run
-that covers it in this repository. "Not yet covered" means that no test exists yet, and such rows
-also appear in the known-issues list of the README.
+that covers it in this repository. "Not yet covered" means that no test exists for the row, and
+such rows also appear in the known-issues list of the README.
 
 Architecture review
 -------------------
@@ -75,17 +75,17 @@ Architecture review
      - serious
      - Loop delays are given in cycles and symbols for each P. Targets 2 and 4 and loop stability
        also run on a P = 64 build.
-     - Loop delays are stated per P in the unit documents. ``cpr_p64``, ``ctl_p64`` and ``tr_p64`` run in CI. ``tr_p64`` fails its pull-in limit at P = 64 and is listed. ``make test-p64`` runs the metro and campus builds at P = 64 against the model: the timing, adaptation and carrier-phase loops lock and hold 2^19 symbols at +-200 ppm (``top_p64_loops_*``). Acquisition at P = 64 took 225,536 to 236,096 symbols in most metro runs and missed the 2^18 of target 4 with two of four DP-QPSK seeds at 7.33 dB (284,288 at most), because the convergence test of the adaptation was tighter than the spread of its error power. The test now allows a quarter of the previous period and a limit per modulation, and ``make target4`` gained P = 64 groups with eight seeds per point, which have not been run yet (listed). Target 2 at P = 64 is not yet run.
+     - Loop delays are stated per P in the unit documents. ``cpr_p64``, ``ctl_p64`` and ``tr_p64`` run in CI. ``tr_p64`` fails its pull-in limit at P = 64 and is listed. ``make test-p64`` runs the metro and campus builds at P = 64 against the model: the timing, adaptation and carrier-phase loops lock and hold 2^19 symbols at +-200 ppm (``top_p64_loops_*``). The convergence test of the adaptation allows a quarter of the previous period and a limit per modulation. On RTL with a test tighter than the spread of the error power, acquisition at P = 64 took 225,536 to 236,096 symbols in most metro runs and missed the 2^18 of target 4 with two of four DP-QPSK seeds at 7.33 dB (284,288 at most). ``make target4`` has P = 64 groups with eight seeds per point on the metro and campus builds, which pass on the documented RTL (``doc/verification.rst``, Results at P = 64 and for the campus targets). Target 2 at P = 64 has been run on the campus build only, where it misses its limit (listed).
    * - A9
      - A layout piece of one lane does not fit under 40,000 cells, and an FFT has no lane slice.
      - serious
      - Layout pieces are one butterfly filter of one lane, one FFT stage or one group of bin
        multipliers, and the remainder, from one config and SDC.
-     - ``make pnr`` routes ``sbr_ctl``, ``sbr_cdg``, one demapper lane, one frame-sync lane and
-       the timing-loop piece at P = 8 with no violation, and ``make gate`` passes on the routed
-       frame-sync lane and timing-loop piece (``doc/implementation.rst``). A piece under 40,000
-       cells is chosen for every other unit, one compensator lane of the first radix-2^3 group
-       among them, and its gate-level tests pass on the RTL. These pieces have not been laid out.
+     - ``make pnr`` routes eleven pieces at P = 8 with no violation, one compensator lane of the
+       first radix-2^3 group among them, and both checks of ``make gate`` pass on each routed
+       netlist (``doc/implementation.rst``, Layout). The Gram-Schmidt stage, the deskew history
+       of the front-end lane and the fourth-power lanes of the frequency estimator are in no
+       piece.
    * - A10
      - Bottom-up synthesis with black-box children leaves paths through unregistered child ports
        untimed, and a multiply followed by a wide add fits no 2.083 ns stage.
@@ -179,10 +179,11 @@ Second review
 Shared carrier phase
 --------------------
 
-The carrier-phase unit later moved from one phase search per polarization to one search over the
-summed metrics of both polarizations, with a tracked offset of Y in coarse steps. Rows C1 to C6
-were worked through by the designers of the change. Rows R1 to R6 come from a review by a reviewer
-outside the change, who read only the requirements and the carrier-phase document.
+Rows C1 to C6 and R1 to R6 cover the carrier-phase unit with one phase search over the summed
+metrics of both polarizations and a tracked offset of Y in coarse steps, which replaces one phase
+search per polarization. Rows C1 to C6 were worked through by the designers of that unit. Rows R1
+to R6 come from a review by a reviewer outside its design, who read only the requirements and the
+carrier-phase document.
 
 .. list-table::
    :header-rows: 1
@@ -309,11 +310,12 @@ outside the change, who read only the requirements and the carrier-phase documen
 Campus dispersion start and rebuild
 -----------------------------------
 
-The campus adaptation later gained a start set that holds the inverse dispersion of CD_TARGET and
-a rebuild of the Y filters after a singularity that keeps the dispersion. A reviewer outside the
-change, who read only the requirements, the specification and the proposed change, worked the
-cases below through it, and the change was amended before its RTL was written. The figures of
-rows E1 and E9 come from the reviewer's own float64 calculation over the signal band.
+Rows E1 to E9 cover the start set of the campus adaptation, which holds the inverse dispersion of
+CD_TARGET, and the rebuild of the Y filters after a singularity, which keeps the dispersion. A
+reviewer outside their design, who read only the requirements, the specification and the proposal,
+worked the cases below through the proposal, and the fixes were made to it before its RTL was
+written. The figures of rows E1 and E9 come from the reviewer's own float64 calculation over the
+signal band.
 
 .. list-table::
    :header-rows: 1
@@ -336,7 +338,7 @@ rows E1 and E9 come from the reviewer's own float64 calculation over the signal 
    * - E2
      - A code -8 request acknowledged in its shift cycle while the rebuilt set loads 128 cycles
        later. Frame sync then searches beats filtered with the old Y taps and can raise a second
-       -8, and the acknowledge index no longer names the first beat filtered with the new set.
+       -8, and the acknowledge index does not name the first beat filtered with the new set.
      - moderate
      - In campus the acknowledge of a -8 request comes in the write cycle of the rebuild, and the
        index names the first beat filtered with the rebuilt set.
@@ -397,7 +399,7 @@ The adaptation later gained a separation verdict that gates the convergence flag
 taps off an even mixture of the outputs, a step shift from the input level and a metro rebuild
 mirrored about the X peak, and the front-end correlation became a product of two signs. A
 reviewer outside the change, who read only the requirements and the specification, worked the
-cases below through it. Rows S1, S6 and S7 are fixed, the others are not. The verdict
+cases below through it. Rows S1 and S5 to S8 are fixed, S2 to S4 are not. The verdict
 figures of rows S1 and S5 come from the reviewer's own calculation in Python (2,000 windows of 256
 symbols per point, outputs at 512 per unit with the shifts of the verdict), and the other figures
 follow from the formulas of the specification.
@@ -475,10 +477,14 @@ follow from the formulas of the specification.
        degrees as stated. The kick then waits for a favourable window, about three windows on
        average (768 cycles at ``P`` = 64). DP-16QAM at 13.9 dB gives 97% and 83%.
      - minor
-     - Not fixed. The 16QAM limit (``K + (T >> 2) < 0``) used for QPSK as well is met in every
-       window of an even QPSK mixture at 7.3 dB and in no window of separated outputs.
-     - Not covered. The kick runs of the specification were at 27 dB. A closed-loop model run of
-       DP-QPSK at 7.3 dB on an even mixture would cover it.
+     - Fixed. One deep flag serves both modulations, ``K + (T >> 2) < 0`` with the bound of row
+       S1. In the reviewer's calculation it is met in every window of an even DP-QPSK mixture at
+       7.3 dB and in no window of separated outputs.
+     - The closed loop of the models on metro at ``P`` = 64 (``bash dv/model/run_closed_loop.sh
+       rotation 1 8``). DP-QPSK at 7.3 dB with a static rotation of pi/4 or 2.333 rad kicks once
+       and gives its first frame within 2^18 symbols in all 16 runs (latest 226,112 symbols), and
+       no run without rotation kicks. ``eqa_p8`` kicks a noise-free even mixture. No harness test
+       at ``P`` = 64 covers it.
    * - S6
      - The level thresholds are said to be ``2^14`` times ``sqrt(2)`` and ``2 sqrt(2)`` rounded
        up, which gives 23,171 and 46,341, while the table starts ``n`` = 1 at 23,170. ``M`` =
@@ -486,7 +492,10 @@ follow from the formulas of the specification.
        23,170).
      - minor
      - Fixed. The thresholds are rounded to the nearest integer, as the table gives them.
-     - The model self-check ``eqa_input_level`` holds ``M`` at 23,169 and 23,170. A unit test that holds ``M`` at 23,170 would cover it.
+     - ``eqa_p8`` and ``eqa_p16`` hold ``M`` at 23,170 and 23,169 (and at 11,585 and 11,584, the
+       threshold of ``n`` = 0) for one window each and compare ``n`` of the RTL with the reference
+       model and with the table (``bash dv/scripts/run_unit.sh eqa_p8``). The model self-check
+       ``eqa_input_level`` holds ``M`` at the same values and at 46,339 and 46,341.
    * - S7
      - The Gram-Schmidt correlation is said to settle at the sine of the I/Q phase error whatever
        the gain error. The sign product has zero mean where ``q1`` is uncorrelated with ``I``,
@@ -507,6 +516,16 @@ follow from the formulas of the specification.
        and 1.6% for metro DP-16QAM at 8. Just above 38.1 codes, where ``n`` = 1 starts, the lag
        costs twice the nominal share.
      - minor
-     - Not fixed. The factor holds from 32 to 53.8 codes only, and target 2 was measured at the
-       nominal 32 codes.
-     - Not covered. ``make target2`` runs at 32 codes. A target 2 run at 24 codes would cover it.
+     - Fixed. ``n`` is -1 below ``M`` = 11,585 (26.9 codes), so the factor holds from about 19 to
+       76 codes, and the update shift ``s + n`` stays within 0 .. 15. A window with a beat of
+       eight zero samples leaves ``n`` unchanged, because the window that is only partly filled
+       when the signal arrives could otherwise give ``n`` = -1 at any level. At 24 codes target 2
+       gives 0.302 dB against the float receiver's AWGN result at the same level, and 0.401 dB
+       before the change (limit 0.5 dB).
+     - ``make target2`` runs target 2 at 24 codes as well (``python3 dv/float/targets.py
+       target2 --level 24 --offsets 0,0.25,0.5``). ``eqa_p8`` and ``eqa_p16`` check ``n`` = -1,
+       the shift floor of 0 and a window with a zero beat against the model, and
+       ``top_eqa_level24`` compares the adaptation unit with its model at 24 codes. The 37
+       ``top_acq_level*`` runs of ``make target4`` pass. ``bash dv/model/run_closed_loop.sh level
+       1 16`` acquires in 287 of 288 runs, and the other run (DP-QPSK at 48 codes, seed 1) fails
+       in the same way with the model before the change.

@@ -83,6 +83,7 @@ void Eqa::reset() {
   cd_held_ = 0;
   level_sum_ = 0;
   level_beats_ = 0;
+  level_gap_ = false;
   level_shift_ = 0;
   level_at_.clear();
   peak_pipe_.fill((ntaps_ - 1) / 2);
@@ -140,7 +141,8 @@ int Eqa::step_shift(bool tracking, int mod, int mu, int mu_track, int ntaps) {
 int Eqa::level_class(i64 mean_square) {
   if (mean_square >= 46341) return 2;
   if (mean_square >= 23170) return 1;
-  return 0;
+  if (mean_square >= 11585) return 0;
+  return -1;
 }
 
 // first tap of the largest L1 magnitude over xx and xy
@@ -385,9 +387,8 @@ void Eqa::judge(const Judgement &j, bool init) {
     }
     // a blind plateau on outputs close to an even mixture kicks the taps instead of converging
     const bool plateau = stable_run_ == 3;
-    const bool deep = j.qam ? sep_.deep_qam : sep_.deep_qpsk;
     const bool rollback = j.a > div_thresh_prev_ && snap_valid_;
-    if (plateau && deep && !conv_ && !j.all_dd && !rollback && !init) kick_at_ = cyc_ + 1;
+    if (plateau && sep_.deep && !conv_ && !j.all_dd && !rollback && !init) kick_at_ = cyc_ + 1;
     if (plateau && sep_.separated) conv_ = true;
     if (j.a > j.b + (j.b >> 1)) conv_ = false;
   } else {
@@ -584,8 +585,7 @@ void Eqa::clock(const EqaIn &in) {
         const i64 cum = (sep_uv_ >> 8) - (cre * cre + cim * cim + mre * mre) - (mim * mim + power);
         sep_next_.separated = cum + (power >> 3) >= 0;
         const bool coherent = 2 * (cre * cre + cim * cim) > power;
-        sep_next_.deep_qam = cum + (power >> 2) < 0 && !coherent;
-        sep_next_.deep_qpsk = cum + (power >> 3) + (power >> 2) < 0 && !coherent;
+        sep_next_.deep = cum + (power >> 2) < 0 && !coherent;
         sep_at_ = t + 8;
         sep_beats_ = 0;
         sep_u_ = sep_v_ = sep_uv_ = sep_cre_ = sep_cim_ = sep_mre_ = sep_mim_ = 0;
@@ -651,7 +651,7 @@ void Eqa::clock(const EqaIn &in) {
         }
       Update u;
       u.delta.assign(ntaps_, {});
-      int shift = std::min(15, step_shift(r.kind == 3 && r.track, ie.mod, ie.mu, ie.mu_track, ntaps_) + level_shift_);
+      int shift = std::clamp(step_shift(r.kind == 3 && r.track, ie.mod, ie.mu, ie.mu_track, ntaps_) + level_shift_, 0, 15);
       last_shift = shift;
       i64 rr = shift > 0 ? (i64(1) << (shift - 1)) : 0;
       const int gain = ntaps_ > 15 ? 1 : 0;
@@ -865,16 +865,21 @@ void Eqa::clock(const EqaIn &in) {
   if (in.tr->valid) next_tag_ = in.tr->index + static_cast<uint32_t>(w_);
   if (in.init) cd_held_ = static_cast<int>(sext(in.cd_target & 0xffff, 16));
 
-  // input level over 2048 / P beats, lane 0 of each, class due four cycles after the last beat
+  // input level over 2048 / P beats, lane 0 of each, class due four cycles after the last beat;
+  // a window with a beat of eight zero samples leaves n
   if (in.tr->valid) {
+    i64 q = 0;
     for (int l = 0; l < 4; l++)
-      for (int k = 0; k < 2; k++) level_sum_ += i64(in.tr->lane[l][k]) * in.tr->lane[l][k];
+      for (int k = 0; k < 2; k++) q += i64(in.tr->lane[l][k]) * in.tr->lane[l][k];
+    level_sum_ += q;
+    level_gap_ = level_gap_ || q == 0;
     if (++level_beats_ == 2048 / p_) {
       int log2p = 0;
       while ((1 << log2p) < p_) log2p++;
-      level_at_[t + 4] = level_class(level_sum_ >> (14 - log2p));
+      if (!level_gap_) level_at_[t + 4] = level_class(level_sum_ >> (14 - log2p));
       level_sum_ = 0;
       level_beats_ = 0;
+      level_gap_ = false;
     }
   }
   peak_pipe_ = {peak_now, peak_pipe_[0], peak_pipe_[1]};

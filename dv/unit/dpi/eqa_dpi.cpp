@@ -65,6 +65,7 @@ int eqa_dpi_align_ack(int h) { return instances[h]->unit.align_ack; }
 int eqa_dpi_align_index(int h) { return static_cast<int>(instances[h]->unit.align_index); }
 
 int eqa_dpi_gain(int h) { return instances[h]->unit.dd_gain; }
+int eqa_dpi_level_shift(int h) { return instances[h]->unit.level_shift(); }
 int eqa_dpi_period_ends(int h) { return static_cast<int>(instances[h]->unit.period_ends); }
 int eqa_dpi_period_power(int h) { return instances[h]->unit.period_power; }
 int eqa_dpi_period_good(int h) { return instances[h]->unit.period_good; }
@@ -80,6 +81,7 @@ int eqa_dpi_stale_shifts(int h) { return static_cast<int>(instances[h]->unit.sta
 int eqa_dpi_restored_rebuilds(int h) { return static_cast<int>(instances[h]->unit.restored_rebuilds); }
 int eqa_dpi_cycle(int h) { return static_cast<int>(instances[h]->unit.cycle()); }
 int eqa_dpi_sing_due(int h) { return static_cast<int>(instances[h]->unit.sing_due()); }
+int eqa_dpi_kicks(int h) { return static_cast<int>(instances[h]->unit.kicks); }
 
 // beats: the sample lanes of the input, the output and the decision beat
 void eqa_dpi_tr(int h, int valid, int index) {

@@ -34,7 +34,7 @@ one 480 MHz core clock in ASAP7 and is parameterized by the number of symbols pe
   block CMA and decision-directed adaptation (RDE selectable), a matched-filter start (in campus
   combined with the inverse dispersion of CD_TARGET), an acquisition and a tracking step (two
   shifts faster for DP-16QAM, one in campus) with one more shift per doubling of the measured
-  input power, gain correction of the decision-directed error, rollback, singularity recovery
+  input power and one less below 26.9 codes RMS, gain correction of the decision-directed error, rollback, singularity recovery
   (the Y filters rebuilt at the delay of the X peak, in campus with the dispersion kept)
   and a tap shift that aligns the two polarizations.
 - Fourth-power coarse frequency estimate with fine tracking, two-stage blind phase search over the
@@ -85,9 +85,9 @@ not the system one.
 | `make test-tr-p64-long` | `tr_p64` with 108 pull-in resets (outside CI, about 12 minutes) |
 | `make tr-pullin-sweep` | Pull-in of the timing model of `dv/model` over the 120 seeds of `tests/cases/tr_pullin_seeds.txt` at 7.3 dB, 1,440 runs, with the time distribution and every loss of lock (outside CI; `JOBS` sets the processes, `TR_PULLIN_P` the size, 64 by default) |
 | `make outage` | A commit held over a 32,800-frame outage at the top level and applied late on relock (outside CI, 6,383 s on a shared machine) |
-| `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records; target 1 adds DP-16QAM at 14.10 dB with Y 45 degrees behind X and the link tests of `tests/cases/target1.txt`; `VARIANT=campus make target1` for campus (outside CI, about 20 minutes each) |
+| `make target1`, `make target2` | Targets 1 and 2 over 2^20 symbols per point at five Es/N0 points, with the float receiver on the same channel records; target 2 runs again at 24 codes RMS at three points; target 1 adds DP-16QAM at 14.10 dB with Y 45 degrees behind X and the link tests of `tests/cases/target1.txt`; `VARIANT=campus make target1` for campus (outside CI, about 20 minutes each) |
 | `make test-campus` | The top-level tests on the campus build (outside CI, about 15 minutes) |
-| `bash dv/model/run_closed_loop.sh sweep FIRST LAST` | The receiver and control models in a closed loop on the campus DGD channel of `make test-campus` at +-1,000 ps/nm, seeds FIRST to LAST, with a count of the runs in TRACK by cycle 32,000 (about 4 s per run; `level FIRST LAST` runs the metro build at ADC levels of 24 to 48 codes RMS instead, and other arguments run one channel with its events printed) |
+| `bash dv/model/run_closed_loop.sh sweep FIRST LAST` | The receiver and control models in a closed loop on the campus DGD channel of `make test-campus` at +-1,000 ps/nm, seeds FIRST to LAST, with a count of the runs in TRACK by cycle 32,000 (about 4 s per run; `level FIRST LAST` runs the metro build at ADC levels of 24 to 48 codes RMS instead, `awgn FIRST LAST MOD ESN0_DB` the channel of the harness AWGN tests with the BER of each run and of each frame position, `rotation FIRST LAST` the metro build at P = 64 on the static channels of `tests/cases/closed_loop_rotation.txt` with the kicks and first frame of each run, and other arguments run one channel with its events printed) |
 | `make test-p64` | Model, error-rate and loop tests on the metro and campus builds at P = 64 (outside CI: the two harness builds take about 15 to 30 minutes each, with a peak of 7.6 GB in Verilator) |
 | `make elab-full` | The elaboration check on all four shipped builds, the P = 64 ones unit by unit with the top checked against black-box units (outside CI) |
 | `make synth` | Bottom-up synthesis and OpenSTA timing of the P = 64 builds, unit by unit (hours; outside CI) |
@@ -110,7 +110,12 @@ line (the name, then the harness options). A test is added by adding its line to
 Figures are from simulation of the metro build at P = 8 on this revision unless the row says
 otherwise. Rows marked "earlier revision" were measured before the changes of this revision to the
 sequencer time unit, the scan window and the campus adaptation, which leave the metro datapath at
-P = 8 computing exactly as before apart from the blind scan.
+P = 8 computing exactly as before apart from the blind scan. The step gear of the front-end DC
+removal changes the datapath at P = 8 (not at P = 64) from 8,192 cycles after reset. Of the P = 8
+tests only the basic group (`tests/cases/top.txt`), the DP-16QAM runs with Y 45 degrees behind X,
+the 43 cases of `tests/cases/units.txt` and the monitor tests of `make control` were run with it,
+all on metro and all passing, and on campus the 16-frame AWGN runs and
+`top_target1_16qam_pol45_c42`, which stay known failures.
 
 | Check | Result | Measured by |
 | --- | --- | --- |
@@ -121,16 +126,17 @@ P = 8 computing exactly as before apart from the blind scan.
 | Monitors | MON_NVAR and MON_SNR within their tolerance against the decision-point SNR at five points; MON_FOE, MON_TR and MON_CD within theirs | `make control` (`top_monitor_*`) |
 | Impairments alone, link transforms, singularity, slips, DGD of 0.5 to 3 symbols, divergence, valid drops | all pass | `make test` |
 | Target 1, metro, 2^20 symbols per point (earlier revision) | DP-QPSK 0.106 dB from theory, 0.024 dB from the float receiver; DP-16QAM 0.170 dB and 0.077 dB (targets 0.2 dB and 0.1 dB) | `make target1` |
-| Target 1, metro, DP-16QAM with Y 45 degrees behind X | BER 9.785e-3 at 14.10 dB over 2^20 symbols (limit 1e-2); the curve without the phase gives 0.167 dB from theory and 0.073 dB from the float receiver; `top_target1_16qam_pol45` and `top_target1_16qam_pol45_c42` 9.829e-3 and 9.769e-3 | `make target1` |
+| Target 1, metro, DP-16QAM with Y 45 degrees behind X | BER 9.785e-3 at 14.10 dB over 2^20 symbols (limit 1e-2); the curve without the phase gives 0.167 dB from theory and 0.073 dB from the float receiver; with the DC step gear `top_target1_16qam_pol45` and `top_target1_16qam_pol45_c42` give 9.707e-3 and 9.796e-3 and `top_pol_phase45_16qam` 9.770e-3 | `make target1`, `make test` |
 | Target 1, campus (earlier revision) | DP-QPSK 0.107 dB and 0.040 dB; DP-16QAM 0.172 dB and 0.095 dB | `VARIANT=campus make target1` |
 | Target 1, metro at P = 64 | DP-QPSK 0.110 dB and 0.029 dB; DP-16QAM 0.143 dB and 0.050 dB | `P=64 python3 dv/float/targets.py target1 --no-build` on the P = 64 harness |
 | Target 1, campus at P = 64 | DP-QPSK 0.109 dB and 0.042 dB; DP-16QAM 0.145 dB and 0.067 dB | `VARIANT=campus P=64 python3 dv/float/targets.py target1 --no-build` on the P = 64 harness |
-| Target 2, metro | 0.320 dB from the float receiver's AWGN result (target 0.5 dB) | `make target2` |
+| Target 2, metro | 0.320 dB from the float receiver's AWGN result (target 0.5 dB); at 24 codes RMS 0.302 dB, 0.401 dB before the level shift could lower the step | `make target2` |
 | Target 2, campus, 1,000 ps/nm with the other impairments | 0.524 dB at P = 8 and 0.592 dB at P = 64 (target 0.5 dB, both listed) | `VARIANT=campus make target2` |
 | Target 3 | modulation switches, tap-count and step-size commits and stepped dispersion changes under traffic: no lost, repeated or shifted symbol, no slip, metro and campus | `make target3`, `make test` |
 | Dispersion swept over +-5,000 ps/nm under traffic (earlier revision) | 200 steps each way, grid held, no error or slip | `make sweep` |
-| Target 4, metro at P = 8 | worst 144,808 symbols with known dispersion (limit 2^18, earlier revision); with the scan 1,204,288 (limit 2^21), every tone update of a window from its candidate's bank, MON_CD.SCAN_BEST within one scan step | `make target4` |
-| Acquisition over the ADC input level, metro at P = 8 | 24 to 48 codes RMS per component (the range of `doc/interface.rst`): the 12 runs of `top_acq_level24_*` and `top_acq_level48_*` give their first frame within 2^18 symbols (worst 184,280); the closed loop of the models acquired in 288 of 288 runs at nine levels | `make target4`, `bash dv/model/run_closed_loop.sh level 1 16` |
+| Target 4, metro at P = 8 | all 54 runs of group `target4` pass: worst 144,808 symbols with known dispersion at the nominal level (184,352 over the level lines, limit 2^18); with the scan 1,204,288 (limit 2^21), every tone update of a window from its candidate's bank, MON_CD.SCAN_BEST within one scan step | `make target4` |
+| Acquisition over the ADC input level, metro at P = 8 | 24 to 48 codes RMS per component (the range of `doc/interface.rst`): the 37 runs of `top_acq_level*` give their first frame within 2^18 symbols (worst 184,352); the closed loop of the models acquired in 287 of 288 runs at nine levels (listed) | `make target4`, `bash dv/model/run_closed_loop.sh level 1 16` |
+| Kick of an even mixture, metro at P = 64, closed loop of the models | static rotation of pi/4 and 2.333 rad, seeds 1 to 8: one kick in each of the 16 runs of DP-QPSK at 7.3 dB and the 16 of DP-16QAM at 13.9 and 27 dB, first frame within 2^18 symbols in every run (latest 226,112 symbols), frequency estimate at CPR entry within 32.0 MHz; no kick in the 16 runs of DP-QPSK without rotation at 7.3 and 25 dB | `bash dv/model/run_closed_loop.sh rotation 1 8` |
 | Target 4, metro at P = 64 (earlier revision) | all 105 runs pass: worst first frame 172,032 symbols with known dispersion (ten points, seeds 1 to 8, limit 2^18) and 1,602,304 with the scan (three points, seeds 1 to 8, limit 2^21), every scan window checked and MON_CD.SCAN_BEST within one scan step; the metro part of `make test-p64` gives 39 passed and 1 known failure | `make target4` (group `target4_p64`) |
 | Target 4, campus at P = 64 (earlier revision) | all 24 runs pass: worst first frame 152,832 symbols at 0 ps/nm, 152,704 at +1,000 and 152,640 at -1,000 (limit 2^18); the campus part of `make test-p64` gives 32 passed, worst acquisition 151,488 symbols; on this revision (before the bound of review row S1) the eight DP-QPSK lines of seeds 1 to 3 that were run pass, worst 152,832 | `make target4` (group `target4_campus_p64`) |
 | Coarse frequency estimate under a static polarization rotation, campus at P = 64 | DP-16QAM at 27 dB from reset registers, rotation of pi/4 and 2.333 rad, 16 runs: MON_FOE at CPR entry within 13.6 MHz (limit 50 MHz) and first frame after 177,024 to 197,568 symbols (limit 2^18); `top_campus_p64_health_enable` passes (harness built from this revision before the deep flags gained the bound of review row S1) | `make target4` (group `target4_campus_p64`, `acq_foe_entry` lines) |
@@ -156,14 +162,16 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   (`VARIANT=campus make target2`, at P = 64 on the P = 64 harness). Its DP-16QAM tracking step of 9
   lags a 50 krad/s rotation twice as far as the metro step of 8, which is the likely cause, and at
   P = 64 the loop delay spans eight times more symbols. No change has been tried.
-- The 16-frame campus AWGN runs `top_campus_awgn_qpsk` (0.222 dB) and `top_campus_awgn_16qam`
+- The 16-frame campus AWGN runs `top_campus_awgn_qpsk` (0.210 dB) and `top_campus_awgn_16qam`
   (0.282 dB) miss their 0.2 dB limit while the taps still relax after acquisition.
-- The 16-frame metro run `top_awgn_16qam` gives 0.211 dB against its 0.2 dB limit. The error
-  count of 16 frames spreads by about
-  0.02 dB rms there, and metro meets target 1 over 2^20 symbols.
+- The 16-frame metro run `top_awgn_16qam` passes at 0.198 dB against its 0.2 dB limit, with
+  little margin. In the closed loop of the models 25 of 60 seeds of its channel lie above 0.2 dB
+  (`bash dv/model/run_closed_loop.sh awgn 1 60 1 13.90`), mostly from the first three frames,
+  while the equalizer relaxes from its acquisition step.
 - On the campus build at P = 8 `top_target1_16qam_pol45_c42` (group `target1` of `make target1`)
-  gives BER 1.009e-2 against 1e-2, and its channel without the phases 1.003e-2. Campus at P = 64
-  and the campus target 1 curves were not run with the sign product of the front-end correlation.
+  gives BER 1.008e-2 against 1e-2, and before the DC step gear its channel without the phases
+  gave 1.003e-2. Campus at P = 64 and the campus target 1 curves were not run with the sign
+  product of the front-end correlation.
 - The joint phase search leaves each output up to half a coarse step off when the phase difference
   of the outputs moves against the tracked offset (review row R2). DP-16QAM at 13.9 dB loses
   1.150 dB for a quarter turn of Y in 4 frames (`top_phase_move_16qam`) and 0.252 dB for a ramp of
@@ -176,7 +184,7 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - No test makes a singularity in TRACK or during a stepped dispersion load. The metro rebuild
   doubles any residual dispersion of the X taps (-14.4 dB of ISI at 50 ps/nm, review row E9), and
   the campus rebuild leaves about -30 dB of ISI at +-1,000 ps/nm.
-- Design review rows S2 to S5 and S8 are not fixed, and no test covers them or the fix of S1.
+- Design review rows S2 to S4 are not fixed, and no test covers them or the fix of S1.
   The metro rebuild can mirror taps rewritten by a shift, rollback
   or kick about a peak from before the write (S2), and campus still mirrors about the centre tap,
   which leaves 8 or more symbols of skew after an X shift of 4 (S3).
@@ -191,17 +199,22 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - The release of the datapath soft reset (`dp_rst_n`) is timed for recovery and removal by no
   run, because no layout or timing run contains the net from the control unit to the other ten
   units. Every sink must leave reset in the cycle after the release. This sign-off item is not met.
-- Metro at P = 64, DP-QPSK at 7.3 dB with a static rotation of pi/4 or 2.333 rad: in the closed
-  loop of the models 3 of 4 runs at each angle give their first frame after 2^18 symbols (up to
-  320,448), because noise keeps an even QPSK mixture above the deep limit and no kick comes. The
-  frequency estimate is within 30 MHz. No harness test covers it. On this revision no metro
-  P = 64 harness run was made, and of the campus P = 64 groups only the runs named in the results.
-- The separation verdict, kick, input level measurement and peak search of the adaptation are not
-  synthesized, so their timing at 480 MHz is not confirmed, and the ends of the input range are
-  tested on metro at P = 8 only.
+- Metro at P = 64, DP-QPSK at 7.3 dB with a static rotation of pi/4 or 2.333 rad is covered by
+  the closed loop of the models only, and no harness test covers the kick of review row S5. On
+  this revision no metro P = 64 harness run was made, and of the campus P = 64 groups only the
+  runs named in the results.
+- The separation verdict of the adaptation is not synthesized, so its timing at 480 MHz is not
+  confirmed. The kick, input level measurement and peak search meet setup at 480 MHz each on its
+  own (their registered outputs leave hold to layout), but no run of the whole adaptation unit
+  contains them. The ends of the input range are tested on
+  metro at P = 8 only.
+- In the closed loop of the models DP-QPSK at 48 codes RMS (seed 1) gives no first frame within
+  2^18 symbols, because frame sync sees a skew of 4 symbols, one more than it aligns, and the
+  sequencer restarts CMA (`bash dv/model/run_closed_loop.sh level 1 16`, 287 of 288).
 - `sbr_cdc_group`, `sbr_cpr_bps_metric`, `sbr_eq_group`, `sbr_fe_interp_dc`, `sbr_fs_lane` and
   `sbr_tr_loop` have not been laid out with the present minimum output delay, and `sbr_eqa_sing`
-  not on the present RTL (its layout predates the bound of review row S1).
+  not on the present RTL (its layout predates the bound of review row S1, the single deep flag
+  and the singularity sums built from the separation sums).
 - The synthesized netlists of the units have not run in the top-level test. Gate-level checks
   cover the layout pieces only.
 - Layout does not cover the Gram-Schmidt stage (56,122 cells in the synthesis step of the flow,
