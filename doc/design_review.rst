@@ -430,9 +430,10 @@ follow from the formulas of the specification.
      - Fixed. Both deep flags need ``2 (c_re^2 + c_im^2) <= T`` as well. In the reviewer's
        calculation that bound failed in every window of a singular pair and in none of an even
        mixture (DP-QPSK at 7.3 dB, DP-16QAM at 13.9 and 27 dB).
-     - Not covered at ``P`` = 64. ``top_sing_shared`` runs at ``P`` = 8. A run of the singularity test at
-       ``P`` = 64 with the shared source from the start of CMA, checking ``eqa_evt_sing`` within
-       about 2,000 cycles of the CMA entry, would cover it.
+     - ``top_p64_sing_shared_s1`` and ``_s2`` of group p64, on the metro and campus builds at
+       ``P`` = 64, put one source on both inputs from the entry to CMA and require the first
+       ``eqa_evt_sing`` within 2,000 cycles of it. All four runs pass with the singularity 1,048
+       cycles after the entry (``doc/verification.rst``, Adaptation at P = 64).
    * - S2
      - Metro. The peak ``c`` of cycle ``k`` comes from the X taps of cycle ``k - 3``, and the X
        accumulators can be rewritten in between. A singular verdict formed in the shift cycle
@@ -483,8 +484,10 @@ follow from the formulas of the specification.
      - The closed loop of the models on metro at ``P`` = 64 (``bash dv/model/run_closed_loop.sh
        rotation 1 8``). DP-QPSK at 7.3 dB with a static rotation of pi/4 or 2.333 rad kicks once
        and gives its first frame within 2^18 symbols in all 16 runs (latest 226,112 symbols), and
-       no run without rotation kicks. ``eqa_p8`` kicks a noise-free even mixture. No harness test
-       at ``P`` = 64 covers it.
+       no run without rotation kicks. ``eqa_p8`` kicks a noise-free even mixture. On the metro
+       harness at ``P`` = 64 the eight runs of ``top_p64_acq_qpsk7p3_t<t>_s<n>`` (group
+       ``target4_p64``) give their first frame after 199,040 to 226,496 symbols and MON_FOE within
+       22.6 MHz at the entry to CPR.
    * - S6
      - The level thresholds are said to be ``2^14`` times ``sqrt(2)`` and ``2 sqrt(2)`` rounded
        up, which gives 23,171 and 46,341, while the table starts ``n`` = 1 at 23,170. ``M`` =

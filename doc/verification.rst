@@ -4934,6 +4934,62 @@ float receiver (0.320 dB), as on RTL where ``n`` is never negative, so at 24 cod
 0.08 dB and the change recovers it. The three points took 156 s at two jobs and the five at 32
 codes 265 s.
 
+Adaptation at P = 64
+--------------------
+
+The metro and campus harnesses at ``P`` = 64 were built from the RTL with one deep limit, the
+singularity sums built from the separation sums and ``n`` = -1 below 26.9 codes
+(``P=64 OPT_FAST=-O0 bash dv/top/run_top.sh --build-only``, and the same with
+``VARIANT=campus``). Each line ran alone with the options of its list, two at a time beside two
+layouts. First frames are counted from the starting write, and the limit is 2^18 symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Result
+   * - ``top_p64_sing_shared_s1``, ``_s2`` and ``top_campus_p64_sing_shared_s1``, ``_s2``
+       (group p64)
+     - all pass. One singularity in each run, in CMA and 1,048 cycles after the entry to CMA
+       (limit 2,000), every tap load and LLR beat equal to the closed-loop model, TRACK at cycle
+       3,910 (metro) and 3,648 to 3,650 (campus), no bit error
+   * - ``top_p64_acq_qpsk7p3_t<t>_s<n>``, 8 runs
+     - all pass, first frame after 199,040 to 226,496 symbols, MON_FOE at the first entry to CPR
+       from -22.6 to +20.8 MHz (limit 50 MHz)
+   * - ``top_p64_acq_foe_entry_t<t>_s<n>``, 16 runs
+     - all pass, 199,040 to 214,912 symbols, MON_FOE at most 12.3 MHz from zero
+   * - ``top_campus_p64_acq_foe_entry_t<t>_s<n>``, 16 runs
+     - all pass, 177,024 to 197,568 symbols, MON_FOE at most 13.6 MHz from zero
+   * - ``top_p64_acq_level<L>_m<mod>_s<n>``, 8 runs
+     - 6 pass (168,832 to 239,680 symbols). ``top_p64_acq_level24_m0_s2`` and
+       ``top_p64_acq_level48_m1_s2`` give no LLR frame within 2^18 symbols after about 200,000
+       symbols in CMA (listed)
+   * - ``top_campus_p64_acq_level<L>_m<mod>_s<n>``, 8 runs
+     - 7 pass (143,232 to 193,728 symbols). In ``top_campus_p64_acq_level48_m1_s1`` frame sync
+       does not lock before its time-out (listed)
+   * - Seed 1 of the ten points with known dispersion of ``target4_p64``, and
+       ``top_p64_acq_stall``
+     - all pass, 162,816 to 171,520 symbols, and 250,240 for the stall
+   * - Seed 1 of the three points of ``target4_campus_p64`` without a rotation
+     - all pass, 145,920 to 152,640 symbols
+   * - Metro part of ``make test-p64`` without the singularity lines
+       (``HARNESS_STATUS=0 bash dv/top/run_p64.sh metro`` with ``P64_TESTS``)
+     - 40 passed and 1 known failure (``top_p64_loops_p200``, timing lock after 18,752
+       symbols), worst acquisition 174,720 symbols
+   * - Campus part of ``make test-p64`` without the singularity lines
+       (``HARNESS_STATUS=0 bash dv/top/run_p64.sh campus`` with ``P64_TESTS``)
+     - 32 passed and no failure, worst acquisition 151,488 symbols
+
+The closed loop of the models at ``P`` = 64 on its own channel with a random static rotation
+(``dv/model/tests/closed_loop.cpp`` with the arguments ``0 0 SEED 0 6000 1 64 MOD ESN0 LEVEL
+1``, seeds 1 to 6, DP-QPSK at 25 dB and DP-16QAM at 27 dB) gives its first frame within 2^18
+symbols in 12 of 12 runs at 24 codes and in 9 of 12 at 48 codes. At 48 codes DP-16QAM with seed 2
+read 248.4 MHz at the entry to CPR and did not reach TRACK within 6,000 cycles, and DP-QPSK with
+seeds 4 and 5 kicked once and gave its first frame 272,384 and 275,264 symbols after reset.
+
+The three scan points of ``target4_p64`` and seeds 2 to 8 of the points with known dispersion of
+both groups were not run on this RTL.
+
 Not done
 --------
 
