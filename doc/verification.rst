@@ -307,6 +307,14 @@ Top-level tests
        after the first pulse, IRQ_STATUS.SING set in TRACK, and both cleared by writing one to
        SING. Every tap load and LLR beat equal to the closed-loop model until 4 frames have left
        the port
+   * - ``top_p64_sing_shared_s<n>``, ``top_campus_p64_sing_shared_s<n>``
+     - As ``top_sing_shared`` on the metro and campus builds at P = 64 (group p64), seeds 1 and 2,
+       but the ADC samples carry the X source on both inputs from the cycle after
+       ``seq_eqa_mode`` first shows CMA for 1,500 cycles (``+shared_cma``). The shared samples
+       come from a second record of the same seed and noise whose Y symbols are the X symbols, and
+       the shared stretch starts after timing lock
+     - As ``top_sing_shared``, and the first ``eqa_evt_sing`` within 2,000 cycles of the entry to
+       CMA (``+sing_within``)
    * - ``top_slip``
      - DP-QPSK at 16 dB. The X symbols are turned by a quarter from pilot 40 of frame 56 of the
        record on, the Y symbols are turned back by a quarter from the symbol before pilot 70 of
@@ -839,6 +847,17 @@ outage may be any later frame. The reconfiguration tests also read the slip coun
        45 codes rms per lane, reset registers, 0 ps/nm, random static rotation, timing and
        carrier phase, seeds 1 to 4 of each point and a fifth at 38 codes for DP-16QAM
      - First frame start within 2^18 symbols
+   * - ``top_p64_acq_level<L>_m<mod>_s<n>``, ``top_campus_p64_acq_level<L>_m<mod>_s<n>``
+     - As ``top_acq_level<L>_<mod>_s<n>`` at L = 24 and 48 codes rms per lane, the ends of the
+       input range of the interface document, on the metro and campus builds at P = 64, seeds 1
+       and 2 of each point
+     - First frame start within 2^18 symbols
+   * - ``top_p64_acq_qpsk7p3_t<t>_s<n>``
+     - DP-QPSK at 7.3 dB from ACQ_START with reset registers, 0 ps/nm and the fixed matrix,
+       timing and carrier phase of ``top_p64_acq_foe_entry_t<t>_s<n>``, metro build at P = 64,
+       seeds 1 to 4 of each rotation
+     - MON_FOE within 50 MHz of zero when STATUS first shows CPR, first frame start within 2^18
+       symbols
    * - ``top_monitors``
      - DP-QPSK at 16 dB with 1 GHz offset, 100 ppm and 1,000 ps/nm
      - ACQ_LOCKED and CMT_DONE with W1C, MON_SNR within 0.5 dB of the value computed from
@@ -4938,6 +4957,62 @@ At 32 codes the same run of ``make target2`` gives 14.316 dB for the RTL and 13.
 float receiver (0.320 dB), as on RTL where ``n`` is never negative, so at 24 codes the slower loop had cost the RTL
 0.08 dB and the change recovers it. The three points took 156 s at two jobs and the five at 32
 codes 265 s.
+
+Adaptation at P = 64
+--------------------
+
+The metro and campus harnesses at ``P`` = 64 were built from the RTL with one deep limit, the
+singularity sums built from the separation sums and ``n`` = -1 below 26.9 codes
+(``P=64 OPT_FAST=-O0 bash dv/top/run_top.sh --build-only``, and the same with
+``VARIANT=campus``). Each line ran alone with the options of its list, two at a time beside two
+layouts. First frames are counted from the starting write, and the limit is 2^18 symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Result
+   * - ``top_p64_sing_shared_s1``, ``_s2`` and ``top_campus_p64_sing_shared_s1``, ``_s2``
+       (group p64)
+     - all pass. One singularity in each run, in CMA and 1,048 cycles after the entry to CMA
+       (limit 2,000), every tap load and LLR beat equal to the closed-loop model, TRACK at cycle
+       3,910 (metro) and 3,648 to 3,650 (campus), no bit error
+   * - ``top_p64_acq_qpsk7p3_t<t>_s<n>``, 8 runs
+     - all pass, first frame after 199,040 to 226,496 symbols, MON_FOE at the first entry to CPR
+       from -22.6 to +20.8 MHz (limit 50 MHz)
+   * - ``top_p64_acq_foe_entry_t<t>_s<n>``, 16 runs
+     - all pass, 199,040 to 214,912 symbols, MON_FOE at most 12.3 MHz from zero
+   * - ``top_campus_p64_acq_foe_entry_t<t>_s<n>``, 16 runs
+     - all pass, 177,024 to 197,568 symbols, MON_FOE at most 13.6 MHz from zero
+   * - ``top_p64_acq_level<L>_m<mod>_s<n>``, 8 runs
+     - 6 pass (168,832 to 239,680 symbols). ``top_p64_acq_level24_m0_s2`` and
+       ``top_p64_acq_level48_m1_s2`` give no LLR frame within 2^18 symbols after about 200,000
+       symbols in CMA (listed)
+   * - ``top_campus_p64_acq_level<L>_m<mod>_s<n>``, 8 runs
+     - 7 pass (143,232 to 193,728 symbols). In ``top_campus_p64_acq_level48_m1_s1`` frame sync
+       does not lock before its time-out (listed)
+   * - Seed 1 of the ten points with known dispersion of ``target4_p64``, and
+       ``top_p64_acq_stall``
+     - all pass, 162,816 to 171,520 symbols, and 250,240 for the stall
+   * - Seed 1 of the three points of ``target4_campus_p64`` without a rotation
+     - all pass, 145,920 to 152,640 symbols
+   * - Metro part of ``make test-p64`` without the singularity lines
+       (``HARNESS_STATUS=0 bash dv/top/run_p64.sh metro`` with ``P64_TESTS``)
+     - 40 passed and 1 known failure (``top_p64_loops_p200``, timing lock after 18,752
+       symbols), worst acquisition 174,720 symbols
+   * - Campus part of ``make test-p64`` without the singularity lines
+       (``HARNESS_STATUS=0 bash dv/top/run_p64.sh campus`` with ``P64_TESTS``)
+     - 32 passed and no failure, worst acquisition 151,488 symbols
+
+The closed loop of the models at ``P`` = 64 on its own channel with a random static rotation
+(``dv/model/tests/closed_loop.cpp`` with the arguments ``0 0 SEED 0 6000 1 64 MOD ESN0 LEVEL
+1``, seeds 1 to 6, DP-QPSK at 25 dB and DP-16QAM at 27 dB) gives its first frame within 2^18
+symbols in 12 of 12 runs at 24 codes and in 9 of 12 at 48 codes. At 48 codes DP-16QAM with seed 2
+read 248.4 MHz at the entry to CPR and did not reach TRACK within 6,000 cycles, and DP-QPSK with
+seeds 4 and 5 kicked once and gave its first frame 272,384 and 275,264 symbols after reset.
+
+The three scan points of ``target4_p64`` and seeds 2 to 8 of the points with known dispersion of
+both groups were not run on this RTL.
 
 Not done
 --------
