@@ -138,9 +138,10 @@ curves were run with it on metro, all passing. On campus the target 1 curves and
 | Target 4, metro at P = 8 | all 54 runs of group `target4` pass: worst 144,808 symbols with known dispersion at the nominal level (184,352 over the level lines, limit 2^18); with the scan 1,204,288 (limit 2^21), every tone update of a window from its candidate's bank, MON_CD.SCAN_BEST within one scan step | `make target4` |
 | Acquisition over the ADC input level, metro at P = 8 | 24 to 48 codes RMS per component (the range of `doc/interface.rst`): the 37 runs of `top_acq_level*` give their first frame within 2^18 symbols (worst 184,352); the closed loop of the models acquired in 287 of 288 runs at nine levels (listed) | `make target4`, `bash dv/model/run_closed_loop.sh level 1 16` |
 | Kick of an even mixture, metro at P = 64, closed loop of the models | static rotation of pi/4 and 2.333 rad, seeds 1 to 8: one kick in each of the 16 runs of DP-QPSK at 7.3 dB and the 16 of DP-16QAM at 13.9 and 27 dB, first frame within 2^18 symbols in every run (latest 226,112 symbols), frequency estimate at CPR entry within 32.0 MHz; no kick in the 16 runs of DP-QPSK without rotation at 7.3 and 25 dB | `bash dv/model/run_closed_loop.sh rotation 1 8` |
-| Target 4, metro at P = 64 (earlier revision) | all 105 runs pass: worst first frame 172,032 symbols with known dispersion (ten points, seeds 1 to 8, limit 2^18) and 1,602,304 with the scan (three points, seeds 1 to 8, limit 2^21), every scan window checked and MON_CD.SCAN_BEST within one scan step; the metro part of `make test-p64` gives 39 passed and 1 known failure | `make target4` (group `target4_p64`) |
-| Target 4, campus at P = 64 (earlier revision) | all 24 runs pass: worst first frame 152,832 symbols at 0 ps/nm, 152,704 at +1,000 and 152,640 at -1,000 (limit 2^18); the campus part of `make test-p64` gives 32 passed, worst acquisition 151,488 symbols; on this revision (before the bound of review row S1) the eight DP-QPSK lines of seeds 1 to 3 that were run pass, worst 152,832 | `make target4` (group `target4_campus_p64`) |
-| Coarse frequency estimate under a static polarization rotation, campus at P = 64 | DP-16QAM at 27 dB from reset registers, rotation of pi/4 and 2.333 rad, 16 runs: MON_FOE at CPR entry within 13.6 MHz (limit 50 MHz) and first frame after 177,024 to 197,568 symbols (limit 2^18); `top_campus_p64_health_enable` passes (harness built from this revision before the deep flags gained the bound of review row S1) | `make target4` (group `target4_campus_p64`, `acq_foe_entry` lines) |
+| Target 4, metro at P = 64 | seed 1 of the ten known-dispersion points passes (162,816 to 171,520 symbols, limit 2^18), and so do the eight DP-QPSK lines at 7.3 dB under a static rotation of pi/4 and 2.333 rad (worst 226,496, MON_FOE at CPR entry within 22.6 MHz) and six of the eight lines at 24 and 48 codes RMS (two listed); seeds 2 to 8 and the three scan points (all passing, worst 172,032 and 1,602,304 symbols) were run on RTL without the separation verdict; the metro part of `make test-p64` gives 40 passed and 1 known failure | `make target4` (group `target4_p64`), `make test-p64` |
+| Target 4, campus at P = 64 | seed 1 of the three points passes (145,920 symbols at -1,000 ps/nm, 152,640 at 0 and 147,072 at +1,000), and seven of the eight lines at 24 and 48 codes RMS (one listed); seeds 2 to 8 (all passing, worst 152,832) were run on RTL without the separation verdict; the campus part of `make test-p64` gives 32 passed, worst acquisition 151,488 symbols | `make target4` (group `target4_campus_p64`), `make test-p64` |
+| Coarse frequency estimate under a static polarization rotation, P = 64 | DP-16QAM at 27 dB from reset registers, rotation of pi/4 and 2.333 rad, 16 runs per build: MON_FOE at CPR entry within 12.3 MHz on metro and 13.6 MHz on campus (limit 50 MHz), first frame after 199,040 to 214,912 and 177,024 to 197,568 symbols (limit 2^18) | `make target4` (`acq_foe_entry` lines) |
+| Singularity at P = 64 with one source on both outputs from the start of CMA | `top_p64_sing_shared_s1` and `_s2` on both builds: one singularity 1,048 cycles after the CMA entry (limit 2,000), TRACK, every tap load and LLR beat equal to the model | `make test-p64` |
 | Campus at +-1,000 ps/nm with 2.5 symbols of DGD | all seven runs give their first frame within 2^18 symbols (156,208 to 198,776); 200 frames after a singularity in FS at BER 4.4e-5 (`top_campus_cd_dgd_m1000_s28_long`) | `make test-campus` |
 | Campus closed loop of the models, seeds 21 to 44 at +-1,000 ps/nm with DGD | 47 of 48 in TRACK by 2^18 symbols (listed) | `bash dv/model/run_closed_loop.sh sweep 21 44` |
 | Timing pull-in, reference model, 1,440 runs per size | no loss of lock; P = 64 slowest 26,496 symbols, 10 over 2^14 (listed); P = 8 slowest 13,688 | `make tr-pullin-sweep` |
@@ -152,7 +153,7 @@ curves were run with it on metro, all passing. On campus the target 1 curves and
 | Mutants, 30 one-line faults | 24 killed, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Lint and elaboration | clean on the four builds (P = 64 elaboration unit by unit, `sbr_cdc` 3.9 minutes and 9.2 GB); no register bit that never changes unless waived with a reason | `make lint`, `make elab`, `make elab-full` |
 | Layout at P = 8, eleven pieces | every net routed, no DRC or antenna violation, positive setup and hold slack at both corners, both gate checks on the routed netlist; `sbr_ctl`, `sbr_cdg`, `sbr_dmap_lane` and `sbr_foe_angle` on this revision with its constraints, `sbr_eqa_sing` with them on its RTL before the bound of review row S1, the others on earlier RTL or with a minimum output delay that checked no hold at the outputs, as `doc/implementation.rst` gives with their figures | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
-| Synthesis at P = 64, 480 MHz, slow corner | met by every unit timed (table in `doc/implementation.rst`), `sbr_ctl` (407.8 ps metro, 461.5 ps campus) and `sbr_cdg` (387.6 ps) on this revision and the others on earlier ones; campus `sbr_tr` is not timed as a unit (listed) | `make synth` |
+| Synthesis at P = 64, 480 MHz, slow corner | met by every unit timed (table in `doc/implementation.rst`), `sbr_eqa` (306.0 ps metro, 216.5 ps campus), `sbr_ctl` (407.8 ps metro, 461.5 ps campus) and `sbr_cdg` (387.6 ps) on this revision and the others on earlier ones; campus `sbr_tr` is not timed as a unit (listed) | `make synth` |
 | CI on a clean clone | with an empty home folder and a warm compiler cache, beside a layout and P = 64 simulations: lint, elaboration, formal, tests (250 passed, 3 known failures), coverage (every unit at 91.0 % of lines and 90.5 % of branches or more) and mutants (24 killed, 5 proved equivalent, 1 waived) pass, 2,551 s in all | `.ci/run` |
 
 ## Known issues
@@ -185,30 +186,34 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - No test makes a singularity in TRACK or during a stepped dispersion load. The metro rebuild
   doubles any residual dispersion of the X taps (-14.4 dB of ISI at 50 ps/nm, review row E9), and
   the campus rebuild leaves about -30 dB of ISI at +-1,000 ps/nm.
-- Design review rows S2 to S4 are not fixed, and no test covers them or the fix of S1.
+- Design review rows S2 to S4 are not fixed, and no test covers them. The singularity lines at
+  P = 64 (`top_p64_sing_shared_*`) cover the case of S1 but were not run on RTL without its fix.
   The metro rebuild can mirror taps rewritten by a shift, rollback
   or kick about a peak from before the write (S2), and campus still mirrors about the centre tap,
   which leaves 8 or more symbols of skew after an X shift of 4 (S3).
 - In metro a tap-count change that becomes active in the cycle of a singularity leaves the outer X
   taps of the loaded set non-zero for one load, where the reference model zeroes them. No test
   reaches that cycle, and the equalizer masks inactive taps itself.
-- The campus adaptation and the front-end lane of this revision have no P = 64 synthesis figure.
-  The campus rebuild engine, whose structure does not depend on P, meets 480 MHz alone (353.0 ps).
-  Campus `sbr_tr` at P = 64 is not timed as a unit (`sbr_tr_lag` alone fails its input budget by
+- The front-end lane of this revision has no P = 64 synthesis figure. Campus `sbr_tr` at P = 64 is not timed as a unit (`sbr_tr_lag` alone fails its input budget by
   91.5 ps), and `sbr_cdc` is timed by pass, with six twiddle classes over the slew limit by up to
   69.0 ps before layout.
 - The release of the datapath soft reset (`dp_rst_n`) is timed for recovery and removal by no
   run, because no layout or timing run contains the net from the control unit to the other ten
   units. Every sink must leave reset in the cycle after the release. This sign-off item is not met.
-- Metro at P = 64, DP-QPSK at 7.3 dB with a static rotation of pi/4 or 2.333 rad is covered by
-  the closed loop of the models only, and no harness test covers the kick of review row S5. On
-  this revision no metro P = 64 harness run was made, and of the campus P = 64 groups only the
-  runs named in the results.
-- The separation verdict of the adaptation is not synthesized, so its timing at 480 MHz is not
-  confirmed. The kick, input level measurement and peak search meet setup at 480 MHz each on its
-  own (their registered outputs leave hold to layout), but no run of the whole adaptation unit
-  contains them. The ends of the input range are tested on
-  metro at P = 8 only.
+- Acquisition at P = 64 from reset registers on a random static rotation misses 2^18 symbols on
+  some channels. Three lines at the ends of the input range fail (`top_p64_acq_level24_m0_s2`,
+  `top_p64_acq_level48_m1_s2`, `top_campus_p64_acq_level48_m1_s1`, listed), and the closed loop of
+  the models on the channel of the harness test with `+random_static=1` gives 77 of 96 metro runs
+  within 2^18 symbols at 24, 32 and 48 codes (`bash dv/model/run_closed_loop.sh static 217 232`),
+  against 7 of 8 of the same channels at P = 8. In the first metro line CMA was already leaving a
+  near-even mixture when three kicks came, each on a verdict one window old, and each cost about
+  530 cycles; with no kick 13 of the 96 runs still miss, while the kick is what separates an exact
+  even mixture. In the second, CMA drifts both outputs towards one source, the kick is taken on a
+  verdict just inside the coherence bound and the singularity is declared only after its window
+  restarts. In the campus line the start set drives the outputs at twice the amplitude that CMA
+  settles on at 48 codes, the X filters spread in the first 4,096 symbols of CMA and frame sync
+  finds no training on X; the models fail the same record also at P = 8 (3 of 4 record offsets),
+  and with the level shift held at 2 the runs tried acquire. No change has been made.
 - In the closed loop of the models DP-QPSK at 48 codes RMS (seed 1) gives no first frame within
   2^18 symbols, because frame sync sees a skew of 4 symbols, one more than it aligns, and the
   sequencer restarts CMA (`bash dv/model/run_closed_loop.sh level 1 16`, 287 of 288).
