@@ -267,7 +267,7 @@ carrier-phase document.
        new K, in the document, the reference model, the float receiver and the RTL. The area and
        timing of the extra fine phases have not been estimated.
      - ``top_phase_move_16qam`` and ``top_phase_ramp_16qam`` (DP-16QAM at 13.9 dB with the Y phase
-       moving against X) give 1.150 dB and 0.252 dB of penalty against 0.05 dB and are listed as
+       moving against X) give 0.772 dB and 0.176 dB of penalty against 0.05 dB and are listed as
        known failures. No slip occurs, and the reports step by about 0.09 rad at each move of K.
    * - R3
      - Under the shared estimate a wrong step of the unwrap counter turns both outputs in the same

@@ -575,7 +575,7 @@ the violations left after each iteration of the detailed router.
      - 448.1, 1,037.6
      - 47.3, 46.2
      - ``reset_cpr_bps_metric`` and ``test_cpr_bps_metric`` pass on the routed netlist.
-     - 44 min, 10.3 GB, five iterations (6,460, 475, 212, 8 and 0 violations)
+     - 1 h 34 min, 8.7 GB, five iterations (6,460, 475, 212, 8 and 0 violations)
    * - ``sbr_ctl`` (default)
      - The whole unit (7,554 cells in the synthesis step of the flow).
      - 10,198 (1,202)
@@ -600,9 +600,9 @@ the violations left after each iteration of the detailed router.
        taps it counts 25,971.
      - 26,739 (387)
      - 187.8, 888.7
-     - 79.8, 40.7
+     - 79.8, 35.2
      - ``reset_eq_group`` and ``test_eq_group`` pass on the routed netlist.
-     - 1 h 24 min, 7.1 GB, four iterations (3,907, 326, 111 and 0 violations)
+     - 1 h 6 min, 6.8 GB, four iterations (3,907, 326, 111 and 0 violations)
    * - ``sbr_eqa_sing`` (``SBR_UNIT=eqa SBR_TOP=sbr_eqa_sing SBR_PARAMS=``)
      - The adaptation has 553,357 cells at P = 8. The gradient (120 complex multipliers for 15
        taps) and the tap accumulators (``sbr_eqa_taps``, 81,132 cells) are over the limit. A
@@ -651,13 +651,13 @@ the violations left after each iteration of the detailed router.
    * - ``sbr_tr_loop`` (``SBR_UNIT=tr SBR_TOP=sbr_tr_loop SBR_PARAMS="P 8"``)
      - Timing recovery has 386,483 cells at P = 8. The loop filter, with its gain shifts and
        saturating integrator, and the NCO phase accumulator form the feedback path of the unit,
-       and the loop filter holds the worst path of the unit at P = 8. The two have 4,740 cells in
+       and the loop filter holds the worst path of the unit at P = 8. The two have 5,745 cells in
        the synthesis step of the flow.
-     - 5,437 (496)
-     - 570.6, not recorded
-     - 12.8, 30.7
+     - 6,438 (544)
+     - 451.9, 1,006.2
+     - 18.5, 15.3
      - ``reset_tr_loop`` and ``test_tr_loop`` pass on the routed netlist.
-     - 1 h 49 min, 3.7 GB, four iterations (1,107, 104, 61 and 0 violations)
+     - 30 min, 2.4 GB, four iterations (1,573, 126, 62 and 0 violations)
 
 Every finished run in the table routed every net with no DRC violation left after the last
 iteration of the detailed router, and its antenna check listed no violation.

@@ -1313,8 +1313,9 @@ polarizations.
      - 0.043, 0.043 rad rms
 
 The table was measured on RTL without the sign product of the front-end correlation. With it
-``top_phase_move_16qam`` gives 1.150 dB and ``top_phase_ramp_16qam`` 0.252 dB (``make control``),
-while the ramp gives 0.109 and 0.090 dB with seeds 52 and 53 against 0.186 and 0.142 dB without
+``top_phase_move_16qam`` gave 1.150 dB and ``top_phase_ramp_16qam`` 0.252 dB (``make control``),
+and with the step gear of the DC removal as well 0.772 dB and 0.176 dB (``make test`` in the CI
+run of the documented RTL), while the ramp gives 0.109 and 0.090 dB with seeds 52 and 53 against 0.186 and 0.142 dB without
 it, so the penalty of a moving phase varies with the seed by more than the front end moves it.
 
 No run has a slip, by CNT_CPR_FS or by the quadrant of the demapper input, and the sequencer stays

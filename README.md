@@ -176,7 +176,7 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   the front-end correlation.
 - The joint phase search leaves each output up to half a coarse step off when the phase difference
   of the outputs moves against the tracked offset (review row R2). DP-16QAM at 13.9 dB loses
-  1.150 dB for a quarter turn of Y in 4 frames (`top_phase_move_16qam`) and 0.252 dB for a ramp of
+  0.772 dB for a quarter turn of Y in 4 frames (`top_phase_move_16qam`) and 0.176 dB for a ramp of
   1/64 turn per frame (`top_phase_ramp_16qam`), against 0.05 dB, with no slip.
 - Timing pull-in at P = 64 exceeds the 2^14 symbols of the acquisition plan in 10 of 1,440 model
   runs (slowest 26,496 symbols), and `top_p64_loops_p200` locks after 18,752 symbols.
