@@ -99,7 +99,7 @@ the coverage report and `make mutants`. The lint of the metro P = 64 build takes
 own on a shared machine at a load average near 10, that part (`make lint BUILDS=campus_p64` and
 `make elab`) took 200 s side by side against 395 s one after the other. With `COVERAGE=1`, six
 mutants of `sbr_ctl` took 95 s against 126 s (`bash dv/mutants/run_mutants.sh`, `JOBS=2`).
-The whole of `.ci/run` took 2,551 s on this revision beside a layout and P = 64 simulations. The other targets
+The whole of `.ci/run` took 2,390 s on this revision beside a layout. The other targets
 stay outside CI because of their run time.
 
 The run lists of the top-level groups are in `tests/cases/`, one file per group with one test per
@@ -108,15 +108,12 @@ line (the name, then the harness options). A test is added by adding its line to
 ## Measured results
 
 Figures are from simulation of the metro build at P = 8 on this revision unless the row says
-otherwise. Rows marked "earlier revision" were measured before the changes of this revision to the
-sequencer time unit, the scan window and the campus adaptation, which leave the metro datapath at
-P = 8 computing exactly as before apart from the blind scan. The step gear of the front-end DC
-removal changes the datapath at P = 8 (not at P = 64) from 8,192 cycles after reset. Of the P = 8
-tests only the basic group (`tests/cases/top.txt`), the DP-16QAM runs with Y 45 degrees behind X,
-the 43 cases of `tests/cases/units.txt`, the monitor tests of `make control` and the target 1
-curves were run with it on metro, all passing. On campus the target 1 curves and group and
-`make test-campus` were run with it, and they pass apart from the known failures
-`top_campus_awgn_qpsk`, `top_campus_awgn_16qam` and `top_target1_16qam_pol45_c42`.
+otherwise. Rows marked "earlier revision" were measured on RTL without the present sequencer time
+unit, scan window, campus adaptation, separation verdict and kick of the adaptation, level shift,
+sign product of the front-end correlation and DC step gear, and were not repeated. The step gear of the front-end DC
+removal changes the datapath at P = 8 (not at P = 64) from 8,192 cycles after reset, and `make
+test` (in the CI run below), the target 1 curves of both builds and `make test-campus` were run
+with it.
 
 | Check | Result | Measured by |
 | --- | --- | --- |
@@ -154,7 +151,7 @@ curves were run with it on metro, all passing. On campus the target 1 curves and
 | Lint and elaboration | clean on the four builds (P = 64 elaboration unit by unit, `sbr_cdc` 3.9 minutes and 9.2 GB); no register bit that never changes unless waived with a reason | `make lint`, `make elab`, `make elab-full` |
 | Layout at P = 8, eleven pieces | every net routed, no DRC or antenna violation, positive setup and hold slack at both corners, both gate checks on the routed netlist; `sbr_ctl`, `sbr_cdg`, `sbr_dmap_lane` and `sbr_foe_angle` on this revision with its constraints, `sbr_eqa_sing` with them on its RTL before the bound of review row S1, the others on earlier RTL or with a minimum output delay that checked no hold at the outputs, as `doc/implementation.rst` gives with their figures | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
 | Synthesis at P = 64, 480 MHz, slow corner | met by every unit timed (table in `doc/implementation.rst`), `sbr_eqa` (306.0 ps metro, 216.5 ps campus), `sbr_ctl` (407.8 ps metro, 461.5 ps campus) and `sbr_cdg` (387.6 ps) on this revision and the others on earlier ones; campus `sbr_tr` is not timed as a unit (listed) | `make synth` |
-| CI on a clean clone | with an empty home folder and a warm compiler cache, beside a layout and P = 64 simulations: lint, elaboration, formal, tests (250 passed, 3 known failures), coverage (every unit at 91.0 % of lines and 90.5 % of branches or more) and mutants (24 killed, 5 proved equivalent, 1 waived) pass, 2,551 s in all | `.ci/run` |
+| CI on a clean clone | with an empty home folder and a warm compiler cache, beside a layout and P = 64 simulations: lint, elaboration, formal, tests (254 passed, 2 known failures), coverage (every unit at 91.0 % of lines and 90.5 % of branches or more) and mutants (24 killed, 5 proved equivalent, 1 waived) pass, 2,390 s in all | `.ci/run` |
 
 ## Known issues
 
