@@ -607,15 +607,15 @@ the violations left after each iteration of the detailed router.
      - The adaptation has 553,357 cells at P = 8. The gradient (120 complex multipliers for 15
        taps) and the tap accumulators (``sbr_eqa_taps``, 81,132 cells) are over the limit. A
        gradient or tap class cut by its ``NTAPS`` parameter would give a larger piece and was not
-       prepared. The singularity detector, with eight products, four window sums over 1,024 beats
-       and the correlation test, stands alone (6,989 cells in ``syn/synth.sh`` and 9,742 in the
-       synthesis step of the flow) and is larger than the error-power (3,510) and CMA error
-       (3,445) classes.
-     - 24,379 (1,204)
-     - 331.8, 1,027.8
-     - 33.1, 29.0
+       prepared. The singularity and separation detector, with eight products, the sums of
+       256-beat windows, the singularity sums over four of them and the correlation and cumulant
+       tests, stands alone (17,097 cells in ``syn/synth.sh`` and 24,000 in the synthesis step of
+       the flow).
+     - 24,614 (1,162)
+     - 389.1, 1,026.9
+     - 49.9, 31.4
      - ``reset_eqa_sing`` and ``test_eqa_sing`` pass on the routed netlist.
-     - 65 min, 7.1 GB, five iterations (3,963, 315, 130, 4 and 0 violations)
+     - 1 h 41 min, 6.5 GB, five iterations (4,175, 322, 147, 2 and 0 violations)
    * - ``sbr_fe_interp_dc`` (``SBR_UNIT=fe SBR_TOP=sbr_fe_interp_dc SBR_PARAMS=``)
      - The front end has 232,890 cells at P = 8, with four lanes beside two Gram-Schmidt stages.
        The Gram-Schmidt stage (``sbr_fe_gs``) counts 56,122 cells in the synthesis step of the
