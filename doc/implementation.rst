@@ -622,12 +622,12 @@ the violations left after each iteration of the detailed router.
        flow and a whole lane 46,308, both over the limit. The piece joins the fractional-delay
        interpolator of one lane with its mean removal and overrange counter as the lane connects
        them, and leaves out only the history and integer delay (see below). The synthesis step
-       of the flow counts 38,986 cells.
-     - 40,652 (2,090)
-     - 377.9, 990.1
-     - 45.0, 25.1
+       of the flow counts 38,238 cells.
+     - 39,957 (2,090)
+     - 331.6, 973.3
+     - 63.6, 32.2
      - ``reset_fe_interp_dc`` and ``test_fe_interp_dc`` pass on the routed netlist.
-     - 54 min, 11.6 GB, seven iterations (7,759, 967, 470, 8, 1, 1 and 0 violations)
+     - 2 h 41 min, 11.1 GB, five iterations (7,655, 704, 382, 12 and 0 violations)
    * - ``sbr_foe_angle`` (``SBR_UNIT=foe SBR_TOP=sbr_foe_angle SBR_PARAMS=``)
      - ``sbr_foe_est`` has 229,696 cells at P = 8. Its fourth-power lanes and its accumulator are
        written inline in ``sbr_foe_est`` and cannot stand alone without a change of the RTL. The
@@ -660,45 +660,35 @@ the violations left after each iteration of the detailed router.
      - 30 min, 2.4 GB, four iterations (1,573, 126, 62 and 0 violations)
 
 Every finished run in the table routed every net with no DRC violation left after the last
-iteration of the detailed router, and its antenna check listed no violation.
-``sbr_ctl``, ``sbr_cdg``, ``sbr_dmap_lane`` and ``sbr_foe_angle`` were laid out on the documented
-RTL with the constraints given above. ``sbr_eqa_sing`` was laid out with the same constraints on
-RTL that has the separation verdict but not the coherence bound of the deep flags (one adder and
-one comparison in the verdict stages), with separate deep flags for the two modulations and with
-per-beat singularity sums (the documented RTL adds the four separation sums of a window instead),
-and ``test_eqa_sing`` drives and checks only the ports of the singularity test. The other pieces
-were laid out with a minimum output delay of +104 ps, which checks no hold at an output, and not
-with the constraints given above. With either budget ``sbr_cdg``, ``sbr_dmap_lane`` and
-``sbr_foe_angle`` have the same cell counts and setup slack. Run times were measured on a shared
-machine. The setup slack at the fast corner was not kept for ``sbr_fs_lane`` and ``sbr_tr_loop``.
+iteration of the detailed router, and its antenna check listed no violation. ``sbr_cdg``,
+``sbr_cpr_bps_metric``, ``sbr_ctl``, ``sbr_dmap_lane``, ``sbr_eq_group``, ``sbr_eqa_sing``,
+``sbr_fe_interp_dc``, ``sbr_foe_angle`` and ``sbr_tr_loop`` were laid out on the documented RTL
+with the constraints given above. ``sbr_cdc_group`` and ``sbr_fs_lane`` were laid out with a
+minimum output delay of +104 ps, which checks no hold at an output, and not with the constraints
+given above, so hold at their outputs is not signed off. A run of ``sbr_fs_lane`` with the present
+constraints was stopped in detailed routing to free memory for other runs, and ``sbr_cdc_group``
+was not run again. The pieces laid out with both budgets (``sbr_cdg``, ``sbr_cpr_bps_metric``,
+``sbr_dmap_lane``, ``sbr_eq_group`` and ``sbr_foe_angle``) have the same cell counts and setup
+slack with either. ``test_eqa_sing`` drives and checks only the ports of the singularity test.
+Run times were measured on a shared machine. The setup slack at the fast corner was not kept for
+``sbr_fs_lane``.
 
-``sbr_fs_lane`` and ``sbr_tr_loop`` were laid out from the start, side by side on a shared machine
-at a load average of about 35 on 8 cores, ``sbr_tr_loop`` with the half-turn limit of the
-unwrapped error and the P = 64 lock rule in the loop filter. Without these two, ``sbr_tr_loop``
-had 424.6 ps of setup slack at the slow corner and 18.4 ps of hold slack. A run of
-``sbr_fs_lane`` that the out-of-memory killer stopped in detailed routing, and that left no work
-folder, gave 476.6 ps of setup and 81.3 ps and 52.0 ps of hold after global routing, close to the
-figures after detailed routing.
+``sbr_tr_loop``, ``sbr_eq_group``, ``sbr_cpr_bps_metric``, ``sbr_eqa_sing`` and
+``sbr_fe_interp_dc`` were laid out with the flow command of ``make pnr`` and two threads
+(``NUM_CORES=2``), two at a time, beside simulations on a machine with two cores. The out-of-memory
+killer stopped the detailed routing of ``sbr_fe_interp_dc`` once, after 59 min, and the flow was
+resumed from its global-routing result. The run time of the table adds up the step logs that the
+finished run left. The singularity
+sums of ``sbr_eqa_sing`` have a reset because, without it, the gate-level run of ``test_eqa_sing``
+on the routed netlist read an unknown singularity verdict in every window, although the RTL passes.
 
-``sbr_eqa_sing``, ``sbr_foe_angle`` and ``sbr_cdc_group`` were laid out from one working copy of
-the RTL, side by side at a load average of 15 to 33 on 8 cores. Their detailed routing took
-42 min, 45 min and 1 h 3 min, and ``make gate`` 10 min, 5 min and 1 min. The flow of
-``sbr_cdc_group`` was resumed from its global-routing result after its detailed routing had been
-stopped for lack of memory, and the run time of that piece leaves out the stopped attempt (about
-10 min). Its detailed router peaked at 7.1 GB, more than the 5 GB reserved for each layout on the
-shared machine.
-
-``sbr_eq_group`` was laid out from the start, after an attempt stopped in placement for lack of
-memory, from the same working copy with the flow command of ``make pnr`` and the settings of
-``syn/pnr/config.mk``, and with three threads (``NUM_CORES=3``) because two other layouts shared
-the 8 cores. The load average reached 21. Global routing left no overflow on any layer, so the
-placement density and core utilization of ``syn/pnr/config.mk`` were kept. Detailed routing took
-1 h 7 min, of which 16 min in its first iteration, and peaked at 7.1 GB against the 9 GB reserved
-for it. ``make gate`` took 2 min.
-
-``sbr_cpr_bps_metric`` and ``sbr_dmap_lane`` were laid out on the documented RTL, one after the
-other beside simulations at a load average of 10 to 20 on 8 cores, with the flow command of
-``make pnr``. The detailed router of ``sbr_cpr_bps_metric`` peaked at 10.3 GB.
+``sbr_fs_lane`` was laid out beside ``sbr_tr_loop`` at a load average of about 35 on 8 cores. A
+run of it that the out-of-memory killer stopped in detailed routing gave 476.6 ps of setup and
+81.3 ps and 52.0 ps of hold after global routing, close to the figures after detailed routing.
+``sbr_cdc_group`` was laid out beside two other pieces at a load average of 15 to 33 on 8 cores.
+Its detailed routing took 1 h 3 min and ``make gate`` 1 min. Its flow was resumed from its
+global-routing result after its detailed routing had been stopped for lack of memory, and its run
+time leaves out the stopped attempt (about 10 min). Its detailed router peaked at 7.1 GB.
 
 The front-end lane has three modules, which ``sbr_fe_lane`` joins. A layout of the whole lane
 (``sbr_fe_lane``, 38,387 cells in ``syn/synth.sh``) ended after global routing because the 11 GB
@@ -728,7 +718,7 @@ RTL of the whole lane. The cell counts below are from the synthesis step of the 
      - 43,088
    * - ``sbr_fe_interp_dc`` (``syn/pnr/pieces``)
      - ``sbr_fe_interp`` and ``sbr_fe_mean``
-     - 38,986
+     - 38,238
    * - ``sbr_fe_gs``
      - One Gram-Schmidt stage
      - 56,122
@@ -737,23 +727,12 @@ The deskew of a lane is over the limit on its own, so the largest piece under it
 interpolator with the mean removal. In the lane its inputs ``taps_in_s2`` and ``adc_s1`` are
 registers of ``sbr_fe_delay``, and in the piece they are ports with the 625 ps input budget.
 
-The piece was laid out with the flow's makefile, the settings of ``syn/pnr/config.mk`` and three
-threads (``NUM_CORES=3``) in two runs: up to global routing (target ``grt``, 13 min, 1.2 GB) and,
-once 12 GB of the shared machine were free, from the global-routing result to the end (target
-``finish``, 39 min). Detailed routing took 37 min and peaked at 11.6 GB beside the detailed router
-of another layout. Global routing left no overflow, and the repairs after it found no setup or
-hold violation. The routed piece has 1,956 timing-repair buffers and 1,652 tap cells. The worst
-setup path at the slow corner runs from the port ``taps_in_s2`` through a tap product into
-``prod_s3``. From register to register the piece keeps 530.7 ps (``coef_s2`` to ``prod_s3``). The
-worst hold path at the fast corner runs from ``x_s4`` to the first register of the block sum, as
-in the lane run. ``make gate`` took about 4 min for both checks.
-
-The piece was laid out before the step gear of the DC removal. The gear adds the input
-``dc_settled`` and a choice of two shifts of the step ahead of the mean accumulator in
-``sbr_fe_mean``, and the count that drives the input lives in ``sbr_fe`` outside the lane. That
-change has not been laid out or synthesized. ``bash syn/pnr/gate.sh fe_interp_dc rtl`` and
-``bash syn/pnr/gate.sh fe_lane rtl`` pass on the RTL with the gear, whose input both tests drive
-at random.
+The piece was laid out with the flow command of ``make pnr`` and two threads. Global routing left
+no overflow. The worst setup path at the slow corner runs from the port ``taps_in_s2`` through a
+tap product into ``prod_s3``. The piece includes the step gear of the DC removal (the input
+``dc_settled`` and the choice of two shifts ahead of the mean accumulator in ``sbr_fe_mean``); the
+count that drives the input lives in ``sbr_fe`` outside the lane. ``test_fe_interp_dc`` drives
+that input at random.
 
 The figures of the whole-lane run after global routing (427.1 ps of setup slack at the slow
 corner and 27.6 ps of hold at the fast corner, 49,017 cells with 1,788 tap cells) were read by

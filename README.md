@@ -149,7 +149,7 @@ with it.
 | Formal proofs | interpolator and elastic buffer conserve symbols, no compensator block mixes banks, LLR sign matches the hard decision, register port and commit (unbounded, sizes in `doc/verification.rst`) | `make formal` |
 | Mutants, 30 one-line faults | 24 killed, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Lint and elaboration | clean on the four builds (P = 64 elaboration unit by unit, `sbr_cdc` 3.9 minutes and 9.2 GB); no register bit that never changes unless waived with a reason | `make lint`, `make elab`, `make elab-full` |
-| Layout at P = 8, eleven pieces | every net routed, no DRC or antenna violation, positive setup and hold slack at both corners, both gate checks on the routed netlist; `sbr_ctl`, `sbr_cdg`, `sbr_dmap_lane` and `sbr_foe_angle` on this revision with its constraints, `sbr_eqa_sing` with them on its RTL before the bound of review row S1, the others on earlier RTL or with a minimum output delay that checked no hold at the outputs, as `doc/implementation.rst` gives with their figures | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
+| Layout at P = 8, eleven pieces | every net routed, no DRC or antenna violation, positive setup and hold slack at both corners, both gate checks on the routed netlist; nine pieces on this revision with its constraints, `sbr_cdc_group` and `sbr_fs_lane` with a minimum output delay that checked no hold at the outputs (listed), as `doc/implementation.rst` gives with their figures | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
 | Synthesis at P = 64, 480 MHz, slow corner | met by every unit timed (table in `doc/implementation.rst`), `sbr_eqa` (306.0 ps metro, 216.5 ps campus), `sbr_ctl` (407.8 ps metro, 461.5 ps campus) and `sbr_cdg` (387.6 ps) on this revision and the others on earlier ones; campus `sbr_tr` is not timed as a unit (listed) | `make synth` |
 | CI on a clean clone | with an empty home folder and a warm compiler cache, beside a layout and P = 64 simulations: lint, elaboration, formal, tests (254 passed, 2 known failures), coverage (every unit at 91.0 % of lines and 90.5 % of branches or more) and mutants (24 killed, 5 proved equivalent, 1 waived) pass, 2,390 s in all | `.ci/run` |
 
@@ -214,10 +214,9 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - In the closed loop of the models DP-QPSK at 48 codes RMS (seed 1) gives no first frame within
   2^18 symbols, because frame sync sees a skew of 4 symbols, one more than it aligns, and the
   sequencer restarts CMA (`bash dv/model/run_closed_loop.sh level 1 16`, 287 of 288).
-- `sbr_cdc_group`, `sbr_cpr_bps_metric`, `sbr_eq_group`, `sbr_fe_interp_dc`, `sbr_fs_lane` and
-  `sbr_tr_loop` have not been laid out with the present minimum output delay, and `sbr_eqa_sing`
-  not on the present RTL (its layout predates the bound of review row S1, the single deep flag
-  and the singularity sums built from the separation sums).
+- `sbr_cdc_group` and `sbr_fs_lane` have not been laid out with the present minimum output delay,
+  so their layouts check no hold at the outputs. A run of `sbr_fs_lane` with it was stopped in
+  detailed routing to free memory, and `sbr_cdc_group` was not run again.
 - The synthesized netlists of the units have not run in the top-level test. Gate-level checks
   cover the layout pieces only.
 - Layout does not cover the Gram-Schmidt stage (56,122 cells in the synthesis step of the flow,
