@@ -29,32 +29,30 @@ if [ "${1:-}" = awgn ]; then
 fi
 g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/top -o "$out/closed_loop" dv/model/*.cpp dv/model/tests/closed_loop.cpp \
   dv/top/channel/channel.cpp dv/top/channel/frame.cpp dv/top/channel/fft.cpp
-if [ "${1:-}" = level ]; then
-  for level in ${LEVELS:-24 28 32 36 38 40 42 45 48}; do
-    for seed in $(seq "$2" "$3"); do
+# DP-QPSK at 25 dB and DP-16QAM at 27 dB for seeds FIRST to LAST at each ADC level, then the runs
+# with a first frame within 2^18 symbols
+level_sweep() {
+  local name=$1 p=$2 cycles=$3 quiet=$4 rotation=$5 levels=$6 jobs=$7 first=$8 last=$9
+  for level in $levels; do
+    for seed in $(seq "$first" "$last"); do
       echo "0 25 $level $seed"
       echo "1 27 $level $seed"
     done
-  done | xargs -P "${JOBS:-4}" -n 4 sh -c 'echo "mod $1 level $3 $("$0" 0 0 "$4" 0 45000 1 8 "$1" "$2" "$3" 1)"' "$out/closed_loop" |
-    sort -k2,2n -k4,4n -k10,10n | tee "$out/closed_loop_level.txt"
-  awk '{ key = "mod " $2 " level " $4; n[key]++ }
-    /first frame at cycle/ && $NF + 0 <= 32768 { ok[key]++ }
-    END { for (k in n) printf "%s: %d of %d with a first frame within 2^18 symbols\n", k, ok[k], n[k] }' \
-    "$out/closed_loop_level.txt" | sort -k2,2n -k4,4n
+  done | xargs -P "$jobs" -n 4 sh -c \
+    "echo \"mod \$1 level \$3 \$(\"\$0\" 0 0 \"\$4\" 0 $cycles $quiet $p \"\$1\" \"\$2\" \"\$3\" $rotation)\"" \
+    "$out/closed_loop" |
+    sort -k2,2n -k4,4n -k10,10n | tee "$out/closed_loop_$name.txt"
+  awk -v p="$p" '{ key = "mod " $2 " level " $4; n[key]++ }
+    /first frame at cycle/ && $NF * p <= 262144 { ok[key]++ }
+    END { for (k in n) printf "%s: %d of %d with a first frame within 2^18 symbols\n", k, ok[k] + 0, n[k] }' \
+    "$out/closed_loop_$name.txt" | sort -k2,2n -k4,4n
+}
+if [ "${1:-}" = level ]; then
+  level_sweep level 8 45000 1 1 "${LEVELS:-24 28 32 36 38 40 42 45 48}" "${JOBS:-4}" "$2" "$3"
   exit 0
 fi
 if [ "${1:-}" = static ]; then
-  for level in ${LEVELS:-24 32 48}; do
-    for seed in $(seq "$2" "$3"); do
-      echo "0 25 $level $seed"
-      echo "1 27 $level $seed"
-    done
-  done | xargs -P "${JOBS:-2}" -n 4 sh -c 'echo "mod $1 level $3 $("$0" 0 0 "$4" 0 5500 1 64 "$1" "$2" "$3" 2)"' "$out/closed_loop" |
-    sort -k2,2n -k4,4n -k10,10n | tee "$out/closed_loop_static.txt"
-  awk '{ key = "mod " $2 " level " $4; n[key]++ }
-    /first frame at cycle/ && $NF * 64 <= 262144 { ok[key]++ }
-    END { for (k in n) printf "%s: %d of %d with a first frame within 2^18 symbols\n", k, ok[k] + 0, n[k] }' \
-    "$out/closed_loop_static.txt" | sort -k2,2n -k4,4n
+  level_sweep static 64 5500 1 2 "${LEVELS:-24 32 48}" "${JOBS:-2}" "$2" "$3"
   exit 0
 fi
 if [ "${1:-}" = rotation ]; then
