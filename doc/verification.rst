@@ -1246,6 +1246,58 @@ levels. The decision-point SNR lies 0.12 to 0.43 dB below the channel Es/N0 for 
 is the receiver's own noise. Checked against the channel Es/N0 with an allowance of 0.2 dB for
 that loss, ``top_monitor_16qam_20`` fails.
 
+The bounds against the channel Es/N0 in the tolerance table rest on the port readings below. They
+were taken at the top-level ports on the documented RTL with the harness, run by hand and not by a
+make target. Every point was run three to six times, with dispersion across the range of the
+variant and offsets up to +-2 GHz and +-200 ppm, and MON_NVAR and MON_SNR of every frame and
+polarization were read over 16 frames from the fourth frame after TRACK. A range runs from the
+lowest to the highest reading of the point less the channel Es/N0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Point
+     - MON_NVAR against the channel
+     - MON_SNR against the channel
+   * - metro, P = 8
+     - DP-16QAM, 22 dB
+     - -1.09 to -0.44 dB
+     - -0.94 to -0.19 dB
+   * - metro, P = 8
+     - DP-QPSK, 7.3 dB
+     - -0.11 to +0.35 dB
+     - +0.20 to +0.83 dB
+   * - campus, P = 64
+     - DP-16QAM, 22 dB
+     - -3.25 to -0.61 dB, still -3.25 dB 8 to 16 frames later
+     - -3.00 to -0.38 dB
+   * - campus, P = 64
+     - DP-16QAM, 17.95 dB
+     - -1.90 to -0.17 dB
+     - -1.57 to -0.07 dB
+   * - campus, P = 64
+     - DP-QPSK, 16 dB
+     - -1.38 to -0.61 dB
+     - -1.12 to -0.38 dB
+   * - campus, P = 64
+     - DP-QPSK, 7.3 dB
+     - -0.42 to +0.36 dB
+     - -0.17 to +0.83 dB
+
+The readings follow the decision-point SNR. The receiver loss grows towards the top of each range
+and, on the campus build at P = 64, with the dispersion. The test that reads the monitors at the
+ports is ``top_monitor_*`` in ``make control``, which ``make test`` also runs, on the metro build
+at P = 8 alone. It covers DP-QPSK at 7.3, 12 and 16 dB and DP-16QAM at 14 and 20 dB with one
+dispersion and offset each and four frames, and it checks the readings against the decision-point
+SNR and not against the channel Es/N0. Of the points above it runs only DP-QPSK at 7.3 dB on the
+metro build. At the other two ends on the metro build its readings lie -0.37 to -0.23 dB
+(MON_NVAR) and -0.19 to 0.00 dB (MON_SNR) from the channel at DP-QPSK 16 dB, and -0.07 to
++0.18 dB and +0.31 to +0.50 dB at DP-16QAM 14 dB, 0.1 dB above the end of the range. The other
+points of the table above, among them DP-16QAM at 22 dB on both builds and DP-QPSK at 7.3 dB on
+the campus build, are covered by those runs alone. No CI test checks a reading against the
+channel Es/N0, and the metro build at P = 64 and the campus build at P = 8 have no port readings.
+
 Joint phase search under a moving Y phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
