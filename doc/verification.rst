@@ -1247,8 +1247,9 @@ is the receiver's own noise. Checked against the channel Es/N0 with an allowance
 that loss, ``top_monitor_16qam_20`` fails.
 
 The bounds against the channel Es/N0 in the tolerance table rest on the port readings below. They
-were taken at the top-level ports on the documented RTL with the harness, run by hand and not by a
-make target. Every point was run three to six times, with dispersion across the range of the
+were taken at the top-level ports with the harness, run by hand and not by a make target, on RTL
+without the campus lag turn of the timing detector and the fourth-moment separation verdict, start
+scaling and kick choice of the adaptation, and were not repeated on the documented RTL. Every point was run three to six times, with dispersion across the range of the
 variant and offsets up to +-2 GHz and +-200 ppm, and MON_NVAR and MON_SNR of every frame and
 polarization were read over 16 frames from the fourth frame after TRACK. A range runs from the
 lowest to the highest reading of the point less the channel Es/N0.
