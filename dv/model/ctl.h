@@ -152,6 +152,8 @@ class CtlUnit {
   uint32_t irq_status() const { return irq_status_; }
   // restarts since reset, neither saturated nor cleared by CNT_CLEAR
   uint64_t restart_events() const { return restart_events_; }
+  // cycles in TRACK outside a gap with eqa_sts_converged low, up to the last clock()
+  uint32_t unconverged_run() const { return unconverged_run_; }
   // consecutive frames below HEALTH.SNR_MIN, and low-SNR events since reset
   uint32_t low_count() const { return low_count_; }
   uint64_t low_events() const { return low_events_; }
@@ -245,6 +247,8 @@ class CtlUnit {
   bool scan_seen_ = false;
   uint32_t nodata_run_ = 0;
   bool los_declared_ = false;
+  bool los_run_declared_ = false;
+  uint32_t unconverged_run_ = 0;  // cycles in TRACK with eqa_sts_converged low
   bool los_ = false;
   bool div_seen_ = false;
   uint32_t div_age_ = 0;

@@ -70,7 +70,7 @@ enum Irq {
   kIrqLowSnr,
 };
 
-enum Cause { kCauseStart = 1, kCauseImmediate, kCauseSoftReset, kCauseTimeout, kCauseFrameLost, kCauseDiverge, kCauseLos, kCauseLowSnr };
+enum Cause { kCauseStart = 1, kCauseImmediate, kCauseSoftReset, kCauseTimeout, kCauseFrameLost, kCauseDiverge, kCauseLos, kCauseLowSnr, kCauseUnconverged };
 
 constexpr uint32_t kRespOkay = 0;
 constexpr uint32_t kRespSlverr = 2;
@@ -127,6 +127,8 @@ void CtlUnit::reset() {
   scan_seen_ = false;
   nodata_run_ = 0;
   los_declared_ = los_ = false;
+  los_run_declared_ = false;
+  unconverged_run_ = 0;
   div_seen_ = false;
   div_age_ = 0;
   gear_ = false;
@@ -185,7 +187,7 @@ bool CtlUnit::step_done(const CtlIn &in) const {
     case kCpr:
       return in.cpr_lock;
     case kFs:
-      return in.fs_lock && in.frnum_ok;
+      return in.fs_lock && in.frnum_ok && in.converged;
     case kRde:
       return timer_ >= field(kSeqTo4, 0, 16) * time_unit();
     default:
@@ -459,12 +461,17 @@ void CtlUnit::clock(const CtlIn &in) {
   // sequencer
   const uint32_t los_len = field(kLosCfg, 0, 16);
   const uint32_t run_now = in.fe_nodata ? saturate_add(nodata_run_, 0xffffu) : 0;
-  const bool los_declare = in.fe_nodata && los_len != 0 && run_now == los_len;
+  // a run declares once, also when LOS_CFG is written below a run already counted
+  const bool los_declare = in.fe_nodata && los_len != 0 && run_now >= los_len && !los_run_declared_;
   const bool div_fault = in.evt_diverge && div_seen_ && div_age_ < field(kEqaCfg, 16, 16) * time_unit();
   const bool running = state_ >= kCd;
   const uint32_t limit = timeout_of(state_);
   const bool done = step_done(in);
-  const bool timed_out = gap_ == 0 && limit != 0 && timer_ == limit * time_unit() && !done;
+  const bool timed_out = gap_ == 0 && limit != 0 && timer_ >= limit * time_unit() && !done;
+  const uint32_t cma_limit = field(kSeqTo2, 0, 16);
+  const bool unconverged_count = state_ == kTrack && gap_ == 0 && !in.converged;
+  const uint32_t unconverged_now = unconverged_count ? saturate_add(unconverged_run_, kTimerMax) : 0;
+  const bool unconverged_fault = cma_limit != 0 && unconverged_now >= cma_limit * time_unit();
   uint32_t sequencer_events = low_event ? 1u << kIrqLowSnr : 0;
   int restart_to = -1;
   uint32_t restart_cause = 0;
@@ -489,6 +496,9 @@ void CtlUnit::clock(const CtlIn &in) {
   } else if (div_fault && state_ >= kFoe) {
     restart_to = kCma;
     restart_cause = kCauseDiverge;
+  } else if (unconverged_fault) {
+    restart_to = kCma;
+    restart_cause = kCauseUnconverged;
   } else if (low_fault && state_ == kTrack) {
     restart_to = kCma;
     restart_cause = kCauseLowSnr;
@@ -665,6 +675,8 @@ void CtlUnit::clock(const CtlIn &in) {
   if (low_event) low_events_++;
   nodata_run_ = run_now;
   los_declared_ = los_declare;
+  los_run_declared_ = in.fe_nodata && (los_run_declared_ || los_declare);
+  unconverged_run_ = unconverged_now;
   los_ = los_next;
 
   nodata_count_ = nodata_next;

@@ -3237,7 +3237,7 @@ bool test_ctl_cycle_sequencer() {
     EXPECT((b.unit.irq_status() >> 3) & 1);
   }
 
-  // a time-out T fires at the end of the cycle in which the step timer equals T x U
+  // a time-out T fires at the end of the cycle in which the step timer reaches T x U
   for (int p : {8, 64}) {
     const uint32_t unit = 2048u / static_cast<uint32_t>(p);
     CtlBench b(p, 0);
@@ -3432,6 +3432,227 @@ bool test_ctl_low_snr_frames_write() {
     run_ticks(1);
     step();
     EXPECT(b.unit.low_count() == 0 && b.unit.low_events() == events);
+  }
+  return true;
+}
+
+// sequencer with every unit status high, in TRACK
+CtlBench track_bench(int p) {
+  CtlBench b(p, 0);
+  b.tick();
+  b.write(0x008, 2);
+  b.in.tr_lock = b.in.converged = b.in.coarse_done = b.in.cpr_lock = b.in.fs_lock = b.in.frnum_ok = true;
+  while (b.unit.state() != CtlUnit::kTrack) b.tick();
+  return b;
+}
+
+// restart cause, state and restart state of SEQ_INFO
+uint32_t seq_info(const CtlBench &b) { return b.unit.read(0x108, b.in) & 0xfffu; }
+
+// LOS_CFG written below a running count declares once, in the first cycle with the new value
+bool test_ctl_los_write_below_run() {
+  for (uint32_t before : {0u, 2000u}) {
+    CtlBench b = track_bench(8);
+    b.write(0x01c, before);
+    b.write(0x180, 0xffffffffu);
+    b.in.fe_nodata = true;
+    for (int i = 0; i < 600; i++) b.tick();
+    const uint64_t restarts = b.unit.restart_events();
+
+    // the write executes in cycle e and applies from e + 1, which declares; write() returns in e + 2
+    const int edge = b.write(0x01c, 300);
+    EXPECT(b.cycles == edge + 2);
+    EXPECT(b.unit.state() == CtlUnit::kTrack && b.unit.restart_events() == restarts);
+    EXPECT((b.unit.read(0x100, b.in) >> 19) & 1);
+    EXPECT(((b.unit.irq_status() >> 7) & 1) == 0);
+    b.tick();
+    EXPECT(b.unit.state() == CtlUnit::kSettle && b.unit.in_gap());
+    EXPECT(seq_info(b) == ((1u << 8) | (9u << 4) | 7u));
+    EXPECT((b.unit.irq_status() >> 7) & 1);
+    EXPECT(b.unit.restart_events() == restarts + 1);
+
+    // the run declares nothing more, also after a lower write
+    b.write(0x180, 1u << 7);
+    for (int i = 0; i < 1000; i++) b.tick();
+    b.write(0x01c, 100);
+    for (int i = 0; i < 1000; i++) b.tick();
+    EXPECT(((b.unit.irq_status() >> 7) & 1) == 0 && b.unit.restart_events() == restarts + 1);
+    EXPECT((b.unit.read(0x100, b.in) >> 19) & 1);
+    EXPECT(b.unit.state() == CtlUnit::kSettle && b.unit.timer() == 0);
+
+    // STATUS.LOS clears after the first cycle with data, and a new run declares again
+    b.in.fe_nodata = false;
+    b.tick();
+    EXPECT(((b.unit.read(0x100, b.in) >> 19) & 1) == 0);
+    b.in.fe_nodata = true;
+    for (int i = 0; i < 100; i++) b.tick();
+    EXPECT(((b.unit.irq_status() >> 7) & 1) == 0);
+    b.tick();
+    EXPECT((b.unit.irq_status() >> 7) & 1);
+  }
+  return true;
+}
+
+// a time-out written below the step timer fires in the first cycle with the new value
+bool test_ctl_timeout_write_below_timer() {
+  for (int p : {8, 64}) {
+    const int unit = 2048 / p;
+    CtlBench b(p, 0);
+    b.tick();
+    b.write(0x044, 0);
+    b.write(0x008, 2);
+    while (b.unit.state() != CtlUnit::kTr || b.unit.in_gap()) b.tick();
+    for (int i = 0; i < 4 * unit; i++) b.tick();
+    b.write(0x180, 0xffffffffu);
+    const uint64_t restarts = b.unit.restart_events();
+    const int edge = b.write(0x044, 1u << 16);
+    EXPECT(b.cycles == edge + 2);
+    EXPECT(b.unit.state() == CtlUnit::kSettle && b.unit.in_gap());
+    EXPECT(seq_info(b) == ((1u << 8) | (3u << 4) | 4u));
+    EXPECT(b.unit.restart_events() == restarts + 1);
+    b.tick();
+    EXPECT(((b.unit.irq_status() >> 4) & 3) == 3);
+  }
+  return true;
+}
+
+// FS completes only with the convergence flag high as well, and otherwise times out to CMA
+bool test_ctl_fs_needs_converged() {
+  const int unit = 256;
+  CtlBench b(8, 0);
+  b.tick();
+  b.write(0x04c, (2u << 16) | 64u);  // FS_TO 2
+  b.write(0x008, 2);
+  b.in.tr_lock = b.in.converged = b.in.coarse_done = b.in.cpr_lock = true;
+  while (b.unit.state() != CtlUnit::kFs || b.unit.in_gap()) b.tick();
+  b.in.converged = false;
+  b.in.fs_lock = b.in.frnum_ok = true;
+  int cycles = 0;
+  while (b.unit.state() == CtlUnit::kFs && !b.unit.in_gap()) {
+    b.tick();
+    cycles++;
+  }
+  EXPECT(cycles == 2 * unit + 1 && b.unit.state() == CtlUnit::kCma && b.unit.in_gap());
+  EXPECT(seq_info(b) == ((4u << 8) | (7u << 4) | 4u));
+
+  // with the flag back the step takes its 17 cycles
+  b.in.converged = true;
+  while (b.unit.state() != CtlUnit::kFs || b.unit.in_gap()) b.tick();
+  cycles = 0;
+  while (b.unit.state() == CtlUnit::kFs) {
+    b.tick();
+    cycles++;
+  }
+  EXPECT(cycles == 17 && b.unit.state() == CtlUnit::kTrack);
+  return true;
+}
+
+// TRACK restarts from CMA when the convergence flag stays low for CMA_TO x U cycles
+bool test_ctl_unconverged_in_track() {
+  for (int p : {8, 64}) {
+    const uint32_t unit = 2048u / static_cast<uint32_t>(p);
+    CtlBench b = track_bench(p);
+    b.write(0x048, (128u << 16) | 2u);  // CMA_TO 2
+    b.write(0x180, 0xffffffffu);
+    const uint64_t restarts = b.unit.restart_events();
+
+    // a run one short, broken by one cycle with the flag, and CMA_TO = 0
+    b.in.converged = false;
+    for (uint32_t i = 0; i < 2 * unit - 1; i++) b.tick();
+    EXPECT(b.unit.unconverged_run() == 2 * unit - 1);
+    b.in.converged = true;
+    b.tick();
+    EXPECT(b.unit.unconverged_run() == 0);
+    b.write(0x048, 128u << 16);
+    b.in.converged = false;
+    for (uint32_t i = 0; i < 3 * unit; i++) b.tick();
+    EXPECT(b.unit.state() == CtlUnit::kTrack && b.unit.restart_events() == restarts);
+
+    // CMA_TO written below the run takes the fault in the first cycle with the new value
+    const int edge = b.write(0x048, (128u << 16) | 1u);
+    EXPECT(b.cycles == edge + 2 && b.unit.state() == CtlUnit::kCma && b.unit.in_gap());
+    EXPECT(seq_info(b) == ((4u << 8) | (9u << 4) | 9u));
+    b.tick();
+    EXPECT(((b.unit.irq_status() >> 4) & 3) == 1);
+    EXPECT(b.unit.restart_events() == restarts + 1);
+
+    // from the first cycle low, the fault is taken at the end of cycle CMA_TO x U
+    b.in.converged = true;
+    while (b.unit.state() != CtlUnit::kTrack) b.tick();
+    for (int i = 0; i < 100; i++) b.tick();
+    b.in.converged = false;
+    uint32_t cycles = 0;
+    while (b.unit.state() == CtlUnit::kTrack) {
+      b.tick();
+      cycles++;
+    }
+    EXPECT(cycles == unit && b.unit.state() == CtlUnit::kCma && seq_info(b) == ((4u << 8) | (9u << 4) | 9u));
+    b.tick();
+    EXPECT(b.unit.unconverged_run() == 0);
+    b.in.converged = true;
+    while (b.unit.state() != CtlUnit::kTrack) b.tick();
+    EXPECT(b.unit.restart_events() == restarts + 2);
+  }
+
+  // an uncured divergence wins over it, and it wins over a low SNR
+  struct Beats {
+    uint32_t index = 0;
+    int phase = 0;
+    void step(CtlBench &b) {
+      phase += 8;
+      b.in.tr_valid = phase >= 9;
+      if (b.in.tr_valid) {
+        phase -= 9;
+        index += 9;
+      }
+      b.in.tr_index = index;
+      b.tick();
+    }
+  };
+  for (int other : {6, 8}) {
+    const uint32_t unit = 256;
+    CtlBench b = track_bench(8);
+    Beats beats;
+    b.write(0x048, (128u << 16) | 1u);
+    if (other == 6) {
+      b.in.evt_diverge = true;
+      beats.step(b);
+      b.in.evt_diverge = false;
+      b.in.converged = false;
+      for (uint32_t i = 0; i < unit - 1; i++) beats.step(b);
+      EXPECT(b.unit.unconverged_run() == unit - 1);
+      b.in.evt_diverge = true;
+      beats.step(b);
+      EXPECT(seq_info(b) == ((4u << 8) | (9u << 4) | 6u));
+    } else {
+      // every frame low; FRAMES = 1 is written just after a tick, so the next tick gives the event
+      const uint32_t health = (1u << 24) | 0x7000u;
+      b.write(0x054, health);
+      b.in.nvar_x = b.in.nvar_y = 1024;
+      b.in.grid_valid = true;
+      b.in.grid_frame = 0x100;
+      for (int ticks = 0; ticks < 2;) {
+        if (b.unit.tick_pending()) ticks++;
+        beats.step(b);
+      }
+      b.write(0x054, health | (1u << 16));
+      EXPECT(b.unit.low_count() >= 1 && b.unit.low_events() == 0);
+      CtlBench probe = b;
+      Beats probe_beats = beats;
+      uint32_t until = 0;
+      while (!probe.unit.tick_pending()) {
+        probe_beats.step(probe);
+        until++;
+      }
+      EXPECT(until >= unit);
+      for (uint32_t i = 0; i < until - unit + 1; i++) beats.step(b);
+      b.in.converged = false;
+      for (uint32_t i = 0; i < unit - 1; i++) beats.step(b);
+      EXPECT(b.unit.tick_pending() && b.unit.unconverged_run() == unit - 1);
+      beats.step(b);
+      EXPECT(seq_info(b) == ((4u << 8) | (9u << 4) | 9u) && b.unit.low_events() == 1);
+    }
+    EXPECT(b.unit.state() == CtlUnit::kCma && b.unit.in_gap());
   }
   return true;
 }
@@ -3745,6 +3966,10 @@ int main() {
   run("scan_closed_loop_p64", test_scan_closed_loop_p64);
   run("ctl_low_snr", test_ctl_low_snr);
   run("ctl_low_snr_frames_write", test_ctl_low_snr_frames_write);
+  run("ctl_los_write_below_run", test_ctl_los_write_below_run);
+  run("ctl_timeout_write_below_timer", test_ctl_timeout_write_below_timer);
+  run("ctl_fs_needs_converged", test_ctl_fs_needs_converged);
+  run("ctl_unconverged_in_track", test_ctl_unconverged_in_track);
   run("link_ambiguity_swap_conj_quadrant", [] {
     LinkOptions o;
     o.swap = true;
