@@ -3157,6 +3157,443 @@ void health_enable(const Options &opt) {
        snr_field(mon_after, 0) / 16.0, snr_field(mon_after, 1) / 16.0);
 }
 
+constexpr uint32_t kCauseUnconverged = 9;
+
+// gaussian noise alone at the adc, 32 codes rms per lane, on which timing recovery never locks
+ChannelOutput noise_record(uint64_t seed, uint64_t cycles) {
+  ChannelOutput out;
+  Prng rng(seed * 7919 + 11);
+  const size_t samples = (cycles + 400) * 2 * kP;
+  for (auto &lane : out.lanes) {
+    lane.resize(samples);
+    for (auto &s : lane) s = static_cast<int8_t>(std::clamp(std::lround(rng.normal() * 32.0), -128L, 127L));
+  }
+  return out;
+}
+
+struct Sample {
+  uint64_t cycle;
+  uint32_t value;
+};
+
+// Reads of addr that sample the listed cycles (each at least three after the one before) and, with
+// write_cycle not 0, one write that executes in write_cycle. Addresses complete without a valid
+// delay and every response is taken at once, so each access lands in the cycle it is meant for.
+std::vector<Sample> exact_accesses(Traffic &t, uint32_t addr, const std::vector<uint64_t> &at, uint32_t write_addr,
+                                   uint32_t write_data, uint64_t write_cycle) {
+  Bench &b = *t.bench;
+  const AxiTiming saved = b.timing;
+  b.timing.ready_percent = 100;
+  const uint64_t first = std::min(at.front(), write_cycle ? write_cycle : at.front());
+  REQUIRE(b.cycle() + 1 < first, "accesses for cycle %llu asked for in cycle %llu",
+          static_cast<unsigned long long>(first), static_cast<unsigned long long>(b.cycle()));
+  b.run(first - 2 - b.cycle());
+  std::vector<Sample> samples;
+  size_t next = 0;
+  bool reading = false;
+  bool written = write_cycle == 0;
+  while (next < at.size() || !written || b.write_pending()) {
+    if (!written && b.cycle() + 1 == write_cycle) {
+      b.post_write(write_addr, write_data);
+      written = true;
+    }
+    if (!reading && next < at.size()) {
+      REQUIRE(b.cycle() + 1 <= at[next], "read for cycle %llu missed", static_cast<unsigned long long>(at[next]));
+      if (b.cycle() + 1 == at[next]) {
+        b.post_read(addr);
+        reading = true;
+      }
+    }
+    b.tick();
+    t.check();
+    if (reading && !b.read_pending()) {
+      REQUIRE(b.ar_edge + 1 == at[next], "read of 0x%03x executed in cycle %llu, meant for %llu", addr,
+              static_cast<unsigned long long>(b.ar_edge + 1), static_cast<unsigned long long>(at[next]));
+      int resp = 0;
+      samples.push_back({at[next], b.read_data(&resp)});
+      REQUIRE(resp == reg::kRespOkay, "read of 0x%03x returned SLVERR", addr);
+      reading = false;
+      next++;
+    }
+  }
+  if (write_cycle) {
+    REQUIRE(std::max(b.aw_edge, b.w_edge) + 1 == write_cycle && b.write_response() == reg::kRespOkay,
+            "write of 0x%08x to 0x%03x executed in cycle %llu (meant for %llu), response %d", write_data, write_addr,
+            static_cast<unsigned long long>(std::max(b.aw_edge, b.w_edge) + 1),
+            static_cast<unsigned long long>(write_cycle), b.write_response());
+  }
+  b.timing = saved;
+  return samples;
+}
+
+// cycles from `from` on, `count` of them, three apart
+std::vector<uint64_t> spaced(uint64_t from, int count) {
+  std::vector<uint64_t> v;
+  for (int k = 0; k < count; ++k) v.push_back(from + 3 * static_cast<uint64_t>(k));
+  return v;
+}
+
+// rises of the irq port
+struct IrqLog {
+  explicit IrqLog(Bench &bench) : b(bench) {}
+  void sample() {
+    const bool v = !b.in_reset() && b.top()->irq;
+    if (v && !last) rises.push_back(b.cycle());
+    last = v;
+  }
+  Bench &b;
+  bool last = false;
+  std::vector<uint64_t> rises;
+};
+
+// ACQ_START on noise with the TR time-out off, so that the sequencer waits in TR
+void start_on_noise(Traffic &t, uint32_t los_cfg, uint32_t irq_enable) {
+  t.write_ok(reg::kLosCfg, los_cfg);
+  t.write_ok(reg::kSeqTo1, 0);
+  t.write_ok(reg::kIrqEnable, irq_enable);
+  t.write_ok(reg::kCtrl, reg::kCtrlIrqEn);
+  t.write_ok(reg::kCtrl, reg::kCtrlIrqEn | reg::kCtrlAcqStart);
+  t.wait_state(kStateTr, 16 * kTimeUnit, "ACQ_START on noise");
+}
+
+// LOS_CFG written below the length of a running outage in TR: loss of signal in the first cycle
+// with the new value, and once only for the run
+void los_below_run(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const uint32_t los_before = static_cast<uint32_t>(opt.num("los_before", 0));
+  const uint64_t hold = 2000;
+  const uint64_t budget = 40 * kTimeUnit + 2 * hold + 4000;
+  Traffic t(seed, traffic_config(seed, kQpsk, 14.0), budget);
+  const ChannelOutput noise = noise_record(seed, budget);
+  Bench &b = *t.bench;
+  b.feed(&noise);
+  LevelLog nodata(b, "fe_nodata");
+  LevelLog tr_en(b, "seq_tr_en");
+  REQUIRE(nodata.ok() && tr_en.ok(), "no public wires fe_nodata or seq_tr_en in sbr_top");
+  IrqLog irq(b);
+  b.on_sample = [&] {
+    nodata.sample();
+    tr_en.sample();
+    irq.sample();
+  };
+  b.reset(8);
+  start_on_noise(t, los_before, kIrqLos);
+  t.run(kTimeUnit);
+  REQUIRE(t.state() == kStateTr, "state %s on noise with TR_TO = 0", reg::state_name(t.state()));
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  t.run(4);
+  REQUIRE(!b.top()->irq, "irq high after IRQ_STATUS was cleared");
+  const uint32_t restarts = t.read(reg::kSeqInfo) >> 16;
+
+  // the outage, and the write that applies in cycle `declared`, with the run then longer than the value
+  const uint64_t drop = b.cycle();
+  b.set_adc_drop(100);
+  irq.rises.clear();
+  nodata.rises.clear();
+  nodata.falls.clear();
+  const uint64_t first = drop + kFeNodataDelay;
+  const uint64_t executes = first + 257 + t.rng.below(472 - 257 + 1);
+  const uint64_t declared = executes + 1;
+  const uint64_t run_then = declared - first + 1;
+  const uint32_t value = static_cast<uint32_t>(192 + t.rng.below(std::min<uint64_t>(418, run_then - 1) - 192 + 1));
+  REQUIRE(los_before == 0 || los_before > run_then + hold + 64, "LOS_CFG %u before the write must exceed the outage",
+          los_before);
+  const uint64_t phase = seed % 3;
+  const std::vector<Sample> status =
+      exact_accesses(t, reg::kStatus, spaced(declared - 2 + phase, 4), reg::kLosCfg, value, declared - 1);
+  b.run(8);
+  t.check();
+  REQUIRE(nodata.rises.size() == 1 && nodata.rises[0] == first && nodata.falls.empty(),
+          "fe_nodata rose in cycle %llu for adc_valid low from cycle %llu", 
+          static_cast<unsigned long long>(nodata.rises.empty() ? 0 : nodata.rises[0]),
+          static_cast<unsigned long long>(drop));
+  info("adc_valid low from cycle %llu, fe_nodata from %llu, LOS_CFG %u -> %u written in cycle %llu at a run of %llu "
+       "cycles, run %llu in the first cycle with the new value",
+       static_cast<unsigned long long>(drop), static_cast<unsigned long long>(first), los_before, value,
+       static_cast<unsigned long long>(executes), static_cast<unsigned long long>(executes - first + 1),
+       static_cast<unsigned long long>(run_then));
+
+  // declared in `declared`, the fault and its restart in the next cycle
+  REQUIRE(!tr_en.falls.empty(), "no restart after LOS_CFG %u was written below a run of %llu cycles", value,
+          static_cast<unsigned long long>(run_then));
+  REQUIRE(tr_en.falls.size() == 1 && tr_en.falls[0] == declared + 2,
+          "seq_tr_en fell in cycle %llu, expected %llu (loss of signal declared in %llu)",
+          static_cast<unsigned long long>(tr_en.falls[0]), static_cast<unsigned long long>(declared + 2),
+          static_cast<unsigned long long>(declared));
+  REQUIRE(irq.rises.size() == 1 && irq.rises[0] == declared + 3,
+          "irq for IRQ_STATUS.LOS rose in cycle %llu, expected %llu",
+          static_cast<unsigned long long>(irq.rises.empty() ? 0 : irq.rises[0]),
+          static_cast<unsigned long long>(declared + 3));
+  for (const Sample &s : status) {
+    const bool los = s.value & kStatusLos;
+    const uint32_t state = s.value & reg::kStatusStateMask;
+    const uint32_t want_state = s.cycle >= declared + 2 ? kStateSettle : kStateTr;
+    REQUIRE(los == (s.cycle >= declared + 1) && state == want_state,
+            "STATUS 0x%08x in cycle %llu, loss of signal declared in %llu", s.value,
+            static_cast<unsigned long long>(s.cycle), static_cast<unsigned long long>(declared));
+  }
+  const uint32_t seq = t.read(reg::kSeqInfo);
+  const uint32_t want_seq = (restarts + 1) << 16 | kStateSettle << 8 | kStateTr << 4 | kCauseLos;
+  REQUIRE(seq == want_seq, "SEQ_INFO 0x%08x, expected 0x%08x", seq, want_seq);
+  uint32_t irq_status = t.read(reg::kIrqStatus);
+  REQUIRE((irq_status & (kIrqLos | kIrqAcqRestart)) == (kIrqLos | kIrqAcqRestart) && !(irq_status & kIrqAcqTimeout),
+          "IRQ_STATUS 0x%04x after loss of signal", irq_status);
+
+  // the run goes on, with a lower LOS_CFG halfway, and declares nothing more
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  const uint64_t held = b.cycle();
+  t.run(hold / 2);
+  t.write_ok(reg::kLosCfg, value / 2);
+  t.run(held + hold - b.cycle());
+  irq_status = t.read(reg::kIrqStatus);
+  const uint32_t status_held = t.read(reg::kStatus);
+  REQUIRE(!(irq_status & kIrqLos) && irq.rises.size() == 1, "IRQ_STATUS 0x%04x, %zu irq rises in the same run",
+          irq_status, irq.rises.size());
+  REQUIRE(t.read(reg::kSeqInfo) == want_seq, "SEQ_INFO 0x%08x after the run went on", t.read(reg::kSeqInfo));
+  REQUIRE((status_held & reg::kStatusStateMask) == kStateSettle && (status_held & kStatusLos) && nodata.falls.empty(),
+          "STATUS 0x%08x while the outage lasts", status_held);
+
+  // STATUS.LOS through the first cycle with data, then SETTLE and TR again without a restart
+  const uint64_t back = b.cycle() + 8;
+  b.run(8);
+  b.set_adc_drop(0);
+  const uint64_t data = back + kFeNodataDelay;
+  const std::vector<Sample> after = exact_accesses(t, reg::kStatus, spaced(data - 2 + phase, 3), 0, 0, 0);
+  REQUIRE(nodata.falls.size() == 1 && nodata.falls[0] == data, "fe_nodata fell in cycle %llu, expected %llu",
+          static_cast<unsigned long long>(nodata.falls.empty() ? 0 : nodata.falls[0]),
+          static_cast<unsigned long long>(data));
+  for (const Sample &s : after)
+    REQUIRE(((s.value & kStatusLos) != 0) == (s.cycle <= data), "STATUS 0x%08x in cycle %llu, first cycle with data %llu",
+            s.value, static_cast<unsigned long long>(s.cycle), static_cast<unsigned long long>(data));
+  t.wait_state(kStateTr, 16 * kTimeUnit, "after the outage");
+  REQUIRE(t.read(reg::kSeqInfo) == want_seq, "SEQ_INFO 0x%08x after the outage", t.read(reg::kSeqInfo));
+  info("one loss of signal for a run of %llu cycles, restart in cycle %llu, IRQ_STATUS.LOS from %llu, STATUS.LOS up "
+       "to cycle %llu",
+       static_cast<unsigned long long>(data - first), static_cast<unsigned long long>(declared + 1),
+       static_cast<unsigned long long>(declared + 2), static_cast<unsigned long long>(data));
+}
+
+// TR_TO written below the time already spent in TR: the time-out in the first cycle with the new
+// value, then every later visit to TR ends at TR_TO x U
+void timeout_below_timer(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const uint64_t budget = 40 * kTimeUnit + 4000;
+  Traffic t(seed, traffic_config(seed, kQpsk, 14.0), budget);
+  const ChannelOutput noise = noise_record(seed, budget);
+  Bench &b = *t.bench;
+  b.feed(&noise);
+  LevelLog tr_en(b, "seq_tr_en");
+  REQUIRE(tr_en.ok(), "no public wire seq_tr_en in sbr_top");
+  IrqLog irq(b);
+  b.on_sample = [&] {
+    tr_en.sample();
+    irq.sample();
+  };
+  b.reset(8);
+  start_on_noise(t, t.read(reg::kLosCfg), kIrqAcqTimeout);
+  REQUIRE(tr_en.rises.size() == 1 && tr_en.falls.empty(), "seq_tr_en rose %zu and fell %zu times before TR",
+          tr_en.rises.size(), tr_en.falls.size());
+  const uint64_t entry = tr_en.rises[0];
+  const uint32_t restarts = t.read(reg::kSeqInfo) >> 16;
+
+  // 3 to 6 units in TR when the write applies
+  const uint64_t applies = entry + 3 * kTimeUnit + t.rng.below(3 * kTimeUnit + 1);
+  t.run(entry + 2 * kTimeUnit - std::min(entry + 2 * kTimeUnit, b.cycle()));
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  t.run(4);
+  REQUIRE(t.state() == kStateTr && !b.top()->irq, "state %s, irq %d before the write", reg::state_name(t.state()),
+          b.top()->irq);
+  irq.rises.clear();
+  const uint64_t phase = seed % 3;
+  const std::vector<Sample> status =
+      exact_accesses(t, reg::kStatus, spaced(applies - 1 + phase, 3), reg::kSeqTo1, 1u << 16, applies - 1);
+  info("TR entered in cycle %llu, TR_TO = 1 (%llu cycles) applies in cycle %llu with the timer at %llu",
+       static_cast<unsigned long long>(entry), static_cast<unsigned long long>(kTimeUnit),
+       static_cast<unsigned long long>(applies), static_cast<unsigned long long>(applies - entry));
+  b.run(8);
+  t.check();
+
+  // the time-out in `applies`, the gap toward SETTLE from the next cycle
+  REQUIRE(!tr_en.falls.empty(), "no time-out after TR_TO was written below the step timer");
+  REQUIRE(tr_en.falls[0] == applies + 1, "seq_tr_en fell in cycle %llu, expected %llu",
+          static_cast<unsigned long long>(tr_en.falls[0]), static_cast<unsigned long long>(applies + 1));
+  REQUIRE(irq.rises.size() == 1 && irq.rises[0] == applies + 3,
+          "irq for IRQ_STATUS.ACQ_TIMEOUT rose in cycle %llu, expected %llu",
+          static_cast<unsigned long long>(irq.rises.empty() ? 0 : irq.rises[0]),
+          static_cast<unsigned long long>(applies + 3));
+  for (const Sample &s : status) {
+    const uint32_t state = s.value & reg::kStatusStateMask;
+    const uint32_t want = s.cycle >= applies + 1 ? kStateSettle : kStateTr;
+    REQUIRE(state == want, "STATUS 0x%08x in cycle %llu, time-out in %llu", s.value,
+            static_cast<unsigned long long>(s.cycle), static_cast<unsigned long long>(applies));
+  }
+  uint32_t seq = t.read(reg::kSeqInfo);
+  uint32_t want_seq = (restarts + 1) << 16 | kStateSettle << 8 | kStateTr << 4 | kCauseTimeout;
+  REQUIRE(seq == want_seq, "SEQ_INFO 0x%08x after the time-out, expected 0x%08x", seq, want_seq);
+  const uint32_t irq_status = t.read(reg::kIrqStatus);
+  REQUIRE((irq_status & (kIrqAcqTimeout | kIrqAcqRestart)) == (kIrqAcqTimeout | kIrqAcqRestart),
+          "IRQ_STATUS 0x%04x after the time-out", irq_status);
+
+  // 8 more units: each later visit lasts TR_TO x U + 1 cycles
+  t.run(8 * kTimeUnit);
+  size_t visits = 0;
+  for (size_t i = 1; i < tr_en.rises.size(); ++i) {
+    if (i >= tr_en.falls.size()) break;
+    const uint64_t length = tr_en.falls[i] - tr_en.rises[i];
+    REQUIRE(length == kTimeUnit + 1, "visit %zu to TR lasted %llu cycles, expected %llu", i,
+            static_cast<unsigned long long>(length), static_cast<unsigned long long>(kTimeUnit + 1));
+    visits++;
+  }
+  REQUIRE(visits >= 1, "no visit to TR after the time-out ended within 8 units");
+  seq = t.read(reg::kSeqInfo);
+  // a restart shows in SEQ_INFO in the cycle in which seq_tr_en falls
+  const uint64_t read_at = b.ar_edge + 1;
+  const uint32_t timeouts =
+      static_cast<uint32_t>(std::count_if(tr_en.falls.begin(), tr_en.falls.end(), [&](uint64_t c) { return c <= read_at; }));
+  want_seq = (restarts + timeouts) << 16 | kStateSettle << 8 | kStateTr << 4 | kCauseTimeout;
+  REQUIRE(seq == want_seq, "SEQ_INFO 0x%08x after %u time-outs, expected 0x%08x", seq, timeouts, want_seq);
+  info("time-out in the first cycle with TR_TO = 1, then %zu visits of %llu cycles each", visits,
+       static_cast<unsigned long long>(kTimeUnit + 1));
+}
+
+// A forced divergence in TRACK with CMA_TO = 1: the rollback clears eqa_sts_converged, and the
+// restart from TRACK to CMA (cause 9) comes when the flag has been low for CMA_TO x U cycles
+void unconverged_track(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const int mu_bad = static_cast<int>(opt.num("mu_track", 0));
+  const uint32_t cma_to = static_cast<uint32_t>(opt.num("cma_to", 1));
+  const uint64_t budget = 3 * (1 << 19) / kP + 80 * kFrameCycles;
+  Traffic t(seed, traffic_config(seed, kQpsk, opt.num("esn0", 16.0)), budget);
+  Bench &b = *t.bench;
+  t.account->max_frame_errors = 1 << 20;
+  Probe converged(b.context(), "eqa_sts_converged");
+  Probe gear(b.context(), "seq_eqa_track");
+  LevelLog fs_en(b, "seq_fs_en");
+  PulseLog eqa_init(b, "seq_eqa_init");
+  PulseLog diverge(b, "eqa_evt_diverge");
+  REQUIRE(converged.ok() && gear.ok() && fs_en.ok() && eqa_init.ok() && diverge.ok(),
+          "no public wires eqa_sts_converged, seq_eqa_track, seq_fs_en, seq_eqa_init or eqa_evt_diverge in sbr_top");
+
+  // the run of cycles with the flag low while the state is TRACK, from the cycle TRACK is read
+  const uint64_t limit = static_cast<uint64_t>(cma_to) * kTimeUnit;
+  bool watching = false;
+  uint64_t low_run = 0, first_low = 0, run_start = 0, reached = 0, left = 0;
+  b.on_sample = [&] {
+    fs_en.sample();
+    eqa_init.sample();
+    diverge.sample();
+    if (!watching || b.in_reset()) return;
+    if (!fs_en.falls.empty() && fs_en.falls.back() == b.cycle()) {
+      left = b.cycle();
+      watching = false;
+      return;
+    }
+    if (converged.value()) {
+      low_run = 0;
+      return;
+    }
+    if (++low_run == 1) {
+      run_start = b.cycle();
+      if (first_low == 0) first_low = b.cycle();
+    }
+    if (low_run == limit && reached == 0) reached = b.cycle();
+  };
+  b.reset(8);
+  t.acquire(kQpsk);
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "acquisition");
+  t.wait_frames(2, "frames after acquisition");
+  const uint64_t shift_limit = b.cycle() + 16 * kFrameCycles;
+  while (!gear.value()) {
+    REQUIRE(b.cycle() < shift_limit, "no tracking step within 16 frames of TRACK");
+    t.run(64);
+  }
+  t.wait_frames(8, "frames after the gear shift");
+  REQUIRE(t.read(reg::kStatus) & kStatusEqaConv, "STATUS without EQA_CONV after 8 frames of tracking");
+
+  // CMA_TO = 1, then the bad step for a frame
+  const uint32_t seq_to2 = t.read(reg::kSeqTo2);
+  const uint32_t seq_to4 = t.read(reg::kSeqTo4);
+  t.write_ok(reg::kIrqStatus, kIrqAll);
+  t.write_ok(reg::kSeqTo2, (seq_to2 & 0xffff0000u) | cma_to);
+  const uint32_t restarts = t.read(reg::kSeqInfo) >> 16;
+  const size_t falls_before = fs_en.falls.size();
+  REQUIRE(t.state() == reg::kStateTrack && converged.value(), "TRACK with the flag high before the bad step");
+  watching = true;
+  const int mu_acq = reg::mu_acq_reset(kP);
+  const uint16_t bad_frame = static_cast<uint16_t>(t.frame_number() + 3);
+  expect_on_time(commit_and_wait(t, reg::shadow(0, kNtaps, mu_acq, mu_bad), bad_frame, "bad step"), bad_frame,
+                 "bad step");
+  t.account->pause();
+  const uint64_t applied = b.cycle();
+  while (watching) {
+    REQUIRE(b.cycle() - applied < 64 * kFrameCycles, "TRACK not left within 64 frames of MU_TRACK = %d (flag low "
+            "since cycle %llu)", mu_bad, static_cast<unsigned long long>(first_low));
+    t.run(1);
+  }
+
+  // CMA_TO back before the CMA step can time out, and no tracking step until the good step is active
+  t.write_ok(reg::kSeqTo2, seq_to2);
+  t.write_ok(reg::kSeqTo4, (seq_to4 & 0xffffu) | 0xffff0000u);
+  REQUIRE(b.cycle() < left + 4 + kTimeUnit * cma_to, "CMA_TO restored in cycle %llu, CMA entered in %llu",
+          static_cast<unsigned long long>(b.cycle()), static_cast<unsigned long long>(left + 4));
+  const uint32_t seq = t.read(reg::kSeqInfo);
+  const uint32_t irq_status = t.read(reg::kIrqStatus);
+  info("MU_TRACK %d applied by cycle %llu, %zu rollbacks from cycle %llu, flag low first in cycle %llu and from "
+       "cycle %llu on, run of %llu reached in %llu, TRACK left in %llu, SEQ_INFO 0x%08x, IRQ_STATUS 0x%04x",
+       mu_bad, static_cast<unsigned long long>(applied), diverge.cycles.size(),
+       static_cast<unsigned long long>(diverge.cycles.empty() ? 0 : diverge.cycles.front()),
+       static_cast<unsigned long long>(first_low), static_cast<unsigned long long>(run_start),
+       static_cast<unsigned long long>(limit),
+       static_cast<unsigned long long>(reached), static_cast<unsigned long long>(left), seq, irq_status);
+  REQUIRE(fs_en.falls.size() == falls_before + 1, "seq_fs_en fell %zu times", fs_en.falls.size() - falls_before);
+  REQUIRE((seq & 0xfff) == (kStateCma << 8 | reg::kStateTrack << 4 | kCauseUnconverged) && (seq >> 16) == restarts + 1,
+          "SEQ_INFO 0x%08x, expected one restart from TRACK to CMA with cause 9", seq);
+  REQUIRE(reached != 0 && left == reached + 1,
+          "TRACK left in cycle %llu, the run of %llu cycles with the flag low was reached in %llu", 
+          static_cast<unsigned long long>(left), static_cast<unsigned long long>(limit),
+          static_cast<unsigned long long>(reached));
+  bool entry_pulse = false;
+  for (uint64_t c : eqa_init.cycles) entry_pulse |= c == left + kRestartGap;
+  REQUIRE(entry_pulse, "no seq_eqa_init in cycle %llu, after the restart gap", 
+          static_cast<unsigned long long>(left + kRestartGap));
+  REQUIRE((irq_status & kIrqAcqRestart) && !(irq_status & kIrqAcqTimeout), "IRQ_STATUS 0x%04x after cause 9",
+          irq_status);
+
+  // relock, the good step by a commit under the grid, then the tracking step again
+  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "relock after cause 9");
+  const uint32_t seq_relock = t.read(reg::kSeqInfo);
+  REQUIRE(seq_relock == seq, "SEQ_INFO 0x%08x after relock, 0x%08x after cause 9", seq_relock, seq);
+  const uint32_t good = reg::shadow(0, kNtaps, mu_acq, reg::kMuTrackReset);
+  const uint16_t good_frame = static_cast<uint16_t>(t.frame_number() + 3);
+  expect_on_time(commit_and_wait(t, good, good_frame, "good step"), good_frame, "good step");
+  t.write_ok(reg::kSeqTo4, seq_to4);
+  const uint64_t restored = b.cycle();
+  while (!gear.value()) {
+    REQUIRE(b.cycle() - restored < 16 * kFrameCycles, "no tracking step within 16 frames of the good step");
+    t.run(64);
+  }
+  const uint64_t sink_frames = b.sink().frames();
+  while (b.sink().frames() < sink_frames + 2) {
+    REQUIRE(b.cycle() - restored < 48 * kFrameCycles, "no frame on the port after the good step");
+    t.run(64);
+  }
+  t.account->resume();
+  const uint32_t slips = read_slips(b);
+  const uint64_t frames = t.account->frames();
+  const uint64_t gaps = t.account->gaps();
+  t.wait_frames(4, "frames after relock");
+  REQUIRE(read_slips(b) == slips, "%u cycle slips after relock", read_slips(b) - slips);
+  REQUIRE(t.account->gaps() <= gaps + 1 && t.account->frames() >= frames + 3, "%llu frames and %llu gaps after relock",
+          static_cast<unsigned long long>(t.account->frames() - frames),
+          static_cast<unsigned long long>(t.account->gaps() - gaps));
+  const uint32_t seq_end = t.read(reg::kSeqInfo);
+  REQUIRE(seq_end == seq && t.state() == reg::kStateTrack && (t.read(reg::kStatus) & kStatusEqaConv),
+          "SEQ_INFO 0x%08x, state %s after relock", seq_end, reg::state_name(t.state()));
+  info("relocked with the good step, %llu frames in sequence, %llu bit errors in %llu bits",
+       static_cast<unsigned long long>(t.account->frames() - frames),
+       static_cast<unsigned long long>(t.account->bit_errors()), static_cast<unsigned long long>(t.account->bits()));
+}
+
 const std::map<std::string, std::function<void(const Options &)>> &tests() {
   static const std::map<std::string, std::function<void(const Options &)>> table = {
       {"reset_traffic", reset_traffic}, {"soft_reset", soft_reset},       {"mod_switch", modulation_switch},
@@ -3176,6 +3613,9 @@ const std::map<std::string, std::function<void(const Options &)>> &tests() {
       {"acq_stall", acquisition_stall},
       {"health", health},
       {"health_enable", health_enable},
+      {"los_below_run", los_below_run},
+      {"timeout_below_timer", timeout_below_timer},
+      {"unconverged_track", unconverged_track},
   };
   return table;
 }
