@@ -543,7 +543,8 @@ SETTLE is 8,192 symbols and CPR_TO 2^17 symbols.
      - [15:0]
      - RW
      - 128
-     - CMA convergence time-out
+     - CMA convergence time-out, and the longest run without convergence in TRACK before a restart
+       from CMA (cause 9)
    * - SEQ_TO2
      - FOE_TO
      - [31:16]
@@ -1008,8 +1009,9 @@ unit outputs in the cycle of the read, like POL_SKEW, and are zero while no grid
 
 Sequencer states: 0 IDLE, 1 SETTLE, 2 CD, 3 TR, 4 CMA, 5 FOE, 6 CPR, 7 FS, 8 RDE, 9 TRACK.
 Restart causes: 0 none, 1 ACQ_START, 2 immediate commit, 3 soft reset, 4 time-out, 5 loss of
-frame lock, 6 divergence not cured, 7 loss of signal, 8 low SNR. CNT_NODATA and CNT_SWAP are
-cleared by CTRL.CNT_CLEAR. The other counters belong to the units and are cleared by their reset.
+frame lock, 6 divergence not cured, 7 loss of signal, 8 low SNR, 9 adaptation not converged in
+TRACK. CNT_NODATA and CNT_SWAP are cleared by CTRL.CNT_CLEAR. The other counters belong to the
+units and are cleared by their reset.
 
 Monitors
 ~~~~~~~~

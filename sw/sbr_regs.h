@@ -370,6 +370,7 @@
 #define SBR_CAUSE_DIVERGE                    6u
 #define SBR_CAUSE_LOS                        7u
 #define SBR_CAUSE_LOW_SNR                    8u
+#define SBR_CAUSE_NOT_CONVERGED              9u
 
 /* sequencer times and DIV_WINDOW count units of 2048 symbols, 2048 / P core clock cycles */
 #define SBR_SEQ_TIME_UNIT_SYMBOLS            2048u

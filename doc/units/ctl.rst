@@ -267,8 +267,9 @@ Value State    Action on entry                     Leaves when
 4     CMA      ``seq_eqa_init``, mode CMA          ``eqa_sts_converged``
 5     FOE      ``seq_foe_go``                      ``foe_sts_coarse_done``
 6     CPR      ``seq_cpr_en``, ``seq_foe_fine_en`` ``cpr_sts_lock``
-7     FS       ``seq_fs_en``, mode DD              ``fs_sts_lock`` and
-                                                   ``fs_sts_frnum_ok``
+7     FS       ``seq_fs_en``, mode DD              ``fs_sts_lock``,
+                                                   ``fs_sts_frnum_ok`` and
+                                                   ``eqa_sts_converged``
 8     RDE      mode RDE (16QAM, RDE_DWELL not 0)   RDE_DWELL
 9     TRACK    mode DD, IRQ ACQ_LOCKED             faults only
 ===== ======== =================================== ================================
@@ -276,7 +277,9 @@ Value State    Action on entry                     Leaves when
 The campus variant goes from SETTLE to TR. From FS the sequencer goes to
 RDE if the active modulation is 16QAM and RDE_DWELL is not 0, and to TRACK
 otherwise. With the reset RDE_DWELL of 0, DD therefore follows CMA for 16QAM
-as well (see Decision-directed start).
+as well (see Decision-directed start). An output that the adaptation does
+not judge converged therefore never enters TRACK, and FS times out and
+restarts from CMA.
 ``seq_cd_load``, ``seq_scan_go``, ``seq_eqa_init`` and ``seq_foe_go`` are
 one-cycle pulses in the first cycle of their state. In the metro variant
 ``seq_cd_load`` is also pulsed in the cycle after an accepted write to
@@ -358,9 +361,10 @@ entry pulse) and its condition holds, so a step whose condition holds on
 entry lasts exactly 17 cycles. In RDE the condition is
 timer >= RDE_DWELL x U, so RDE lasts RDE_DWELL x U + 1 cycles. In CD with SCAN_EN, the condition is that
 ``cdg_sts_scan_done`` has been seen high at a timer value of 2 or more. A step whose time-out field T is not zero times
-out at the end of the cycle in which the timer equals T x U and the step
-does not complete. The CD step uses SCAN_TO with SCAN_EN and CD_TO
-otherwise.
+out at the end of the first cycle in which the timer is at least T x U and
+the step does not complete. A write that lowers T below the running timer
+therefore times the step out in the first cycle in which the new value
+applies. The CD step uses SCAN_TO with SCAN_EN and CD_TO otherwise.
 
 Settle time. In SETTLE the condition is ``fe_nodata`` low and
 timer >= SETTLE x U. The timer restarts from 0 after every cycle in which
@@ -369,8 +373,8 @@ in that cycle is at least LOS_CFG cycles long (LOS_CFG not zero). The run is
 counted in every state, and a run that began before SETTLE or in the restart
 gap counts in full. A shorter run leaves the timer counting through it. A
 front end that drops a valid now and then therefore still acquires, while
-an outage holds the timer at 0 from the cycle after its run reaches LOS_CFG
-up to and including the first cycle with data. With LOS_CFG = 100 and
+an outage holds the timer at 0 from the cycle after the first cycle in which
+its run is at least LOS_CFG up to and including the first cycle with data. With LOS_CFG = 100 and
 SETTLE = 1, for example, a run of 99 cycles does not change the timer, and
 a run of 100 restarts it at the end of its last cycle. If ``fe_nodata`` then
 stays low, SETTLE completes at the end of cycle U + 1 after the run (the
@@ -405,6 +409,7 @@ time-out in CPR                  CPR               FOE
 time-out in FS                   FS                CMA
 loss of frame lock (cause 5)     RDE, TRACK        FOE
 divergence not cured (cause 6)   FOE to TRACK      CMA
+not converged (cause 9)          TRACK             CMA
 low SNR (cause 8)                TRACK             CMA
 ================================ ================= ============
 
@@ -433,19 +438,32 @@ phase that produced them, so a quadrant that frame lock has not resolved yet,
 or a slip of the unwrap, leaves the DD error unchanged. The time that frame
 lock takes (three frames or more) is then spent converging DD and its gain.
 
-Loss of signal is declared at the end of the cycle in which a run of
-consecutive ``fe_nodata`` cycles reaches LOS_CFG (not zero). In the next
-cycle the sequencer takes the fault. With loss of signal declared in cycle
-d, IRQ_STATUS.LOS reads as set from cycle d + 2. STATUS.LOS reads 1 from
-the cycle after the declaration through the first cycle in which
-``fe_nodata`` is low, and 0 from the next cycle. A run longer than LOS_CFG
-declares loss of signal once.
+Loss of signal is declared at the end of the first cycle in which the run
+of consecutive ``fe_nodata`` cycles ending in that cycle is at least LOS_CFG
+(not zero). A run declares once. A run that is already longer than a newly
+written LOS_CFG declares in the first cycle in which the new value applies,
+and a later write of a lower value during the same run declares nothing
+more. In the next cycle the sequencer takes the fault. With loss of signal
+declared in cycle d, IRQ_STATUS.LOS reads as set from cycle d + 2.
+STATUS.LOS reads 1 from the cycle after the declaration through the first
+cycle in which ``fe_nodata`` is low, and 0 from the next cycle.
 
 Loss of frame lock is an ``fs_evt_lost`` pulse. A divergence is not cured
 when an ``eqa_evt_diverge`` pulse follows the previous one by fewer than
 EQA_CFG.DIV_WINDOW x U cycles (pulses in cycles c and c + d with
 d < DIV_WINDOW x U). The record of the previous divergence is cleared by
 every restart.
+
+The adaptation is not converged when TRACK runs too long with
+``eqa_sts_converged`` low. A run counter counts the consecutive cycles in
+TRACK outside a restart gap in which ``eqa_sts_converged`` is low. It clears
+at the end of every cycle in which ``eqa_sts_converged`` is high, the state
+is not TRACK or a restart gap runs. The fault is taken at the end of the
+first cycle in which the run, counting that cycle, is at least
+SEQ_TO2.CMA_TO x U, so with ``eqa_sts_converged`` low in TRACK from cycle a
+on, the fault is in cycle a + CMA_TO x U - 1. CMA_TO = 0 disables the fault
+as it disables the CMA time-out. The fault is not a time-out and does not
+set IRQ_STATUS.ACQ_TIMEOUT.
 
 Counters and monitors
 ---------------------

@@ -62,8 +62,8 @@ module sbr_ctl_mon (
   reg low_event_q;
 
   wire [15:0] run_next = (run_q == 16'hffff) ? run_q : run_q + 1'b1;
-  wire los_hit = fe_nodata & (ctl_los_len != 16'd0) & (run_next == ctl_los_len) &
-      (run_q != ctl_los_len);
+  // los_q marks a run that has declared, so a run declares once whatever LOS_CFG does
+  wire los_hit = fe_nodata & (ctl_los_len != 16'd0) & (run_next >= ctl_los_len) & ~los_q;
 
   // run at the loss-of-signal length
   wire outage = fe_nodata & (ctl_los_len != 16'd0) & (run_next >= ctl_los_len);

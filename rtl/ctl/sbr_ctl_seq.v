@@ -86,6 +86,7 @@ module sbr_ctl_seq #(
   localparam [3:0] C_DIVERGE = 4'd6;
   localparam [3:0] C_LOS = 4'd7;
   localparam [3:0] C_LOW_SNR = 4'd8;
+  localparam [3:0] C_NOT_CONVERGED = 4'd9;
 
   localparam TW = 24;
   localparam [TW-1:0] MIN_DWELL = 24'd16;
@@ -111,6 +112,7 @@ module sbr_ctl_seq #(
   reg track_q;
   reg blind_q;
   reg [TW-1:0] quiet_q;
+  reg [TW-1:0] unconverged_q;
 
   wire [15:0] t_settle = ctl_seq_times[15:0];
   wire [15:0] t_cd = ctl_seq_times[31:16];
@@ -178,7 +180,7 @@ module sbr_ctl_seq #(
         timeout_to = S_FOE;
       end
       S_FS: begin
-        step_cond  = fs_sts_lock & fs_sts_frnum_ok;
+        step_cond  = fs_sts_lock & fs_sts_frnum_ok & eqa_sts_converged;
         step_next  = ((act_mod == MOD_16QAM) && (t_rde != 16'd0)) ? S_RDE : S_TRACK;
         step_limit = t_fs;
         timeout_to = S_CMA;
@@ -195,8 +197,15 @@ module sbr_ctl_seq #(
   wire stepping = running & ~in_gap & (state_q != S_TRACK);
   wire step_done = stepping & dwell_ok & step_cond;
   wire step_timeout = stepping & ~step_done & (step_limit != 16'd0) &
-      (timer_q == cycles(step_limit));
+      (timer_q >= cycles(step_limit));
   wire div_uncured = eqa_evt_diverge & div_seen_q & (div_timer_q < cycles(ctl_div_window));
+
+  // run without convergence in TRACK, bounded by CMA_TO
+  wire unconverged_watch = (state_q == S_TRACK) & ~in_gap & ~eqa_sts_converged;
+  wire [TW-1:0] unconverged_next = (unconverged_q == {TW{1'b1}}) ? unconverged_q :
+      unconverged_q + 1'b1;
+  wire not_converged = unconverged_watch & (t_cma != 16'd0) &
+      (unconverged_next >= cycles(t_cma));
 
   // fault arbitration, first match wins
   reg restart;
@@ -222,6 +231,9 @@ module sbr_ctl_seq #(
       restart_to = S_FOE;
     end else if (div_uncured & (state_q >= S_FOE)) begin
       restart_cause = C_DIVERGE;
+      restart_to = S_CMA;
+    end else if (not_converged) begin
+      restart_cause = C_NOT_CONVERGED;
       restart_to = S_CMA;
     end else if (mon_low_snr & ctl_health_restart_en & (state_q == S_TRACK)) begin
       restart_cause = C_LOW_SNR;
@@ -301,6 +313,15 @@ module sbr_ctl_seq #(
       quiet_q <= {TW{1'b0}};
     end else if (quiet_q != {TW{1'b1}}) begin
       quiet_q <= quiet_q + 1'b1;
+    end
+  end
+
+  // convergence run
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unconverged_q <= {TW{1'b0}};
+    end else begin
+      unconverged_q <= unconverged_watch ? unconverged_next : {TW{1'b0}};
     end
   end
 
