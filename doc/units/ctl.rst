@@ -278,8 +278,8 @@ The campus variant goes from SETTLE to TR. From FS the sequencer goes to
 RDE if the active modulation is 16QAM and RDE_DWELL is not 0, and to TRACK
 otherwise. With the reset RDE_DWELL of 0, DD therefore follows CMA for 16QAM
 as well (see Decision-directed start). An output that the adaptation does
-not judge converged therefore never enters TRACK, and FS times out and
-restarts from CMA.
+not judge converged never enters TRACK. FS then times out and restarts from
+CMA.
 ``seq_cd_load``, ``seq_scan_go``, ``seq_eqa_init`` and ``seq_foe_go`` are
 one-cycle pulses in the first cycle of their state. In the metro variant
 ``seq_cd_load`` is also pulsed in the cycle after an accepted write to
@@ -374,8 +374,8 @@ counted in every state, and a run that began before SETTLE or in the restart
 gap counts in full. A shorter run leaves the timer counting through it. A
 front end that drops a valid now and then therefore still acquires, while
 an outage holds the timer at 0 from the cycle after the first cycle in which
-its run is at least LOS_CFG up to and including the first cycle with data. With LOS_CFG = 100 and
-SETTLE = 1, for example, a run of 99 cycles does not change the timer, and
+its run is at least LOS_CFG up to and including the first cycle with data.
+With LOS_CFG = 100 and SETTLE = 1, for example, a run of 99 cycles does not change the timer, and
 a run of 100 restarts it at the end of its last cycle. If ``fe_nodata`` then
 stays low, SETTLE completes at the end of cycle U + 1 after the run (the
 257th at P = 8).
@@ -395,23 +395,23 @@ time and S, and sets IRQ_STATUS.ACQ_RESTART. A time-out also sets
 IRQ_STATUS.ACQ_TIMEOUT. ACQ_STOP returns to IDLE at once without a gap and
 records nothing.
 
-================================ ================= ============
-Fault                            Acts in states    Restart from
-================================ ================= ============
-ACQ_START (cause 1)              all               SETTLE
-immediate commit (cause 2)       all               SETTLE
-soft reset (cause 3)             all but IDLE      SETTLE
-loss of signal (cause 7)         CD to TRACK       SETTLE
-time-out in CD or TR (cause 4)   CD, TR            SETTLE
-time-out in CMA                  CMA               TR
-time-out in FOE                  FOE               CMA
-time-out in CPR                  CPR               FOE
-time-out in FS                   FS                CMA
-loss of frame lock (cause 5)     RDE, TRACK        FOE
-divergence not cured (cause 6)   FOE to TRACK      CMA
-not converged (cause 9)          TRACK             CMA
-low SNR (cause 8)                TRACK             CMA
-================================ ================= ============
+================================== ================= ============
+Fault                              Acts in states    Restart from
+================================== ================= ============
+ACQ_START (cause 1)                all               SETTLE
+immediate commit (cause 2)         all               SETTLE
+soft reset (cause 3)               all but IDLE      SETTLE
+loss of signal (cause 7)           CD to TRACK       SETTLE
+time-out in CD or TR (cause 4)     CD, TR            SETTLE
+time-out in CMA                    CMA               TR
+time-out in FOE                    FOE               CMA
+time-out in CPR                    CPR               FOE
+time-out in FS                     FS                CMA
+loss of frame lock (cause 5)       RDE, TRACK        FOE
+divergence not cured (cause 6)     FOE to TRACK      CMA
+adaptation not converged (cause 9) TRACK             CMA
+low SNR (cause 8)                  TRACK             CMA
+================================== ================= ============
 
 When several faults meet in one cycle, the first row of the table wins
 and ACQ_STOP wins over all of them. A fault during a gap acts as in the
@@ -454,16 +454,16 @@ EQA_CFG.DIV_WINDOW x U cycles (pulses in cycles c and c + d with
 d < DIV_WINDOW x U). The record of the previous divergence is cleared by
 every restart.
 
-The adaptation is not converged when TRACK runs too long with
-``eqa_sts_converged`` low. A run counter counts the consecutive cycles in
-TRACK outside a restart gap in which ``eqa_sts_converged`` is low. It clears
-at the end of every cycle in which ``eqa_sts_converged`` is high, the state
-is not TRACK or a restart gap runs. The fault is taken at the end of the
-first cycle in which the run, counting that cycle, is at least
-SEQ_TO2.CMA_TO x U, so with ``eqa_sts_converged`` low in TRACK from cycle a
-on, the fault is in cycle a + CMA_TO x U - 1. CMA_TO = 0 disables the fault
-as it disables the CMA time-out. The fault is not a time-out and does not
-set IRQ_STATUS.ACQ_TIMEOUT.
+The not-converged fault watches ``eqa_sts_converged`` in TRACK. A run
+counter counts the consecutive cycles in TRACK outside a restart gap in
+which ``eqa_sts_converged`` is low. It clears at the end of every cycle in
+which ``eqa_sts_converged`` is high, the state is not TRACK or a restart gap
+runs. The fault is taken at the end of the first cycle in which the run,
+counting that cycle, is at least SEQ_TO2.CMA_TO x U, so with
+``eqa_sts_converged`` low in TRACK from cycle a on, the fault is in
+cycle a + CMA_TO x U - 1. CMA_TO = 0 disables the fault as it disables the
+CMA time-out. The fault is not a time-out and does not set
+IRQ_STATUS.ACQ_TIMEOUT.
 
 Counters and monitors
 ---------------------
