@@ -319,7 +319,8 @@ the smallest value in 0 to 17 such that every ``V_k >>> s`` lies in
 
 D_re and D_im are exact (25-bit signed). The determinant error ``eD`` of the
 loop block is the angle z of the CORDIC above with N = 6, ``x = D_re >>> 11``
-and ``y = D_im >>> 11``, read as a signed 16-bit number. It is in units of
+and ``y = D_im >>> 11``, read as a signed 16-bit number (campus negates D first
+at an odd lag, see Campus clock tone). It is in units of
 2^-16 turn of the determinant, and one turn of the determinant is half a
 symbol. The trace ``t = (n_0 + n_1) + i*(n_4 + n_5)`` is the summed tone in
 the same scale.
@@ -997,9 +998,9 @@ a clock offset. Each case starts with a reset while ``seq_tr_en`` is low and ``c
 holds the channel dispersion, and releases the loop four cycles later. The ``Tr`` class of the
 reference model in its campus form runs in step with the unit, and every beat, tone, lock bit
 and frequency word is compared with it in every cycle. The final sum of the detector tree
-(``R_c`` and ``Q_c`` of each block, three cycles after the detector input) is compared in block
-order with the sums of the class, and D_re and D_im of every loop block in loop block order with
-the determinant of the class. Each case must lock within 2^14 symbols, keep lock for 2^12 more
+(``R_c`` and ``Q_c`` of each block before the turn, three cycles after the detector input) is
+compared in block order with the sums of the class, and D_re and D_im of every loop block (before
+the negation at an odd lag) in loop block order with the determinant of the class. Each case must lock within 2^14 symbols, keep lock for 2^12 more
 symbols and read the offset from ``tr_sts_freq`` within 25 ppm, with the block kinds checked as
 in ``tr_p8``. A further phase writes 0 to ``ctl_cd_target`` while the loop runs at 15, checks
 that the lag stays and lock holds, and that the lag is 0 four cycles after ``seq_tr_en`` falls.
@@ -1136,8 +1137,45 @@ paired with two mates:
 The mates are differences of 8-bit samples (9 bits) and never exceed that width. Every block
 holds an even number of samples, so the sign follows the stream position of each pair. For
 L = 0 the sums are exactly R_c and Q_c of the detector above, with the pair across the block
-boundary as the k = 0 term of Q_c. Loop tone, sub-block sums, normalization, angle, magnitude and
-loop timing follow from R_c and Q_c as above, and T and the loop delay are the same as in metro.
+boundary as the k = 0 term of Q_c.
+
+The lagged tone refers to the middle of each sample pair, so its phase is turned by L quarter
+turns of the symbol-rate tone against the unlagged tone. The loop therefore takes the sums of
+block c turned back by ``rho = L mod 4`` quarter turns, with the same L as the sums:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rho
+     - R'_c
+     - Q'_c
+   * - 0
+     - R_c
+     - Q_c
+   * - 1
+     - -Q_c
+     - R_c
+   * - 2
+     - -R_c
+     - -Q_c
+   * - 3
+     - Q_c
+     - -R_c
+
+Loop tone, sub-block sums, normalization, angle, magnitude, lock indicator and loop timing
+follow from R'_c and Q'_c as in metro, and T and the loop delay are the same as in metro. The
+turn leaves the magnitude of each block's tone unchanged, so a sub-block at a single lag gives
+the same tone magnitude as without it. The turn is a swap of the two final sums and the sign of
+the loop block accumulator add, so it adds no cycle.
+
+Each lagged tone of the polarization tone matrix is turned by rho quarter turns as well, so the
+determinant is turned by rho half turns. When the lag register used for the last NCO block of the
+loop block is odd, the determinant is negated before its angle is taken, with
+``x = (-D_re) >>> 11`` and ``y = (-D_im) >>> 11`` in the CORDIC of the determinant error. The
+parts of the matrix, D_re and D_im themselves, the trace and the turn tests of the mode vote
+(u, pD and pT) are not changed, because a constant turn cancels in the product of a value with
+its predecessor. The negation lies between the determinant register and the CORDIC and adds no
+cycle.
 
 For L > 0 each sum joins two lags half a symbol apart, whose tones are in opposite phase. The
 lagged tone carries only one band-edge term and has half the size of the tone without
@@ -1156,7 +1194,6 @@ eight for QXY. Each is registered on its own and enters the determinant sum tree
 because an add behind the shift, the difference and the multiply does not fit the stage. At
 P = 64 these are 2,080 products and 35,360 flip-flops.
 
-The lock point moves with the dispersion by a fraction of a symbol, because the lagged tone
-refers to the middle of each sample pair and carries the constant dispersion phase of the band
-edges. The campus equalizer absorbs this offset. The loop gains and the lock thresholds are the
-same as in metro.
+With the turn, the lock point lies at the unlagged reference at every lag, and the dispersion
+start of the campus equalizer relies on it. The loop gains and the lock thresholds are the same
+as in metro.

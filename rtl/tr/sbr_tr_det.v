@@ -29,6 +29,9 @@ module sbr_tr_det #(
     input sum_first,
     input block_done,
 
+    // lag of the last block of the loop block is odd, with block_done
+    input block_odd,
+
     // determinant of the loop block, scaled for the loop angle
     output out_valid,
     output signed [13:0] out_re,
@@ -577,11 +580,40 @@ module sbr_tr_det #(
     end
   end
 
-  wire unused_det = &{1'b0, det_re_s3[10:0], det_im_s3[10:0], det_coh_mag[VW-1], trace_coh_mag[VW-1]};
+  wire unused_det = &{1'b0, det_coh_mag[VW-1], trace_coh_mag[VW-1]};
+
+  // an odd lag turns the determinant by a half turn, so campus negates it before the angle.
+  // the turn tests above keep the value as formed.
+  wire signed [DTW-1:0] angle_re;
+  wire signed [DTW-1:0] angle_im;
+
+  generate
+    if (CAMPUS) begin : g_negate
+      reg [2:0] odd_pipe;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          odd_pipe <= 3'd0;
+        end else begin
+          odd_pipe <= {odd_pipe[1:0], block_odd};
+        end
+      end
+
+      assign angle_re = odd_pipe[2] ? -det_re_s3 : det_re_s3;
+      assign angle_im = odd_pipe[2] ? -det_im_s3 : det_im_s3;
+    end else begin : g_plain
+      wire unused_odd = &{1'b0, block_odd};
+
+      assign angle_re = det_re_s3;
+      assign angle_im = det_im_s3;
+    end
+  endgenerate
+
+  wire unused_low = &{1'b0, angle_re[10:0], angle_im[10:0]};
 
   assign out_valid = valid_s3;
-  assign out_re = det_re_s3[DTW-1:11];
-  assign out_im = det_im_s3[DTW-1:11];
+  assign out_re = angle_re[DTW-1:11];
+  assign out_im = angle_im[DTW-1:11];
   assign mode = mode_r;
 
 endmodule

@@ -24,7 +24,10 @@ module sbr_tr_lag #(
 
     // lagged cross products of x and y in both orders, four real and four imaginary terms per lane
     output [17*8*(2*P+2)-1:0] rcross,
-    output [17*8*(2*P+2)-1:0] qcross
+    output [17*8*(2*P+2)-1:0] qcross,
+
+    // quarter turns of the lagged tone against the unlagged one, L mod 4
+    output [1:0] turn
 );
 
   localparam SW = `SBR_SW;
@@ -187,5 +190,6 @@ module sbr_tr_lag #(
   assign qprod  = qprod_s8;
   assign rcross = rcross_s8;
   assign qcross = qcross_s8;
+  assign turn   = lag[1:0];
 
 endmodule

@@ -136,6 +136,7 @@ module sbr_tr_ted #(
   wire [  PW*NQ-1:0] qterm_s8;
   wire [PW*8*NI-1:0] rcross_s8;
   wire [PW*8*NI-1:0] qcross_s8;
+  wire [       1:0] turn;
 
   generate
     if (CAMPUS) begin : g_campus
@@ -155,13 +156,15 @@ module sbr_tr_ted #(
           .rprod        (rterm_s8),
           .qprod        (qterm_s8),
           .rcross       (rcross_s8),
-          .qcross       (qcross_s8)
+          .qcross       (qcross_s8),
+          .turn         (turn)
       );
     end else begin : g_metro
       wire unused_lag = &{1'b0, ctl_cd_target, seq_tr_en};
 
       assign rterm_s8 = rprod_s8;
       assign qterm_s8 = qprod_s8;
+      assign turn = 2'b00;
 
       // cross products only for the lagged determinant
       for (j = 0; j < NI; j = j + 1) begin : g_no_cross
@@ -232,6 +235,29 @@ module sbr_tr_ted #(
 
   wire valid_last = valid_pipe[2+DEEP];
 
+  // lag turn of each block, in step with its sums
+  wire [1:0] turn_last;
+
+  generate
+    if (CAMPUS) begin : g_turn
+      reg [2*(3+DEEP)-1:0] turn_pipe;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          turn_pipe <= {(2 * (3 + DEEP)) {1'b0}};
+        end else begin
+          turn_pipe <= {turn_pipe[2*(2+DEEP)-1:0], turn};
+        end
+      end
+
+      assign turn_last = turn_pipe[2*(2+DEEP)+:2];
+    end else begin : g_no_turn
+      wire unused_turn = &{1'b0, turn};
+
+      assign turn_last = 2'b00;
+    end
+  endgenerate
+
   generate
     if (DEEP != 0) begin : g_level3
       sbr_tr_sum #(
@@ -261,7 +287,7 @@ module sbr_tr_ted #(
     end
   endgenerate
 
-  // final sum and loop block accumulation
+  // final sum, turned by the lag, and loop block accumulation
   reg signed [AW-1:0] rtot;
   reg signed [AW-1:0] qtot;
   integer k;
@@ -279,26 +305,34 @@ module sbr_tr_ted #(
 
   reg [CNTW-1:0] block_count;
   reg block_done;
+  reg block_odd;
   reg signed [AW-1:0] racc;
   reg signed [AW-1:0] qacc;
+
+  // (R, Q) becomes (R, Q), (-Q, R), (-R, -Q) or (Q, -R). the accumulator add takes the sign,
+  // so the turn adds no carry chain behind the final sum.
+  wire turn_swap = turn_last[0];
+  wire turn_rneg = turn_last[0] ^ turn_last[1];
+  wire turn_qneg = turn_last[1];
+  wire signed [AW-1:0] rpick = turn_swap ? qtot : rtot;
+  wire signed [AW-1:0] qpick = turn_swap ? rtot : qtot;
+  wire signed [AW-1:0] rbase = (block_count == {CNTW{1'b0}}) ? {AW{1'b0}} : racc;
+  wire signed [AW-1:0] qbase = (block_count == {CNTW{1'b0}}) ? {AW{1'b0}} : qacc;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       block_count <= {CNTW{1'b0}};
       block_done <= 1'b0;
+      block_odd <= 1'b0;
       racc <= {AW{1'b0}};
       qacc <= {AW{1'b0}};
     end else begin
       block_done <= valid_last && (block_count == BLOCK_LAST);
+      block_odd <= turn_last[0];
       if (valid_last) begin
         block_count <= (block_count == BLOCK_LAST) ? {CNTW{1'b0}} : block_count + 1'b1;
-        if (block_count == {CNTW{1'b0}}) begin
-          racc <= rtot;
-          qacc <= qtot;
-        end else begin
-          racc <= racc + rtot;
-          qacc <= qacc + qtot;
-        end
+        racc <= turn_rneg ? rbase - rpick : rbase + rpick;
+        qacc <= turn_qneg ? qbase - qpick : qbase + qpick;
       end
     end
   end
@@ -388,6 +422,7 @@ module sbr_tr_ted #(
       .sum_valid (valid_last),
       .sum_first (block_count == {CNTW{1'b0}}),
       .block_done(block_done),
+      .block_odd (block_odd),
       .out_valid (det_valid),
       .out_re    (det_re),
       .out_im    (det_im),
