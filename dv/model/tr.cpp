@@ -58,6 +58,7 @@ void Tr::reset() {
   last_symbols = 0;
   det_block = -1;
   det_r = det_q = 0;
+  tone_r = tone_q = 0;
   det_parts.fill(0);
   nco_phase = 0;
   nco_step = 0;
@@ -134,8 +135,10 @@ void Tr::determinant(i64 c) {
   const i64 cc = n[2] + n[7], d = n[6] - n[3];
   const i64 d_re = n[0] * n[1] - n[4] * n[5] - a * cc + bb * d;
   const i64 d_im = n[0] * n[5] + n[4] * n[1] - a * d - bb * cc;
+  // every lagged tone of the matrix turns by L quarter turns, so the determinant by L half turns
+  const i64 turn = (lag_ & 1) ? -1 : 1;
   int e = 0;
-  cordic(d_re >> 11, d_im >> 11, 6, &e, nullptr);
+  cordic((turn * d_re) >> 11, (turn * d_im) >> 11, 6, &e, nullptr);
   step1_det_[c + t_ + 3] = e;
   last_ed = e;
   last_d_re = d_re;
@@ -206,6 +209,25 @@ void Tr::detect(const NcoBlock &b, i64 c) {
   det_r = r;
   det_q = q;
 
+  // the lagged tone refers to the middle of each pair, so it is turned back by L quarter turns
+  i64 r_turned = r, q_turned = q;
+  switch (lag & 3) {
+    case 1:
+      r_turned = -q;
+      q_turned = r;
+      break;
+    case 2:
+      r_turned = -r;
+      q_turned = -q;
+      break;
+    case 3:
+      r_turned = q;
+      q_turned = -r;
+      break;
+  }
+  tone_r = r_turned;
+  tone_q = q_turned;
+
   // polarization tone matrix parts, on the unlagged pairs with the straddling one as j = -1
   std::array<i64, 8> parts{};
   auto lane = [&](int j, int l) -> i64 { return j < 0 ? history_[hist - 1][l] : (j < ni ? b.v[j][l] : 0); };
@@ -255,8 +277,8 @@ void Tr::detect(const NcoBlock &b, i64 c) {
   for (int k = 0; k < 2 * b.n; k++) history_.push_back(b.v[k]);
   history_.erase(history_.begin(), history_.end() - kLagDepth);
 
-  rb_ += r;
-  qb_ += q;
+  rb_ += r_turned;
+  qb_ += q_turned;
   if (c % nb_ == nb_ - 1) {
     i64 blk = c / nb_;
     int s = 0;

@@ -46,6 +46,8 @@ class Tr {
   i64 det_block = -1;  // latest nco block through the detector, with its sums R_c and Q_c
   i64 det_r = 0;
   i64 det_q = 0;
+  i64 tone_r = 0;  // the same sums turned by the lag, as the loop takes them
+  i64 tone_q = 0;
   std::array<i64, 8> det_parts{};  // the eight determinant parts of that block
   int gain_kp = 0;  // kp_s and ki_s of the latest second step
   int gain_ki = 0;
