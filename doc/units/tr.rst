@@ -1042,30 +1042,30 @@ mean of ``tr_tone_mag`` while locked, and over the whole run in the last row.
      - +200
      - 12
      - 15
-     - 5,424
-     - 209.3
-     - 41,168
+     - 3,952
+     - 197.9
+     - 41,648
    * - -1,000
      - -200
      - 12
      - 15
-     - 3,248
-     - -212.0
-     - 44,853
+     - 3,568
+     - -194.2
+     - 44,445
    * - +1,000
      - 0
      - 7.3
      - 15
-     - 2,480
-     - -17.5
-     - 32,567
+     - 1,904
+     - 8.0
+     - 44,625
    * - -1,000
      - +200
      - 7.3
      - 15
-     - 5,808
-     - 209.1
-     - 36,560
+     - 5,104
+     - 206.0
+     - 35,570
    * - -1,000
      - -200
      - 12
@@ -1074,13 +1074,12 @@ mean of ``tr_tone_mag`` while locked, and over the whole run in the last row.
      -
      - 5,547
 
-The test passes, also with the frequency condition of the lock indicator, which left every lock
-time of the table unchanged. It compares 8,415 beats, the detector sums of 9,461 blocks and the determinants
-of 1,177 loop blocks, and the class
-formed 3,045 blocks at L = 0, 1,784 at L = 8 and 4,656 at L = 15. It runs one seed per case, so
-the lock times are single runs and not a distribution. ``tr_campus_p16`` runs the same testbench
-at P = 16. It passes, compares 4,494 beats, the sums of 4,769 blocks and the determinants of
-1,182 loop blocks, and locks after 2,656 to 6,240 symbols with the offset read within 12.2 ppm. The
+The test passes. It compares 8,146 beats, the detector sums of 9,157 blocks and the determinants
+of 1,139 loop blocks, and the class formed 3,045 blocks at L = 0, 1,784 at L = 8 and 4,352 at
+L = 15. It runs one seed per case, so the lock times are single runs and not a distribution.
+``tr_campus_p16`` runs the same testbench at P = 16. It passes, compares 4,324 beats, the sums of
+4,589 blocks and the determinants of 1,137 loop blocks, and locks after 2,016 to 5,216 symbols
+with the offset read within 11.7 ppm. The
 campus detector at P = 64 has been linted but not simulated at unit level.
 
 Campus clock tone
