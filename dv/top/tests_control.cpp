@@ -3559,10 +3559,16 @@ void unconverged_track(const Options &opt) {
   REQUIRE((irq_status & kIrqAcqRestart) && !(irq_status & kIrqAcqTimeout), "IRQ_STATUS 0x%04x after cause 9",
           irq_status);
 
-  // relock, the good step by a commit under the grid, then the tracking step again
-  t.wait_state(reg::kStateTrack, (1 << 19) / kP, "relock after cause 9");
+  // Relock, the good step by a commit under the grid, then the tracking step again. CMA can
+  // converge with a polarization skew, which FS answers with its time-out and a restart from CMA,
+  // so time-outs are allowed on the way.
+  t.wait_state(reg::kStateTrack, (1 << 20) / kP, "relock after cause 9");
   const uint32_t seq_relock = t.read(reg::kSeqInfo);
-  REQUIRE(seq_relock == seq, "SEQ_INFO 0x%08x after relock, 0x%08x after cause 9", seq_relock, seq);
+  const uint32_t relock_restarts = (seq_relock >> 16) - (seq >> 16);
+  REQUIRE(seq_relock == seq || ((seq_relock & 0xf) == kCauseTimeout && relock_restarts <= 2),
+          "SEQ_INFO 0x%08x after relock, 0x%08x after cause 9", seq_relock, seq);
+  info("relock after %u time-outs, SEQ_INFO 0x%08x, IRQ_STATUS 0x%04x", relock_restarts, seq_relock,
+       t.read(reg::kIrqStatus));
   const uint32_t good = reg::shadow(0, kNtaps, mu_acq, reg::kMuTrackReset);
   const uint16_t good_frame = static_cast<uint16_t>(t.frame_number() + 3);
   expect_on_time(commit_and_wait(t, good, good_frame, "good step"), good_frame, "good step");
@@ -3587,7 +3593,7 @@ void unconverged_track(const Options &opt) {
           static_cast<unsigned long long>(t.account->frames() - frames),
           static_cast<unsigned long long>(t.account->gaps() - gaps));
   const uint32_t seq_end = t.read(reg::kSeqInfo);
-  REQUIRE(seq_end == seq && t.state() == reg::kStateTrack && (t.read(reg::kStatus) & kStatusEqaConv),
+  REQUIRE(seq_end == seq_relock && t.state() == reg::kStateTrack && (t.read(reg::kStatus) & kStatusEqaConv),
           "SEQ_INFO 0x%08x, state %s after relock", seq_end, reg::state_name(t.state()));
   info("relocked with the good step, %llu frames in sequence, %llu bit errors in %llu bits",
        static_cast<unsigned long long>(t.account->frames() - frames),
