@@ -224,7 +224,8 @@ Input level
 ~~~~~~~~~~~
 
 The gradient grows with the input power, so the unit measures the power of the equalizer input
-and adds the level shift ``n`` to the step shift. ``n`` is the base-2 logarithm of the power over
+and adds the level shift ``n`` to the step shift. ``n`` also sets the gain ``k / 256`` of the start
+set that ``seq_eqa_init`` loads (see below). ``n`` is the base-2 logarithm of the power over
 its nominal value, rounded to an integer and limited to -1 .. 2. Every input beat
 contributes the squares of the eight samples of its symbol lane 0, the two samples of each of
 ``tr_xi``, ``tr_xq``, ``tr_yi`` and ``tr_yq``, so that ``q = sum of the eight squares``. A window
@@ -242,22 +243,31 @@ sets it in the same way, four cycles after its own last beat.
    * - ``M``
      - ``n``
      - Input level in ADC codes RMS per component
+     - Start gain ``k``
    * - below 11,585
      - -1
      - below 26.9
+     - 362
    * - 11,585 to 23,169
      - 0
      - 26.9 to 38.1
+     - 256
    * - 23,170 to 46,340
      - 1
      - 38.1 to 53.8
+     - 181
    * - 46,341 or more
      - 2
      - 53.8 or more
+     - 128
 
 The thresholds are ``2^14`` times ``1 / sqrt(2)``, ``sqrt(2)`` and ``2 sqrt(2)``, rounded to the
 nearest integer (from 11,585.24, 23,170.48 and 46,340.95), and ``2^14`` is the mean square of the
-nominal 32 codes RMS in sample units. The next window starts with the beat after the last one.
+nominal 32 codes RMS in sample units. ``k`` is ``256 * 2^(-n/2)`` rounded to the nearest
+integer, so that the start output amplitude stays within a factor of about 1.19 of its nominal
+value from about 19 to 76 codes RMS. An unscaled start at 48 codes RMS drives the outputs at
+about 1.5 times the amplitude that CMA settles on, and CMA spreads the filters while it pulls
+them down. The next window starts with the beat after the last one.
 Every input beat counts, in every mode and in HOLD, and reset restarts the window and sets ``n``
 to 0. A window in which the eight samples of some beat are all zero leaves ``n`` unchanged. Such
 beats come only before the signal reaches the equalizer input, and a window only partly filled
@@ -270,8 +280,13 @@ Taps outside the active tap count (the rule of the equalizer specification) are 
 Reset sets every accumulator to 8192 except the real parts of the centre taps of xx and yy,
 which take ``256 * 2^14 + 8192 = 4202496`` in metro and ``511 * 2^14 + 8192 = 8380416`` in
 campus (the spike that the equalizer also starts from). ``seq_eqa_init`` loads the start set
-instead. In metro this is the matched-filter set: the real part of tap ``t`` of xx and of yy
-takes ``m(|t - (NTAPS - 1)/2|) * 2^14 + 8192``, and every other accumulator, and every
+instead, scaled by the level shift ``n`` of its own cycle. Every part ``v`` of a start tap becomes
+
+``g(v) = clamp((v * k + 128) >> 8, -511, 511)`` (arithmetic shift)
+
+with the gain ``k`` of ``n`` (see Input level), and the accumulator takes ``g(v) * 2^14 + 8192``.
+In metro the start set is the matched-filter set: the real part of tap ``t`` of xx and of yy
+takes ``g(m(|t - (NTAPS - 1)/2|)) * 2^14 + 8192``, and every other accumulator, and every
 accumulator of a tap outside the active count, takes 8192. The values ``m`` are the
 root-raised-cosine pulse of the frame format (roll-off 0.2) at half-symbol offsets, scaled to a
 sum of 256 (512 in campus) and rounded to integers. In campus the start set is the dispersion
@@ -313,12 +328,16 @@ compensator, so that ``cd = D`` compensates a fibre of ``D`` ps/nm). With ``a = 
 ``i = min((a + 16) >> 5, 31)``, and ``s = 1`` when ``cd < 0``,
 
 which rounds ``a`` to a multiple of 32 ps/nm and clamps it at 992 ps/nm. For the start ``cd`` is
-``ctl_cd_target`` in the cycle of ``seq_eqa_init``. For every tap ``t`` of xx and of yy, with
-``d = |t - 15|``,
+``ctl_cd_target`` and ``n`` the level shift, both in the cycle of ``seq_eqa_init``. For every tap
+``t`` of xx and of yy, with ``d = |t - 15|`` and ``g`` the scaling of the start set above,
 
-``A_re = S_re[i][d] * 2^14 + 8192`` and ``A_im = (-1)^s S_im[i][d] * 2^14 + 8192``,
+``A_re = g(S_re[i][d]) * 2^14 + 8192`` and ``A_im = g((-1)^s S_im[i][d]) * 2^14 + 8192``,
 
-that is the table value conjugated when ``s = 1``. Every accumulator of xy and yx, and every
+that is the table value conjugated when ``s = 1`` and then scaled. The order matters, because
+``g`` rounds a tie upwards (at ``n`` = 2 every odd ``v`` is a tie), so ``g(-v)`` and ``-g(v)``
+differ there. The constant table holds ``S`` scaled for every ``n``, with both signs of the
+imaginary part, so that the path from ``ctl_cd_target`` and ``n`` to the accumulators has no
+multiplier and fits the cycle. Every accumulator of xy and yx, and every
 accumulator of a tap outside the active count, takes 8192. The timing and everything else about
 the initialization are those of the matched-filter start. Reset keeps the spike.
 

@@ -637,6 +637,7 @@ module sbr_eqa #(
       .clk(clk),
       .rst_n(rst_n),
       .init(seq_eqa_init),
+      .level(level_shift),
       .start_taps(start_taps),
       .restore(rollback_q | kick_q | (align_q & ~align_rebuild)),
       .restore_acc(rollback_q ? snapshot : (kick_q ? kick_acc : align_acc)),
@@ -833,6 +834,7 @@ module sbr_eqa #(
           .NTAPS(NTAPS)
       ) u_start (
           .cd(ctl_cd_target),
+          .level(level_shift),
           .select(start_select),
           .taps(start_taps)
       );

@@ -4,6 +4,7 @@ module sbr_eqa_start #(
     parameter NTAPS = 31
 ) (
     input [`SBR_CD_W-1:0] cd,
+    input signed [2:0] level,
 
     output [5:0] select,
     output [NTAPS*2*`SBR_TAPW-1:0] taps
@@ -22,20 +23,21 @@ module sbr_eqa_start #(
   wire [`SBR_CD_W:0] rounded = magnitude + 17'd16;
   wire [4:0] row = (rounded[`SBR_CD_W:5] > LAST_ROW) ? 5'd31 : rounded[9:5];
   wire [4:0] unused_rounded = rounded[4:0];
+  wire unused_level = level[2];
 
   assign select = {negative, row};
 
-  // a negative setting takes the conjugate row
+  // rows scaled for the level shift n (-1 .. 2, so bits 1:0 select it), with the conjugate
+  // part for a negative setting
   genvar t;
   generate
     for (t = 0; t < NTAPS; t = t + 1) begin : g_tap
       localparam integer OFFSET = (t > CENTER) ? t - CENTER : CENTER - t;
       localparam [3:0] DISTANCE = OFFSET[3:0];
-      wire [2*TAPW-1:0] entry = cd_start(row, DISTANCE);
-      wire signed [TAPW-1:0] entry_im = entry[TAPW+:TAPW];
+      wire [3*TAPW-1:0] entry = cd_start({level[1:0], row}, DISTANCE);
 
       assign taps[2*TAPW*t+:TAPW] = entry[TAPW-1:0];
-      assign taps[2*TAPW*t+TAPW+:TAPW] = negative ? -entry_im : entry_im;
+      assign taps[2*TAPW*t+TAPW+:TAPW] = negative ? entry[2*TAPW+:TAPW] : entry[TAPW+:TAPW];
     end
   endgenerate
 

@@ -10,6 +10,7 @@ module sbr_eqa_taps #(
     input rst_n,
 
     input init,
+    input signed [2:0] level,
     input [NTAPS*2*`SBR_TAPW-1:0] start_taps,
     input restore,
     input [4*NTAPS*2*24-1:0] restore_acc,
@@ -74,11 +75,29 @@ module sbr_eqa_taps #(
     end
   endfunction
 
+  // start accumulator of a tap value scaled by gain / 256
+  function [AW-1:0] start_acc;
+    input integer value;
+    input integer gain;
+    integer scaled;
+    integer total;
+    begin
+      scaled = (value * gain + 128) >>> 8;
+      if (scaled > 511) begin
+        scaled = 511;
+      end else if (scaled < -511) begin
+        scaled = -511;
+      end
+      total = scaled * (1 << FRAC) + 8192;
+      start_acc = total[AW-1:0];
+    end
+  endfunction
+
   generate
     if (VARIANT != 1) begin : g_metro_inputs
       wire unused_campus = &{1'b0, start_taps, rebuild_acc};
     end else begin : g_campus_inputs
-      wire unused_metro = &{1'b0, peak};
+      wire unused_metro = &{1'b0, peak, level};
     end
   endgenerate
 
@@ -116,9 +135,7 @@ module sbr_eqa_taps #(
       localparam IS_IM = k % 2;
       localparam IS_SPIKE = (IS_IM == 0) && (TAP == CENTER) && (FILT == FILT_XX || FILT == FILT_YY);
       localparam signed [AW-1:0] ACC_RESET = IS_SPIKE ? ACC_UNIT : ACC_ZERO;
-      localparam integer MATCHED = matched_tap(TAP) * (1 << FRAC) + 8192;
       localparam IS_MAIN = (IS_IM == 0) && (FILT == FILT_XX || FILT == FILT_YY);
-      localparam signed [AW-1:0] ACC_INIT = IS_MAIN ? MATCHED[AW-1:0] : ACC_ZERO;
       localparam IS_Y = (FILT == FILT_YX) || (FILT == FILT_YY);
       wire signed [AW-1:0] init_acc;
       wire signed [AW-1:0] ortho_acc;
@@ -148,10 +165,27 @@ module sbr_eqa_taps #(
           end
         end
 
+        // matched filter scaled by 2^(-n/2) for the level shift n
+        localparam integer MATCHED = matched_tap(TAP);
+        localparam [AW-1:0] INIT_WEAK = IS_MAIN ? start_acc(MATCHED, 362) : ACC_ZERO;
+        localparam [AW-1:0] INIT_NOMINAL = IS_MAIN ? start_acc(MATCHED, 256) : ACC_ZERO;
+        localparam [AW-1:0] INIT_STRONG = IS_MAIN ? start_acc(MATCHED, 181) : ACC_ZERO;
+        localparam [AW-1:0] INIT_STRONGEST = IS_MAIN ? start_acc(MATCHED, 128) : ACC_ZERO;
+        reg [AW-1:0] matched_acc;
+
+        always @(*) begin
+          case (level)
+            -3'sd1: matched_acc = INIT_WEAK;
+            3'sd1: matched_acc = INIT_STRONG;
+            3'sd2: matched_acc = INIT_STRONGEST;
+            default: matched_acc = INIT_NOMINAL;
+          endcase
+        end
+
         wire signed [TAPW-1:0] src_tap = candidate[peak];
         wire signed [TAPW-1:0] ortho_tap = (NEGATE == 1) ? -src_tap : src_tap;
 
-        assign init_acc  = ACC_INIT;
+        assign init_acc  = matched_acc;
         assign ortho_acc = active[TAP] ? {ortho_tap, ACC_ZERO[FRAC-1:0]} : ACC_ZERO;
       end
 
