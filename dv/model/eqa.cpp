@@ -77,6 +77,7 @@ void Eqa::reset() {
   kicks = 0;
   separation_verdicts = 0;
   window_cumulant = window_power = window_coherence = 0;
+  window_mu = window_mv = window_qx = window_qy = window_kx = window_ky = 0;
   shift_next_ = false;
   shift_skew_ = 0;
   rebuild_ = false;
@@ -395,6 +396,7 @@ void Eqa::judge(const Judgement &j, bool init) {
   } else {
     stable_run_ = 0;
   }
+  if (verdict_clears()) conv_ = false;
   period_ends++;
   period_power = static_cast<int>(j.a);
   period_good = conv_ && j.a <= div_thresh_prev_;
@@ -571,28 +573,41 @@ void Eqa::clock(const EqaIn &in) {
         restart_sing();
       }
 
-      // separation: cross cumulant of the two outputs over 256 beats
+      // separation: cross and auto cumulants of the two outputs over 256 beats
       const i64 u = ar * ar + ai * ai, v = br * br + bi * bi;
       sep_u_ += u;
       sep_v_ += v;
+      sep_uu_ += u * u;
+      sep_vv_ += v * v;
       sep_uv_ += u * v;
       sep_cre_ += ar * br + ai * bi;
       sep_cim_ += ai * br - ar * bi;
       sep_mre_ += ar * br - ai * bi;
       sep_mim_ += ar * bi + ai * br;
       if (++sep_beats_ == 256) {
-        const i64 power = (sep_u_ >> 8) * (sep_v_ >> 8);
+        const i64 mu = sep_u_ >> 8, mv = sep_v_ >> 8;
+        const i64 power = mu * mv;
         const i64 cre = sep_cre_ >> 8, cim = sep_cim_ >> 8, mre = sep_mre_ >> 8, mim = sep_mim_ >> 8;
         const i64 cum = (sep_uv_ >> 8) - (cre * cre + cim * cim + mre * mre) - (mim * mim + power);
-        sep_next_.separated = cum + (power >> 3) >= 0;
+        const i64 qx = sep_uu_ >> 8, qy = sep_vv_ >> 8;
+        const i64 kx = qx - 2 * mu * mu, ky = qy - 2 * mv * mv;
         const bool coherent = 2 * (cre * cre + cim * cim) > power;
-        sep_next_.deep = cum + (power >> 2) < 0 && !coherent;
+        sep_next_.settled = 2 * qx < 3 * mu * mu && 2 * qy < 3 * mv * mv;
+        sep_next_.separated = sep_next_.settled && 8 * cum >= kx + ky;
+        // deep: 2 K / (Kx + Ky) above 5/8 and a mean auto cumulant below -1/8 of the power
+        sep_next_.deep = 16 * cum < 5 * (kx + ky) && 4 * (kx + ky) + mu * mu + mv * mv < 0 && !coherent;
         window_cumulant = cum;
         window_power = power;
         window_coherence = cre * cre + cim * cim;
+        window_mu = mu;
+        window_mv = mv;
+        window_qx = qx;
+        window_qy = qy;
+        window_kx = kx;
+        window_ky = ky;
         sep_at_ = t + 8;
         sep_beats_ = 0;
-        sep_u_ = sep_v_ = sep_uv_ = sep_cre_ = sep_cim_ = sep_mre_ = sep_mim_ = 0;
+        sep_u_ = sep_v_ = sep_uu_ = sep_vv_ = sep_uv_ = sep_cre_ = sep_cim_ = sep_mre_ = sep_mim_ = 0;
       }
     }
     if (in.mode == 1 || in.mode == 2) {
@@ -888,6 +903,7 @@ void Eqa::clock(const EqaIn &in) {
   }
   peak_pipe_ = {peak_now, peak_pipe_[0], peak_pipe_[1]};
   dd_gain = static_cast<int>(gain_);
+  if (verdict_clears()) conv_ = false;
   cyc_++;
 }
 

@@ -87,6 +87,7 @@ class Eqa {
   long restored_rebuilds = 0;  // rebuilds from X taps restored in the cycle before
   long kicks = 0;              // kicks since reset
   long separation_verdicts = 0;
+  bool settled() const { return sep_.settled; }
   bool separated() const { return sep_.separated; }
   bool deep() const { return sep_.deep; }
   int stable_count() const { return stable_run_; }
@@ -95,6 +96,13 @@ class Eqa {
   i64 window_cumulant = 0;
   i64 window_power = 0;
   i64 window_coherence = 0;
+  // mu, mv, qx, qy, Kx and Ky of the same window
+  i64 window_mu = 0;
+  i64 window_mv = 0;
+  i64 window_qx = 0;
+  i64 window_qy = 0;
+  i64 window_kx = 0;
+  i64 window_ky = 0;
   i64 cycle() const { return cyc_; }
   i64 sing_due() const { return sing_at_; }
 
@@ -189,14 +197,18 @@ class Eqa {
   i64 sing_at_ = -1;
   // separation windows and the latest verdict, none after a flush
   struct Separation {
+    bool settled = false;
     bool separated = false;
     bool deep = false;
   };
   int sep_beats_ = 0;
-  i64 sep_u_ = 0, sep_v_ = 0, sep_uv_ = 0, sep_cre_ = 0, sep_cim_ = 0, sep_mre_ = 0, sep_mim_ = 0;
+  i64 sep_u_ = 0, sep_v_ = 0, sep_uu_ = 0, sep_vv_ = 0, sep_uv_ = 0, sep_cre_ = 0, sep_cim_ = 0, sep_mre_ = 0,
+      sep_mim_ = 0;
   Separation sep_;
   Separation sep_next_;
   i64 sep_at_ = -1;
+  // a verdict that is not separated clears the flag in the cycle in which it becomes the latest
+  bool verdict_clears() const { return sep_at_ == cyc_ + 1 && !sep_next_.separated; }
   i64 kick_at_ = -1;
   bool kick_odd_ = false;
   void kick_taps();
@@ -234,7 +246,7 @@ class Eqa {
   void restart_window() {
     restart_sing();
     sep_beats_ = 0;
-    sep_u_ = sep_v_ = sep_uv_ = sep_cre_ = sep_cim_ = sep_mre_ = sep_mim_ = 0;
+    sep_u_ = sep_v_ = sep_uu_ = sep_vv_ = sep_uv_ = sep_cre_ = sep_cim_ = sep_mre_ = sep_mim_ = 0;
     sep_ = Separation();
     if (sep_at_ > cyc_) sep_at_ = -1;
   }

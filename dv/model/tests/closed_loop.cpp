@@ -14,8 +14,9 @@
 // The receiver model and the control unit model in a closed loop on a harness channel, as
 // dispersion_test drives the campus build: CD_TARGET, then ACQ_START. Prints the state changes
 // with the error power and the frequency word, singularities, kicks, tap shifts and skews, and the
-// cycle in which TRACK is entered. QUIET 2 adds every separation verdict (K, T), every judged error
-// power period and every change of the level shift. ROTATION 1 puts the random Jones matrix of the
+// cycle in which TRACK is entered. QUIET 2 adds every separation verdict (K / T, the fourth moment
+// of each output over its squared power, 2 K / (Kx + Ky) and the flags), every judged error power
+// period and every change of the level shift. ROTATION 1 puts the random Jones matrix of the
 // seed ahead of the receiver, and 2 gives the channel of the harness acquisition test with
 // +random_static=1 (frame alignment, drawn timing and carrier phases and record of that test).
 // JONES_T, JONES_A and JONES_B set the fixed matrix of the harness options +jones_t, +jones_a and
@@ -200,10 +201,14 @@ int main(int argc, char **argv) {
       if (e.separation_verdicts != verdicts) {
         verdicts = e.separation_verdicts;
         const double power = static_cast<double>(e.window_power);
-        std::printf("cycle %ld verdict K/T %+.3f coherence %.3f T %lld%s%s%s\n", c,
-                    power > 0 ? static_cast<double>(e.window_cumulant) / power : 0.0,
-                    power > 0 ? 2.0 * static_cast<double>(e.window_coherence) / power : 0.0,
-                    static_cast<long long>(e.window_power), e.separated() ? " separated" : "", e.deep() ? " deep" : "",
+        auto ratio = [](double a, double b) { return b != 0 ? a / b : 0.0; };
+        const double mu = static_cast<double>(e.window_mu), mv = static_cast<double>(e.window_mv);
+        std::printf("cycle %ld verdict K/T %+.3f coherence %.3f T %lld, q/m^2 %.3f %.3f, 2K/(Kx+Ky) %+.3f%s%s%s%s\n", c,
+                    ratio(static_cast<double>(e.window_cumulant), power),
+                    ratio(2.0 * static_cast<double>(e.window_coherence), power), static_cast<long long>(e.window_power),
+                    ratio(static_cast<double>(e.window_qx), mu * mu), ratio(static_cast<double>(e.window_qy), mv * mv),
+                    ratio(2.0 * static_cast<double>(e.window_cumulant), static_cast<double>(e.window_kx + e.window_ky)),
+                    e.settled() ? " settled" : "", e.separated() ? " separated" : "", e.deep() ? " deep" : "",
                     shares().c_str());
       }
       if (e.period_ends != periods) {

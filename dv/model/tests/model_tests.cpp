@@ -1929,6 +1929,195 @@ bool test_eqa_rollback() {
   return true;
 }
 
+// separation verdict of every window against the exact sums of its beats, on outputs from separated
+// to an even mixture of QPSK or 16QAM sources in noise, and on Gaussian outputs
+bool test_eqa_separation_verdict() {
+  const int p = 8, w = 9;
+  Eqa eqa(p, 15);
+  Grid g;
+  CommitBus cmt;
+  TrBeat tr;
+  tr.valid = false;
+  for (auto &l : tr.lane) l.assign(2 * w, 0);
+  SymBeat none;
+  none.resize(w);
+  std::mt19937 rng(21);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  struct Expected {
+    bool settled, separated, deep;
+  };
+  std::vector<Expected> expected;
+  i64 su = 0, sv = 0, suu = 0, svv = 0, suv = 0, scre = 0, scim = 0, smre = 0, smim = 0;
+  int beats = 0, kind = 0;
+  long checked = 0, seen_settled = 0, seen_separated = 0, seen_deep = 0;
+  const double shares[] = {0.0, 0.05, 0.11, 0.2, 0.26, 0.35, 0.5};
+  double share = 0, noise = 0;
+  bool qam = false;
+  for (long c = 0; c < 256 * 120 + 20; c++) {
+    eqa.present();
+    if (beats == 0) {
+      kind = static_cast<int>(rng() % 8);
+      share = shares[rng() % 7];
+      qam = rng() & 1;
+      noise = (rng() % 4) * 0.12;
+    }
+    SymBeat eq;
+    eq.resize(w);
+    eq.valid = true;
+    eq.index = static_cast<uint32_t>(c * w);
+    for (int m = 0; m < w; m++) {
+      auto level = [&]() -> double {
+        if (!qam) return (rng() & 1) ? 1.0 : -1.0;
+        return (static_cast<int>(rng() % 4) * 2 - 3) / std::sqrt(5.0);
+      };
+      std::complex<double> s1(level(), level()), s2(level(), level());
+      const double cs = std::sqrt(1 - share), sn = std::sqrt(share);
+      std::complex<double> x = cs * s1 + sn * s2, y = -sn * s1 + cs * s2;
+      if (kind == 0) {
+        x = {normal(rng), normal(rng)};
+        y = {normal(rng), normal(rng)};
+      }
+      x += noise * std::complex<double>(normal(rng), normal(rng));
+      y += noise * std::complex<double>(normal(rng), normal(rng));
+      auto code = [](double v) { return static_cast<int>(clamp(std::lround(256 * v), -2047, 2047)); };
+      eq.xi[m] = code(x.real());
+      eq.xq[m] = code(x.imag());
+      eq.yi[m] = code(y.real());
+      eq.yq[m] = code(y.imag());
+    }
+    const int m0 = static_cast<int>((0u - eq.index) & 7u);
+    const i64 ar = eq.xi[m0] >> 4, ai = eq.xq[m0] >> 4, br = eq.yi[m0] >> 4, bi = eq.yq[m0] >> 4;
+    const i64 u = ar * ar + ai * ai, v = br * br + bi * bi;
+    su += u;
+    sv += v;
+    suu += u * u;
+    svv += v * v;
+    suv += u * v;
+    scre += ar * br + ai * bi;
+    scim += ai * br - ar * bi;
+    smre += ar * br - ai * bi;
+    smim += ar * bi + ai * br;
+    if (++beats == 256) {
+      const i64 mu = su >> 8, mv = sv >> 8, t = mu * mv;
+      const i64 cre = scre >> 8, cim = scim >> 8, mre = smre >> 8, mim = smim >> 8;
+      const i64 k = (suv >> 8) - (cre * cre + cim * cim + mre * mre) - (mim * mim + t);
+      const i64 kx = (suu >> 8) - 2 * mu * mu, ky = (svv >> 8) - 2 * mv * mv;
+      Expected e;
+      e.settled = 2 * (suu >> 8) < 3 * mu * mu && 2 * (svv >> 8) < 3 * mv * mv;
+      e.separated = e.settled && 8 * k >= kx + ky;
+      e.deep = 16 * k < 5 * (kx + ky) && 4 * (kx + ky) + mu * mu + mv * mv < 0 && 2 * (cre * cre + cim * cim) <= t;
+      expected.push_back(e);
+      su = sv = suu = svv = suv = scre = scim = smre = smim = 0;
+      beats = 0;
+    }
+    EqaIn in;
+    in.tr = &tr;
+    in.eq = &eq;
+    in.fb = &none;
+    in.mode = 1;
+    in.grid = &g;
+    in.cmt = &cmt;
+    const long before = eqa.separation_verdicts;
+    eqa.clock(in);
+    if (eqa.separation_verdicts != before) {
+      EXPECT(eqa.separation_verdicts == static_cast<long>(checked) + 1 && checked < static_cast<long>(expected.size()));
+      const Expected &e = expected[static_cast<size_t>(checked)];
+      if (eqa.settled() != e.settled || eqa.separated() != e.separated || eqa.deep() != e.deep) {
+        char buf[160];
+        std::snprintf(buf, sizeof buf, "window %ld: model %d %d %d, sums %d %d %d", checked, eqa.settled(),
+                      eqa.separated(), eqa.deep(), e.settled, e.separated, e.deep);
+        detail = buf;
+        return false;
+      }
+      seen_settled += e.settled;
+      seen_separated += e.separated;
+      seen_deep += e.deep;
+      checked++;
+    }
+  }
+  if (getenv("MODEL_DEBUG"))
+    std::printf("%ld windows, %ld settled, %ld separated, %ld deep\n", checked, seen_settled, seen_separated, seen_deep);
+  EXPECT(checked == 120);
+  EXPECT(seen_separated > 10 && seen_settled > seen_separated && seen_deep > 10 && checked - seen_settled > 10);
+  return true;
+}
+
+// a verdict that is not separated clears the convergence flag at the end of the cycle in which it
+// arrives, and wins over the set of a plateau judged in that cycle
+bool test_eqa_verdict_clears_converged() {
+  const int p = 8, w = 9;
+  Eqa eqa(p, 15);
+  Grid g;
+  CommitBus cmt;
+  std::mt19937 rng(12);
+  SymBeat none;
+  none.resize(w);
+  std::map<long, TrBeat> sent;
+  // the first 252 output beats carry no stored input, so every fourth window ends four beats
+  // after a period closes and its verdict arrives in the cycle in which that period is judged
+  const long skipped = 252;
+  auto beat_cycle = [](long n) { return 15 + n; };
+  auto closing = [&](int k) { return beat_cycle(skipped + 1024L * k - 1); };
+  auto window_end = [&](int j) { return beat_cycle(256L * j - 1); };
+  std::vector<long> rises, falls;
+  bool before = false;
+  long first_snapshot = -1;
+  for (long c = 0; c < beat_cycle(skipped + 1024L * 8); c++) {
+    eqa.present();
+    if (eqa.sts_converged != before) (eqa.sts_converged ? rises : falls).push_back(c);
+    before = eqa.sts_converged;
+    if (eqa.snapshots == 1 && first_snapshot < 0) first_snapshot = eqa.snapshot_period;
+    TrBeat tr;
+    tr.valid = true;
+    tr.index = static_cast<uint32_t>(c * w);
+    for (auto &l : tr.lane) {
+      l.resize(2 * w);
+      for (auto &v : l) v = static_cast<int>(rng() % 200) - 100;
+    }
+    sent[c] = tr;
+    SymBeat eq;
+    eq.resize(w);
+    eq.valid = c >= 15;
+    if (eq.valid) {
+      const long n = c - 15;
+      eq.index = n < skipped ? 0x80000000u + static_cast<uint32_t>(n * w) : sent[c - 15].index;
+      sent.erase(c - 15);
+      // windows 17 and 26 carry one source on both outputs (y = j x), at the same error power
+      const long window = n / 256 + 1;
+      const bool one_source = window == 17 || window == 26;
+      for (int m = 0; m < w; m++) {
+        eq.xi[m] = (rng() & 1) ? 362 : -362;
+        eq.xq[m] = (rng() & 1) ? 362 : -362;
+        eq.yi[m] = one_source ? -eq.xq[m] : ((rng() & 1) ? 362 : -362);
+        eq.yq[m] = one_source ? eq.xi[m] : ((rng() & 1) ? 362 : -362);
+      }
+    }
+    EqaIn in;
+    in.tr = &tr;
+    in.eq = &eq;
+    in.fb = &none;
+    in.mode = 1;
+    in.grid = &g;
+    in.cmt = &cmt;
+    in.div_thresh = 0x4000;
+    eqa.clock(in);
+  }
+  if (getenv("MODEL_DEBUG")) {
+    for (long r : rises) std::printf("converged rises in cycle %ld\n", r);
+    for (long f : falls) std::printf("converged falls in cycle %ld\n", f);
+  }
+  // period 4 is the first plateau, judged in closing(4) + 11 = window_end(17) + 7
+  EXPECT(closing(4) + 11 == window_end(17) + 7);
+  EXPECT(eqa.sts_sing_count == 0 && eqa.kicks == 0 && eqa.sts_rollback_count == 0);
+  EXPECT(rises.size() == 2 && falls.size() == 1);
+  EXPECT(rises[0] == closing(5) + 12);
+  // the overruled plateau is not a good period, so the first snapshot follows period 5
+  EXPECT(first_snapshot == 5);
+  EXPECT(falls[0] == window_end(26) + 8);
+  EXPECT(rises[1] == closing(7) + 12);
+  return true;
+}
+
 // a period holds 8192 / P used blocks and sums the errors of slots 0 to P / 8 - 1, so the last
 // slot of a beat with m0 = 0 is left out of the error power
 bool test_eqa_power_period(int p) {
@@ -3558,6 +3747,8 @@ int main() {
   run("eqa_errors", test_eqa_errors);
   run("eqa_singularity", test_eqa_singularity);
   run("eqa_rollback", test_eqa_rollback);
+  run("eqa_separation_verdict", test_eqa_separation_verdict);
+  run("eqa_verdict_clears_converged", test_eqa_verdict_clears_converged);
   run("eqa_power_period_p8", [] { return test_eqa_power_period(8); });
   run("eqa_power_period_p64", [] { return test_eqa_power_period(64); });
   run("eqa_matched_start", test_eqa_matched_start);
