@@ -168,11 +168,18 @@ int Eqa::matched_tap(int ntaps, int d) {
   return ntaps == 15 ? k15[d] : k31[d];
 }
 
-void Eqa::matched_start() {
+int Eqa::start_gain(int n) {
+  static const int gain[4] = {362, 256, 181, 128};
+  return gain[n + 1];
+}
+
+int Eqa::scale_start(i64 v, int n) { return static_cast<int>(clamp((v * start_gain(n) + 128) >> 8, -511, 511)); }
+
+void Eqa::matched_start(int n) {
   int c = (ntaps_ - 1) / 2;
   for (int t = 0; t < ntaps_; t++) {
     for (int f = 0; f < 4; f++) acc_[t][f] = Cplx{kZero, kZero};
-    i64 m = i64(matched_tap(ntaps_, t > c ? t - c : c - t)) * 16384 + kZero;
+    i64 m = i64(scale_start(matched_tap(ntaps_, t > c ? t - c : c - t), n)) * 16384 + kZero;
     acc_[t][0].re = m;
     acc_[t][3].re = m;
   }
@@ -273,12 +280,12 @@ void Eqa::rebuild_y(const std::vector<Cplx> &hxx, const std::vector<Cplx> &hxy, 
 }
 
 // campus start: the matched filter with the inverse dispersion of the setting
-void Eqa::dispersion_start(int cd) {
+void Eqa::dispersion_start(int cd, int n) {
   int c = (ntaps_ - 1) / 2;
   for (int t = 0; t < ntaps_; t++) {
     for (int f = 0; f < 4; f++) acc_[t][f] = Cplx{kZero, kZero};
     const Cplx v = start_tap(cd, t > c ? t - c : c - t);
-    const Cplx a{v.re * 16384 + kZero, v.im * 16384 + kZero};
+    const Cplx a{i64(scale_start(v.re, n)) * 16384 + kZero, i64(scale_start(v.im, n)) * 16384 + kZero};
     acc_[t][0] = a;
     acc_[t][3] = a;
   }
@@ -841,9 +848,9 @@ void Eqa::clock(const EqaIn &in) {
     }
     sing_at_ = -1;
     if (campus_) {
-      dispersion_start(in.cd_target);
+      dispersion_start(in.cd_target, level_shift_);
     } else {
-      matched_start();
+      matched_start(level_shift_);
     }
     zero_inactive();
     flush();

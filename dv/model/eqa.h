@@ -40,6 +40,9 @@ class Eqa {
   static int step_shift(bool tracking, int mod, int mu, int mu_track, int ntaps);
   // matched-filter start m(d) by distance from the centre tap
   static int matched_tap(int ntaps, int d);
+  // start set gain k for the level shift n, and a start tap part v scaled by it
+  static int start_gain(int n);
+  static int scale_start(i64 v, int n);
 
   // campus start S and rebuild kernel K, computed from their definition in double precision
   static const CdStartTable &start_table();
@@ -144,8 +147,8 @@ class Eqa {
   };
   void apply(const Update &u);
   void add_power(const Power &v);
-  void matched_start();
-  void dispersion_start(int cd);
+  void matched_start(int n);
+  void dispersion_start(int cd, int n);
   void start_rebuild();
   void zero_inactive();
   void judge(const Judgement &j, bool init);

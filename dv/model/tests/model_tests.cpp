@@ -1743,6 +1743,72 @@ bool test_eqa_level_low() {
   return true;
 }
 
+// seq_eqa_init scales the start set by the level shift of its own cycle, in metro and in campus
+// (there after the conjugation of a negative setting); at P = 8 samples of A on lane 0 give M = A^2
+bool test_eqa_level_start() {
+  const int p = 8, w = 9, beats = 2048 / p;
+  const int cd = -700;
+  struct Level {
+    int n, amplitude, gain;
+  };
+  for (int ntaps : {15, 31}) {
+    const int c = (ntaps - 1) / 2;
+    for (Level lv : {Level{-1, 100, 362}, Level{0, 128, 256}, Level{1, 180, 181}, Level{2, 250, 128}}) {
+      EXPECT(lv.gain == std::lround(256 * std::pow(2.0, -lv.n / 2.0)) && Eqa::start_gain(lv.n) == lv.gain);
+      auto scaled = [](i64 v, int gain) { return clamp(static_cast<i64>(std::floor((v * gain + 128) / 256.0)), -511, 511); };
+      auto start = [&](int d) {
+        return ntaps == 15 ? Cplx{Eqa::matched_tap(15, d), 0} : Eqa::start_tap(cd, d);
+      };
+      Eqa eqa(p, ntaps);
+      Grid g;
+      CommitBus cmt;
+      SymBeat none;
+      none.resize(w);
+      // the last beat of the window is presented in cycle 255, so n changes in cycle 259
+      const long first_init = beats + 2;
+      int loads = 0, rounding_differs = 0;
+      for (long cyc = 0; cyc < beats + 8; cyc++) {
+        eqa.present();
+        if (eqa.taps_load) {
+          EXPECT(cyc == first_init + 1 || cyc == first_init + 2);
+          const int gain = cyc == first_init + 1 ? 256 : lv.gain;
+          for (int t = 0; t < ntaps; t++) {
+            const Cplx v = start(std::abs(t - c));
+            const Cplx want{scaled(v.re, gain), scaled(v.im, gain)};
+            EXPECT(eqa.taps[t][0].re == want.re && eqa.taps[t][0].im == want.im);
+            EXPECT(eqa.taps[t][3].re == want.re && eqa.taps[t][3].im == want.im);
+            for (int f : {1, 2}) EXPECT(eqa.taps[t][f].re == 0 && eqa.taps[t][f].im == 0);
+            if (ntaps == 31 && want.im != -scaled(-v.im, gain)) rounding_differs++;
+          }
+          loads++;
+        }
+        TrBeat tr;
+        tr.valid = cyc < beats;
+        tr.index = static_cast<uint32_t>(cyc * w);
+        for (int l = 0; l < 4; l++) {
+          tr.lane[l].assign(2 * w, 500);
+          tr.lane[l][0] = lv.amplitude;
+          tr.lane[l][1] = -lv.amplitude;
+        }
+        EqaIn in;
+        in.tr = &tr;
+        in.eq = &none;
+        in.fb = &none;
+        in.grid = &g;
+        in.cmt = &cmt;
+        in.init = cyc == first_init || cyc == first_init + 1;
+        in.cd_target = cd & 0xffff;
+        eqa.clock(in);
+        EXPECT(eqa.level_shift() == (cyc >= beats + 3 ? lv.n : 0));
+      }
+      EXPECT(loads == 2);
+      // at n = 2 an odd imaginary part rounds differently when conjugated after the scaling
+      if (ntaps == 31 && lv.n == 2) EXPECT(rounding_differs > 0);
+    }
+  }
+  return true;
+}
+
 // a request is taken in the cycle after it is seen, moves both filters of the lagging output by
 // 2|d| taps towards tap 0 and is acknowledged once with the tag of the next beat
 bool test_eqa_tap_shift() {
@@ -3757,6 +3823,7 @@ int main() {
   run("eqa_input_level", test_eqa_input_level);
   run("eqa_level_gap", test_eqa_level_gap);
   run("eqa_level_low", test_eqa_level_low);
+  run("eqa_level_start", test_eqa_level_start);
   run("eqa_tap_shift", test_eqa_tap_shift);
   run("eqa_shift_active_count", test_eqa_shift_active_count);
   run("eqa_cd_start", test_eqa_cd_start);
