@@ -75,9 +75,11 @@ void Eqa::reset() {
   kick_at_ = -1;
   kick_odd_ = false;
   kicks = 0;
+  odd_kicks = 0;
   separation_verdicts = 0;
   window_cumulant = window_power = window_coherence = 0;
   window_mu = window_mv = window_qx = window_qy = window_kx = window_ky = 0;
+  window_r = 0;
   shift_next_ = false;
   shift_skew_ = 0;
   rebuild_ = false;
@@ -365,7 +367,7 @@ void Eqa::add_power(const Power &v) {
   period_all_dd_ = true;
 }
 
-// half sum and difference of the X and Y filters at tap precision, Y turned by j in odd kicks
+// half sum and difference of the X and Y filters at tap precision, Y turned by j in an odd kick
 void Eqa::kick_taps() {
   for (int tp = 0; tp < ntaps_; tp++)
     for (int f = 0; f < 2; f++) {
@@ -397,7 +399,10 @@ void Eqa::judge(const Judgement &j, bool init) {
     // a blind plateau on outputs close to an even mixture kicks the taps instead of converging
     const bool plateau = stable_run_ == 3;
     const bool rollback = j.a > div_thresh_prev_ && snap_valid_;
-    if (plateau && sep_.deep && !conv_ && !j.all_dd && !rollback && !init) kick_at_ = cyc_ + 1;
+    if (plateau && sep_.deep && !conv_ && !j.all_dd && !rollback && !init) {
+      kick_at_ = cyc_ + 1;
+      kick_odd_ = sep_.odd;
+    }
     if (plateau && sep_.separated) conv_ = true;
     if (j.a > j.b + (j.b >> 1)) conv_ = false;
   } else {
@@ -582,15 +587,17 @@ void Eqa::clock(const EqaIn &in) {
 
       // separation: cross and auto cumulants of the two outputs over 256 beats
       const i64 u = ar * ar + ai * ai, v = br * br + bi * bi;
+      const i64 pre = ar * br + ai * bi, pim = ai * br - ar * bi;
       sep_u_ += u;
       sep_v_ += v;
       sep_uu_ += u * u;
       sep_vv_ += v * v;
       sep_uv_ += u * v;
-      sep_cre_ += ar * br + ai * bi;
-      sep_cim_ += ai * br - ar * bi;
+      sep_cre_ += pre;
+      sep_cim_ += pim;
       sep_mre_ += ar * br - ai * bi;
       sep_mim_ += ar * bi + ai * br;
+      sep_w_ += pre * pre - pim * pim;
       if (++sep_beats_ == 256) {
         const i64 mu = sep_u_ >> 8, mv = sep_v_ >> 8;
         const i64 power = mu * mv;
@@ -603,6 +610,10 @@ void Eqa::clock(const EqaIn &in) {
         sep_next_.separated = sep_next_.settled && 8 * cum >= kx + ky;
         // deep: 2 K / (Kx + Ky) above 5/8 and a mean auto cumulant below -1/8 of the power
         sep_next_.deep = 16 * cum < 5 * (kx + ky) && 4 * (kx + ky) + mu * mu + mv * mv < 0 && !coherent;
+        // r < 0 where the even kick separates an even mixture, r >= 0 where the odd one does
+        const i64 r = (sep_w_ >> 8) - 2 * (cre * cre - cim * cim);
+        sep_next_.odd = r >= 0;
+        window_r = r;
         window_cumulant = cum;
         window_power = power;
         window_coherence = cre * cre + cim * cim;
@@ -614,7 +625,7 @@ void Eqa::clock(const EqaIn &in) {
         window_ky = ky;
         sep_at_ = t + 8;
         sep_beats_ = 0;
-        sep_u_ = sep_v_ = sep_uu_ = sep_vv_ = sep_uv_ = sep_cre_ = sep_cim_ = sep_mre_ = sep_mim_ = 0;
+        sep_u_ = sep_v_ = sep_uu_ = sep_vv_ = sep_uv_ = sep_cre_ = sep_cim_ = sep_mre_ = sep_mim_ = sep_w_ = 0;
       }
     }
     if (in.mode == 1 || in.mode == 2) {
@@ -796,8 +807,8 @@ void Eqa::clock(const EqaIn &in) {
   if (kick) {
     kick_at_ = -1;
     kicks++;
+    if (kick_odd_) odd_kicks++;
     kick_taps();
-    kick_odd_ = !kick_odd_;
     zero_inactive();
     flush();
     if (sing_at_ >= t + 2) sing_at_ = -1;
@@ -856,7 +867,6 @@ void Eqa::clock(const EqaIn &in) {
     flush();
     gain_ = 16384;
     kick_at_ = -1;
-    kick_odd_ = false;
     Update u;
     u.restore = true;
     updates_[t + 1] = u;

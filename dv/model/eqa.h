@@ -89,10 +89,12 @@ class Eqa {
   long stale_shifts = 0;       // requests taken as d = 0 after a detected window
   long restored_rebuilds = 0;  // rebuilds from X taps restored in the cycle before
   long kicks = 0;              // kicks since reset
+  long odd_kicks = 0;          // odd ones among them
   long separation_verdicts = 0;
   bool settled() const { return sep_.settled; }
   bool separated() const { return sep_.separated; }
   bool deep() const { return sep_.deep; }
+  bool odd() const { return sep_.odd; }
   int stable_count() const { return stable_run_; }
   bool converged() const { return conv_; }
   // K, T and c_re^2 + c_im^2 of the latest completed separation window
@@ -106,6 +108,8 @@ class Eqa {
   i64 window_qy = 0;
   i64 window_kx = 0;
   i64 window_ky = 0;
+  // r of the same window
+  i64 window_r = 0;
   i64 cycle() const { return cyc_; }
   i64 sing_due() const { return sing_at_; }
 
@@ -203,17 +207,18 @@ class Eqa {
     bool settled = false;
     bool separated = false;
     bool deep = false;
+    bool odd = false;
   };
   int sep_beats_ = 0;
   i64 sep_u_ = 0, sep_v_ = 0, sep_uu_ = 0, sep_vv_ = 0, sep_uv_ = 0, sep_cre_ = 0, sep_cim_ = 0, sep_mre_ = 0,
-      sep_mim_ = 0;
+      sep_mim_ = 0, sep_w_ = 0;
   Separation sep_;
   Separation sep_next_;
   i64 sep_at_ = -1;
   // a verdict that is not separated clears the flag in the cycle in which it becomes the latest
   bool verdict_clears() const { return sep_at_ == cyc_ + 1 && !sep_next_.separated; }
   i64 kick_at_ = -1;
-  bool kick_odd_ = false;
+  bool kick_odd_ = false;  // odd flag of the verdict that judged the kicking period
   void kick_taps();
   bool shift_next_ = false;
   int shift_skew_ = 0;
@@ -249,7 +254,7 @@ class Eqa {
   void restart_window() {
     restart_sing();
     sep_beats_ = 0;
-    sep_u_ = sep_v_ = sep_uu_ = sep_vv_ = sep_uv_ = sep_cre_ = sep_cim_ = sep_mre_ = sep_mim_ = 0;
+    sep_u_ = sep_v_ = sep_uu_ = sep_vv_ = sep_uv_ = sep_cre_ = sep_cim_ = sep_mre_ = sep_mim_ = sep_w_ = 0;
     sep_ = Separation();
     if (sep_at_ > cyc_) sep_at_ = -1;
   }

@@ -15,7 +15,7 @@
 // dispersion_test drives the campus build: CD_TARGET, then ACQ_START. Prints the state changes
 // with the error power and the frequency word, singularities, kicks, tap shifts and skews, and the
 // cycle in which TRACK is entered. QUIET 2 adds every separation verdict (K / T, the fourth moment
-// of each output over its squared power, 2 K / (Kx + Ky) and the flags), every judged error power
+// of each output over its squared power, 2 K / (Kx + Ky), r / T and the flags), every judged error power
 // period and every change of the level shift. ROTATION 1 puts the random Jones matrix of the
 // seed ahead of the receiver, and 2 gives the channel of the harness acquisition test with
 // +random_static=1 (frame alignment, drawn timing and carrier phases and record of that test).
@@ -143,7 +143,7 @@ int main(int argc, char **argv) {
   }
   int write = 0, phase = 0;
   int state = -1, skew = 0;
-  long kicks = 0, verdicts = 0, periods = 0;
+  long kicks = 0, odd_kicks = 0, verdicts = 0, periods = 0;
   int level = 0;
   double cpr_mhz = 0.0;
   bool cpr_seen = false;
@@ -203,13 +203,13 @@ int main(int argc, char **argv) {
         const double power = static_cast<double>(e.window_power);
         auto ratio = [](double a, double b) { return b != 0 ? a / b : 0.0; };
         const double mu = static_cast<double>(e.window_mu), mv = static_cast<double>(e.window_mv);
-        std::printf("cycle %ld verdict K/T %+.3f coherence %.3f T %lld, q/m^2 %.3f %.3f, 2K/(Kx+Ky) %+.3f%s%s%s%s\n", c,
-                    ratio(static_cast<double>(e.window_cumulant), power),
+        std::printf("cycle %ld verdict K/T %+.3f coherence %.3f T %lld, q/m^2 %.3f %.3f, 2K/(Kx+Ky) %+.3f, r/T %+.3f%s%s%s%s%s\n",
+                    c, ratio(static_cast<double>(e.window_cumulant), power),
                     ratio(2.0 * static_cast<double>(e.window_coherence), power), static_cast<long long>(e.window_power),
                     ratio(static_cast<double>(e.window_qx), mu * mu), ratio(static_cast<double>(e.window_qy), mv * mv),
                     ratio(2.0 * static_cast<double>(e.window_cumulant), static_cast<double>(e.window_kx + e.window_ky)),
-                    e.settled() ? " settled" : "", e.separated() ? " separated" : "", e.deep() ? " deep" : "",
-                    shares().c_str());
+                    ratio(static_cast<double>(e.window_r), power), e.settled() ? " settled" : "",
+                    e.separated() ? " separated" : "", e.deep() ? " deep" : "", e.odd() ? " odd" : "", shares().c_str());
       }
       if (e.period_ends != periods) {
         periods = e.period_ends;
@@ -223,7 +223,8 @@ int main(int argc, char **argv) {
     }
     if (rx.eqa_kicks() != kicks) {
       kicks = rx.eqa_kicks();
-      if (!quiet) std::printf("cycle %ld kick\n", c);
+      if (!quiet) std::printf("cycle %ld kick%s\n", c, rx.eqa().odd_kicks == odd_kicks ? "" : " odd");
+      odd_kicks = rx.eqa().odd_kicks;
     }
     if (!quiet && u.eqa_evt_sing) std::printf("cycle %ld singularity\n", c);
     if (!quiet && u.eqa_align_ack)

@@ -2010,14 +2010,14 @@ bool test_eqa_separation_verdict() {
   std::mt19937 rng(21);
   std::normal_distribution<double> normal(0.0, 1.0);
   struct Expected {
-    bool settled, separated, deep;
+    bool settled, separated, deep, odd;
   };
   std::vector<Expected> expected;
-  i64 su = 0, sv = 0, suu = 0, svv = 0, suv = 0, scre = 0, scim = 0, smre = 0, smim = 0;
+  i64 su = 0, sv = 0, suu = 0, svv = 0, suv = 0, scre = 0, scim = 0, smre = 0, smim = 0, sw = 0;
   int beats = 0, kind = 0;
-  long checked = 0, seen_settled = 0, seen_separated = 0, seen_deep = 0;
+  long checked = 0, seen_settled = 0, seen_separated = 0, seen_deep = 0, seen_odd = 0, seen_deep_odd = 0;
   const double shares[] = {0.0, 0.05, 0.11, 0.2, 0.26, 0.35, 0.5};
-  double share = 0, noise = 0;
+  double share = 0, noise = 0, turn = 0;
   bool qam = false;
   for (long c = 0; c < 256 * 120 + 20; c++) {
     eqa.present();
@@ -2026,6 +2026,7 @@ bool test_eqa_separation_verdict() {
       share = shares[rng() % 7];
       qam = rng() & 1;
       noise = (rng() % 4) * 0.12;
+      turn = (rng() % 16) * M_PI / 8;
     }
     SymBeat eq;
     eq.resize(w);
@@ -2038,7 +2039,7 @@ bool test_eqa_separation_verdict() {
       };
       std::complex<double> s1(level(), level()), s2(level(), level());
       const double cs = std::sqrt(1 - share), sn = std::sqrt(share);
-      std::complex<double> x = cs * s1 + sn * s2, y = -sn * s1 + cs * s2;
+      std::complex<double> x = cs * s1 + sn * s2, y = std::polar(1.0, turn) * (-sn * s1 + cs * s2);
       if (kind == 0) {
         x = {normal(rng), normal(rng)};
         y = {normal(rng), normal(rng)};
@@ -2063,6 +2064,7 @@ bool test_eqa_separation_verdict() {
     scim += ai * br - ar * bi;
     smre += ar * br - ai * bi;
     smim += ar * bi + ai * br;
+    sw += (ar * br + ai * bi) * (ar * br + ai * bi) - (ai * br - ar * bi) * (ai * br - ar * bi);
     if (++beats == 256) {
       const i64 mu = su >> 8, mv = sv >> 8, t = mu * mv;
       const i64 cre = scre >> 8, cim = scim >> 8, mre = smre >> 8, mim = smim >> 8;
@@ -2072,8 +2074,9 @@ bool test_eqa_separation_verdict() {
       e.settled = 2 * (suu >> 8) < 3 * mu * mu && 2 * (svv >> 8) < 3 * mv * mv;
       e.separated = e.settled && 8 * k >= kx + ky;
       e.deep = 16 * k < 5 * (kx + ky) && 4 * (kx + ky) + mu * mu + mv * mv < 0 && 2 * (cre * cre + cim * cim) <= t;
+      e.odd = (sw >> 8) - 2 * (cre * cre - cim * cim) >= 0;
       expected.push_back(e);
-      su = sv = suu = svv = suv = scre = scim = smre = smim = 0;
+      su = sv = suu = svv = suv = scre = scim = smre = smim = sw = 0;
       beats = 0;
     }
     EqaIn in;
@@ -2088,23 +2091,27 @@ bool test_eqa_separation_verdict() {
     if (eqa.separation_verdicts != before) {
       EXPECT(eqa.separation_verdicts == static_cast<long>(checked) + 1 && checked < static_cast<long>(expected.size()));
       const Expected &e = expected[static_cast<size_t>(checked)];
-      if (eqa.settled() != e.settled || eqa.separated() != e.separated || eqa.deep() != e.deep) {
+      if (eqa.settled() != e.settled || eqa.separated() != e.separated || eqa.deep() != e.deep || eqa.odd() != e.odd) {
         char buf[160];
-        std::snprintf(buf, sizeof buf, "window %ld: model %d %d %d, sums %d %d %d", checked, eqa.settled(),
-                      eqa.separated(), eqa.deep(), e.settled, e.separated, e.deep);
+        std::snprintf(buf, sizeof buf, "window %ld: model %d %d %d %d, sums %d %d %d %d", checked, eqa.settled(),
+                      eqa.separated(), eqa.deep(), eqa.odd(), e.settled, e.separated, e.deep, e.odd);
         detail = buf;
         return false;
       }
       seen_settled += e.settled;
       seen_separated += e.separated;
       seen_deep += e.deep;
+      seen_odd += e.odd;
+      seen_deep_odd += e.deep && e.odd;
       checked++;
     }
   }
   if (getenv("MODEL_DEBUG"))
-    std::printf("%ld windows, %ld settled, %ld separated, %ld deep\n", checked, seen_settled, seen_separated, seen_deep);
+    std::printf("%ld windows, %ld settled, %ld separated, %ld deep, %ld odd, %ld deep and odd\n", checked, seen_settled,
+                seen_separated, seen_deep, seen_odd, seen_deep_odd);
   EXPECT(checked == 120);
   EXPECT(seen_separated > 10 && seen_settled > seen_separated && seen_deep > 10 && checked - seen_settled > 10);
+  EXPECT(seen_odd > 10 && checked - seen_odd > 10 && seen_deep_odd > 3 && seen_deep - seen_deep_odd > 3);
   return true;
 }
 
@@ -2181,6 +2188,153 @@ bool test_eqa_verdict_clears_converged() {
   EXPECT(first_snapshot == 5);
   EXPECT(falls[0] == window_end(26) + 8);
   EXPECT(rises[1] == closing(7) + 12);
+  return true;
+}
+
+// CMA from the matched-filter start on an even mixture of two QPSK sources whose Y output is turned
+// by d against the X output: the plateau reads deep, and one kick, even near d = 0 and odd near
+// d = pi/2, separates the outputs, which then converge. The input carries the symbols on the even
+// samples and zero on the odd ones, so the taps at even distances from the centre act alone.
+bool test_eqa_kick_choice() {
+  const int p = 8, w = 9, ntaps = 15, c = 7;
+  for (double d : {0.1, M_PI / 2 - 0.1, -0.15, M_PI / 2 + 0.15}) {
+    const bool odd = std::cos(2 * d) < 0;
+    Eq eq(p, ntaps);
+    Eqa eqa(p, ntaps);
+    Grid g;
+    CommitBus cmt;
+    SymBeat none;
+    none.resize(w);
+    std::mt19937 rng(31);
+    std::normal_distribution<double> normal(0.0, 1.0);
+    const std::complex<double> turn = std::polar(1.0, d);
+    const double amplitude = 181 / std::sqrt(2.0), sigma = 8;
+    const long init = 300, cycles = init + 20 * 1024;
+    // the step of P = 64 keeps CMA on the plateau until it is judged, where a step of 6 or 7 leaves it
+    const int mu = 9;
+    long kick = -1, converged = -1;
+    for (long cyc = 0; cyc < cycles; cyc++) {
+      eq.present();
+      eqa.present(cyc == init);
+      if (eqa.sts_converged && converged < 0) converged = cyc;
+      TrBeat tr;
+      tr.valid = true;
+      tr.index = static_cast<uint32_t>(cyc * w);
+      for (auto &l : tr.lane) l.assign(2 * w, 0);
+      for (int m = 0; m < w; m++) {
+        auto qpsk = [&]() { return std::complex<double>((rng() & 1) ? 1 : -1, (rng() & 1) ? 1 : -1); };
+        const std::complex<double> s1 = qpsk(), s2 = qpsk();
+        const std::complex<double> x = amplitude * (s1 + s2), y = amplitude * turn * (s1 - s2);
+        const double parts[4] = {x.real(), x.imag(), y.real(), y.imag()};
+        for (int l = 0; l < 4; l++) tr.lane[l][2 * m] = static_cast<int>(std::lround(parts[l] + sigma * normal(rng)));
+      }
+      EqIn ei;
+      ei.tr = &tr;
+      ei.taps = &eqa.taps;
+      ei.taps_load = eqa.taps_load;
+      ei.grid = &g;
+      ei.cmt = &cmt;
+      cmt.now = cyc == 0;
+      cmt.ntaps = ntaps;
+      cmt.mu = mu;
+      cmt.mu_track = 10;
+      EqaIn ai;
+      ai.tr = &tr;
+      ai.eq = &eq.out;
+      ai.fb = &none;
+      ai.mode = cyc >= init ? 1 : 0;
+      ai.init = cyc == init;
+      ai.grid = &g;
+      ai.cmt = &cmt;
+      const long kicks = eqa.kicks;
+      eq.clock(ei);
+      eqa.clock(ai);
+      if (eqa.kicks != kicks && kick < 0) kick = cyc;
+    }
+
+    // share of the first source in each output, from the taps at even distances
+    std::complex<double> h[4];
+    for (int t = 0; t < ntaps; t++)
+      if ((t - c) % 2 == 0)
+        for (int f = 0; f < 4; f++) h[f] += std::complex<double>(eqa.taps[t][f].re, eqa.taps[t][f].im);
+    auto share = [&](int o) {
+      const std::complex<double> first = h[2 * o] + h[2 * o + 1] * turn, second = h[2 * o] - h[2 * o + 1] * turn;
+      return std::norm(first) / (std::norm(first) + std::norm(second));
+    };
+    if (getenv("MODEL_DEBUG"))
+      std::printf("d %+.3f: %ld kicks (%ld odd), first in cycle %ld, converged from cycle %ld, shares %.3f %.3f\n", d,
+                  eqa.kicks, eqa.odd_kicks, kick, converged, share(0), share(1));
+    EXPECT(eqa.kicks == 1 && eqa.odd_kicks == (odd ? 1 : 0));
+    EXPECT(converged > kick && eqa.sts_converged && eqa.separated());
+    EXPECT(std::fabs(share(0) - 0.5) > 0.45 && std::fabs(share(1) - 0.5) > 0.45 && (share(0) > 0.5) != (share(1) > 0.5));
+  }
+  return true;
+}
+
+// the outputs of the kick traffic of the adaptation unit bench, (s1 + s2, s1 - s2) of two QPSK
+// sources, give r < 0 in every window, so every kick is even; separated outputs are not kicked
+bool test_eqa_kick_bench_traffic() {
+  const int p = 8, w = 9, period = 1024;
+  Eqa eqa(p, 15);
+  Grid g;
+  SymBeat none;
+  none.resize(w);
+  std::mt19937 rng(5);
+  std::map<long, uint32_t> sent;
+  long beat = 0, odd_windows = 0;
+  const long before = eqa.separation_verdicts;
+  std::vector<long> kicks;
+  for (int phase = 0; phase < 2; phase++) {
+    const bool mixed = phase == 0;
+    const long beats = (mixed ? 9 : 6) * period;
+    for (long b = 0; b < beats + 16; b++) {
+      eqa.present();
+      CommitBus cmt;
+      cmt.now = beat == 0 && b == 0;
+      cmt.mu = 9;
+      cmt.ntaps = 15;
+      TrBeat tr;
+      tr.valid = b < beats;
+      tr.index = static_cast<uint32_t>((beat + b) * w);
+      for (auto &l : tr.lane) {
+        l.resize(2 * w);
+        for (auto &v : l) v = static_cast<int>(rng() % 400) - 200;
+      }
+      SymBeat eq;
+      eq.resize(w);
+      eq.valid = b >= 16;
+      if (eq.valid) {
+        eq.index = static_cast<uint32_t>((beat + b - 16) * w);
+        for (int m = 0; m < w; m++) {
+          const int xr = (rng() & 1) ? 1 : -1, xi = (rng() & 1) ? 1 : -1, yr = (rng() & 1) ? 1 : -1, yi = (rng() & 1) ? 1 : -1;
+          eq.xi[m] = mixed ? 256 * (xr + yr) : 362 * xr;
+          eq.xq[m] = mixed ? 256 * (xi + yi) : 362 * xi;
+          eq.yi[m] = mixed ? 256 * (xr - yr) : 362 * yr;
+          eq.yq[m] = mixed ? 256 * (xi - yi) : 362 * yi;
+        }
+      }
+      EqaIn in;
+      in.tr = &tr;
+      in.eq = &eq;
+      in.fb = &none;
+      in.mode = 1;
+      in.grid = &g;
+      in.cmt = &cmt;
+      const long k = eqa.kicks, v = eqa.separation_verdicts;
+      eqa.clock(in);
+      if (eqa.kicks != k) kicks.push_back(beat + b);
+      if (mixed && eqa.separation_verdicts != v) {
+        odd_windows += eqa.odd();
+        EXPECT(eqa.window_r < 0);
+      }
+    }
+    beat += beats + 16;
+    if (mixed) EXPECT(kicks.size() == 2 && eqa.odd_kicks == 0 && !eqa.sts_converged);
+  }
+  if (getenv("MODEL_DEBUG"))
+    for (long k : kicks) std::printf("kick at beat %ld\n", k);
+  EXPECT(eqa.separation_verdicts - before > 30 && odd_windows == 0);
+  EXPECT(kicks.size() == 2 && eqa.odd_kicks == 0 && eqa.sts_converged);
   return true;
 }
 
@@ -3815,6 +3969,8 @@ int main() {
   run("eqa_rollback", test_eqa_rollback);
   run("eqa_separation_verdict", test_eqa_separation_verdict);
   run("eqa_verdict_clears_converged", test_eqa_verdict_clears_converged);
+  run("eqa_kick_choice", test_eqa_kick_choice);
+  run("eqa_kick_bench_traffic", test_eqa_kick_bench_traffic);
   run("eqa_power_period_p8", [] { return test_eqa_power_period(8); });
   run("eqa_power_period_p64", [] { return test_eqa_power_period(64); });
   run("eqa_matched_start", test_eqa_matched_start);
