@@ -661,6 +661,8 @@ module sbr_eqa #(
   wire period_kick;
   wire separated;
   wire deep;
+  wire verdict_new;
+  wire verdict_separated;
 
   sbr_eqa_stat #(
       .P(P)
@@ -675,6 +677,8 @@ module sbr_eqa #(
       .errors(block_err[ERRW*(P/8)-1:0]),
       .separated(separated),
       .deep(deep),
+      .verdict_new(verdict_new),
+      .verdict_separated(verdict_separated),
       .err_power(eqa_sts_err_power),
       .converged(eqa_sts_converged),
       .period_end(period_end),
@@ -762,7 +766,9 @@ module sbr_eqa #(
       .sym(out_sym_e1[SYMW-1:0]),
       .singular(singular),
       .separated(separated),
-      .deep(deep)
+      .deep(deep),
+      .verdict_new(verdict_new),
+      .verdict_separated(verdict_separated)
   );
 
   sbr_eqa_kick #(

@@ -14,7 +14,11 @@ module sbr_eqa_sing (
 
     // latest separation verdict, none after a flush
     output reg separated,
-    output reg deep
+    output reg deep,
+
+    // a new verdict replaces the latest one at the end of this cycle
+    output verdict_new,
+    output verdict_separated
 );
 
   localparam YW = `SBR_YW;
@@ -33,6 +37,8 @@ module sbr_eqa_sing (
   localparam SQW = UVW + SEP_LOG2;
   localparam CW = PW + 1;
   localparam KW = UVW + 3;
+  localparam AUTOW = UVW + 3;
+  localparam VW = KW + 7;
   localparam SEP_EXT = WINDOW_LOG2 - SEP_LOG2;
 
   wire signed [AW-1:0] xr = sym[SHIFT+:AW];
@@ -83,7 +89,7 @@ module sbr_eqa_sing (
     pow_y_q2  <= yy_re_q1 + yy_im_q1;
   end
 
-  // stage 3: separation sums over 256 beats, the power product one stage later
+  // stage 3: separation sums over 256 beats, the products of the powers one stage later
   reg [WINDOW_LOG2-1:0] count;
   reg [SUW-1:0] sep_x;
   reg [SUW-1:0] sep_y;
@@ -94,7 +100,11 @@ module sbr_eqa_sing (
   reg uv_valid_q3;
   reg sep_last_q3;
   reg [UVW-1:0] uv_q3;
+  reg [UVW-1:0] uu_q3;
+  reg [UVW-1:0] vv_q3;
   reg [SQW-1:0] sep_uv;
+  reg [SQW-1:0] sep_uu;
+  reg [SQW-1:0] sep_vv;
   reg done_q3;
   wire last = count == {WINDOW_LOG2{1'b1}};
   wire sep_last = count[0+:SEP_LOG2] == {SEP_LOG2{1'b1}};
@@ -106,9 +116,13 @@ module sbr_eqa_sing (
   wire signed [SCW-1:0] sep_mul_re_next = sep_mul_re + {{SEP_LOG2{mul_re_q2[PW]}}, mul_re_q2};
   wire signed [SCW-1:0] sep_mul_im_next = sep_mul_im + {{SEP_LOG2{mul_im_q2[PW]}}, mul_im_q2};
   wire [SQW-1:0] sep_uv_next = sep_uv + {{SEP_LOG2{1'b0}}, uv_q3};
+  wire [SQW-1:0] sep_uu_next = sep_uu + {{SEP_LOG2{1'b0}}, uu_q3};
+  wire [SQW-1:0] sep_vv_next = sep_vv + {{SEP_LOG2{1'b0}}, vv_q3};
 
   always @(posedge clk) begin
     uv_q3 <= pow_x_q2 * pow_y_q2;
+    uu_q3 <= pow_x_q2 * pow_x_q2;
+    vv_q3 <= pow_y_q2 * pow_y_q2;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -123,6 +137,8 @@ module sbr_eqa_sing (
       sep_mul_re <= {SCW{1'b0}};
       sep_mul_im <= {SCW{1'b0}};
       sep_uv <= {SQW{1'b0}};
+      sep_uu <= {SQW{1'b0}};
+      sep_vv <= {SQW{1'b0}};
       uv_valid_q3 <= 1'b0;
       sep_last_q3 <= 1'b0;
       done_q3 <= 1'b0;
@@ -137,6 +153,8 @@ module sbr_eqa_sing (
       sep_mul_re <= {SCW{1'b0}};
       sep_mul_im <= {SCW{1'b0}};
       sep_uv <= {SQW{1'b0}};
+      sep_uu <= {SQW{1'b0}};
+      sep_vv <= {SQW{1'b0}};
       uv_valid_q3 <= 1'b0;
       sep_last_q3 <= 1'b0;
       done_q3 <= 1'b0;
@@ -166,6 +184,8 @@ module sbr_eqa_sing (
       end
       if (uv_valid_q3) begin
         sep_uv <= sep_last_q3 ? {SQW{1'b0}} : sep_uv_next;
+        sep_uu <= sep_last_q3 ? {SQW{1'b0}} : sep_uu_next;
+        sep_vv <= sep_last_q3 ? {SQW{1'b0}} : sep_vv_next;
       end
     end
   end
@@ -242,7 +262,7 @@ module sbr_eqa_sing (
     end
   end
 
-  // window means: the sums of the last beat one cycle before the mean of the power product
+  // window means: the sums of the last beat one cycle before the means of the power products
   reg [PW-1:0] mean_u_s1;
   reg [PW-1:0] mean_v_s1;
   reg signed [CW-1:0] mean_cor_re_s1;
@@ -251,7 +271,8 @@ module sbr_eqa_sing (
   reg signed [CW-1:0] mean_mul_im_s1;
   wire [SEP_LOG2-1:0] unused_sep_means = sep_x_next[0+:SEP_LOG2] ^ sep_y_next[0+:SEP_LOG2] ^
       sep_cor_re_next[0+:SEP_LOG2] ^ sep_cor_im_next[0+:SEP_LOG2] ^ sep_mul_re_next[0+:SEP_LOG2] ^
-      sep_mul_im_next[0+:SEP_LOG2] ^ sep_uv_next[0+:SEP_LOG2];
+      sep_mul_im_next[0+:SEP_LOG2] ^ sep_uv_next[0+:SEP_LOG2] ^ sep_uu_next[0+:SEP_LOG2] ^
+      sep_vv_next[0+:SEP_LOG2];
 
   always @(posedge clk) begin
     if (valid_q2 && sep_last) begin
@@ -274,7 +295,11 @@ module sbr_eqa_sing (
   reg [UVW-1:0] prod_cor_im_s2;
   reg [UVW-1:0] prod_mul_re_s2;
   reg [UVW-1:0] prod_mul_im_s2;
+  reg [UVW-1:0] square_u_s2;
+  reg [UVW-1:0] square_v_s2;
   reg [UVW-1:0] mean_uv_s2;
+  reg [UVW-1:0] mean_uu_s2;
+  reg [UVW-1:0] mean_vv_s2;
   wire signed [UVW-1:0] square_cor_re = mean_cor_re_s1 * mean_cor_re_s1;
   wire signed [UVW-1:0] square_cor_im = mean_cor_im_s1 * mean_cor_im_s1;
   wire signed [UVW-1:0] square_mul_re = mean_mul_re_s1 * mean_mul_re_s1;
@@ -282,35 +307,68 @@ module sbr_eqa_sing (
 
   always @(posedge clk) begin
     prod_uv_s2 <= mean_u_s1 * mean_v_s1;
+    square_u_s2 <= mean_u_s1 * mean_u_s1;
+    square_v_s2 <= mean_v_s1 * mean_v_s1;
     prod_cor_re_s2 <= square_cor_re;
     prod_cor_im_s2 <= square_cor_im;
     prod_mul_re_s2 <= square_mul_re;
     prod_mul_im_s2 <= square_mul_im;
     if (uv_valid_q3 && sep_last_q3) begin
       mean_uv_s2 <= sep_uv_next[SEP_LOG2+:UVW];
+      mean_uu_s2 <= sep_uu_next[SEP_LOG2+:UVW];
+      mean_vv_s2 <= sep_vv_next[SEP_LOG2+:UVW];
     end
   end
 
-  // partial sums, then the cumulant
+  // partial sums of the cross cumulant, auto cumulants, fourth moments
   reg [KW-1:0] square_sum_s3;
-  reg [KW-1:0] rest_s3;
+  reg signed [KW:0] rest_s3;
   reg [UVW:0] cor_square_s3;
-  reg signed [KW:0] cumulant_s4;
+  reg signed [AUTOW-1:0] auto_s3;
+  reg settled_s3;
+  wire [UVW+1:0] limit_u = {1'b0, square_u_s2, 1'b0} + {2'b00, square_u_s2};
+  wire [UVW+1:0] limit_v = {1'b0, square_v_s2, 1'b0} + {2'b00, square_v_s2};
 
   always @(posedge clk) begin
     square_sum_s3 <= {3'd0, prod_cor_re_s2} + {3'd0, prod_cor_im_s2} + {3'd0, prod_mul_re_s2};
     cor_square_s3 <= {1'b0, prod_cor_re_s2} + {1'b0, prod_cor_im_s2};
-    rest_s3 <= {3'd0, prod_mul_im_s2} + {3'd0, prod_uv_s2};
-    cumulant_s4 <= $signed({4'd0, mean_uv_s2}) - $signed({1'b0, square_sum_s3}) - $signed({1'b0, rest_s3});
+    rest_s3 <= $signed({4'd0, prod_mul_im_s2}) + $signed({4'd0, prod_uv_s2}) -
+        $signed({4'd0, mean_uv_s2});
+    auto_s3 <= $signed({3'd0, mean_uu_s2}) + $signed({3'd0, mean_vv_s2}) -
+        $signed({2'd0, square_u_s2, 1'b0}) - $signed({2'd0, square_v_s2, 1'b0});
+    settled_s3 <= ({1'b0, mean_uu_s2, 1'b0} < limit_u) && ({1'b0, mean_vv_s2, 1'b0} < limit_v);
   end
 
-  // verdict against an eighth and a quarter of the power product, which hold with the means
-  // until the next window ends
-  wire signed [KW:0] eighth = $signed({4'd0, prod_uv_s2 >> 3});
-  wire signed [KW:0] quarter = $signed({4'd0, prod_uv_s2 >> 2});
+  // signs of 8K - A, 16K - 5A and 4A + mu^2 + mv^2, with K = -(square_sum + rest) the cross
+  // cumulant and A = Kx + Ky; each is one sum so that it maps to a single carry-save tree
+  wire signed [VW-1:0] square_8 = {{(VW - KW - 3) {1'b0}}, square_sum_s3, 3'd0};
+  wire signed [VW-1:0] rest_8 = {{(VW - KW - 4) {rest_s3[KW]}}, rest_s3, 3'd0};
+  wire signed [VW-1:0] square_16 = {{(VW - KW - 4) {1'b0}}, square_sum_s3, 4'd0};
+  wire signed [VW-1:0] rest_16 = {{(VW - KW - 5) {rest_s3[KW]}}, rest_s3, 4'd0};
+  wire signed [VW-1:0] auto_one = {{(VW - AUTOW) {auto_s3[AUTOW-1]}}, auto_s3};
+  wire signed [VW-1:0] auto_four = {{(VW - AUTOW - 2) {auto_s3[AUTOW-1]}}, auto_s3, 2'd0};
+  wire signed [VW-1:0] margin_separated = -square_8 - rest_8 - auto_one;
+  wire signed [VW-1:0] margin_deep = -square_16 - rest_16 - auto_four - auto_one;
+  wire signed [VW-1:0] margin_power = auto_four + $signed({{(VW - UVW) {1'b0}}, square_u_s2}) +
+      $signed({{(VW - UVW) {1'b0}}, square_v_s2});
+  reg cross_low_s4;
+  reg cross_high_s4;
+  reg auto_negative_s4;
 
+  always @(posedge clk) begin
+    cross_low_s4 <= ~margin_separated[VW-1];
+    cross_high_s4 <= margin_deep[VW-1];
+    auto_negative_s4 <= margin_power[VW-1];
+  end
+
+  // verdict; the flags of stages 3 and 4 hold with the means until the next window ends, and
   // two outputs on one source are left to the singularity recovery, never kicked
   wire coherent = {cor_square_s3, 1'b0} > {2'b00, prod_uv_s2};
+  wire separated_next = settled_s3 & cross_low_s4;
+  wire deep_next = cross_high_s4 & auto_negative_s4 & ~coherent;
+
+  assign verdict_new = sep_s4 & ~flush;
+  assign verdict_separated = separated_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,8 +391,8 @@ module sbr_eqa_sing (
       sep_s3 <= sep_s2;
       sep_s4 <= sep_s3;
       if (sep_s4) begin
-        separated <= cumulant_s4 + eighth >= 0;
-        deep <= (cumulant_s4 + quarter < 0) & ~coherent;
+        separated <= separated_next;
+        deep <= deep_next;
       end
     end
   end

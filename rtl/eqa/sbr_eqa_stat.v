@@ -14,9 +14,11 @@ module sbr_eqa_stat #(
     input block_qam,
     // slots 0 to P/8 - 1, each X error re, im, Y error re, im
     input [(P/8)*64-1:0] errors,
-    // latest separation verdict of the outputs
+    // latest separation verdict of the outputs, and a new one that replaces it
     input separated,
     input deep,
+    input verdict_new,
+    input verdict_separated,
 
     output reg [15:0] err_power,
     output reg converged,
@@ -273,7 +275,11 @@ module sbr_eqa_stat #(
   reg [1:0] stable_count;
   wire plateau = stable && (stable_count >= STABLE_NEEDED - 1);
   wire set_flag = plateau && separated;
-  wire converged_next = ~rise & (set_flag | converged);
+
+  // a new verdict that is not separated clears the flag, also over a set in the same cycle,
+  // so a period judged then is not good
+  wire unseparated = verdict_new & ~verdict_separated;
+  wire converged_next = ~rise & ~unseparated & (set_flag | converged);
 
   assign period_end  = done_c;
   assign period_good = converged_next & ~over_c;
@@ -288,18 +294,23 @@ module sbr_eqa_stat #(
     end else if (init) begin
       stable_count <= 2'd0;
       converged <= 1'b0;
-    end else if (done_c) begin
-      if (stable) begin
-        if (set_flag) begin
-          converged <= 1'b1;
+    end else begin
+      if (done_c) begin
+        if (stable) begin
+          if (set_flag) begin
+            converged <= 1'b1;
+          end
+          if (stable_count != STABLE_NEEDED) begin
+            stable_count <= stable_count + 1'b1;
+          end
+        end else begin
+          stable_count <= 2'd0;
         end
-        if (stable_count != STABLE_NEEDED) begin
-          stable_count <= stable_count + 1'b1;
+        if (rise) begin
+          converged <= 1'b0;
         end
-      end else begin
-        stable_count <= 2'd0;
       end
-      if (rise) begin
+      if (unseparated) begin
         converged <= 1'b0;
       end
     end
