@@ -589,8 +589,11 @@ is a rise when ``a > b + (b >> 1)``. A stable count (saturating at 3) counts con
 periods, and every period that is not stable clears it. A plateau is a stable period that leaves
 the count at 3. ``eqa_sts_converged`` is set at the end of a plateau when the latest separation
 verdict (see Separation of the outputs) is separated, and cleared at the end of a rise. Periods
-that are neither leave the flag as it is. Because the count saturates, the flag rises at the
-first plateau after a separated verdict arrives.
+that are neither leave the flag as it is. A verdict that is not separated also clears the flag,
+at the end of the cycle in which it replaces the latest verdict (``E + 7`` in the Verdict
+section). This clear takes precedence over a set by a plateau judged in the same cycle, and that
+period is then not good (see Snapshots and rollback). Because the count saturates, the flag
+rises again at the first plateau after a separated verdict arrives.
 
 The tolerance follows from the spread of the estimate. At ``P`` = 64 the error power of
 consecutive periods moves by 10 to 20% while its mean is already near its final value (see the
@@ -617,10 +620,13 @@ For DP-16QAM the CMA error power of two outputs that each carry an even mixture 
 transmitted polarizations lies on a plateau that the stability test accepts, and the
 fourth-power frequency estimate of such a mixture averages towards zero. The CMA gradient along
 the mixing angle vanishes at an even mixture, so the equalizer leaves it only at the rate of the
-slow mixing mode, which at ``P`` = 64 takes more than the acquisition budget. The unit therefore
-judges the separation of the two outputs by their cross fourth-order cumulant, raises the
-convergence flag only on separated outputs (see Error power and convergence) and turns the taps
-away from an even mixture when CMA rests on a plateau close to one (a kick).
+slow mixing mode, which at ``P`` = 64 takes more than the acquisition budget. The error power
+can also rest on such a plateau while the outputs still carry much intersymbol interference
+(campus at ``P`` = 64 near the dispersion limit), and outputs dominated by interference or noise
+are nearly Gaussian. The unit therefore judges the outputs by their fourth moments and by their
+cross and auto fourth-order cumulants, holds the convergence flag only on outputs judged
+separated (see Error power and convergence) and turns the taps away from an even mixture when
+CMA rests on a plateau close to one (a kick).
 
 Verdict
 ~~~~~~~
@@ -628,21 +634,25 @@ Verdict
 The beats of the singularity window (slot 0 of every equalizer output beat presented while
 ``seq_eqa_mode`` is not HOLD, with ``a = y_x >> 4`` and ``b = y_y >> 4``) also form separation
 windows of 256 beats. Each beat contributes ``u = a_re^2 + a_im^2``, ``v = b_re^2 + b_im^2``, the
-product ``u v``, ``a conj(b)`` (``C`` of the singularity section) and
+squares ``u^2`` and ``v^2``, the product ``u v``, ``a conj(b)`` (``C`` of the singularity
+section) and
 
 ``a b = (a_re b_re - a_im b_im) + j (a_re b_im + a_im b_re)``.
 
-At the end of a window each of the five sums is shifted right by 8 (arithmetic, each part of a
-complex sum separately), which gives ``mu``, ``mv``, ``muv``, ``c`` and ``m``, and
+At the end of a window each of the seven sums is shifted right by 8 (arithmetic, each part of a
+complex sum separately), which gives ``mu``, ``mv``, ``qx``, ``qy``, ``muv``, ``c`` and ``m``, and
 
 ``T = mu * mv``,
 
 ``K = muv - (c_re^2 + c_im^2 + m_re^2) - (m_im^2 + T)``,
 
-all exact. ``K`` is ``E|x|^2|y|^2 - E|x|^2 E|y|^2 - |E x y*|^2 - |E x y|^2``, which is zero for
-outputs that carry independent sources in Gaussian noise and negative for a mixture of
-sub-Gaussian sources (about -0.34 ``T`` for an even mixture of DP-16QAM and -0.5 ``T`` for
-DP-QPSK). The verdict holds two flags:
+``Kx = qx - 2 mu^2`` and ``Ky = qy - 2 mv^2``,
+
+all exact. ``K`` is the cross cumulant ``E|x|^2|y|^2 - E|x|^2 E|y|^2 - |E x y*|^2 - |E x y|^2`` of
+the two outputs, and ``Kx`` and ``Ky`` are the auto cumulants ``E|x|^4 - 2 (E|x|^2)^2`` of each
+output, taken as circular. Gaussian noise adds to none of them, and sub-Gaussian sources make
+them negative. The verdict holds two flags, separated and deep, and the first of them uses a
+third condition, settled:
 
 .. list-table:: Separation verdict
    :header-rows: 1
@@ -650,25 +660,44 @@ DP-QPSK). The verdict holds two flags:
    * - Flag
      - Condition
      - Meaning
+   * - settled
+     - ``2 qx < 3 mu^2`` and ``2 qy < 3 mv^2``
+     - fourth moment of each output below 1.5 times its squared power
    * - separated
-     - ``K + (T >> 3) >= 0``
-     - crosstalk below about -9 dB (16QAM) or -11 dB (QPSK)
+     - settled and ``8 K >= Kx + Ky``
+     - cross cumulant at most a quarter of the mean auto cumulant, a share of the other source
+       of at most 0.11 (about -9.5 dB)
    * - deep
-     - ``K + (T >> 2) < 0`` and ``2 (c_re^2 + c_im^2) <= T``
-     - mixing angle within about 15 degrees of an even mixture at the BER 1e-2 points, and
-       within about 20 degrees for DP-QPSK at high SNR
+     - ``16 K < 5 (Kx + Ky)``, ``4 (Kx + Ky) + mu^2 + mv^2 < 0`` and
+       ``2 (c_re^2 + c_im^2) <= T``
+     - cross cumulant above 5/8 of the mean auto cumulant, a mixing angle within about 14 degrees
+       of an even mixture, on outputs that are not dominated by interference or noise and do not
+       carry one source
 
-Noise raises ``T`` and leaves ``K``, so an even mixture gives ``K / T`` of about -0.36 for
-DP-QPSK at an Es/N0 of 7.3 dB and -0.32 for DP-16QAM at 13.9 dB, and one limit serves both
-modulations.
+The ratio ``E|a|^4 / (E|a|^2)^2`` that ``qx / mu^2`` estimates is 1.32 for 16QAM, 1 for QPSK and
+2 for a Gaussian output. Noise raises it, to 1.37 for 16QAM at an Es/N0 of 13.9 dB and 1.29 for
+QPSK at 7.3 dB (the BER 1e-2 points), and intersymbol interference or a mixture of the two
+sources raise it towards 2. Over 256 samples its standard deviation is about 0.03, so the ratio
+of a converged output at the BER 1e-2 points lies more than four standard deviations below the
+limit of 1.5, and an output that still carries much interference does not pass.
 
-The second condition withholds the deep flag from two outputs that carry one source (for
-example ``y = j x`` after a singularity in CMA). Their ``K`` is as negative as that of an even
-mixture, a kick of such a pair leaves it singular, and a kick would restart the singularity window
-before it can end, so the pair is left to the singularity recovery.
+The ratio ``2 K / (Kx + Ky)`` is 0 for separated outputs and 1 for an even mixture whatever the
+noise and the interference, because they scale all cumulants alike. For outputs that carry the
+share ``s^2`` of the other source and ``c^2 = 1 - s^2`` of their own it is
 
-With 256 samples the estimate of ``K / T`` has a standard deviation of about 0.02 to 0.03 on
-separated outputs at the BER 1e-2 points of both modulations, well inside the eighth.
+``2 c^2 s^2 / (c^4 + s^4)``,
+
+a quarter at ``s^2 = 0.11`` and 5/8 at ``s^2 = 0.26``. One pair of limits thus serves both
+modulations at any SNR. The cumulants themselves shrink with noise and interference, and their
+ratio is then ill-conditioned, so deep also asks for a mean auto cumulant ``(Kx + Ky) / 2``
+below -1/8 of ``mu^2 + mv^2``, which for outputs of equal power is ``Kx / mu^2`` below -1/4. An
+even mixture meets it with about -0.31 for DP-16QAM at 13.9 dB and -0.36 for DP-QPSK at 7.3 dB,
+and an output still dominated by interference or noise is not kicked.
+
+The last condition of deep withholds the flag from two outputs that carry one source (for
+example ``y = j x`` after a singularity in CMA). Their ratio ``2 K / (Kx + Ky)`` is 1 as for an
+even mixture, a kick of such a pair leaves it singular, and a kick would restart the singularity
+window before it can end, so the pair is left to the singularity recovery.
 
 A new window starts after every 256 beats. The verdict of a window whose last beat was presented
 in cycle ``E`` replaces the latest verdict at the end of cycle ``E + 7``, so a period judged in
@@ -726,11 +755,7 @@ nor a rollback of the period judged in that cycle, so either one then acts on th
 filters. The kick cycle never lies in a rebuild window, because the singularity and the code -8
 shift that could start one in that cycle are dropped or wait.
 
-No event or count is given for a kick. In the closed loop of the models on metro at ``P`` = 64
-(the rotation runs of the verification document) one kick separated the outputs in every run
-with a static rotation of ``t = pi/4`` or 2.333 rad, DP-QPSK at 7.3 dB and DP-16QAM at 13.9 and
-27 dB, in most runs at the first plateau about 660 cycles after CMA started. Outputs that were
-separated from the start were never kicked.
+No event or count is given for a kick.
 
 Snapshots and rollback
 ----------------------
