@@ -634,13 +634,14 @@ Verdict
 The beats of the singularity window (slot 0 of every equalizer output beat presented while
 ``seq_eqa_mode`` is not HOLD, with ``a = y_x >> 4`` and ``b = y_y >> 4``) also form separation
 windows of 256 beats. Each beat contributes ``u = a_re^2 + a_im^2``, ``v = b_re^2 + b_im^2``, the
-squares ``u^2`` and ``v^2``, the product ``u v``, ``a conj(b)`` (``C`` of the singularity
-section) and
+squares ``u^2`` and ``v^2``, the product ``u v``, ``p = a conj(b)`` (``C`` of the singularity
+section), ``w = p_re^2 - p_im^2`` and
 
 ``a b = (a_re b_re - a_im b_im) + j (a_re b_im + a_im b_re)``.
 
-At the end of a window each of the seven sums is shifted right by 8 (arithmetic, each part of a
-complex sum separately), which gives ``mu``, ``mv``, ``qx``, ``qy``, ``muv``, ``c`` and ``m``, and
+At the end of a window each of the eight sums is shifted right by 8 (arithmetic, each part of a
+complex sum separately), which gives ``mu``, ``mv``, ``qx``, ``qy``, ``muv``, ``c``, ``mw`` and
+``m``, and
 
 ``T = mu * mv``,
 
@@ -648,11 +649,13 @@ complex sum separately), which gives ``mu``, ``mv``, ``qx``, ``qy``, ``muv``, ``
 
 ``Kx = qx - 2 mu^2`` and ``Ky = qy - 2 mv^2``,
 
+``r = mw - 2 (c_re^2 - c_im^2)``,
+
 all exact. ``K`` is the cross cumulant ``E|x|^2|y|^2 - E|x|^2 E|y|^2 - |E x y*|^2 - |E x y|^2`` of
 the two outputs, and ``Kx`` and ``Ky`` are the auto cumulants ``E|x|^4 - 2 (E|x|^2)^2`` of each
 output, taken as circular. Gaussian noise adds to none of them, and sub-Gaussian sources make
-them negative. The verdict holds two flags, separated and deep, and the first of them uses a
-third condition, settled:
+them negative. The verdict holds three flags, separated, deep and odd, and separated also uses
+the condition settled:
 
 .. list-table:: Separation verdict
    :header-rows: 1
@@ -673,6 +676,9 @@ third condition, settled:
      - cross cumulant above 5/8 of the mean auto cumulant, a mixing angle within about 14 degrees
        of an even mixture, on outputs that are not dominated by interference or noise and do not
        carry one source
+   * - odd
+     - ``r >= 0``
+     - the odd kick separates an even mixture better than the even kick
 
 The ratio ``E|a|^4 / (E|a|^2)^2`` that ``qx / mu^2`` estimates is 1.32 for 16QAM, 1 for QPSK and
 2 for a Gaussian output. Noise raises it, to 1.37 for 16QAM at an Es/N0 of 13.9 dB and 1.29 for
@@ -699,11 +705,19 @@ example ``y = j x`` after a singularity in CMA). Their ratio ``2 K / (Kx + Ky)``
 even mixture, a kick of such a pair leaves it singular, and a kick would restart the singularity
 window before it can end, so the pair is left to the singularity recovery.
 
+``r`` estimates the real part of the cross cumulant ``E (x y*)^2 - 2 (E x y*)^2`` of the two
+outputs, also taken as circular, to which Gaussian noise adds nothing. Let ``d`` be the phase
+with which one source reaches output y relative to output x. For an even mixture of two sources
+whose fourth moment ratio is ``2 + kappa`` (``kappa`` = -1 for QPSK and -0.68 for 16QAM), ``r``
+is then about ``(kappa / 2) cos(2 d) T``. It is negative when ``d`` lies within 45 degrees of 0
+or 180 degrees, where the even kick separates the outputs best, and positive within 45 degrees
+of 90 or 270 degrees, where the odd kick does.
+
 A new window starts after every 256 beats. The verdict of a window whose last beat was presented
 in cycle ``E`` replaces the latest verdict at the end of cycle ``E + 7``, so a period judged in
 cycle ``E + 8`` or later uses it. A flush in any cycle from ``E`` to ``E + 7`` discards it. A
-flush also clears the latest verdict (none: neither separated nor deep) and restarts the window,
-which begins with the first beat presented after the flush. Reset does the same.
+flush also clears the latest verdict (none: no flag set) and restarts the window, which begins
+with the first beat presented after the flush. Reset does the same.
 
 Kick
 ~~~~
@@ -732,17 +746,20 @@ and yy for ``i`` = y), with ``X = h_xi[t]`` and ``Y = h_yi[t]``:
 Every shift is arithmetic on each part, for example ``(X_re - Y_im) >> 1`` for the real part of
 ``X + j Y``. The taps of the kick cycle include the set of a block that loads in that cycle. The
 new accumulators are ``h * 2^14 + 8192``, and 8192 for a tap outside the active count of the kick
-cycle. The result stays within -511 .. 511. The first kick after reset or ``seq_eqa_init`` is
-even and the kicks then alternate. The even kick maps an even mixture whose phase difference
-between the outputs is ``d`` to a mixture with the share ``cos^2(d / 2)`` of one source, and the
-odd kick to ``(1 + sin d) / 2``, so at least one of the two leaves the plateau by far. Both halve
-the output power, which CMA restores within a few periods.
+cycle. The result stays within -511 .. 511.
+
+The kick is odd when the odd flag of the latest verdict in cycle ``q`` is set, and even
+otherwise. The even kick maps an even mixture with the phase ``d`` of the Verdict section to a
+mixture with the share ``cos^2(d / 2)`` of one source, and the odd kick to ``(1 + sin d) / 2``.
+The odd flag picks the one of the two that is further from an even mixture, so the kicked
+outputs carry at least 0.85 of one source. Both halve the output power, which CMA restores
+within a few periods.
 
 In the kick cycle:
 
 * The accumulators take the kicked set through the same path as a rollback, and the set is loaded
-  in cycle ``q + 2``. ``seq_eqa_init`` in the kick cycle takes precedence, and it also makes the
-  next kick even. The other rules of this list still apply to that cycle.
+  in cycle ``q + 2``. ``seq_eqa_init`` in the kick cycle takes precedence. The other rules of this
+  list still apply to that cycle.
 * The cycle is a flush. The error power period, the stable count, the convergence flag, the
   separation window and verdict, and the singularity window restart as after a rollback.
 * The snapshot becomes invalid from cycle ``q + 2``, and a snapshot due in the kick cycle or the
@@ -979,11 +996,10 @@ filters from the shifted X taps.
 Reset
 -----
 
-``rst_n`` sets the accumulators to the spike and ``G`` to 16384, makes the next kick even, clears
-the separation verdict, the history, the entry counters, the period, the level window and ``n``,
-the correlation window, the snapshot valid bit, the swap hold, both
-counts and every valid bit, sets ``cd_held`` to 0, ends a rebuild window and restores the reset
-settings. No load pulse is issued, because
+``rst_n`` sets the accumulators to the spike and ``G`` to 16384, clears the separation verdict,
+the history, the entry counters, the period, the level window and ``n``, the correlation window,
+the snapshot valid bit, the swap hold, both counts and every valid bit, sets ``cd_held`` to 0,
+ends a rebuild window and restores the reset settings. No load pulse is issued, because
 the equalizer resets to the same spike. The first input beat after reset can be accepted in
 the first cycle.
 

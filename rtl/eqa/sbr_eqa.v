@@ -661,6 +661,7 @@ module sbr_eqa #(
   wire period_kick;
   wire separated;
   wire deep;
+  wire odd;
   wire verdict_new;
   wire verdict_separated;
 
@@ -726,12 +727,8 @@ module sbr_eqa #(
       snap_take_q <= period_end & period_good & ~seq_eqa_init & ~cdc_swap_ack & ~swap_hold_q &
           ~align_q & ~kick_q & ~in_window;
 
-      // the two kicks alternate from the first after an initialization
-      if (seq_eqa_init) begin
-        kick_odd_q <= 1'b0;
-      end else if (kick_q) begin
-        kick_odd_q <= ~kick_odd_q;
-      end
+      // taken from the verdict of the judging cycle, which a new one can replace at its end
+      kick_odd_q <= odd;
 
       // the period that ends first after a swap still holds taps of the old bank
       if (cdc_swap_ack) begin
@@ -767,6 +764,7 @@ module sbr_eqa #(
       .singular(singular),
       .separated(separated),
       .deep(deep),
+      .odd(odd),
       .verdict_new(verdict_new),
       .verdict_separated(verdict_separated)
   );

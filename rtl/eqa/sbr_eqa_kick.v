@@ -1,6 +1,6 @@
 `include "sbr_defs.vh"
 
-// half sum and half difference of the x and y filters, the second kick with y turned by j
+// half sum and half difference of the x and y filters, the odd kick with y turned by j
 module sbr_eqa_kick #(
     parameter NTAPS = 15
 ) (

@@ -15,6 +15,7 @@ module sbr_eqa_sing (
     // latest separation verdict, none after a flush
     output reg separated,
     output reg deep,
+    output reg odd,
 
     // a new verdict replaces the latest one at the end of this cycle
     output verdict_new,
@@ -39,6 +40,7 @@ module sbr_eqa_sing (
   localparam KW = UVW + 3;
   localparam AUTOW = UVW + 3;
   localparam VW = KW + 7;
+  localparam OW = UVW + 2;
   localparam SEP_EXT = WINDOW_LOG2 - SEP_LOG2;
 
   wire signed [AW-1:0] xr = sym[SHIFT+:AW];
@@ -89,7 +91,7 @@ module sbr_eqa_sing (
     pow_y_q2  <= yy_re_q1 + yy_im_q1;
   end
 
-  // stage 3: separation sums over 256 beats, the products of the powers one stage later
+  // stage 3: separation sums over 256 beats, those of the power products and of w one stage later
   reg [WINDOW_LOG2-1:0] count;
   reg [SUW-1:0] sep_x;
   reg [SUW-1:0] sep_y;
@@ -105,6 +107,8 @@ module sbr_eqa_sing (
   reg [SQW-1:0] sep_uv;
   reg [SQW-1:0] sep_uu;
   reg [SQW-1:0] sep_vv;
+  reg [UVW-2:0] cor_re_square_q3;
+  reg signed [SQW-1:0] sep_w;
   reg done_q3;
   wire last = count == {WINDOW_LOG2{1'b1}};
   wire sep_last = count[0+:SEP_LOG2] == {SEP_LOG2{1'b1}};
@@ -119,10 +123,16 @@ module sbr_eqa_sing (
   wire [SQW-1:0] sep_uu_next = sep_uu + {{SEP_LOG2{1'b0}}, uu_q3};
   wire [SQW-1:0] sep_vv_next = sep_vv + {{SEP_LOG2{1'b0}}, vv_q3};
 
+  // w = p_re^2 - p_im^2 of p = a conj(b) is summed as 2 p_re^2 - u v, exact because
+  // |p|^2 = u v, which saves the square of p_im
+  wire signed [SQW-1:0] sep_w_next = sep_w +
+      $signed({{(SQW - UVW) {1'b0}}, cor_re_square_q3, 1'b0}) - $signed({{SEP_LOG2{1'b0}}, uv_q3});
+
   always @(posedge clk) begin
     uv_q3 <= pow_x_q2 * pow_y_q2;
     uu_q3 <= pow_x_q2 * pow_x_q2;
     vv_q3 <= pow_y_q2 * pow_y_q2;
+    cor_re_square_q3 <= cor_re_q2 * cor_re_q2;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -139,6 +149,7 @@ module sbr_eqa_sing (
       sep_uv <= {SQW{1'b0}};
       sep_uu <= {SQW{1'b0}};
       sep_vv <= {SQW{1'b0}};
+      sep_w <= {SQW{1'b0}};
       uv_valid_q3 <= 1'b0;
       sep_last_q3 <= 1'b0;
       done_q3 <= 1'b0;
@@ -155,6 +166,7 @@ module sbr_eqa_sing (
       sep_uv <= {SQW{1'b0}};
       sep_uu <= {SQW{1'b0}};
       sep_vv <= {SQW{1'b0}};
+      sep_w <= {SQW{1'b0}};
       uv_valid_q3 <= 1'b0;
       sep_last_q3 <= 1'b0;
       done_q3 <= 1'b0;
@@ -186,6 +198,7 @@ module sbr_eqa_sing (
         sep_uv <= sep_last_q3 ? {SQW{1'b0}} : sep_uv_next;
         sep_uu <= sep_last_q3 ? {SQW{1'b0}} : sep_uu_next;
         sep_vv <= sep_last_q3 ? {SQW{1'b0}} : sep_vv_next;
+        sep_w <= sep_last_q3 ? {SQW{1'b0}} : sep_w_next;
       end
     end
   end
@@ -272,7 +285,7 @@ module sbr_eqa_sing (
   wire [SEP_LOG2-1:0] unused_sep_means = sep_x_next[0+:SEP_LOG2] ^ sep_y_next[0+:SEP_LOG2] ^
       sep_cor_re_next[0+:SEP_LOG2] ^ sep_cor_im_next[0+:SEP_LOG2] ^ sep_mul_re_next[0+:SEP_LOG2] ^
       sep_mul_im_next[0+:SEP_LOG2] ^ sep_uv_next[0+:SEP_LOG2] ^ sep_uu_next[0+:SEP_LOG2] ^
-      sep_vv_next[0+:SEP_LOG2];
+      sep_vv_next[0+:SEP_LOG2] ^ sep_w_next[0+:SEP_LOG2];
 
   always @(posedge clk) begin
     if (valid_q2 && sep_last) begin
@@ -300,6 +313,7 @@ module sbr_eqa_sing (
   reg [UVW-1:0] mean_uv_s2;
   reg [UVW-1:0] mean_uu_s2;
   reg [UVW-1:0] mean_vv_s2;
+  reg signed [UVW-1:0] mean_w_s2;
   wire signed [UVW-1:0] square_cor_re = mean_cor_re_s1 * mean_cor_re_s1;
   wire signed [UVW-1:0] square_cor_im = mean_cor_im_s1 * mean_cor_im_s1;
   wire signed [UVW-1:0] square_mul_re = mean_mul_re_s1 * mean_mul_re_s1;
@@ -317,6 +331,7 @@ module sbr_eqa_sing (
       mean_uv_s2 <= sep_uv_next[SEP_LOG2+:UVW];
       mean_uu_s2 <= sep_uu_next[SEP_LOG2+:UVW];
       mean_vv_s2 <= sep_vv_next[SEP_LOG2+:UVW];
+      mean_w_s2 <= sep_w_next[SEP_LOG2+:UVW];
     end
   end
 
@@ -367,6 +382,11 @@ module sbr_eqa_sing (
   wire separated_next = settled_s3 & cross_low_s4;
   wire deep_next = cross_high_s4 & auto_negative_s4 & ~coherent;
 
+  // r = mean w - 2 (c_re^2 - c_im^2); odd for r >= 0
+  wire signed [OW-1:0] margin_odd = $signed({{(OW - UVW) {mean_w_s2[UVW-1]}}, mean_w_s2}) -
+      $signed({1'b0, prod_cor_re_s2, 1'b0}) + $signed({1'b0, prod_cor_im_s2, 1'b0});
+  wire odd_next = ~margin_odd[OW-1];
+
   assign verdict_new = sep_s4 & ~flush;
   assign verdict_separated = separated_next;
 
@@ -378,6 +398,7 @@ module sbr_eqa_sing (
       sep_s4 <= 1'b0;
       separated <= 1'b0;
       deep <= 1'b0;
+      odd <= 1'b0;
     end else if (flush) begin
       sep_s1 <= 1'b0;
       sep_s2 <= 1'b0;
@@ -385,6 +406,7 @@ module sbr_eqa_sing (
       sep_s4 <= 1'b0;
       separated <= 1'b0;
       deep <= 1'b0;
+      odd <= 1'b0;
     end else begin
       sep_s1 <= valid_q2 & sep_last;
       sep_s2 <= sep_s1;
@@ -393,6 +415,7 @@ module sbr_eqa_sing (
       if (sep_s4) begin
         separated <= separated_next;
         deep <= deep_next;
+        odd <= odd_next;
       end
     end
   end
