@@ -662,6 +662,9 @@ module sbr_eqa #(
   wire period_kick;
   wire separated;
   wire deep;
+  wire odd;
+  wire verdict_new;
+  wire verdict_separated;
 
   sbr_eqa_stat #(
       .P(P)
@@ -676,6 +679,8 @@ module sbr_eqa #(
       .errors(block_err[ERRW*(P/8)-1:0]),
       .separated(separated),
       .deep(deep),
+      .verdict_new(verdict_new),
+      .verdict_separated(verdict_separated),
       .err_power(eqa_sts_err_power),
       .converged(eqa_sts_converged),
       .period_end(period_end),
@@ -723,12 +728,8 @@ module sbr_eqa #(
       snap_take_q <= period_end & period_good & ~seq_eqa_init & ~cdc_swap_ack & ~swap_hold_q &
           ~align_q & ~kick_q & ~in_window;
 
-      // the two kicks alternate from the first after an initialization
-      if (seq_eqa_init) begin
-        kick_odd_q <= 1'b0;
-      end else if (kick_q) begin
-        kick_odd_q <= ~kick_odd_q;
-      end
+      // taken from the verdict of the judging cycle, which a new one can replace at its end
+      kick_odd_q <= odd;
 
       // the period that ends first after a swap still holds taps of the old bank
       if (cdc_swap_ack) begin
@@ -763,7 +764,10 @@ module sbr_eqa #(
       .sym(out_sym_e1[SYMW-1:0]),
       .singular(singular),
       .separated(separated),
-      .deep(deep)
+      .deep(deep),
+      .odd(odd),
+      .verdict_new(verdict_new),
+      .verdict_separated(verdict_separated)
   );
 
   sbr_eqa_kick #(
