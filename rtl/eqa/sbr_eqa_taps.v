@@ -80,7 +80,6 @@ module sbr_eqa_taps #(
     input integer value;
     input integer gain;
     integer scaled;
-    integer total;
     begin
       scaled = (value * gain + 128) >>> 8;
       if (scaled > 511) begin
@@ -88,8 +87,7 @@ module sbr_eqa_taps #(
       end else if (scaled < -511) begin
         scaled = -511;
       end
-      total = scaled * (1 << FRAC) + 8192;
-      start_acc = total[AW-1:0];
+      start_acc = (scaled[AW-1:0] << FRAC) + ACC_ZERO;
     end
   endfunction
 
