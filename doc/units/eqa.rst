@@ -224,7 +224,8 @@ Input level
 ~~~~~~~~~~~
 
 The gradient grows with the input power, so the unit measures the power of the equalizer input
-and adds the level shift ``n`` to the step shift. ``n`` is the base-2 logarithm of the power over
+and adds the level shift ``n`` to the step shift. ``n`` also sets the gain ``k / 256`` of the start
+set that ``seq_eqa_init`` loads (see below). ``n`` is the base-2 logarithm of the power over
 its nominal value, rounded to an integer and limited to -1 .. 2. Every input beat
 contributes the squares of the eight samples of its symbol lane 0, the two samples of each of
 ``tr_xi``, ``tr_xq``, ``tr_yi`` and ``tr_yq``, so that ``q = sum of the eight squares``. A window
@@ -242,22 +243,31 @@ sets it in the same way, four cycles after its own last beat.
    * - ``M``
      - ``n``
      - Input level in ADC codes RMS per component
+     - Start gain ``k``
    * - below 11,585
      - -1
      - below 26.9
+     - 362
    * - 11,585 to 23,169
      - 0
      - 26.9 to 38.1
+     - 256
    * - 23,170 to 46,340
      - 1
      - 38.1 to 53.8
+     - 181
    * - 46,341 or more
      - 2
      - 53.8 or more
+     - 128
 
 The thresholds are ``2^14`` times ``1 / sqrt(2)``, ``sqrt(2)`` and ``2 sqrt(2)``, rounded to the
 nearest integer (from 11,585.24, 23,170.48 and 46,340.95), and ``2^14`` is the mean square of the
-nominal 32 codes RMS in sample units. The next window starts with the beat after the last one.
+nominal 32 codes RMS in sample units. ``k`` is ``256 * 2^(-n/2)`` rounded to the nearest
+integer, so that the start output amplitude stays within a factor of about 1.19 of its nominal
+value from about 19 to 76 codes RMS. An unscaled start at 48 codes RMS drives the outputs at
+about 1.5 times the amplitude that CMA settles on, and CMA spreads the filters while it pulls
+them down. The next window starts with the beat after the last one.
 Every input beat counts, in every mode and in HOLD, and reset restarts the window and sets ``n``
 to 0. A window in which the eight samples of some beat are all zero leaves ``n`` unchanged. Such
 beats come only before the signal reaches the equalizer input, and a window only partly filled
@@ -270,8 +280,13 @@ Taps outside the active tap count (the rule of the equalizer specification) are 
 Reset sets every accumulator to 8192 except the real parts of the centre taps of xx and yy,
 which take ``256 * 2^14 + 8192 = 4202496`` in metro and ``511 * 2^14 + 8192 = 8380416`` in
 campus (the spike that the equalizer also starts from). ``seq_eqa_init`` loads the start set
-instead. In metro this is the matched-filter set: the real part of tap ``t`` of xx and of yy
-takes ``m(|t - (NTAPS - 1)/2|) * 2^14 + 8192``, and every other accumulator, and every
+instead, scaled by the level shift ``n`` of its own cycle. Every part ``v`` of a start tap becomes
+
+``g(v) = clamp((v * k + 128) >> 8, -511, 511)`` (arithmetic shift)
+
+with the gain ``k`` of ``n`` (see Input level), and the accumulator takes ``g(v) * 2^14 + 8192``.
+In metro the start set is the matched-filter set: the real part of tap ``t`` of xx and of yy
+takes ``g(m(|t - (NTAPS - 1)/2|)) * 2^14 + 8192``, and every other accumulator, and every
 accumulator of a tap outside the active count, takes 8192. The values ``m`` are the
 root-raised-cosine pulse of the frame format (roll-off 0.2) at half-symbol offsets, scaled to a
 sum of 256 (512 in campus) and rounded to integers. In campus the start set is the dispersion
@@ -313,12 +328,16 @@ compensator, so that ``cd = D`` compensates a fibre of ``D`` ps/nm). With ``a = 
 ``i = min((a + 16) >> 5, 31)``, and ``s = 1`` when ``cd < 0``,
 
 which rounds ``a`` to a multiple of 32 ps/nm and clamps it at 992 ps/nm. For the start ``cd`` is
-``ctl_cd_target`` in the cycle of ``seq_eqa_init``. For every tap ``t`` of xx and of yy, with
-``d = |t - 15|``,
+``ctl_cd_target`` and ``n`` the level shift, both in the cycle of ``seq_eqa_init``. For every tap
+``t`` of xx and of yy, with ``d = |t - 15|`` and ``g`` the scaling of the start set above,
 
-``A_re = S_re[i][d] * 2^14 + 8192`` and ``A_im = (-1)^s S_im[i][d] * 2^14 + 8192``,
+``A_re = g(S_re[i][d]) * 2^14 + 8192`` and ``A_im = g((-1)^s S_im[i][d]) * 2^14 + 8192``,
 
-that is the table value conjugated when ``s = 1``. Every accumulator of xy and yx, and every
+that is the table value conjugated when ``s = 1`` and then scaled. The order matters, because
+``g`` rounds a tie upwards (at ``n`` = 2 every odd ``v`` is a tie), so ``g(-v)`` and ``-g(v)``
+differ there. The constant table holds ``S`` scaled for every ``n``, with both signs of the
+imaginary part, so that the path from ``ctl_cd_target`` and ``n`` to the accumulators has no
+multiplier and fits the cycle. Every accumulator of xy and yx, and every
 accumulator of a tap outside the active count, takes 8192. The timing and everything else about
 the initialization are those of the matched-filter start. Reset keeps the spike.
 
@@ -589,8 +608,11 @@ is a rise when ``a > b + (b >> 1)``. A stable count (saturating at 3) counts con
 periods, and every period that is not stable clears it. A plateau is a stable period that leaves
 the count at 3. ``eqa_sts_converged`` is set at the end of a plateau when the latest separation
 verdict (see Separation of the outputs) is separated, and cleared at the end of a rise. Periods
-that are neither leave the flag as it is. Because the count saturates, the flag rises at the
-first plateau after a separated verdict arrives.
+that are neither leave the flag as it is. A verdict that is not separated also clears the flag,
+at the end of the cycle in which it replaces the latest verdict (``E + 7`` in the Verdict
+section). This clear takes precedence over a set by a plateau judged in the same cycle, and that
+period is then not good (see Snapshots and rollback). Because the count saturates, the flag
+rises again at the first plateau after a separated verdict arrives.
 
 The tolerance follows from the spread of the estimate. At ``P`` = 64 the error power of
 consecutive periods moves by 10 to 20% while its mean is already near its final value (see the
@@ -617,10 +639,13 @@ For DP-16QAM the CMA error power of two outputs that each carry an even mixture 
 transmitted polarizations lies on a plateau that the stability test accepts, and the
 fourth-power frequency estimate of such a mixture averages towards zero. The CMA gradient along
 the mixing angle vanishes at an even mixture, so the equalizer leaves it only at the rate of the
-slow mixing mode, which at ``P`` = 64 takes more than the acquisition budget. The unit therefore
-judges the separation of the two outputs by their cross fourth-order cumulant, raises the
-convergence flag only on separated outputs (see Error power and convergence) and turns the taps
-away from an even mixture when CMA rests on a plateau close to one (a kick).
+slow mixing mode, which at ``P`` = 64 takes more than the acquisition budget. The error power
+can also rest on such a plateau while the outputs still carry much intersymbol interference
+(campus at ``P`` = 64 near the dispersion limit), and outputs dominated by interference or noise
+are nearly Gaussian. The unit therefore judges the outputs by their fourth moments and by their
+cross and auto fourth-order cumulants, holds the convergence flag only on outputs judged
+separated (see Error power and convergence) and turns the taps away from an even mixture when
+CMA rests on a plateau close to one (a kick).
 
 Verdict
 ~~~~~~~
@@ -628,21 +653,28 @@ Verdict
 The beats of the singularity window (slot 0 of every equalizer output beat presented while
 ``seq_eqa_mode`` is not HOLD, with ``a = y_x >> 4`` and ``b = y_y >> 4``) also form separation
 windows of 256 beats. Each beat contributes ``u = a_re^2 + a_im^2``, ``v = b_re^2 + b_im^2``, the
-product ``u v``, ``a conj(b)`` (``C`` of the singularity section) and
+squares ``u^2`` and ``v^2``, the product ``u v``, ``p = a conj(b)`` (``C`` of the singularity
+section), ``w = p_re^2 - p_im^2`` and
 
 ``a b = (a_re b_re - a_im b_im) + j (a_re b_im + a_im b_re)``.
 
-At the end of a window each of the five sums is shifted right by 8 (arithmetic, each part of a
-complex sum separately), which gives ``mu``, ``mv``, ``muv``, ``c`` and ``m``, and
+At the end of a window each of the eight sums is shifted right by 8 (arithmetic, each part of a
+complex sum separately), which gives ``mu``, ``mv``, ``qx``, ``qy``, ``muv``, ``c``, ``mw`` and
+``m``, and
 
 ``T = mu * mv``,
 
 ``K = muv - (c_re^2 + c_im^2 + m_re^2) - (m_im^2 + T)``,
 
-all exact. ``K`` is ``E|x|^2|y|^2 - E|x|^2 E|y|^2 - |E x y*|^2 - |E x y|^2``, which is zero for
-outputs that carry independent sources in Gaussian noise and negative for a mixture of
-sub-Gaussian sources (about -0.34 ``T`` for an even mixture of DP-16QAM and -0.5 ``T`` for
-DP-QPSK). The verdict holds two flags:
+``Kx = qx - 2 mu^2`` and ``Ky = qy - 2 mv^2``,
+
+``r = mw - 2 (c_re^2 - c_im^2)``,
+
+all exact. ``K`` is the cross cumulant ``E|x|^2|y|^2 - E|x|^2 E|y|^2 - |E x y*|^2 - |E x y|^2`` of
+the two outputs, and ``Kx`` and ``Ky`` are the auto cumulants ``E|x|^4 - 2 (E|x|^2)^2`` of each
+output, taken as circular. Gaussian noise adds to none of them, and sub-Gaussian sources make
+them negative. The verdict holds three flags, separated, deep and odd, and separated also uses
+the condition settled:
 
 .. list-table:: Separation verdict
    :header-rows: 1
@@ -650,31 +682,61 @@ DP-QPSK). The verdict holds two flags:
    * - Flag
      - Condition
      - Meaning
+   * - settled
+     - ``2 qx < 3 mu^2`` and ``2 qy < 3 mv^2``
+     - fourth moment of each output below 1.5 times its squared power
    * - separated
-     - ``K + (T >> 3) >= 0``
-     - crosstalk below about -9 dB (16QAM) or -11 dB (QPSK)
+     - settled and ``8 K >= Kx + Ky``
+     - cross cumulant at most a quarter of the mean auto cumulant, a share of the other source
+       of at most 0.11 (about -9.5 dB)
    * - deep
-     - ``K + (T >> 2) < 0`` and ``2 (c_re^2 + c_im^2) <= T``
-     - mixing angle within about 15 degrees of an even mixture at the BER 1e-2 points, and
-       within about 20 degrees for DP-QPSK at high SNR
+     - ``16 K < 5 (Kx + Ky)``, ``4 (Kx + Ky) + mu^2 + mv^2 < 0`` and
+       ``2 (c_re^2 + c_im^2) <= T``
+     - cross cumulant above 5/8 of the mean auto cumulant, a mixing angle within about 14 degrees
+       of an even mixture, on outputs that are not dominated by interference or noise and do not
+       carry one source
+   * - odd
+     - ``r >= 0``
+     - the odd kick separates an even mixture better than the even kick
 
-Noise raises ``T`` and leaves ``K``, so an even mixture gives ``K / T`` of about -0.36 for
-DP-QPSK at an Es/N0 of 7.3 dB and -0.32 for DP-16QAM at 13.9 dB, and one limit serves both
-modulations.
+The ratio ``E|a|^4 / (E|a|^2)^2`` that ``qx / mu^2`` estimates is 1.32 for 16QAM, 1 for QPSK and
+2 for a Gaussian output. Noise raises it, to 1.37 for 16QAM at an Es/N0 of 13.9 dB and 1.29 for
+QPSK at 7.3 dB (the BER 1e-2 points), and intersymbol interference or a mixture of the two
+sources raise it towards 2. Over 256 samples its standard deviation is about 0.03, so the ratio
+of a converged output at the BER 1e-2 points lies more than four standard deviations below the
+limit of 1.5, and an output that still carries much interference does not pass.
 
-The second condition withholds the deep flag from two outputs that carry one source (for
-example ``y = j x`` after a singularity in CMA). Their ``K`` is as negative as that of an even
-mixture, a kick of such a pair leaves it singular, and a kick would restart the singularity window
-before it can end, so the pair is left to the singularity recovery.
+The ratio ``2 K / (Kx + Ky)`` is 0 for separated outputs and 1 for an even mixture whatever the
+noise and the interference, because they scale all cumulants alike. For outputs that carry the
+share ``s^2`` of the other source and ``c^2 = 1 - s^2`` of their own it is
 
-With 256 samples the estimate of ``K / T`` has a standard deviation of about 0.02 to 0.03 on
-separated outputs at the BER 1e-2 points of both modulations, well inside the eighth.
+``2 c^2 s^2 / (c^4 + s^4)``,
+
+a quarter at ``s^2 = 0.11`` and 5/8 at ``s^2 = 0.26``. One pair of limits thus serves both
+modulations at any SNR. The cumulants themselves shrink with noise and interference, and their
+ratio is then ill-conditioned, so deep also asks for a mean auto cumulant ``(Kx + Ky) / 2``
+below -1/8 of ``mu^2 + mv^2``, which for outputs of equal power is ``Kx / mu^2`` below -1/4. An
+even mixture meets it with about -0.31 for DP-16QAM at 13.9 dB and -0.36 for DP-QPSK at 7.3 dB,
+and an output still dominated by interference or noise is not kicked.
+
+The last condition of deep withholds the flag from two outputs that carry one source (for
+example ``y = j x`` after a singularity in CMA). Their ratio ``2 K / (Kx + Ky)`` is 1 as for an
+even mixture, a kick of such a pair leaves it singular, and a kick would restart the singularity
+window before it can end, so the pair is left to the singularity recovery.
+
+``r`` estimates the real part of the cross cumulant ``E (x y*)^2 - 2 (E x y*)^2`` of the two
+outputs, also taken as circular, to which Gaussian noise adds nothing. Let ``d`` be the phase
+with which one source reaches output y relative to output x. For an even mixture of two sources
+whose fourth moment ratio is ``2 + kappa`` (``kappa`` = -1 for QPSK and -0.68 for 16QAM), ``r``
+is then about ``(kappa / 2) cos(2 d) T``. It is negative when ``d`` lies within 45 degrees of 0
+or 180 degrees, where the even kick separates the outputs best, and positive within 45 degrees
+of 90 or 270 degrees, where the odd kick does.
 
 A new window starts after every 256 beats. The verdict of a window whose last beat was presented
 in cycle ``E`` replaces the latest verdict at the end of cycle ``E + 7``, so a period judged in
 cycle ``E + 8`` or later uses it. A flush in any cycle from ``E`` to ``E + 7`` discards it. A
-flush also clears the latest verdict (none: neither separated nor deep) and restarts the window,
-which begins with the first beat presented after the flush. Reset does the same.
+flush also clears the latest verdict (none: no flag set) and restarts the window, which begins
+with the first beat presented after the flush. Reset does the same.
 
 Kick
 ~~~~
@@ -703,17 +765,20 @@ and yy for ``i`` = y), with ``X = h_xi[t]`` and ``Y = h_yi[t]``:
 Every shift is arithmetic on each part, for example ``(X_re - Y_im) >> 1`` for the real part of
 ``X + j Y``. The taps of the kick cycle include the set of a block that loads in that cycle. The
 new accumulators are ``h * 2^14 + 8192``, and 8192 for a tap outside the active count of the kick
-cycle. The result stays within -511 .. 511. The first kick after reset or ``seq_eqa_init`` is
-even and the kicks then alternate. The even kick maps an even mixture whose phase difference
-between the outputs is ``d`` to a mixture with the share ``cos^2(d / 2)`` of one source, and the
-odd kick to ``(1 + sin d) / 2``, so at least one of the two leaves the plateau by far. Both halve
-the output power, which CMA restores within a few periods.
+cycle. The result stays within -511 .. 511.
+
+The kick is odd when the odd flag of the latest verdict in cycle ``q`` is set, and even
+otherwise. The even kick maps an even mixture with the phase ``d`` of the Verdict section to a
+mixture with the share ``cos^2(d / 2)`` of one source, and the odd kick to ``(1 + sin d) / 2``.
+The odd flag picks the one of the two that is further from an even mixture, so the kicked
+outputs carry at least 0.85 of one source. Both halve the output power, which CMA restores
+within a few periods.
 
 In the kick cycle:
 
 * The accumulators take the kicked set through the same path as a rollback, and the set is loaded
-  in cycle ``q + 2``. ``seq_eqa_init`` in the kick cycle takes precedence, and it also makes the
-  next kick even. The other rules of this list still apply to that cycle.
+  in cycle ``q + 2``. ``seq_eqa_init`` in the kick cycle takes precedence. The other rules of this
+  list still apply to that cycle.
 * The cycle is a flush. The error power period, the stable count, the convergence flag, the
   separation window and verdict, and the singularity window restart as after a rollback.
 * The snapshot becomes invalid from cycle ``q + 2``, and a snapshot due in the kick cycle or the
@@ -726,11 +791,7 @@ nor a rollback of the period judged in that cycle, so either one then acts on th
 filters. The kick cycle never lies in a rebuild window, because the singularity and the code -8
 shift that could start one in that cycle are dropped or wait.
 
-No event or count is given for a kick. In the closed loop of the models on metro at ``P`` = 64
-(the rotation runs of the verification document) one kick separated the outputs in every run
-with a static rotation of ``t = pi/4`` or 2.333 rad, DP-QPSK at 7.3 dB and DP-16QAM at 13.9 and
-27 dB, in most runs at the first plateau about 660 cycles after CMA started. Outputs that were
-separated from the start were never kicked.
+No event or count is given for a kick.
 
 Snapshots and rollback
 ----------------------
@@ -954,11 +1015,10 @@ filters from the shifted X taps.
 Reset
 -----
 
-``rst_n`` sets the accumulators to the spike and ``G`` to 16384, makes the next kick even, clears
-the separation verdict, the history, the entry counters, the period, the level window and ``n``,
-the correlation window, the snapshot valid bit, the swap hold, both
-counts and every valid bit, sets ``cd_held`` to 0, ends a rebuild window and restores the reset
-settings. No load pulse is issued, because
+``rst_n`` sets the accumulators to the spike and ``G`` to 16384, clears the separation verdict,
+the history, the entry counters, the period, the level window and ``n``, the correlation window,
+the snapshot valid bit, the swap hold, both counts and every valid bit, sets ``cd_held`` to 0,
+ends a rebuild window and restores the reset settings. No load pulse is issued, because
 the equalizer resets to the same spike. The first input beat after reset can be accepted in
 the first cycle.
 

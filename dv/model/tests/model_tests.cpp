@@ -1743,6 +1743,72 @@ bool test_eqa_level_low() {
   return true;
 }
 
+// seq_eqa_init scales the start set by the level shift of its own cycle, in metro and in campus
+// (there after the conjugation of a negative setting); at P = 8 samples of A on lane 0 give M = A^2
+bool test_eqa_level_start() {
+  const int p = 8, w = 9, beats = 2048 / p;
+  const int cd = -700;
+  struct Level {
+    int n, amplitude, gain;
+  };
+  for (int ntaps : {15, 31}) {
+    const int c = (ntaps - 1) / 2;
+    for (Level lv : {Level{-1, 100, 362}, Level{0, 128, 256}, Level{1, 180, 181}, Level{2, 250, 128}}) {
+      EXPECT(lv.gain == std::lround(256 * std::pow(2.0, -lv.n / 2.0)) && Eqa::start_gain(lv.n) == lv.gain);
+      auto scaled = [](i64 v, int gain) { return clamp(static_cast<i64>(std::floor((v * gain + 128) / 256.0)), -511, 511); };
+      auto start = [&](int d) {
+        return ntaps == 15 ? Cplx{Eqa::matched_tap(15, d), 0} : Eqa::start_tap(cd, d);
+      };
+      Eqa eqa(p, ntaps);
+      Grid g;
+      CommitBus cmt;
+      SymBeat none;
+      none.resize(w);
+      // the last beat of the window is presented in cycle 255, so n changes in cycle 259
+      const long first_init = beats + 2;
+      int loads = 0, rounding_differs = 0;
+      for (long cyc = 0; cyc < beats + 8; cyc++) {
+        eqa.present();
+        if (eqa.taps_load) {
+          EXPECT(cyc == first_init + 1 || cyc == first_init + 2);
+          const int gain = cyc == first_init + 1 ? 256 : lv.gain;
+          for (int t = 0; t < ntaps; t++) {
+            const Cplx v = start(std::abs(t - c));
+            const Cplx want{scaled(v.re, gain), scaled(v.im, gain)};
+            EXPECT(eqa.taps[t][0].re == want.re && eqa.taps[t][0].im == want.im);
+            EXPECT(eqa.taps[t][3].re == want.re && eqa.taps[t][3].im == want.im);
+            for (int f : {1, 2}) EXPECT(eqa.taps[t][f].re == 0 && eqa.taps[t][f].im == 0);
+            if (ntaps == 31 && want.im != -scaled(-v.im, gain)) rounding_differs++;
+          }
+          loads++;
+        }
+        TrBeat tr;
+        tr.valid = cyc < beats;
+        tr.index = static_cast<uint32_t>(cyc * w);
+        for (int l = 0; l < 4; l++) {
+          tr.lane[l].assign(2 * w, 500);
+          tr.lane[l][0] = lv.amplitude;
+          tr.lane[l][1] = -lv.amplitude;
+        }
+        EqaIn in;
+        in.tr = &tr;
+        in.eq = &none;
+        in.fb = &none;
+        in.grid = &g;
+        in.cmt = &cmt;
+        in.init = cyc == first_init || cyc == first_init + 1;
+        in.cd_target = cd & 0xffff;
+        eqa.clock(in);
+        EXPECT(eqa.level_shift() == (cyc >= beats + 3 ? lv.n : 0));
+      }
+      EXPECT(loads == 2);
+      // at n = 2 an odd imaginary part rounds differently when conjugated after the scaling
+      if (ntaps == 31 && lv.n == 2) EXPECT(rounding_differs > 0);
+    }
+  }
+  return true;
+}
+
 // a request is taken in the cycle after it is seen, moves both filters of the lagging output by
 // 2|d| taps towards tap 0 and is acknowledged once with the tag of the next beat
 bool test_eqa_tap_shift() {
@@ -1926,6 +1992,349 @@ bool test_eqa_rollback() {
   EXPECT(first_power == closing(7) + 10);
   EXPECT(evt == closing(7) + 12);
   EXPECT(!eqa.sts_converged);
+  return true;
+}
+
+// separation verdict of every window against the exact sums of its beats, on outputs from separated
+// to an even mixture of QPSK or 16QAM sources in noise, and on Gaussian outputs
+bool test_eqa_separation_verdict() {
+  const int p = 8, w = 9;
+  Eqa eqa(p, 15);
+  Grid g;
+  CommitBus cmt;
+  TrBeat tr;
+  tr.valid = false;
+  for (auto &l : tr.lane) l.assign(2 * w, 0);
+  SymBeat none;
+  none.resize(w);
+  std::mt19937 rng(21);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  struct Expected {
+    bool settled, separated, deep, odd;
+  };
+  std::vector<Expected> expected;
+  i64 su = 0, sv = 0, suu = 0, svv = 0, suv = 0, scre = 0, scim = 0, smre = 0, smim = 0, sw = 0;
+  int beats = 0, kind = 0;
+  long checked = 0, seen_settled = 0, seen_separated = 0, seen_deep = 0, seen_odd = 0, seen_deep_odd = 0;
+  const double shares[] = {0.0, 0.05, 0.11, 0.2, 0.26, 0.35, 0.5};
+  double share = 0, noise = 0, turn = 0;
+  bool qam = false;
+  for (long c = 0; c < 256 * 120 + 20; c++) {
+    eqa.present();
+    if (beats == 0) {
+      kind = static_cast<int>(rng() % 8);
+      share = shares[rng() % 7];
+      qam = rng() & 1;
+      noise = (rng() % 4) * 0.12;
+      turn = (rng() % 16) * M_PI / 8;
+    }
+    SymBeat eq;
+    eq.resize(w);
+    eq.valid = true;
+    eq.index = static_cast<uint32_t>(c * w);
+    for (int m = 0; m < w; m++) {
+      auto level = [&]() -> double {
+        if (!qam) return (rng() & 1) ? 1.0 : -1.0;
+        return (static_cast<int>(rng() % 4) * 2 - 3) / std::sqrt(5.0);
+      };
+      std::complex<double> s1(level(), level()), s2(level(), level());
+      const double cs = std::sqrt(1 - share), sn = std::sqrt(share);
+      std::complex<double> x = cs * s1 + sn * s2, y = std::polar(1.0, turn) * (-sn * s1 + cs * s2);
+      if (kind == 0) {
+        x = {normal(rng), normal(rng)};
+        y = {normal(rng), normal(rng)};
+      }
+      x += noise * std::complex<double>(normal(rng), normal(rng));
+      y += noise * std::complex<double>(normal(rng), normal(rng));
+      auto code = [](double v) { return static_cast<int>(clamp(std::lround(256 * v), -2047, 2047)); };
+      eq.xi[m] = code(x.real());
+      eq.xq[m] = code(x.imag());
+      eq.yi[m] = code(y.real());
+      eq.yq[m] = code(y.imag());
+    }
+    const int m0 = static_cast<int>((0u - eq.index) & 7u);
+    const i64 ar = eq.xi[m0] >> 4, ai = eq.xq[m0] >> 4, br = eq.yi[m0] >> 4, bi = eq.yq[m0] >> 4;
+    const i64 u = ar * ar + ai * ai, v = br * br + bi * bi;
+    su += u;
+    sv += v;
+    suu += u * u;
+    svv += v * v;
+    suv += u * v;
+    scre += ar * br + ai * bi;
+    scim += ai * br - ar * bi;
+    smre += ar * br - ai * bi;
+    smim += ar * bi + ai * br;
+    sw += (ar * br + ai * bi) * (ar * br + ai * bi) - (ai * br - ar * bi) * (ai * br - ar * bi);
+    if (++beats == 256) {
+      const i64 mu = su >> 8, mv = sv >> 8, t = mu * mv;
+      const i64 cre = scre >> 8, cim = scim >> 8, mre = smre >> 8, mim = smim >> 8;
+      const i64 k = (suv >> 8) - (cre * cre + cim * cim + mre * mre) - (mim * mim + t);
+      const i64 kx = (suu >> 8) - 2 * mu * mu, ky = (svv >> 8) - 2 * mv * mv;
+      Expected e;
+      e.settled = 2 * (suu >> 8) < 3 * mu * mu && 2 * (svv >> 8) < 3 * mv * mv;
+      e.separated = e.settled && 8 * k >= kx + ky;
+      e.deep = 16 * k < 5 * (kx + ky) && 4 * (kx + ky) + mu * mu + mv * mv < 0 && 2 * (cre * cre + cim * cim) <= t;
+      e.odd = (sw >> 8) - 2 * (cre * cre - cim * cim) >= 0;
+      expected.push_back(e);
+      su = sv = suu = svv = suv = scre = scim = smre = smim = sw = 0;
+      beats = 0;
+    }
+    EqaIn in;
+    in.tr = &tr;
+    in.eq = &eq;
+    in.fb = &none;
+    in.mode = 1;
+    in.grid = &g;
+    in.cmt = &cmt;
+    const long before = eqa.separation_verdicts;
+    eqa.clock(in);
+    if (eqa.separation_verdicts != before) {
+      EXPECT(eqa.separation_verdicts == static_cast<long>(checked) + 1 && checked < static_cast<long>(expected.size()));
+      const Expected &e = expected[static_cast<size_t>(checked)];
+      if (eqa.settled() != e.settled || eqa.separated() != e.separated || eqa.deep() != e.deep || eqa.odd() != e.odd) {
+        char buf[160];
+        std::snprintf(buf, sizeof buf, "window %ld: model %d %d %d %d, sums %d %d %d %d", checked, eqa.settled(),
+                      eqa.separated(), eqa.deep(), eqa.odd(), e.settled, e.separated, e.deep, e.odd);
+        detail = buf;
+        return false;
+      }
+      seen_settled += e.settled;
+      seen_separated += e.separated;
+      seen_deep += e.deep;
+      seen_odd += e.odd;
+      seen_deep_odd += e.deep && e.odd;
+      checked++;
+    }
+  }
+  if (getenv("MODEL_DEBUG"))
+    std::printf("%ld windows, %ld settled, %ld separated, %ld deep, %ld odd, %ld deep and odd\n", checked, seen_settled,
+                seen_separated, seen_deep, seen_odd, seen_deep_odd);
+  EXPECT(checked == 120);
+  EXPECT(seen_separated > 10 && seen_settled > seen_separated && seen_deep > 10 && checked - seen_settled > 10);
+  EXPECT(seen_odd > 10 && checked - seen_odd > 10 && seen_deep_odd > 3 && seen_deep - seen_deep_odd > 3);
+  return true;
+}
+
+// a verdict that is not separated clears the convergence flag at the end of the cycle in which it
+// arrives, and wins over the set of a plateau judged in that cycle
+bool test_eqa_verdict_clears_converged() {
+  const int p = 8, w = 9;
+  Eqa eqa(p, 15);
+  Grid g;
+  CommitBus cmt;
+  std::mt19937 rng(12);
+  SymBeat none;
+  none.resize(w);
+  std::map<long, TrBeat> sent;
+  // the first 252 output beats carry no stored input, so every fourth window ends four beats
+  // after a period closes and its verdict arrives in the cycle in which that period is judged
+  const long skipped = 252;
+  auto beat_cycle = [](long n) { return 15 + n; };
+  auto closing = [&](int k) { return beat_cycle(skipped + 1024L * k - 1); };
+  auto window_end = [&](int j) { return beat_cycle(256L * j - 1); };
+  std::vector<long> rises, falls;
+  bool before = false;
+  long first_snapshot = -1;
+  for (long c = 0; c < beat_cycle(skipped + 1024L * 8); c++) {
+    eqa.present();
+    if (eqa.sts_converged != before) (eqa.sts_converged ? rises : falls).push_back(c);
+    before = eqa.sts_converged;
+    if (eqa.snapshots == 1 && first_snapshot < 0) first_snapshot = eqa.snapshot_period;
+    TrBeat tr;
+    tr.valid = true;
+    tr.index = static_cast<uint32_t>(c * w);
+    for (auto &l : tr.lane) {
+      l.resize(2 * w);
+      for (auto &v : l) v = static_cast<int>(rng() % 200) - 100;
+    }
+    sent[c] = tr;
+    SymBeat eq;
+    eq.resize(w);
+    eq.valid = c >= 15;
+    if (eq.valid) {
+      const long n = c - 15;
+      eq.index = n < skipped ? 0x80000000u + static_cast<uint32_t>(n * w) : sent[c - 15].index;
+      sent.erase(c - 15);
+      // windows 17 and 26 carry one source on both outputs (y = j x), at the same error power
+      const long window = n / 256 + 1;
+      const bool one_source = window == 17 || window == 26;
+      for (int m = 0; m < w; m++) {
+        eq.xi[m] = (rng() & 1) ? 362 : -362;
+        eq.xq[m] = (rng() & 1) ? 362 : -362;
+        eq.yi[m] = one_source ? -eq.xq[m] : ((rng() & 1) ? 362 : -362);
+        eq.yq[m] = one_source ? eq.xi[m] : ((rng() & 1) ? 362 : -362);
+      }
+    }
+    EqaIn in;
+    in.tr = &tr;
+    in.eq = &eq;
+    in.fb = &none;
+    in.mode = 1;
+    in.grid = &g;
+    in.cmt = &cmt;
+    in.div_thresh = 0x4000;
+    eqa.clock(in);
+  }
+  if (getenv("MODEL_DEBUG")) {
+    for (long r : rises) std::printf("converged rises in cycle %ld\n", r);
+    for (long f : falls) std::printf("converged falls in cycle %ld\n", f);
+  }
+  // period 4 is the first plateau, judged in closing(4) + 11 = window_end(17) + 7
+  EXPECT(closing(4) + 11 == window_end(17) + 7);
+  EXPECT(eqa.sts_sing_count == 0 && eqa.kicks == 0 && eqa.sts_rollback_count == 0);
+  EXPECT(rises.size() == 2 && falls.size() == 1);
+  EXPECT(rises[0] == closing(5) + 12);
+  // the overruled plateau is not a good period, so the first snapshot follows period 5
+  EXPECT(first_snapshot == 5);
+  EXPECT(falls[0] == window_end(26) + 8);
+  EXPECT(rises[1] == closing(7) + 12);
+  return true;
+}
+
+// CMA from the matched-filter start on an even mixture of two QPSK sources whose Y output is turned
+// by d against the X output: the plateau reads deep, and one kick, even near d = 0 and odd near
+// d = pi/2, separates the outputs, which then converge. The input carries the symbols on the even
+// samples and zero on the odd ones, so the taps at even distances from the centre act alone.
+bool test_eqa_kick_choice() {
+  const int p = 8, w = 9, ntaps = 15, c = 7;
+  for (double d : {0.1, M_PI / 2 - 0.1, -0.15, M_PI / 2 + 0.15}) {
+    const bool odd = std::cos(2 * d) < 0;
+    Eq eq(p, ntaps);
+    Eqa eqa(p, ntaps);
+    Grid g;
+    CommitBus cmt;
+    SymBeat none;
+    none.resize(w);
+    std::mt19937 rng(31);
+    std::normal_distribution<double> normal(0.0, 1.0);
+    const std::complex<double> turn = std::polar(1.0, d);
+    const double amplitude = 181 / std::sqrt(2.0), sigma = 8;
+    const long init = 300, cycles = init + 20 * 1024;
+    // the step of P = 64 keeps CMA on the plateau until it is judged, where a step of 6 or 7 leaves it
+    const int mu = 9;
+    long kick = -1, converged = -1;
+    for (long cyc = 0; cyc < cycles; cyc++) {
+      eq.present();
+      eqa.present(cyc == init);
+      if (eqa.sts_converged && converged < 0) converged = cyc;
+      TrBeat tr;
+      tr.valid = true;
+      tr.index = static_cast<uint32_t>(cyc * w);
+      for (auto &l : tr.lane) l.assign(2 * w, 0);
+      for (int m = 0; m < w; m++) {
+        auto qpsk = [&]() { return std::complex<double>((rng() & 1) ? 1 : -1, (rng() & 1) ? 1 : -1); };
+        const std::complex<double> s1 = qpsk(), s2 = qpsk();
+        const std::complex<double> x = amplitude * (s1 + s2), y = amplitude * turn * (s1 - s2);
+        const double parts[4] = {x.real(), x.imag(), y.real(), y.imag()};
+        for (int l = 0; l < 4; l++) tr.lane[l][2 * m] = static_cast<int>(std::lround(parts[l] + sigma * normal(rng)));
+      }
+      EqIn ei;
+      ei.tr = &tr;
+      ei.taps = &eqa.taps;
+      ei.taps_load = eqa.taps_load;
+      ei.grid = &g;
+      ei.cmt = &cmt;
+      cmt.now = cyc == 0;
+      cmt.ntaps = ntaps;
+      cmt.mu = mu;
+      cmt.mu_track = 10;
+      EqaIn ai;
+      ai.tr = &tr;
+      ai.eq = &eq.out;
+      ai.fb = &none;
+      ai.mode = cyc >= init ? 1 : 0;
+      ai.init = cyc == init;
+      ai.grid = &g;
+      ai.cmt = &cmt;
+      const long kicks = eqa.kicks;
+      eq.clock(ei);
+      eqa.clock(ai);
+      if (eqa.kicks != kicks && kick < 0) kick = cyc;
+    }
+
+    // share of the first source in each output, from the taps at even distances
+    std::complex<double> h[4];
+    for (int t = 0; t < ntaps; t++)
+      if ((t - c) % 2 == 0)
+        for (int f = 0; f < 4; f++) h[f] += std::complex<double>(eqa.taps[t][f].re, eqa.taps[t][f].im);
+    auto share = [&](int o) {
+      const std::complex<double> first = h[2 * o] + h[2 * o + 1] * turn, second = h[2 * o] - h[2 * o + 1] * turn;
+      return std::norm(first) / (std::norm(first) + std::norm(second));
+    };
+    if (getenv("MODEL_DEBUG"))
+      std::printf("d %+.3f: %ld kicks (%ld odd), first in cycle %ld, converged from cycle %ld, shares %.3f %.3f\n", d,
+                  eqa.kicks, eqa.odd_kicks, kick, converged, share(0), share(1));
+    EXPECT(eqa.kicks == 1 && eqa.odd_kicks == (odd ? 1 : 0));
+    EXPECT(converged > kick && eqa.sts_converged && eqa.separated());
+    EXPECT(std::fabs(share(0) - 0.5) > 0.45 && std::fabs(share(1) - 0.5) > 0.45 && (share(0) > 0.5) != (share(1) > 0.5));
+  }
+  return true;
+}
+
+// the outputs of the kick traffic of the adaptation unit bench, (s1 + s2, s1 - s2) of two QPSK
+// sources, give r < 0 in every window, so every kick is even; separated outputs are not kicked
+bool test_eqa_kick_bench_traffic() {
+  const int p = 8, w = 9, period = 1024;
+  Eqa eqa(p, 15);
+  Grid g;
+  SymBeat none;
+  none.resize(w);
+  std::mt19937 rng(5);
+  std::map<long, uint32_t> sent;
+  long beat = 0, odd_windows = 0;
+  const long before = eqa.separation_verdicts;
+  std::vector<long> kicks;
+  for (int phase = 0; phase < 2; phase++) {
+    const bool mixed = phase == 0;
+    const long beats = (mixed ? 9 : 6) * period;
+    for (long b = 0; b < beats + 16; b++) {
+      eqa.present();
+      CommitBus cmt;
+      cmt.now = beat == 0 && b == 0;
+      cmt.mu = 9;
+      cmt.ntaps = 15;
+      TrBeat tr;
+      tr.valid = b < beats;
+      tr.index = static_cast<uint32_t>((beat + b) * w);
+      for (auto &l : tr.lane) {
+        l.resize(2 * w);
+        for (auto &v : l) v = static_cast<int>(rng() % 400) - 200;
+      }
+      SymBeat eq;
+      eq.resize(w);
+      eq.valid = b >= 16;
+      if (eq.valid) {
+        eq.index = static_cast<uint32_t>((beat + b - 16) * w);
+        for (int m = 0; m < w; m++) {
+          const int xr = (rng() & 1) ? 1 : -1, xi = (rng() & 1) ? 1 : -1, yr = (rng() & 1) ? 1 : -1, yi = (rng() & 1) ? 1 : -1;
+          eq.xi[m] = mixed ? 256 * (xr + yr) : 362 * xr;
+          eq.xq[m] = mixed ? 256 * (xi + yi) : 362 * xi;
+          eq.yi[m] = mixed ? 256 * (xr - yr) : 362 * yr;
+          eq.yq[m] = mixed ? 256 * (xi - yi) : 362 * yi;
+        }
+      }
+      EqaIn in;
+      in.tr = &tr;
+      in.eq = &eq;
+      in.fb = &none;
+      in.mode = 1;
+      in.grid = &g;
+      in.cmt = &cmt;
+      const long k = eqa.kicks, v = eqa.separation_verdicts;
+      eqa.clock(in);
+      if (eqa.kicks != k) kicks.push_back(beat + b);
+      if (mixed && eqa.separation_verdicts != v) {
+        odd_windows += eqa.odd();
+        EXPECT(eqa.window_r < 0);
+      }
+    }
+    beat += beats + 16;
+    if (mixed) EXPECT(kicks.size() == 2 && eqa.odd_kicks == 0 && !eqa.sts_converged);
+  }
+  if (getenv("MODEL_DEBUG"))
+    for (long k : kicks) std::printf("kick at beat %ld\n", k);
+  EXPECT(eqa.separation_verdicts - before > 30 && odd_windows == 0);
+  EXPECT(kicks.size() == 2 && eqa.odd_kicks == 0 && eqa.sts_converged);
   return true;
 }
 
@@ -3779,6 +4188,10 @@ int main() {
   run("eqa_errors", test_eqa_errors);
   run("eqa_singularity", test_eqa_singularity);
   run("eqa_rollback", test_eqa_rollback);
+  run("eqa_separation_verdict", test_eqa_separation_verdict);
+  run("eqa_verdict_clears_converged", test_eqa_verdict_clears_converged);
+  run("eqa_kick_choice", test_eqa_kick_choice);
+  run("eqa_kick_bench_traffic", test_eqa_kick_bench_traffic);
   run("eqa_power_period_p8", [] { return test_eqa_power_period(8); });
   run("eqa_power_period_p64", [] { return test_eqa_power_period(64); });
   run("eqa_matched_start", test_eqa_matched_start);
@@ -3787,6 +4200,7 @@ int main() {
   run("eqa_input_level", test_eqa_input_level);
   run("eqa_level_gap", test_eqa_level_gap);
   run("eqa_level_low", test_eqa_level_low);
+  run("eqa_level_start", test_eqa_level_start);
   run("eqa_tap_shift", test_eqa_tap_shift);
   run("eqa_shift_active_count", test_eqa_shift_active_count);
   run("eqa_cd_start", test_eqa_cd_start);
