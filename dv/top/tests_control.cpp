@@ -1267,6 +1267,35 @@ class ScanWindowCheck {
   std::string failure_;
 };
 
+// bit errors of one LLR frame against the transmitted frame of its number
+struct FrameErrors {
+  uint16_t number = 0;
+  uint64_t first_cycle = 0;
+  uint64_t last_cycle = 0;
+  uint64_t bits = 0;
+  uint64_t errors[2] = {0, 0};
+  uint64_t total() const { return errors[0] + errors[1]; }
+};
+
+FrameErrors count_frame_errors(const RxFrame &rx, const std::vector<Frame> &sent, uint16_t number) {
+  FrameErrors e;
+  e.number = number;
+  e.first_cycle = rx.first_cycle;
+  e.last_cycle = rx.last_cycle;
+  for (const Frame &f : sent) {
+    if (f.number != number) continue;
+    for (int pol = 0; pol < 2; ++pol) {
+      const auto &llr = rx.llr[pol];
+      const auto &bits = f.data_bits[pol];
+      e.bits += bits.size();
+      for (size_t i = 0; i < bits.size() && i < llr.size(); ++i)
+        e.errors[pol] += static_cast<uint64_t>((llr[i] < 0) != (bits[i] != 0));
+    }
+    break;
+  }
+  return e;
+}
+
 // acquisition from reset as software runs it, counted to the first LLR frame
 void acquisition(const Options &opt) {
   const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
@@ -1274,20 +1303,49 @@ void acquisition(const Options &opt) {
   const int cd = static_cast<int>(opt.num("cd", 0));
   const bool scan = opt.num("scan", 0) != 0;
   const uint64_t limit_symbols = scan ? (1u << 21) : (1u << 18);
-  const uint64_t budget = limit_symbols / kP + 8 * kFrameCycles;
+  // +check_frames=N judges the first N frames after TRACK: up to early_ber of the bits before frame
+  // clean_from, then at most clean_errors bit errors per frame
+  const int check_frames = static_cast<int>(opt.num("check_frames", 0));
+  const double early_ber = opt.num("early_ber", 0.016);
+  const int clean_from = static_cast<int>(opt.num("clean_from", 6));
+  const uint64_t clean_errors = static_cast<uint64_t>(opt.num("clean_errors", 0));
+  const uint64_t budget = limit_symbols / kP + (8 + std::max(check_frames, 0)) * kFrameCycles;
   ChannelConfig cfg = traffic_config(seed, mod, opt.num("esn0", mod == kQpsk ? 12.0 : 18.0));
   cfg.cd_on = cd != 0;
   cfg.cd_ps_nm = cd;
+  if (opt.has("freq")) {
+    cfg.freq_on = true;
+    cfg.freq_hz = opt.num("freq", 0.0);
+  }
   apply_static_options(opt, cfg);
+  // reset registers apart from CD_TARGET, which carries the channel dispersion when it is not 0
   const bool reset_registers = opt.num("reset_registers", 0) != 0;
-  REQUIRE(!reset_registers || (cd == 0 && !scan), "+reset_registers needs 0 ps/nm and no scan");
+  REQUIRE(!reset_registers || !scan, "+reset_registers needs known dispersion");
   const bool check_foe = opt.has("foe_limit_mhz");
+  const bool watch_foe = check_foe || check_frames > 0;
   const double foe_limit = opt.num("foe_limit_mhz", 0.0) * 1e6;
   const double offset = cfg.freq_on ? cfg.freq_hz : 0.0;
   Traffic t(seed, cfg, budget);
   print_static_options(cfg, t.stream);
   t.account->max_frame_errors = 1 << 20;
   Bench &b = *t.bench;
+
+  // every frame the account takes is counted per polarization; after a restart the account
+  // accepts a gap before the first frame that starts later
+  std::vector<FrameErrors> received;
+  uint64_t gap_after = 0;
+  if (check_frames > 0) {
+    b.sink().on_frame = [&t, &received, &gap_after](const RxFrame &f) {
+      if (gap_after != 0 && f.first_cycle > gap_after) {
+        t.account->allow_gap();
+        gap_after = 0;
+      }
+      const size_t before = t.account->numbers.size();
+      t.account->frame(f);
+      if (t.account->numbers.size() > before)
+        received.push_back(count_frame_errors(f, t.stream.frames, t.account->numbers.back()));
+    };
+  }
   ScanWindowCheck window(b);
   if (scan) b.on_sample = [&] { window.sample(); };
   b.reset(8);
@@ -1301,7 +1359,7 @@ void acquisition(const Options &opt) {
   uint64_t start = 0;
   if (scan) {
     t.write_ok(reg::kCtrl, reg::kCtrlScanEn);
-  } else if (!reset_registers) {
+  } else if (!reset_registers || cd != 0) {
     t.write_ok(reg::kCdTarget, static_cast<uint16_t>(cd));
   }
   if (mod == kQpsk) {
@@ -1312,6 +1370,7 @@ void acquisition(const Options &opt) {
   }
   start = std::max(b.aw_edge, b.w_edge);
   uint32_t state = 99;
+  uint64_t track_cycle = 0;
   std::string path;
   // coarse estimate read from MON_FOE at each entry to CPR, in hertz
   std::vector<double> entry_foe;
@@ -1325,10 +1384,10 @@ void acquisition(const Options &opt) {
             t.read(reg::kSeqInfo), t.read(kFsStatus), t.read(reg::kCntEqa), entries.c_str());
     // each state is logged with the symbol count at which it was first seen, to within one poll;
     // in FOE STATUS is read back to back, so that CPR is seen in its first cycles
-    t.run(check_foe && state == kStateFoe ? 1 : std::max(1, 1024 / kP));
+    t.run(watch_foe && state == kStateFoe ? 1 : std::max(1, 1024 / kP));
     const uint32_t s = t.state();
     if (s != state) {
-      if (check_foe && s == kStateCpr) {
+      if (watch_foe && s == kStateCpr) {
         const uint64_t seen = b.cycle();
         const double foe = static_cast<int32_t>(t.read(reg::kMonFoe)) * kSymbolRate / 16777216.0;
         entry_foe.push_back(foe);
@@ -1339,6 +1398,8 @@ void acquisition(const Options &opt) {
              entry_foe.size(), static_cast<unsigned long long>((seen - start) * kP), foe * 1e-6, offset * 1e-6,
              static_cast<unsigned long long>(b.cycle() - seen), reg::state_name(state));
       }
+      if (s < state) track_cycle = 0;
+      if (s == reg::kStateTrack) track_cycle = b.cycle();
       state = s;
       path += format("%s%s@%llu", path.empty() ? "" : " ", reg::state_name(s),
                      static_cast<unsigned long long>((b.cycle() - start) * kP));
@@ -1357,6 +1418,86 @@ void acquisition(const Options &opt) {
             "MON_FOE %.1f MHz at the first entry to CPR for an offset of %.1f MHz, limit %.0f MHz (first frame after "
             "%llu symbols, states %s%s)",
             entry_foe[0] * 1e-6, offset * 1e-6, foe_limit * 1e-6, static_cast<unsigned long long>(symbols),
+            path.c_str(), entries.c_str());
+  }
+  if (check_frames > 0) {
+    // frames of the acquisition that holds: a restart after frames begins a new one, whose first
+    // frame must still come within the limit, and frames cut by the restart are not judged
+    const uint64_t check_limit = limit_symbols / kP + (check_frames + 4) * kFrameCycles;
+    const int poll = std::max(1, 256 / kP);
+    uint64_t first_sof = b.sink().first_sof_cycle();
+    uint64_t last_poll = b.cycle();
+    uint64_t restart_seen = 0, cut_after = 0;
+    size_t judged = 0;
+    int after_track = 0;
+    int restarts = 0;
+    std::string counts, violation;
+    while (after_track < check_frames) {
+      REQUIRE(b.cycle() - start <= check_limit,
+              "%d of %d frames after TRACK within %llu symbols (state %s, visited %s, SEQ_INFO 0x%08x, CNT_EQA 0x%08x, "
+              "bit errors per frame%s)",
+              after_track, check_frames, static_cast<unsigned long long>(check_limit * kP), reg::state_name(state),
+              path.c_str(), t.read(reg::kSeqInfo), t.read(reg::kCntEqa), counts.c_str());
+      t.run(poll);
+      const uint32_t s = t.state();
+      if (s != state) {
+        if (s < state) {
+          ++restarts;
+          track_cycle = 0;
+          after_track = 0;
+          first_sof = 0;
+          cut_after = last_poll;
+          restart_seen = gap_after = b.cycle();
+          counts += format(" | restart (SEQ_INFO 0x%08x) |", t.read(reg::kSeqInfo));
+          violation.clear();
+        }
+        if (s == reg::kStateTrack) track_cycle = b.cycle();
+        if (s == kStateCpr) {
+          const double foe = static_cast<int32_t>(t.read(reg::kMonFoe)) * kSymbolRate / 16777216.0;
+          entry_foe.push_back(foe);
+          entries += format(", MON_FOE %.1f MHz at CPR entry %zu", foe * 1e-6, entry_foe.size());
+        }
+        state = s;
+        path += format(" %s@%llu", reg::state_name(s), static_cast<unsigned long long>((b.cycle() - start) * kP));
+      }
+      last_poll = b.cycle();
+
+      for (; judged < received.size(); ++judged) {
+        const FrameErrors &f = received[judged];
+        if (restart_seen != 0 && f.first_cycle <= restart_seen) {
+          if (f.last_cycle > cut_after) counts += format(" %llu (cut)", static_cast<unsigned long long>(f.total()));
+          continue;
+        }
+        if (first_sof == 0) first_sof = f.first_cycle;
+        const bool tracked = track_cycle != 0 && f.first_cycle >= track_cycle;
+        if (tracked) ++after_track;
+        const uint64_t allowed = tracked && after_track >= clean_from
+                                     ? clean_errors
+                                     : static_cast<uint64_t>(std::floor(early_ber * static_cast<double>(f.bits)));
+        const uint32_t nvar = t.read(reg::kMonNvar);
+        info("frame %u %s: %llu bit errors of %llu (X %llu, Y %llu, allowed %llu), MON_NVAR 0x%08x", f.number,
+             tracked ? format("%d after TRACK", after_track).c_str() : "before TRACK",
+             static_cast<unsigned long long>(f.total()), static_cast<unsigned long long>(f.bits),
+             static_cast<unsigned long long>(f.errors[0]), static_cast<unsigned long long>(f.errors[1]),
+             static_cast<unsigned long long>(allowed), nvar);
+        counts += format(" %s%llu", tracked ? "" : "pre ", static_cast<unsigned long long>(f.total()));
+        if (f.total() > allowed && violation.empty())
+          violation = format("frame %u %s carries %llu bit errors (X %llu, Y %llu), allowed %llu", f.number,
+                             tracked ? format("%d after TRACK", after_track).c_str() : "before TRACK",
+                             static_cast<unsigned long long>(f.total()), static_cast<unsigned long long>(f.errors[0]),
+                             static_cast<unsigned long long>(f.errors[1]), static_cast<unsigned long long>(allowed));
+        if (after_track >= check_frames) break;
+      }
+    }
+    const uint64_t held = (first_sof - start) * kP;
+    std::printf("RESULT frame_errors%s\n", counts.c_str());
+    std::printf("RESULT restarts_after_frames %d\n", restarts);
+    std::printf("RESULT acquisition_symbols %llu\n", static_cast<unsigned long long>(held));
+    REQUIRE(violation.empty(), "%s (bit errors per frame%s; states %s%s)", violation.c_str(), counts.c_str(),
+            path.c_str(), entries.c_str());
+    REQUIRE(held <= limit_symbols, "first LLR frame of the acquisition that holds after %llu symbols, limit %llu "
+            "(%d restarts after frames, states %s%s)",
+            static_cast<unsigned long long>(held), static_cast<unsigned long long>(limit_symbols), restarts,
             path.c_str(), entries.c_str());
   }
   t.wait_frames(2, "frames after acquisition");
