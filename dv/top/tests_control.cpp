@@ -1410,6 +1410,7 @@ void acquisition(const Options &opt) {
           static_cast<unsigned long long>(symbols), static_cast<unsigned long long>(limit_symbols), path.c_str(),
           entries.c_str());
   std::printf("RESULT acquisition_symbols %llu\n", static_cast<unsigned long long>(symbols));
+  uint64_t acquired = symbols;
   if (check_foe) {
     // the estimate at the first entry decides, because a later one only follows a time-out
     REQUIRE(!entry_foe.empty(), "no entry to CPR seen before the first frame (states %s)", path.c_str());
@@ -1438,6 +1439,11 @@ void acquisition(const Options &opt) {
               "bit errors per frame%s)",
               after_track, check_frames, static_cast<unsigned long long>(check_limit * kP), reg::state_name(state),
               path.c_str(), t.read(reg::kSeqInfo), t.read(reg::kCntEqa), counts.c_str());
+      REQUIRE(first_sof != 0 || (b.cycle() - start) * kP <= limit_symbols,
+              "no LLR frame within %llu symbols after a restart (state %s, visited %s, SEQ_INFO 0x%08x, bit errors per "
+              "frame%s%s)",
+              static_cast<unsigned long long>(limit_symbols), reg::state_name(state), path.c_str(),
+              t.read(reg::kSeqInfo), counts.c_str(), entries.c_str());
       t.run(poll);
       const uint32_t s = t.state();
       if (s != state) {
@@ -1490,6 +1496,7 @@ void acquisition(const Options &opt) {
       }
     }
     const uint64_t held = (first_sof - start) * kP;
+    acquired = held;
     std::printf("RESULT frame_errors%s\n", counts.c_str());
     std::printf("RESULT restarts_after_frames %d\n", restarts);
     std::printf("RESULT acquisition_symbols %llu\n", static_cast<unsigned long long>(held));
@@ -1544,7 +1551,7 @@ void acquisition(const Options &opt) {
     REQUIRE(current == cd, "MON_CD.CURRENT %d after loading %d", current, cd);
   }
   info("acquisition %s %s at %d ps/nm: first frame after %llu symbols (limit %llu), estimate %d, states %s",
-       mod == kQpsk ? "QPSK" : "16QAM", scan ? "with the scan" : "known", cd, static_cast<unsigned long long>(symbols),
+       mod == kQpsk ? "QPSK" : "16QAM", scan ? "with the scan" : "known", cd, static_cast<unsigned long long>(acquired),
        static_cast<unsigned long long>(limit_symbols), scan ? best : current, path.c_str());
 }
 
