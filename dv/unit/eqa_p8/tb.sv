@@ -759,7 +759,8 @@ module tb;
   endtask
 
   // kicks: CMA on outputs that each carry an even mixture of two QPSK sources rests on a plateau
-  // and reads deep, so every fourth period kicks, even first; separated outputs then converge
+  // and reads deep, so every fourth period kicks; the mixture has no phase difference between the
+  // outputs, so its verdict reads not odd and every kick is even; separated outputs then converge
   import "DPI-C" function int eqa_dpi_kicks(input int h);
   int ex_kicks = 0;
   int ex_kicks_checked = 0;
@@ -780,17 +781,10 @@ module tb;
           xi = tap_of(ex_kick_from, i, t, 1);
           yr = tap_of(ex_kick_from, i + 2, t, 0);
           yi = tap_of(ex_kick_from, i + 2, t, 1);
-          if (ex_kicks % 2 == 1) begin
-            nxr = half(xr + yr);
-            nxi = half(xi + yi);
-            nyr = half(yr - xr);
-            nyi = half(yi - xi);
-          end else begin
-            nxr = half(xr - yi);
-            nxi = half(xi + yr);
-            nyr = half(yr - xi);
-            nyi = half(yi + xr);
-          end
+          nxr = half(xr + yr);
+          nxi = half(xi + yi);
+          nyr = half(yr - xr);
+          nyi = half(yi - xi);
           if (tap_of(ex_taps, i, t, 0) != nxr || tap_of(ex_taps, i, t, 1) != nxi ||
               tap_of(ex_taps, i + 2, t, 0) != nyr || tap_of(ex_taps, i + 2, t, 1) != nyi) begin
             $display("kick %0d: tap %0d of input %0d is not the half sum and difference", ex_kicks, t, i);
