@@ -3434,8 +3434,11 @@ void timeout_below_timer(const Options &opt) {
   REQUIRE((irq_status & (kIrqAcqTimeout | kIrqAcqRestart)) == (kIrqAcqTimeout | kIrqAcqRestart),
           "IRQ_STATUS 0x%04x after the time-out", irq_status);
 
-  // 8 more units: each later visit lasts TR_TO x U + 1 cycles
+  // 8 more units, and on to the end of a second visit where the dispersion load in CD takes longer
+  // (P = 64): each later visit lasts TR_TO x U + 1 cycles
   t.run(8 * kTimeUnit);
+  const uint64_t more = b.cycle();
+  while (tr_en.falls.size() < 2 && b.cycle() - more < 32 * kTimeUnit) t.run(16);
   size_t visits = 0;
   for (size_t i = 1; i < tr_en.rises.size(); ++i) {
     if (i >= tr_en.falls.size()) break;
@@ -3444,7 +3447,7 @@ void timeout_below_timer(const Options &opt) {
             static_cast<unsigned long long>(length), static_cast<unsigned long long>(kTimeUnit + 1));
     visits++;
   }
-  REQUIRE(visits >= 1, "no visit to TR after the time-out ended within 8 units");
+  REQUIRE(visits >= 1, "no visit to TR after the time-out ended within 40 units");
   seq = t.read(reg::kSeqInfo);
   // a restart shows in SEQ_INFO in the cycle in which seq_tr_en falls
   const uint64_t read_at = b.ar_edge + 1;
