@@ -455,10 +455,13 @@ classes of the lowest level were timed in 10.9 minutes with at most 1.49 GB. ``s
 with at most 5.78 GB in Yosys, beside 0.75 GB in abc, and gave 1,217,675 cells and 53,605
 flip-flops. Runs limited to 3.2 GB and 6.0 GB, the shares that could be reserved at the time, were
 stopped before they finished.
-OpenSTA on ``sbr_tr_det`` took 45 minutes with 0.66 GB, 35 of them before its first report, and
-wrote a timing model of 31 MB. The detector keeps
+The ``sbr_tr_det`` row comes from the documented RTL, with the negation of the determinant at an
+odd lag (``SBR_UNITS=tr SBR_TOP=sbr_tr_det SBR_PARAMS= bash syn/synth.sh campus_p64``). OpenSTA on
+it took 48 minutes with 0.66 GB. The detector keeps
 182.2 ps with its port budgets, from ``in_qcross`` into the sums of ``sbr_tr_det_acc_v1``, and
-366.3 ps from register to register. ``sbr_tr_lag`` fails on its own through the input budget, by
+355.5 ps from register to register, and the negation is not among its 20 worst paths. The turn of
+the loop tone by the lag sits in ``sbr_tr_ted``, which has no timing at P = 64 in campus (see
+below). ``sbr_tr_lag`` fails on its own through the input budget, by
 91.5 ps from ``in_xq[562]`` to ``qcross_s8[4146]``, with the lag shift, the mate difference and the
 product (31 cells, 1,528 ps after the 625 ps budget). Its inputs are the interpolator registers
 ``y_s7``, passed on unchanged by ``sbr_tr_ted`` as for the detector, so the path is timed again in
@@ -491,10 +494,10 @@ those with the frequency condition of the lock indicator.
      - not known (stopped)
      - 96.4
    * - ``sbr_tr_det`` (with its eight accumulators)
-     - 234,877
-     - 11,157
+     - 235,157
+     - 11,182
      - 182.2
-     - 366.3
+     - 355.5
      - 67.2
    * - ``sbr_tr_det_acc_v1`` (cross channels, 520 terms, with its three sums)
      - 36,462
@@ -557,7 +560,7 @@ the violations left after each iteration of the detailed router.
      - 468.4, 1,037.1
      - 26.3, 27.5
      - ``reset_cdc_group`` and ``test_cdc_group`` pass on the routed netlist.
-     - 1 h 26 min, 7.1 GB, six iterations (2,554, 191, 82, 2, 2 and 0 violations)
+     - 45 min, 5.9 GB, six iterations (2,554, 191, 82, 2, 2 and 0 violations)
    * - ``sbr_cdg`` (``SBR_UNIT=cdg``)
      - The whole unit (7,238 cells in the synthesis step of the flow).
      - 7,864 (477)
@@ -577,12 +580,12 @@ the violations left after each iteration of the detailed router.
      - ``reset_cpr_bps_metric`` and ``test_cpr_bps_metric`` pass on the routed netlist.
      - 1 h 34 min, 8.7 GB, five iterations (6,460, 475, 212, 8 and 0 violations)
    * - ``sbr_ctl`` (default)
-     - The whole unit (7,554 cells in the synthesis step of the flow).
-     - 10,198 (1,202)
-     - 582.1, 758.1
-     - 17.9, 22.2
+     - The whole unit (7,702 cells in the synthesis step of the flow).
+     - 10,412 (1,226)
+     - 583.3, 719.7
+     - 16.0, 27.4
      - ``reset_ctl`` and ``test_ctl`` pass on the routed netlist.
-     - 23 min, 5.1 GB, five iterations (2,407, 246, 127, 6 and 0 violations)
+     - 41 min, 3.5 GB, five iterations (2,497, 258, 101, 3 and 0 violations)
    * - ``sbr_dmap_lane`` (``SBR_UNIT=dmap SBR_TOP=sbr_dmap_lane SBR_PARAMS=``)
      - The demapper has 124,900 cells at P = 8. The lane turns one symbol of each polarization
        into its LLRs with the gain multiplies and the 16QAM distance arithmetic, and the unit
@@ -607,15 +610,15 @@ the violations left after each iteration of the detailed router.
      - The adaptation has 553,357 cells at P = 8. The gradient (120 complex multipliers for 15
        taps) and the tap accumulators (``sbr_eqa_taps``, 81,132 cells) are over the limit. A
        gradient or tap class cut by its ``NTAPS`` parameter would give a larger piece and was not
-       prepared. The singularity and separation detector, with eight products, the sums of
-       256-beat windows, the singularity sums over four of them and the correlation and cumulant
-       tests, stands alone (17,097 cells in ``syn/synth.sh`` and 24,000 in the synthesis step of
-       the flow).
-     - 24,614 (1,162)
-     - 389.1, 1,026.9
-     - 49.9, 31.4
+       prepared. The singularity and separation detector, with eleven products, the sums of
+       256-beat windows, the singularity sums over four of them and the correlation, cumulant and
+       fourth-moment tests, stands alone (25,108 cells in ``syn/synth.sh`` and 34,622 in the
+       synthesis step of the flow).
+     - 35,433 (1,536)
+     - 344.3, 724.1
+     - 66.1, 32.2
      - ``reset_eqa_sing`` and ``test_eqa_sing`` pass on the routed netlist.
-     - 1 h 41 min, 6.5 GB, five iterations (4,175, 322, 147, 2 and 0 violations)
+     - 1 h 36 min, 9.2 GB, five iterations (5,905, 531, 255, 6 and 0 violations)
    * - ``sbr_fe_interp_dc`` (``SBR_UNIT=fe SBR_TOP=sbr_fe_interp_dc SBR_PARAMS=``)
      - The front end has 232,890 cells at P = 8, with four lanes beside two Gram-Schmidt stages.
        The Gram-Schmidt stage (``sbr_fe_gs``) counts 56,122 cells in the synthesis step of the
@@ -644,10 +647,10 @@ the violations left after each iteration of the detailed router.
        and the unit has 130 lanes at P = 64. It has 11,836 cells in ``syn/synth.sh`` and 13,940
        in the synthesis step of the flow.
      - 14,628 (481)
-     - 495.3, not recorded
-     - 83.8, 51.2
+     - 495.3, 1,024.0
+     - 83.8, 19.3
      - ``reset_fs_lane`` and ``test_fs_lane`` pass on the routed netlist.
-     - 2 h 11 min, 6.2 GB, six iterations (1,952, 138, 64, 2, 2 and 0 violations)
+     - 35 min, 5.1 GB, six iterations (1,952, 138, 64, 2, 2 and 0 violations)
    * - ``sbr_tr_loop`` (``SBR_UNIT=tr SBR_TOP=sbr_tr_loop SBR_PARAMS="P 8"``)
      - Timing recovery has 386,483 cells at P = 8. The loop filter, with its gain shifts and
        saturating integrator, and the NCO phase accumulator form the feedback path of the unit,
@@ -660,35 +663,18 @@ the violations left after each iteration of the detailed router.
      - 30 min, 2.4 GB, four iterations (1,573, 126, 62 and 0 violations)
 
 Every finished run in the table routed every net with no DRC violation left after the last
-iteration of the detailed router, and its antenna check listed no violation. ``sbr_cdg``,
-``sbr_cpr_bps_metric``, ``sbr_ctl``, ``sbr_dmap_lane``, ``sbr_eq_group``, ``sbr_eqa_sing``,
-``sbr_fe_interp_dc``, ``sbr_foe_angle`` and ``sbr_tr_loop`` were laid out on the documented RTL
-with the constraints given above. ``sbr_cdc_group`` and ``sbr_fs_lane`` were laid out with a
-minimum output delay of +104 ps, which checks no hold at an output, and not with the constraints
-given above, so hold at their outputs is not signed off. A run of ``sbr_fs_lane`` with the present
-constraints was stopped in detailed routing to free memory for other runs, and ``sbr_cdc_group``
-was not run again. The pieces laid out with both budgets (``sbr_cdg``, ``sbr_cpr_bps_metric``,
-``sbr_dmap_lane``, ``sbr_eq_group`` and ``sbr_foe_angle``) have the same cell counts and setup
-slack with either. ``test_eqa_sing`` drives and checks only the ports of the singularity test.
-Run times were measured on a shared machine. The setup slack at the fast corner was not kept for
-``sbr_fs_lane``.
-
-``sbr_tr_loop``, ``sbr_eq_group``, ``sbr_cpr_bps_metric``, ``sbr_eqa_sing`` and
-``sbr_fe_interp_dc`` were laid out with the flow command of ``make pnr`` and two threads
-(``NUM_CORES=2``), two at a time, beside simulations on a machine with two cores. The out-of-memory
-killer stopped the detailed routing of ``sbr_fe_interp_dc`` once, after 59 min, and the flow was
-resumed from its global-routing result. The run time of the table adds up the step logs that the
-finished run left. The singularity
-sums of ``sbr_eqa_sing`` have a reset because, without it, the gate-level run of ``test_eqa_sing``
-on the routed netlist read an unknown singularity verdict in every window, although the RTL passes.
-
-``sbr_fs_lane`` was laid out beside ``sbr_tr_loop`` at a load average of about 35 on 8 cores. A
-run of it that the out-of-memory killer stopped in detailed routing gave 476.6 ps of setup and
-81.3 ps and 52.0 ps of hold after global routing, close to the figures after detailed routing.
-``sbr_cdc_group`` was laid out beside two other pieces at a load average of 15 to 33 on 8 cores.
-Its detailed routing took 1 h 3 min and ``make gate`` 1 min. Its flow was resumed from its
-global-routing result after its detailed routing had been stopped for lack of memory, and its run
-time leaves out the stopped attempt (about 10 min). Its detailed router peaked at 7.1 GB.
+iteration of the detailed router, and its antenna check listed no violation. Every piece was laid
+out on the documented RTL with the constraints given above. ``sbr_cdc_group``, ``sbr_ctl``,
+``sbr_eqa_sing`` and ``sbr_fs_lane`` were laid out last, one at a time, beside simulations and
+model runs on a machine with two cores, with the flow command of ``make pnr`` and two threads
+(``NUM_CORES=2``). ``sbr_tr_loop``, ``sbr_eq_group``, ``sbr_cpr_bps_metric`` and
+``sbr_fe_interp_dc`` were laid out the same way two at a time, and the out-of-memory killer stopped
+the detailed routing of ``sbr_fe_interp_dc`` once, after 59 min, after which the flow was resumed
+from its global-routing result. The run time of the table adds up the step logs that the finished
+run left. Run times were measured on shared machines. ``test_eqa_sing`` drives and checks only the
+ports of the singularity test. The singularity sums of ``sbr_eqa_sing`` have a reset because,
+without it, the gate-level run of ``test_eqa_sing`` on the routed netlist read an unknown
+singularity verdict in every window, although the RTL passes.
 
 The front-end lane has three modules, which ``sbr_fe_lane`` joins. A layout of the whole lane
 (``sbr_fe_lane``, 38,387 cells in ``syn/synth.sh``) ended after global routing because the 11 GB
@@ -976,27 +962,29 @@ stopped at 1.4 GB in the synthesis of ``sbr_fe_gs``).
      - 1.05 GB
      - ``SBR_UNITS=dmap``
    * - ``sbr_ctl`` (metro)
-     - 7,553
-     - 1,196
-     - 407.8
-     - 29 s
-     - 0.16 GB
-     - ``SBR_UNITS=ctl``
+     - 7,658
+     - 1,220
+     - 420.3
+     - not recorded
+     - not recorded
+     - ``SBR_UNITS=ctl SBR_TOP=sbr_ctl SBR_PARAMS=``
    * - ``sbr_ctl`` (campus)
-     - 6,931
-     - 1,064
-     - 461.5
-     - 28 s
-     - 0.16 GB
-     - ``SBR_UNITS=ctl``
+     - 7,043
+     - 1,088
+     - 461.6
+     - not recorded
+     - not recorded
+     - ``SBR_UNITS=ctl SBR_TOP=sbr_ctl SBR_PARAMS=``
 
 The worst path of ``sbr_foe`` runs from register to register inside the
 fourth-power multiplier class ``sbr_cmul_v1``, from ``b_re_s1`` to ``rr_s2`` (424.2 ps), and the
-unit top keeps 436.8 ps from the input ``ctl_foe_fine_shift`` with its budget. The rows of
-``sbr_cdg`` and ``sbr_ctl`` come from the RTL with the settle counter before the scan window, the
-sequencer times as shifts and the low-SNR health condition. ``sbr_cdg`` has its worst path from the
+unit top keeps 436.8 ps from the input ``ctl_foe_fine_shift`` with its budget. The row of
+``sbr_cdg`` comes from the RTL with the settle counter before the scan window, the sequencer times
+as shifts and the low-SNR health condition, and the rows of ``sbr_ctl`` from the documented RTL,
+whose run counter of the convergence fault adds 24 flip-flops. ``sbr_cdg`` has its worst path from the
 input ``tr_tone_mag`` to the metric register (387.6 ps with the input budget, 581.6 ps from register
-to register). In metro ``sbr_ctl`` has its worst path from the input ``grid_valid`` through the
+to register). The paths of ``sbr_ctl`` below were read on the RTL before the convergence fault (407.8 ps in
+metro, 461.5 ps in campus) and were not read again. In metro ``sbr_ctl`` had its worst path from the input ``grid_valid`` through the
 commit request (``req_valid``) of ``sbr_ctl_regs`` into the immediate restart of ``sbr_ctl_seq``
 (407.8 ps with the budget). Its worst register-to-register path, and the worst path of the campus
 build, is the low-SNR restart. It runs from the offset register of ``sbr_ctl_frame`` through the
@@ -1679,8 +1667,20 @@ campus unit ran with it. Both meet 480 MHz at the slow corner, metro with 306.0 
 ``sbr_eqa_sing`` and campus with 216.5 ps at its top. The new classes keep, in the metro and
 campus units, ``sbr_eqa_sing`` 306.0 and 330.1 ps, ``sbr_eqa_level`` 341.6 ps, ``sbr_eqa_peak``
 683.2 ps and ``sbr_eqa_kick`` 86.5 and 77.3 ps (port to port), with hold slack of 67.2 ps or more.
-``sbr_eqa_sing`` with the reset of its singularity sums, timed alone (``SBR_TOP=sbr_eqa_sing``),
-has 17,097 cells and keeps 310.9 ps of setup and 71.5 ps of hold slack.
+``sbr_eqa_sing`` of the documented RTL, with the fourth moments, the auto cumulants and the odd
+flag of the verdict, timed alone (``SBR_UNITS=eqa SBR_TOP=sbr_eqa_sing SBR_PARAMS= bash
+syn/synth.sh metro_p64``), has 25,108 cells and 1,551 flip-flops and keeps 328.6 ps of setup and
+71.5 ps of hold slack. Its worst path runs from a mean product to the sum of the auto cumulants.
+The module has no parameter, so campus gives the same netlist. The level-scaled start set was timed at
+``P`` = 64 in its classes. ``sbr_eqa_taps`` keeps 137.9 ps (metro, 90,893 cells) and 121.0 ps
+(campus, 181,254 cells) with 75.6 ps of hold or more. ``sbr_eqa_start`` (campus, 3,799 cells, a
+constant table indexed by the level shift and the row) has no register, so timed alone it is
+charged the port budget at both ends and reads -174.8 ps. The path it lies on, from the
+``ctl_cd_target`` register through the table to the accumulators of ``sbr_eqa_taps``, was timed
+by linking the two netlists with the port budgets of ``syn/sbr.sdc`` and keeps 309.3 ps (631.7 ps
+from the level shift). The whole unit has not been synthesized again with the present verdict,
+the kick choice and the level-scaled start set, and the unit rows above come from the earlier
+RTL.
 
 Elaboration checks at P = 64
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -2244,7 +2244,8 @@ harness run at ``P`` = 64 was made for this change.
 reset of its exact instance, output beats that each carry a noise-free even mixture of two QPSK
 sources are fed in CMA for nine error-power periods. The unit kicks at the end of the fourth and
 the eighth period, and each kicked set is checked against the half sum and difference of the taps
-of the kick cycle, even first, besides the comparison with the model in every cycle. Separated
+of the kick cycle (an even kick, because the mixture has no phase difference between the outputs
+and its verdict reads not odd), besides the comparison with the model in every cycle. Separated
 outputs then raise the convergence flag within six periods without a kick.
 
 The singularity sums are built from the four separation sums of their window. ``test_eqa_sing``

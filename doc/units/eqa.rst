@@ -791,7 +791,11 @@ nor a rollback of the period judged in that cycle, so either one then acts on th
 filters. The kick cycle never lies in a rebuild window, because the singularity and the code -8
 shift that could start one in that cycle are dropped or wait.
 
-No event or count is given for a kick.
+No event or count is given for a kick. In the closed loop of the models on metro at ``P`` = 64
+one kick of the chosen type separated the outputs in every run with a static rotation of
+``t = pi/4`` or 2.333 rad (DP-QPSK at 7.3 dB, DP-16QAM at 13.9 and 27 dB, seeds 1 to 8, first
+frame after 226,112 symbols at the latest), and runs without rotation were never kicked
+(``bash dv/model/run_closed_loop.sh rotation 1 8``).
 
 Snapshots and rollback
 ----------------------

@@ -77,7 +77,12 @@ if [ -n "$campus_pid" ]; then
   cat "$results/campus.out"
 fi
 if [ -n "$model_pid" ]; then
-  wait "$model_pid" || echo "FAIL model_tests (exit status $?)" >>"$results/model.out"
+  # a failing self-check is judged by its own line; an exit status without one is a crash
+  wait "$model_pid"
+  status=$?
+  if [ "$status" -ne 0 ]; then
+    grep -q '^FAIL ' "$results/model.out" || echo "FAIL model_tests (exit status $status)" >>"$results/model.out"
+  fi
   grep -E '^(PASS|FAIL) ' "$results/model.out"
 fi
 

@@ -27,12 +27,15 @@ one 480 MHz core clock in ASAP7 and is parameterized by the number of symbols pe
   radix-2^3 groups, with double-buffered coefficient banks swapped at a block boundary, and a
   quadratic-phase coefficient generator, limited to the signal band, that steps setting changes
   under traffic and loads the acquisition setting in one step.
-- Timing recovery: Godard clock-tone detector, second-order loop with wider gains until lock, NCO
-  and cubic Farrow interpolator with an elastic buffer that emits `P + 1`-symbol beats tagged with a
+- Timing recovery: Godard clock-tone detector (in campus on sample pairs lagged by the dispersion
+  setting, turned back so that the lock point does not move with the lag), second-order loop with
+  wider gains until lock, NCO and cubic Farrow interpolator with an elastic buffer that emits `P + 1`-symbol beats tagged with a
   32-bit symbol index.
 - 2x2 T/2-spaced butterfly equalizer (15 taps metro, 31 campus on a tap grid twice as fine) with
   block CMA and decision-directed adaptation (RDE selectable), a matched-filter start (in campus
-  combined with the inverse dispersion of CD_TARGET), an acquisition and a tracking step (two
+  combined with the inverse dispersion of CD_TARGET) scaled by the measured input level, a
+  convergence test that asks for outputs of constellation shape and separated by their fourth-order
+  cumulants, a kick of even mixtures whose type the same statistics choose, an acquisition and a tracking step (two
   shifts faster for DP-16QAM, one in campus) with one more shift per doubling of the measured
   input power and one less below 26.9 codes RMS, gain correction of the decision-directed error, rollback, singularity recovery
   (the Y filters rebuilt at the delay of the X peak, in campus with the dispersion kept)
@@ -42,8 +45,10 @@ one 480 MHz core clock in ASAP7 and is parameterized by the number of symbols pe
   and pilot-aided slip correction, training-based frame sync with frame-number read, and a max-log
   demapper with noise-variance scaling.
 - Control: AXI4-Lite registers, frame-scheduled commits of modulation, tap count and step sizes,
-  an acquisition sequencer with its times in units of 2,048 symbols at every `P`, a low-SNR health
-  condition in TRACK that raises an interrupt and can restart acquisition, monitors, the ambiguity
+  an acquisition sequencer with its times in units of 2,048 symbols at every `P` that enters
+  TRACK only with the adaptation converged and restarts from CMA when TRACK runs CMA_TO without
+  it, a low-SNR health condition in TRACK that raises an interrupt and can restart acquisition,
+  monitors, the ambiguity
   state of the link (FS_STATUS), a datapath soft reset and interrupts. In campus the dispersion
   step and scan fields read zero and ignore writes, and CD_TARGET sets the lag of the timing
   clock-tone detector and the equalizer start.
