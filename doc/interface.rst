@@ -129,9 +129,12 @@ discard the truncated frame when it sees a frame-start beat while a frame is sti
 acquisition restarts or frame lock is lost during a frame, the rest of that frame carries LLRs with
 no meaning. At the fastest symbol rate the port carries up to 0.969 beats per cycle at P = 64.
 
-The first frames after the acquisition sequencer reaches TRACK are sent while the equalizer still
-converges. In campus near ±1,000 ps/nm, DP-16QAM at 24 dB can give up to 1.6 % bit errors in the
-first frame after TRACK, falling to none by the sixth.
+The first frames after the acquisition sequencer reaches TRACK are sent while decision-directed
+adaptation still settles from its acquisition step. The sequencer enters TRACK only with the
+adaptation converged on separated outputs, and the acquisition tests allow up to 1.6 % bit errors
+in each of the first five frames after TRACK and none from the sixth at an Es/N0 that tracking
+runs without errors. In campus at ``P`` = 64 near ±1,000 ps/nm, DP-16QAM at 24 dB gave no bit error
+from the first frame after TRACK in every run of the verification document.
 
 Latency
 -------

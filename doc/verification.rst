@@ -5069,6 +5069,77 @@ seeds 4 and 5 kicked once and gave its first frame 272,384 and 275,264 symbols a
 The three scan points of ``target4_p64`` and seeds 2 to 8 of the points with known dispersion of
 both groups were not run on this RTL.
 
+Acquisition with the fourth-moment verdict
+------------------------------------------
+
+The documented RTL turns the campus clock tone back by the detector lag, judges separation from
+the fourth moments and auto cumulants of the outputs, clears the convergence flag on a verdict
+that is not separated, scales the start set by the input level and chooses the kick from the odd
+flag of the verdict (the timing recovery and adaptation units). FS completes only with the
+adaptation converged, and TRACK restarts from CMA after CMA_TO without it (the control unit).
+
+Closed loop of the models, first frame within 2^18 symbols from the starting write, the reference
+model of the documented RTL, run outside the make targets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Result
+   * - Metro at ``P`` = 64, random static channel of the harness acquisition test at 24, 32 and 48
+       codes RMS, DP-QPSK at 25 dB and DP-16QAM at 27 dB, seeds 217 to 232
+       (``bash dv/model/run_closed_loop.sh static 217 232``)
+     - 94 of 96 (77 of 96 on the RTL before these changes). The two misses give their first frame
+       after 269,440 symbols (DP-QPSK, 32 codes, seed 230, a kick on a mixture of about 18 %
+       that was already separating) and 276,352 symbols (DP-16QAM, 48 codes, seed 226, one output
+       settling slowly without a kick)
+   * - Metro at ``P`` = 64, static rotations of ``tests/cases/closed_loop_rotation.txt``, seeds 1
+       to 8 (``bash dv/model/run_closed_loop.sh rotation 1 8``)
+     - 48 of 48, latest 226,112 symbols, one kick in every rotated run and none without a rotation
+   * - Metro at ``P`` = 8 over the input range, 24 to 48 codes RMS, seeds 1 to 4
+       (``bash dv/model/run_closed_loop.sh level 1 4``)
+     - 72 of 72, latest 182,424 symbols
+   * - Campus at ``P`` = 64, DP-16QAM at 27 dB and 48 codes RMS, 0 ps/nm, random static channel,
+       seeds 341 to 348 (``closed_loop 1 0 SEED 0 5500 1 64 1 27 48 2``)
+     - 8 of 8, latest 179,328 symbols (5 of 8 with the start set not scaled)
+
+The unit tests ``eqa_p8``, ``eqa_p16``, ``eqa_shift_p8``, ``eqa_campus_p8``, ``tr_campus_p8``,
+``tr_campus_p16``, ``tr_p8``, ``tr_p16``, ``tr_p64`` and the five ``ctl`` benches compare the RTL
+with the model in every cycle and pass. The model self-checks add ``eqa_separation_verdict``,
+``eqa_verdict_clears_converged``, ``eqa_level_start``, ``eqa_kick_choice`` and four checks of the
+control changes. ``tr_campus_dgd_lock`` fails on its 4,096-cycle limit and is listed.
+
+Top-level tests of the changes, each built from the documented RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Result
+   * - ``top_los_below_run``, ``top_los_lowered_below_run``, ``top_timeout_below_timer``,
+       ``top_unconverged_track`` (group ``control``, metro at ``P`` = 8)
+     - pass; loss of signal and the step time-out come in the first cycle with a length at or
+       below the running count, once per run, and the restart with cause 9 comes when the flag
+       has been low for CMA_TO x U cycles, then the receiver relocks. The first three fail on the
+       RTL with exact compares.
+   * - ``top_campus_acq_edge16_m911``, ``top_campus_acq_edge16_p660`` (campus at ``P`` = 8, in the
+       short campus group of ``make test``)
+     - pass, first frame within 2^18 symbols and no frame error after TRACK; both gave no frame
+       within 2^18 symbols on the RTL without the lag turn
+   * - The 17 edge, static and 48-code lines of ``target4_campus_p64`` with ``+check_frames=12``
+       and ``top_campus_p64_acq_level48_m1_s1``
+     - all pass, first frame after 136,896 to 234,240 symbols, no bit error in the 12 frames after
+       TRACK, MON_FOE at the first entry to CPR within 11.6 MHz where the line checks it; on the
+       RTL before these changes 14 of the 18 failed, among them a TRACK with one output wrong in
+       every frame (``top_campus_p64_acq_edge16_m911_s1``)
+   * - Metro at ``P`` = 64: ``top_p64_acq_level<L>_m<mod>_s<n>`` and the three control lines of
+       group p64
+     - METRO64_RESULT
+
+The rest of ``make test-p64``, seeds 2 to 8 of the other points of ``target4_p64`` and
+``target4_campus_p64``, the campus DGD runs of ``make test-campus`` and targets 1 and 2 were not
+run on the documented RTL.
+
 Not done
 --------
 
