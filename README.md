@@ -176,8 +176,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   P = 64 the loop delay spans eight times more symbols. No change has been tried.
 - The 16-frame campus AWGN runs `top_campus_awgn_qpsk` (0.210 dB) and `top_campus_awgn_16qam`
   (0.282 dB) miss their 0.2 dB limit while the taps still relax after acquisition.
-- The 16-frame metro run `top_awgn_16qam` passes at 0.198 dB against its 0.2 dB limit, with
-  little margin. In the closed loop of the models 25 of 60 seeds of its channel lie above 0.2 dB
+- The 16-frame metro run `top_awgn_16qam` gives 0.21 dB against its 0.2 dB limit (listed; 0.198 dB
+  on the RTL before this revision's changes to acquisition). In the closed loop of the models 25 of 60 seeds of its channel lie above 0.2 dB
   (`bash dv/model/run_closed_loop.sh awgn 1 60 1 13.90`), mostly from the first three frames,
   while the equalizer relaxes from its acquisition step.
 - On the campus build at P = 8 `top_target1_16qam_pol45_c42` (group `target1` of
@@ -190,7 +190,8 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   1/64 turn per frame (`top_phase_ramp_16qam`), against 0.05 dB, with no slip.
 - Timing pull-in at P = 64 exceeds the 2^14 symbols of the acquisition plan in 10 of 1,440 model
   runs (slowest 26,496 symbols), and `top_p64_loops_p200` locks after 18,752 symbols.
-- Campus at +-1,000 ps/nm with 2.5 symbols of DGD: after a timing time-out one closed-loop model
+- Campus at +-1,000 ps/nm with 2.5 symbols of DGD, on the RTL before the lag turn of the clock
+  tone: after a timing time-out one closed-loop model
   run reaches TRACK after 262,800 symbols (seed 24) and one harness run gives its first frame after
   314,992 (seed 44), over 2^18.
 - No test makes a singularity in TRACK or during a stepped dispersion load. The metro rebuild
@@ -210,26 +211,25 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
 - The release of the datapath soft reset (`dp_rst_n`) is timed for recovery and removal by no
   run, because no layout or timing run contains the net from the control unit to the other ten
   units. Every sink must leave reset in the cycle after the release. This sign-off item is not met.
-- Acquisition at P = 64 from reset registers on a random static rotation misses 2^18 symbols on
-  some channels. Three lines at the ends of the input range fail (`top_p64_acq_level24_m0_s2`,
-  `top_p64_acq_level48_m1_s2`, `top_campus_p64_acq_level48_m1_s1`, listed), and the closed loop of
-  the models on the channel of the harness test with `+random_static=1` gives 77 of 96 metro runs
-  within 2^18 symbols at 24, 32 and 48 codes (`bash dv/model/run_closed_loop.sh static 217 232`),
-  against 7 of 8 of the same channels at P = 8. In the first metro line CMA was already leaving a
-  near-even mixture when three kicks came, each on a verdict one window old, and each cost about
-  530 cycles; with no kick 13 of the 96 runs still miss, while the kick is what separates an exact
-  even mixture. In the second, CMA drifts both outputs towards one source, the kick is taken on a
-  verdict just inside the coherence bound and the singularity is declared only after its window
-  restarts. In the campus line the start set drives the outputs at twice the amplitude that CMA
-  settles on at 48 codes, the X filters spread in the first 4,096 symbols of CMA and frame sync
-  finds no training on X; the models fail the same record also at P = 8 (3 of 4 record offsets),
-  and with the level shift held at 2 the runs tried acquire. No change has been made.
-- In the closed loop of the models DP-QPSK at 48 codes RMS (seed 1) gives no first frame within
-  2^18 symbols, because frame sync sees a skew of 4 symbols, one more than it aligns, and the
-  sequencer restarts CMA (`bash dv/model/run_closed_loop.sh level 1 16`, 287 of 288).
-- `sbr_cdc_group` and `sbr_fs_lane` have not been laid out with the present minimum output delay,
-  so their layouts check no hold at the outputs. A run of `sbr_fs_lane` with it was stopped in
-  detailed routing to free memory, and `sbr_cdc_group` was not run again.
+- Acquisition at P = 64 on random static channels: the closed loop of the models gives 94 of 96
+  metro runs within 2^18 symbols at 24, 32 and 48 codes (`bash dv/model/run_closed_loop.sh static
+  217 232`). DP-QPSK at 32 codes with seed 230 gives its first frame after 269,440 symbols, because
+  the deep flag read a mixture of about 18 % that CMA was already leaving and the kick set it back,
+  and DP-16QAM at 48 codes with seed 226 after 276,352 symbols, because one output settled slowly
+  without a kick. No change has been tried for these two.
+- The metro closed loop of the models over the input level at P = 8 was run with seeds 1 to 4 on
+  this revision (72 of 72). With seeds 1 to 16 on the earlier RTL DP-QPSK at 48 codes (seed 1)
+  gave no first frame within 2^18 symbols, because frame sync saw a skew of 4 symbols, one more than
+  it aligns (287 of 288).
+- The model self-check `tr_campus_dgd_lock` fails (listed): with the campus tone turned back by
+  the lag, its run at -1,000 ps/nm with 2.5 symbols of DGD and the principal states at 22.5 degrees
+  locks after 4,290 cycles against a limit of 4,096. Over 96 runs per start phase 6 lock after
+  4,096 cycles, against 7 before the turn. `make test-campus` (the campus DGD runs) and the campus
+  closed-loop sweep were not run again with the turn.
+- The whole adaptation unit was not synthesized again at P = 64 with the present verdict, kick
+  choice and level-scaled start set; its changed classes were timed alone and with the start table
+  linked to the tap module. The turn of the campus clock tone sits in `sbr_tr_ted`, which has no
+  timing at P = 64 in campus.
 - The synthesized netlists of the units have not run in the top-level test. Gate-level checks
   cover the layout pieces only.
 - Layout does not cover the Gram-Schmidt stage (56,122 cells in the synthesis step of the flow,
