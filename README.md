@@ -131,7 +131,7 @@ test-p64` and the closed-loop rows without that mark were run on RTL without the
 | Unit tests (19 in `dv/unit`: timing recovery, adaptation, carrier phase, compensator, control) | all pass, every output compared in every cycle with `dv/model` through DPI-C | `make test` |
 | Unit cases of the other six units at the top level (`tests/cases/units.txt`) | all pass against the reference model at the unit boundaries | `make test` |
 | Unit boundaries and LLR beats against the reference model | all ten units bit-exact to tracking; every LLR beat equal for DP-QPSK and DP-16QAM | `make test` (`top_model_*`, `top_model_chain_*`) |
-| Registers, commits, resets, interrupts, time-outs, health condition | every interrupt source from a real event; a CPR stall ends at CPR_TO x 2,048 symbols and acquisition completes (`top_acq_stall` 223,824 symbols at P = 8, `top_p64_acq_stall` 250,240 at P = 64); a low SNR raises LOW_SNR and with RESTART_EN restarts from CMA and relocks, also when FRAMES is written below a running count (`top_health_*`) | `make control` |
+| Registers, commits, resets, interrupts, time-outs, health condition | every interrupt source from a real event; a CPR stall ends at CPR_TO x 2,048 symbols and acquisition completes (`top_acq_stall` 223,824 symbols at P = 8, `top_p64_acq_stall` 250,240 at P = 64); a low SNR raises LOW_SNR and with RESTART_EN restarts from CMA and relocks, also when FRAMES is written below a running count (`top_health_*`); loss of signal and a step time-out also when LOS_CFG or the time-out is written below a running count, once per run (`top_los_*`, `top_timeout_below_timer`), and a restart from CMA when TRACK runs CMA_TO x 2,048 symbols without convergence (`top_unconverged_track`) | `make control` |
 | Monitors | MON_NVAR and MON_SNR within their tolerance against the decision-point SNR at five points; MON_FOE, MON_TR and MON_CD within theirs | `make control` (`top_monitor_*`) |
 | Impairments alone, link transforms, singularity, slips, DGD of 0.5 to 3 symbols, divergence, valid drops | all pass | `make test` |
 | Target 1, metro, 2^20 symbols per point | DP-QPSK 0.107 dB from theory, 0.025 dB from the float receiver; DP-16QAM 0.158 dB and 0.064 dB (targets 0.2 dB and 0.1 dB) | `make target1` |
