@@ -5042,10 +5042,11 @@ layouts. First frames are counted from the starting write, and the limit is 2^18
    * - ``top_p64_acq_level<L>_m<mod>_s<n>``, 8 runs
      - 6 pass (168,832 to 239,680 symbols). ``top_p64_acq_level24_m0_s2`` and
        ``top_p64_acq_level48_m1_s2`` give no LLR frame within 2^18 symbols after about 200,000
-       symbols in CMA (listed)
+       symbols in CMA (both pass on the documented RTL, see Acquisition with the fourth-moment
+       verdict)
    * - ``top_campus_p64_acq_level<L>_m<mod>_s<n>``, 8 runs
      - 7 pass (143,232 to 193,728 symbols). In ``top_campus_p64_acq_level48_m1_s1`` frame sync
-       does not lock before its time-out (listed)
+       does not lock before its time-out (it passes on the documented RTL)
    * - Seed 1 of the ten points with known dispersion of ``target4_p64``, and
        ``top_p64_acq_stall``
      - all pass, 162,816 to 171,520 symbols, and 250,240 for the stall
@@ -5134,7 +5135,10 @@ Top-level tests of the changes, each built from the documented RTL:
        every frame (``top_campus_p64_acq_edge16_m911_s1``)
    * - Metro at ``P`` = 64: ``top_p64_acq_level<L>_m<mod>_s<n>`` and the three control lines of
        group p64
-     - METRO64_RESULT
+     - all pass; the eight level lines give their first frame after 168,832 to 225,216 symbols
+       (``top_p64_acq_level24_m0_s2`` and ``top_p64_acq_level48_m1_s2``, which failed on the
+       earlier RTL, after 217,024 and 202,816), and ``top_p64_sing_shared_s1`` and ``_s2`` give one
+       singularity 1,048 cycles after the entry to CMA
 
 The rest of ``make test-p64``, seeds 2 to 8 of the other points of ``target4_p64`` and
 ``target4_campus_p64``, the campus DGD runs of ``make test-campus`` and targets 1 and 2 were not

@@ -104,7 +104,7 @@ the coverage report and `make mutants`. The lint of the metro P = 64 build takes
 own on a shared machine at a load average near 10, that part (`make lint BUILDS=campus_p64` and
 `make elab`) took 200 s side by side against 395 s one after the other. With `COVERAGE=1`, six
 mutants of `sbr_ctl` took 95 s against 126 s (`bash dv/mutants/run_mutants.sh`, `JOBS=2`).
-The whole of `.ci/run` took 2,390 s on this revision beside a layout. The other targets
+The whole of `.ci/run` took 1,426 s on this revision beside P = 64 simulations. The other targets
 stay outside CI because of their run time.
 
 The run lists of the top-level groups are in `tests/cases/`, one file per group with one test per
@@ -144,11 +144,11 @@ test-p64` and the closed-loop rows without that mark were run on RTL without the
 | Target 3 | modulation switches, tap-count and step-size commits and stepped dispersion changes under traffic: no lost, repeated or shifted symbol, no slip, metro and campus | `make target3`, `make test` |
 | Dispersion swept over +-5,000 ps/nm under traffic (earlier revision) | 200 steps each way, grid held, no error or slip | `make sweep` |
 | Target 4, metro at P = 8 | all 54 runs of group `target4` pass: worst 144,808 symbols with known dispersion at the nominal level (184,352 over the level lines, limit 2^18); with the scan 1,204,288 (limit 2^21), every tone update of a window from its candidate's bank, MON_CD.SCAN_BEST within one scan step | `make target4` |
-| Acquisition over the ADC input level, metro at P = 8 | 24 to 48 codes RMS per component (the range of `doc/interface.rst`): the 37 runs of `top_acq_level*` give their first frame within 2^18 symbols (worst 184,352); the closed loop of the models acquired in 287 of 288 runs at nine levels (listed) | `make target4`, `bash dv/model/run_closed_loop.sh level 1 16` |
+| Acquisition over the ADC input level, metro at P = 8 | 24 to 48 codes RMS per component (the range of `doc/interface.rst`): the 37 runs of `top_acq_level*` give their first frame within 2^18 symbols (worst 184,352); the closed loop of the models acquired in 287 of 288 runs at nine levels on the earlier RTL (listed) and in 72 of 72 with seeds 1 to 4 on this revision | `make target4`, `bash dv/model/run_closed_loop.sh level 1 16` |
 | Kick of an even mixture, metro at P = 64, closed loop of the models (this revision) | static rotation of pi/4 and 2.333 rad, seeds 1 to 8: one kick of the chosen type in each of the 32 rotated runs of DP-QPSK at 7.3 dB and DP-16QAM at 13.9 and 27 dB, first frame within 2^18 symbols in all 48 runs (latest 226,112 symbols); no kick without rotation | `bash dv/model/run_closed_loop.sh rotation 1 8` |
 | Random static channels, metro at P = 64, closed loop of the models (this revision) | DP-QPSK at 25 dB and DP-16QAM at 27 dB at 24, 32 and 48 codes RMS: 94 of 96 runs give their first frame within 2^18 symbols (listed) | `bash dv/model/run_closed_loop.sh static 217 232` |
 | Acquisition at the campus dispersion edge and at 48 codes, campus at P = 64 (this revision) | the 17 lines of `target4_campus_p64` at 637 to 953 ps/nm of either sign, on random static channels at 0 ps/nm and at 48 codes RMS, and `top_campus_p64_acq_level48_m1_s1`: first frame after 136,896 to 234,240 symbols, no bit error in the 12 frames after TRACK, coarse estimate at the first CPR entry within 11.6 MHz where checked; the closed loop of the models at 48 codes gives 8 of 8 | `make target4` (group `target4_campus_p64`) |
-| Target 4, metro at P = 64 | METRO64_README; seed 1 of the ten known-dispersion points passes (162,816 to 171,520 symbols, limit 2^18), and so do the eight DP-QPSK lines at 7.3 dB under a static rotation of pi/4 and 2.333 rad (worst 226,496, MON_FOE at CPR entry within 22.6 MHz), both on RTL without the changes of this revision; seeds 2 to 8 and the three scan points (all passing, worst 172,032 and 1,602,304 symbols) were run on RTL without the separation verdict; the metro part of `make test-p64` gives 40 passed and 1 known failure | `make target4` (group `target4_p64`), `make test-p64` |
+| Target 4, metro at P = 64 | all eight lines at 24 and 48 codes RMS (168,832 to 225,216 symbols), the singularity lines and the control lines of group p64 pass on this revision; seed 1 of the ten known-dispersion points passes (162,816 to 171,520 symbols, limit 2^18), and so do the eight DP-QPSK lines at 7.3 dB under a static rotation of pi/4 and 2.333 rad (worst 226,496, MON_FOE at CPR entry within 22.6 MHz), both on RTL without the changes of this revision; seeds 2 to 8 and the three scan points (all passing, worst 172,032 and 1,602,304 symbols) were run on RTL without the separation verdict; the metro part of `make test-p64` gives 40 passed and 1 known failure | `make target4` (group `target4_p64`), `make test-p64` |
 | Target 4, campus at P = 64 | on RTL without the changes of this revision, seed 1 of the three points passes (145,920 symbols at -1,000 ps/nm, 152,640 at 0 and 147,072 at +1,000), and seven of the eight lines at 24 and 48 codes RMS; seeds 2 to 8 (all passing, worst 152,832) were run on RTL without the separation verdict; the campus part of `make test-p64` gives 32 passed, worst acquisition 151,488 symbols | `make target4` (group `target4_campus_p64`), `make test-p64` |
 | Coarse frequency estimate under a static polarization rotation, P = 64 | DP-16QAM at 27 dB from reset registers, rotation of pi/4 and 2.333 rad, 16 runs per build: MON_FOE at CPR entry within 12.3 MHz on metro and 13.6 MHz on campus (limit 50 MHz), first frame after 199,040 to 214,912 and 177,024 to 197,568 symbols (limit 2^18) | `make target4` (`acq_foe_entry` lines) |
 | Singularity at P = 64 with one source on both outputs from the start of CMA | `top_p64_sing_shared_s1` and `_s2` on both builds: one singularity 1,048 cycles after the CMA entry (limit 2,000), TRACK, every tap load and LLR beat equal to the model | `make test-p64` |
@@ -158,13 +158,13 @@ test-p64` and the closed-loop rows without that mark were run on RTL without the
 | Commit over a 32,800-frame outage (earlier revision) | applied late at frame 45,386, relock in 155,136 symbols | `make outage` |
 | False slips, DP-QPSK at 7.3 dB (earlier revision) | 6 in 4,800 frames, below 2.47e-3 per frame at 95 % confidence | `make slips` |
 | Latency, ADC to LLR port | metro 219 to 220 cycles, campus 113 to 114 | `make test` (`top_latency`, `top_campus_latency`) |
-| Coverage | every unit at 91.0 % of lines and 90.5 % of branches or more (goal 90 %, `sbr_cpr` lowest), 24 of 25 cover points hit in CI (the last listed) | `.ci/run` (`make coverage`) |
+| Coverage | every unit at 91.0 % of lines and 90.5 % of branches or more (goal 90 %, `sbr_cpr` lowest), 24 of 25 cover points hit in CI (the last listed); the campus start rows of the level shifts 1 and 2 are excluded with the reason | `.ci/run` (`make coverage`) |
 | Formal proofs | interpolator and elastic buffer conserve symbols, no compensator block mixes banks, LLR sign matches the hard decision, register port and commit (unbounded, sizes in `doc/verification.rst`) | `make formal` |
 | Mutants, 30 one-line faults | 24 killed, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Lint and elaboration | clean on the four builds (P = 64 elaboration unit by unit, `sbr_cdc` 3.9 minutes and 9.2 GB); no register bit that never changes unless waived with a reason | `make lint`, `make elab`, `make elab-full` |
 | Layout at P = 8, eleven pieces | every net routed, no DRC or antenna violation, positive setup and hold slack at both corners, both gate checks on the routed netlist, every piece on this revision with its constraints (`sbr_ctl` 583.3 ps setup and 16.0 ps hold, `sbr_eqa_sing` 35,433 cells, 344.3 ps and 32.2 ps), as `doc/implementation.rst` gives with their figures | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
 | Synthesis at P = 64, 480 MHz, slow corner | met by every unit timed (table in `doc/implementation.rst`): `sbr_ctl` (420.3 ps metro, 461.6 ps campus) on this revision, and of the changed classes `sbr_eqa_sing` (328.6 ps), `sbr_eqa_taps` (137.9 ps metro, 121.0 ps campus) and campus `sbr_tr_det` (182.2 ps); `sbr_eqa` as a unit (306.0 ps metro, 216.5 ps campus), `sbr_cdg` (387.6 ps) and the others on earlier RTL; campus `sbr_tr` is not timed as a unit (listed) | `make synth` |
-| CI on a clean clone | with an empty home folder and a warm compiler cache, beside a layout and P = 64 simulations: lint, elaboration, formal, tests (254 passed, 2 known failures), coverage (every unit at 91.0 % of lines and 90.5 % of branches or more) and mutants (24 killed, 5 proved equivalent, 1 waived) pass, 2,390 s in all | `.ci/run` |
+| CI on a clean clone | with an empty home folder and a warm compiler cache, beside a layout and P = 64 simulations: lint, elaboration, formal, tests (267 passed, 4 known failures), coverage (every unit at 91.0 % of lines and 90.5 % of branches or more) and mutants (24 killed, 5 proved equivalent, 1 waived; m04, m08 and m26 proved again on this revision) pass, 1,426 s in all | `.ci/run` |
 
 ## Known issues
 
