@@ -1454,6 +1454,16 @@ bool test_eqa_matched_start() {
   return true;
 }
 
+// an input beat of random samples from -amplitude to amplitude - 1
+void fill_random(TrBeat &tr, uint32_t index, int w, int amplitude, std::mt19937 &rng) {
+  tr.valid = true;
+  tr.index = index;
+  for (auto &l : tr.lane) {
+    l.resize(2 * w);
+    for (auto &v : l) v = static_cast<int>(rng() % (2 * amplitude)) - amplitude;
+  }
+}
+
 // random interpolator beats, equalizer beats of random QPSK-like points 15 cycles later, and
 // their decisions fed back 26 cycles after that, for the decision-directed tests. Samples of
 // +-200 give a mean square of about 13,300, where n = 0.
@@ -1461,12 +1471,7 @@ struct DdFeed {
   DdFeed(int width, unsigned seed, int amplitude = 200) : w(width), a(amplitude), rng(seed) {}
 
   void beats(long c, TrBeat &tr, SymBeat &eq, SymBeat &fb) {
-    tr.valid = true;
-    tr.index = static_cast<uint32_t>(c * w);
-    for (auto &l : tr.lane) {
-      l.resize(2 * w);
-      for (auto &v : l) v = static_cast<int>(rng() % (2 * a)) - a;
-    }
+    fill_random(tr, static_cast<uint32_t>(c * w), w, a, rng);
     sent_tr[c] = tr.index;
     eq.resize(w);
     fb.resize(w);
@@ -1951,12 +1956,7 @@ bool test_eqa_rollback() {
     }
     if (c == bad_from) before_bad = eqa.taps;
     TrBeat tr;
-    tr.valid = true;
-    tr.index = static_cast<uint32_t>(c * w);
-    for (auto &l : tr.lane) {
-      l.resize(2 * w);
-      for (auto &v : l) v = static_cast<int>(rng() % 200) - 100;
-    }
+    fill_random(tr, static_cast<uint32_t>(c * w), w, 100, rng);
     sent[c] = tr;
     SymBeat eq;
     eq.resize(w);
@@ -2141,12 +2141,7 @@ bool test_eqa_verdict_clears_converged() {
     before = eqa.sts_converged;
     if (eqa.snapshots == 1 && first_snapshot < 0) first_snapshot = eqa.snapshot_period;
     TrBeat tr;
-    tr.valid = true;
-    tr.index = static_cast<uint32_t>(c * w);
-    for (auto &l : tr.lane) {
-      l.resize(2 * w);
-      for (auto &v : l) v = static_cast<int>(rng() % 200) - 100;
-    }
+    fill_random(tr, static_cast<uint32_t>(c * w), w, 100, rng);
     sent[c] = tr;
     SymBeat eq;
     eq.resize(w);
@@ -2294,12 +2289,8 @@ bool test_eqa_kick_bench_traffic() {
       cmt.mu = 9;
       cmt.ntaps = 15;
       TrBeat tr;
+      fill_random(tr, static_cast<uint32_t>((beat + b) * w), w, 200, rng);
       tr.valid = b < beats;
-      tr.index = static_cast<uint32_t>((beat + b) * w);
-      for (auto &l : tr.lane) {
-        l.resize(2 * w);
-        for (auto &v : l) v = static_cast<int>(rng() % 400) - 200;
-      }
       SymBeat eq;
       eq.resize(w);
       eq.valid = b >= 16;
