@@ -9,7 +9,7 @@ variant=${VARIANT:-metro}
 # the P = 64 acquisition groups share the harness builds of run_p64.sh
 case $group in
   target4_p64) P=64 variant=metro ;;
-  target4_campus_p64) P=64 variant=campus ;;
+  target4_campus_p64 | monitor_ports_campus_p64) P=64 variant=campus ;;
 esac
 [ "$P" = 64 ] && export OPT_FAST=${OPT_FAST:--O0}
 build=${BUILD_DIR:-$root/build}/dv/top_${variant}_p${P}
@@ -17,11 +17,13 @@ build=${BUILD_DIR:-$root/build}/dv/top_${variant}_p${P}
 list=tests/cases/$group.txt
 case $group in
   control | target1 | target3 | target4 | target4_p64 | target4_campus_p64 | sweep | slips) ;;
+  monitor_ports | monitor_ports_campus_p64) ;;
   outage)
     # 32,800 frames of 4096 / P cycles each take about two hours of processor time at P = 8
     : "${TEST_TIMEOUT:=28800}" ;;
   *)
-    echo "unknown group $group (control, target1, target3, target4, target4_p64, target4_campus_p64, sweep, slips, outage)"
+    echo "unknown group $group (control, target1, target3, target4, target4_p64, target4_campus_p64, sweep, slips, outage," \
+      "monitor_ports, monitor_ports_campus_p64)"
     exit 2 ;;
 esac
 
@@ -102,6 +104,44 @@ case $group in
       }'
     ;;
 esac
+if [ "${group#monitor_ports}" != "$group" ]; then
+  # lowest and highest reading of either polarization less the channel Es/N0, per point
+  grep -Ev '^[[:space:]]*(#|$)' "$list" | while read -r name _; do
+    point=${name%_s[0-9]*}
+    if grep -q '^RESULT monitor ' "$build/$name.log" 2>/dev/null; then
+      awk -v point="$point" '$1 == "RESULT" && $2 == "monitor" { print point, $6 - $12, $8 - $12, $10 - $12, $14 }' \
+        "$build/$name.log"
+    else
+      echo "$point none"
+    fi
+  done | awk '
+    function low(a, b) { return a < b ? a : b }
+    function high(a, b) { return a > b ? a : b }
+    {
+      if (!($1 in readings)) {
+        order[++n] = $1
+        readings[$1] = 0
+      }
+      if ($2 == "none") { missing[$1]++; next }
+      if (readings[$1]++ == 0) {
+        nlo[$1] = nhi[$1] = $2; slo[$1] = shi[$1] = $3; dlo[$1] = dhi[$1] = $4; glo[$1] = ghi[$1] = $5
+      }
+      nlo[$1] = low(nlo[$1], $2); nhi[$1] = high(nhi[$1], $2)
+      slo[$1] = low(slo[$1], $3); shi[$1] = high(shi[$1], $3)
+      dlo[$1] = low(dlo[$1], $4); dhi[$1] = high(dhi[$1], $4)
+      glo[$1] = low(glo[$1], $5); ghi[$1] = high(ghi[$1], $5)
+    }
+    END {
+      for (i = 1; i <= n; i++) {
+        p = order[i]
+        note = missing[p] ? sprintf(", %d runs without a reading", missing[p]) : ""
+        if (readings[p] == 0) { printf "INFO port readings %s: none%s\n", p, note; continue }
+        printf "INFO port readings %s against the channel: MON_NVAR %+.2f to %+.2f dB, MON_SNR %+.2f to %+.2f dB, " \
+          "decision point %+.2f to %+.2f dB, scale %.3f to %.3f, %d readings%s\n", p, nlo[p], nhi[p], slo[p], shi[p],
+          dlo[p], dhi[p], glo[p], ghi[p], readings[p], note
+      }
+    }'
+fi
 if [ "$group" = slips ]; then
   total() {
     cat "$build"/top_slips_*.log | awk -v key="$1" '$1 == "RESULT" && $2 == key { s += $3 } END { print s + 0 }'

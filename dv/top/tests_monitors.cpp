@@ -16,6 +16,7 @@
 #include "ber.h"
 #include "build.h"
 #include "channel/channel.h"
+#include "channel_options.h"
 #include "plusargs.h"
 #include "probe.h"
 #include "regs.h"
@@ -168,7 +169,7 @@ class DecisionPoint {
   }
 
   // the last frame whose estimate was published at least settle cycles before the given cycle
-  bool last_done(uint64_t cycle, uint64_t settle, uint16_t *number) const {
+  bool last_done(uint64_t cycle, uint64_t settle, uint16_t *number, uint64_t *at = nullptr) const {
     bool found = false;
     uint64_t latest = 0;
     for (const auto &entry : done_) {
@@ -177,6 +178,7 @@ class DecisionPoint {
       *number = entry.first;
       found = true;
     }
+    if (at) *at = latest;
     return found;
   }
 
@@ -313,9 +315,10 @@ class Link {
     if (resp != reg::kRespOkay) throw std::runtime_error(format("write of 0x%08x to 0x%03x refused", data, addr));
   }
 
-  void acquire(uint64_t limit, const std::string &stimulus) {
+  void acquire(uint64_t limit, const std::string &stimulus, uint64_t poll = 128) {
     bench->reset(8);
-    if (!kCampus) write(reg::kCdTarget, static_cast<uint16_t>(static_cast<int>(cfg.cd_ps_nm)));
+    // in campus CD_TARGET sets the lag of the timing tone
+    if (!kCampus || cfg.cd_ps_nm != 0) write(reg::kCdTarget, static_cast<uint16_t>(static_cast<int>(cfg.cd_ps_nm)));
     if (cfg.mod == kQpsk) {
       write(reg::kCtrl, reg::kCtrlAcqStart);
     } else {
@@ -327,7 +330,7 @@ class Link {
       if (bench->cycle() - start > limit)
         throw std::runtime_error(format("%s: not in TRACK within %llu cycles", stimulus.c_str(),
                                         static_cast<unsigned long long>(limit)));
-      run(128);
+      run(poll);
     }
     std::printf("INFO TRACK at cycle %llu\n", static_cast<unsigned long long>(bench->cycle()));
   }
@@ -345,15 +348,21 @@ void monitor_accuracy(const PlusArgs &opt, std::vector<std::string> &misses) {
   const double esn0 = opt.num("esn0", 16.0);
   const double freq = opt.num("freq", 1.0e9);
   const double ppm = opt.num("ppm", 100.0);
-  const int cd = kCampus ? 0 : static_cast<int>(opt.num("cd", 1000));
+  const int cd = static_cast<int>(opt.num("cd", kCampus ? 0 : 1000));
   const int readings = static_cast<int>(opt.num("frames", 4));
+  // +read_after=F reads each frame F frames after its last data beat at the demapper input
+  const double read_after = opt.num("read_after", 0.0);
+  const uint64_t poll = read_after > 0.0 ? std::max<uint64_t>(1, kFrameCycles / 16) : 64;
   const char *mod_name = mod == kQpsk ? "DP-QPSK" : "DP-16QAM";
   const std::string stimulus =
       format("%s at %.1f dB, %.0f MHz, %.0f ppm, %d ps/nm, seed %llu", mod_name, esn0, freq * 1e-6, ppm, cd,
              static_cast<unsigned long long>(seed));
 
   const uint64_t acquire_limit = (1u << 19) / kP;
-  Link link(seed, link_config(seed, mod, esn0, freq, ppm, cd), acquire_limit + (readings + 8) * kFrameCycles);
+  ChannelConfig cfg = link_config(seed, mod, esn0, freq, ppm, cd);
+  apply_static_options(opt, cfg);
+  Link link(seed, cfg, acquire_limit + (readings + 8) * kFrameCycles);
+  print_static_options(cfg, link.stream);
   Bench &b = *link.bench;
   SymbolAccount &account = *link.account;
   auto read = [&link](uint32_t addr) { return link.read(addr); };
@@ -362,7 +371,8 @@ void monitor_accuracy(const PlusArgs &opt, std::vector<std::string> &misses) {
   b.on_sample = [&] {
     if (!b.in_reset()) point.sample(b.cycle());
   };
-  link.acquire(acquire_limit, stimulus);
+  // with +read_after STATUS is polled every sixteenth of a frame, because the frames count from TRACK
+  link.acquire(acquire_limit, stimulus, read_after > 0.0 ? poll : 128);
 
   // tolerance about the decision-point SNR of the frame, with the estimator bias at that SNR
   auto bands = [mod](double reference_db, double *bias_db, double *spread, Band *nvar_band, Band *snr_band) {
@@ -384,22 +394,38 @@ void monitor_accuracy(const PlusArgs &opt, std::vector<std::string> &misses) {
   // one reading per frame, the first three frames after TRACK left out
   uint64_t frames_seen = account.frames();
   const uint64_t settle = frames_seen + 3;
+  uint16_t last_number = 0;
+  bool any_done = point.last_done(b.cycle(), 0, &last_number);
+  int done_after_track = 0;
   int taken = 0;
   const uint64_t wait_start = b.cycle();
   while (taken < readings) {
     if (b.cycle() - wait_start > (readings + 8) * kFrameCycles)
       throw std::runtime_error(format("%s: %d of %d frames after TRACK", stimulus.c_str(), taken, readings));
-    link.run(64);
-    if (account.frames() == frames_seen) continue;
-    frames_seen = account.frames();
-    if (frames_seen <= settle) continue;
-    ++taken;
-
-    // the estimate follows the last data beat by 16 cycles at the register
-    link.run(32);
+    link.run(poll);
     uint16_t number = 0;
-    if (!point.last_done(b.cycle(), 24, &number))
-      throw std::runtime_error(format("%s: no frame seen whole at the demapper input", stimulus.c_str()));
+    if (read_after > 0.0) {
+      uint64_t done = 0;
+      if (!point.last_done(b.cycle(), 0, &number, &done) || (any_done && number == last_number)) continue;
+      any_done = true;
+      last_number = number;
+      if (++done_after_track <= 3) continue;
+      ++taken;
+      const uint64_t at = done + static_cast<uint64_t>(std::lround(read_after * kFrameCycles));
+      if (b.cycle() > at)
+        throw std::runtime_error(format("%s: frame 0x%04x seen whole after the read was due", stimulus.c_str(), number));
+      link.run(at - b.cycle());
+    } else {
+      if (account.frames() == frames_seen) continue;
+      frames_seen = account.frames();
+      if (frames_seen <= settle) continue;
+      ++taken;
+
+      // the estimate follows the last data beat by 16 cycles at the register
+      link.run(32);
+      if (!point.last_done(b.cycle(), 24, &number))
+        throw std::runtime_error(format("%s: no frame seen whole at the demapper input", stimulus.c_str()));
+    }
     uint32_t nvar = 0, snr = 0;
     for (int attempt = 0; attempt < 4; ++attempt) {
       nvar = read(reg::kMonNvar);
@@ -424,8 +450,8 @@ void monitor_accuracy(const PlusArgs &opt, std::vector<std::string> &misses) {
       std::printf("INFO reading %d pol %c frame 0x%04x: MON_NVAR %u (%.2f dB), MON_SNR %.2f dB, decision point "
                   "%.2f dB (scale %.4f, bias %+.3f dB, spread %.4f), channel %.2f dB\n",
                   taken, name, number, n, from_nvar, reported, reference, sums.scale(), bias_db, spread, esn0);
-      std::printf("RESULT monitor pol %c nvar_db %.3f snr_db %.3f reference_db %.3f channel_db %.2f\n", name,
-                  from_nvar, reported, reference, esn0);
+      std::printf("RESULT monitor pol %c nvar_db %.3f snr_db %.3f reference_db %.3f channel_db %.2f scale %.4f\n",
+                  name, from_nvar, reported, reference, esn0, sums.scale());
       if (n != nvar_of_sum(sums.nearest))
         misses.push_back(format("%s: MON_NVAR.%c %u, the demapper rule gives %u for frame 0x%04x", stimulus.c_str(),
                                 name, n, nvar_of_sum(sums.nearest), number));
@@ -453,7 +479,8 @@ void monitor_accuracy(const PlusArgs &opt, std::vector<std::string> &misses) {
     if (std::fabs(tr_ppm - ppm) > kTrTolerancePpm)
       misses.push_back(format("%s: MON_TR reads %.2f ppm, expected %.1f +- %.0f ppm", stimulus.c_str(), tr_ppm, ppm,
                               kTrTolerancePpm));
-    if (cd_now != cd)
+    // campus has no compensator and MON_CD reads 0
+    if (cd_now != (kCampus ? 0 : cd))
       misses.push_back(format("%s: MON_CD.CURRENT %d with %d ps/nm loaded", stimulus.c_str(), cd_now, cd));
   }
   if (account.gaps() != 0) misses.push_back(format("%s: frames missing from the sequence", stimulus.c_str()));
