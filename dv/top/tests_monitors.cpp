@@ -415,6 +415,8 @@ void monitor_accuracy(const PlusArgs &opt, std::vector<std::string> &misses) {
       if (b.cycle() > at)
         throw std::runtime_error(format("%s: frame 0x%04x seen whole after the read was due", stimulus.c_str(), number));
       link.run(at - b.cycle());
+      std::printf("INFO reading %d frame 0x%04x: last data beat at cycle %llu, read from cycle %llu\n", taken, number,
+                  static_cast<unsigned long long>(done), static_cast<unsigned long long>(b.cycle()));
     } else {
       if (account.frames() == frames_seen) continue;
       frames_seen = account.frames();
