@@ -51,6 +51,7 @@ void Eqa::reset() {
   period_count_ = 0;
   period_all_dd_ = true;
   have_prev_ = false;
+  periods_since_start_ = 0;
   stable_run_ = 0;
   snap_.clear();
   snap_valid_ = false;
@@ -340,16 +341,18 @@ void Eqa::apply(const Update &u) {
 
 // a used block reaches the error power in cycle r + 4 + lp_ and the 8192 / P-th closes the period
 void Eqa::add_power(const Power &v) {
-  // the first DD block after blind ones opens a new period
-  const int kind = v.dd ? 3 : 1;
-  if (v.dd && last_used_ == 1) {
+  // a block of another error type than the last used one opens a new period without b, and the
+  // flag keeps its value because this is not a flush
+  if (last_used_ != 0 && v.kind != last_used_) {
     period_sum_ = 0;
     period_count_ = 0;
     period_all_dd_ = true;
+    have_prev_ = false;
+    periods_since_start_ = 0;
   }
-  last_used_ = kind;
+  last_used_ = v.kind;
   period_sum_ += v.v;
-  period_all_dd_ = period_all_dd_ && v.dd;
+  period_all_dd_ = period_all_dd_ && v.kind == 3;
   if (++period_count_ < 8192 / p_) return;
   i64 a = period_sum_ >> 5;
   if (a > 65535) a = 65535;
@@ -357,11 +360,13 @@ void Eqa::add_power(const Power &v) {
   j.a = a;
   j.b = power_;
   j.have_prev = have_prev_;
+  j.rise_test = periods_since_start_ >= 3;
   j.all_dd = period_all_dd_;
   j.qam = v.qam;
   judgements_[cyc_ + 2] = j;
   power_ = static_cast<int>(a);
   have_prev_ = true;
+  if (periods_since_start_ < 3) periods_since_start_++;
   period_sum_ = 0;
   period_count_ = 0;
   period_all_dd_ = true;
@@ -404,7 +409,7 @@ void Eqa::judge(const Judgement &j, bool init) {
       kick_odd_ = sep_.odd;
     }
     if (plateau && sep_.separated) conv_ = true;
-    if (j.a > j.b + (j.b >> 1)) conv_ = false;
+    if (j.rise_test && j.a > j.b + (j.b >> 1)) conv_ = false;
   } else {
     stable_run_ = 0;
   }
@@ -432,6 +437,7 @@ void Eqa::flush() {
   period_all_dd_ = true;
   last_used_ = 0;
   have_prev_ = false;
+  periods_since_start_ = 0;
   restart_window();
 }
 
@@ -713,7 +719,7 @@ void Eqa::clock(const EqaIn &in) {
           i64 a = c[j][o].re >> 4, b = c[j][o].im >> 4;
           q += a * a + b * b;
         }
-      powers_[t + 4 + lp_] = Power{q >> 6, r.kind == 3, ie.mod != 0};
+      powers_[t + 4 + lp_] = Power{q >> 6, r.kind, ie.mod != 0};
       i64 due = t + 9 + lv_;
       if (!updates_.count(due)) updates_[due] = u;
     }

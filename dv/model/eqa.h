@@ -141,12 +141,13 @@ class Eqa {
     i64 a = 0;
     i64 b = 0;
     bool have_prev = false;
+    bool rise_test = false;  // the fourth period after a start or later
     bool all_dd = false;
     bool qam = false;  // modulation of the closing block
   };
   struct Power {
     i64 v = 0;
-    bool dd = false;
+    int kind = 0;  // error type, 1 CMA, 2 RDE, 3 DD
     bool qam = false;
   };
   void apply(const Update &u);
@@ -185,8 +186,9 @@ class Eqa {
   i64 period_sum_ = 0;
   int period_count_ = 0;
   bool period_all_dd_ = true;
-  int last_used_ = 0;  // kind of the last block that reached the error power since a flush
+  int last_used_ = 0;  // error type of the last block that reached the error power since a flush
   bool have_prev_ = false;
+  int periods_since_start_ = 0;  // periods closed since a flush or a change of error type, up to 3
   int stable_run_ = 0;
   int power_ = 0;
   bool conv_ = false;

@@ -1500,8 +1500,8 @@ struct DdFeed {
   std::map<long, SymBeat> sent_eq;
 };
 
-// the gain follows the error power of periods made of DD blocks only, the first DD block after
-// blind ones opens a new period, and DD blocks take the tracking step while seq_eqa_track is high
+// the gain follows the error power of DD periods only, every change of error type opens a new
+// period, and DD blocks take the tracking step while seq_eqa_track is high
 bool test_eqa_dd_gain() {
   int p = 8, w = 9;
   Eqa eqa(p, 15);
@@ -1512,7 +1512,7 @@ bool test_eqa_dd_gain() {
   long power_change = -1;
   int gain_before = 16384;
   long third_close = -1;
-  for (long c = 0; c < 3700; c++) {
+  for (long c = 0; c < 3900; c++) {
     eqa.present();
     if (eqa.sts_err_power != last_power) {
       power_change = c;
@@ -1526,7 +1526,7 @@ bool test_eqa_dd_gain() {
     in.tr = &tr;
     in.eq = &eq;
     in.fb = &fb;
-    in.mode = c >= 1500 && c < 2500 ? 1 : 3;
+    in.mode = c >= 1500 && c < 2700 ? 1 : 3;
     in.track = c >= 3000;
     in.grid = &g;
     in.cmt = &cmt;
@@ -1537,7 +1537,7 @@ bool test_eqa_dd_gain() {
     if (power_change >= 0 && c == power_change) EXPECT(eqa.dd_gain == gain_before);
     if (power_change >= 0 && c == power_change + 1) {
       int expect = last_power >= 8192 ? 8192 : 16384 - last_power;
-      // the second period ends on CMA blocks and leaves the gain
+      // the second period is the CMA one and leaves the gain
       if (judged == 2) third_close = power_change;
       if (judged == 1) {
         EXPECT(expect != gain_before && eqa.dd_gain == gain_before);
@@ -1547,8 +1547,101 @@ bool test_eqa_dd_gain() {
       judged++;
     }
   }
-  // the first DD block is read in cycle 2501, and its period shows 1,023 reads and 5 cycles later
-  EXPECT(judged == 3 && third_close == 2501 + 1023 + 5 && eqa.dd_gain < 16384);
+  // the DD period open at the switch to CMA is dropped, and the CMA blocks read from cycle 1505
+  // close one period. The first DD block is read in cycle 2701, and its period shows 1,023 reads
+  // and 5 cycles later.
+  EXPECT(judged == 3 && third_close == 2701 + 1023 + 5 && eqa.dd_gain < 16384);
+  return true;
+}
+
+// CMA converges on separated constant-modulus outputs, then RDE from cycle 4622 and DD from cycle
+// 7000. Each change of error type opens a new period and keeps the flag. The DD errors grow
+// fourfold from period to period, so every DD period reads as a rise, and only the fourth clears
+// the flag.
+bool test_eqa_type_change() {
+  const int p = 8, w = 9;
+  const long rde_from = 4622, dd_from = 7000;
+  Eqa eqa(p, 15);
+  Grid g;
+  CommitBus cmt;
+  std::mt19937 rng(31);
+  std::map<long, TrBeat> sent;
+  std::map<long, SymBeat> outputs;
+  std::vector<long> rises, falls, judged;
+  std::vector<int> dd_powers;
+  bool before = false;
+  long periods = 0;
+  for (long c = 0; c < dd_from + 4096 + 100; c++) {
+    eqa.present();
+    if (eqa.sts_converged != before) (eqa.sts_converged ? rises : falls).push_back(c);
+    before = eqa.sts_converged;
+    TrBeat tr;
+    fill_random(tr, static_cast<uint32_t>(c * w), w, 100, rng);
+    sent[c] = tr;
+    SymBeat eq, fb;
+    eq.resize(w);
+    fb.resize(w);
+    eq.valid = c >= 15;
+    if (eq.valid) {
+      eq.index = sent[c - 15].index;
+      sent.erase(c - 15);
+      for (int m = 0; m < w; m++) {
+        eq.xi[m] = (rng() & 1) ? 362 : -362;
+        eq.xq[m] = (rng() & 1) ? 362 : -362;
+        eq.yi[m] = (rng() & 1) ? 362 : -362;
+        eq.yq[m] = (rng() & 1) ? 362 : -362;
+      }
+      outputs[c] = eq;
+    }
+
+    // decisions 26 cycles after the output, 16, 32, 64 and 128 below it in DD periods 1 to 4
+    if (outputs.count(c - 26)) {
+      fb = outputs[c - 26];
+      const int offset = c >= dd_from ? 16 << std::min<long>((c - dd_from) / 1024, 3) : 0;
+      for (auto *v : {&fb.xi, &fb.xq, &fb.yi, &fb.yq})
+        for (int &x : *v) x = x > 0 ? 362 - offset : offset - 362;
+      outputs.erase(c - 26);
+    }
+    EqaIn in;
+    in.tr = &tr;
+    in.eq = &eq;
+    in.fb = &fb;
+    in.mode = c < rde_from ? 1 : c < dd_from ? 2 : 3;
+    in.grid = &g;
+    in.cmt = &cmt;
+    in.div_thresh = 0x4000;
+    eqa.clock(in);
+    if (eqa.period_ends != periods) {
+      periods = eqa.period_ends;
+      judged.push_back(c);
+      if (c > dd_from) dd_powers.push_back(eqa.period_power);
+    }
+  }
+  if (getenv("MODEL_DEBUG")) {
+    for (long r : rises) std::printf("converged rises in cycle %ld\n", r);
+    for (long f : falls) std::printf("converged falls in cycle %ld\n", f);
+    for (long j : judged) std::printf("period judged in cycle %ld\n", j);
+    for (int v : dd_powers) std::printf("DD period error power %d\n", v);
+  }
+  EXPECT(eqa.sts_rollback_count == 0 && eqa.kicks == 0 && eqa.sts_sing_count == 0);
+
+  // CMA blocks are read from cycle 20 and the fourth period is the first plateau
+  EXPECT(rises.size() == 1 && rises[0] == 20 + 4 * 1024 - 1 + 7);
+
+  // the CMA period open at the switch is dropped, and the first RDE period closes 1,024 RDE
+  // blocks after the first, read in cycle rde_from + 5
+  auto next_judged = [&](long from) {
+    for (long j : judged)
+      if (j >= from) return j;
+    return -1L;
+  };
+  EXPECT(next_judged(rde_from) == rde_from + 5 + 1023 + 6);
+
+  // the RDE period open at the switch to DD is dropped, and the DD periods follow from cycle dd_from + 1
+  EXPECT(next_judged(dd_from) == dd_from + 1 + 1023 + 6);
+  EXPECT(dd_powers.size() == 4);
+  for (size_t k = 1; k < dd_powers.size(); k++) EXPECT(dd_powers[k] > dd_powers[k - 1] + (dd_powers[k - 1] >> 1));
+  EXPECT(falls.size() == 1 && falls[0] == dd_from + 1 + 4 * 1024 - 1 + 7);
   return true;
 }
 
@@ -4187,6 +4280,7 @@ int main() {
   run("eqa_power_period_p64", [] { return test_eqa_power_period(64); });
   run("eqa_matched_start", test_eqa_matched_start);
   run("eqa_dd_gain", test_eqa_dd_gain);
+  run("eqa_type_change", test_eqa_type_change);
   run("eqa_tracking_step", test_eqa_tracking_step);
   run("eqa_input_level", test_eqa_input_level);
   run("eqa_level_gap", test_eqa_level_gap);
