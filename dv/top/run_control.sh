@@ -66,16 +66,18 @@ wait
 echo "INFO $group wall time $((SECONDS - begin)) s"
 case $group in
   target4*)
-    # worst count of each point, a point being the test name without its seed suffix
+    # worst first frame and TRACK of each point, a point being the test name without its seed suffix
     grep -Ev '^[[:space:]]*(#|$)' "$list" | while read -r name options; do
       count=$(awk '/^RESULT acquisition_symbols/ { print $3 }' "$build/$name.log" 2>/dev/null | tail -1)
-      echo "${name%_s[0-9]*} ${count:-none} $options"
+      track=$(awk '/^RESULT track_symbols/ { print $3 }' "$build/$name.log" 2>/dev/null | tail -1)
+      echo "${name%_s[0-9]*} ${count:-none} ${track:-none} $options"
     done | awk '
       /\+test=acquisition/ {
         point = $1
         if (!(point in worst)) {
           order[++n] = point
           worst[point] = 0
+          worst_track[point] = 0
           runs[point] = 0
           scan[point] = ($0 ~ /\+scan=1/)
         }
@@ -85,6 +87,11 @@ case $group in
         } else if ($2 + 0 > worst[point]) {
           worst[point] = $2 + 0
         }
+        if ($3 == "none") {
+          missing_track[point]++
+        } else if ($3 + 0 > worst_track[point]) {
+          worst_track[point] = $3 + 0
+        }
       }
       END {
         for (i = 1; i <= n; i++) {
@@ -92,13 +99,18 @@ case $group in
           limit = scan[p] ? 2097152 : 262144
           note = missing[p] ? sprintf(", %d runs without a count", missing[p]) : ""
           printf "INFO worst acquisition %s %d symbols over %d runs (limit %d)%s\n", p, worst[p], runs[p], limit, note
+          note = missing_track[p] ? sprintf(", %d runs without a count", missing_track[p]) : ""
+          printf "INFO worst TRACK %s %d symbols over %d runs (limit %d)%s\n", p, worst_track[p], runs[p], limit, note
           kind = scan[p] ? "with the blind scan" : "with known dispersion"
           if (!(kind in all) || worst[p] > all[kind]) all[kind] = worst[p]
+          if (!(kind in all_track) || worst_track[p] > all_track[kind]) all_track[kind] = worst_track[p]
         }
         if ("with known dispersion" in all)
-          printf "INFO worst acquisition with known dispersion %d symbols (limit 262144)\n", all["with known dispersion"]
+          printf "INFO worst acquisition with known dispersion %d symbols, TRACK %d symbols (limit 262144)\n",
+            all["with known dispersion"], all_track["with known dispersion"]
         if ("with the blind scan" in all)
-          printf "INFO worst acquisition with the blind scan %d symbols (limit 2097152)\n", all["with the blind scan"]
+          printf "INFO worst acquisition with the blind scan %d symbols, TRACK %d symbols (limit 2097152)\n",
+            all["with the blind scan"], all_track["with the blind scan"]
       }'
     ;;
 esac

@@ -64,6 +64,7 @@ constexpr uint32_t kStateTr = 3;
 constexpr uint32_t kStateCma = 4;
 constexpr uint32_t kStateFoe = 5;
 constexpr uint32_t kStateCpr = 6;
+constexpr uint32_t kStateFs = 7;
 constexpr uint32_t kSeqTo2 = 0x048;
 constexpr uint32_t kIrqAcqTimeout = 1u << 5;
 constexpr uint32_t kIrqFrameLost = 1u << 6;
@@ -1375,6 +1376,31 @@ void acquisition(const Options &opt) {
   // coarse estimate read from MON_FOE at each entry to CPR, in hertz
   std::vector<double> entry_foe;
   std::string entries;
+
+  // Each state is logged with the symbol count at which it was first seen, to within one poll. In
+  // FOE with the estimate watched, and in FS, STATUS is read back to back, so that CPR and TRACK
+  // are seen in their first cycles.
+  auto poll = [&] {
+    t.run((watch_foe && state == kStateFoe) || state == kStateFs ? 1 : std::max(1, 1024 / kP));
+    const uint32_t s = t.state();
+    if (s == state) return;
+    if (watch_foe && s == kStateCpr) {
+      const uint64_t seen = b.cycle();
+      const double foe = static_cast<int32_t>(t.read(reg::kMonFoe)) * kSymbolRate / 16777216.0;
+      entry_foe.push_back(foe);
+      entries += format("%s MON_FOE %.1f MHz at CPR entry %zu", entries.empty() ? ";" : ",", foe * 1e-6,
+                        entry_foe.size());
+      info("CPR entry %zu at %llu symbols: MON_FOE %.2f MHz for an offset of %.2f MHz, read %llu cycles after "
+           "STATUS showed CPR (state before %s)",
+           entry_foe.size(), static_cast<unsigned long long>((seen - start) * kP), foe * 1e-6, offset * 1e-6,
+           static_cast<unsigned long long>(b.cycle() - seen), reg::state_name(state));
+    }
+    if (s < state) track_cycle = 0;
+    if (s == reg::kStateTrack) track_cycle = b.cycle();
+    state = s;
+    path += format("%s%s@%llu", path.empty() ? "" : " ", reg::state_name(s),
+                   static_cast<unsigned long long>((b.cycle() - start) * kP));
+  };
   while (b.sink().frames() == 0 && !b.sink().in_frame()) {
     const uint64_t symbols = (b.cycle() - start) * kP;
     REQUIRE(symbols <= limit_symbols,
@@ -1382,28 +1408,7 @@ void acquisition(const Options &opt) {
             "0x%08x%s)",
             static_cast<unsigned long long>(limit_symbols), reg::state_name(state), path.c_str(),
             t.read(reg::kSeqInfo), t.read(kFsStatus), t.read(reg::kCntEqa), entries.c_str());
-    // each state is logged with the symbol count at which it was first seen, to within one poll;
-    // in FOE STATUS is read back to back, so that CPR is seen in its first cycles
-    t.run(watch_foe && state == kStateFoe ? 1 : std::max(1, 1024 / kP));
-    const uint32_t s = t.state();
-    if (s != state) {
-      if (watch_foe && s == kStateCpr) {
-        const uint64_t seen = b.cycle();
-        const double foe = static_cast<int32_t>(t.read(reg::kMonFoe)) * kSymbolRate / 16777216.0;
-        entry_foe.push_back(foe);
-        entries += format("%s MON_FOE %.1f MHz at CPR entry %zu", entries.empty() ? ";" : ",", foe * 1e-6,
-                          entry_foe.size());
-        info("CPR entry %zu at %llu symbols: MON_FOE %.2f MHz for an offset of %.2f MHz, read %llu cycles after "
-             "STATUS showed CPR (state before %s)",
-             entry_foe.size(), static_cast<unsigned long long>((seen - start) * kP), foe * 1e-6, offset * 1e-6,
-             static_cast<unsigned long long>(b.cycle() - seen), reg::state_name(state));
-      }
-      if (s < state) track_cycle = 0;
-      if (s == reg::kStateTrack) track_cycle = b.cycle();
-      state = s;
-      path += format("%s%s@%llu", path.empty() ? "" : " ", reg::state_name(s),
-                     static_cast<unsigned long long>((b.cycle() - start) * kP));
-    }
+    poll();
   }
   const uint64_t symbols = (b.sink().first_sof_cycle() - start) * kP;
   REQUIRE(symbols <= limit_symbols, "first LLR frame after %llu symbols, limit %llu (states %s%s)",
@@ -1421,11 +1426,14 @@ void acquisition(const Options &opt) {
             entry_foe[0] * 1e-6, offset * 1e-6, foe_limit * 1e-6, static_cast<unsigned long long>(symbols),
             path.c_str(), entries.c_str());
   }
+  // the receiver has acquired when it enters TRACK, which must come within the limit of the first
+  // frame; the wait for it goes on for four frames past the limit, to give the count
+  const uint64_t track_wait = limit_symbols + 4 * kFrameLen;
   if (check_frames > 0) {
     // frames of the acquisition that holds: a restart after frames begins a new one, whose first
-    // frame must still come within the limit, and frames cut by the restart are not judged
+    // frame and TRACK must still come within the limit, and frames cut by the restart are not judged
     const uint64_t check_limit = limit_symbols / kP + (check_frames + 4) * kFrameCycles;
-    const int poll = std::max(1, 256 / kP);
+    const int poll_cycles = std::max(1, 256 / kP);
     uint64_t first_sof = b.sink().first_sof_cycle();
     uint64_t last_poll = b.cycle();
     uint64_t restart_seen = 0, cut_after = 0;
@@ -1444,7 +1452,13 @@ void acquisition(const Options &opt) {
               "frame%s%s)",
               static_cast<unsigned long long>(limit_symbols), reg::state_name(state), path.c_str(),
               t.read(reg::kSeqInfo), counts.c_str(), entries.c_str());
-      t.run(poll);
+      REQUIRE(track_cycle != 0 || (b.cycle() - start) * kP <= track_wait,
+              "TRACK not entered within %llu symbols%s (state %s, visited %s, SEQ_INFO 0x%08x, CNT_EQA 0x%08x, bit "
+              "errors per frame%s%s)",
+              static_cast<unsigned long long>(track_wait), restarts > 0 ? " after a restart" : "",
+              reg::state_name(state), path.c_str(), t.read(reg::kSeqInfo), t.read(reg::kCntEqa), counts.c_str(),
+              entries.c_str());
+      t.run(poll_cycles);
       const uint32_t s = t.state();
       if (s != state) {
         if (s < state) {
@@ -1506,7 +1520,23 @@ void acquisition(const Options &opt) {
             "(%d restarts after frames, states %s%s)",
             static_cast<unsigned long long>(held), static_cast<unsigned long long>(limit_symbols), restarts,
             path.c_str(), entries.c_str());
+  } else {
+    while (state != reg::kStateTrack) {
+      REQUIRE((b.cycle() - start) * kP <= track_wait,
+              "TRACK not entered within %llu symbols, first LLR frame after %llu symbols (state %s, visited %s, "
+              "SEQ_INFO 0x%08x, FS_STATUS 0x%08x, CNT_EQA 0x%08x%s)",
+              static_cast<unsigned long long>(track_wait), static_cast<unsigned long long>(symbols),
+              reg::state_name(state), path.c_str(), t.read(reg::kSeqInfo), t.read(kFsStatus), t.read(reg::kCntEqa),
+              entries.c_str());
+      poll();
+    }
   }
+  const uint64_t track_symbols = (track_cycle - start) * kP;
+  std::printf("RESULT track_symbols %llu\n", static_cast<unsigned long long>(track_symbols));
+  REQUIRE(track_symbols <= limit_symbols, "TRACK entered after %llu symbols, limit %llu (first LLR frame after %llu "
+          "symbols, SEQ_INFO 0x%08x, states %s%s)",
+          static_cast<unsigned long long>(track_symbols), static_cast<unsigned long long>(limit_symbols),
+          static_cast<unsigned long long>(acquired), t.read(reg::kSeqInfo), path.c_str(), entries.c_str());
   t.wait_frames(2, "frames after acquisition");
   const int16_t current = static_cast<int16_t>(t.read(reg::kMonCd) & 0xffff);
   const int16_t best = static_cast<int16_t>(t.read(reg::kMonCd) >> 16);
@@ -1550,9 +1580,11 @@ void acquisition(const Options &opt) {
   } else {
     REQUIRE(current == cd, "MON_CD.CURRENT %d after loading %d", current, cd);
   }
-  info("acquisition %s %s at %d ps/nm: first frame after %llu symbols (limit %llu), estimate %d, states %s",
+  info("acquisition %s %s at %d ps/nm: first frame after %llu symbols, TRACK after %llu symbols (limit %llu), "
+       "estimate %d, states %s",
        mod == kQpsk ? "QPSK" : "16QAM", scan ? "with the scan" : "known", cd, static_cast<unsigned long long>(acquired),
-       static_cast<unsigned long long>(limit_symbols), scan ? best : current, path.c_str());
+       static_cast<unsigned long long>(track_symbols), static_cast<unsigned long long>(limit_symbols),
+       scan ? best : current, path.c_str());
 }
 
 // loss of signal in TRACK restarts from SETTLE, and frames resume in sequence
