@@ -1587,6 +1587,80 @@ void acquisition(const Options &opt) {
        scan ? best : current, path.c_str());
 }
 
+// DP-QPSK from reset registers: EQA_CONV, once seen set in FOE, stays set through CPR and FS into
+// TRACK without a restart. STATUS is read back to back from FOE on, a few cycles apart, so that a
+// clear for one error power period (about 1,000 cycles at P = 8) cannot pass unseen. The run goes
+// on to TRACK after a clear, to give the time in FS.
+void convergence_kept(const Options &opt) {
+  const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
+  const uint64_t limit_symbols = 1u << 18;
+  ChannelConfig cfg = traffic_config(seed, kQpsk, opt.num("esn0", 24.0));
+  apply_static_options(opt, cfg);
+  Traffic t(seed, cfg, limit_symbols / kP + 8 * kFrameCycles);
+  print_static_options(cfg, t.stream);
+  t.account->max_frame_errors = 1 << 20;
+  Bench &b = *t.bench;
+  b.reset(8);
+  t.write_ok(reg::kCtrl, reg::kCtrlAcqStart);
+  const uint64_t start = std::max(b.aw_edge, b.w_edge);
+  auto symbols = [&](uint64_t cycle) { return static_cast<unsigned long long>((cycle - start) * kP); };
+
+  uint32_t state = 99;
+  std::string path;
+  uint64_t set_cycle = 0, fs_cycle = 0, track_cycle = 0, reads = 0;
+  uint32_t seq_at_set = 0;
+  bool shown = false;
+  std::string clear;
+  while (state != reg::kStateTrack) {
+    REQUIRE((b.cycle() - start) * kP <= limit_symbols, "TRACK not entered within %llu symbols (state %s, visited %s, "
+            "SEQ_INFO 0x%08x)", static_cast<unsigned long long>(limit_symbols), reg::state_name(state), path.c_str(),
+            t.read(reg::kSeqInfo));
+    t.run(state != 99 && state >= kStateFoe ? 1 : std::max(1, 1024 / kP));
+    const uint32_t status = t.read(reg::kStatus);
+    const uint64_t seen = b.cycle();
+    const uint32_t s = status & reg::kStatusStateMask;
+    const bool converged = (status & kStatusEqaConv) != 0;
+    if (s != state) {
+      path += format("%s%s@%llu", path.empty() ? "" : " ", reg::state_name(s), symbols(seen));
+      REQUIRE(state == 99 || s > state || set_cycle == 0, "restart from %s to %s after %llu symbols, EQA_CONV set "
+              "since %llu symbols (SEQ_INFO 0x%08x, states %s)", reg::state_name(state), reg::state_name(s),
+              symbols(seen), symbols(set_cycle), t.read(reg::kSeqInfo), path.c_str());
+      state = s;
+      if (s == kStateFs) fs_cycle = seen;
+      if (s == reg::kStateTrack) track_cycle = seen;
+    }
+    if (set_cycle == 0 && s == kStateFoe && converged) {
+      set_cycle = seen;
+      seq_at_set = t.read(reg::kSeqInfo);
+    }
+    REQUIRE(set_cycle != 0 || s < kStateCpr || s > reg::kStateTrack,
+            "state %s without EQA_CONV seen set in FOE (STATUS 0x%08x, states %s)", reg::state_name(s), status,
+            path.c_str());
+    if (set_cycle == 0) continue;
+    ++reads;
+    if (converged != shown) {
+      shown = converged;
+      path += format(" EQA_CONV%s@%llu", converged ? "" : " clear", symbols(seen));
+    }
+    if (!converged && clear.empty())
+      clear = format("EQA_CONV clear in %s after %llu symbols, set since %llu symbols and seen in %llu reads (STATUS "
+                     "0x%08x, SEQ_INFO 0x%08x, CNT_EQA 0x%08x)", reg::state_name(s), symbols(seen),
+                     symbols(set_cycle), static_cast<unsigned long long>(reads - 1), status, t.read(reg::kSeqInfo),
+                     t.read(reg::kCntEqa));
+  }
+  const uint32_t seq = t.read(reg::kSeqInfo);
+  REQUIRE(seq == seq_at_set, "SEQ_INFO 0x%08x in TRACK, 0x%08x when EQA_CONV was first seen in FOE (states %s)", seq,
+          seq_at_set, path.c_str());
+  const uint64_t fs_cycles = track_cycle - fs_cycle;
+  std::printf("RESULT fs_cycles %llu\n", static_cast<unsigned long long>(fs_cycles));
+  std::printf("RESULT track_symbols %llu\n", symbols(track_cycle));
+  REQUIRE(clear.empty(), "%s, then %llu cycles in FS (states %s)", clear.c_str(),
+          static_cast<unsigned long long>(fs_cycles), path.c_str());
+  info("EQA_CONV set in %llu reads from FOE to TRACK, %llu cycles in FS, TRACK after %llu symbols, states %s",
+       static_cast<unsigned long long>(reads), static_cast<unsigned long long>(fs_cycles), symbols(track_cycle),
+       path.c_str());
+}
+
 // loss of signal in TRACK restarts from SETTLE, and frames resume in sequence
 void relock(const Options &opt) {
   const uint64_t seed = static_cast<uint64_t>(opt.num("seed", 1));
@@ -3789,6 +3863,7 @@ const std::map<std::string, std::function<void(const Options &)>> &tests() {
       {"reset_pulse_dmap", reset_pulse_dmap},
       {"taps_step", taps_and_step},     {"cd_change", dispersion_change}, {"commit_corners", commit_corners},
       {"acquisition", acquisition},     {"relock", relock},               {"monitors", monitors},
+      {"conv_kept_fs", convergence_kept},
       {"interrupts", interrupts},
       {"long_cycle_swap", long_cycle_swap},
       {"cd_sweep", dispersion_sweep},
