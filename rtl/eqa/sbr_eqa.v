@@ -387,6 +387,7 @@ module sbr_eqa #(
   reg [IDXW-1:0] index_pipe[0:CMA_LAT-1];
   reg [ADDRW-1:0] addr_pipe[0:CMA_LAT-1];
   reg [NE-1:0] exists_pipe[0:CMA_LAT-1];
+  reg [CMA_LAT-1:0] rde_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -403,6 +404,7 @@ module sbr_eqa #(
     index_pipe[0]  <= index_e1;
     addr_pipe[0]   <= addr_e1;
     exists_pipe[0] <= out_exists_e1;
+    rde_pipe       <= {rde_pipe[CMA_LAT-2:0], rde_e1};
     for (s = 1; s < CMA_LAT; s = s + 1) begin
       index_pipe[s]  <= index_pipe[s-1];
       addr_pipe[s]   <= addr_pipe[s-1];
@@ -415,6 +417,7 @@ module sbr_eqa #(
   wire [ADDRW-1:0] addr_e5 = addr_pipe[CMA_LAT-2];
   wire [IDXW-1:0] index_e6 = index_pipe[CMA_LAT-1];
   wire [NE-1:0] exists_e6 = exists_pipe[CMA_LAT-1];
+  wire rde_e6 = rde_pipe[CMA_LAT-1];
 
   // decision side
   wire [NE*SYMW-1:0] fb_sym_f1;
@@ -675,6 +678,7 @@ module sbr_eqa #(
       .div_thresh(ctl_eqa_div_thresh),
       .block_valid(block_valid),
       .block_dd(sel_dd_q),
+      .block_rde(rde_e6),
       .block_qam(qam_q),
       .errors(block_err[ERRW*(P/8)-1:0]),
       .separated(separated),

@@ -11,6 +11,7 @@ module sbr_eqa_stat #(
     input [15:0] div_thresh,
     input block_valid,
     input block_dd,
+    input block_rde,
     input block_qam,
     // slots 0 to P/8 - 1, each X error re, im, Y error re, im
     input [(P/8)*64-1:0] errors,
@@ -46,16 +47,28 @@ module sbr_eqa_stat #(
   localparam [16:0] LIMIT_QPSK = 17'd20480;
   localparam [16:0] LIMIT_QAM = 17'd12288;
   localparam STABLE_NEEDED = 3;
+  localparam [1:0] TYPE_NONE = 2'd0;
+  localparam [1:0] TYPE_CMA = 2'd1;
+  localparam [1:0] TYPE_RDE = 2'd2;
+  localparam [1:0] TYPE_DD = 2'd3;
+  localparam [1:0] PERIODS_FULL = 2'd3;
+
+  // a block of another error type than the previous used one restarts the period
+  wire [1:0] block_type = block_dd ? TYPE_DD : (block_rde ? TYPE_RDE : TYPE_CMA);
+  reg [1:0] last_type;
+  wire restart = (last_type != TYPE_NONE) && (block_type != last_type);
 
   // squares of the errors scaled by 1/16
   reg valid_q1;
+  reg restart_q1;
   reg dd_q1;
   reg qam_q1;
   reg [SQW-1:0] sq_q1[0:NQ-1];
 
   integer i;
   always @(posedge clk) begin
-    dd_q1  <= block_dd;
+    restart_q1 <= restart;
+    dd_q1 <= block_dd;
     qam_q1 <= block_qam;
     for (i = 0; i < NQ; i = i + 1) begin
       sq_q1[i] <= $signed(errors[CW*i+4+:QW]) * $signed(errors[CW*i+4+:QW]);
@@ -64,6 +77,7 @@ module sbr_eqa_stat #(
 
   // groups of up to eight squares
   reg valid_q2;
+  reg restart_q2;
   reg dd_q2;
   reg qam_q2;
   reg [GSW-1:0] group_q2[0:NG-1];
@@ -81,7 +95,8 @@ module sbr_eqa_stat #(
   end
 
   always @(posedge clk) begin
-    dd_q2  <= dd_q1;
+    restart_q2 <= restart_q1;
+    dd_q2 <= dd_q1;
     qam_q2 <= qam_q1;
     for (g = 0; g < NG; g = g + 1) begin
       group_q2[g] <= group_sum[g];
@@ -90,6 +105,7 @@ module sbr_eqa_stat #(
 
   // block power, one stage later where the groups are added
   wire power_valid;
+  wire power_restart;
   wire power_dd;
   wire power_qam;
   wire [PW-1:0] power;
@@ -97,11 +113,13 @@ module sbr_eqa_stat #(
   generate
     if (NG == 1) begin : g_one_group
       assign power_valid = valid_q2;
+      assign power_restart = restart_q2;
       assign power_dd = dd_q2;
       assign power_qam = qam_q2;
       assign power = {{(PW - GSW) {1'b0}}, group_q2[0]};
     end else begin : g_groups
       reg valid_q3;
+      reg restart_q3;
       reg dd_q3;
       reg qam_q3;
       reg [PW-1:0] power_q3;
@@ -124,12 +142,14 @@ module sbr_eqa_stat #(
       end
 
       always @(posedge clk) begin
+        restart_q3 <= restart_q2;
         dd_q3 <= dd_q2;
         qam_q3 <= qam_q2;
         power_q3 <= total;
       end
 
       assign power_valid = valid_q3;
+      assign power_restart = restart_q3;
       assign power_dd = dd_q3;
       assign power_qam = qam_q3;
       assign power = power_q3;
@@ -141,11 +161,9 @@ module sbr_eqa_stat #(
   reg [PERIOD_LOG2-1:0] count;
   reg done_a;
   reg [SUMW-1:0] total_a;
-  reg all_dd;
   reg all_dd_a;
   reg qam_a;
-  reg last_dd;
-  wire dd_start = power_dd & ~last_dd;
+  wire period_restart = power_valid & power_restart;
   wire [SUMW-1:0] contribution = {{(SUMW - PW + 6) {1'b0}}, power[PW-1:6]};
   wire [SUMW-1:0] acc_next = acc + contribution;
   wire [5:0] unused_power = power[5:0];
@@ -154,47 +172,41 @@ module sbr_eqa_stat #(
     if (!rst_n) begin
       valid_q1 <= 1'b0;
       valid_q2 <= 1'b0;
+      last_type <= TYPE_NONE;
       acc <= {SUMW{1'b0}};
       count <= {PERIOD_LOG2{1'b0}};
       done_a <= 1'b0;
       total_a <= {SUMW{1'b0}};
-      all_dd <= 1'b1;
       all_dd_a <= 1'b0;
       qam_a <= 1'b0;
-      last_dd <= 1'b1;
     end else if (init) begin
       valid_q1 <= 1'b0;
       valid_q2 <= 1'b0;
+      last_type <= TYPE_NONE;
       acc <= {SUMW{1'b0}};
       count <= {PERIOD_LOG2{1'b0}};
       done_a <= 1'b0;
-      all_dd <= 1'b1;
-      last_dd <= 1'b1;
     end else begin
       valid_q1 <= block_valid;
       valid_q2 <= valid_q1;
-      done_a   <= power_valid && ~dd_start && (count == {PERIOD_LOG2{1'b1}});
-      if (power_valid) begin
-        last_dd <= power_dd;
+      if (block_valid) begin
+        last_type <= block_type;
       end
+      done_a <= power_valid && ~power_restart && (count == {PERIOD_LOG2{1'b1}});
 
-      // the first decision-directed block after blind ones opens a new period, so that the
-      // gain comes from a full period of DD errors as early as possible
-      if (power_valid && dd_start) begin
+      // every period holds blocks of one error type, so the closing block gives its type
+      if (period_restart) begin
         count <= {{(PERIOD_LOG2 - 1) {1'b0}}, 1'b1};
-        acc <= contribution;
-        all_dd <= 1'b1;
+        acc   <= contribution;
       end else if (power_valid) begin
         count <= count + 1'b1;
         if (count == {PERIOD_LOG2{1'b1}}) begin
           total_a <= acc_next;
           acc <= {SUMW{1'b0}};
-          all_dd_a <= all_dd & power_dd;
+          all_dd_a <= power_dd;
           qam_a <= power_qam;
-          all_dd <= 1'b1;
         end else begin
           acc <= acc_next;
-          all_dd <= all_dd & power_dd;
         end
       end
     end
@@ -204,8 +216,9 @@ module sbr_eqa_stat #(
   wire [SUMW-1:0] mean = total_a >> POWER_SHIFT;
   wire mean_over = |mean[SUMW-1:16];
   reg done_b;
-  reg have_prev;
+  reg [1:0] periods;
   reg have_prev_b;
+  reg rise_test_b;
   reg all_dd_b;
   reg all_dd_c;
   reg qam_b;
@@ -216,21 +229,29 @@ module sbr_eqa_stat #(
     if (!rst_n) begin
       err_power <= 16'd0;
       done_b <= 1'b0;
-      have_prev <= 1'b0;
+      periods <= 2'd0;
       have_prev_b <= 1'b0;
+      rise_test_b <= 1'b0;
       now_b <= 17'd0;
       prev_b <= 17'd0;
     end else if (init) begin
-      done_b <= 1'b0;
-      have_prev <= 1'b0;
+      done_b  <= 1'b0;
+      periods <= 2'd0;
     end else begin
       done_b <= done_a;
       if (done_a) begin
         err_power <= mean_over ? 16'hffff : mean[15:0];
         now_b <= {1'b0, mean_over ? 16'hffff : mean[15:0]};
         prev_b <= {1'b0, err_power};
-        have_prev_b <= have_prev;
-        have_prev <= 1'b1;
+        have_prev_b <= periods != 2'd0;
+        rise_test_b <= periods == PERIODS_FULL;
+      end
+
+      // periods since the start of the sequence, the first without b and three without a rise
+      if (period_restart) begin
+        periods <= 2'd0;
+      end else if (done_a && periods != PERIODS_FULL) begin
+        periods <= periods + 1'b1;
       end
     end
   end
@@ -238,6 +259,7 @@ module sbr_eqa_stat #(
   // distance from the previous period
   reg done_c;
   reg have_prev_c;
+  reg rise_test_c;
   reg [16:0] deviation_c;
   reg [16:0] tolerance_c;
   reg [17:0] rise_limit_c;
@@ -260,6 +282,7 @@ module sbr_eqa_stat #(
     all_dd_b <= all_dd_a;
     all_dd_c <= all_dd_b;
     have_prev_c <= have_prev_b;
+    rise_test_c <= rise_test_b;
     now_c <= {1'b0, now_b};
     deviation_c <= (now_b > prev_b) ? now_b - prev_b : prev_b - now_b;
     tolerance_c <= {2'd0, prev_b[16:2]};
@@ -271,7 +294,7 @@ module sbr_eqa_stat #(
   // convergence flag, raised only on outputs judged separated; a blind plateau on outputs
   // that stay close to an even mixture kicks the taps instead
   wire stable = have_prev_c && (deviation_c <= tolerance_c) && under_c;
-  wire rise = have_prev_c && (now_c > rise_limit_c);
+  wire rise = rise_test_c && (now_c > rise_limit_c);
   reg [1:0] stable_count;
   wire plateau = stable && (stable_count >= STABLE_NEEDED - 1);
   wire set_flag = plateau && separated;
