@@ -560,11 +560,10 @@ the least-squares error itself, so ``eqa_sts_err_power`` (``16384 J``) gives ``G
 
 ``G = 16384 - eqa_sts_err_power``, or 8192 when ``eqa_sts_err_power`` is 8192 or more.
 
-``G`` is set to this value at the end of cycle ``q`` of every error power period that is judged
-and in which every block that the period counts was a DD block, so that a period that still holds
-CMA or RDE errors, or a period dropped by a flush, leaves it unchanged. Reset and
-``seq_eqa_init`` set ``G`` to 16384. A rollback, a kick, a tap shift and a singularity leave it
-unchanged.
+``G`` is set to this value at the end of cycle ``q`` of every judged error power period of DD
+blocks (see Error power and convergence), so that a CMA or RDE period, or a period dropped by a
+flush, leaves it unchanged. Reset and ``seq_eqa_init`` set ``G`` to 16384. A rollback, a kick, a
+tap shift and a singularity leave it unchanged.
 
 Error power and convergence
 ---------------------------
@@ -581,10 +580,16 @@ gradient. The ``NP``-th used block of a period closes it, and the period sum ``S
 ``eqa_sts_err_power = min(65535, S >> 5)``,
 
 which is ``16384`` times the mean of ``|e_n|^2`` over the two polarizations. The next used block
-starts a new period. A used DD block whose previous used block (since reset or the last flush)
-was a CMA or RDE block discards the open period and starts a new one as its first block, and it
-never closes a period. The first period of DD errors therefore ends ``NP`` DD blocks after the
-switch, and the decision-directed gain is set from it.
+starts a new period.
+
+Every used block has an error type (CMA, RDE or DD), which is the value of ``seq_eqa_mode`` in
+the cycle that makes it a block, cycle ``E`` of a CMA or RDE block and cycle ``F`` of a DD block
+(see Block selection and timing). For a CMA or RDE block it is also the mode whose radius the
+error uses. A used block whose type differs from that of the previous used block (since reset or
+the last flush) discards the open period and starts a new one as its first block, and it never
+closes a period. Every period therefore holds blocks of one type, the first period of a new type
+ends ``NP`` blocks after the change, and the first DD period after blind blocks sets the
+decision-directed gain.
 
 In CMA and RDE nearly every beat is a used block, so a period lasts about 1,024 cycles at
 ``P`` = 8 and 128 cycles at ``P`` = 64. The convergence flag can rise at the end of the fourth
@@ -627,10 +632,13 @@ the harness channel at ``P`` = 64 (four to eight seeds per point, run outside th
 converged CMA error power was about 2,300 to 3,100 for DP-QPSK at an Es/N0 of 7.3 dB and 5,000
 to 7,000 for DP-16QAM at 13.9 dB, the BER 1e-2 points of the two modulations.
 
-The first period after reset, ``seq_eqa_init``, a rollback, a kick or a
-singularity has no ``b``: it is never stable and never a rise. Reset clears the flag, the power,
-the stable count and the period. A flush clears the flag, the stable count and the period sum
-and count, and ``eqa_sts_err_power`` keeps its value. HOLD leaves everything as it is.
+The first period after reset, a flush or a change of error type has no ``b``: it is never
+stable and never a rise. That period and the two after it are never a rise, and from the fourth
+period on a rise is judged as above. Reset clears the flag, the power, the stable count and the
+period. A flush clears the flag, the stable count and the period sum and count, and
+``eqa_sts_err_power`` keeps its value. A change of error type is not a flush. The flag and
+``eqa_sts_err_power`` keep their values, and the stable count is cleared by the first period of
+the new type because that period is not stable. HOLD leaves everything as it is.
 
 Separation of the outputs
 -------------------------
