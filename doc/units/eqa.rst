@@ -274,6 +274,32 @@ beats come only before the signal reaches the equalizer input, and a window only
 with signal would lower ``n`` at any input level. ``n`` thus stays 0 from reset until the first
 window that holds only signal. At ``P`` = 8 a window lasts about 290 cycles.
 
+First level
+~~~~~~~~~~~
+
+The sequencer pulses ``seq_eqa_init`` when it enters CMA after timing recovery has locked, which
+can be before the first window that holds only signal has ended (up to two windows after the
+signal reaches the equalizer input). That initialization takes the start set with ``n`` = 0, and
+the blocks after it use the step shift of ``n`` = 0 until the window ends. At 48 codes RMS the
+start outputs are then 1.5 times the amplitude that CMA settles on and the step is twice the one
+that the level calls for. The first blocks spread the filters over the whole span, and CMA
+settles with the two outputs on unrelated delays, often more symbols apart than frame sync
+removes. The unit therefore initializes again once the level is known.
+
+Let cycle ``L`` be the cycle in which ``n`` takes effect for the first window after reset that
+sets it (``B + 4`` of that window). When ``seq_eqa_init`` was high in at least one cycle from
+reset to ``L - 1``, cycle ``L`` is a level start. A level start is an initialization in every
+respect: each rule of this specification that refers to ``seq_eqa_init`` in a cycle, high or
+low, takes a level start in that cycle as ``seq_eqa_init`` high. The start set is therefore
+loaded in cycle ``L + 1`` with the gain of the new ``n``, every block in flight is dropped, and
+``G``, the snapshot, the error power period, ``cd_held``, a rebuild window and a tap shift
+request behave as for ``seq_eqa_init`` in cycle ``L``. When ``seq_eqa_init`` is also high in cycle
+``L``, the two are one initialization.
+
+There is at most one level start after reset. There is none when no ``seq_eqa_init`` comes
+before cycle ``L``, and later windows that change ``n`` start nothing. A level start has no
+output of its own, and the sequencer does not see it.
+
 Taps outside the active tap count (the rule of the equalizer specification) are held at
 ``A = 8192`` (tap zero) as the Configuration section describes.
 
@@ -1020,7 +1046,8 @@ Reset
 -----
 
 ``rst_n`` sets the accumulators to the spike and ``G`` to 16384, clears the separation verdict,
-the history, the entry counters, the period, the level window and ``n``, the correlation window,
+the history, the entry counters, the period, the level window and ``n``, the record of an
+initialization before the first level, the correlation window,
 the snapshot valid bit, the swap hold, both counts and every valid bit, sets ``cd_held`` to 0,
 ends a rebuild window and restores the reset settings. No load pulse is issued, because
 the equalizer resets to the same spike. The first input beat after reset can be accepted in
@@ -1036,9 +1063,10 @@ Assertions
 ----------
 
 The bound checker ``sbr_eqa_chk`` checks that ``eqa_taps_load`` follows a used block exactly
-``9 + LV`` cycles later, an initialization, rollback, kick or tap shift one cycle later, a metro
-singularity one cycle later or a campus rebuild exactly ``LR + 1`` cycles after its
-``eqa_evt_sing``, and never comes otherwise or in cycles ``e + 1`` to ``e + LR`` of a rebuild
-window. It also checks that every tap sent lies within -511 .. 511, that inactive taps are zero,
-that ``eqa_cmt_ack`` is a single-cycle pulse, and that ``eqa_evt_diverge`` and ``eqa_evt_sing``
-mark exactly the rollbacks and singularities (detected or requested with -8).
+``9 + LV`` cycles later, an initialization (a level start included), rollback, kick or tap shift
+one cycle later, a metro singularity one cycle later or a campus rebuild exactly ``LR + 1``
+cycles after its ``eqa_evt_sing``, and never comes otherwise or in cycles ``e + 1`` to ``e + LR``
+of a rebuild window. It also checks that every tap sent lies within -511 .. 511, that inactive
+taps are zero, that ``eqa_cmt_ack`` is a single-cycle pulse, that ``eqa_evt_diverge`` and
+``eqa_evt_sing`` mark exactly the rollbacks and singularities (detected or requested with -8),
+and that a level start comes at most once after reset.
