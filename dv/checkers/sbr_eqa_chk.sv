@@ -5,7 +5,8 @@ module sbr_eqa_chk #(
 ) (
     input clk,
     input rst_n,
-    input seq_eqa_init,
+    input init,
+    input level_start,
     input rollback_q,
     input kick_q,
     input sing_q,
@@ -33,6 +34,7 @@ module sbr_eqa_chk #(
   // campus rebuild window, counted from the event: cycle e + n has age n
   logic [7:0] age;
   logic rebuild_due;
+  logic level_started;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -41,15 +43,17 @@ module sbr_eqa_chk #(
       restore_q <= 1'b0;
       age <= '0;
       rebuild_due <= 1'b0;
+      level_started <= 1'b0;
     end else begin
-      block_hist <= (seq_eqa_init || rollback_q || kick_q || sing_q || align_q) ? '0 :
+      level_started <= level_started || level_start;
+      block_hist <= (init || rollback_q || kick_q || sing_q || align_q) ? '0 :
           {block_hist[LOAD_LAT-1:0], block_valid};
-      init_q <= seq_eqa_init;
+      init_q <= init;
       restore_q <= rollback_q || kick_q || align_q && !(CAMPUS && sing_q) || !CAMPUS && sing_q;
-      rebuild_due <= CAMPUS && age == LR && !seq_eqa_init;
-      if (CAMPUS && eqa_evt_sing && !seq_eqa_init) begin
+      rebuild_due <= CAMPUS && age == LR && !init;
+      if (CAMPUS && eqa_evt_sing && !init) begin
         age <= 8'd1;
-      end else if (age != 0 && (seq_eqa_init || age == LR)) begin
+      end else if (age != 0 && (init || age == LR)) begin
         age <= '0;
       end else if (age != 0) begin
         age <= age + 1'b1;
@@ -88,6 +92,9 @@ module sbr_eqa_chk #(
   a_ack_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) eqa_cmt_ack |=> !eqa_cmt_ack);
 
+  a_level_start_once :
+  assert property (@(posedge clk) disable iff (!rst_n) level_start |-> !level_started);
+
   a_rollback_event :
   assert property (@(posedge clk) disable iff (!rst_n) eqa_evt_diverge == rollback_q);
 
@@ -103,7 +110,8 @@ bind sbr_eqa sbr_eqa_chk #(
 ) u_sbr_eqa_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .seq_eqa_init(seq_eqa_init),
+    .init(init),
+    .level_start(level_start),
     .rollback_q(rollback_q),
     .kick_q(kick_q),
     .sing_q(sing_q),

@@ -132,7 +132,10 @@ module sbr_eqa #(
   wire rebuild_window;
   wire rebuild_last;
   wire in_window = CAMPUS ? sing_q | rebuild_window : 1'b0;
-  wire flush = seq_eqa_init | rollback_q | kick_q | sing_q | align_q | rebuild_window;
+  // the first level after seq_eqa_init initializes again
+  wire level_start;
+  wire init = seq_eqa_init | level_start;
+  wire flush = init | rollback_q | kick_q | sing_q | align_q | rebuild_window;
 
   // input side: stored samples of the error slots
   wire valid_t2;
@@ -541,7 +544,9 @@ module sbr_eqa #(
       .rst_n(rst_n),
       .beat_valid(tr_valid),
       .samples({tr_yq[2*SW-1:0], tr_yi[2*SW-1:0], tr_xq[2*SW-1:0], tr_xi[2*SW-1:0]}),
-      .level_shift(level_shift)
+      .init(seq_eqa_init),
+      .level_shift(level_shift),
+      .level_start(level_start)
   );
 
   always @(posedge clk) begin
@@ -636,7 +641,7 @@ module sbr_eqa #(
   ) u_taps (
       .clk(clk),
       .rst_n(rst_n),
-      .init(seq_eqa_init),
+      .init(init),
       .level(level_shift),
       .start_taps(start_taps),
       .restore(rollback_q | kick_q | (align_q & ~align_rebuild)),
@@ -697,7 +702,7 @@ module sbr_eqa #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gain_q <= GAIN_UNIT;
-    end else if (seq_eqa_init) begin
+    end else if (init) begin
       gain_q <= GAIN_UNIT;
     end else if (period_end & period_dd) begin
       gain_q <= (eqa_sts_err_power >= {1'b0, GAIN_MIN}) ? GAIN_MIN : gain_next[GW-1:0];
@@ -709,7 +714,7 @@ module sbr_eqa #(
   reg snap_valid_q;
   reg swap_hold_q;
   reg [`SBR_CNTW-1:0] rollback_count_q;
-  wire rebuild_start = CAMPUS ? sing_q & ~seq_eqa_init : 1'b0;
+  wire rebuild_start = CAMPUS ? sing_q & ~init : 1'b0;
   wire rollback = period_end & period_bad & snap_valid_q & ~align_q & ~in_window;
   wire kick = period_end & period_kick & ~(period_bad & snap_valid_q) & ~align_q & ~in_window;
 
@@ -723,9 +728,9 @@ module sbr_eqa #(
       swap_hold_q <= 1'b0;
       rollback_count_q <= {`SBR_CNTW{1'b0}};
     end else begin
-      rollback_q  <= rollback & ~seq_eqa_init;
-      kick_q <= kick & ~seq_eqa_init;
-      snap_take_q <= period_end & period_good & ~seq_eqa_init & ~cdc_swap_ack & ~swap_hold_q &
+      rollback_q  <= rollback & ~init;
+      kick_q <= kick & ~init;
+      snap_take_q <= period_end & period_good & ~init & ~cdc_swap_ack & ~swap_hold_q &
           ~align_q & ~kick_q & ~in_window;
 
       // taken from the verdict of the judging cycle, which a new one can replace at its end
@@ -738,7 +743,7 @@ module sbr_eqa #(
         swap_hold_q <= 1'b0;
       end
 
-      if (seq_eqa_init || cdc_swap_ack || align_q || kick_q || rebuild_start) begin
+      if (init || cdc_swap_ack || align_q || kick_q || rebuild_start) begin
         snap_valid_q <= 1'b0;
       end else if (snap_take_q) begin
         snap_valid_q <= 1'b1;
@@ -783,7 +788,7 @@ module sbr_eqa #(
       sing_found_q <= 1'b0;
       sing_count_q <= {`SBR_CNTW{1'b0}};
     end else begin
-      sing_found_q <= singular & ~seq_eqa_init & ~rollback & ~kick & ~in_window;
+      sing_found_q <= singular & ~init & ~rollback & ~kick & ~in_window;
       if (sing_q && sing_count_q != {`SBR_CNTW{1'b1}}) begin
         sing_count_q <= sing_count_q + 1'b1;
       end
@@ -808,7 +813,7 @@ module sbr_eqa #(
       .tr_index(tr_index),
       .align_req(fs_align_req),
       .align_skew(fs_align_skew),
-      .blocked(seq_eqa_init | rollback | kick | singular | shift_hold),
+      .blocked(init | rollback | kick | singular | shift_hold),
       .stale(shift_stale),
       .acc_state(acc_state),
       .shift_acc(align_acc),
@@ -849,7 +854,7 @@ module sbr_eqa #(
           window_align_q <= 1'b0;
           stale_q <= 1'b0;
         end else begin
-          if (seq_eqa_init) begin
+          if (init) begin
             held_select_q <= start_select;
           end
           if (rebuild_start) begin
@@ -865,7 +870,7 @@ module sbr_eqa #(
           .clk(clk),
           .rst_n(rst_n),
           .start(rebuild_start),
-          .stop(seq_eqa_init),
+          .stop(init),
           .select(held_select_q),
           .sources(sources),
           .window(rebuild_window),
@@ -875,7 +880,7 @@ module sbr_eqa #(
           .result_yy(result_yy)
       );
 
-      assign rebuild_write = rebuild_last & ~seq_eqa_init;
+      assign rebuild_write = rebuild_last & ~init;
 
       // x taps of the event cycle feed the rebuild
       always @(posedge clk) begin
@@ -917,12 +922,12 @@ module sbr_eqa #(
       assign snapshot = {snap_y, snap_x};
 
       // no shift in the window, and a -8 request is acknowledged by its write
-      wire window_ack = rebuild_window & window_align_q & (rebuild_last | seq_eqa_init);
+      wire window_ack = rebuild_window & window_align_q & (rebuild_last | init);
 
-      assign eqa_align_ack = (align_q & (~align_rebuild | seq_eqa_init)) | window_ack;
+      assign eqa_align_ack = (align_q & (~align_rebuild | init)) | window_ack;
       assign shift_hold = sing_q | (rebuild_window & ~rebuild_last) | eqa_align_ack;
       assign shift_stale = stale_q |
-          (rebuild_last & ~window_align_q & ~seq_eqa_init & fs_align_req);
+          (rebuild_last & ~window_align_q & ~init & fs_align_req);
       assign x_peak = 4'd0;
     end else begin : g_metro
       localparam TAP_LSB = 14;

@@ -10,9 +10,12 @@ module sbr_eqa_level #(
     input beat_valid,
     // xi, xq, yi, yq, two samples each, sample 0 first
     input [8*`SBR_SW-1:0] samples,
+    input init,
 
     // n, from -1 to 2
-    output reg signed [2:0] level_shift
+    output reg signed [2:0] level_shift,
+    // initialization again with the first n, when one came before it
+    output reg level_start
 );
 
   localparam SW = `SBR_SW;
@@ -42,6 +45,10 @@ module sbr_eqa_level #(
   reg window_gap;
   reg done_r3;
   reg [SUMW-1:0] total_r3;
+
+  // first level
+  reg measured;
+  reg init_seen;
 
   integer k;
   reg [QW-1:0] beat_sum;
@@ -86,6 +93,9 @@ module sbr_eqa_level #(
       done_r3 <= 1'b0;
       total_r3 <= {SUMW{1'b0}};
       level_shift <= 3'sd0;
+      measured <= 1'b0;
+      init_seen <= 1'b0;
+      level_start <= 1'b0;
     end else begin
       valid_r1 <= beat_valid;
       valid_r2 <= valid_r1;
@@ -102,7 +112,12 @@ module sbr_eqa_level #(
           window_gap <= window_gap | zero_beat;
         end
       end
+      level_start <= done_r3 & ~measured & (init_seen | init);
+      if (init & ~measured) begin
+        init_seen <= 1'b1;
+      end
       if (done_r3) begin
+        measured <= 1'b1;
         if (mean_square >= TWO_STEPS) begin
           level_shift <= 3'sd2;
         end else if (mean_square >= ONE_STEP) begin
