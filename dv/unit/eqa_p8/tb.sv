@@ -738,7 +738,7 @@ module tb;
     exact_block(3, 6, NTAPS, 1, 300, 1500, 0, 1, 1, 7);
     exact_block(3, 6, NTAPS, 1, 300, 1500, 0, 1, 1, 10);
     exact_block(3, 9, NTAPS, 1, 300, 1500, 0, 1, 1, 1);
-    // a period closed by a blind block keeps the gain
+    // a blind block after DD ones drops the open period and keeps the gain
     begin
       int gain_before, nloop;
       nloop = 0;
@@ -748,8 +748,8 @@ module tb;
       end
       gain_before = ex_gain();
       exact_block(1, 12, NTAPS, 0, 300, 40, 0);
-      if (ex_period_blocks() != 0 || ex_gain() != gain_before)
-        $fatal(1, "TEST FAILED: period not closed as expected");
+      if (ex_period_blocks() != 1 || ex_gain() != gain_before)
+        $fatal(1, "TEST FAILED: blind block after DD ones did not open a period");
       // the DD block after it opens a new period
       exact_block(3, 6, NTAPS, 1, 300, 1500, 0);
       if (ex_period_blocks() != 1) $fatal(1, "TEST FAILED: DD block after a blind one did not open a period");
