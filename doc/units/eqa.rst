@@ -274,6 +274,32 @@ beats come only before the signal reaches the equalizer input, and a window only
 with signal would lower ``n`` at any input level. ``n`` thus stays 0 from reset until the first
 window that holds only signal. At ``P`` = 8 a window lasts about 290 cycles.
 
+First level
+~~~~~~~~~~~
+
+The sequencer pulses ``seq_eqa_init`` when it enters CMA after timing recovery has locked, which
+can be before the first window that holds only signal has ended (up to two windows after the
+signal reaches the equalizer input). That initialization takes the start set with ``n`` = 0, and
+the blocks after it use the step shift of ``n`` = 0 until the window ends. At 48 codes RMS the
+start outputs are then 1.5 times the amplitude that CMA settles on and the step is twice the one
+that the level calls for. The first blocks spread the filters over the whole span, and CMA
+settles with the two outputs on unrelated delays, often more symbols apart than frame sync
+removes. The unit therefore initializes again once the level is known.
+
+Let cycle ``L`` be the cycle in which ``n`` takes effect for the first window after reset that
+sets it (``B + 4`` of that window). When ``seq_eqa_init`` was high in at least one cycle from
+reset to ``L - 1``, cycle ``L`` is a level start. A level start is an initialization in every
+respect: each rule of this specification that refers to ``seq_eqa_init`` in a cycle, high or
+low, takes a level start in that cycle as ``seq_eqa_init`` high. The start set is therefore
+loaded in cycle ``L + 1`` with the gain of the new ``n``, every block in flight is dropped, and
+``G``, the snapshot, the error power period, ``cd_held``, a rebuild window and a tap shift
+request behave as for ``seq_eqa_init`` in cycle ``L``. When ``seq_eqa_init`` is also high in cycle
+``L``, the two are one initialization.
+
+There is at most one level start after reset. There is none when no ``seq_eqa_init`` comes
+before cycle ``L``, and later windows that change ``n`` start nothing. A level start has no
+output of its own, and the sequencer does not see it.
+
 Taps outside the active tap count (the rule of the equalizer specification) are held at
 ``A = 8192`` (tap zero) as the Configuration section describes.
 
@@ -560,11 +586,10 @@ the least-squares error itself, so ``eqa_sts_err_power`` (``16384 J``) gives ``G
 
 ``G = 16384 - eqa_sts_err_power``, or 8192 when ``eqa_sts_err_power`` is 8192 or more.
 
-``G`` is set to this value at the end of cycle ``q`` of every error power period that is judged
-and in which every block that the period counts was a DD block, so that a period that still holds
-CMA or RDE errors, or a period dropped by a flush, leaves it unchanged. Reset and
-``seq_eqa_init`` set ``G`` to 16384. A rollback, a kick, a tap shift and a singularity leave it
-unchanged.
+``G`` is set to this value at the end of cycle ``q`` of every judged error power period of DD
+blocks (see Error power and convergence), so that a CMA or RDE period, or a period dropped by a
+flush, leaves it unchanged. Reset and ``seq_eqa_init`` set ``G`` to 16384. A rollback, a kick, a
+tap shift and a singularity leave it unchanged.
 
 Error power and convergence
 ---------------------------
@@ -581,10 +606,16 @@ gradient. The ``NP``-th used block of a period closes it, and the period sum ``S
 ``eqa_sts_err_power = min(65535, S >> 5)``,
 
 which is ``16384`` times the mean of ``|e_n|^2`` over the two polarizations. The next used block
-starts a new period. A used DD block whose previous used block (since reset or the last flush)
-was a CMA or RDE block discards the open period and starts a new one as its first block, and it
-never closes a period. The first period of DD errors therefore ends ``NP`` DD blocks after the
-switch, and the decision-directed gain is set from it.
+starts a new period.
+
+Every used block has an error type (CMA, RDE or DD), which is the value of ``seq_eqa_mode`` in
+the cycle that makes it a block, cycle ``E`` of a CMA or RDE block and cycle ``F`` of a DD block
+(see Block selection and timing). For a CMA or RDE block it is also the mode whose radius the
+error uses. A used block whose type differs from that of the previous used block (since reset or
+the last flush) discards the open period and starts a new one as its first block, and it never
+closes a period. Every period therefore holds blocks of one type, the first period of a new type
+ends ``NP`` blocks after the change, and the first DD period after blind blocks sets the
+decision-directed gain.
 
 In CMA and RDE nearly every beat is a used block, so a period lasts about 1,024 cycles at
 ``P`` = 8 and 128 cycles at ``P`` = 64. The convergence flag can rise at the end of the fourth
@@ -627,10 +658,13 @@ the harness channel at ``P`` = 64 (four to eight seeds per point, run outside th
 converged CMA error power was about 2,300 to 3,100 for DP-QPSK at an Es/N0 of 7.3 dB and 5,000
 to 7,000 for DP-16QAM at 13.9 dB, the BER 1e-2 points of the two modulations.
 
-The first period after reset, ``seq_eqa_init``, a rollback, a kick or a
-singularity has no ``b``: it is never stable and never a rise. Reset clears the flag, the power,
-the stable count and the period. A flush clears the flag, the stable count and the period sum
-and count, and ``eqa_sts_err_power`` keeps its value. HOLD leaves everything as it is.
+The first period after reset, a flush or a change of error type has no ``b``: it is never
+stable and never a rise. That period and the two after it are never a rise, and from the fourth
+period on a rise is judged as above. Reset clears the flag, the power, the stable count and the
+period. A flush clears the flag, the stable count and the period sum and count, and
+``eqa_sts_err_power`` keeps its value. A change of error type is not a flush. The flag and
+``eqa_sts_err_power`` keep their values, and the stable count is cleared by the first period of
+the new type because that period is not stable. HOLD leaves everything as it is.
 
 Separation of the outputs
 -------------------------
@@ -1020,7 +1054,8 @@ Reset
 -----
 
 ``rst_n`` sets the accumulators to the spike and ``G`` to 16384, clears the separation verdict,
-the history, the entry counters, the period, the level window and ``n``, the correlation window,
+the history, the entry counters, the period, the level window and ``n``, the record of an
+initialization before the first level, the correlation window,
 the snapshot valid bit, the swap hold, both counts and every valid bit, sets ``cd_held`` to 0,
 ends a rebuild window and restores the reset settings. No load pulse is issued, because
 the equalizer resets to the same spike. The first input beat after reset can be accepted in
@@ -1036,9 +1071,10 @@ Assertions
 ----------
 
 The bound checker ``sbr_eqa_chk`` checks that ``eqa_taps_load`` follows a used block exactly
-``9 + LV`` cycles later, an initialization, rollback, kick or tap shift one cycle later, a metro
-singularity one cycle later or a campus rebuild exactly ``LR + 1`` cycles after its
-``eqa_evt_sing``, and never comes otherwise or in cycles ``e + 1`` to ``e + LR`` of a rebuild
-window. It also checks that every tap sent lies within -511 .. 511, that inactive taps are zero,
-that ``eqa_cmt_ack`` is a single-cycle pulse, and that ``eqa_evt_diverge`` and ``eqa_evt_sing``
-mark exactly the rollbacks and singularities (detected or requested with -8).
+``9 + LV`` cycles later, an initialization (a level start included), rollback, kick or tap shift
+one cycle later, a metro singularity one cycle later or a campus rebuild exactly ``LR + 1``
+cycles after its ``eqa_evt_sing``, and never comes otherwise or in cycles ``e + 1`` to ``e + LR``
+of a rebuild window. It also checks that every tap sent lies within -511 .. 511, that inactive
+taps are zero, that ``eqa_cmt_ack`` is a single-cycle pulse, that ``eqa_evt_diverge`` and
+``eqa_evt_sing`` mark exactly the rollbacks and singularities (detected or requested with -8),
+and that a level start comes at most once after reset.
