@@ -1247,12 +1247,20 @@ is the receiver's own noise. Checked against the channel Es/N0 with an allowance
 that loss, ``top_monitor_16qam_20`` fails.
 
 The bounds against the channel Es/N0 in the tolerance table rest on the port readings below. They
-were taken at the top-level ports with the harness, run by hand and not by a make target, on RTL
-without the campus lag turn of the timing detector and the fourth-moment separation verdict, start
-scaling and kick choice of the adaptation, and were not repeated on the documented RTL. Every point was run three to six times, with dispersion across the range of the
-variant and offsets up to +-2 GHz and +-200 ppm, and MON_NVAR and MON_SNR of every frame and
-polarization were read over 16 frames from the fourth frame after TRACK. A range runs from the
-lowest to the highest reading of the point less the channel Es/N0.
+are taken with the monitor accuracy test of the harness by ``bash dv/top/run_control.sh
+monitor_ports`` on the metro build at P = 8 and ``bash dv/top/run_control.sh
+monitor_ports_campus_p64`` on the campus build at P = 64, which run the lines of
+``tests/cases/monitor_ports.txt`` and ``tests/cases/monitor_ports_campus_p64.txt`` by hand and are
+part of no make target or CI. Every run starts from reset registers with the channel dispersion in
+CD_TARGET, on an AWGN channel at 32 codes RMS with a random static polarization rotation, timing
+phase and carrier phase. The dispersion takes both signs across the range of the variant (500 to
+4,900 ps/nm on the metro build, 100 to 980 ps/nm on the campus build), with frequency offsets of up
+to 2.33 GHz and sampling offsets of up to 198 ppm of either sign. The harness reads MON_NVAR and
+MON_SNR once per frame over six frames, from the fourth frame that reaches the demapper input whole
+after STATUS shows TRACK, half a frame after the last data beat of the frame (``+read_after=0.5``).
+DP-QPSK at 7.3 dB on the campus build was run eight times and every other point four times, which
+gives 96 and 48 readings. A range runs from the lowest to the highest reading of either polarization
+less the channel Es/N0, as the group prints it.
 
 .. list-table::
    :header-rows: 1
@@ -1262,42 +1270,61 @@ lowest to the highest reading of the point less the channel Es/N0.
      - MON_NVAR against the channel
      - MON_SNR against the channel
    * - metro, P = 8
-     - DP-16QAM, 22 dB
-     - -1.09 to -0.44 dB
-     - -0.94 to -0.19 dB
-   * - metro, P = 8
      - DP-QPSK, 7.3 dB
-     - -0.11 to +0.35 dB
-     - +0.20 to +0.83 dB
-   * - campus, P = 64
-     - DP-16QAM, 22 dB
-     - -3.25 to -0.61 dB, still -3.25 dB 8 to 16 frames later
-     - -3.00 to -0.38 dB
-   * - campus, P = 64
-     - DP-16QAM, 17.95 dB
-     - -1.90 to -0.17 dB
-     - -1.57 to -0.07 dB
-   * - campus, P = 64
+     - -0.25 to +0.29 dB
+     - +0.01 to +0.57 dB
+   * - metro, P = 8
      - DP-QPSK, 16 dB
-     - -1.38 to -0.61 dB
+     - -0.67 to 0.00 dB
+     - -0.56 to +0.38 dB
+   * - metro, P = 8
+     - DP-16QAM, 13.9 dB
+     - -0.18 to +0.23 dB
+     - +0.23 to +0.60 dB
+   * - metro, P = 8
+     - DP-16QAM, 22 dB
+     - -1.27 to -0.54 dB
      - -1.12 to -0.38 dB
    * - campus, P = 64
      - DP-QPSK, 7.3 dB
-     - -0.42 to +0.36 dB
-     - -0.17 to +0.83 dB
+     - -0.08 to +0.70 dB
+     - +0.20 to +1.01 dB
+   * - campus, P = 64
+     - DP-QPSK, 9.5 dB
+     - -0.43 to +0.26 dB
+     - -0.25 to +0.50 dB
+   * - campus, P = 64
+     - DP-QPSK, 16 dB
+     - -0.60 to -0.08 dB
+     - -0.38 to +0.19 dB
+   * - campus, P = 64
+     - DP-16QAM, 13.9 dB
+     - -0.21 to +0.28 dB
+     - +0.23 to +0.60 dB
+   * - campus, P = 64
+     - DP-16QAM, 22 dB
+     - -2.04 to -0.65 dB
+     - -1.69 to -0.56 dB
 
-The readings follow the decision-point SNR. The receiver loss grows towards the top of each range
-and, on the campus build at P = 64, with the dispersion. The test that reads the monitors at the
-ports is ``top_monitor_*`` in ``make control``, which ``make test`` also runs, on the metro build
-at P = 8 alone. It covers DP-QPSK at 7.3, 12 and 16 dB and DP-16QAM at 14 and 20 dB with one
-dispersion and offset each and four frames, and it checks the readings against the decision-point
-SNR and not against the channel Es/N0. Of the points above it runs only DP-QPSK at 7.3 dB on the
-metro build. At the other two ends on the metro build its readings lie -0.37 to -0.23 dB
-(MON_NVAR) and -0.19 to 0.00 dB (MON_SNR) from the channel at DP-QPSK 16 dB, and -0.07 to
-+0.18 dB and +0.31 to +0.50 dB at DP-16QAM 14 dB, 0.1 dB above the end of the range. The other
-points of the table above, among them DP-16QAM at 22 dB on both builds and DP-QPSK at 7.3 dB on
-the campus build, are covered by those runs alone. No CI test checks a reading against the
-channel Es/N0, and the metro build at P = 64 and the campus build at P = 8 have no port readings.
+The readings follow the decision-point SNR, whose loss against the channel grows towards the top of
+each range. The highest readings come from the first frames read on the campus build, where the
+least-squares factor of the demapper input is down to 0.90 at DP-QPSK 7.3 dB and 0.93 at 9.5 dB in
+the fourth frame after TRACK, against 0.97 or more on the metro build. At DP-QPSK 7.3 dB the campus
+readings of MON_NVAR fall from +0.42 to +0.70 dB in that frame to -0.08 to +0.34 dB in the eighth
+and ninth. Because the decision-point tolerance of the table does not allow for the factor, 60 of
+the 96 MON_NVAR readings and 38 of the MON_SNR readings at that point lie above it, by up to 0.52 dB
+(MON_NVAR) and 0.31 dB (MON_SNR), as do five MON_NVAR and two MON_SNR readings at DP-QPSK 9.5 dB on
+the campus build. One reading of DP-16QAM at 13.9 dB lies 0.01 dB above it on the campus build, and
+one 0.03 dB below it on the metro build. MON_TR reads 16.8 and 19.5 ppm from the channel in two
+campus runs at DP-QPSK 7.3 dB, against its tolerance of 12 ppm. MON_NVAR equals the demapper rule
+and MON_SNR the conversion of MON_NVAR in every reading.
+
+The test that reads the monitors in CI is ``top_monitor_*`` in ``make control``, which ``make
+test`` also runs, on the metro build at P = 8 alone. It covers DP-QPSK at 7.3, 12 and 16 dB and
+DP-16QAM at 14 and 20 dB with one dispersion and offset each and four frames, and it checks the
+readings against the decision-point SNR and not against the channel Es/N0. No CI test checks a
+reading against the channel Es/N0, and the metro build at P = 64 and the campus build at P = 8
+have no port readings.
 
 Joint phase search under a moving Y phase
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -504,10 +504,13 @@ receiver's own noise (ADC quantization, equalizer noise enhancement, residual ph
 part of the reference and not an error of the monitor. The decision-point SNR cannot be measured
 at the ports, so the table also bounds a reading against the Es/N0 of the channel at the ADC ports.
 Below that Es/N0 the bound allows the receiver loss (channel Es/N0 minus decision-point SNR)
-together with the spread of a reading, and it is set by the lowest port readings of the monitor
-runs in the verification document. Those runs cover both ends of each range on the metro build at
-P = 8 and the campus build at P = 64, and the loss is largest for DP-16QAM at 22 dB on the campus
-build.
+together with the spread of a reading, and the loss is largest for DP-16QAM at 22 dB on the campus
+build. Above it the bound allows the nearest-point bias and the spread of a reading at the bottom
+of each range, together with a demapper input below the nominal level in the first frames read.
+On the campus build at P = 64 that level is up to 10% low at DP-QPSK 7.3 dB in the fourth frame
+after TRACK, which moves a reading by up to 0.9 dB (-20 log10 g, see below), and it settles over
+the following frames. The port readings in the verification document cover both ends of each
+range on the metro build at P = 8 and the campus build at P = 64 and lie within both bounds.
 
 The estimate is the mean squared distance to the nearest constellation point over the same
 symbols (see the demapper). One reading of one polarization therefore has a relative standard
@@ -566,11 +569,11 @@ linewidth, for one reading of one polarization.
      - one frame, equal to the conversion of MON_NVAR
    * - MON_NVAR at the ports, read as 10 log10(2^15 / N)
      - as MON_NVAR
-     - from 3.3 dB below to 0.4 dB above the channel Es/N0
+     - from 3.3 dB below to 0.8 dB above the channel Es/N0
      - one frame, nominal input level of 32 ADC codes RMS per component
    * - MON_SNR at the ports
      - as MON_NVAR
-     - from 3.4 dB below to 0.9 dB above the channel Es/N0
+     - from 3.4 dB below to 1.3 dB above the channel Es/N0
      - one frame, nominal input level of 32 ADC codes RMS per component
    * - MON_FOE
      - -2.5 to +2.5 GHz
