@@ -91,6 +91,9 @@ void Eqa::reset() {
   level_gap_ = false;
   level_shift_ = 0;
   level_at_.clear();
+  level_set_ = false;
+  init_seen_ = false;
+  level_starts = 0;
   peak_pipe_.fill((ntaps_ - 1) / 2);
   rebuild_start_ = rebuild_end_ = -1;
   rebuild_write_ = false;
@@ -442,6 +445,7 @@ void Eqa::flush() {
 }
 
 void Eqa::present(bool init) {
+  init = init || level_start(cyc_);
   sts_err_power = power_;
   sts_converged = conv_;
   taps_load = false;
@@ -489,10 +493,15 @@ void Eqa::clock(const EqaIn &in) {
     separation_verdicts++;
   }
   const int peak_now = campus_ ? (ntaps_ - 1) / 2 : x_peak();
+  // the first level after an initialization initializes again with the new n
+  const bool restart = level_start(t);
+  const bool init = in.init || restart;
+  if (restart) level_starts++;
   auto lv = level_at_.find(t);
   if (lv != level_at_.end()) {
     level_shift_ = lv->second;
     level_at_.erase(lv);
+    level_set_ = true;
   }
   div_thresh_prev_ = div_thresh_;
   div_thresh_ = in.div_thresh & 0xffff;
@@ -731,7 +740,7 @@ void Eqa::clock(const EqaIn &in) {
   if (jd != judgements_.end()) {
     // a period ending in a campus singularity cycle or rebuild window is not judged, but sets G
     if (!(campus_ && (evt_sing || in_rebuild(t)))) {
-      judge(jd->second, in.init || align_ack);
+      judge(jd->second, init || align_ack);
     } else {
       unjudged++;
       if (jd->second.all_dd) gain_ = jd->second.a >= 8192 ? 8192 : 16384 - jd->second.a;
@@ -776,7 +785,7 @@ void Eqa::clock(const EqaIn &in) {
   if (campus_ && in_rebuild(t) && t > rebuild_start_) {
     flush();
     sing_at_ = -1;
-    if (t == rebuild_end_ && rebuild_write_ && !in.init) {
+    if (t == rebuild_end_ && rebuild_write_ && !init) {
       stale_req_ = !rebuild_req_ && in.align_req;
       for (int tp = 0; tp < ntaps_; tp++)
         for (int k = 0; k < 2; k++) {
@@ -835,12 +844,12 @@ void Eqa::clock(const EqaIn &in) {
     u.restore = true;
     updates_[t + 1] = u;
   }
-  shift_next_ = in.align_req && !align_ack && !in.init;
+  shift_next_ = in.align_req && !align_ack && !init;
   shift_skew_ = static_cast<int>(sext(in.align_skew, 4));
 
   // snapshot, not taken in the cycle of a dispersion swap, an initialization or a shift, or the
   // cycle after
-  bool stale = in.swap_ack || in.init || align_ack || kick;
+  bool stale = in.swap_ack || init || align_ack || kick;
   if (snap_at_ == t) {
     if (!stale && t > no_snap_until_ && !(campus_ && in_rebuild(t))) {
       snap_ = acc_;
@@ -857,7 +866,7 @@ void Eqa::clock(const EqaIn &in) {
   if (in.swap_ack) swap_hold_ = true;
 
   // initialization drops every block in flight
-  if (in.init) {
+  if (init) {
     if (campus_ && in_rebuild(t)) {
       if (rebuild_write_) abandoned++;
       rebuild_write_ = false;
@@ -880,7 +889,7 @@ void Eqa::clock(const EqaIn &in) {
 
   // inactive taps read zero, unless the accumulators are written as a whole in this cycle
   const bool written =
-      (sing && !campus_) || rollback || kick || in.init || (align_ack && !ack_only_) || rebuild_written;
+      (sing && !campus_) || rollback || kick || init || (align_ack && !ack_only_) || rebuild_written;
   if (!written)
     for (int tp = 0; tp < ntaps_; tp++)
       if (!tap_active(tp, ntaps_, zero_n_))
@@ -905,7 +914,8 @@ void Eqa::clock(const EqaIn &in) {
     scale_entry_ = -1;
   }
   if (in.tr->valid) next_tag_ = in.tr->index + static_cast<uint32_t>(w_);
-  if (in.init) cd_held_ = static_cast<int>(sext(in.cd_target & 0xffff, 16));
+  if (init) cd_held_ = static_cast<int>(sext(in.cd_target & 0xffff, 16));
+  if (in.init) init_seen_ = true;
 
   // input level over 2048 / P beats, lane 0 of each, class due four cycles after the last beat;
   // a window with a beat of eight zero samples leaves n

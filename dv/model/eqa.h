@@ -90,6 +90,7 @@ class Eqa {
   long restored_rebuilds = 0;  // rebuilds from X taps restored in the cycle before
   long kicks = 0;              // kicks since reset
   long odd_kicks = 0;          // odd ones among them
+  long level_starts = 0;       // initializations by the first level after seq_eqa_init, at most one
   long separation_verdicts = 0;
   bool settled() const { return sep_.settled; }
   bool separated() const { return sep_.separated; }
@@ -235,6 +236,10 @@ class Eqa {
   bool level_gap_ = false;
   int level_shift_ = 0;
   std::map<i64, int> level_at_;
+  bool level_set_ = false;   // the first level window has set n
+  bool init_seen_ = false;   // seq_eqa_init came since reset
+  // cycle t is the level start: the first n takes effect in it after an initialization
+  bool level_start(i64 t) const { return !level_set_ && init_seen_ && level_at_.count(t) > 0; }
   // X peak of cycles t - 1, t - 2 and t - 3
   std::array<int, 3> peak_pipe_{};
   int x_peak() const;

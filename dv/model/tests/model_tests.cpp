@@ -1907,6 +1907,120 @@ bool test_eqa_level_start() {
   return true;
 }
 
+// the first level after seq_eqa_init initializes again with the new n, once after reset: the
+// first window (beats of cycles 0 to 255, n = 1) sets n in cycle 259 and the second (n = 2) in 515
+struct FirstLevelCase {
+  const char *name;
+  std::vector<long> inits;
+  long reset;  // cycle of a reset, -1 for none
+  bool cma;    // CMA blocks from cycle 20
+  std::vector<std::pair<long, int>> loads;  // start set loads and the n of each
+};
+
+bool first_level_run(int ntaps, const FirstLevelCase &k) {
+  const int p = 8, w = 9, first_level = 259, second_level = 515;
+  const int c = (ntaps - 1) / 2;
+  auto scaled = [](i64 v, int n) {
+    return clamp(static_cast<i64>(std::floor((v * Eqa::start_gain(n) + 128) / 256.0)), -511, 511);
+  };
+  auto setting = [](long cyc) { return cyc < 200 ? -700 : 500; };
+  const bool before_level = !k.inits.empty() && k.inits.front() < first_level && k.reset < 0;
+  Eqa eqa(p, ntaps);
+  Grid g;
+  CommitBus cmt;
+  std::mt19937 rng(7);
+  std::map<long, uint32_t> sent;
+  int starts = 0;
+  long offset = 0, block_load = -1;
+  for (long cyc = 0; cyc < 700; cyc++) {
+    if (cyc == k.reset) {
+      eqa.reset();
+      offset = cyc;
+    }
+    const long local = cyc - offset;
+    const bool init = std::count(k.inits.begin(), k.inits.end(), cyc) > 0;
+    eqa.present(init);
+    if (eqa.taps_load) {
+      auto want = std::find_if(k.loads.begin(), k.loads.end(), [&](const auto &l) { return l.first == cyc; });
+      if (want == k.loads.end()) {
+        // otherwise only blocks load, the first 15 cycles after an initialization
+        EXPECT(k.cma);
+        for (const auto &l : k.loads) EXPECT(cyc < l.first || cyc >= l.first + 15);
+        if (cyc > first_level && block_load < 0) block_load = cyc;
+      } else {
+        // the start set of the n and the setting of the cycle before
+        for (int t = 0; t < ntaps; t++) {
+          const int d = std::abs(t - c);
+          const Cplx v = ntaps == 15 ? Cplx{Eqa::matched_tap(15, d), 0} : Eqa::start_tap(setting(cyc - 1), d);
+          EXPECT(eqa.taps[t][0].re == scaled(v.re, want->second) && eqa.taps[t][0].im == scaled(v.im, want->second));
+          EXPECT(eqa.taps[t][3].re == eqa.taps[t][0].re && eqa.taps[t][3].im == eqa.taps[t][0].im);
+          for (int f : {1, 2}) EXPECT(eqa.taps[t][f].re == 0 && eqa.taps[t][f].im == 0);
+        }
+        starts++;
+      }
+    }
+
+    // lane 0 at +-180 and then +-250 gives M = 32,400 (n = 1) and 62,500 (n = 2)
+    TrBeat tr;
+    fill_random(tr, static_cast<uint32_t>(cyc * w), w, 400, rng);
+    const int a = local < 256 ? 180 : 250;
+    for (int l = 0; l < 4; l++) {
+      tr.lane[l][0] = a;
+      tr.lane[l][1] = -a;
+    }
+    sent[cyc] = tr.index;
+    SymBeat eq, none;
+    eq.resize(w);
+    none.resize(w);
+    eq.valid = cyc >= 15;
+    if (eq.valid) {
+      eq.index = sent[cyc - 15];
+      for (auto *v : {&eq.xi, &eq.xq, &eq.yi, &eq.yq})
+        for (int &x : *v) x = (rng() & 1) ? 300 : -300;
+    }
+    EqaIn in;
+    in.tr = &tr;
+    in.eq = &eq;
+    in.fb = &none;
+    in.mode = k.cma && cyc >= 20 ? 1 : 0;
+    in.grid = &g;
+    in.cmt = &cmt;
+    in.init = init;
+    in.cd_target = setting(cyc) & 0xffff;
+    const int open = eqa.period_blocks();
+    eqa.clock(in);
+
+    // the level start flushes the open period and takes cd_held like seq_eqa_init
+    if (k.cma && cyc == first_level) EXPECT(open > 0 && eqa.period_blocks() == 0);
+    if (ntaps == 31 && before_level && cyc >= first_level) EXPECT(eqa.cd_held() == 500);
+    EXPECT(eqa.level_shift() == (local >= second_level ? 2 : local >= first_level ? 1 : 0));
+  }
+  EXPECT(starts == static_cast<int>(k.loads.size()));
+  EXPECT(eqa.level_starts == (before_level ? 1 : 0));
+  if (k.cma) EXPECT(block_load == first_level + 16);
+  return true;
+}
+
+bool test_eqa_first_level() {
+  const long level = 259;
+  const std::vector<FirstLevelCase> cases = {
+      {"init before", {100}, -1, false, {{101, 0}, {level + 1, 1}}},
+      {"no init", {}, -1, false, {}},
+      {"init after", {300}, -1, false, {{301, 1}}},
+      {"init before and in L", {100, level}, -1, false, {{101, 0}, {level + 1, 1}}},
+      {"init only in L", {level}, -1, false, {{level + 1, 1}}},
+      {"reset after init", {100}, 150, false, {{101, 0}}},
+      {"init before, CMA", {100}, -1, true, {{101, 0}, {level + 1, 1}}},
+  };
+  for (int ntaps : {15, 31})
+    for (const FirstLevelCase &k : cases)
+      if (!first_level_run(ntaps, k)) {
+        detail += std::string(" (") + k.name + ", " + std::to_string(ntaps) + " taps)";
+        return false;
+      }
+  return true;
+}
+
 // a request is taken in the cycle after it is seen, moves both filters of the lagging output by
 // 2|d| taps towards tap 0 and is acknowledged once with the tag of the next beat
 bool test_eqa_tap_shift() {
@@ -4286,6 +4400,7 @@ int main() {
   run("eqa_level_gap", test_eqa_level_gap);
   run("eqa_level_low", test_eqa_level_low);
   run("eqa_level_start", test_eqa_level_start);
+  run("eqa_first_level", test_eqa_first_level);
   run("eqa_tap_shift", test_eqa_tap_shift);
   run("eqa_shift_active_count", test_eqa_shift_active_count);
   run("eqa_cd_start", test_eqa_cd_start);
