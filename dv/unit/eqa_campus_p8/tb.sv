@@ -179,6 +179,7 @@ module tb;
   // totals over the run, kept across resets
   int total_events = 0, total_rebuilds = 0, total_abandoned = 0, total_unjudged = 0;
   int total_stale = 0, total_restored = 0, total_rollbacks = 0, total_acks = 0, total_loads = 0;
+  int total_level_starts = 0;
 
   // outputs seen at the edge that ends a cycle
   longint last_ack = -1, last_sing = -1, last_load = -1, last_diverge = -1;
@@ -200,25 +201,27 @@ module tb;
         last_diverge = cyc;
         total_rollbacks++;
       end
+      if (u_eqa.level_start) total_level_starts++;
     end
   end
 
   // the rebuild window seen from the ports: no load in e + 1 .. e + LR and one in e + LR + 1,
-  // unless seq_eqa_init or a reset ended the window
+  // unless an initialization or a reset ended the window
   longint win_e = -1;
   logic win_ended = 1'b0;
+  wire any_init = init | u_eqa.level_start;
   always @(posedge clk) begin
     if (!rst_n) begin
       win_e = -1;
     end else begin
-      if (win_e >= 0 && cyc > win_e && cyc <= win_e + LR && init) win_ended = 1'b1;
+      if (win_e >= 0 && cyc > win_e && cyc <= win_e + LR && any_init) win_ended = 1'b1;
       if (win_e >= 0 && cyc > win_e && cyc <= win_e + LR && taps_load && !win_ended)
         $fatal(1, "TEST FAILED: load in cycle %0d of the window of the singularity in cycle %0d", cyc - win_e, win_e);
       if (win_e >= 0 && cyc == win_e + LR + 1 && !win_ended && !taps_load)
         $fatal(1, "TEST FAILED: no load %0d cycles after the singularity in cycle %0d", LR + 1, win_e);
       if (evt_sing) begin
         win_e = cyc;
-        win_ended = init;
+        win_ended = any_init;
       end
     end
   end
@@ -351,7 +354,8 @@ module tb;
     style = out_style;
     valid_pct = 100;
     stream_on = 1'b1;
-    run(2);
+    // a whole level window first, so that no level start follows the initialization
+    run(2048 / P + 8);
     commit_taps(NTAPS);
     step();
     pulse_init(cd);
@@ -553,9 +557,11 @@ module tb;
              total_events, total_rebuilds, total_abandoned, total_rollbacks, total_unjudged);
     $display("requests taken as d = 0 after a window %0d, rebuilds from restored taps %0d, acknowledges %0d",
              total_stale, total_restored, total_acks);
-    $display("tap loads checked against the model: %0d of %0d", u_check.loads_checked, total_loads);
+    $display("tap loads checked against the model: %0d of %0d, level starts %0d", u_check.loads_checked,
+             total_loads, total_level_starts);
     if (total_rebuilds == 0 || total_abandoned == 0 || total_unjudged == 0 || total_stale == 0 || total_restored == 0)
       $fatal(1, "TEST FAILED: a window case was not reached");
+    if (total_level_starts == 0) $fatal(1, "TEST FAILED: no initialization came before a first level");
     $display("TEST PASSED");
     $finish;
   end

@@ -566,9 +566,14 @@ module tb;
     return eqa_dpi_period_blocks(u_exact_check.handle);
   endfunction
 
-  longint ex_eq_cycle, ex_fb_cycle, ex_load_cycle;
+  longint ex_eq_cycle, ex_fb_cycle, ex_load_cycle, ex_level_cycle;
   int ex_loads = 0;
+  int ex_level_starts = 0;
   always @(posedge clk) begin
+    if (ex_rst_n && u_exact.level_start) begin
+      ex_level_cycle = cyc;
+      ex_level_starts++;
+    end
     if (ex_rst_n && ex_eq_valid) ex_eq_cycle = cyc;
     if (ex_rst_n && ex_fb_valid) ex_fb_cycle = cyc;
     if (ex_rst_n && ex_ack) ex_acks++;
@@ -591,6 +596,7 @@ module tb;
                              input int track = 0, input int mu_track = 10);
     int value;
     int loads_before;
+    int level_before;
     longint expect_cycle;
     if (now) begin
       ex_cmt_now <= 1'b1;
@@ -626,6 +632,7 @@ module tb;
     @(posedge clk);
     ex_eq_valid <= 1'b0;
     loads_before = ex_loads;
+    level_before = ex_level_starts;
 
     // every output beat has its decision beat, as in the receiver
     repeat (20) @(posedge clk);
@@ -638,7 +645,8 @@ module tb;
     repeat ((blk_mode == 3 ? 12 : 1) + LV) @(posedge clk);
     ex_index += W;
 
-    // load count and latency
+    // load count and latency, unless a level start initialized the unit
+    if (ex_level_starts != level_before) return;
     if (blk_mode == 0 || bad_tag != 0) begin
       if (ex_loads != loads_before) $fatal(1, "TEST FAILED: load without a used block");
       return;
@@ -647,6 +655,35 @@ module tb;
     expect_cycle = (blk_mode == 3) ? ex_fb_cycle + 10 + LV : ex_eq_cycle + 14 + LV;
     if (ex_load_cycle != expect_cycle)
       $fatal(1, "TEST FAILED: load in cycle %0d, expected %0d", ex_load_cycle, expect_cycle);
+  endtask
+
+  // a HOLD block of fixed samples, which leaves the random sequence of the later tests as it was
+  task automatic hold_block(input int b);
+    ex_mode <= 2'd0;
+    @(posedge clk);
+    @(posedge clk);
+    for (int l = 0; l < 4; l++)
+      for (int k = 0; k < NS; k++) ex_tr_s[l][10*k+:10] <= 10'((97 * (8 * b + NS * l + k)) % 601 - 300);
+    ex_tr_valid <= 1'b1;
+    ex_tr_index <= 32'(ex_index);
+    @(posedge clk);
+    ex_tr_valid <= 1'b0;
+    repeat (16) @(posedge clk);
+    for (int l = 0; l < 4; l++)
+      for (int m = 0; m < W; m++) ex_eq_s[l][12*m+:12] <= 12'((53 * (b + W * l + m)) % 1201 - 600);
+    ex_eq_valid <= 1'b1;
+    ex_eq_index <= 32'(ex_index);
+    @(posedge clk);
+    ex_eq_valid <= 1'b0;
+    repeat (20) @(posedge clk);
+    for (int l = 0; l < 4; l++)
+      for (int m = 0; m < W; m++) ex_fb_s[l][12*m+:12] <= 12'((71 * (b + W * l + m)) % 1201 - 600);
+    ex_fb_valid <= 1'b1;
+    ex_fb_index <= 32'(ex_index);
+    @(posedge clk);
+    ex_fb_valid <= 1'b0;
+    repeat (1 + LV) @(posedge clk);
+    ex_index += W;
   endtask
 
   task automatic run_exact();
@@ -725,6 +762,12 @@ module tb;
   task automatic run_exact_gain();
     int nblk;
     nblk = 0;
+    // the initialization of run_exact came before the first level, which initializes again
+    for (int b = 0; b < 2 * 2048 / P && ex_level_starts == 0; b++) hold_block(b);
+    if (ex_level_starts != 1 || ex_load_cycle != ex_level_cycle + 1)
+      $fatal(1, "TEST FAILED: %0d level starts, load in cycle %0d after the level start", ex_level_starts,
+             ex_load_cycle - ex_level_cycle);
+    $display("exact: level start after the initialization, start set loaded in the next cycle");
     exact_block(3, 4, NTAPS, 0, 300, 600, 0, 1, 1, 9);
     // a whole period of decision-directed blocks sets the gain, which the next blocks use
     ex_init <= 1'b1;
