@@ -891,8 +891,8 @@ The peak ``c`` during cycle ``k`` is the tap ``t`` of lowest index with the larg
 ``k - 3``, and ``(NTAPS - 1) / 2`` during cycles 0 to 2 after reset. The rebuilt Y output then
 carries its symbols at the delay of the X output, whatever tap the X filters settled on. A
 reversal about the centre tap would put it ``2 (c - (NTAPS - 1) / 2)`` half-symbol positions
-from the X output on the other side, which is a skew of ``c - (NTAPS - 1) / 2`` symbols that
-frame sync can remove only up to 3 symbols. The rebuilt taps keep the orthogonality, because a
+from the X output on the other side, which is a skew of ``c - (NTAPS - 1) / 2`` symbols that a
+tap shift would then have to remove. The rebuilt taps keep the orthogonality, because a
 delay common to both Y filters leaves the Y output orthogonal to the X output. The X taps whose
 mirror image falls outside the span are left out, so the orthogonality is exact only when those
 taps are zero. Because ``c`` lags the taps by three cycles, an X set written in one of the three
@@ -988,20 +988,46 @@ Alignment
 ---------
 
 When the two equalizer outputs settle on symbol delays that differ by ``d`` symbols, frame sync
-requests a tap shift that advances the lagging output by ``|d|`` symbols. ``d`` is the frame
-position of output Y minus that of output X, so a positive ``d`` moves the Y output (filters yx
-and yy) and a negative one the X output (filters xx and xy). Both filters of that output move by
-``n = 2|d|`` half-symbol positions towards tap 0, and ``n`` taps at the far end are filled with
-zero. For each real and imaginary accumulator of the two filters
+requests a tap shift that brings both to one delay. ``d`` is the frame position of output Y minus
+that of output X, so for a positive ``d`` the Y output (filters yx and yy) lags and the X output
+(filters xx and xy) leads, and for a negative ``d`` the reverse. With ``R = (NTAPS - 1) / 4`` (3 in
+metro, 7 in campus) the lagging output is advanced by ``a`` symbols and the leading output is
+delayed by ``b`` symbols:
 
-``A'[t] = A[t + n]`` for ``t + n <= NTAPS - 1``, and ``A'[t] = 8192`` otherwise.
+.. list-table:: Tap shift for a skew ``d``
+   :header-rows: 1
 
-The filters of the other output keep their accumulators. Because tap 0 takes the newest sample,
-the moved output carries every symbol ``|d|`` symbols earlier. The fixed centre-tap delay of the
-equalizer is thus given up for that output alone, which is the purpose of the shift. A request
-with ``d = 0`` or ``|d|`` from ``(NTAPS - 1) / 4 + 1`` to 7 moves nothing but is otherwise handled
-like a shift. Frame sync requests skews from 1 to ``(NTAPS - 1) / 4`` in magnitude (3 in metro,
-7 in campus) and the code -8.
+   * - ``|d|``
+     - ``a``
+     - ``b``
+   * - 1 to ``R``
+     - ``|d|``
+     - 0
+   * - ``R + 1`` to 7
+     - ``(|d| + 1) >> 1``
+     - ``|d| >> 1``
+
+Both filters of the lagging output move by ``2a`` half-symbol positions towards tap 0, and both
+filters of the leading output by ``2b`` positions towards tap ``NTAPS - 1``. For each real and
+imaginary accumulator
+
+``A'[t] = A[t + 2a]`` for ``t + 2a <= NTAPS - 1``, and ``A'[t] = 8192`` otherwise (lagging output),
+
+``A'[t] = A[t - 2b]`` for ``t >= 2b``, and ``A'[t] = 8192`` otherwise (leading output),
+
+so a filter with a move of 0 keeps its accumulators. Because tap 0 takes the newest sample, the
+advanced output carries every symbol ``a`` symbols earlier and the delayed one ``b`` symbols
+later, so both end on one delay. The fixed centre-tap delay of the
+equalizer is thus given up for the moved outputs, which is the purpose of the shift. Up to ``R``
+the leading output keeps its delay, so an output that settled on the centre tap (as with a
+differential group delay) stays there, and the lagging one takes the same delay. Two outputs
+whose main taps both lie inside the span differ by at most ``(NTAPS - 1) / 2`` symbols, and a
+skew above ``R`` means that their main taps lie on both sides of the centre. Halving the move
+then takes both to the tap midway between them (``b`` is ``a`` or ``a - 1``), which lies inside
+the span. In metro this covers every skew that the 15 taps can hold. In campus ``R`` is already 7,
+the largest skew that the 4-bit field carries, so the leading output never moves. Frame sync
+requests skews from 1 to 7 in magnitude and the code -8. A request with ``d = 0`` moves nothing
+but is otherwise handled like a shift.
 
 The code -8 means that frame sync found the same training on both outputs, so that both carry one
 source, usually at two delays that the zero-lag detector of the singularity section cannot see.

@@ -9,11 +9,11 @@ carrier-phase stream with swap and conjugation applied. It never rotates by a qu
 carrier-phase unit owns the quadrant and loads the published one into its unwrap counter.
 
 Each input polarization is searched and tracked on its own, so a skew between the polarizations
-is seen as two different frame positions. A small skew is removed by the adaptation unit, which
-shifts the taps of one equalizer output on request, and a larger one is reported instead of
-published. When both inputs carry the same training, the two equalizer outputs carry one source,
-and frame sync asks the adaptation unit to rebuild the Y filters (see Alignment of the
-polarizations).
+is seen as two different frame positions. A skew of up to 7 symbols is removed by the adaptation
+unit, which shifts the taps of the equalizer outputs on request, and a larger one is reported
+instead of published. When both inputs carry the same training, the two equalizer outputs carry
+one source, and frame sync asks the adaptation unit to rebuild the Y filters (see Alignment of
+the polarizations).
 
 Ports
 -----
@@ -97,7 +97,9 @@ Ports
 
 All outputs are registers. ``fs_sts_pol_skew`` and the alignment ports are additions to the port
 list of the architecture. The parameter ``NTAPS`` is the equalizer tap count of the variant (15
-in metro, 31 in campus) and sets the largest skew that is removed.
+in metro, 31 in campus). The largest skew that is removed, ``D``, is ``(NTAPS - 1) / 2``, the
+largest that two equalizer outputs with their main taps inside the span can have, capped at 7,
+the largest of the 4-bit field. ``D`` is 7 in both variants.
 
 Ambiguity state
 ---------------
@@ -327,17 +329,18 @@ The two equalizer outputs can converge to symbol delays that differ by a whole n
 describe both. Frame sync then sees both trackers LOCKED on different trainings (different ``s``,
 equal ``c``) at positions that differ by the skew ``d = pos_Y - pos_X``, taken as a 12-bit two's
 complement number. A positive ``d`` means that equalizer output Y lags output X by ``d`` symbols.
-For ``1 <= |d| <= (NTAPS - 1) / 4`` (3 in metro, 7 in campus) frame sync asks the adaptation
-unit to advance the lagging output by ``|d|`` symbols, which moves the taps of both filters of
-that output by ``2|d|`` half-symbol positions (see the Alignment section of the adaptation unit).
-Frame sync then searches both polarizations again and publishes the grid as usual. A larger skew is only reported on ``fs_sts_pol_skew``.
+For ``1 <= |d| <= D`` frame sync asks the adaptation unit to bring both outputs to one delay. Up
+to ``(NTAPS - 1) / 4`` symbols the lagging output is advanced by ``|d|``, and above it the
+lagging output is advanced and the leading one delayed by half the skew each (see the Alignment
+section of the adaptation unit). Frame sync then searches both polarizations again and publishes
+the grid as usual. A larger skew is only reported on ``fs_sts_pol_skew``.
 
 The request and its acknowledge follow these rules:
 
 1. ``fs_align_req`` rises in cycle ``q + 1`` when in cycle ``q`` ``grid_valid`` is low,
    ``seq_fs_en`` is high, no shift is pending, ``eqa_align_ack`` and ``fs_align_req`` are low and
    either both trackers are LOCKED with the same ``s`` (then ``fs_align_skew`` takes -8) or both
-   are LOCKED with different ``s``, equal ``c`` and ``d`` in the range above (then
+   are LOCKED with different ``s``, equal ``c`` and ``1 <= |d| <= D`` (then
    ``fs_align_skew`` takes bits 3 to 0 of ``d``). ``fs_align_skew`` is set in the same cycle, and
    both hold until the acknowledge.
 2. The adaptation unit shifts the taps and pulses ``eqa_align_ack`` for one cycle, called cycle
@@ -375,5 +378,5 @@ The bound checker ``sbr_fs_chk`` checks the output latency and index of ``fs_*``
 rises only with ``grid_load`` and stays constant while published, that ``fs_evt_lost`` comes with
 the grid falling, and that the grid and tracker states stay legal. For the alignment it checks
 that ``fs_align_req`` stays high with a constant ``fs_align_skew`` until ``eqa_align_ack``, falls
-in the cycle after the acknowledge, and requests only skews from 1 to ``(NTAPS - 1) / 4`` in
-magnitude or the code -8.
+in the cycle after the acknowledge, and requests only skews from 1 to ``D`` in magnitude or the
+code -8.
