@@ -319,13 +319,20 @@ void Eqa::zero_inactive() {
       for (int f = 0; f < 4; f++) acc_[t][f] = Cplx{kZero, kZero};
 }
 
-// the filters of the lagging output move 2|d| half symbols towards tap 0
+// the lagging output advances by a symbols, and above R the leading one is delayed by b
 void Eqa::shift_taps(int d) {
-  if (d == 0 || d > (ntaps_ - 1) / 4 || d < -(ntaps_ - 1) / 4) return;
-  const int n = 2 * (d > 0 ? d : -d);
-  const int f0 = d > 0 ? 2 : 0;
-  for (int f = f0; f < f0 + 2; f++)
-    for (int t = 0; t < ntaps_; t++) acc_[t][f] = t + n < ntaps_ ? acc_[t + n][f] : Cplx{kZero, kZero};
+  if (d == 0 || d > 7 || d < -7) return;
+  const int mag = d > 0 ? d : -d;
+  const int reach = (ntaps_ - 1) / 4;
+  const int a = mag <= reach ? mag : (mag + 1) >> 1;
+  const int b = mag <= reach ? 0 : mag >> 1;
+  const int lag = d > 0 ? 2 : 0;
+  const int lead = d > 0 ? 0 : 2;
+  for (int f = lag; f < lag + 2; f++)
+    for (int t = 0; t < ntaps_; t++) acc_[t][f] = t + 2 * a < ntaps_ ? acc_[t + 2 * a][f] : Cplx{kZero, kZero};
+  if (b == 0) return;
+  for (int f = lead; f < lead + 2; f++)
+    for (int t = ntaps_ - 1; t >= 0; t--) acc_[t][f] = t >= 2 * b ? acc_[t - 2 * b][f] : Cplx{kZero, kZero};
 }
 
 void Eqa::apply(const Update &u) {

@@ -1,4 +1,5 @@
 #include "fs.h"
+#include <algorithm>
 
 namespace sbr_model {
 
@@ -182,7 +183,7 @@ void Fs::clock(const FsIn &in) {
   const bool pair = both_locked && trk_[0].s != trk_[1].s && trk_[0].c == trk_[1].c;
   const bool one_source = both_locked && trk_[0].s == trk_[1].s;
   const int d = static_cast<int>(sext(trk_[1].pos - trk_[0].pos, 12));
-  const int reach = (ntaps_ - 1) / 4;
+  const int reach = std::min((ntaps_ - 1) / 2, 7);
   lock_reg_ = frame_lock();
   skew_reg_ = pair && d != 0 ? (d & 4095) : 0;
   const bool waiting = shift_pending_ || t <= hold_until_;

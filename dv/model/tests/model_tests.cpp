@@ -2021,13 +2021,25 @@ bool test_eqa_first_level() {
   return true;
 }
 
+// moves of the lagging and the leading output for a skew d, from the table of the alignment
+std::pair<int, int> shift_moves(int ntaps, int d) {
+  const int mag = std::abs(d);
+  if (mag == 0 || mag > 7) return {0, 0};
+  if (mag <= (ntaps - 1) / 4) return {mag, 0};
+  return {(mag + 1) >> 1, mag >> 1};
+}
+
 // a request is taken in the cycle after it is seen, moves both filters of the lagging output by
-// 2|d| taps towards tap 0 and is acknowledged once with the tag of the next beat
+// 2a taps towards tap 0 and both of the leading one by 2b taps away from it, and is acknowledged
+// once with the tag of the next beat
 bool test_eqa_tap_shift() {
   struct Case {
     int ntaps, d;
   };
-  for (Case k : {Case{15, 2}, Case{15, -1}, Case{31, 7}, Case{15, 4}}) {
+  std::vector<Case> cases = {{15, 0}, {31, 7}, {31, -7}, {31, 5}, {31, -4}, {31, 1}};
+  for (int d = -7; d <= 7; d++)
+    if (d != 0) cases.push_back(Case{15, d});
+  for (Case k : cases) {
     int p = 8, w = 9;
     Eqa eqa(p, k.ntaps);
     Grid g;
@@ -2048,17 +2060,19 @@ bool test_eqa_tap_shift() {
         EXPECT(eqa.align_index == last_tag + w);
       }
       // the metro peak follows the X taps three cycles late, and campus keeps the centre
-      const bool x_moved = k.ntaps == 15 && k.d < 0 && ack >= 0 && c >= ack + 4;
-      EXPECT(eqa.peak() == (k.ntaps - 1) / 2 - (x_moved ? 2 * std::abs(k.d) : 0));
+      const auto [a, b] = shift_moves(k.ntaps, k.d);
+      const int x_move = k.d < 0 ? -2 * a : 2 * b;
+      const bool x_moved = k.ntaps == 15 && ack >= 0 && c >= ack + 4;
+      // a spike moved out of the span leaves zero taps, whose peak is tap 0
+      const int x_at = (k.ntaps - 1) / 2 + (x_moved ? x_move : 0);
+      EXPECT(eqa.peak() == (x_at >= 0 && x_at < k.ntaps ? x_at : 0));
       if (eqa.taps_load) {
         load = c;
-        const int reach = (k.ntaps - 1) / 4;
-        const bool moves = k.d != 0 && k.d >= -reach && k.d <= reach;
-        const int n = 2 * std::abs(k.d);
         for (int t = 0; t < k.ntaps; t++)
           for (int f = 0; f < 4; f++) {
-            const bool moved = moves && ((k.d > 0) == (f >= 2));
-            const Cplx ref = !moved ? before[t][f] : (t + n < k.ntaps ? before[t + n][f] : Cplx{0, 0});
+            const bool lagging = k.d != 0 && (k.d > 0) == (f >= 2);
+            const int from = lagging ? t + 2 * a : t - 2 * b;
+            const Cplx ref = from >= 0 && from < k.ntaps ? before[from][f] : Cplx{0, 0};
             EXPECT(eqa.taps[t][f].re == ref.re && eqa.taps[t][f].im == ref.im);
           }
       }
@@ -3353,6 +3367,62 @@ bool test_fs_loss_seen_in_tracker_states() {
   return true;
 }
 
+// both trackers locked on the two trainings at positions d apart request a shift of d for every
+// |d| up to 7 in both variants, one training on both inputs requests the code -8, and a skew of 8
+// is only reported
+bool test_fs_skew_request() {
+  const int p = 8, w = p + 1;
+  for (int ntaps : {15, 31})
+    for (int d = -8; d <= 9; d++) {
+      const bool one_source = d == 9;
+      Tx tx;
+      tx.p = p;
+      tx.amp = 362;
+      tx.frame0 = 700;
+      tx.make_frames(6);
+      if (one_source)
+        for (auto &v : tx.sym) v[2] = v[0], v[3] = v[1];
+      Fs fs(p, ntaps);
+      int first = -100, requests = 0;
+      bool req_was = false;
+      int reported = 0;
+      const int skew = one_source ? 0 : d;
+      for (long c = 0; (c + 1) * w + 16 <= static_cast<long>(tx.sym.size()); c++) {
+        fs.present();
+        if (fs.align_req && !req_was) {
+          requests++;
+          if (first == -100) first = static_cast<int>(sext(fs.align_skew, 4));
+        }
+        req_was = fs.align_req;
+        if (fs.sts_pol_skew != 0) reported = static_cast<int>(sext(fs.sts_pol_skew, 12));
+        SymBeat b = tx_beat(tx, c + 8, w);
+        // the y output carries every symbol d symbols late
+        for (int m = 0; m < w; m++) {
+          const auto &v = tx.sym[(c + 8) * w + m - skew];
+          b.yi[m] = v[2];
+          b.yq[m] = v[3];
+        }
+        FsIn in;
+        in.cpr = &b;
+        in.enable = true;
+        fs.clock(in);
+      }
+      bool ok;
+      if (one_source)
+        ok = requests >= 1 && first == -kAlignOneSource;
+      else if (d == 0 || std::abs(d) > 7)
+        ok = requests == 0 && reported == d;
+      else
+        ok = requests == 1 && first == d && reported == d;
+      if (!ok) {
+        detail = std::to_string(ntaps) + " taps, skew " + std::to_string(d) + ": " + std::to_string(requests) +
+                 " requests, first " + std::to_string(first) + ", reported " + std::to_string(reported);
+        return false;
+      }
+    }
+  return true;
+}
+
 // campus dispersion start and rebuild
 
 constexpr double kCdTurns = 2.3079967e-7;
@@ -4413,6 +4483,7 @@ int main() {
   run("fs_correlator", test_fs_correlator);
   run("fs_relock_after_withdrawal", test_fs_relock_after_withdrawal);
   run("fs_loss_seen_in_tracker_states", test_fs_loss_seen_in_tracker_states);
+  run("fs_skew_request", test_fs_skew_request);
   run("cdc_dispersion_stream_2000", [] { return test_cdc_dispersion(2000); });
   run("cdc_dispersion_stream_-4000", [] { return test_cdc_dispersion(-4000); });
   run("link_metro_p8_hold", [] { return link(8, 0, 0); });
@@ -4484,8 +4555,8 @@ int main() {
     EXPECT(r.emitted <= 9);
     return true;
   });
-  for (int delay : {2, -5}) {
-    const int variant = delay > 0 ? 0 : 1;
+  for (int delay : {2, -5, 5, -6}) {
+    const int variant = delay == -5 ? 1 : 0;
     std::string name = std::string(variant ? "link_campus" : "link_metro") + "_p8_pol_skew_" + std::to_string(delay);
     run(name.c_str(), [delay, variant] {
       LinkOptions o;
