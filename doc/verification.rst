@@ -847,6 +847,11 @@ outage may be any later frame. The reconfiguration tests also read the slip coun
        45 codes rms per lane, reset registers, 0 ps/nm, random static rotation, timing and
        carrier phase, seeds 1 to 4 of each point and a fifth at 38 codes for DP-16QAM
      - First frame start within 2^18 symbols
+   * - ``top_acq_level48_skew_s51``
+     - As ``top_acq_level<L>_<mod>_s<n>`` for DP-QPSK at 48 codes rms per lane, seed 51, metro at
+       P = 8 (group ``control``). The equalizer outputs settle 5 symbols apart, beyond the
+       ``(NTAPS - 1) / 4`` = 3 symbols that a shift of the lagging output alone removes
+     - First frame start within 2^18 symbols
    * - ``top_p64_acq_level<L>_m<mod>_s<n>``, ``top_campus_p64_acq_level<L>_m<mod>_s<n>``
      - As ``top_acq_level<L>_<mod>_s<n>`` at L = 24 and 48 codes rms per lane, the ends of the
        input range of the interface document, on the metro and campus builds at P = 64, seeds 1
