@@ -100,6 +100,8 @@ module tb;
     longint a;
     longint fence;
     bit snap_before;
+    int lag;
+    int lead;
     r = cycle;
     align_req <= 1'b1;
     align_skew <= 4'(skew);
@@ -126,8 +128,21 @@ module tb;
       step();
       if (taps_load) fail("block from before the shift loaded");
     end
-    if (skew > 0 && skew <= (NTAPS - 1) / 4) y_advance += skew;
-    if (skew < 0 && -skew <= (NTAPS - 1) / 4) x_advance -= skew;
+    if (skew != -8) begin
+      lag = skew < 0 ? -skew : skew;
+      lead = 0;
+      if (lag > (NTAPS - 1) / 4) begin
+        lead = lag >> 1;
+        lag = (lag + 1) >> 1;
+      end
+      if (skew > 0) begin
+        y_advance += lag;
+        x_advance -= lead;
+      end else if (skew < 0) begin
+        x_advance += lag;
+        y_advance -= lead;
+      end
+    end
     check_from = fence;
   endtask
 
@@ -162,11 +177,8 @@ module tb;
     request(1, 1);
     check_outputs("spike start, y advanced by 1");
 
-    // out of range: acknowledged, taps unchanged
-    repeat (50) step();
-    request(-7, 0);
-    check_outputs("skew -7 leaves the taps");
     request(0, 0);
+    check_outputs("skew 0 leaves the taps");
 
     // one source: y is rebuilt from the centred x filters, which gives y its centre delay back
     repeat (50) step();
@@ -175,6 +187,18 @@ module tb;
     if (sing_count != sings + 1) fail("singularity count not incremented by the rebuild");
     y_advance = 0;
     check_outputs("skew -8 rebuilds y from x");
+
+    // above (NTAPS - 1) / 4 the lagging output is advanced and the leading one delayed, from
+    // centred spikes to taps 1 and 11, then both to taps 5 and 7
+    repeat (50) step();
+    x_advance = 0;
+    y_advance = 0;
+    request(0, 1);
+    request(5, 0);
+    check_outputs("y advanced by 3, x delayed by 2");
+    repeat (200) step();
+    request(-6, 0);
+    check_outputs("x advanced by 3, y delayed by 3");
 
     $display("tap loads checked against the model: %0d", u_loop_check.loads_checked);
     $display("TEST PASSED");
