@@ -143,6 +143,7 @@ int main(int argc, char **argv) {
   }
   int write = 0, phase = 0;
   int state = -1, skew = 0;
+  std::string shifts;
   long kicks = 0, odd_kicks = 0, verdicts = 0, periods = 0;
   int level = 0;
   double cpr_mhz = 0.0;
@@ -227,8 +228,11 @@ int main(int argc, char **argv) {
       odd_kicks = rx.eqa().odd_kicks;
     }
     if (!quiet && u.eqa_evt_sing) std::printf("cycle %ld singularity\n", c);
-    if (!quiet && u.eqa_align_ack)
-      std::printf("cycle %ld tap shift, skew code %d\n", c, static_cast<int>(sext(u.fs_align_skew, 4)));
+    if (u.eqa_align_ack) {
+      const int code = static_cast<int>(sext(u.fs_align_skew, 4));
+      shifts += " " + std::to_string(code);
+      if (!quiet) std::printf("cycle %ld tap shift, skew code %d\n", c, code);
+    }
     if (u.fs_sts_pol_skew != skew) {
       skew = u.fs_sts_pol_skew;
       if (!quiet) std::printf("cycle %ld skew %d\n", c, static_cast<int>(sext(skew, 12)));
@@ -246,8 +250,8 @@ int main(int argc, char **argv) {
     if (state == CtlUnit::kTrack && track < 0) track = c;
     if (u.m_axis.valid && (u.m_axis.tuser & 1) && sof < 0) sof = c;
   }
-  std::printf("variant %d cd %.0f seed %llu, kicks %ld, %.1f MHz at CPR entry: TRACK %s%ld, first frame %s%ld\n",
-              variant, cd, static_cast<unsigned long long>(seed), kicks, cpr_mhz,
+  std::printf("variant %d cd %.0f seed %llu, kicks %ld, shifts%s, %.1f MHz at CPR entry: TRACK %s%ld, first frame %s%ld\n",
+              variant, cd, static_cast<unsigned long long>(seed), kicks, shifts.empty() ? " none" : shifts.c_str(), cpr_mhz,
               track < 0 ? "not reached by cycle " : "at cycle ", track < 0 ? cycles : track,
               sof < 0 ? "not by cycle " : "at cycle ", sof < 0 ? cycles : sof);
   return 0;
