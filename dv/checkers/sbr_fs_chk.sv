@@ -25,7 +25,7 @@ module sbr_fs_chk #(
     input eqa_align_ack
 );
 
-  localparam int MAX_SKEW = (NTAPS - 1) / 4;
+  localparam int MAX_SKEW = ((NTAPS - 1) / 2 > 7) ? 7 : (NTAPS - 1) / 2;
 
   // cycles since reset, so that $past never reaches into reset
   int unsigned age;

@@ -62,7 +62,9 @@ module sbr_fs #(
   localparam [1:0] GRID_PUB = 2'd1;
   localparam [1:0] GRID_DROP = 2'd2;
   localparam TRACK_LAT = 7;
-  localparam [11:0] MAX_SKEW = (NTAPS - 1) / 4;
+  // (NTAPS - 1) / 2, capped at the largest skew of the 4-bit request
+  localparam integer SPAN_SKEW = (NTAPS - 1) / 2;
+  localparam [11:0] MAX_SKEW = (SPAN_SKEW > 7) ? 12'd7 : SPAN_SKEW[11:0];
 
   function [YW-1:0] negate;
     input [YW-1:0] v;
