@@ -100,8 +100,6 @@ module tb;
     longint a;
     longint fence;
     bit snap_before;
-    int lag;
-    int lead;
     r = cycle;
     align_req <= 1'b1;
     align_skew <= 4'(skew);
@@ -128,19 +126,18 @@ module tb;
       step();
       if (taps_load) fail("block from before the shift loaded");
     end
-    if (skew != -8) begin
-      lag = skew < 0 ? -skew : skew;
-      lead = 0;
-      if (lag > (NTAPS - 1) / 4) begin
-        lead = lag >> 1;
-        lag = (lag + 1) >> 1;
-      end
+    // the lagging output advances by a symbols and the leading one is delayed by b
+    if (skew != 0 && skew != -8) begin
+      int m, a, b;
+      m = skew < 0 ? -skew : skew;
+      a = m <= (NTAPS - 1) / 4 ? m : (m + 1) / 2;
+      b = m <= (NTAPS - 1) / 4 ? 0 : m / 2;
       if (skew > 0) begin
-        y_advance += lag;
-        x_advance -= lead;
-      end else if (skew < 0) begin
-        x_advance += lag;
-        y_advance -= lead;
+        y_advance += a;
+        x_advance -= b;
+      end else begin
+        x_advance += a;
+        y_advance -= b;
       end
     end
     check_from = fence;
@@ -177,6 +174,15 @@ module tb;
     request(1, 1);
     check_outputs("spike start, y advanced by 1");
 
+    // above (NTAPS - 1) / 4 both outputs move, which brings x back to the centre in the end
+    repeat (50) step();
+    request(-4, 0);
+    check_outputs("x advanced by 2, y delayed by 2");
+    repeat (50) step();
+    request(5, 0);
+    check_outputs("y advanced by 3, x delayed by 2");
+
+    // a skew of 0 is acknowledged and moves nothing
     request(0, 0);
     check_outputs("skew 0 leaves the taps");
 
@@ -188,8 +194,7 @@ module tb;
     y_advance = 0;
     check_outputs("skew -8 rebuilds y from x");
 
-    // above (NTAPS - 1) / 4 the lagging output is advanced and the leading one delayed, from
-    // centred spikes to taps 1 and 11, then both to taps 5 and 7
+    // split shifts from centred spikes, y to tap 1 and x to tap 11, then x to tap 5 and y to tap 7
     repeat (50) step();
     x_advance = 0;
     y_advance = 0;
