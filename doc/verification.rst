@@ -291,8 +291,8 @@ Top-level tests
        QUAD_X and QUAD_Y zero before ACQ_START and equal to the transform after the last frame
    * - ``top_dgd_0p5``, ``top_dgd_3``
      - DP-QPSK at 12 dB with 0.5 and 3 symbols of differential group delay (16.3 and 97.7 ps) on
-       random axes, ACQ_START, 12 frames. Three symbols is the largest skew that the tap shift of
-       the 15-tap equalizer removes, (NTAPS - 1) / 4
+       random axes, ACQ_START, 12 frames. Three symbols is the largest skew that the 15-tap
+       equalizer removes by advancing the lagging output alone, (NTAPS - 1) / 4
      - First frame within 2^18 symbols, frames in sequence, BER at most 1e-3, every LLR beat
        equal to the closed-loop model (``+chain=1``), and IRQ_STATUS.POL_SKEW set when
        ``fs_sts_pol_skew`` was non-zero and clear otherwise (as in ``top_dgd`` and
@@ -639,8 +639,8 @@ at the first STATUS.FOE_DONE) and ``+mon_cd`` (MON_CD.CURRENT at the end).
      - Pilot 5 (a frame-number pilot) of frame 72 of the record turned by half a turn
      - Exactly one failed frame-number check
    * - ``top_fs_skew_large``
-     - 4 symbols (130.2 ps) of differential group delay, more than the tap shift can take
-     - Skew beyond +-3 in FS_STATUS.POL_SKEW and no grid
+     - 8 symbols (260.4 ps) of differential group delay, more than the tap shift can take
+     - Skew beyond +-7 in FS_STATUS.POL_SKEW and no grid
    * - ``top_fs_disable``
      - ACQ_STOP at cycle 40,000 and ACQ_START 500 cycles later (demapper compared too)
      - Model only
@@ -711,7 +711,7 @@ all but ``top_fe_iq_dc`` in a single run, with the stated results below. The two
    * - ``top_fs_quad_*``
      - Quadrants 0 and 1, 2 and 1, 1 and 3, as applied
    * - ``top_fs_pilot_flip``, ``top_fs_skew_large``
-     - One failed check, and POL_SKEW -4 with no grid
+     - One failed check, and POL_SKEW -8 with no grid
 
 The coarse offsets measured by ``top_foe_offset_*`` are listed in the offset unit document.
 
@@ -1809,8 +1809,7 @@ of the state or of SEQ_INFO.RESTARTS, so a cycle given for a state is that of th
 showed it. The ``_recovery`` runs repeat three channels over 2^21 symbols and 40 frames, and the
 two ``_long`` runs go on for 200 frames. Their window of 2^21 symbols (``_recovery`` and seed 27)
 is an observation window and no requirement. ``top_fs_skew_large`` of ``units.txt`` is left out
-of the campus build, because its 4 symbols of skew lie within the campus reach of 7.
-``top_campus_fs_skew_large`` takes its place.
+of the campus build, where ``top_campus_fs_skew_large`` runs the same channel.
 
 The RTL of each row of the table is given above it. On this revision, with the sign product of
 the front-end correlation, the step gear of the DC removal and the separation verdict, kick and
