@@ -5175,6 +5175,51 @@ The rest of ``make test-p64``, seeds 2 to 8 of the other points of ``target4_p64
 ``target4_campus_p64``, the campus DGD runs of ``make test-campus`` and targets 1 and 2 were not
 run on the documented RTL.
 
+Alignment of skews up to 7 symbols
+----------------------------------
+
+Frame sync requests every skew from 1 to 7 symbols, and above ``(NTAPS - 1) / 4`` the tap shift
+moves both equalizer outputs (the Alignment section of the adaptation unit). The model
+self-checks ``eqa_tap_shift`` (every metro skew from -7 to 7 and campus skews of 1, -4, 5 and
++-7), ``fs_skew_request`` (the request for every skew from -8 to 8 and for one training on both
+inputs, in both variants) and ``link_metro_p8_pol_skew_5`` and ``_-6`` (one shift, then frames)
+pass, and all four fail with the model before the change. The whole set gives 93 passes and the
+known failure ``tr_campus_dgd_lock``.
+
+Closed loop of the models with the change, metro at ``P`` = 8, first frame within 2^18 symbols:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Result
+   * - DP-QPSK at 25 dB, 48 codes RMS, random static channel, seeds 1 to 240
+       (``closed_loop 0 0 SEED 0 40000 0 8 0 25 48 2``)
+     - 240 of 240, latest 191,992 symbols. 49 runs shift, 25 of them with the code -8, the
+       others with skews of -3 to 3
+   * - As above at 40 codes RMS, seeds 1 to 80
+     - 80 of 80, latest 162,544 symbols, no shift
+   * - ``bash dv/model/run_closed_loop.sh level 1 4``
+     - 72 of 72, two shifts of -2 and two of 3
+   * - ``bash dv/model/run_closed_loop.sh static 217 232`` (``P`` = 64)
+     - 94 of 96 with the two misses of the row above, no shift
+
+No run of the closed loop requests a skew above 3, so the wide shift is exercised there only by
+the self-checks. On the RTL, ``top_acq_level48_skew_s51`` (group ``control``) settles with the
+outputs 5 symbols apart. Before the change it gave no LLR frame within 2^18 symbols with
+FS_STATUS.POL_SKEW 5, and with it the first frame comes after 181,424 symbols and TRACK after
+202,008. ``eqa_shift_p8`` adds split shifts of -4, 5 and -6 symbols with the decisions of both
+outputs checked after each. Before the change it failed at the first of them (filter 0 tap 0 at
+-7 where the model gives 0).
+
+On the RTL with the change ``eqa_shift_p8``, ``eqa_p8``, ``eqa_p16`` and ``eqa_campus_p8`` pass,
+and ``bash syn/lint.sh metro_p8 campus_p8`` is clean. On the metro harness at ``P`` = 8 group
+``control`` gives 35 passes and the known failures ``top_phase_move_16qam`` and
+``top_phase_ramp_16qam`` (251 s), ``bash dv/top/run_top.sh`` gives 114 passes and the known
+failure ``top_awgn_16qam`` (BER 1.150e-2, the same on the RTL before the change), and the six
+48-code lines of ``target4`` pass after 139,248 to 172,056 symbols, the same counts as before the
+change. The campus harness was not run.
+
 Not done
 --------
 
