@@ -5200,7 +5200,7 @@ Closed loop of the models with the change, metro at ``P`` = 8, first frame withi
    * - As above at 40 codes RMS, seeds 1 to 80
      - 80 of 80, latest 162,544 symbols, no shift
    * - ``bash dv/model/run_closed_loop.sh level 1 4``
-     - 72 of 72, two shifts of -2 and two of 3
+     - 72 of 72, latest 182,424 symbols, two shifts of -2 and two of 3
    * - ``bash dv/model/run_closed_loop.sh static 217 232`` (``P`` = 64)
      - 94 of 96 with the two misses of the row above, no shift
 
