@@ -126,8 +126,20 @@ module tb;
       step();
       if (taps_load) fail("block from before the shift loaded");
     end
-    if (skew > 0 && skew <= (NTAPS - 1) / 4) y_advance += skew;
-    if (skew < 0 && -skew <= (NTAPS - 1) / 4) x_advance -= skew;
+    // the lagging output advances by a symbols and the leading one is delayed by b
+    if (skew != 0 && skew != -8) begin
+      int m, a, b;
+      m = skew < 0 ? -skew : skew;
+      a = m <= (NTAPS - 1) / 4 ? m : (m + 1) / 2;
+      b = m <= (NTAPS - 1) / 4 ? 0 : m / 2;
+      if (skew > 0) begin
+        y_advance += a;
+        x_advance -= b;
+      end else begin
+        x_advance += a;
+        y_advance -= b;
+      end
+    end
     check_from = fence;
   endtask
 
@@ -162,10 +174,15 @@ module tb;
     request(1, 1);
     check_outputs("spike start, y advanced by 1");
 
-    // out of range: acknowledged, taps unchanged
+    // above (NTAPS - 1) / 4 both outputs move, which brings x back to the centre in the end
     repeat (50) step();
-    request(-7, 0);
-    check_outputs("skew -7 leaves the taps");
+    request(-4, 0);
+    check_outputs("x advanced by 2, y delayed by 2");
+    repeat (50) step();
+    request(5, 0);
+    check_outputs("y advanced by 3, x delayed by 2");
+
+    // a skew of 0 is acknowledged and moves nothing
     request(0, 0);
 
     // one source: y is rebuilt from the centred x filters, which gives y its centre delay back
