@@ -291,8 +291,8 @@ Top-level tests
        QUAD_X and QUAD_Y zero before ACQ_START and equal to the transform after the last frame
    * - ``top_dgd_0p5``, ``top_dgd_3``
      - DP-QPSK at 12 dB with 0.5 and 3 symbols of differential group delay (16.3 and 97.7 ps) on
-       random axes, ACQ_START, 12 frames. Three symbols is the largest skew that the tap shift of
-       the 15-tap equalizer removes, (NTAPS - 1) / 4
+       random axes, ACQ_START, 12 frames. Three symbols is the largest skew that the 15-tap
+       equalizer removes by advancing the lagging output alone, (NTAPS - 1) / 4
      - First frame within 2^18 symbols, frames in sequence, BER at most 1e-3, every LLR beat
        equal to the closed-loop model (``+chain=1``), and IRQ_STATUS.POL_SKEW set when
        ``fs_sts_pol_skew`` was non-zero and clear otherwise (as in ``top_dgd`` and
@@ -639,8 +639,8 @@ at the first STATUS.FOE_DONE) and ``+mon_cd`` (MON_CD.CURRENT at the end).
      - Pilot 5 (a frame-number pilot) of frame 72 of the record turned by half a turn
      - Exactly one failed frame-number check
    * - ``top_fs_skew_large``
-     - 4 symbols (130.2 ps) of differential group delay, more than the tap shift can take
-     - Skew beyond +-3 in FS_STATUS.POL_SKEW and no grid
+     - 8 symbols (260.4 ps) of differential group delay, more than the tap shift can take
+     - Skew beyond +-7 in FS_STATUS.POL_SKEW and no grid
    * - ``top_fs_disable``
      - ACQ_STOP at cycle 40,000 and ACQ_START 500 cycles later (demapper compared too)
      - Model only
@@ -711,7 +711,7 @@ all but ``top_fe_iq_dc`` in a single run, with the stated results below. The two
    * - ``top_fs_quad_*``
      - Quadrants 0 and 1, 2 and 1, 1 and 3, as applied
    * - ``top_fs_pilot_flip``, ``top_fs_skew_large``
-     - One failed check, and POL_SKEW -4 with no grid
+     - One failed check, and POL_SKEW -8 with no grid
 
 The coarse offsets measured by ``top_foe_offset_*`` are listed in the offset unit document.
 
@@ -846,6 +846,11 @@ outage may be any later frame. The reconfiguration tests also read the slip coun
      - DP-QPSK at 25 dB (ACQ_START) and DP-16QAM at 27 dB (immediate commit) at L = 28, 38 and
        45 codes rms per lane, reset registers, 0 ps/nm, random static rotation, timing and
        carrier phase, seeds 1 to 4 of each point and a fifth at 38 codes for DP-16QAM
+     - First frame start within 2^18 symbols
+   * - ``top_acq_level48_skew_s51``
+     - As ``top_acq_level<L>_<mod>_s<n>`` for DP-QPSK at 48 codes rms per lane, seed 51, metro at
+       P = 8 (group ``control``). The equalizer outputs settle 5 symbols apart, beyond the
+       ``(NTAPS - 1) / 4`` = 3 symbols that a shift of the lagging output alone removes
      - First frame start within 2^18 symbols
    * - ``top_p64_acq_level<L>_m<mod>_s<n>``, ``top_campus_p64_acq_level<L>_m<mod>_s<n>``
      - As ``top_acq_level<L>_<mod>_s<n>`` at L = 24 and 48 codes rms per lane, the ends of the
@@ -1804,8 +1809,7 @@ of the state or of SEQ_INFO.RESTARTS, so a cycle given for a state is that of th
 showed it. The ``_recovery`` runs repeat three channels over 2^21 symbols and 40 frames, and the
 two ``_long`` runs go on for 200 frames. Their window of 2^21 symbols (``_recovery`` and seed 27)
 is an observation window and no requirement. ``top_fs_skew_large`` of ``units.txt`` is left out
-of the campus build, because its 4 symbols of skew lie within the campus reach of 7.
-``top_campus_fs_skew_large`` takes its place.
+of the campus build, where ``top_campus_fs_skew_large`` runs the same channel.
 
 The RTL of each row of the table is given above it. On this revision, with the sign product of
 the front-end correlation, the step gear of the DC removal and the separation verdict, kick and
@@ -5170,6 +5174,55 @@ Top-level tests of the changes, each built from the documented RTL:
 The rest of ``make test-p64``, seeds 2 to 8 of the other points of ``target4_p64`` and
 ``target4_campus_p64``, the campus DGD runs of ``make test-campus`` and targets 1 and 2 were not
 run on the documented RTL.
+
+Alignment of skews up to 7 symbols
+----------------------------------
+
+Frame sync requests every skew from 1 to 7 symbols, and above ``(NTAPS - 1) / 4`` the tap shift
+moves both equalizer outputs (the Alignment section of the adaptation unit). The model
+self-checks ``eqa_tap_shift`` (every metro skew from -7 to 7 and campus skews of 1, -4, 5 and
++-7), ``fs_skew_request`` (the request for every skew from -8 to 8 and for one training on both
+inputs, in both variants) and ``link_metro_p8_pol_skew_5`` and ``_-6`` (one shift, then frames)
+pass, and all four fail with the model before the change. The whole set gives 93 passes and the
+known failure ``tr_campus_dgd_lock``.
+
+Closed loop of the models with the change, metro at ``P`` = 8, first frame within 2^18 symbols:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Result
+   * - DP-QPSK at 25 dB, 48 codes RMS, random static channel, seeds 1 to 240
+       (``closed_loop 0 0 SEED 0 40000 0 8 0 25 48 2``)
+     - 240 of 240, latest 191,992 symbols. 49 runs shift, 25 of them with the code -8, the
+       others with skews of -3 to 3
+   * - As above at 40 codes RMS, seeds 1 to 80
+     - 80 of 80, latest 162,544 symbols, no shift
+   * - ``bash dv/model/run_closed_loop.sh level 1 4``
+     - 72 of 72, latest 182,424 symbols, two shifts of -2 and two of 3
+   * - ``bash dv/model/run_closed_loop.sh static 217 232`` (``P`` = 64)
+     - 94 of 96 with the two misses of the row above, no shift
+
+No run of the closed loop requests a skew above 3, so the wide shift is exercised there only by
+the self-checks. On the RTL, ``top_acq_level48_skew_s51`` (group ``control``) settles with the
+outputs 5 symbols apart. Before the change it gave no LLR frame within 2^18 symbols with
+FS_STATUS.POL_SKEW 5, and with it the first frame comes after 181,424 symbols and TRACK after
+202,008. ``eqa_shift_p8`` adds split shifts of -4, 5 and -6 symbols with the decisions of both
+outputs checked after each. Before the change it failed at the first of them (filter 0 tap 0 at
+-7 where the model gives 0).
+
+On the RTL with the change ``eqa_shift_p8``, ``eqa_p8``, ``eqa_p16`` and ``eqa_campus_p8`` pass,
+and ``bash syn/lint.sh metro_p8 campus_p8`` is clean. On the metro harness at ``P`` = 8 group
+``control`` gives 35 passes and the known failures ``top_phase_move_16qam`` and
+``top_phase_ramp_16qam`` (251 s), ``bash dv/top/run_top.sh`` gives 114 passes and the known
+failure ``top_awgn_16qam`` (BER 1.150e-2, the same on the RTL before the change), and the six
+48-code lines of ``target4`` pass after 139,248 to 172,056 symbols, the same counts as before the
+change. The acquisition of ``top_acq_level48_skew_s51`` over seeds 1 to 240 (DP-QPSK, 48 codes
+RMS, initial state from the seed) gives a first frame within 2^18 symbols in all 240 runs, the
+latest after 191,944 symbols (seed 89). On the campus harness at ``P`` = 8 the quick group of
+``make test`` (``bash dv/top/run_campus.sh short``, 10 tests) and ``top_campus_fs_skew_large``
+pass.
 
 Not done
 --------

@@ -126,8 +126,20 @@ module tb;
       step();
       if (taps_load) fail("block from before the shift loaded");
     end
-    if (skew > 0 && skew <= (NTAPS - 1) / 4) y_advance += skew;
-    if (skew < 0 && -skew <= (NTAPS - 1) / 4) x_advance -= skew;
+    // the lagging output advances by a symbols and the leading one is delayed by b
+    if (skew != 0 && skew != -8) begin
+      int m, a, b;
+      m = skew < 0 ? -skew : skew;
+      a = m <= (NTAPS - 1) / 4 ? m : (m + 1) / 2;
+      b = m <= (NTAPS - 1) / 4 ? 0 : m / 2;
+      if (skew > 0) begin
+        y_advance += a;
+        x_advance -= b;
+      end else begin
+        x_advance += a;
+        y_advance -= b;
+      end
+    end
     check_from = fence;
   endtask
 
@@ -162,11 +174,17 @@ module tb;
     request(1, 1);
     check_outputs("spike start, y advanced by 1");
 
-    // out of range: acknowledged, taps unchanged
+    // above (NTAPS - 1) / 4 both outputs move, which brings x back to the centre in the end
     repeat (50) step();
-    request(-7, 0);
-    check_outputs("skew -7 leaves the taps");
+    request(-4, 0);
+    check_outputs("x advanced by 2, y delayed by 2");
+    repeat (50) step();
+    request(5, 0);
+    check_outputs("y advanced by 3, x delayed by 2");
+
+    // a skew of 0 is acknowledged and moves nothing
     request(0, 0);
+    check_outputs("skew 0 leaves the taps");
 
     // one source: y is rebuilt from the centred x filters, which gives y its centre delay back
     repeat (50) step();
@@ -175,6 +193,17 @@ module tb;
     if (sing_count != sings + 1) fail("singularity count not incremented by the rebuild");
     y_advance = 0;
     check_outputs("skew -8 rebuilds y from x");
+
+    // split shifts from centred spikes, y to tap 1 and x to tap 11, then x to tap 5 and y to tap 7
+    repeat (50) step();
+    x_advance = 0;
+    y_advance = 0;
+    request(0, 1);
+    request(5, 0);
+    check_outputs("y advanced by 3, x delayed by 2");
+    repeat (200) step();
+    request(-6, 0);
+    check_outputs("x advanced by 3, y delayed by 3");
 
     $display("tap loads checked against the model: %0d", u_loop_check.loads_checked);
     $display("TEST PASSED");
