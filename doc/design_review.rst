@@ -151,8 +151,9 @@ Second review
        delays, and one frame start cannot describe both polarizations.
      - serious
      - Frame sync finds the training on each polarization separately and, for a skew of up to
-       (NTAPS - 1) / 4 symbols, asks the adaptation unit to shift the taps of the lagging output
-       before the grid is published. Larger skews are reported only.
+       7 symbols, asks the adaptation unit to shift the taps of the lagging output, and above
+       (NTAPS - 1) / 4 symbols also those of the leading output, before the grid is published.
+       Larger skews are reported only.
      - ``top_fs_skew_large`` (large skew reported only), ``eqa_shift_p8`` (shifted tap set and
        snapshot invalidation), ``top_dgd`` (1.23 symbols of DGD locks after one shift), ``top_dgd_3``
        (3 symbols, the largest shift of the 15-tap equalizer). ``top_dgd_0p5`` and ``top_dgd_2p5``,

@@ -292,7 +292,7 @@ Top-level tests
    * - ``top_dgd_0p5``, ``top_dgd_3``
      - DP-QPSK at 12 dB with 0.5 and 3 symbols of differential group delay (16.3 and 97.7 ps) on
        random axes, ACQ_START, 12 frames. Three symbols is the largest skew that the tap shift of
-       the 15-tap equalizer removes, (NTAPS - 1) / 4
+       the 15-tap equalizer removes by moving the lagging output alone, (NTAPS - 1) / 4
      - First frame within 2^18 symbols, frames in sequence, BER at most 1e-3, every LLR beat
        equal to the closed-loop model (``+chain=1``), and IRQ_STATUS.POL_SKEW set when
        ``fs_sts_pol_skew`` was non-zero and clear otherwise (as in ``top_dgd`` and
@@ -639,8 +639,8 @@ at the first STATUS.FOE_DONE) and ``+mon_cd`` (MON_CD.CURRENT at the end).
      - Pilot 5 (a frame-number pilot) of frame 72 of the record turned by half a turn
      - Exactly one failed frame-number check
    * - ``top_fs_skew_large``
-     - 4 symbols (130.2 ps) of differential group delay, more than the tap shift can take
-     - Skew beyond +-3 in FS_STATUS.POL_SKEW and no grid
+     - 8 symbols (260.4 ps) of differential group delay, more than the tap shift can take
+     - Skew beyond +-7 in FS_STATUS.POL_SKEW and no grid
    * - ``top_fs_disable``
      - ACQ_STOP at cycle 40,000 and ACQ_START 500 cycles later (demapper compared too)
      - Model only
