@@ -913,19 +913,19 @@ stopped at 1.4 GB in the synthesis of ``sbr_fe_gs``).
      - 0.7 GB, 1.3 GB in timing
      - earlier run, ``SBR_JOBS=2 SBR_STEPS=synth``, then ``SBR_JOBS=4 SBR_STEPS=time``
    * - ``sbr_eqa`` (metro)
-     - 2,344,765
-     - 241,196
-     - 306.0
-     - 11 min, timing again 6 min
+     - 2,367,671
+     - 241,592
+     - 324.9
+     - 2.7 min
      - not recorded
-     - ``SBR_UNITS=eqa``, then ``SBR_STEPS=time`` (see below)
+     - ``SBR_UNITS="eqa fs" SBR_JOBS=3`` (see below)
    * - ``sbr_eqa`` (campus)
-     - 4,712,877
-     - 479,050
-     - 216.5
-     - 23 min
+     - 4,727,260
+     - 479,443
+     - 241.0
+     - 5.5 min
      - not recorded
-     - ``SBR_UNITS=eqa`` (see below)
+     - ``SBR_UNITS="eqa fs" SBR_JOBS=3`` (see below)
    * - ``sbr_foe``
      - 2,098,383
      - 165,599
@@ -941,19 +941,19 @@ stopped at 1.4 GB in the synthesis of ``sbr_fe_gs``).
      - 1.0 GB summed
      - in steps, see ``sbr_cpr`` below
    * - ``sbr_fs`` (metro)
-     - 1,629,067
+     - 1,629,072
      - 77,899
      - 276.2
-     - 4.4 min
-     - 0.74 GB
-     - ``SBR_UNITS=fs``
+     - 1.3 min
+     - not recorded
+     - ``SBR_UNITS="eqa fs" SBR_JOBS=3``
    * - ``sbr_fs`` (campus)
-     - 1,629,073
+     - 1,629,072
      - 77,899
      - 276.2
-     - 3.9 min
-     - 0.74 GB
-     - ``SBR_UNITS=fs``
+     - 1.3 min
+     - not recorded
+     - ``SBR_UNITS="eqa fs" SBR_JOBS=3``
    * - ``sbr_dmap``
      - 838,622
      - 85,398
@@ -991,8 +991,8 @@ build, is the low-SNR restart. It runs from the offset register of ``sbr_ctl_fra
 frame-number add and compare that raise ``frm_tick``, the frame count compare of ``sbr_ctl_mon``
 and the fault priority of ``sbr_ctl_seq`` into its restart counter (431.8 ps in metro, 461.5 ps in
 campus). Both builds of ``sbr_fs`` have their worst path inside the frame-number reader
-``sbr_fs_frnum``, from ``number_r4`` to ``codeword`` (276.2 ps), and the unit top keeps 494.9 ps (metro) and 523.3 ps
-(campus). The worst setup slack of
+``sbr_fs_frnum``, from ``number_r4`` to ``codeword`` (276.2 ps), and the unit top keeps 374.0 ps in
+both builds. The worst setup slack of
 ``sbr_eq`` is on the tap bus from the tap registers in the unit top to the 130 filters, where each
 tap bit drives 66 loads (540.7 ps). The filter class ``sbr_eq_fir`` keeps 53.8 ps on its own with the
 port budgets and 626.0 ps from register to register.
@@ -1013,6 +1013,15 @@ inputs. abc does not see the loads of child instances, so it leaves such nets un
 layout flow buffers them. The filter class (130 instances of
 115,974 cells) keeps 549.9 ps from register to register and 58.1 ps on its own with the port
 budgets.
+
+The runs of ``sbr_eqa`` and ``sbr_fs`` in the table are of the documented RTL. In them
+``sbr_eqa_stat`` keeps 128.0 ps (metro) and 120.5 ps (campus) with the port budgets and 603.3 and
+567.9 ps from register to register, ``sbr_eqa_level`` 328.1 ps, and ``sbr_eqa_shift`` 576.3 ps
+(metro, 25,143 cells) and 494.9 ps (campus, 52,036 cells). The worst path of the metro unit runs
+from the input ``tr_xq`` into ``sbr_eqa_level`` (324.9 ps with the input budget), and that of the
+campus unit from the block select ``sel_dd_q`` through the error multiplexer into the squares of
+``sbr_eqa_stat`` (241.0 ps). The other paths named in this section were read on earlier runs of
+the unit and were not read again.
 
 The error power of ``sbr_eqa`` adds the squares of 32 error components per block at P = 64.
 ``sbr_eqa_stat`` adds them in groups of eight in one registered stage and the four group sums
@@ -1658,13 +1667,14 @@ slacks are those of the registered outputs ``level_shift`` and ``peak`` (93.5 ps
 from the clock against 104.2 ps), timed here against the output budget of ``syn/sbr.sdc`` before
 ``syn/sbr_sta.tcl`` timed output hold against the flip-flop alone.
 
-The whole adaptation unit was then synthesized at P = 64 with the separation verdict, the single
+An earlier run synthesized the whole adaptation unit at P = 64 with the separation verdict, the single
 deep flag, the singularity sums built from the separation sums, the kick, the level shift down to
 -1 and the peak search (``SBR_UNITS=eqa SBR_SYN_DIR=build/syn bash syn/synth.sh metro_p64``, and
 ``campus_p64``), on RTL whose singularity sums had no reset. The metro unit was timed a second
 time with ``SBR_STEPS=time`` after the change of the output hold in ``syn/sbr_sta.tcl``, and the
-campus unit ran with it. Both meet 480 MHz at the slow corner, metro with 306.0 ps in
-``sbr_eqa_sing`` and campus with 216.5 ps at its top. The new classes keep, in the metro and
+campus unit ran with it. Both met 480 MHz at the slow corner, metro with 306.0 ps in
+``sbr_eqa_sing`` and campus with 216.5 ps at its top, and the table above gives the run of the
+documented RTL. The classes then new kept, in the metro and
 campus units, ``sbr_eqa_sing`` 306.0 and 330.1 ps, ``sbr_eqa_level`` 341.6 ps, ``sbr_eqa_peak``
 683.2 ps and ``sbr_eqa_kick`` 86.5 and 77.3 ps (port to port), with hold slack of 67.2 ps or more.
 ``sbr_eqa_sing`` of the documented RTL, with the fourth moments, the auto cumulants and the odd
@@ -1673,14 +1683,13 @@ syn/synth.sh metro_p64``), has 25,108 cells and 1,551 flip-flops and keeps 328.6
 71.5 ps of hold slack. Its worst path runs from a mean product to the sum of the auto cumulants.
 The module has no parameter, so campus gives the same netlist. The level-scaled start set was timed at
 ``P`` = 64 in its classes. ``sbr_eqa_taps`` keeps 137.9 ps (metro, 90,893 cells) and 121.0 ps
-(campus, 181,254 cells) with 75.6 ps of hold or more. ``sbr_eqa_start`` (campus, 3,799 cells, a
+(campus, 181,254 cells) with 75.6 ps of hold or more. ``sbr_eqa_start`` (campus, 3,841 cells in the unit run, a
 constant table indexed by the level shift and the row) has no register, so timed alone it is
-charged the port budget at both ends and reads -174.8 ps. The path it lies on, from the
+charged the port budget at both ends and reads -256.5 ps. The path it lies on, from the
 ``ctl_cd_target`` register through the table to the accumulators of ``sbr_eqa_taps``, was timed
 by linking the two netlists with the port budgets of ``syn/sbr.sdc`` and keeps 309.3 ps (631.7 ps
-from the level shift). The whole unit has not been synthesized again with the present verdict,
-the kick choice and the level-scaled start set, and the unit rows above come from the earlier
-RTL.
+from the level shift) in that run. The campus unit run of the documented RTL times the same path
+with the timing models of the classes inside the unit, where it meets the clock.
 
 Elaboration checks at P = 64
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -129,12 +129,17 @@ discard the truncated frame when it sees a frame-start beat while a frame is sti
 acquisition restarts or frame lock is lost during a frame, the rest of that frame carries LLRs with
 no meaning. At the fastest symbol rate the port carries up to 0.969 beats per cycle at P = 64.
 
-The first frames after the acquisition sequencer reaches TRACK are sent while decision-directed
-adaptation still settles from its acquisition step. The sequencer enters TRACK only with the
-adaptation converged on separated outputs, and the acquisition tests allow up to 1.6 % bit errors
-in each of the first five frames after TRACK and none from the sixth at an Es/N0 that tracking
-runs without errors. In campus at ``P`` = 64 near ±1,000 ps/nm, DP-16QAM at 24 dB gave no bit error
-from the first frame after TRACK in every run of the verification document.
+Output starts in state FS of the acquisition sequencer, at the first frame boundary after frame
+lock, and the sequencer enters TRACK once the frame number has been read as well. TRACK usually
+comes within one frame of the first frame. A singularity or a rebuild in FS clears the convergence
+flag, and FS then lasts until the adaptation has converged again, while frames can already flow. The
+sequencer enters TRACK only with the adaptation converged on separated outputs, and the adaptation
+keeps that judgement when FS switches it from CMA to decision-directed errors. The first frames are
+therefore sent while decision-directed adaptation still settles from the switch and from its
+acquisition step. The acquisition tests allow up to 1.6 % bit errors in each of the first five
+frames after TRACK and none from the sixth at an Es/N0 that tracking runs without errors. In campus
+at ``P`` = 64 near ±1,000 ps/nm, DP-16QAM at 24 dB gave no bit error from the first frame after
+TRACK in every run of the verification document.
 
 Latency
 -------

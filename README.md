@@ -115,16 +115,19 @@ line (the name, then the harness options). A test is added by adding its line to
 Figures are from simulation of the metro build at P = 8 on this revision unless the row says
 otherwise. Rows marked "earlier revision" were measured on RTL without the present sequencer time
 unit, scan window, campus adaptation, separation verdict and kick of the adaptation, level shift,
-sign product of the front-end correlation and DC step gear, and were not repeated. The step gear of the front-end DC
-removal changes the datapath at P = 8 (not at P = 64) from 8,192 cycles after reset, and `make
-test` (in the CI run below), the target 1 curves of both builds and `make test-campus` were run
-with it. This revision also turns the campus clock tone back by the detector lag, judges the
-separation of the equalizer outputs by their fourth moments, scales the equalizer start set by the
-input level, chooses the kick from the verdict, completes FS only with the adaptation converged
-and restarts TRACK without it. `make test`, the unit tests, the lines named in the target 4 rows
-at P = 64 and the closed-loop rows marked "this revision" were run with these changes. The target 1
-and target 2 rows, `make test-campus`, `make target4` at P = 8, the other lines of `make
-test-p64` and the closed-loop rows without that mark were run on RTL without them.
+sign product of the front-end correlation and DC step gear, and were not repeated. The step gear of
+the front-end DC removal changes the datapath at P = 8 (not at P = 64) from 8,192 cycles after
+reset, and `make test` (in the CI run below), the target 1 curves of both builds and `make
+test-campus` were run with it. The RTL of this revision keeps the convergence judgement of the
+adaptation across a change of error type, initializes the adaptation again when the first input
+level arrives after the start of CMA, and removes every skew of the equalizer outputs up to 7
+symbols by moving both outputs. `make test`, the unit tests, `make target4` at P = 8 and the
+closed-loop rows marked "this revision" were run on it. The P = 64 lines of `make target4`, `make
+test-p64` and the monitor port readings were run on the same RTL without the wider alignment, which
+acts only on skews of 4 to 7 symbols in metro. The target 1 and target 2 rows, `make test-campus`
+and the closed-loop rows without that mark were run on RTL without the changes of this revision and
+without the campus lag turn of the timing detector, the fourth-moment separation verdict, the
+level-scaled start set, the kick choice and the FS completion on convergence.
 
 | Check | Result | Measured by |
 | --- | --- | --- |
@@ -143,14 +146,14 @@ test-p64` and the closed-loop rows without that mark were run on RTL without the
 | Target 2, campus, 1,000 ps/nm with the other impairments | 0.524 dB at P = 8 and 0.592 dB at P = 64 (target 0.5 dB, both listed) | `VARIANT=campus make target2` |
 | Target 3 | modulation switches, tap-count and step-size commits and stepped dispersion changes under traffic: no lost, repeated or shifted symbol, no slip, metro and campus | `make target3`, `make test` |
 | Dispersion swept over +-5,000 ps/nm under traffic (earlier revision) | 200 steps each way, grid held, no error or slip | `make sweep` |
-| Target 4, metro at P = 8 | all 54 runs of group `target4` pass: worst 144,808 symbols with known dispersion at the nominal level (184,352 over the level lines, limit 2^18); with the scan 1,204,288 (limit 2^21), every tone update of a window from its candidate's bank, MON_CD.SCAN_BEST within one scan step | `make target4` |
-| Acquisition over the ADC input level, metro at P = 8 | 24 to 48 codes RMS per component (the range of `doc/interface.rst`): the 37 runs of `top_acq_level*` give their first frame within 2^18 symbols (worst 184,352); the closed loop of the models acquired in 287 of 288 runs at nine levels on the earlier RTL (listed) and in 72 of 72 with seeds 1 to 4 on this revision | `make target4`, `bash dv/model/run_closed_loop.sh level 1 16` |
+| Target 4, metro at P = 8 | all 54 runs of group `target4` pass (limit 2^18 with known dispersion): at the nominal level the ten points give their first frame after at most 144,808 symbols and TRACK after at most 141,448, and `top_acq_foe_entry_t45` 155,712 and 152,368; with the scan the first frame comes after at most 1,204,288 symbols and TRACK after 1,200,952 (limit 2^21), every tone update of a window from its candidate's bank, MON_CD.SCAN_BEST within one scan step | `make target4` |
+| Acquisition over the ADC input level, metro at P = 8 | 24 to 48 codes RMS per component (the range of `doc/interface.rst`): the 37 runs of `top_acq_level*` give their first frame after at most 172,056 symbols and TRACK after at most 192,624; 240 of 240 harness runs of DP-QPSK at 25 dB and 48 codes on the random static channel of the acquisition test (seeds 1 to 240) acquire within 2^18 symbols, against 229 on the RTL without the level start and the wide alignment; in the closed loop of the models 240 of 240 at 48 codes and 80 of 80 at 40 codes (225 and 78 before), and `level 1 4` gives 72 of 72 | `make target4`, `make control` (`top_acq_level48_*`), `bash dv/model/run_closed_loop.sh level 1 4` |
 | Kick of an even mixture, metro at P = 64, closed loop of the models (this revision) | static rotation of pi/4 and 2.333 rad, seeds 1 to 8: one kick of the chosen type in each of the 32 rotated runs of DP-QPSK at 7.3 dB and DP-16QAM at 13.9 and 27 dB, first frame within 2^18 symbols in all 48 runs (latest 226,112 symbols); no kick without rotation | `bash dv/model/run_closed_loop.sh rotation 1 8` |
 | Random static channels, metro at P = 64, closed loop of the models (this revision) | DP-QPSK at 25 dB and DP-16QAM at 27 dB at 24, 32 and 48 codes RMS: 94 of 96 runs give their first frame within 2^18 symbols (listed) | `bash dv/model/run_closed_loop.sh static 217 232` |
-| Acquisition at the campus dispersion edge and at 48 codes, campus at P = 64 (this revision) | the 17 lines of `target4_campus_p64` at 637 to 953 ps/nm of either sign, on random static channels at 0 ps/nm and at 48 codes RMS, and `top_campus_p64_acq_level48_m1_s1`: first frame after 136,896 to 234,240 symbols, no bit error in the 12 frames after TRACK, coarse estimate at the first CPR entry within 11.6 MHz where checked; the closed loop of the models at 48 codes gives 8 of 8 | `make target4` (group `target4_campus_p64`) |
-| Target 4, metro at P = 64 | all eight lines at 24 and 48 codes RMS (168,832 to 225,216 symbols), the singularity lines and the control lines of group p64 pass on this revision; seed 1 of the ten known-dispersion points passes (162,816 to 171,520 symbols, limit 2^18), and so do the eight DP-QPSK lines at 7.3 dB under a static rotation of pi/4 and 2.333 rad (worst 226,496, MON_FOE at CPR entry within 22.6 MHz), both on RTL without the changes of this revision; seeds 2 to 8 and the three scan points (all passing, worst 172,032 and 1,602,304 symbols) were run on RTL without the separation verdict; the metro part of `make test-p64` gives 40 passed and 1 known failure | `make target4` (group `target4_p64`), `make test-p64` |
-| Target 4, campus at P = 64 | on RTL without the changes of this revision, seed 1 of the three points passes (145,920 symbols at -1,000 ps/nm, 152,640 at 0 and 147,072 at +1,000), and seven of the eight lines at 24 and 48 codes RMS; seeds 2 to 8 (all passing, worst 152,832) were run on RTL without the separation verdict; the campus part of `make test-p64` gives 32 passed, worst acquisition 151,488 symbols | `make target4` (group `target4_campus_p64`), `make test-p64` |
-| Coarse frequency estimate under a static polarization rotation, P = 64 | DP-16QAM at 27 dB from reset registers, rotation of pi/4 and 2.333 rad, 16 runs per build: MON_FOE at CPR entry within 12.3 MHz on metro and 13.6 MHz on campus (limit 50 MHz), first frame after 199,040 to 214,912 and 177,024 to 197,568 symbols (limit 2^18) | `make target4` (`acq_foe_entry` lines) |
+| Acquisition at the campus dispersion edge and at 48 codes, campus at P = 64 | the 20 lines of `target4_campus_p64` with `+check_frames=12` at 637 to 959 ps/nm of either sign, on random static channels at 0 ps/nm and at 48 codes RMS: first frame after 136,896 to 235,520 symbols and TRACK after 133,568 to 232,384, no bit error in the 12 frames after TRACK, coarse estimate at the first CPR entry within 11.6 MHz where checked | `make target4` (group `target4_campus_p64`) |
+| Target 4, metro at P = 64 | all 113 lines with known dispersion pass (limit 2^18): the ten points of eight seeds each give their first frame after at most 172,032 symbols and TRACK after at most 168,832, the 24- and 48-code lines at most 225,216 and 221,760, the DP-QPSK lines at 7.3 dB under a static rotation 226,496 and 223,168, and `top_p64_acq_stall` 250,240 with TRACK at 246,784; seed 1 of each of the three scan points passes (first frame at most 1,594,176 symbols, TRACK 1,590,976, limit 2^21), and seeds 2 to 8 of the scan points were not run on this revision; the metro part of `make test-p64` gives 45 passed and 1 known failure | `make target4` (group `target4_p64`), `make test-p64` |
+| Target 4, campus at P = 64 | all 68 lines of `target4_campus_p64` pass: the three points of eight seeds at -1,000, 0 and +1,000 ps/nm give their first frame after at most 154,240 symbols and TRACK after at most 151,040, the 24- and 48-code lines at most 188,288 and 184,832 (limit 2^18); the campus part of `make test-p64` gives 38 passed | `make target4` (group `target4_campus_p64`), `make test-p64` |
+| Coarse frequency estimate under a static polarization rotation, P = 64 | DP-16QAM at 27 dB from reset registers, rotation of pi/4 and 2.333 rad, 16 runs per build: MON_FOE at CPR entry within 12.3 MHz on metro and 13.6 MHz on campus (limit 50 MHz), first frame after at most 216,768 symbols and TRACK after at most 213,440 on metro, 197,568 and 194,240 on campus (limit 2^18) | `make target4` (`acq_foe_entry` lines) |
 | Singularity at P = 64 with one source on both outputs from the start of CMA | `top_p64_sing_shared_s1` and `_s2` on both builds: one singularity 1,048 cycles after the CMA entry (limit 2,000), TRACK, every tap load and LLR beat equal to the model | `make test-p64` |
 | Campus at +-1,000 ps/nm with 2.5 symbols of DGD | all seven runs give their first frame within 2^18 symbols (156,208 to 198,776); 200 frames after a singularity in FS at BER 4.4e-5 (`top_campus_cd_dgd_m1000_s28_long`) | `make test-campus` |
 | Campus closed loop of the models, seeds 21 to 44 at +-1,000 ps/nm with DGD | 47 of 48 in TRACK by 2^18 symbols (listed) | `bash dv/model/run_closed_loop.sh sweep 21 44` |
@@ -163,7 +166,7 @@ test-p64` and the closed-loop rows without that mark were run on RTL without the
 | Mutants, 30 one-line faults | 24 killed, 5 proved equivalent (`dv/mutants/equivalent.tsv`), 1 waived (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Lint and elaboration | clean on the four builds (P = 64 elaboration unit by unit, `sbr_cdc` 3.9 minutes and 9.2 GB); no register bit that never changes unless waived with a reason | `make lint`, `make elab`, `make elab-full` |
 | Layout at P = 8, eleven pieces | every net routed, no DRC or antenna violation, positive setup and hold slack at both corners, both gate checks on the routed netlist, every piece on this revision with its constraints (`sbr_ctl` 583.3 ps setup and 16.0 ps hold, `sbr_eqa_sing` 35,433 cells, 344.3 ps and 32.2 ps), as `doc/implementation.rst` gives with their figures | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
-| Synthesis at P = 64, 480 MHz, slow corner | met by every unit timed (table in `doc/implementation.rst`): `sbr_ctl` (420.3 ps metro, 461.6 ps campus) on this revision, and of the changed classes `sbr_eqa_sing` (328.6 ps), `sbr_eqa_taps` (137.9 ps metro, 121.0 ps campus) and campus `sbr_tr_det` (182.2 ps); `sbr_eqa` as a unit (306.0 ps metro, 216.5 ps campus), `sbr_cdg` (387.6 ps) and the others on earlier RTL; campus `sbr_tr` is not timed as a unit (listed) | `make synth` |
+| Synthesis at P = 64, 480 MHz, slow corner | met by every unit timed (table in `doc/implementation.rst`): on this revision `sbr_eqa` (324.9 ps metro, 241.0 ps campus, with `sbr_eqa_stat` 128.0 and 120.5 ps, `sbr_eqa_level` 328.1 ps and `sbr_eqa_shift` 576.3 and 494.9 ps) and `sbr_fs` (276.2 ps, both builds); `sbr_ctl` (420.3 ps metro, 461.6 ps campus), campus `sbr_tr_det` (182.2 ps), `sbr_cdg` (387.6 ps) and the others on earlier RTL; campus `sbr_tr` is not timed as a unit (listed); the start table `sbr_eqa_start` has no register and reads -256.5 ps alone against the port budgets at both ends | `make synth` |
 | CI on a clean clone | with an empty home folder and a warm compiler cache, beside a layout and P = 64 simulations: lint, elaboration, formal, tests (267 passed, 4 known failures), coverage (every unit at 91.0 % of lines and 90.5 % of branches or more) and mutants (24 killed, 5 proved equivalent, 1 waived; m04, m08 and m26 proved again on this revision) pass, 1,426 s in all | `.ci/run` |
 
 ## Known issues
@@ -217,19 +220,30 @@ Failing tests listed in `dv/tests/known_failures.txt` are reported by `make test
   the deep flag read a mixture of about 18 % that CMA was already leaving and the kick set it back,
   and DP-16QAM at 48 codes with seed 226 after 276,352 symbols, because one output settled slowly
   without a kick. No change has been tried for these two.
-- The metro closed loop of the models over the input level at P = 8 was run with seeds 1 to 4 on
-  this revision (72 of 72). With seeds 1 to 16 on the earlier RTL DP-QPSK at 48 codes (seed 1)
-  gave no first frame within 2^18 symbols, because frame sync saw a skew of 4 symbols, one more than
-  it aligns (287 of 288).
+- Campus at 48 codes RMS with DP-QPSK at 25 dB, closed loop of the models on the random static
+  channel of the harness acquisition test: at P = 8 34 of 40 runs give their first frame within
+  2^18 symbols (seeds 1 to 40). The six others take a singularity in FS, then a rebuild for one
+  source on both outputs (code -8), and frame sync then sees skews of 10 to 14 symbols, beyond the
+  7 that it aligns, until FS times out. At P = 64 13 of 16 runs acquire within 2^18 symbols (seeds
+  1 to 16), the others after 263,360 to 358,912 symbols, with CMA taking up to 2,874 cycles on
+  seed 10. The campus P = 64 harness lines at 48 codes pass. No change has been tried for these.
+- The adaptation keeps its convergence flag across the switch from CMA to decision-directed errors,
+  and the periods of that switch count as good while the flag is high, so a snapshot can be taken
+  while the DD error power still rings. No test shows a rollback to such a snapshot.
+- The port readings of the SNR monitors on the campus build at P = 64 (`bash dv/top/run_control.sh
+  monitor_ports_campus_p64`, by hand) lie above the decision-point tolerance of the control unit
+  document at DP-QPSK 7.3 dB in the fourth to sixth frames after TRACK (60 of 96 MON_NVAR readings,
+  by up to 0.52 dB, and 38 MON_SNR readings, by up to 0.31 dB), because the demapper input is then
+  up to 10 % below its nominal level, and a few readings at DP-QPSK 9.5 dB and DP-16QAM 13.9 dB lie
+  up to 0.03 dB outside it. MON_TR reads 16.8 and 19.5 ppm from the channel in two runs of that
+  point, against its 12 ppm tolerance. These lines fail in the group and stay in it.
 - The model self-check `tr_campus_dgd_lock` fails (listed): with the campus tone turned back by
   the lag, its run at -1,000 ps/nm with 2.5 symbols of DGD and the principal states at 22.5 degrees
   locks after 4,290 cycles against a limit of 4,096. Over 96 runs per start phase 6 lock after
   4,096 cycles, against 7 before the turn. `make test-campus` (the campus DGD runs) and the campus
   closed-loop sweep were not run again with the turn.
-- The whole adaptation unit was not synthesized again at P = 64 with the present verdict, kick
-  choice and level-scaled start set; its changed classes were timed alone and with the start table
-  linked to the tap module. The turn of the campus clock tone sits in `sbr_tr_ted`, which has no
-  timing at P = 64 in campus.
+- The turn of the campus clock tone sits in `sbr_tr_ted`, which has no timing at P = 64 in
+  campus.
 - The synthesized netlists of the units have not run in the top-level test. Gate-level checks
   cover the layout pieces only.
 - Layout does not cover the Gram-Schmidt stage (56,122 cells in the synthesis step of the flow,
