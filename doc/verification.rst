@@ -818,7 +818,9 @@ outage may be any later frame. The reconfiguration tests also read the slip coun
      - Acquisition from ``rst_n`` with CD_TARGET = D (0, +-2,500, +-5,000 ps/nm) loaded in one
        step (CD_STEP.STEP_MAX = 0), DP-QPSK at 12 dB (ACQ_START) or DP-16QAM at 18 dB
        (immediate commit)
-     - First frame start within 2^18 symbols of the starting write, MON_CD.CURRENT = D
+     - First frame start within 2^18 symbols of the starting write, and STATUS in TRACK within the
+       same limit, MON_CD.CURRENT = D. Every acquisition line below checks TRACK against its
+       limit in the same way, because the receiver has acquired only when it enters TRACK
    * - ``top_acq_scan_cd<D>``, ``top_acq_scan_qpsk_7p3_cd2900``, ``top_acq_scan_16qam_13p9_cd-1900``
      - Blind scan (CTRL.SCAN_EN) over the reset range at D = -3,700, 1,200 and 4,900 ps/nm
        (DP-QPSK at 12 dB), and at the operating points, DP-QPSK at 7.3 dB with 2,900 ps/nm and
@@ -852,6 +854,20 @@ outage may be any later frame. The reconfiguration tests also read the slip coun
        P = 8 (group ``control``). The equalizer outputs settle 5 symbols apart, beyond the
        ``(NTAPS - 1) / 4`` = 3 symbols that a shift of the lagging output alone removes
      - First frame start within 2^18 symbols
+   * - ``top_acq_level48_first_s139``, ``top_acq_level48_first_s239``
+     - As ``top_acq_level<L>_<mod>_s<n>`` for DP-QPSK at 48 codes rms per lane, seeds 139 and 239,
+       metro at P = 8 (group ``control``). CMA starts before the first level window has ended
+     - First frame start within 2^18 symbols
+   * - ``top_conv_kept_fs``
+     - DP-QPSK at 24 dB, reset registers, random static rotation, timing and carrier phase, seed 2,
+       ACQ_START, metro at P = 8 (group ``control``). STATUS is read back to back from FOE on
+     - STATUS.EQA_CONV stays set from the first read that shows it set in FOE through CPR and FS
+       into TRACK, with no restart, and TRACK within 2^18 symbols
+   * - ``top_campus_p64_acq_track4_p959``, ``_track4_level48``, ``_track4_cd0``
+     - DP-QPSK on the campus build at P = 64 from reset registers with a fixed matrix and phases:
+       24 dB at 959 ps/nm, 25 dB at 0 ps/nm and 48 codes rms, and 25 dB at 0 ps/nm (group
+       ``target4_campus_p64``)
+     - First frame start and TRACK within 2^18 symbols
    * - ``top_p64_acq_level<L>_m<mod>_s<n>``, ``top_campus_p64_acq_level<L>_m<mod>_s<n>``
      - As ``top_acq_level<L>_<mod>_s<n>`` at L = 24 and 48 codes rms per lane, the ends of the
        input range of the interface document, on the metro and campus builds at P = 64, seeds 1
@@ -5174,6 +5190,70 @@ Top-level tests of the changes, each built from the documented RTL:
 The rest of ``make test-p64``, seeds 2 to 8 of the other points of ``target4_p64`` and
 ``target4_campus_p64``, the campus DGD runs of ``make test-campus`` and targets 1 and 2 were not
 run on the documented RTL.
+
+Convergence across the switch to DD and the first level
+-------------------------------------------------------
+
+The adaptation unit starts a new error power period without a predecessor at every change of error
+type and keeps its convergence flag across it, and it judges no rise in the first three periods
+after a start (Error power and convergence of the adaptation unit). It also initializes again when
+the first input level arrives after ``seq_eqa_init`` (First level). On the RTL before these
+changes the first DD period in FS was compared with the last CMA period. For DP-QPSK at 24 dB it
+read 230 to 1,490 against about 140, which cleared the flag, and FS waited for a new plateau of DD
+periods before TRACK (661 to 1,179 cycles at ``P`` = 64, 5,766 at ``P`` = 8). At 48 codes RMS CMA
+often started with the start set and step of the reset level, and the outputs settled up to 6
+symbols apart.
+
+Closed loop of the models, run outside the make targets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Before
+     - After
+   * - Campus at ``P`` = 64, the three DP-QPSK channels of ``top_campus_p64_acq_track4_*`` with
+       the random static draws of seeds 380 to 399 (``closed_loop 1 CD SEED 0 6000 0 64 0 ESN0 RMS
+       2 T A B TIMING CARRIER``), TRACK by cycle 4,096
+     - 17, 18 and 10 of 20
+     - 20 of 20 each, latest TRACK at cycle 3,678
+   * - Metro at ``P`` = 8, DP-QPSK at 24 dB, rotation seeds 1 and 2, cycles in FS
+     - 5,770 and 5,771
+     - 1,526 and 1,364
+   * - Metro at ``P`` = 8, DP-QPSK at 25 dB, 48 codes RMS, random static channel of the harness
+       acquisition test, seeds 1 to 240 (``closed_loop 0 0 SEED 0 40000 0 8 0 25 48 2``)
+     - 225 of 240
+     - 240 of 240
+   * - As above at 40 codes RMS, seeds 1 to 80
+     - 78 of 80
+     - 80 of 80
+   * - ``bash dv/model/run_closed_loop.sh level 1 4`` and ``static 217 232``
+     - 72 of 72, 94 of 96
+     - 72 of 72, 94 of 96 with the same two misses
+   * - Campus at 48 codes RMS, DP-QPSK at 25 dB, random static channel, seeds 1 to 40 at ``P`` = 8
+       and 1 to 16 at ``P`` = 64
+     - 34 of 40, 13 of 16
+     - 34 of 40, 13 of 16 (listed in the README)
+
+The model self-checks ``eqa_type_change`` and ``eqa_first_level`` cover the two rules, and
+``eqa_type_change`` fails on the model before its rule. On the harness, ``top_conv_kept_fs`` failed on the RTL before the change
+(STATUS.EQA_CONV cleared 9,288 symbols after the entry to FS, FS lasted 5,766 cycles, TRACK after
+175,680 symbols) and passes with it (FS 1,350 cycles, TRACK after 140,352 symbols).
+``top_acq_level48_first_s139`` and ``_s239`` gave no LLR frame within 2^18 symbols on the RTL
+before the level start, with frame sync at a skew of -4, and give their first frame after 149,120
+and 149,440 symbols with it. Over seeds 1 to 240 of the 48-code acquisition at ``P`` = 8, 229
+runs acquired on the RTL before the level start, 239 with it and 240 with the wide alignment of the
+next section as well. Of the three campus lines ``top_campus_p64_acq_track4_*``, the line at
+0 ps/nm and 32 codes (``_cd0``) failed the TRACK check on the RTL before the change (TRACK after
+265,088 symbols, first frame after 235,520), and the other two passed (TRACK after 257,920 and
+247,680). With the change all three pass, with TRACK after 219,776, 217,216 and 232,384 symbols.
+
+On the RTL with both changes and without the wide alignment, every P = 64 line of ``target4_p64``
+with known dispersion (113), seed 1 of each scan point, all 68 lines of ``target4_campus_p64`` and
+``make test-p64`` (83 passed and the known failure ``top_p64_loops_p200``) pass, with the figures of
+the README. The unit tests ``eqa_p8``, ``eqa_p16``, ``eqa_campus_p8`` and ``eqa_shift_p8`` pass
+against the model. The campus DGD runs of ``make test-campus`` and targets 1 and 2 were not run on
+these changes.
 
 Alignment of skews up to 7 symbols
 ----------------------------------

@@ -150,7 +150,7 @@ level-scaled start set, the kick choice and the FS completion on convergence.
 | Acquisition over the ADC input level, metro at P = 8 | 24 to 48 codes RMS per component (the range of `doc/interface.rst`): the 37 runs of `top_acq_level*` give their first frame after at most 172,056 symbols and TRACK after at most 192,624; 240 of 240 harness runs of DP-QPSK at 25 dB and 48 codes on the random static channel of the acquisition test (seeds 1 to 240) acquire within 2^18 symbols, against 229 on the RTL without the level start and the wide alignment; in the closed loop of the models 240 of 240 at 48 codes and 80 of 80 at 40 codes (225 and 78 before), and `level 1 4` gives 72 of 72 | `make target4`, `make control` (`top_acq_level48_*`), `bash dv/model/run_closed_loop.sh level 1 4` |
 | Kick of an even mixture, metro at P = 64, closed loop of the models (this revision) | static rotation of pi/4 and 2.333 rad, seeds 1 to 8: one kick of the chosen type in each of the 32 rotated runs of DP-QPSK at 7.3 dB and DP-16QAM at 13.9 and 27 dB, first frame within 2^18 symbols in all 48 runs (latest 226,112 symbols); no kick without rotation | `bash dv/model/run_closed_loop.sh rotation 1 8` |
 | Random static channels, metro at P = 64, closed loop of the models (this revision) | DP-QPSK at 25 dB and DP-16QAM at 27 dB at 24, 32 and 48 codes RMS: 94 of 96 runs give their first frame within 2^18 symbols (listed) | `bash dv/model/run_closed_loop.sh static 217 232` |
-| Acquisition at the campus dispersion edge and at 48 codes, campus at P = 64 | the 20 lines of `target4_campus_p64` with `+check_frames=12` at 637 to 959 ps/nm of either sign, on random static channels at 0 ps/nm and at 48 codes RMS: first frame after 136,896 to 235,520 symbols and TRACK after 133,568 to 232,384, no bit error in the 12 frames after TRACK, coarse estimate at the first CPR entry within 11.6 MHz where checked | `make target4` (group `target4_campus_p64`) |
+| Acquisition at the campus dispersion edge and at 48 codes, campus at P = 64 | the 17 lines of `target4_campus_p64` with `+check_frames=12` at 637 to 953 ps/nm of either sign, on random static channels at 0 ps/nm and at 48 codes RMS, give their first frame after 136,896 to 234,240 symbols and TRACK after 133,568 to 231,040, no bit error in the 12 frames after TRACK, and a coarse estimate at the first CPR entry within 11.6 MHz where checked; the three DP-QPSK lines `top_campus_p64_acq_track4_*` at 959 and 0 ps/nm give their first frame after at most 235,520 symbols and TRACK after 232,384 (TRACK after 265,088 for `_cd0` on the RTL without the kept convergence flag) | `make target4` (group `target4_campus_p64`) |
 | Target 4, metro at P = 64 | all 113 lines with known dispersion pass (limit 2^18): the ten points of eight seeds each give their first frame after at most 172,032 symbols and TRACK after at most 168,832, the 24- and 48-code lines at most 225,216 and 221,760, the DP-QPSK lines at 7.3 dB under a static rotation 226,496 and 223,168, and `top_p64_acq_stall` 250,240 with TRACK at 246,784; seed 1 of each of the three scan points passes (first frame at most 1,594,176 symbols, TRACK 1,590,976, limit 2^21), and seeds 2 to 8 of the scan points were not run on this revision; the metro part of `make test-p64` gives 45 passed and 1 known failure | `make target4` (group `target4_p64`), `make test-p64` |
 | Target 4, campus at P = 64 | all 68 lines of `target4_campus_p64` pass: the three points of eight seeds at -1,000, 0 and +1,000 ps/nm give their first frame after at most 154,240 symbols and TRACK after at most 151,040, the 24- and 48-code lines at most 188,288 and 184,832 (limit 2^18); the campus part of `make test-p64` gives 38 passed | `make target4` (group `target4_campus_p64`), `make test-p64` |
 | Coarse frequency estimate under a static polarization rotation, P = 64 | DP-16QAM at 27 dB from reset registers, rotation of pi/4 and 2.333 rad, 16 runs per build: MON_FOE at CPR entry within 12.3 MHz on metro and 13.6 MHz on campus (limit 50 MHz), first frame after at most 216,768 symbols and TRACK after at most 213,440 on metro, 197,568 and 194,240 on campus (limit 2^18) | `make target4` (`acq_foe_entry` lines) |
