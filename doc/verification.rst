@@ -5220,7 +5220,8 @@ failure ``top_awgn_16qam`` (BER 1.150e-2, the same on the RTL before the change)
 48-code lines of ``target4`` pass after 139,248 to 172,056 symbols, the same counts as before the
 change. The acquisition of ``top_acq_level48_skew_s51`` over seeds 1 to 240 (DP-QPSK, 48 codes
 RMS, initial state from the seed) gives a first frame within 2^18 symbols in all 240 runs, the
-latest after 191,944 symbols (seed 89). On the campus harness at ``P`` = 8 the quick group of
+latest after 191,944 symbols (seed 89). Before the change 239 passed with the same counts, and
+seed 51 failed with FS_STATUS.POL_SKEW 5. On the campus harness at ``P`` = 8 the quick group of
 ``make test`` (``bash dv/top/run_campus.sh short``, 10 tests) and ``top_campus_fs_skew_large``
 pass.
 
