@@ -104,7 +104,7 @@ the coverage report and `make mutants`. The lint of the metro P = 64 build takes
 own on a shared machine at a load average near 10, that part (`make lint BUILDS=campus_p64` and
 `make elab`) took 200 s side by side against 395 s one after the other. With `COVERAGE=1`, six
 mutants of `sbr_ctl` took 95 s against 126 s (`bash dv/mutants/run_mutants.sh`, `JOBS=2`).
-The whole of `.ci/run` took 1,426 s on this revision beside P = 64 simulations. The other targets
+The whole of `.ci/run` took 1,171 s on this revision on a machine with eight cores. The other targets
 stay outside CI because of their run time.
 
 The run lists of the top-level groups are in `tests/cases/`, one file per group with one test per
@@ -167,7 +167,7 @@ level-scaled start set, the kick choice and the FS completion on convergence.
 | Lint and elaboration | clean on the four builds (P = 64 elaboration unit by unit, `sbr_cdc` 3.9 minutes and 9.2 GB); no register bit that never changes unless waived with a reason | `make lint`, `make elab`, `make elab-full` |
 | Layout at P = 8, eleven pieces | every net routed, no DRC or antenna violation, positive setup and hold slack at both corners, both gate checks on the routed netlist, every piece on this revision with its constraints (`sbr_ctl` 583.3 ps setup and 16.0 ps hold, `sbr_eqa_sing` 35,433 cells, 344.3 ps and 32.2 ps), as `doc/implementation.rst` gives with their figures | `make pnr`, `make gate`, `python3 syn/pnr/report.py` |
 | Synthesis at P = 64, 480 MHz, slow corner | met by every unit timed (table in `doc/implementation.rst`): on this revision `sbr_eqa` (324.9 ps metro, 241.0 ps campus, with `sbr_eqa_stat` 128.0 and 120.5 ps, `sbr_eqa_level` 328.1 ps and `sbr_eqa_shift` 576.3 and 494.9 ps) and `sbr_fs` (276.2 ps, both builds); `sbr_ctl` (420.3 ps metro, 461.6 ps campus), campus `sbr_tr_det` (182.2 ps), `sbr_cdg` (387.6 ps) and the others on earlier RTL; campus `sbr_tr` is not timed as a unit (listed); the start table `sbr_eqa_start` has no register and reads -256.5 ps alone against the port budgets at both ends | `make synth` |
-| CI on a clean clone | with an empty home folder and a warm compiler cache, beside a layout and P = 64 simulations: lint, elaboration, formal, tests (267 passed, 4 known failures), coverage (every unit at 91.0 % of lines and 90.5 % of branches or more) and mutants (24 killed, 5 proved equivalent, 1 waived; m04, m08 and m26 proved again on this revision) pass, 1,426 s in all | `.ci/run` |
+| CI on a clean clone | with an empty home folder: lint, elaboration, formal, tests (276 passed, 4 known failures), coverage (every unit at 91.0 % of lines and 90.5 % of branches or more) and mutants (24 killed, 5 proved equivalent, 1 waived; m26 proved again on this revision) pass, 1,171 s in all | `.ci/run` |
 
 ## Known issues
 
